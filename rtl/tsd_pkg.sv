@@ -1,0 +1,303 @@
+// Tsodilo-L1D shared definitions
+
+package tsd_pkg;
+
+  // Cluster
+  localparam int unsigned MaxCores = 8;
+  localparam int unsigned ThreadsPerCore = 4;
+  localparam int unsigned ThreadW = 2;
+  localparam int unsigned ReqTagW = 3;
+
+  // Addresses and words
+  localparam int unsigned PaddrW = 40;
+  localparam int unsigned WordW = 64;
+  localparam int unsigned ByteEnW = 8;
+  localparam int unsigned WordAddrW = PaddrW - 3;
+
+  // L1 geometry
+  localparam int unsigned LineBytes = 64;
+  localparam int unsigned OffsetW = 6;
+  localparam int unsigned Sets = 128;
+  localparam int unsigned IndexW = 7;
+  localparam int unsigned Ways = 4;
+  localparam int unsigned WayW = 2;
+  localparam int unsigned TagW = PaddrW - IndexW - OffsetW;
+  localparam int unsigned LineAddrW = PaddrW - OffsetW;
+  localparam int unsigned WordsPerLine = 8;
+  localparam int unsigned WordSelW = 3;
+  localparam int unsigned Banks = 2;
+  localparam int unsigned WordsPerRow = 4;
+  localparam int unsigned CheckW = 8;
+  localparam int unsigned CodeW = WordW + CheckW;
+  localparam int unsigned RowW = WordsPerRow * CodeW;
+  localparam int unsigned TagRowW = Ways * TagW;
+
+  // L1 queues
+  localparam int unsigned Mshrs = 8;
+  localparam int unsigned MshrW = 3;
+  localparam int unsigned MshrTargets = 4;
+  localparam int unsigned SbEntries = 8;
+  localparam int unsigned SbW = 3;
+  localparam int unsigned WbVictims = 4;
+  localparam int unsigned WbEntries = WbVictims + 1;
+  localparam int unsigned WbW = 3;
+  localparam int unsigned WbSupplyEntry = WbVictims;
+
+  // Bus
+  localparam int unsigned TxnIds = 64;
+  localparam int unsigned TxnIdW = 6;
+  localparam int unsigned BeatW = 256;
+  localparam int unsigned BeatWords = 4;
+  localparam int unsigned BeatsPerLine = 2;
+  localparam int unsigned AgentW = 4;
+  localparam int unsigned MemAgent = 8;
+  localparam int unsigned SrcTagW = 4;
+  localparam int unsigned SnoopWindow = 5;
+
+  // Requester-local entry numbers carried as the source tag
+  localparam int unsigned SrcTagMshrBase = 0;
+  localparam int unsigned SrcTagWbBase = 8;
+
+  // Perform record
+  localparam int unsigned PerfSlots = 4;
+
+  // AXI4 memory port
+  localparam int unsigned AxiIdW = 5;
+  localparam int unsigned AxiAddrW = PaddrW;
+  localparam int unsigned AxiDataW = 256;
+  localparam int unsigned AxiStrbW = AxiDataW / 8;
+  localparam int unsigned AxiUserW = 4;
+
+  // APB register port
+  localparam int unsigned ApbAddrW = 12;
+  localparam int unsigned ApbDataW = 32;
+
+  // Build selection
+  typedef enum logic {
+    BUILD_BUS_ONLY = 1'b0,
+    BUILD_L2       = 1'b1
+  } build_e;
+
+  // Core request operations
+  typedef enum logic [3:0] {
+    OP_LOAD      = 4'd0,
+    OP_STORE     = 4'd1,
+    OP_LR        = 4'd2,
+    OP_SC        = 4'd3,
+    OP_AMO       = 4'd4,
+    OP_CBO_CLEAN = 4'd5,
+    OP_CBO_FLUSH = 4'd6,
+    OP_CBO_INVAL = 4'd7,
+    OP_CBO_ZERO  = 4'd8,
+    OP_FENCE     = 4'd9
+  } core_op_e;
+
+  typedef enum logic [3:0] {
+    AMO_SWAP = 4'd0,
+    AMO_ADD  = 4'd1,
+    AMO_XOR  = 4'd2,
+    AMO_AND  = 4'd3,
+    AMO_OR   = 4'd4,
+    AMO_MIN  = 4'd5,
+    AMO_MAX  = 4'd6,
+    AMO_MINU = 4'd7,
+    AMO_MAXU = 4'd8
+  } amo_fn_e;
+
+  // Fence set bits, in the RISC-V order
+  localparam int unsigned FenceI = 3;
+  localparam int unsigned FenceO = 2;
+  localparam int unsigned FenceR = 1;
+  localparam int unsigned FenceW = 0;
+
+  typedef enum logic [1:0] {
+    RSP_OKAY   = 2'd0,
+    RSP_ERROR  = 2'd1,
+    RSP_POISON = 2'd2
+  } rsp_status_e;
+
+  // Core request, qualified by its own valid and the thread's ready
+  typedef struct packed {
+    logic [ThreadW-1:0] thread;
+    logic [ReqTagW-1:0] tag;
+    core_op_e           op;
+    amo_fn_e            amo_fn;
+    logic               aq;
+    logic               rl;
+    logic [3:0]         fence_pred;
+    logic [3:0]         fence_succ;
+    logic [PaddrW-1:0]  addr;
+    logic [ByteEnW-1:0] be;
+    logic [WordW-1:0]   data;
+  } core_req_t;
+
+  // Core response, one per cycle, no backpressure
+  typedef struct packed {
+    logic [ThreadW-1:0] thread;
+    logic [ReqTagW-1:0] tag;
+    logic [WordW-1:0]   data;
+    rsp_status_e        status;
+  } core_rsp_t;
+
+  // Stable and transient line states
+  typedef enum logic [3:0] {
+    LS_I      = 4'd0,
+    LS_S      = 4'd1,
+    LS_E      = 4'd2,
+    LS_O      = 4'd3,
+    LS_M      = 4'd4,
+    LS_FILL   = 4'd5,
+    LS_UPG_S  = 4'd6,
+    LS_UPG_O  = 4'd7,
+    LS_COPY_O = 4'd8,
+    LS_COPY_I = 4'd9
+  } line_state_e;
+
+  // Bus transactions
+  typedef enum logic [3:0] {
+    CMD_READ_SHARED     = 4'd0,
+    CMD_READ_UNIQUE     = 4'd1,
+    CMD_UPGRADE         = 4'd2,
+    CMD_MAKE_UNIQUE     = 4'd3,
+    CMD_WRITE_BACK      = 4'd4,
+    CMD_CLEAN_SHARED    = 4'd5,
+    CMD_CLEAN_INVALID   = 4'd6,
+    CMD_MAKE_INVALID    = 4'd7,
+    CMD_BACK_INVALIDATE = 4'd8
+  } bus_cmd_e;
+
+  // Agent request to the fabric. It is held until the grant, which comes in the broadcast
+  // cycle T. A request may be changed or dropped before its grant, so the agent checks the
+  // broadcast it is granted for and kills it itself at T+3 when it no longer wants it.
+  typedef struct packed {
+    logic                 valid;
+    bus_cmd_e             cmd;
+    logic [LineAddrW-1:0] line;
+    logic [SrcTagW-1:0]   src_tag;
+  } bus_req_t;
+
+  // Address broadcast in cycle T
+  typedef struct packed {
+    logic                 valid;
+    logic [TxnIdW-1:0]    tid;
+    logic [AgentW-1:0]    src;
+    logic [SrcTagW-1:0]   src_tag;
+    bus_cmd_e             cmd;
+    logic [LineAddrW-1:0] line;
+  } bus_snoop_t;
+
+  // Each agent's answer in cycle T+3, exactly three cycles after the broadcast
+  typedef struct packed {
+    logic              valid;
+    logic [TxnIdW-1:0] tid;
+    logic              shared;
+    logic              owner;
+    logic              kill;
+  } bus_sresp_t;
+
+  // Commit or kill broadcast in cycle T+4, the ordering point. Shared and owner are the OR of
+  // every agent but the requester.
+  typedef struct packed {
+    logic                 valid;
+    logic                 killed;
+    logic [TxnIdW-1:0]    tid;
+    logic [AgentW-1:0]    src;
+    logic [SrcTagW-1:0]   src_tag;
+    bus_cmd_e             cmd;
+    logic [LineAddrW-1:0] line;
+    logic                 shared;
+    logic                 owner;
+  } bus_commit_t;
+
+  // Response channel beat, beat 0 holds line bytes 0 to 31. A source holds a beat until its
+  // ready, and presents beat 1 in the cycle after beat 0 is taken. Taken beats appear on the
+  // broadcast one cycle later, and the last beat frees the transaction ID.
+  typedef struct packed {
+    logic                 valid;
+    logic [TxnIdW-1:0]    tid;
+    logic                 beat;
+    logic                 err;
+    logic [BeatWords-1:0] poison;
+    logic [BeatW-1:0]     data;
+  } bus_beat_t;
+
+  // Memory-side acknowledgment of written data, one cycle per acknowledgment
+  typedef struct packed {
+    logic               valid;
+    logic [AgentW-1:0]  dst;
+    logic [SrcTagW-1:0] src_tag;
+    logic               err;
+  } bus_cmpl_t;
+
+  // Perform record, observed by the testbench. Events of one cycle are ordered by slot index,
+  // after any commit of the same cycle.
+  typedef enum logic [2:0] {
+    PERF_LOAD  = 3'd0,
+    PERF_STORE = 3'd1,
+    PERF_AMO   = 3'd2,
+    PERF_LR    = 3'd3,
+    PERF_SC    = 3'd4,
+    PERF_ZERO  = 3'd5
+  } perf_kind_e;
+
+  typedef struct packed {
+    logic                 valid;
+    perf_kind_e           kind;
+    logic [ThreadW-1:0]   thread;
+    logic [ReqTagW-1:0]   tag;
+    logic [WordAddrW-1:0] addr;
+    logic [ByteEnW-1:0]   be;
+    logic [WordW-1:0]     rdata;
+    logic [WordW-1:0]     wdata;
+  } perf_event_t;
+
+  // Configuration from the register block
+  typedef struct packed {
+    logic [15:0] lrsc_window;
+  } tsd_cfg_t;
+
+  // Error sources and kinds for the error log
+  typedef enum logic [2:0] {
+    ERR_AXI_RD_SLVERR = 3'd0,
+    ERR_AXI_RD_DECERR = 3'd1,
+    ERR_AXI_WR_SLVERR = 3'd2,
+    ERR_AXI_WR_DECERR = 3'd3,
+    ERR_ECC_CORR      = 3'd4,
+    ERR_ECC_UNCORR    = 3'd5,
+    ERR_STORE_DROP    = 3'd6
+  } err_kind_e;
+
+  typedef struct packed {
+    logic              valid;
+    err_kind_e         kind;
+    logic [AgentW-1:0] src;
+    logic [PaddrW-1:0] addr;
+  } err_event_t;
+
+  // Address fields
+  function automatic logic [LineAddrW-1:0] line_of(input logic [PaddrW-1:0] addr);
+    return addr[PaddrW-1:OffsetW];
+  endfunction
+
+  function automatic logic [IndexW-1:0] set_of_line(input logic [LineAddrW-1:0] line);
+    return line[IndexW-1:0];
+  endfunction
+
+  function automatic logic [TagW-1:0] tag_of_line(input logic [LineAddrW-1:0] line);
+    return line[LineAddrW-1:IndexW];
+  endfunction
+
+  function automatic logic is_writable(input line_state_e state);
+    return (state == LS_E) || (state == LS_M);
+  endfunction
+
+  function automatic logic is_dirty(input line_state_e state);
+    return (state == LS_M) || (state == LS_O) || (state == LS_UPG_O);
+  endfunction
+
+  // Data moves whether or not an owner answers
+  function automatic logic cmd_always_moves_data(input bus_cmd_e cmd);
+    return (cmd == CMD_READ_SHARED) || (cmd == CMD_READ_UNIQUE) || (cmd == CMD_WRITE_BACK);
+  endfunction
+
+endpackage
