@@ -1,0 +1,21 @@
+# Tool commands of the flow
+#
+# Every command, option and message of the simulator, the synthesis tool, the router and the
+# equivalence checker stays in this folder, so a change of tools touches nothing else.
+
+SIM        ?= poppy
+SYN        ?= gatesyn
+PNR        ?= laypnr
+EQV        ?= eqcheck
+
+# Simulation: $(1) file list, $(2) top, $(3) seed, $(4) plusargs; registers start random
+SIM_CMD     = $(SIM) sim -f $(1) --top $(2) --seed $(3) -initreg random:$(3) $(4)
+
+# Test runner hand-off: the runner substitutes FILELIST, TOP, SEED and ARGS
+SIM_TEMPLATE = $(SIM) sim -f FILELIST --top TOP --seed SEED -initreg random:SEED ARGS
+
+# Elaboration checks: no latch, no combinational loop, no undriven or multiply driven net
+ELAB_CMD    = $(SYN) lint --top $(1) --rules chip --no-latches --portable $(foreach m,$(3),--ours $(m)) -f $(2)
+
+# Synthesis of one block: $(1) top, $(2) file list, $(3) output folder
+SYNTH_CMD   = $(SYN) tools/synth.tcl $(1) $(2) $(3)
