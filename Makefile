@@ -1,0 +1,81 @@
+# Tsodilo-L1D build and test
+
+include tools/tools.mk
+
+SHELL        := /bin/bash
+BUILD_DIR    ?= build
+NUM_CORES    ?= 8
+JOBS         ?= $(shell nproc)
+
+BUS_ONLY_F   := rtl/tsd_bus_only.f
+MACROS_F     := rtl/macros.f
+MACRO_FILES  := $(shell grep -v '^\s*\(#\|$$\)' $(MACROS_F))
+TOP          := tsd_top
+
+VERILATOR    ?= verilator
+SLANG        ?= slang
+RUMUR        ?= rumur
+MODEL_CC     ?= cc -O2 -mcx16
+
+.PHONY: all ci lint lint-verilator lint-slang test test-one elab model mutants synth clean
+
+all: ci
+
+# Checks run by continuous integration
+ci: lint test elab mutants
+
+# Lint every shipped build at two sizes
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for cores in 2 8; do \
+	  echo "lint: Verilator -Wall, bus-only build, $$cores cores"; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(MACROS_F) -f $(BUS_ONLY_F) \
+	    --top-module $(TOP) -GNumCores=$$cores || exit 1; \
+	done
+
+lint-slang:
+	@for cores in 2 8; do \
+	  echo "lint: slang, bus-only build, $$cores cores"; \
+	  $(SLANG) --quiet -f $(MACROS_F) -f $(BUS_ONLY_F) --top $(TOP) -G NumCores=$$cores || exit 1; \
+	done
+
+# Unit and top-level tests of dv/tests.list
+test:
+	@SIM_TEMPLATE='$(SIM_TEMPLATE)' TEST_JOBS=$(JOBS) dv/run_tests.sh
+
+test-one:
+	@test -n "$(TEST)" || { echo "usage: make test-one TEST=name"; exit 1; }
+	@SIM_TEMPLATE='$(SIM_TEMPLATE)' TEST_JOBS=1 dv/run_tests.sh '^$(TEST)$$'
+
+# Elaboration checks of the bus-only build
+elab:
+	@echo "elab: bus-only build, top $(TOP)"
+	$(call ELAB_CMD,$(TOP),$(BUS_ONLY_F),$(MACRO_FILES))
+
+# Protocol models, outside continuous integration
+MODELS := tsd_protocol tsd_pipeline
+
+model: $(addprefix $(BUILD_DIR)/model/,$(MODELS))
+	@for m in $(MODELS); do \
+	  echo "model: $$m"; \
+	  /usr/bin/time -f "model: $$m took %e s" $(BUILD_DIR)/model/$$m || exit 1; \
+	done
+
+$(BUILD_DIR)/model/%: model/%.m
+	@mkdir -p $(dir $@)
+	$(RUMUR) $< --output $@.c
+	$(MODEL_CC) $@.c -o $@ -lpthread
+
+# One-line faults of dv/mutants, each run against its test
+mutants:
+	@dv/mutants/run.sh
+
+# Synthesis of one L1 and of the bus fabric at 400 MHz
+synth:
+	@mkdir -p $(BUILD_DIR)/synth
+	$(call SYNTH_CMD,tsd_l1,rtl/tsd_l1.f,$(BUILD_DIR)/synth/tsd_l1)
+	$(call SYNTH_CMD,tsd_bus_fabric,$(BUS_ONLY_F),$(BUILD_DIR)/synth/tsd_bus_fabric)
+
+clean:
+	rm -rf $(BUILD_DIR)
