@@ -1,0 +1,3 @@
+-f dv/unit/lib/lib_rtl.f
+dv/unit/lib/tsd_lib_tb_pkg.sv
+dv/unit/lib/tb_secded.sv
