@@ -1,0 +1,271 @@
+// Bus fabric checker
+
+module tsd_bus_fabric_chk
+  import tsd_pkg::*;
+#(
+  parameter int unsigned NumCores = 8
+) (
+  input logic                       clk_i,
+  input logic                       rst_ni,
+  input bus_req_t    [NumCores-1:0] l1_bus_req_i,
+  input logic        [NumCores-1:0] bus_l1_grant_o,
+  input bus_sresp_t  [NumCores-1:0] l1_bus_sresp_i,
+  input bus_beat_t   [NumCores-1:0] l1_bus_beat_i,
+  input logic        [NumCores-1:0] bus_l1_beat_ready_o,
+  input bus_req_t                   mem_bus_req_i,
+  input logic                       bus_mem_grant_o,
+  input bus_sresp_t                 mem_bus_sresp_i,
+  input bus_beat_t                  mem_bus_beat_i,
+  input logic                       bus_mem_beat_ready_o,
+  input bus_cmpl_t                  mem_bus_cmpl_i,
+  input bus_snoop_t                 bus_snoop_o,
+  input bus_commit_t                bus_commit_o,
+  input bus_beat_t                  bus_beat_o,
+  input bus_cmpl_t                  bus_cmpl_o,
+  input logic        [  TxnIds-1:0] ids_free_i
+);
+
+  localparam int unsigned NumReq = NumCores + 1;
+  localparam int unsigned History = SnoopWindow - 1;
+
+  bus_req_t   [ NumReq-1:0] agent_req;
+  bus_sresp_t [ NumReq-1:0] agent_sresp;
+  bus_beat_t  [ NumReq-1:0] agent_beat;
+  logic       [ NumReq-1:0] agent_grant;
+  logic       [ NumReq-1:0] agent_ready;
+  logic       [ NumReq-1:0] agent_taken;
+  logic       [ NumReq-1:0] agent_owner;
+  logic                     combined_kill;
+  logic                     combined_shared;
+  logic                     combined_owner;
+
+  // Broadcasts of the last four cycles, index 0 the most recent
+  bus_snoop_t [History-1:0] history_q;
+
+  // Transaction ID states
+  logic       [ TxnIds-1:0] id_busy_q;
+  logic       [ TxnIds-1:0] id_data_q;
+  logic                     commit_frees;
+  logic                     commit_moves_data;
+  logic                     beat_frees;
+  logic                     first_taken_q;
+  bus_cmpl_t                cmpl_prev_q;
+
+  assign agent_req   = {mem_bus_req_i, l1_bus_req_i};
+  assign agent_sresp = {mem_bus_sresp_i, l1_bus_sresp_i};
+  assign agent_beat  = {mem_bus_beat_i, l1_bus_beat_i};
+  assign agent_grant = {bus_mem_grant_o, bus_l1_grant_o};
+  assign agent_ready = {bus_mem_beat_ready_o, bus_l1_beat_ready_o};
+
+  always_comb begin
+    for (int unsigned a = 0; a < NumReq; a++) begin
+      agent_taken[a] = agent_ready[a] & agent_beat[a].valid;
+      agent_owner[a] = agent_sresp[a].valid & agent_sresp[a].owner;
+    end
+  end
+
+  // Combine the responses as the ordering point must
+  always_comb begin
+    combined_kill   = 1'b0;
+    combined_shared = 1'b0;
+    combined_owner  = 1'b0;
+    for (int unsigned a = 0; a < NumReq; a++) begin
+      combined_kill |= agent_sresp[a].valid & agent_sresp[a].kill;
+      if (a != index_of(history_q[History-2].src)) begin
+        combined_shared |= agent_sresp[a].valid & agent_sresp[a].shared;
+        combined_owner |= agent_owner[a];
+      end
+    end
+  end
+
+  function automatic int unsigned index_of(input logic [AgentW-1:0] agent);
+    return (agent == AgentW'(MemAgent)) ? NumCores : int'(agent);
+  endfunction
+
+  // Track the window
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      history_q <= '0;
+    end else begin
+      history_q <= {history_q[History-2:0], bus_snoop_o};
+    end
+  end
+
+  // Track ID states from the broadcasts
+  always_comb begin
+    commit_moves_data = 1'b0;
+    unique case (bus_commit_o.cmd)
+      CMD_READ_SHARED, CMD_READ_UNIQUE, CMD_WRITE_BACK: commit_moves_data = 1'b1;
+      CMD_CLEAN_SHARED, CMD_CLEAN_INVALID, CMD_BACK_INVALIDATE:
+      commit_moves_data = bus_commit_o.owner;
+      default: commit_moves_data = 1'b0;
+    endcase
+  end
+
+  assign commit_frees = bus_commit_o.valid & (bus_commit_o.killed | ~commit_moves_data);
+  assign beat_frees   = bus_beat_o.valid & bus_beat_o.beat;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      id_busy_q <= '0;
+      id_data_q <= '0;
+    end else begin
+      if (bus_snoop_o.valid) begin
+        id_busy_q[bus_snoop_o.tid] <= 1'b1;
+      end
+      if (bus_commit_o.valid && !commit_frees) begin
+        id_data_q[bus_commit_o.tid] <= 1'b1;
+      end
+      if (commit_frees) begin
+        id_busy_q[bus_commit_o.tid] <= 1'b0;
+      end
+      if (beat_frees) begin
+        id_busy_q[bus_beat_o.tid] <= 1'b0;
+        id_data_q[bus_beat_o.tid] <= 1'b0;
+      end
+    end
+  end
+
+  // Remember a beat 0 taken in the last cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_taken_q <= 1'b0;
+    end else begin
+      first_taken_q <= |agent_taken & ~first_taken_q;
+    end
+  end
+
+  // Remember the last acknowledgment offered
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmpl_prev_q <= '0;
+    end else begin
+      cmpl_prev_q <= mem_bus_cmpl_i;
+    end
+  end
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+
+  // The reset only disables the assertions here, which is not a second reset style.
+  // verilator lint_off SYNCASYNCNET
+  default disable iff (!rst_ni);
+  // verilator lint_on SYNCASYNCNET
+
+  // Grants and broadcasts
+  a_grant_onehot :
+  assert property ($onehot0(agent_grant));
+
+  a_grant_with_broadcast :
+  assert property (
+    (|agent_grant) == bus_snoop_o.valid
+    && (!bus_snoop_o.valid || agent_grant[index_of(
+    bus_snoop_o.src
+  )]));
+
+  a_broadcast_tid_free :
+  assert property (bus_snoop_o.valid |-> !id_busy_q[bus_snoop_o.tid]);
+
+  // No two transactions to one line in the window
+  for (genvar k = 0; k < History; k++) begin : gen_window
+    a_same_line :
+    assert property (
+      bus_snoop_o.valid |-> !(history_q[k].valid && history_q[k].line == bus_snoop_o.line));
+  end
+
+  // Commits at T+4 in broadcast order
+  a_commit_in_order :
+  assert property (
+    bus_commit_o.valid == history_q[History-1].valid
+    && (!bus_commit_o.valid || (bus_commit_o.tid == history_q[History-1].tid
+                               && bus_commit_o.src == history_q[History-1].src
+                               && bus_commit_o.src_tag == history_q[History-1].src_tag
+                               && bus_commit_o.cmd == history_q[History-1].cmd
+                               && bus_commit_o.line == history_q[History-1].line)));
+
+  // Snoop responses at T+3, echoing the tid, with at most one owner
+  for (genvar a = 0; a < NumReq; a++) begin : gen_sresp
+    a_sresp_slot :
+    assert property (agent_sresp[a].valid == history_q[History-2].valid);
+    a_sresp_tid :
+    assert property (agent_sresp[a].valid |-> agent_sresp[a].tid == history_q[History-2].tid);
+  end
+
+  a_commit_combine :
+  assert property (history_q[History-2].valid |=> bus_commit_o.killed == $past(
+    combined_kill
+  ) && bus_commit_o.shared == $past(
+    combined_shared
+  ) && bus_commit_o.owner == $past(
+    combined_owner
+  ));
+
+  a_one_owner :
+  assert property (history_q[History-2].valid |-> $onehot0(agent_owner));
+
+  // Every ID freed exactly once
+  a_commit_free_busy :
+  assert property (
+    bus_commit_o.valid |-> id_busy_q[bus_commit_o.tid] && !id_data_q[bus_commit_o.tid]);
+  a_beat_tid_committed :
+  assert property (bus_beat_o.valid |-> id_busy_q[bus_beat_o.tid] && id_data_q[bus_beat_o.tid]);
+  a_pool_matches :
+  assert property (
+    ~ids_free_i == (id_busy_q | (bus_snoop_o.valid ? TxnIds'(1) << bus_snoop_o.tid : '0)));
+
+  // Beats of a line back to back from one source
+  a_ready_onehot :
+  assert property ($onehot0(agent_ready));
+
+  a_beat_pairs :
+  assert property (
+    bus_beat_o.valid && !bus_beat_o.beat |=> bus_beat_o.valid && bus_beat_o.beat
+                                            && bus_beat_o.tid == $past(
+    bus_beat_o.tid
+  ));
+  a_beat_second :
+  assert property (bus_beat_o.valid && bus_beat_o.beat |-> $past(
+    bus_beat_o.valid && !bus_beat_o.beat
+  ));
+
+  for (genvar s = 0; s < NumReq; s++) begin : gen_source
+    a_source_second :
+    assert property (
+      agent_taken[s] && !first_taken_q |=> agent_taken[s] && agent_beat[s].beat
+                                         && agent_beat[s].tid == $past(
+      agent_beat[s].tid
+    ));
+    a_source_first :
+    assert property (agent_taken[s] && !first_taken_q |-> !agent_beat[s].beat);
+    a_source_holds :
+    assert property (agent_beat[s].valid && !agent_ready[s] |=> agent_beat[s].valid && $stable(
+      agent_beat[s].tid
+    ) && $stable(
+      agent_beat[s].beat
+    ));
+    a_taken_echo :
+    assert property (agent_taken[s] |=> bus_beat_o.valid && bus_beat_o.tid == $past(
+      agent_beat[s].tid
+    ) && bus_beat_o.beat == $past(
+      agent_beat[s].beat
+    ) && bus_beat_o.err == $past(
+      agent_beat[s].err
+    ) && bus_beat_o.poison == $past(
+      agent_beat[s].poison
+    ) && bus_beat_o.data == $past(
+      agent_beat[s].data
+    ));
+  end
+
+  // Completions forwarded registered
+  a_cmpl_forward :
+  assert property (
+    bus_cmpl_o.valid == cmpl_prev_q.valid && (!bus_cmpl_o.valid || bus_cmpl_o == cmpl_prev_q));
+
+  // Requests and grants
+  for (genvar a = 0; a < NumReq; a++) begin : gen_request
+    a_grant_requested :
+    assert property (agent_grant[a] |-> $past(agent_req[a].valid, 2));
+  end
+
+endmodule
