@@ -1,0 +1,295 @@
+// Testbench shared state
+
+package tsd_dv_pkg;
+
+  import tsd_pkg::*;
+
+  localparam int unsigned MaxThreads = MaxCores * ThreadsPerCore;
+  localparam int unsigned TagCount = 1 << ReqTagW;
+
+  // AXI response codes
+  localparam logic [1:0] AxiOkay = 2'b00;
+  localparam logic [1:0] AxiSlvErr = 2'b10;
+  localparam logic [1:0] AxiDecErr = 2'b11;
+
+  // Address map of the stimulus, in lines
+  localparam longint unsigned SharedBase = 64'h00_0010_0000;
+  localparam longint unsigned SetBase = 64'h00_0040_0000;
+  localparam longint unsigned PrivateBase = 64'h00_1000_0000;
+  localparam longint unsigned StreamBase = 64'h00_4000_0000;
+  localparam longint unsigned SlvErrBase = 64'h80_0000_0000;
+  localparam longint unsigned DecErrBase = 64'h90_0000_0000;
+  localparam longint unsigned PoisonBase = 64'ha0_0000_0000;
+  localparam longint unsigned WrErrBase = 64'hb0_0000_0000;
+  localparam longint unsigned RegionSize = 64'h01_0000_0000;
+
+  // One request as the testbench sees it
+  typedef struct {
+    longint      seq;
+    int unsigned core;
+    int unsigned thread;
+    core_req_t   req;
+    longint      accept_cycle;
+    bit          performed;
+    logic [63:0] perf_rdata;
+    rsp_status_e expect_status;
+    int unsigned gap;
+    bit          wait_idle;
+  } dv_req_t;
+
+  // Observed events, stamped with the cycle of the rising edge that sampled them
+  typedef struct {
+    longint      cycle;
+    int unsigned core;
+    int unsigned slot;
+    perf_event_t perf;
+  } perf_rec_t;
+
+  typedef struct {
+    longint      cycle;
+    bus_commit_t commit;
+  } commit_rec_t;
+
+  typedef struct {
+    longint    cycle;
+    bus_beat_t beat;
+  } beat_rec_t;
+
+  typedef struct {
+    longint      cycle;
+    int unsigned core;
+    core_rsp_t   rsp;
+  } rsp_rec_t;
+
+  // Event log kept for the corner-case covers
+  typedef enum int unsigned {
+    LogAccept,
+    LogResponse,
+    LogCommit,
+    LogBeat,
+    LogWriteDone
+  } log_kind_e;
+
+  typedef struct {
+    longint            cycle;
+    log_kind_e         kind;
+    int unsigned       gid;
+    logic [ReqTagW-1:0] tag;
+    core_op_e          op;
+    longint unsigned   line;
+    bus_commit_t       commit;
+    logic [TxnIdW-1:0] tid;
+    logic              beat;
+    logic [63:0]       data;
+    rsp_status_e       status;
+  } log_rec_t;
+
+  // Global cycle count, advanced by the clock generator
+  longint cycle;
+  int unsigned num_cores = 2;
+
+  // Event queues filled by monitors at the rising edge, drained by the checker
+  dv_req_t accept_queue[$];
+  perf_rec_t perf_queue[$];
+  commit_rec_t commit_queue[$];
+  beat_rec_t beat_queue[$];
+  rsp_rec_t rsp_queue[$];
+  longint unsigned lost_line_queue[$];
+
+  // Stimulus kinds of the random generator
+  typedef enum int unsigned {
+    GenMix,
+    GenStream,
+    GenHits
+  } gen_mode_e;
+
+  // Scripted requests per thread, taken before any random ones
+  dv_req_t script[MaxThreads][$];
+  int unsigned random_left[MaxThreads];
+  gen_mode_e gen_mode[MaxThreads];
+  bit thread_has_item[MaxThreads];
+
+  // Counters for the performance tests and the corner-case covers
+  longint unsigned accepted[MaxCores];
+  longint unsigned beats_seen;
+  int unsigned stream_outstanding[MaxCores];
+  longint unsigned idle_cycles[MaxCores];
+  longint unsigned blocked_cycles[MaxCores];
+  bit log_events = 1'b0;
+  log_rec_t event_log[$];
+  int unsigned axi_reads_of_line[longint unsigned];
+
+  // End-of-test handshake with the checker
+  bit end_requested;
+  bit end_done;
+  int unsigned thread_outstanding[MaxThreads];
+  longint issue_seq;
+
+  // Random mix knobs, in percent
+  int unsigned mix_store_pct = 35;
+  int unsigned mix_fence_pct = 3;
+  int unsigned mix_bad_pct = 0;
+  int unsigned mix_shared_pct = 30;
+  int unsigned mix_set_pct = 25;
+  int unsigned mix_error_pct = 0;
+  int unsigned mix_gap_max = 3;
+  int unsigned hit_mix_misses = 8;
+  int unsigned shared_lines = 4;
+  int unsigned set_lines = 6;
+  int unsigned private_lines = 16;
+
+  // Checker knobs
+  bit atomics_built = 1'b0;
+  longint rsp_bound = 20000;
+  longint watchdog_cycles = 20000;
+  int unsigned errors;
+  int unsigned checks;
+  bit quiet = 1'b0;
+
+  // Memory contents behind the AXI port
+  logic [63:0] axi_mem[longint unsigned];
+  bit axi_poison[longint unsigned];
+
+  // AXI slave knobs
+  bit axi_fixed = 1'b0;
+  int unsigned axi_fixed_latency = 60;
+  int unsigned axi_lat_min = 4;
+  int unsigned axi_lat_max = 80;
+  int unsigned axi_ready_pct = 70;
+  int unsigned axi_gap_pct = 20;
+  bit axi_interleave = 1'b0;
+  bit axi_regions_on = 1'b1;
+  int unsigned axi_reads;
+  int unsigned axi_writes;
+  int unsigned axi_read_errors;
+
+  // Contents of a word never written
+  function automatic logic [63:0] initial_word(longint unsigned word);
+    logic [31:0] low;
+    low = word[31:0];
+    return {low * 32'h9e37_79b1 ^ 32'h7f4a_7c15, low ^ 32'hc2b2_ae35 ^ {word[39:32], 24'h0}};
+  endfunction
+
+  function automatic logic [63:0] memory_word(longint unsigned word);
+    if (axi_mem.exists(word)) return axi_mem[word];
+    return initial_word(word);
+  endfunction
+
+  // Regions by byte address
+  function automatic bit in_region(longint unsigned addr, longint unsigned base);
+    return (addr >= base) && (addr < base + RegionSize);
+  endfunction
+
+  function automatic logic [1:0] read_resp_of(longint unsigned addr);
+    if (!axi_regions_on) return AxiOkay;
+    if (in_region(addr, SlvErrBase)) return AxiSlvErr;
+    if (in_region(addr, DecErrBase)) return AxiDecErr;
+    return AxiOkay;
+  endfunction
+
+  function automatic logic [1:0] write_resp_of(longint unsigned addr);
+    if (!axi_regions_on) return AxiOkay;
+    if (in_region(addr, WrErrBase)) return AxiSlvErr;
+    if (in_region(addr, DecErrBase)) return AxiDecErr;
+    return AxiOkay;
+  endfunction
+
+  function automatic bit read_poisoned(longint unsigned word);
+    if (axi_regions_on && in_region(word << 3, PoisonBase)) return 1'b1;
+    return axi_poison.exists(word) && axi_poison[word];
+  endfunction
+
+  // Byte enables of a naturally aligned access
+  function automatic logic [ByteEnW-1:0] be_of(int unsigned size, int unsigned offset);
+    return ByteEnW'(((1 << size) - 1) << offset);
+  endfunction
+
+  function automatic bit be_legal(logic [ByteEnW-1:0] be);
+    for (int size = 1; size <= 8; size *= 2) begin
+      for (int offset = 0; offset < 8; offset += size) begin
+        if (be == be_of(size, offset)) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Request builders for scripts
+  function automatic core_req_t make_req(core_op_e op, longint unsigned addr,
+                                         logic [ByteEnW-1:0] be, logic [63:0] data);
+    core_req_t req;
+    req = '0;
+    req.op = op;
+    req.addr = PaddrW'(addr);
+    req.be = be;
+    req.data = data;
+    return req;
+  endfunction
+
+  function automatic core_req_t make_fence(logic [3:0] pred, logic [3:0] succ);
+    core_req_t req;
+    req = '0;
+    req.op = OP_FENCE;
+    req.fence_pred = pred;
+    req.fence_succ = succ;
+    return req;
+  endfunction
+
+  function automatic dv_req_t empty_item();
+    dv_req_t item;
+    item.seq = 0;
+    item.core = 0;
+    item.thread = 0;
+    item.req = '0;
+    item.accept_cycle = 0;
+    item.performed = 1'b0;
+    item.perf_rdata = '0;
+    item.expect_status = RSP_OKAY;
+    item.gap = 0;
+    item.wait_idle = 1'b0;
+    return item;
+  endfunction
+
+  function automatic void push_script(int unsigned core, int unsigned thread, core_req_t req,
+                                      int unsigned gap = 0, bit wait_idle = 1'b0);
+    dv_req_t item;
+    item = empty_item();
+    item.core = core;
+    item.thread = thread;
+    item.req = req;
+    item.req.thread = ThreadW'(thread);
+    item.gap = gap;
+    item.wait_idle = wait_idle;
+    script[core * ThreadsPerCore + thread].push_back(item);
+  endfunction
+
+  function automatic void log_event(log_kind_e kind, int unsigned gid, logic [ReqTagW-1:0] tag,
+                                    core_op_e op, longint unsigned line, bus_commit_t commit,
+                                    logic [TxnIdW-1:0] tid, logic beat, logic [63:0] data,
+                                    rsp_status_e status);
+    log_rec_t record;
+    if (!log_events) return;
+    record.cycle = cycle;
+    record.kind = kind;
+    record.gid = gid;
+    record.tag = tag;
+    record.op = op;
+    record.line = line;
+    record.commit = commit;
+    record.tid = tid;
+    record.beat = beat;
+    record.data = data;
+    record.status = status;
+    event_log.push_back(record);
+  endfunction
+
+  // Checker messages
+  function automatic void fail(string text);
+    errors++;
+    $error("[%0d] %s", cycle, text);
+  endfunction
+
+  function automatic void note(string text);
+    if (!quiet) $display("[%0d] %s", cycle, text);
+  endfunction
+
+endpackage

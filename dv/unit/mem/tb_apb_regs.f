@@ -1,0 +1,7 @@
+rtl/tsd_pkg.sv
+rtl/mem/tsd_apb_regs.sv
+rtl/checkers/tsd_apb_regs_chk.sv
+rtl/checkers/tsd_apb_regs_bind.sv
+dv/tb/tsd_dv_pkg.sv
+dv/bfm/tsd_apb_master.sv
+dv/unit/mem/tb_apb_regs.sv

@@ -1,0 +1,314 @@
+// Memory port checker
+
+module tsd_mem_port_chk
+  import tsd_pkg::*;
+(
+  input logic                clk_i,
+  input logic                rst_ni,
+
+  // Bus agent
+  input bus_req_t            mem_bus_req_o,
+  input bus_snoop_t          bus_mem_snoop_i,
+  input bus_sresp_t          mem_bus_sresp_o,
+  input bus_commit_t         bus_mem_commit_i,
+  input bus_beat_t           mem_bus_beat_o,
+  input logic                bus_mem_beat_ready_i,
+  input bus_cmpl_t           mem_bus_cmpl_o,
+
+  // AXI4 master
+  input logic [AxiIdW-1:0]   axi_awid_o,
+  input logic [AxiAddrW-1:0] axi_awaddr_o,
+  input logic [7:0]          axi_awlen_o,
+  input logic [2:0]          axi_awsize_o,
+  input logic [1:0]          axi_awburst_o,
+  input logic                axi_awvalid_o,
+  input logic                axi_awready_i,
+  input logic [AxiDataW-1:0] axi_wdata_o,
+  input logic [AxiStrbW-1:0] axi_wstrb_o,
+  input logic                axi_wlast_o,
+  input logic [AxiUserW-1:0] axi_wuser_o,
+  input logic                axi_wvalid_o,
+  input logic                axi_wready_i,
+  input logic [AxiIdW-1:0]   axi_bid_i,
+  input logic [1:0]          axi_bresp_i,
+  input logic                axi_bvalid_i,
+  input logic                axi_bready_o,
+  input logic [AxiIdW-1:0]   axi_arid_o,
+  input logic [AxiAddrW-1:0] axi_araddr_o,
+  input logic [7:0]          axi_arlen_o,
+  input logic [2:0]          axi_arsize_o,
+  input logic [1:0]          axi_arburst_o,
+  input logic                axi_arvalid_o,
+  input logic                axi_arready_i,
+  input logic [AxiIdW-1:0]   axi_rid_i,
+  input logic [AxiDataW-1:0] axi_rdata_i,
+  input logic [1:0]          axi_rresp_i,
+  input logic                axi_rlast_i,
+  input logic [AxiUserW-1:0] axi_ruser_i,
+  input logic                axi_rvalid_i,
+  input logic                axi_rready_o,
+
+  // Internal queues
+  input logic                ar_push,
+  input logic                ar_queue_ready,
+  input logic                send_queue_push,
+  input logic                send_queue_ready,
+  input logic                out_push,
+  input logic                out_ready,
+  input logic                wq_push,
+  input logic                aw_queue_ready,
+  input logic                wq_ready,
+  input logic                w_beat_push,
+  input logic                w_fifo_ready
+);
+
+  localparam int unsigned AxiIds = 1 << AxiIdW;
+
+  logic                 ar_take;
+  logic                 aw_take;
+  logic                 w_take;
+  logic                 r_take;
+  logic                 b_take;
+  logic                 beat_take;
+  logic [AxiIds-1:0]    rd_busy_q;
+  logic [AxiIds-1:0]    wr_busy_q;
+  logic [AxiIds-1:0]    r_beat_q;
+  logic                 w_beat_q;
+  logic                 commit_read;
+  logic                 commit_write;
+
+  // Lines with an ordered transaction in progress at the memory side, by transaction ID
+  logic [TxnIds-1:0]    line_rd_q;
+  logic [TxnIds-1:0]    line_wr_q;
+  logic [LineAddrW-1:0] line_q[TxnIds];
+  logic [AgentW-1:0]    line_dst_q[TxnIds];
+  logic [SrcTagW-1:0]   line_tag_q[TxnIds];
+  logic                 line_clash;
+  logic                 cmpl_match;
+
+  assign ar_take   = axi_arvalid_o && axi_arready_i;
+  assign aw_take   = axi_awvalid_o && axi_awready_i;
+  assign w_take    = axi_wvalid_o && axi_wready_i;
+  assign r_take    = axi_rvalid_i && axi_rready_o;
+  assign b_take    = axi_bvalid_i && axi_bready_o;
+  assign beat_take = mem_bus_beat_o.valid && bus_mem_beat_ready_i;
+
+  // ---------------------------------------------------------------------------------------------
+  // AXI4 handshakes
+
+  // Hold address, data and payload until taken
+  a_ar_hold: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axi_arvalid_o && !axi_arready_i |=> axi_arvalid_o &&
+      $stable({axi_arid_o, axi_araddr_o, axi_arlen_o, axi_arsize_o, axi_arburst_o}));
+
+  a_aw_hold: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axi_awvalid_o && !axi_awready_i |=> axi_awvalid_o &&
+      $stable({axi_awid_o, axi_awaddr_o, axi_awlen_o, axi_awsize_o, axi_awburst_o}));
+
+  a_w_hold: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axi_wvalid_o && !axi_wready_i |=> axi_wvalid_o &&
+      $stable({axi_wdata_o, axi_wstrb_o, axi_wlast_o, axi_wuser_o}));
+
+  a_r_hold: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axi_rvalid_i && !axi_rready_o |=> axi_rvalid_i &&
+      $stable({axi_rid_i, axi_rdata_i, axi_rresp_i, axi_rlast_i, axi_ruser_i}));
+
+  a_b_hold: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axi_bvalid_i && !axi_bready_o |=> axi_bvalid_i && $stable({axi_bid_i, axi_bresp_i}));
+
+  // Issue only full-line INCR bursts of 32-byte beats
+  a_ar_line: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axi_arvalid_o |-> (axi_arlen_o == 8'd1) && (axi_arsize_o == 3'd5) &&
+      (axi_arburst_o == 2'b01) && (axi_araddr_o[OffsetW-1:0] == '0));
+
+  a_aw_line: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axi_awvalid_o |-> (axi_awlen_o == 8'd1) && (axi_awsize_o == 3'd5) &&
+      (axi_awburst_o == 2'b01) && (axi_awaddr_o[OffsetW-1:0] == '0));
+
+  a_w_strb: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axi_wvalid_o |-> (axi_wstrb_o == '1));
+
+  // Keep the AXI master quiet while in reset
+  a_axi_reset: assert property (@(posedge clk_i)
+    !rst_ni |-> !axi_arvalid_o && !axi_awvalid_o && !axi_wvalid_o && !axi_rready_o &&
+      !axi_bready_o);
+
+  // ---------------------------------------------------------------------------------------------
+  // IDs and burst ends
+
+  // Track IDs in flight and the beat expected next
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_busy_q <= '0;
+      wr_busy_q <= '0;
+      r_beat_q  <= '0;
+      w_beat_q  <= 1'b0;
+    end else begin
+      if (ar_take) begin
+        rd_busy_q[axi_arid_o] <= 1'b1;
+      end
+      if (r_take) begin
+        r_beat_q[axi_rid_i] <= !r_beat_q[axi_rid_i];
+        if (axi_rlast_i) begin
+          rd_busy_q[axi_rid_i] <= 1'b0;
+        end
+      end
+      if (aw_take) begin
+        wr_busy_q[axi_awid_o] <= 1'b1;
+      end
+      if (b_take) begin
+        wr_busy_q[axi_bid_i] <= 1'b0;
+      end
+      if (w_take) begin
+        w_beat_q <= !w_beat_q;
+      end
+    end
+  end
+
+  // Reuse an ID only after its burst has ended
+  a_ar_id_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ar_take |-> !rd_busy_q[axi_arid_o]);
+
+  a_aw_id_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aw_take |-> !wr_busy_q[axi_awid_o]);
+
+  a_r_id_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    r_take |-> rd_busy_q[axi_rid_i]);
+
+  a_b_id_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    b_take |-> wr_busy_q[axi_bid_i]);
+
+  // Mark the second beat of every burst as the last
+  a_wlast: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axi_wvalid_o |-> (axi_wlast_o == w_beat_q));
+
+  a_rlast: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    r_take |-> (axi_rlast_i == r_beat_q[axi_rid_i]));
+
+  // ---------------------------------------------------------------------------------------------
+  // Bus agent
+
+  // Make no request in this build
+  a_no_request: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !mem_bus_req_o.valid);
+
+  // Answer every broadcast three cycles later, and never claim a copy or ownership
+  a_sresp_timing: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bus_mem_snoop_i.valid |-> ##3 mem_bus_sresp_o.valid &&
+      (mem_bus_sresp_o.tid == $past(bus_mem_snoop_i.tid, 3)));
+
+  a_sresp_only: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mem_bus_sresp_o.valid |-> $past(bus_mem_snoop_i.valid, 3));
+
+  a_sresp_bits: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mem_bus_sresp_o.valid |-> !mem_bus_sresp_o.shared && !mem_bus_sresp_o.owner);
+
+  // Expect the commit of every broadcast four cycles later
+  a_commit_timing: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bus_mem_snoop_i.valid |-> ##4 bus_mem_commit_i.valid &&
+      (bus_mem_commit_i.tid == $past(bus_mem_snoop_i.tid, 4)));
+
+  // Hold a beat until taken and send beat 1 right after beat 0
+  a_beat_hold: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mem_bus_beat_o.valid && !bus_mem_beat_ready_i |=> mem_bus_beat_o.valid &&
+      $stable(mem_bus_beat_o));
+
+  a_beat_pair: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_take && !mem_bus_beat_o.beat |=> mem_bus_beat_o.valid && mem_bus_beat_o.beat &&
+      (mem_bus_beat_o.tid == $past(mem_bus_beat_o.tid)));
+
+  a_beat_first: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mem_bus_beat_o.valid && mem_bus_beat_o.beat |-> $past(beat_take && !mem_bus_beat_o.beat) ||
+      $past(mem_bus_beat_o.valid && mem_bus_beat_o.beat));
+
+  // ---------------------------------------------------------------------------------------------
+  // One ordered transaction per line
+
+  assign commit_read  = bus_mem_commit_i.valid && !bus_mem_commit_i.killed &&
+                        !bus_mem_commit_i.owner &&
+                        ((bus_mem_commit_i.cmd == CMD_READ_SHARED) ||
+                         (bus_mem_commit_i.cmd == CMD_READ_UNIQUE));
+  assign commit_write = bus_mem_commit_i.valid && !bus_mem_commit_i.killed &&
+                        ((bus_mem_commit_i.cmd == CMD_WRITE_BACK) ||
+                         (bus_mem_commit_i.owner &&
+                          ((bus_mem_commit_i.cmd == CMD_CLEAN_SHARED) ||
+                           (bus_mem_commit_i.cmd == CMD_CLEAN_INVALID) ||
+                           (bus_mem_commit_i.cmd == CMD_BACK_INVALIDATE))));
+
+  // Find a line already in progress
+  always_comb begin
+    line_clash = 1'b0;
+    cmpl_match = 1'b0;
+    for (int t = 0; t < TxnIds; t++) begin
+      if ((line_rd_q[t] || line_wr_q[t]) && (line_q[t] == bus_mem_commit_i.line)) begin
+        line_clash = 1'b1;
+      end
+      if (line_wr_q[t] && (line_dst_q[t] == mem_bus_cmpl_o.dst) &&
+          (line_tag_q[t] == mem_bus_cmpl_o.src_tag)) begin
+        cmpl_match = 1'b1;
+      end
+    end
+  end
+
+  // Hold a read until its last beat is sent and a write until it is acknowledged
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_rd_q <= '0;
+      line_wr_q <= '0;
+    end else begin
+      if (beat_take && mem_bus_beat_o.beat) begin
+        line_rd_q[mem_bus_beat_o.tid] <= 1'b0;
+      end
+      if (mem_bus_cmpl_o.valid) begin
+        for (int t = 0; t < TxnIds; t++) begin
+          if (line_wr_q[t] && (line_dst_q[t] == mem_bus_cmpl_o.dst) &&
+              (line_tag_q[t] == mem_bus_cmpl_o.src_tag)) begin
+            line_wr_q[t] <= 1'b0;
+          end
+        end
+      end
+      if (commit_read) begin
+        line_rd_q[bus_mem_commit_i.tid] <= 1'b1;
+      end
+      if (commit_write) begin
+        line_wr_q[bus_mem_commit_i.tid] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (commit_read || commit_write) begin
+      line_q[bus_mem_commit_i.tid]     <= bus_mem_commit_i.line;
+      line_dst_q[bus_mem_commit_i.tid] <= bus_mem_commit_i.src;
+      line_tag_q[bus_mem_commit_i.tid] <= bus_mem_commit_i.src_tag;
+    end
+  end
+
+  // Reads and writes to one line need no ordering here because the bus never orders a second
+  // data transaction to a line until the first is done at the memory side.
+  a_one_per_line: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    commit_read || commit_write |-> !line_clash);
+
+  a_cmpl_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mem_bus_cmpl_o.valid |-> cmpl_match);
+
+  // ---------------------------------------------------------------------------------------------
+  // Queues
+
+  // Never push into a full queue, because each is sized for every slot
+  a_ar_queue: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ar_push |-> ar_queue_ready);
+
+  a_send_queue: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    send_queue_push |-> send_queue_ready);
+
+  a_send_beats: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_push |-> out_ready);
+
+  a_aw_queue: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wq_push |-> aw_queue_ready && wq_ready);
+
+  a_w_beats: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    w_beat_push |-> w_fifo_ready);
+
+endmodule

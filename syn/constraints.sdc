@@ -1,0 +1,41 @@
+# Tsodilo-L1D block constraints
+
+# Times are in picoseconds, as in the ASAP7 libraries
+set clock_port   clk_i
+set reset_port   rst_ni
+set clock_period 2500
+
+# Budgets for the logic outside the block, as parts of the period
+set input_max  [expr {0.30 * $clock_period}]
+set input_min  [expr {0.02 * $clock_period}]
+set output_max [expr {0.30 * $clock_period}]
+set output_min [expr {-0.02 * $clock_period}]
+
+# Clock
+create_clock -name clk_i -period $clock_period [get_ports $clock_port]
+set_clock_uncertainty -setup 50 [get_clocks clk_i]
+set_clock_uncertainty -hold 20 [get_clocks clk_i]
+set_clock_transition 20 [get_clocks clk_i]
+
+# Separate data inputs from the clock and the reset
+set clock_object [get_ports $clock_port]
+set reset_object [get_ports $reset_port]
+set data_inputs  [lsearch -inline -all -not -exact [all_inputs] $clock_object]
+set data_inputs  [lsearch -inline -all -not -exact $data_inputs $reset_object]
+
+# Input and output delays, minimum and maximum on every port
+set_input_delay -max $input_max -clock clk_i $data_inputs
+set_input_delay -min $input_min -clock clk_i $data_inputs
+set_input_delay -max $input_max -clock clk_i $reset_object
+set_input_delay -min $input_min -clock clk_i $reset_object
+set_output_delay -max $output_max -clock clk_i [all_outputs]
+set_output_delay -min $output_min -clock clk_i [all_outputs]
+
+# Port loads and drives
+set_load 2.0 [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+
+# The reset reaches every flop as one unbuffered net until placement, so its timing means
+# nothing before then. It is cut here and timed again after placement by the hook in
+# reset_timing.tcl, because its release comes from a synchronizer flop of this clock.
+set_false_path -from $reset_object
