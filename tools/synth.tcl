@@ -14,7 +14,10 @@ foreach group {AO INVBUF OA SIMPLE} {
   lappend cells [glob $libdir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*]
 }
 lappend cells [glob $libdir/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib]
-set macros [list $libdir/fakeram7_128x64.lib $libdir/fakeregfile_128x64.lib]
+set macros {}
+foreach shape {fakeram7_128x64 fakeram7_64x256 fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64} {
+  lappend macros $libdir/$shape.lib
+}
 
 # Read cells, macros and layers
 foreach lib [concat $cells $macros] {
@@ -22,19 +25,29 @@ foreach lib [concat $cells $macros] {
 }
 read_lef -tech $platform/lef/asap7_tech_1x_201209.lef
 read_lef -library $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
-read_lef -library [list $platform/lef/fakeram7_128x64.lef $platform/lef/fakeregfile_128x64.lef]
-
-# Read the design; macros stay instances of the library
-set files {}
-foreach line [split [exec grep -v -E {^\s*(#|$)} $filelist] "\n"] {
-  if {[string match "-f *" $line]} {
-    foreach inner [split [exec grep -v -E {^\s*(#|$)} [lindex $line 1]] "\n"] {
-      lappend files $inner
-    }
-  } else {
-    lappend files $line
-  }
+foreach shape {fakeram7_128x64 fakeram7_64x256 fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64} {
+  read_lef -library $platform/lef/$shape.lef
 }
+
+# Read the design; file lists may nest one level with -f
+proc list_files {path} {
+  set result {}
+  set handle [open $path r]
+  foreach line [split [read $handle] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string index $line 0] eq "#"} {
+      continue
+    }
+    if {[string match "-f *" $line]} {
+      set result [concat $result [list_files [string trim [string range $line 3 end]]]]
+    } else {
+      lappend result $line
+    }
+  }
+  close $handle
+  return $result
+}
+set files [list_files $filelist]
 read_rtl -top $top -ignore_assertions {*}$files
 read_sdc syn/constraints.sdc
 set_thread_count 8
