@@ -59,4 +59,4 @@ report_checks -path_count 10 -format end > $outdir/worst_endpoints.txt
 report_checks -path_count 3 > $outdir/worst_paths.txt
 report_cell_usage > $outdir/cells.txt
 write_netlist $outdir/netlist.v
-puts [exec cat $outdir/results.txt]
+report_results
