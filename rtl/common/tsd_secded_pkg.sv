@@ -18,8 +18,9 @@ package tsd_secded_pkg;
     64'hf1000000001fffff
   };
 
-  // A poisoned word inverts every check bit. Its syndrome is all ones, which no single or
-  // double error produces, and it stays uncorrectable after most single-bit upsets on top.
+  // A poisoned word inverts every check bit. Its syndrome is all ones, which has even weight
+  // and is always reported uncorrectable. One more flipped bit turns it into a correctable
+  // syndrome at 16 of the 72 positions, the fewest any even pattern allows.
   localparam logic [CheckW-1:0] PoisonSyndrome = '1;
 
   localparam int unsigned BitIndexW = $clog2(WordW);

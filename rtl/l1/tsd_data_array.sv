@@ -1,0 +1,204 @@
+// L1 data array
+
+module tsd_data_array
+  import tsd_pkg::*;
+  import tsd_l1_pkg::*;
+(
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+
+  // Pipeline port
+  input  da_rd_t                            tp_da_rd_s0_i,
+  input  da_sel_t                           tp_da_sel_s1_i,
+  output da_out_t                           da_tp_out_s2_o,
+  input  da_wr_t                            tp_da_wr_s3_i,
+
+  // Side port per bank
+  input  da_side_req_t [Banks-1:0]          h4_da_side_req_i,
+  output logic         [Banks-1:0]          da_h4_side_gnt_o,
+  output da_side_rsp_t [Banks-1:0]          da_h4_side_rsp_o
+);
+
+  logic [Banks-1:0]                     bank_read_s0;
+  logic [Banks-1:0]                     bank_write_s3;
+  logic [Banks-1:0]                     side_valid;
+  logic [Banks-1:0]                     side_gnt;
+  logic                                 side_enable_q;
+  logic [Banks-1:0][RowW-1:0]           side_row;
+  logic [Banks-1:0][Ways-1:0]           way_write_s3;
+  logic [Banks-1:0][Ways-1:0]           way_side;
+  logic [Banks-1:0][Ways-1:0]           way_req;
+  logic [Banks-1:0][Ways-1:0]           way_we;
+  logic [Banks-1:0][Ways-1:0][IndexW-1:0] way_addr;
+  logic [Banks-1:0][Ways-1:0][RowW-1:0] way_wdata;
+  logic [Banks-1:0][Ways-1:0][RowW-1:0] way_rdata;
+
+  logic                                 read_bank_s1_q;
+  logic [Banks-1:0]                     side_read_s1_q;
+  logic [Banks-1:0][WayW-1:0]           side_way_s1_q;
+  logic [Banks-1:0][RowW-1:0]           side_row_s1;
+
+  logic                                 out_valid_s2_q;
+  logic [RowSelW-1:0]                   out_word_s2_q;
+  logic [RowW-1:0]                      out_row_s2_q;
+  logic [CodeW-1:0]                     out_code_s2;
+
+  // Find the banks the pipeline uses this cycle
+  always_comb begin
+    for (int unsigned b = 0; b < Banks; b++) begin
+      bank_read_s0[b]  = tp_da_rd_s0_i.valid && (tp_da_rd_s0_i.bank == b[0]);
+      bank_write_s3[b] = tp_da_wr_s3_i.valid && (tp_da_wr_s3_i.bank == b[0]);
+      side_valid[b]    = h4_da_side_req_i[b].valid;
+    end
+  end
+
+  // Open the side ports one edge after reset, so no transfer is taken in reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_enable_q <= 1'b0;
+    end else begin
+      side_enable_q <= 1'b1;
+    end
+  end
+
+  // Grant each side port a bank the pipeline leaves free
+  assign side_gnt = {Banks{side_enable_q}}
+                  & ~bank_read_s0
+                  & ~bank_write_s3
+                  & side_valid;
+  assign da_h4_side_gnt_o = side_gnt;
+
+  // Encode side write data, one codeword per word with its poison bit
+  for (genvar b = 0; b < Banks; b++) begin : gen_side_enc
+    for (genvar i = 0; i < WordsPerRow; i++) begin : gen_word
+      tsd_secded_enc u_enc (
+        .data_i  (h4_da_side_req_i[b].data[i*WordW+:WordW]),
+        .poison_i(h4_da_side_req_i[b].poison[i]),
+        .code_o  (side_row[b][i*CodeW+:CodeW])
+      );
+    end
+  end
+
+  // Drive each way array: the S3 write wins, then the S0 read, then the side port
+  always_comb begin
+    for (int unsigned b = 0; b < Banks; b++) begin
+      for (int unsigned w = 0; w < Ways; w++) begin
+        way_write_s3[b][w] = bank_write_s3[b] && (tp_da_wr_s3_i.way == WayW'(w));
+        way_side[b][w]     = side_gnt[b] && (h4_da_side_req_i[b].way == WayW'(w));
+        way_req[b][w]      = bank_read_s0[b] || way_write_s3[b][w] || way_side[b][w];
+        way_we[b][w]       = way_write_s3[b][w] || (way_side[b][w] && h4_da_side_req_i[b].write);
+
+        if (way_write_s3[b][w]) begin
+          way_addr[b][w]  = tp_da_wr_s3_i.set;
+          way_wdata[b][w] = tp_da_wr_s3_i.row;
+        end else if (bank_read_s0[b]) begin
+          way_addr[b][w]  = tp_da_rd_s0_i.set;
+          way_wdata[b][w] = side_row[b];
+        end else begin
+          way_addr[b][w]  = h4_da_side_req_i[b].set;
+          way_wdata[b][w] = side_row[b];
+        end
+      end
+    end
+  end
+
+  // Way arrays
+  for (genvar b = 0; b < Banks; b++) begin : gen_bank
+    for (genvar w = 0; w < Ways; w++) begin : gen_way
+      tsd_ram_sp #(
+        .Depth(Sets),
+        .Width(RowW)
+      ) u_ram (
+        .clk_i  (clk_i),
+        .req_i  (way_req[b][w]),
+        .we_i   (way_we[b][w]),
+        .addr_i (way_addr[b][w]),
+        .wdata_i(way_wdata[b][w]),
+        .rdata_o(way_rdata[b][w])
+      );
+    end
+  end
+
+  // Track the S0 read bank into S1
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_bank_s1_q <= 1'b0;
+    end else if (tp_da_rd_s0_i.valid) begin
+      read_bank_s1_q <= tp_da_rd_s0_i.bank;
+    end
+  end
+
+  // Register the selected way's row into S2
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_s2_q <= 1'b0;
+      out_word_s2_q  <= '0;
+    end else begin
+      out_valid_s2_q <= tp_da_sel_s1_i.valid;
+      if (tp_da_sel_s1_i.valid) begin
+        out_word_s2_q <= tp_da_sel_s1_i.word;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tp_da_sel_s1_i.valid) begin
+      out_row_s2_q <= way_rdata[read_bank_s1_q][tp_da_sel_s1_i.way];
+    end
+  end
+
+  // Decode the selected word in S2
+  assign out_code_s2 = out_row_s2_q[out_word_s2_q*CodeW+:CodeW];
+
+  // The syndrome is left open because errors are logged by kind and address only
+  /* verilator lint_off PINCONNECTEMPTY */
+  tsd_secded_dec u_out_dec (
+    .code_i         (out_code_s2),
+    .data_o         (da_tp_out_s2_o.word),
+    .corrected_o    (da_tp_out_s2_o.corrected),
+    .uncorrectable_o(da_tp_out_s2_o.uncorrectable),
+    .syndrome_o     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign da_tp_out_s2_o.valid = out_valid_s2_q;
+  assign da_tp_out_s2_o.row   = out_row_s2_q;
+
+  // Track side reads into the response cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_read_s1_q <= '0;
+      side_way_s1_q  <= '0;
+    end else begin
+      for (int unsigned b = 0; b < Banks; b++) begin
+        side_read_s1_q[b] <= side_gnt[b] && !h4_da_side_req_i[b].write;
+        if (side_gnt[b]) begin
+          side_way_s1_q[b] <= h4_da_side_req_i[b].way;
+        end
+      end
+    end
+  end
+
+  // Decode the side read row, flagging each uncorrectable word as poison
+  for (genvar b = 0; b < Banks; b++) begin : gen_side_dec
+    logic [WordsPerRow-1:0] corrected;
+
+    assign side_row_s1[b] = way_rdata[b][side_way_s1_q[b]];
+
+    for (genvar i = 0; i < WordsPerRow; i++) begin : gen_word
+      /* verilator lint_off PINCONNECTEMPTY */
+      tsd_secded_dec u_dec (
+        .code_i         (side_row_s1[b][i*CodeW+:CodeW]),
+        .data_o         (da_h4_side_rsp_o[b].data[i*WordW+:WordW]),
+        .corrected_o    (corrected[i]),
+        .uncorrectable_o(da_h4_side_rsp_o[b].poison[i]),
+        .syndrome_o     ()
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+    end
+
+    assign da_h4_side_rsp_o[b].valid     = side_read_s1_q[b];
+    assign da_h4_side_rsp_o[b].corrected = |corrected;
+  end
+
+endmodule
