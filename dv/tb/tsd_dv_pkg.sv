@@ -134,6 +134,8 @@ package tsd_dv_pkg;
   int unsigned mix_error_pct = 0;
   int unsigned mix_gap_max = 3;
   int unsigned hit_mix_misses = 8;
+  bit drive_unready = 1'b0;
+  longint first_accept[MaxThreads];
   int unsigned shared_lines = 4;
   int unsigned set_lines = 6;
   int unsigned private_lines = 16;

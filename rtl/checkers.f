@@ -1,0 +1,18 @@
+rtl/checkers/tsd_fifo_chk.sv
+rtl/checkers/tsd_rr_arb_chk.sv
+rtl/checkers/tsd_data_array_chk.sv
+rtl/checkers/tsd_lib_binds.sv
+rtl/checkers/tsd_bus_fabric_chk.sv
+rtl/checkers/tsd_bus_fabric_bind.sv
+rtl/checkers/tsd_mshr_file_chk.sv
+rtl/checkers/tsd_snoop_pipe_chk.sv
+rtl/checkers/tsd_wb_buffer_chk.sv
+rtl/checkers/tsd_l1_bus_binds.sv
+rtl/checkers/tsd_core_port_chk.sv
+rtl/checkers/tsd_store_buffer_chk.sv
+rtl/checkers/tsd_tag_pipe_chk.sv
+rtl/checkers/tsd_pipe_binds.sv
+rtl/checkers/tsd_mem_port_chk.sv
+rtl/checkers/tsd_mem_port_bind.sv
+rtl/checkers/tsd_apb_regs_chk.sv
+rtl/checkers/tsd_apb_regs_bind.sv

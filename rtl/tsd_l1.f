@@ -1,0 +1,22 @@
+rtl/tsd_pkg.sv
+rtl/l1/tsd_l1_pkg.sv
+rtl/l1/tsd_l1_bus_pkg.sv
+rtl/l1/tsd_pipe_pkg.sv
+rtl/common/tsd_secded_pkg.sv
+rtl/common/tsd_ram_sp.sv
+rtl/common/tsd_ram_1r1w.sv
+rtl/common/tsd_fifo.sv
+rtl/common/tsd_rr_arb.sv
+rtl/common/tsd_secded_enc.sv
+rtl/common/tsd_secded_dec.sv
+rtl/l1/tsd_data_array.sv
+rtl/l1/tsd_core_port.sv
+rtl/l1/tsd_store_buffer.sv
+rtl/l1/tsd_line_state.sv
+rtl/l1/tsd_tag_pipe.sv
+rtl/l1/tsd_mshr_entry.sv
+rtl/l1/tsd_mshr_file.sv
+rtl/l1/tsd_snoop_pipe.sv
+rtl/l1/tsd_wb_buffer.sv
+rtl/l1/tsd_l1_bus_port.sv
+rtl/l1/tsd_l1.sv

@@ -1,0 +1,247 @@
+// Tsodilo-L1D top level
+
+module tsd_top
+  import tsd_pkg::*;
+#(
+  parameter int unsigned NumCores = 8,
+  parameter build_e      Build    = BUILD_BUS_ONLY
+) (
+  input  logic                                     clk_i,
+  input  logic                                     rst_ni,
+
+  // Core request channels
+  input  logic      [NumCores-1:0]                 core_l1_req_valid_i,
+  input  core_req_t [NumCores-1:0]                 core_l1_req_i,
+  output logic      [NumCores-1:0][ThreadsPerCore-1:0] l1_core_req_ready_o,
+
+  // Core response channels
+  output logic      [NumCores-1:0]                 l1_core_rsp_valid_o,
+  output core_rsp_t [NumCores-1:0]                 l1_core_rsp_o,
+
+  // AXI4 master
+  output logic [AxiIdW-1:0]                        axi_awid_o,
+  output logic [AxiAddrW-1:0]                      axi_awaddr_o,
+  output logic [7:0]                               axi_awlen_o,
+  output logic [2:0]                               axi_awsize_o,
+  output logic [1:0]                               axi_awburst_o,
+  output logic                                     axi_awlock_o,
+  output logic [3:0]                               axi_awcache_o,
+  output logic [2:0]                               axi_awprot_o,
+  output logic [3:0]                               axi_awqos_o,
+  output logic                                     axi_awvalid_o,
+  input  logic                                     axi_awready_i,
+  output logic [AxiDataW-1:0]                      axi_wdata_o,
+  output logic [AxiStrbW-1:0]                      axi_wstrb_o,
+  output logic                                     axi_wlast_o,
+  output logic [AxiUserW-1:0]                      axi_wuser_o,
+  output logic                                     axi_wvalid_o,
+  input  logic                                     axi_wready_i,
+  input  logic [AxiIdW-1:0]                        axi_bid_i,
+  input  logic [1:0]                               axi_bresp_i,
+  input  logic                                     axi_bvalid_i,
+  output logic                                     axi_bready_o,
+  output logic [AxiIdW-1:0]                        axi_arid_o,
+  output logic [AxiAddrW-1:0]                      axi_araddr_o,
+  output logic [7:0]                               axi_arlen_o,
+  output logic [2:0]                               axi_arsize_o,
+  output logic [1:0]                               axi_arburst_o,
+  output logic                                     axi_arlock_o,
+  output logic [3:0]                               axi_arcache_o,
+  output logic [2:0]                               axi_arprot_o,
+  output logic [3:0]                               axi_arqos_o,
+  output logic                                     axi_arvalid_o,
+  input  logic                                     axi_arready_i,
+  input  logic [AxiIdW-1:0]                        axi_rid_i,
+  input  logic [AxiDataW-1:0]                      axi_rdata_i,
+  input  logic [1:0]                               axi_rresp_i,
+  input  logic                                     axi_rlast_i,
+  input  logic [AxiUserW-1:0]                      axi_ruser_i,
+  input  logic                                     axi_rvalid_i,
+  output logic                                     axi_rready_o,
+
+  // APB4 register slave
+  input  logic                                     apb_psel_i,
+  input  logic                                     apb_penable_i,
+  input  logic                                     apb_pwrite_i,
+  input  logic [ApbAddrW-1:0]                      apb_paddr_i,
+  input  logic [ApbDataW-1:0]                      apb_pwdata_i,
+  input  logic [ApbDataW/8-1:0]                    apb_pstrb_i,
+  input  logic [2:0]                               apb_pprot_i,
+  output logic [ApbDataW-1:0]                      apb_prdata_o,
+  output logic                                     apb_pready_o,
+  output logic                                     apb_pslverr_o,
+
+  // Interrupt
+  output logic                                     irq_o
+);
+
+  // Reject a build that does not exist yet, so the bus-only design never ships under its name
+  if (Build == BUILD_L2) begin : gen_no_l2
+    $error("tsd_top: the L2 build is not yet available");
+  end
+
+  logic                            rst_sync_n;
+
+  // L1 bus agents
+  bus_req_t    [NumCores-1:0]      l1_bus_req;
+  logic        [NumCores-1:0]      bus_l1_grant;
+  bus_sresp_t  [NumCores-1:0]      l1_bus_sresp;
+  bus_beat_t   [NumCores-1:0]      l1_bus_beat;
+  logic        [NumCores-1:0]      bus_l1_beat_ready;
+  err_event_t  [NumCores-1:0]      l1_regs_err;
+
+  // Memory-side agent
+  bus_req_t                        mem_bus_req;
+  logic                            bus_mem_grant;
+  bus_sresp_t                      mem_bus_sresp;
+  bus_beat_t                       mem_bus_beat;
+  logic                            bus_mem_beat_ready;
+  bus_cmpl_t                       mem_bus_cmpl;
+  err_event_t                      mem_regs_err;
+
+  // Broadcasts and configuration
+  bus_snoop_t                      bus_snoop;
+  bus_commit_t                     bus_commit;
+  bus_beat_t                       bus_beat;
+  bus_cmpl_t                       bus_cmpl;
+  tsd_cfg_t                        regs_l1_cfg;
+
+  // Synchronize the reset release
+  tsd_reset_sync u_reset_sync (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .rst_no(rst_sync_n)
+  );
+
+  // L1 caches
+  for (genvar i = 0; i < NumCores; i++) begin : gen_l1
+    tsd_l1 #(
+      .AgentId(AgentW'(i))
+    ) u_l1 (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_sync_n),
+      .core_l1_req_valid_i (core_l1_req_valid_i[i]),
+      .core_l1_req_i       (core_l1_req_i[i]),
+      .l1_core_req_ready_o (l1_core_req_ready_o[i]),
+      .l1_core_rsp_valid_o (l1_core_rsp_valid_o[i]),
+      .l1_core_rsp_o       (l1_core_rsp_o[i]),
+      .l1_bus_req_o        (l1_bus_req[i]),
+      .bus_l1_grant_i      (bus_l1_grant[i]),
+      .bus_l1_snoop_i      (bus_snoop),
+      .l1_bus_sresp_o      (l1_bus_sresp[i]),
+      .bus_l1_commit_i     (bus_commit),
+      .l1_bus_beat_o       (l1_bus_beat[i]),
+      .bus_l1_beat_ready_i (bus_l1_beat_ready[i]),
+      .bus_l1_beat_i       (bus_beat),
+      .bus_l1_cmpl_i       (bus_cmpl),
+      .cfg_l1_i            (regs_l1_cfg),
+      .l1_regs_err_o       (l1_regs_err[i]),
+      // The testbench reads the perform record through bound monitors
+      /* verilator lint_off PINCONNECTEMPTY */
+      .l1_perf_o           ()
+      /* verilator lint_on PINCONNECTEMPTY */
+    );
+  end
+
+  // Bus fabric
+  tsd_bus_fabric #(
+    .NumCores(NumCores)
+  ) u_bus_fabric (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_sync_n),
+    .l1_bus_req_i        (l1_bus_req),
+    .bus_l1_grant_o      (bus_l1_grant),
+    .l1_bus_sresp_i      (l1_bus_sresp),
+    .l1_bus_beat_i       (l1_bus_beat),
+    .bus_l1_beat_ready_o (bus_l1_beat_ready),
+    .mem_bus_req_i       (mem_bus_req),
+    .bus_mem_grant_o     (bus_mem_grant),
+    .mem_bus_sresp_i     (mem_bus_sresp),
+    .mem_bus_beat_i      (mem_bus_beat),
+    .bus_mem_beat_ready_o(bus_mem_beat_ready),
+    .mem_bus_cmpl_i      (mem_bus_cmpl),
+    .bus_snoop_o         (bus_snoop),
+    .bus_commit_o        (bus_commit),
+    .bus_beat_o          (bus_beat),
+    .bus_cmpl_o          (bus_cmpl)
+  );
+
+  // AXI4 memory port
+  tsd_mem_port u_mem_port (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_sync_n),
+    .mem_bus_req_o       (mem_bus_req),
+    .bus_mem_grant_i     (bus_mem_grant),
+    .bus_mem_snoop_i     (bus_snoop),
+    .mem_bus_sresp_o     (mem_bus_sresp),
+    .bus_mem_commit_i    (bus_commit),
+    .mem_bus_beat_o      (mem_bus_beat),
+    .bus_mem_beat_ready_i(bus_mem_beat_ready),
+    .bus_mem_beat_i      (bus_beat),
+    .mem_bus_cmpl_o      (mem_bus_cmpl),
+    .axi_awid_o          (axi_awid_o),
+    .axi_awaddr_o        (axi_awaddr_o),
+    .axi_awlen_o         (axi_awlen_o),
+    .axi_awsize_o        (axi_awsize_o),
+    .axi_awburst_o       (axi_awburst_o),
+    .axi_awlock_o        (axi_awlock_o),
+    .axi_awcache_o       (axi_awcache_o),
+    .axi_awprot_o        (axi_awprot_o),
+    .axi_awqos_o         (axi_awqos_o),
+    .axi_awvalid_o       (axi_awvalid_o),
+    .axi_awready_i       (axi_awready_i),
+    .axi_wdata_o         (axi_wdata_o),
+    .axi_wstrb_o         (axi_wstrb_o),
+    .axi_wlast_o         (axi_wlast_o),
+    .axi_wuser_o         (axi_wuser_o),
+    .axi_wvalid_o        (axi_wvalid_o),
+    .axi_wready_i        (axi_wready_i),
+    .axi_bid_i           (axi_bid_i),
+    .axi_bresp_i         (axi_bresp_i),
+    .axi_bvalid_i        (axi_bvalid_i),
+    .axi_bready_o        (axi_bready_o),
+    .axi_arid_o          (axi_arid_o),
+    .axi_araddr_o        (axi_araddr_o),
+    .axi_arlen_o         (axi_arlen_o),
+    .axi_arsize_o        (axi_arsize_o),
+    .axi_arburst_o       (axi_arburst_o),
+    .axi_arlock_o        (axi_arlock_o),
+    .axi_arcache_o       (axi_arcache_o),
+    .axi_arprot_o        (axi_arprot_o),
+    .axi_arqos_o         (axi_arqos_o),
+    .axi_arvalid_o       (axi_arvalid_o),
+    .axi_arready_i       (axi_arready_i),
+    .axi_rid_i           (axi_rid_i),
+    .axi_rdata_i         (axi_rdata_i),
+    .axi_rresp_i         (axi_rresp_i),
+    .axi_rlast_i         (axi_rlast_i),
+    .axi_ruser_i         (axi_ruser_i),
+    .axi_rvalid_i        (axi_rvalid_i),
+    .axi_rready_o        (axi_rready_o),
+    .mem_regs_err_o      (mem_regs_err)
+  );
+
+  // Register block
+  tsd_apb_regs #(
+    .NumCores(NumCores),
+    .Build   (Build)
+  ) u_apb_regs (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_sync_n),
+    .apb_psel_i    (apb_psel_i),
+    .apb_penable_i (apb_penable_i),
+    .apb_pwrite_i  (apb_pwrite_i),
+    .apb_paddr_i   (apb_paddr_i),
+    .apb_pwdata_i  (apb_pwdata_i),
+    .apb_pstrb_i   (apb_pstrb_i),
+    .apb_pprot_i   (apb_pprot_i),
+    .apb_prdata_o  (apb_prdata_o),
+    .apb_pready_o  (apb_pready_o),
+    .apb_pslverr_o (apb_pslverr_o),
+    .l1_regs_err_i (l1_regs_err),
+    .mem_regs_err_i(mem_regs_err),
+    .regs_l1_cfg_o (regs_l1_cfg),
+    .regs_irq_o    (irq_o)
+  );
+
+endmodule
