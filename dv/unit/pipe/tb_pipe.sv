@@ -1,0 +1,275 @@
+// Pipeline-side unit testbench: core port, store buffer, tag pipeline and data array
+
+module tb_pipe;
+  import tsd_pkg::*;
+  import tsd_l1_pkg::*;
+  import tsd_l1_bus_pkg::*;
+  import tsd_pipe_pkg::*;
+
+  localparam int unsigned LinePool = 24;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // Knobs
+  int latency = 12;
+  int shared_pct = 30;
+  int snoop_pct = 10;
+  int requests = 3000;
+  int cycle = 0;
+  int passed = 0;
+  int failed = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  logic                       req_valid;
+  core_req_t                  req;
+  logic [ThreadsPerCore-1:0]  ready;
+  logic                       rsp_valid;
+  core_rsp_t                  rsp;
+
+  `include "tb_pipe_wiring.svh"
+
+  // Request pool: lines in three sets so ways are evicted, words owned by one thread each
+  logic [LineAddrW-1:0] pool[LinePool];
+  logic [LineAddrW-1:0] window_line;
+
+  initial begin
+    for (int i = 0; i < LinePool; i++) begin
+      pool[i] = {LineAddrW'(i / 3 + 1) << IndexW} | LineAddrW'(8 + (i % 3) * 40);
+    end
+  end
+
+  always @(posedge clk) window_line <= pool[$urandom % LinePool];
+
+  // Reference of each thread's words in program order
+  logic [63:0] model[logic [WordAddrW-1:0]];
+
+  typedef struct {
+    core_req_t req;
+    logic [63:0] expect_data;
+    int          accepted;
+  } pending_t;
+
+  pending_t pending[ThreadsPerCore][$];
+  logic     [7:0] tag_busy[ThreadsPerCore];
+
+  function automatic logic [63:0] model_word(input logic [WordAddrW-1:0] word);
+    if (!model.exists(word)) begin
+      logic [511:0] line;
+      line = pipe_mem_pkg::read_line(word[WordAddrW-1:3]);
+      model[word] = line[word[2:0]*64+:64];
+    end
+    return model[word];
+  endfunction
+
+  task automatic check(input string what, input logic ok);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("[%0d] %s", cycle, what);
+    end
+  endtask
+
+  // Record each accepted request with its expected result
+  logic accept_seen;
+
+  always @(posedge clk) begin
+    accept_seen = rst_n && req_valid && ready[req.thread];
+    if (rst_n && req_valid && ready[req.thread]) begin
+      pending_t entry;
+      entry.req         = req;
+      entry.accepted    = cycle;
+      entry.expect_data = '0;
+      if (req.op == OP_LOAD) begin
+        entry.expect_data = model_word(req.addr[PaddrW-1:3]);
+      end else if ((req.op == OP_STORE) && pipe_be_ok(req.be)) begin
+        logic [63:0] value;
+        value = model_word(req.addr[PaddrW-1:3]);
+        for (int b = 0; b < 8; b++) begin
+          if (req.be[b]) value[b*8+:8] = req.data[b*8+:8];
+        end
+        model[req.addr[PaddrW-1:3]] = value;
+      end
+      pending[req.thread].push_back(entry);
+    end
+  end
+
+  function automatic logic pipe_be_ok(input logic [7:0] be);
+    return be_aligned(be);
+  endfunction
+
+  // Check every response against the oldest matching request
+  always @(posedge clk) begin
+    if (rst_n && rsp_valid) begin
+      int found;
+      found = -1;
+      for (int i = 0; i < pending[rsp.thread].size(); i++) begin
+        if ((found < 0) && (pending[rsp.thread][i].req.tag == rsp.tag)) found = i;
+      end
+      if (found < 0) begin
+        check($sformatf("response thread %0d tag %0d matches no request", rsp.thread, rsp.tag), 1'b0);
+      end else begin
+        pending_t entry;
+        logic     well_formed;
+        entry = pending[rsp.thread][found];
+        well_formed = ((entry.req.op == OP_LOAD) || (entry.req.op == OP_STORE)) ? pipe_be_ok(entry.req.be)
+                    : (entry.req.op == OP_FENCE);
+        for (int i = 0; i < found; i++) begin
+          if ((pending[rsp.thread][i].req.op != OP_FENCE)
+              && (pending[rsp.thread][i].req.addr[PaddrW-1:OffsetW] == entry.req.addr[PaddrW-1:OffsetW])
+              && (entry.req.op != OP_FENCE)) begin
+            check($sformatf("thread %0d tag %0d responds before an older request to its line",
+                            rsp.thread, rsp.tag), 1'b0);
+          end
+        end
+        if (entry.req.op == OP_FENCE) begin
+          check($sformatf("fence of thread %0d responds with %0d older requests open",
+                          rsp.thread, found), found == 0);
+        end
+        if (!well_formed) begin
+          check($sformatf("malformed request tag %0d gets ERROR", rsp.tag), rsp.status == RSP_ERROR);
+        end else if (entry.req.op == OP_LOAD) begin
+          logic [63:0] mask;
+          for (int b = 0; b < 8; b++) mask[b*8+:8] = {8{entry.req.be[b]}};
+          check($sformatf("load thread %0d addr %h got %h expected %h", rsp.thread, entry.req.addr,
+                          rsp.data & mask, entry.expect_data & mask),
+                ((rsp.data & mask) == (entry.expect_data & mask)) && (rsp.status == RSP_OKAY));
+        end else begin
+          check($sformatf("thread %0d tag %0d status %0d", rsp.thread, rsp.tag, rsp.status),
+                rsp.status == RSP_OKAY);
+        end
+        tag_busy[rsp.thread][rsp.tag] = 1'b0;
+        pending[rsp.thread].delete(found);
+      end
+    end
+  end
+
+  // Pick an aligned group of byte enables
+  function automatic logic [7:0] random_be();
+    int size;
+    size = 1 << ($urandom % 4);
+    return 8'((1 << size) - 1) << (size * ($urandom % (8 / size)));
+  endfunction
+
+  // Build a random request for a thread, on a word only that thread writes
+  function automatic core_req_t random_req(input int thread, input int tag, input int mix);
+    core_req_t r;
+    int        pick;
+    int        line_idx;
+    r        = '0;
+    r.thread = ThreadW'(thread);
+    r.tag    = ReqTagW'(tag);
+    pick     = $urandom % 100;
+    line_idx = (mix == 1) ? ($urandom % 2) : ($urandom % LinePool);
+    r.addr   = {pool[line_idx], OffsetW'(0)} | PaddrW'(8 * (thread + 4 * ($urandom % 2)));
+    r.be     = random_be();
+    r.data   = {$urandom, $urandom};
+    if (pick < 45) begin
+      r.op = OP_LOAD;
+      r.aq = ($urandom % 50) == 0;
+    end else if (pick < 88) begin
+      r.op = OP_STORE;
+      r.rl = ($urandom % 50) == 0;
+    end else if (pick < 92) begin
+      r.op = OP_FENCE;
+    end else if (pick < 96) begin
+      r.op = OP_LOAD;
+      r.be = 8'h06;
+    end else if (pick < 98) begin
+      r.op = OP_AMO;
+    end else begin
+      r.op = core_op_e'(4'd12);
+    end
+    return r;
+  endfunction
+
+  // Offer requests from random threads with free tags
+  task automatic drive(input int count, input int mix);
+    int sent;
+    sent = 0;
+    while (sent < count) begin
+      int thread;
+      int tag;
+      thread = $urandom % ThreadsPerCore;
+      tag    = -1;
+      for (int g = 0; g < 8; g++) begin
+        if (!tag_busy[thread][g] && (tag < 0)) tag = g;
+      end
+      if ((tag >= 0) && (($urandom % 4) != 0)) begin
+        req_valid <= 1'b1;
+        req       <= random_req(thread, tag, mix);
+        @(posedge clk);
+        #1;
+        if (accept_seen) begin
+          tag_busy[thread][tag] = 1'b1;
+          sent++;
+        end
+        req_valid <= 1'b0;
+      end else begin
+        @(posedge clk);
+        #1;
+      end
+    end
+    req_valid <= 1'b0;
+  endtask
+
+  // Wait for every open request to respond
+  task automatic drain(input int limit);
+    int waited;
+    waited = 0;
+    while (waited < limit) begin
+      int open;
+      open = 0;
+      for (int t = 0; t < ThreadsPerCore; t++) open += pending[t].size();
+      if (open == 0) break;
+      @(posedge clk);
+      waited++;
+    end
+    for (int t = 0; t < ThreadsPerCore; t++) begin
+      check($sformatf("thread %0d has %0d requests without a response", t, pending[t].size()),
+            pending[t].size() == 0);
+      foreach (pending[t][i]) begin
+        $display("  open: thread %0d tag %0d op %0d addr %h accepted %0d", t, pending[t][i].req.tag,
+                 pending[t][i].req.op, pending[t][i].req.addr, pending[t][i].accepted);
+      end
+    end
+  endtask
+
+  // Drop the reference after a reset: the cache loses what it held, memory keeps the rest
+  task automatic forget_after_reset();
+    model.delete();
+    for (int t = 0; t < ThreadsPerCore; t++) begin
+      pending[t].delete();
+      tag_busy[t] = '0;
+    end
+  endtask
+
+  `include "tb_pipe_tests.svh"
+
+  initial begin
+    string test;
+    void'($value$plusargs("latency=%d", latency));
+    void'($value$plusargs("shared_pct=%d", shared_pct));
+    void'($value$plusargs("snoop_pct=%d", snoop_pct));
+    void'($value$plusargs("requests=%d", requests));
+    if (!$value$plusargs("test=%s", test)) test = "random";
+    req_valid = 1'b0;
+    req       = '0;
+    for (int t = 0; t < ThreadsPerCore; t++) tag_busy[t] = '0;
+    $display("tb_pipe: test %s, latency %0d, shared %0d%%, snoop %0d%%", test, latency, shared_pct,
+             snoop_pct);
+    run_test(test);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_pipe: %0d checks failed", failed);
+    $finish;
+  end
+
+  initial begin
+    #20000000;
+    $fatal(1, "tb_pipe: global timeout");
+  end
+
+endmodule

@@ -1,0 +1,498 @@
+// L1 core port
+
+module tsd_core_port
+  import tsd_pkg::*;
+  import tsd_l1_pkg::*;
+  import tsd_pipe_pkg::*;
+(
+  input  logic                                               clk_i,
+  input  logic                                               rst_ni,
+
+  // Core request and response
+  input  logic                                               core_l1_req_valid_i,
+  // Every fence orders all earlier and later accesses, so its sets are not read, and AMOs are
+  // refused here, so their function is not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  core_req_t                                          core_l1_req_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic          [ThreadsPerCore-1:0]                 l1_core_req_ready_o,
+  output logic                                               l1_core_rsp_valid_o,
+  output core_rsp_t                                          l1_core_rsp_o,
+
+  // Store buffer
+  output sb_write_t                                          cp_sb_write_o,
+  input  logic          [ThreadsPerCore-1:0]                 sb_cp_can_alloc_i,
+  input  logic          [ThreadsPerCore-1:0]                 sb_cp_empty_i,
+  input  logic          [ThreadsPerCore-1:0]                 sb_cp_sync_pending_i,
+  input  logic          [ThreadsPerCore-1:0]                 sb_cp_sync_only_i,
+  input  logic          [SbW-1:0]                            sb_cp_write_idx_i,
+  output logic          [SbEntries-1:0]                      cp_sb_release_o,
+  output logic          [ThreadsPerCore-1:0]                 cp_sb_flush_o,
+  input  logic          [ThreadsPerCore-1:0][SbEntries-1:0]  sb_cp_thread_mask_i,
+  input  logic          [SbEntries-1:0]                      sb_cp_freed_i,
+  input  logic          [ThreadsPerCore-1:0]                 sb_cp_progress_i,
+
+  // Tag and state pipeline
+  output cp_cand_t      [ThreadsPerCore-1:0]                 cp_tp_cand_o,
+  input  tp_issue_t                                          tp_cp_issue_i,
+  input  tp_cp_result_t                                      tp_cp_result_s2_i,
+  output logic          [QueueSlots-1:0]                     cp_tp_blocked_o,
+  output logic          [QueueSlots-1:0][SbEntries-1:0]      cp_tp_sb_older_o,
+  input  tp_cp_rsp_t                                         tp_cp_rsp_s3_i,
+  output logic                                               cp_tp_rsp_urgent_o,
+
+  // MSHR line-buffer responses and store completions
+  input  logic                                               mf_cp_rsp_valid_i,
+  input  core_rsp_t                                          mf_cp_rsp_i,
+  output logic                                               cp_mf_rsp_ready_o,
+  input  logic                                               mf_tp_rsp_urgent_i,
+  // Only the thread and error flag of a completion matter here, and each wakeup source
+  // leaves one of its free flags at zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  l1_sb_done_t                                        mf_sb_done_i,
+
+  // Replay wakeups
+  input  l1_wake_t                                           mf_l1_wake_i,
+  input  l1_wake_t                                           wb_l1_wake_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                                               mf_tp_alloc_ready_i,
+  input  logic                                               wb_tp_victim_ready_i
+);
+
+  q_entry_t [ThreadsPerCore-1:0][QueueDepth-1:0] q_q;
+  q_entry_t [ThreadsPerCore-1:0][QueueDepth-1:0] q_d;
+
+  logic                        init_q;
+  logic [ThreadsPerCore-1:0]   sticky_err_q;
+  logic [ThreadsPerCore-1:0]   sticky_err_d;
+  logic [ThreadW-1:0]          local_rr_q;
+  logic [ThreadW-1:0]          local_rr_d;
+  logic [RspWaitW-1:0]         local_wait_q;
+  logic [RspWaitW-1:0]         local_wait_d;
+
+  // Request decode
+  logic                        accept;
+  logic [ThreadW-1:0]          req_thread;
+  logic                        req_well_formed;
+  q_kind_e                     req_kind;
+  logic                        req_block;
+  logic [LineAddrW-1:0]        req_line;
+  logic [QueueDepth-1:0]       req_older;
+  logic [QueueDepth-1:0]       req_line_dep;
+  logic                        req_bypass;
+
+  // Per-thread queue status
+  logic [ThreadsPerCore-1:0][QueueDepth-1:0] valid_vec;
+  logic [ThreadsPerCore-1:0][QueueDepth-1:0] hold_vec;
+  logic [ThreadsPerCore-1:0][QueueDepth-1:0] behind_vec;
+  logic [ThreadsPerCore-1:0][QueueDepth-1:0] ready_vec;
+  logic [ThreadsPerCore-1:0][QueueDepth-1:0] issue_ok;
+  logic [ThreadsPerCore-1:0][QueueDepth-1:0] local_ok;
+  logic [ThreadsPerCore-1:0][QueueDepth-1:0] freed;
+  logic [ThreadsPerCore-1:0][QueueDepth-1:0] wake_any;
+  logic [ThreadsPerCore-1:0][QueueDepth-1:0] wake_match;
+  logic [ThreadsPerCore-1:0]                 full;
+  logic [ThreadsPerCore-1:0]                 blocker;
+  logic [ThreadsPerCore-1:0][QueueW-1:0]     alloc_idx;
+
+  // Response port
+  logic                        local_any;
+  logic [ThreadW-1:0]          local_thread;
+  logic [QueueW-1:0]           local_idx;
+  logic                        local_take;
+  logic                        mf_take;
+  logic [QueueDepth-1:0]       mf_match;
+
+  // Decode the request
+  assign req_thread = core_l1_req_i.thread;
+  assign req_line   = line_of(core_l1_req_i.addr);
+  assign accept     = core_l1_req_valid_i && l1_core_req_ready_o[req_thread];
+
+  always_comb begin
+    req_well_formed = 1'b0;
+    req_kind        = Q_ERR;
+    unique case (core_l1_req_i.op)
+      OP_LOAD: begin
+        req_well_formed = be_aligned(core_l1_req_i.be);
+        req_kind        = req_well_formed ? Q_LOAD : Q_ERR;
+      end
+      OP_STORE: begin
+        req_well_formed = be_aligned(core_l1_req_i.be);
+        req_kind        = req_well_formed ? Q_ACK : Q_ERR;
+      end
+      OP_FENCE: begin
+        req_well_formed = 1'b1;
+        req_kind        = Q_FENCE;
+      end
+      default: ;
+    endcase
+    req_block = (req_kind == Q_FENCE)
+             || ((req_kind != Q_ERR) && (core_l1_req_i.aq || core_l1_req_i.rl));
+  end
+
+  // Summarize each thread queue
+  always_comb begin
+    for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
+      full[t]      = 1'b1;
+      blocker[t]   = sb_cp_sync_pending_i[t];
+      alloc_idx[t] = '0;
+      for (int i = QueueDepth - 1; i >= 0; i--) begin
+        if (!q_q[t][i].valid) begin
+          full[t]      = 1'b0;
+          alloc_idx[t] = QueueW'(i);
+        end
+      end
+      for (int unsigned i = 0; i < QueueDepth; i++) begin
+        valid_vec[t][i] = q_q[t][i].valid;
+        ready_vec[t][i] = q_q[t][i].valid && (q_q[t][i].kind == Q_LOAD)
+                       && (q_q[t][i].state == Q_READY);
+        hold_vec[t][i]  = q_q[t][i].valid
+                       && ((q_q[t][i].kind != Q_LOAD) || (q_q[t][i].state == Q_READY)
+                           || (q_q[t][i].state == Q_WAIT));
+        behind_vec[t][i] = q_q[t][i].valid && (q_q[t][i].kind == Q_LOAD)
+                        && (q_q[t][i].state == Q_PIPE) && !q_q[t][i].decided;
+        if (q_q[t][i].valid && q_q[t][i].block) begin
+          blocker[t] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Drive per-thread ready, low through reset
+  always_comb begin
+    for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
+      l1_core_req_ready_o[t] = init_q && !full[t] && sb_cp_can_alloc_i[t] && !blocker[t];
+    end
+  end
+
+  // Find older entries of the thread, and those on the same line
+  always_comb begin
+    req_older    = '0;
+    req_line_dep = '0;
+    for (int unsigned i = 0; i < QueueDepth; i++) begin
+      if (q_q[req_thread][i].valid && !freed[req_thread][i]) begin
+        req_older[i] = 1'b1;
+        if ((q_q[req_thread][i].kind != Q_FENCE)
+            && (line_of(q_q[req_thread][i].addr) == req_line)) begin
+          req_line_dep[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Let a load into an idle thread go straight to S0
+  assign req_bypass = accept && (req_kind == Q_LOAD) && !core_l1_req_i.rl
+                   && !(|ready_vec[req_thread]) && !(|req_line_dep);
+
+  // Write stores into the store buffer at acceptance
+  always_comb begin
+    cp_sb_write_o.valid       = accept && (req_kind == Q_ACK);
+    cp_sb_write_o.thread      = req_thread;
+    cp_sb_write_o.word        = word_of(core_l1_req_i.addr);
+    cp_sb_write_o.be          = core_l1_req_i.be;
+    cp_sb_write_o.data        = core_l1_req_i.data;
+    cp_sb_write_o.no_coalesce = |req_line_dep;
+    cp_sb_write_o.hold        = (|req_line_dep) || core_l1_req_i.aq || core_l1_req_i.rl;
+    cp_sb_write_o.sync        = core_l1_req_i.aq || core_l1_req_i.rl;
+  end
+
+  // Match wakeups against waiting and in-flight entries
+  always_comb begin
+    for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
+      for (int unsigned i = 0; i < QueueDepth; i++) begin
+        logic line_wake;
+        logic wb_wake;
+        line_wake = (mf_l1_wake_i.line_valid && (mf_l1_wake_i.line == line_of(q_q[t][i].addr)))
+                 || (wb_l1_wake_i.line_valid && (wb_l1_wake_i.line == line_of(q_q[t][i].addr)));
+        wb_wake   = wb_l1_wake_i.wb_free
+                 || (wb_l1_wake_i.line_valid && (wb_l1_wake_i.line == line_of(q_q[t][i].addr)));
+        wake_any[t][i] = line_wake || wb_wake || mf_l1_wake_i.mshr_free || sb_cp_progress_i[t];
+        case (q_q[t][i].wait_on)
+          WAIT_MSHR_FREE: wake_match[t][i] = mf_tp_alloc_ready_i;
+          WAIT_VICTIM:    wake_match[t][i] = wb_tp_victim_ready_i;
+          WAIT_LINE:      wake_match[t][i] = line_wake || mf_l1_wake_i.mshr_free;
+          WAIT_WB:        wake_match[t][i] = wb_wake;
+          WAIT_SB:        wake_match[t][i] = sb_cp_progress_i[t];
+          default:        wake_match[t][i] = wake_any[t][i];
+        endcase
+      end
+    end
+  end
+
+  // Decide which entries may issue or respond
+  always_comb begin
+    for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
+      for (int unsigned i = 0; i < QueueDepth; i++) begin
+        logic older_done;
+        logic blocked;
+        older_done = !(|(q_q[t][i].older & valid_vec[t]));
+        blocked    = |(q_q[t][i].line_dep & hold_vec[t]);
+        // An older load on the line that is in flight but undecided re-entered S0 after this one
+        cp_tp_blocked_o[t*QueueDepth+i]  = blocked || |(q_q[t][i].line_dep & behind_vec[t]);
+        cp_tp_sb_older_o[t*QueueDepth+i] = q_q[t][i].sb_older;
+        issue_ok[t][i] = ready_vec[t][i] && !blocked
+                      && (!q_q[t][i].sync || (older_done && sb_cp_empty_i[t]));
+        local_ok[t][i] = 1'b0;
+        if (q_q[t][i].valid && (q_q[t][i].state == Q_LOCAL)) begin
+          unique case (q_q[t][i].kind)
+            Q_ACK: begin
+              if (q_q[t][i].sync) begin
+                local_ok[t][i] = older_done && sb_cp_sync_only_i[t];
+              end else begin
+                local_ok[t][i] = !(|(q_q[t][i].line_dep & valid_vec[t]));
+              end
+            end
+            Q_ERR:   local_ok[t][i] = !(|(q_q[t][i].line_dep & valid_vec[t]));
+            Q_FENCE: local_ok[t][i] = older_done && sb_cp_empty_i[t];
+            default: ;
+          endcase
+        end
+      end
+    end
+  end
+
+  // Offer each thread's oldest issuable load, or the new request when it can bypass
+  always_comb begin
+    for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
+      cp_tp_cand_o[t] = '0;
+      for (int unsigned i = 0; i < QueueDepth; i++) begin
+        if (issue_ok[t][i] && !(|(issue_ok[t] & q_q[t][i].older))) begin
+          cp_tp_cand_o[t].valid = 1'b1;
+          cp_tp_cand_o[t].idx   = QueueW'(i);
+          cp_tp_cand_o[t].op    = q_q[t][i].op;
+          cp_tp_cand_o[t].tag   = q_q[t][i].tag;
+          cp_tp_cand_o[t].addr  = q_q[t][i].addr;
+          cp_tp_cand_o[t].be    = q_q[t][i].be;
+        end
+      end
+      if (req_bypass && (req_thread == ThreadW'(t))) begin
+        cp_tp_cand_o[t].valid = 1'b1;
+        cp_tp_cand_o[t].idx   = alloc_idx[t];
+        cp_tp_cand_o[t].op    = core_l1_req_i.op;
+        cp_tp_cand_o[t].tag   = core_l1_req_i.tag;
+        cp_tp_cand_o[t].addr  = core_l1_req_i.addr;
+        cp_tp_cand_o[t].be    = core_l1_req_i.be;
+      end
+    end
+  end
+
+  // Pick a local response, rotating over threads
+  always_comb begin
+    local_any    = 1'b0;
+    local_thread = '0;
+    local_idx    = '0;
+    for (int unsigned k = 0; k < ThreadsPerCore; k++) begin
+      logic [ThreadW-1:0] t;
+      t = local_rr_q + ThreadW'(k);
+      for (int unsigned i = 0; i < QueueDepth; i++) begin
+        if (!local_any && local_ok[t][i]) begin
+          local_any    = 1'b1;
+          local_thread = t;
+          local_idx    = QueueW'(i);
+        end
+      end
+    end
+  end
+
+  assign local_rr_d = local_take ? local_thread + ThreadW'(1) : local_rr_q;
+
+  // Share the response port: S3 first, then an urgent line-buffer response
+  assign cp_mf_rsp_ready_o = !tp_cp_rsp_s3_i.valid && (mf_tp_rsp_urgent_i || !local_any);
+  assign mf_take           = mf_cp_rsp_valid_i && cp_mf_rsp_ready_o;
+  assign local_take        = local_any && !tp_cp_rsp_s3_i.valid
+                          && !(mf_cp_rsp_valid_i && mf_tp_rsp_urgent_i);
+
+  always_comb begin
+    l1_core_rsp_valid_o = 1'b0;
+    l1_core_rsp_o       = '0;
+    if (tp_cp_rsp_s3_i.valid) begin
+      l1_core_rsp_valid_o = 1'b1;
+      l1_core_rsp_o       = tp_cp_rsp_s3_i.rsp;
+    end else if (mf_take) begin
+      l1_core_rsp_valid_o = 1'b1;
+      l1_core_rsp_o       = mf_cp_rsp_i;
+    end else if (local_take) begin
+      l1_core_rsp_valid_o  = 1'b1;
+      l1_core_rsp_o.thread = local_thread;
+      l1_core_rsp_o.tag    = q_q[local_thread][local_idx].tag;
+      l1_core_rsp_o.data   = '0;
+      l1_core_rsp_o.status = RSP_OKAY;
+      unique case (q_q[local_thread][local_idx].kind)
+        Q_ERR: l1_core_rsp_o.status = RSP_ERROR;
+        Q_ACK, Q_FENCE: begin
+          if ((q_q[local_thread][local_idx].kind == Q_FENCE) || q_q[local_thread][local_idx].sync) begin
+            l1_core_rsp_o.status = sticky_err_q[local_thread] ? RSP_ERROR : RSP_OKAY;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Count cycles a local response loses the port
+  always_comb begin
+    local_wait_d = '0;
+    if (local_any && !local_take) begin
+      local_wait_d = (local_wait_q == RspWaitW'(RspUrgentWait)) ? local_wait_q
+                                                                : local_wait_q + RspWaitW'(1);
+    end
+  end
+
+  assign cp_tp_rsp_urgent_o = (local_wait_q == RspWaitW'(RspUrgentWait));
+
+  // Match a line-buffer response to its target entry
+  always_comb begin
+    for (int unsigned i = 0; i < QueueDepth; i++) begin
+      mf_match[i] = q_q[mf_cp_rsp_i.thread][i].valid && (q_q[mf_cp_rsp_i.thread][i].state == Q_MSHR)
+                 && (q_q[mf_cp_rsp_i.thread][i].tag == mf_cp_rsp_i.tag);
+    end
+  end
+
+  // Mark entries that respond this cycle
+  always_comb begin
+    freed = '0;
+    if (tp_cp_rsp_s3_i.valid) begin
+      freed[tp_cp_rsp_s3_i.rsp.thread][tp_cp_rsp_s3_i.idx] = 1'b1;
+    end
+    if (mf_take) begin
+      freed[mf_cp_rsp_i.thread] = freed[mf_cp_rsp_i.thread] | mf_match;
+    end
+    if (local_take) begin
+      freed[local_thread][local_idx] = 1'b1;
+    end
+  end
+
+  // Release a sync store and clear the sticky error when its response goes out
+  always_comb begin
+    cp_sb_release_o = '0;
+    sticky_err_d    = sticky_err_q;
+    if (local_take && (q_q[local_thread][local_idx].kind == Q_ACK)) begin
+      cp_sb_release_o[q_q[local_thread][local_idx].sb_idx] = 1'b1;
+    end
+    if (local_take && ((q_q[local_thread][local_idx].kind == Q_FENCE)
+                       || ((q_q[local_thread][local_idx].kind == Q_ACK)
+                           && q_q[local_thread][local_idx].sync))) begin
+      sticky_err_d[local_thread] = 1'b0;
+    end
+    if (mf_sb_done_i.valid && mf_sb_done_i.err) begin
+      sticky_err_d[mf_sb_done_i.thread] = 1'b1;
+    end
+  end
+
+  // Hurry drains while a fence or sync store of the thread waits for them
+  always_comb begin
+    for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
+      cp_sb_flush_o[t] = 1'b0;
+      for (int unsigned i = 0; i < QueueDepth; i++) begin
+        if (q_q[t][i].valid && q_q[t][i].block) begin
+          cp_sb_flush_o[t] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Update the queues
+  always_comb begin
+    q_d = q_q;
+
+    for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
+      for (int unsigned i = 0; i < QueueDepth; i++) begin
+        // Forget store-buffer entries that left
+        q_d[t][i].sb_older = q_q[t][i].sb_older & ~sb_cp_freed_i;
+
+        // Catch wakeups while the pass is in flight
+        if (q_q[t][i].state == Q_PIPE) begin
+          q_d[t][i].woken = q_q[t][i].woken || wake_any[t][i];
+        end
+
+        // Leave the wait state on a matching wakeup
+        if ((q_q[t][i].state == Q_WAIT) && wake_match[t][i]) begin
+          q_d[t][i].state = Q_READY;
+        end
+      end
+    end
+
+    // Move an issued entry into the pipeline
+    if (tp_cp_issue_i.valid) begin
+      q_d[tp_cp_issue_i.thread][tp_cp_issue_i.idx].state   = Q_PIPE;
+      q_d[tp_cp_issue_i.thread][tp_cp_issue_i.idx].woken   = 1'b0;
+      q_d[tp_cp_issue_i.thread][tp_cp_issue_i.idx].decided = 1'b0;
+    end
+
+    // Apply the S2 outcome
+    if (tp_cp_result_s2_i.valid) begin
+      logic [ThreadW-1:0] t;
+      logic [QueueW-1:0]  i;
+      t = tp_cp_result_s2_i.thread;
+      i = tp_cp_result_s2_i.idx;
+      q_d[t][i].decided = 1'b1;
+      unique case (tp_cp_result_s2_i.outcome)
+        OUT_TARGET: q_d[t][i].state = Q_MSHR;
+        OUT_REPLAY: begin
+          if ((tp_cp_result_s2_i.wait_on == WAIT_NONE) || q_q[t][i].woken || wake_any[t][i]) begin
+            q_d[t][i].state = Q_READY;
+          end else begin
+            q_d[t][i].state   = Q_WAIT;
+            q_d[t][i].wait_on = tp_cp_result_s2_i.wait_on;
+          end
+        end
+        default: ;
+      endcase
+    end
+
+    // Retire responded entries and drop them from every older mask
+    for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
+      for (int unsigned i = 0; i < QueueDepth; i++) begin
+        q_d[t][i].older    = q_q[t][i].older & ~freed[t];
+        q_d[t][i].line_dep = q_q[t][i].line_dep & ~freed[t];
+        if (freed[t][i]) begin
+          q_d[t][i].valid = 1'b0;
+        end
+      end
+    end
+
+    // Take the new request
+    if (accept) begin
+      q_entry_t entry;
+      entry          = '0;
+      entry.valid    = 1'b1;
+      entry.kind     = req_kind;
+      entry.state    = (req_kind == Q_LOAD) ? Q_READY : Q_LOCAL;
+      entry.wait_on  = WAIT_NONE;
+      entry.sync     = (req_kind != Q_ERR) && (core_l1_req_i.aq || core_l1_req_i.rl)
+                    && !((req_kind == Q_LOAD) && !core_l1_req_i.rl);
+      entry.block    = req_block;
+      entry.op       = core_l1_req_i.op;
+      entry.tag      = core_l1_req_i.tag;
+      entry.addr     = core_l1_req_i.addr;
+      entry.be       = core_l1_req_i.be;
+      entry.older    = req_older;
+      entry.line_dep = req_line_dep;
+      entry.sb_older = sb_cp_thread_mask_i[req_thread] & ~sb_cp_freed_i;
+      entry.sb_idx   = sb_cp_write_idx_i;
+      if (req_bypass && tp_cp_issue_i.valid && (tp_cp_issue_i.thread == req_thread)
+          && (tp_cp_issue_i.idx == alloc_idx[req_thread])) begin
+        entry.state = Q_PIPE;
+      end
+      q_d[req_thread][alloc_idx[req_thread]] = entry;
+    end
+  end
+
+  // Register the queues and port state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      q_q          <= '0;
+      init_q       <= 1'b0;
+      sticky_err_q <= '0;
+      local_rr_q   <= '0;
+      local_wait_q <= '0;
+    end else begin
+      q_q          <= q_d;
+      init_q       <= 1'b1;
+      sticky_err_q <= sticky_err_d;
+      local_rr_q   <= local_rr_d;
+      local_wait_q <= local_wait_d;
+    end
+  end
+
+endmodule

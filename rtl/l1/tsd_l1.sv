@@ -1,0 +1,390 @@
+// L1 data cache
+
+module tsd_l1
+  import tsd_pkg::*;
+  import tsd_l1_pkg::*;
+  import tsd_l1_bus_pkg::*;
+  import tsd_pipe_pkg::*;
+#(
+  parameter logic [AgentW-1:0] AgentId = '0
+) (
+  input  logic                             clk_i,
+  input  logic                             rst_ni,
+
+  // Core request and response
+  input  logic                             core_l1_req_valid_i,
+  input  core_req_t                        core_l1_req_i,
+  output logic [ThreadsPerCore-1:0]        l1_core_req_ready_o,
+  output logic                             l1_core_rsp_valid_o,
+  output core_rsp_t                        l1_core_rsp_o,
+
+  // Bus agent
+  output bus_req_t                         l1_bus_req_o,
+  input  logic                             bus_l1_grant_i,
+  input  bus_snoop_t                       bus_l1_snoop_i,
+  output bus_sresp_t                       l1_bus_sresp_o,
+  input  bus_commit_t                      bus_l1_commit_i,
+  output bus_beat_t                        l1_bus_beat_o,
+  input  logic                             bus_l1_beat_ready_i,
+  input  bus_beat_t                        bus_l1_beat_i,
+  input  bus_cmpl_t                        bus_l1_cmpl_i,
+
+  // Configuration and error log
+  // The LR/SC window length has no reader until LR and SC are served
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  tsd_cfg_t                         cfg_l1_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output err_event_t                       l1_regs_err_o,
+
+  // Perform record for the testbench
+  output perf_event_t [PerfSlots-1:0]      l1_perf_o
+);
+
+  // Core port and store buffer
+  sb_write_t                                  cp_sb_write;
+  logic          [ThreadsPerCore-1:0]         sb_cp_can_alloc;
+  logic          [ThreadsPerCore-1:0]         sb_cp_empty;
+  logic          [ThreadsPerCore-1:0]         sb_cp_sync_pending;
+  logic          [ThreadsPerCore-1:0]         sb_cp_sync_only;
+  logic          [SbW-1:0]                    sb_cp_write_idx;
+  logic          [SbEntries-1:0]              cp_sb_release;
+  logic          [ThreadsPerCore-1:0]         cp_sb_flush;
+  logic          [ThreadsPerCore-1:0][SbEntries-1:0] sb_cp_thread_mask;
+  logic          [SbEntries-1:0]              sb_cp_freed;
+  logic          [ThreadsPerCore-1:0]         sb_cp_progress;
+
+  // Core port and pipeline
+  cp_cand_t      [ThreadsPerCore-1:0]         cp_tp_cand;
+  tp_issue_t                                  tp_cp_issue;
+  tp_cp_result_t                              tp_cp_result_s2;
+  logic          [QueueSlots-1:0]             cp_tp_blocked;
+  logic          [QueueSlots-1:0][SbEntries-1:0] cp_tp_sb_older;
+  tp_cp_rsp_t                                 tp_cp_rsp_s3;
+  logic                                       cp_tp_rsp_urgent;
+
+  // Store buffer and pipeline
+  sb_drain_t                                  sb_tp_drain;
+  logic                                       sb_tp_drain_urgent;
+  logic                                       tp_sb_issue;
+  tp_sb_result_t                              tp_sb_result_s2;
+  logic                                       tp_sb_perform_valid_s3;
+  logic          [SbW-1:0]                    tp_sb_perform_idx_s3;
+  sb_view_t      [SbEntries-1:0]              sb_tp_entry;
+  logic          [SbEntries-1:0][SbEntries-1:0] sb_tp_older;
+
+  // Pipeline and data array
+  da_rd_t                                     tp_da_rd_s0;
+  da_sel_t                                    tp_da_sel_s1;
+  da_out_t                                    da_tp_out_s2;
+  da_wr_t                                     tp_da_wr_s3;
+
+  // Pipeline and bus side
+  logic                                       tp_h4_lookup_valid_s1;
+  logic          [LineAddrW-1:0]              tp_h4_lookup_line_s1;
+  l1_lookup_t                                 mf_tp_lookup_s1;
+  logic                                       wb_tp_lookup_hit_s1;
+  l1_alloc_t                                  tp_mf_alloc_s2;
+  logic                                       mf_tp_alloc_ready;
+  l1_victim_t                                 tp_wb_victim_s2;
+  logic                                       wb_tp_victim_ready;
+  l1_tag_wr_t                                 tp_sp_tag_wr;
+  logic          [IndexW-1:0]                 sp_tp_state_rd_set;
+  line_state_e   [Ways-1:0]                   tp_sp_state_rd_row;
+  l1_state_wr_t                               sp_tp_state_wr;
+  l1_state_wr_t                               mf_tp_state_wr;
+  l1_window_t    [SnoopWindow-1:0]            sp_tp_window;
+  l1_pend_wr_t   [PendWrites-1:0]             tp_h4_pend_wr;
+  logic          [Banks-1:0]                  h4_tp_bank_urgent;
+  logic                                       mf_cp_rsp_valid;
+  core_rsp_t                                  mf_cp_rsp;
+  logic                                       cp_mf_rsp_ready;
+  logic                                       mf_tp_rsp_urgent;
+  l1_sb_done_t                                mf_sb_done;
+  l1_wake_t                                   mf_l1_wake;
+  l1_wake_t                                   wb_l1_wake;
+  perf_event_t   [1:0]                        mf_perf;
+  perf_event_t   [1:0]                        tp_perf;
+  err_event_t                                 mf_regs_err;
+  err_event_t                                 tp_regs_err;
+
+  // Data array side ports
+  da_side_req_t  [Banks-1:0]                  h4_da_side_req;
+  logic          [Banks-1:0]                  da_h4_side_gnt;
+  da_side_rsp_t  [Banks-1:0]                  da_h4_side_rsp;
+
+  // Bus side internal
+  bus_snoop_t                                 sp_h4_snoop_s1;
+  mshr_snoop_t                                mf_sp_match_s1;
+  wb_snoop_t                                  wb_sp_match_s1;
+  supply_start_t                              sp_wb_supply;
+  logic                                       wb_sp_supply_busy;
+  logic                                       wb_sp_supply_done;
+  copy_pend_t    [WbEntries-1:0]              wb_mf_copy_pend;
+  entry_req_t    [Mshrs-1:0]                  mf_h4_req;
+  entry_req_t    [WbVictims-1:0]              wb_h4_req;
+  bus_beat_t                                  wb_h4_beat;
+  logic                                       h4_wb_beat_ready;
+  da_side_req_t  [Banks-1:0]                  mf_h4_side_req;
+  da_side_req_t  [Banks-1:0]                  wb_h4_side_req;
+  logic          [Banks-1:0]                  h4_mf_side_gnt;
+  logic          [Banks-1:0]                  h4_wb_side_gnt;
+
+  err_event_t                                 tp_err_hold_q;
+  err_event_t                                 tp_err_hold_d;
+
+  tsd_core_port u_core_port (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .core_l1_req_valid_i (core_l1_req_valid_i),
+    .core_l1_req_i       (core_l1_req_i),
+    .l1_core_req_ready_o (l1_core_req_ready_o),
+    .l1_core_rsp_valid_o (l1_core_rsp_valid_o),
+    .l1_core_rsp_o       (l1_core_rsp_o),
+    .cp_sb_write_o       (cp_sb_write),
+    .sb_cp_can_alloc_i   (sb_cp_can_alloc),
+    .sb_cp_empty_i       (sb_cp_empty),
+    .sb_cp_sync_pending_i(sb_cp_sync_pending),
+    .sb_cp_sync_only_i   (sb_cp_sync_only),
+    .sb_cp_write_idx_i   (sb_cp_write_idx),
+    .cp_sb_release_o     (cp_sb_release),
+    .cp_sb_flush_o       (cp_sb_flush),
+    .sb_cp_thread_mask_i (sb_cp_thread_mask),
+    .sb_cp_freed_i       (sb_cp_freed),
+    .sb_cp_progress_i    (sb_cp_progress),
+    .cp_tp_cand_o        (cp_tp_cand),
+    .tp_cp_issue_i       (tp_cp_issue),
+    .tp_cp_result_s2_i   (tp_cp_result_s2),
+    .cp_tp_blocked_o     (cp_tp_blocked),
+    .cp_tp_sb_older_o    (cp_tp_sb_older),
+    .tp_cp_rsp_s3_i      (tp_cp_rsp_s3),
+    .cp_tp_rsp_urgent_o  (cp_tp_rsp_urgent),
+    .mf_cp_rsp_valid_i   (mf_cp_rsp_valid),
+    .mf_cp_rsp_i         (mf_cp_rsp),
+    .cp_mf_rsp_ready_o   (cp_mf_rsp_ready),
+    .mf_tp_rsp_urgent_i  (mf_tp_rsp_urgent),
+    .mf_sb_done_i        (mf_sb_done),
+    .mf_l1_wake_i        (mf_l1_wake),
+    .wb_l1_wake_i        (wb_l1_wake),
+    .mf_tp_alloc_ready_i (mf_tp_alloc_ready),
+    .wb_tp_victim_ready_i(wb_tp_victim_ready)
+  );
+
+  tsd_store_buffer u_store_buffer (
+    .clk_i                   (clk_i),
+    .rst_ni                  (rst_ni),
+    .cp_sb_write_i           (cp_sb_write),
+    .sb_cp_can_alloc_o       (sb_cp_can_alloc),
+    .sb_cp_empty_o           (sb_cp_empty),
+    .sb_cp_sync_pending_o    (sb_cp_sync_pending),
+    .sb_cp_sync_only_o       (sb_cp_sync_only),
+    .sb_cp_write_idx_o       (sb_cp_write_idx),
+    .cp_sb_release_i         (cp_sb_release),
+    .cp_sb_flush_i           (cp_sb_flush),
+    .sb_cp_thread_mask_o     (sb_cp_thread_mask),
+    .sb_cp_freed_o           (sb_cp_freed),
+    .sb_cp_progress_o        (sb_cp_progress),
+    .sb_tp_drain_o           (sb_tp_drain),
+    .sb_tp_drain_urgent_o    (sb_tp_drain_urgent),
+    .tp_sb_issue_i           (tp_sb_issue),
+    .tp_sb_result_s2_i       (tp_sb_result_s2),
+    .tp_sb_perform_valid_s3_i(tp_sb_perform_valid_s3),
+    .tp_sb_perform_idx_s3_i  (tp_sb_perform_idx_s3),
+    .sb_tp_entry_o           (sb_tp_entry),
+    .sb_tp_older_o           (sb_tp_older),
+    .mf_sb_done_i            (mf_sb_done),
+    .mf_l1_wake_i            (mf_l1_wake),
+    .wb_l1_wake_i            (wb_l1_wake),
+    .mf_tp_alloc_ready_i     (mf_tp_alloc_ready),
+    .wb_tp_victim_ready_i    (wb_tp_victim_ready)
+  );
+
+  tsd_tag_pipe #(
+    .AgentId(AgentId)
+  ) u_tag_pipe (
+    .clk_i                   (clk_i),
+    .rst_ni                  (rst_ni),
+    .cp_tp_cand_i            (cp_tp_cand),
+    .tp_cp_issue_o           (tp_cp_issue),
+    .tp_cp_result_s2_o       (tp_cp_result_s2),
+    .cp_tp_blocked_i         (cp_tp_blocked),
+    .cp_tp_sb_older_i        (cp_tp_sb_older),
+    .tp_cp_rsp_s3_o          (tp_cp_rsp_s3),
+    .cp_tp_rsp_urgent_i      (cp_tp_rsp_urgent),
+    .sb_tp_drain_i           (sb_tp_drain),
+    .sb_tp_drain_urgent_i    (sb_tp_drain_urgent),
+    .tp_sb_issue_o           (tp_sb_issue),
+    .tp_sb_result_s2_o       (tp_sb_result_s2),
+    .tp_sb_perform_valid_s3_o(tp_sb_perform_valid_s3),
+    .tp_sb_perform_idx_s3_o  (tp_sb_perform_idx_s3),
+    .sb_tp_entry_i           (sb_tp_entry),
+    .sb_tp_older_i           (sb_tp_older),
+    .tp_da_rd_s0_o           (tp_da_rd_s0),
+    .tp_da_sel_s1_o          (tp_da_sel_s1),
+    .da_tp_out_s2_i          (da_tp_out_s2),
+    .tp_da_wr_s3_o           (tp_da_wr_s3),
+    .tp_h4_lookup_valid_s1_o (tp_h4_lookup_valid_s1),
+    .tp_h4_lookup_line_s1_o  (tp_h4_lookup_line_s1),
+    .mf_tp_lookup_s1_i       (mf_tp_lookup_s1),
+    .wb_tp_lookup_hit_s1_i   (wb_tp_lookup_hit_s1),
+    .tp_mf_alloc_s2_o        (tp_mf_alloc_s2),
+    .mf_tp_alloc_ready_i     (mf_tp_alloc_ready),
+    .tp_wb_victim_s2_o       (tp_wb_victim_s2),
+    .wb_tp_victim_ready_i    (wb_tp_victim_ready),
+    .mf_tp_rsp_urgent_i      (mf_tp_rsp_urgent),
+    .h4_tp_bank_urgent_i     (h4_tp_bank_urgent),
+    .tp_h4_pend_wr_o         (tp_h4_pend_wr),
+    .tp_sp_tag_wr_o          (tp_sp_tag_wr),
+    .sp_tp_state_rd_set_i    (sp_tp_state_rd_set),
+    .tp_sp_state_rd_row_o    (tp_sp_state_rd_row),
+    .sp_tp_state_wr_i        (sp_tp_state_wr),
+    .mf_tp_state_wr_i        (mf_tp_state_wr),
+    .sp_tp_window_i          (sp_tp_window),
+    .tp_perf_o               (tp_perf),
+    .tp_regs_err_o           (tp_regs_err)
+  );
+
+  tsd_data_array u_data_array (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .tp_da_rd_s0_i   (tp_da_rd_s0),
+    .tp_da_sel_s1_i  (tp_da_sel_s1),
+    .da_tp_out_s2_o  (da_tp_out_s2),
+    .tp_da_wr_s3_i   (tp_da_wr_s3),
+    .h4_da_side_req_i(h4_da_side_req),
+    .da_h4_side_gnt_o(da_h4_side_gnt),
+    .da_h4_side_rsp_o(da_h4_side_rsp)
+  );
+
+  tsd_mshr_file #(
+    .AgentId(AgentId)
+  ) u_mshr_file (
+    .clk_i                  (clk_i),
+    .rst_ni                 (rst_ni),
+    .tp_h4_lookup_valid_s1_i(tp_h4_lookup_valid_s1),
+    .tp_h4_lookup_line_s1_i (tp_h4_lookup_line_s1),
+    .mf_tp_lookup_s1_o      (mf_tp_lookup_s1),
+    .tp_mf_alloc_s2_i       (tp_mf_alloc_s2),
+    .mf_tp_alloc_ready_o    (mf_tp_alloc_ready),
+    .mf_tp_state_wr_o       (mf_tp_state_wr),
+    .tp_h4_pend_wr_i        (tp_h4_pend_wr),
+    .mf_cp_rsp_valid_o      (mf_cp_rsp_valid),
+    .mf_cp_rsp_o            (mf_cp_rsp),
+    .cp_mf_rsp_ready_i      (cp_mf_rsp_ready),
+    .mf_tp_rsp_urgent_o     (mf_tp_rsp_urgent),
+    .mf_sb_done_o           (mf_sb_done),
+    .mf_l1_wake_o           (mf_l1_wake),
+    .mf_perf_o              (mf_perf),
+    .mf_regs_err_o          (mf_regs_err),
+    .bus_l1_grant_i         (bus_l1_grant_i),
+    .bus_l1_snoop_i         (bus_l1_snoop_i),
+    .bus_l1_commit_i        (bus_l1_commit_i),
+    .bus_l1_beat_i          (bus_l1_beat_i),
+    .sp_h4_snoop_s1_i       (sp_h4_snoop_s1),
+    .mf_sp_match_s1_o       (mf_sp_match_s1),
+    .mf_h4_req_o            (mf_h4_req),
+    .wb_mf_copy_pend_i      (wb_mf_copy_pend),
+    .mf_h4_side_req_o       (mf_h4_side_req),
+    .h4_mf_side_gnt_i       (h4_mf_side_gnt),
+    .da_h4_side_rsp_i       (da_h4_side_rsp)
+  );
+
+  tsd_snoop_pipe #(
+    .AgentId(AgentId)
+  ) u_snoop_pipe (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .bus_l1_snoop_i      (bus_l1_snoop_i),
+    .bus_l1_commit_i     (bus_l1_commit_i),
+    .l1_bus_sresp_o      (l1_bus_sresp_o),
+    .tp_sp_tag_wr_i      (tp_sp_tag_wr),
+    .sp_tp_state_rd_set_o(sp_tp_state_rd_set),
+    .tp_sp_state_rd_row_i(tp_sp_state_rd_row),
+    .sp_tp_state_wr_o    (sp_tp_state_wr),
+    .sp_tp_window_o      (sp_tp_window),
+    .sp_h4_snoop_s1_o    (sp_h4_snoop_s1),
+    .mf_sp_match_s1_i    (mf_sp_match_s1),
+    .wb_sp_match_s1_i    (wb_sp_match_s1),
+    .sp_wb_supply_o      (sp_wb_supply),
+    .wb_sp_supply_busy_i (wb_sp_supply_busy),
+    .wb_sp_supply_done_i (wb_sp_supply_done)
+  );
+
+  tsd_wb_buffer #(
+    .AgentId(AgentId)
+  ) u_wb_buffer (
+    .clk_i                  (clk_i),
+    .rst_ni                 (rst_ni),
+    .tp_h4_lookup_valid_s1_i(tp_h4_lookup_valid_s1),
+    .tp_h4_lookup_line_s1_i (tp_h4_lookup_line_s1),
+    .wb_tp_lookup_hit_s1_o  (wb_tp_lookup_hit_s1),
+    .tp_wb_victim_s2_i      (tp_wb_victim_s2),
+    .wb_tp_victim_ready_o   (wb_tp_victim_ready),
+    .wb_l1_wake_o           (wb_l1_wake),
+    .tp_h4_pend_wr_i        (tp_h4_pend_wr),
+    .bus_l1_grant_i         (bus_l1_grant_i),
+    .bus_l1_snoop_i         (bus_l1_snoop_i),
+    .bus_l1_commit_i        (bus_l1_commit_i),
+    .bus_l1_cmpl_i          (bus_l1_cmpl_i),
+    .sp_h4_snoop_s1_i       (sp_h4_snoop_s1),
+    .wb_sp_match_s1_o       (wb_sp_match_s1),
+    .sp_wb_supply_i         (sp_wb_supply),
+    .wb_sp_supply_busy_o    (wb_sp_supply_busy),
+    .wb_sp_supply_done_o    (wb_sp_supply_done),
+    .wb_mf_copy_pend_o      (wb_mf_copy_pend),
+    .wb_h4_req_o            (wb_h4_req),
+    .wb_h4_beat_o           (wb_h4_beat),
+    .h4_wb_beat_ready_i     (h4_wb_beat_ready),
+    .wb_h4_side_req_o       (wb_h4_side_req),
+    .h4_wb_side_gnt_i       (h4_wb_side_gnt),
+    .da_h4_side_rsp_i       (da_h4_side_rsp)
+  );
+
+  tsd_l1_bus_port u_bus_port (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .mf_h4_req_i        (mf_h4_req),
+    .wb_h4_req_i        (wb_h4_req),
+    .l1_bus_req_o       (l1_bus_req_o),
+    .bus_l1_grant_i     (bus_l1_grant_i),
+    .bus_l1_snoop_i     (bus_l1_snoop_i),
+    .wb_h4_beat_i       (wb_h4_beat),
+    .h4_wb_beat_ready_o (h4_wb_beat_ready),
+    .l1_bus_beat_o      (l1_bus_beat_o),
+    .bus_l1_beat_ready_i(bus_l1_beat_ready_i),
+    .mf_h4_side_req_i   (mf_h4_side_req),
+    .h4_mf_side_gnt_o   (h4_mf_side_gnt),
+    .wb_h4_side_req_i   (wb_h4_side_req),
+    .h4_wb_side_gnt_o   (h4_wb_side_gnt),
+    .h4_da_side_req_o   (h4_da_side_req),
+    .da_h4_side_gnt_i   (da_h4_side_gnt),
+    .h4_tp_bank_urgent_o(h4_tp_bank_urgent)
+  );
+
+  // Order perform events: line-buffer service first, then the pipeline
+  assign l1_perf_o = {tp_perf, mf_perf};
+
+  // Merge error events, holding a pipeline event that meets one from the MSHRs
+  always_comb begin
+    tp_err_hold_d = tp_err_hold_q;
+    if (mf_regs_err.valid) begin
+      l1_regs_err_o = mf_regs_err;
+      if (tp_regs_err.valid) begin
+        tp_err_hold_d = tp_regs_err;
+      end
+    end else if (tp_err_hold_q.valid) begin
+      l1_regs_err_o = tp_err_hold_q;
+      tp_err_hold_d = tp_regs_err;
+    end else begin
+      l1_regs_err_o = tp_regs_err;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tp_err_hold_q <= '0;
+    end else begin
+      tp_err_hold_q <= tp_err_hold_d;
+    end
+  end
+
+endmodule

@@ -1,0 +1,73 @@
+// L1 line states and replacement
+
+module tsd_line_state
+  import tsd_pkg::*;
+  import tsd_l1_pkg::*;
+(
+  input  logic                           clk_i,
+  input  logic                           rst_ni,
+
+  // Pipeline read in S1
+  input  logic        [IndexW-1:0]       tp_ls_rd_set_i,
+  output line_state_e [Ways-1:0]         ls_tp_rd_row_o,
+  output logic        [Ways-2:0]         ls_tp_rd_plru_o,
+
+  // Snoop pipeline read
+  input  logic        [IndexW-1:0]       sp_tp_state_rd_set_i,
+  output line_state_e [Ways-1:0]         tp_sp_state_rd_row_o,
+
+  // Writes, highest priority first
+  input  l1_state_wr_t                   sp_tp_state_wr_i,
+  input  l1_state_wr_t                   mf_tp_state_wr_i,
+  input  l1_state_wr_t                   tp_ls_state_wr_i,
+
+  // Replacement update, marking one way most recently used
+  input  logic                           tp_ls_touch_valid_i,
+  input  logic        [IndexW-1:0]       tp_ls_touch_set_i,
+  input  logic        [WayW-1:0]         tp_ls_touch_way_i
+);
+
+  line_state_e [Sets-1:0][Ways-1:0] state_q;
+  logic        [Sets-1:0][Ways-2:0] plru_q;
+
+  // Read both ports before this cycle's writes
+  assign ls_tp_rd_row_o       = state_q[tp_ls_rd_set_i];
+  assign ls_tp_rd_plru_o      = plru_q[tp_ls_rd_set_i];
+  assign tp_sp_state_rd_row_o = state_q[sp_tp_state_rd_set_i];
+
+  // Write states with the snoop first, then the fill, then the pass
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < Sets; s++) begin
+        for (int unsigned w = 0; w < Ways; w++) begin
+          state_q[s][w] <= LS_I;
+        end
+      end
+    end else begin
+      if (tp_ls_state_wr_i.valid) begin
+        state_q[tp_ls_state_wr_i.set][tp_ls_state_wr_i.way] <= tp_ls_state_wr_i.state;
+      end
+      if (mf_tp_state_wr_i.valid) begin
+        state_q[mf_tp_state_wr_i.set][mf_tp_state_wr_i.way] <= mf_tp_state_wr_i.state;
+      end
+      if (sp_tp_state_wr_i.valid) begin
+        state_q[sp_tp_state_wr_i.set][sp_tp_state_wr_i.way] <= sp_tp_state_wr_i.state;
+      end
+    end
+  end
+
+  // Point the tree away from the touched way
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plru_q <= '0;
+    end else if (tp_ls_touch_valid_i) begin
+      plru_q[tp_ls_touch_set_i][0] <= !tp_ls_touch_way_i[1];
+      if (tp_ls_touch_way_i[1]) begin
+        plru_q[tp_ls_touch_set_i][2] <= !tp_ls_touch_way_i[0];
+      end else begin
+        plru_q[tp_ls_touch_set_i][1] <= !tp_ls_touch_way_i[0];
+      end
+    end
+  end
+
+endmodule
