@@ -1,0 +1,115 @@
+#!/usr/bin/env bash
+# Run each drawn fault against its test
+#
+# Usage, from the repository root: dv/mutants/run.sh [-u] [ID...]
+# Each fault is applied to its own copy of the tree under $MUTANT_DIR and its test is run there
+# with make test-one. A fault is killed only when the test runs to a verdict and fails: the log
+# holds the testbench's summary line or its cycle watchdog. A copy that does not build, or a run
+# that hits the wall-clock limit, is not a kill. With -u the status column of the table is
+# rewritten. The run fails while any row is neither killed, waived nor proved equivalent.
+set -uo pipefail
+
+dir=dv/mutants
+table=${MUTANT_TABLE:-$dir/mutants.tsv}
+work=${MUTANT_DIR:-build/mutants}
+jobs=${MUTANT_JOBS:-$(nproc)}
+limit=${MUTANT_TIMEOUT:-1200}
+update=0
+if [ "${1:-}" = -u ]; then
+  update=1
+  shift
+fi
+mkdir -p "$work"
+[ -f "$table" ] || { echo "mutants: no table, run dv/mutants/draw.sh first"; exit 1; }
+
+# Copy the tree without build output
+copy_tree() {
+  mkdir -p "$2"
+  tar -C "$1" --exclude=./build --exclude=./.git -cf - . | tar -C "$2" -xf -
+}
+
+# Run one test in one tree: prints killed, survived, timeout or no-verdict
+verdict() {
+  local tree=$1 test=$2
+  local out
+  out=$(cd "$tree" && KNOWN_LIST=/dev/null TEST_TIMEOUT=$limit make -s test-one TEST="$test" 2>&1)
+  echo "$out" > "$tree/mutant-run.log"
+  if echo "$out" | grep -q "^PASS "; then
+    echo survived
+  elif echo "$out" | grep -q "exit 124"; then
+    echo timeout
+  elif grep -q -E '^([A-Za-z]+: )?[0-9]+ passed, [0-9]+ failed|watchdog' "$tree/build/test/$test.log" 2>/dev/null; then
+    echo killed
+  else
+    echo no-verdict
+  fi
+}
+
+# Apply one fault and judge it
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local tree=$work/$id
+  rm -rf "$tree"
+  copy_tree . "$tree"
+  local text
+  text=$(sed -n "${line}p" "$tree/$file" | sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//' -e 's/[[:space:]]*\/\/.*$//')
+  if [ "$text" != "$old" ]; then
+    echo -e "$id\tline-gone"
+    return
+  fi
+  OLD="$old" NEW="$new" LINE="$line" perl -i -pe \
+    'if ($. == $ENV{LINE}) { my ($indent) = /^(\s*)/; $_ = $indent . $ENV{NEW} . "\n"; }' "$tree/$file"
+  local result
+  result=$(verdict "$tree" "$test")
+  [ "$result" = no-verdict ] && result=no-build
+  echo -e "$id\t$result"
+  [ "$result" = killed ] && rm -rf "$tree"
+}
+export -f copy_tree verdict run_one
+export work limit
+
+# Pick the rows to run
+mapfile -t rows < <(awk -F'\t' -v ids=" $* " '
+  !/^#/ && $10 !~ /^(waived|equivalent|line-gone|no-build)$/ && (ids == "  " || index(ids, " " $1 " "))' "$table")
+[ ${#rows[@]} -gt 0 ] || { echo "mutants: nothing to run"; exit 0; }
+
+# Check that every test passes without a fault first
+baseline_failed=0
+for test in $(printf '%s\n' "${rows[@]}" | cut -f9 | sort -u); do
+  echo "mutants: baseline $test"
+  rm -rf "$work/baseline"
+  copy_tree . "$work/baseline"
+  result=$(verdict "$work/baseline" "$test")
+  if [ "$result" != survived ]; then
+    echo "mutants: $test fails without a fault ($result), see $work/baseline/mutant-run.log"
+    baseline_failed=1
+  fi
+done
+[ $baseline_failed -eq 0 ] || exit 1
+
+echo "mutants: running ${#rows[@]} faults, $jobs at a time"
+results=$(printf '%s\n' "${rows[@]}" |
+  while IFS=$'\t' read -r id unit file line class operator old new test status note; do
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
+  done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _)
+echo "$results" | sort > "$work/results.tsv"
+while IFS=$'\t' read -r id result; do
+  row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  printf 'mutant %s %-8s %-12s %s:%s %s\n' "$id" "$result" "$(cut -f2 <<< "$row")" \
+    "$(cut -f3 <<< "$row")" "$(cut -f4 <<< "$row")" "$(cut -f6 <<< "$row")"
+done < "$work/results.tsv"
+
+# Rewrite the status column
+if [ $update -eq 1 ]; then
+  awk -F'\t' -v OFS='\t' 'NR == FNR { result[$1] = $2; next }
+    !/^#/ && ($1 in result) { $10 = result[$1] } { print }' "$work/results.tsv" "$table" > "$work/table.tsv"
+  cp "$work/table.tsv" "$table"
+fi
+
+killed=$(grep -c -P '\tkilled$' "$work/results.tsv")
+open=$(grep -c -v -P '\t(killed|no-build|line-gone)$' "$work/results.tsv")
+waived=$(awk -F'\t' '!/^#/ && $10 == "waived"' "$table" | wc -l)
+echo "mutants: $killed killed, $open open, $waived waived"
+[ "$waived" -le 2 ] || { echo "mutants: more than two waived"; exit 1; }
+echo "$killed passed, $open failed"
+[ "$open" -eq 0 ]
