@@ -78,11 +78,16 @@ module tsd_mem_port_chk
   logic                 commit_write;
 
   // Lines with an ordered transaction in progress at the memory side, by transaction ID
+  // Reads are tracked by transaction ID, writes by requester entry, because a write's ID is
+  // freed with its last beat and can be reused before the write is acknowledged.
+  localparam int unsigned WriteKeys = 1 << (AgentW + SrcTagW);
+
   logic [TxnIds-1:0]    line_rd_q;
-  logic [TxnIds-1:0]    line_wr_q;
-  logic [LineAddrW-1:0] line_q[TxnIds];
-  logic [AgentW-1:0]    line_dst_q[TxnIds];
-  logic [SrcTagW-1:0]   line_tag_q[TxnIds];
+  logic [LineAddrW-1:0] rd_line_q[TxnIds];
+  logic [WriteKeys-1:0] line_wr_q;
+  logic [LineAddrW-1:0] wr_line_q[WriteKeys];
+  logic [AgentW+SrcTagW-1:0] commit_key;
+  logic [AgentW+SrcTagW-1:0] cmpl_key;
   logic                 line_clash;
   logic                 cmpl_match;
 
@@ -236,16 +241,20 @@ module tsd_mem_port_chk
                            (bus_mem_commit_i.cmd == CMD_BACK_INVALIDATE))));
 
   // Find a line already in progress
+  assign commit_key = {bus_mem_commit_i.src, bus_mem_commit_i.src_tag};
+  assign cmpl_key   = {mem_bus_cmpl_o.dst, mem_bus_cmpl_o.src_tag};
+  assign cmpl_match = line_wr_q[cmpl_key];
+
   always_comb begin
     line_clash = 1'b0;
-    cmpl_match = 1'b0;
     for (int t = 0; t < TxnIds; t++) begin
-      if ((line_rd_q[t] || line_wr_q[t]) && (line_q[t] == bus_mem_commit_i.line)) begin
+      if (line_rd_q[t] && (rd_line_q[t] == bus_mem_commit_i.line)) begin
         line_clash = 1'b1;
       end
-      if (line_wr_q[t] && (line_dst_q[t] == mem_bus_cmpl_o.dst) &&
-          (line_tag_q[t] == mem_bus_cmpl_o.src_tag)) begin
-        cmpl_match = 1'b1;
+    end
+    for (int k = 0; k < WriteKeys; k++) begin
+      if (line_wr_q[k] && (wr_line_q[k] == bus_mem_commit_i.line)) begin
+        line_clash = 1'b1;
       end
     end
   end
@@ -260,27 +269,23 @@ module tsd_mem_port_chk
         line_rd_q[mem_bus_beat_o.tid] <= 1'b0;
       end
       if (mem_bus_cmpl_o.valid) begin
-        for (int t = 0; t < TxnIds; t++) begin
-          if (line_wr_q[t] && (line_dst_q[t] == mem_bus_cmpl_o.dst) &&
-              (line_tag_q[t] == mem_bus_cmpl_o.src_tag)) begin
-            line_wr_q[t] <= 1'b0;
-          end
-        end
+        line_wr_q[cmpl_key] <= 1'b0;
       end
       if (commit_read) begin
         line_rd_q[bus_mem_commit_i.tid] <= 1'b1;
       end
       if (commit_write) begin
-        line_wr_q[bus_mem_commit_i.tid] <= 1'b1;
+        line_wr_q[commit_key] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (commit_read || commit_write) begin
-      line_q[bus_mem_commit_i.tid]     <= bus_mem_commit_i.line;
-      line_dst_q[bus_mem_commit_i.tid] <= bus_mem_commit_i.src;
-      line_tag_q[bus_mem_commit_i.tid] <= bus_mem_commit_i.src_tag;
+    if (commit_read) begin
+      rd_line_q[bus_mem_commit_i.tid] <= bus_mem_commit_i.line;
+    end
+    if (commit_write) begin
+      wr_line_q[commit_key] <= bus_mem_commit_i.line;
     end
   end
 
