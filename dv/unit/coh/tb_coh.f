@@ -1,0 +1,17 @@
++incdir+dv/unit/coh
+rtl/tsd_pkg.sv
+rtl/l1/tsd_l1_pkg.sv
+rtl/l1/tsd_l1_bus_pkg.sv
+rtl/common/tsd_ram_1r1w.sv
+rtl/common/tsd_rr_arb.sv
+rtl/macros/fakeregfile_128x64.sv
+rtl/l1/tsd_mshr_entry.sv
+rtl/l1/tsd_mshr_file.sv
+rtl/l1/tsd_snoop_pipe.sv
+rtl/l1/tsd_wb_buffer.sv
+rtl/l1/tsd_l1_bus_port.sv
+rtl/checkers/tsd_mshr_file_chk.sv
+rtl/checkers/tsd_snoop_pipe_chk.sv
+rtl/checkers/tsd_wb_buffer_chk.sv
+rtl/checkers/tsd_l1_bus_binds.sv
+dv/unit/coh/tb_coh.sv

@@ -1,0 +1,55 @@
+// L1 bus-side checker bindings
+
+bind tsd_mshr_file tsd_mshr_file_chk #(
+  .AgentId(AgentId)
+) u_chk (
+  .clk_i              (clk_i),
+  .rst_ni             (rst_ni),
+  .tp_mf_alloc_s2_i   (tp_mf_alloc_s2_i),
+  .mf_tp_alloc_ready_o(mf_tp_alloc_ready_o),
+  .mf_cp_rsp_valid_o  (mf_cp_rsp_valid_o),
+  .cp_mf_rsp_ready_i  (cp_mf_rsp_ready_i),
+  .bus_l1_beat_i      (bus_l1_beat_i),
+  .sp_h4_snoop_s1_i   (sp_h4_snoop_s1_i),
+  .mf_sp_match_s1_o   (mf_sp_match_s1_o),
+  .wb_mf_copy_pend_i  (wb_mf_copy_pend_i),
+  .mf_h4_side_req_o   (mf_h4_side_req_o),
+  .entry_i            (entry),
+  .alloc_i            (alloc),
+  .free_i             (free),
+  .count_i            (count_q),
+  .srv_step_i         (srv_step),
+  .srv_merge_i        (srv_merge),
+  .srv_idx_i          (srv_idx_q),
+  .srv_pos_i          (srv_pos_q)
+);
+
+bind tsd_snoop_pipe tsd_snoop_pipe_chk u_chk (
+  .clk_i              (clk_i),
+  .rst_ni             (rst_ni),
+  .bus_l1_snoop_i     (bus_l1_snoop_i),
+  .bus_l1_commit_i    (bus_l1_commit_i),
+  .l1_bus_sresp_o     (l1_bus_sresp_o),
+  .sp_wb_supply_o     (sp_wb_supply_o),
+  .wb_sp_supply_busy_i(wb_sp_supply_busy_i),
+  .final_valid_i      (final_q.valid),
+  .s4_valid_i         (s4_q.valid),
+  .s4_tid_i           (s4_q.tid)
+);
+
+bind tsd_wb_buffer tsd_wb_buffer_chk #(
+  .AgentId(AgentId)
+) u_chk (
+  .clk_i               (clk_i),
+  .rst_ni              (rst_ni),
+  .tp_wb_victim_s2_i   (tp_wb_victim_s2_i),
+  .wb_tp_victim_ready_o(wb_tp_victim_ready_o),
+  .sp_h4_snoop_s1_i    (sp_h4_snoop_s1_i),
+  .wb_sp_match_s1_o    (wb_sp_match_s1_o),
+  .sp_wb_supply_i      (sp_wb_supply_i),
+  .wb_sp_supply_busy_o (wb_sp_supply_busy_o),
+  .wb_h4_beat_o        (wb_h4_beat_o),
+  .h4_wb_beat_ready_i  (h4_wb_beat_ready_i),
+  .ent_q_i             (ent_q),
+  .ent_d_i             (ent_d)
+);

@@ -1,0 +1,133 @@
+// MSHR file checker
+
+module tsd_mshr_file_chk
+  import tsd_pkg::*;
+  import tsd_l1_pkg::*;
+  import tsd_l1_bus_pkg::*;
+#(
+  parameter logic [AgentW-1:0] AgentId = '0
+) (
+  // A checker reads only a few fields of each struct
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic                                        clk_i,
+  input logic                                        rst_ni,
+  input l1_alloc_t                                   tp_mf_alloc_s2_i,
+  input logic                                        mf_tp_alloc_ready_o,
+  input logic                                        mf_cp_rsp_valid_o,
+  input logic                                        cp_mf_rsp_ready_i,
+  input bus_beat_t                                   bus_l1_beat_i,
+  input bus_snoop_t                                  sp_h4_snoop_s1_i,
+  input mshr_snoop_t                                 mf_sp_match_s1_o,
+  input copy_pend_t   [WbEntries-1:0]                wb_mf_copy_pend_i,
+  input da_side_req_t [Banks-1:0]                    mf_h4_side_req_o,
+  input mshr_entry_t  [Mshrs-1:0]                    entry_i,
+  input logic         [Mshrs-1:0]                    alloc_i,
+  input logic         [Mshrs-1:0]                    free_i,
+  input logic         [Mshrs-1:0][$clog2(MshrTargets):0] count_i,
+  input logic                                        srv_step_i,
+  input logic                                        srv_merge_i,
+  input logic         [MshrW-1:0]                    srv_idx_i,
+  input logic         [$clog2(MshrTargets)-1:0]      srv_pos_i
+  /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  logic [Mshrs-1:0]                   committed;
+  logic [Mshrs-1:0][MshrTargets-1:0]  served_q;
+  logic                               dup_line;
+  logic                               kill_missed;
+  logic                               early_beat;
+  logic                               fill_over_copy;
+  logic                               served_twice;
+  logic                               left_unserved;
+
+  for (genvar i = 0; i < Mshrs; i++) begin : gen_committed
+    assign committed[i] = entry_i[i].valid &&
+                          ((entry_i[i].phase == MPH_ORDERED) || (entry_i[i].phase == MPH_SNARF) ||
+                           (entry_i[i].phase == MPH_SERVE) || (entry_i[i].phase == MPH_INSTALL));
+  end
+
+  // Mark each target as it is served
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      served_q <= '0;
+    end else begin
+      for (int i = 0; i < Mshrs; i++) begin
+        if (alloc_i[i]) begin
+          served_q[i] <= '0;
+        end else if (srv_step_i && (srv_idx_i == MshrW'(i))) begin
+          served_q[i][srv_pos_i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    dup_line       = 1'b0;
+    kill_missed    = 1'b0;
+    early_beat     = 1'b0;
+    fill_over_copy = 1'b0;
+    served_twice   = srv_step_i && served_q[srv_idx_i][srv_pos_i];
+    left_unserved  = 1'b0;
+    for (int i = 0; i < Mshrs; i++) begin
+      for (int j = i + 1; j < Mshrs; j++) begin
+        if (entry_i[i].valid && entry_i[j].valid && (entry_i[i].line == entry_i[j].line)) begin
+          dup_line = 1'b1;
+        end
+      end
+      if (committed[i] && sp_h4_snoop_s1_i.valid && (sp_h4_snoop_s1_i.src != AgentId) &&
+          (sp_h4_snoop_s1_i.line == entry_i[i].line) && !mf_sp_match_s1_o.kill) begin
+        kill_missed = 1'b1;
+      end
+      if (bus_l1_beat_i.valid && entry_i[i].valid && (entry_i[i].phase == MPH_BCAST) &&
+          (bus_l1_beat_i.tid == entry_i[i].tid)) begin
+        early_beat = 1'b1;
+      end
+      if (free_i[i] && !entry_i[i].err) begin
+        for (int t = 0; t < MshrTargets; t++) begin
+          if ((($clog2(MshrTargets) + 1)'(t) < count_i[i]) && !served_q[i][t]) begin
+            left_unserved = 1'b1;
+          end
+        end
+      end
+    end
+    for (int b = 0; b < Banks; b++) begin
+      for (int e = 0; e < WbEntries; e++) begin
+        if (mf_h4_side_req_o[b].valid && mf_h4_side_req_o[b].write &&
+            wb_mf_copy_pend_i[e].valid && (wb_mf_copy_pend_i[e].set == mf_h4_side_req_o[b].set) &&
+            (wb_mf_copy_pend_i[e].way == mf_h4_side_req_o[b].way)) begin
+          fill_over_copy = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_alloc_when_ready: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tp_mf_alloc_s2_i.valid |-> mf_tp_alloc_ready_o);
+
+  a_rsp_when_ready: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mf_cp_rsp_valid_o |-> cp_mf_rsp_ready_i);
+
+  a_one_entry_per_line: assert property (@(posedge clk_i) disable iff (!rst_ni) !dup_line);
+
+  // Kill every other request to the line from the commit until the install
+  a_kill_until_install: assert property (@(posedge clk_i) disable iff (!rst_ni) !kill_missed);
+
+  for (genvar i = 0; i < Mshrs; i++) begin : gen_held
+    a_committed_until_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (committed[i] && !free_i[i]) |=> committed[i]);
+  end
+
+  a_no_beat_before_commit: assert property (@(posedge clk_i) disable iff (!rst_ni) !early_beat);
+
+  a_fill_after_copy_out: assert property (@(posedge clk_i) disable iff (!rst_ni) !fill_over_copy);
+
+  // Serve each target exactly once, and every target before the entry frees
+  a_served_once: assert property (@(posedge clk_i) disable iff (!rst_ni) !served_twice);
+
+  a_all_served: assert property (@(posedge clk_i) disable iff (!rst_ni) !left_unserved);
+
+  // Stores merge only into a line that installs writable
+  a_store_writable: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    srv_merge_i |-> !((entry_i[srv_idx_i].req == MREQ_SHARED) && entry_i[srv_idx_i].shared));
+
+endmodule

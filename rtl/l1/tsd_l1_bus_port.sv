@@ -1,0 +1,187 @@
+// L1 bus agent port
+
+module tsd_l1_bus_port
+  import tsd_pkg::*;
+  import tsd_l1_pkg::*;
+  import tsd_l1_bus_pkg::*;
+(
+  input  logic                                 clk_i,
+  input  logic                                 rst_ni,
+
+  // Requests from MSHRs and victim entries
+  input  entry_req_t   [Mshrs-1:0]             mf_h4_req_i,
+  input  entry_req_t   [WbVictims-1:0]         wb_h4_req_i,
+  output bus_req_t                             l1_bus_req_o,
+  input  logic                                 bus_l1_grant_i,
+  // Only the source tag of the broadcast is read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  bus_snoop_t                           bus_l1_snoop_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Response beats from the writeback buffer
+  input  bus_beat_t                            wb_h4_beat_i,
+  output logic                                 h4_wb_beat_ready_o,
+  output bus_beat_t                            l1_bus_beat_o,
+  input  logic                                 bus_l1_beat_ready_i,
+
+  // Side-port users
+  input  da_side_req_t [Banks-1:0]             mf_h4_side_req_i,
+  output logic         [Banks-1:0]             h4_mf_side_gnt_o,
+  input  da_side_req_t [Banks-1:0]             wb_h4_side_req_i,
+  output logic         [Banks-1:0]             h4_wb_side_gnt_o,
+
+  // Data array side ports
+  output da_side_req_t [Banks-1:0]             h4_da_side_req_o,
+  input  logic         [Banks-1:0]             da_h4_side_gnt_i,
+  output logic         [Banks-1:0]             h4_tp_bank_urgent_o
+);
+
+  localparam int unsigned EntryW = $clog2(BusEntries);
+
+  entry_req_t [BusEntries-1:0] entry_req;
+  logic       [BusEntries-1:0] entry_want;
+  logic       [BusEntries-1:0] entry_pick;
+  logic       [EntryW-1:0]     pick_idx;
+  logic       [EntryW-1:0]     next_idx;
+  logic                        next_valid;
+  logic                        keep;
+  logic                        cur_valid_q;
+  logic       [EntryW-1:0]     cur_idx_q;
+  bus_req_t                    req_q;
+  bus_req_t                    req_d;
+
+  logic       [Banks-1:0]      pick_wb;
+  logic       [Banks-1:0]      prio_wb_q;
+  logic       [Banks-1:0]      hold_q;
+  logic       [Banks-1:0]      hold_wb_q;
+  logic       [Banks-1:0][WaitW-1:0] wait_q;
+  logic       [Banks-1:0]      urgent_q;
+
+  // Source tags follow the entry order: MSHRs first, then victims
+  assign entry_req = {wb_h4_req_i, mf_h4_req_i};
+
+  // Mask the entry granted in this cycle, whose request drops only in the next
+  always_comb begin
+    for (int e = 0; e < BusEntries; e++) begin
+      entry_want[e] = entry_req[e].valid &&
+                      !(bus_l1_grant_i && (bus_l1_snoop_i.src_tag == SrcTagW'(e)));
+    end
+  end
+
+  // Keep the presented entry until its grant, else pick round robin
+  always_comb begin
+    keep = 1'b0;
+    for (int e = 0; e < BusEntries; e++) begin
+      if (cur_idx_q == EntryW'(e)) begin
+        keep = cur_valid_q && entry_want[e];
+      end
+    end
+  end
+
+  tsd_rr_arb #(
+    .N(BusEntries)
+  ) u_req_arb (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .req_i   (entry_want),
+    .prio_i  ('0),
+    .gnt_o   (entry_pick),
+    .accept_i(!keep)
+  );
+
+  always_comb begin
+    pick_idx = '0;
+    for (int e = 0; e < BusEntries; e++) begin
+      if (entry_pick[e]) begin
+        pick_idx = EntryW'(e);
+      end
+    end
+  end
+
+  assign next_idx   = keep ? cur_idx_q : pick_idx;
+  assign next_valid = keep || (entry_want != '0);
+
+  always_comb begin
+    req_d         = '0;
+    req_d.valid   = next_valid;
+    req_d.src_tag = SrcTagW'(next_idx);
+    for (int e = 0; e < BusEntries; e++) begin
+      if (next_idx == EntryW'(e)) begin
+        req_d.cmd  = entry_req[e].cmd;
+        req_d.line = entry_req[e].line;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q <= 1'b0;
+      cur_idx_q   <= '0;
+      req_q       <= '0;
+    end else begin
+      cur_valid_q <= next_valid;
+      if (next_valid) begin
+        cur_idx_q <= next_idx;
+      end
+      req_q <= req_d;
+    end
+  end
+
+  assign l1_bus_req_o = req_q;
+
+  // Pass the beat source through
+  assign l1_bus_beat_o      = wb_h4_beat_i;
+  assign h4_wb_beat_ready_o = bus_l1_beat_ready_i;
+
+  // Share each bank side port between the MSHRs and the writeback buffer. A refused request
+  // is held until its grant, so the user chosen stays chosen.
+  for (genvar b = 0; b < Banks; b++) begin : gen_bank
+    assign pick_wb[b] = hold_q[b] ? hold_wb_q[b] :
+                        (wb_h4_side_req_i[b].valid &&
+                         (!mf_h4_side_req_i[b].valid || prio_wb_q[b]));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hold_q[b]    <= 1'b0;
+        hold_wb_q[b] <= 1'b0;
+      end else begin
+        hold_q[b]    <= h4_da_side_req_o[b].valid && !da_h4_side_gnt_i[b];
+        hold_wb_q[b] <= pick_wb[b];
+      end
+    end
+
+    assign h4_da_side_req_o[b] = pick_wb[b] ? wb_h4_side_req_i[b] : mf_h4_side_req_i[b];
+    assign h4_wb_side_gnt_o[b] = pick_wb[b] && da_h4_side_gnt_i[b];
+    assign h4_mf_side_gnt_o[b] = !pick_wb[b] && mf_h4_side_req_i[b].valid &&
+                                 da_h4_side_gnt_i[b];
+
+    // Alternate when both users wait
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        prio_wb_q[b] <= 1'b0;
+      end else if (da_h4_side_gnt_i[b] && wb_h4_side_req_i[b].valid &&
+                   mf_h4_side_req_i[b].valid) begin
+        prio_wb_q[b] <= !pick_wb[b];
+      end
+    end
+
+    // Count the cycles a side access waits for its bank
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_q[b]   <= '0;
+        urgent_q[b] <= 1'b0;
+      end else begin
+        if (!h4_da_side_req_o[b].valid || da_h4_side_gnt_i[b]) begin
+          wait_q[b] <= '0;
+        end else if (wait_q[b] != WaitW'(WaitLimit)) begin
+          wait_q[b] <= wait_q[b] + 1'b1;
+        end
+        urgent_q[b] <= h4_da_side_req_o[b].valid && !da_h4_side_gnt_i[b] &&
+                       (wait_q[b] >= WaitW'(WaitLimit - 1));
+      end
+    end
+  end
+
+  assign h4_tp_bank_urgent_o = urgent_q;
+
+endmodule

@@ -1,0 +1,199 @@
+// L1 MSHR bus phase control
+
+module tsd_mshr_entry
+  import tsd_pkg::*;
+  import tsd_l1_pkg::*;
+  import tsd_l1_bus_pkg::*;
+#(
+  parameter logic [AgentW-1:0] AgentId = '0,
+  parameter int unsigned       Index   = 0
+) (
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+
+  // Allocation and targets
+  input  logic                  alloc_i,
+  // The MSHR file keeps the target
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  l1_alloc_t             alloc_req_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                  all_loads_i,
+
+  // Bus broadcasts
+  input  logic                  bus_l1_grant_i,
+  input  bus_snoop_t            bus_l1_snoop_i,
+  // Only the source, tag, ID, command and line of a commit are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  bus_commit_t           bus_l1_commit_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  // The beat data is written by the MSHR file
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  bus_beat_t             bus_l1_beat_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  bus_snoop_t            sp_h4_snoop_s1_i,
+
+  // Line buffer, service and install progress
+  input  logic [Banks-1:0]      rd_gnt_i,
+  input  logic [Banks-1:0]      rd_done_i,
+  input  logic [Banks-1:0]      wr_gnt_i,
+  input  logic                  serve_done_i,
+  input  logic                  free_i,
+
+  // Entry state and answers
+  output mshr_entry_t           entry_o,
+  output entry_req_t            req_o,
+  output logic                  kill_s1_o,
+  output logic                  shared_s1_o,
+  output logic                  beat_we_o
+);
+
+  mshr_entry_t entry_q;
+  mshr_entry_t entry_d;
+  bus_cmd_e    want_cmd;
+  logic        own_s1;
+  logic        committed;
+  logic        grant_ok;
+  logic        own_commit;
+  logic        snarf_commit;
+  logic        upgrade_lost;
+
+  always_comb begin
+    unique case (entry_q.req)
+      MREQ_UNIQUE:  want_cmd = CMD_READ_UNIQUE;
+      MREQ_UPGRADE: want_cmd = CMD_UPGRADE;
+      default:      want_cmd = CMD_READ_SHARED;
+    endcase
+  end
+
+  // Present the request while waiting for the bus
+  assign req_o.valid = entry_q.valid && (entry_q.phase == MPH_WAIT) && !entry_q.snarf_pend;
+  assign req_o.cmd   = want_cmd;
+  assign req_o.line  = entry_q.line;
+
+  // Answer the stage 1 broadcast
+  assign own_s1    = sp_h4_snoop_s1_i.src == AgentId;
+  assign committed = (entry_q.phase == MPH_ORDERED) || (entry_q.phase == MPH_SNARF) ||
+                     (entry_q.phase == MPH_SERVE) || (entry_q.phase == MPH_INSTALL);
+
+  always_comb begin
+    kill_s1_o   = 1'b0;
+    shared_s1_o = 1'b0;
+    if (sp_h4_snoop_s1_i.valid && own_s1) begin
+      // Kill an own grant that this entry did not take
+      kill_s1_o = (sp_h4_snoop_s1_i.src_tag == SrcTagW'(SrcTagMshrBase + Index)) &&
+                  !(entry_q.valid && (entry_q.phase == MPH_BCAST) &&
+                    (entry_q.tid == sp_h4_snoop_s1_i.tid));
+    end else if (sp_h4_snoop_s1_i.valid && entry_q.valid &&
+                 (entry_q.line == sp_h4_snoop_s1_i.line)) begin
+      kill_s1_o   = committed;
+      shared_s1_o = (sp_h4_snoop_s1_i.cmd == CMD_READ_SHARED) &&
+                    (entry_q.phase == MPH_WAIT) && (entry_q.req == MREQ_SHARED) &&
+                    !entry_q.snarf_pend && all_loads_i;
+    end
+  end
+
+  // Take a grant only for the request the entry still wants
+  assign grant_ok = bus_l1_grant_i && bus_l1_snoop_i.valid && (bus_l1_snoop_i.src == AgentId) &&
+                    (bus_l1_snoop_i.src_tag == SrcTagW'(SrcTagMshrBase + Index)) &&
+                    req_o.valid && (bus_l1_snoop_i.cmd == want_cmd) &&
+                    (bus_l1_snoop_i.line == entry_q.line);
+
+  assign own_commit = bus_l1_commit_i.valid && entry_q.valid &&
+                      (bus_l1_commit_i.src == AgentId) &&
+                      (bus_l1_commit_i.src_tag == SrcTagW'(SrcTagMshrBase + Index)) &&
+                      (entry_q.phase == MPH_BCAST) && (bus_l1_commit_i.tid == entry_q.tid);
+
+  assign snarf_commit = bus_l1_commit_i.valid && entry_q.valid && entry_q.snarf_pend &&
+                        (bus_l1_commit_i.tid == entry_q.snarf_tid);
+
+  // An Upgrade whose line another agent took away before the grant becomes a ReadUnique
+  assign upgrade_lost = bus_l1_commit_i.valid && !bus_l1_commit_i.killed && entry_q.valid &&
+                        (bus_l1_commit_i.src != AgentId) &&
+                        (bus_l1_commit_i.line == entry_q.line) &&
+                        (entry_q.req == MREQ_UPGRADE) && (entry_q.phase == MPH_WAIT) &&
+                        cmd_invalidates(bus_l1_commit_i.cmd);
+
+  // Take the beats of the own transaction or of the one snarfed
+  assign beat_we_o = bus_l1_beat_i.valid && entry_q.valid && (bus_l1_beat_i.tid == entry_q.tid) &&
+                     (((entry_q.phase == MPH_ORDERED) && (entry_q.req != MREQ_UPGRADE)) ||
+                      (entry_q.phase == MPH_SNARF));
+
+  always_comb begin
+    entry_d = entry_q;
+
+    if (grant_ok) begin
+      entry_d.phase = MPH_BCAST;
+      entry_d.tid   = bus_l1_snoop_i.tid;
+    end
+
+    if (own_commit) begin
+      if (bus_l1_commit_i.killed) begin
+        entry_d.phase = MPH_WAIT;
+      end else begin
+        entry_d.phase  = MPH_ORDERED;
+        entry_d.shared = bus_l1_commit_i.shared;
+        entry_d.owner  = bus_l1_commit_i.owner;
+      end
+    end
+
+    // Record the ReadShared this entry answered shared, and snarf it if it commits
+    if (shared_s1_o) begin
+      entry_d.snarf_pend = 1'b1;
+      entry_d.snarf_tid  = sp_h4_snoop_s1_i.tid;
+    end
+    if (snarf_commit) begin
+      entry_d.snarf_pend = 1'b0;
+      if (!bus_l1_commit_i.killed) begin
+        entry_d.phase  = MPH_SNARF;
+        entry_d.tid    = bus_l1_commit_i.tid;
+        entry_d.shared = 1'b1;
+      end
+    end
+
+    if (upgrade_lost) begin
+      entry_d.req = MREQ_UNIQUE;
+    end
+
+    // Half lines from beats or from the array
+    if (beat_we_o) begin
+      entry_d.half[bus_l1_beat_i.beat] = 1'b1;
+      entry_d.err                      = entry_q.err || bus_l1_beat_i.err;
+    end
+    entry_d.rd_sent = entry_q.rd_sent | rd_gnt_i;
+    entry_d.half    = entry_d.half | rd_done_i;
+    if (((entry_q.phase == MPH_ORDERED) || (entry_q.phase == MPH_SNARF)) &&
+        (entry_d.half == '1)) begin
+      entry_d.phase = MPH_SERVE;
+    end
+
+    if (serve_done_i) begin
+      entry_d.phase = MPH_INSTALL;
+    end
+    entry_d.wr_done = entry_q.wr_done | wr_gnt_i;
+
+    if (free_i) begin
+      entry_d       = '0;
+      entry_d.phase = MPH_IDLE;
+    end
+
+    if (alloc_i) begin
+      entry_d       = '0;
+      entry_d.valid = 1'b1;
+      entry_d.line  = alloc_req_i.line;
+      entry_d.way   = alloc_req_i.way;
+      entry_d.req   = alloc_req_i.req;
+      entry_d.phase = MPH_WAIT;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_q <= '0;
+    end else begin
+      entry_q <= entry_d;
+    end
+  end
+
+  assign entry_o = entry_q;
+
+endmodule

@@ -1,0 +1,552 @@
+// L1 miss status holding registers
+
+module tsd_mshr_file
+  import tsd_pkg::*;
+  import tsd_l1_pkg::*;
+  import tsd_l1_bus_pkg::*;
+#(
+  parameter logic [AgentW-1:0] AgentId = '0
+) (
+  input  logic                                 clk_i,
+  input  logic                                 rst_ni,
+
+  // Pipeline lookup and allocation
+  input  logic                                 tp_h4_lookup_valid_s1_i,
+  input  logic         [LineAddrW-1:0]         tp_h4_lookup_line_s1_i,
+  output l1_lookup_t                           mf_tp_lookup_s1_o,
+  input  l1_alloc_t                            tp_mf_alloc_s2_i,
+  output logic                                 mf_tp_alloc_ready_o,
+  output l1_state_wr_t                         mf_tp_state_wr_o,
+  input  l1_pend_wr_t  [PendWrites-1:0]        tp_h4_pend_wr_i,
+
+  // Target service
+  output logic                                 mf_cp_rsp_valid_o,
+  output core_rsp_t                            mf_cp_rsp_o,
+  input  logic                                 cp_mf_rsp_ready_i,
+  output logic                                 mf_tp_rsp_urgent_o,
+  output l1_sb_done_t                          mf_sb_done_o,
+  output l1_wake_t                             mf_l1_wake_o,
+  output perf_event_t  [1:0]                   mf_perf_o,
+  output err_event_t                           mf_regs_err_o,
+
+  // Bus broadcasts
+  input  logic                                 bus_l1_grant_i,
+  input  bus_snoop_t                           bus_l1_snoop_i,
+  input  bus_commit_t                          bus_l1_commit_i,
+  input  bus_beat_t                            bus_l1_beat_i,
+
+  // Snoop pipeline
+  input  bus_snoop_t                           sp_h4_snoop_s1_i,
+  output mshr_snoop_t                          mf_sp_match_s1_o,
+
+  // Bus requests and victim copy-outs
+  output entry_req_t   [Mshrs-1:0]             mf_h4_req_o,
+  input  copy_pend_t   [WbEntries-1:0]         wb_mf_copy_pend_i,
+
+  // Data array side ports
+  output da_side_req_t [Banks-1:0]             mf_h4_side_req_o,
+  input  logic         [Banks-1:0]             h4_mf_side_gnt_i,
+  // The corrected flag of a side read is logged by the data array
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  da_side_rsp_t [Banks-1:0]             da_h4_side_rsp_i
+  /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned PosW   = $clog2(MshrTargets);
+  localparam int unsigned CountW = PosW + 1;
+
+  typedef struct packed {
+    logic             valid;
+    logic [MshrW-1:0] idx;
+  } rd_pend_t;
+
+  // Entries, targets and line buffers
+  mshr_entry_t  [Mshrs-1:0]                                entry;
+  logic         [Mshrs-1:0]                                kill_s1;
+  logic         [Mshrs-1:0]                                shared_s1;
+  logic         [Mshrs-1:0]                                beat_we;
+  logic         [Mshrs-1:0]                                all_loads;
+  logic         [Mshrs-1:0][Banks-1:0]                     rd_gnt;
+  logic         [Mshrs-1:0][Banks-1:0]                     rd_done;
+  logic         [Mshrs-1:0][Banks-1:0]                     wr_gnt;
+  logic         [Mshrs-1:0]                                serve_done;
+  logic         [Mshrs-1:0]                                free;
+  logic         [Mshrs-1:0]                                alloc;
+
+  mshr_target_t [Mshrs-1:0][MshrTargets-1:0]               target_q;
+  logic         [Mshrs-1:0][CountW-1:0]                    count_q;
+  logic         [Mshrs-1:0]                                stored_q;
+  logic         [Mshrs-1:0][WordsPerLine-1:0][WordW-1:0]   lb_q;
+  logic         [Mshrs-1:0][WordsPerLine-1:0]              lb_poison_q;
+
+  // Allocation
+  logic                                                    alloc_ready_q;
+  logic         [MshrW-1:0]                                alloc_idx_q;
+  logic                                                    alloc_now;
+  logic         [Mshrs-1:0]                                live_next;
+
+  // Service engine
+  logic         [Mshrs-1:0]                                serve_cand;
+  logic         [Mshrs-1:0]                                serve_pick;
+  logic         [MshrW-1:0]                                serve_pick_idx;
+  logic                                                    srv_valid_q;
+  logic         [MshrW-1:0]                                srv_idx_q;
+  logic         [PosW-1:0]                                 srv_pos_q;
+  logic                                                    srv_logged_q;
+  logic                                                    srv_load;
+  logic                                                    srv_err;
+  logic         [LineAddrW-1:0]                            srv_line;
+  // The AMO function is not used by the target kinds served here
+  /* verilator lint_off UNUSEDSIGNAL */
+  mshr_target_t                                            srv_target;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [WordW-1:0]                                srv_word;
+  logic                                                    srv_poison;
+  logic                                                    srv_log;
+  logic                                                    srv_store;
+  logic                                                    srv_step;
+  logic                                                    srv_last;
+  logic                                                    srv_merge;
+  logic         [WordW-1:0]                                merge_word;
+  logic         [WaitW-1:0]                                rsp_wait_q;
+  logic                                                    rsp_urgent_q;
+
+  // Side ports and install
+  logic         [Banks-1:0][Mshrs-1:0]                     wr_cand;
+  logic         [Banks-1:0][Mshrs-1:0]                     rd_cand;
+  logic         [Banks-1:0][Mshrs-1:0]                     side_pick;
+  logic         [Banks-1:0][MshrW-1:0]                     side_idx;
+  rd_pend_t     [Banks-1:0]                                rd_pend_q;
+  rd_pend_t     [Banks-1:0]                                side_hold_q;
+  logic         [Mshrs-1:0]                                copy_block;
+  logic         [Mshrs-1:0]                                inst_cand;
+  logic                                                    inst_valid;
+  logic         [MshrW-1:0]                                inst_idx;
+  line_state_e                                             inst_state;
+
+  assign alloc_now = tp_mf_alloc_s2_i.valid && alloc_ready_q;
+
+  // Entry control
+  for (genvar i = 0; i < Mshrs; i++) begin : gen_entry
+    assign alloc[i] = alloc_now && (alloc_idx_q == MshrW'(i));
+
+    tsd_mshr_entry #(
+      .AgentId(AgentId),
+      .Index  (i)
+    ) u_entry (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .alloc_i         (alloc[i]),
+      .alloc_req_i     (tp_mf_alloc_s2_i),
+      .all_loads_i     (all_loads[i]),
+      .bus_l1_grant_i  (bus_l1_grant_i),
+      .bus_l1_snoop_i  (bus_l1_snoop_i),
+      .bus_l1_commit_i (bus_l1_commit_i),
+      .bus_l1_beat_i   (bus_l1_beat_i),
+      .sp_h4_snoop_s1_i(sp_h4_snoop_s1_i),
+      .rd_gnt_i        (rd_gnt[i]),
+      .rd_done_i       (rd_done[i]),
+      .wr_gnt_i        (wr_gnt[i]),
+      .serve_done_i    (serve_done[i]),
+      .free_i          (free[i]),
+      .entry_o         (entry[i]),
+      .req_o           (mf_h4_req_o[i]),
+      .kill_s1_o       (kill_s1[i]),
+      .shared_s1_o     (shared_s1[i]),
+      .beat_we_o       (beat_we[i])
+    );
+
+    // Snarf only for reads
+    always_comb begin
+      all_loads[i] = 1'b1;
+      for (int t = 0; t < MshrTargets; t++) begin
+        if ((CountW'(t) < count_q[i]) && (target_q[i][t].kind != TGT_LOAD)) begin
+          all_loads[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign mf_sp_match_s1_o.kill   = kill_s1 != '0;
+  assign mf_sp_match_s1_o.shared = shared_s1 != '0;
+
+  // Look up the pass in S1, with the allocation of this cycle
+  always_comb begin
+    mf_tp_lookup_s1_o = '0;
+    for (int i = 0; i < Mshrs; i++) begin
+      if (entry[i].valid && (entry[i].line == tp_h4_lookup_line_s1_i)) begin
+        mf_tp_lookup_s1_o.mshr_hit = tp_h4_lookup_valid_s1_i;
+        mf_tp_lookup_s1_o.mshr_idx = MshrW'(i);
+      end
+    end
+    if (alloc_now && (tp_mf_alloc_s2_i.line == tp_h4_lookup_line_s1_i)) begin
+      mf_tp_lookup_s1_o.mshr_hit = tp_h4_lookup_valid_s1_i;
+      mf_tp_lookup_s1_o.mshr_idx = alloc_idx_q;
+    end
+  end
+
+  // Offer a free entry for the next cycle
+  for (genvar i = 0; i < Mshrs; i++) begin : gen_live
+    assign live_next[i] = (entry[i].valid && !free[i]) || alloc[i];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_ready_q <= 1'b0;
+      alloc_idx_q   <= '0;
+    end else begin
+      alloc_ready_q <= live_next != '1;
+      for (int i = Mshrs - 1; i >= 0; i--) begin
+        if (!live_next[i]) begin
+          alloc_idx_q <= MshrW'(i);
+        end
+      end
+    end
+  end
+
+  assign mf_tp_alloc_ready_o = alloc_ready_q;
+
+  // Keep the targets in arrival order
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q  <= '0;
+      stored_q <= '0;
+    end else begin
+      for (int i = 0; i < Mshrs; i++) begin
+        if (alloc[i]) begin
+          count_q[i]  <= CountW'(1);
+          stored_q[i] <= 1'b0;
+        end else if (srv_merge && (srv_idx_q == MshrW'(i))) begin
+          stored_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < Mshrs; i++) begin
+      if (alloc[i]) begin
+        for (int t = 0; t < MshrTargets; t++) begin
+          target_q[i][t] <= (t == 0) ? tp_mf_alloc_s2_i.target : '0;
+        end
+      end
+    end
+  end
+
+  // Fill the line buffers from beats, array reads and store merges
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < Mshrs; i++) begin
+      if (beat_we[i]) begin
+        for (int w = 0; w < BeatWords; w++) begin
+          lb_q[i][{bus_l1_beat_i.beat, 2'(w)}]        <= bus_l1_beat_i.data[w*WordW+:WordW];
+          lb_poison_q[i][{bus_l1_beat_i.beat, 2'(w)}] <= bus_l1_beat_i.poison[w];
+        end
+      end
+      for (int b = 0; b < Banks; b++) begin
+        if (rd_done[i][b]) begin
+          for (int w = 0; w < BeatWords; w++) begin
+            lb_q[i][{1'(b), 2'(w)}]        <= da_h4_side_rsp_i[b].data[w*WordW+:WordW];
+            lb_poison_q[i][{1'(b), 2'(w)}] <= da_h4_side_rsp_i[b].poison[w];
+          end
+        end
+      end
+      if (srv_merge && (srv_idx_q == MshrW'(i))) begin
+        lb_q[i][srv_target.word] <= merge_word;
+        if (srv_target.be == '1) begin
+          lb_poison_q[i][srv_target.word] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Pick the next entry whose data is in
+  for (genvar i = 0; i < Mshrs; i++) begin : gen_serve_cand
+    assign serve_cand[i] = entry[i].valid && (entry[i].phase == MPH_SERVE) &&
+                           !(srv_valid_q && (srv_idx_q == MshrW'(i)));
+  end
+
+  tsd_rr_arb #(
+    .N(Mshrs)
+  ) u_serve_arb (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .req_i   (serve_cand),
+    .prio_i  ('0),
+    .gnt_o   (serve_pick),
+    .accept_i(srv_load)
+  );
+
+  always_comb begin
+    serve_pick_idx = '0;
+    for (int i = 0; i < Mshrs; i++) begin
+      if (serve_pick[i]) begin
+        serve_pick_idx = MshrW'(i);
+      end
+    end
+  end
+
+  // Serve one target a cycle; an errored fill first logs its error
+  assign srv_err    = entry[srv_idx_q].err;
+  assign srv_line   = entry[srv_idx_q].line;
+  assign srv_target = target_q[srv_idx_q][srv_pos_q];
+  assign srv_word   = lb_q[srv_idx_q][srv_target.word];
+  assign srv_poison = lb_poison_q[srv_idx_q][srv_target.word];
+  assign srv_log    = srv_valid_q && srv_err && !srv_logged_q;
+  assign srv_store  = srv_target.kind == TGT_STORE;
+  assign srv_step   = srv_valid_q && !srv_log && (srv_store || cp_mf_rsp_ready_i);
+  assign srv_last   = CountW'(srv_pos_q) == (count_q[srv_idx_q] - CountW'(1));
+  assign srv_merge  = srv_step && srv_store && !srv_err;
+  assign srv_load   = !srv_valid_q || (srv_step && srv_last);
+
+  always_comb begin
+    for (int k = 0; k < ByteEnW; k++) begin
+      merge_word[k*8+:8] = srv_target.be[k] ? srv_target.data[k*8+:8] : srv_word[k*8+:8];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      srv_valid_q  <= 1'b0;
+      srv_idx_q    <= '0;
+      srv_pos_q    <= '0;
+      srv_logged_q <= 1'b0;
+    end else if (srv_load) begin
+      srv_valid_q  <= serve_cand != '0;
+      srv_idx_q    <= serve_pick_idx;
+      srv_pos_q    <= '0;
+      srv_logged_q <= 1'b0;
+    end else if (srv_log) begin
+      srv_logged_q <= 1'b1;
+    end else if (srv_step) begin
+      srv_pos_q <= srv_pos_q + 1'b1;
+    end
+  end
+
+  for (genvar i = 0; i < Mshrs; i++) begin : gen_serve_done
+    assign serve_done[i] = srv_step && srv_last && (srv_idx_q == MshrW'(i));
+  end
+
+  // Answer loads and the kinds not run here, and report stores. Fields stay zero while idle so
+  // that no unwritten target or line buffer reaches the outputs.
+  always_comb begin
+    mf_cp_rsp_valid_o = srv_valid_q && !srv_log && !srv_store && cp_mf_rsp_ready_i;
+    mf_cp_rsp_o       = '0;
+    if (mf_cp_rsp_valid_o) begin
+      mf_cp_rsp_o.thread = srv_target.thread;
+      mf_cp_rsp_o.tag    = srv_target.tag;
+      mf_cp_rsp_o.data   = srv_word;
+      if (srv_err || (srv_target.kind != TGT_LOAD)) begin
+        mf_cp_rsp_o.status = RSP_ERROR;
+      end else if (srv_poison) begin
+        mf_cp_rsp_o.status = RSP_POISON;
+      end else begin
+        mf_cp_rsp_o.status = RSP_OKAY;
+      end
+    end
+
+    mf_sb_done_o = '0;
+    if (srv_step && srv_store) begin
+      mf_sb_done_o.valid  = 1'b1;
+      mf_sb_done_o.idx    = srv_target.sb_idx;
+      mf_sb_done_o.thread = srv_target.thread;
+      mf_sb_done_o.err    = srv_err;
+    end
+  end
+
+  always_comb begin
+    mf_perf_o = '0;
+    if ((mf_cp_rsp_valid_o && (mf_cp_rsp_o.status != RSP_ERROR)) || srv_merge) begin
+      mf_perf_o[0].valid  = 1'b1;
+      mf_perf_o[0].kind   = srv_merge ? PERF_STORE : PERF_LOAD;
+      mf_perf_o[0].thread = srv_target.thread;
+      mf_perf_o[0].tag    = srv_target.tag;
+      mf_perf_o[0].addr   = {srv_line, srv_target.word};
+      mf_perf_o[0].be     = srv_target.be;
+      mf_perf_o[0].rdata  = srv_word;
+      mf_perf_o[0].wdata  = srv_merge ? srv_target.data : '0;
+    end
+  end
+
+  always_comb begin
+    mf_regs_err_o     = '0;
+    mf_regs_err_o.src = AgentId;
+    if (srv_log) begin
+      mf_regs_err_o.valid = 1'b1;
+      mf_regs_err_o.kind  = ERR_AXI_RD_SLVERR;
+      mf_regs_err_o.addr  = {srv_line, OffsetW'(0)};
+    end else if (srv_step && srv_store && srv_err) begin
+      mf_regs_err_o.valid = 1'b1;
+      mf_regs_err_o.kind  = ERR_STORE_DROP;
+      mf_regs_err_o.addr  = {srv_line, srv_target.word, 3'b000};
+    end
+  end
+
+  // Count the cycles a line-buffer response waits for the port
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_wait_q   <= '0;
+      rsp_urgent_q <= 1'b0;
+    end else begin
+      if (!srv_valid_q || srv_log || srv_store || cp_mf_rsp_ready_i) begin
+        rsp_wait_q   <= '0;
+        rsp_urgent_q <= 1'b0;
+      end else begin
+        if (rsp_wait_q != WaitW'(WaitLimit)) begin
+          rsp_wait_q <= rsp_wait_q + 1'b1;
+        end
+        rsp_urgent_q <= rsp_wait_q >= WaitW'(WaitLimit - 1);
+      end
+    end
+  end
+
+  assign mf_tp_rsp_urgent_o = rsp_urgent_q;
+
+  // Hold a fill write until the victim copy-out of its set and way has read both rows
+  always_comb begin
+    copy_block = '0;
+    for (int i = 0; i < Mshrs; i++) begin
+      for (int e = 0; e < WbEntries; e++) begin
+        if (wb_mf_copy_pend_i[e].valid &&
+            (wb_mf_copy_pend_i[e].set == set_of_line(entry[i].line)) &&
+            (wb_mf_copy_pend_i[e].way == entry[i].way)) begin
+          copy_block[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Side port candidates: install writes, and Upgrade reads behind pending row writes
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      for (int i = 0; i < Mshrs; i++) begin
+        wr_cand[b][i] = entry[i].valid && (entry[i].phase == MPH_INSTALL) && !entry[i].err &&
+                        !entry[i].wr_done[b] && !copy_block[i];
+        rd_cand[b][i] = entry[i].valid && (entry[i].phase == MPH_ORDERED) &&
+                        (entry[i].req == MREQ_UPGRADE) && !entry[i].rd_sent[b];
+        for (int p = 0; p < PendWrites; p++) begin
+          if (tp_h4_pend_wr_i[p].valid && (tp_h4_pend_wr_i[p].bank == 1'(b)) &&
+              (tp_h4_pend_wr_i[p].set == set_of_line(entry[i].line)) &&
+              (tp_h4_pend_wr_i[p].way == entry[i].way)) begin
+            rd_cand[b][i] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < Banks; b++) begin : gen_side
+    tsd_rr_arb #(
+      .N(Mshrs)
+    ) u_side_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (wr_cand[b] | rd_cand[b]),
+      .prio_i  ('0),
+      .gnt_o   (side_pick[b]),
+      .accept_i(h4_mf_side_gnt_i[b] && !side_hold_q[b].valid)
+    );
+
+    // Hold a refused request until its grant
+    always_comb begin
+      side_idx[b] = '0;
+      for (int i = 0; i < Mshrs; i++) begin
+        if (side_pick[b][i]) begin
+          side_idx[b] = MshrW'(i);
+        end
+      end
+      if (side_hold_q[b].valid) begin
+        side_idx[b] = side_hold_q[b].idx;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        side_hold_q[b] <= '0;
+      end else begin
+        side_hold_q[b].valid <= mf_h4_side_req_o[b].valid && !h4_mf_side_gnt_i[b];
+        side_hold_q[b].idx   <= side_idx[b];
+      end
+    end
+
+    always_comb begin
+      mf_h4_side_req_o[b]       = '0;
+      mf_h4_side_req_o[b].valid = (side_pick[b] != '0) || side_hold_q[b].valid;
+      mf_h4_side_req_o[b].write = entry[side_idx[b]].phase == MPH_INSTALL;
+      mf_h4_side_req_o[b].set   = set_of_line(entry[side_idx[b]].line);
+      mf_h4_side_req_o[b].way   = entry[side_idx[b]].way;
+      if (mf_h4_side_req_o[b].write) begin
+        for (int w = 0; w < BeatWords; w++) begin
+          mf_h4_side_req_o[b].data[w*WordW+:WordW] = lb_q[side_idx[b]][{1'(b), 2'(w)}];
+          mf_h4_side_req_o[b].poison[w]            = lb_poison_q[side_idx[b]][{1'(b), 2'(w)}];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rd_pend_q[b] <= '0;
+      end else begin
+        rd_pend_q[b].valid <= h4_mf_side_gnt_i[b] && !mf_h4_side_req_o[b].write;
+        if (h4_mf_side_gnt_i[b]) begin
+          rd_pend_q[b].idx <= side_idx[b];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < Mshrs; i++) begin
+      for (int b = 0; b < Banks; b++) begin
+        wr_gnt[i][b]  = h4_mf_side_gnt_i[b] && mf_h4_side_req_o[b].write &&
+                        (side_idx[b] == MshrW'(i));
+        rd_gnt[i][b]  = h4_mf_side_gnt_i[b] && !mf_h4_side_req_o[b].write &&
+                        (side_idx[b] == MshrW'(i));
+        rd_done[i][b] = rd_pend_q[b].valid && (rd_pend_q[b].idx == MshrW'(i));
+      end
+    end
+  end
+
+  // Install one final state a cycle once both half lines are written
+  always_comb begin
+    inst_valid = 1'b0;
+    inst_idx   = '0;
+    for (int i = Mshrs - 1; i >= 0; i--) begin
+      inst_cand[i] = entry[i].valid && (entry[i].phase == MPH_INSTALL) &&
+                     (entry[i].err || (entry[i].wr_done == '1));
+      if (inst_cand[i]) begin
+        inst_valid = 1'b1;
+        inst_idx   = MshrW'(i);
+      end
+    end
+  end
+
+  always_comb begin
+    if (entry[inst_idx].err) begin
+      inst_state = LS_I;
+    end else if (entry[inst_idx].req == MREQ_SHARED) begin
+      inst_state = entry[inst_idx].shared ? LS_S : (stored_q[inst_idx] ? LS_M : LS_E);
+    end else if (entry[inst_idx].req == MREQ_UNIQUE) begin
+      inst_state = (stored_q[inst_idx] || entry[inst_idx].owner) ? LS_M : LS_E;
+    end else begin
+      inst_state = LS_M;
+    end
+  end
+
+  for (genvar i = 0; i < Mshrs; i++) begin : gen_free
+    assign free[i] = inst_valid && (inst_idx == MshrW'(i));
+  end
+
+  always_comb begin
+    mf_tp_state_wr_o       = '0;
+    mf_tp_state_wr_o.valid = inst_valid;
+    mf_tp_state_wr_o.set   = set_of_line(entry[inst_idx].line);
+    mf_tp_state_wr_o.way   = entry[inst_idx].way;
+    mf_tp_state_wr_o.state = inst_state;
+
+    mf_l1_wake_o            = '0;
+    mf_l1_wake_o.mshr_free  = inst_valid;
+    mf_l1_wake_o.line_valid = inst_valid;
+    mf_l1_wake_o.line       = entry[inst_idx].line;
+  end
+
+endmodule
