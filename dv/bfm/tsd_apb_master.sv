@@ -4,18 +4,18 @@ module tsd_apb_master
   import tsd_pkg::*;
   import tsd_dv_pkg::*;
 (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  output logic                  psel_o,
-  output logic                  penable_o,
-  output logic                  pwrite_o,
-  output logic [ApbAddrW-1:0]   paddr_o,
-  output logic [ApbDataW-1:0]   pwdata_o,
-  output logic [ApbDataW/8-1:0] pstrb_o,
-  output logic [2:0]            pprot_o,
-  input  logic [ApbDataW-1:0]   prdata_i,
-  input  logic                  pready_i,
-  input  logic                  pslverr_i
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    output logic                  psel_o,
+    output logic                  penable_o,
+    output logic                  pwrite_o,
+    output logic [  ApbAddrW-1:0] paddr_o,
+    output logic [  ApbDataW-1:0] pwdata_o,
+    output logic [ApbDataW/8-1:0] pstrb_o,
+    output logic [           2:0] pprot_o,
+    input  logic [  ApbDataW-1:0] prdata_i,
+    input  logic                  pready_i,
+    input  logic                  pslverr_i
 );
 
   localparam int unsigned WaitLimit = 1000;
@@ -33,7 +33,7 @@ module tsd_apb_master
   // One transfer: setup phase, then access phase until PREADY
   task automatic transfer(input bit write, input logic [ApbAddrW-1:0] addr,
                           input logic [ApbDataW-1:0] wdata, output logic [ApbDataW-1:0] rdata,
-                          output logic slverr);
+                          output logic slverr, input logic [ApbDataW/8-1:0] strobe = '1);
     int unsigned waited;
     @(negedge clk_i);
     psel_o = 1'b1;
@@ -41,7 +41,7 @@ module tsd_apb_master
     pwrite_o = write;
     paddr_o = addr;
     pwdata_o = write ? wdata : '0;
-    pstrb_o = write ? '1 : '0;
+    pstrb_o = write ? strobe : '0;
     @(negedge clk_i);
     penable_o = 1'b1;
     waited = 0;
@@ -54,7 +54,7 @@ module tsd_apb_master
         break;
       end
     end
-    rdata = prdata_i;
+    rdata  = prdata_i;
     slverr = pslverr_i;
     @(negedge clk_i);
     psel_o = 1'b0;
@@ -62,9 +62,9 @@ module tsd_apb_master
   endtask
 
   task automatic write_reg(input logic [ApbAddrW-1:0] addr, input logic [ApbDataW-1:0] data,
-                           output logic slverr);
+                           output logic slverr, input logic [ApbDataW/8-1:0] strobe = '1);
     logic [ApbDataW-1:0] unused;
-    transfer(1'b1, addr, data, unused, slverr);
+    transfer(1'b1, addr, data, unused, slverr, strobe);
   endtask
 
   task automatic read_reg(input logic [ApbAddrW-1:0] addr, output logic [ApbDataW-1:0] data,

@@ -4,49 +4,49 @@ module tsd_axi_slave
   import tsd_pkg::*;
   import tsd_dv_pkg::*;
 (
-  input  logic                clk_i,
-  input  logic                rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Write address
-  input  logic [AxiIdW-1:0]   awid_i,
-  input  logic [AxiAddrW-1:0] awaddr_i,
-  input  logic [7:0]          awlen_i,
-  input  logic [2:0]          awsize_i,
-  input  logic [1:0]          awburst_i,
-  input  logic                awvalid_i,
-  output logic                awready_o,
+    // Write address
+    input  logic [  AxiIdW-1:0] awid_i,
+    input  logic [AxiAddrW-1:0] awaddr_i,
+    input  logic [         7:0] awlen_i,
+    input  logic [         2:0] awsize_i,
+    input  logic [         1:0] awburst_i,
+    input  logic                awvalid_i,
+    output logic                awready_o,
 
-  // Write data
-  input  logic [AxiDataW-1:0] wdata_i,
-  input  logic [AxiStrbW-1:0] wstrb_i,
-  input  logic                wlast_i,
-  input  logic [AxiUserW-1:0] wuser_i,
-  input  logic                wvalid_i,
-  output logic                wready_o,
+    // Write data
+    input  logic [AxiDataW-1:0] wdata_i,
+    input  logic [AxiStrbW-1:0] wstrb_i,
+    input  logic                wlast_i,
+    input  logic [AxiUserW-1:0] wuser_i,
+    input  logic                wvalid_i,
+    output logic                wready_o,
 
-  // Write response
-  output logic [AxiIdW-1:0]   bid_o,
-  output logic [1:0]          bresp_o,
-  output logic                bvalid_o,
-  input  logic                bready_i,
+    // Write response
+    output logic [AxiIdW-1:0] bid_o,
+    output logic [       1:0] bresp_o,
+    output logic              bvalid_o,
+    input  logic              bready_i,
 
-  // Read address
-  input  logic [AxiIdW-1:0]   arid_i,
-  input  logic [AxiAddrW-1:0] araddr_i,
-  input  logic [7:0]          arlen_i,
-  input  logic [2:0]          arsize_i,
-  input  logic [1:0]          arburst_i,
-  input  logic                arvalid_i,
-  output logic                arready_o,
+    // Read address
+    input  logic [  AxiIdW-1:0] arid_i,
+    input  logic [AxiAddrW-1:0] araddr_i,
+    input  logic [         7:0] arlen_i,
+    input  logic [         2:0] arsize_i,
+    input  logic [         1:0] arburst_i,
+    input  logic                arvalid_i,
+    output logic                arready_o,
 
-  // Read data
-  output logic [AxiIdW-1:0]   rid_o,
-  output logic [AxiDataW-1:0] rdata_o,
-  output logic [1:0]          rresp_o,
-  output logic                rlast_o,
-  output logic [AxiUserW-1:0] ruser_o,
-  output logic                rvalid_o,
-  input  logic                rready_i
+    // Read data
+    output logic [  AxiIdW-1:0] rid_o,
+    output logic [AxiDataW-1:0] rdata_o,
+    output logic [         1:0] rresp_o,
+    output logic                rlast_o,
+    output logic [AxiUserW-1:0] ruser_o,
+    output logic                rvalid_o,
+    input  logic                rready_i
 );
 
   localparam int unsigned BeatBytes = AxiDataW / 8;
@@ -73,20 +73,20 @@ module tsd_axi_slave
     longint unsigned   line;
   } bresp_t;
 
-  burst_t read_pending[$];
-  burst_t write_pending[$];
-  wbeat_t wbeat_queue[$];
-  bresp_t bresp_pending[$];
-  int     read_current;
-  longint unsigned b_line;
+  burst_t                                         read_pending [$];
+  burst_t                                         write_pending[$];
+  wbeat_t                                         wbeat_queue  [$];
+  bresp_t                                         bresp_pending[$];
+  int                                             read_current;
+  longint unsigned                                b_line;
 
   // Held handshakes, compared cycle to cycle
-  logic [AxiIdW+AxiAddrW+13-1:0] ar_held;
-  logic [AxiIdW+AxiAddrW+13-1:0] aw_held;
-  logic                          ar_waiting;
-  logic                          aw_waiting;
-  logic                          w_waiting;
-  logic [AxiDataW+AxiStrbW+AxiUserW:0] w_held;
+  logic            [      AxiIdW+AxiAddrW+13-1:0] ar_held;
+  logic            [      AxiIdW+AxiAddrW+13-1:0] aw_held;
+  logic                                           ar_waiting;
+  logic                                           aw_waiting;
+  logic                                           w_waiting;
+  logic            [AxiDataW+AxiStrbW+AxiUserW:0] w_held;
 
   function automatic int unsigned latency();
     if (axi_fixed) return axi_fixed_latency;
@@ -106,8 +106,7 @@ module tsd_axi_slave
 
   // Read beat data from the sparse memory
   function automatic void read_beat(burst_t burst, output logic [AxiDataW-1:0] data,
-                                    output logic [AxiUserW-1:0] user,
-                                    output logic [1:0] resp);
+                                    output logic [AxiUserW-1:0] user, output logic [1:0] resp);
     longint unsigned addr;
     addr = beat_addr(burst);
     resp = read_resp_of(addr);
@@ -150,7 +149,7 @@ module tsd_axi_slave
     end
     if (eligible.size() == 0) return -1;
     if (axi_fixed) return eligible[0];
-    choice = eligible[$urandom_range(eligible.size() - 1)];
+    choice = eligible[$urandom_range(eligible.size()-1)];
     return choice;
   endfunction
 
@@ -169,11 +168,17 @@ module tsd_axi_slave
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       awready_o <= 1'b0;
-      wready_o <= 1'b0;
+      wready_o  <= 1'b0;
       arready_o <= 1'b0;
-      bvalid_o <= 1'b0;
-      rvalid_o <= 1'b0;
-      rlast_o <= 1'b0;
+      bvalid_o  <= 1'b0;
+      rvalid_o  <= 1'b0;
+      rlast_o   <= 1'b0;
+      bid_o     <= '0;
+      bresp_o   <= '0;
+      rid_o     <= '0;
+      rdata_o   <= '0;
+      rresp_o   <= '0;
+      ruser_o   <= '0;
       read_pending.delete();
       write_pending.delete();
       wbeat_queue.delete();
@@ -181,7 +186,7 @@ module tsd_axi_slave
       read_current = -1;
       ar_waiting <= 1'b0;
       aw_waiting <= 1'b0;
-      w_waiting <= 1'b0;
+      w_waiting  <= 1'b0;
     end else begin
       // Check the master holds what it offers
       if (ar_waiting && !(arvalid_i && ({arid_i, araddr_i, arlen_i, arsize_i, arburst_i} ==
@@ -206,32 +211,32 @@ module tsd_axi_slave
       if (arvalid_i && arready_o) begin
         burst_t burst;
         if ((arburst_i != 2'b01) || (arsize_i != 3'd5)) begin
-          fail($sformatf("AXI read burst %0d size %0d is not a 32-byte INCR", arburst_i,
-                         arsize_i));
+          fail($sformatf("AXI read burst %0d size %0d is not a 32-byte INCR", arburst_i, arsize_i));
         end
-        burst.id = arid_i;
+        burst.id   = arid_i;
         burst.addr = araddr_i;
-        burst.len = arlen_i;
+        burst.len  = arlen_i;
         burst.beat = 0;
-        burst.due = cycle + latency();
+        burst.due  = cycle + latency();
         read_pending.push_back(burst);
         axi_reads++;
-        if (axi_reads_of_line.exists(burst.addr >> OffsetW)) axi_reads_of_line[burst.addr >> OffsetW]++;
-        else axi_reads_of_line[burst.addr >> OffsetW] = 1;
+        if (axi_reads_of_line.exists(burst.addr >> OffsetW))
+          axi_reads_of_line[burst.addr>>OffsetW]++;
+        else axi_reads_of_line[burst.addr>>OffsetW] = 1;
       end
 
       // Write address and data
       if (awvalid_i && awready_o) begin
         burst_t burst;
         if ((awburst_i != 2'b01) || (awsize_i != 3'd5)) begin
-          fail($sformatf("AXI write burst %0d size %0d is not a 32-byte INCR", awburst_i,
-                         awsize_i));
+          fail($sformatf("AXI write burst %0d size %0d is not a 32-byte INCR", awburst_i, awsize_i
+               ));
         end
-        burst.id = awid_i;
+        burst.id   = awid_i;
         burst.addr = awaddr_i;
-        burst.len = awlen_i;
+        burst.len  = awlen_i;
         burst.beat = 0;
-        burst.due = 0;
+        burst.due  = 0;
         write_pending.push_back(burst);
       end
       if (wvalid_i && wready_o) begin
@@ -259,9 +264,9 @@ module tsd_axi_slave
           if (response.resp == AxiOkay) write_beat(beat_addr(burst), data_beat);
         end
         if (response.resp != AxiOkay) lost_line_queue.push_back(burst.addr >> OffsetW);
-        response.id = burst.id;
+        response.id   = burst.id;
         response.line = burst.addr >> OffsetW;
-        response.due = cycle + (axi_fixed ? 4 : latency() / 4);
+        response.due  = cycle + (axi_fixed ? 4 : latency() / 4);
         bresp_pending.push_back(response);
         axi_writes++;
       end
@@ -315,7 +320,7 @@ module tsd_axi_slave
       // Random backpressure on the inputs
       arready_o <= axi_fixed || chance(axi_ready_pct);
       awready_o <= axi_fixed || chance(axi_ready_pct);
-      wready_o <= axi_fixed || chance(axi_ready_pct);
+      wready_o  <= axi_fixed || chance(axi_ready_pct);
     end
   end
 

@@ -35,6 +35,7 @@ package tsd_dv_pkg;
     rsp_status_e expect_status;
     int unsigned gap;
     bit          wait_idle;
+    bit          late;
   } dv_req_t;
 
   // Observed events, stamped with the cycle of the rising edge that sampled them
@@ -71,17 +72,17 @@ package tsd_dv_pkg;
   } log_kind_e;
 
   typedef struct {
-    longint            cycle;
-    log_kind_e         kind;
-    int unsigned       gid;
+    longint             cycle;
+    log_kind_e          kind;
+    int unsigned        gid;
     logic [ReqTagW-1:0] tag;
-    core_op_e          op;
-    longint unsigned   line;
-    bus_commit_t       commit;
-    logic [TxnIdW-1:0] tid;
-    logic              beat;
-    logic [63:0]       data;
-    rsp_status_e       status;
+    core_op_e           op;
+    longint unsigned    line;
+    bus_commit_t        commit;
+    logic [TxnIdW-1:0]  tid;
+    logic               beat;
+    logic [63:0]        data;
+    rsp_status_e        status;
   } log_rec_t;
 
   // Global cycle count, advanced by the clock generator
@@ -129,11 +130,14 @@ package tsd_dv_pkg;
   int unsigned mix_store_pct = 35;
   int unsigned mix_fence_pct = 3;
   int unsigned mix_bad_pct = 0;
+  int unsigned mix_atomic_pct = 10;
   int unsigned mix_shared_pct = 30;
   int unsigned mix_set_pct = 25;
   int unsigned mix_error_pct = 0;
   int unsigned mix_gap_max = 3;
-  int unsigned hit_mix_misses = 8;
+  int unsigned hit_mix_misses = 0;
+  int unsigned miss_target = 8;
+  int unsigned misses_in_flight[MaxCores];
   bit drive_unready = 1'b0;
   longint first_accept[MaxThreads];
   int unsigned shared_lines = 4;
@@ -201,6 +205,11 @@ package tsd_dv_pkg;
     return axi_poison.exists(word) && axi_poison[word];
   endfunction
 
+  // Hot lines of one thread for the hit mix, in sets no other thread of its core uses
+  function automatic longint unsigned warm_line(int unsigned gid, int unsigned index);
+    return (PrivateBase >> OffsetW) + gid * 4096 + (gid % ThreadsPerCore) * 8 + index;
+  endfunction
+
   // Byte enables of a naturally aligned access
   function automatic logic [ByteEnW-1:0] be_of(int unsigned size, int unsigned offset);
     return ByteEnW'(((1 << size) - 1) << offset);
@@ -248,6 +257,7 @@ package tsd_dv_pkg;
     item.expect_status = RSP_OKAY;
     item.gap = 0;
     item.wait_idle = 1'b0;
+    item.late = 1'b0;
     return item;
   endfunction
 
@@ -261,7 +271,7 @@ package tsd_dv_pkg;
     item.req.thread = ThreadW'(thread);
     item.gap = gap;
     item.wait_idle = wait_idle;
-    script[core * ThreadsPerCore + thread].push_back(item);
+    script[core*ThreadsPerCore+thread].push_back(item);
   endfunction
 
   function automatic void log_event(log_kind_e kind, int unsigned gid, logic [ReqTagW-1:0] tag,

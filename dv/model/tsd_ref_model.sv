@@ -1,0 +1,810 @@
+// Memory reference model and witness-order checker
+
+module tsd_ref_model
+  import tsd_pkg::*;
+  import tsd_dv_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni
+);
+
+  typedef struct {
+    longint          seq;
+    longint unsigned word;
+    logic [7:0]      be;
+    logic [63:0]     data;
+    bit              will_drop;
+  } store_t;
+
+  typedef struct {
+    bit              valid;
+    longint unsigned line;
+    bus_cmd_e        cmd;
+    int unsigned     src;
+    logic [63:0]     words[WordsPerLine];
+    logic [7:0]      unknown[WordsPerLine];
+  } snapshot_t;
+
+  // Requests waiting for their response, in acceptance order
+  dv_req_t outstanding[MaxThreads][$];
+
+  // Stores accepted and not yet performed
+  store_t pending_stores[MaxThreads][$];
+
+  // Memory in witness order, and bytes whose value a failed write lost
+  logic [63:0] shadow[longint unsigned];
+  logic [7:0] unknown[longint unsigned];
+
+  // Unique holder of each line by the commit stream
+  int unsigned writer[longint unsigned];
+
+  snapshot_t snapshot[TxnIds];
+
+  // Line as an owner supplied it to a ReadShared, for a WriteBack still pending from that owner
+  snapshot_t handoff[longint unsigned];
+  bit sticky_error[MaxThreads];
+  bit in_reset;
+  longint last_progress;
+  int unsigned stat_loads;
+  int unsigned stat_stores;
+  int unsigned stat_commits;
+  int unsigned stat_kills;
+  int unsigned stat_beats;
+  int unsigned stat_responses;
+  int unsigned stat_forwarded;
+
+  function automatic logic [63:0] shadow_word(longint unsigned word);
+    if (shadow.exists(word)) return shadow[word];
+    return initial_word(word);
+  endfunction
+
+  function automatic logic [7:0] unknown_bytes(longint unsigned word);
+    if (unknown.exists(word)) return unknown[word];
+    return '0;
+  endfunction
+
+  function automatic longint unsigned line_of_word(longint unsigned word);
+    return word >> (OffsetW - 3);
+  endfunction
+
+  function automatic longint unsigned line_of_req(core_req_t req);
+    return longint'(req.addr) >> OffsetW;
+  endfunction
+
+  function automatic string who(int unsigned gid);
+    return $sformatf("core %0d thread %0d", gid / ThreadsPerCore, gid % ThreadsPerCore);
+  endfunction
+
+  function automatic bit is_memory_op(core_op_e op);
+    return op != OP_FENCE;
+  endfunction
+
+  function automatic bit is_atomic_op(core_op_e op);
+    return (op == OP_LR) || (op == OP_SC) || (op == OP_AMO) || (op == OP_CBO_CLEAN) ||
+        (op == OP_CBO_FLUSH) || (op == OP_CBO_INVAL) || (op == OP_CBO_ZERO);
+  endfunction
+
+  function automatic bit is_malformed(core_req_t req);
+    if (!is_memory_op(req.op)) return 1'b0;
+    if ((req.op >= OP_CBO_CLEAN) && (req.op <= OP_CBO_ZERO)) return 1'b0;
+    return !be_legal(req.be);
+  endfunction
+
+  // Synchronise with memory after a reset, which drops every cached copy
+  function automatic void restart();
+    for (int core = 0; core < MaxCores; core++) begin
+      stream_outstanding[core] = 0;
+      misses_in_flight[core]   = 0;
+    end
+    for (int gid = 0; gid < MaxThreads; gid++) begin
+      outstanding[gid].delete();
+      pending_stores[gid].delete();
+      sticky_error[gid] = 1'b0;
+    end
+    shadow.delete();
+    foreach (axi_mem[word]) shadow[word] = axi_mem[word];
+    unknown.delete();
+    writer.delete();
+    handoff.delete();
+    for (int tid = 0; tid < TxnIds; tid++) snapshot[tid].valid = 1'b0;
+    accept_queue.delete();
+    perf_queue.delete();
+    commit_queue.delete();
+    beat_queue.delete();
+    rsp_queue.delete();
+    lost_line_queue.delete();
+    last_progress = cycle;
+  endfunction
+
+  // Accepted request
+  function automatic void accept(dv_req_t item);
+    int unsigned gid;
+    gid = item.core * ThreadsPerCore + item.thread;
+    for (int index = 0; index < outstanding[gid].size(); index++) begin
+      if (outstanding[gid][index].req.tag == item.req.tag) begin
+        fail($sformatf("%s reuses tag %0d while it is outstanding", who(gid), item.req.tag));
+      end
+    end
+    item.performed = 1'b0;
+    item.late = 1'b0;
+    item.expect_status = RSP_OKAY;
+    if (is_malformed(item.req) || (is_atomic_op(item.req.op) && !atomics_built)) begin
+      item.expect_status = RSP_ERROR;
+    end else if ((item.req.op == OP_LOAD) || (item.req.op == OP_LR) ||
+                 (item.req.op == OP_AMO)) begin
+      if (read_resp_of(item.req.addr) != AxiOkay) item.expect_status = RSP_ERROR;
+      else if (read_poisoned(longint'(item.req.addr) >> 3)) item.expect_status = RSP_POISON;
+    end
+    if ((item.req.op == OP_STORE) && (item.expect_status == RSP_OKAY)) begin
+      store_t store;
+      store.seq = item.seq;
+      store.word = longint'(item.req.addr) >> 3;
+      store.be = item.req.be;
+      store.data = item.req.data;
+      store.will_drop = read_resp_of(item.req.addr) != AxiOkay;
+      pending_stores[gid].push_back(store);
+    end
+    outstanding[gid].push_back(item);
+    if (in_region(item.req.addr, StreamBase)) stream_outstanding[item.core]++;
+    log_event(LogAccept, gid, item.req.tag, item.req.op, line_of_req(item.req), '0, '0, 1'b0,
+              item.req.data, RSP_OKAY);
+  endfunction
+
+  // Commit stream: ownership and snapshots of data-moving transactions
+  function automatic void commit(bus_commit_t commit_event);
+    longint unsigned line;
+    bit moves_data;
+    line = commit_event.line;
+    log_event(LogCommit, 0, '0, OP_LOAD, line, commit_event, commit_event.tid, 1'b0, '0, RSP_OKAY);
+    if (commit_event.killed) begin
+      stat_kills++;
+      return;
+    end
+    stat_commits++;
+    case (commit_event.cmd)
+      CMD_READ_SHARED: begin
+        if (commit_event.shared) writer.delete(line);
+        else writer[line] = commit_event.src;
+      end
+      CMD_READ_UNIQUE, CMD_UPGRADE, CMD_MAKE_UNIQUE: writer[line] = commit_event.src;
+      CMD_WRITE_BACK: begin
+        if (writer.exists(line) && (writer[line] == commit_event.src)) writer.delete(line);
+      end
+      CMD_CLEAN_SHARED: begin
+        if (writer.exists(line) && (writer[line] != commit_event.src)) writer.delete(line);
+      end
+      default: begin
+        writer.delete(line);
+        if (commit_event.cmd == CMD_MAKE_INVALID) lose_line(line);
+      end
+    endcase
+    moves_data = cmd_always_moves_data(commit_event.cmd) ||
+        (commit_event.owner &&
+         ((commit_event.cmd == CMD_CLEAN_SHARED) || (commit_event.cmd == CMD_CLEAN_INVALID) ||
+          (commit_event.cmd == CMD_BACK_INVALIDATE)));
+    if (moves_data) begin
+      snapshot_t taken;
+      if (snapshot[commit_event.tid].valid) begin
+        fail($sformatf("transaction %0d commits while its previous data is unsent", commit_event.tid
+             ));
+      end
+      taken.valid = 1'b1;
+      taken.line  = line;
+      taken.cmd   = commit_event.cmd;
+      taken.src   = commit_event.src;
+      for (int word = 0; word < WordsPerLine; word++) begin
+        longint unsigned index;
+        index = line * WordsPerLine + word;
+        taken.words[word] = shadow_word(index);
+        taken.unknown[word] = unknown_bytes(index);
+      end
+
+      // A victim that supplied a ReadShared before its WriteBack was ordered writes back the
+      // line as it supplied it, because the reader may have taken it exclusive and written it.
+      if ((commit_event.cmd == CMD_WRITE_BACK) && handoff.exists(line)) begin
+        taken.words   = handoff[line].words;
+        taken.unknown = handoff[line].unknown;
+      end
+      snapshot[commit_event.tid] = taken;
+      if ((commit_event.cmd == CMD_READ_SHARED) && commit_event.owner) handoff[line] = taken;
+    end
+    if ((commit_event.cmd != CMD_READ_SHARED) && (commit_event.cmd != CMD_CLEAN_SHARED)) begin
+      handoff.delete(line);
+    end
+  endfunction
+
+  // Response channel beats carry the line as it stood at commit
+  function automatic void beat(bus_beat_t beat_event);
+    snapshot_t taken;
+    stat_beats++;
+    taken = snapshot[beat_event.tid];
+    log_event(LogBeat, 0, '0, OP_LOAD, taken.line, '0, beat_event.tid, beat_event.beat,
+              beat_event.data[63:0], RSP_OKAY);
+    if (!taken.valid) begin
+      fail($sformatf(
+           "beat %0d of transaction %0d has no committed transaction",
+           beat_event.beat,
+           beat_event.tid
+           ));
+      return;
+    end
+    if (!beat_event.err) begin
+      for (int word = 0; word < BeatWords; word++) begin
+        int unsigned index;
+        logic [63:0] mask;
+        index = beat_event.beat * BeatWords + word;
+        for (int byte_index = 0; byte_index < 8; byte_index++) begin
+          mask[byte_index*8+:8] = taken.unknown[index][byte_index] ? 8'h00 : 8'hff;
+        end
+        if (!beat_event.poison[word] &&
+            (((beat_event.data[word*64+:64] ^ taken.words[index]) & mask) != 0)) begin
+          fail($sformatf(
+               {
+                 "data of %s line 0x%0x word %0d on the bus is 0x%016x, the line ",
+                 "held 0x%016x at commit"
+               },
+               taken.cmd.name(),
+               taken.line,
+               index,
+               beat_event.data[word*64+:64],
+               taken.words[index]
+               ));
+        end
+      end
+    end
+    if (beat_event.beat) snapshot[beat_event.tid].valid = 1'b0;
+  endfunction
+
+  function automatic int find_tag(int unsigned gid, logic [ReqTagW-1:0] tag);
+    for (int index = 0; index < outstanding[gid].size(); index++) begin
+      if (outstanding[gid][index].req.tag == tag) return index;
+    end
+    return -1;
+  endfunction
+
+  // Value a load must see, byte by byte, in witness order
+  function automatic void expected_load(int unsigned gid, longint seq, longint unsigned word,
+                                        output logic [63:0] value, output logic [7:0] skip,
+                                        output bit forwarded);
+    value = shadow_word(word);
+    skip = unknown_bytes(word);
+    forwarded = 1'b0;
+    for (int index = 0; index < pending_stores[gid].size(); index++) begin
+      store_t store;
+      store = pending_stores[gid][index];
+      if ((store.seq < seq) && (store.word == word)) begin
+        for (int byte_index = 0; byte_index < 8; byte_index++) begin
+          if (store.be[byte_index]) begin
+            value[byte_index*8+:8] = store.data[byte_index*8+:8];
+            skip[byte_index] = 1'b0;
+            forwarded = 1'b1;
+          end
+        end
+      end
+    end
+  endfunction
+
+  function automatic bit bytes_differ(logic [63:0] seen, logic [63:0] expected, logic [7:0] be);
+    for (int byte_index = 0; byte_index < 8; byte_index++) begin
+      if (be[byte_index] && (seen[byte_index*8+:8] != expected[byte_index*8+:8])) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic [63:0] merge_bytes(logic [63:0] base, logic [63:0] data, logic [7:0] be);
+    for (int byte_index = 0; byte_index < 8; byte_index++) begin
+      if (be[byte_index]) base[byte_index*8+:8] = data[byte_index*8+:8];
+    end
+    return base;
+  endfunction
+
+  function automatic void write_shadow(longint unsigned word, logic [63:0] data, logic [7:0] be);
+    shadow[word] = merge_bytes(shadow_word(word), data, be);
+    if (unknown.exists(word)) unknown[word] &= ~be;
+  endfunction
+
+  // No store performs outside the line's unique holder
+  function automatic void check_writer(perf_rec_t record, longint unsigned word);
+    longint unsigned line;
+    line = line_of_word(word);
+    if (!writer.exists(line) || (writer[line] != record.core)) begin
+      fail($sformatf(
+           "%s performs in core %0d on line 0x%0x, whose unique holder is %s",
+           record.perf.kind.name(),
+           record.core,
+           line,
+           writer.exists(
+               line
+           ) ? $sformatf(
+               "core %0d", writer[line]
+           ) : "none"
+           ));
+    end
+  endfunction
+
+  // AMO result on the accessed bytes
+  function automatic logic [63:0] amo_result(amo_fn_e fn, logic [63:0] old, logic [63:0] operand,
+                                             logic [7:0] be);
+    int unsigned shift;
+    bit wide;
+    logic [63:0] a;
+    logic [63:0] b;
+    logic [63:0] r;
+    wide = be == 8'hff;
+    shift = (be == 8'hf0) ? 32 : 0;
+    a = old >> shift;
+    b = operand >> shift;
+    if (!wide) begin
+      a = {{32{a[31]}}, a[31:0]};
+      b = {{32{b[31]}}, b[31:0]};
+    end
+    case (fn)
+      AMO_SWAP: r = b;
+      AMO_ADD:  r = a + b;
+      AMO_XOR:  r = a ^ b;
+      AMO_AND:  r = a & b;
+      AMO_OR:   r = a | b;
+      AMO_MIN:  r = ($signed(a) < $signed(b)) ? a : b;
+      AMO_MAX:  r = ($signed(a) > $signed(b)) ? a : b;
+      AMO_MINU: r = (wide ? (a < b) : (a[31:0] < b[31:0])) ? a : b;
+      default:  r = (wide ? (a > b) : (a[31:0] > b[31:0])) ? a : b;
+    endcase
+    return merge_bytes(old, r << shift, be);
+  endfunction
+
+  // Atomics wait for the thread's older buffered stores to their line
+  function automatic void check_atomic_order(int unsigned gid, dv_req_t item);
+    for (int index = 0; index < pending_stores[gid].size(); index++) begin
+      if ((pending_stores[gid][index].seq < item.seq) && (line_of_word(
+              pending_stores[gid][index].word
+          ) == line_of_req(
+              item.req
+          ))) begin
+        fail($sformatf(
+             "%s %s tag %0d performs before its older store to word 0x%0x",
+             who(
+                 gid
+             ),
+             item.req.op.name(),
+             item.req.tag,
+             pending_stores[gid][index].word
+             ));
+      end
+    end
+  endfunction
+
+  // Perform record of one L1
+  function automatic void perform(perf_rec_t record);
+    int unsigned gid;
+    int index;
+    longint unsigned word;
+    perf_event_t perf;
+    perf = record.perf;
+    gid  = record.core * ThreadsPerCore + perf.thread;
+    word = perf.addr;
+    case (perf.kind)
+      PERF_LOAD, PERF_LR, PERF_AMO: begin
+        logic [63:0] expected;
+        logic [7:0] skip;
+        bit forwarded;
+        index = find_tag(gid, perf.tag);
+        if ((index < 0) || outstanding[gid][index].performed ||
+            (outstanding[gid][index].req.op != ((perf.kind == PERF_LOAD) ? OP_LOAD :
+                                                 (perf.kind == PERF_LR) ? OP_LR : OP_AMO))) begin
+          fail($sformatf(
+               "%s perform event for %s tag %0d matches no outstanding request",
+               perf.kind.name(),
+               who(
+                   gid
+               ),
+               perf.tag
+               ));
+          return;
+        end
+        if ((word != (longint'(outstanding[gid][index].req.addr) >> 3)) ||
+            (perf.be != outstanding[gid][index].req.be)) begin
+          fail($sformatf(
+               "%s perform event for %s tag %0d names word 0x%0x be %02x, not its request",
+               perf.kind.name(),
+               who(
+                   gid
+               ),
+               perf.tag,
+               word,
+               perf.be
+               ));
+        end
+        outstanding[gid][index].performed  = 1'b1;
+        outstanding[gid][index].perf_rdata = perf.rdata;
+        if (perf.kind != PERF_LOAD) check_atomic_order(gid, outstanding[gid][index]);
+        if (outstanding[gid][index].expect_status != RSP_OKAY) return;
+        expected_load(gid, outstanding[gid][index].seq, word, expected, skip, forwarded);
+        if (perf.kind == PERF_AMO) forwarded = 1'b0;
+        stat_loads++;
+        if (forwarded) stat_forwarded++;
+        checks++;
+        if (bytes_differ(perf.rdata, expected, perf.be & ~skip)) begin
+          fail($sformatf(
+               {
+                 "%s by %s tag %0d at word 0x%0x be %02x read 0x%016x, ",
+                 "the latest store in witness order%s gives 0x%016x"
+               },
+               perf.kind.name(),
+               who(
+                   gid
+               ),
+               perf.tag,
+               word,
+               perf.be,
+               perf.rdata,
+               forwarded ? " or own buffer" : "",
+               expected
+               ));
+        end
+        if (perf.kind == PERF_AMO) begin
+          check_writer(record, word);
+          if (bytes_differ(
+                  perf.wdata,
+                  amo_result(
+                      outstanding[gid][index].req.amo_fn,
+                      expected,
+                      outstanding[gid][index].req.data,
+                      perf.be
+                  ),
+                  perf.be
+              )) begin
+            fail($sformatf("AMO by %s tag %0d wrote 0x%016x", who(gid), perf.tag, perf.wdata));
+          end
+          write_shadow(word, perf.wdata, perf.be);
+        end
+      end
+      PERF_STORE: begin
+        logic [63:0] merged;
+        logic [7:0] merged_be;
+        int covered;
+        check_writer(record, word);
+        if (read_resp_of(word << 3) != AxiOkay) begin
+          fail($sformatf("store performs on word 0x%0x, whose fill cannot succeed", word));
+        end
+
+        // Take the longest run of this thread's oldest stores to the word that the entry holds
+        covered = 0;
+        merged = shadow_word(word);
+        merged_be = '0;
+        index = 0;
+        for (int position = 0; position < pending_stores[gid].size(); position++) begin
+          if (pending_stores[gid][position].word == word) begin
+            merged = merge_bytes(merged, pending_stores[gid][position].data,
+                                 pending_stores[gid][position].be);
+            merged_be |= pending_stores[gid][position].be;
+            index++;
+            if ((merged_be == perf.be) && !bytes_differ(merged, perf.wdata, perf.be)) begin
+              covered = index;
+            end
+          end
+        end
+        if (covered == 0) begin
+          fail($sformatf(
+               {
+                 "store performed by %s at word 0x%0x be %02x data 0x%016x ",
+                 "matches no run of its buffered stores"
+               },
+               who(
+                   gid
+               ),
+               word,
+               perf.be,
+               perf.wdata
+               ));
+        end
+        for (int position = 0; (position < pending_stores[gid].size()) && (covered > 0);) begin
+          if (pending_stores[gid][position].word == word) begin
+            pending_stores[gid].delete(position);
+            covered--;
+          end else begin
+            position++;
+          end
+        end
+        write_shadow(word, perf.wdata, perf.be);
+        stat_stores++;
+        checks++;
+      end
+      PERF_SC: begin
+        index = find_tag(gid, perf.tag);
+        if ((index < 0) || (outstanding[gid][index].req.op != OP_SC)) begin
+          fail($sformatf(
+               "SC perform event for %s tag %0d matches no outstanding SC", who(gid), perf.tag));
+          return;
+        end
+        outstanding[gid][index].performed = 1'b1;
+        check_atomic_order(gid, outstanding[gid][index]);
+        check_writer(record, word);
+        write_shadow(word, perf.wdata, perf.be);
+      end
+      default: begin
+        check_writer(record, word);
+        for (int position = 0; position < WordsPerLine; position++) begin
+          write_shadow((line_of_word(word) << (OffsetW - 3)) + position, '0, 8'hff);
+        end
+      end
+    endcase
+  endfunction
+
+  // Response order, status and value
+  function automatic void respond(rsp_rec_t record);
+    int unsigned gid;
+    int index;
+    dv_req_t item;
+    rsp_status_e expected_status;
+    gid = record.core * ThreadsPerCore + record.rsp.thread;
+    stat_responses++;
+    last_progress = cycle;
+    index = find_tag(gid, record.rsp.tag);
+    if (index < 0) begin
+      fail($sformatf("response to %s tag %0d has no outstanding request", who(gid), record.rsp.tag
+           ));
+      return;
+    end
+    item = outstanding[gid][index];
+    checks++;
+    log_event(LogResponse, gid, item.req.tag, item.req.op, line_of_req(item.req), '0, '0, 1'b0,
+              record.rsp.data, record.rsp.status);
+
+    // Requests to one line respond in order, and nothing passes a fence or an acquire
+    if (!is_malformed(item.req)) begin
+      for (int older = 0; older < index; older++) begin
+        dv_req_t prior;
+        prior = outstanding[gid][older];
+        if (is_malformed(prior.req)) continue;
+        if ((prior.req.op == OP_FENCE) || prior.req.aq) begin
+          fail($sformatf(
+               "%s tag %0d responds ahead of older %s tag %0d",
+               who(
+                   gid
+               ),
+               item.req.tag,
+               prior.req.op.name(),
+               prior.req.tag
+               ));
+        end else if ((item.req.op == OP_FENCE) || item.req.rl) begin
+          fail($sformatf(
+               "%s %s tag %0d responds before older %s tag %0d",
+               who(
+                   gid
+               ),
+               item.req.op.name(),
+               item.req.tag,
+               prior.req.op.name(),
+               prior.req.tag
+               ));
+        end else if (line_of_req(prior.req) == line_of_req(item.req)) begin
+          fail($sformatf(
+               {
+                 "%s %s tag %0d at 0x%0x responds before older %s tag %0d at 0x%0x ",
+                 "(accepted cycles %0d and %0d)"
+               },
+               who(
+                   gid
+               ),
+               item.req.op.name(),
+               item.req.tag,
+               item.req.addr,
+               prior.req.op.name(),
+               prior.req.tag,
+               prior.req.addr,
+               item.accept_cycle,
+               prior.accept_cycle
+               ));
+        end
+      end
+    end
+
+    // Fences and releases wait for older stores, and report a dropped one
+    expected_status = item.expect_status;
+    if (((item.req.op == OP_FENCE) || item.req.rl) && (expected_status == RSP_OKAY)) begin
+      for (int position = 0; position < pending_stores[gid].size();) begin
+        if (pending_stores[gid][position].seq < item.seq) begin
+          if (pending_stores[gid][position].will_drop) begin
+            sticky_error[gid] = 1'b1;
+          end else begin
+            fail($sformatf(
+                 "%s %s tag %0d responds before older store to word 0x%0x performed",
+                 who(
+                     gid
+                 ),
+                 item.req.op.name(),
+                 item.req.tag,
+                 pending_stores[gid][position].word
+                 ));
+          end
+          pending_stores[gid].delete(position);
+        end else begin
+          position++;
+        end
+      end
+      if (sticky_error[gid]) expected_status = RSP_ERROR;
+      sticky_error[gid] = 1'b0;
+    end
+    if (record.rsp.status != expected_status) begin
+      fail($sformatf(
+           "%s %s tag %0d at 0x%0x responds %s, expected %s",
+           who(
+               gid
+           ),
+           item.req.op.name(),
+           item.req.tag,
+           item.req.addr,
+           record.rsp.status.name(),
+           expected_status.name()
+           ));
+    end
+
+    // Load data is the value bound at its perform event
+    if ((expected_status == RSP_OKAY) && (record.rsp.status == RSP_OKAY) &&
+        ((item.req.op == OP_LOAD) || (item.req.op == OP_LR) || (item.req.op == OP_AMO))) begin
+      if (!item.performed) begin
+        fail($sformatf(
+             "%s load tag %0d at 0x%0x responds with no perform event",
+             who(
+                 gid
+             ),
+             item.req.tag,
+             item.req.addr
+             ));
+      end else if (bytes_differ(record.rsp.data, item.perf_rdata, item.req.be)) begin
+        fail($sformatf(
+             "%s load tag %0d at 0x%0x returns 0x%016x but bound 0x%016x",
+             who(
+                 gid
+             ),
+             item.req.tag,
+             item.req.addr,
+             record.rsp.data,
+             item.perf_rdata
+             ));
+      end
+    end
+
+    // SC returns 0 exactly when it performed
+    if ((item.req.op == OP_SC) && (record.rsp.status == RSP_OKAY)) begin
+      if (item.performed != (record.rsp.data == 64'd0)) begin
+        fail($sformatf(
+             "%s SC tag %0d returns %0d but %s",
+             who(
+                 gid
+             ),
+             item.req.tag,
+             record.rsp.data,
+             item.performed ? "performed" : "did not perform"
+             ));
+      end
+    end
+
+    // Bound on the response time
+    if (cycle - item.accept_cycle > rsp_bound) begin
+      fail($sformatf(
+           "%s tag %0d took %0d cycles, more than the bound of %0d",
+           who(
+               gid
+           ),
+           item.req.tag,
+           cycle - item.accept_cycle,
+           rsp_bound
+           ));
+    end
+    if (in_region(item.req.addr, StreamBase)) begin
+      stream_outstanding[record.core]--;
+      if (misses_in_flight[record.core] > 0) misses_in_flight[record.core]--;
+    end
+    outstanding[gid].delete(index);
+  endfunction
+
+  // Lines whose write-back failed lose their value
+  function automatic void lose_line(longint unsigned line);
+    for (int word = 0; word < WordsPerLine; word++) begin
+      unknown[line*WordsPerLine+word] = 8'hff;
+    end
+  endfunction
+
+  // Drain the cycle's events in witness order. Commits come first and each L1's perform events
+  // follow in slot order, which merges the bus order and every processor's order into one total
+  // order as in "Cache for Multi-Threaded Processors on a Split-Transaction Bus", section 3.4.
+  always @(negedge clk_i) begin
+    if (!rst_ni) begin
+      if (!in_reset) note("checker: reset, resynchronising with memory");
+      in_reset = 1'b1;
+    end else begin
+      if (in_reset) restart();
+      in_reset = 1'b0;
+      while (accept_queue.size() > 0) accept(accept_queue.pop_front());
+      while (commit_queue.size() > 0) commit(commit_queue.pop_front().commit);
+      perf_queue.sort with (item.core * PerfSlots + item.slot);
+      while (perf_queue.size() > 0) perform(perf_queue.pop_front());
+      while (beat_queue.size() > 0) beat(beat_queue.pop_front().beat);
+      rsp_queue.sort with (item.core);
+      while (rsp_queue.size() > 0) respond(rsp_queue.pop_front());
+      while (lost_line_queue.size() > 0) lose_line(lost_line_queue.pop_front());
+      if ((total_outstanding() > 0) && (cycle - last_progress > watchdog_cycles)) begin
+        report_outstanding();
+        $display("checker: %0d responses and %0d commits before the hang", stat_responses,
+                 stat_commits);
+        $fatal(1, "[%0d] watchdog: no response for %0d cycles with %0d requests outstanding",
+               cycle, watchdog_cycles, total_outstanding());
+      end
+      if (total_outstanding() == 0) last_progress = cycle;
+      if (cycle % 256 == 0) check_late();
+      if (cycle % 5000 == 0) begin
+        $display("[%0d] progress: %0d responses, %0d outstanding, %0d commits, %0d errors", cycle,
+                 stat_responses, total_outstanding(), stat_commits, errors);
+      end
+      if (end_requested && !end_done) begin
+        final_check();
+        end_done = 1'b1;
+      end
+    end
+  end
+
+  // Requests still waiting past the bound
+  function automatic void check_late();
+    for (int gid = 0; gid < MaxThreads; gid++) begin
+      for (int index = 0; index < outstanding[gid].size(); index++) begin
+        if (!outstanding[gid][index].late &&
+            (cycle - outstanding[gid][index].accept_cycle > rsp_bound)) begin
+          fail($sformatf(
+               "%s tag %0d has waited %0d cycles, more than the bound of %0d",
+               who(
+                   gid
+               ),
+               outstanding[gid][index].req.tag,
+               cycle - outstanding[gid][index].accept_cycle,
+               rsp_bound
+               ));
+          outstanding[gid][index].late = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  function automatic int unsigned total_outstanding();
+    int unsigned count;
+    count = 0;
+    for (int gid = 0; gid < MaxThreads; gid++) count += outstanding[gid].size();
+    return count;
+  endfunction
+
+  function automatic void report_outstanding();
+    for (int gid = 0; gid < MaxThreads; gid++) begin
+      for (int index = 0; index < outstanding[gid].size(); index++) begin
+        dv_req_t item;
+        item = outstanding[gid][index];
+        $display("  outstanding: %s tag %0d %s addr 0x%0x be %02x since cycle %0d", who(gid),
+                 item.req.tag, item.req.op.name(), item.req.addr, item.req.be, item.accept_cycle);
+      end
+    end
+  endfunction
+
+  // End of test: nothing left unanswered or unperformed
+  function automatic void final_check();
+    if (total_outstanding() > 0) begin
+      report_outstanding();
+      fail($sformatf("%0d requests never got a response", total_outstanding()));
+    end
+    for (int gid = 0; gid < MaxThreads; gid++) begin
+      for (int index = 0; index < pending_stores[gid].size(); index++) begin
+        if (!pending_stores[gid][index].will_drop) begin
+          fail(
+              $sformatf(
+              "store by %s to word 0x%0x never performed", who(gid), pending_stores[gid][index].word
+              ));
+        end
+      end
+    end
+    $display(
+        "%s",
+        $sformatf(
+            {"checker: %0d responses, %0d loads checked (%0d forwarded), %0d stores performed, ",
+             "%0d commits, %0d kills, %0d beats"}, stat_responses, stat_loads, stat_forwarded,
+              stat_stores, stat_commits, stat_kills, stat_beats));
+  endfunction
+
+endmodule

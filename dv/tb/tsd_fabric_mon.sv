@@ -1,0 +1,32 @@
+// Bus fabric commit and beat monitor
+
+module tsd_fabric_mon
+  import tsd_pkg::*;
+  import tsd_dv_pkg::*;
+(
+    input logic        clk_i,
+    input logic        rst_ni,
+    input bus_commit_t bus_commit_i,
+    input bus_beat_t   bus_beat_i
+);
+
+  // Queue commits and response beats for the checker
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (bus_commit_i.valid) begin
+        commit_rec_t record;
+        record.cycle  = cycle;
+        record.commit = bus_commit_i;
+        commit_queue.push_back(record);
+      end
+      if (bus_beat_i.valid) begin
+        beat_rec_t record;
+        record.cycle = cycle;
+        record.beat  = bus_beat_i;
+        beat_queue.push_back(record);
+        beats_seen++;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,19 @@
+// Monitor binds
+
+module tsd_tb_binds;
+
+  bind tsd_l1 tsd_l1_perf_mon u_perf_mon (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .agent_i  (AgentId),
+      .l1_perf_i(l1_perf_o)
+  );
+
+  bind tsd_bus_fabric tsd_fabric_mon u_fabric_mon (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .bus_commit_i(bus_commit_o),
+      .bus_beat_i  (bus_beat_o)
+  );
+
+endmodule

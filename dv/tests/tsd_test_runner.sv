@@ -1,0 +1,394 @@
+// Top-level test sequences
+
+module tsd_test_runner
+  import tsd_pkg::*;
+  import tsd_dv_pkg::*;
+#(
+    parameter int unsigned NumCores = 2
+) (
+    input  logic                  clk_i,
+    output logic                  rst_no,
+    output logic                  apb_psel_o,
+    output logic                  apb_penable_o,
+    output logic                  apb_pwrite_o,
+    output logic [  ApbAddrW-1:0] apb_paddr_o,
+    output logic [  ApbDataW-1:0] apb_pwdata_o,
+    output logic [ApbDataW/8-1:0] apb_pstrb_o,
+    output logic [           2:0] apb_pprot_o,
+    input  logic [  ApbDataW-1:0] apb_prdata_i,
+    input  logic                  apb_pready_i,
+    input  logic                  apb_pslverr_i,
+    input  logic                  irq_i
+);
+
+  localparam int unsigned Threads = NumCores * ThreadsPerCore;
+
+  string test_name;
+  int unsigned ops;
+  int unsigned directed_fails;
+  longint reset_release_cycle;
+
+  tsd_apb_master u_apb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_no),
+      .psel_o   (apb_psel_o),
+      .penable_o(apb_penable_o),
+      .pwrite_o (apb_pwrite_o),
+      .paddr_o  (apb_paddr_o),
+      .pwdata_o (apb_pwdata_o),
+      .pstrb_o  (apb_pstrb_o),
+      .pprot_o  (apb_pprot_o),
+      .prdata_i (apb_prdata_i),
+      .pready_i (apb_pready_i),
+      .pslverr_i(apb_pslverr_i)
+  );
+
+  // Shared helpers
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge clk_i);
+  endtask
+
+  function automatic bit all_idle();
+    for (int gid = 0; gid < Threads; gid++) begin
+      if ((script[gid].size() > 0) || (random_left[gid] > 0) || thread_has_item[gid] ||
+          (thread_outstanding[gid] > 0)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic wait_idle(string what);
+    longint start;
+    start = cycle;
+    while (!all_idle()) begin
+      @(posedge clk_i);
+      if (cycle - start > 4 * watchdog_cycles) begin
+        $fatal(1, "[%0d] %s: threads never went idle", cycle, what);
+      end
+    end
+    @(posedge clk_i);
+  endtask
+
+  task automatic reset_block(int unsigned count);
+    @(negedge clk_i);
+    rst_no = 1'b0;
+    wait_cycles(count);
+    @(negedge clk_i);
+    rst_no = 1'b1;
+    reset_release_cycle = cycle + 1;
+  endtask
+
+  function automatic void expect_true(bit condition, string text);
+    checks++;
+    if (!condition) begin
+      directed_fails++;
+      fail(text);
+    end
+  endfunction
+
+  // Every thread fences so that every buffered store performs before the final checks
+  task automatic finish_test();
+    wait_idle("traffic");
+    for (int gid = 0; gid < Threads; gid++) begin
+      push_script(gid / ThreadsPerCore, gid % ThreadsPerCore, make_fence(4'b0011, 4'b0011));
+    end
+    wait_idle("final fences");
+    end_requested = 1'b1;
+    wait (end_done);
+    $display("test %s: %0d errors, %0d checks, %0d AXI reads, %0d AXI writes", test_name, errors,
+             checks, axi_reads, axi_writes);
+    $display("%0d passed, %0d failed", checks, errors);
+    if (errors > 0) $error("test %s failed", test_name);
+    $finish;
+  endtask
+
+  function automatic longint unsigned line_addr(longint unsigned line, int unsigned word = 0);
+    return line * LineBytes + word * 8;
+  endfunction
+
+  // Line number of the k-th line that maps to the given set
+  function automatic longint unsigned set_line(longint unsigned base, int unsigned set,
+                                               int unsigned way);
+    return (base >> OffsetW) + way * Sets + set;
+  endfunction
+
+  function automatic void start_random(int unsigned count);
+    for (int gid = 0; gid < Threads; gid++) begin
+      gen_mode[gid] = GenMix;
+      random_left[gid] = count;
+    end
+  endfunction
+
+  // Directed smoke: each thread writes and reads back words of every size
+  task automatic test_smoke();
+    for (int gid = 0; gid < Threads; gid++) begin
+      int unsigned core;
+      int unsigned thread;
+      longint unsigned line;
+      core   = gid / ThreadsPerCore;
+      thread = gid % ThreadsPerCore;
+      line   = (PrivateBase >> OffsetW) + gid * 4096;
+      for (int size = 1; size <= 8; size *= 2) begin
+        for (int offset = 0; offset < 8; offset += size) begin
+          push_script(
+              core, thread, make_req(
+              OP_STORE, line_addr(line, size) + offset, be_of(size, offset), {$urandom, $urandom}));
+          push_script(core, thread, make_req(
+                      OP_LOAD, line_addr(line, size) + offset, be_of(size, offset), '0));
+        end
+      end
+      push_script(core, thread, make_fence(4'b0011, 4'b0011));
+      push_script(core, thread, make_req(OP_LOAD, line_addr(SharedBase >> OffsetW), 8'hff, '0));
+      push_script(core, thread, make_req(
+                  OP_STORE, line_addr(SharedBase >> OffsetW, thread), 8'hff, {$urandom, $urandom}));
+      push_script(core, thread, make_req(
+                  OP_LOAD, line_addr(SharedBase >> OffsetW, 3 - thread), 8'hff, '0));
+    end
+  endtask
+
+  // Malformed requests get an error and change nothing
+  task automatic test_bad_be();
+    mix_bad_pct = 10;
+    start_random(ops);
+  endtask
+
+  // Operations not built yet are refused with no side effect
+  task automatic test_atomics_unbuilt();
+    core_op_e unbuilt[7];
+    unbuilt = '{OP_LR, OP_SC, OP_AMO, OP_CBO_CLEAN, OP_CBO_FLUSH, OP_CBO_INVAL, OP_CBO_ZERO};
+    atomics_built = 1'b0;
+    for (int gid = 0; gid < Threads; gid++) begin
+      longint unsigned line;
+      line = (SharedBase >> OffsetW) + gid % 2;
+      push_script(gid / ThreadsPerCore, gid % ThreadsPerCore, make_req(
+                  OP_LOAD, line_addr(line), 8'hff, '0));
+      foreach (unbuilt[index]) begin
+        core_req_t req;
+        req = make_req(unbuilt[index], line_addr(line), 8'hff, 64'h1111_2222_3333_4444);
+        req.amo_fn = AMO_ADD;
+        push_script(gid / ThreadsPerCore, gid % ThreadsPerCore, req);
+        push_script(gid / ThreadsPerCore, gid % ThreadsPerCore, make_req(
+                    OP_LOAD, line_addr(line), 8'hff, '0));
+      end
+    end
+  endtask
+
+  // Fill errors: four targets merged on one failing line, stores dropped and reported
+  task automatic test_fill_error(longint unsigned base);
+    longint unsigned line;
+    for (int round = 0; round < 4; round++) begin
+      line = (base >> OffsetW) + 16 * round;
+      for (int thread = 0; thread < ThreadsPerCore; thread++) begin
+        push_script(0, thread, make_req(OP_LOAD, line_addr(line, thread), 8'hff, '0));
+      end
+      wait_idle("merged loads on a failing line");
+      expect_true(axi_reads_of_line.exists(line) && (axi_reads_of_line[line] == 1), $sformatf(
+                  "four loads to failing line 0x%0x took %0d AXI reads, not one merged fill",
+                  line,
+                  axi_reads_of_line.exists(
+                      line
+                  ) ? axi_reads_of_line[line] : 0
+                  ));
+
+      // The line was not installed, so the next load reads memory again
+      push_script(1, 0, make_req(OP_LOAD, line_addr(line), 8'hff, '0));
+      push_script(0, 0, make_req(OP_LOAD, line_addr(line, 1), 8'hff, '0));
+      wait_idle("second load on a failing line");
+      expect_true(axi_reads_of_line[line] >= 2, $sformatf(
+                  "failing line 0x%0x seems to have been installed", line));
+
+      // A store to the line is dropped, and the next fence reports it
+      push_script(0, round % ThreadsPerCore, make_req(
+                  OP_STORE, line_addr(line, 4), 8'hff, 64'h0123_4567_89ab_cdef));
+      push_script(0, round % ThreadsPerCore, make_fence(4'b0011, 4'b0011));
+      push_script(0, round % ThreadsPerCore, make_fence(4'b0011, 4'b0011));
+      wait_idle("dropped store");
+    end
+
+    // With the error gone the line fills normally
+    axi_regions_on = 1'b0;
+    push_script(0, 0, make_req(OP_LOAD, line_addr(line), 8'hff, '0));
+    wait_idle("load after the error cleared");
+    axi_regions_on = 1'b1;
+  endtask
+
+  // Poisoned words come back with POISON status
+  task automatic test_poison();
+    for (int gid = 0; gid < Threads; gid++) begin
+      longint unsigned line;
+      line = (PoisonBase >> OffsetW) + gid;
+      for (int word = 0; word < WordsPerLine; word += 3) begin
+        push_script(gid / ThreadsPerCore, gid % ThreadsPerCore, make_req(
+                    OP_LOAD, line_addr(line, word), 8'hff, '0));
+      end
+    end
+  endtask
+
+  // Reset in the middle of traffic, then an access in the first cycle after it
+  task automatic test_reset_mid();
+    logic [ApbDataW-1:0] data;
+    logic slverr;
+    start_random(ops);
+    for (int round = 0; round < 3; round++) begin
+      int unsigned length;
+      wait_cycles(300 + $urandom_range(400));
+      $display("[%0d] reset %0d asserted with %0d requests outstanding", cycle, round,
+               thread_outstanding.sum());
+      length = 4 + $urandom_range(10);
+      fork
+        reset_block(length);
+        begin
+          // Offer a load on every thread from the first cycle after the release
+          wait_cycles(2);
+          for (int gid = 0; gid < Threads; gid++) begin
+            dv_req_t item;
+            item = empty_item();
+            item.core = gid / ThreadsPerCore;
+            item.thread = gid % ThreadsPerCore;
+            item.req =
+                make_req(OP_LOAD, line_addr((SharedBase >> OffsetW) + gid % 2, gid % 8), 8'hff, '0);
+            item.req.thread = ThreadW'(gid % ThreadsPerCore);
+            script[gid].push_front(item);
+            first_accept[gid] = -1;
+          end
+          drive_unready = 1'b1;
+        end
+        begin
+          wait_cycles(1);
+          u_apb.read_reg('0, data, slverr);
+        end
+      join
+      wait_cycles(40);
+      drive_unready = 1'b0;
+      for (int gid = 0; gid < Threads; gid++) begin
+        expect_true(first_accept[gid] >= reset_release_cycle, $sformatf(
+                    "thread %0d took no request within 40 cycles of the reset", gid));
+      end
+      $display("[%0d] reset %0d released at cycle %0d, first request taken at cycle %0d", cycle,
+               round, reset_release_cycle, first_accept[0]);
+    end
+  endtask
+
+  // Accept rate of each L1 under a hit-dominated mix with misses outstanding
+  task automatic test_perf_accept();
+    longint unsigned start_count[MaxCores];
+    longint unsigned miss_sum[MaxCores];
+    longint unsigned start_idle[MaxCores];
+    longint unsigned start_blocked[MaxCores];
+    longint start_cycle;
+    int unsigned window;
+    axi_fixed = 1'b1;
+    window = 3000;
+    for (int gid = 0; gid < Threads; gid++) begin
+      for (int line = 0; line < 8; line++) begin
+        push_script(gid / ThreadsPerCore, gid % ThreadsPerCore, make_req(
+                    OP_LOAD, warm_line(gid, line) * LineBytes, 8'hff, '0));
+      end
+    end
+    wait_idle("warm-up");
+    for (int gid = 0; gid < Threads; gid++) begin
+      gen_mode[gid] = GenHits;
+      random_left[gid] = 1_000_000;
+    end
+    wait_cycles(300);
+    start_cycle = cycle;
+    for (int core = 0; core < NumCores; core++) begin
+      start_count[core] = accepted[core];
+      start_idle[core] = idle_cycles[core];
+      start_blocked[core] = blocked_cycles[core];
+      miss_sum[core] = 0;
+    end
+    repeat (window) begin
+      @(posedge clk_i);
+      for (int core = 0; core < NumCores; core++) miss_sum[core] += stream_outstanding[core];
+    end
+    for (int core = 0; core < NumCores; core++) begin
+      real rate;
+      rate = real'(accepted[core] - start_count[core]) / real'(cycle - start_cycle);
+      $display("%s", $sformatf({"perf: L1 %0d accepts %0.3f requests per cycle (target 0.9) ",
+                                "with %0.1f misses outstanding on average"}, core, rate,
+                                 real'(miss_sum[core]) / real'(window)));
+      $display("%s", $sformatf({"perf: L1 %0d idle for want of a request in %0d cycles, ",
+                                "every offering thread not ready in %0d"}, core,
+                                 idle_cycles[core] - start_idle[core],
+                                 blocked_cycles[core] - start_blocked[core]));
+      expect_true(rate >= 0.9, $sformatf("L1 %0d accept rate %0.3f is below 0.9", core, rate));
+    end
+    $display("perf: %0d AXI reads in %0d cycles", axi_reads, window);
+    for (int gid = 0; gid < Threads; gid++) random_left[gid] = 0;
+  endtask
+
+  // Response channel use with every core streaming distinct read misses
+  task automatic test_perf_stream();
+    longint unsigned start_beats;
+    longint start_cycle;
+    int unsigned window;
+    real busy;
+    axi_fixed = 1'b1;
+    window = 4000;
+    for (int gid = 0; gid < Threads; gid++) begin
+      gen_mode[gid] = GenStream;
+      random_left[gid] = 1_000_000;
+    end
+    wait_cycles(600);
+    start_cycle = cycle;
+    start_beats = beats_seen;
+    wait_cycles(window);
+    busy = real'(beats_seen - start_beats) / real'(cycle - start_cycle);
+    $display("perf: response channel busy %0.1f%% with %0d cores streaming (target 85%%)",
+             busy * 100.0, NumCores);
+    expect_true(busy >= 0.85, $sformatf("response channel busy %0.1f%% is below 85%%", busy * 100.0
+                ));
+    for (int gid = 0; gid < Threads; gid++) random_left[gid] = 0;
+  endtask
+
+  `include "tsd_corner_tests.svh"
+  `include "tsd_register_tests.svh"
+
+  // Test selection
+  initial begin
+    rst_no = 1'b0;
+    reset_release_cycle = 0;
+    directed_fails = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("ops=%d", ops)) ops = 400;
+    void'($value$plusargs("rsp_bound=%d", rsp_bound));
+    void'($value$plusargs("watchdog=%d", watchdog_cycles));
+    void'($value$plusargs("store_pct=%d", mix_store_pct));
+    void'($value$plusargs("shared_pct=%d", mix_shared_pct));
+    void'($value$plusargs("set_pct=%d", mix_set_pct));
+    void'($value$plusargs("error_pct=%d", mix_error_pct));
+    void'($value$plusargs("axi_interleave=%d", axi_interleave));
+    void'($value$plusargs("axi_fixed=%d", axi_fixed));
+    void'($value$plusargs("atomics=%d", atomics_built));
+    void'($value$plusargs("hit_misses=%d", hit_mix_misses));
+    quiet = $test$plusargs("quiet");
+    $display("test %s on %0d cores, %0d random requests per thread", test_name, NumCores, ops);
+    wait_cycles(10);
+    @(negedge clk_i);
+    rst_no = 1'b1;
+    reset_release_cycle = cycle + 1;
+    wait_cycles(2);
+    case (test_name)
+      "smoke": test_smoke();
+      "random": start_random(ops);
+      "bad_be": test_bad_be();
+      "atomics_unbuilt": test_atomics_unbuilt();
+      "fill_error_slverr": test_fill_error(SlvErrBase);
+      "fill_error_decerr": test_fill_error(DecErrBase);
+      "poison": test_poison();
+      "reset_mid": test_reset_mid();
+      "perf_accept": test_perf_accept();
+      "perf_stream": test_perf_stream();
+      "copyback_snoop": test_copyback_snoop();
+      "load_merge": test_load_merge();
+      "sc_upgrade_loses": test_sc_upgrade_loses();
+      "victim_kill": test_victim_kill();
+      "registers": test_registers();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    finish_test();
+  end
+
+endmodule

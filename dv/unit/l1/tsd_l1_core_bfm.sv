@@ -1,0 +1,410 @@
+// L1 core port driver and checker
+
+module tsd_l1_core_bfm
+  import tsd_pkg::*;
+  import tsd_l1_tb_pkg::*;
+(
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    output logic                             core_l1_req_valid_o,
+    output core_req_t                        core_l1_req_o,
+    input  logic        [ThreadsPerCore-1:0] l1_core_req_ready_i,
+    input  logic                             l1_core_rsp_valid_i,
+    input  core_rsp_t                        l1_core_rsp_i,
+    input  perf_event_t [     PerfSlots-1:0] l1_perf_i
+);
+
+  // Request queued by a test, not yet accepted
+  typedef struct {
+    core_req_t   req;
+    int          expect_latency;
+    logic        expect_error;
+    bit          first;
+    int unsigned id;
+  } queued_t;
+
+  queued_t                     queue            [ThreadsPerCore][$];
+  int unsigned                 issue_pct = 100;
+  int unsigned                 next_id;
+  int unsigned                 last_thread;
+  logic                        driving;
+  int unsigned                 drive_thread;
+  queued_t                     drive_entry;
+
+  logic                        rsp_valid_q;
+  core_rsp_t                   rsp_q;
+  perf_event_t [PerfSlots-1:0] perf_q;
+  logic                        reset_seen_q;
+  bit                          watchdog_reported[ThreadsPerCore][int unsigned];
+
+  // Queue one request
+  task automatic push(input int thread, input core_op_e op, input logic [PaddrW-1:0] addr,
+                      input logic [7:0] be, input logic [63:0] data, input int expect_latency = -1,
+                      input logic expect_error = 1'b0, input bit first = 1'b0);
+    queued_t entry;
+    entry.req = '0;
+    entry.req.thread = ThreadW'(thread);
+    entry.req.op = op;
+    entry.req.addr = addr;
+    entry.req.be = be;
+    entry.req.data = data;
+    if (op == OP_FENCE) begin
+      entry.req.fence_pred = 4'b0011;
+      entry.req.fence_succ = 4'b0011;
+    end
+    entry.expect_latency = expect_latency;
+    entry.expect_error = expect_error;
+    entry.first = first;
+    entry.id = next_id++;
+    if (first) queue[thread].push_front(entry);
+    else queue[thread].push_back(entry);
+  endtask
+
+  function automatic bit first_queued(input int thread);
+    foreach (queue[thread][i]) if (queue[thread][i].first) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int unsigned queued_count();
+    int unsigned count = 0;
+    for (int t = 0; t < ThreadsPerCore; t++) count += queue[t].size();
+    return count;
+  endfunction
+
+  function automatic int unsigned outstanding_count();
+    int unsigned count = 0;
+    for (int t = 0; t < ThreadsPerCore; t++) count += outstanding[t].num();
+    return count;
+  endfunction
+
+  function automatic int unsigned pending_store_count();
+    int unsigned count = 0;
+    for (int t = 0; t < ThreadsPerCore; t++) count += pending_stores[t].size();
+    return count;
+  endfunction
+
+  function automatic bit idle();
+    return queued_count() == 0 && outstanding_count() == 0 && !driving;
+  endfunction
+
+  function automatic void flush();
+    for (int t = 0; t < ThreadsPerCore; t++) queue[t].delete();
+  endfunction
+
+  function automatic int free_tag(input int thread);
+    for (int tag = 0; tag < (1 << ReqTagW); tag++) begin
+      if (!outstanding[thread].exists(tag)) return tag;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit line_match(input core_req_t a, input core_req_t b);
+    return line_of(a.addr) == line_of(b.addr);
+  endfunction
+
+  // Accept, then pick the next request to drive
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      driving <= 1'b0;
+      core_l1_req_valid_o <= 1'b0;
+      core_l1_req_o <= '0;
+    end else begin
+      if (driving && l1_core_req_ready_i[drive_thread]) begin
+        outstanding_t entry;
+        entry.seq = next_seq[drive_thread]++;
+        entry.req = drive_entry.req;
+        entry.accept_cycle = cycle;
+        entry.expect_latency = drive_entry.expect_latency;
+        entry.expect_error = drive_entry.expect_error;
+        entry.performed = 1'b0;
+        entry.perf_data = '0;
+        outstanding[drive_thread][int'(drive_entry.req.tag)] = entry;
+        note($sformatf(
+             "core accept thread %0d tag %0d %s %h be %h data %h",
+             drive_thread,
+             drive_entry.req.tag,
+             drive_entry.req.op.name(),
+             drive_entry.req.addr,
+             drive_entry.req.be,
+             drive_entry.req.data
+             ));
+        foreach (queue[drive_thread][i]) begin
+          if (queue[drive_thread][i].id == drive_entry.id) begin
+            queue[drive_thread].delete(i);
+            break;
+          end
+        end
+        stat_requests++;
+        if (drive_entry.req.op == OP_STORE && !drive_entry.expect_error) begin
+          pending_store_t store;
+          store.seq  = entry.seq;
+          store.addr = word_of(drive_entry.req.addr);
+          store.be   = drive_entry.req.be;
+          store.data = drive_entry.req.data;
+          pending_stores[drive_thread].push_back(store);
+        end
+      end
+
+      driving = 1'b0;
+      if ($urandom_range(99) < issue_pct) begin
+        // Prefer threads that were ready in the last cycle
+        for (int k = 1; k <= 2 * ThreadsPerCore && !driving; k++) begin
+          int t;
+          int tag;
+          t = (last_thread + k) % ThreadsPerCore;
+          if (queue[t].size() == 0 || (k <= ThreadsPerCore && !l1_core_req_ready_i[t])) continue;
+          tag = free_tag(t);
+          if (tag < 0) continue;
+          drive_thread = t;
+          drive_entry = queue[t][0];
+          drive_entry.req.tag = ReqTagW'(tag);
+          driving = 1'b1;
+          last_thread = t;
+        end
+      end
+      core_l1_req_valid_o <= driving;
+      core_l1_req_o <= driving ? drive_entry.req : '0;
+    end
+  end
+
+  // Sample the response and perform record
+  always @(posedge clk_i) begin
+    rsp_valid_q <= l1_core_rsp_valid_i;
+    rsp_q <= l1_core_rsp_i;
+    perf_q <= l1_perf_i;
+    reset_seen_q <= !rst_ni;
+  end
+
+  // Check a performed store against the thread's pending stores
+  function automatic void perform_store(input perf_event_t event_in);
+    int           thread;
+    int           matched;
+    line_t        line;
+    logic  [63:0] merged;
+    logic  [ 7:0] merged_be;
+    int           prefix    [$];
+    thread = int'(event_in.thread);
+    line = line_of_word(event_in.addr);
+    matched = 0;
+    merged = '0;
+    merged_be = '0;
+    for (int i = 0; i < pending_stores[thread].size(); i++) begin
+      if (pending_stores[thread][i].addr != event_in.addr) continue;
+      prefix.push_back(i);
+      for (int b = 0; b < 8; b++) begin
+        if (pending_stores[thread][i].be[b])
+          merged[b*8+:8] = pending_stores[thread][i].data[b*8+:8];
+      end
+      merged_be |= pending_stores[thread][i].be;
+      if (merged_be == event_in.be && ((merged ^ event_in.wdata) & be_to_mask(
+              merged_be
+          )) == '0) begin
+        matched = prefix.size();
+        break;
+      end
+    end
+    check(matched > 0, $sformatf(
+          "store performed by thread %0d to word %h be %h data %h matches no run of its pending stores",
+          thread,
+          event_in.addr,
+          event_in.be,
+          event_in.wdata
+          ));
+    for (int k = matched - 1; k >= 0; k--) pending_stores[thread].delete(prefix[k]);
+    check(state_of(line) == MS_E || state_of(line) == MS_M, $sformatf(
+          "store performed to line %h held %s, not writable", line, state_of(line).name()));
+    l1_state[line] = MS_M;
+    last_store_cycle[line] = event_cycle();
+    shadow_write(event_in.addr, event_in.be, event_in.wdata);
+  endfunction
+
+  // Cycle of the events sampled at the last rising edge, seen from the falling edge
+  function automatic longint event_cycle();
+    return cycle - 1;
+  endfunction
+
+  function automatic logic [63:0] be_to_mask(input logic [7:0] be);
+    logic [63:0] mask;
+    for (int b = 0; b < 8; b++) mask[b*8+:8] = {8{be[b]}};
+    return mask;
+  endfunction
+
+  // Check a bound load against the witness order
+  function automatic void perform_load(input perf_event_t event_in);
+    int          thread;
+    logic [ 7:0] be;
+    logic [63:0] expected;
+    thread = int'(event_in.thread);
+    if (!outstanding[thread].exists(int'(event_in.tag))) begin
+      check(1'b0, $sformatf(
+            "load performed for thread %0d tag %0d with no request", thread, int'(event_in.tag)));
+      return;
+    end
+    check(
+        outstanding[thread][int'(event_in.tag)].req.op == OP_LOAD && !outstanding[thread][int'(event_in.tag)].performed,
+        $sformatf(
+        "load event for thread %0d tag %0d is not an unperformed load", thread, int'(event_in.tag)
+        ));
+    check(event_in.addr == word_of(outstanding[thread][int'(event_in.tag)].req.addr), $sformatf(
+          "load event address %h, request word %h",
+          event_in.addr,
+          word_of(
+              outstanding[thread][int'(event_in.tag)].req.addr
+          )
+          ));
+    be = cfg_check_full_word ? 8'hff : outstanding[thread][int'(event_in.tag)].req.be;
+    expected = '0;
+    for (int b = 0; b < 8; b++) begin
+      expected[b*8+:8] =
+          expected_byte(thread, outstanding[thread][int'(event_in.tag)].seq, event_in.addr, b);
+    end
+    check(((expected ^ event_in.rdata) & be_to_mask(be)) == '0, $sformatf(
+          "thread %0d tag %0d load of word %h bound %h, expected %h (be %h)",
+          thread,
+          int'(event_in.tag),
+          event_in.addr,
+          event_in.rdata,
+          expected,
+          be
+          ));
+    outstanding[thread][int'(event_in.tag)].performed = 1'b1;
+    outstanding[thread][int'(event_in.tag)].perf_data = event_in.rdata;
+  endfunction
+
+  // Check one response
+  function automatic void respond(input core_rsp_t rsp);
+    int           thread;
+    outstanding_t entry;
+    outstanding_t older  [int unsigned];
+    thread = int'(rsp.thread);
+    if (!outstanding[thread].exists(int'(rsp.tag))) begin
+      check(1'b0, $sformatf(
+            "response to thread %0d tag %0d with nothing outstanding", thread, int'(rsp.tag)));
+      return;
+    end
+    entry = outstanding[thread][int'(rsp.tag)];
+    stat_responses++;
+    older = outstanding[thread];
+    foreach (older[tag]) begin
+      if (older[tag].seq >= entry.seq) continue;
+      if (entry.req.op == OP_FENCE || older[tag].req.op == OP_FENCE || line_match(
+              older[tag].req, entry.req
+          )) begin
+        check(1'b0, $sformatf(
+              "thread %0d tag %0d responded ahead of older tag %0d", thread, int'(rsp.tag), tag));
+      end
+    end
+    if (entry.expect_error) begin
+      check(rsp.status == RSP_ERROR, $sformatf(
+            "thread %0d tag %0d status %s, expected ERROR", thread, int'(rsp.tag), rsp.status.name()
+            ));
+    end else begin
+      check(rsp.status == RSP_OKAY, $sformatf(
+            "thread %0d tag %0d status %s, expected OKAY", thread, int'(rsp.tag), rsp.status.name()
+            ));
+    end
+    if (entry.expect_latency >= 0) begin
+      check(event_cycle() - entry.accept_cycle == longint'(entry.expect_latency), $sformatf(
+            "thread %0d tag %0d answered after %0d cycles, expected %0d",
+            thread,
+            int'(rsp.tag),
+            event_cycle() - entry.accept_cycle,
+            entry.expect_latency
+            ));
+      stat_hits_timed++;
+    end
+    if (entry.req.op == OP_LOAD && !entry.expect_error) begin
+      logic [63:0] mask;
+      mask = be_to_mask(cfg_check_full_word ? 8'hff : entry.req.be);
+      check(entry.performed, $sformatf(
+            "thread %0d tag %0d load responded without a perform event", thread, int'(rsp.tag)));
+      check(((rsp.data ^ entry.perf_data) & mask) == '0, $sformatf(
+            "thread %0d tag %0d load returned %h, bound %h",
+            thread,
+            int'(rsp.tag),
+            rsp.data,
+            entry.perf_data
+            ));
+    end
+    if (entry.req.op == OP_FENCE && !entry.expect_error) begin
+      bit older_store = 1'b0;
+      for (int i = 0; i < pending_stores[thread].size(); i++) begin
+        older_store |= pending_stores[thread][i].seq < entry.seq;
+      end
+      check(!older_store, $sformatf(
+            "thread %0d fence tag %0d responded before its older stores performed",
+            thread,
+            int'(rsp.tag)
+            ));
+    end
+    outstanding[thread].delete(int'(rsp.tag));
+  endfunction
+
+  // Process events after the commits of their cycle
+  always @(negedge clk_i) begin
+    report_cycle = event_cycle();
+    if (rst_ni && !reset_seen_q && !in_reset) begin
+      for (int slot = 0; slot < PerfSlots; slot++) begin
+        if (!perf_q[slot].valid) continue;
+        note($sformatf(
+             "perform slot %0d %s thread %0d tag %0d word %h be %h rdata %h wdata %h",
+             slot,
+             perf_q[slot].kind.name(),
+             perf_q[slot].thread,
+             perf_q[slot].tag,
+             perf_q[slot].addr,
+             perf_q[slot].be,
+             perf_q[slot].rdata,
+             perf_q[slot].wdata
+             ), event_cycle());
+        case (perf_q[slot].kind)
+          PERF_LOAD: perform_load(perf_q[slot]);
+          PERF_STORE: perform_store(perf_q[slot]);
+          default: check(1'b0, $sformatf("unexpected perform event %s", perf_q[slot].kind.name()));
+        endcase
+      end
+      if (rsp_valid_q) begin
+        note($sformatf(
+             "core response thread %0d tag %0d data %h %s",
+             rsp_q.thread,
+             rsp_q.tag,
+             rsp_q.data,
+             rsp_q.status.name()
+             ), event_cycle());
+        respond(rsp_q);
+      end
+
+      for (int t = 0; t < ThreadsPerCore; t++) begin
+        outstanding_t row[int unsigned];
+        row = outstanding[t];
+        foreach (row[tag]) begin
+          if (cycle - row[tag].accept_cycle > longint'(cfg_request_bound) && !watchdog_reported[t].exists(
+                  tag
+              )) begin
+            watchdog_reported[t][tag] = 1'b1;
+            check(1'b0, $sformatf(
+                  "thread %0d tag %0d (%s %h) has no response after %0d cycles",
+                  t,
+                  tag,
+                  row[tag].req.op.name(),
+                  row[tag].req.addr,
+                  cfg_request_bound
+                  ));
+          end
+        end
+      end
+    end
+    if (!rst_ni) begin
+      for (int t = 0; t < ThreadsPerCore; t++) watchdog_reported[t].delete();
+    end
+    report_cycle = -1;
+  end
+
+  // Check that no thread is ready in reset
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      check(l1_core_req_ready_i == '0 && !l1_core_rsp_valid_i, "core port active in reset");
+    end
+  end
+
+endmodule

@@ -1,0 +1,8 @@
++incdir+dv/unit/l1
+-f rtl/macros.f
+-f rtl/tsd_l1.f
+-f rtl/checkers.f
+dv/unit/l1/tsd_l1_tb_pkg.sv
+dv/unit/l1/tsd_l1_core_bfm.sv
+dv/unit/l1/tsd_l1_bus_model.sv
+dv/unit/l1/tsd_l1_tb.sv

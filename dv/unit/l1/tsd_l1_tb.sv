@@ -1,0 +1,217 @@
+// L1 cache testbench
+
+module tsd_l1_tb;
+
+  import tsd_pkg::*;
+  import tsd_l1_tb_pkg::*;
+
+  localparam logic [AgentW-1:0] AgentId = '0;
+  localparam int unsigned DefaultMaxCycles = 400000;
+
+  logic                             clk;
+  logic                             rst_n;
+
+  logic                             core_l1_req_valid;
+  core_req_t                        core_l1_req;
+  logic        [ThreadsPerCore-1:0] l1_core_req_ready;
+  logic                             l1_core_rsp_valid;
+  core_rsp_t                        l1_core_rsp;
+
+  bus_req_t                         l1_bus_req;
+  logic                             bus_l1_grant;
+  bus_snoop_t                       bus_l1_snoop;
+  bus_sresp_t                       l1_bus_sresp;
+  bus_commit_t                      bus_l1_commit;
+  bus_beat_t                        l1_bus_beat;
+  logic                             bus_l1_beat_ready;
+  bus_beat_t                        bus_l1_beat;
+  bus_cmpl_t                        bus_l1_cmpl;
+
+  tsd_cfg_t                         cfg_l1;
+  err_event_t                       l1_regs_err;
+  perf_event_t [     PerfSlots-1:0] l1_perf;
+
+  string                            test_name;
+  longint                           max_cycles;
+
+  // Clock and cycle count
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  always @(posedge clk) tsd_l1_tb_pkg::cycle <= tsd_l1_tb_pkg::cycle + 1;
+
+  assign cfg_l1.lrsc_window = 16'd128;
+
+  tsd_l1 #(
+      .AgentId(AgentId)
+  ) u_dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .core_l1_req_valid_i(core_l1_req_valid),
+      .core_l1_req_i      (core_l1_req),
+      .l1_core_req_ready_o(l1_core_req_ready),
+      .l1_core_rsp_valid_o(l1_core_rsp_valid),
+      .l1_core_rsp_o      (l1_core_rsp),
+      .l1_bus_req_o       (l1_bus_req),
+      .bus_l1_grant_i     (bus_l1_grant),
+      .bus_l1_snoop_i     (bus_l1_snoop),
+      .l1_bus_sresp_o     (l1_bus_sresp),
+      .bus_l1_commit_i    (bus_l1_commit),
+      .l1_bus_beat_o      (l1_bus_beat),
+      .bus_l1_beat_ready_i(bus_l1_beat_ready),
+      .bus_l1_beat_i      (bus_l1_beat),
+      .bus_l1_cmpl_i      (bus_l1_cmpl),
+      .cfg_l1_i           (cfg_l1),
+      .l1_regs_err_o      (l1_regs_err),
+      .l1_perf_o          (l1_perf)
+  );
+
+  tsd_l1_core_bfm u_core (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .core_l1_req_valid_o(core_l1_req_valid),
+      .core_l1_req_o      (core_l1_req),
+      .l1_core_req_ready_i(l1_core_req_ready),
+      .l1_core_rsp_valid_i(l1_core_rsp_valid),
+      .l1_core_rsp_i      (l1_core_rsp),
+      .l1_perf_i          (l1_perf)
+  );
+
+  tsd_l1_bus_model #(
+      .AgentId(AgentId)
+  ) u_bus (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .l1_bus_req_i       (l1_bus_req),
+      .bus_l1_grant_o     (bus_l1_grant),
+      .bus_l1_snoop_o     (bus_l1_snoop),
+      .l1_bus_sresp_i     (l1_bus_sresp),
+      .bus_l1_commit_o    (bus_l1_commit),
+      .l1_bus_beat_i      (l1_bus_beat),
+      .bus_l1_beat_ready_o(bus_l1_beat_ready),
+      .bus_l1_beat_o      (bus_l1_beat),
+      .bus_l1_cmpl_o      (bus_l1_cmpl)
+  );
+
+  // Stop a run that hangs
+  always @(posedge clk) begin
+    if (tsd_l1_tb_pkg::cycle > max_cycles) begin
+      $display("%0d passed, %0d failed", checks_passed, checks_failed + 1);
+      $fatal(1, "cycle watchdog: test %s still running after %0d cycles", test_name, max_cycles);
+    end
+  end
+
+  // Address helpers
+  function automatic line_t make_line(input int tag, input int set);
+    return line_t'({TagW'(tag), IndexW'(set)});
+  endfunction
+
+  function automatic logic [PaddrW-1:0] addr_of(input line_t line, input int word,
+                                                input int byte_offset = 0);
+    return {line, 3'(word), 3'(byte_offset)};
+  endfunction
+
+  task automatic tick(input int cycles = 1);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic load(input int thread, input logic [PaddrW-1:0] addr, input int latency = -1,
+                      input logic [7:0] be = 8'hff);
+    u_core.push(thread, OP_LOAD, addr, be, '0, latency);
+  endtask
+
+  task automatic store(input int thread, input logic [PaddrW-1:0] addr, input logic [63:0] data,
+                       input logic [7:0] be = 8'hff);
+    u_core.push(thread, OP_STORE, addr, be, data);
+  endtask
+
+  task automatic fence(input int thread);
+    u_core.push(thread, OP_FENCE, '0, '0, '0);
+  endtask
+
+  function automatic logic [63:0] random_word();
+    return {$urandom, $urandom};
+  endfunction
+
+  // Wait until every request has answered and the bus is quiet
+  task automatic wait_idle(input int limit = 50000);
+    int waited;
+    waited = 0;
+    while (!(u_core.idle() && u_bus.quiet()) && waited < limit) begin
+      tick();
+      waited++;
+    end
+    check(waited < limit, $sformatf(
+          "not idle after %0d cycles (queued %0d, outstanding %0d)",
+          limit,
+          u_core.queued_count(),
+          u_core.outstanding_count()
+          ));
+  endtask
+
+  // Fence every thread so all stores perform, then settle
+  task automatic drain();
+    for (int t = 0; t < ThreadsPerCore; t++) fence(t);
+    wait_idle();
+    tick(20);
+    check(u_core.pending_store_count() == 0, "stores still pending after every thread fenced");
+  endtask
+
+  task automatic wait_remote(input int limit = 20000);
+    int waited;
+    waited = 0;
+    while (!u_bus.remote_quiet() && waited < limit) begin
+      tick();
+      waited++;
+    end
+    check(waited < limit, "remote requests not granted");
+  endtask
+
+  task automatic apply_reset(input int cycles = 5);
+    #2;
+    rst_n = 1'b0;
+    in_reset = 1'b1;
+    u_core.flush();
+    model_reset();
+    tick(cycles);
+    @(negedge clk);
+    rst_n = 1'b1;
+    in_reset = 1'b0;
+  endtask
+
+  // Warm lines into the cache and wait for their installs
+  task automatic warm(input line_t lines[$], input bit dirty = 1'b0);
+    foreach (lines[i]) begin
+      if (dirty) store(i % ThreadsPerCore, addr_of(lines[i], 0), random_word());
+      else load(i % ThreadsPerCore, addr_of(lines[i], 0));
+    end
+    drain();
+    tick(cfg_install_grace / 4);
+  endtask
+
+  `include "tsd_l1_tests.svh"
+
+  // Pick and run the test
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = longint'(DefaultMaxCycles);
+    trace = $test$plusargs("trace");
+    $display("[l1] test %s", test_name);
+    rst_n = 1'b0;
+    in_reset = 1'b1;
+    tick(5);
+    @(negedge clk);
+    rst_n = 1'b1;
+    in_reset = 1'b0;
+    tick(5);
+    run_test(test_name);
+    $display("[l1] requests %0d responses %0d timed hits %0d own commits %0d retries %0d",
+             stat_requests, stat_responses, stat_hits_timed, stat_l1_commits, stat_retries);
+    $display("[l1] remote commits %0d kills by the cache %0d supplies %0d writebacks %0d",
+             stat_remote_commits, stat_l1_kills, stat_l1_supplies, stat_l1_writebacks);
+    $display("%0d passed, %0d failed", checks_passed, checks_failed);
+    if (checks_failed > 0) $fatal(1, "test %s failed", test_name);
+    $finish;
+  end
+
+endmodule

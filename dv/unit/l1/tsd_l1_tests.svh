@@ -1,0 +1,501 @@
+// L1 directed and random tests
+
+// Basic misses, hits and stores from all threads
+task automatic test_smoke();
+  line_t a;
+  line_t b;
+  a = make_line(1, 3);
+  b = make_line(2, 3);
+  $display("[l1] smoke: misses from two threads");
+  load(0, addr_of(a, 0));
+  load(1, addr_of(b, 5));
+  wait_idle();
+  $display("[l1] smoke: store and reload");
+  store(2, addr_of(a, 1), 64'h0123_4567_89ab_cdef);
+  load(2, addr_of(a, 1));
+  load(3, addr_of(a, 1));
+  store(3, addr_of(b, 2, 4), 64'hdead_beef_0000_0000, 8'hf0);
+  load(3, addr_of(b, 2));
+  drain();
+  for (int t = 0; t < ThreadsPerCore; t++) load(t, addr_of(a, 1));
+  drain();
+endtask
+
+// Load hits answer exactly three cycles after acceptance
+task automatic test_hit_latency();
+  line_t lines[$];
+  for (int i = 0; i < 4; i++) lines.push_back(make_line(16 + i, 10 + i));
+  warm(lines);
+  $display("[l1] hit latency: spaced hits");
+  for (int i = 0; i < 16; i++) begin
+    load(i % ThreadsPerCore, addr_of(lines[i%4], i % 8), 3);
+    tick(6);
+  end
+  wait_idle();
+  $display("[l1] hit latency: back-to-back hits from four threads");
+  for (int i = 0; i < 32; i++) load(i % ThreadsPerCore, addr_of(lines[(i/4)%4], i % 8), 3);
+  wait_idle();
+  drain();
+endtask
+
+// Hits from one thread proceed while other threads' misses wait on memory
+task automatic test_hit_under_miss();
+  line_t hot;
+  int    hits_under_miss;
+  hot = make_line(40, 20);
+  warm('{hot});
+  cfg_mem_latency_min = 150;
+  cfg_mem_latency_max = 200;
+  $display("[l1] hit under miss: three threads miss, thread 3 hits");
+  for (int t = 0; t < 3; t++) begin
+    for (int i = 0; i < 2; i++) load(t, addr_of(make_line(100 + t * 4 + i, 30 + t * 2 + i), 0));
+  end
+  tick(20);
+  hits_under_miss = 0;
+  for (int i = 0; i < 24; i++) begin
+    int misses;
+    misses = u_core.outstanding_count();
+    load(3, addr_of(hot, i % 8), 3);
+    tick(2);
+    if (misses >= 3) hits_under_miss++;
+  end
+  check(hits_under_miss >= 20, $sformatf(
+        "only %0d hits were issued under outstanding misses", hits_under_miss));
+  wait_idle();
+  cfg_mem_latency_min = 8;
+  cfg_mem_latency_max = 24;
+  drain();
+endtask
+
+// More misses than MSHRs replay and wake up
+task automatic test_mshr_full();
+  cfg_mem_latency_min = 60;
+  cfg_mem_latency_max = 120;
+  $display("[l1] mshr full: 24 distinct misses from four threads");
+  for (int i = 0; i < 24; i++)
+    load(i % ThreadsPerCore, addr_of(make_line(200 + i, i * 5 % Sets), i % 8));
+  wait_idle();
+  check(stat_max_open >= Mshrs, $sformatf("at most %0d misses were ordered at once", stat_max_open
+        ));
+  $display("[l1] mshr full: stores to 12 more lines behind the loads");
+  for (int i = 0; i < 12; i++) begin
+    store(i % ThreadsPerCore, addr_of(make_line(300 + i, i * 7 % Sets), 3), random_word());
+    load((i + 1) % ThreadsPerCore, addr_of(make_line(300 + i, i * 7 % Sets), 3));
+  end
+  drain();
+  cfg_mem_latency_min = 8;
+  cfg_mem_latency_max = 24;
+endtask
+
+// Loads and stores that meet on one bank and one set
+task automatic test_bank_conflict();
+  line_t lines[$];
+  for (int i = 0; i < 4; i++) lines.push_back(make_line(50 + i, 7));
+  warm(lines, 1'b1);
+  $display("[l1] bank conflict: same bank, then alternating banks");
+  for (int i = 0; i < 40; i++) begin
+    int word;
+    word = (i % 2 == 0) ? (i / 2) % 4 : 4 + (i / 2) % 4;
+    if (i % 3 == 0) store(i % ThreadsPerCore, addr_of(lines[i%4], i % 4), random_word());
+    else load(i % ThreadsPerCore, addr_of(lines[i%4], word));
+  end
+  wait_idle();
+  for (int i = 0; i < 40; i++) load(i % ThreadsPerCore, addr_of(lines[i%4], (i % 2) * 4 + i % 4));
+  drain();
+endtask
+
+// Filling one set past its ways evicts clean and dirty victims
+task automatic test_evict();
+  line_t lines[$];
+  for (int i = 0; i < 10; i++) lines.push_back(make_line(500 + i, 42));
+  $display("[l1] evict: ten lines into one set, odd ones dirty");
+  foreach (lines[i]) begin
+    if (i % 2 == 1) store(i % ThreadsPerCore, addr_of(lines[i], i % 8), random_word());
+    else load(i % ThreadsPerCore, addr_of(lines[i], 0));
+    fence(i % ThreadsPerCore);
+    wait_idle();
+  end
+  drain();
+  $display("[l1] evict: read every line back");
+  foreach (lines[i]) begin
+    for (int w = 0; w < 8; w++) load(w % ThreadsPerCore, addr_of(lines[i], w));
+  end
+  drain();
+  check(stat_l1_writebacks >= 2, $sformatf("only %0d writebacks seen", stat_l1_writebacks));
+endtask
+
+// Remote reads of a line while a thread streams stores to it
+task automatic test_supply_store_stream();
+  line_t line;
+  line = make_line(600, 64);
+  warm('{line}, 1'b1);
+  $display("[l1] supply during stores: ReadShared and ReadUnique against a store stream");
+  for (int round = 0; round < 12; round++) begin
+    for (int i = 0; i < 8; i++) begin
+      store(0, addr_of(line, i), random_word());
+      if (i % 3 == 0) load(1, addr_of(line, i));
+    end
+    tick(4 + round);
+    u_bus.remote_request(1 + round % 6, (round % 3 == 2) ? CMD_READ_UNIQUE : CMD_READ_SHARED, line);
+    tick(10);
+  end
+  wait_remote();
+  drain();
+  load(2, addr_of(line, 0));
+  drain();
+endtask
+
+// Back-to-back passes to one set from every thread
+task automatic test_same_set();
+  line_t lines[$];
+  for (int i = 0; i < 4; i++) lines.push_back(make_line(700 + i, 99));
+  warm(lines);
+  $display("[l1] same set: back-to-back loads and stores to four ways");
+  for (int i = 0; i < 64; i++) begin
+    if (i % 4 == 1) store(i % ThreadsPerCore, addr_of(lines[(i/4)%4], i % 8), random_word());
+    else load(i % ThreadsPerCore, addr_of(lines[i%4], (i * 3) % 8));
+  end
+  wait_idle();
+  $display("[l1] same set: a fifth line forces a victim under traffic");
+  for (int i = 0; i < 32; i++) begin
+    load(i % ThreadsPerCore, addr_of(lines[i%4], i % 8));
+    if (i == 8) store(3, addr_of(make_line(704, 99), 0), random_word());
+  end
+  drain();
+endtask
+
+// Load new lines into a set until a dirty line leaves for the writeback buffer
+task automatic evict_dirty(input line_t victim, input int first_tag, input model_wb_e wanted);
+  for (int i = 0; i < 12 && wb_of(victim) == WB_NONE; i++) begin
+    load(i % ThreadsPerCore, addr_of(make_line(first_tag + i, int'(set_of_line(victim))), 0));
+    for (int k = 0; k < 300 && wb_of(victim) == WB_NONE && !u_core.idle(); k++) tick();
+  end
+  for (int k = 0; k < 2000 && wb_of(victim) != wanted; k++) tick();
+endtask
+
+// Remote requests meeting a dirty victim before and after its WriteBack is ordered
+task automatic test_wb_snoop();
+  line_t       x;
+  line_t       y;
+  int unsigned supplies;
+  int unsigned kills;
+  x = make_line(800, 77);
+  y = make_line(801, 78);
+  $display("[l1] writeback snoop: victim not yet ordered meets ReadShared then ReadUnique");
+  warm('{x}, 1'b1);
+  cfg_hold_l1_writeback = 1'b1;
+  evict_dirty(x, 810, WB_UNORDERED);
+  check(wb_of(x) == WB_UNORDERED, "dirty victim never asked for a WriteBack");
+  supplies = stat_l1_supplies;
+  u_bus.remote_request(2, CMD_READ_SHARED, x);
+  wait_remote();
+  tick(30);
+  u_bus.remote_request(3, CMD_READ_UNIQUE, x);
+  wait_remote();
+  tick(30);
+  check(stat_l1_supplies >= supplies + 2, "the victim did not supply both remote reads");
+  cfg_hold_l1_writeback = 1'b0;
+  wait_idle();
+  $display("[l1] writeback snoop: ordered WriteBack kills until its completion");
+  warm('{y}, 1'b1);
+  cfg_hold_cmpl = 1'b1;
+  evict_dirty(y, 830, WB_ORDERED);
+  check(wb_of(y) == WB_ORDERED, "WriteBack of the dirty victim was never ordered");
+  kills = stat_l1_kills;
+  u_bus.remote_request(4, CMD_READ_SHARED, y);
+  tick(60);
+  check(stat_l1_kills > kills,
+        "no request was killed while the WriteBack waited for its completion");
+  cfg_hold_cmpl = 1'b0;
+  wait_remote();
+  load(0, addr_of(y, 0));
+  drain();
+endtask
+
+// A remote request meets this cache's MSHR between its commit and its install
+task automatic test_dr01();
+  line_t       x;
+  int unsigned kills;
+  x = make_line(900, 55);
+  $display("[l1] commit to install: store miss, data held back, remote ReadShared");
+  cfg_hold_mem_data = 1'b1;
+  store(0, addr_of(x, 2), 64'h1111_2222_3333_4444);
+  fence(0);
+  for (int i = 0; i < 400 && !strict_kill(x); i++) tick();
+  check(strict_kill(x), "ReadUnique for the store miss never committed");
+  kills = stat_l1_kills;
+  u_bus.remote_request(5, CMD_READ_SHARED, x);
+  tick(80);
+  check(stat_l1_kills > kills, "the remote read was not killed between commit and install");
+  cfg_hold_mem_data = 1'b0;
+  wait_remote();
+  wait_idle();
+  $display("[l1] commit to install: load miss, remote ReadUnique in the gap");
+  x = make_line(901, 56);
+  cfg_hold_mem_data = 1'b1;
+  load(1, addr_of(x, 0));
+  for (int i = 0; i < 400 && !strict_kill(x); i++) tick();
+  u_bus.remote_request(6, CMD_READ_UNIQUE, x);
+  tick(60);
+  cfg_hold_mem_data = 1'b0;
+  wait_remote();
+  load(1, addr_of(x, 0));
+  drain();
+endtask
+
+// Loads and stores of every thread merge into one pending write miss
+task automatic test_merge();
+  line_t x;
+  x = make_line(990, 66);
+  $display("[l1] merge: store miss, then loads and stores of other threads to the same line");
+  cfg_hold_mem_data = 1'b1;
+  store(0, addr_of(x, 0), 64'h0a0a_0a0a_0a0a_0a0a);
+  tick(4);
+  load(1, addr_of(x, 0));
+  load(2, addr_of(x, 1));
+  store(3, addr_of(x, 2), 64'h3333_3333_3333_3333, 8'h0f);
+  load(0, addr_of(x, 0));
+  tick(60);
+  cfg_hold_mem_data = 1'b0;
+  wait_idle();
+  for (int t = 0; t < ThreadsPerCore; t++) load(t, addr_of(x, t));
+  drain();
+endtask
+
+// A fill with an error answers every merged load with ERROR and drops merged stores
+task automatic test_fill_error();
+  line_t x;
+  line_t y;
+  x = make_line(960, 21);
+  y = make_line(961, 22);
+  $display("[l1] fill error: four merged loads");
+  u_bus.error_lines.push_back(x);
+  cfg_mem_latency_min = 60;
+  cfg_mem_latency_max = 60;
+  for (int t = 0; t < ThreadsPerCore; t++)
+    u_core.push(t, OP_LOAD, addr_of(x, t), 8'hff, '0, -1, 1'b1);
+  wait_idle();
+  $display("[l1] fill error: store dropped, next fence answers ERROR");
+  u_bus.error_lines.push_back(y);
+  store(1, addr_of(y, 3), 64'h5555_aaaa_5555_aaaa);
+  u_core.push(1, OP_FENCE, '0, '0, '0, -1, 1'b1);
+  wait_idle();
+  check(stat_dropped_stores == 1, $sformatf("%0d stores dropped, expected 1", stat_dropped_stores));
+  u_bus.error_lines.delete();
+  cfg_mem_latency_min = 8;
+  cfg_mem_latency_max = 24;
+  fence(1);
+  load(2, addr_of(x, 0));
+  load(2, addr_of(y, 3));
+  drain();
+endtask
+
+// A waiting read miss completes from another cache's ReadShared response
+task automatic test_snarf();
+  line_t x;
+  x = make_line(970, 33);
+  $display("[l1] snarf: read miss held off the bus while a remote ReadShared commits");
+  cfg_hold_l1_reads = 1'b1;
+  load(0, addr_of(x, 4));
+  load(1, addr_of(x, 5));
+  tick(20);
+  u_bus.remote_request(3, CMD_READ_SHARED, x);
+  wait_remote();
+  tick(100);
+  cfg_hold_l1_reads = 1'b0;
+  drain();
+  check(stat_snarfs == 1, $sformatf("%0d snarfs seen, expected 1", stat_snarfs));
+endtask
+
+// An Upgrade loses its line to a remote invalidation before its commit
+task automatic test_upgrade_race();
+  line_t x;
+  x = make_line(980, 44);
+  $display("[l1] upgrade race: line held shared, store, remote Upgrade wins");
+  u_bus.remote_request(2, CMD_READ_SHARED, x);
+  wait_remote();
+  tick(20);
+  load(0, addr_of(x, 0));
+  drain();
+  check(state_of(x) == MS_S, $sformatf("line held %s, expected S", state_of(x).name()));
+  cfg_hold_l1_reads = 1'b1;
+  store(1, addr_of(x, 1), 64'h7777_0000_7777_0000);
+  fence(1);
+  tick(30);
+  u_bus.remote_request(2, CMD_UPGRADE, x);
+  wait_remote();
+  tick(20);
+  cfg_hold_l1_reads = 1'b0;
+  drain();
+  load(3, addr_of(x, 1));
+  drain();
+endtask
+
+// A malformed request answers ERROR and changes nothing
+task automatic test_malformed();
+  line_t line;
+  line = make_line(950, 12);
+  warm('{line});
+  $display("[l1] malformed: misaligned byte enables");
+  u_core.push(0, OP_STORE, addr_of(line, 1), 8'b0000_0110, 64'hffff_ffff_ffff_ffff, -1, 1'b1);
+  u_core.push(1, OP_LOAD, addr_of(line, 1), 8'b0011_1000, '0, -1, 1'b1);
+  u_core.push(2, OP_STORE, addr_of(line, 1), 8'b0000_0000, '0, -1, 1'b1);
+  wait_idle();
+  load(0, addr_of(line, 1));
+  drain();
+endtask
+
+// Acceptance rate of a hit-dominated mix from four threads with eight misses outstanding
+task automatic test_accept_rate();
+  line_t       hot          [$];
+  int unsigned accepted;
+  int unsigned cycles;
+  int unsigned miss_samples;
+  int unsigned next_miss;
+  real         rate;
+  real         misses;
+  for (int i = 0; i < 16; i++) hot.push_back(make_line(1200 + i, 60 + i));
+  warm(hot, 1'b1);
+  cfg_mem_latency_min = 200;
+  cfg_mem_latency_max = 200;
+  $display("[l1] accept rate: 70%% loads and 30%% stores to held lines, two misses per thread");
+  next_miss = 0;
+  for (int t = 0; t < ThreadsPerCore; t++) begin
+    for (int k = 0; k < 2; k++) begin
+      load(t, addr_of(make_line(1300 + next_miss, next_miss % Sets), 0));
+      next_miss++;
+    end
+  end
+  accepted = 0;
+  cycles = 0;
+  miss_samples = 0;
+  for (int n = 0; n < 6000; n++) begin
+    int unsigned accepted_before;
+    int unsigned misses_now;
+    for (int t = 0; t < ThreadsPerCore; t++) begin
+      while (u_core.queue[t].size() < 4) begin
+        line_t line;
+        line = hot[$urandom_range(hot.size()-1)];
+        if ($urandom_range(99) < 70) load(t, addr_of(line, $urandom_range(7)));
+        else store(t, addr_of(line, $urandom_range(7)), random_word());
+      end
+    end
+    misses_now = 0;
+    for (int t = 0; t < ThreadsPerCore; t++) begin
+      outstanding_t row[int unsigned];
+      int unsigned thread_misses;
+      row = outstanding[t];
+      thread_misses = 0;
+      foreach (row[tag])
+      if (row[tag].req.op == OP_LOAD && line_of(row[tag].req.addr) >= make_line(1300, 0))
+        thread_misses++;
+      misses_now += thread_misses;
+      // Keep two misses of each thread outstanding
+      if (thread_misses < 2 && !u_core.first_queued(t)) begin
+        u_core.push(t, OP_LOAD, addr_of(make_line(1300 + next_miss, next_miss % Sets), 0), 8'hff,
+                    '0, -1, 1'b0, 1'b1);
+        next_miss++;
+      end
+    end
+    accepted_before = stat_requests;
+    tick();
+    if (n >= 1000) begin
+      accepted += stat_requests - accepted_before;
+      cycles++;
+      miss_samples += misses_now;
+    end
+  end
+  rate   = real'(accepted) / real'(cycles);
+  misses = real'(miss_samples) / real'(cycles);
+  $display("[l1] accept rate: %0.3f per cycle over %0d cycles, %0.2f misses outstanding on average",
+           rate, cycles, misses);
+  check(misses >= 7.0, $sformatf("only %0.2f misses outstanding on average", misses));
+  check(rate >= 0.9, $sformatf("accepted %0.3f requests per cycle, the target is 0.9", rate));
+  u_core.flush();
+  cfg_mem_latency_min = 8;
+  cfg_mem_latency_max = 24;
+  drain();
+endtask
+
+// Random mix of loads, stores and fences with remote traffic
+task automatic random_mix(input int requests, input int line_count);
+  line_t pool[$];
+  for (int i = 0; i < line_count; i++) pool.push_back(make_line(1000 + i, (i % 4) * 17));
+  hot_lines = pool;
+  for (int n = 0; n < requests; n++) begin
+    int                 thread;
+    int                 pick;
+    int                 size;
+    line_t              line;
+    logic  [PaddrW-1:0] addr;
+    thread = $urandom_range(ThreadsPerCore - 1);
+    line = pool[$urandom_range(pool.size()-1)];
+    size = $urandom_range(3);
+    addr = addr_of(line, $urandom_range(7), $urandom_range(7));
+    addr[2:0] = addr[2:0] & ~3'((1 << size) - 1);
+    pick = $urandom_range(99);
+    if (pick < 50) load(thread, addr, -1, mask_of(size, addr));
+    else if (pick < 95) store(thread, addr, random_word(), mask_of(size, addr));
+    else fence(thread);
+    while (u_core.queued_count() > 24) tick();
+    if ($urandom_range(3) == 0) tick();
+    if (n % 500 == 499) $display("[l1] random: %0d requests issued", n + 1);
+  end
+endtask
+
+task automatic test_random();
+  cfg_beat_ready_pct = 60;
+  cfg_mem_kill_pct = 5;
+  cfg_grant_pct = 80;
+  u_bus.remote_pct = 3;
+  $display("[l1] random: four threads, 24 lines, remote traffic, beat backpressure");
+  random_mix(3000, 24);
+  u_bus.remote_pct = 0;
+  wait_remote();
+  drain();
+endtask
+
+// Reset in the middle of traffic, then an access in the first cycle after it
+task automatic test_reset();
+  u_bus.remote_pct   = 3;
+  cfg_beat_ready_pct = 70;
+  for (int round = 0; round < 3; round++) begin
+    $display("[l1] reset: traffic round %0d", round);
+    random_mix(600, 16);
+    tick($urandom_range(40, 5));
+    $display("[l1] reset: asserted under traffic");
+    u_bus.remote_pct = 0;
+    apply_reset($urandom_range(8, 2));
+    load(round % ThreadsPerCore, addr_of(make_line(1000, 0), 0));
+    u_bus.remote_pct = 3;
+    tick(2);
+  end
+  random_mix(600, 16);
+  u_bus.remote_pct = 0;
+  wait_remote();
+  drain();
+endtask
+
+task automatic run_test(input string name);
+  case (name)
+    "smoke":               test_smoke();
+    "hit_latency":         test_hit_latency();
+    "hit_under_miss":      test_hit_under_miss();
+    "mshr_full":           test_mshr_full();
+    "bank_conflict":       test_bank_conflict();
+    "evict":               test_evict();
+    "supply_store_stream": test_supply_store_stream();
+    "same_set":            test_same_set();
+    "wb_snoop":            test_wb_snoop();
+    "dr01":                test_dr01();
+    "malformed":           test_malformed();
+    "fill_error":          test_fill_error();
+    "snarf":               test_snarf();
+    "merge":               test_merge();
+    "accept_rate":         test_accept_rate();
+    "upgrade_race":        test_upgrade_race();
+    "random":              test_random();
+    "reset":               test_reset();
+    default:               check(1'b0, $sformatf("unknown test %s", name));
+  endcase
+endtask
