@@ -58,5 +58,18 @@ report_results > $outdir/results.txt
 report_checks -path_count 10 -format end > $outdir/worst_endpoints.txt
 report_checks -path_count 3 > $outdir/worst_paths.txt
 report_cell_usage > $outdir/cells.txt
+
+# Report the stages that the specification's timing section names
+set stages [dict create \
+  tsd_l1 [dict create \
+    S1 {u_tag_pipe.s1_q*} \
+    S2 {u_tag_pipe.s2_q* u_data_array.out_row_s2_q* u_data_array.out_word_s2_q*}] \
+  tsd_bus_fabric [dict create \
+    A2 {u_arbiter.req_valid_a2_q* u_arbiter.req_body_a2_q* u_arbiter.pair_hit_a2_q* u_arbiter.window_hit_a2_q*}]]
+if {[dict exists $stages $top]} {
+  dict for {stage pattern} [dict get $stages $top] {
+    report_checks -from $pattern -path_count 3 -format end > $outdir/stage_$stage.txt
+  }
+}
 write_netlist $outdir/netlist.v
 report_results
