@@ -100,9 +100,11 @@ package tsd_l1_pkg;
     logic             wb_hit;
   } l1_lookup_t;
 
-  // S2 miss allocation
+  // S2 miss allocation, or with merge set a target added to the MSHR that mshr_idx names
   typedef struct packed {
     logic                 valid;
+    logic                 merge;
+    logic [MshrW-1:0]     mshr_idx;
     logic [LineAddrW-1:0] line;
     logic [WayW-1:0]      way;
     mshr_req_e            req;
