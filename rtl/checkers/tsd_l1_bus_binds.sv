@@ -1,27 +1,34 @@
 // L1 bus-side checker bindings
 
 bind tsd_mshr_file tsd_mshr_file_chk #(
-  .AgentId(AgentId)
+  .AgentId                (AgentId)
 ) u_chk (
-  .clk_i              (clk_i),
-  .rst_ni             (rst_ni),
-  .tp_mf_alloc_s2_i   (tp_mf_alloc_s2_i),
-  .mf_tp_alloc_ready_o(mf_tp_alloc_ready_o),
-  .mf_cp_rsp_valid_o  (mf_cp_rsp_valid_o),
-  .cp_mf_rsp_ready_i  (cp_mf_rsp_ready_i),
-  .bus_l1_beat_i      (bus_l1_beat_i),
-  .sp_h4_snoop_s1_i   (sp_h4_snoop_s1_i),
-  .mf_sp_match_s1_o   (mf_sp_match_s1_o),
-  .wb_mf_copy_pend_i  (wb_mf_copy_pend_i),
-  .mf_h4_side_req_o   (mf_h4_side_req_o),
-  .entry_i            (entry),
-  .alloc_i            (alloc),
-  .free_i             (free),
-  .count_i            (count_q),
-  .srv_step_i         (srv_step),
-  .srv_merge_i        (srv_merge),
-  .srv_idx_i          (srv_idx_q),
-  .srv_pos_i          (srv_pos_q)
+  .clk_i                  (clk_i),
+  .rst_ni                 (rst_ni),
+  .mf_tp_lookup_s1_o      (mf_tp_lookup_s1_o),
+  .tp_h4_lookup_store_s1_i(tp_h4_lookup_store_s1_i),
+  .tp_mf_alloc_s2_i       (tp_mf_alloc_s2_i),
+  .mf_tp_alloc_ready_o    (mf_tp_alloc_ready_o),
+  .mf_cp_rsp_valid_o      (mf_cp_rsp_valid_o),
+  .cp_mf_rsp_ready_i      (cp_mf_rsp_ready_i),
+  .bus_l1_beat_i          (bus_l1_beat_i),
+  .sp_h4_snoop_s1_i       (sp_h4_snoop_s1_i),
+  .mf_sp_match_s1_o       (mf_sp_match_s1_o),
+  .wb_mf_copy_pend_i      (wb_mf_copy_pend_i),
+  .mf_h4_side_req_o       (mf_h4_side_req_o),
+  .entry_i                (entry),
+  .alloc_i                (alloc),
+  .free_i                 (free),
+  .count_i                (count_q),
+  .target_i               (target_q),
+  .srv_valid_i            (srv_valid_q),
+  .inst_valid_i           (inst_valid),
+  .inst_idx_i             (inst_idx),
+  .inst_state_i           (inst_state),
+  .srv_step_i             (srv_step),
+  .srv_merge_i            (srv_merge),
+  .srv_idx_i              (srv_idx_q),
+  .srv_pos_i              (srv_pos_q)
 );
 
 bind tsd_snoop_pipe tsd_snoop_pipe_chk u_chk (

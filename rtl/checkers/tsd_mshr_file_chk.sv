@@ -11,6 +11,8 @@ module tsd_mshr_file_chk
   /* verilator lint_off UNUSEDSIGNAL */
   input logic                                        clk_i,
   input logic                                        rst_ni,
+  input l1_lookup_t                                  mf_tp_lookup_s1_o,
+  input logic                                        tp_h4_lookup_store_s1_i,
   input l1_alloc_t                                   tp_mf_alloc_s2_i,
   input logic                                        mf_tp_alloc_ready_o,
   input logic                                        mf_cp_rsp_valid_o,
@@ -24,6 +26,11 @@ module tsd_mshr_file_chk
   input logic         [Mshrs-1:0]                    alloc_i,
   input logic         [Mshrs-1:0]                    free_i,
   input logic         [Mshrs-1:0][$clog2(MshrTargets):0] count_i,
+  input mshr_target_t [Mshrs-1:0][MshrTargets-1:0]   target_i,
+  input logic                                        srv_valid_i,
+  input logic                                        inst_valid_i,
+  input logic         [MshrW-1:0]                    inst_idx_i,
+  input line_state_e                                 inst_state_i,
   input logic                                        srv_step_i,
   input logic                                        srv_merge_i,
   input logic         [MshrW-1:0]                    srv_idx_i,
@@ -39,6 +46,11 @@ module tsd_mshr_file_chk
   logic                               fill_over_copy;
   logic                               served_twice;
   logic                               left_unserved;
+  logic [Mshrs-1:0]                   store_held;
+  logic [Mshrs-1:0]                   read_only;
+  logic                               merge_now;
+  logic [MshrW-1:0]                   merge_idx;
+  logic                               merge_legal;
 
   for (genvar i = 0; i < Mshrs; i++) begin : gen_committed
     assign committed[i] = entry_i[i].valid &&
@@ -82,7 +94,7 @@ module tsd_mshr_file_chk
           (bus_l1_beat_i.tid == entry_i[i].tid)) begin
         early_beat = 1'b1;
       end
-      if (free_i[i] && !entry_i[i].err) begin
+      if (free_i[i]) begin
         for (int t = 0; t < MshrTargets; t++) begin
           if ((($clog2(MshrTargets) + 1)'(t) < count_i[i]) && !served_q[i][t]) begin
             left_unserved = 1'b1;
@@ -101,8 +113,58 @@ module tsd_mshr_file_chk
     end
   end
 
+  // Find entries that hold a store target, and entries that can only install a read-only copy
+  always_comb begin
+    for (int i = 0; i < Mshrs; i++) begin
+      store_held[i] = 1'b0;
+      for (int t = 0; t < MshrTargets; t++) begin
+        if ((($clog2(MshrTargets) + 1)'(t) < count_i[i]) && (target_i[i][t].kind == TGT_STORE)) begin
+          store_held[i] = 1'b1;
+        end
+      end
+      read_only[i] = entry_i[i].valid && (entry_i[i].req == MREQ_SHARED) &&
+                     ((entry_i[i].phase != MPH_WAIT) || entry_i[i].snarf_pend);
+    end
+  end
+
+  // Check a merge against the entry it names
+  assign merge_now = tp_mf_alloc_s2_i.valid && tp_mf_alloc_s2_i.merge;
+  assign merge_idx = tp_mf_alloc_s2_i.mshr_idx;
+
+  always_comb begin
+    merge_legal = entry_i[merge_idx].valid &&
+                  (entry_i[merge_idx].line == tp_mf_alloc_s2_i.line) &&
+                  (count_i[merge_idx] < ($clog2(MshrTargets) + 1)'(MshrTargets)) &&
+                  (entry_i[merge_idx].phase != MPH_INSTALL) &&
+                  !(srv_valid_i && (srv_idx_i == merge_idx));
+    if ((tp_mf_alloc_s2_i.target.kind == TGT_STORE) &&
+        (entry_i[merge_idx].req == MREQ_SHARED)) begin
+      merge_legal = merge_legal && (entry_i[merge_idx].phase == MPH_WAIT) &&
+                    !entry_i[merge_idx].snarf_pend;
+    end
+  end
+
   a_alloc_when_ready: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tp_mf_alloc_s2_i.valid |-> mf_tp_alloc_ready_o);
+    (tp_mf_alloc_s2_i.valid && !tp_mf_alloc_s2_i.merge) |-> mf_tp_alloc_ready_o);
+
+  // A merge follows an S1 lookup of the same line that offered it
+  a_merge_offered: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    merge_now |-> ($past(mf_tp_lookup_s1_o.mshr_hit && mf_tp_lookup_s1_o.mshr_merge_ok) &&
+                   ($past(mf_tp_lookup_s1_o.mshr_idx) == merge_idx) &&
+                   ($past(tp_h4_lookup_store_s1_i) ==
+                    (tp_mf_alloc_s2_i.target.kind == TGT_STORE))));
+
+  a_merge_legal: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    merge_now |-> merge_legal);
+
+  // A read-only install never carries a store target
+  for (genvar i = 0; i < Mshrs; i++) begin : gen_read_only
+    a_no_store_read_only: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_only[i] |-> !store_held[i]);
+  end
+
+  a_no_store_in_s: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (inst_valid_i && (inst_state_i == LS_S)) |-> !store_held[inst_idx_i]);
 
   a_rsp_when_ready: assert property (@(posedge clk_i) disable iff (!rst_ni)
     mf_cp_rsp_valid_o |-> cp_mf_rsp_ready_i);

@@ -25,15 +25,17 @@ bind tsd_tag_pipe tsd_tag_pipe_chk u_chk (
   .s2_bank_i           (s2_q.word[tsd_pkg::WordSelW-1]),
   .s2_set_i            (s2_set),
   .s2_line_i           (s2_line),
-  .s2_victim_line_i    (s2_look_q.victim_line),
-  .s2_victim_state_i   (s2_look_q.victim_state),
+  .s2_victim_line_i    (s2_look.victim_line),
+  .s2_victim_state_i   (s2_look.victim_state),
   .s2_alloc_i          (s2_alloc),
   .s2_upgrade_i        (s2_upgrade),
   .s2_perform_i        (s2_perform),
   .s3_write_i          (s3_q.wr_valid),
+  .s3_store_i          (s3_q.store),
   .s3_bank_i           (s3_q.word[tsd_pkg::WordSelW-1]),
   .s3_set_i            (s3_q.word[tsd_pkg::WordSelW+:tsd_pkg::IndexW]),
-  .tp_cp_rsp_s3_i      (tp_cp_rsp_s3_o)
+  .tp_cp_rsp_s3_i      (tp_cp_rsp_s3_o),
+  .l1_tp_err_busy_i    (l1_tp_err_busy_i)
 );
 
 bind tsd_core_port tsd_core_port_chk u_chk (
@@ -52,7 +54,8 @@ bind tsd_core_port tsd_core_port_chk u_chk (
   .q_i                (q_q),
   .tp_cp_issue_i      (tp_cp_issue_i),
   .tp_cp_result_s2_i  (tp_cp_result_s2_i),
-  .bypass_i           (req_bypass)
+  .bypass_i           (req_bypass && (tp_cp_issue_i.thread == req_thread)
+                       && (tp_cp_issue_i.idx == alloc_idx[req_thread]))
 );
 
 bind tsd_store_buffer tsd_store_buffer_chk u_chk (
@@ -67,5 +70,8 @@ bind tsd_store_buffer tsd_store_buffer_chk u_chk (
   .mf_sb_done_i            (mf_sb_done_i),
   .tp_sb_perform_valid_s3_i(tp_sb_perform_valid_s3_i),
   .tp_sb_perform_idx_s3_i  (tp_sb_perform_idx_s3_i),
-  .tp_sb_result_s2_i       (tp_sb_result_s2_i)
+  .tp_sb_result_s2_i       (tp_sb_result_s2_i),
+  .tp_sb_issue_i           (tp_sb_issue_i),
+  .tp_sb_queued_pick_i     (tp_sb_queued_pick_i),
+  .cp_sb_release_i         (cp_sb_release_i)
 );

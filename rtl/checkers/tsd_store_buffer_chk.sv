@@ -16,7 +16,10 @@ module tsd_store_buffer_chk
   input  l1_sb_done_t                          mf_sb_done_i,
   input  logic                                 tp_sb_perform_valid_s3_i,
   input  logic [SbW-1:0]                       tp_sb_perform_idx_s3_i,
-  input  tp_sb_result_t                        tp_sb_result_s2_i
+  input  tp_sb_result_t                        tp_sb_result_s2_i,
+  input  logic                                 tp_sb_issue_i,
+  input  logic                                 tp_sb_queued_pick_i,
+  input  logic [SbEntries-1:0]                 cp_sb_release_i
 );
 
   logic [SbW:0] none_count;
@@ -71,5 +74,15 @@ module tsd_store_buffer_chk
   a_done_not_performed: assert property (
     !(mf_sb_done_i.valid && tp_sb_perform_valid_s3_i && (mf_sb_done_i.idx == tp_sb_perform_idx_s3_i))
   );
+
+  // In a store cycle the queued pick of S0 is the issue, as coalescing assumes
+  a_store_cycle_issue: assert property (
+    cp_sb_write_i.valid |-> (tp_sb_issue_i == tp_sb_queued_pick_i)
+  );
+
+  // Only a store held for its acknowledgment is released
+  for (genvar i = 0; i < SbEntries; i++) begin : gen_entry
+    a_release_held: assert property (cp_sb_release_i[i] |-> valid_i[i] && entry_i[i].held);
+  end
 
 endmodule

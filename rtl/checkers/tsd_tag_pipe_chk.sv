@@ -35,9 +35,11 @@ module tsd_tag_pipe_chk
   input  logic                                s2_upgrade_i,
   input  logic                                s2_perform_i,
   input  logic                                s3_write_i,
+  input  logic                                s3_store_i,
   input  logic                                s3_bank_i,
   input  logic         [IndexW-1:0]           s3_set_i,
-  input  tp_cp_rsp_t                          tp_cp_rsp_s3_i
+  input  tp_cp_rsp_t                          tp_cp_rsp_s3_i,
+  input  logic                                l1_tp_err_busy_i
 );
 
   logic pass_changes;
@@ -105,6 +107,9 @@ module tsd_tag_pipe_chk
     tp_da_rd_s0_i.valid && tp_da_wr_s3_i.valid |-> tp_da_rd_s0_i.bank != tp_da_wr_s3_i.bank
   );
 
+  // No pass starts while an error event waits for the log port
+  a_err_hold: assert property (l1_tp_err_busy_i |-> !tp_da_rd_s0_i.valid);
+
   // Allocation and victim handshakes
   a_alloc_ready: assert property (tp_mf_alloc_s2_i.valid |-> mf_tp_alloc_ready_i);
   a_victim_ready: assert property (tp_wb_victim_s2_i.valid |-> wb_tp_victim_ready_i);
@@ -115,7 +120,8 @@ module tsd_tag_pipe_chk
   a_victim_stable: assert property (s2_alloc_i |-> !is_transient(s2_victim_state_i));
   a_tag_with_alloc: assert property (tp_sp_tag_wr_i.valid |-> s2_alloc_i);
 
-  // A response leaves S3 only for a load
-  a_s3_one_user: assert property (!(tp_cp_rsp_s3_i.valid && s3_write_i));
+  // A load in S3 writes a row only to put back a corrected word, and never with a store
+  a_s3_one_user: assert property (!(tp_cp_rsp_s3_i.valid && s3_store_i));
+  a_s3_scrub: assert property (s3_write_i && !s3_store_i |-> tp_cp_rsp_s3_i.valid);
 
 endmodule

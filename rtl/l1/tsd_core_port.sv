@@ -34,6 +34,7 @@ module tsd_core_port
 
   // Tag and state pipeline
   output cp_cand_t      [ThreadsPerCore-1:0]                 cp_tp_cand_o,
+  output cp_bypass_t                                         cp_tp_bypass_o,
   input  tp_issue_t                                          tp_cp_issue_i,
   input  tp_cp_result_t                                      tp_cp_result_s2_i,
   output logic          [QueueSlots-1:0]                     cp_tp_blocked_o,
@@ -59,6 +60,17 @@ module tsd_core_port
   input  logic                                               wb_tp_victim_ready_i
 );
 
+  // Local response chosen a cycle ahead of the port
+  typedef struct packed {
+    logic               valid;
+    logic [ThreadW-1:0] thread;
+    logic [QueueW-1:0]  idx;
+    logic               clear_sticky;
+    logic               release_sb;
+    logic [SbW-1:0]     sb_idx;
+    core_rsp_t          rsp;
+  } local_rsp_t;
+
   q_entry_t [ThreadsPerCore-1:0][QueueDepth-1:0] q_q;
   q_entry_t [ThreadsPerCore-1:0][QueueDepth-1:0] q_d;
 
@@ -80,6 +92,8 @@ module tsd_core_port
   logic [QueueDepth-1:0]       req_older;
   logic [QueueDepth-1:0]       req_line_dep;
   logic                        req_bypass;
+  logic [ThreadsPerCore-1:0]   bypass_ready;
+  logic [ThreadsPerCore-1:0][QueueDepth-1:0] same_line;
 
   // Per-thread queue status
   logic [ThreadsPerCore-1:0][QueueDepth-1:0] valid_vec;
@@ -99,6 +113,10 @@ module tsd_core_port
   logic                        local_any;
   logic [ThreadW-1:0]          local_thread;
   logic [QueueW-1:0]           local_idx;
+  logic                        local_load;
+  logic                        local_direct;
+  local_rsp_t                  local_next;
+  local_rsp_t                  local_q;
   logic                        local_take;
   logic                        mf_take;
   logic [QueueDepth-1:0]       mf_match;
@@ -180,9 +198,22 @@ module tsd_core_port
     end
   end
 
-  // Let a load into an idle thread go straight to S0
-  assign req_bypass = accept && (req_kind == Q_LOAD) && !core_l1_req_i.rl
-                   && !(|ready_vec[req_thread]) && !(|req_line_dep);
+  // Let a load go straight to S0 when nothing of its thread would issue ahead of it or hold it.
+  // The line compare runs on every slot before the thread select, and a slot that responds this
+  // cycle still counts, to keep this path short.
+  always_comb begin
+    for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
+      bypass_ready[t] = l1_core_req_ready_o[t] && !(|ready_vec[t]);
+      for (int unsigned i = 0; i < QueueDepth; i++) begin
+        same_line[t][i] = hold_vec[t][i] && (q_q[t][i].kind != Q_FENCE)
+                       && (line_of(q_q[t][i].addr) == req_line);
+      end
+    end
+  end
+
+  assign req_bypass = core_l1_req_valid_i && bypass_ready[req_thread]
+                   && (core_l1_req_i.op == OP_LOAD) && be_aligned(core_l1_req_i.be)
+                   && !core_l1_req_i.rl && !(|same_line[req_thread]);
 
   // Write stores into the store buffer at acceptance
   always_comb begin
@@ -251,7 +282,7 @@ module tsd_core_port
     end
   end
 
-  // Offer each thread's oldest issuable load, or the new request when it can bypass
+  // Offer each thread's oldest issuable load
   always_comb begin
     for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
       cp_tp_cand_o[t] = '0;
@@ -265,18 +296,20 @@ module tsd_core_port
           cp_tp_cand_o[t].be    = q_q[t][i].be;
         end
       end
-      if (req_bypass && (req_thread == ThreadW'(t))) begin
-        cp_tp_cand_o[t].valid = 1'b1;
-        cp_tp_cand_o[t].idx   = alloc_idx[t];
-        cp_tp_cand_o[t].op    = core_l1_req_i.op;
-        cp_tp_cand_o[t].tag   = core_l1_req_i.tag;
-        cp_tp_cand_o[t].addr  = core_l1_req_i.addr;
-        cp_tp_cand_o[t].be    = core_l1_req_i.be;
-      end
     end
   end
 
-  // Pick a local response, rotating over threads
+  // Offer the new load on the bypass; its thread then has no queued candidate
+  always_comb begin
+    cp_tp_bypass_o.valid  = req_bypass;
+    cp_tp_bypass_o.thread = req_thread;
+    cp_tp_bypass_o.idx    = alloc_idx[req_thread];
+    cp_tp_bypass_o.tag    = core_l1_req_i.tag;
+    cp_tp_bypass_o.addr   = core_l1_req_i.addr;
+    cp_tp_bypass_o.be     = core_l1_req_i.be;
+  end
+
+  // Pick the next local response, rotating over threads and passing over the one already held
   always_comb begin
     local_any    = 1'b0;
     local_thread = '0;
@@ -285,7 +318,8 @@ module tsd_core_port
       logic [ThreadW-1:0] t;
       t = local_rr_q + ThreadW'(k);
       for (int unsigned i = 0; i < QueueDepth; i++) begin
-        if (!local_any && local_ok[t][i]) begin
+        if (!local_any && local_ok[t][i]
+            && !(local_q.valid && (local_q.thread == t) && (local_q.idx == QueueW'(i)))) begin
           local_any    = 1'b1;
           local_thread = t;
           local_idx    = QueueW'(i);
@@ -294,12 +328,60 @@ module tsd_core_port
     end
   end
 
-  assign local_rr_d = local_take ? local_thread + ThreadW'(1) : local_rr_q;
+  // Build its response. Once ready, a local response stays ready, so it can be held here.
+  always_comb begin
+    q_kind_e kind;
+    kind                    = q_q[local_thread][local_idx].kind;
+    local_next              = '0;
+    local_next.valid        = local_any;
+    local_next.thread       = local_thread;
+    local_next.idx          = local_idx;
+    local_next.clear_sticky = (kind == Q_FENCE)
+                           || ((kind == Q_ACK) && q_q[local_thread][local_idx].sync);
+    local_next.release_sb   = (kind == Q_ACK) && q_q[local_thread][local_idx].sb_held;
+    local_next.sb_idx       = q_q[local_thread][local_idx].sb_idx;
+    local_next.rsp.thread   = local_thread;
+    local_next.rsp.tag      = q_q[local_thread][local_idx].tag;
+    local_next.rsp.status   = RSP_OKAY;
+    if (kind == Q_ERR) begin
+      local_next.rsp.status = RSP_ERROR;
+    end else if (local_next.clear_sticky && sticky_err_q[local_thread]) begin
+      local_next.rsp.status = RSP_ERROR;
+    end
+  end
+
+  assign local_load = !local_q.valid || local_take;
+  assign local_rr_d = (local_load && local_any) ? local_thread + ThreadW'(1) : local_rr_q;
+
+  // Take a plain store or a malformed request straight into the slot when nothing waits, so it
+  // answers in the cycle after acceptance
+  assign local_direct = accept && !local_any
+                     && (((req_kind == Q_ACK) && !core_l1_req_i.aq && !core_l1_req_i.rl)
+                         || (req_kind == Q_ERR))
+                     && !(|req_line_dep);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      local_q <= '0;
+    end else if (local_load) begin
+      if (local_any) begin
+        local_q <= local_next;
+      end else begin
+        local_q            <= '0;
+        local_q.valid      <= local_direct;
+        local_q.thread     <= req_thread;
+        local_q.idx        <= alloc_idx[req_thread];
+        local_q.rsp.thread <= req_thread;
+        local_q.rsp.tag    <= core_l1_req_i.tag;
+        local_q.rsp.status <= (req_kind == Q_ERR) ? RSP_ERROR : RSP_OKAY;
+      end
+    end
+  end
 
   // Share the response port: S3 first, then an urgent line-buffer response
-  assign cp_mf_rsp_ready_o = !tp_cp_rsp_s3_i.valid && (mf_tp_rsp_urgent_i || !local_any);
+  assign cp_mf_rsp_ready_o = !tp_cp_rsp_s3_i.valid && (mf_tp_rsp_urgent_i || !local_q.valid);
   assign mf_take           = mf_cp_rsp_valid_i && cp_mf_rsp_ready_o;
-  assign local_take        = local_any && !tp_cp_rsp_s3_i.valid
+  assign local_take        = local_q.valid && !tp_cp_rsp_s3_i.valid
                           && !(mf_cp_rsp_valid_i && mf_tp_rsp_urgent_i);
 
   always_comb begin
@@ -312,27 +394,15 @@ module tsd_core_port
       l1_core_rsp_valid_o = 1'b1;
       l1_core_rsp_o       = mf_cp_rsp_i;
     end else if (local_take) begin
-      l1_core_rsp_valid_o  = 1'b1;
-      l1_core_rsp_o.thread = local_thread;
-      l1_core_rsp_o.tag    = q_q[local_thread][local_idx].tag;
-      l1_core_rsp_o.data   = '0;
-      l1_core_rsp_o.status = RSP_OKAY;
-      unique case (q_q[local_thread][local_idx].kind)
-        Q_ERR: l1_core_rsp_o.status = RSP_ERROR;
-        Q_ACK, Q_FENCE: begin
-          if ((q_q[local_thread][local_idx].kind == Q_FENCE) || q_q[local_thread][local_idx].sync) begin
-            l1_core_rsp_o.status = sticky_err_q[local_thread] ? RSP_ERROR : RSP_OKAY;
-          end
-        end
-        default: ;
-      endcase
+      l1_core_rsp_valid_o = 1'b1;
+      l1_core_rsp_o       = local_q.rsp;
     end
   end
 
   // Count cycles a local response loses the port
   always_comb begin
     local_wait_d = '0;
-    if (local_any && !local_take) begin
+    if (local_q.valid && !local_take) begin
       local_wait_d = (local_wait_q == RspWaitW'(RspUrgentWait)) ? local_wait_q
                                                                 : local_wait_q + RspWaitW'(1);
     end
@@ -358,7 +428,7 @@ module tsd_core_port
       freed[mf_cp_rsp_i.thread] = freed[mf_cp_rsp_i.thread] | mf_match;
     end
     if (local_take) begin
-      freed[local_thread][local_idx] = 1'b1;
+      freed[local_q.thread][local_q.idx] = 1'b1;
     end
   end
 
@@ -366,13 +436,11 @@ module tsd_core_port
   always_comb begin
     cp_sb_release_o = '0;
     sticky_err_d    = sticky_err_q;
-    if (local_take && (q_q[local_thread][local_idx].kind == Q_ACK)) begin
-      cp_sb_release_o[q_q[local_thread][local_idx].sb_idx] = 1'b1;
+    if (local_take && local_q.release_sb) begin
+      cp_sb_release_o[local_q.sb_idx] = 1'b1;
     end
-    if (local_take && ((q_q[local_thread][local_idx].kind == Q_FENCE)
-                       || ((q_q[local_thread][local_idx].kind == Q_ACK)
-                           && q_q[local_thread][local_idx].sync))) begin
-      sticky_err_d[local_thread] = 1'b0;
+    if (local_take && local_q.clear_sticky) begin
+      sticky_err_d[local_q.thread] = 1'b0;
     end
     if (mf_sb_done_i.valid && mf_sb_done_i.err) begin
       sticky_err_d[mf_sb_done_i.thread] = 1'b1;
@@ -462,6 +530,7 @@ module tsd_core_port
       entry.sync     = (req_kind != Q_ERR) && (core_l1_req_i.aq || core_l1_req_i.rl)
                     && !((req_kind == Q_LOAD) && !core_l1_req_i.rl);
       entry.block    = req_block;
+      entry.sb_held  = (req_kind == Q_ACK) && cp_sb_write_o.hold;
       entry.op       = core_l1_req_i.op;
       entry.tag      = core_l1_req_i.tag;
       entry.addr     = core_l1_req_i.addr;

@@ -55,6 +55,7 @@ module tsd_l1
 
   // Core port and pipeline
   cp_cand_t      [ThreadsPerCore-1:0]         cp_tp_cand;
+  cp_bypass_t                                 cp_tp_bypass;
   tp_issue_t                                  tp_cp_issue;
   tp_cp_result_t                              tp_cp_result_s2;
   logic          [QueueSlots-1:0]             cp_tp_blocked;
@@ -66,6 +67,7 @@ module tsd_l1
   sb_drain_t                                  sb_tp_drain;
   logic                                       sb_tp_drain_urgent;
   logic                                       tp_sb_issue;
+  logic                                       tp_sb_queued_pick;
   tp_sb_result_t                              tp_sb_result_s2;
   logic                                       tp_sb_perform_valid_s3;
   logic          [SbW-1:0]                    tp_sb_perform_idx_s3;
@@ -129,8 +131,12 @@ module tsd_l1
   logic          [Banks-1:0]                  h4_mf_side_gnt;
   logic          [Banks-1:0]                  h4_wb_side_gnt;
 
-  err_event_t                                 tp_err_hold_q;
-  err_event_t                                 tp_err_hold_d;
+  // Pipeline error events waiting behind the MSHR file's
+  localparam int unsigned ErrQueueDepth = 4;
+
+  logic                                       tp_err_push;
+  logic                                       l1_tp_err_busy;
+  err_event_t                                 tp_err_head;
 
   tsd_core_port u_core_port (
     .clk_i               (clk_i),
@@ -152,6 +158,7 @@ module tsd_l1
     .sb_cp_freed_i       (sb_cp_freed),
     .sb_cp_progress_i    (sb_cp_progress),
     .cp_tp_cand_o        (cp_tp_cand),
+    .cp_tp_bypass_o      (cp_tp_bypass),
     .tp_cp_issue_i       (tp_cp_issue),
     .tp_cp_result_s2_i   (tp_cp_result_s2),
     .cp_tp_blocked_o     (cp_tp_blocked),
@@ -186,6 +193,7 @@ module tsd_l1
     .sb_tp_drain_o           (sb_tp_drain),
     .sb_tp_drain_urgent_o    (sb_tp_drain_urgent),
     .tp_sb_issue_i           (tp_sb_issue),
+    .tp_sb_queued_pick_i(tp_sb_queued_pick),
     .tp_sb_result_s2_i       (tp_sb_result_s2),
     .tp_sb_perform_valid_s3_i(tp_sb_perform_valid_s3),
     .tp_sb_perform_idx_s3_i  (tp_sb_perform_idx_s3),
@@ -204,6 +212,7 @@ module tsd_l1
     .clk_i                   (clk_i),
     .rst_ni                  (rst_ni),
     .cp_tp_cand_i            (cp_tp_cand),
+    .cp_tp_bypass_i          (cp_tp_bypass),
     .tp_cp_issue_o           (tp_cp_issue),
     .tp_cp_result_s2_o       (tp_cp_result_s2),
     .cp_tp_blocked_i         (cp_tp_blocked),
@@ -213,6 +222,7 @@ module tsd_l1
     .sb_tp_drain_i           (sb_tp_drain),
     .sb_tp_drain_urgent_i    (sb_tp_drain_urgent),
     .tp_sb_issue_o           (tp_sb_issue),
+    .tp_sb_queued_pick_o(tp_sb_queued_pick),
     .tp_sb_result_s2_o       (tp_sb_result_s2),
     .tp_sb_perform_valid_s3_o(tp_sb_perform_valid_s3),
     .tp_sb_perform_idx_s3_o  (tp_sb_perform_idx_s3),
@@ -240,7 +250,8 @@ module tsd_l1
     .mf_tp_state_wr_i        (mf_tp_state_wr),
     .sp_tp_window_i          (sp_tp_window),
     .tp_perf_o               (tp_perf),
-    .tp_regs_err_o           (tp_regs_err)
+    .tp_regs_err_o           (tp_regs_err),
+    .l1_tp_err_busy_i        (l1_tp_err_busy)
   );
 
   tsd_data_array u_data_array (
@@ -363,27 +374,35 @@ module tsd_l1
   // Order perform events: line-buffer service first, then the pipeline
   assign l1_perf_o = {tp_perf, mf_perf};
 
-  // Merge error events, holding a pipeline event that meets one from the MSHRs
+  // Queue pipeline error events that meet an MSHR event or an older queued one. S0 issues no
+  // pass while the queue holds an event, so the passes already in S1 to S3 always find room.
+  assign tp_err_push = tp_regs_err.valid && (mf_regs_err.valid || l1_tp_err_busy);
+
+  // Ready is left open because a push always finds room
+  /* verilator lint_off PINCONNECTEMPTY */
+  tsd_fifo #(
+    .Depth(ErrQueueDepth),
+    .Width($bits(err_event_t))
+  ) u_err_queue (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (tp_err_push),
+    .in_ready_o (),
+    .in_data_i  (tp_regs_err),
+    .out_valid_o(l1_tp_err_busy),
+    .out_ready_i(!mf_regs_err.valid),
+    .out_data_o (tp_err_head)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Send the MSHR event first, then the oldest pipeline event
   always_comb begin
-    tp_err_hold_d = tp_err_hold_q;
     if (mf_regs_err.valid) begin
       l1_regs_err_o = mf_regs_err;
-      if (tp_regs_err.valid) begin
-        tp_err_hold_d = tp_regs_err;
-      end
-    end else if (tp_err_hold_q.valid) begin
-      l1_regs_err_o = tp_err_hold_q;
-      tp_err_hold_d = tp_regs_err;
+    end else if (l1_tp_err_busy) begin
+      l1_regs_err_o = tp_err_head;
     end else begin
       l1_regs_err_o = tp_regs_err;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tp_err_hold_q <= '0;
-    end else begin
-      tp_err_hold_q <= tp_err_hold_d;
     end
   end
 

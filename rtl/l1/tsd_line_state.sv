@@ -16,7 +16,7 @@ module tsd_line_state
   input  logic        [IndexW-1:0]       sp_tp_state_rd_set_i,
   output line_state_e [Ways-1:0]         tp_sp_state_rd_row_o,
 
-  // Writes, highest priority first
+  // Writes: snoop, fill and pass
   input  l1_state_wr_t                   sp_tp_state_wr_i,
   input  l1_state_wr_t                   mf_tp_state_wr_i,
   input  l1_state_wr_t                   tp_ls_state_wr_i,
@@ -35,7 +35,7 @@ module tsd_line_state
   assign ls_tp_rd_plru_o      = plru_q[tp_ls_rd_set_i];
   assign tp_sp_state_rd_row_o = state_q[sp_tp_state_rd_set_i];
 
-  // Write states with the snoop first, then the fill, then the pass
+  // Write states with the snoop first, then the pass, then the fill
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned s = 0; s < Sets; s++) begin
@@ -44,11 +44,11 @@ module tsd_line_state
         end
       end
     end else begin
-      if (tp_ls_state_wr_i.valid) begin
-        state_q[tp_ls_state_wr_i.set][tp_ls_state_wr_i.way] <= tp_ls_state_wr_i.state;
-      end
       if (mf_tp_state_wr_i.valid) begin
         state_q[mf_tp_state_wr_i.set][mf_tp_state_wr_i.way] <= mf_tp_state_wr_i.state;
+      end
+      if (tp_ls_state_wr_i.valid) begin
+        state_q[tp_ls_state_wr_i.set][tp_ls_state_wr_i.way] <= tp_ls_state_wr_i.state;
       end
       if (sp_tp_state_wr_i.valid) begin
         state_q[sp_tp_state_wr_i.set][sp_tp_state_wr_i.way] <= sp_tp_state_wr_i.state;

@@ -13,11 +13,12 @@ module tsd_mshr_entry
 
   // Allocation and targets
   input  logic                  alloc_i,
-  // The MSHR file keeps the target
+  // The MSHR file keeps the target; only its kind is read here
   /* verilator lint_off UNUSEDSIGNAL */
   input  l1_alloc_t             alloc_req_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic                  all_loads_i,
+  input  logic                  merge_i,
 
   // Bus broadcasts
   input  logic                  bus_l1_grant_i,
@@ -56,6 +57,8 @@ module tsd_mshr_entry
   logic        own_commit;
   logic        snarf_commit;
   logic        upgrade_lost;
+  logic        store_merge;
+  logic        make_unique;
 
   always_comb begin
     unique case (entry_q.req)
@@ -69,6 +72,10 @@ module tsd_mshr_entry
   assign req_o.valid = entry_q.valid && (entry_q.phase == MPH_WAIT) && !entry_q.snarf_pend;
   assign req_o.cmd   = want_cmd;
   assign req_o.line  = entry_q.line;
+
+  // A store merged before the grant turns a ReadShared into a ReadUnique
+  assign store_merge = merge_i && (alloc_req_i.target.kind == TGT_STORE);
+  assign make_unique = store_merge && (entry_q.req == MREQ_SHARED);
 
   // Answer the stage 1 broadcast
   assign own_s1    = sp_h4_snoop_s1_i.src == AgentId;
@@ -88,15 +95,16 @@ module tsd_mshr_entry
       kill_s1_o   = committed;
       shared_s1_o = (sp_h4_snoop_s1_i.cmd == CMD_READ_SHARED) &&
                     (entry_q.phase == MPH_WAIT) && (entry_q.req == MREQ_SHARED) &&
-                    !entry_q.snarf_pend && all_loads_i;
+                    !entry_q.snarf_pend && all_loads_i && !store_merge;
     end
   end
 
-  // Take a grant only for the request the entry still wants
+  // Take a grant only for the request the entry still wants. A ReadShared granted in the cycle a
+  // store merges is left to the self-kill, so the request type never changes after its grant.
   assign grant_ok = bus_l1_grant_i && bus_l1_snoop_i.valid && (bus_l1_snoop_i.src == AgentId) &&
                     (bus_l1_snoop_i.src_tag == SrcTagW'(SrcTagMshrBase + Index)) &&
                     req_o.valid && (bus_l1_snoop_i.cmd == want_cmd) &&
-                    (bus_l1_snoop_i.line == entry_q.line);
+                    (bus_l1_snoop_i.line == entry_q.line) && !make_unique;
 
   assign own_commit = bus_l1_commit_i.valid && entry_q.valid &&
                       (bus_l1_commit_i.src == AgentId) &&
@@ -150,7 +158,7 @@ module tsd_mshr_entry
       end
     end
 
-    if (upgrade_lost) begin
+    if (upgrade_lost || make_unique) begin
       entry_d.req = MREQ_UNIQUE;
     end
 

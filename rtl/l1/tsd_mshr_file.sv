@@ -13,6 +13,8 @@ module tsd_mshr_file
   // Pipeline lookup and allocation
   input  logic                                 tp_h4_lookup_valid_s1_i,
   input  logic         [LineAddrW-1:0]         tp_h4_lookup_line_s1_i,
+  // A lookup is taken for a load where no pass kind is driven
+  input  logic                                 tp_h4_lookup_store_s1_i = 1'b0,
   output l1_lookup_t                           mf_tp_lookup_s1_o,
   input  l1_alloc_t                            tp_mf_alloc_s2_i,
   output logic                                 mf_tp_alloc_ready_o,
@@ -72,6 +74,8 @@ module tsd_mshr_file
   logic         [Mshrs-1:0]                                serve_done;
   logic         [Mshrs-1:0]                                free;
   logic         [Mshrs-1:0]                                alloc;
+  logic         [Mshrs-1:0]                                merge;
+  logic         [Mshrs-1:0]                                merge_ok;
 
   mshr_target_t [Mshrs-1:0][MshrTargets-1:0]               target_q;
   logic         [Mshrs-1:0][CountW-1:0]                    count_q;
@@ -114,21 +118,29 @@ module tsd_mshr_file
   // Side ports and install
   logic         [Banks-1:0][Mshrs-1:0]                     wr_cand;
   logic         [Banks-1:0][Mshrs-1:0]                     rd_cand;
-  logic         [Banks-1:0][Mshrs-1:0]                     side_pick;
+  logic         [Banks-1:0][Mshrs-1:0]                     wr_pick;
+  logic         [Banks-1:0][MshrW-1:0]                     wr_idx;
+  logic         [Banks-1:0]                                rd_any;
+  logic         [Banks-1:0][MshrW-1:0]                     rd_idx;
+  logic         [Banks-1:0][MshrW-1:0]                     data_idx;
   logic         [Banks-1:0][MshrW-1:0]                     side_idx;
   rd_pend_t     [Banks-1:0]                                rd_pend_q;
   rd_pend_t     [Banks-1:0]                                side_hold_q;
+  logic         [Banks-1:0]                                side_hold_write_q;
+  logic         [Banks-1:0]                                data_valid;
   logic         [Mshrs-1:0]                                copy_block;
   logic         [Mshrs-1:0]                                inst_cand;
   logic                                                    inst_valid;
   logic         [MshrW-1:0]                                inst_idx;
   line_state_e                                             inst_state;
 
-  assign alloc_now = tp_mf_alloc_s2_i.valid && alloc_ready_q;
+  assign alloc_now = tp_mf_alloc_s2_i.valid && !tp_mf_alloc_s2_i.merge && alloc_ready_q;
 
   // Entry control
   for (genvar i = 0; i < Mshrs; i++) begin : gen_entry
     assign alloc[i] = alloc_now && (alloc_idx_q == MshrW'(i));
+    assign merge[i] = tp_mf_alloc_s2_i.valid && tp_mf_alloc_s2_i.merge &&
+                      (tp_mf_alloc_s2_i.mshr_idx == MshrW'(i));
 
     tsd_mshr_entry #(
       .AgentId(AgentId),
@@ -139,6 +151,7 @@ module tsd_mshr_file
       .alloc_i         (alloc[i]),
       .alloc_req_i     (tp_mf_alloc_s2_i),
       .all_loads_i     (all_loads[i]),
+      .merge_i         (merge[i]),
       .bus_l1_grant_i  (bus_l1_grant_i),
       .bus_l1_snoop_i  (bus_l1_snoop_i),
       .bus_l1_commit_i (bus_l1_commit_i),
@@ -170,18 +183,41 @@ module tsd_mshr_file
   assign mf_sp_match_s1_o.kill   = kill_s1 != '0;
   assign mf_sp_match_s1_o.shared = shared_s1 != '0;
 
+  // Offer a merge that will still be taken in S2. A target slot is kept for the S2 pass when it
+  // is to the same line, since its own decision comes too late to count here. A store into a
+  // read-only entry needs the request not yet granted (no grant this cycle either) and no snarf.
+  for (genvar i = 0; i < Mshrs; i++) begin : gen_merge_ok
+    logic room;
+    logic early;
+    logic grant_now;
+    logic store_ok;
+
+    assign room      = (count_q[i] + CountW'(tp_mf_alloc_s2_i.line == entry[i].line)) <
+                       CountW'(MshrTargets);
+    assign early     = (entry[i].phase == MPH_WAIT) || (entry[i].phase == MPH_BCAST) ||
+                       (entry[i].phase == MPH_ORDERED) || (entry[i].phase == MPH_SNARF);
+    assign grant_now = bus_l1_grant_i && (bus_l1_snoop_i.src == AgentId) &&
+                       (bus_l1_snoop_i.src_tag == SrcTagW'(SrcTagMshrBase + i));
+    assign store_ok  = (entry[i].req != MREQ_SHARED) ||
+                       ((entry[i].phase == MPH_WAIT) && !entry[i].snarf_pend && !shared_s1[i] &&
+                        !grant_now);
+    assign merge_ok[i] = room && early && (store_ok || !tp_h4_lookup_store_s1_i);
+  end
+
   // Look up the pass in S1, with the allocation of this cycle
   always_comb begin
     mf_tp_lookup_s1_o = '0;
     for (int i = 0; i < Mshrs; i++) begin
       if (entry[i].valid && (entry[i].line == tp_h4_lookup_line_s1_i)) begin
-        mf_tp_lookup_s1_o.mshr_hit = tp_h4_lookup_valid_s1_i;
-        mf_tp_lookup_s1_o.mshr_idx = MshrW'(i);
+        mf_tp_lookup_s1_o.mshr_hit      = tp_h4_lookup_valid_s1_i;
+        mf_tp_lookup_s1_o.mshr_idx      = MshrW'(i);
+        mf_tp_lookup_s1_o.mshr_merge_ok = tp_h4_lookup_valid_s1_i && merge_ok[i];
       end
     end
     if (alloc_now && (tp_mf_alloc_s2_i.line == tp_h4_lookup_line_s1_i)) begin
-      mf_tp_lookup_s1_o.mshr_hit = tp_h4_lookup_valid_s1_i;
-      mf_tp_lookup_s1_o.mshr_idx = alloc_idx_q;
+      mf_tp_lookup_s1_o.mshr_hit      = tp_h4_lookup_valid_s1_i;
+      mf_tp_lookup_s1_o.mshr_idx      = alloc_idx_q;
+      mf_tp_lookup_s1_o.mshr_merge_ok = tp_h4_lookup_valid_s1_i;
     end
   end
 
@@ -216,8 +252,13 @@ module tsd_mshr_file
         if (alloc[i]) begin
           count_q[i]  <= CountW'(1);
           stored_q[i] <= 1'b0;
-        end else if (srv_merge && (srv_idx_q == MshrW'(i))) begin
-          stored_q[i] <= 1'b1;
+        end else begin
+          if (merge[i] && (count_q[i] != CountW'(MshrTargets))) begin
+            count_q[i] <= count_q[i] + CountW'(1);
+          end
+          if (srv_merge && (srv_idx_q == MshrW'(i))) begin
+            stored_q[i] <= 1'b1;
+          end
         end
       end
     end
@@ -225,9 +266,11 @@ module tsd_mshr_file
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < Mshrs; i++) begin
-      if (alloc[i]) begin
-        for (int t = 0; t < MshrTargets; t++) begin
+      for (int t = 0; t < MshrTargets; t++) begin
+        if (alloc[i]) begin
           target_q[i][t] <= (t == 0) ? tp_mf_alloc_s2_i.target : '0;
+        end else if (merge[i] && (count_q[i] == CountW'(t))) begin
+          target_q[i][t] <= tp_mf_alloc_s2_i.target;
         end
       end
     end
@@ -434,50 +477,70 @@ module tsd_mshr_file
     end
   end
 
+  // Writes are picked apart from the reads, so the write data never waits on the pending row
+  // writes of the pipeline, which gate only the reads
   for (genvar b = 0; b < Banks; b++) begin : gen_side
     tsd_rr_arb #(
       .N(Mshrs)
     ) u_side_arb (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .req_i   (wr_cand[b] | rd_cand[b]),
+      .req_i   (wr_cand[b]),
       .prio_i  ('0),
-      .gnt_o   (side_pick[b]),
-      .accept_i(h4_mf_side_gnt_i[b] && !side_hold_q[b].valid)
+      .gnt_o   (wr_pick[b]),
+      .accept_i(h4_mf_side_gnt_i[b] && !side_hold_q[b].valid && (wr_cand[b] != '0))
     );
+
+    always_comb begin
+      wr_idx[b] = '0;
+      for (int i = 0; i < Mshrs; i++) begin
+        if (wr_pick[b][i]) begin
+          wr_idx[b] = MshrW'(i);
+        end
+      end
+      rd_any[b] = rd_cand[b] != '0;
+      rd_idx[b] = '0;
+      for (int i = Mshrs - 1; i >= 0; i--) begin
+        if (rd_cand[b][i]) begin
+          rd_idx[b] = MshrW'(i);
+        end
+      end
+    end
 
     // Hold a refused request until its grant
     always_comb begin
-      side_idx[b] = '0;
-      for (int i = 0; i < Mshrs; i++) begin
-        if (side_pick[b][i]) begin
-          side_idx[b] = MshrW'(i);
-        end
-      end
+      data_idx[b]   = side_hold_q[b].valid ? side_hold_q[b].idx : wr_idx[b];
+      data_valid[b] = side_hold_q[b].valid ? side_hold_write_q[b] : (wr_cand[b] != '0);
       if (side_hold_q[b].valid) begin
         side_idx[b] = side_hold_q[b].idx;
+      end else if (wr_cand[b] != '0) begin
+        side_idx[b] = wr_idx[b];
+      end else begin
+        side_idx[b] = rd_idx[b];
       end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        side_hold_q[b] <= '0;
+        side_hold_q[b]       <= '0;
+        side_hold_write_q[b] <= 1'b0;
       end else begin
         side_hold_q[b].valid <= mf_h4_side_req_o[b].valid && !h4_mf_side_gnt_i[b];
         side_hold_q[b].idx   <= side_idx[b];
+        side_hold_write_q[b] <= mf_h4_side_req_o[b].write;
       end
     end
 
     always_comb begin
       mf_h4_side_req_o[b]       = '0;
-      mf_h4_side_req_o[b].valid = (side_pick[b] != '0) || side_hold_q[b].valid;
+      mf_h4_side_req_o[b].valid = (wr_cand[b] != '0) || rd_any[b] || side_hold_q[b].valid;
       mf_h4_side_req_o[b].write = entry[side_idx[b]].phase == MPH_INSTALL;
       mf_h4_side_req_o[b].set   = set_of_line(entry[side_idx[b]].line);
       mf_h4_side_req_o[b].way   = entry[side_idx[b]].way;
-      if (mf_h4_side_req_o[b].write) begin
+      if (data_valid[b]) begin
         for (int w = 0; w < BeatWords; w++) begin
-          mf_h4_side_req_o[b].data[w*WordW+:WordW] = lb_q[side_idx[b]][{1'(b), 2'(w)}];
-          mf_h4_side_req_o[b].poison[w]            = lb_poison_q[side_idx[b]][{1'(b), 2'(w)}];
+          mf_h4_side_req_o[b].data[w*WordW+:WordW] = lb_q[data_idx[b]][{1'(b), 2'(w)}];
+          mf_h4_side_req_o[b].poison[w]            = lb_poison_q[data_idx[b]][{1'(b), 2'(w)}];
         end
       end
     end

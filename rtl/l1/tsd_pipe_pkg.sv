@@ -65,6 +65,7 @@ package tsd_pipe_pkg;
     logic                  decided;
     logic                  sync;
     logic                  block;
+    logic                  sb_held;
     core_op_e              op;
     logic [ReqTagW-1:0]    tag;
     logic [PaddrW-1:0]     addr;
@@ -105,6 +106,16 @@ package tsd_pipe_pkg;
     logic [PaddrW-1:0]  addr;
     logic [ByteEnW-1:0] be;
   } cp_cand_t;
+
+  // Load offered to S0 in its acceptance cycle
+  typedef struct packed {
+    logic               valid;
+    logic [ThreadW-1:0] thread;
+    logic [QueueW-1:0]  idx;
+    logic [ReqTagW-1:0] tag;
+    logic [PaddrW-1:0]  addr;
+    logic [ByteEnW-1:0] be;
+  } cp_bypass_t;
 
   // Queue entry taken by S0
   typedef struct packed {

@@ -39,7 +39,7 @@ module tsd_snoop_pipe
   // Snoop decision carried from stage 2 to the commit
   typedef struct packed {
     logic                 valid;
-    logic                 killed;
+    logic                 held_kill;
     logic [TxnIdW-1:0]    tid;
     logic [LineAddrW-1:0] line;
     logic [WayW-1:0]      way;
@@ -83,6 +83,7 @@ module tsd_snoop_pipe
   logic                         hit_s1;
   logic         [WayW-1:0]      hit_way_s1;
   line_state_e                  hit_state_s1;
+  logic                         kill_s1;
   snoop_s2_t                    s2_d;
   snoop_s2_t                    s2_q;
 
@@ -146,6 +147,19 @@ module tsd_snoop_pipe
     end
   end
 
+  // Kill an own grant that is no longer wanted, an own Upgrade whose line was taken away before
+  // its grant, and any command on a line in transition here
+  always_comb begin
+    kill_s1 = mf_sp_match_s1_i.kill || wb_sp_match_s1_i.kill;
+    if (own_s1) begin
+      kill_s1 = kill_s1 || ((snoop_s1_q.cmd == CMD_UPGRADE) &&
+                            !(hit_s1 && ((hit_state_s1 == LS_UPG_S) ||
+                                         (hit_state_s1 == LS_UPG_O))));
+    end else if (hit_s1 && ((hit_state_s1 == LS_COPY_O) || (hit_state_s1 == LS_COPY_I))) begin
+      kill_s1 = 1'b1;
+    end
+  end
+
   // Work out the answer and the state change of another agent's command
   always_comb begin
     s2_d        = '0;
@@ -155,21 +169,13 @@ module tsd_snoop_pipe
     s2_d.way    = hit_way_s1;
     s2_d.next   = hit_state_s1;
     s2_d.final_state = hit_state_s1;
+    s2_d.kill        = kill_s1;
 
-    if (own_s1) begin
-      // Kill an own Upgrade whose line was taken away before its grant
-      s2_d.kill = mf_sp_match_s1_i.kill || wb_sp_match_s1_i.kill ||
-                  ((snoop_s1_q.cmd == CMD_UPGRADE) &&
-                   !(hit_s1 && ((hit_state_s1 == LS_UPG_S) || (hit_state_s1 == LS_UPG_O))));
-    end else begin
-      s2_d.kill   = mf_sp_match_s1_i.kill || wb_sp_match_s1_i.kill;
+    if (!own_s1) begin
       s2_d.owner  = wb_sp_match_s1_i.owner;
       s2_d.shared = mf_sp_match_s1_i.shared || wb_sp_match_s1_i.shared;
       if (hit_s1) begin
         unique case (hit_state_s1)
-          LS_COPY_O, LS_COPY_I: begin
-            s2_d.kill = 1'b1;
-          end
           LS_M, LS_O, LS_UPG_O: begin
             if ((snoop_s1_q.cmd == CMD_READ_SHARED) || (snoop_s1_q.cmd == CMD_CLEAN_SHARED)) begin
               s2_d.supply      = 1'b1;
@@ -232,7 +238,7 @@ module tsd_snoop_pipe
       sresp_q.shared <= s2_q.valid && !kill_s2 && s2_q.shared;
 
       s3_q.valid       <= s2_q.valid;
-      s3_q.killed      <= kill_s2;
+      s3_q.held_kill   <= s2_q.kill;
       s3_q.tid         <= s2_q.tid;
       s3_q.line        <= s2_q.line;
       s3_q.way         <= s2_q.way;
@@ -296,17 +302,18 @@ module tsd_snoop_pipe
     end
   end
 
-  // Export the lines in the window that this cache does not kill
+  // Export the lines in the window that this cache does not kill. A kill for a busy supply entry
+  // still counts as in the window, so the pipeline never relies on it.
   always_comb begin
     sp_tp_window_o[0].valid = bus_l1_snoop_i.valid;
     sp_tp_window_o[0].line  = bus_l1_snoop_i.line;
-    sp_tp_window_o[1].valid = snoop_s1_q.valid && !s2_d.kill;
+    sp_tp_window_o[1].valid = snoop_s1_q.valid && !kill_s1;
     sp_tp_window_o[1].line  = snoop_s1_q.line;
-    sp_tp_window_o[2].valid = s2_q.valid && !kill_s2;
+    sp_tp_window_o[2].valid = s2_q.valid && !s2_q.kill;
     sp_tp_window_o[2].line  = s2_q.line;
-    sp_tp_window_o[3].valid = s3_q.valid && !s3_q.killed;
+    sp_tp_window_o[3].valid = s3_q.valid && !s3_q.held_kill;
     sp_tp_window_o[3].line  = s3_q.line;
-    sp_tp_window_o[4].valid = s4_q.valid && !s4_q.killed;
+    sp_tp_window_o[4].valid = s4_q.valid && !s4_q.held_kill;
     sp_tp_window_o[4].line  = s4_q.line;
   end
 

@@ -25,6 +25,7 @@ module tsd_store_buffer
   output sb_drain_t                                        sb_tp_drain_o,
   output logic                                             sb_tp_drain_urgent_o,
   input  logic                                             tp_sb_issue_i,
+  input  logic                                             tp_sb_queued_pick_i,
   input  tp_sb_result_t                                    tp_sb_result_s2_i,
   input  logic                                             tp_sb_perform_valid_s3_i,
   input  logic          [SbW-1:0]                          tp_sb_perform_idx_s3_i,
@@ -57,7 +58,6 @@ module tsd_store_buffer
   logic [ThreadW-1:0] drain_rr_d;
   logic               drain_valid_q;
   logic [SbW-1:0]     drain_idx_q;
-  logic [ThreadW-1:0] drain_thread_q;
   logic               drain_pick_valid;
   logic [SbW-1:0]     drain_pick_idx;
 
@@ -81,6 +81,7 @@ module tsd_store_buffer
   logic [SbEntries-1:0] to_mshr;
   logic [SbEntries-1:0] wake_vec;
   logic                 issue;
+  logic                 issue_in_store;
 
   // Summarize entries
   always_comb begin
@@ -166,13 +167,15 @@ module tsd_store_buffer
     end
   end
 
-  // Coalesce into that entry while it is idle, else take a free one
+  // Coalesce into that entry while it is idle and not being issued, else take a free one. A
+  // store cycle has no load on the bypass, so the queued pick of S0 stands for the issue here and
+  // keeps the request decode of S0 out of this path.
   always_comb begin
     coalesce     = 1'b0;
     coalesce_idx = '0;
     for (int unsigned i = 0; i < SbEntries; i++) begin
       if (word_youngest[i] && (entry_q[i].state == SB_IDLE) && !entry_q[i].sync && !entry_q[i].held
-          && !(issue && (drain_idx_q == SbW'(i)))) begin
+          && !(issue_in_store && (drain_idx_q == SbW'(i)))) begin
         coalesce     = cp_sb_write_i.valid && !cp_sb_write_i.no_coalesce && !cp_sb_write_i.hold;
         coalesce_idx = SbW'(i);
       end
@@ -188,7 +191,8 @@ module tsd_store_buffer
     alloc = cp_sb_write_i.valid && !coalesce && alloc_found;
   end
 
-  // Pick each thread's oldest idle entry, then rotate over threads
+  // Pick each thread's oldest idle entry, then rotate over threads. An entry that S0 takes in
+  // this cycle can be picked again, and its offer is then dropped because it is no longer idle.
   always_comb begin
     logic [ThreadsPerCore-1:0] thread_ready;
     logic [ThreadsPerCore-1:0][SbW-1:0] thread_idx;
@@ -196,8 +200,8 @@ module tsd_store_buffer
       thread_ready[t] = 1'b0;
       thread_idx[t]   = '0;
       for (int unsigned i = 0; i < SbEntries; i++) begin
-        if (idle_vec[t][i] && !(|(idle_vec[t] & older_q[i])) && !thread_busy[t] && !entry_q[i].held
-            && !(issue && (drain_thread_q == ThreadW'(t)))) begin
+        if (idle_vec[t][i] && !(|(idle_vec[t] & older_q[i])) && !thread_busy[t]
+            && !entry_q[i].held) begin
           thread_ready[t] = 1'b1;
           thread_idx[t]   = SbW'(i);
         end
@@ -228,9 +232,10 @@ module tsd_store_buffer
     sb_tp_drain_o.data   = entry_q[drain_idx_q].data;
   end
 
-  assign issue = tp_sb_issue_i && sb_tp_drain_o.valid;
+  assign issue          = tp_sb_issue_i && sb_tp_drain_o.valid;
+  assign issue_in_store = tp_sb_queued_pick_i && sb_tp_drain_o.valid;
 
-  assign sb_cp_write_idx_o = alloc_idx;
+  assign sb_cp_write_idx_o = coalesce ? coalesce_idx : alloc_idx;
 
   assign sb_tp_drain_urgent_o = (used_count >= CountW'(SbDrainPressure))
                              || (|(cp_sb_flush_i & ~thread_none));
@@ -379,11 +384,9 @@ module tsd_store_buffer
     if (!rst_ni) begin
       drain_valid_q  <= 1'b0;
       drain_idx_q    <= '0;
-      drain_thread_q <= '0;
     end else begin
       drain_valid_q  <= drain_pick_valid;
       drain_idx_q    <= drain_pick_idx;
-      drain_thread_q <= entry_q[drain_pick_idx].thread;
     end
   end
 

@@ -12,6 +12,7 @@ module tsd_tag_pipe
 
   // Thread queues
   input  cp_cand_t     [ThreadsPerCore-1:0]              cp_tp_cand_i,
+  input  cp_bypass_t                                     cp_tp_bypass_i,
   output tp_issue_t                                      tp_cp_issue_o,
   output tp_cp_result_t                                  tp_cp_result_s2_o,
   input  logic         [QueueSlots-1:0]                  cp_tp_blocked_i,
@@ -23,6 +24,7 @@ module tsd_tag_pipe
   input  sb_drain_t                                      sb_tp_drain_i,
   input  logic                                           sb_tp_drain_urgent_i,
   output logic                                           tp_sb_issue_o,
+  output logic                                           tp_sb_queued_pick_o,
   output tp_sb_result_t                                  tp_sb_result_s2_o,
   output logic                                           tp_sb_perform_valid_s3_o,
   output logic         [SbW-1:0]                         tp_sb_perform_idx_s3_o,
@@ -64,11 +66,13 @@ module tsd_tag_pipe
 
   // Perform events (load bound, store performed) and error log
   output perf_event_t  [1:0]                             tp_perf_o,
-  output err_event_t                                     tp_regs_err_o
+  output err_event_t                                     tp_regs_err_o,
+  input  logic                                           l1_tp_err_busy_i
 );
 
   localparam int unsigned Sources = ThreadsPerCore + 1;
   localparam int unsigned DrainSource = ThreadsPerCore;
+  localparam int unsigned BypassSource = ThreadsPerCore + 1;
   localparam int unsigned SourceW = 3;
 
   typedef struct packed {
@@ -109,6 +113,7 @@ module tsd_tag_pipe
     logic                 corrected;
     logic                 uncorrectable;
     logic                 wr_valid;
+    logic                 store;
     logic [WayW-1:0]      wr_way;
     logic [RowW-1:0]      row;
     logic [WordW-1:0]     old_word;
@@ -122,18 +127,28 @@ module tsd_tag_pipe
   pass_t   s1_q;
   pass_t   s2_q;
   lookup_t s2_look_q;
+  lookup_t s2_look_plain_q;
   s3_t     s3_q;
-  l1_tag_wr_t tag_wr_q;
+  logic [TagRowW-1:0] tag_wr_row_q;
+  logic               tag_wr_to_s1_q;
   logic [SourceW-1:0] rr_q;
 
   // S0 selection
-  pass_t [Sources-1:0] cand;
-  logic  [Sources-1:0] cand_ok;
-  logic                rsp_bubble;
-  logic                s0_pick;
-  logic [SourceW-1:0]  s0_src;
-  pass_t               s0_pass;
-  logic [SourceW-1:0]  rr_d;
+  pass_t [Sources:0]    cand;
+  logic  [Sources:0]    cand_ok;
+  logic                 rsp_bubble;
+  logic  [Sources-1:0]  queued_grant;
+  logic                 queued_pick;
+  pass_t                queued_pass;
+  logic  [SourceW-1:0]  queued_src;
+  logic  [ThreadsPerCore-1:0] thread_passed;
+  logic                 bypass_win;
+  logic                 s0_pick;
+  logic [SourceW-1:0]   s0_src;
+  pass_t                s0_pass;
+  logic [SourceW-1:0]   rr_d;
+  logic [SourceW-1:0]   rr_start;
+  logic [Sources-1:0][SourceW-1:0] position;
 
   // S1 lookup
   logic [TagRowW-1:0]      ram_tag_row;
@@ -143,10 +158,13 @@ module tsd_tag_pipe
   logic [Ways-2:0]         s1_plru;
   logic                    s1_bypassed;
   lookup_t                 s1_look;
+  lookup_t                 s1_look_plain;
+  logic [TagRowW-1:0]      s1_tag_row_plain;
   logic [LineAddrW-1:0]    s1_line;
   logic [IndexW-1:0]       s1_set;
 
   // S2 decision
+  lookup_t              s2_look;
   logic [LineAddrW-1:0] s2_line;
   logic [IndexW-1:0]    s2_set;
   logic                 s2_changed_now;
@@ -159,6 +177,7 @@ module tsd_tag_pipe
   logic                 s2_upgrade;
   logic                 s2_perform;
   logic                 s2_respond;
+  logic                 s2_scrub;
   l1_state_wr_t         s2_state_wr;
   l1_state_wr_t         s2_state_intent;
   logic                 s2_tag_intent;
@@ -167,6 +186,7 @@ module tsd_tag_pipe
   logic                 s2_replayed_intent_q;
 
   // S3 merge
+  logic [ByteEnW-1:0]   s3_merge_be;
   logic [WordW-1:0]     s3_merged;
   logic [CodeW-1:0]     s3_code;
 
@@ -180,7 +200,7 @@ module tsd_tag_pipe
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Build the S0 candidates
+  // Build the S0 candidates: thread queue heads, the drain, and the load on the bypass
   always_comb begin
     for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
       cand[t]        = '0;
@@ -200,6 +220,14 @@ module tsd_tag_pipe
     cand[DrainSource].word   = sb_tp_drain_i.word;
     cand[DrainSource].be     = sb_tp_drain_i.be;
     cand[DrainSource].data   = sb_tp_drain_i.data;
+    cand[BypassSource]        = '0;
+    cand[BypassSource].valid  = cp_tp_bypass_i.valid;
+    cand[BypassSource].kind   = PASS_LOAD;
+    cand[BypassSource].thread = cp_tp_bypass_i.thread;
+    cand[BypassSource].qidx   = cp_tp_bypass_i.idx;
+    cand[BypassSource].tag    = cp_tp_bypass_i.tag;
+    cand[BypassSource].word   = word_of(cp_tp_bypass_i.addr);
+    cand[BypassSource].be     = cp_tp_bypass_i.be;
   end
 
   // Leave S3 free when a waiting response is urgent and no empty slot is already coming
@@ -209,12 +237,12 @@ module tsd_tag_pipe
 
   // Keep candidates off rows with a write pending and off banks in use
   always_comb begin
-    for (int unsigned c = 0; c < Sources; c++) begin
+    for (int unsigned c = 0; c <= Sources; c++) begin
       logic [IndexW-1:0] set;
       logic              bank;
       set  = set_of_word(cand[c].word);
       bank = bank_of_word(cand[c].word);
-      cand_ok[c] = cand[c].valid && !h4_tp_bank_urgent_i[bank]
+      cand_ok[c] = cand[c].valid && !h4_tp_bank_urgent_i[bank] && !l1_tp_err_busy_i
                 && !(s3_q.wr_valid && (bank_of_word(s3_q.word) == bank))
                 && !(s1_q.valid && (s1_q.kind == PASS_DRAIN) && (set_of_word(s1_q.word) == set)
                      && (bank_of_word(s1_q.word) == bank))
@@ -224,32 +252,66 @@ module tsd_tag_pipe
     end
   end
 
-  // Pick one pass, the drain first under pressure, else in rotation
+  // Place every source in this cycle's rotation, starting at the one after the last winner
+  assign rr_start = (32'(rr_q) < Sources) ? rr_q : '0;
+
   always_comb begin
-    logic [2*Sources-1:0] doubled;
-    doubled = {cand_ok, cand_ok} >> rr_q;
-    s0_pick = 1'b0;
-    s0_src  = '0;
+    for (int unsigned c = 0; c < Sources; c++) begin
+      position[c] = (SourceW'(c) >= rr_start) ? SourceW'(c) - rr_start
+                                              : SourceW'(c + Sources) - rr_start;
+    end
+  end
+
+  // Pick among the queued sources, the drain first under pressure, else the first in rotation
+  always_comb begin
+    for (int unsigned c = 0; c < Sources; c++) begin
+      queued_grant[c] = cand_ok[c];
+      for (int unsigned d = 0; d < Sources; d++) begin
+        if (cand_ok[d] && (position[d] < position[c])) begin
+          queued_grant[c] = 1'b0;
+        end
+      end
+    end
     if (cand_ok[DrainSource] && sb_tp_drain_urgent_i) begin
-      s0_pick = 1'b1;
-      s0_src  = SourceW'(DrainSource);
-    end else begin
-      for (int k = Sources - 1; k >= 0; k--) begin
-        if (doubled[k]) begin
-          s0_pick = 1'b1;
-          s0_src  = (32'(rr_q) + 32'(k) >= Sources) ? SourceW'(32'(rr_q) + 32'(k) - Sources)
-                                                    : SourceW'(32'(rr_q) + 32'(k));
+      queued_grant              = '0;
+      queued_grant[DrainSource] = 1'b1;
+    end
+    queued_pick = |queued_grant;
+  end
+
+  // Find the threads that some queued candidate comes before in this cycle's order. The load on
+  // the bypass loses only to those, so its late valid reaches the RAM address through one mux.
+  always_comb begin
+    for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
+      thread_passed[t] = cand_ok[DrainSource] && sb_tp_drain_urgent_i;
+      for (int unsigned c = 0; c < Sources; c++) begin
+        if (cand_ok[c] && (position[c] < position[t])) begin
+          thread_passed[t] = 1'b1;
         end
       end
     end
   end
 
-  assign rr_d = !s0_pick ? rr_q : (32'(s0_src) == Sources - 1) ? '0 : s0_src + SourceW'(1);
+  assign bypass_win = cand_ok[BypassSource] && !thread_passed[cp_tp_bypass_i.thread];
+
+  // Select the queued pass with an AND-OR mux
+  always_comb begin
+    queued_pass = '0;
+    queued_src  = '0;
+    for (int unsigned c = 0; c < Sources; c++) begin
+      queued_pass = queued_pass | ({$bits(pass_t){queued_grant[c]}} & cand[c]);
+      queued_src  = queued_src | ({SourceW{queued_grant[c]}} & SourceW'(c));
+    end
+  end
 
   always_comb begin
-    s0_pass       = cand[s0_src];
+    s0_pick = bypass_win || queued_pick;
+    s0_src  = bypass_win ? SourceW'(cp_tp_bypass_i.thread) : queued_src;
+    s0_pass = bypass_win ? cand[BypassSource] : queued_pass;
     s0_pass.valid = s0_pick;
   end
+
+  assign rr_d = !s0_pick ? rr_q : (32'(s0_src) == Sources - 1) ? '0 : s0_src + SourceW'(1);
 
   // Tell the sources which one was taken
   always_comb begin
@@ -257,6 +319,7 @@ module tsd_tag_pipe
     tp_cp_issue_o.thread = s0_pass.thread;
     tp_cp_issue_o.idx    = s0_pass.qidx;
     tp_sb_issue_o        = s0_pick && (s0_pass.kind == PASS_DRAIN);
+    tp_sb_queued_pick_o  = queued_grant[DrainSource];
   end
 
   // Read the data row of every way
@@ -294,7 +357,7 @@ module tsd_tag_pipe
     .tp_ls_state_wr_i    (s2_state_wr),
     .tp_ls_touch_valid_i (s2_respond || s2_perform || s2_alloc),
     .tp_ls_touch_set_i   (s2_set),
-    .tp_ls_touch_way_i   (s2_alloc ? s2_look_q.victim_way : s2_look_q.hit_way)
+    .tp_ls_touch_way_i   (s2_alloc ? s2_look.victim_way : s2_look.hit_way)
   );
 
   // Register S0 into S1
@@ -313,15 +376,16 @@ module tsd_tag_pipe
 
   // See the tag write of S2 and the one that landed last cycle, which the RAM read missed
   always_comb begin
-    s1_tag_row  = ram_tag_row;
+    s1_tag_row_plain = ram_tag_row;
+    if (tag_wr_to_s1_q) begin
+      s1_tag_row_plain = tag_wr_row_q;
+    end
+    s1_tag_row  = s1_tag_row_plain;
     s1_states   = ls_row;
     s1_bypassed = 1'b0;
-    if (tag_wr_q.valid && (tag_wr_q.set == s1_set)) begin
-      s1_tag_row = tag_wr_q.row;
-    end
     if (s2_q.valid && (s2_set == s1_set)) begin
       if (s2_tag_intent) begin
-        s1_tag_row  = s2_look_q.new_tag_row;
+        s1_tag_row  = s2_look.new_tag_row;
         s1_bypassed = 1'b1;
       end
       if (s2_state_intent.valid) begin
@@ -332,45 +396,55 @@ module tsd_tag_pipe
   end
 
   // Compare tags and choose a victim
-  always_comb begin
+  function automatic lookup_t lookup_row(input line_state_e [Ways-1:0] states,
+                                         input logic [TagRowW-1:0] tag_row,
+                                         input logic [Ways-2:0] plru,
+                                         input logic [LineAddrW-1:0] line);
+    lookup_t          look;
     logic [Ways-1:0]  hit_vec;
     logic [Ways-1:0]  free_vec;
     logic [Ways-1:0]  usable_vec;
     logic [WayW-1:0]  plru_way;
-    s1_look = '0;
+    look = '0;
     for (int unsigned w = 0; w < Ways; w++) begin
-      hit_vec[w]    = (s1_states[w] != LS_I)
-                   && (s1_tag_row[w*TagW+:TagW] == tag_of_line(s1_line));
-      free_vec[w]   = (s1_states[w] == LS_I);
-      usable_vec[w] = !is_transient(s1_states[w]);
+      hit_vec[w]    = (states[w] != LS_I) && (tag_row[w*TagW+:TagW] == tag_of_line(line));
+      free_vec[w]   = (states[w] == LS_I);
+      usable_vec[w] = !is_transient(states[w]);
     end
     for (int w = Ways - 1; w >= 0; w--) begin
       if (hit_vec[w]) begin
-        s1_look.hit     = 1'b1;
-        s1_look.hit_way = WayW'(w);
+        look.hit     = 1'b1;
+        look.hit_way = WayW'(w);
       end
     end
-    s1_look.hit_state = s1_states[s1_look.hit_way];
+    look.hit_state = states[look.hit_way];
 
-    plru_way = s1_plru[0] ? {1'b1, s1_plru[2]} : {1'b0, s1_plru[1]};
+    plru_way = plru[0] ? {1'b1, plru[2]} : {1'b0, plru[1]};
     for (int w = Ways - 1; w >= 0; w--) begin
       if (usable_vec[w]) begin
-        s1_look.victim_ok  = 1'b1;
-        s1_look.victim_way = WayW'(w);
+        look.victim_ok  = 1'b1;
+        look.victim_way = WayW'(w);
       end
     end
     if (usable_vec[plru_way]) begin
-      s1_look.victim_way = plru_way;
+      look.victim_way = plru_way;
     end
     for (int w = Ways - 1; w >= 0; w--) begin
       if (free_vec[w]) begin
-        s1_look.victim_way = WayW'(w);
+        look.victim_way = WayW'(w);
       end
     end
-    s1_look.victim_state = s1_states[s1_look.victim_way];
-    s1_look.victim_line  = {s1_tag_row[s1_look.victim_way*TagW+:TagW], s1_set};
-    s1_look.new_tag_row  = s1_tag_row;
-    s1_look.new_tag_row[s1_look.victim_way*TagW+:TagW] = tag_of_line(s1_line);
+    look.victim_state = states[look.victim_way];
+    look.victim_line  = {tag_row[look.victim_way*TagW+:TagW], set_of_line(line)};
+    look.new_tag_row  = tag_row;
+    look.new_tag_row[look.victim_way*TagW+:TagW] = tag_of_line(line);
+    return look;
+  endfunction
+
+  // Look up the row as S2 intends to leave it, and as it is in case the S2 pass replays
+  always_comb begin
+    s1_look       = lookup_row(s1_states, s1_tag_row, s1_plru, s1_line);
+    s1_look_plain = lookup_row(ls_row, s1_tag_row_plain, s1_plru, s1_line);
 
     s1_look.mshr_hit = mf_tp_lookup_s1_i.mshr_hit;
     s1_look.wb_hit   = wb_tp_lookup_hit_s1_i;
@@ -389,30 +463,45 @@ module tsd_tag_pipe
         s1_look.sb_pending = 1'b1;
       end
     end
+
+    s1_look_plain.mshr_hit   = s1_look.mshr_hit;
+    s1_look_plain.wb_hit     = s1_look.wb_hit;
+    s1_look_plain.fwd        = s1_look.fwd;
+    s1_look_plain.sb_pending = s1_look.sb_pending;
+    s1_look_plain.changed    = s1_look.changed;
   end
 
   // Look up the MSHRs and writeback entries, and select the way's codeword
   assign tp_h4_lookup_valid_s1_o = s1_q.valid;
   assign tp_h4_lookup_line_s1_o  = s1_line;
 
+  // Select with the plain lookup. A stable hit in the intended lookup is a stable hit on the same
+  // way in the plain one, because S2 only ever makes a way transient or turns E into M, so the
+  // select serves whichever lookup S2 takes.
   always_comb begin
-    tp_da_sel_s1_o.valid = s1_q.valid && s1_look.hit && is_stable_valid(s1_look.hit_state);
-    tp_da_sel_s1_o.way   = s1_look.hit_way;
+    tp_da_sel_s1_o.valid = s1_q.valid && s1_look_plain.hit
+                        && is_stable_valid(s1_look_plain.hit_state);
+    tp_da_sel_s1_o.way   = s1_look_plain.hit_way;
     tp_da_sel_s1_o.word  = s1_q.word[RowSelW-1:0];
   end
 
   // Register S1 into S2
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s2_q      <= '0;
-      s2_look_q <= '0;
+      s2_q            <= '0;
+      s2_look_q       <= '0;
+      s2_look_plain_q <= '0;
     end else begin
       s2_q <= s1_q;
       if (s1_q.valid) begin
-        s2_look_q <= s1_look;
+        s2_look_q       <= s1_look;
+        s2_look_plain_q <= s1_look_plain;
       end
     end
   end
+
+  // Take the plain lookup when the pass ahead replayed after S1 had seen its intended writes
+  assign s2_look = s2_replayed_intent_q ? s2_look_plain_q : s2_look_q;
 
   assign s2_line = line_of_word(s2_q.word);
   assign s2_set  = set_of_word(s2_q.word);
@@ -427,18 +516,18 @@ module tsd_tag_pipe
       if (sp_tp_window_i[k].valid && (sp_tp_window_i[k].line == s2_line)) begin
         s2_window_line = 1'b1;
       end
-      if (sp_tp_window_i[k].valid && (sp_tp_window_i[k].line == s2_look_q.victim_line)
-          && (s2_look_q.victim_state != LS_I)) begin
+      if (sp_tp_window_i[k].valid && (sp_tp_window_i[k].line == s2_look.victim_line)
+          && (s2_look.victim_state != LS_I)) begin
         s2_window_victim = 1'b1;
       end
     end
-    s2_victim_dirty = (s2_look_q.victim_state == LS_M) || (s2_look_q.victim_state == LS_O);
+    s2_victim_dirty = (s2_look.victim_state == LS_M) || (s2_look.victim_state == LS_O);
   end
 
   // Decide the outcome of the pass
   always_comb begin
     line_state_e hit_state;
-    hit_state  = s2_look_q.hit_state;
+    hit_state  = s2_look.hit_state;
     s2_outcome = OUT_REPLAY;
     s2_wait    = WAIT_NONE;
     s2_alloc   = 1'b0;
@@ -446,22 +535,22 @@ module tsd_tag_pipe
     s2_perform = 1'b0;
     s2_respond = 1'b0;
 
-    if (s2_look_q.changed || s2_changed_now || s2_replayed_intent_q
+    if (s2_look.changed || s2_changed_now
         || ((s2_q.kind == PASS_LOAD) && cp_tp_blocked_i[{s2_q.thread, s2_q.qidx}])) begin
       s2_wait = WAIT_NONE;
-    end else if (s2_look_q.mshr_hit) begin
+    end else if (s2_look.mshr_hit) begin
       s2_wait = WAIT_LINE;
-    end else if (s2_look_q.hit && is_transient(hit_state)) begin
+    end else if (s2_look.hit && is_transient(hit_state)) begin
       s2_wait = ((hit_state == LS_COPY_O) || (hit_state == LS_COPY_I)) ? WAIT_NONE : WAIT_LINE;
-    end else if (s2_look_q.hit && (s2_q.kind == PASS_LOAD)) begin
+    end else if (s2_look.hit && (s2_q.kind == PASS_LOAD)) begin
       s2_outcome = OUT_DONE;
       s2_respond = 1'b1;
-    end else if (s2_look_q.hit && is_writable(hit_state)) begin
+    end else if (s2_look.hit && is_writable(hit_state)) begin
       if (!s2_window_line) begin
         s2_outcome = OUT_DONE;
         s2_perform = 1'b1;
       end
-    end else if (s2_look_q.hit) begin
+    end else if (s2_look.hit) begin
       if (s2_window_line) begin
         s2_wait = WAIT_NONE;
       end else if (!mf_tp_alloc_ready_i) begin
@@ -470,11 +559,11 @@ module tsd_tag_pipe
         s2_outcome = OUT_TARGET;
         s2_upgrade = 1'b1;
       end
-    end else if (s2_look_q.wb_hit) begin
+    end else if (s2_look.wb_hit) begin
       s2_wait = WAIT_WB;
-    end else if ((s2_q.kind == PASS_LOAD) && s2_look_q.sb_pending) begin
+    end else if ((s2_q.kind == PASS_LOAD) && s2_look.sb_pending) begin
       s2_wait = WAIT_SB;
-    end else if (!s2_look_q.victim_ok) begin
+    end else if (!s2_look.victim_ok) begin
       s2_wait = WAIT_ANY;
     end else if (s2_window_line || s2_window_victim) begin
       s2_wait = WAIT_NONE;
@@ -500,15 +589,15 @@ module tsd_tag_pipe
   always_comb begin
     s2_state_intent = '0;
     s2_tag_intent   = 1'b0;
-    if (s2_q.valid && !s2_look_q.mshr_hit) begin
-      if (!s2_look_q.hit && s2_look_q.victim_ok) begin
+    if (s2_q.valid && !s2_look.mshr_hit) begin
+      if (!s2_look.hit && s2_look.victim_ok) begin
         s2_state_intent.valid = 1'b1;
-        s2_state_intent.way   = s2_look_q.victim_way;
+        s2_state_intent.way   = s2_look.victim_way;
         s2_state_intent.state = LS_FILL;
         s2_tag_intent         = 1'b1;
-      end else if (s2_look_q.hit && (s2_q.kind == PASS_DRAIN)) begin
-        s2_state_intent.way = s2_look_q.hit_way;
-        unique case (s2_look_q.hit_state)
+      end else if (s2_look.hit && (s2_q.kind == PASS_DRAIN)) begin
+        s2_state_intent.way = s2_look.hit_way;
+        unique case (s2_look.hit_state)
           LS_E: begin
             s2_state_intent.valid = 1'b1;
             s2_state_intent.state = LS_M;
@@ -546,14 +635,23 @@ module tsd_tag_pipe
   always_comb begin
     tp_sp_tag_wr_o.valid = s2_alloc;
     tp_sp_tag_wr_o.set   = s2_set;
-    tp_sp_tag_wr_o.row   = s2_look_q.new_tag_row;
+    tp_sp_tag_wr_o.row   = s2_look.new_tag_row;
+  end
+
+  // Keep the row for S1, whose RAM read in S0 misses it, and compare sets now to spare S1
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_wr_to_s1_q <= 1'b0;
+    end else begin
+      tag_wr_to_s1_q <= tp_sp_tag_wr_o.valid && (tp_sp_tag_wr_o.set == set_of_word(s0_pass.word));
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tag_wr_q <= '0;
-    end else begin
-      tag_wr_q <= tp_sp_tag_wr_o;
+      tag_wr_row_q <= '0;
+    end else if (tp_sp_tag_wr_o.valid) begin
+      tag_wr_row_q <= tp_sp_tag_wr_o.row;
     end
   end
 
@@ -562,7 +660,7 @@ module tsd_tag_pipe
     tp_mf_alloc_s2_o               = '0;
     tp_mf_alloc_s2_o.valid         = s2_alloc || s2_upgrade;
     tp_mf_alloc_s2_o.line          = s2_line;
-    tp_mf_alloc_s2_o.way           = s2_upgrade ? s2_look_q.hit_way : s2_look_q.victim_way;
+    tp_mf_alloc_s2_o.way           = s2_upgrade ? s2_look.hit_way : s2_look.victim_way;
     tp_mf_alloc_s2_o.req           = s2_upgrade ? MREQ_UPGRADE
                                    : (s2_q.kind == PASS_DRAIN) ? MREQ_UNIQUE : MREQ_SHARED;
     tp_mf_alloc_s2_o.target.kind   = (s2_q.kind == PASS_DRAIN) ? TGT_STORE : TGT_LOAD;
@@ -576,9 +674,9 @@ module tsd_tag_pipe
 
     tp_wb_victim_s2_o       = '0;
     tp_wb_victim_s2_o.valid = s2_alloc && s2_victim_dirty;
-    tp_wb_victim_s2_o.line  = s2_look_q.victim_line;
-    tp_wb_victim_s2_o.way   = s2_look_q.victim_way;
-    tp_wb_victim_s2_o.state = s2_look_q.victim_state;
+    tp_wb_victim_s2_o.line  = s2_look.victim_line;
+    tp_wb_victim_s2_o.way   = s2_look.victim_way;
+    tp_wb_victim_s2_o.state = s2_look.victim_state;
   end
 
   // Report the outcome to the source of the pass
@@ -601,9 +699,9 @@ module tsd_tag_pipe
     for (int unsigned b = 0; b < ByteEnW; b++) begin
       for (int unsigned e = 0; e < SbEntries; e++) begin
         logic youngest;
-        youngest = s2_look_q.fwd[e] && sb_tp_entry_i[e].valid && sb_tp_entry_i[e].be[b];
+        youngest = s2_look.fwd[e] && sb_tp_entry_i[e].valid && sb_tp_entry_i[e].be[b];
         for (int unsigned f = 0; f < SbEntries; f++) begin
-          if (s2_look_q.fwd[f] && sb_tp_entry_i[f].valid && sb_tp_entry_i[f].be[b]
+          if (s2_look.fwd[f] && sb_tp_entry_i[f].valid && sb_tp_entry_i[f].be[b]
               && sb_tp_older_i[f][e]) begin
             youngest = 1'b0;
           end
@@ -616,13 +714,17 @@ module tsd_tag_pipe
     end
   end
 
+  // Write the corrected row back when a load hit a correctable error
+  assign s2_scrub = s2_respond && da_tp_out_s2_i.corrected;
+
   // Register S2 into S3
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s3_q <= '0;
     end else begin
       s3_q.rsp_valid <= s2_respond;
-      s3_q.wr_valid  <= s2_perform;
+      s3_q.wr_valid  <= s2_perform || s2_scrub;
+      s3_q.store     <= s2_perform;
       if (s2_respond || s2_perform) begin
         s3_q.rsp.thread    <= s2_q.thread;
         s3_q.rsp.tag       <= s2_q.tag;
@@ -634,7 +736,7 @@ module tsd_tag_pipe
         s3_q.be            <= s2_q.be;
         s3_q.corrected     <= da_tp_out_s2_i.corrected;
         s3_q.uncorrectable <= da_tp_out_s2_i.uncorrectable;
-        s3_q.wr_way        <= s2_look_q.hit_way;
+        s3_q.wr_way        <= s2_look.hit_way;
         s3_q.row           <= da_tp_out_s2_i.row;
         s3_q.old_word      <= da_tp_out_s2_i.word;
         s3_q.old_poison    <= da_tp_out_s2_i.uncorrectable;
@@ -645,11 +747,13 @@ module tsd_tag_pipe
     end
   end
 
-  // Merge the store bytes and re-encode the word
+  // Merge the store bytes and re-encode the word; a scrub keeps the corrected word as it is
+  assign s3_merge_be = s3_q.store ? s3_q.be : '0;
+
   always_comb begin
     s3_merged = s3_q.old_word;
     for (int unsigned b = 0; b < ByteEnW; b++) begin
-      if (s3_q.be[b]) begin
+      if (s3_merge_be[b]) begin
         s3_merged[8*b+:8] = s3_q.store_data[8*b+:8];
       end
     end
@@ -657,7 +761,7 @@ module tsd_tag_pipe
 
   tsd_secded_enc u_enc (
     .data_i  (s3_merged),
-    .poison_i(s3_q.old_poison && (s3_q.be != '1)),
+    .poison_i(s3_q.old_poison && (s3_merge_be != '1)),
     .code_o  (s3_code)
   );
 
@@ -675,21 +779,21 @@ module tsd_tag_pipe
     tp_cp_rsp_s3_o.idx   = s3_q.qidx;
     tp_cp_rsp_s3_o.rsp   = s3_q.rsp;
 
-    tp_sb_perform_valid_s3_o = s3_q.wr_valid;
+    tp_sb_perform_valid_s3_o = s3_q.store;
     tp_sb_perform_idx_s3_o   = s3_q.sbidx;
   end
 
   // Publish row writes pending in S1 to S3
   always_comb begin
     tp_h4_pend_wr_o         = '0;
-    tp_h4_pend_wr_o[0].valid = s1_q.valid && (s1_q.kind == PASS_DRAIN) && s1_look.hit;
+    tp_h4_pend_wr_o[0].valid = s1_q.valid && (s1_q.kind == PASS_DRAIN) && s1_look_plain.hit;
     tp_h4_pend_wr_o[0].bank  = bank_of_word(s1_q.word);
     tp_h4_pend_wr_o[0].set   = s1_set;
-    tp_h4_pend_wr_o[0].way   = s1_look.hit_way;
-    tp_h4_pend_wr_o[1].valid = s2_q.valid && (s2_q.kind == PASS_DRAIN) && s2_look_q.hit;
+    tp_h4_pend_wr_o[0].way   = s1_look_plain.hit_way;
+    tp_h4_pend_wr_o[1].valid = s2_q.valid && (s2_q.kind == PASS_DRAIN) && s2_look.hit;
     tp_h4_pend_wr_o[1].bank  = bank_of_word(s2_q.word);
     tp_h4_pend_wr_o[1].set   = s2_set;
-    tp_h4_pend_wr_o[1].way   = s2_look_q.hit_way;
+    tp_h4_pend_wr_o[1].way   = s2_look.hit_way;
     tp_h4_pend_wr_o[2].valid = s3_q.wr_valid;
     tp_h4_pend_wr_o[2].bank  = bank_of_word(s3_q.word);
     tp_h4_pend_wr_o[2].set   = set_of_word(s3_q.word);
@@ -706,7 +810,7 @@ module tsd_tag_pipe
     tp_perf_o[0].addr  = s3_q.word;
     tp_perf_o[0].be    = s3_q.be;
     tp_perf_o[0].rdata = s3_q.rsp.data;
-    tp_perf_o[1].valid = s3_q.wr_valid;
+    tp_perf_o[1].valid = s3_q.store;
     tp_perf_o[1].kind  = PERF_STORE;
     tp_perf_o[1].thread = s3_q.thread;
     tp_perf_o[1].addr  = s3_q.word;
