@@ -185,6 +185,7 @@ module tsd_thread_bfm
         item.req = offer_o;
         item.accept_cycle = cycle;
         item.seq = issue_seq++;
+        last_activity = cycle;
         if (first_accept[Gid] < 0) first_accept[Gid] = cycle;
         accept_queue.push_back(item);
         tag_busy[offer_o.tag] = 1'b1;

@@ -52,6 +52,7 @@ module tsd_ref_model
   int unsigned stat_beats;
   int unsigned stat_responses;
   int unsigned stat_forwarded;
+  longint stat_max_latency;
 
   function automatic logic [63:0] shadow_word(longint unsigned word);
     if (shadow.exists(word)) return shadow[word];
@@ -103,6 +104,8 @@ module tsd_ref_model
     end
     shadow.delete();
     foreach (axi_mem[word]) shadow[word] = axi_mem[word];
+    shadow_poison.delete();
+    foreach (axi_poison[word]) shadow_poison[word] = axi_poison[word];
     unknown.delete();
     writer.delete();
     handoff.delete();
@@ -133,7 +136,7 @@ module tsd_ref_model
     end else if ((item.req.op == OP_LOAD) || (item.req.op == OP_LR) ||
                  (item.req.op == OP_AMO)) begin
       if (read_resp_of(item.req.addr) != AxiOkay) item.expect_status = RSP_ERROR;
-      else if (read_poisoned(longint'(item.req.addr) >> 3)) item.expect_status = RSP_POISON;
+      else if (word_poisoned(longint'(item.req.addr) >> 3)) item.expect_status = RSP_POISON;
     end
     if ((item.req.op == OP_STORE) && (item.expect_status == RSP_OKAY)) begin
       store_t store;
@@ -300,6 +303,7 @@ module tsd_ref_model
 
   function automatic void write_shadow(longint unsigned word, logic [63:0] data, logic [7:0] be);
     shadow[word] = merge_bytes(shadow_word(word), data, be);
+    if (be == 8'hff) shadow_poison[word] = 1'b0;
     if (unknown.exists(word)) unknown[word] &= ~be;
   endfunction
 
@@ -539,6 +543,7 @@ module tsd_ref_model
     gid = record.core * ThreadsPerCore + record.rsp.thread;
     stat_responses++;
     last_progress = cycle;
+    last_activity = cycle;
     index = find_tag(gid, record.rsp.tag);
     if (index < 0) begin
       fail($sformatf("response to %s tag %0d has no outstanding request", who(gid), record.rsp.tag
@@ -681,6 +686,7 @@ module tsd_ref_model
     end
 
     // Bound on the response time
+    if (cycle - item.accept_cycle > stat_max_latency) stat_max_latency = cycle - item.accept_cycle;
     if (cycle - item.accept_cycle > rsp_bound) begin
       fail($sformatf(
            "%s tag %0d took %0d cycles, more than the bound of %0d",
@@ -805,6 +811,7 @@ module tsd_ref_model
             {"checker: %0d responses, %0d loads checked (%0d forwarded), %0d stores performed, ",
              "%0d commits, %0d kills, %0d beats"}, stat_responses, stat_loads, stat_forwarded,
               stat_stores, stat_commits, stat_kills, stat_beats));
+    $display("checker: longest response time %0d cycles (bound %0d)", stat_max_latency, rsp_bound);
   endfunction
 
 endmodule

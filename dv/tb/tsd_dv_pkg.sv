@@ -85,8 +85,9 @@ package tsd_dv_pkg;
     rsp_status_e        status;
   } log_rec_t;
 
-  // Global cycle count, advanced by the clock generator
+  // Global cycle count, advanced by the clock generator, and the last request or response
   longint cycle;
+  longint last_activity;
   int unsigned num_cores = 2;
 
   // Event queues filled by monitors at the rising edge, drained by the checker
@@ -198,6 +199,19 @@ package tsd_dv_pkg;
     if (in_region(addr, WrErrBase)) return AxiSlvErr;
     if (in_region(addr, DecErrBase)) return AxiDecErr;
     return AxiOkay;
+  endfunction
+
+  // Poison of each word in witness order, which a store of the whole word clears
+  bit shadow_poison[longint unsigned];
+
+  function automatic bit word_poisoned(longint unsigned word);
+    if (shadow_poison.exists(word)) return shadow_poison[word];
+    return axi_regions_on && in_region(word << 3, PoisonBase);
+  endfunction
+
+  function automatic void poison_word(longint unsigned word);
+    axi_poison[word] = 1'b1;
+    shadow_poison[word] = 1'b1;
   endfunction
 
   function automatic bit read_poisoned(longint unsigned word);

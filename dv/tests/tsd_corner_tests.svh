@@ -187,3 +187,48 @@
     expect_true(lost_rounds > 0, "no SC lost its Upgrade to a snoop invalidation");
     log_events = 1'b0;
   endtask
+
+  // Cache-block operations: clean and flush write dirty data back, zero clears the line
+  task automatic test_cbo();
+    atomics_built = 1'b1;
+    for (int round = 0; round < 4; round++) begin
+      longint unsigned line;
+      int unsigned writes_before;
+      int unsigned reads_before;
+      line = (SharedBase >> OffsetW) + 768 + round;
+
+      // Clean keeps the line and writes it back
+      push_script(0, 0, make_req(OP_STORE, line_addr(line, 1), 8'hff, {$urandom, $urandom}));
+      push_script(0, 0, make_fence(4'b0011, 4'b0011));
+      wait_idle("dirty the line");
+      writes_before = axi_writes;
+      push_script(0, 0, make_req(OP_CBO_CLEAN, line_addr(line), 8'hff, '0));
+      push_script(0, 0, make_req(OP_LOAD, line_addr(line, 1), 8'hff, '0));
+      wait_idle("cbo.clean");
+      wait_cycles(100);
+      expect_true(axi_writes > writes_before, "cbo.clean wrote nothing back");
+
+      // Flush writes back and invalidates, so the next load reads memory again
+      push_script(1, 0, make_req(OP_STORE, line_addr(line, 2), 8'hff, {$urandom, $urandom}));
+      push_script(1, 0, make_fence(4'b0011, 4'b0011));
+      wait_idle("dirty the line in core 1");
+      writes_before = axi_writes;
+      reads_before = axi_reads_of_line[line];
+      push_script(1, 0, make_req(OP_CBO_FLUSH, line_addr(line), 8'hff, '0));
+      push_script(1, 0, make_fence(4'b0011, 4'b0011));
+      wait_idle("cbo.flush");
+      wait_cycles(100);
+      push_script(1, 1, make_req(OP_LOAD, line_addr(line, 2), 8'hff, '0));
+      wait_idle("load after cbo.flush");
+      expect_true(axi_writes > writes_before, "cbo.flush wrote nothing back");
+      expect_true(axi_reads_of_line[line] > reads_before,
+                  "the line was still cached after cbo.flush");
+
+      // Zero clears every byte of the line for every core
+      push_script(0, 1, make_req(OP_CBO_ZERO, line_addr(line), 8'hff, '0));
+      push_script(0, 1, make_req(OP_LOAD, line_addr(line, 7), 8'hff, '0));
+      wait_idle("cbo.zero");
+      push_script(1, 2, make_req(OP_LOAD, line_addr(line, 3), 8'hff, '0));
+      wait_idle("load of the zeroed line");
+    end
+  endtask

@@ -59,12 +59,12 @@ module tsd_test_runner
   endfunction
 
   task automatic wait_idle(string what);
-    longint start;
-    start = cycle;
+    last_activity = cycle;
     while (!all_idle()) begin
       @(posedge clk_i);
-      if (cycle - start > 4 * watchdog_cycles) begin
-        $fatal(1, "[%0d] %s: threads never went idle", cycle, what);
+      if (cycle - last_activity > watchdog_cycles) begin
+        $fatal(1, "[%0d] %s: no request taken and no response for %0d cycles", cycle, what,
+               watchdog_cycles);
       end
     end
     @(posedge clk_i);
@@ -223,6 +223,32 @@ module tsd_test_runner
                     OP_LOAD, line_addr(line, word), 8'hff, '0));
       end
     end
+    wait_idle("loads of a poisoned region");
+
+    // Poison survives a write-back of its line, and a store of the whole word clears it
+    for (int round = 0; round < 4; round++) begin
+      longint unsigned line;
+      line = set_line(PrivateBase + 64'h0100_0000, 30 + round, 0);
+      poison_word(line * WordsPerLine + 2);
+      push_script(0, 0, make_req(OP_LOAD, line_addr(line, 2), 8'hff, '0));
+      push_script(0, 0, make_req(OP_LOAD, line_addr(line, 0), 8'hff, '0));
+      push_script(0, 0, make_req(OP_STORE, line_addr(line, 5), 8'hff, {$urandom, $urandom}));
+      if (round[0]) begin
+        push_script(0, 0, make_req(OP_STORE, line_addr(line, 2), 8'hff, {$urandom, $urandom}));
+      end
+      push_script(0, 0, make_fence(4'b0011, 4'b0011));
+      wait_idle("dirty a poisoned line");
+      for (int way = 1; way <= Ways; way++) begin
+        push_script(0, 1, make_req(OP_LOAD, line_addr(set_line(SetBase, 30 + round, way)), 8'hff, '0
+                    ));
+      end
+      wait_idle("evict it");
+      wait_cycles(100);
+      push_script(1, 0, make_req(OP_LOAD, line_addr(line, 2), 8'hff, '0));
+      push_script(1, 0, make_req(OP_LOAD, line_addr(line, 5), 8'hff, '0));
+      push_script(0, 2, make_req(OP_LOAD, line_addr(line, 2), 8'hff, '0));
+      wait_idle("reload the poisoned line");
+    end
   endtask
 
   // Reset in the middle of traffic, then an access in the first cycle after it
@@ -279,7 +305,7 @@ module tsd_test_runner
     longint start_cycle;
     int unsigned window;
     axi_fixed = 1'b1;
-    window = 3000;
+    window = 8000;
     for (int gid = 0; gid < Threads; gid++) begin
       for (int line = 0; line < 8; line++) begin
         push_script(gid / ThreadsPerCore, gid % ThreadsPerCore, make_req(
@@ -348,7 +374,9 @@ module tsd_test_runner
 
   // Test selection
   initial begin
-    rst_no = 1'b0;
+    // Start high and fall before the first clock edge, so asynchronous resets see an edge
+    rst_no = 1'b1;
+    #1 rst_no = 1'b0;
     reset_release_cycle = 0;
     directed_fails = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
@@ -386,6 +414,7 @@ module tsd_test_runner
       "sc_upgrade_loses": test_sc_upgrade_loses();
       "victim_kill": test_victim_kill();
       "registers": test_registers();
+      "cbo": test_cbo();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();

@@ -31,7 +31,7 @@ module pipe_snoop_bfm
       sp_tp_state_wr_o.valid = 1'b1;
       sp_tp_state_wr_o.set   = set_q;
       sp_tp_state_wr_o.way   = way_q;
-      sp_tp_state_wr_o.state = ((state == LS_E) && $urandom_range(1)) ? LS_S : LS_I;
+      sp_tp_state_wr_o.state = ((state == LS_E) && ($urandom_range(1) != 0)) ? LS_S : LS_I;
     end
   end
 

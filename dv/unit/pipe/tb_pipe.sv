@@ -17,6 +17,7 @@ module tb_pipe;
   int shared_pct = 30;
   int snoop_pct = 10;
   int requests = 3000;
+  int err_busy_pct = 0;
   int cycle = 0;
   int passed = 0;
   int failed = 0;
@@ -29,6 +30,11 @@ module tb_pipe;
   logic                       rsp_valid;
   core_rsp_t                  rsp;
 
+  // Hold S0 now and then as a full error-event queue would
+  logic err_busy;
+
+  always @(posedge clk) err_busy <= rst_n && (($urandom % 100) < err_busy_pct);
+
   `include "tb_pipe_wiring.svh"
 
   // Request pool: lines in three sets so ways are evicted, words owned by one thread each
@@ -37,7 +43,11 @@ module tb_pipe;
 
   initial begin
     for (int i = 0; i < LinePool; i++) begin
-      pool[i] = {LineAddrW'(i / 3 + 1) << IndexW} | LineAddrW'(8 + (i % 3) * 40);
+      int tag;
+      int set;
+      tag     = i / 3 + 1;
+      set     = 8 + (i % 3) * 40;
+      pool[i] = (LineAddrW'(tag) << IndexW) | LineAddrW'(set);
     end
   end
 
@@ -147,6 +157,48 @@ module tb_pipe;
     end
   end
 
+  // Flip one stored bit of a data array row, as a soft error would
+  localparam int unsigned RowColumns = (RowW + 63) / 64;
+
+  event flip_event;
+  int   flip_bank;
+  int   flip_way;
+  int   flip_set;
+  int   flip_bit;
+
+  for (genvar b = 0; b < Banks; b++) begin : gen_flip_bank
+    for (genvar w = 0; w < Ways; w++) begin : gen_flip_way
+      for (genvar c = 0; c < RowColumns; c++) begin : gen_flip_column
+        always @(flip_event) begin
+          if ((flip_bank == b) && (flip_way == w) && (flip_bit / 64 == c)) begin
+            u_data_array.gen_bank[b].gen_way[w].u_ram.gen_macros.gen_stack[0].gen_column[c]
+                .gen_128x64.u_macro.mem[flip_set][flip_bit%64] ^= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  task automatic flip_row_bit(input int bank, input int way, input int set, input int bit_idx);
+    flip_bank = bank;
+    flip_way  = way;
+    flip_set  = set;
+    flip_bit  = bit_idx;
+    ->flip_event;
+    #0;
+  endtask
+
+  // Count error events by kind
+  int ecc_corrected_events = 0;
+  int ecc_uncorrectable_events = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && tp_regs_err.valid) begin
+      if (tp_regs_err.kind == ERR_ECC_CORR) ecc_corrected_events++;
+      if (tp_regs_err.kind == ERR_ECC_UNCORR) ecc_uncorrectable_events++;
+    end
+  end
+
   // Pick an aligned group of byte enables
   function automatic logic [7:0] random_be();
     int size;
@@ -159,12 +211,14 @@ module tb_pipe;
     core_req_t r;
     int        pick;
     int        line_idx;
+    int        word;
     r        = '0;
     r.thread = ThreadW'(thread);
     r.tag    = ReqTagW'(tag);
     pick     = $urandom % 100;
     line_idx = (mix == 1) ? ($urandom % 2) : ($urandom % LinePool);
-    r.addr   = {pool[line_idx], OffsetW'(0)} | PaddrW'(8 * (thread + 4 * ($urandom % 2)));
+    word     = thread + 4 * int'($urandom % 2);
+    r.addr   = {pool[line_idx], OffsetW'(8 * word)};
     r.be     = random_be();
     r.data   = {$urandom, $urandom};
     if (pick < 45) begin
@@ -255,6 +309,7 @@ module tb_pipe;
     void'($value$plusargs("shared_pct=%d", shared_pct));
     void'($value$plusargs("snoop_pct=%d", snoop_pct));
     void'($value$plusargs("requests=%d", requests));
+    void'($value$plusargs("err_busy_pct=%d", err_busy_pct));
     if (!$value$plusargs("test=%s", test)) test = "random";
     req_valid = 1'b0;
     req       = '0;

@@ -117,9 +117,60 @@
     read_back();
   endtask
 
+  // A correctable error is answered corrected, logged once and written back
+  task automatic test_scrub();
+    logic [LineAddrW-1:0] line;
+    logic [PaddrW-1:0]    addr;
+    int                   events;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    #1;
+    snoop_pct  = 0;
+    shared_pct = 0;
+    line = {LineAddrW'(7) << IndexW} | LineAddrW'(100);
+    for (int word = 0; word < 8; word += 5) begin
+      addr = {line, OffsetW'(8 * word)};
+      $display("[%0d] scrub: word %0d, the line in way 0 of a set of its own", cycle, word);
+      issue(OP_LOAD, 1, 0, addr, 8'hff, '0);
+      drain(400);
+      repeat (40) @(posedge clk);
+
+      $display("[%0d] scrub: flip one bit of the word's codeword and load it", cycle);
+      events = ecc_corrected_events;
+      flip_row_bit(word / 4, 0, 100, (word % 4) * CodeW + 5 + word);
+      issue(OP_LOAD, 1, 1, addr, 8'hff, '0);
+      drain(400);
+      repeat (4) @(posedge clk);
+      check($sformatf("one corrected error logged (%0d)", ecc_corrected_events - events),
+            ecc_corrected_events == events + 1);
+
+      $display("[%0d] scrub: load again, the row was written back", cycle);
+      issue(OP_LOAD, 2, 0, addr, 8'hff, '0);
+      drain(400);
+      repeat (4) @(posedge clk);
+      check($sformatf("no error after the write-back (%0d)", ecc_corrected_events - events),
+            ecc_corrected_events == events + 1);
+
+      $display("[%0d] scrub: an error in another word of the row survives a store", cycle);
+      flip_row_bit(word / 4, 0, 100, ((word + 1) % 4) * CodeW + 9);
+      issue(OP_STORE, 1, 2, addr, 8'h0f, 64'h1234_5678);
+      drain(400);
+      repeat (20) @(posedge clk);
+      issue(OP_LOAD, 1, 3, {line, OffsetW'(8 * (word + 1))}, 8'hff, '0);
+      issue(OP_LOAD, 1, 4, addr, 8'hff, '0);
+      drain(400);
+      repeat (4) @(posedge clk);
+      check($sformatf("the other word is corrected once (%0d)", ecc_corrected_events - events),
+            ecc_corrected_events == events + 2);
+    end
+    check("no uncorrectable error", ecc_uncorrectable_events == 0);
+  endtask
+
   task automatic run_test(input string test);
     case (test)
       "directed": test_directed();
+      "scrub": test_scrub();
       "random", "hot": begin
         repeat (3) @(posedge clk);
         rst_n <= 1'b1;

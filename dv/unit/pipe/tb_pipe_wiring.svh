@@ -15,6 +15,7 @@
 
   // Core port and pipeline
   cp_cand_t      [ThreadsPerCore-1:0]         cp_tp_cand;
+  cp_bypass_t                                 cp_tp_bypass;
   tp_issue_t                                  tp_cp_issue;
   tp_cp_result_t                              tp_cp_result_s2;
   logic          [QueueSlots-1:0]             cp_tp_blocked;
@@ -26,6 +27,7 @@
   sb_drain_t                                  sb_tp_drain;
   logic                                       sb_tp_drain_urgent;
   logic                                       tp_sb_issue;
+  logic                                       tp_sb_queued_pick;
   tp_sb_result_t                              tp_sb_result_s2;
   logic                                       tp_sb_perform_valid_s3;
   logic          [SbW-1:0]                    tp_sb_perform_idx_s3;
@@ -115,6 +117,7 @@
     .sb_cp_freed_i       (sb_cp_freed),
     .sb_cp_progress_i    (sb_cp_progress),
     .cp_tp_cand_o        (cp_tp_cand),
+    .cp_tp_bypass_o      (cp_tp_bypass),
     .tp_cp_issue_i       (tp_cp_issue),
     .tp_cp_result_s2_i   (tp_cp_result_s2),
     .cp_tp_blocked_o     (cp_tp_blocked),
@@ -149,6 +152,7 @@
     .sb_tp_drain_o           (sb_tp_drain),
     .sb_tp_drain_urgent_o    (sb_tp_drain_urgent),
     .tp_sb_issue_i           (tp_sb_issue),
+    .tp_sb_queued_pick_i(tp_sb_queued_pick),
     .tp_sb_result_s2_i       (tp_sb_result_s2),
     .tp_sb_perform_valid_s3_i(tp_sb_perform_valid_s3),
     .tp_sb_perform_idx_s3_i  (tp_sb_perform_idx_s3),
@@ -167,6 +171,7 @@
     .clk_i                   (clk),
     .rst_ni                  (rst_n),
     .cp_tp_cand_i            (cp_tp_cand),
+    .cp_tp_bypass_i          (cp_tp_bypass),
     .tp_cp_issue_o           (tp_cp_issue),
     .tp_cp_result_s2_o       (tp_cp_result_s2),
     .cp_tp_blocked_i         (cp_tp_blocked),
@@ -176,6 +181,7 @@
     .sb_tp_drain_i           (sb_tp_drain),
     .sb_tp_drain_urgent_i    (sb_tp_drain_urgent),
     .tp_sb_issue_o           (tp_sb_issue),
+    .tp_sb_queued_pick_o(tp_sb_queued_pick),
     .tp_sb_result_s2_o       (tp_sb_result_s2),
     .tp_sb_perform_valid_s3_o(tp_sb_perform_valid_s3),
     .tp_sb_perform_idx_s3_o  (tp_sb_perform_idx_s3),
@@ -203,7 +209,8 @@
     .mf_tp_state_wr_i        (mf_tp_state_wr),
     .sp_tp_window_i          (sp_tp_window),
     .tp_perf_o               (tp_perf),
-    .tp_regs_err_o           (tp_regs_err)
+    .tp_regs_err_o           (tp_regs_err),
+    .l1_tp_err_busy_i        (err_busy)
   );
 
   tsd_data_array u_data_array (
