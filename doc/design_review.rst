@@ -1,0 +1,204 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had not written it. They worked
+concrete cases through it and reported only faults they could show. A second review checked
+the fixed plan, and the protocol models then found three more faults. Every accepted finding
+is fixed in the specification and covered by a test or a model run. Tests marked "planned" are
+in :doc:`test_plan` but not yet in the suite, and stand in the known-issues list until they
+pass.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 10 28 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-01
+     - A's ReadUnique has its beats but not its install when B's retried ReadShared is
+       broadcast. A answers neither owner nor kill, memory supplies stale data, and B installs
+       a copy beside A's M.
+     - critical
+     - An MSHR kills every request to its line from its commit, or the commit it snarfs, until
+       its install. Rule 3 ignores snoops the cache kills itself.
+     - ``l1_dr01``, ``coh_unit``, both models with ``FIX_DR01`` off
+   * - DR-02
+     - A buffered store to X drains after a younger AMO to X of the same thread and
+       overwrites its result. Same for LR, SC and cbo.zero.
+     - critical
+     - AMO, LR, SC and CBO wait for the thread's older store-buffer entries on their line.
+     - ``top_amo_after_store_c2`` (planned)
+   * - DR-03
+     - A release AMO performs while an older load of its thread still misses, so another core
+       can acquire and write before that load binds.
+     - critical
+     - An rl operation waits for every older request's response and every older store's
+       perform.
+     - ``top_release_after_miss_c2`` (planned)
+   * - DR-04
+     - A store merges into a granted ReadShared and turns it unique. The ReadShared commits
+       with an owner that keeps O, and the MSHR installs M: two owners. A snarfing MSHR has the
+       same hole.
+     - critical
+     - The request changes only before the grant. A later store waits for the fill and the
+       MSHR issues an Upgrade.
+     - ``l1_merge``, ``top_store_after_grant_c2`` (planned), both models with ``FIX_DR04`` off
+   * - DR-05
+     - During an LR window a plain ReadShared is not killed, the line drops to S, aged
+       ReadUniques beat the SC's Upgrade, and the SC fails every time.
+     - serious
+     - The window kills every snoop that would change the line's state, ReadShared included.
+     - ``top_lrsc_window_c8`` (planned), both models with ``FIX_DR05`` off
+   * - DR-06
+     - Two loads of one thread around a buffered store merge into one pending MSHR and read
+       the same value; one is wrong.
+     - critical
+     - A load that matches its own buffered bytes on a missing or pending line replays until
+       those entries have merged. Forwarding takes only older bytes.
+     - ``pipe_directed``, ``top_load_store_load_miss_c2`` (planned)
+   * - DR-07
+     - An AMO on an M line is in S2 when a ReadUnique is in the window. The commit copies the
+       line out and invalidates, and the AMO's write lands in a line no longer held.
+     - critical
+     - A data-writing pass counts as a change under rule 3 until its write lands, and a
+       copy-out or supply waits for writes pending to its line.
+     - ``top_amo_vs_snoop_c2`` (planned), both models with ``FIX_DR07`` off
+   * - DR-08
+     - A store to a DECERR region is acknowledged, its fill fails, and the store is lost
+       silently or retried for ever, so the next fence never responds.
+     - serious
+     - The store target is dropped and logged, and a sticky per-thread flag makes the next
+       fence or release answer ERROR.
+     - ``l1_fill_error``, ``top_store_error_fence_c2`` (planned)
+   * - DR-09
+     - Every ID is held by a committed ReadUnique whose owner must supply, and every writeback
+       buffer is full of unordered victims that need IDs. Nothing moves.
+     - critical
+     - A fifth writeback entry serves supplies only. A cache that would supply while it is
+       busy kills.
+     - ``coh_unit`` (supply entry busy), protocol model with ``FIX_DR09`` off at one ID
+   * - DR-10
+     - A poisoned word is written back over AXI, which has no poison signal, and read back as
+       OKAY.
+     - serious
+     - Poison travels on WUSER and RUSER, one bit per 64-bit word.
+     - ``top_poison_c2``, ``top_poison_c8``
+   * - DR-11
+     - With fills and copy-outs taking S0 slots, acceptance tops out near 0.86 per cycle.
+     - serious
+     - Target service, fill writes, copy-outs and supplies take no S0 slot; a miss without an
+       MSHR waits for a wakeup.
+     - ``l1_accept_rate``, ``top_perf_accept_c2``, ``top_perf_accept_c8``
+   * - DR-12
+     - The S2 store path (select, syndrome, correct, merge, encode) is about 3.1 ns against
+       2.5 ns.
+     - serious
+     - S1 selects the way, S2 corrects and forwards, S3 merges, encodes and writes.
+     - synthesis timing run
+   * - DR-13
+     - One arbitration cycle at the ordering point is about 2.7 ns.
+     - serious
+     - Two registered cycles: match matrix in A1, masked aged round robin in A2.
+     - synthesis timing run, ``fabric``
+   * - DR-14
+     - If dataless transactions and write acknowledgments take beats, read data is at most two
+       thirds of the channel in the L2 build.
+     - serious
+     - Dataless transactions complete at the commit; acknowledgments use the completion
+       channel; BackInvalidate overlaps the AXI read.
+     - ``top_perf_stream_c8``
+   * - DR-15
+     - A 128 x 108 tag copy would become a single-port macro and lose the snoop read port.
+     - not accepted
+     - The wrapper maps each copy onto two 1R1W 128 x 64 register-file macros, so both ports
+       remain.
+     - ``lib_ram``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 10 28 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - SR-1
+     - In the L2 build a cbo.clean or cbo.flush completes while dirty data still sits in the
+       L2, and a flush or inval leaves the L2 copy.
+     - serious
+     - Clean and flush write dirty L1 or L2 data to AXI and complete after BRESP; flush and
+       inval remove the L2 copy first.
+     - ``top_cbo_l2_c2`` (planned, L2 build)
+   * - SR-2
+     - A thread spinning on LR opens a new window every time, so a snoop the window killed
+       never gets through.
+     - serious
+     - After a window has killed a snoop or replayed a write, no new window opens on the line
+       until that request or write has completed.
+     - ``top_lr_spin_c2`` (planned)
+   * - SR-3
+     - Aged L1 requests win over the L2's BackInvalidate, which holds an L2 miss and its MSHR.
+     - serious
+     - BackInvalidate wins arbitration over every L1 request.
+     - ``fabric`` (BackInvalidate bound)
+   * - SR-4
+     - A pass to another word of an AMO's row reads the row before the AMO's write, which
+       lands after S3, and merges the old AMO word back.
+     - critical
+     - Rule 5 holds the AMO's whole row until its write has landed.
+     - ``top_amo_row_c2`` (planned), pipeline model with ``FIX_AMO_ROW`` off
+   * - SR-5
+     - Two aq or rl operations of one thread perform out of order, which breaks RCsc order.
+     - serious
+     - An aq or rl operation also waits for every older aq or rl operation of its thread.
+     - ``top_rcsc_order_c2`` (planned)
+   * - SR-6
+     - Under a stream of hits a line-buffer response, fill write, copy-out or supply can wait
+       for ever, so no response bound holds.
+     - serious
+     - A wait counter per waiter; at 8 cycles S0 leaves one slot empty for it. The bound is in
+       the specification.
+     - ``l1_starvation`` (planned), response-time monitor in every top-level test
+
+Model findings
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 10 28 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - MF-1
+     - A store on an M line goes ahead because the snoop in the window is killed for a busy
+       supply entry. The entry frees before T+3, the snoop commits and copies the line out,
+       and the store lands in a line no longer held.
+     - critical
+     - Kills from MSHRs, copybacks, ordered victims and windows are latched at T+1. Rule 3
+       ignores only those; the supply-busy kill is decided at T+3 and never ignored.
+     - ``top_rule3_supply_kill_c2`` (planned), protocol model
+   * - MF-2
+     - An LR Upgrade from S cancels a dirty victim in another cache and installs E. Memory
+       still holds the old data and a later read returns it.
+     - critical
+     - An Upgrade always installs M.
+     - ``top_upgrade_after_victim_c2`` (planned), protocol model
+   * - MF-3
+     - Another thread's store to a line with an open LR/SC window clears the reservation and
+       leaves the window open.
+     - serious
+     - Other local threads' stores, AMOs and CBOs to the line replay during the window.
+     - ``top_lrsc_window_c8`` (planned), pipeline model

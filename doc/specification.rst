@@ -1,0 +1,648 @@
+Tsodilo-L1D specification
+=========================
+
+Tsodilo-L1D connects eight RV64 cores of four hardware threads each to memory. Each core has
+a private 32 KiB 4-way L1 data cache with 64-byte lines. The eight L1s and the memory side
+share a split-transaction snooping bus with up to 64 transactions in flight. In the L2 build the
+memory side is a shared 1 MiB 16-way L2 in front of a 256-bit AXI4 master. In the bus-only
+build the bus ends directly at the AXI4 master. Everything runs in one clock domain at
+400 MHz.
+
+The L1 is lockup-free: a miss of one thread never stalls a hit of another, and hits to other
+lines proceed under any number of outstanding misses. The coherence protocol is MOESI with
+transient states for a pending fill, a pending upgrade and a copyback in flight, after the
+reference document "Cache for Multi-Threaded Processors on a Split-Transaction Bus" (sections
+2 and 3). The memory model is RISC-V RVWMO with multi-copy-atomic stores, the A extension and
+the Zicbom and Zicboz cache-block operations.
+
+This document describes the design from the core port outward. You find the line states and
+their transition tables in :doc:`protocol`, and the ports, the register map, the internal bus
+interface and the perform-event record in :doc:`interface`.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - item
+     - value
+     - package name
+   * - cores (top parameter ``NumCores``)
+     - 8, 2 to 8 supported
+     - ``MaxCores``
+   * - threads per core
+     - 4
+     - ``ThreadsPerCore``
+   * - physical address
+     - 40 bits
+     - ``PaddrW``
+   * - L1 size, ways, sets, line
+     - 32 KiB, 4, 128, 64 B
+     - ``Ways``, ``Sets``, ``LineBytes``
+   * - L1 MSHRs, targets per MSHR
+     - 8, 4
+     - ``Mshrs``, ``MshrTargets``
+   * - store-buffer entries per core
+     - 8
+     - ``SbEntries``
+   * - victim entries and supply entry per core
+     - 4 and 1
+     - ``WbVictims``, ``WbSupplyEntry``
+   * - bus transaction IDs
+     - 64
+     - ``TxnIds``
+   * - response channel
+     - 256 bits, 2 beats a line
+     - ``BeatW``, ``BeatsPerLine``
+   * - snoop window
+     - 5 cycles (T to T+4)
+     - ``SnoopWindow``
+   * - L2 (L2 build)
+     - 1 MiB, 16 ways, 4 banks, 32 MSHRs
+     -
+   * - AXI4
+     - 256-bit data, 5-bit ID, 4-bit WUSER and RUSER
+     - ``AxiDataW``, ``AxiIdW``, ``AxiUserW``
+   * - APB
+     - APB4, 12-bit address, 32-bit data
+     - ``ApbAddrW``, ``ApbDataW``
+
+Units
+-----
+
+One L1 (``tsd_l1``) contains the core port, the tag and state pipeline, the data array, the
+MSHR file, the store buffer, the snoop pipeline, the writeback buffer and the atomics unit. The
+bus fabric holds the arbiter, the snoop window, the ordering point, the ID pool, the response
+channel and the completion channel. The memory side is the AXI4 memory port in the bus-only
+build and the L2 banks in front of it in the L2 build. The APB register block holds
+identification, configuration, the error log and maintenance.
+
+Core port
+---------
+
+Each core has one request channel and one response channel. A request carries the thread, a
+3-bit tag that is unique among the thread's outstanding requests, the operation, the AMO
+function, the aq and rl bits, the fence predecessor and successor sets, the physical address,
+eight byte enables and 64 bits of store data (``core_req_t``). The L1 drives one ready bit per
+thread, so a full or blocked thread never holds back another. Behind the port each thread has
+a small in-order request queue. A request to an empty thread queue enters S0 in the cycle it
+is accepted.
+
+A response carries the thread, the tag, the aligned 64-bit memory word and a status of
+``RSP_OKAY``, ``RSP_ERROR`` or ``RSP_POISON`` (``core_rsp_t``). The channel carries one
+response a cycle and has no backpressure. Responses of different threads come in any order,
+and so do responses of one thread to different lines. Responses of one thread to one line come
+in request order.
+
+The byte enables you give a load, store, AMO, LR or SC must form a naturally aligned group of 1, 2,
+4 or 8 bytes within the addressed word, and an AMO, LR or SC must use 4 or 8 bytes. A request
+that breaks this, or has an unknown operation or AMO function, is malformed. It gets one
+``RSP_ERROR`` response and has no other effect.
+
+Tag and state pipeline
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - stage
+     - work
+   * - S0
+     - Pick one pass: store-buffer drain, a thread queue head (round robin), or maintenance.
+       Drive the tag and data row addresses.
+   * - S1
+     - Tag row and data rows out, line state read, tag compare, way select of the row and
+       word, MSHR, store-buffer and writeback-buffer match, hit or miss.
+   * - S2
+     - Syndrome, in-line correction and same-thread store-buffer forwarding on the word,
+       response register. MSHR allocation, victim choice, tag and state write.
+   * - S3
+     - Response on the port. Store or AMO merge and re-encode into the row, row write launched.
+
+AMOs take two more stages after S2, the ALU stage and the write stage. The AMO's row write
+and its response leave from the write stage.
+
+Tags live in two 1R1W register-file copies, one row per set with all four ways: the processor
+copy and the duplicate copy that only the snoop pipeline reads. A tag row is written only when
+a way is allocated, and the same row goes to both copies, so the snoop read port is never
+taken. Line states are flops, one per line, written by the snoop pipeline, the processor pass
+and the fill port with fixed priority: a snoop's change first, then the processor pass, then
+the fill. Replacement is pseudo-LRU per set. A way in a transient state, with an MSHR, or held
+by an LR/SC window is never a victim.
+
+MSHR target service, fill row writes, victim copy-outs and snoop supplies take no S0 slot.
+Line-buffer responses use response cycles that S3 leaves empty, half lines are written in idle
+cycles of their bank, and the fill's final state has its own write port. A miss that finds no
+free MSHR waits for a wakeup instead of re-entering S0. A pass that cannot finish (no MSHR, no
+victim entry, a line in transition, a bank conflict) replays from its queue and blocks only its
+own thread. Younger requests of that thread to other lines may pass it.
+
+The pipeline has exactly five hazard rules:
+
+1. A snoop's state change wins over a processor state write to the same line in the same
+   cycle, and the processor pass replays.
+2. A processor pass replays if the state of its line changed between its S1 read and its S2
+   write.
+3. A processor pass that would change the state or the data of a line with a snoop in the
+   snoop window (T to T+4) replays. A data-writing pass (store, AMO, SC, cbo.zero) counts as a
+   change until its row write lands, and is checked in every stage until then. An LR opening
+   a window counts as a change. A snoop that this cache kills through a latched kill
+   (conditions 1 to 4 of :doc:`protocol`) is ignored. A snoop killed only because the supply
+   entry is busy is not ignored.
+4. Back-to-back passes to the same set see each other's tag and state writes through a bypass
+   from S2 to S1.
+5. S0 issues no pass to a data row that has a write pending in S1 to S3 or in the AMO stages,
+   whatever word the pass wants. A copy-out or supply read waits for writes pending to its
+   line.
+
+Rule 5 covers the AMO's whole row until its write has landed (second review, case 4). A pass
+to another word of the row would otherwise read the row before the AMO's write and merge the
+old AMO word back.
+
+Starvation. Every waiting line-buffer response, fill row write, copy-out and supply read has a
+wait counter. When a counter reaches 8 cycles, S0 leaves the next slot of the needed resource
+empty: no load is issued into the response cycle that the line-buffer response needs, and no
+pass is issued to the bank that the fill, copy-out or supply needs. A waiting side-port user is
+therefore served within 8 cycles plus the 3 cycles that an S3 row write already in flight can
+still hold its bank, and a line-buffer response within 8 plus 6 cycles when a core-port
+response is urgent at the same time.
+
+Data array
+----------
+
+The array has two banks, selected by address bit 5 (the low and high 32 bytes of a line). Each
+bank holds four way arrays of 128 rows by 288 bits: four SECDED (72,64) codewords, one half
+line. Every macro write is a whole row. A load reads its bank's row in all four ways and S1
+selects the hit way's codeword. A partial store reads the row in its own pass, and S3 writes it
+back merged and re-encoded. A fill writes one row in each bank, and a supply or victim copy-out
+reads one row in each bank, so a whole line moves in one cycle of each bank.
+
+A correctable error is corrected in S2, logged, and the corrected row is written back through
+the S3 write path. An uncorrectable word answers ``RSP_POISON``, is logged, and keeps its
+poison as a poison codeword in the array, as a per-word poison bit on the bus and in the AXI
+WUSER and RUSER bits, so it survives a round trip through memory.
+
+MSHR file
+---------
+
+Each MSHR holds the line address, its request (ReadShared, ReadUnique, Upgrade, or a CBO's
+command), its bus phase, its transaction ID, a 64-byte line buffer with per-word poison, and up
+to 4 targets in arrival order from any threads: loads, store-buffer entries, AMOs, LR, SC and
+CBOs. The line buffer always accepts both beats, so the bus never waits for an L1.
+
+A request may change only before its grant: a store merging into a ReadShared that is still
+waiting turns it into a ReadUnique. A store that arrives after the grant, or into a snarfing
+MSHR, waits for the fill, and the MSHR then issues an Upgrade (design review DR-04). From its
+commit, or the commit it snarfs, until its final state is installed, an MSHR kills every other
+request to its line (design review DR-01).
+
+A load that matches its own thread's store-buffer bytes on a missing or pending line replays
+until those entries have merged into the MSHR, so target order equals program order.
+
+Snarf (reference section 2.2, read miss). When another cache's ReadShared commits while this
+cache has an MSHR that waits for the bus on the same line with only load targets, this cache
+asserts shared at T+3, records the transaction ID, withdraws its own request and takes that
+transaction's beats as its own fill. Both caches install S. If the fabric grants the withdrawn
+request anyway, the L1 kills it itself at T+3.
+
+Store buffer
+------------
+
+Each core has 8 store-buffer entries, each one aligned 64-bit word with a byte mask. A thread
+may take an entry only if every other thread that has none could still get one. Entries
+coalesce the same thread's stores to the same word while not draining, and drain oldest first
+per thread through the pipeline. A drain that hits a writable line performs the store. Any
+other drain merges into an MSHR as a target. Store-buffer data is forwarded only to the
+thread that wrote it, byte by byte, and only from entries older than the load. Other threads
+of the core read the cache, because they are other harts.
+
+Writeback buffer and supply entry
+---------------------------------
+
+The writeback buffer has four victim entries and one supply entry per core. A dirty victim is
+copied into a victim entry by a copy-out (rule 5), the line leaves the array, and the entry
+requests a WriteBack. Until its WriteBack commits the entry is the owner of its line: it
+answers owner (and shared for ReadShared) and supplies data. A ReadUnique, CleanShared or
+CleanInvalid takes its data and cancels the WriteBack; an Upgrade, MakeUnique or MakeInvalid
+cancels it without data. Once ordered, the entry kills every request to its line until the
+memory side acknowledges the write (reference section 2.2, update acknowledgment).
+
+The supply entry takes the row pair of an O or M line that must supply at a commit, including
+a line of this cache's own CBO. It is never used by victims, so a supplier never waits for a
+victim to drain. While it is busy, a command that would need a supply from this cache is
+killed at T+3 (design review DR-09).
+
+Atomics unit
+------------
+
+AMOs, LR and SC run in the L1 once the line is held E or M. The AMO ALU sits in its own stage
+after S2, and the new word is written back through the store path (rule 5 holds the whole row).
+
+LR fetches the line unique and sets the thread's reservation. The reservation is cleared by
+the thread's SC, by another thread's store, AMO or SC to the line, by a snoop that invalidates
+the line, and by eviction. After an LR responds, the line is protected by a forward-progress
+window of ``LRSC_WINDOW`` cycles (128 after reset). During the window every snoop to the line
+is killed, ReadShared included, other local threads' stores, AMOs and CBOs to it replay, and it
+cannot be evicted. An SC inside the window therefore always completes in the L1. The window
+closes at the thread's SC, at the thread's next other memory request, or at timeout.
+
+Once a window has killed a snoop or replayed a local write, no new window opens on that line,
+for any local thread, until the killed request has committed or the replayed write has
+performed (second review, case 2). The L1 records the line and clears the block when a
+transaction of another agent to the line commits or the write performs. An LR in that time
+still sets the reservation, without a window.
+
+An SC that finds its reservation gone fails without bus traffic. An SC on a line that was
+downgraded to S or O issues an Upgrade; if the Upgrade loses the line before its commit, its
+requester kills it and the SC fails.
+
+Snoop pipeline
+--------------
+
+The snoop pipeline takes one broadcast a cycle. At T it reads the duplicate tags. At T+1 it
+compares tags and reads the line state, and matches the MSHRs and writeback entries; the kills
+of conditions 1 to 4 in :doc:`protocol` are latched here. At T+2 it combines the answer,
+adding the supply-busy kill (the supply entry counts as busy from an owner answer to an earlier
+transaction until that one is killed or its last beat is taken), and at T+3 it drives shared,
+owner and kill. At T+4
+it applies the commit's state change. A supplying M or O line enters copyback in flight, its
+row pair is copied into the supply entry when no write to the line is pending, and the line
+takes its final state.
+
+Bus fabric
+----------
+
+Transactions: ReadShared, ReadUnique, Upgrade, MakeUnique (cbo.zero), WriteBack, CleanShared
+(cbo.clean), CleanInvalid (cbo.flush), MakeInvalid (cbo.inval) and BackInvalidate (from the
+L2). Arbitration takes two registered cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - cycle
+     - event
+   * - A1
+     - Each pending request is compared with the lines in the snoop window and with the other
+       pending requests and registered as a match matrix.
+   * - A2
+     - One winner over the 8 L1s and the memory side, masked by the matrix and by the previous
+       grant: a BackInvalidate first, then aged requesters oldest first, then round robin. No
+       grant without a free ID.
+   * - T
+     - Address broadcast to every agent: ID, requester, its source tag, command, line.
+   * - T+3
+     - Every agent's shared, owner and kill.
+   * - T+4
+     - Commit or kill, the ordering point. Commits happen in broadcast order.
+
+No two transactions to one line are ever in the window together, and an ordered transaction
+kills later ones to its line until it completes, so each line has at most one ordered
+transaction in progress. A killed transaction frees its ID and gets no data. A requester
+whose transaction is killed ages and stays aged until its next grant.
+
+The response channel carries one 256-bit beat a cycle, out of order, without backpressure to
+receivers. Every receiver reserves space before the commit. Sources (supplying L1s, the
+memory side, WriteBack and CBO data on its way to memory) present beats, and the fabric picks
+one round robin; a line's two beats are sent back to back. The completion channel carries one
+memory-side write acknowledgment a cycle, addressed to the requester and its entry.
+
+Memory side
+-----------
+
+Bus-only build. The AXI port takes committed reads without an owner (a two-beat INCR burst of
+32-byte beats) and WriteBack and CBO data (full-line writes, WSTRB all ones), and
+acknowledges a write on the completion channel after its BRESP. Each line in flight holds one
+of 32 read or 32 write slots, one AXI ID each. It kills a transaction it has no slot for.
+
+L2 build (later work; the rules are fixed here). The L2 banks are interleaved on the low
+line-address bits and are the memory side. A bank starts its lookup at the broadcast and
+drops the result if the transaction is killed or an L1 owner supplies. The L2 is inclusive: a
+victim that an L1 may hold is removed first by a BackInvalidate, issued when the L2 miss is
+allocated, which wins arbitration over every L1 request, aged ones included (second review,
+case 3). A line being filled or evicted kills requests to it. cbo.clean and cbo.flush write
+any dirty L1 or L2 data to AXI and complete only after its BRESP; cbo.flush and cbo.inval
+also remove the L2 copy before they complete (second review, case 1).
+
+Register block
+--------------
+
+The APB4 slave holds the identification registers, the LR/SC window length, the error log
+(per-kind status with write-one-to-clear, interrupt enables, a saturating count and a
+first-error capture with source, kind and address) and reserved windows for ECC injection and
+maintenance. The map is in :doc:`interface` and in ``sw/tsd_regs.h``. The interrupt output is
+high while any enabled status bit is set.
+
+Ordering
+--------
+
+The L1 is the point of visibility. A store performs when it is written into a line held E or
+M, and it is then visible to every thread of every core at once, so stores are multi-copy
+atomic. A load performs when it takes its value from the array, from an MSHR line buffer or
+from its own thread's store buffer. Every rule below is per thread.
+
+* Responses to requests to the same line come in request order.
+* A store is acknowledged when it is written into the store buffer, unless the thread has an
+  older request to the same line outstanding. Then the acknowledgment waits for that response.
+* A fence responds once every older request of the thread has responded and every older store
+  has performed. Younger requests wait behind it. Every fence is treated as ``fence rw,rw``.
+* An aq operation holds younger requests of its thread until it has completed.
+* An rl operation waits, as ``fence rw,w`` does, until every older request has responded and
+  every older store has performed.
+* An operation with aq or rl also waits until every older aq or rl operation of its thread has
+  performed, which gives RCsc order among them (second review, case 5).
+* An AMO, LR, SC or CBO waits until the thread's older store-buffer entries on its line have
+  performed (design review DR-02).
+* Forwarding takes bytes only from the thread's own older entries. A load that matches them on
+  a missing or pending line replays until they have merged into the MSHR (DR-06).
+
+The testbench builds the witness order as the reference document does (section 3.4): the bus
+commit order, extended by each L1's perform order from the perform-event record, and checks
+every load against the latest store to its bytes in that order.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - error
+     - effect
+   * - malformed request
+     - one ``RSP_ERROR``, no side effect, not logged
+   * - SLVERR or DECERR on a fill read
+     - every target of every MSHR that takes that transaction's beats, snarfers included,
+       answers ``RSP_ERROR`` (loads, AMOs, LR, SC, CBOs). The line is not installed and goes to
+       I. Store targets are dropped, their entries freed, ``ERR_STORE_DROP`` is logged with the
+       address, and the thread's sticky store-error flag is set.
+   * - sticky store error
+     - the thread's next fence or rl operation answers ``RSP_ERROR`` and clears the flag
+   * - SLVERR or DECERR on a write
+     - logged, no response
+   * - correctable ECC error
+     - corrected in line, logged, corrected row written back
+   * - uncorrectable ECC error
+     - ``RSP_POISON`` for the load, logged. Poison travels with the word through the array, the
+       bus, the line buffers and AXI WUSER and RUSER (one bit per 64-bit word), so a later read
+       of that word answers ``RSP_POISON`` wherever the data came from. A store that writes a
+       whole poisoned word clears its poison.
+
+Errors are logged in the register block with their source (the core number, or 8 for the
+memory port), kind and address.
+
+Reset
+-----
+
+``rst_ni`` is an active-low asynchronous reset, released through the reset synchronizer. The
+whole block is one reset domain. A reset puts every line in I, every queue and entry empty,
+every ID free, every reservation and window clear, every register at its reset value, and in
+the L2 build starts the tag sweep of 256 cycles per bank. No port accepts a transfer while
+the block is in reset or the L2 sweeps: every thread ready is low, the APB answers no transfer,
+and the AXI master drives no valid. The AXI slave must be reset with the block, as AXI4
+requires.
+
+Reset ends inside the block when ``rst_ni`` has passed the synchronizer. In the first cycle
+after that, the thread readies, ``apb_pready_o`` and the AXI ready outputs are still low and the
+response channel takes no beat. From the second cycle on (bus-only build) every thread ready
+is high and the first request is handled like any other. A transfer offered earlier simply
+waits for its ready, as each protocol allows.
+
+Response-time bound
+-------------------
+
+Every request gets exactly one response. You can rely on each request responding
+within ``B`` cycles of its acceptance, and the testbench checks it, with ``L`` the longest time the AXI slave takes
+from an address handshake to its last data or response beat:
+
+.. code-block:: text
+
+   B = 2 * (9 * (G + 5 + D) + W + 40)      with  D = L + 36,  G = 35,  W = LRSC_WINDOW
+
+The walk for one request that needs the bus:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - step
+     - cycles
+     - reason
+   * - S0 pick and S1, S2 to MSHR allocation and bus request
+     - 20
+     - 5 sources round robin, plus replays on a busy set (one round of 8 plus allocation)
+   * - grant after the request or after a kill
+     - G = 35
+     - fabric walk with 8 cores: 7 + 4 * (NumCores - 1)
+   * - window to commit
+     - 5
+     - T to T+4
+   * - data and install
+     - D = L + 36
+     - AXI slot and address (2), L, beat-0 wait of at most 17, two beats, fill row writes
+       (8 + 3 each bank), state write
+   * - kills before the commit
+     - 8 rounds
+     - aging: once killed, only older aged requesters win first, each at most once, and each
+       holds the line for at most one round
+   * - an open LR/SC window
+     - W
+     - at most one window, because no new window opens before the killed request completes
+   * - line-buffer response
+     - 14
+     - starvation counter 8 plus 6
+   * - MSHR full, fence or older same-line request
+     - factor 2
+     - the request first waits for one other request, which is bounded by the same walk
+
+With ``L = 200`` and the reset window of 128 cycles, ``B = 2 * (9 * 276 + 128 + 40) = 5304``
+cycles. When you run the testbench with another AXI latency, use the formula with its ``L``. A load hit responds in exactly 3
+cycles when its thread queue is empty, and a store that needs no older response is
+acknowledged within the 14-cycle response bound.
+
+Latency and throughput
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - figure
+     - value
+     - walk
+   * - L1 load hit
+     - 3 cycles
+     - accepted and S0 in cycle t, S1 t+1, S2 t+2, response in S3 at t+3
+   * - L2 hit to core (L2 build, unloaded)
+     - 16 cycles
+     - S0 t, S1 miss t+1, S2 MSHR t+2, request registered and A1 t+3, A2 t+4, broadcast
+       t+5, L2 tag and data lookup t+5 to t+8 in the window, commit t+9, beat 0 presented and
+       taken t+10, beat 0 broadcast t+11, beat 1 broadcast t+12, line buffer t+13, target
+       service t+14, response register t+15, response t+16 (20 allowed, 4 cycles of margin
+       for the L2 bank pipeline)
+   * - L1 accesses accepted
+     - 0.9 per cycle or more
+     - one S0 slot per load or drain; fills, copy-outs, supplies and line-buffer responses
+       take no slot; replays and starvation bubbles must stay under 10 percent of cycles
+   * - response channel busy
+     - 85 percent or more
+     - 8 cores streaming distinct read misses against a 60-cycle memory: 0.425 lines a cycle
+       need about 30 lines in flight, against 64 MSHRs, 64 IDs and 32 AXI reads; dataless
+       transactions and acknowledgments take no beats
+
+Protocol models
+---------------
+
+Two Murphi models in ``model/`` check the protocol before and beside the RTL. ``make model``
+runs them with rumur (outside CI):
+
+.. code-block:: text
+
+   rumur model/tsd_protocol.m -o build/model/tsd_protocol.c
+   cc -O2 -mcx16 build/model/tsd_protocol.c -o build/model/tsd_protocol -lpthread
+   build/model/tsd_protocol
+
+and the same three commands for ``tsd_pipeline``. Each model has a ``FIX_*`` constant per
+design-review case; when you set one to false and run again, you get that case's counterexample.
+The fixed version is the default. For example:
+
+.. code-block:: text
+
+   sed 's/^  FIX_DR04 : true;/  FIX_DR04 : false;/' model/tsd_protocol.m > build/model/dr04.m
+   rumur build/model/dr04.m -o build/model/dr04.c
+
+DR-09 needs one transaction ID as well (``NID : 1``).
+
+``tsd_protocol.m`` is the message-level model: two L1s, two lines, two transaction IDs and
+the bus-only memory side. It has every transaction type except BackInvalidate (left out
+because the L2 is later work; at the L1 it acts as CleanInvalid from the memory side),
+broadcast, the T+1 kill latch and T+3 answers, commit or kill with self-kill and memory-side
+kill, retry with optional aging, snarf, writebacks before and after order, one victim entry
+and the supply entry per cache, the LR/SC window as a flag (with timeout), all four CBOs,
+beats after the commit and the completion channel. Every copy of a line carries a ghost bit
+that says whether it holds the latest write; a store sets its own and clears all others.
+It checks: at most one writable copy, at most one owner, no writable copy beside a victim,
+every readable copy holds the latest write (and every served load target), at most one
+ordered transaction per line, a window holds its reservation, an SC issued inside its window
+never fails, and no deadlock (whenever anything is outstanding, some bus, fill, copy or
+completion step is enabled). A message that a state does not expect stops the run with an
+error.
+
+``tsd_pipeline.m`` is the cycle-level model of one L1 on one line with a two-word row: S0 to
+S3 and the AMO stages, the snoop pipeline (T, T+1 latch, T+3 answer, T+4 commit), one MSHR,
+one victim entry, the supply entry and the fill port, against one abstract other agent that
+sends ReadShared and ReadUnique, kills, and writes while it holds the line. It has the five
+hazard rules and no other stall or bypass (the fill waits for an idle bank and yields to a
+processor state write, as stated above). It checks one writable copy, the latest data in every
+readable word, every load and supply, writes landing only in a writable line, the window, and
+that the pipeline and every entry can drain (rumur liveness).
+
+.. list-table:: Model runs (8-core machine, load average 60 to 130 from other jobs)
+   :header-rows: 1
+   :widths: 18 24 14 14 16 14
+
+   * - model
+     - configuration
+     - lines, state bits
+     - states
+     - rules fired
+     - time
+   * - tsd_protocol
+     - default
+     - 1084, 282
+     - 2,370,423
+     - 12,184,447
+     - 266 s
+   * - tsd_protocol
+     - ``NID`` 1 (DR-09 size)
+     - 1084, 252
+     - 1,572,896
+     - 6,964,887
+     - 243 s
+   * - tsd_pipeline
+     - default
+     - 680, 136
+     - 103,628
+     - 1,121,690
+     - 131 s
+
+.. list-table:: Counterexamples with a fix disabled
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - case
+     - model
+     - what the run reports
+   * - DR-01
+     - protocol
+     - A MakeUnique commits, then a ReadUnique to the same line commits before the first has
+       installed: two ordered transactions on one line.
+   * - DR-01
+     - pipeline
+     - A ReadUnique of the other agent commits while this cache's fill is in ``MPH_SERVE``;
+       the fill installs M beside the other agent's copy.
+   * - DR-04
+     - protocol
+     - A store merges into a granted ReadShared and turns it unique; the other cache snarfs,
+       and one cache installs M while the other installs S.
+   * - DR-04
+     - pipeline
+     - Same with the other agent keeping its copy: this cache installs M beside it.
+   * - DR-05
+     - protocol
+     - A ReadShared downgrades a windowed line to O; the SC issues an Upgrade, the window
+       times out, a ReadUnique wins, and the SC fails although it was issued inside the
+       window.
+   * - DR-05
+     - pipeline
+     - The window stays open on a line downgraded to S.
+   * - DR-07
+     - protocol
+     - A store to an M line is in flight when a CleanShared commits and copies the line out;
+       the store lands in a line that is no longer writable.
+   * - DR-07
+     - pipeline
+     - A store to an M line in S2 at T+3 of a ReadShared lands after the commit.
+   * - DR-09
+     - protocol, ``NID`` 1
+     - A cache cleans its own M line while its only victim entry holds another dirty line: the
+       supply copy waits for the victim, the victim's WriteBack waits for the one ID, and the
+       ID waits for the supply. The fixed model passes at the same size.
+   * - second review 4
+     - pipeline
+     - With the AMO write stage outside rule 5, a pass issued in that cycle reads the row from
+       before the AMO.
+
+Model runs also found three faults in rules that the plan left open; each is now a rule above
+and a directed test:
+
+* A store on an M line went ahead because the snoop in the window was being killed for a busy
+  supply entry. The entry freed before T+3, the snoop committed and copied the line out, and
+  the store landed in a line no longer held. Rule 3 now ignores only latched kills.
+* An Upgrade for an LR from S installed E while the line's dirty data had been in another
+  cache's victim entry, which the Upgrade cancelled without a copy-out. A later read from
+  memory returned stale data. An Upgrade now always installs M.
+* Another thread's store to a line with an open window cleared the reservation, and the
+  window stayed open without its reservation. Other threads' writes now replay during a
+  window.
+
+What the models leave out, and why:
+
+* Threads, the store buffer, forwarding and fences: they order one core's requests and do not
+  change line states; the testbench's witness-order checker covers them.
+* AXI errors on fills are in the protocol model (``MEM_ERRORS``) but off by default to keep the
+  run under five minutes. The pipeline model leaves out errors and poison.
+* The protocol model has one MSHR per cache (``NMSHR``) and no target merging of loads, and
+  LR only from I or a writable line. Two MSHRs per cache ran past 25 million states without
+  finishing. The cases that need two requests of one cache on two lines (a supply-busy kill
+  while the cache's own request waits) are reached through the cache's own CBO instead.
+* Aging (``AGING``) is off by default: the arbiter then grants in any order, which includes
+  the aged order, so every safety check and the deadlock check still cover it. Starvation
+  itself is bounded by the walk above, not by the models.
+* Deadlock is checked as a one-step property in the protocol model, because rumur's liveness
+  pass over an earlier configuration of 3.8 million states did not finish within the budget. A livelock of kill and retry is
+  not checked there. The pipeline model checks full liveness.
+* BackInvalidate and the L2 build, ECC and poison, and the maintenance engine.
