@@ -1,0 +1,13 @@
+rtl/tsd_pkg.sv
+rtl/l1/tsd_l1_pkg.sv
+rtl/l1/tsd_pipe_pkg.sv
+rtl/common/tsd_secded_pkg.sv
+rtl/common/tsd_secded_enc.sv
+rtl/l1/tsd_atomics_pkg.sv
+rtl/l1/tsd_atomics_alu.sv
+rtl/l1/tsd_atomics_window.sv
+rtl/l1/tsd_atomics.sv
+rtl/checkers/tsd_atomics_chk.sv
+rtl/checkers/tsd_atomics_bind.sv
++incdir+dv/unit/amo
+dv/unit/amo/tb_amo.sv

@@ -1,0 +1,100 @@
+// Atomics unit checker
+
+module tsd_atomics_chk
+  import tsd_pkg::*;
+  import tsd_l1_pkg::*;
+  import tsd_atomics_pkg::*;
+(
+  input  logic                                  clk_i,
+  input  logic                                  rst_ni,
+  input  logic                                  tp_au_claim_s2_i,
+  // Only the valid flag and the row address of the pass and the write are checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  au_op_t                                tp_au_op_s2_i,
+  input  logic                                  entry_valid_i,
+  input  logic                                  entry_sc_ok_i,
+  input  logic                                  entry_open_i,
+  input  logic [ThreadW-1:0]                    entry_thread_i,
+  input  logic [LineAddrW-1:0]                  entry_line_i,
+  input  au_line_t    [ThreadsPerCore-1:0]      resv_i,
+  input  au_opening_t [AtomicStages-1:0]        opening_i,
+  input  au_protect_t [ThreadsPerCore-1:0]      protect_i,
+  input  au_line_t    [ThreadsPerCore-1:0]      block_i,
+  input  l1_pend_wr_t [AtomicStages-1:0]        pend_wr_i,
+  input  da_wr_t                                da_wr_i
+  /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  logic [ThreadsPerCore-1:0] opening_thread;
+
+  always_comb begin
+    for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
+      opening_thread[t] = 1'b0;
+      for (int unsigned s = 0; s < AtomicStages; s++) begin
+        if (opening_i[s].valid && (opening_i[s].thread == ThreadW'(t))) begin
+          opening_thread[t] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Rule 5 holds the row in every way, so the way is not compared
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic same_row(input l1_pend_wr_t pend,
+                                    input logic [WordAddrW-1:0] word);
+    return pend.valid && (pend.bank == word[WordSelW-1])
+        && (pend.set == word[WordSelW+:IndexW]);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  default clocking @(posedge clk_i); endclocking
+  default disable iff (!rst_ni);
+
+  // The pipeline hands over an atomic only in a cycle it claimed
+  a_claim: assert property (tp_au_op_s2_i.valid |-> tp_au_claim_s2_i);
+
+  // An SC succeeds only with its thread's reservation on its line
+  a_sc_resv: assert property (entry_valid_i && entry_sc_ok_i
+                              |-> resv_i[entry_thread_i].valid
+                                  && (resv_i[entry_thread_i].line == entry_line_i));
+
+  // A new window never opens on a blocked line, nor for a thread with a block
+  a_block_new_window: assert property (entry_valid_i && entry_open_i
+                                       |-> !block_i[entry_thread_i].valid);
+
+  for (genvar u = 0; u < ThreadsPerCore; u++) begin : gen_block
+    a_block_line: assert property (entry_valid_i && entry_open_i
+                                   |-> !(block_i[u].valid && (block_i[u].line == entry_line_i)));
+
+    // A block belongs to the window that caused it
+    a_block_owner: assert property (block_i[u].valid && protect_i[u].valid
+                                    |-> (block_i[u].line == protect_i[u].line));
+  end
+
+  // One window per thread, and at most one window on a line
+  a_one_opening: assert property (!(opening_i[StageA1].valid && opening_i[StageA2].valid
+                                    && (opening_i[StageA1].thread == opening_i[StageA2].thread)));
+
+  for (genvar t = 0; t < ThreadsPerCore; t++) begin : gen_window
+    a_window_resv: assert property (protect_i[t].valid && !opening_thread[t]
+                                    |-> resv_i[t].valid && (resv_i[t].line == protect_i[t].line));
+
+    for (genvar u = t + 1; u < ThreadsPerCore; u++) begin : gen_pair
+      a_window_line: assert property (!(protect_i[t].valid && protect_i[u].valid
+                                        && (protect_i[t].line == protect_i[u].line)));
+    end
+  end
+
+  // No pass reaches S2 on a row with an atomic write pending (hazard rule 5)
+  a_row_hold: assert property (tp_au_op_s2_i.valid
+                               |-> !same_row(pend_wr_i[StageA1], tp_au_op_s2_i.word)
+                                   && !same_row(pend_wr_i[StageA2], tp_au_op_s2_i.word));
+
+  // The row write lands only on a row published as pending in both earlier cycles
+  a_row_published: assert property (da_wr_i.valid
+                                    |-> $past(pend_wr_i[StageA1].valid)
+                                        && ($past(pend_wr_i[StageA1].bank) == da_wr_i.bank)
+                                        && ($past(pend_wr_i[StageA1].set) == da_wr_i.set)
+                                        && ($past(pend_wr_i[StageA1].way) == da_wr_i.way));
+
+endmodule
