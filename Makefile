@@ -17,7 +17,7 @@ SLANG        ?= slang
 RUMUR        ?= rumur
 MODEL_CC     ?= cc -O2 -mcx16
 
-.PHONY: all ci lint lint-verilator lint-slang test test-one elab model mutants synth clean
+.PHONY: all ci lint lint-verilator lint-slang test test-one elab model model-cex coverage mutants synth clean
 
 all: ci
 
@@ -66,6 +66,30 @@ $(BUILD_DIR)/model/%: model/%.m
 	@mkdir -p $(dir $@)
 	$(RUMUR) $< --output $@.c
 	$(MODEL_CC) $@.c -o $@ -lpthread
+
+# Each review fix switched off must give its counterexample
+PROTOCOL_CEX := DR01 DR04 DR05 DR07 DR09
+PIPELINE_CEX := DR01 DR04 DR05 DR07 AMO_ROW
+
+model-cex:
+	@mkdir -p $(BUILD_DIR)/model/cex
+	@for spec in $(addprefix tsd_protocol:,$(PROTOCOL_CEX)) $(addprefix tsd_pipeline:,$(PIPELINE_CEX)); do \
+	  m=$${spec%%:*}; fix=$${spec##*:}; out=$(BUILD_DIR)/model/cex/$${m}_$$fix; \
+	  sed -e "s/^  FIX_$$fix : true;/  FIX_$$fix : false;/" \
+	      $$( [ $$fix = DR09 ] && echo "-e s/^  NID    : 2;/  NID    : 1;/" ) model/$$m.m > $$out.m; \
+	  grep -q "FIX_$$fix : false;" $$out.m || { echo "model-cex: FIX_$$fix not found in $$m"; exit 1; }; \
+	  $(RUMUR) $$out.m --output $$out.c && $(MODEL_CC) $$out.c -o $$out -lpthread || exit 1; \
+	  timeout 300 $$out > $$out.log 2>&1; code=$$?; \
+	  found=$$(grep -m1 -E '[1-9][0-9]* error\(s\) found' $$out.log); \
+	  if [ $$code -eq 0 ] || [ $$code -eq 124 ] || [ -z "$$found" ]; then \
+	    echo "model-cex: $$m with FIX_$$fix off gave no counterexample (exit $$code)"; exit 1; \
+	  fi; \
+	  echo "model-cex: $$m with FIX_$$fix off fails as expected:$$(sed -n '/error trace for the error/{n;n;p;q}' $$out.log)"; \
+	done
+
+# Line and branch coverage of the RTL over every test, measured with Verilator
+coverage:
+	@dv/coverage.sh
 
 # One-line faults of dv/mutants, each run against its test
 mutants:

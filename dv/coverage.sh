@@ -1,0 +1,213 @@
+#!/usr/bin/env bash
+# RTL line and branch coverage
+set -u
+cd "$(dirname "$0")/.."
+
+usage() {
+  echo "usage: dv/coverage.sh [--report-only] [--reuse] [--init random|ones|zeros] [pattern]"
+  echo "  pattern        run only the tests of dv/tests.list whose name matches it"
+  echo "  --report-only  print the figures but exit 0 whatever they are"
+  echo "  --init         initial value of every variable (random by default)"
+  echo "  --reuse        run the models already built in build/cov instead of building"
+}
+
+report_only=0
+reuse=0
+init=random
+pattern=.
+while [ $# -gt 0 ]; do
+  case $1 in
+    --report-only) report_only=1 ;;
+    --reuse) reuse=1 ;;
+    --init)
+      shift
+      init=${1:-}
+      ;;
+    -h | --help) usage; exit 0 ;;
+    -*) usage; exit 2 ;;
+    *) pattern=$1 ;;
+  esac
+  shift
+done
+
+case $init in
+  zeros) reset_mode=0 ;;
+  ones) reset_mode=1 ;;
+  random) reset_mode=2 ;;
+  *) usage; exit 2 ;;
+esac
+
+list=${TEST_LIST:-dv/tests.list}
+known=${KNOWN_LIST:-dv/known_failures.list}
+exclusions=${COV_EXCLUSIONS:-dv/coverage_exclusions.txt}
+out=${COV_DIR:-build/cov}
+jobs=${COV_JOBS:-$(nproc)}
+timeout=${COV_TIMEOUT:-900}
+verilator=${VERILATOR:-verilator}
+verilator_coverage=${VERILATOR_COVERAGE:-verilator_coverage}
+start=$SECONDS
+
+# Compile without optimisation. The test bodies become single coroutines of tens of
+# thousands of lines, which take minutes each at -O1 and seconds at -O0.
+opt="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+# Build with coverage of lines and cover points and with every variable left for the run
+# to initialise. Note that --x-initial-edge is not used, because it also gives a rising
+# clock edge at time zero, which a four-state simulator never does.
+vflags=(--cc --exe --main --timing --assert
+  --coverage-line --coverage-user
+  --x-assign unique --x-initial unique
+  -Wno-fatal dv/coverage/coverage.vlt)
+
+rm -rf "$out/run" "$out/annotate"
+mkdir -p "$out/obj" "$out/run" "$out/log"
+
+# Select tests
+mapfile -t tests < <(grep -v -E '^\s*(#|$)' "$list" | awk -v p="$pattern" '$1 ~ p')
+if [ ${#tests[@]} -eq 0 ]; then
+  echo "coverage: no test matches '$pattern' in $list"
+  exit 1
+fi
+
+# Name one build per file list and top
+bench_of() {
+  echo "$2_$(printf '%s' "$1" | cksum | cut -d ' ' -f 1)"
+}
+declare -A benches
+for line in "${tests[@]}"; do
+  read -r _ filelist top _ <<< "$line"
+  benches[$(bench_of "$filelist" "$top")]="$filelist $top"
+done
+echo "coverage: ${#tests[@]} tests on ${#benches[@]} benches, $init initial state, $jobs jobs"
+
+# Verilate every bench, and the census of the shipped build
+builds=("census rtl/tsd_bus_only.f tsd_top")
+for bench in "${!benches[@]}"; do builds+=("$bench ${benches[$bench]}"); done
+
+verilate_one() {
+  local bench=$1 filelist=$2 top=$3
+  local dir="$out/obj/$bench"
+  local log="$out/log/$bench.build.log"
+  local flags=() flag
+  rm -f "$dir/sim" "$dir/verilated.ok"
+
+  # Give the census its own main, which never clocks the model
+  for flag in "${vflags[@]}"; do
+    [ "$bench" = census ] && [ "$flag" = --main ] || flags+=("$flag")
+  done
+  [ "$bench" = census ] && flags+=(-f rtl/macros.f -GNumCores=2 "$PWD/dv/coverage/census.cpp")
+
+  if "$verilator" "${flags[@]}" -f "$filelist" --top-module "$top" -Mdir "$dir" -o sim > "$log" 2>&1; then
+    touch "$dir/verilated.ok"
+  else
+    echo "coverage: verilating $bench failed, log $log"
+    return 1
+  fi
+}
+export -f verilate_one
+export out verilator
+export VFLAGS="${vflags[*]}"
+
+verilate_failed=0
+compile_failed=0
+if [ $reuse -eq 0 ]; then
+  echo "coverage: verilating ${#builds[@]} models"
+  printf '%s\n' "${builds[@]}" | xargs -P "$jobs" -L 1 bash -c 'vflags=($VFLAGS); verilate_one "$@"' _
+  verilate_failed=$?
+
+  # Compile every model under one job server
+  {
+    echo "all:"
+    for line in "${builds[@]}"; do
+      read -r bench _ top <<< "$line"
+      [ -f "$out/obj/$bench/verilated.ok" ] || continue
+      echo "all: $bench"
+      echo ".PHONY: $bench"
+      echo "$bench:"
+      printf '\t@$(MAKE) -s -C %s -f V%s.mk %s > ../log/%s.make.log 2>&1 || { echo "coverage: compiling %s failed, log %s"; exit 1; }\n' \
+        "$bench" "$top" "$opt" "$bench" "$bench" "$out/log/$bench.make.log"
+    done
+  } > "$out/obj/Makefile"
+  echo "coverage: compiling"
+  make -s -k -C "$out/obj" -j "$jobs"
+  compile_failed=$?
+fi
+echo "coverage: builds done after $((SECONDS - start)) s"
+
+# Run one test from the repository root, writing its own coverage file
+run_one() {
+  local name=$1 filelist=$2 top=$3 seed=$4
+  shift 4
+  local sim="$out/obj/$(bench_of "$filelist" "$top")/sim"
+  local log="$out/log/$name.log"
+  local begin=$SECONDS
+  if [ ! -x "$sim" ]; then
+    printf 'FAIL %-32s  not built\n' "$name"
+    return
+  fi
+  timeout "$timeout" "$sim" +verilator+seed+"$seed" +verilator+rand+reset+"$reset_mode" \
+    +verilator+error+limit+100 +verilator+coverage+file+"$out/run/$name.part" "$@" > "$log" 2>&1
+  local code=$?
+  local summary
+  summary=$(grep -E '^([A-Za-z]+: )?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
+  if [ $code -eq 0 ] && [[ $summary =~ [0-9]+\ passed,\ 0\ failed ]] && [ -f "$out/run/$name.part" ]; then
+    mv "$out/run/$name.part" "$out/run/$name.dat"
+    printf 'PASS %-32s %4ds  %s\n' "$name" $((SECONDS - begin)) "$summary"
+  else
+    printf 'FAIL %-32s %4ds  exit %d  %s  (log %s)\n' "$name" $((SECONDS - begin)) $code \
+      "${summary:-no summary line}" "$log"
+  fi
+}
+export -f run_one bench_of
+export timeout reset_mode
+
+echo "coverage: running"
+results=$(printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _)
+echo "$results" | sort -k2
+"$out/obj/census/sim" +verilator+coverage+file+"$out/run/census.dat" > "$out/log/census.log" 2>&1 ||
+  echo "coverage: census failed, log $out/log/census.log"
+
+# Count failures; a known failure is reported but its coverage is left out
+failed=0
+while read -r verdict name _; do
+  [ "$verdict" = FAIL ] || continue
+  if [ -f "$known" ] && grep -q -E "^$name(\s|$)" "$known"; then
+    echo "coverage: $name is a known failure, its coverage is left out"
+  else
+    failed=$((failed + 1))
+  fi
+done <<< "$results"
+
+# Merge the passing runs with the census and report
+echo "coverage: merging $(ls "$out"/run/*.dat 2> /dev/null | wc -l) coverage files"
+"$verilator_coverage" --write "$out/merged.dat" "$out"/run/*.dat > "$out/log/merge.log" 2>&1 || {
+  echo "coverage: merge failed, log $out/log/merge.log"
+  exit 1
+}
+"$verilator_coverage" --write-info "$out/merged.info" "$out/merged.dat" > /dev/null 2>&1
+"$verilator_coverage" --annotate "$out/annotate" --annotate-min 1 "$out/merged.dat" > /dev/null 2>&1
+echo "coverage: annotated sources in $out/annotate, lcov file $out/merged.info"
+echo
+
+python3 dv/coverage/report.py "$out/merged.dat" --exclusions "$exclusions" \
+  --uncovered "$out/uncovered.txt" --report-only | tee "$out/report.txt"
+python3 dv/coverage/report.py "$out/merged.dat" --exclusions "$exclusions" > /dev/null
+report_failed=$?
+
+echo
+echo "coverage: took $((SECONDS - start)) s"
+problems=()
+[ $verilate_failed -eq 0 ] && [ $compile_failed -eq 0 ] || problems+=("a bench did not build")
+[ -f "$out/run/census.dat" ] || problems+=("the census did not run")
+[ $failed -eq 0 ] || problems+=("$failed tests failed")
+[ $report_failed -eq 0 ] || problems+=("the figures miss the target")
+if [ ${#problems[@]} -eq 0 ]; then
+  echo "coverage: passed"
+  exit 0
+fi
+for problem in "${problems[@]}"; do echo "coverage: $problem"; done
+if [ $report_only -eq 1 ]; then
+  echo "coverage: report only, exit 0"
+  exit 0
+fi
+exit 1
