@@ -372,7 +372,8 @@ module tb_data_array;
       test_set[i] = IndexW'(i * 16 + $urandom_range(15));
     end
 
-    rst_n = 1'b0;
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #3 rst_n = 1'b1;
 

@@ -63,7 +63,8 @@ module tb_fifo;
     int unsigned passed;
     int unsigned failed;
 
-    rst_n       = 1'b0;
+    rst_n       = 1'b1;
+    #1 rst_n    = 1'b0;
     in_percent  = 50;
     out_percent = 50;
     repeat (3) @(posedge clk);

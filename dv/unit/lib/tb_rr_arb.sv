@@ -116,7 +116,8 @@ module tb_rr_arb;
       accepted_count[i] = 0;
     end
 
-    rst_n = 1'b0;
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #3 rst_n = 1'b1;
 
