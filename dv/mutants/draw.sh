@@ -1,11 +1,6 @@
 #!/usr/bin/env bash
 # Draw one-line faults for units whose tests pass
-#
 # Usage, from the repository root: dv/mutants/draw.sh UNIT...
-# Each unit is topped up to its share of control and data lines in units.tsv. Lines are drawn with
-# shuf from a fixed random source, skipping lines already in the table, and each line's fault is
-# picked from a fixed list of operators by the line number. New rows are appended to mutants.tsv
-# with status "drawn", and no row is ever removed.
 set -euo pipefail
 
 dir=dv/mutants
@@ -17,7 +12,8 @@ mkdir -p "$work"
 
 [ -f "$table" ] || printf '# id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest\tstatus\tnote\n' > "$table"
 
-# List every mutable line of some files: file, line, class, operator, old text, new text
+# List every mutable line: file, line, class, operator, old text, new text. The operator is picked
+# from the fixed list by the line number.
 candidates() {
   perl -e '
     my %next;
@@ -82,7 +78,8 @@ for unit in "$@"; do
   echo "draw: $unit: running $test before drawing"
   KNOWN_LIST=/dev/null make -s test-one TEST="$test" || { echo "draw: $unit: $test does not pass"; exit 1; }
 
-  # Top up each class of lines to the unit's share, skipping lines already drawn
+  # Top up each class to the unit's share. Lines already in the table (by their text, since lines
+  # move) are skipped and no row is removed, so a later draw only adds rows.
   candidates "${paths[@]}" > "$work/candidates-$unit.tsv"
   for class in control data; do
     share=$n_control
@@ -90,12 +87,13 @@ for unit in "$@"; do
     have=$(awk -F'\t' -v u="$unit" -v c=$class '$2 == u && $5 == c && $10 !~ /^(no-build|line-gone)$/' "$table" | wc -l)
     count=$((share - have))
     [ "$count" -gt 0 ] || continue
-    awk -F'\t' -v c=$class 'NR == FNR { if (!/^#/) drawn[$3 ":" $4] = 1; next }
-      $3 == c && !(($1 ":" $2) in drawn)' "$table" "$work/candidates-$unit.tsv" > "$work/pool-$unit-$class.tsv"
+    awk -F'\t' -v c=$class 'NR == FNR { if (!/^#/) drawn[$3 ":" $7] = 1; next }
+      $3 == c && !(($1 ":" $5) in drawn)' "$table" "$work/candidates-$unit.tsv" > "$work/pool-$unit-$class.tsv"
     found=$(wc -l < "$work/pool-$unit-$class.tsv")
     echo "draw: $unit: $count of $found $class lines"
     [ "$found" -ge "$count" ] || { echo "draw: $unit: too few $class lines"; exit 1; }
-    shuf --random-source="$source" "$work/pool-$unit-$class.tsv" | head -n "$count" |
+    shuf --random-source="$source" "$work/pool-$unit-$class.tsv" > "$work/order-$unit-$class.tsv"
+    head -n "$count" "$work/order-$unit-$class.tsv" |
       while IFS=$'\t' read -r file line cls operator old new; do
         last=$(awk -F'\t' '!/^#/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table")
         id=$(printf 'm%02d' $((last + 1)))

@@ -1,12 +1,6 @@
 #!/usr/bin/env bash
 # Run each drawn fault against its test
-#
-# Usage, from the repository root: dv/mutants/run.sh [-u] [ID...]
-# Each fault is applied to its own copy of the tree under $MUTANT_DIR and its test is run there
-# with make test-one. A fault is killed only when the test runs to a verdict and fails: the log
-# holds the testbench's summary line or its cycle watchdog. A copy that does not build, or a run
-# that hits the wall-clock limit, is not a kill. With -u the status column of the table is
-# rewritten. The run fails while any row is neither killed, waived nor proved equivalent.
+# Usage, from the repository root: dv/mutants/run.sh [-u] [ID...]   (-u writes the status column)
 set -uo pipefail
 
 dir=dv/mutants
@@ -28,7 +22,8 @@ copy_tree() {
   tar -C "$1" --exclude=./build --exclude=./.git -cf - . | tar -C "$2" -xf -
 }
 
-# Run one test in one tree: prints killed, survived, timeout or no-verdict
+# Run one test in one tree. Only a run that reaches a verdict and fails is a kill: its log holds
+# the testbench's summary line or its cycle watchdog. A wall-clock time-out is not a kill.
 verdict() {
   local tree=$1 test=$2
   local out
@@ -51,18 +46,23 @@ run_one() {
   local tree=$work/$id
   rm -rf "$tree"
   copy_tree . "$tree"
-  local text
-  text=$(sed -n "${line}p" "$tree/$file" | sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//' -e 's/[[:space:]]*\/\/.*$//')
-  if [ "$text" != "$old" ]; then
-    echo -e "$id\tline-gone"
+  # Follow a line that moved; it is gone only when its text is nowhere in the file
+  line=$(awk -v want="$old" -v at="$line" '{
+      text = $0
+      sub(/[[:space:]]*\/\/.*$/, "", text)
+      gsub(/^[[:space:]]+|[[:space:]]+$/, "", text)
+      if (text == want) { d = NR - at; if (d < 0) d = -d; if (best == "" || d < bestd) { best = NR; bestd = d } }
+    } END { print best }' "$tree/$file")
+  if [ -z "$line" ]; then
+    echo -e "$id\tline-gone\t"
     return
   fi
-  OLD="$old" NEW="$new" LINE="$line" perl -i -pe \
+  NEW="$new" LINE="$line" perl -i -pe \
     'if ($. == $ENV{LINE}) { my ($indent) = /^(\s*)/; $_ = $indent . $ENV{NEW} . "\n"; }' "$tree/$file"
   local result
   result=$(verdict "$tree" "$test")
   [ "$result" = no-verdict ] && result=no-build
-  echo -e "$id\t$result"
+  echo -e "$id\t$result\t$line"
   [ "$result" = killed ] && rm -rf "$tree"
 }
 export -f copy_tree verdict run_one
@@ -93,7 +93,7 @@ results=$(printf '%s\n' "${rows[@]}" |
     printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
   done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _)
 echo "$results" | sort > "$work/results.tsv"
-while IFS=$'\t' read -r id result; do
+while IFS=$'\t' read -r id result _; do
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
   printf 'mutant %s %-8s %-12s %s:%s %s\n' "$id" "$result" "$(cut -f2 <<< "$row")" \
     "$(cut -f3 <<< "$row")" "$(cut -f4 <<< "$row")" "$(cut -f6 <<< "$row")"
@@ -101,15 +101,18 @@ done < "$work/results.tsv"
 
 # Rewrite the status column
 if [ $update -eq 1 ]; then
-  awk -F'\t' -v OFS='\t' 'NR == FNR { result[$1] = $2; next }
-    !/^#/ && ($1 in result) { $10 = result[$1] } { print }' "$work/results.tsv" "$table" > "$work/table.tsv"
+  awk -F'\t' -v OFS='\t' 'NR == FNR { result[$1] = $2; moved[$1] = $3; next }
+    !/^#/ && ($1 in result) { $10 = result[$1]; if (moved[$1] != "") $4 = moved[$1] } { print }' \
+    "$work/results.tsv" "$table" > "$work/table.tsv"
   cp "$work/table.tsv" "$table"
 fi
 
-killed=$(grep -c -P '\tkilled$' "$work/results.tsv")
-open=$(grep -c -v -P '\t(killed|no-build|line-gone)$' "$work/results.tsv")
+killed=$(cut -f2 "$work/results.tsv" | grep -c -x killed)
+open=$(cut -f2 "$work/results.tsv" | grep -c -v -x -E 'killed|no-build|line-gone')
 waived=$(awk -F'\t' '!/^#/ && $10 == "waived"' "$table" | wc -l)
 echo "mutants: $killed killed, $open open, $waived waived"
+
+# Allow two waivers at most; every other row must be killed or proved equivalent
 [ "$waived" -le 2 ] || { echo "mutants: more than two waived"; exit 1; }
 echo "$killed passed, $open failed"
 [ "$open" -eq 0 ]
