@@ -400,11 +400,12 @@ module tb_mem_port;
               (mem_bus_beat.data != expect_data[mem_bus_beat.beat*BeatW+:BeatW])) begin
             fail($sformatf("tid %0d beat %0d data mismatch", tid, mem_bus_beat.beat));
           end
+          // Check poison only on a line read without error, since an errored line is never
+          // installed and either beat may carry the error alone.
           for (int word = 0; word < BeatWords; word++) begin
             bit poison;
-            poison = (resp == AxiOkay) &&
-                     read_poisoned({txn[tid].line, mem_bus_beat.beat, 2'(word)});
-            if (mem_bus_beat.poison[word] != poison) begin
+            poison = read_poisoned({txn[tid].line, mem_bus_beat.beat, 2'(word)});
+            if ((resp == AxiOkay) && (mem_bus_beat.poison[word] != poison)) begin
               fail($sformatf("tid %0d beat %0d word %0d poison %0d", tid, mem_bus_beat.beat,
                              word, mem_bus_beat.poison[word]));
             end
@@ -547,7 +548,9 @@ module tb_mem_port;
     end
   end
 
-  // Count error events against the erroneous lines seen
+  // Count error events against the erroneous lines seen; either beat of a line may carry it
+  bit rd_beat_err[1 << AxiIdW];
+
   always @(posedge clk) begin
     if (rst_n && mem_regs_err.valid) begin
       log_seen++;
@@ -555,8 +558,15 @@ module tb_mem_port;
         fail("error event with a wrong source");
       end
     end
-    if (rst_n && rvalid && rready && rlast && (rresp != AxiOkay)) begin
-      log_rd_expected++;
+    if (!rst_n) begin
+      foreach (rd_beat_err[id]) rd_beat_err[id] = 1'b0;
+    end else if (rvalid && rready) begin
+      if (rlast) begin
+        if (rd_beat_err[rid] || (rresp != AxiOkay)) log_rd_expected++;
+        rd_beat_err[rid] = 1'b0;
+      end else if (rresp != AxiOkay) begin
+        rd_beat_err[rid] = 1'b1;
+      end
     end
     if (rst_n && bvalid && bready && (bresp != AxiOkay)) begin
       log_wr_expected++;
