@@ -128,6 +128,7 @@ module tsd_mshr_file
   rd_pend_t     [Banks-1:0]                                side_hold_q;
   logic         [Banks-1:0]                                side_hold_write_q;
   logic         [Banks-1:0]                                data_valid;
+  l1_pend_wr_t  [PendWrites-1:0]                           pend_wr_q;
   logic         [Mshrs-1:0]                                copy_block;
   logic         [Mshrs-1:0]                                inst_cand;
   logic                                                    inst_valid;
@@ -458,6 +459,17 @@ module tsd_mshr_file
     end
   end
 
+  // Take the pending row writes a cycle late. An Upgrade reads its rows only after its commit,
+  // when no pass that found the line stable can still be in flight, and a pass to a line in
+  // UPG_S or UPG_O never writes it. The late copy keeps the pipeline off the side request path.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_wr_q <= '0;
+    end else begin
+      pend_wr_q <= tp_h4_pend_wr_i;
+    end
+  end
+
   // Side port candidates: install writes, and Upgrade reads behind pending row writes
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
@@ -467,9 +479,9 @@ module tsd_mshr_file
         rd_cand[b][i] = entry[i].valid && (entry[i].phase == MPH_ORDERED) &&
                         (entry[i].req == MREQ_UPGRADE) && !entry[i].rd_sent[b];
         for (int p = 0; p < PendWrites; p++) begin
-          if (tp_h4_pend_wr_i[p].valid && (tp_h4_pend_wr_i[p].bank == 1'(b)) &&
-              (tp_h4_pend_wr_i[p].set == set_of_line(entry[i].line)) &&
-              (tp_h4_pend_wr_i[p].way == entry[i].way)) begin
+          if (pend_wr_q[p].valid && (pend_wr_q[p].bank == 1'(b)) &&
+              (pend_wr_q[p].set == set_of_line(entry[i].line)) &&
+              (pend_wr_q[p].way == entry[i].way)) begin
             rd_cand[b][i] = 1'b0;
           end
         end
@@ -587,7 +599,7 @@ module tsd_mshr_file
     if (entry[inst_idx].err) begin
       inst_state = LS_I;
     end else if (entry[inst_idx].req == MREQ_SHARED) begin
-      inst_state = entry[inst_idx].shared ? LS_S : (stored_q[inst_idx] ? LS_M : LS_E);
+      inst_state = entry[inst_idx].shared ? LS_S : LS_E;
     end else if (entry[inst_idx].req == MREQ_UNIQUE) begin
       inst_state = (stored_q[inst_idx] || entry[inst_idx].owner) ? LS_M : LS_E;
     end else begin

@@ -148,15 +148,15 @@ module tsd_snoop_pipe
   end
 
   // Kill an own grant that is no longer wanted, an own Upgrade whose line was taken away before
-  // its grant, and any command on a line in transition here
+  // its grant, and any command on a line in transition here. An own request to a line still in
+  // copyback is killed too, so its install cannot come before the copy's final state.
   always_comb begin
-    kill_s1 = mf_sp_match_s1_i.kill || wb_sp_match_s1_i.kill;
+    kill_s1 = mf_sp_match_s1_i.kill || wb_sp_match_s1_i.kill ||
+              (hit_s1 && ((hit_state_s1 == LS_COPY_O) || (hit_state_s1 == LS_COPY_I)));
     if (own_s1) begin
       kill_s1 = kill_s1 || ((snoop_s1_q.cmd == CMD_UPGRADE) &&
                             !(hit_s1 && ((hit_state_s1 == LS_UPG_S) ||
                                          (hit_state_s1 == LS_UPG_O))));
-    end else if (hit_s1 && ((hit_state_s1 == LS_COPY_O) || (hit_state_s1 == LS_COPY_I))) begin
-      kill_s1 = 1'b1;
     end
   end
 
@@ -221,7 +221,8 @@ module tsd_snoop_pipe
 
   // Kill a command this cache must supply while the supply entry is taken
   assign supply_busy_s2 = wb_sp_supply_busy_i || final_q.valid ||
-                          (s3_q.valid && s3_q.supply) || (s4_q.valid && s4_q.supply);
+                          (s3_q.valid && s3_q.supply) ||
+                          (s4_q.valid && s4_q.supply && !bus_l1_commit_i.killed);
   assign kill_s2        = s2_q.kill || (s2_q.supply && supply_busy_s2);
 
   // Answer at T+3 and carry the decision to the commit

@@ -188,6 +188,32 @@ module tb_pipe;
     #0;
   endtask
 
+  // Flip single bits at random in the sets of the line pool under traffic, never twice in one
+  // codeword, so every error stays correctable
+  int flip_every = 0;
+  int flips = 0;
+  bit flipped[int];
+
+  always @(negedge clk) begin
+    if (rst_n && (flip_every > 0) && (($urandom % flip_every) == 0)) begin
+      int bank;
+      int way;
+      int set;
+      int word;
+      int key;
+      bank = $urandom % Banks;
+      way  = $urandom % Ways;
+      set  = 8 + 40 * int'($urandom % 3);
+      word = $urandom % WordsPerRow;
+      key  = ((bank * Ways + way) * Sets + set) * WordsPerRow + word;
+      if (!flipped.exists(key)) begin
+        flipped[key] = 1'b1;
+        flips++;
+        flip_row_bit(bank, way, set, word * CodeW + int'($urandom % CodeW));
+      end
+    end
+  end
+
   // Count error events by kind
   int ecc_corrected_events = 0;
   int ecc_uncorrectable_events = 0;
@@ -310,6 +336,7 @@ module tb_pipe;
     void'($value$plusargs("snoop_pct=%d", snoop_pct));
     void'($value$plusargs("requests=%d", requests));
     void'($value$plusargs("err_busy_pct=%d", err_busy_pct));
+    void'($value$plusargs("flip_every=%d", flip_every));
     if (!$value$plusargs("test=%s", test)) test = "random";
     req_valid = 1'b0;
     req       = '0;
@@ -317,6 +344,10 @@ module tb_pipe;
     $display("tb_pipe: test %s, latency %0d, shared %0d%%, snoop %0d%%", test, latency, shared_pct,
              snoop_pct);
     run_test(test);
+    if (flip_every > 0) begin
+      $display("tb_pipe: %0d bits flipped, %0d corrected errors logged", flips, ecc_corrected_events);
+      check("no uncorrectable error after single flips", ecc_uncorrectable_events == 0);
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_pipe: %0d checks failed", failed);
     $finish;
