@@ -20,6 +20,13 @@ module tsd_apb_master
 
   localparam int unsigned WaitLimit = 1000;
 
+  longint last_reset;
+
+  // Note the last cycle in reset, after which the port must answer without wait states
+  always @(posedge clk_i) begin
+    if (!rst_ni) last_reset = cycle;
+  end
+
   initial begin
     psel_o = 1'b0;
     penable_o = 1'b0;
@@ -53,6 +60,9 @@ module tsd_apb_master
         fail($sformatf("APB transfer to 0x%03x never completed", addr));
         break;
       end
+    end
+    if ((waited > 0) && (cycle - last_reset > 8)) begin
+      fail($sformatf("APB transfer to 0x%03x waited %0d cycles outside reset", addr, waited));
     end
     rdata  = prdata_i;
     slverr = pslverr_i;

@@ -13,6 +13,10 @@ module tsd_axi_slave
     input  logic [         7:0] awlen_i,
     input  logic [         2:0] awsize_i,
     input  logic [         1:0] awburst_i,
+    input  logic                awlock_i,
+    input  logic [         3:0] awcache_i,
+    input  logic [         2:0] awprot_i,
+    input  logic [         3:0] awqos_i,
     input  logic                awvalid_i,
     output logic                awready_o,
 
@@ -36,6 +40,10 @@ module tsd_axi_slave
     input  logic [         7:0] arlen_i,
     input  logic [         2:0] arsize_i,
     input  logic [         1:0] arburst_i,
+    input  logic                arlock_i,
+    input  logic [         3:0] arcache_i,
+    input  logic [         2:0] arprot_i,
+    input  logic [         3:0] arqos_i,
     input  logic                arvalid_i,
     output logic                arready_o,
 
@@ -57,6 +65,7 @@ module tsd_axi_slave
     int unsigned       len;
     int unsigned       beat;
     longint            due;
+    longint            start;
   } burst_t;
 
   typedef struct {
@@ -71,6 +80,7 @@ module tsd_axi_slave
     logic [1:0]        resp;
     longint            due;
     longint unsigned   line;
+    longint            start;
   } bresp_t;
 
   burst_t                                         read_pending [$];
@@ -79,6 +89,8 @@ module tsd_axi_slave
   bresp_t                                         bresp_pending[$];
   int                                             read_current;
   longint unsigned                                b_line;
+  longint                                         b_start;
+  bit                                             busy_lines   [longint unsigned];
 
   // Held handshakes, compared cycle to cycle
   logic            [      AxiIdW+AxiAddrW+13-1:0] ar_held;
@@ -109,7 +121,7 @@ module tsd_axi_slave
                                     output logic [AxiUserW-1:0] user, output logic [1:0] resp);
     longint unsigned addr;
     addr = beat_addr(burst);
-    resp = read_resp_of(addr);
+    resp = beat_resp_of(addr);
     for (int word = 0; word < AxiDataW / 64; word++) begin
       longint unsigned index;
       index = (addr >> 3) + word;
@@ -133,6 +145,43 @@ module tsd_axi_slave
       axi_mem[index] = value;
       if (beat.strb[word*8+:8] == 8'hff) axi_poison[index] = beat.user[word];
     end
+  endfunction
+
+  // Every burst is one line with the attributes of the interface
+  function automatic void check_burst(string kind, longint unsigned addr, logic [7:0] len,
+                                      logic [2:0] size, logic [1:0] burst, logic lock,
+                                      logic [3:0] cache, logic [2:0] prot, logic [3:0] qos);
+    if ((addr[OffsetW-1:0] != 0) || (len != 8'd1) || (size != 3'd5) || (burst != 2'b01) ||
+        (lock != 1'b0) || (cache != 4'b0011) || (prot != 3'b000) || (qos != 4'd0)) begin
+      fail($sformatf(
+           {
+             "AXI %s burst at 0x%0x len %0d size %0d burst %0d lock %0d cache %b ",
+             "prot %0d qos %0d is not one line"
+           },
+           kind,
+           addr,
+           len,
+           size,
+           burst,
+           lock,
+           cache,
+           prot,
+           qos
+           ));
+    end
+    if (busy_lines.exists(addr >> OffsetW)) begin
+      fail($sformatf(
+           "AXI %s burst to line 0x%0x while another burst to it is outstanding",
+           kind,
+           addr >> OffsetW
+           ));
+    end
+    busy_lines[addr>>OffsetW] = 1'b1;
+  endfunction
+
+  function automatic void burst_done(longint unsigned line, longint start);
+    busy_lines.delete(line);
+    if (cycle - start > axi_max_latency) axi_max_latency = cycle - start;
   endfunction
 
   // Pick the next read beat to present, oldest per ID first
@@ -180,6 +229,7 @@ module tsd_axi_slave
       rresp_o   <= '0;
       ruser_o   <= '0;
       read_pending.delete();
+      busy_lines.delete();
       write_pending.delete();
       wbeat_queue.delete();
       bresp_pending.delete();
@@ -210,14 +260,14 @@ module tsd_axi_slave
       // Read address
       if (arvalid_i && arready_o) begin
         burst_t burst;
-        if ((arburst_i != 2'b01) || (arsize_i != 3'd5)) begin
-          fail($sformatf("AXI read burst %0d size %0d is not a 32-byte INCR", arburst_i, arsize_i));
-        end
-        burst.id   = arid_i;
+        check_burst("read", araddr_i, arlen_i, arsize_i, arburst_i, arlock_i, arcache_i, arprot_i,
+                    arqos_i);
+        burst.start = cycle;
+        burst.id = arid_i;
         burst.addr = araddr_i;
-        burst.len  = arlen_i;
+        burst.len = arlen_i;
         burst.beat = 0;
-        burst.due  = cycle + latency();
+        burst.due = cycle + latency();
         read_pending.push_back(burst);
         axi_reads++;
         if (axi_reads_of_line.exists(burst.addr >> OffsetW))
@@ -228,15 +278,14 @@ module tsd_axi_slave
       // Write address and data
       if (awvalid_i && awready_o) begin
         burst_t burst;
-        if ((awburst_i != 2'b01) || (awsize_i != 3'd5)) begin
-          fail($sformatf("AXI write burst %0d size %0d is not a 32-byte INCR", awburst_i, awsize_i
-               ));
-        end
-        burst.id   = awid_i;
+        check_burst("write", awaddr_i, awlen_i, awsize_i, awburst_i, awlock_i, awcache_i, awprot_i,
+                    awqos_i);
+        burst.start = cycle;
+        burst.id = awid_i;
         burst.addr = awaddr_i;
-        burst.len  = awlen_i;
+        burst.len = awlen_i;
         burst.beat = 0;
-        burst.due  = 0;
+        burst.due = 0;
         write_pending.push_back(burst);
       end
       if (wvalid_i && wready_o) begin
@@ -246,6 +295,7 @@ module tsd_axi_slave
         beat.user = wuser_i;
         beat.last = wlast_i;
         wbeat_queue.push_back(beat);
+        if (wstrb_i != '1) fail("AXI write strobes are not all ones");
       end
 
       // Complete a write once its address and all its beats are in
@@ -264,9 +314,10 @@ module tsd_axi_slave
           if (response.resp == AxiOkay) write_beat(beat_addr(burst), data_beat);
         end
         if (response.resp != AxiOkay) lost_line_queue.push_back(burst.addr >> OffsetW);
-        response.id   = burst.id;
+        response.id = burst.id;
         response.line = burst.addr >> OffsetW;
-        response.due  = cycle + (axi_fixed ? 4 : latency() / 4);
+        response.start = burst.start;
+        response.due = cycle + (axi_fixed ? 4 : latency() / 4);
         bresp_pending.push_back(response);
         axi_writes++;
       end
@@ -274,6 +325,7 @@ module tsd_axi_slave
       // Write response
       if (bvalid_o && bready_i) begin
         log_event(LogWriteDone, 0, '0, OP_LOAD, b_line, '0, '0, 1'b0, '0, RSP_OKAY);
+        burst_done(b_line, b_start);
       end
       if (!bvalid_o || bready_i) begin
         int pick;
@@ -283,6 +335,7 @@ module tsd_axi_slave
           bresp_o <= bresp_pending[pick].resp;
           bvalid_o <= 1'b1;
           b_line <= bresp_pending[pick].line;
+          b_start <= bresp_pending[pick].start;
           bresp_pending.delete(pick);
         end else begin
           bvalid_o <= 1'b0;
@@ -293,6 +346,7 @@ module tsd_axi_slave
       if (rvalid_o && rready_i) begin
         read_pending[read_current].beat++;
         if (read_pending[read_current].beat > read_pending[read_current].len) begin
+          burst_done(read_pending[read_current].addr >> OffsetW, read_pending[read_current].start);
           read_pending.delete(read_current);
           read_current = -1;
         end
@@ -319,8 +373,8 @@ module tsd_axi_slave
 
       // Random backpressure on the inputs
       arready_o <= axi_fixed || chance(axi_ready_pct);
-      awready_o <= axi_fixed || chance(axi_ready_pct);
-      wready_o  <= axi_fixed || chance(axi_ready_pct);
+      awready_o <= !axi_hold_writes && (axi_fixed || chance(axi_ready_pct));
+      wready_o  <= !axi_hold_writes && (axi_fixed || chance(axi_ready_pct));
     end
   end
 

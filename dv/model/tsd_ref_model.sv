@@ -14,10 +14,12 @@ module tsd_ref_model
     logic [7:0]      be;
     logic [63:0]     data;
     bit              will_drop;
+    bit              is_release;
   } store_t;
 
   typedef struct {
     bit              valid;
+    bit              optional;
     longint unsigned line;
     bus_cmd_e        cmd;
     int unsigned     src;
@@ -40,8 +42,6 @@ module tsd_ref_model
 
   snapshot_t snapshot[TxnIds];
 
-  // Line as an owner supplied it to a ReadShared, for a WriteBack still pending from that owner
-  snapshot_t handoff[longint unsigned];
   bit sticky_error[MaxThreads];
   bit in_reset;
   longint last_progress;
@@ -85,9 +85,14 @@ module tsd_ref_model
         (op == OP_CBO_FLUSH) || (op == OP_CBO_INVAL) || (op == OP_CBO_ZERO);
   endfunction
 
+  // Byte enables out of shape, or an operation or AMO function that does not exist
   function automatic bit is_malformed(core_req_t req);
-    if (!is_memory_op(req.op)) return 1'b0;
-    if ((req.op >= OP_CBO_CLEAN) && (req.op <= OP_CBO_ZERO)) return 1'b0;
+    if (req.op > OP_FENCE) return 1'b1;
+    if ((req.op == OP_AMO) && (req.amo_fn > AMO_MAXU)) return 1'b1;
+    if ((req.op == OP_FENCE) || ((req.op >= OP_CBO_CLEAN) && (req.op <= OP_CBO_ZERO))) return 1'b0;
+    if ((req.op == OP_AMO) || (req.op == OP_LR) || (req.op == OP_SC)) begin
+      return (req.be != 8'hff) && (req.be != 8'h0f) && (req.be != 8'hf0);
+    end
     return !be_legal(req.be);
   endfunction
 
@@ -108,7 +113,6 @@ module tsd_ref_model
     foreach (axi_poison[word]) shadow_poison[word] = axi_poison[word];
     unknown.delete();
     writer.delete();
-    handoff.delete();
     for (int tid = 0; tid < TxnIds; tid++) snapshot[tid].valid = 1'b0;
     accept_queue.delete();
     perf_queue.delete();
@@ -145,6 +149,7 @@ module tsd_ref_model
       store.be = item.req.be;
       store.data = item.req.data;
       store.will_drop = read_resp_of(item.req.addr) != AxiOkay;
+      store.is_release = item.req.rl;
       pending_stores[gid].push_back(store);
     end
     outstanding[gid].push_back(item);
@@ -156,7 +161,8 @@ module tsd_ref_model
   // Commit stream: ownership and snapshots of data-moving transactions
   function automatic void commit(bus_commit_t commit_event);
     longint unsigned line;
-    bit moves_data;
+    bit              is_cbo;
+    bit              moves_data;
     line = commit_event.line;
     log_event(LogCommit, 0, '0, OP_LOAD, line, commit_event, commit_event.tid, 1'b0, '0, RSP_OKAY);
     if (commit_event.killed) begin
@@ -174,45 +180,37 @@ module tsd_ref_model
         if (writer.exists(line) && (writer[line] == commit_event.src)) writer.delete(line);
       end
       CMD_CLEAN_SHARED: begin
-        if (writer.exists(line) && (writer[line] != commit_event.src)) writer.delete(line);
+        // An M holder goes to O, an E holder keeps E
+        if (commit_event.owner) writer.delete(line);
       end
       default: begin
         writer.delete(line);
         if (commit_event.cmd == CMD_MAKE_INVALID) lose_line(line);
       end
     endcase
-    moves_data = cmd_always_moves_data(commit_event.cmd) ||
-        (commit_event.owner &&
-         ((commit_event.cmd == CMD_CLEAN_SHARED) || (commit_event.cmd == CMD_CLEAN_INVALID) ||
-          (commit_event.cmd == CMD_BACK_INVALIDATE)));
+
+    // The requester's own dirty line is not in the owner bit, so a CBO may move data without it
+    is_cbo = (commit_event.cmd == CMD_CLEAN_SHARED) || (commit_event.cmd == CMD_CLEAN_INVALID) ||
+        (commit_event.cmd == CMD_BACK_INVALIDATE);
+    moves_data = cmd_always_moves_data(commit_event.cmd) || is_cbo;
     if (moves_data) begin
       snapshot_t taken;
-      if (snapshot[commit_event.tid].valid) begin
+      if (snapshot[commit_event.tid].valid && !snapshot[commit_event.tid].optional) begin
         fail($sformatf("transaction %0d commits while its previous data is unsent", commit_event.tid
              ));
       end
-      taken.valid = 1'b1;
-      taken.line  = line;
-      taken.cmd   = commit_event.cmd;
-      taken.src   = commit_event.src;
+      taken.valid    = 1'b1;
+      taken.optional = is_cbo && !commit_event.owner;
+      taken.line     = line;
+      taken.cmd      = commit_event.cmd;
+      taken.src      = commit_event.src;
       for (int word = 0; word < WordsPerLine; word++) begin
         longint unsigned index;
         index = line * WordsPerLine + word;
         taken.words[word] = shadow_word(index);
         taken.unknown[word] = unknown_bytes(index);
       end
-
-      // A victim that supplied a ReadShared before its WriteBack was ordered writes back the
-      // line as it supplied it, because the reader may have taken it exclusive and written it.
-      if ((commit_event.cmd == CMD_WRITE_BACK) && handoff.exists(line)) begin
-        taken.words   = handoff[line].words;
-        taken.unknown = handoff[line].unknown;
-      end
       snapshot[commit_event.tid] = taken;
-      if ((commit_event.cmd == CMD_READ_SHARED) && commit_event.owner) handoff[line] = taken;
-    end
-    if ((commit_event.cmd != CMD_READ_SHARED) && (commit_event.cmd != CMD_CLEAN_SHARED)) begin
-      handoff.delete(line);
     end
   endfunction
 
@@ -254,6 +252,11 @@ module tsd_ref_model
                ));
         end
       end
+    end
+    if ((taken.cmd == CMD_CLEAN_SHARED) && writer.exists(
+            taken.line
+        ) && (writer[taken.line] == taken.src)) begin
+      writer.delete(taken.line);
     end
     if (beat_event.beat) snapshot[beat_event.tid].valid = 1'b0;
   endfunction
@@ -356,6 +359,53 @@ module tsd_ref_model
     return merge_bytes(old, r << shift, be);
   endfunction
 
+  // Reads of one thread to one line perform in request order
+  function automatic void check_perform_order(int unsigned gid, int index);
+    dv_req_t item;
+    item = outstanding[gid][index];
+    for (int older = 0; older < index; older++) begin
+      dv_req_t prior;
+      prior = outstanding[gid][older];
+      if (((prior.req.op == OP_LOAD) || (prior.req.op == OP_LR) || (prior.req.op == OP_AMO)) &&
+          !prior.performed && (prior.expect_status != RSP_ERROR) &&
+          (line_of_req(
+              prior.req
+          ) == line_of_req(
+              item.req
+          ))) begin
+        fail($sformatf(
+             "%s %s tag %0d performs before older %s tag %0d on its line",
+             who(
+                 gid
+             ),
+             item.req.op.name(),
+             item.req.tag,
+             prior.req.op.name(),
+             prior.req.tag
+             ));
+      end
+    end
+  endfunction
+
+  // An aq or rl operation performs after every older aq or rl operation of its thread
+  function automatic void check_rcsc_order(int unsigned gid, dv_req_t item);
+    if (!item.req.aq && !item.req.rl) return;
+    for (int index = 0; index < pending_stores[gid].size(); index++) begin
+      if ((pending_stores[gid][index].seq < item.seq) &&
+          pending_stores[gid][index].is_release) begin
+        fail($sformatf(
+             "%s %s tag %0d performs before its older release store to word 0x%0x",
+             who(
+                 gid
+             ),
+             item.req.op.name(),
+             item.req.tag,
+             pending_stores[gid][index].word
+             ));
+      end
+    end
+  endfunction
+
   // Atomics wait for the thread's older buffered stores to their line
   function automatic void check_atomic_order(int unsigned gid, dv_req_t item);
     for (int index = 0; index < pending_stores[gid].size(); index++) begin
@@ -418,6 +468,18 @@ module tsd_ref_model
                perf.be
                ));
         end
+        if (outstanding[gid][index].expect_status == RSP_ERROR) begin
+          fail($sformatf(
+               "%s perform event for %s tag %0d, which must answer RSP_ERROR",
+               perf.kind.name(),
+               who(
+                   gid
+               ),
+               perf.tag
+               ));
+        end
+        check_perform_order(gid, index);
+        check_rcsc_order(gid, outstanding[gid][index]);
         outstanding[gid][index].performed  = 1'b1;
         outstanding[gid][index].perf_rdata = perf.rdata;
         if (perf.kind != PERF_LOAD) check_atomic_order(gid, outstanding[gid][index]);
@@ -670,6 +732,34 @@ module tsd_ref_model
       end
     end
 
+    // The whole word goes back for reads, zero for stores, CBOs and fences
+    if ((record.rsp.status == RSP_OKAY) && item.performed &&
+        ((item.req.op == OP_LOAD) || (item.req.op == OP_LR) || (item.req.op == OP_AMO)) &&
+        (record.rsp.data != item.perf_rdata)) begin
+      fail($sformatf(
+           "%s tag %0d returns word 0x%016x, its perform record holds 0x%016x",
+           who(
+               gid
+           ),
+           item.req.tag,
+           record.rsp.data,
+           item.perf_rdata
+           ));
+    end
+    if ((record.rsp.status == RSP_OKAY) && (record.rsp.data != '0) &&
+        ((item.req.op == OP_STORE) || (item.req.op == OP_FENCE) ||
+         ((item.req.op >= OP_CBO_CLEAN) && (item.req.op <= OP_CBO_ZERO)))) begin
+      fail($sformatf(
+           "%s %s tag %0d returns data 0x%016x, not zero",
+           who(
+               gid
+           ),
+           item.req.op.name(),
+           item.req.tag,
+           record.rsp.data
+           ));
+    end
+
     // SC returns 0 exactly when it performed
     if ((item.req.op == OP_SC) && (record.rsp.status == RSP_OKAY)) begin
       if (item.performed != (record.rsp.data == 64'd0)) begin
@@ -687,15 +777,17 @@ module tsd_ref_model
 
     // Bound on the response time
     if (cycle - item.accept_cycle > stat_max_latency) stat_max_latency = cycle - item.accept_cycle;
-    if (cycle - item.accept_cycle > rsp_bound) begin
+    if (cycle - item.accept_cycle > response_bound()) begin
       fail($sformatf(
-           "%s tag %0d took %0d cycles, more than the bound of %0d",
+           "%s %s tag %0d at 0x%0x took %0d cycles, more than the bound of %0d",
            who(
                gid
            ),
+           item.req.op.name(),
            item.req.tag,
+           item.req.addr,
            cycle - item.accept_cycle,
-           rsp_bound
+           response_bound()
            ));
     end
     if (in_region(item.req.addr, StreamBase)) begin
@@ -755,15 +847,17 @@ module tsd_ref_model
     for (int gid = 0; gid < MaxThreads; gid++) begin
       for (int index = 0; index < outstanding[gid].size(); index++) begin
         if (!outstanding[gid][index].late &&
-            (cycle - outstanding[gid][index].accept_cycle > rsp_bound)) begin
+            (cycle - outstanding[gid][index].accept_cycle > response_bound())) begin
           fail($sformatf(
-               "%s tag %0d has waited %0d cycles, more than the bound of %0d",
+               "%s %s tag %0d at 0x%0x has waited %0d cycles, more than the bound of %0d",
                who(
                    gid
                ),
+               outstanding[gid][index].req.op.name(),
                outstanding[gid][index].req.tag,
+               outstanding[gid][index].req.addr,
                cycle - outstanding[gid][index].accept_cycle,
-               rsp_bound
+               response_bound()
                ));
           outstanding[gid][index].late = 1'b1;
         end
@@ -811,7 +905,8 @@ module tsd_ref_model
             {"checker: %0d responses, %0d loads checked (%0d forwarded), %0d stores performed, ",
              "%0d commits, %0d kills, %0d beats"}, stat_responses, stat_loads, stat_forwarded,
               stat_stores, stat_commits, stat_kills, stat_beats));
-    $display("checker: longest response time %0d cycles (bound %0d)", stat_max_latency, rsp_bound);
+    $display("checker: longest response time %0d cycles, bound %0d with AXI latency %0d",
+             stat_max_latency, response_bound(), axi_max_latency);
   endfunction
 
 endmodule

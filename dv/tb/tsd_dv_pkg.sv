@@ -145,9 +145,11 @@ package tsd_dv_pkg;
   int unsigned set_lines = 6;
   int unsigned private_lines = 16;
 
-  // Checker knobs
+  // Checker knobs; a response bound of 0 takes the specification's formula
   bit atomics_built = 1'b0;
-  longint rsp_bound = 20000;
+  longint rsp_bound = 0;
+  int unsigned lrsc_window = 128;
+  longint axi_max_latency;
   longint watchdog_cycles = 20000;
   int unsigned errors;
   int unsigned checks;
@@ -166,6 +168,7 @@ package tsd_dv_pkg;
   int unsigned axi_gap_pct = 20;
   bit axi_interleave = 1'b0;
   bit axi_regions_on = 1'b1;
+  bit axi_hold_writes = 1'b0;
   int unsigned axi_reads;
   int unsigned axi_writes;
   int unsigned axi_read_errors;
@@ -185,6 +188,17 @@ package tsd_dv_pkg;
   // Regions by byte address
   function automatic bit in_region(longint unsigned addr, longint unsigned base);
     return (addr >= base) && (addr < base + RegionSize);
+  endfunction
+
+  // Error of one read beat: by line, both beats, only beat 0 or only beat 1 carry it
+  function automatic logic [1:0] beat_resp_of(longint unsigned addr);
+    logic [1:0] resp;
+    resp = read_resp_of(addr);
+    case ((addr >> OffsetW) & 3)
+      1: return ((addr >> 5) & 1) == 0 ? resp : AxiOkay;
+      2: return ((addr >> 5) & 1) == 1 ? resp : AxiOkay;
+      default: return resp;
+    endcase
   endfunction
 
   function automatic logic [1:0] read_resp_of(longint unsigned addr);
@@ -212,6 +226,14 @@ package tsd_dv_pkg;
   function automatic void poison_word(longint unsigned word);
     axi_poison[word] = 1'b1;
     shadow_poison[word] = 1'b1;
+  endfunction
+
+  // Response-time bound of the specification, with the slowest AXI answer seen so far
+  function automatic longint response_bound();
+    longint data_install;
+    if (rsp_bound > 0) return rsp_bound;
+    data_install = axi_max_latency + 36;
+    return 2 * (9 * (35 + 5 + data_install) + lrsc_window + 40);
   endfunction
 
   function automatic bit read_poisoned(longint unsigned word);

@@ -170,6 +170,10 @@ module tsd_tb_top
       .awlen_i  (axi_awlen),
       .awsize_i (axi_awsize),
       .awburst_i(axi_awburst),
+      .awlock_i (axi_awlock),
+      .awcache_i(axi_awcache),
+      .awprot_i (axi_awprot),
+      .awqos_i  (axi_awqos),
       .awvalid_i(axi_awvalid),
       .awready_o(axi_awready),
       .wdata_i  (axi_wdata),
@@ -187,6 +191,10 @@ module tsd_tb_top
       .arlen_i  (axi_arlen),
       .arsize_i (axi_arsize),
       .arburst_i(axi_arburst),
+      .arlock_i (axi_arlock),
+      .arcache_i(axi_arcache),
+      .arprot_i (axi_arprot),
+      .arqos_i  (axi_arqos),
       .arvalid_i(axi_arvalid),
       .arready_o(axi_arready),
       .rid_o    (axi_rid),
@@ -226,9 +234,8 @@ module tsd_tb_top
     if (!rst_n && (cycle > 1)) begin
       if (l1_core_req_ready !== '0) fail("a core port is ready while in reset");
       if (l1_core_rsp_valid !== '0) fail("a core port responds while in reset");
-      if (apb_psel && apb_penable && (apb_pready === 1'b1)) begin
-        fail("the APB port completes a transfer while in reset");
-      end
+      if ({axi_rready, axi_bready} !== '0) fail("the AXI master is ready for R or B in reset");
+      if (apb_pready !== 1'b0) fail("the APB port is ready while in reset");
     end
   end
 

@@ -102,8 +102,39 @@
     log_events = 1'b0;
   endtask
 
+  // A third request meets the supply copy of a dirty line that a ReadShared took
+  task automatic copy_in_flight_sweep();
+    int unsigned killed_rounds;
+    steady_memory();
+    log_events = 1'b1;
+    killed_rounds = 0;
+    for (int round = 0; round < 32; round++) begin
+      longint unsigned line;
+      longint read_commit;
+      line = (SharedBase >> OffsetW) + 600 + round;
+      push_script(0, 0, make_req(OP_STORE, line_addr(line), 8'hff, {$urandom, $urandom}));
+      push_script(0, 0, make_fence(4'b0011, 4'b0011));
+      wait_idle("dirty the line in core 0");
+      event_log.delete();
+      push_script(1, 0, make_req(OP_LOAD, line_addr(line, 1), 8'hff, '0));
+      push_script(round[0], 1, make_req(OP_STORE, line_addr(line, 2), 8'hff,
+                                        {$urandom, $urandom}), round / 2);
+      push_script(round[0], 1, make_fence(4'b0011, 4'b0011));
+      wait_idle("read and a third request");
+      read_commit = find_event(LogCommit, line, 1, CMD_READ_SHARED, 0, -1);
+      if ((read_commit >= 0) && (find_event(LogCommit, line, -1, -1, 1, read_commit) >= 0)) begin
+        killed_rounds++;
+      end
+    end
+    $display("corner: a request met the supply copy and was killed in %0d of 32 rounds",
+             killed_rounds);
+    expect_true(killed_rounds > 0, "no request was killed by a supply copy in flight");
+    log_events = 1'b0;
+  endtask
+
   task automatic test_copyback_snoop();
     copyback_sweep(1'b1, 1'b0);
+    copy_in_flight_sweep();
   endtask
 
   task automatic test_victim_kill();

@@ -29,6 +29,12 @@
                                            addr, slverr));
   endtask
 
+  task automatic clear_error_log();
+    write_expect(RegErrStatus, '1);
+    write_expect(RegErrFirstInfo, 32'h8000_0000);
+    write_expect(RegErrCount, '0);
+  endtask
+
   // Check the first-error capture against one error kind and address, then clear the log
   task automatic expect_logged(int unsigned kind, longint unsigned addr);
     logic [ApbDataW-1:0] info;

@@ -147,6 +147,48 @@ module tsd_test_runner
     end
   endtask
 
+  // Latency from acceptance to response of the only request in the event log
+  function automatic longint logged_latency();
+    longint accepted_at;
+    longint answered_at;
+    accepted_at = -1;
+    answered_at = -1;
+    foreach (event_log[index]) begin
+      if (event_log[index].kind == LogAccept) accepted_at = event_log[index].cycle;
+      if (event_log[index].kind == LogResponse) answered_at = event_log[index].cycle;
+    end
+    return answered_at - accepted_at;
+  endfunction
+
+  // A load hit to an idle thread answers in 3 cycles, a store needing no older response in 14
+  task automatic check_idle_latency();
+    log_events = 1'b1;
+    for (int gid = 0; gid < Threads; gid++) begin
+      longint unsigned line;
+      longint latency;
+      line = warm_line(gid, 7);
+      push_script(gid / ThreadsPerCore, gid % ThreadsPerCore, make_req(
+                  OP_LOAD, line_addr(line, 0), 8'hff, '0), 0, 1'b1);
+      wait_idle("load miss");
+      event_log.delete();
+      push_script(gid / ThreadsPerCore, gid % ThreadsPerCore, make_req(
+                  OP_LOAD, line_addr(line, 2), 8'hff, '0), 0, 1'b1);
+      wait_idle("idle load hit");
+      latency = logged_latency();
+      expect_true(latency == 3, $sformatf(
+                  "load hit of thread %0d took %0d cycles, not 3", gid, latency));
+      event_log.delete();
+      push_script(gid / ThreadsPerCore, gid % ThreadsPerCore, make_req(
+                  OP_STORE, line_addr(line, 6), 8'hff, {$urandom, $urandom}), 0, 1'b1);
+      wait_idle("idle store");
+      latency = logged_latency();
+      expect_true((latency > 0) && (latency <= 14), $sformatf(
+                  "store of thread %0d was acknowledged after %0d cycles", gid, latency));
+    end
+    $display("smoke: idle load hits answered in 3 cycles, idle stores within 14");
+    log_events = 1'b0;
+  endtask
+
   // Malformed requests get an error and change nothing
   task automatic test_bad_be();
     mix_bad_pct = 10;
@@ -179,10 +221,16 @@ module tsd_test_runner
     longint unsigned line;
     for (int round = 0; round < 4; round++) begin
       line = (base >> OffsetW) + 16 * round;
+      clear_error_log();
       for (int thread = 0; thread < ThreadsPerCore; thread++) begin
         push_script(0, thread, make_req(OP_LOAD, line_addr(line, thread), 8'hff, '0));
       end
       wait_idle("merged loads on a failing line");
+
+      // The error is logged once, with its address
+      wait_cycles(4);
+      read_expect(RegErrCount, 32'd1);
+      read_expect(RegErrFirstAddrLo, 32'(line_addr(line)), 32'hffff_ffc0);
       expect_true(axi_reads_of_line.exists(line) && (axi_reads_of_line[line] == 1), $sformatf(
                   "four loads to failing line 0x%0x took %0d AXI reads, not one merged fill",
                   line,
@@ -371,6 +419,7 @@ module tsd_test_runner
 
   `include "tsd_corner_tests.svh"
   `include "tsd_register_tests.svh"
+  `include "tsd_review_tests.svh"
 
   // Test selection
   initial begin
@@ -399,7 +448,11 @@ module tsd_test_runner
     reset_release_cycle = cycle + 1;
     wait_cycles(2);
     case (test_name)
-      "smoke": test_smoke();
+      "smoke": begin
+        test_smoke();
+        wait_idle("smoke traffic");
+        check_idle_latency();
+      end
       "random": start_random(ops);
       "bad_be": test_bad_be();
       "atomics_unbuilt": test_atomics_unbuilt();
@@ -415,6 +468,21 @@ module tsd_test_runner
       "victim_kill": test_victim_kill();
       "registers": test_registers();
       "cbo": test_cbo();
+      "load_store_load_miss": test_load_store_load_miss();
+      "store_error_fence": test_store_error_fence();
+      "store_after_grant": test_store_after_grant();
+      "rule3_supply_kill": test_rule3_supply_kill();
+      "amo_after_store": test_amo_after_store();
+      "release_after_miss": test_release_after_miss();
+      "rcsc_order": test_rcsc_order();
+      "amo_row": test_amo_row();
+      "amo_vs_snoop": test_amo_vs_snoop();
+      "lr_spin": test_lr_spin();
+      "lrsc_window": test_lrsc_window();
+      "upgrade_after_victim": test_upgrade_after_victim();
+      "zero_then_unique": test_zero_then_unique();
+      "store_vs_clean": test_store_vs_clean();
+      "self_clean_full_wb": test_self_clean_full_wb();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
