@@ -17,7 +17,7 @@ SLANG        ?= slang
 RUMUR        ?= rumur
 MODEL_CC     ?= cc -O2 -mcx16
 
-.PHONY: all ci lint lint-verilator lint-slang test test-one elab model model-cex coverage mutants synth clean
+.PHONY: all ci lint lint-verilator lint-slang test test-one elab model model-cex coverage formal mutants synth clean
 
 all: ci
 
@@ -75,8 +75,8 @@ model-cex:
 	@mkdir -p $(BUILD_DIR)/model/cex
 	@for spec in $(addprefix tsd_protocol:,$(PROTOCOL_CEX)) $(addprefix tsd_pipeline:,$(PIPELINE_CEX)); do \
 	  m=$${spec%%:*}; fix=$${spec##*:}; out=$(BUILD_DIR)/model/cex/$${m}_$$fix; \
-	  sed -e "s/^  FIX_$$fix : true;/  FIX_$$fix : false;/" \
-	      $$( [ $$fix = DR09 ] && echo "-e s/^  NID    : 2;/  NID    : 1;/" ) model/$$m.m > $$out.m; \
+	  sed -e "s/^  FIX_$$fix : true;/  FIX_$$fix : false;/" model/$$m.m | \
+	    if [ $$fix = DR09 ]; then sed -e 's/^  NID    : 2;/  NID    : 1;/'; else cat; fi > $$out.m; \
 	  grep -q "FIX_$$fix : false;" $$out.m || { echo "model-cex: FIX_$$fix not found in $$m"; exit 1; }; \
 	  $(RUMUR) $$out.m --output $$out.c && $(MODEL_CC) $$out.c -o $$out -lpthread || exit 1; \
 	  timeout 300 $$out > $$out.log 2>&1; code=$$?; \
@@ -90,6 +90,21 @@ model-cex:
 # Line and branch coverage of the RTL over every test, measured with Verilator
 coverage:
 	@dv/coverage.sh
+
+# Formal proofs of the bus fabric and the memory port with SymbiYosys
+
+formal:
+	@mkdir -p $(BUILD_DIR)/formal
+	@status=0; \
+	for job in tsd_bus_fabric tsd_mem_port; do \
+	  case $$job in \
+	    tsd_bus_fabric) tasks="reach safety retry retry_five progress_two progress_three" ;; \
+	    tsd_mem_port) tasks="reach safety bmc" ;; \
+	  esac; \
+	  echo "formal: $$job: $$tasks"; \
+	  sby -f --prefix $(BUILD_DIR)/formal/$$job formal/$$job.sby $$tasks || status=1; \
+	done; \
+	exit $$status
 
 # One-line faults of dv/mutants, each run against its test
 mutants:

@@ -1,0 +1,41 @@
+[tasks]
+reach
+safety
+bmc
+
+[options]
+reach: mode cover
+reach: depth 18
+safety: mode prove
+safety: depth 6
+bmc: mode bmc
+bmc: depth 15
+multiclock off
+
+[engines]
+reach: smtbmc bitwuzla
+safety: smtbmc bitwuzla
+bmc: abc bmc3
+
+[script]
+reach: read_slang --blackboxed-module fakeregfile_64x64 -f files.f --top tsd_mem_port_formal
+safety: read_slang -G EndToEnd=0 --blackboxed-module fakeregfile_64x64 -f files.f --top tsd_mem_port_formal
+bmc: read_slang --blackboxed-module fakeregfile_64x64 -f files.f --top tsd_mem_port_formal
+cutpoint -blackbox
+prep -top tsd_mem_port_formal
+
+[file files.f]
+tsd_pkg.sv
+tsd_fifo.sv
+tsd_ram_1r1w.sv
+fakeregfile_64x64.sv
+tsd_mem_port.sv
+tsd_mem_port_formal.sv
+
+[files]
+rtl/tsd_pkg.sv
+rtl/common/tsd_fifo.sv
+rtl/common/tsd_ram_1r1w.sv
+rtl/macros/fakeregfile_64x64.sv
+rtl/mem/tsd_mem_port.sv
+formal/tsd_mem_port_formal.sv

@@ -1,0 +1,683 @@
+// Memory port formal harness
+
+module tsd_mem_port_formal
+  import tsd_pkg::*;
+#(
+  parameter int unsigned Sources  = 2,
+  parameter int unsigned LineBits = 3,
+  parameter int unsigned DataBits = 8,
+  parameter int unsigned TidBits  = 3,
+  parameter bit          EndToEnd = 1'b1
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  // Bus side stimulus
+  input bus_snoop_t  bus_mem_snoop_i,
+  input bus_commit_t bus_mem_commit_i,
+  input logic        bus_mem_beat_ready_i,
+  input bus_beat_t   other_beat_i,
+
+  // AXI slave stimulus
+  input logic                axi_awready_i,
+  input logic                axi_wready_i,
+  input logic [  AxiIdW-1:0] axi_bid_i,
+  input logic [         1:0] axi_bresp_i,
+  input logic                axi_bvalid_i,
+  input logic                axi_arready_i,
+  input logic [  AxiIdW-1:0] axi_rid_i,
+  input logic [AxiDataW-1:0] axi_rdata_i,
+  input logic [         1:0] axi_rresp_i,
+  input logic                axi_rlast_i,
+  input logic [AxiUserW-1:0] axi_ruser_i,
+  input logic                axi_rvalid_i
+);
+
+  localparam int unsigned History = SnoopWindow - 1;
+  localparam int unsigned AxiIds = 1 << AxiIdW;
+  localparam int unsigned SeqW = AxiIdW + 2;
+  localparam int unsigned SrcW = $clog2(Sources);
+  localparam int unsigned Writers = Sources << SrcTagW;
+
+  // Port outputs
+  bus_req_t                  mem_bus_req;
+  bus_sresp_t                mem_bus_sresp;
+  bus_beat_t                 mem_bus_beat;
+  bus_cmpl_t                 mem_bus_cmpl;
+  logic       [  AxiIdW-1:0] axi_awid;
+  logic       [AxiAddrW-1:0] axi_awaddr;
+  logic       [         7:0] axi_awlen;
+  logic       [         2:0] axi_awsize;
+  logic       [         1:0] axi_awburst;
+  logic                      axi_awlock;
+  logic       [         3:0] axi_awcache;
+  logic       [         2:0] axi_awprot;
+  logic       [         3:0] axi_awqos;
+  logic                      axi_awvalid;
+  logic       [AxiDataW-1:0] axi_wdata;
+  logic       [AxiStrbW-1:0] axi_wstrb;
+  logic                      axi_wlast;
+  logic       [AxiUserW-1:0] axi_wuser;
+  logic                      axi_wvalid;
+  logic                      axi_bready;
+  logic       [  AxiIdW-1:0] axi_arid;
+  logic       [AxiAddrW-1:0] axi_araddr;
+  logic       [         7:0] axi_arlen;
+  logic       [         2:0] axi_arsize;
+  logic       [         1:0] axi_arburst;
+  logic                      axi_arlock;
+  logic       [         3:0] axi_arcache;
+  logic       [         2:0] axi_arprot;
+  logic       [         3:0] axi_arqos;
+  logic                      axi_arvalid;
+  logic                      axi_rready;
+  err_event_t                mem_regs_err;
+
+  // Stimulus with narrow lines and data
+  bus_snoop_t                snoop;
+  bus_beat_t                 other_beat;
+  logic       [AxiDataW-1:0] axi_rdata;
+
+  // Beat broadcast seen by the port
+  bus_beat_t                 bus_mem_beat;
+
+  // Reset sequence
+  logic                      first_q = 1'b1;
+  logic                      check;
+  logic                      check_deep;
+
+  // Broadcasts of the last four cycles and the port's answers
+  bus_snoop_t [ History-1:0] history_q;
+  logic                      sresp_kill_q;
+
+  // Transaction classes
+  logic                      snoop_read;
+  logic                      snoop_write;
+  logic                      snoop_cbo;
+  logic                      commit_ok;
+  logic                      commit_read;
+  logic                      commit_other;
+  logic                      commit_write;
+  logic                      commit_ends;
+  logic       [    SrcW-1:0] snoop_src;
+  logic       [    SrcW-1:0] commit_src;
+  logic       [    SrcW-1:0] cmpl_src;
+
+  // Transaction IDs and writers in use
+  logic       [  TxnIds-1:0] id_busy_q;
+  logic       [  TxnIds-1:0] id_read_q;
+  logic       [  TxnIds-1:0] id_sent_q;
+  logic       [  TxnIds-1:0] id_other_q;
+  logic       [  TxnIds-1:0] id_started_q;
+  logic       [  TxnIds-1:0] id_busy_d;
+  logic       [  TxnIds-1:0] id_read_d;
+  logic       [  TxnIds-1:0] id_sent_d;
+  logic       [  TxnIds-1:0] id_other_d;
+  logic       [  TxnIds-1:0] id_started_d;
+  logic       [ Writers-1:0] writer_busy_q;
+  logic       [ Writers-1:0] writer_ordered_q;
+  logic       [ Writers-1:0] writer_busy_d;
+  logic       [ Writers-1:0] writer_ordered_d;
+
+  // Beats on the response channel
+  logic                      beat_taken;
+  logic                      beat_taken_q;
+  bus_beat_t                 mem_beat_q;
+  logic                      mem_ready_q;
+  logic                      other_first_q;
+  bus_beat_t                 other_beat_q;
+
+  // AXI handshakes and IDs in flight
+  logic                      ar_take;
+  logic                      aw_take;
+  logic                      w_take;
+  logic                      r_take;
+  logic                      b_take;
+  logic       [  AxiIds-1:0] rd_busy_q;
+  logic       [  AxiIds-1:0] r_second_q;
+  logic       [  AxiIds-1:0] wr_busy_q;
+  logic       [    SeqW-1:0] aw_count_q;
+  logic       [    SeqW-1:0] w_count_q;
+  logic       [    SeqW-1:0] aw_seq_q         [AxiIds];
+  logic       [    SeqW-1:0] w_done_gap;
+  logic                      ar_hold_q;
+  logic                      aw_hold_q;
+  logic                      w_hold_q;
+  logic                      r_hold_q;
+  logic                      b_hold_q;
+  logic       [  AxiIdW-1:0] ar_id_q;
+  logic       [AxiAddrW-1:0] ar_addr_q;
+  logic       [  AxiIdW-1:0] aw_id_q;
+  logic       [AxiAddrW-1:0] aw_addr_q;
+  logic       [AxiDataW-1:0] w_data_q;
+  logic       [AxiUserW-1:0] w_user_q;
+  logic                      w_last_q;
+  logic       [  AxiIdW-1:0] r_id_q;
+  logic       [AxiDataW-1:0] r_data_q;
+  logic       [         1:0] r_resp_q;
+  logic                      r_last_q;
+  logic       [AxiUserW-1:0] r_user_q;
+  logic       [  AxiIdW-1:0] b_id_q;
+  logic       [         1:0] b_resp_q;
+
+  // Narrow lines and data so that unused bits fold away
+  always_comb begin
+    snoop           = bus_mem_snoop_i;
+    snoop.line      = LineAddrW'(bus_mem_snoop_i.line[LineBits-1:0]);
+    snoop.tid       = TxnIdW'(bus_mem_snoop_i.tid[TidBits-1:0]);
+    other_beat      = other_beat_i;
+    other_beat.data = BeatW'(other_beat_i.data[DataBits-1:0]);
+    axi_rdata       = AxiDataW'(axi_rdata_i[DataBits-1:0]);
+  end
+
+  tsd_mem_port u_dut (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .mem_bus_req_o       (mem_bus_req),
+      .bus_mem_grant_i     (1'b0),
+      .bus_mem_snoop_i     (snoop),
+      .mem_bus_sresp_o     (mem_bus_sresp),
+      .bus_mem_commit_i    (bus_mem_commit_i),
+      .mem_bus_beat_o      (mem_bus_beat),
+      .bus_mem_beat_ready_i(bus_mem_beat_ready_i),
+      .bus_mem_beat_i      (bus_mem_beat),
+      .mem_bus_cmpl_o      (mem_bus_cmpl),
+      .axi_awid_o          (axi_awid),
+      .axi_awaddr_o        (axi_awaddr),
+      .axi_awlen_o         (axi_awlen),
+      .axi_awsize_o        (axi_awsize),
+      .axi_awburst_o       (axi_awburst),
+      .axi_awlock_o        (axi_awlock),
+      .axi_awcache_o       (axi_awcache),
+      .axi_awprot_o        (axi_awprot),
+      .axi_awqos_o         (axi_awqos),
+      .axi_awvalid_o       (axi_awvalid),
+      .axi_awready_i       (axi_awready_i),
+      .axi_wdata_o         (axi_wdata),
+      .axi_wstrb_o         (axi_wstrb),
+      .axi_wlast_o         (axi_wlast),
+      .axi_wuser_o         (axi_wuser),
+      .axi_wvalid_o        (axi_wvalid),
+      .axi_wready_i        (axi_wready_i),
+      .axi_bid_i           (axi_bid_i),
+      .axi_bresp_i         (axi_bresp_i),
+      .axi_bvalid_i        (axi_bvalid_i),
+      .axi_bready_o        (axi_bready),
+      .axi_arid_o          (axi_arid),
+      .axi_araddr_o        (axi_araddr),
+      .axi_arlen_o         (axi_arlen),
+      .axi_arsize_o        (axi_arsize),
+      .axi_arburst_o       (axi_arburst),
+      .axi_arlock_o        (axi_arlock),
+      .axi_arcache_o       (axi_arcache),
+      .axi_arprot_o        (axi_arprot),
+      .axi_arqos_o         (axi_arqos),
+      .axi_arvalid_o       (axi_arvalid),
+      .axi_arready_i       (axi_arready_i),
+      .axi_rid_i           (axi_rid_i),
+      .axi_rdata_i         (axi_rdata),
+      .axi_rresp_i         (axi_rresp_i),
+      .axi_rlast_i         (axi_rlast_i),
+      .axi_ruser_i         (axi_ruser_i),
+      .axi_rvalid_i        (axi_rvalid_i),
+      .axi_rready_o        (axi_rready),
+      .mem_regs_err_o      (mem_regs_err)
+  );
+
+  // Start from reset
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  always_comb begin
+    assume (rst_ni == !first_q);
+  end
+
+  assign check = rst_ni;
+  assign check_deep = rst_ni && EndToEnd;
+
+  // ---------------------------------------------------------------------------------------------
+  // Transactions
+
+  // Classify the broadcast and the commit
+  assign snoop_read = (snoop.cmd == CMD_READ_SHARED) || (snoop.cmd == CMD_READ_UNIQUE);
+  assign snoop_cbo   = (snoop.cmd == CMD_CLEAN_SHARED) ||
+                       (snoop.cmd == CMD_CLEAN_INVALID) ||
+                       (snoop.cmd == CMD_BACK_INVALIDATE);
+  assign snoop_write = (snoop.cmd == CMD_WRITE_BACK) || snoop_cbo;
+  assign snoop_src = snoop.src[SrcW-1:0];
+
+  assign commit_ok = bus_mem_commit_i.valid && !bus_mem_commit_i.killed;
+  assign commit_read  = commit_ok && !bus_mem_commit_i.owner &&
+                        ((bus_mem_commit_i.cmd == CMD_READ_SHARED) ||
+                         (bus_mem_commit_i.cmd == CMD_READ_UNIQUE));
+  assign commit_write = commit_ok &&
+                        ((bus_mem_commit_i.cmd == CMD_WRITE_BACK) ||
+                         (bus_mem_commit_i.owner &&
+                          ((bus_mem_commit_i.cmd == CMD_CLEAN_SHARED) ||
+                           (bus_mem_commit_i.cmd == CMD_CLEAN_INVALID) ||
+                           (bus_mem_commit_i.cmd == CMD_BACK_INVALIDATE))));
+  assign commit_other = commit_write || (commit_ok && bus_mem_commit_i.owner &&
+                        ((bus_mem_commit_i.cmd == CMD_READ_SHARED) ||
+                         (bus_mem_commit_i.cmd == CMD_READ_UNIQUE)));
+  assign commit_ends = bus_mem_commit_i.valid && !commit_read && !commit_other;
+  assign commit_src = bus_mem_commit_i.src[SrcW-1:0];
+  assign cmpl_src = mem_bus_cmpl.dst[SrcW-1:0];
+
+  // Track the window and the port's kill answer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      history_q    <= '0;
+      sresp_kill_q <= 1'b0;
+    end else begin
+      history_q    <= {history_q[History-2:0], snoop};
+      sresp_kill_q <= mem_bus_sresp.valid && mem_bus_sresp.kill;
+    end
+  end
+
+  // Follow every ID and writer from broadcast to release
+  assign beat_taken = mem_bus_beat.valid && bus_mem_beat_ready_i;
+
+  always_comb begin
+    id_busy_d        = id_busy_q;
+    id_read_d        = id_read_q;
+    id_sent_d        = id_sent_q;
+    id_other_d       = id_other_q;
+    id_started_d     = id_started_q;
+    writer_busy_d    = writer_busy_q;
+    writer_ordered_d = writer_ordered_q;
+    if (snoop.valid) begin
+      id_busy_d[snoop.tid] = 1'b1;
+      if (snoop_write) begin
+        writer_busy_d[{snoop_src, snoop.src_tag}] = 1'b1;
+      end
+    end
+    if (commit_read) begin
+      id_read_d[bus_mem_commit_i.tid] = 1'b1;
+    end
+    if (commit_other) begin
+      id_other_d[bus_mem_commit_i.tid] = 1'b1;
+    end
+    if (commit_ends) begin
+      id_busy_d[bus_mem_commit_i.tid] = 1'b0;
+    end
+    if (bus_mem_commit_i.valid && history_q[3].valid &&
+        ((history_q[3].cmd == CMD_WRITE_BACK) || (history_q[3].cmd == CMD_CLEAN_SHARED) ||
+         (history_q[3].cmd == CMD_CLEAN_INVALID) || (history_q[3].cmd == CMD_BACK_INVALIDATE))) begin
+      if (commit_write) begin
+        writer_ordered_d[{commit_src, bus_mem_commit_i.src_tag}] = 1'b1;
+      end else begin
+        writer_busy_d[{commit_src, bus_mem_commit_i.src_tag}] = 1'b0;
+      end
+    end
+    if (beat_taken) begin
+      id_sent_d[mem_bus_beat.tid] = !mem_bus_beat.beat;
+      if (mem_bus_beat.beat) begin
+        id_read_d[mem_bus_beat.tid] = 1'b0;
+        id_busy_d[mem_bus_beat.tid] = 1'b0;
+      end
+    end
+    if (other_beat.valid && !beat_taken_q) begin
+      id_started_d[other_beat.tid] = !other_beat.beat;
+      if (other_beat.beat) begin
+        id_other_d[other_beat.tid] = 1'b0;
+        id_busy_d[other_beat.tid]  = 1'b0;
+      end
+    end
+    if (mem_bus_cmpl.valid) begin
+      writer_busy_d[{cmpl_src, mem_bus_cmpl.src_tag}]    = 1'b0;
+      writer_ordered_d[{cmpl_src, mem_bus_cmpl.src_tag}] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      id_busy_q        <= '0;
+      id_read_q        <= '0;
+      id_sent_q        <= '0;
+      id_other_q       <= '0;
+      id_started_q     <= '0;
+      writer_busy_q    <= '0;
+      writer_ordered_q <= '0;
+    end else begin
+      id_busy_q        <= id_busy_d;
+      id_read_q        <= id_read_d;
+      id_sent_q        <= id_sent_d;
+      id_other_q       <= id_other_d;
+      id_started_q     <= id_started_d;
+      writer_busy_q    <= writer_busy_d;
+      writer_ordered_q <= writer_ordered_d;
+    end
+  end
+
+  // Remember the port's beat and the other sources' beats
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_taken_q  <= 1'b0;
+      mem_beat_q    <= '0;
+      mem_ready_q   <= 1'b0;
+      other_first_q <= 1'b0;
+      other_beat_q  <= '0;
+    end else begin
+      beat_taken_q  <= beat_taken;
+      mem_beat_q    <= mem_bus_beat;
+      mem_ready_q   <= bus_mem_beat_ready_i;
+      other_first_q <= other_beat.valid && !beat_taken_q && !other_beat.beat;
+      other_beat_q  <= other_beat;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Bus behaviour
+
+  // Broadcast a free ID with a defined command from one of the modelled L1s
+  always_comb begin
+    if (snoop.valid) begin
+      assume (!id_busy_q[snoop.tid]);
+      assume (snoop.cmd <= CMD_BACK_INVALIDATE);
+      assume (snoop.src < AgentW'(Sources));
+      if (snoop_write) begin
+        assume (!writer_busy_q[{snoop_src, snoop.src_tag}]);
+      end
+    end
+    if (!rst_ni) begin
+      assume (!snoop.valid);
+    end
+  end
+
+  // Commit every broadcast four cycles later, killed if the port killed it
+  always_comb begin
+    assume (bus_mem_commit_i.valid == history_q[3].valid);
+    if (bus_mem_commit_i.valid) begin
+      assume (bus_mem_commit_i.tid == history_q[3].tid);
+      assume (bus_mem_commit_i.src == history_q[3].src);
+      assume (bus_mem_commit_i.src_tag == history_q[3].src_tag);
+      assume (bus_mem_commit_i.cmd == history_q[3].cmd);
+      assume (bus_mem_commit_i.line == history_q[3].line);
+      assume (!sresp_kill_q || bus_mem_commit_i.killed);
+    end
+  end
+
+  // Take beat 1 right after beat 0, and nothing from the port while another source sends
+  always_comb begin
+    if (rst_ni && !first_q && beat_taken_q && !mem_beat_q.beat) begin
+      assume (bus_mem_beat_ready_i);
+    end
+    if (other_beat.valid && !beat_taken_q && !other_beat.beat) begin
+      assume (!bus_mem_beat_ready_i);
+    end
+    if (!rst_ni) begin
+      assume (!bus_mem_beat_ready_i);
+    end
+  end
+
+  // Broadcast the port's taken beat, or another source's line, beat 0 then beat 1
+  always_comb begin
+    bus_mem_beat = beat_taken_q ? mem_beat_q : other_beat;
+    if (!beat_taken_q && other_beat.valid) begin
+      if (other_beat.beat) begin
+        assume (other_first_q && other_beat.tid == other_beat_q.tid);
+      end else begin
+        assume (id_other_q[other_beat.tid] && !id_started_q[other_beat.tid]);
+      end
+    end
+    if (other_first_q) begin
+      assume (!beat_taken_q && other_beat.valid && other_beat.beat);
+    end
+    if (!rst_ni || first_q) begin
+      assume (!other_beat.valid);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // AXI slave behaviour
+
+  assign ar_take = axi_arvalid && axi_arready_i;
+  assign aw_take = axi_awvalid && axi_awready_i;
+  assign w_take  = axi_wvalid && axi_wready_i;
+  assign r_take  = axi_rvalid_i && axi_rready;
+  assign b_take  = axi_bvalid_i && axi_bready;
+
+  // Track bursts in flight and the order of write data
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_busy_q  <= '0;
+      r_second_q <= '0;
+      wr_busy_q  <= '0;
+      aw_count_q <= '0;
+      w_count_q  <= '0;
+    end else begin
+      if (ar_take) begin
+        rd_busy_q[axi_arid] <= 1'b1;
+      end
+      if (r_take) begin
+        r_second_q[axi_rid_i] <= !axi_rlast_i;
+        if (axi_rlast_i) begin
+          rd_busy_q[axi_rid_i] <= 1'b0;
+        end
+      end
+      if (aw_take) begin
+        wr_busy_q[axi_awid] <= 1'b1;
+        aw_count_q          <= aw_count_q + 1'b1;
+      end
+      if (w_take && axi_wlast) begin
+        w_count_q <= w_count_q + 1'b1;
+      end
+      if (b_take) begin
+        wr_busy_q[axi_bid_i] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_take) begin
+      aw_seq_q[axi_awid] <= aw_count_q;
+    end
+  end
+
+  // Remember each channel's offer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_hold_q <= 1'b0;
+      aw_hold_q <= 1'b0;
+      w_hold_q  <= 1'b0;
+      r_hold_q  <= 1'b0;
+      b_hold_q  <= 1'b0;
+    end else begin
+      ar_hold_q <= axi_arvalid && !axi_arready_i;
+      aw_hold_q <= axi_awvalid && !axi_awready_i;
+      w_hold_q  <= axi_wvalid && !axi_wready_i;
+      r_hold_q  <= axi_rvalid_i && !axi_rready;
+      b_hold_q  <= axi_bvalid_i && !axi_bready;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ar_id_q   <= axi_arid;
+    ar_addr_q <= axi_araddr;
+    aw_id_q   <= axi_awid;
+    aw_addr_q <= axi_awaddr;
+    w_data_q  <= axi_wdata;
+    w_user_q  <= axi_wuser;
+    w_last_q  <= axi_wlast;
+    r_id_q    <= axi_rid_i;
+    r_data_q  <= axi_rdata;
+    r_resp_q  <= axi_rresp_i;
+    r_last_q  <= axi_rlast_i;
+    r_user_q  <= axi_ruser_i;
+    b_id_q    <= axi_bid_i;
+    b_resp_q  <= axi_bresp_i;
+  end
+
+  // Return read data only for bursts in flight, two beats each, holding each beat until taken
+  always_comb begin
+    if (axi_rvalid_i) begin
+      assume (rd_busy_q[axi_rid_i]);
+      assume (axi_rlast_i == r_second_q[axi_rid_i]);
+    end
+    if (r_hold_q) begin
+      assume (axi_rvalid_i);
+      assume (axi_rid_i == r_id_q);
+      assume (axi_rdata == r_data_q);
+      assume (axi_rresp_i == r_resp_q);
+      assume (axi_rlast_i == r_last_q);
+      assume (axi_ruser_i == r_user_q);
+    end
+    if (!rst_ni) begin
+      assume (!axi_rvalid_i && !axi_bvalid_i);
+    end
+  end
+
+  // Respond to a write only after its address and its last data beat
+  assign w_done_gap = w_count_q - aw_seq_q[axi_bid_i];
+
+  always_comb begin
+    if (axi_bvalid_i) begin
+      assume (wr_busy_q[axi_bid_i]);
+      assume (w_done_gap != '0 && w_done_gap <= SeqW'(AxiIds));
+    end
+    if (b_hold_q) begin
+      assume (axi_bvalid_i);
+      assume (axi_bid_i == b_id_q);
+      assume (axi_bresp_i == b_resp_q);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // AXI master checks
+
+  // Hold every request and write beat until taken, with a stable payload
+  always_comb begin
+    if (check) begin
+      if (ar_hold_q) begin
+        assert (axi_arvalid);
+        assert (axi_arid == ar_id_q);
+        assert (axi_araddr == ar_addr_q);
+      end
+      if (aw_hold_q) begin
+        assert (axi_awvalid);
+        assert (axi_awid == aw_id_q);
+        assert (axi_awaddr == aw_addr_q);
+      end
+      if (w_hold_q) begin
+        assert (axi_wvalid);
+        assert (axi_wdata == w_data_q);
+        assert (axi_wuser == w_user_q);
+        assert (axi_wlast == w_last_q);
+      end
+    end
+  end
+
+  // Use an AXI ID only once at a time
+  always_comb begin
+    if (check_deep) begin
+      if (ar_take) begin
+        assert (!rd_busy_q[axi_arid]);
+      end
+      if (aw_take) begin
+        assert (!wr_busy_q[axi_awid]);
+      end
+    end
+  end
+
+  // Fix the burst shape
+  always_comb begin
+    if (check) begin
+      if (axi_arvalid) begin
+        assert (axi_arlen == 8'd1 && axi_arsize == 3'd5 && axi_arburst == 2'b01);
+      end
+      if (axi_awvalid) begin
+        assert (axi_awlen == 8'd1 && axi_awsize == 3'd5 && axi_awburst == 2'b01);
+        assert (axi_wstrb == '1 || !axi_wvalid);
+      end
+    end
+  end
+
+  // Keep the queue pointers, counts and ready flags consistent
+  always_comb begin
+    if (check) begin
+      assert (u_dut.u_ar_queue.count_q <= 6'd32);
+      assert (u_dut.u_ar_queue.wr_ptr_q == 5'(u_dut.u_ar_queue.rd_ptr_q + u_dut.u_ar_queue.count_q));
+      assert (!u_dut.u_ar_queue.in_ready_q || u_dut.u_ar_queue.count_q != 6'd32);
+      assert (u_dut.u_aw_queue.count_q <= 6'd32);
+      assert (u_dut.u_aw_queue.wr_ptr_q == 5'(u_dut.u_aw_queue.rd_ptr_q + u_dut.u_aw_queue.count_q));
+      assert (!u_dut.u_aw_queue.in_ready_q || u_dut.u_aw_queue.count_q != 6'd32);
+      assert (u_dut.u_w_beats.count_q <= 3'd4);
+      assert (u_dut.u_w_beats.wr_ptr_q == 2'(u_dut.u_w_beats.rd_ptr_q + u_dut.u_w_beats.count_q));
+      assert (!u_dut.u_w_beats.in_ready_q || u_dut.u_w_beats.count_q != 3'd4);
+      assert (u_dut.u_send_beats.count_q <= 3'd4);
+      assert (u_dut.u_send_beats.wr_ptr_q == 2'(u_dut.u_send_beats.rd_ptr_q + u_dut.u_send_beats.count_q));
+      assert (!u_dut.u_send_beats.in_ready_q || u_dut.u_send_beats.count_q != 3'd4);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Bus agent checks
+
+  // Answer every broadcast at T+3 with its tid
+  always_comb begin
+    if (check) begin
+      assert (mem_bus_sresp.valid == history_q[2].valid);
+      if (mem_bus_sresp.valid) begin
+        assert (mem_bus_sresp.tid == history_q[2].tid);
+        assert (!mem_bus_sresp.shared && !mem_bus_sresp.owner);
+      end
+      assert (!mem_bus_req.valid);
+    end
+  end
+
+  // Send two beats for every committed read it took, and nothing else
+  always_comb begin
+    if (check_deep && mem_bus_beat.valid) begin
+      assert (id_read_q[mem_bus_beat.tid]);
+      assert (mem_bus_beat.beat == id_sent_q[mem_bus_beat.tid]);
+    end
+  end
+
+  // Hold a beat until taken, and present beat 1 right after beat 0
+  always_comb begin
+    if (check_deep && !first_q) begin
+      if (mem_beat_q.valid && !mem_ready_q) begin
+        assert (mem_bus_beat == mem_beat_q);
+      end
+      if (beat_taken_q && !mem_beat_q.beat) begin
+        assert (mem_bus_beat.valid && mem_bus_beat.beat && mem_bus_beat.tid == mem_beat_q.tid);
+      end
+    end
+  end
+
+  // Acknowledge each ordered write once, to its requester
+  always_comb begin
+    if (check_deep && mem_bus_cmpl.valid) begin
+      assert (mem_bus_cmpl.dst < AgentW'(Sources));
+      assert (writer_ordered_q[{cmpl_src, mem_bus_cmpl.src_tag}]);
+    end
+  end
+
+  // Keep the harness states consistent
+  always_comb begin
+    if (check_deep) begin
+      assert ((id_read_q & ~id_busy_q) == '0);
+      assert ((id_other_q & ~id_busy_q) == '0);
+      assert ((id_read_q & id_other_q) == '0);
+      assert ((id_sent_q & ~id_read_q) == '0);
+      assert ((id_started_q & ~id_other_q) == '0);
+      assert ((writer_ordered_q & ~writer_busy_q) == '0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Reachability
+
+  // Reach a whole read, a whole write and its acknowledgment
+  always_comb begin
+    if (check) begin
+      cover (ar_take);
+      cover (beat_taken && mem_bus_beat.beat);
+      cover (aw_take);
+      cover (w_take && axi_wlast);
+      cover (mem_bus_cmpl.valid);
+    end
+  end
+
+endmodule
