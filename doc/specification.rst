@@ -493,6 +493,67 @@ Latency and throughput
        need about 30 lines in flight, against 64 MSHRs, 64 IDs and 32 AXI reads; dataless
        transactions and acknowledgments take no beats
 
+Timing
+------
+
+``make synth`` synthesizes one L1 (``tsd_l1``) and the bus fabric (``tsd_bus_fabric``) at the
+slow corner of ASAP7 (RVT cells, SS libraries) against ``syn/constraints.sdc``: a 2,500 ps
+clock with 50 ps of setup uncertainty, and 30 percent of the period as the maximum delay on
+every input and output. Two figures are given for each block. The layout estimate counts
+wires, the clock tree and port buffers, and is the figure synthesis closes on. The
+ideal-clock report takes wires by fan-out alone and comes before any repair, so it is the
+harder measure of how much margin the logic itself leaves. No block has been placed and
+routed yet, so neither figure is a sign-off result.
+
+.. list-table:: Synthesis results (``make synth``)
+   :header-rows: 1
+   :widths: 20 14 14 22 30
+
+   * - block
+     - cells
+     - registers
+     - slack, layout estimate
+     - slack, ideal clocks before repair
+   * - ``tsd_l1``
+     - 88,368
+     - 15,051
+     - +14 ps
+     - -374 ps
+   * - ``tsd_bus_fabric`` (8 cores)
+     - 9,950
+     - 1,241
+     - +407 ps
+     - +455 ps
+
+.. list-table:: Worst paths by stage (ideal clocks, before repair)
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - stage
+     - worst path
+     - slack
+   * - L1 inputs
+     - ``bus_l1_commit_i`` through the commit state change to the line-state flops
+     - -374 ps
+   * - L1 S1
+     - S1 lookup through the pending-write check, the side-port choice and the side-port
+       encoder to the data macro write data
+     - -107 ps
+   * - L1 S2 (DR-12)
+     - S2 register through forwarding and the store-buffer update
+     - +299 ps
+   * - fabric A2 (DR-13)
+     - A2 match matrix through aged round robin to the age registers
+     - +1,245 ps
+   * - fabric outputs
+     - beat valid of a source to the beat ready of every source
+     - +455 ps
+
+The S2 stage and the two arbitration cycles, which the plan split to meet the clock, now
+have margin. The L1 closes only by a few picoseconds by the layout estimate, and two paths
+miss before repair: the commit input, which spends 750 ps of its budget outside the block,
+and the S1 side-port write path. Both must be pipelined before layout (see the known issues).
+
 Protocol models
 ---------------
 
