@@ -52,7 +52,8 @@ candidates() {
           push @ops, ["swap_bitwise", sub { $_[0] =~ s/ & / | / || $_[0] =~ s/ \| / & / || $_[0] =~ s/ \^ / & / }];
           push @ops, ["swap_add_sub", sub { $_[0] =~ s/ \+ / - / || $_[0] =~ s/ - / + / }];
         }
-        if (defined $rhs) {
+        # An enum field takes no bare constant, so it gets the wrong state instead of a stuck-at
+        if (defined $rhs && $rhs !~ /^[A-Z][A-Z0-9]*_[A-Z0-9_]+$/) {
           my $stuck = ($n % 2) ? "\x271" : "\x270";
           $stuck = ($stuck eq "\x270") ? "\x271" : "\x270" if $rhs eq $stuck;
           push @ops, ["stuck_at_" . substr($stuck, 1), sub { $_[0] =~ s/(<=|=)\s*.+;$/$1 $stuck;/ }];

@@ -40,6 +40,7 @@ module tb_coh;
   // Pipeline side
   logic                          lookup_valid;
   logic         [LineAddrW-1:0]  lookup_line;
+  logic                          lookup_store;
   l1_lookup_t                    mf_lookup;
   logic                          wb_lookup_hit;
   l1_alloc_t                     alloc_req;
@@ -127,6 +128,7 @@ module tb_coh;
     .rst_ni                 (rst_n),
     .tp_h4_lookup_valid_s1_i(lookup_valid),
     .tp_h4_lookup_line_s1_i (lookup_line),
+    .tp_h4_lookup_store_s1_i(lookup_store),
     .mf_tp_lookup_s1_o      (mf_lookup),
     .tp_mf_alloc_s2_i       (alloc_req),
     .mf_tp_alloc_ready_o    (alloc_ready),
@@ -362,6 +364,7 @@ module tb_coh;
     rst_n        = 1'b0;
     lookup_valid = 1'b0;
     lookup_line  = '0;
+    lookup_store = 1'b0;
     alloc_req    = '0;
     victim_req   = '0;
     tag_wr       = '0;
@@ -435,6 +438,43 @@ module tb_coh;
     next();
     tag_wr      = '0;
     tb_state_wr = '0;
+  endtask
+
+  // Look the line up as S1 would, then send the merge in the next cycle if it was offered
+  task automatic try_merge(input logic [LineAddrW-1:0] line, input mshr_target_t target,
+                           output bit taken);
+    logic [MshrW-1:0] idx;
+    lookup_valid = 1'b1;
+    lookup_line  = line;
+    lookup_store = target.kind == TGT_STORE;
+    #1;
+    taken = mf_lookup.mshr_hit && mf_lookup.mshr_merge_ok;
+    idx   = mf_lookup.mshr_idx;
+    next();
+    lookup_valid = 1'b0;
+    lookup_store = 1'b0;
+    if (taken) begin
+      alloc_req          = '0;
+      alloc_req.valid    = 1'b1;
+      alloc_req.merge    = 1'b1;
+      alloc_req.mshr_idx = idx;
+      alloc_req.line     = line;
+      alloc_req.target   = target;
+      next();
+      alloc_req = '0;
+    end
+  endtask
+
+  task automatic merge(logic [LineAddrW-1:0] line, mshr_target_t target);
+    bit taken;
+    try_merge(line, target, taken);
+    check(taken, $sformatf("merge of a %s target into line %h refused", target.kind.name(), line));
+  endtask
+
+  task automatic no_merge(logic [LineAddrW-1:0] line, mshr_target_t target);
+    bit taken;
+    try_merge(line, target, taken);
+    check(!taken, $sformatf("merge of a %s target into line %h offered", target.kind.name(), line));
   endtask
 
   function automatic mshr_target_t load_target(int thread, int tag, int word);
@@ -595,9 +635,13 @@ module tb_coh;
   endfunction
 
   `include "tb_coh_tests.svh"
+  `include "tb_coh_merge_tests.svh"
+  `include "tb_coh_random.svh"
 
   // Run every test from its own reset
   initial begin
+    // Start out of reset so that the first reset has a falling edge under a random start state
+    rst_n  = 1'b1;
     cyc    = 0;
     errors = 0;
     passed = 0;
@@ -607,7 +651,12 @@ module tb_coh;
     bus_commit = '0;
     beat_in    = '0;
     bus_cmpl   = '0;
-    run_all();
+    #1;
+    if ($test$plusargs("test=random")) begin
+      run("random", -1);
+    end else begin
+      run_all();
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_coh: %0d tests failed", failed);

@@ -116,8 +116,7 @@ task automatic test_snarf(bit err);
   if (err) begin
     check(rsp_log[0].rsp.status == RSP_ERROR, "snarfed error not returned");
     wait_state(line, 1, LS_I);
-    check(err_log.size() == 1 && err_log[0].kind == ERR_AXI_RD_SLVERR &&
-          err_log[0].addr == {line, 6'h0}, "AXI error not logged");
+    check(err_log.size() == 0, "fill error logged by the L1, which leaves it to the memory port");
     check(!any_write(), "errored fill written to the array");
   end else begin
     check(rsp_log[0].rsp.status == RSP_OKAY && rsp_log[0].rsp.data == word_of(line, 7, 9),
@@ -159,8 +158,8 @@ task automatic test_store_error();
   send_beats(44, line, 0, 1);
   wait_state(line, 0, LS_I);
   check(sb_log.size() == 1 && sb_log[0].err && sb_log[0].idx == 3'd7, "dropped store not reported");
-  check(err_log.size() == 2 && err_log[0].kind == ERR_AXI_RD_SLVERR &&
-        err_log[1].kind == ERR_STORE_DROP, "error events");
+  check(err_log.size() == 1 && err_log[0].kind == ERR_STORE_DROP &&
+        err_log[0].addr == {line, 3'd2, 3'b000}, "error events");
   check(perf_log.size() == 0, "dropped store performed");
   check(!any_write(), "errored fill written to the array");
 endtask
@@ -445,6 +444,7 @@ task automatic run(string name, int id);
   reset_all();
   $display("test %s", name);
   unique case (id)
+    -1: test_random();
     0: test_load_fill();
     1: test_store_fill();
     2: test_kill_retry();
@@ -462,7 +462,15 @@ task automatic run(string name, int id);
     14: test_upgrade_lost();
     15: test_window();
     16: test_rsp_urgent();
-    default: test_eight_misses();
+    17: test_eight_misses();
+    18: test_merge_loads();
+    19: test_merge_store_before_grant();
+    20: test_merge_store_refused();
+    21: test_merge_store_at_grant();
+    22: test_merge_error(0);
+    23: test_merge_error(1);
+    24: test_merge_upgrade();
+    default: test_reissue_after_copy();
   endcase
   next(5);
   if (errors == errors_at_start) begin
@@ -493,4 +501,12 @@ task automatic run_all();
   run("window", 15);
   run("rsp_urgent", 16);
   run("eight_misses", 17);
+  run("merge_loads", 18);
+  run("merge_store_before_grant", 19);
+  run("merge_store_refused", 20);
+  run("merge_store_at_grant", 21);
+  run("merge_axi_error", 22);
+  run("merge_snarf_axi_error", 23);
+  run("merge_upgrade", 24);
+  run("reissue_after_copy", 25);
 endtask

@@ -40,7 +40,8 @@ module tsd_l1_core_bfm
   // Queue one request
   task automatic push(input int thread, input core_op_e op, input logic [PaddrW-1:0] addr,
                       input logic [7:0] be, input logic [63:0] data, input int expect_latency = -1,
-                      input logic expect_error = 1'b0, input bit first = 1'b0);
+                      input logic expect_error = 1'b0, input bit first = 1'b0,
+                      input amo_fn_e amo_fn = AMO_SWAP);
     queued_t entry;
     entry.req = '0;
     entry.req.thread = ThreadW'(thread);
@@ -48,6 +49,7 @@ module tsd_l1_core_bfm
     entry.req.addr = addr;
     entry.req.be = be;
     entry.req.data = data;
+    entry.req.amo_fn = amo_fn;
     if (op == OP_FENCE) begin
       entry.req.fence_pred = 4'b0011;
       entry.req.fence_succ = 4'b0011;
@@ -61,7 +63,7 @@ module tsd_l1_core_bfm
   endtask
 
   function automatic bit first_queued(input int thread);
-    foreach (queue[thread][i]) if (queue[thread][i].first) return 1'b1;
+    for (int i = 0; i < queue[thread].size(); i++) if (queue[thread][i].first) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -118,6 +120,15 @@ module tsd_l1_core_bfm
         entry.expect_error = drive_entry.expect_error;
         entry.performed = 1'b0;
         entry.perf_data = '0;
+        entry.held_at_accept = held_cycles;
+        entry.waits_older = 1'b0;
+        begin
+          outstanding_t row[int unsigned];
+          row = outstanding[drive_thread];
+          // Check the acknowledgment bound only for a store that finds its thread idle and the
+          // store buffer half empty, because store-buffer room is not visible at the port.
+          entry.waits_older = row.num() > 0 || pending_store_count() >= SbEntries / 2;
+        end
         outstanding[drive_thread][int'(drive_entry.req.tag)] = entry;
         note($sformatf(
              "core accept thread %0d tag %0d %s %h be %h data %h",
@@ -128,7 +139,7 @@ module tsd_l1_core_bfm
              drive_entry.req.be,
              drive_entry.req.data
              ));
-        foreach (queue[drive_thread][i]) begin
+        for (int i = 0; i < queue[drive_thread].size(); i++) begin
           if (queue[drive_thread][i].id == drive_entry.id) begin
             queue[drive_thread].delete(i);
             break;
@@ -166,6 +177,8 @@ module tsd_l1_core_bfm
       core_l1_req_o <= driving ? drive_entry.req : '0;
     end
   end
+
+  localparam int unsigned StoreAckBound = 14;
 
   // Sample the response and perform record
   always @(posedge clk_i) begin
@@ -231,99 +244,127 @@ module tsd_l1_core_bfm
 
   // Check a bound load against the witness order
   function automatic void perform_load(input perf_event_t event_in);
-    int          thread;
-    logic [ 7:0] be;
-    logic [63:0] expected;
+    int                  thread;
+    int                  tag;
+    outstanding_t        entry;
+    logic         [63:0] expected;
+    logic         [63:0] current;
+    bit                  ok;
     thread = int'(event_in.thread);
-    if (!outstanding[thread].exists(int'(event_in.tag))) begin
-      check(1'b0, $sformatf(
-            "load performed for thread %0d tag %0d with no request", thread, int'(event_in.tag)));
+    tag = int'(event_in.tag);
+    if (!outstanding[thread].exists(tag)) begin
+      check(1'b0, $sformatf("load performed for thread %0d tag %0d with no request", thread, tag));
       return;
     end
-    check(
-        outstanding[thread][int'(event_in.tag)].req.op == OP_LOAD && !outstanding[thread][int'(event_in.tag)].performed,
-        $sformatf(
-        "load event for thread %0d tag %0d is not an unperformed load", thread, int'(event_in.tag)
-        ));
-    check(event_in.addr == word_of(outstanding[thread][int'(event_in.tag)].req.addr), $sformatf(
-          "load event address %h, request word %h",
-          event_in.addr,
-          word_of(
-              outstanding[thread][int'(event_in.tag)].req.addr
-          )
-          ));
-    be = cfg_check_full_word ? 8'hff : outstanding[thread][int'(event_in.tag)].req.be;
-    expected = '0;
+    entry = outstanding[thread][tag];
+    check(entry.req.op == OP_LOAD && !entry.performed, $sformatf(
+          "load event for thread %0d tag %0d is not an unperformed load", thread, tag));
+    check(event_in.addr == word_of(entry.req.addr), $sformatf(
+          "load event address %h, request word %h", event_in.addr, word_of(entry.req.addr)));
+
+    // Enabled bytes are exact. Other bytes of the word may or may not see own buffered stores.
+    current = shadow_word(event_in.addr);
+    ok = 1'b1;
     for (int b = 0; b < 8; b++) begin
-      expected[b*8+:8] =
-          expected_byte(thread, outstanding[thread][int'(event_in.tag)].seq, event_in.addr, b);
+      expected[b*8+:8] = expected_byte(thread, entry.seq, event_in.addr, b);
+      if (entry.req.be[b]) ok &= event_in.rdata[b*8+:8] == expected[b*8+:8];
+      else
+        ok &= event_in.rdata[b*8+:8] == expected[b*8+:8] || event_in.rdata[b*8+:8] == current[b*8+:8];
     end
-    check(((expected ^ event_in.rdata) & be_to_mask(be)) == '0, $sformatf(
+    check(ok, $sformatf(
           "thread %0d tag %0d load of word %h bound %h, expected %h (be %h)",
           thread,
-          int'(event_in.tag),
+          tag,
           event_in.addr,
           event_in.rdata,
           expected,
-          be
+          entry.req.be
           ));
-    outstanding[thread][int'(event_in.tag)].performed = 1'b1;
-    outstanding[thread][int'(event_in.tag)].perf_data = event_in.rdata;
+    outstanding[thread][tag].performed = 1'b1;
+    outstanding[thread][tag].perf_data = event_in.rdata;
   endfunction
 
   // Check one response
   function automatic void respond(input core_rsp_t rsp);
     int           thread;
+    int           tag;
+    longint       latency;
     outstanding_t entry;
-    outstanding_t older  [int unsigned];
+    outstanding_t older   [int unsigned];
     thread = int'(rsp.thread);
-    if (!outstanding[thread].exists(int'(rsp.tag))) begin
-      check(1'b0, $sformatf(
-            "response to thread %0d tag %0d with nothing outstanding", thread, int'(rsp.tag)));
+    tag = int'(rsp.tag);
+    if (!outstanding[thread].exists(tag)) begin
+      check(1'b0, $sformatf("response to thread %0d tag %0d with nothing outstanding", thread, tag
+            ));
       return;
     end
-    entry = outstanding[thread][int'(rsp.tag)];
+    entry   = outstanding[thread][tag];
+    latency = event_cycle() - entry.accept_cycle;
     stat_responses++;
+
+    // Same-line and fence order
     older = outstanding[thread];
-    foreach (older[tag]) begin
-      if (older[tag].seq >= entry.seq) continue;
-      if (entry.req.op == OP_FENCE || older[tag].req.op == OP_FENCE || line_match(
-              older[tag].req, entry.req
+    foreach (older[other]) begin
+      if (older[other].seq >= entry.seq) continue;
+      if (entry.req.op == OP_FENCE || older[other].req.op == OP_FENCE || line_match(
+              older[other].req, entry.req
           )) begin
         check(1'b0, $sformatf(
-              "thread %0d tag %0d responded ahead of older tag %0d", thread, int'(rsp.tag), tag));
+              "thread %0d tag %0d responded ahead of older tag %0d", thread, tag, other));
       end
     end
+
+    // Status and timing
     if (entry.expect_error) begin
       check(rsp.status == RSP_ERROR, $sformatf(
-            "thread %0d tag %0d status %s, expected ERROR", thread, int'(rsp.tag), rsp.status.name()
-            ));
+            "thread %0d tag %0d status %s, expected ERROR", thread, tag, rsp.status.name()));
     end else begin
       check(rsp.status == RSP_OKAY, $sformatf(
-            "thread %0d tag %0d status %s, expected OKAY", thread, int'(rsp.tag), rsp.status.name()
-            ));
+            "thread %0d tag %0d status %s, expected OKAY", thread, tag, rsp.status.name()));
     end
     if (entry.expect_latency >= 0) begin
-      check(event_cycle() - entry.accept_cycle == longint'(entry.expect_latency), $sformatf(
+      check(latency == longint'(entry.expect_latency), $sformatf(
             "thread %0d tag %0d answered after %0d cycles, expected %0d",
             thread,
-            int'(rsp.tag),
-            event_cycle() - entry.accept_cycle,
+            tag,
+            latency,
             entry.expect_latency
             ));
       stat_hits_timed++;
     end
-    if (entry.req.op == OP_LOAD && !entry.expect_error) begin
-      logic [63:0] mask;
-      mask = be_to_mask(cfg_check_full_word ? 8'hff : entry.req.be);
-      check(entry.performed, $sformatf(
-            "thread %0d tag %0d load responded without a perform event", thread, int'(rsp.tag)));
-      check(((rsp.data ^ entry.perf_data) & mask) == '0, $sformatf(
-            "thread %0d tag %0d load returned %h, bound %h",
+    if (entry.req.op == OP_STORE && !entry.expect_error && !entry.waits_older) begin
+      check(latency <= longint'(StoreAckBound), $sformatf(
+            "thread %0d tag %0d store acknowledged after %0d cycles, bound %0d",
             thread,
-            int'(rsp.tag),
-            rsp.data,
-            entry.perf_data
+            tag,
+            latency,
+            StoreAckBound
+            ));
+    end
+
+    // Data
+    if (entry.req.op == OP_LOAD && fill_cycle.exists(line_of(entry.req.addr))) begin
+      longint waited;
+      waited = event_cycle() - fill_cycle[line_of(entry.req.addr)];
+      if (fill_cycle[line_of(
+              entry.req.addr
+          )] > entry.accept_cycle && waited > max_line_buffer_delay) begin
+        max_line_buffer_delay = waited;
+      end
+    end
+    if (entry.req.op == OP_LOAD && !entry.expect_error) begin
+      check(entry.performed, $sformatf(
+            "thread %0d tag %0d load responded without a perform event", thread, tag));
+      check(rsp.data == entry.perf_data, $sformatf(
+            "thread %0d tag %0d load returned %h, bound %h", thread, tag, rsp.data, entry.perf_data
+            ));
+    end else if (rsp.status == RSP_OKAY) begin
+      check(rsp.data == '0, $sformatf(
+            "thread %0d tag %0d %s answered data %h, expected 0",
+            thread,
+            tag,
+            entry.req.op.name(),
+            rsp.data
             ));
     end
     if (entry.req.op == OP_FENCE && !entry.expect_error) begin
@@ -332,12 +373,9 @@ module tsd_l1_core_bfm
         older_store |= pending_stores[thread][i].seq < entry.seq;
       end
       check(!older_store, $sformatf(
-            "thread %0d fence tag %0d responded before its older stores performed",
-            thread,
-            int'(rsp.tag)
-            ));
+            "thread %0d fence tag %0d responded before its older stores performed", thread, tag));
     end
-    outstanding[thread].delete(int'(rsp.tag));
+    outstanding[thread].delete(tag);
   endfunction
 
   // Process events after the commits of their cycle
@@ -378,9 +416,9 @@ module tsd_l1_core_bfm
         outstanding_t row[int unsigned];
         row = outstanding[t];
         foreach (row[tag]) begin
-          if (cycle - row[tag].accept_cycle > longint'(cfg_request_bound) && !watchdog_reported[t].exists(
-                  tag
-              )) begin
+          longint age;
+          age = event_cycle() - row[tag].accept_cycle - (held_cycles - row[tag].held_at_accept);
+          if (age > response_bound() && !watchdog_reported[t].exists(tag)) begin
             watchdog_reported[t][tag] = 1'b1;
             check(1'b0, $sformatf(
                   "thread %0d tag %0d (%s %h) has no response after %0d cycles",
@@ -388,7 +426,7 @@ module tsd_l1_core_bfm
                   tag,
                   row[tag].req.op.name(),
                   row[tag].req.addr,
-                  cfg_request_bound
+                  response_bound()
                   ));
           end
         end

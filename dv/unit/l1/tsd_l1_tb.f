@@ -3,6 +3,8 @@
 -f rtl/tsd_l1.f
 -f rtl/checkers.f
 dv/unit/l1/tsd_l1_tb_pkg.sv
+dv/unit/l1/tsd_l1_agents_pkg.sv
+dv/unit/l1/tsd_l1_commit_pkg.sv
 dv/unit/l1/tsd_l1_core_bfm.sv
 dv/unit/l1/tsd_l1_bus_model.sv
 dv/unit/l1/tsd_l1_tb.sv

@@ -4,6 +4,7 @@ module tsd_l1_tb;
 
   import tsd_pkg::*;
   import tsd_l1_tb_pkg::*;
+  import tsd_l1_agents_pkg::*;
 
   localparam logic [AgentW-1:0] AgentId = '0;
   localparam int unsigned DefaultMaxCycles = 400000;
@@ -32,6 +33,7 @@ module tsd_l1_tb;
   perf_event_t [     PerfSlots-1:0] l1_perf;
 
   string                            test_name;
+  err_event_t                       error_events      [$];
   longint                           max_cycles;
 
   // Clock and cycle count
@@ -137,7 +139,7 @@ module tsd_l1_tb;
   task automatic wait_idle(input int limit = 50000);
     int waited;
     waited = 0;
-    while (!(u_core.idle() && u_bus.quiet()) && waited < limit) begin
+    while (!(u_core.idle() && agents_quiet()) && waited < limit) begin
       tick();
       waited++;
     end
@@ -160,24 +162,41 @@ module tsd_l1_tb;
   task automatic wait_remote(input int limit = 20000);
     int waited;
     waited = 0;
-    while (!u_bus.remote_quiet() && waited < limit) begin
+    while (!remote_quiet() && waited < limit) begin
       tick();
       waited++;
     end
     check(waited < limit, "remote requests not granted");
   endtask
 
-  task automatic apply_reset(input int cycles = 5);
+  task automatic apply_reset(input int cycles = 5, input int first_thread = 0,
+                             input logic [PaddrW-1:0] first_addr = '0);
     #2;
     rst_n = 1'b0;
     in_reset = 1'b1;
     u_core.flush();
     model_reset();
     tick(cycles);
+
+    // Offer a load from the first cycle after reset, while the readies are still low
+    u_core.push(first_thread, OP_LOAD, first_addr, 8'hff, '0);
     @(negedge clk);
     rst_n = 1'b1;
     in_reset = 1'b0;
+    @(posedge clk);
+    check(l1_core_req_ready == '0, "a thread is ready in the first cycle after reset");
+    @(posedge clk);
+    check(l1_core_req_ready == '1, $sformatf(
+          "readies %b in the second cycle after reset", l1_core_req_ready));
   endtask
+
+  // Log every error event the cache reports
+  always @(posedge clk) begin
+    if (rst_n && l1_regs_err.valid) begin
+      error_events.push_back(l1_regs_err);
+      note($sformatf("error event %s address %h", l1_regs_err.kind.name(), l1_regs_err.addr));
+    end
+  end
 
   // Warm lines into the cache and wait for their installs
   task automatic warm(input line_t lines[$], input bit dirty = 1'b0);

@@ -33,6 +33,8 @@ package tsd_l1_tb_pkg;
     logic        expect_error;
     logic        performed;
     logic [63:0] perf_data;
+    logic        waits_older;
+    longint      held_at_accept;
   } outstanding_t;
 
   // Acknowledged or accepted store not yet performed
@@ -52,14 +54,13 @@ package tsd_l1_tb_pkg;
   int unsigned cfg_mem_kill_pct = 0;
   int unsigned cfg_grant_pct = 100;
   int unsigned cfg_remote_write_pct = 60;
-  int unsigned cfg_request_bound = 6000;
   int unsigned cfg_supply_bound = 400;
   int unsigned cfg_install_grace = 300;
   bit cfg_hold_l1_writeback = 1'b0;
   bit cfg_hold_l1_reads = 1'b0;
   bit cfg_hold_mem_data = 1'b0;
   bit cfg_hold_cmpl = 1'b0;
-  bit cfg_check_full_word = 1'b0;
+  bit cfg_hold_remote_data = 1'b0;
 
   // Run state
   bit trace;
@@ -99,6 +100,21 @@ package tsd_l1_tb_pkg;
   int unsigned stat_max_open;
   int unsigned stat_snarfs;
   int unsigned stat_dropped_stores;
+  longint max_supply_delay;
+  longint max_line_buffer_delay;
+  bus_cmd_e own_commits[line_t][$];
+  longint fill_cycle[line_t];
+
+  // Cycles in which a test held some agent back on purpose, and the longest memory latency
+  longint held_cycles;
+  int unsigned max_mem_latency;
+
+  // Response-time bound of the specification, with W = 128 and L the memory model's latency
+  function automatic longint response_bound();
+    longint data;
+    data = longint'(max_mem_latency) + 2 + 36;
+    return 2 * (9 * (35 + 5 + data) + 128 + 40);
+  endfunction
 
   // Report one check
   function automatic void check(input bit ok, input string what);

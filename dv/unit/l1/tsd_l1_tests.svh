@@ -136,7 +136,7 @@ task automatic test_supply_store_stream();
       if (i % 3 == 0) load(1, addr_of(line, i));
     end
     tick(4 + round);
-    u_bus.remote_request(1 + round % 6, (round % 3 == 2) ? CMD_READ_UNIQUE : CMD_READ_SHARED, line);
+    remote_request(1 + round % 6, (round % 3 == 2) ? CMD_READ_UNIQUE : CMD_READ_SHARED, line);
     tick(10);
   end
   wait_remote();
@@ -187,10 +187,10 @@ task automatic test_wb_snoop();
   evict_dirty(x, 810, WB_UNORDERED);
   check(wb_of(x) == WB_UNORDERED, "dirty victim never asked for a WriteBack");
   supplies = stat_l1_supplies;
-  u_bus.remote_request(2, CMD_READ_SHARED, x);
+  remote_request(2, CMD_READ_SHARED, x);
   wait_remote();
   tick(30);
-  u_bus.remote_request(3, CMD_READ_UNIQUE, x);
+  remote_request(3, CMD_READ_UNIQUE, x);
   wait_remote();
   tick(30);
   check(stat_l1_supplies >= supplies + 2, "the victim did not supply both remote reads");
@@ -202,7 +202,7 @@ task automatic test_wb_snoop();
   evict_dirty(y, 830, WB_ORDERED);
   check(wb_of(y) == WB_ORDERED, "WriteBack of the dirty victim was never ordered");
   kills = stat_l1_kills;
-  u_bus.remote_request(4, CMD_READ_SHARED, y);
+  remote_request(4, CMD_READ_SHARED, y);
   tick(60);
   check(stat_l1_kills > kills,
         "no request was killed while the WriteBack waited for its completion");
@@ -224,7 +224,7 @@ task automatic test_dr01();
   for (int i = 0; i < 400 && !strict_kill(x); i++) tick();
   check(strict_kill(x), "ReadUnique for the store miss never committed");
   kills = stat_l1_kills;
-  u_bus.remote_request(5, CMD_READ_SHARED, x);
+  remote_request(5, CMD_READ_SHARED, x);
   tick(80);
   check(stat_l1_kills > kills, "the remote read was not killed between commit and install");
   cfg_hold_mem_data = 1'b0;
@@ -235,7 +235,7 @@ task automatic test_dr01();
   cfg_hold_mem_data = 1'b1;
   load(1, addr_of(x, 0));
   for (int i = 0; i < 400 && !strict_kill(x); i++) tick();
-  u_bus.remote_request(6, CMD_READ_UNIQUE, x);
+  remote_request(6, CMD_READ_UNIQUE, x);
   tick(60);
   cfg_hold_mem_data = 1'b0;
   wait_remote();
@@ -269,19 +269,27 @@ task automatic test_fill_error();
   x = make_line(960, 21);
   y = make_line(961, 22);
   $display("[l1] fill error: four merged loads");
-  u_bus.error_lines.push_back(x);
+  error_lines.push_back(x);
   cfg_mem_latency_min = 60;
   cfg_mem_latency_max = 60;
   for (int t = 0; t < ThreadsPerCore; t++)
     u_core.push(t, OP_LOAD, addr_of(x, t), 8'hff, '0, -1, 1'b1);
   wait_idle();
   $display("[l1] fill error: store dropped, next fence answers ERROR");
-  u_bus.error_lines.push_back(y);
+  error_lines.push_back(y);
   store(1, addr_of(y, 3), 64'h5555_aaaa_5555_aaaa);
   u_core.push(1, OP_FENCE, '0, '0, '0, -1, 1'b1);
   wait_idle();
   check(stat_dropped_stores == 1, $sformatf("%0d stores dropped, expected 1", stat_dropped_stores));
-  u_bus.error_lines.delete();
+  begin
+    int drops;
+    drops = 0;
+    foreach (error_events[i]) begin
+      if (error_events[i].kind == ERR_STORE_DROP && line_of(error_events[i].addr) == y) drops++;
+    end
+    check(drops == 1, $sformatf("%0d store-drop events logged for line %h, expected 1", drops, y));
+  end
+  error_lines.delete();
   cfg_mem_latency_min = 8;
   cfg_mem_latency_max = 24;
   fence(1);
@@ -299,7 +307,7 @@ task automatic test_snarf();
   load(0, addr_of(x, 4));
   load(1, addr_of(x, 5));
   tick(20);
-  u_bus.remote_request(3, CMD_READ_SHARED, x);
+  remote_request(3, CMD_READ_SHARED, x);
   wait_remote();
   tick(100);
   cfg_hold_l1_reads = 1'b0;
@@ -312,7 +320,7 @@ task automatic test_upgrade_race();
   line_t x;
   x = make_line(980, 44);
   $display("[l1] upgrade race: line held shared, store, remote Upgrade wins");
-  u_bus.remote_request(2, CMD_READ_SHARED, x);
+  remote_request(2, CMD_READ_SHARED, x);
   wait_remote();
   tick(20);
   load(0, addr_of(x, 0));
@@ -322,7 +330,7 @@ task automatic test_upgrade_race();
   store(1, addr_of(x, 1), 64'h7777_0000_7777_0000);
   fence(1);
   tick(30);
-  u_bus.remote_request(2, CMD_UPGRADE, x);
+  remote_request(2, CMD_UPGRADE, x);
   wait_remote();
   tick(20);
   cfg_hold_l1_reads = 1'b0;
@@ -331,16 +339,113 @@ task automatic test_upgrade_race();
   drain();
 endtask
 
+// A store merges after the grant of a ReadShared that then installs S, so an Upgrade follows
+task automatic test_store_after_grant();
+  line_t x;
+  bit    seen;
+  x = make_line(1400, 88);
+  $display("[l1] store after grant: another agent keeps an O copy, store merges in the window");
+  remote_request(2, CMD_READ_UNIQUE, x);
+  wait_remote();
+  tick(20);
+  remote_request(3, CMD_READ_SHARED, x);
+  wait_remote();
+  tick(20);
+  cfg_hold_remote_data = 1'b1;
+  load(0, addr_of(x, 0));
+  seen = 1'b0;
+  for (int i = 0; i < 400 && !seen; i++) begin
+    @(posedge clk);
+    seen = bus_l1_grant && bus_l1_snoop.line == x && bus_l1_snoop.cmd == CMD_READ_SHARED;
+  end
+  check(seen, "the ReadShared for the load miss was never granted");
+  store(1, addr_of(x, 1), 64'h4444_5555_6666_7777);
+  tick(40);
+  cfg_hold_remote_data = 1'b0;
+  drain();
+  check(
+      own_commits[x].size() >= 2 && own_commits[x][0] == CMD_READ_SHARED &&
+        own_commits[x][own_commits[x].size() - 1] == CMD_UPGRADE,
+      "the line was not filled shared and then upgraded");
+  load(2, addr_of(x, 1));
+  drain();
+endtask
+
+// Stores to a modified line meet remote requests at every offset inside the window
+task automatic test_store_vs_snoop_window();
+  line_t x;
+  x = make_line(1410, 89);
+  $display("[l1] store against snoop window: offsets 0 to 15, ReadShared and ReadUnique");
+  for (int offset = 0; offset < 16; offset++) begin
+    store(offset % ThreadsPerCore, addr_of(x, offset % 8), random_word());
+    fence(offset % ThreadsPerCore);
+    wait_idle();
+    tick(10);
+    store(0, addr_of(x, 0), random_word());
+    store(0, addr_of(x, 1), random_word());
+    tick(offset);
+    remote_request(2 + offset % 5, (offset % 2 == 0) ? CMD_READ_SHARED : CMD_READ_UNIQUE, x);
+    store(1, addr_of(x, 2), random_word());
+    wait_remote();
+    drain();
+    load(3, addr_of(x, 0));
+  end
+  drain();
+endtask
+
+// Line-buffer responses and copy-outs are served within their bounds under a stream of hits
+task automatic test_starvation();
+  line_t hot[$];
+  line_t dirty;
+  for (int i = 0; i < 4; i++) hot.push_back(make_line(1420 + i, 90 + i));
+  dirty = make_line(1430, 95);
+  warm(hot);
+  warm('{dirty}, 1'b1);
+  max_supply_delay = 0;
+  max_line_buffer_delay = 0;
+  $display("[l1] starvation: bank-0 hits from every thread, misses and a remote read wait");
+  for (int n = 0; n < 600; n++) begin
+    for (int t = 0; t < ThreadsPerCore; t++) begin
+      while (u_core.queue[t].size() < 3)
+      load(t, addr_of(hot[$urandom_range(3)], $urandom_range(3)));
+    end
+    if (n % 100 == 20)
+      load(n / 100 % ThreadsPerCore, addr_of(make_line(1440 + n / 100, 96), 1), -1);
+    if (n % 100 == 50) remote_request(2, CMD_READ_SHARED, dirty);
+    if (n % 100 == 80) begin
+      store(3, addr_of(dirty, 0), random_word());
+      fence(3);
+    end
+    tick();
+  end
+  u_core.flush();
+  drain();
+  $display("[l1] starvation: longest supply %0d cycles, longest line-buffer response %0d cycles",
+           max_supply_delay, max_line_buffer_delay);
+  check(max_supply_delay <= 16, $sformatf(
+        "first supply beat %0d cycles after the commit, bound 16", max_supply_delay));
+  check(max_line_buffer_delay <= 19, $sformatf(
+        "line-buffer response %0d cycles after the fill, bound 19", max_line_buffer_delay));
+endtask
+
 // A malformed request answers ERROR and changes nothing
 task automatic test_malformed();
   line_t line;
   line = make_line(950, 12);
   warm('{line});
-  $display("[l1] malformed: misaligned byte enables");
-  u_core.push(0, OP_STORE, addr_of(line, 1), 8'b0000_0110, 64'hffff_ffff_ffff_ffff, -1, 1'b1);
+  $display("[l1] malformed: misaligned byte enables, bad sizes, unknown operation and function");
+  error_events.delete();
+  u_core.push(0, OP_STORE, addr_of(line, 1), 8'b0000_0110, '1, -1, 1'b1);
   u_core.push(1, OP_LOAD, addr_of(line, 1), 8'b0011_1000, '0, -1, 1'b1);
   u_core.push(2, OP_STORE, addr_of(line, 1), 8'b0000_0000, '0, -1, 1'b1);
+  u_core.push(3, OP_AMO, addr_of(line, 1), 8'b0000_0011, '1, -1, 1'b1);
+  u_core.push(0, OP_LR, addr_of(line, 1), 8'b0000_0001, '0, -1, 1'b1);
+  u_core.push(1, OP_SC, addr_of(line, 1), 8'b1111_1100, '1, -1, 1'b1);
+  u_core.push(2, core_op_e'(4'd12), addr_of(line, 1), 8'hff, '1, -1, 1'b1);
+  u_core.push(3, OP_AMO, addr_of(line, 1), 8'hff, '1, -1, 1'b1, 1'b0, amo_fn_e'(4'd13));
   wait_idle();
+  check(error_events.size() == 0, $sformatf(
+        "%0d error events logged for malformed requests", error_events.size()));
   load(0, addr_of(line, 1));
   drain();
 endtask
@@ -447,55 +552,57 @@ task automatic test_random();
   cfg_beat_ready_pct = 60;
   cfg_mem_kill_pct = 5;
   cfg_grant_pct = 80;
-  u_bus.remote_pct = 3;
+  remote_pct = 3;
   $display("[l1] random: four threads, 24 lines, remote traffic, beat backpressure");
   random_mix(3000, 24);
-  u_bus.remote_pct = 0;
+  remote_pct = 0;
   wait_remote();
   drain();
 endtask
 
 // Reset in the middle of traffic, then an access in the first cycle after it
 task automatic test_reset();
-  u_bus.remote_pct   = 3;
+  remote_pct   = 3;
   cfg_beat_ready_pct = 70;
   for (int round = 0; round < 3; round++) begin
     $display("[l1] reset: traffic round %0d", round);
     random_mix(600, 16);
     tick($urandom_range(40, 5));
     $display("[l1] reset: asserted under traffic");
-    u_bus.remote_pct = 0;
-    apply_reset($urandom_range(8, 2));
-    load(round % ThreadsPerCore, addr_of(make_line(1000, 0), 0));
-    u_bus.remote_pct = 3;
+    remote_pct = 0;
+    apply_reset($urandom_range(8, 2), round % ThreadsPerCore, addr_of(make_line(1000, 0), 0));
+    remote_pct = 3;
     tick(2);
   end
   random_mix(600, 16);
-  u_bus.remote_pct = 0;
+  remote_pct = 0;
   wait_remote();
   drain();
 endtask
 
 task automatic run_test(input string name);
   case (name)
-    "smoke":               test_smoke();
-    "hit_latency":         test_hit_latency();
-    "hit_under_miss":      test_hit_under_miss();
-    "mshr_full":           test_mshr_full();
-    "bank_conflict":       test_bank_conflict();
-    "evict":               test_evict();
-    "supply_store_stream": test_supply_store_stream();
-    "same_set":            test_same_set();
-    "wb_snoop":            test_wb_snoop();
-    "dr01":                test_dr01();
-    "malformed":           test_malformed();
-    "fill_error":          test_fill_error();
-    "snarf":               test_snarf();
-    "merge":               test_merge();
-    "accept_rate":         test_accept_rate();
-    "upgrade_race":        test_upgrade_race();
-    "random":              test_random();
-    "reset":               test_reset();
-    default:               check(1'b0, $sformatf("unknown test %s", name));
+    "smoke":                 test_smoke();
+    "hit_latency":           test_hit_latency();
+    "hit_under_miss":        test_hit_under_miss();
+    "mshr_full":             test_mshr_full();
+    "bank_conflict":         test_bank_conflict();
+    "evict":                 test_evict();
+    "supply_store_stream":   test_supply_store_stream();
+    "same_set":              test_same_set();
+    "wb_snoop":              test_wb_snoop();
+    "dr01":                  test_dr01();
+    "malformed":             test_malformed();
+    "fill_error":            test_fill_error();
+    "snarf":                 test_snarf();
+    "merge":                 test_merge();
+    "store_after_grant":     test_store_after_grant();
+    "store_vs_snoop_window": test_store_vs_snoop_window();
+    "starvation":            test_starvation();
+    "accept_rate":           test_accept_rate();
+    "upgrade_race":          test_upgrade_race();
+    "random":                test_random();
+    "reset":                 test_reset();
+    default:                 check(1'b0, $sformatf("unknown test %s", name));
   endcase
 endtask
