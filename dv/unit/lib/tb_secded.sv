@@ -14,6 +14,7 @@ module tb_secded;
   logic                 dec_corrected;
   logic                 dec_uncorrectable;
   logic [CheckBits-1:0] dec_syndrome;
+  logic [CheckBits-1:0] single_syndrome[CodeBits];
 
   int unsigned passed;
   int unsigned failed;
@@ -94,6 +95,16 @@ module tb_secded;
         check((dec_data === data) && dec_corrected && !dec_uncorrectable,
               $sformatf("bit %0d of %h decoded %h c%0b u%0b", i, data, dec_data,
                         dec_corrected, dec_uncorrectable));
+        if (round == 0) single_syndrome[i] = dec_syndrome;
+      end
+    end
+
+    // Give every single-bit position its own nonzero syndrome
+    for (int unsigned i = 0; i < CodeBits; i++) begin
+      check(single_syndrome[i] != '0, $sformatf("bit %0d gave a zero syndrome", i));
+      for (int unsigned j = i + 1; j < CodeBits; j++) begin
+        check(single_syndrome[i] != single_syndrome[j],
+              $sformatf("bits %0d and %0d share syndrome %h", i, j, single_syndrome[i]));
       end
     end
 
