@@ -12,13 +12,13 @@ reach: depth 14
 safety: mode prove
 safety: depth 8
 retry: mode bmc
-retry: depth 28
+retry: depth 30
 retry_five: mode bmc
 retry_five: depth 30
 progress_two: mode bmc
 progress_two: depth 30
 progress_three: mode bmc
-progress_three: depth 24
+progress_three: depth 30
 multiclock off
 
 [engines]
@@ -32,10 +32,10 @@ progress_three: abc bmc3
 [script]
 reach: read_slang -f files.f --top tsd_bus_fabric_formal
 safety: read_slang -f files.f --top tsd_bus_fabric_formal
-retry: read_slang -G Retry=1 -f files.f --top tsd_bus_fabric_formal
+retry: read_slang -G Retry=1 -G RetryStep=5 -f files.f --top tsd_bus_fabric_formal
 retry_five: read_slang -G Retry=1 -G RetryStep=5 -f files.f --top tsd_bus_fabric_formal
-progress_two: read_slang -G Progress=1 -G MemRequests=0 -G ProgressMax=9 -f files.f --top tsd_bus_fabric_formal
-progress_three: read_slang -G Progress=1 -G ProgressMax=20 -f files.f --top tsd_bus_fabric_formal
+progress_two: read_slang -G Progress=1 -G MemRequests=0 -G ProgressMax=11 -f files.f --top tsd_bus_fabric_formal
+progress_three: read_slang -G Progress=1 -G ProgressMax=11 -f files.f --top tsd_bus_fabric_formal
 prep -top tsd_bus_fabric_formal
 
 [file files.f]

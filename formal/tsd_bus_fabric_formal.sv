@@ -8,9 +8,9 @@ module tsd_bus_fabric_formal
   parameter int unsigned DataBits    = 8,
   parameter bit          MemRequests = 1'b1,
   parameter bit          Progress    = 1'b0,
-  parameter int unsigned ProgressMax = 12,
+  parameter int unsigned ProgressMax = 11,
   parameter bit          Retry       = 1'b0,
-  parameter int unsigned RetryStep   = 4
+  parameter int unsigned RetryStep   = 5
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -88,6 +88,8 @@ module tsd_bus_fabric_formal
 
   // Progress
   logic        [   WaitW-1:0] wait_q;
+  logic        [  RetryW-1:0] wait_credit_q;
+  logic        [  NumReq-1:0] killed_prev_q;
   logic        [  AgentW-1:0] watch_q;
   logic                       watch_asks;
   logic                       watch_same;
@@ -500,30 +502,35 @@ module tsd_bus_fabric_formal
       end
     end
 
-    // Kill only the watched requester, and send no BackInvalidate
-    always_comb begin
-      for (int unsigned a = 0; a < NumReq; a++) begin
-        if (history_q[2].valid && index_of(history_q[2].src) != watch_index_i) begin
-          assume (!agent_sresp_i[a].kill);
-        end
-      end
-      assume (!(agent_req[MemIdx].valid && agent_req[MemIdx].cmd == CMD_BACK_INVALIDATE));
+    // Remember which requesters retry after a kill
+    always_ff @(posedge clk_i) begin
+      killed_prev_q <= u_dut.u_arbiter.killed_q;
     end
 
-    // Count the cycles the watched request waits while an ID is free
+    // Count the cycles the watched request waits, with credits from its first A2 cycle on
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        wait_q <= '0;
+        wait_q        <= '0;
+        wait_credit_q <= '0;
       end else if (!watch_asks || agent_grant[watch_index_i]) begin
-        wait_q <= '0;
-      end else if (id_busy_q != '1 && wait_q != '1) begin
+        wait_q        <= '0;
+        wait_credit_q <= '0;
+      end else if (wait_q != '1 && wait_credit_q < RetryW'(200)) begin
         wait_q <= wait_q + 1'b1;
+        if (wait_q != '0) begin
+          wait_credit_q <= wait_credit_q + (bus_mem_grant ? RetryW'(RetryStep) : '0)
+                           + ((agent_grant & killed_prev_q) != '0 ? RetryW'(RetryStep) : '0)
+                           + RetryW'(!u_dut.u_ids.next_valid_q);
+        end
       end
     end
 
+    // Grant within ProgressMax plus RetryStep per memory-side grant and per grant of a retry
+    // after a kill, and one per cycle without a free ID. The memory side itself waits one RetryStep longer, for the last L1.
     always_comb begin
       if (check) begin
-        assert (wait_q <= WaitW'(ProgressMax));
+        assert (RetryW'(wait_q) <= RetryW'(ProgressMax) + wait_credit_q
+                + ((watch_index_i == AgentW'(MemIdx)) ? RetryW'(RetryStep) : '0));
       end
     end
   end else if (Retry) begin : gen_retry
@@ -583,12 +590,16 @@ module tsd_bus_fabric_formal
       end
     end
 
-    assign wait_q = '0;
+    assign wait_q        = '0;
+    assign wait_credit_q = '0;
+    assign killed_prev_q = '0;
   end else begin : gen_no_progress
     assign watch_asks = 1'b0;
     assign watch_same = 1'b0;
-    assign wait_q     = '0;
-    assign watch_q    = '0;
+    assign wait_q        = '0;
+    assign wait_credit_q = '0;
+    assign killed_prev_q = '0;
+    assign watch_q       = '0;
   end
 
   if (!Retry || Progress) begin : gen_no_retry

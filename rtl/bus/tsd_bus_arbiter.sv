@@ -52,6 +52,8 @@ module tsd_bus_arbiter
   logic      [NumReq-1:0]             blocked_a2;
   logic      [NumReq-1:0]             eligible_a2;
   logic      [NumReq-1:0]             aged_eligible_a2;
+  logic      [NumReq-1:0]             retry_eligible_a2;
+  logic      [NumReq-1:0]             aged_pick_a2;
   logic      [NumReq-1:0]             oldest_a2;
   logic      [NumReq-1:0]             rr_pick_a2;
   logic                               back_inval_a2;
@@ -65,7 +67,13 @@ module tsd_bus_arbiter
   logic      [NumReq-1:0]             aged_d;
   logic      [NumReq-1:0][NumReq-1:0] older_q;
   logic      [NumReq-1:0][NumReq-1:0] older_d;
+  logic      [NumReq-1:0]             granted_a2;
+  logic      [NumReq-1:0]             passed_a2;
+  logic      [NumReq-1:0]             after_winner_a2;
   logic      [NumReq-1:0]             aged_stay;
+  logic      [NumReq-1:0]             killed_q;
+  logic      [NumReq-1:0]             killed_d;
+  logic      [NumReq-1:0]             kill_now;
   logic      [NumReq-1:0]             newly_aged;
 
   // Broadcast register
@@ -123,17 +131,19 @@ module tsd_bus_arbiter
 
   assign eligible_a2 = req_valid_a2_q & ~blocked_a2 & ~grant_t_q & {NumReq{ids_arb_avail_i}};
 
-  // Pick the oldest aged request
-  assign aged_eligible_a2 = eligible_a2 & aged_q;
+  // Pick the oldest aged request, a retry after a kill first
+  assign aged_eligible_a2  = eligible_a2 & aged_q;
+  assign retry_eligible_a2 = aged_eligible_a2 & killed_q;
+  assign aged_pick_a2      = (|retry_eligible_a2) ? retry_eligible_a2 : aged_eligible_a2;
 
   always_comb begin
     for (int unsigned r = 0; r < NumReq; r++) begin
       logic older_waiting;
       older_waiting = 1'b0;
       for (int unsigned i = 0; i < NumReq; i++) begin
-        older_waiting |= aged_eligible_a2[i] & older_q[i][r];
+        older_waiting |= aged_pick_a2[i] & older_q[i][r];
       end
-      oldest_a2[r] = aged_eligible_a2[r] & ~older_waiting;
+      oldest_a2[r] = aged_pick_a2[r] & ~older_waiting;
     end
   end
 
@@ -173,18 +183,37 @@ module tsd_bus_arbiter
     end
   end
 
-  // Age a requester at its kill, behind every requester already aged
-  assign aged_stay  = aged_q & ~(winner_a2 &{NumReq{winner_valid_a2}});
-  assign newly_aged = commit_arb_src_i & {NumReq{commit_arb_kill_i}} & ~aged_stay;
+  // Age a requester at its kill or when it is passed over, behind every requester already aged
+  assign granted_a2 = winner_a2 & {NumReq{winner_valid_a2}};
+  assign passed_a2  = req_valid_a2_q & ~grant_t_q & ~granted_a2 & blocked_a2;
+  assign kill_now   = commit_arb_src_i & {NumReq{commit_arb_kill_i}};
+  assign aged_stay  = aged_q & ~granted_a2;
+  assign newly_aged = (kill_now | passed_a2) & ~aged_stay;
   assign aged_d     = aged_stay | newly_aged;
+  assign killed_d   = (killed_q & aged_stay) | kill_now;
+
+  // Several requesters can age in one cycle. The winner, aged by a kill of an earlier
+  // transaction, goes behind those passed over, so it cannot pass them twice. The others keep
+  // the round-robin order that follows the winner, to avoid favouring low agent numbers.
+  always_comb begin
+    after_winner_a2 = '0;
+    for (int unsigned i = 1; i < NumReq; i++) begin
+      after_winner_a2[i] = after_winner_a2[i-1] | granted_a2[i-1];
+    end
+  end
 
   always_comb begin
-    older_d = older_q;
-    for (int unsigned j = 0; j < NumReq; j++) begin
-      if (newly_aged[j]) begin
-        for (int unsigned i = 0; i < NumReq; i++) begin
-          older_d[i][j] = aged_stay[i];
-          older_d[j][i] = 1'b0;
+    for (int unsigned i = 0; i < NumReq; i++) begin
+      for (int unsigned j = 0; j < NumReq; j++) begin
+        if (newly_aged[j]) begin
+          older_d[i][j] = aged_stay[i]
+                        | (newly_aged[i] & ~granted_a2[i]
+                           & (granted_a2[j] | (after_winner_a2[i] & ~after_winner_a2[j])
+                              | ((after_winner_a2[i] == after_winner_a2[j]) & (i < j))));
+        end else if (newly_aged[i]) begin
+          older_d[i][j] = 1'b0;
+        end else begin
+          older_d[i][j] = older_q[i][j];
         end
       end
     end
@@ -192,11 +221,13 @@ module tsd_bus_arbiter
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aged_q  <= '0;
-      older_q <= '0;
+      aged_q   <= '0;
+      killed_q <= '0;
+      older_q  <= '0;
     end else begin
-      aged_q  <= aged_d;
-      older_q <= older_d;
+      aged_q   <= aged_d;
+      killed_q <= killed_d;
+      older_q  <= older_d;
     end
   end
 
@@ -207,7 +238,7 @@ module tsd_bus_arbiter
       grant_t_q       <= '0;
     end else begin
       snoop_valid_t_q <= winner_valid_a2;
-      grant_t_q       <= winner_a2 & {NumReq{winner_valid_a2}};
+      grant_t_q       <= granted_a2;
     end
   end
 

@@ -20,5 +20,9 @@ bind tsd_bus_fabric tsd_bus_fabric_chk #(
   .bus_commit_o        (bus_commit_o),
   .bus_beat_o          (bus_beat_o),
   .bus_cmpl_o          (bus_cmpl_o),
-  .ids_free_i          (u_ids.free_q)
+  .ids_free_i          (u_ids.free_q),
+  .ids_next_valid_i    (u_ids.next_valid_q),
+  .arb_aged_i          (u_arbiter.aged_q),
+  .arb_killed_i        (u_arbiter.killed_q),
+  .arb_older_i         (u_arbiter.older_q)
 );

@@ -3,7 +3,11 @@
 module tsd_bus_fabric_chk
   import tsd_pkg::*;
 #(
-  parameter int unsigned NumCores = 8
+  parameter  int unsigned NumCores   = 8,
+  localparam int unsigned NumReq     = NumCores + 1,
+  localparam int unsigned RetryBase  = 7,
+  localparam int unsigned HeldBase   = 6,
+  localparam int unsigned WinnerCost = 5
 ) (
   input logic                       clk_i,
   input logic                       rst_ni,
@@ -22,11 +26,15 @@ module tsd_bus_fabric_chk
   input bus_commit_t                bus_commit_o,
   input bus_beat_t                  bus_beat_o,
   input bus_cmpl_t                  bus_cmpl_o,
-  input logic        [  TxnIds-1:0] ids_free_i
+  input logic        [  TxnIds-1:0] ids_free_i,
+  input logic                       ids_next_valid_i,
+  input logic        [  NumReq-1:0] arb_aged_i,
+  input logic        [  NumReq-1:0] arb_killed_i,
+  input logic [NumReq-1:0][NumReq-1:0] arb_older_i
 );
 
-  localparam int unsigned NumReq = NumCores + 1;
   localparam int unsigned History = SnoopWindow - 1;
+  localparam int unsigned CountW = 16;
 
   bus_req_t   [ NumReq-1:0] agent_req;
   bus_sresp_t [ NumReq-1:0] agent_sresp;
@@ -50,6 +58,22 @@ module tsd_bus_fabric_chk
   logic                     beat_frees;
   logic                     first_taken_q;
   bus_cmpl_t                cmpl_prev_q;
+
+  // Grant bounds, per requester
+  logic       [ NumReq-1:0] agent_killed;
+  logic                     mem_granted;
+  logic                     retry_granted;
+  logic       [ NumReq-1:0] killed_prev_q;
+  logic       [ NumReq-1:0] held_run_q;
+  logic       [ NumReq-1:0] held_fresh;
+  bus_req_t   [ NumReq-1:0] req_prev_q;
+  logic       [CountW-1:0]  held_count_q [NumReq];
+  logic       [CountW-1:0]  held_credit_q[NumReq];
+  logic       [CountW-1:0]  held_limit   [NumReq];
+  logic       [ NumReq-1:0] retry_run_q;
+  logic       [ NumReq-1:0] retry_holds;
+  logic       [CountW-1:0]  retry_count_q [NumReq];
+  logic       [CountW-1:0]  retry_credit_q[NumReq];
 
   assign agent_req   = {mem_bus_req_i, l1_bus_req_i};
   assign agent_sresp = {mem_bus_sresp_i, l1_bus_sresp_i};
@@ -141,6 +165,75 @@ module tsd_bus_fabric_chk
       cmpl_prev_q <= '0;
     end else begin
       cmpl_prev_q <= mem_bus_cmpl_i;
+    end
+  end
+
+  // Follow each held request and each retry after a kill
+  assign mem_granted   = bus_mem_grant_o;
+  assign retry_granted = |(agent_grant & killed_prev_q);
+
+  always_comb begin
+    for (int unsigned a = 0; a < NumReq; a++) begin
+      agent_killed[a] = bus_commit_o.valid & bus_commit_o.killed & (index_of(bus_commit_o.src) == a);
+      held_fresh[a]   = agent_req[a].valid & (!held_run_q[a] || agent_req[a] != req_prev_q[a]);
+      retry_holds[a]  = agent_req[a].valid
+                      & (retry_count_q[a] <= CountW'(1) || agent_req[a] == req_prev_q[a]);
+      if (a == NumCores) begin
+        held_limit[a] = (agent_req[a].cmd == CMD_BACK_INVALIDATE)
+                      ? CountW'(HeldBase) : CountW'(HeldBase + WinnerCost * NumCores);
+      end else begin
+        held_limit[a] = CountW'(HeldBase + WinnerCost * (NumCores - 1));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_run_q  <= '0;
+      retry_run_q <= '0;
+      req_prev_q  <= '0;
+      killed_prev_q <= '0;
+      for (int unsigned a = 0; a < NumReq; a++) begin
+        held_count_q[a]   <= '0;
+        held_credit_q[a]  <= '0;
+        retry_count_q[a]  <= '0;
+        retry_credit_q[a] <= '0;
+      end
+    end else begin
+      req_prev_q    <= agent_req;
+      killed_prev_q <= arb_killed_i;
+      for (int unsigned a = 0; a < NumReq; a++) begin
+        // Restart at a new or changed request, stop at the grant
+        if (agent_grant[a] || !agent_req[a].valid) begin
+          held_run_q[a] <= 1'b0;
+        end else if (held_fresh[a]) begin
+          held_run_q[a]    <= 1'b1;
+          held_count_q[a]  <= CountW'(1);
+          held_credit_q[a] <= '0;
+        end else if (held_count_q[a] != '1) begin
+          held_count_q[a]  <= held_count_q[a] + 1'b1;
+          held_credit_q[a] <= held_credit_q[a] + CountW'(!ids_next_valid_i)
+                            + ((mem_granted && a != NumCores) ? CountW'(WinnerCost) : '0)
+                            + (retry_granted ? CountW'(WinnerCost) : '0);
+        end
+
+        // Start at a kill and drop the check if the retry stops or changes
+        if (agent_grant[a] || a == NumCores) begin
+          retry_run_q[a] <= 1'b0;
+        end else if (agent_killed[a] && !retry_run_q[a]) begin
+          retry_run_q[a]    <= 1'b1;
+          retry_count_q[a]  <= CountW'(1);
+          retry_credit_q[a] <= '0;
+        end else if (retry_run_q[a]) begin
+          if (!retry_holds[a]) begin
+            retry_run_q[a] <= 1'b0;
+          end else if (retry_count_q[a] != '1) begin
+            retry_count_q[a]  <= retry_count_q[a] + 1'b1;
+            retry_credit_q[a] <= retry_credit_q[a] + CountW'(!ids_next_valid_i)
+                               + (mem_granted ? CountW'(WinnerCost) : '0);
+          end
+        end
+      end
     end
   end
 
@@ -266,6 +359,49 @@ module tsd_bus_fabric_chk
   for (genvar a = 0; a < NumReq; a++) begin : gen_request
     a_grant_requested :
     assert property (agent_grant[a] |-> $past(agent_req[a].valid, 2));
+
+    a_grant_body :
+    assert property (agent_grant[a] |-> bus_snoop_o.cmd == $past(agent_req[a].cmd, 2)
+                                     && bus_snoop_o.line == $past(agent_req[a].line, 2)
+                                     && bus_snoop_o.src_tag == $past(agent_req[a].src_tag, 2));
+
+    a_grant_spacing :
+    assert property (agent_grant[a] |=> !agent_grant[a] ##1 !agent_grant[a]);
+
+    // A held request is granted within its bound: the base, five cycles per memory-side
+    // grant and per grant of a retry after a kill, and one per cycle without a free ID. A late grant fails one cycle after the bound.
+    a_held_bound :
+    assert property (
+      held_run_q[a] && agent_req[a].valid && !held_fresh[a]
+      |-> held_count_q[a] <= held_limit[a] + held_credit_q[a]);
+
+    a_retry_bound :
+    assert property (
+      retry_run_q[a] && retry_holds[a] && !agent_grant[a]
+      |-> retry_count_q[a] < CountW'(RetryBase + WinnerCost * (NumCores - 1)) + retry_credit_q[a]
+                           + (mem_granted ? CountW'(WinnerCost) : '0) + CountW'(!ids_next_valid_i));
+  end
+
+  // A freed ID is offered in the next cycle
+  a_id_offered :
+  assert property (!ids_next_valid_i |-> (ids_free_i & $past(ids_free_i)) == '0);
+
+  // Keep the aged requesters in a strict order
+  for (genvar i = 0; i < NumReq; i++) begin : gen_aged
+    a_aged_irreflexive :
+    assert property (!arb_older_i[i][i]);
+
+    for (genvar j = 0; j < NumReq; j++) begin : gen_pair
+      if (i != j) begin : gen_distinct
+        a_aged_total :
+        assert property (arb_aged_i[i] && arb_aged_i[j] |-> arb_older_i[i][j] != arb_older_i[j][i]);
+
+        a_aged_transitive :
+        assert property (
+          arb_aged_i[i] && arb_aged_i[j] && arb_older_i[i][j]
+          |-> (arb_aged_i & arb_older_i[j] & ~arb_older_i[i]) == '0);
+      end
+    end
   end
 
 endmodule

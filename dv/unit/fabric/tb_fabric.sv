@@ -7,7 +7,8 @@ module tb_fabric;
   localparam int unsigned NumCores = 8;
   localparam int unsigned NumReq = NumCores + 1;
   localparam int unsigned MemIdx = NumCores;
-  localparam int unsigned GrantBound = 7 + 4 * (NumCores - 1);
+  localparam int unsigned GrantBound = 7 + 5 * (NumCores - 1);
+  localparam int unsigned WinnerCost = 5;
   localparam int unsigned BackInvalBound = 6;
   localparam int unsigned DrainLimit = 6000;
   localparam int unsigned IdLag = 3;
@@ -361,7 +362,7 @@ module tb_fabric;
 
     if (src < NumCores && bound_run[src]) begin
       int unsigned limit;
-      limit = GrantBound + 4 * bound_mem[src] + bound_ids[src];
+      limit = GrantBound + WinnerCost * bound_mem[src] + bound_ids[src];
       if (cycle - bound_start[src] > longint'(bound_max)) begin
         bound_max = int'(cycle - bound_start[src]);
       end
