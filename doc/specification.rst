@@ -301,8 +301,19 @@ L2). Arbitration takes two registered cycles:
 
 No two transactions to one line are ever in the window together, and an ordered transaction
 kills later ones to its line until it completes, so each line has at most one ordered
-transaction in progress. A killed transaction frees its ID and gets no data. A requester
-whose transaction is killed ages and stays aged until its next grant.
+transaction in progress. A killed transaction frees its ID and gets no data.
+
+A requester ages when its transaction is killed, or when it holds a request whose line is
+blocked in A2 and is not granted, and it stays aged until its next grant. A2 takes a
+BackInvalidate first, then killed requesters, oldest first, then the other aged requesters,
+oldest first, then round robin. Requesters that age in the same cycle follow the round-robin
+order after that cycle's winner, and a winner that ages in that cycle goes behind them. An L1
+request held from cycle P is broadcast by P + 6 + 5 (NumCores - 1 + B + R) + F, and a retry
+after a kill at commit cycle K by K + 7 + 5 (NumCores - 1 + B) + F, where B counts
+memory-side grants, R grants to killed requesters, and F cycles in which no ID was free. Each
+winner that takes the waiting requester's line costs it five A2 cycles: the cycle it wins and
+four cycles in which the line is blocked. The first bound is proved only with two L1s and the
+memory side (see the known issues).
 
 The response channel carries one 256-bit beat a cycle, out of order, without backpressure to
 receivers. Every receiver reserves space before the commit. Sources (supplying L1s, the
@@ -420,7 +431,7 @@ from an address handshake to its last data or response beat:
 
 .. code-block:: text
 
-   B = 2 * (9 * (G + 5 + D) + W + 40)      with  D = L + 36,  G = 35,  W = LRSC_WINDOW
+   B = 2 * (9 * (G + 5 + D) + W + 40)      with  D = L + 36,  G = 42,  W = LRSC_WINDOW
 
 The walk for one request that needs the bus:
 
@@ -435,8 +446,8 @@ The walk for one request that needs the bus:
      - 20
      - 5 sources round robin, plus replays on a busy set (one round of 8 plus allocation)
    * - grant after the request or after a kill
-     - G = 35
-     - fabric walk with 8 cores: 7 + 4 * (NumCores - 1)
+     - G = 42
+     - fabric walk with 8 cores: 7 + 5 * (NumCores - 1), five cycles per same-line winner
    * - window to commit
      - 5
      - T to T+4
@@ -458,7 +469,7 @@ The walk for one request that needs the bus:
      - factor 2
      - the request first waits for one other request, which is bounded by the same walk
 
-With ``L = 200`` and the reset window of 128 cycles, ``B = 2 * (9 * 276 + 128 + 40) = 5304``
+With ``L = 200`` and the reset window of 128 cycles, ``B = 2 * (9 * 283 + 128 + 40) = 5430``
 cycles. When you run the testbench with another AXI latency, use the formula with its ``L``. A load hit responds in exactly 3
 cycles when its thread queue is empty, and a store that needs no older response is
 acknowledged within the 14-cycle response bound.

@@ -233,7 +233,7 @@ package tsd_dv_pkg;
     longint data_install;
     if (rsp_bound > 0) return rsp_bound;
     data_install = axi_max_latency + 36;
-    return 2 * (9 * (35 + 5 + data_install) + lrsc_window + 40);
+    return 2 * (9 * (42 + 5 + data_install) + lrsc_window + 40);
   endfunction
 
   function automatic bit read_poisoned(longint unsigned word);

@@ -113,7 +113,7 @@ package tsd_l1_tb_pkg;
   function automatic longint response_bound();
     longint data;
     data = longint'(max_mem_latency) + 2 + 36;
-    return 2 * (9 * (35 + 5 + data) + 128 + 40);
+    return 2 * (9 * (42 + 5 + data) + 128 + 40);
   endfunction
 
   // Report one check
