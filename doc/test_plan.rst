@@ -251,3 +251,107 @@ Reset
 ``pipe_reset_s1`` reset the block under traffic with requests in every phase, check that no
 port accepts a transfer during reset, and issue an access in the first cycle after reset. A
 test runs from random initial register state (``-initreg random``).
+
+Coverage
+--------
+
+``make coverage`` builds every bench of ``dv/tests.list`` under Verilator with line and branch
+coverage of ``rtl/`` (the macro models and the checkers are left out), runs each with its
+seed from a random initial state, merges the passing runs and reports per file. A bench that
+fails to build or run, a missing report section or a figure under 90 percent fails the run.
+No line is excluded. The last full run, on the tree with atomics, CBOs and target merging not
+yet wired in, measured:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - RTL
+     - lines
+     - branches
+   * - ``rtl/common``
+     - 65 of 65 (100.0%)
+     - 39 of 39 (100.0%)
+   * - ``rtl/l1``
+     - 1,632 of 1,635 (99.8%)
+     - 596 of 599 (99.5%)
+   * - ``rtl/bus``
+     - 206 of 206 (100.0%)
+     - 61 of 61 (100.0%)
+   * - ``rtl/mem``
+     - 263 of 263 (100.0%)
+     - 140 of 141 (99.3%)
+   * - all
+     - 2,166 of 2,169 (99.9%)
+     - 836 of 840 (99.5%)
+
+Verilator places coverage points only on procedural statements and on the arms of ``if``,
+``case`` and ``?:``, so continuous assignments are not counted and the figures cover about
+2,200 of the 9,200 lines of RTL. The test plan's cover points are not yet written as
+covergroups or cover properties, so the run reports none and exits with a failure. For both
+reasons coverage is not yet part of ``make ci``.
+
+Formal verification
+-------------------
+
+``make formal`` runs SymbiYosys on the bus fabric and the memory port. Each design is wrapped
+in a harness under ``formal/`` that drives its inputs freely within the bus rules and the AXI4
+slave rules, and checks immediate assertions. The fabric runs with two L1s and the memory
+side, narrowed to 3-bit line addresses and 8-bit data; the memory port with at most eight
+transactions in flight. Reset is applied in the first cycle only. Every property also exists
+as a concurrent assertion in the design's bound checker, which runs in every simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 15 30
+
+   * - property
+     - design
+     - result
+   * - commits four cycles after their broadcast, in broadcast order
+     - fabric
+     - proved (k-induction)
+   * - no two transactions to one line in the window T to T+4
+     - fabric
+     - proved (k-induction)
+   * - at most one grant a cycle, only to a requester that asked, with its request
+     - fabric
+     - proved (k-induction)
+   * - a transaction ID granted only while free and freed exactly once
+     - fabric
+     - proved (k-induction)
+   * - a line's two beats back to back from one source
+     - fabric
+     - proved (k-induction)
+   * - a killed requester is broadcast within K + 7 + 5 (NumCores - 1 + B) + F
+     - fabric
+     - bounded, 30 cycles
+   * - a held request is broadcast within the held bound, two and three requesters
+     - fabric
+     - bounded, 30 cycles
+   * - AXI requests and write data held until ready with a stable payload, burst shape
+     - memory port
+     - proved (k-induction)
+   * - snoop answers at T+3, never shared or owner
+     - memory port
+     - proved (k-induction)
+   * - no AXI ID in use twice, two beats per accepted read, one completion per write
+     - memory port
+     - bounded, 15 cycles
+   * - every accepted read and write completes within a bound
+     - memory port
+     - undecided, not run
+
+A bounded result holds only for traces of that many cycles from reset. At the memory port,
+15 cycles reach one complete read and one write acknowledgment, so its end-to-end properties
+rest on simulation. Formal is not yet part of ``make ci``.
+
+Mutation testing
+----------------
+
+``dv/mutants/mutants.tsv`` holds one-line RTL faults drawn with ``shuf`` from a fixed random
+source by ``dv/mutants/draw.sh``, each with the operator that made it and the test that must
+catch it. ``make mutants`` applies each to a copy of the tree and runs its test; a fault counts
+as caught only when the test fails on a check or on the cycle watchdog, never on a build error
+or a wall-clock time-out. A unit's rows joined the table in the landing where its own tests
+first passed, and later draws only add rows. The L2 rows join with the L2.
