@@ -33,14 +33,14 @@ First review
        overwrites its result. Same for LR, SC and cbo.zero.
      - critical
      - AMO, LR, SC and CBO wait for the thread's older store-buffer entries on their line.
-     - ``top_amo_after_store_c2`` (planned)
+     - ``top_amo_after_store_c2``
    * - DR-03
      - A release AMO performs while an older load of its thread still misses, so another core
        can acquire and write before that load binds.
      - critical
      - An rl operation waits for every older request's response and every older store's
        perform.
-     - ``top_release_after_miss_c2`` (planned)
+     - ``top_release_after_miss_c2``
    * - DR-04
      - A store merges into a granted ReadShared and turns it unique. The ReadShared commits
        with an owner that keeps O, and the MSHR installs M: two owners. A snarfing MSHR has the
@@ -48,34 +48,34 @@ First review
      - critical
      - The request changes only before the grant. A later store waits for the fill and the
        MSHR issues an Upgrade.
-     - ``l1_merge``, ``top_store_after_grant_c2`` (planned), both models with ``FIX_DR04`` off
+     - ``l1_merge``, ``top_store_after_grant_c2``, both models with ``FIX_DR04`` off
    * - DR-05
      - During an LR window a plain ReadShared is not killed, the line drops to S, aged
        ReadUniques beat the SC's Upgrade, and the SC fails every time.
      - serious
      - The window kills every snoop that would change the line's state, ReadShared included.
-     - ``top_lrsc_window_c8`` (planned), both models with ``FIX_DR05`` off
+     - ``top_lrsc_window_c8``, both models with ``FIX_DR05`` off
    * - DR-06
      - Two loads of one thread around a buffered store merge into one pending MSHR and read
        the same value; one is wrong.
      - critical
      - A load that matches its own buffered bytes on a missing or pending line replays until
        those entries have merged. Forwarding takes only older bytes.
-     - ``pipe_directed``, ``top_load_store_load_miss_c2`` (planned)
+     - ``pipe_directed``, ``top_load_store_load_miss_c2``
    * - DR-07
      - An AMO on an M line is in S2 when a ReadUnique is in the window. The commit copies the
        line out and invalidates, and the AMO's write lands in a line no longer held.
      - critical
      - A data-writing pass counts as a change under rule 3 until its write lands, and a
        copy-out or supply waits for writes pending to its line.
-     - ``top_amo_vs_snoop_c2`` (planned), both models with ``FIX_DR07`` off
+     - ``top_amo_vs_snoop_c2``, both models with ``FIX_DR07`` off
    * - DR-08
      - A store to a DECERR region is acknowledged, its fill fails, and the store is lost
        silently or retried for ever, so the next fence never responds.
      - serious
      - The store target is dropped and logged, and a sticky per-thread flag makes the next
        fence or release answer ERROR.
-     - ``l1_fill_error``, ``top_store_error_fence_c2`` (planned)
+     - ``l1_fill_error``, ``top_store_error_fence_c2``
    * - DR-09
      - Every ID is held by a committed ReadUnique whose owner must supply, and every writeback
        buffer is full of unordered victims that need IDs. Nothing moves.
@@ -120,6 +120,9 @@ First review
        remain.
      - ``lib_ram``
 
+Tests named here that need LR, SC, AMO or cache-block operations exist and fail until those
+features are wired into the L1, and the known-issues list names them.
+
 Second review
 -------------
 
@@ -145,7 +148,7 @@ Second review
      - serious
      - After a window has killed a snoop or replayed a write, no new window opens on the line
        until that request or write has completed.
-     - ``top_lr_spin_c2`` (planned)
+     - ``top_lr_spin_c2``
    * - SR-3
      - Aged L1 requests win over the L2's BackInvalidate, which holds an L2 miss and its MSHR.
      - serious
@@ -156,19 +159,19 @@ Second review
        lands after S3, and merges the old AMO word back.
      - critical
      - Rule 5 holds the AMO's whole row until its write has landed.
-     - ``top_amo_row_c2`` (planned), pipeline model with ``FIX_AMO_ROW`` off
+     - ``top_amo_row_c2``, pipeline model with ``FIX_AMO_ROW`` off
    * - SR-5
      - Two aq or rl operations of one thread perform out of order, which breaks RCsc order.
      - serious
      - An aq or rl operation also waits for every older aq or rl operation of its thread.
-     - ``top_rcsc_order_c2`` (planned)
+     - ``top_rcsc_order_c2``
    * - SR-6
      - Under a stream of hits a line-buffer response, fill write, copy-out or supply can wait
        for ever, so no response bound holds.
      - serious
      - A wait counter per waiter; at 8 cycles S0 leaves one slot empty for it. The bound is in
        the specification.
-     - ``l1_starvation`` (planned), response-time monitor in every top-level test
+     - ``l1_starvation``, response-time monitor in every top-level test
 
 Model findings
 --------------
@@ -189,16 +192,16 @@ Model findings
      - critical
      - Kills from MSHRs, copybacks, ordered victims and windows are latched at T+1. Rule 3
        ignores only those; the supply-busy kill is decided at T+3 and never ignored.
-     - ``top_rule3_supply_kill_c2`` (planned), protocol model
+     - ``top_rule3_supply_kill_c2``, protocol model
    * - MF-2
      - An LR Upgrade from S cancels a dirty victim in another cache and installs E. Memory
        still holds the old data and a later read returns it.
      - critical
      - An Upgrade always installs M.
-     - ``top_upgrade_after_victim_c2`` (planned), protocol model
+     - ``top_upgrade_after_victim_c2``, protocol model
    * - MF-3
      - Another thread's store to a line with an open LR/SC window clears the reservation and
        leaves the window open.
      - serious
      - Other local threads' stores, AMOs and CBOs to the line replay during the window.
-     - ``top_lrsc_window_c8`` (planned), pipeline model
+     - ``top_lrsc_window_c8``, pipeline model

@@ -120,52 +120,52 @@ known-issues list until it passes.
      - DR-01
      - A ReadUnique fill has its beats but is held from installing by bank pressure; a snoop
        to the line arrives. The L1 must answer kill until its install.
-   * - ``top_dr01_zero_then_unique_c2`` (planned)
+   * - ``top_dr01_zero_then_unique_c2``
      - DR-01, protocol model trace
      - Core 0 runs cbo.zero on X; while its MakeUnique is committed but not installed, core 1
        issues LR and a store to X. Core 1's ReadUnique must be killed until core 0 installs M,
        and at most one transaction to X is ever ordered.
-   * - ``top_amo_after_store_c2`` (planned)
+   * - ``top_amo_after_store_c2``
      - DR-02
      - Thread 0 stores 5 to X, then ``amoadd.d X,1`` without aq or rl on an M line. The AMO
        returns 5 and X ends as 6. Repeat with LR/SC and cbo.zero.
-   * - ``top_release_after_miss_c2`` (planned)
+   * - ``top_release_after_miss_c2``
      - DR-03
      - Thread 0's load to X misses; ``amoswap.w.rl L,0`` follows. Core 1 spins on L, then
        stores X=1. Thread 0's load must return the old X.
-   * - ``top_store_after_grant_c2`` (planned)
+   * - ``top_store_after_grant_c2``
      - DR-04, both models
      - Core 1's load misses X and is granted; in the window a store of core 1 to X merges;
        core 0's load miss to X waits and snarfs. Core 1 must install S and then Upgrade; no
        two caches ever hold X with one writable.
-   * - ``l1_store_after_grant`` (planned)
+   * - ``l1_store_after_grant``
      - DR-04, pipeline model trace
      - Same in the L1 bench with the other agent keeping an O copy.
-   * - ``top_lrsc_window_c8`` (planned)
+   * - ``top_lrsc_window_c8``
      - DR-05, MF-3
      - Thread 0 of core 0 runs LR X; core 1 reads X and cores 2 and 3 store X during the
        window; thread 1 of core 0 stores X. All are held until the SC, which succeeds; the
        window never stays open without its reservation.
-   * - ``top_load_store_load_miss_c2`` (planned)
+   * - ``top_load_store_load_miss_c2``
      - DR-06
      - Load X misses, store X=5, load X: the first returns the old value, the second 5.
-   * - ``top_amo_vs_snoop_c2`` (planned)
+   * - ``top_amo_vs_snoop_c2``
      - DR-07
      - Core 0 holds X in M and streams AMOs to X while core 1 issues ReadUnique to X. Every
        AMO result must be in the value core 1 sees.
-   * - ``top_store_vs_clean_c2`` (planned)
+   * - ``top_store_vs_clean_c2``
      - DR-07, protocol model trace
      - Core 0 streams stores to its M line X while core 1 runs cbo.clean on X. No store is
        lost and memory holds the value of the commit point.
-   * - ``l1_store_vs_snoop_window`` (planned)
+   * - ``l1_store_vs_snoop_window``
      - DR-07, pipeline model trace
      - A store to an M line is in S2 at T+3 of another agent's ReadShared. It must replay and
        perform after the commit in the new state's rules.
-   * - ``top_store_error_fence_c2`` (planned)
+   * - ``top_store_error_fence_c2``
      - DR-08
      - A store to a DECERR region is acknowledged; the fill fails; the next fence answers
        ``RSP_ERROR`` and the one after it ``RSP_OKAY``.
-   * - ``top_self_clean_full_wb_c2`` (planned)
+   * - ``top_self_clean_full_wb_c2``
      - DR-09, protocol model trace
      - Core 0 fills its four victim entries while AXI writes are held off, then runs cbo.clean
        on its own M line. The clean supplies from the supply entry and completes once writes
@@ -191,28 +191,28 @@ known-issues list until it passes.
      - SR-1
      - cbo.clean, cbo.flush and cbo.inval on lines dirty in an L1 and in the L2: each
        completes only after BRESP, flush and inval leave no L2 copy.
-   * - ``top_lr_spin_c2`` (planned)
+   * - ``top_lr_spin_c2``
      - SR-2
      - Thread 0 spins LR/SC on X; core 1 stores X. Core 1's store completes within the bound.
-   * - ``top_amo_row_c2`` (planned)
+   * - ``top_amo_row_c2``
      - SR-4, pipeline model trace
      - Thread 0 runs AMOs on word 0 of a row while thread 1 stores to word 1 of the same row
        back to back. Both results survive.
-   * - ``top_rcsc_order_c2`` (planned)
+   * - ``top_rcsc_order_c2``
      - SR-5
      - A store with rl followed by a load with aq to another line: the load does not perform
        before the store.
-   * - ``l1_starvation`` (planned)
+   * - ``l1_starvation``
      - SR-6
      - A stream of load hits on one bank while a fill, a copy-out and line-buffer responses
        wait: each is served within its bound.
-   * - ``top_rule3_supply_kill_c2`` (planned)
+   * - ``top_rule3_supply_kill_c2``
      - MF-1, protocol model trace
      - Core 0 holds A and B in M. Core 1's ReadShared A commits (supply entry busy); core 1's
        ReadShared B is broadcast while the supply is in flight, and core 0 stores to B. The
        supply entry frees before T+3 of B, B commits, and core 0's store must have replayed:
        no store is lost.
-   * - ``top_upgrade_after_victim_c2`` (planned)
+   * - ``top_upgrade_after_victim_c2``
      - MF-2, protocol model trace
      - Core 0 makes X dirty and core 1 reads it (O and S); core 0 evicts X with AXI writes held
        off; core 1 runs LR X. Its Upgrade cancels the victim and must install M; core 1 later
