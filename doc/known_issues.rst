@@ -2,9 +2,10 @@ Known issues
 ============
 
 This list holds every feature not yet built, every target not yet met, every test that fails
-and every weakness found by a test, a model or a reading of the RTL that is not yet mended.
-A failing test named here is also listed in ``dv/known_failures.list``, so ``make test``
-reports it without failing. A release has none of the first three kinds.
+and every weakness found by a test, a model, a proof or a reading of the RTL that is not yet
+mended. A failing test named here is also listed in ``dv/known_failures.list``, so
+``make test`` reports it without failing. A release has none of the first three kinds and no
+known data corruption or hang.
 
 Features not yet built
 ----------------------
@@ -17,20 +18,24 @@ Features not yet built
      - state
    * - LR, SC and AMO
      - The atomics unit (``rtl/l1/tsd_atomics*.sv``) is written and passes its own testbench
-       (``amo``, ``amo_s2``), but it is not yet wired into the pipeline and the MSHR file. The
-       core port answers LR, SC and AMO with ``RSP_ERROR`` and no side effect. The LR/SC
-       forward-progress window therefore kills no snoop yet.
+       (``amo``, ``amo_s2``), including the no-new-window rule of the LR spin case, but it is
+       not wired into the pipeline, the snoop pipeline and the MSHR file. The core port answers
+       LR, SC and AMO with ``RSP_ERROR`` and no side effect. The forward-progress window
+       therefore kills no snoop, and the aq and rl ordering rules act on no operation yet.
    * - Cache-block operations
      - cbo.clean, cbo.flush, cbo.inval and cbo.zero are answered ``RSP_ERROR`` with no side
-       effect. The bus transactions (CleanShared, CleanInvalid, MakeInvalid, MakeUnique) are
-       handled by the snoop pipeline and the memory port when another agent issues them.
+       effect. The snoop pipeline and the memory port handle CleanShared, CleanInvalid,
+       MakeInvalid and MakeUnique from other agents.
    * - MSHR target merging
-     - Each MSHR takes one target. A request to a line with a pending MSHR waits for the fill.
+     - Each MSHR takes one target, and a request to a line with a pending MSHR waits for the
+       fill. The MSHR side of merging is being written; the pipeline side is not in.
    * - L2 build
-     - ``Build = BUILD_L2`` stops elaboration with an error. The L2 hit latency target is
-       therefore not measured.
+     - ``Build = BUILD_L2`` stops elaboration with an error, so the L2 hit latency target is
+       not measured, and the L2 rules of the specification (CBOs through the L2,
+       BackInvalidate) are not exercised at the top level.
    * - ECC error injection, ECC logs and the maintenance engine
-     - Their register windows are reserved and answer ``PSLVERR``.
+     - Their register windows are reserved and answer ``PSLVERR``. No top-level test injects
+       an ECC error into the data arrays.
 
 Failing tests
 -------------
@@ -41,16 +46,57 @@ Failing tests
 
    * - test
      - reason
-   * - ``top_sc_upgrade_loses_c2``, ``top_random_atomics_c2``
-     - LR, SC and AMO are not built.
-   * - ``top_cbo_c2``
+   * - ``top_sc_upgrade_loses_c2``, ``top_random_atomics_c2``, ``top_amo_after_store_c2``,
+       ``top_amo_row_c2``, ``top_amo_vs_snoop_c2``, ``top_lr_spin_c2``,
+       ``top_lrsc_window_c8``, ``top_release_after_miss_c2``,
+       ``top_upgrade_after_victim_c2``
+     - LR, SC and AMO are not wired into the L1.
+   * - ``top_cbo_c2``, ``top_dr01_zero_then_unique_c2``, ``top_self_clean_full_wb_c2``,
+       ``top_store_vs_clean_c2``
      - Cache-block operations are not built.
    * - ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``
-     - Target merging is not built, so four loads to one failing line take four fills
-       instead of one.
+     - Target merging is not built, so four loads to one failing line take four fills. The
+       error log also counts each failed fill twice (once by the memory port, once by the
+       L1), where the specification logs an error once.
+   * - ``top_contend_c8``
+     - With 32 threads on four lines, some loads respond after 3,558 cycles against the
+       specification's bound of 3,324. They wait behind other threads' store MSHRs for the
+       line and lose it again before they replay. Target merging is expected to cure it.
 
-Checks not run
---------------
+Weaknesses not yet mended
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - weakness
+     - found by, and state
+   * - Fabric fairness with more than two L1s
+     - Formal proof with two L1s and the memory side bounds every held request. With eight
+       L1s, a request that is neither blocked nor aged loses to every aged requester, so seven
+       L1s that keep re-requesting lines in the window could in principle hold it back
+       without bound. Aging every passed-over requester closes this but lengthened the worst
+       response in the streaming test past its bound. The arbitration scheme needs a decision.
+   * - Loads to a line with a pending Upgrade or a copyback in flight
+     - Design review: such a load replays until the line is installed instead of hitting in
+       three cycles, as the specification's tables say. Latency only, no wrong data.
+   * - L1 timing
+     - ``make synth`` closes the L1 by 14 ps by the layout estimate. Before repair with ideal
+       clocks, the commit input to the line-state flops misses by 374 ps and the S1 side-port
+       write path by 107 ps. Both need a register stage before layout.
+   * - SECDED and poison
+     - A poisoned word with one more flipped bit decodes as corrected at 16 of the 72 bit
+       positions, so its poison is lost. No (72,64) code avoids this at every position.
+   * - Memory-port formal depth
+     - The memory port's end-to-end properties are proved only to 15 cycles, and its progress
+       property was not decided.
+   * - Coverage points
+     - Verilator counts procedural statements only, and the test plan's cover points are not
+       yet written as cover properties or covergroups.
+
+Checks not yet run
+------------------
 
 .. list-table::
    :header-rows: 1
@@ -58,10 +104,11 @@ Checks not run
 
    * - check
      - state
-   * - Line and branch coverage
-     - Not part of ``make ci`` until every unit runs at the top level.
-   * - Formal proofs
-     - Not part of ``make ci`` until every unit runs at the top level.
+   * - Coverage and formal in CI
+     - ``make coverage`` and ``make formal`` run by hand. They join ``make ci`` once every
+       unit runs at the top level.
+   * - Mutants
+     - 27 of the 30 mutant rows are drawn. The three rows of the L2 join with the L2.
    * - Place and route, equivalence, gate-level simulation
-     - ``make pnr`` is not written yet. No routed netlist exists, so no equivalence check and
-       no netlist simulation from unknown state has been run.
+     - ``make pnr`` is not written. No routed netlist exists, so no equivalence check and no
+       netlist simulation from unknown state has been run.
