@@ -580,6 +580,143 @@ task automatic test_reset();
   drain();
 endtask
 
+// A load miss asks for its line with ReadShared and leaves other sharers their copies
+task automatic test_load_shared();
+  line_t x;
+  line_t y;
+  bit    only_shared;
+  x = make_line(1450, 100);
+  y = make_line(1451, 101);
+  $display("[l1] load shared: load miss to a line no other agent holds");
+  load(0, addr_of(x, 3));
+  load(1, addr_of(x, 6));
+  drain();
+  check(own_commits.exists(x) && own_commits[x].size() > 0,
+        "no request committed for the load miss");
+  only_shared = 1'b1;
+  if (own_commits.exists(x))
+    foreach (own_commits[x][i]) only_shared &= own_commits[x][i] == CMD_READ_SHARED;
+  check(only_shared, "the load miss did not fetch its line with ReadShared alone");
+  check(state_of(x) == MS_E, $sformatf("line held %s after a load miss no one shared, expected E",
+        state_of(x).name()));
+
+  $display("[l1] load shared: load miss to a line another agent holds shared");
+  remote_request(3, CMD_READ_SHARED, y);
+  wait_remote();
+  wait_idle();
+  tick(20);
+  check(sharers_of(y)[3], "the remote agent does not hold the line before the load");
+  load(2, addr_of(y, 1));
+  drain();
+  check(own_commits.exists(y) && own_commits[y].size() > 0,
+        "no request committed for the load miss");
+  only_shared = 1'b1;
+  if (own_commits.exists(y))
+    foreach (own_commits[y][i]) only_shared &= own_commits[y][i] == CMD_READ_SHARED;
+  check(only_shared, "the load miss to a shared line did not use ReadShared alone");
+  check(sharers_of(y)[3], "the remote sharer lost its copy to a load miss");
+  check(state_of(y) == MS_S, $sformatf("line held %s after a shared load miss, expected S",
+        state_of(y).name()));
+
+  // Read again from both sides to confirm nothing was invalidated
+  remote_request(3, CMD_READ_SHARED, y);
+  wait_remote();
+  load(3, addr_of(y, 1));
+  load(0, addr_of(x, 3));
+  drain();
+endtask
+
+// Keep every thread but the first loading bank-0 words of held lines
+task automatic keep_bank_busy(input line_t hot[$]);
+  for (int t = 1; t < ThreadsPerCore; t++) begin
+    while (u_core.queue[t].size() < 3)
+      load(t, addr_of(hot[$urandom_range(hot.size()-1)], $urandom_range(3)));
+  end
+endtask
+
+// Fills into the ways of dirty victims wait for the copy-out and never for the WriteBack
+task automatic test_victim_fill();
+  line_t hot[$];
+  line_t lines[$];
+  line_t fresh;
+  int    waited;
+  for (int i = 0; i < 4; i++) hot.push_back(make_line(1460 + i, 110 + i));
+  warm(hot);
+
+  $display("[l1] victim fill: WriteBack held, the fill still installs");
+  for (int i = 0; i < 4; i++) lines.push_back(make_line(1470 + i, 102));
+  foreach (lines[i]) begin
+    for (int w = 0; w < WordsPerLine; w++)
+      store(i % ThreadsPerCore, addr_of(lines[i], w), random_word());
+  end
+  drain();
+  cfg_hold_l1_writeback = 1'b1;
+  fresh = make_line(1474, 102);
+  load(0, addr_of(fresh, 2));
+  waited = 0;
+  while (!u_core.idle() && waited < 2000) begin
+    tick();
+    waited++;
+  end
+  check(u_core.idle(), "the load miss that evicted a dirty line did not answer");
+  check(wb_of(lines[0]) != WB_NONE || wb_of(lines[1]) != WB_NONE ||
+        wb_of(lines[2]) != WB_NONE || wb_of(lines[3]) != WB_NONE,
+        "no dirty victim asked for a WriteBack");
+
+  // Let a later load find the line only once the fill has installed it
+  tick(40);
+  load(1, addr_of(fresh, 5));
+  load(2, addr_of(fresh, 2));
+  waited = 0;
+  while (!u_core.idle() && waited < 2000) begin
+    tick();
+    waited++;
+  end
+  check(u_core.idle(), "loads to the filled line wait for the victim's WriteBack");
+  cfg_hold_l1_writeback = 1'b0;
+  drain();
+
+  // Starve the bank-0 side port with hits and remote supplies, so a copy-out can still wait
+  // when the fill of its way has arrived from memory
+  $display("[l1] victim fill: four dirty victims at once under bank-0 hits and quick fills");
+  cfg_mem_latency_min = 1;
+  cfg_mem_latency_max = 2;
+  for (int round = 0; round < 24; round++) begin
+    line_t dirty[$];
+    int    base;
+    int    first_set;
+    base = 1500 + round * 40;
+    first_set = 20 + round % 4 * 20;
+
+    // Fill four sets with dirty lines, every word written
+    for (int s = 0; s < 4; s++) begin
+      for (int i = 0; i < 4; i++) dirty.push_back(make_line(base + s * 5 + i, first_set + s));
+    end
+    foreach (dirty[i]) begin
+      for (int w = 0; w < WordsPerLine; w++)
+        store(i % ThreadsPerCore, addr_of(dirty[i], w), random_word());
+    end
+    drain();
+
+    // Miss a fifth line into each set while the other threads hit bank 0
+    for (int s = 0; s < 4; s++) load(0, addr_of(make_line(base + s * 5 + 4, first_set + s), s * 2));
+    for (int n = 0; n < 150; n++) begin
+      keep_bank_busy(hot);
+      if (n < 48 && n % 4 == 1)
+        remote_request(2 + n / 4 % 4, CMD_READ_SHARED, dirty[(n / 4 + round) % dirty.size()]);
+      tick();
+    end
+    u_core.flush();
+    wait_remote();
+    drain();
+    if (round % 6 == 5)
+      $display("[l1] victim fill: %0d rounds, %0d writebacks", round + 1, stat_l1_writebacks);
+  end
+  check(stat_l1_writebacks >= 40, $sformatf("only %0d writebacks seen", stat_l1_writebacks));
+  cfg_mem_latency_min = 8;
+  cfg_mem_latency_max = 24;
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke":                 test_smoke();
@@ -601,6 +738,8 @@ task automatic run_test(input string name);
     "starvation":            test_starvation();
     "accept_rate":           test_accept_rate();
     "upgrade_race":          test_upgrade_race();
+    "load_shared":           test_load_shared();
+    "victim_fill":           test_victim_fill();
     "random":                test_random();
     "reset":                 test_reset();
     default:                 check(1'b0, $sformatf("unknown test %s", name));
