@@ -96,7 +96,6 @@ module tsd_mshr_file
   logic                                                    srv_valid_q;
   logic         [MshrW-1:0]                                srv_idx_q;
   logic         [PosW-1:0]                                 srv_pos_q;
-  logic                                                    srv_logged_q;
   logic                                                    srv_load;
   logic                                                    srv_err;
   logic         [LineAddrW-1:0]                            srv_line;
@@ -106,7 +105,6 @@ module tsd_mshr_file
   /* verilator lint_on UNUSEDSIGNAL */
   logic         [WordW-1:0]                                srv_word;
   logic                                                    srv_poison;
-  logic                                                    srv_log;
   logic                                                    srv_store;
   logic                                                    srv_step;
   logic                                                    srv_last;
@@ -329,15 +327,15 @@ module tsd_mshr_file
     end
   end
 
-  // Serve one target a cycle; an errored fill first logs its error
+  // Serve one target a cycle. The memory port logs the error of a fill, the MSHR only the stores
+  // it drops.
   assign srv_err    = entry[srv_idx_q].err;
   assign srv_line   = entry[srv_idx_q].line;
   assign srv_target = target_q[srv_idx_q][srv_pos_q];
   assign srv_word   = lb_q[srv_idx_q][srv_target.word];
   assign srv_poison = lb_poison_q[srv_idx_q][srv_target.word];
-  assign srv_log    = srv_valid_q && srv_err && !srv_logged_q;
   assign srv_store  = srv_target.kind == TGT_STORE;
-  assign srv_step   = srv_valid_q && !srv_log && (srv_store || cp_mf_rsp_ready_i);
+  assign srv_step   = srv_valid_q && (srv_store || cp_mf_rsp_ready_i);
   assign srv_last   = CountW'(srv_pos_q) == (count_q[srv_idx_q] - CountW'(1));
   assign srv_merge  = srv_step && srv_store && !srv_err;
   assign srv_load   = !srv_valid_q || (srv_step && srv_last);
@@ -350,17 +348,13 @@ module tsd_mshr_file
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      srv_valid_q  <= 1'b0;
-      srv_idx_q    <= '0;
-      srv_pos_q    <= '0;
-      srv_logged_q <= 1'b0;
+      srv_valid_q <= 1'b0;
+      srv_idx_q   <= '0;
+      srv_pos_q   <= '0;
     end else if (srv_load) begin
-      srv_valid_q  <= serve_cand != '0;
-      srv_idx_q    <= serve_pick_idx;
-      srv_pos_q    <= '0;
-      srv_logged_q <= 1'b0;
-    end else if (srv_log) begin
-      srv_logged_q <= 1'b1;
+      srv_valid_q <= serve_cand != '0;
+      srv_idx_q   <= serve_pick_idx;
+      srv_pos_q   <= '0;
     end else if (srv_step) begin
       srv_pos_q <= srv_pos_q + 1'b1;
     end
@@ -373,7 +367,7 @@ module tsd_mshr_file
   // Answer loads and the kinds not run here, and report stores. Fields stay zero while idle so
   // that no unwritten target or line buffer reaches the outputs.
   always_comb begin
-    mf_cp_rsp_valid_o = srv_valid_q && !srv_log && !srv_store && cp_mf_rsp_ready_i;
+    mf_cp_rsp_valid_o = srv_valid_q && !srv_store && cp_mf_rsp_ready_i;
     mf_cp_rsp_o       = '0;
     if (mf_cp_rsp_valid_o) begin
       mf_cp_rsp_o.thread = srv_target.thread;
@@ -414,11 +408,7 @@ module tsd_mshr_file
   always_comb begin
     mf_regs_err_o     = '0;
     mf_regs_err_o.src = AgentId;
-    if (srv_log) begin
-      mf_regs_err_o.valid = 1'b1;
-      mf_regs_err_o.kind  = ERR_AXI_RD_SLVERR;
-      mf_regs_err_o.addr  = {srv_line, OffsetW'(0)};
-    end else if (srv_step && srv_store && srv_err) begin
+    if (srv_step && srv_store && srv_err) begin
       mf_regs_err_o.valid = 1'b1;
       mf_regs_err_o.kind  = ERR_STORE_DROP;
       mf_regs_err_o.addr  = {srv_line, srv_target.word, 3'b000};
@@ -431,7 +421,7 @@ module tsd_mshr_file
       rsp_wait_q   <= '0;
       rsp_urgent_q <= 1'b0;
     end else begin
-      if (!srv_valid_q || srv_log || srv_store || cp_mf_rsp_ready_i) begin
+      if (!srv_valid_q || srv_store || cp_mf_rsp_ready_i) begin
         rsp_wait_q   <= '0;
         rsp_urgent_q <= 1'b0;
       end else begin

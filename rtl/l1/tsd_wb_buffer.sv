@@ -80,6 +80,7 @@ module tsd_wb_buffer
   logic [Banks-1:0][WbW-1:0]       rd_pick;
   rd_pend_t [Banks-1:0]            rd_pend_q;
   rd_pend_t [Banks-1:0]            hold_q;
+  l1_pend_wr_t [PendWrites-1:0]    pend_wr_q;
 
   logic                   beat_valid_q;
   logic [WbW-1:0]         beat_idx_q;
@@ -140,6 +141,18 @@ module tsd_wb_buffer
     end
   end
 
+  // Take the pending row writes a cycle late. A pass that enters S1 after a victim is taken or a
+  // copyback starts finds the line gone or in LS_COPY_* and writes no row of it, so every write
+  // that can still land is already in last cycle's slots. This keeps the pipeline off the side
+  // request path.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_wr_q <= '0;
+    end else begin
+      pend_wr_q <= tp_h4_pend_wr_i;
+    end
+  end
+
   // Pick one row read per bank, the supply entry first, and hold a refused one until its grant
   always_comb begin
     rd_cand = '0;
@@ -147,9 +160,9 @@ module tsd_wb_buffer
       for (int e = 0; e < WbEntries; e++) begin
         rd_cand[b][e] = ent_q[e].valid && !ent_q[e].rd_sent[b];
         for (int p = 0; p < PendWrites; p++) begin
-          if (tp_h4_pend_wr_i[p].valid && (tp_h4_pend_wr_i[p].bank == 1'(b)) &&
-              (tp_h4_pend_wr_i[p].set == set_of_line(ent_q[e].line)) &&
-              (tp_h4_pend_wr_i[p].way == ent_q[e].way)) begin
+          if (pend_wr_q[p].valid && (pend_wr_q[p].bank == 1'(b)) &&
+              (pend_wr_q[p].set == set_of_line(ent_q[e].line)) &&
+              (pend_wr_q[p].way == ent_q[e].way)) begin
             rd_cand[b][e] = 1'b0;
           end
         end
