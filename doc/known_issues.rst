@@ -27,8 +27,17 @@ Features not yet built
        effect. The snoop pipeline and the memory port handle CleanShared, CleanInvalid,
        MakeInvalid and MakeUnique from other agents.
    * - MSHR target merging
-     - Each MSHR takes one target, and a request to a line with a pending MSHR waits for the
-       fill. The MSHR side of merging is being written; the pipeline side is not in.
+     - The MSHR file offers merges (up to four targets, loads into any entry, stores into a
+       unique entry or a shared one not yet granted) and serves merged targets in order, as
+       its own bench shows. The pipeline does not yet send merges, so a request to a line with
+       a pending MSHR waits for the fill. A trial of the pipeline side passed the merge tests
+       and cured the contention failure below, but made ``l1_random_s3`` fail in a way traced
+       to that bench's model of supply-busy kills, so it is not in.
+   * - Store merged after the grant
+     - The specification lets a store merge into a granted ReadShared and issue an Upgrade
+       after an S install. The MSHR file refuses that merge instead, and the store waits for
+       the fill and then upgrades on its own. The result is the same, but the specification
+       and the RTL must be brought to one rule.
    * - L2 build
      - ``Build = BUILD_L2`` stops elaboration with an error, so the L2 hit latency target is
        not measured, and the L2 rules of the specification (CBOs through the L2,
@@ -55,9 +64,7 @@ Failing tests
        ``top_store_vs_clean_c2``
      - Cache-block operations are not built.
    * - ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``
-     - Target merging is not built, so four loads to one failing line take four fills. The
-       error log also counts each failed fill twice (once by the memory port, once by the
-       L1), where the specification logs an error once.
+     - Target merging is not built, so four loads to one failing line take four fills.
    * - ``top_contend_c8``
      - With 32 threads on four lines, some loads respond after 3,558 cycles against the
        specification's bound of 3,324. They wait behind other threads' store MSHRs for the

@@ -252,6 +252,46 @@ Reset
 port accepts a transfer during reset, and issue an access in the first cycle after reset. A
 test runs from random initial register state (``-initreg random``).
 
+Hazard-rule assertions
+----------------------
+
+Each hazard rule of the tag and state pipeline has a concurrent assertion in
+``rtl/checkers/tsd_tag_pipe_chk.sv``. Each was seen to fire on a one-line fault that removes
+its rule, applied to a copy of the tree:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 20 25
+
+   * - rule
+     - fault
+     - test
+     - what fired
+   * - 1
+     - a same-cycle snoop state write no longer replays the pass
+     - ``pipe_random_s1``
+     - ``a_rule1_snoop_wins``
+   * - 2
+     - a state change between S1 and S2 no longer replays the pass
+     - ``pipe_random_s1``
+     - ``a_rule2_changed``
+   * - 3
+     - the snoop window no longer replays a state- or data-changing pass
+     - ``l1_store_vs_snoop_window``
+     - ``a_rule3_window`` and the bench's data check
+   * - 4
+     - the S2 to S1 bypass removed
+     - ``l1_same_set``
+     - ``a_rule4_state_bypass``, ``a_rule4_tag_bypass``
+   * - 5
+     - S0 no longer blocks a row with a drain write pending in S1
+     - ``pipe_hot_s1``
+     - ``a_rule5_pending_row`` and the data checks
+
+A second rule 1 fault, which gave the pass write priority over the snoop write in the state
+flops, was caught by nothing, because the replay of rule 1 keeps the two writes from ever
+meeting. The copy-out half of rule 5 was not faulted.
+
 Coverage
 --------
 
