@@ -92,6 +92,10 @@ Weaknesses not yet mended
      - ``make synth`` closes the L1 by 14 ps by the layout estimate. Before repair with ideal
        clocks, the commit input to the line-state flops misses by 374 ps and the S1 side-port
        write path by 107 ps. Both need a register stage before layout.
+   * - Acceptance-cycle bypass of a load
+     - A fault that removes the same-line condition from the bypass passed
+       ``top_random_c2_s1`` and ``top_sets_c8``. Either the other conditions cover it or no
+       test reaches the case. Not yet settled.
    * - SECDED and poison
      - A poisoned word with one more flipped bit decodes as corrected at 16 of the 72 bit
        positions, so its poison is lost. No (72,64) code avoids this at every position.

@@ -292,6 +292,39 @@ A second rule 1 fault, which gave the pass write priority over the snoop write i
 flops, was caught by nothing, because the replay of rule 1 keeps the two writes from ever
 meeting. The copy-out half of rule 5 was not faulted.
 
+Top-level checkers against RTL faults
+-------------------------------------
+
+Each top-level checker was seen to fire on a one-line fault applied to a copy of the RTL and
+run with ``top_random_c2_s1``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - checker
+     - fault
+     - first report
+   * - load value
+     - one bit of the S2 load word flipped in the tag pipeline
+     - a load differs from the latest store in witness order
+   * - single writer
+     - the snoop pipeline keeps an E line valid on an invalidating snoop
+     - a store performs in a cache that is not the line's unique holder
+   * - same-line response order
+     - the core port ignores same-line dependencies between queued requests
+     - a store responds before an older load to its line
+   * - exactly one response
+     - the core port never frees a responded queue entry
+     - a response has no outstanding request
+   * - response bound and watchdog
+     - the bus port never presents an MSHR request
+     - a load waits past the bound, then the watchdog ends the run
+
+The end-of-test check for requests that never got a response was not reached by any of these
+faults, because an earlier check or the watchdog ended the run first. One fault, removing the
+same-line condition from the acceptance-cycle bypass of a load, was caught by no test.
+
 Coverage
 --------
 
