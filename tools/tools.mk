@@ -5,13 +5,9 @@
 
 SIM        ?= poppy
 SYN        ?= gatesyn
-PNR        ?= laypnr
-EQV        ?= eqcheck
 
-# Simulation: $(1) file list, $(2) top, $(3) seed, $(4) plusargs; registers start random
-SIM_CMD     = $(SIM) sim -f $(1) --top $(2) --seed $(3) -initreg random:$(3) $(4)
-
-# Test runner hand-off: the runner substitutes FILELIST, TOP, SEED and ARGS
+# Simulation for the test runner, which substitutes FILELIST, TOP, SEED and ARGS; registers
+# start random
 SIM_TEMPLATE = $(SIM) sim -f FILELIST --top TOP --seed SEED -initreg random:SEED ARGS
 
 # Elaboration checks: no latch, no combinational loop, no undriven or multiply driven net
