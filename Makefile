@@ -4,7 +4,6 @@ include tools/tools.mk
 
 SHELL        := /bin/bash
 BUILD_DIR    ?= build
-NUM_CORES    ?= 8
 JOBS         ?= $(shell nproc)
 
 BUS_ONLY_F   := rtl/tsd_bus_only.f
@@ -92,7 +91,6 @@ coverage:
 	@dv/coverage.sh
 
 # Formal proofs of the bus fabric and the memory port with SymbiYosys
-
 formal:
 	@mkdir -p $(BUILD_DIR)/formal
 	@status=0; \
