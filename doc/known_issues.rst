@@ -65,6 +65,9 @@ Failing tests
      - Cache-block operations are not built.
    * - ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``
      - Target merging is not built, so four loads to one failing line take four fills.
+   * - every L2-build top-level test (``top_*_l2_c2*`` and ``top_*_l2_c8*``)
+     - The L2 build is not built. ``rtl/tsd_l2.f`` does not exist and ``tsd_top`` rejects
+       ``BUILD_L2`` at elaboration, so these runs stop before the first cycle.
    * - ``top_contend_c8``
      - With 32 threads on four lines, some loads respond after 3,558 cycles against the
        specification's bound of 3,324. They wait behind other threads' store MSHRs for the

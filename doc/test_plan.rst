@@ -11,7 +11,13 @@ it. A response monitor checks that every request gets exactly one response withi
 of the specification's response-time section. Bound checker modules carry the concurrent
 assertions of each unit.
 
-Tests are listed in ``dv/tests.list``, and you run them with ``make test``. Unit benches exist for the
+Tests are listed in ``dv/tests.list``, and you run them with ``make test``. Every top-level
+test runs in both builds with the same reference model and checkers. The testbench top
+``tsd_tb_top`` takes the build as its ``Build`` parameter, and each build has its own file list
+and two tops: ``dv/tb/tsd_tb.f`` with ``tsd_tb_c2`` and ``tsd_tb_c8`` for the bus-only build,
+and ``dv/tb/tsd_tb_l2.f`` with ``tsd_tb_l2_c2`` and ``tsd_tb_l2_c8`` for the L2 build. An
+L2-build test carries ``_l2`` before its core count (``top_random_l2_c2_s1``) and runs at the
+core counts of its bus-only twin. Unit benches exist for the
 library, the fabric, the memory port, the register block, the pipeline, the bus side of the L1
 and the whole L1. The protocol models run with ``make model``.
 

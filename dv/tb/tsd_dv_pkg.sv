@@ -89,6 +89,7 @@ package tsd_dv_pkg;
   longint cycle;
   longint last_activity;
   int unsigned num_cores = 2;
+  bit build_l2 = 1'b0;
 
   // Event queues filled by monitors at the rising edge, drained by the checker
   dv_req_t accept_queue[$];

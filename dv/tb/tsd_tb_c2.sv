@@ -1,7 +1,10 @@
-// Testbench with 2 cores
+// Testbench with 2 cores, bus-only build
 
 module tsd_tb_c2;
 
-  tsd_tb_top #(.NumCores(2)) u_tb ();
+  tsd_tb_top #(
+      .NumCores(2),
+      .Build   (tsd_pkg::BUILD_BUS_ONLY)
+  ) u_tb ();
 
 endmodule

@@ -10,5 +10,3 @@ dv/tb/tsd_fabric_mon.sv
 dv/tb/tsd_tb_binds.sv
 dv/tests/tsd_test_runner.sv
 dv/tb/tsd_tb_top.sv
-dv/tb/tsd_tb_c2.sv
-dv/tb/tsd_tb_c8.sv

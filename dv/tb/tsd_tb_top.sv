@@ -4,7 +4,8 @@ module tsd_tb_top
   import tsd_pkg::*;
   import tsd_dv_pkg::*;
 #(
-    parameter int unsigned NumCores = 2
+    parameter int unsigned NumCores = 2,
+    parameter build_e      Build    = BUILD_BUS_ONLY
 ) ();
 
   logic                                           clk;
@@ -72,6 +73,7 @@ module tsd_tb_top
   // Clock, with the cycle count advanced just before each rising edge
   initial begin
     num_cores = NumCores;
+    build_l2 = Build == BUILD_L2;
     clk = 1'b0;
     cycle = 0;
     forever begin
@@ -84,7 +86,7 @@ module tsd_tb_top
   // Design
   tsd_top #(
       .NumCores(NumCores),
-      .Build   (BUILD_BUS_ONLY)
+      .Build   (Build)
   ) u_dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
