@@ -1,5 +1,7 @@
 +incdir+dv/tests
 dv/tb/tsd_dv_pkg.sv
+dv/tb/tsd_regs_dpi_pkg.sv
+dv/tb/tsd_regs_dpi.c
 dv/bfm/tsd_thread_bfm.sv
 dv/bfm/tsd_core_driver.sv
 dv/bfm/tsd_axi_slave.sv

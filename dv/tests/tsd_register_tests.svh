@@ -1,15 +1,18 @@
 // Register tests, included in the test runner
 
-  localparam logic [ApbAddrW-1:0] RegId = 12'h000;
-  localparam logic [ApbAddrW-1:0] RegVersion = 12'h004;
-  localparam logic [ApbAddrW-1:0] RegHwcfg = 12'h008;
-  localparam logic [ApbAddrW-1:0] RegLrscWindow = 12'h010;
-  localparam logic [ApbAddrW-1:0] RegErrStatus = 12'h020;
-  localparam logic [ApbAddrW-1:0] RegErrIrqEn = 12'h024;
-  localparam logic [ApbAddrW-1:0] RegErrCount = 12'h028;
-  localparam logic [ApbAddrW-1:0] RegErrFirstInfo = 12'h030;
-  localparam logic [ApbAddrW-1:0] RegErrFirstAddrLo = 12'h034;
-  localparam logic [ApbAddrW-1:0] RegErrFirstAddrHi = 12'h038;
+  import tsd_regs_dpi_pkg::*;
+
+  // Offsets of the software header, read through DPI-C at time zero
+  logic [ApbAddrW-1:0] RegId = ApbAddrW'(header("TSD_REG_ID"));
+  logic [ApbAddrW-1:0] RegVersion = ApbAddrW'(header("TSD_REG_VERSION"));
+  logic [ApbAddrW-1:0] RegHwcfg = ApbAddrW'(header("TSD_REG_HWCFG"));
+  logic [ApbAddrW-1:0] RegLrscWindow = ApbAddrW'(header("TSD_REG_LRSC_WINDOW"));
+  logic [ApbAddrW-1:0] RegErrStatus = ApbAddrW'(header("TSD_REG_ERR_STATUS"));
+  logic [ApbAddrW-1:0] RegErrIrqEn = ApbAddrW'(header("TSD_REG_ERR_IRQ_EN"));
+  logic [ApbAddrW-1:0] RegErrCount = ApbAddrW'(header("TSD_REG_ERR_COUNT"));
+  logic [ApbAddrW-1:0] RegErrFirstInfo = ApbAddrW'(header("TSD_REG_ERR_FIRST_INFO"));
+  logic [ApbAddrW-1:0] RegErrFirstAddrLo = ApbAddrW'(header("TSD_REG_ERR_FIRST_ADDR_LO"));
+  logic [ApbAddrW-1:0] RegErrFirstAddrHi = ApbAddrW'(header("TSD_REG_ERR_FIRST_ADDR_HI"));
 
   task automatic read_expect(logic [ApbAddrW-1:0] addr, logic [ApbDataW-1:0] value,
                              logic [ApbDataW-1:0] mask = '1, bit error = 1'b0);
@@ -23,15 +26,17 @@
 
   task automatic write_expect(logic [ApbAddrW-1:0] addr, logic [ApbDataW-1:0] value,
                               bit error = 1'b0, logic [ApbDataW/8-1:0] strobe = '1);
+    logic [ApbDataW-1:0] rdata;
     logic slverr;
-    u_apb.write_reg(addr, value, slverr, strobe);
-    expect_true(slverr == error, $sformatf("write to register 0x%03x ends with slverr %0d",
-                                           addr, slverr));
+    u_apb.transfer(1'b1, addr, value, rdata, slverr, strobe);
+    expect_true((slverr == error) && (rdata == '0), $sformatf(
+                "write to register 0x%03x ends with slverr %0d and read data 0x%08x", addr,
+                slverr, rdata));
   endtask
 
   task automatic clear_error_log();
     write_expect(RegErrStatus, '1);
-    write_expect(RegErrFirstInfo, 32'h8000_0000);
+    write_expect(RegErrFirstInfo, header("TSD_ERR_FIRST_VALID_MASK"));
     write_expect(RegErrCount, '0);
   endtask
 
@@ -41,74 +46,159 @@
     logic [ApbDataW-1:0] low;
     logic [ApbDataW-1:0] high;
     logic slverr;
+    int unsigned logged_kind;
+    int unsigned logged_source;
     read_expect(RegErrStatus, 32'(1) << kind, 32'(1) << kind);
     u_apb.read_reg(RegErrCount, info, slverr);
     expect_true(info > 0, $sformatf("error count is 0 after an error of kind %0d", kind));
     u_apb.read_reg(RegErrFirstInfo, info, slverr);
     u_apb.read_reg(RegErrFirstAddrLo, low, slverr);
     u_apb.read_reg(RegErrFirstAddrHi, high, slverr);
-    expect_true(info[31] && (info[2:0] == kind) && (info[11:8] <= MemAgent),
+    logged_kind = (info & header("TSD_ERR_FIRST_KIND_MASK")) >> header("TSD_ERR_FIRST_KIND_SHIFT");
+    logged_source = (info & header("TSD_ERR_FIRST_SRC_MASK")) >> header("TSD_ERR_FIRST_SRC_SHIFT");
+    expect_true(((info & header("TSD_ERR_FIRST_VALID_MASK")) != 0) && (logged_kind == kind) &&
+                    (logged_source <= header("TSD_ERR_SRC_MEM_PORT")),
                 $sformatf("first error info 0x%08x, expected kind %0d", info, kind));
     expect_true(({high[7:0], low} >> OffsetW) == (addr >> OffsetW),
                 $sformatf("first error address 0x%0x, expected line of 0x%0x", {high[7:0], low},
                           addr));
     expect_true(irq_i == 1'b1, "interrupt not raised for an enabled error kind");
-    write_expect(RegErrStatus, '1);
-    write_expect(RegErrFirstInfo, 32'h8000_0000);
-    write_expect(RegErrCount, '0);
+    clear_error_log();
     wait_cycles(2);
     read_expect(RegErrStatus, '0);
-    read_expect(RegErrFirstInfo, '0, 32'h8000_0000);
+    read_expect(RegErrFirstInfo, '0, header("TSD_ERR_FIRST_VALID_MASK"));
     read_expect(RegErrCount, '0);
     expect_true(irq_i == 1'b0, "interrupt still raised after the status was cleared");
+  endtask
+
+  // Reset value of a register row, with the build's fields filled in
+  function automatic logic [ApbDataW-1:0] reset_of(reg_row_t row);
+    logic [ApbDataW-1:0] value;
+    value = row.reset;
+    if (row.name == "HWCFG") begin
+      value = (NumCores << header("TSD_HWCFG_CORES_SHIFT")) & header("TSD_HWCFG_CORES_MASK");
+      value |= (ThreadsPerCore << header("TSD_HWCFG_THREADS_SHIFT")) &
+          header("TSD_HWCFG_THREADS_MASK");
+      value |= (32'(build_l2) << header("TSD_HWCFG_L2_SHIFT")) & header("TSD_HWCFG_L2_MASK");
+    end else if ((row.flags & RegBuild) != 0) begin
+      fail($sformatf("register %s has a build-set reset value the test does not know", row.name));
+    end
+    return value;
+  endfunction
+
+  // Value after a write, by the row's access type
+  function automatic logic [ApbDataW-1:0] after_write(reg_row_t row, logic [ApbDataW-1:0] old,
+                                                      logic [ApbDataW-1:0] data,
+                                                      logic [ApbDataW/8-1:0] strobe);
+    logic [ApbDataW-1:0] lanes;
+    logic [ApbDataW-1:0] value;
+    for (int lane = 0; lane < ApbDataW / 8; lane++) lanes[lane*8+:8] = {8{strobe[lane]}};
+    if ((row.flags & RegWriteClr) != 0) return '0;
+    value = (old & ~(row.rw_mask & lanes)) | (data & row.rw_mask & lanes);
+    value &= ~(data & row.w1c_mask & lanes);
+    return value;
+  endfunction
+
+  task automatic check_row(reg_row_t row, logic [ApbDataW-1:0] value, string when);
+    logic [ApbDataW-1:0] data;
+    logic [ApbDataW-1:0] mask;
+    logic slverr;
+    mask = ((row.flags & RegVolatile) != 0) ? row.rw_mask : '1;
+    u_apb.read_reg(ApbAddrW'(row.offset), data, slverr);
+    expect_true(!slverr && ((data & mask) == (value & mask)), $sformatf(
+                "%s: register %s at 0x%03x reads 0x%08x slverr %0d, expected 0x%08x", when,
+                row.name, row.offset, data & mask, slverr, value & mask));
+  endtask
+
+  // Every register of the header: reset value, access type and slave errors
+  task automatic check_register_map();
+    int count;
+    int unsigned unmapped_reads;
+    int unsigned unmapped_writes;
+    logic [ApbDataW-1:0] patterns[4];
+    logic [ApbDataW/8-1:0] strobes[6];
+    count = tsd_regs_count();
+    patterns = '{32'hffff_ffff, 32'h0000_0000, 32'ha5a5_a5a5, 32'h5a5a_5a5a};
+    strobes = '{4'b0001, 4'b0010, 4'b0100, 4'b1000, 4'b0110, 4'b1111};
+    $display("[%0d] registers: %0d registers in the header", cycle, count);
+
+    // Reset values
+    for (int index = 0; index < count; index++) begin
+      reg_row_t row;
+      row = reg_row(index);
+      check_row(row, reset_of(row), "reset value");
+    end
+    expect_true(irq_i == 1'b0, "interrupt raised out of reset");
+
+    // Every other byte offset of the window answers a slave error and zero
+    unmapped_reads = 0;
+    unmapped_writes = 0;
+    for (int offset = 0; offset < (1 << ApbAddrW); offset++) begin
+      if ((offset % 4 == 0) && (reg_index(offset) >= 0)) continue;
+      read_expect(ApbAddrW'(offset), '0, '1, 1'b1);
+      unmapped_reads++;
+      if ((offset % 4 == 0) || (reg_index(offset & ~3) >= 0)) begin
+        write_expect(ApbAddrW'(offset), '1, 1'b1);
+        unmapped_writes++;
+      end
+    end
+    $display("[%0d] registers: %0d unmapped reads and %0d unmapped writes answered PSLVERR", cycle,
+             unmapped_reads, unmapped_writes);
+    for (int index = 0; index < count; index++) begin
+      reg_row_t row;
+      row = reg_row(index);
+      check_row(row, reset_of(row), "after unmapped writes");
+    end
+
+    // Access types, with every byte strobe
+    for (int index = 0; index < count; index++) begin
+      reg_row_t row;
+      logic [ApbDataW-1:0] value;
+      row = reg_row(index);
+      if ((row.flags & RegAction) != 0) continue;
+      value = reset_of(row);
+      foreach (patterns[pattern]) begin
+        foreach (strobes[choice]) begin
+          write_expect(ApbAddrW'(row.offset), patterns[pattern], 1'b0, strobes[choice]);
+          value = after_write(row, value, patterns[pattern], strobes[choice]);
+          check_row(row, value, $sformatf("after writing 0x%08x with strobes %b",
+                                          patterns[pattern], strobes[choice]));
+        end
+      end
+
+      // Restore the reset value
+      write_expect(ApbAddrW'(row.offset), reset_of(row) & row.rw_mask);
+      check_row(row, after_write(row, value, reset_of(row) & row.rw_mask, '1), "restored");
+    end
+    expect_true(irq_i == 1'b0, "interrupt raised by the register access checks");
+    $display("[%0d] registers: reset values, access types and slave errors checked", cycle);
   endtask
 
   task automatic test_registers();
     longint unsigned line;
 
-    // Identification and configuration
-    read_expect(RegId, 32'h5453_444c);
-    read_expect(RegVersion, 32'h0001_0000);
-    read_expect(RegHwcfg, {23'd0, 1'b0, 4'(ThreadsPerCore), 4'(NumCores)});
-    read_expect(RegLrscWindow, 32'h80);
-    write_expect(RegLrscWindow, 32'h1234);
-    read_expect(RegLrscWindow, 32'h1234);
-    write_expect(RegLrscWindow, 32'h0000_5600, 1'b0, 4'b0010);
-    read_expect(RegLrscWindow, 32'h5634);
-    write_expect(RegLrscWindow, 32'h80);
-    write_expect(RegId, '0);
-    read_expect(RegId, 32'h5453_444c);
-
-    // Unlisted and unaligned offsets
-    read_expect(12'h00c, '0, '1, 1'b1);
-    read_expect(12'h011, '0, '1, 1'b1);
-    write_expect(12'h040, '1, 1'b1);
-    read_expect(RegErrStatus, '0);
-    read_expect(RegErrCount, '0);
-    read_expect(RegErrFirstInfo, '0);
-    expect_true(irq_i == 1'b0, "interrupt raised out of reset");
-    write_expect(RegErrIrqEn, 32'h7f);
-    read_expect(RegErrIrqEn, 32'h7f);
+    check_register_map();
+    write_expect(RegErrIrqEn, header("TSD_ERR_KIND_ALL"));
+    read_expect(RegErrIrqEn, header("TSD_ERR_KIND_ALL"));
 
     // Read errors on a fill
     line = (SlvErrBase >> OffsetW) + 3;
     push_script(0, 1, make_req(OP_LOAD, line_addr(line, 2), 8'hff, '0));
     wait_idle("load from a SLVERR region");
-    expect_logged(0, line_addr(line, 2));
+    expect_logged(header("TSD_ERR_AXI_RD_SLVERR"), line_addr(line, 2));
     line = (DecErrBase >> OffsetW) + 5;
     push_script(1, 2, make_req(OP_LOAD, line_addr(line, 1), 8'hff, '0));
     wait_idle("load from a DECERR region");
-    expect_logged(1, line_addr(line, 1));
+    expect_logged(header("TSD_ERR_AXI_RD_DECERR"), line_addr(line, 1));
 
     // A store dropped on a failing fill
     line = (SlvErrBase >> OffsetW) + 9;
     push_script(0, 3, make_req(OP_STORE, line_addr(line), 8'hff, 64'h1));
     push_script(0, 3, make_fence(4'b0011, 4'b0011));
     wait_idle("store to a SLVERR region");
-    read_expect(RegErrStatus, 32'(1) << 6, 32'(1) << 6);
-    write_expect(RegErrStatus, '1);
-    write_expect(RegErrFirstInfo, 32'h8000_0000);
-    write_expect(RegErrCount, '0);
+    read_expect(RegErrStatus, 32'(1) << header("TSD_ERR_STORE_DROP"),
+                32'(1) << header("TSD_ERR_STORE_DROP"));
+    clear_error_log();
 
     // A write error on a victim's WriteBack
     line = set_line(WrErrBase, 21, 0);
@@ -120,6 +210,6 @@
     end
     wait_idle("evict it");
     wait_cycles(200);
-    expect_logged(2, line_addr(line));
+    expect_logged(header("TSD_ERR_AXI_WR_SLVERR"), line_addr(line));
     write_expect(RegErrIrqEn, '0);
   endtask

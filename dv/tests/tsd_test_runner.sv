@@ -120,6 +120,8 @@ module tsd_test_runner
     end
   endfunction
 
+  `include "tsd_register_tests.svh"
+
   // Directed smoke: each thread writes and reads back words of every size
   task automatic test_smoke();
     for (int gid = 0; gid < Threads; gid++) begin
@@ -418,7 +420,6 @@ module tsd_test_runner
   endtask
 
   `include "tsd_corner_tests.svh"
-  `include "tsd_register_tests.svh"
   `include "tsd_review_tests.svh"
 
   // Test selection
