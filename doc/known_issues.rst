@@ -61,11 +61,13 @@ Failing tests
        ``top_upgrade_after_victim_c2``
      - LR, SC and AMO are not wired into the L1.
    * - ``top_cbo_c2``, ``top_dr01_zero_then_unique_c2``, ``top_self_clean_full_wb_c2``,
-       ``top_store_vs_clean_c2``
+       ``top_store_vs_clean_c2``, ``top_cbo_dma_c2``
      - Cache-block operations are not built.
    * - ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``
      - Target merging is not built, so four loads to one failing line take four fills.
-   * - every L2-build top-level test (``top_*_l2_c2*`` and ``top_*_l2_c8*``)
+   * - every L2-build top-level test (``top_*_l2_c2*`` and ``top_*_l2_c8*``), including
+       ``top_hit_latency_l2_c2``, ``top_perf_stream_binv_l2_c8``, ``top_cbo_l2_c2`` and
+       ``top_reset_sweep_l2_c2``
      - The L2 build is not built. ``rtl/tsd_l2.f`` does not exist and ``tsd_top`` rejects
        ``BUILD_L2`` at elaboration, so these runs stop before the first cycle.
    * - ``top_contend_c8``

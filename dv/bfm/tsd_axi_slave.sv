@@ -122,6 +122,7 @@ module tsd_axi_slave
     longint unsigned addr;
     addr = beat_addr(burst);
     resp = beat_resp_of(addr);
+    if (axi_read_error_once.exists(addr >> OffsetW)) resp = axi_read_error_once[addr>>OffsetW];
     for (int word = 0; word < AxiDataW / 64; word++) begin
       longint unsigned index;
       index = (addr >> 3) + word;
@@ -304,6 +305,13 @@ module tsd_axi_slave
         bresp_t response;
         burst = write_pending.pop_front();
         response.resp = write_resp_of(burst.addr);
+        if (axi_write_error_once.exists(burst.addr >> OffsetW)) begin
+          response.resp = axi_write_error_once[burst.addr>>OffsetW];
+          axi_write_error_once.delete(burst.addr >> OffsetW);
+        end
+        if (axi_writes_of_line.exists(burst.addr >> OffsetW))
+          axi_writes_of_line[burst.addr>>OffsetW]++;
+        else axi_writes_of_line[burst.addr>>OffsetW] = 1;
         for (int beat = 0; beat <= burst.len; beat++) begin
           wbeat_t data_beat;
           data_beat = wbeat_queue.pop_front();
@@ -325,6 +333,7 @@ module tsd_axi_slave
       // Write response
       if (bvalid_o && bready_i) begin
         log_event(LogWriteDone, 0, '0, OP_LOAD, b_line, '0, '0, 1'b0, '0, RSP_OKAY);
+        axi_bresp_cycle_of_line[b_line] = cycle;
         burst_done(b_line, b_start);
       end
       if (!bvalid_o || bready_i) begin
@@ -347,6 +356,7 @@ module tsd_axi_slave
         read_pending[read_current].beat++;
         if (read_pending[read_current].beat > read_pending[read_current].len) begin
           burst_done(read_pending[read_current].addr >> OffsetW, read_pending[read_current].start);
+          axi_read_error_once.delete(read_pending[read_current].addr >> OffsetW);
           read_pending.delete(read_current);
           read_current = -1;
         end
@@ -377,6 +387,27 @@ module tsd_axi_slave
       wready_o  <= !axi_hold_writes && (axi_fixed || chance(axi_ready_pct));
     end
   end
+
+  // Compare memory with the words a line must hold, skipping unknown bytes
+  function automatic int unsigned check_line(longint unsigned line, logic [63:0] expected[],
+                                             logic [7:0] unknown[], string when);
+    int unsigned mismatches;
+    mismatches = 0;
+    for (int word = 0; word < WordsPerLine; word++) begin
+      logic [63:0] mask;
+      logic [63:0] held;
+      for (int byte_index = 0; byte_index < 8; byte_index++) begin
+        mask[byte_index*8+:8] = unknown[word][byte_index] ? 8'h00 : 8'hff;
+      end
+      held = memory_word(line * WordsPerLine + word);
+      if (((held ^ expected[word]) & mask) != 0) begin
+        mismatches++;
+        fail($sformatf("%s: memory line 0x%0x word %0d holds 0x%016x, expected 0x%016x", when, line,
+                       word, held, expected[word]));
+      end
+    end
+    return mismatches;
+  endfunction
 
   // Check that the master drives no request while in reset
   always @(posedge clk_i) begin

@@ -170,6 +170,8 @@ module tsd_ref_model
       return;
     end
     stat_commits++;
+    if (commits_of_cmd.exists(commit_event.cmd)) commits_of_cmd[commit_event.cmd]++;
+    else commits_of_cmd[commit_event.cmd] = 1;
     case (commit_event.cmd)
       CMD_READ_SHARED: begin
         if (commit_event.shared) writer.delete(line);
@@ -795,6 +797,15 @@ module tsd_ref_model
       if (misses_in_flight[record.core] > 0) misses_in_flight[record.core]--;
     end
     outstanding[gid].delete(index);
+  endfunction
+
+  // A write to memory by another master, made while no cache holds the line
+  function automatic void external_write(longint unsigned word, logic [63:0] data);
+    axi_mem[word] = data;
+    axi_poison[word] = 1'b0;
+    shadow[word] = data;
+    shadow_poison[word] = 1'b0;
+    unknown.delete(word);
   endfunction
 
   // Lines whose write-back failed lose their value

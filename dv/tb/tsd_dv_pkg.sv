@@ -121,6 +121,11 @@ package tsd_dv_pkg;
   bit log_events = 1'b0;
   log_rec_t event_log[$];
   int unsigned axi_reads_of_line[longint unsigned];
+  longint unsigned commits_of_cmd[int unsigned];
+  int unsigned axi_writes_of_line[longint unsigned];
+  longint axi_bresp_cycle_of_line[longint unsigned];
+  logic [1:0] axi_read_error_once[longint unsigned];
+  logic [1:0] axi_write_error_once[longint unsigned];
 
   // End-of-test handshake with the checker
   bit end_requested;
@@ -139,6 +144,8 @@ package tsd_dv_pkg;
   int unsigned mix_gap_max = 3;
   int unsigned hit_mix_misses = 0;
   int unsigned miss_target = 8;
+  int unsigned stream_skew = 0;
+  int unsigned l2_sweep_cycles = 256;
   int unsigned misses_in_flight[MaxCores];
   bit drive_unready = 1'b0;
   longint first_accept[MaxThreads];

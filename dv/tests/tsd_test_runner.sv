@@ -335,11 +335,11 @@ module tsd_test_runner
           u_apb.read_reg('0, data, slverr);
         end
       join
-      wait_cycles(40);
+      wait_cycles(40 + (build_l2 ? l2_sweep_cycles : 0));
       drive_unready = 1'b0;
       for (int gid = 0; gid < Threads; gid++) begin
         expect_true(first_accept[gid] >= reset_release_cycle, $sformatf(
-                    "thread %0d took no request within 40 cycles of the reset", gid));
+                    "thread %0d took no request within the wait after the reset", gid));
       end
       $display("[%0d] reset %0d released at cycle %0d, first request taken at cycle %0d", cycle,
                round, reset_release_cycle, first_accept[0]);
@@ -403,6 +403,7 @@ module tsd_test_runner
     real busy;
     axi_fixed = 1'b1;
     window = 4000;
+    if (build_l2) stream_skew = 1024 / Threads;
     for (int gid = 0; gid < Threads; gid++) begin
       gen_mode[gid] = GenStream;
       random_left[gid] = 1_000_000;
@@ -421,6 +422,7 @@ module tsd_test_runner
 
   `include "tsd_corner_tests.svh"
   `include "tsd_review_tests.svh"
+  `include "tsd_l2_tests.svh"
 
   // Test selection
   initial begin
@@ -484,6 +486,10 @@ module tsd_test_runner
       "zero_then_unique": test_zero_then_unique();
       "store_vs_clean": test_store_vs_clean();
       "self_clean_full_wb": test_self_clean_full_wb();
+      "l2_hit_latency": test_l2_hit_latency();
+      "perf_stream_binv": test_perf_stream_binv();
+      "cbo_dma": test_cbo_dma();
+      "reset_sweep": test_reset_sweep();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();

@@ -1,0 +1,245 @@
+// L2 build tests and memory checks, included in the test runner
+
+  localparam int unsigned L2Ways = 16;
+  localparam int unsigned L2Slices = 1024;
+
+  // Compare the AXI memory of a line with the reference model's latest value
+  task automatic check_memory_line(longint unsigned line, string when);
+    logic [63:0] expected[];
+    logic [ 7:0] unknown [];
+    int unsigned mismatches;
+    expected = new[WordsPerLine];
+    unknown  = new[WordsPerLine];
+    for (int word = 0; word < WordsPerLine; word++) begin
+      expected[word] = u_model.shadow_word(line * WordsPerLine + word);
+      unknown[word]  = u_model.unknown_bytes(line * WordsPerLine + word);
+    end
+    checks++;
+    mismatches = u_axi.check_line(line, expected, unknown, when);
+    if (mismatches > 0) directed_fails++;
+  endtask
+
+  // Cycle of the last logged response of one operation on a line, or -1
+  function automatic longint response_cycle_of(core_op_e op, longint unsigned line);
+    longint found;
+    found = -1;
+    foreach (event_log[index]) begin
+      if ((event_log[index].kind == LogResponse) && (event_log[index].op == op) &&
+          (event_log[index].line == line)) begin
+        found = event_log[index].cycle;
+      end
+    end
+    return found;
+  endfunction
+
+  // Push a line out of one L1 with four loads to its set that fall in other L2 sets
+  task automatic evict_from_l1(int unsigned core, int unsigned thread, longint unsigned line);
+    for (int way = 1; way <= Ways; way++) begin
+      push_script(core, thread, make_req(OP_LOAD, line_addr(line + way * Sets + 8 * L2Slices),
+                                         8'hff, '0));
+    end
+    wait_idle("evict a line from its L1");
+  endtask
+
+  // An L2 hit, unloaded, answers within 20 cycles
+  task automatic test_l2_hit_latency();
+    longint worst;
+    worst = 0;
+    log_events = 1'b1;
+    for (int gid = 0; gid < Threads; gid++) begin
+      int unsigned core;
+      int unsigned thread;
+      longint unsigned line;
+      int unsigned reads_before;
+      longint latency;
+      core = gid / ThreadsPerCore;
+      thread = gid % ThreadsPerCore;
+      line = (PrivateBase >> OffsetW) + 64'h20_0000 + gid * 7;
+
+      // Fill the line into the L2 and this L1, then push it out of the L1 only
+      push_script(core, thread, make_req(OP_LOAD, line_addr(line), 8'hff, '0), 0, 1'b1);
+      wait_idle("first load");
+      evict_from_l1(core, thread, line);
+      wait_cycles(40);
+
+      // Load it again with nothing else in flight
+      event_log.delete();
+      reads_before = axi_reads_of_line[line];
+      push_script(core, thread, make_req(OP_LOAD, line_addr(line, 3), 8'hff, '0), 0, 1'b1);
+      wait_idle("L2 hit");
+      latency = logged_latency();
+      if (latency > worst) worst = latency;
+      expect_true(axi_reads_of_line[line] == reads_before, $sformatf(
+                  "line 0x%0x was read from AXI again, so the load was no L2 hit", line));
+      expect_true((latency > 0) && (latency <= 20), $sformatf(
+                  "L2 hit of thread %0d took %0d cycles from request to response (target 20)",
+                  gid, latency));
+      $display("[%0d] L2 hit of thread %0d: %0d cycles", cycle, gid, latency);
+    end
+    log_events = 1'b0;
+    $display("perf: L2 hit latency at most %0d cycles, unloaded (target 20)", worst);
+  endtask
+
+  // Streaming with every L2 set full of lines that L1s may hold, so each miss evicts one
+  task automatic test_perf_stream_binv();
+    longint unsigned start_beats;
+    longint unsigned start_binv;
+    int unsigned start_reads;
+    int unsigned prefill;
+    longint start_cycle;
+    int unsigned window;
+    real busy;
+    real binv_share;
+    axi_fixed = 1'b1;
+    window = 4000;
+    stream_skew = L2Slices / Threads;
+    prefill = L2Ways * L2Slices + L2Slices;
+    for (int gid = 0; gid < Threads; gid++) begin
+      gen_mode[gid] = GenStream;
+      random_left[gid] = 1_000_000;
+    end
+    while (axi_reads < prefill) begin
+      wait_cycles(1000);
+      $display("[%0d] stream: %0d of %0d lines read into the L2", cycle, axi_reads, prefill);
+    end
+    wait_cycles(600);
+    start_cycle = cycle;
+    start_beats = beats_seen;
+    start_reads = axi_reads;
+    start_binv = commits_of_cmd.exists(CMD_BACK_INVALIDATE) ? commits_of_cmd[CMD_BACK_INVALIDATE] : 0;
+    wait_cycles(window);
+    busy = real'(beats_seen - start_beats) / real'(cycle - start_cycle);
+    binv_share = real'((commits_of_cmd.exists(CMD_BACK_INVALIDATE) ?
+                        commits_of_cmd[CMD_BACK_INVALIDATE] : 0) - start_binv) /
+        real'((axi_reads > start_reads) ? axi_reads - start_reads : 1);
+    $display("perf: response channel busy %0.1f%% with %0d cores streaming into a full L2 (target 85%%)",
+             busy * 100.0, NumCores);
+    $display("perf: %0d AXI reads and %0.2f BackInvalidates per read in the window",
+             axi_reads - start_reads, binv_share);
+    expect_true(binv_share >= 0.9, $sformatf(
+                "only %0.2f BackInvalidates per L2 miss, so the L2 was not full of L1 lines",
+                binv_share));
+    expect_true(busy >= 0.85, $sformatf("response channel busy %0.1f%% is below 85%%",
+                                        busy * 100.0));
+    for (int gid = 0; gid < Threads; gid++) random_left[gid] = 0;
+  endtask
+
+  // Write a line by another master while no cache holds it
+  task automatic dma_write_line(longint unsigned line, logic [63:0] seed);
+    for (int word = 0; word < WordsPerLine; word++) begin
+      u_model.external_write(line * WordsPerLine + word, seed ^ 64'(word));
+    end
+  endtask
+
+  // Dirty a line in core 0, and optionally push it out to the memory side
+  task automatic dirty_line(longint unsigned line, bit evict);
+    for (int word = 0; word < WordsPerLine; word += 3) begin
+      push_script(0, 0, make_req(OP_STORE, line_addr(line, word), 8'hff, {$urandom, $urandom}));
+    end
+    push_script(0, 0, make_fence(4'b0011, 4'b0011));
+    wait_idle("dirty the line");
+    if (evict) evict_from_l1(0, 0, line);
+  endtask
+
+  // One CBO on a line from the core that holds it dirty or from the other, then its checks
+  task automatic cbo_and_check(int unsigned core, core_op_e op, longint unsigned line,
+                               string where);
+    longint answered;
+    longint written;
+    int unsigned reads_before;
+    event_log.delete();
+    push_script(core, 1, make_req(op, line_addr(line), 8'hff, '0));
+    wait_idle(op.name());
+    answered = response_cycle_of(op, line);
+    written = axi_bresp_cycle_of_line.exists(line) ? axi_bresp_cycle_of_line[line] : -1;
+    if (op != OP_CBO_INVAL) begin
+      check_memory_line(line, $sformatf("%s of a line dirty %s", op.name(), where));
+      expect_true((written > 0) && (written < answered), $sformatf(
+                  "%s of line 0x%0x dirty %s answered at %0d, its BRESP came at %0d", op.name(),
+                  line, where, answered, written));
+    end
+    if (op == OP_CBO_CLEAN) return;
+
+    // No copy is left: a DMA write is seen by the next load, which reads memory
+    dma_write_line(line, {$urandom, $urandom});
+    reads_before = axi_reads_of_line.exists(line) ? axi_reads_of_line[line] : 0;
+    push_script(1, 2, make_req(OP_LOAD, line_addr(line, 3), 8'hff, '0));
+    push_script(0, 2, make_req(OP_LOAD, line_addr(line, 6), 8'hff, '0));
+    wait_idle("load after the CBO");
+    expect_true(axi_reads_of_line[line] > reads_before, $sformatf(
+                "a load after %s of line 0x%0x dirty %s read no memory", op.name(), line, where));
+  endtask
+
+  // Clean, flush and inval of lines dirty in an L1 and on the memory side, checked in memory
+  task automatic test_cbo_dma();
+    core_op_e ops[3];
+    ops = '{OP_CBO_CLEAN, OP_CBO_FLUSH, OP_CBO_INVAL};
+    atomics_built = 1'b1;
+    log_events = 1'b1;
+    foreach (ops[choice]) begin
+      for (int round = 0; round < 4; round++) begin
+        longint unsigned line;
+        line = (PrivateBase >> OffsetW) + 64'h40_0000 + choice * 64 + round * 8;
+        dirty_line(line, 1'b0);
+        cbo_and_check(round % 2, ops[choice], line, "in an L1");
+        line += 4;
+        dirty_line(line, 1'b1);
+        cbo_and_check(round % 2, ops[choice], line, build_l2 ? "in the L2" : "in memory");
+      end
+    end
+    log_events = 1'b0;
+  endtask
+
+  // Reset under traffic; the cores are not ready during the sweep and take a request right after
+  task automatic test_reset_sweep();
+    start_random(ops);
+    for (int round = 0; round < 3; round++) begin
+      longint ready_seen;
+      wait_cycles(300 + $urandom_range(400));
+      $display("[%0d] reset %0d asserted with %0d requests outstanding", cycle, round,
+               thread_outstanding.sum());
+      fork
+        reset_block(4 + $urandom_range(10));
+        begin
+          wait_cycles(2);
+          for (int gid = 0; gid < Threads; gid++) begin
+            dv_req_t item;
+            item = empty_item();
+            item.core = gid / ThreadsPerCore;
+            item.thread = gid % ThreadsPerCore;
+            item.req = make_req(OP_LOAD, line_addr((SharedBase >> OffsetW) + gid % 4, gid % 8),
+                                8'hff, '0);
+            item.req.thread = ThreadW'(gid % ThreadsPerCore);
+            script[gid].push_front(item);
+            first_accept[gid] = -1;
+          end
+        end
+      join
+
+      // Watch the readies from the release until one rises
+      ready_seen = -1;
+      while (ready_seen < 0) begin
+        @(posedge clk_i);
+        if (u_dut.l1_core_req_ready_o != '0) ready_seen = cycle;
+        if (cycle - reset_release_cycle > l2_sweep_cycles + 100) break;
+      end
+      expect_true(ready_seen - reset_release_cycle >= (build_l2 ? l2_sweep_cycles : 1),
+                  $sformatf("a core port was ready %0d cycles after the reset, during the sweep",
+                            ready_seen - reset_release_cycle));
+      wait_cycles(2 * ThreadsPerCore);
+      for (int core = 0; core < NumCores; core++) begin
+        longint first;
+        first = -1;
+        for (int thread = 0; thread < ThreadsPerCore; thread++) begin
+          longint taken;
+          taken = first_accept[core*ThreadsPerCore+thread];
+          if ((taken >= 0) && ((first < 0) || (taken < first))) first = taken;
+        end
+        expect_true(first == ready_seen, $sformatf(
+                    "core %0d offered loads from the release, took the first at %0d, ready rose at %0d",
+                    core, first, ready_seen));
+      end
+      $display("[%0d] reset %0d released at %0d, ready at %0d, first request taken at %0d", cycle,
+               round, reset_release_cycle, ready_seen, first_accept[0]);
+    end
+  endtask
