@@ -193,10 +193,15 @@ known-issues list until it passes.
    * - ``fabric``
      - DR-13, SR-3
      - Arbitration phases, aging, ID exhaustion, BackInvalidate priority and the grant bounds.
-   * - ``top_cbo_l2_c2`` (planned, L2 build)
+   * - ``top_cbo_l2_c2`` (L2 build), ``top_cbo_dma_c2``
      - SR-1
-     - cbo.clean, cbo.flush and cbo.inval on lines dirty in an L1 and in the L2: each
-       completes only after BRESP, flush and inval leave no L2 copy.
+     - cbo.clean, cbo.flush and cbo.inval, issued by the core holding the line and by the
+       other, on lines dirty in an L1 and on lines pushed out to the memory side (the L2 in
+       the L2 build). After a clean or flush the AXI memory must hold the line's latest value
+       in witness order, and the BRESP of the line's write must come before the CBO's
+       response. After a flush or inval the testbench writes the line in AXI memory as a DMA
+       master would, and the next loads must read memory and return the new data, so no stale
+       copy is left in an L1 or the L2.
    * - ``top_lr_spin_c2``
      - SR-2
      - Thread 0 spins LR/SC on X; core 1 stores X. Core 1's store completes within the bound.
@@ -243,9 +248,19 @@ Targets
    * - response channel busy
      - ``top_perf_stream_c8``
      - 85 percent or more
+   * - response channel busy, L2 build, cold L2
+     - ``top_perf_stream_l2_c8``
+     - 85 percent or more. Each thread's stream starts 1024 / threads lines after the
+       previous thread's, so the streams fall in different L2 sets
+   * - response channel busy, L2 build, every miss evicting a line an L1 may hold
+     - ``top_perf_stream_binv_l2_c8``
+     - 85 percent or more, after 17,408 lines (every L2 set full and more) have been streamed
+       in. The test also shows the case: at least 0.9 BackInvalidate commits per AXI read in
+       the measured window
    * - L2 hit latency (L2 build)
-     - ``top_l2_hit_latency_c2`` (planned)
-     - 20 cycles or fewer unloaded
+     - ``top_hit_latency_l2_c2``
+     - 20 cycles or fewer from request to response, unloaded, for a line pushed out of its L1
+       and still in the L2 (no AXI read of the line during the load)
    * - response-time bound
      - every top-level test
      - every response within the bound of the specification
@@ -257,6 +272,11 @@ Reset
 ``pipe_reset_s1`` reset the block under traffic with requests in every phase, check that no
 port accepts a transfer during reset, and issue an access in the first cycle after reset. A
 test runs from random initial register state (``-initreg random``).
+
+``top_reset_sweep_c2`` and ``top_reset_sweep_c8``, and their L2-build twins, reset the block
+three times under random traffic and offer a load on every thread from the cycle after the
+reset is asserted. No core port may be ready for the L2 sweep after the release (one cycle in
+the bus-only build), and each core must take its first load in the cycle its readies rise.
 
 Hazard-rule assertions
 ----------------------
