@@ -22,8 +22,8 @@ Top-level parameters
      - number of cores and L1s, 2 to 8
    * - ``Build``
      - ``BUILD_BUS_ONLY``
-     - ``BUILD_BUS_ONLY`` or ``BUILD_L2`` (the L2 build is later work and is rejected at
-       elaboration until it exists)
+     - ``BUILD_BUS_ONLY`` ends the bus at the AXI port; ``BUILD_L2`` puts the shared L2
+       (``tsd_l2``) between the bus and the AXI port. The ports are the same in both builds
 
 Clock, reset and interrupt
 --------------------------
@@ -52,7 +52,10 @@ Clock, reset and interrupt
 While ``rst_ni`` is low, and until the reset has left the synchronizer, every thread ready is
 low, ``l1_core_rsp_valid_o`` is low, every AXI valid and ready output is low, and
 ``apb_pready_o`` is low. They stay low in the first cycle after the reset has left the
-synchronizer and rise from the second. The AXI slave must be reset together with the block.
+synchronizer and rise from the second. In the L2 build the thread readies and
+``apb_pready_o`` stay low until the L2's tag sweep ends and rise in the 257th cycle after the
+reset has left the synchronizer (cycle 256 when the first cycle is cycle 0). The AXI slave
+must be reset together with the block.
 
 Core request channel
 --------------------
@@ -194,7 +197,8 @@ line.
    * - ``axi_awid_o``, ``axi_arid_o``
      - out
      - 5
-     - the write or read slot, 32 of each
+     - the write or read slot, 32 of each. In the L2 build the ID is ``8 * b + m`` for MSHR
+       ``m`` of L2 bank ``b``
    * - ``axi_awaddr_o``, ``axi_araddr_o``
      - out
      - 40
@@ -262,7 +266,8 @@ line.
      - bit ``i`` is the poison of 64-bit word ``i`` of the beat
 
 The master never has two bursts to the same line outstanding at once, read or write, because
-each line has at most one ordered bus transaction. Bursts to different lines complete in any
+each line has at most one ordered bus transaction, and in the L2 build because an L2 MSHR
+holds its line and its victim line until their bursts are done. Bursts to different lines complete in any
 order the slave chooses. The master accepts R and B beats only after reset has ended.
 
 APB4 register slave
@@ -459,6 +464,108 @@ side as the receiver. Every receiver takes both beats in any cycle: it reserves 
 before the commit. The ID of a killed or completed transaction can be granted again two cycles
 after it frees.
 
+L2 bank interface
+-----------------
+
+In the L2 build the memory-side agent is ``tsd_l2``, and its four banks (``tsd_l2_bank``,
+parameter ``BankId`` 0 to 3) each see the bus as an agent does. The bank's ports are listed
+here so that a bank can be tested alone. Types are those of ``rtl/tsd_pkg.sv`` and
+``rtl/l2/tsd_l2_pkg.sv``. A port held until its ready keeps its value while ready is low.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 16 48
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1
+     - clock and the synchronized reset
+   * - ``bus_bank_snoop_i``
+     - in
+     - ``bus_snoop_t``
+     - every broadcast, in cycle T
+   * - ``bank_bus_sresp_o``
+     - out
+     - ``bus_sresp_t``
+     - the answer to every broadcast in cycle T+3: valid, its ID, kill for the bank's own
+       lines only, shared and owner always 0
+   * - ``bus_bank_commit_i``
+     - in
+     - ``bus_commit_t``
+     - every commit or kill, in cycle T+4
+   * - ``bank_bus_req_o``, ``bus_bank_req_ready_i``
+     - out, in
+     - ``bus_req_t``, 1
+     - a BackInvalidate, with the MSHR number as ``src_tag``, held until ready. After ready
+       the bank waits for its commit or kill
+   * - ``bank_bus_beat_o``, ``bus_bank_beat_ready_i``
+     - out, in
+     - ``bus_beat_t``, 1
+     - a beat to the response channel, held until ready; beat 1 of a line is presented in
+       the cycle after beat 0 is taken
+   * - ``bus_bank_beat_i``
+     - in
+     - ``bus_beat_t``
+     - the beat broadcast
+   * - ``bank_bus_cmpl_o``, ``bus_bank_cmpl_ready_i``
+     - out, in
+     - ``bus_cmpl_t``, 1
+     - a completion for written data, held until ready
+   * - ``bank_mem_rd_o``, ``mem_bank_rd_ready_i``
+     - out, in
+     - ``l2_rd_req_t``, 1
+     - an AXI read of one line, held until ready
+   * - ``mem_bank_rd_i``
+     - in
+     - ``l2_rd_beat_t``
+     - read data of the bank's own IDs, taken in any cycle
+   * - ``bank_mem_wr_o``, ``mem_bank_wr_ready_i``
+     - out, in
+     - ``l2_wr_beat_t``, 1
+     - a write beat, held until ready. Beat 0 of a line comes first with the address, and
+       beat 1 of the same ID follows before any other line
+   * - ``mem_bank_wrsp_i``
+     - in
+     - ``l2_wr_rsp_t``
+     - write response of the bank's own IDs, taken in any cycle
+   * - ``bank_regs_err_o``, ``regs_bank_err_ready_i``
+     - out, in
+     - ``err_event_t``, 1
+     - an error event, held until ready
+   * - ``bank_top_sweep_o``
+     - out
+     - 1
+     - high from reset until the bank's tag sweep has written its last set
+
+.. list-table:: L2 structures (``tsd_l2_pkg``)
+   :header-rows: 1
+   :widths: 18 34 48
+
+   * - type
+     - fields
+     - meaning
+   * - ``l2_rd_req_t``
+     - valid, id (5), line (34)
+     - read of a whole line, ID ``8 * BankId + m``
+   * - ``l2_rd_beat_t``
+     - valid, id, beat, resp (2), poison (4), data (256)
+     - one AXI read beat with its RRESP and RUSER. Beats of one ID come in order
+   * - ``l2_wr_beat_t``
+     - valid, id, line, beat, poison (4), data (256)
+     - one write beat, ``poison`` goes to WUSER
+   * - ``l2_wr_rsp_t``
+     - valid, id, resp (2)
+     - one write response with its BRESP
+
+``tsd_l2`` ORs the banks' kill bits into ``mem_bus_sresp_o``, presents at most one bank
+request at a time to the fabric and holds it until the grant, passes beats and completions
+on round robin, routes read data and write responses to the bank named by ID bits 4 and 3,
+and drives ``l2_top_sweep_o`` high while any bank sweeps.
+
 Perform-event record
 --------------------
 
@@ -543,3 +650,14 @@ Where requests meet
        responses (acknowledgments, errors, fences), then line-buffer responses
    * - an error and a W1C of its status bit in one cycle
      - the bit stays set
+   * - L2 build: a request to a line an L2 MSHR holds (being filled, evicted, written or
+       cleaned)
+     - killed at T+3 and retried
+   * - L2 build: a request that needs an L2 MSHR or hit-queue entry when none is free
+     - killed at T+3 and retried
+   * - L2 build: cbo.clean or cbo.flush on a line dirty in the L2
+     - killed at T+3 while the L2 writes the line to memory, then committed on a retry
+   * - L2 build: BackInvalidate of a line an L1 has in transition
+     - killed by that L1 and issued again; it wins arbitration every time
+   * - L2 build: two L2 misses in one set
+     - each takes its own victim way; a way held by an MSHR is never a victim

@@ -61,7 +61,7 @@ Parameters
      - ``SnoopWindow``
    * - L2 (L2 build)
      - 1 MiB, 16 ways, 4 banks, 32 MSHRs
-     -
+     - see the shared L2 section
    * - AXI4
      - 256-bit data, 5-bit ID, 4-bit WUSER and RUSER
      - ``AxiDataW``, ``AxiIdW``, ``AxiUserW``
@@ -329,14 +329,287 @@ Bus-only build. The AXI port takes committed reads without an owner (a two-beat 
 acknowledges a write on the completion channel after its BRESP. Each line in flight holds one
 of 32 read or 32 write slots, one AXI ID each. It kills a transaction it has no slot for.
 
-L2 build (later work; the rules are fixed here). The L2 banks are interleaved on the low
-line-address bits and are the memory side. A bank starts its lookup at the broadcast and
-drops the result if the transaction is killed or an L1 owner supplies. The L2 is inclusive: a
-victim that an L1 may hold is removed first by a BackInvalidate, issued when the L2 miss is
-allocated, which wins arbitration over every L1 request, aged ones included (second review,
-case 3). A line being filled or evicted kills requests to it. cbo.clean and cbo.flush write
-any dirty L1 or L2 data to AXI and complete only after its BRESP; cbo.flush and cbo.inval
-also remove the L2 copy before they complete (second review, case 1).
+L2 build. The four banks of the shared L2 are the memory side, and the AXI port sits behind
+them. The next section describes them.
+
+Shared L2
+---------
+
+The L2 build puts a shared 1 MiB, 16-way, inclusive L2 with 64-byte lines between the bus
+fabric and the AXI port. It is one agent on the bus (``MemAgent``) with the same ports as the
+memory port of the bus-only build, so the fabric is the same in both builds. Inside,
+``tsd_l2`` holds four banks (``tsd_l2_bank``), interleaved on line-address bits 1 and 0, and
+the logic that merges their answers, requests, beats and completions onto the agent ports and
+their reads and writes onto the AXI port.
+
+.. list-table:: L2 parameters (``tsd_l2_pkg``)
+   :header-rows: 1
+   :widths: 44 16 40
+
+   * - item
+     - value
+     - package name
+   * - banks, selected by line-address bits 1 and 0
+     - 4
+     - ``L2Banks``
+   * - sets per bank, line-address bits 9 to 2
+     - 256
+     - ``L2Sets``
+   * - ways
+     - 16
+     - ``L2Ways``
+   * - tag, line-address bits 33 to 10
+     - 24 bits
+     - ``L2TagW``
+   * - MSHRs per bank (32 in all)
+     - 8
+     - ``L2Mshrs``
+   * - hit-data queue per bank
+     - 4 lines
+     - ``L2HitLines``
+   * - reset sweep per bank
+     - 256 cycles
+     - ``L2SweepCycles``
+
+Arrays
+~~~~~~
+
+Every array of a bank sits behind the RAM wrappers. The tag array holds, per set and way, the
+24-bit tag and three state bits: valid, dirty (newer than memory) and in-L1 (the line may be
+held by an L1). It is a one-read one-write array of 256 rows by 16 ways of 32 bits, built from
+8 columns of two stacked 128x64 register-file macros, each 64-bit column holding two ways and
+written with the macro's per-bit mask, so a way is written without a read. The read port
+serves the lookup, and the write port takes the state writes, so a lookup is never held off by
+a write.
+
+Each way of the data array is three single-port macros of 256 rows: two 256x256 macros hold
+line bytes 0 to 31 and 32 to 63, and one 256x64 macro holds the 64 check bits of the eight
+SECDED (72,64) codewords. The single-port macros have no write mask, and a 72-bit codeword
+row does not tile a 256-bit macro, so data and check bits sit in separate macros and the L2
+writes only whole lines. Each way is its own set of macros, so a read of one way and a write
+of another proceed in the same cycle. A poisoned word is stored as its poison codeword (every
+check bit inverted), as in the L1.
+
+Lookup pipeline
+~~~~~~~~~~~~~~~
+
+Every bank takes every broadcast and answers it at T+3, but acts on it, and may kill it,
+only when line-address bits 1 and 0 equal its bank number. The lookup runs in the snoop window, in parallel with the L1s:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - cycle
+     - work in the bank
+   * - T
+     - Tag row read. The line is compared with every MSHR's line and victim line.
+   * - T+1
+     - 16-way tag compare, hit and hit way, with state writes of cycles T and T+1 to the
+       set forwarded into the row.
+   * - T+2
+     - Kill decision, MSHR and hit-queue reservation, victim choice for a miss. The hit
+       way's three data macros are read.
+   * - T+3
+     - Answer on the bus (kill, never shared or owner). Data out of the macros and way
+       selection.
+   * - T+4
+     - Commit. SECDED syndrome and in-line correction of the eight words into the reserved
+       hit-queue entry. State write registered for T+5, MSHR allocated.
+   * - T+5
+     - Beat 0 of a committed read hit presented on the response channel, beat 1 in the cycle
+       after it is taken.
+
+The row read at T is kept with the transaction until its commit, and every state write to the
+set in that time is applied to it, so the commit acts on the state as it is then. The result is
+dropped when the transaction is killed or an L1 answers owner.
+
+Transactions
+~~~~~~~~~~~~
+
+The bank answers only kill. It never answers shared, so an L1 that reads a line no other L1
+holds installs it E, and it never answers owner, because an L1 owner's data is newer than
+the L2's. What the bank does at the commit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - command
+     - L2 lookup
+     - at the commit and after
+   * - ReadShared, ReadUnique
+     - hit
+     - Without an owner, the bank sends the corrected line from its hit queue. With an owner,
+       the L1 supplies and the queued line is dropped. In-L1 is set.
+   * -
+     - miss
+     - An MSHR is allocated with the line and a victim way. It reads the line over AXI and
+       evicts the victim at the same time (see below). The beats go to the requester as they
+       arrive, then the line is written with in-L1 set and dirty clear.
+   * - Upgrade
+     - hit
+     - Nothing. An Upgrade cannot miss, because its requester holds the line.
+   * - MakeUnique
+     - hit
+     - In-L1 is set. The L1 requester zeroes its own copy and owns it.
+   * -
+     - miss
+     - An MSHR is allocated as for a read miss, but without an AXI read: the line is
+       written as zeros, dirty and in-L1, once the victim is out.
+   * - WriteBack
+     - hit
+     - An MSHR takes both beats, writes the line, sets dirty, and then sends the completion.
+       In-L1 stays set, because other L1s may still hold the line shared.
+   * - CleanShared
+     - hit, clean
+     - Without an owner, nothing; the CBO completes at the commit. With an owner, an MSHR
+       takes both beats, writes them over AXI and sends the completion after BRESP. The L2
+       copy is left as it is, because the L1 owner keeps the line in O.
+   * - CleanInvalid
+     - hit, clean
+     - The L2 copy is invalidated at the commit. With an owner, an MSHR takes both beats,
+       writes them over AXI and sends the completion after BRESP.
+   * - CleanShared, CleanInvalid
+     - hit, dirty
+     - Killed at T+3. If an MSHR is free, it takes the line, reads it from the array, writes
+       it over AXI and clears dirty after BRESP. The retry then finds the line clean.
+   * - MakeInvalid
+     - hit
+     - The L2 copy is invalidated at the commit, dirty or not. The line's value is then the
+       one in memory, as for the L1 copies.
+   * - any CBO
+     - miss
+     - Nothing. No L1 can own a line the L2 does not hold.
+   * - BackInvalidate
+     - own
+     - The MSHR that requested it takes the outcome (see below). The bank never kills its own
+       BackInvalidate.
+
+By inclusion, a read with an owner, a WriteBack and an Upgrade always hit. The bank's checker
+asserts this.
+
+A cbo.clean or cbo.flush therefore responds at the core only after every dirty copy, in an L1
+or in the L2, has reached memory and been acknowledged by BRESP, and after a cbo.flush or
+cbo.inval no copy is left in the L2 (second review, case 1). A non-coherent reader of memory
+sees the cleaned data, and a DMA write to memory followed by a cbo.inval is read back from
+memory.
+
+Kill rules
+~~~~~~~~~~
+
+The bank answers kill at T+3 when any of these holds at T+2:
+
+1. The bank is sweeping its tags.
+2. An MSHR holds the line as its line or as its victim (a line being filled, evicted, written
+   or cleaned). The bank's own BackInvalidate is the exception.
+3. An older transaction in the bank's pipeline that may still allocate an MSHR chose the
+   line as its victim.
+4. The command needs an MSHR and every MSHR is in use or reserved by an older transaction in
+   the pipeline. Reads and MakeUniques that miss, WriteBacks, and CleanShared and CleanInvalid
+   that hit need one.
+5. The command is a ReadShared or ReadUnique that hits and all hit-queue entries are in use or
+   reserved.
+6. The command is a CleanShared or CleanInvalid that hits a dirty line.
+
+A reservation is taken at T+2 and released at T+4 when the transaction is killed or does not
+need it (a read hit that an L1 owner supplies). A transaction the bank kills is retried by
+its requester with aging, as every killed transaction is.
+
+MSHRs and eviction
+~~~~~~~~~~~~~~~~~~
+
+Each bank has 8 MSHRs. An MSHR holds its line, its set and way, the victim's tag and state,
+the transaction ID and requester, and two line buffers: a fill buffer for data coming in
+(AXI read data, WriteBack data) and a victim buffer for data going out over AXI (a dirty
+victim, a line being cleaned, CBO data from an L1 owner). MSHR ``m`` of bank ``b`` owns AXI
+read ID and AXI write ID ``8 * b + m``, so the 32 MSHRs use exactly the port's 32 read and
+32 write IDs. The L2's reads and its own writebacks never wait for each other's IDs, and an
+MSHR never waits for an ID at all, so they cannot deadlock on them. A way held by an MSHR is never chosen as a victim.
+
+The victim is chosen at T+2 among the ways of the set that no MSHR holds and no older
+transaction in the pipeline chose: an invalid way first, then a way without in-L1 that is
+clean, then one without in-L1 that is dirty, then any. Within a class the bank takes the first
+way at or after a rotating pointer, which moves on at every allocation.
+
+A miss allocates at its commit. In the same cycle the MSHR queues its AXI read, and when the
+victim has in-L1 set it requests a BackInvalidate for the victim line, so the BackInvalidate
+overlaps the AXI read. The BackInvalidate wins arbitration over every L1 request. If it is
+killed (an L1 has the victim line in transition), the MSHR requests it again. At its commit
+every L1 copy goes to I, and a dirty L1 copy is supplied to the L2 as two beats, which the MSHR
+takes into its victim buffer. A victim that is dirty in the L2 and was not supplied by an L1 is
+read from the array into the victim buffer. A dirty victim is then written over AXI, and
+the MSHR holds the victim line until its BRESP. The fill is written into the array only after
+the victim has left it, and the tag is written in the same cycle. The MSHR is freed when the
+fill is written and the victim's write has its BRESP.
+
+Every state change of a way while an MSHR holds it (a WriteBack setting dirty, for example)
+is applied to the MSHR's copy of the victim state as well.
+
+Requests
+~~~~~~~~
+
+``tsd_l2`` presents at most one BackInvalidate to the fabric at a time, taken from the banks
+round robin, and holds it until its grant. The bank learns the outcome from the commit
+broadcast, which carries ``src`` = ``MemAgent``, the line and the MSHR number as ``src_tag``.
+Beats from the banks go to the fabric round robin, a line's two beats back to back, and
+completions one a cycle.
+
+Errors and poison
+~~~~~~~~~~~~~~~~~
+
+Every word read from the data array is checked. A correctable error is corrected in line and
+logged as ``ERR_ECC_CORR``; the array keeps the error until the line is next written. An
+uncorrectable word is sent with its poison bit set and logged as ``ERR_ECC_UNCORR``. A
+poisoned word keeps its poison through the array, the response channel and AXI WUSER, and a
+word read over AXI with RUSER set is stored poisoned.
+
+An SLVERR or DECERR on either beat of a fill makes the whole line an error. Both beats are
+sent to the requester with ``err`` set, so every waiting target of every L1 MSHR that takes
+them, snarfers included, answers ``RSP_ERROR``. Neither the L2 nor any L1 installs the line:
+the way is left invalid. The error is logged once. An SLVERR or DECERR on a write (a victim,
+a cleaned line or CBO data) is logged, and a CBO's completion carries ``err``. The L2's events
+are logged with source 8, as those of the memory port.
+
+Reset sweep
+~~~~~~~~~~~
+
+After reset each bank writes every tag row invalid, one set a cycle, all 16 ways at once, for
+256 cycles. The four banks sweep together. While they sweep, ``tsd_l2`` holds its sweep output
+high and ``tsd_top`` holds every thread ready and ``apb_pready_o`` low and passes no request or
+APB transfer on. Let cycle 0 be the first cycle after the reset has left the synchronizer. The
+banks write sets 0 to 255 in cycles 0 to 255, and the thread readies and ``apb_pready_o`` rise
+in cycle 256. The data arrays are not swept: a way is read only after it has been written.
+
+L2 hit latency
+~~~~~~~~~~~~~~
+
+An unloaded L2 hit responds at the core 16 cycles after the request is accepted, against the
+requirement of 20:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - cycle
+     - event
+   * - t
+     - Request accepted, S0.
+   * - t+1, t+2
+     - S1 miss, S2 MSHR allocation.
+   * - t+3, t+4
+     - Request registered, A1; A2 grant.
+   * - t+5 to t+8
+     - Broadcast T; bank tag read, compare, data read, way selection (T to T+3).
+   * - t+9
+     - Commit (T+4), SECDED correction into the hit queue.
+   * - t+10
+     - Beat 0 presented and taken.
+   * - t+11, t+12
+     - Beats 0 and 1 on the beat broadcast.
+   * - t+13 to t+16
+     - Line buffer, target service, response register, response.
+
 
 Register block
 --------------
@@ -403,7 +676,8 @@ Errors
        whole poisoned word clears its poison.
 
 Errors are logged in the register block with their source (the core number, or 8 for the
-memory port), kind and address.
+memory side, the memory port or the L2), kind and address. In the L2 build the L2 handles
+fill and write errors as its section says, with the same effect at the core.
 
 Reset
 -----
@@ -418,9 +692,12 @@ requires.
 
 Reset ends inside the block when ``rst_ni`` has passed the synchronizer. In the first cycle
 after that, the thread readies, ``apb_pready_o`` and the AXI ready outputs are still low and the
-response channel takes no beat. From the second cycle on (bus-only build) every thread ready
-is high and the first request is handled like any other. A transfer offered earlier simply
-waits for its ready, as each protocol allows.
+response channel takes no beat. In the bus-only build every thread ready is high from the
+second cycle on, and the first request is handled like any other. In the L2 build the AXI
+ready outputs rise in the second cycle, and the thread readies and ``apb_pready_o`` rise when
+the tag sweep ends, 256 cycles after the reset has left the synchronizer (see the reset
+sweep of the shared L2). A transfer offered earlier simply waits for its ready, as each
+protocol allows.
 
 Response-time bound
 -------------------
@@ -489,11 +766,7 @@ Latency and throughput
      - accepted and S0 in cycle t, S1 t+1, S2 t+2, response in S3 at t+3
    * - L2 hit to core (L2 build, unloaded)
      - 16 cycles
-     - S0 t, S1 miss t+1, S2 MSHR t+2, request registered and A1 t+3, A2 t+4, broadcast
-       t+5, L2 tag and data lookup t+5 to t+8 in the window, commit t+9, beat 0 presented and
-       taken t+10, beat 0 broadcast t+11, beat 1 broadcast t+12, line buffer t+13, target
-       service t+14, response register t+15, response t+16 (20 allowed, 4 cycles of margin
-       for the L2 bank pipeline)
+     - the walk in the shared L2 section (20 allowed)
    * - L1 accesses accepted
      - 0.9 per cycle or more
      - one S0 slot per load or drain; fills, copy-outs, supplies and line-buffer responses
