@@ -47,7 +47,7 @@ Clock, reset and interrupt
    * - ``irq_o``
      - out
      - 1
-     - high while any bit of ``ERR_STATUS`` with its ``ERR_IRQ_EN`` bit set is one, registered
+     - high while any interrupt class is both set and enabled, registered (register map)
 
 While ``rst_ni`` is low, and until the reset has left the synchronizer, every thread ready is
 low, ``l1_core_rsp_valid_o`` is low, every AXI valid and ready output is low, and
@@ -303,14 +303,60 @@ APB4 register slave
    * - ``apb_pslverr_o``
      - out
      - 1
-     - the offset is not a listed register or not word aligned; the access has no effect
+     - asserted in the cases listed under the register map; the access then has no effect
 
 Register map
 ------------
 
+Every register is 32 bits wide at a word-aligned offset. The map has five groups: identification
+and configuration, the interrupt summary, one error log per source, error injection and the
+maintenance engine. ``sw/tsd_regs.h`` gives every offset, field, access type and reset value
+below as C macros, and its ``TSD_REGS_TABLE`` lists the fixed registers for a test to walk.
+
+Access types:
+
 .. list-table::
    :header-rows: 1
-   :widths: 10 24 10 12 44
+   :widths: 12 88
+
+   * - type
+     - meaning
+   * - RO
+     - read only; a write is ignored and ends without ``PSLVERR``
+   * - RW
+     - read and write; bytes whose strobe is low keep their value
+   * - W1C
+     - read; writing one to a bit clears it, writing zero has no effect
+   * - W1S
+     - reads as zero; writing one starts an action
+   * - WC
+     - read; a write clears the field when any byte of the field has its strobe set, whatever
+       the data
+
+A write to a RW register only changes the bytes whose ``PSTRB`` bit is set, and the W1C, W1S
+and WC actions only happen through bytes whose strobe is set. Bits not named in a table are
+reserved: they read as zero and ignore writes.
+
+``PSLVERR`` is asserted, and the access has no other effect, in exactly these cases:
+
+* the offset is not word aligned, or names no register in the tables below;
+* the offset is in the error log of a source that the build does not have (an L1 with a core
+  number of ``NumCores`` or more, or an L2 bank in the bus-only build);
+* a write to ``INJ_CTRL`` sets ``ARM`` while an injection is already armed, or sets ``ARM``
+  with a ``TARGET`` that is not an L1 or L2 bank of the build;
+* a write to ``MAINT_CTRL``, ``MAINT_ADDR_LO`` or ``MAINT_ADDR_HI`` while ``MAINT_STATUS.BUSY``
+  is one;
+* a write to ``MAINT_CTRL`` that sets ``START`` with an ``OP`` of 3, or with a ``SCOPE`` and
+  ``TARGET`` that name a cache the build does not have.
+
+Reads of listed registers never end with ``PSLVERR``.
+
+Identification, configuration and interrupt summary
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 14 12 42
 
    * - offset
      - name
@@ -326,62 +372,287 @@ Register map
      - ``VERSION``
      - RO
      - 0x00010000
-     - major [31:16], minor [15:0]
+     - ``MAJOR`` [31:16], ``MINOR`` [15:0]
    * - 0x008
      - ``HWCFG``
      - RO
      - build
-     - cores [3:0], threads [7:4], L2 present [8]
+     - ``CORES`` [3:0], ``THREADS`` [7:4], ``L2`` [8] (one in the L2 build)
    * - 0x010
      - ``LRSC_WINDOW``
      - RW
      - 0x00000080
-     - window length in cycles [15:0]
+     - ``CYCLES`` [15:0], forward-progress window length
    * - 0x020
      - ``ERR_STATUS``
      - W1C
      - 0
-     - one bit per error kind [6:0]: AXI read SLVERR, AXI read DECERR, AXI write SLVERR,
-       AXI write DECERR, ECC corrected, ECC uncorrectable, store dropped
+     - one bit per interrupt class [7:0] (table below)
    * - 0x024
      - ``ERR_IRQ_EN``
      - RW
      - 0
-     - interrupt enable per kind [6:0]
+     - interrupt enable per class [7:0]
    * - 0x028
      - ``ERR_COUNT``
-     - RO, write clears
+     - WC
      - 0
-     - errors seen, saturating at all ones
+     - errors seen from every source, saturating at 0xFFFFFFFF
    * - 0x030
      - ``ERR_FIRST_INFO``
      - RO, [31] W1C
      - 0
-     - kind [2:0], source [11:8] (core number, 8 for the memory port), valid [31]
+     - ``KIND`` [2:0], ``SOURCE`` [11:8], ``VALID`` [31]
    * - 0x034
      - ``ERR_FIRST_ADDR_LO``
      - RO
      - 0
-     - address [31:0] of the first error
+     - address [31:0] of the first error of any source
    * - 0x038
      - ``ERR_FIRST_ADDR_HI``
      - RO
      - 0
      - address [39:32] in [7:0]
-   * - 0x100 to 0x3FF
-     - reserved windows
-     - none
-     - none
-     - ECC error log (0x100), ECC injection (0x200), maintenance (0x300); answer SLVERR until
-       their registers exist
 
-Every error event sets its kind bit in ``ERR_STATUS`` and adds one to ``ERR_COUNT``. Errors
-reach the registers one cycle after they are seen. A new error wins over a write-one-to-clear
-of its bit in the same cycle, and a write that clears ``ERR_COUNT`` keeps the errors of its
-own cycle. The first error is captured while ``ERR_FIRST_INFO.valid`` is clear; writing one to
-``valid`` clears and rearms it, and an error in that same cycle is captured. When several
-sources report in one cycle, the lowest source number is captured. A write to
-``LRSC_WINDOW`` takes effect for windows opened from the next cycle.
+Interrupt classes, the bits of ``ERR_STATUS`` and ``ERR_IRQ_EN``. Classes 0 to 6 are the error
+kinds (``err_kind_e``), and ``ERR_FIRST_INFO.KIND`` uses the same numbers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - bit
+     - class
+     - set by
+   * - 0
+     - ``AXI_RD_SLVERR``
+     - an SLVERR on an AXI read burst
+   * - 1
+     - ``AXI_RD_DECERR``
+     - a DECERR on an AXI read burst
+   * - 2
+     - ``AXI_WR_SLVERR``
+     - an SLVERR on an AXI write response
+   * - 3
+     - ``AXI_WR_DECERR``
+     - a DECERR on an AXI write response
+   * - 4
+     - ``ECC_CORR``
+     - a correctable ECC error in an L1 or L2 data array
+   * - 5
+     - ``ECC_UNCORR``
+     - an uncorrectable ECC error, a poisoned word included
+   * - 6
+     - ``STORE_DROP``
+     - an acknowledged store dropped because its fill failed
+   * - 7
+     - ``MAINT_DONE``
+     - the end of a maintenance operation (the same bit as ``MAINT_STATUS.DONE``)
+
+``irq_o`` is high while any bit of ``ERR_STATUS`` with its ``ERR_IRQ_EN`` bit set is one. It
+follows ``ERR_STATUS`` and ``ERR_IRQ_EN`` one cycle later.
+
+Error sources
+~~~~~~~~~~~~~
+
+Every error comes from one source, and the source number is the one used in
+``ERR_FIRST_INFO.SOURCE``, in the log offsets and in ``INJ_CTRL.TARGET``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - source
+     - unit
+   * - 0 to 7
+     - the L1 of that core number
+   * - 8
+     - the AXI port
+   * - 9 to 12
+     - L2 bank 0 to 3 (L2 build)
+
+Error log of one source
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Source ``s`` has four registers at ``0x400 + 0x20 * s`` (0x400 to 0x59C). Offsets 0x10 to 0x1C
+of each block are reserved and answer ``PSLVERR``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 16 8 48
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - +0x00
+     - ``LOG_INFO``
+     - RO, [31:30] W1C
+     - 0
+     - ``KIND`` [2:0], ``ORIGIN`` [5:4], ``SYNDROME`` [15:8], ``OVERFLOW`` [30], ``VALID`` [31]
+   * - +0x04
+     - ``LOG_ADDR_LO``
+     - RO
+     - 0
+     - address [31:0] of the first error
+   * - +0x08
+     - ``LOG_ADDR_HI``
+     - RO
+     - 0
+     - address [39:32] in [7:0]
+   * - +0x0C
+     - ``LOG_COUNT``
+     - WC per field
+     - 0
+     - ``CORRECTED`` [15:0], ``UNCORRECTABLE`` [31:16], each saturating at 0xFFFF
+
+``LOG_COUNT.CORRECTED`` counts errors of kind ``ECC_CORR``. ``LOG_COUNT.UNCORRECTABLE`` counts
+every other kind. Both counts go on counting while ``VALID`` is set.
+
+The capture (``KIND``, ``ORIGIN``, ``SYNDROME`` and the address) takes the first error while
+``VALID`` is zero and sets ``VALID``. An error that finds ``VALID`` set is counted but not
+captured, and sets ``OVERFLOW``. Writing one to ``VALID`` clears ``VALID``, ``OVERFLOW`` and the
+captured fields and rearms the capture. Writing one to ``OVERFLOW`` clears only ``OVERFLOW``.
+An error in the cycle of such a write is captured (after a clear of ``VALID``) or sets
+``OVERFLOW`` again (after a clear of ``OVERFLOW`` alone), and it is always counted.
+
+``SYNDROME`` holds the 8-bit SECDED syndrome of an ECC error (0xFF for a word stored poisoned),
+the AXI ``RRESP`` or ``BRESP`` in [9:8] for an AXI error, and zero for a dropped store. The
+address is the physical address of the 64-bit word for an ECC error and a dropped store, and
+of the line for an AXI error. ``ORIGIN`` says which path found the error:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - value
+     - origin
+     - path
+   * - 0
+     - ``PIPE``
+     - an L1 pipeline read (load, partial store, AMO) or an L2 read that answers a request
+   * - 1
+     - ``COPY``
+     - a read that moves a line out: an L1 copy-out or supply, an L2 victim or maintenance
+       write-back
+   * - 2
+     - ``MEM``
+     - a memory response: an AXI read or write response, or a fill that failed
+
+Error injection
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 16 8 48
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x600
+     - ``INJ_CTRL``
+     - RW
+     - 0
+     - ``TARGET`` [3:0], ``WORD`` [6:4], ``DOUBLE`` [7], ``BIT0`` [14:8], ``BIT1`` [22:16],
+       ``ARM`` [31]
+   * - 0x604
+     - ``INJ_STATUS``
+     - RO, [31] W1C
+     - 0
+     - ``SET`` [7:0], ``WAY`` [11:8], ``TARGET`` [19:16], ``FIRED`` [31]
+
+Setting ``ARM`` arms a one-shot flip of codeword bit ``BIT0``, and of bit ``BIT1`` as well when
+``DOUBLE`` is one, in the next data-array write of source ``TARGET`` (an L1 or an L2 bank) that
+writes 64-bit word ``WORD`` of a line. In an L1, ``WORD`` [2] selects the data bank (address
+bit 5), so the flip lands in the next row write of that bank, whatever line it belongs to:
+a fill, a store, an AMO or the write-back of a corrected word. Bits 0 to 63 of a codeword are
+the data bits and 64 to 71 its check bits. A position of 72 or more flips nothing. ``BIT0``
+equal to ``BIT1`` flips one bit.
+
+When the flip is written, ``ARM`` returns to zero, ``INJ_STATUS`` records the set and way of
+the row and the target, and ``FIRED`` is set. ``ARM`` falls within 3 cycles of the write. A
+write that clears ``ARM`` disarms an injection that has not yet fired. The other
+``INJ_CTRL`` fields may be written at any time while ``ARM`` is zero.
+
+Maintenance engine
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 16 8 48
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x700
+     - ``MAINT_CTRL``
+     - RW, [31] W1S
+     - 0
+     - ``OP`` [1:0], ``SCOPE`` [5:4], ``TARGET`` [11:8], ``START`` [31]
+   * - 0x704
+     - ``MAINT_ADDR_LO``
+     - RW
+     - 0
+     - line address bits [31:6]; [5:0] read as zero
+   * - 0x708
+     - ``MAINT_ADDR_HI``
+     - RW
+     - 0
+     - line address bits [39:32] in [7:0]
+   * - 0x70C
+     - ``MAINT_STATUS``
+     - RO, [1] W1C
+     - 0
+     - ``BUSY`` [0], ``DONE`` [1]
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - field
+     - value
+     - meaning
+   * - ``OP``
+     - 0
+     - ``INVALIDATE``: lines go to I, dirty data is discarded
+   * -
+     - 1
+     - ``CLEAN``: dirty data is written to memory, lines stay valid and clean
+   * -
+     - 2
+     - ``FLUSH``: dirty data is written to memory, lines go to I
+   * - ``SCOPE``
+     - 0
+     - ``L1``: every line of the L1 of core ``TARGET``
+   * -
+     - 1
+     - ``L2``: every line of the L2 (L2 build)
+   * -
+     - 2
+     - ``LINE``: the line at ``MAINT_ADDR``, through the L1 of core ``TARGET``
+   * -
+     - 3
+     - ``ALL``: every L1, then the L2 (L2 build)
+
+Writing ``START`` as one with the operation fields in the same write starts the operation and
+sets ``BUSY`` in the next cycle. ``BUSY`` falls and ``DONE`` (with ``ERR_STATUS.MAINT_DONE``) is
+set in the same cycle when the operation has finished. The behaviour of each operation, and
+its outcome where it meets core traffic, is in the specification's maintenance section.
+
+Register timing
+~~~~~~~~~~~~~~~
+
+Errors reach the registers one cycle after they are seen. A new error wins over a
+write-one-to-clear of its bit in the same cycle, and a write that clears ``ERR_COUNT`` or a
+``LOG_COUNT`` field keeps the errors of its own cycle. The summary capture in
+``ERR_FIRST_INFO`` works as a log capture without ``OVERFLOW``. When several sources report in
+one cycle, it takes the lowest source number. A write to ``LRSC_WINDOW`` takes effect for
+windows opened from the next cycle.
 
 Internal bus interface
 ----------------------
@@ -543,3 +814,17 @@ Where requests meet
        responses (acknowledgments, errors, fences), then line-buffer responses
    * - an error and a W1C of its status bit in one cycle
      - the bit stays set
+   * - an error and a write that clears its log's ``VALID`` or a count in one cycle
+     - the error is captured and counted after the clear
+   * - an error found at a source while its log capture is full
+     - counted, not captured, and ``OVERFLOW`` is set
+   * - a maintenance pass and a core request on one line
+     - order free; the request sees the line before the pass or as the pass leaves it
+       (specification, maintenance section)
+   * - an armed injection and the target's data-array writes
+     - the first write that contains the chosen word takes the flip; an L1 bank takes at most
+       one write a cycle, and an L2 bank flips the first write in its own pipeline order
+   * - a done pulse of an injection and a write of ``INJ_CTRL`` in one cycle
+     - the done pulse wins: ``ARM`` clears and a write that sets ``ARM`` ends with ``PSLVERR``
+   * - a maintenance start and a reset
+     - the reset wins; the operation does not run

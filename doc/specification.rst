@@ -341,11 +341,106 @@ also remove the L2 copy before they complete (second review, case 1).
 Register block
 --------------
 
-The APB4 slave holds the identification registers, the LR/SC window length, the error log
-(per-kind status with write-one-to-clear, interrupt enables, a saturating count and a
-first-error capture with source, kind and address) and reserved windows for ECC injection and
-maintenance. The map is in :doc:`interface` and in ``sw/tsd_regs.h``. The interrupt output is
-high while any enabled status bit is set.
+The APB4 slave holds the identification registers, the LR/SC window length, the interrupt
+summary, one error log per source, the error-injection registers and the maintenance engine.
+The map is in :doc:`interface` and in ``sw/tsd_regs.h``. The block is split into the APB
+decoder and configuration (``tsd_apb_regs``), the error logs (``tsd_err_logs``) and the
+maintenance engine (``tsd_maint``).
+
+Every source (each L1, each L2 bank and the AXI port) drives at most one error event a cycle
+(``err_event_t``) to the register block. The event carries the kind, the source number, the
+origin, the physical address and the syndrome or AXI response. Each source's log counts its
+corrected and uncorrectable errors in two saturating 16-bit counts and captures the first error
+until software rearms it. Errors lost from the capture set the log's overflow bit. The
+interrupt summary in ``ERR_STATUS`` gathers the classes of every source and the end of a
+maintenance operation, and ``irq_o`` is raised for every enabled class.
+
+Error injection. The register block drives one injection control (``inj_ctrl_t``) to each L1
+and each L2 bank. Only the target's control is armed. It holds the 64-bit word of the line
+and a 72-bit flip mask. The target applies the mask to that word's codeword in its next
+data-array write that contains the word, after the check bits have been computed, and answers
+with one ``inj_done_t`` pulse that gives the set and way written. The target keeps its own
+fired flag, set by the flip and cleared when the arm input is low, so one arm causes exactly
+one flip although the arm falls a cycle or two after the done pulse. Software sees the flip
+only as an ECC error on a later read of that word.
+
+Maintenance
+-----------
+
+The maintenance engine runs one operation at a time, started by a write of ``MAINT_CTRL``
+with ``START`` set. It drives a maintenance port (``maint_req_t``) into each L1 and each L2
+bank, and each one answers with a done pulse when its share is finished. ``MAINT_STATUS.BUSY``
+is high from the cycle after the start until the cycle in which the last share is done, when
+``DONE`` and ``ERR_STATUS.MAINT_DONE`` are set.
+
+Whole L1 (``SCOPE`` L1, or every L1 at once for ``SCOPE`` ALL). The L1 walks its 512 line
+positions in set order and way order within a set. Each position is one maintenance pass,
+which enters S0 as a pass source behind the store-buffer drain and the thread heads. A
+maintenance pass that has waited 8 cycles takes the next slot, so the walk advances by at least
+one line every 9 cycles under any traffic and by one line a cycle on an idle L1. The pass acts
+on the line that the position holds when the pass reaches S1:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - state at the pass
+     - ``INVALIDATE``
+     - ``CLEAN``
+     - ``FLUSH``
+   * - I
+     - nothing
+     - nothing
+     - nothing
+   * - S, E
+     - I, no bus transaction
+     - nothing
+     - I, no bus transaction
+   * - M, O
+     - I, dirty data discarded, no bus transaction
+     - as ``cbo.clean`` of the line issued by this L1
+     - as ``cbo.flush`` of the line issued by this L1
+   * - transient, or held by an LR/SC window
+     - the pass replays until the line is stable
+     - same
+     - same
+
+A pass that needs a resource it cannot get (an MSHR or a writeback entry for a write-back)
+replays as a thread's CBO does. The walk moves to the next position only when the pass at the
+current one has completed, so every position is handled exactly once.
+
+Whole L2 (``SCOPE`` L2, or after every L1 for ``SCOPE`` ALL, L2 build). Each bank walks its
+256 sets and 16 ways, one way a cycle where its own pipeline leaves a slot. ``CLEAN`` writes a
+dirty L2 line to AXI and keeps it. ``FLUSH`` writes a dirty L2 line to AXI and removes it.
+``INVALIDATE`` removes every line and discards dirty L2 data. A line that an L1 may hold is
+removed from every L1 by a BackInvalidate before ``FLUSH`` or ``INVALIDATE`` removes it, and
+dirty L1 data that this supplies is written to AXI by ``FLUSH`` and discarded by
+``INVALIDATE``. ``CLEAN`` leaves L1 copies alone. ``SCOPE`` ALL therefore cleans or flushes
+the whole subsystem to memory.
+
+One line (``SCOPE`` LINE). The engine hands ``cbo.clean``, ``cbo.flush`` or ``cbo.inval`` of
+the line at ``MAINT_ADDR`` to the L1 of core ``TARGET``, which performs it exactly as a CBO from
+one of its threads, with its effect in every cache and in the L2. The operation is done when
+that CBO would respond. Its error status is logged, not reported in ``MAINT_STATUS``.
+
+Core traffic goes on during an operation. These rules state the outcome where the two meet:
+
+* A core request and a maintenance pass on one line in one L1 are ordered freely. The request
+  sees the line as it is before the pass or as the pass leaves it. A load after an
+  invalidating pass misses and refetches the line.
+* A line installed or written at a position that the walk has already passed is not affected.
+  A line installed or written at a position that the walk has not yet reached is handled when
+  the walk reaches it.
+* When ``DONE`` is set after ``CLEAN`` or ``FLUSH`` with ``SCOPE`` ALL, memory holds for every
+  byte a value at least as new as the last store to that byte that performed before
+  ``START``. With no core traffic during the operation, memory then equals the reference
+  model's memory, and after ``FLUSH`` every cache is empty.
+* ``INVALIDATE`` loses the dirty data it discards. Loads after it may return older data from
+  memory, and the testbench's reference model is told of the loss.
+* An error found by a maintenance read is corrected or poisoned as on a copy-out and logged
+  with origin ``COPY``.
+* A reset in mid-operation stops the walk. ``BUSY`` and ``DONE`` clear, no interrupt is raised
+  and every line is I after the reset as usual.
 
 Ordering
 --------
@@ -394,16 +489,25 @@ Errors
      - the thread's next fence or rl operation answers ``RSP_ERROR`` and clears the flag
    * - SLVERR or DECERR on a write
      - logged, no response
-   * - correctable ECC error
-     - corrected in line, logged, corrected row written back
+   * - correctable ECC error on an L1 pipeline read
+     - corrected in line, logged, and the corrected row is written back through the S3 write
+       path when the pass is a load
+   * - correctable ECC error on an L1 copy-out or supply read
+     - corrected in the copy on the bus and logged. The array row is not written back, and a
+       later load of the word corrects it again
+   * - correctable ECC error on an L2 read
+     - corrected in the data sent and logged. The corrected word is written back to the L2
+       array when the line stays in the L2
    * - uncorrectable ECC error
      - ``RSP_POISON`` for the load, logged. Poison travels with the word through the array, the
        bus, the line buffers and AXI WUSER and RUSER (one bit per 64-bit word), so a later read
        of that word answers ``RSP_POISON`` wherever the data came from. A store that writes a
        whole poisoned word clears its poison.
 
-Errors are logged in the register block with their source (the core number, or 8 for the
-memory port), kind and address.
+Errors are logged in the register block with their source (the core number, 8 for the AXI
+port, or 9 to 12 for an L2 bank), kind, origin, address and syndrome or AXI response. A read
+of a word stored poisoned is logged as uncorrectable with syndrome 0xFF each time it is
+read.
 
 Reset
 -----

@@ -256,7 +256,14 @@ package tsd_pkg;
     logic [15:0] lrsc_window;
   } tsd_cfg_t;
 
-  // Error sources and kinds for the error log
+  // Error sources: the L1s by core number, the AXI port, then the L2 banks
+  localparam int unsigned L2Banks = 4;
+  localparam int unsigned ErrSrcAxi = MemAgent;
+  localparam int unsigned ErrSrcL2Base = MemAgent + 1;
+  localparam int unsigned ErrSources = ErrSrcL2Base + L2Banks;
+  localparam int unsigned SyndromeW = 8;
+
+  // Error kinds, also the low interrupt classes
   typedef enum logic [2:0] {
     ERR_AXI_RD_SLVERR = 3'd0,
     ERR_AXI_RD_DECERR = 3'd1,
@@ -267,12 +274,63 @@ package tsd_pkg;
     ERR_STORE_DROP    = 3'd6
   } err_kind_e;
 
+  // Path that found an error
+  typedef enum logic [1:0] {
+    ERR_ORIGIN_PIPE = 2'd0,
+    ERR_ORIGIN_COPY = 2'd1,
+    ERR_ORIGIN_MEM  = 2'd2
+  } err_origin_e;
+
+  // One error event per source and cycle. The syndrome field holds the SECDED syndrome of an
+  // ECC error or the AXI response in its low two bits.
   typedef struct packed {
-    logic              valid;
-    err_kind_e         kind;
-    logic [AgentW-1:0] src;
-    logic [PaddrW-1:0] addr;
+    logic                 valid;
+    err_kind_e            kind;
+    logic [AgentW-1:0]    src;
+    logic [PaddrW-1:0]    addr;
+    err_origin_e          origin;
+    logic [SyndromeW-1:0] syndrome;
   } err_event_t;
+
+  // Error injection into a data array
+  localparam int unsigned InjSetW = 8;
+  localparam int unsigned InjWayW = 4;
+
+  // Armed level to one target: flip the bits of the word's codeword in its next write
+  typedef struct packed {
+    logic                arm;
+    logic [WordSelW-1:0] word;
+    logic [CodeW-1:0]    flip;
+  } inj_ctrl_t;
+
+  // Pulse from the target in the cycle after the flipped write
+  typedef struct packed {
+    logic               valid;
+    logic [InjSetW-1:0] set;
+    logic [InjWayW-1:0] way;
+  } inj_done_t;
+
+  // Maintenance operations
+  typedef enum logic [1:0] {
+    MAINT_INVALIDATE = 2'd0,
+    MAINT_CLEAN      = 2'd1,
+    MAINT_FLUSH      = 2'd2
+  } maint_op_e;
+
+  typedef enum logic [1:0] {
+    MAINT_SCOPE_L1   = 2'd0,
+    MAINT_SCOPE_L2   = 2'd1,
+    MAINT_SCOPE_LINE = 2'd2,
+    MAINT_SCOPE_ALL  = 2'd3
+  } maint_scope_e;
+
+  // Start pulse to one L1 or L2 bank, answered by a done pulse when its share is finished
+  typedef struct packed {
+    logic                 start;
+    maint_op_e            op;
+    logic                 one_line;
+    logic [LineAddrW-1:0] line;
+  } maint_req_t;
 
   // Address fields
   function automatic logic [LineAddrW-1:0] line_of(input logic [PaddrW-1:0] addr);

@@ -237,6 +237,6 @@ module tsd_apb_regs
 
   // Every access is allowed whatever its protection
   logic unused_inputs;
-  assign unused_inputs = ^apb_pprot_i;
+  assign unused_inputs = ^{apb_pprot_i, first_q.origin, first_q.syndrome};
 
 endmodule
