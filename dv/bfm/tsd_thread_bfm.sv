@@ -24,6 +24,29 @@ module tsd_thread_bfm
   logic [TagCount-1:0] tag_busy;
   longint unsigned stream_next;
   core_req_t last_lr;
+  core_req_t pending_sc;
+  bit pending_sc_valid;
+
+  // Lock loop: test with loads, take with LR and SC, bump the counter, release
+  typedef enum int unsigned {
+    LockOff,
+    LockTest,
+    LockLr,
+    LockSc,
+    LockRead,
+    LockWrite,
+    LockRelease
+  } lock_step_e;
+
+  lock_step_e lock_step;
+  lock_step_e item_step;
+  bit lock_wait;
+  bit lock_give_up;
+  logic [ReqTagW-1:0] lock_tag;
+  logic [63:0] lock_count;
+  int unsigned lock_index;
+  int unsigned lock_spins;
+  int unsigned lock_taken;
 
   // Pick a line from one of the pools
   function automatic longint unsigned pick_line();
@@ -58,6 +81,12 @@ module tsd_thread_bfm
     fence_sets = '{4'b0011, 4'b0001, 4'b0010, 4'b0011, 4'b1111, 4'b0011};
     pick = $urandom_range(99);
 
+    // Lock loops
+    if (atomics_built && ($urandom_range(99) < mix_lock_pct)) begin
+      start_lock(1'b1);
+      return lock_request();
+    end
+
     // Fences of several kinds
     if (pick < mix_fence_pct) begin
       req = make_fence(fence_sets[$urandom_range(5)], fence_sets[$urandom_range(5)]);
@@ -88,7 +117,7 @@ module tsd_thread_bfm
     return req;
   endfunction
 
-  // AMOs, LR/SC pairs and cache-block operations
+  // AMOs, LR/SC pairs, ordered operations and cache-block operations
   function automatic core_req_t atomic_request(longint unsigned line, int unsigned word);
     core_req_t             req;
     longint unsigned       addr;
@@ -98,7 +127,7 @@ module tsd_thread_bfm
     be     = ($urandom_range(1) != 0) ? 8'hff : be_of(4, offset);
     addr   = (line << OffsetW) + word * 8 + ((be == 8'hff) ? 0 : offset);
     case ($urandom_range(
-        8
+        12
     ))
       0, 1, 2, 3: begin
         req = make_req(OP_AMO, addr, be, {$urandom, $urandom});
@@ -108,19 +137,125 @@ module tsd_thread_bfm
       end
       4: begin
         req = make_req(OP_LR, addr, be, '0);
+        req.aq = $urandom_range(3) == 0;
         last_lr = req;
       end
       5: begin
         req = (last_lr.op == OP_LR) ? last_lr : make_req(OP_LR, addr, be, '0);
         req.op = OP_SC;
         req.data = {$urandom, $urandom};
+        req.aq = 1'b0;
+        req.rl = $urandom_range(3) == 0;
         last_lr.op = OP_LOAD;
       end
-      6: req = make_req(OP_CBO_CLEAN, line << OffsetW, 8'hff, '0);
-      7: req = make_req(OP_CBO_FLUSH, line << OffsetW, 8'hff, '0);
-      default: req = make_req(OP_CBO_ZERO, line << OffsetW, 8'hff, '0);
+      6: begin
+        // LR with its SC next, which the window must let succeed
+        req = make_req(OP_LR, addr, be, '0);
+        pending_sc = req;
+        pending_sc.op = OP_SC;
+        pending_sc.data = {$urandom, $urandom};
+        pending_sc_valid = 1'b1;
+      end
+      7: req = make_req(OP_CBO_CLEAN, line << OffsetW, 8'hff, '0);
+      8: req = make_req(OP_CBO_FLUSH, line << OffsetW, 8'hff, '0);
+      9: req = make_req(OP_CBO_INVAL, line << OffsetW, 8'hff, '0);
+      10: req = make_req(OP_CBO_ZERO, line << OffsetW, 8'hff, '0);
+      11: begin
+        req = make_req(OP_STORE, addr, be, {$urandom, $urandom});
+        req.rl = 1'b1;
+      end
+      default: begin
+        req = make_req(OP_LOAD, addr, be, '0);
+        req.aq = 1'b1;
+      end
     endcase
     return req;
+  endfunction
+
+  // Next step of the lock loop; the steps that decide the next one wait for their response
+  function automatic core_req_t lock_request();
+    core_req_t       req;
+    longint unsigned lock_addr;
+    longint unsigned counter_addr;
+    lock_addr = lock_word(lock_index) << 3;
+    counter_addr = lock_counter_word(lock_index) << 3;
+    item_step = lock_step;
+    case (lock_step)
+      LockTest: req = make_req(OP_LOAD, lock_addr, 8'hff, '0);
+      LockLr: begin
+        req = make_req(OP_LR, lock_addr, 8'hff, '0);
+        req.aq = 1'b1;
+      end
+      LockSc: req = make_req(OP_SC, lock_addr, 8'hff, 64'(Gid + 1));
+      LockRead: req = make_req(OP_LOAD, counter_addr, 8'hff, '0);
+      LockWrite: req = make_req(OP_STORE, counter_addr, 8'hff, lock_count + 1);
+      default: begin
+        if (lock_taken[0]) begin
+          req = make_req(OP_AMO, lock_addr, 8'hff, '0);
+          req.amo_fn = AMO_SWAP;
+        end else begin
+          req = make_req(OP_STORE, lock_addr, 8'hff, '0);
+        end
+        req.rl = 1'b1;
+      end
+    endcase
+    return req;
+  endfunction
+
+  function automatic void start_lock(bit give_up);
+    lock_step = LockTest;
+    lock_give_up = give_up;
+    lock_index = $urandom_range(lock_lines - 1);
+    lock_spins = 0;
+  endfunction
+
+  // Take the answer of a lock step and choose the next step
+  function automatic void lock_answer(core_rsp_t rsp);
+    lock_wait = 1'b0;
+    if (rsp.status != RSP_OKAY) begin
+      fail($sformatf("lock step %s of core %0d thread %0d answered %s", lock_step.name(),
+                     CoreIndex, ThreadIndex, rsp.status.name()));
+      lock_step = LockOff;
+      return;
+    end
+    case (lock_step)
+      LockTest, LockLr: begin
+        if (rsp.data == '0) begin
+          lock_step = (lock_step == LockTest) ? LockLr : LockSc;
+        end else begin
+          lock_step = LockTest;
+          lock_spins++;
+        end
+      end
+      LockSc: begin
+        if (rsp.data == '0) begin
+          lock_step = LockRead;
+          lock_taken++;
+          lock_acquired[lock_index]++;
+        end else begin
+          lock_step = LockTest;
+          lock_spins++;
+        end
+      end
+      LockRead: begin
+        lock_count = rsp.data;
+        lock_step  = LockWrite;
+      end
+      default: begin
+        if (rsp.data != 64'(Gid + 1)) begin
+          fail($sformatf("core %0d thread %0d released lock %0d holding 0x%0x, not its own id",
+                         CoreIndex, ThreadIndex, lock_index, rsp.data));
+        end
+        lock_step = LockOff;
+      end
+    endcase
+    if ((lock_step == LockTest) && (lock_spins > lock_spin_limit)) begin
+      if (!lock_give_up) begin
+        fail($sformatf("core %0d thread %0d did not take lock %0d in %0d tries", CoreIndex,
+                       ThreadIndex, lock_index, lock_spins));
+      end
+      lock_step = LockOff;
+    end
   endfunction
 
   // Stream of loads to lines no other thread touches
@@ -166,18 +301,30 @@ module tsd_thread_bfm
     int tag;
     if (!rst_ni) begin
       // Return an offer not taken before the reset, to be offered again after it
-      if (has_item) script[Gid].push_front(item);
+      if (has_item && (item_step == LockOff)) script[Gid].push_front(item);
       has_item = 1'b0;
       thread_has_item[Gid] = 1'b0;
       offer_valid_o <= 1'b0;
       tag_busy = '0;
       thread_outstanding[Gid] = 0;
       gap_left = 0;
+      pending_sc_valid = 1'b0;
+      last_lr = '0;
+      lock_step = LockOff;
+      item_step = LockOff;
+      lock_wait = 1'b0;
+      lock_taken = 0;
+
+      // Locks start free, and a reset drops every cached copy of them
+      if (Gid == 0) begin
+        for (int lock = 0; lock < lock_lines; lock++) axi_mem[lock_word(lock)] = '0;
+      end
     end else begin
       // Free tags of answered requests
       if (rsp_valid_i && (rsp_i.thread == ThreadW'(ThreadIndex)) && tag_busy[rsp_i.tag]) begin
         tag_busy[rsp_i.tag] = 1'b0;
         thread_outstanding[Gid]--;
+        if (lock_wait && (rsp_i.tag == lock_tag)) lock_answer(rsp_i);
       end
 
       // Record the request taken at this edge
@@ -191,12 +338,40 @@ module tsd_thread_bfm
         tag_busy[offer_o.tag] = 1'b1;
         thread_outstanding[Gid]++;
         has_item = 1'b0;
+        if (item_step != LockOff) begin
+          if ((item_step == LockWrite) || ((item_step == LockRelease) && (offer_o.op == OP_STORE))) begin
+            lock_step = (item_step == LockWrite) ? LockRelease : LockOff;
+          end else begin
+            lock_wait = 1'b1;
+            lock_tag  = offer_o.tag;
+          end
+          item_step = LockOff;
+        end
       end
 
       // Fetch the next request
       if (!has_item) begin
-        if (script[Gid].size() > 0) begin
+        item_step = LockOff;
+        if (lock_step != LockOff) begin
+          if (!lock_wait) begin
+            item = empty_item();
+            item.req = lock_request();
+            item.gap = ((lock_step == LockTest) && (lock_spins > 0)) ? $urandom_range(4) : 0;
+            has_item = 1'b1;
+          end
+        end else if (script[Gid].size() > 0) begin
           item = script[Gid].pop_front();
+          has_item = 1'b1;
+        end else if (pending_sc_valid) begin
+          item = empty_item();
+          item.req = pending_sc;
+          pending_sc_valid = 1'b0;
+          has_item = 1'b1;
+        end else if ((random_left[Gid] > 0) && (gen_mode[Gid] == GenLock)) begin
+          random_left[Gid]--;
+          start_lock(1'b0);
+          item = empty_item();
+          item.req = lock_request();
           has_item = 1'b1;
         end else if (random_left[Gid] > 0) begin
           random_left[Gid]--;
@@ -219,7 +394,7 @@ module tsd_thread_bfm
         gap_left--;
       end
 
-      thread_has_item[Gid] = has_item;
+      thread_has_item[Gid] = has_item || (lock_step != LockOff) || pending_sc_valid;
 
       // Present it once its gap is over and a tag is free
       tag = first_free_tag(tag_busy);

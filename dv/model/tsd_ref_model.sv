@@ -114,6 +114,7 @@ module tsd_ref_model
     unknown.delete();
     writer.delete();
     for (int tid = 0; tid < TxnIds; tid++) snapshot[tid].valid = 1'b0;
+    atomics_restart();
     accept_queue.delete();
     perf_queue.delete();
     commit_queue.delete();
@@ -153,6 +154,7 @@ module tsd_ref_model
       pending_stores[gid].push_back(store);
     end
     outstanding[gid].push_back(item);
+    atomics_accept(gid, item);
     if (in_region(item.req.addr, StreamBase)) stream_outstanding[item.core]++;
     log_event(LogAccept, gid, item.req.tag, item.req.op, line_of_req(item.req), '0, '0, 1'b0,
               item.req.data, RSP_OKAY);
@@ -165,6 +167,7 @@ module tsd_ref_model
     bit              moves_data;
     line = commit_event.line;
     log_event(LogCommit, 0, '0, OP_LOAD, line, commit_event, commit_event.tid, 1'b0, '0, RSP_OKAY);
+    atomics_commit(commit_event);
     if (commit_event.killed) begin
       stat_kills++;
       return;
@@ -185,7 +188,7 @@ module tsd_ref_model
       end
       default: begin
         writer.delete(line);
-        if (commit_event.cmd == CMD_MAKE_INVALID) lose_line(line);
+        if (commit_event.cmd == CMD_MAKE_INVALID) adopt_memory(line);
       end
     endcase
 
@@ -427,6 +430,8 @@ module tsd_ref_model
     end
   endfunction
 
+  `include "tsd_ref_atomics.svh"
+
   // Perform record of one L1
   function automatic void perform(perf_rec_t record);
     int unsigned gid;
@@ -480,8 +485,10 @@ module tsd_ref_model
         end
         check_perform_order(gid, index);
         check_rcsc_order(gid, outstanding[gid][index]);
+        check_rcsc_performed(gid, outstanding[gid][index]);
         outstanding[gid][index].performed  = 1'b1;
         outstanding[gid][index].perf_rdata = perf.rdata;
+        if (perf.kind == PERF_LR) lr_performed(gid, outstanding[gid][index]);
         if (perf.kind != PERF_LOAD) check_atomic_order(gid, outstanding[gid][index]);
         if (outstanding[gid][index].expect_status != RSP_OKAY) return;
         expected_load(gid, outstanding[gid][index].seq, word, expected, skip, forwarded);
@@ -522,6 +529,7 @@ module tsd_ref_model
             fail($sformatf("AMO by %s tag %0d wrote 0x%016x", who(gid), perf.tag, perf.wdata));
           end
           write_shadow(word, perf.wdata, perf.be);
+          break_reservations_by_write(gid, line_of_word(word), "AMO");
         end
       end
       PERF_STORE: begin
@@ -572,6 +580,7 @@ module tsd_ref_model
           end
         end
         write_shadow(word, perf.wdata, perf.be);
+        break_reservations_by_write(gid, line_of_word(word), "store");
         stat_stores++;
         checks++;
       end
@@ -582,16 +591,27 @@ module tsd_ref_model
                "SC perform event for %s tag %0d matches no outstanding SC", who(gid), perf.tag));
           return;
         end
+        if ((word != (longint'(outstanding[gid][index].req.addr) >> 3)) ||
+            (perf.be != outstanding[gid][index].req.be) ||
+            bytes_differ(perf.wdata, outstanding[gid][index].req.data, perf.be)) begin
+          fail($sformatf("SC perform event for %s tag %0d names word 0x%0x be %02x data 0x%016x",
+                         who(gid), perf.tag, word, perf.be, perf.wdata));
+        end
+        check_rcsc_order(gid, outstanding[gid][index]);
+        check_rcsc_performed(gid, outstanding[gid][index]);
         outstanding[gid][index].performed = 1'b1;
         check_atomic_order(gid, outstanding[gid][index]);
         check_writer(record, word);
+        sc_performed(gid, outstanding[gid][index]);
         write_shadow(word, perf.wdata, perf.be);
+        break_reservations_by_write(gid, line_of_word(word), "SC");
       end
       default: begin
         check_writer(record, word);
         for (int position = 0; position < WordsPerLine; position++) begin
           write_shadow((line_of_word(word) << (OffsetW - 3)) + position, '0, 8'hff);
         end
+        break_reservations_by_write(gid, line_of_word(word), "cbo.zero");
       end
     endcase
   endfunction
@@ -614,6 +634,7 @@ module tsd_ref_model
     end
     item = outstanding[gid][index];
     checks++;
+    check_held_behind(gid, index);
     log_event(LogResponse, gid, item.req.tag, item.req.op, line_of_req(item.req), '0, '0, 1'b0,
               record.rsp.data, record.rsp.status);
 
@@ -760,6 +781,17 @@ module tsd_ref_model
            ));
     end
 
+    // Reservations, SC verdicts and the memory image behind a clean or flush
+    if (item.req.op == OP_LR) lr_responded(gid, item, record.rsp.status);
+    if ((item.req.op == OP_SC) && (record.rsp.status == RSP_OKAY)) begin
+      sc_responded(gid, item, record.rsp.data);
+    end
+    if ((item.req.op >= OP_CBO_CLEAN) && (item.req.op <= OP_CBO_ZERO) &&
+        (record.rsp.status == RSP_OKAY)) begin
+      check_atomic_order(gid, item);
+      if (item.req.op <= OP_CBO_FLUSH) cbo_responded(record.core, item);
+    end
+
     // SC returns 0 exactly when it performed
     if ((item.req.op == OP_SC) && (record.rsp.status == RSP_OKAY)) begin
       if (item.performed != (record.rsp.data == 64'd0)) begin
@@ -810,6 +842,7 @@ module tsd_ref_model
   always @(negedge clk_i) begin
     if (!rst_ni) begin
       if (!in_reset) note("checker: reset, resynchronising with memory");
+      if (!in_reset && (stat_responses > 0)) lock_count_valid = 1'b0;
       in_reset = 1'b1;
     end else begin
       if (in_reset) restart();
@@ -907,6 +940,11 @@ module tsd_ref_model
               stat_stores, stat_commits, stat_kills, stat_beats));
     $display("checker: longest response time %0d cycles, bound %0d with AXI latency %0d",
              stat_max_latency, response_bound(), axi_max_latency);
+    check_lock_counters();
+    $display("%s", $sformatf({"checker: %0d SCs succeeded, %0d failed (%0d without a ",
+                              "reservation); %0d cleans and flushes matched memory, %0d ",
+                              "superseded"}, sc_success_count, sc_fail_count, sc_must_fail_count,
+                               cbo_memory_checks, cbo_memory_skipped));
   endfunction
 
 endmodule

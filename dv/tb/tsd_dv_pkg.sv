@@ -22,6 +22,7 @@ package tsd_dv_pkg;
   localparam longint unsigned PoisonBase = 64'ha0_0000_0000;
   localparam longint unsigned WrErrBase = 64'hb0_0000_0000;
   localparam longint unsigned RegionSize = 64'h01_0000_0000;
+  localparam longint unsigned LockBase = 64'h00_0080_0000;
 
   // One request as the testbench sees it
   typedef struct {
@@ -68,7 +69,9 @@ package tsd_dv_pkg;
     LogResponse,
     LogCommit,
     LogBeat,
-    LogWriteDone
+    LogWriteDone,
+    LogKill,
+    LogBusRequest
   } log_kind_e;
 
   typedef struct {
@@ -102,7 +105,8 @@ package tsd_dv_pkg;
   typedef enum int unsigned {
     GenMix,
     GenStream,
-    GenHits
+    GenHits,
+    GenLock
   } gen_mode_e;
 
   // Scripted requests per thread, taken before any random ones
@@ -155,6 +159,19 @@ package tsd_dv_pkg;
   int unsigned checks;
   bit quiet = 1'b0;
 
+  // Lock loops, and what the checker saw of SCs and cache-block operations
+  int unsigned mix_lock_pct = 0;
+  int unsigned lock_lines = 1;
+  int unsigned lock_spin_limit = 64;
+  longint unsigned lock_acquired[8];
+  bit lock_count_valid = 1'b1;
+  int unsigned sc_success_count;
+  int unsigned sc_fail_count;
+  int unsigned sc_must_fail_count;
+  int unsigned sc_window_fail_count;
+  int unsigned cbo_memory_checks;
+  int unsigned cbo_memory_skipped;
+
   // Memory contents behind the AXI port
   logic [63:0] axi_mem[longint unsigned];
   bit axi_poison[longint unsigned];
@@ -178,6 +195,15 @@ package tsd_dv_pkg;
     logic [31:0] low;
     low = word[31:0];
     return {low * 32'h9e37_79b1 ^ 32'h7f4a_7c15, low ^ 32'hc2b2_ae35 ^ {word[39:32], 24'h0}};
+  endfunction
+
+  // Lock k and the counter it guards sit on two lines of their own
+  function automatic longint unsigned lock_word(int unsigned lock);
+    return (LockBase >> 3) + lock * 2 * WordsPerLine;
+  endfunction
+
+  function automatic longint unsigned lock_counter_word(int unsigned lock);
+    return lock_word(lock) + WordsPerLine;
   endfunction
 
   function automatic logic [63:0] memory_word(longint unsigned word);

@@ -1,4 +1,5 @@
 +incdir+dv/tests
++incdir+dv/model
 dv/tb/tsd_dv_pkg.sv
 dv/bfm/tsd_thread_bfm.sv
 dv/bfm/tsd_core_driver.sv
@@ -6,6 +7,7 @@ dv/bfm/tsd_axi_slave.sv
 dv/bfm/tsd_apb_master.sv
 dv/model/tsd_ref_model.sv
 dv/tb/tsd_l1_perf_mon.sv
+dv/tb/tsd_l1_bus_mon.sv
 dv/tb/tsd_fabric_mon.sv
 dv/tb/tsd_tb_binds.sv
 dv/tests/tsd_test_runner.sv
