@@ -265,6 +265,33 @@ Targets
      - every top-level test
      - every response within the bound of the specification
 
+Registers
+---------
+
+The register tests take every offset, field, reset value and access type from
+``sw/tsd_regs.h``. A small C file, ``dv/tb/tsd_regs_dpi.c``, includes the header, builds the
+list of registers of the build from the header's ``TSD_REGS_TABLE`` and ``TSD_LOG_TABLE`` and
+its ``tsd_log_present``, and hands rows and named constants to the testbench through DPI-C
+(``dv/tb/tsd_regs_dpi_pkg.sv``). A constant the C table lacks stops the run, and a macro the
+header drops stops the build, so header and test cannot drift apart.
+
+``top_register_map_c2`` and ``top_register_map_c8``, and their L2-build twins, check:
+
+* the reset value of every register of the build, with ``HWCFG`` from the build;
+* a slave error and zero read data at every other byte offset of the 4 KiB window, for reads,
+  and for writes at every unlisted word offset and every unaligned offset of a register, with
+  every register still at its reset value afterwards;
+* each register's access types, by writing four patterns with six strobe patterns and reading
+  back the value the RW, W1C, WC and W1S masks give, reserved bits reading zero, and
+  ``PRDATA`` zero on every write. The walk never writes a W1S bit or ``INJ_CTRL.ARM`` as one;
+* the slave errors of ``INJ_CTRL`` (arming a target the build lacks, arming twice) and of
+  ``MAINT_CTRL`` (``OP`` 3, a target the build lacks, the L2 scope in the bus-only build, and
+  writes while ``BUSY``), with an idle invalidate of L1 0 ending in ``DONE``, the
+  ``MAINT_DONE`` class and the interrupt, cleared by one write.
+
+``top_registers_c2`` and ``top_registers_c8`` check the error capture of fill errors, a dropped
+store and a write error through the summary registers.
+
 Reset
 -----
 

@@ -470,6 +470,7 @@ module tsd_test_runner
       "sc_upgrade_loses": test_sc_upgrade_loses();
       "victim_kill": test_victim_kill();
       "registers": test_registers();
+      "register_map": test_register_map();
       "cbo": test_cbo();
       "load_store_load_miss": test_load_store_load_miss();
       "store_error_fence": test_store_error_fence();
