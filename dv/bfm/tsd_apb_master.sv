@@ -61,7 +61,7 @@ module tsd_apb_master
         break;
       end
     end
-    if ((waited > 0) && (cycle - last_reset > 8)) begin
+    if ((waited > 0) && (cycle - last_reset > 8 + (build_l2 ? l2_sweep_cycles : 0))) begin
       fail($sformatf("APB transfer to 0x%03x waited %0d cycles outside reset", addr, waited));
     end
     rdata  = prdata_i;

@@ -192,14 +192,31 @@
 
   // Reset under traffic; the cores are not ready during the sweep and take a request right after
   task automatic test_reset_sweep();
+    logic [ApbDataW-1:0] data;
+    logic slverr;
+    longint apb_done;
+    longint delay;
+    longint low;
+
+    // Readies rise in cycle 1 (bus-only) or 256 (L2 sweep) after the reset leaves a
+    // synchronizer of one to four stages
+    low = build_l2 ? l2_sweep_cycles + 1 : 2;
     start_random(ops);
     for (int round = 0; round < 3; round++) begin
       longint ready_seen;
       wait_cycles(300 + $urandom_range(400));
       $display("[%0d] reset %0d asserted with %0d requests outstanding", cycle, round,
                thread_outstanding.sum());
+      apb_done = -1;
       fork
         reset_block(4 + $urandom_range(10));
+        begin
+          // Read a register from the cycle after the release
+          wait (rst_no === 1'b1);
+          @(negedge clk_i);
+          u_apb.read_reg(RegId, data, slverr);
+          apb_done = cycle;
+        end
         begin
           wait_cycles(2);
           for (int gid = 0; gid < Threads; gid++) begin
@@ -214,18 +231,22 @@
             first_accept[gid] = -1;
           end
         end
+        begin
+          // Watch the readies from the release until one rises
+          ready_seen = -1;
+          wait (rst_no === 1'b0);
+          wait (rst_no === 1'b1);
+          while (ready_seen < 0) begin
+            @(posedge clk_i);
+            if (u_dut.l1_core_req_ready_o != '0) ready_seen = cycle;
+            if (cycle - reset_release_cycle > l2_sweep_cycles + 100) break;
+          end
+        end
       join
-
-      // Watch the readies from the release until one rises
-      ready_seen = -1;
-      while (ready_seen < 0) begin
-        @(posedge clk_i);
-        if (u_dut.l1_core_req_ready_o != '0) ready_seen = cycle;
-        if (cycle - reset_release_cycle > l2_sweep_cycles + 100) break;
-      end
-      expect_true(ready_seen - reset_release_cycle >= (build_l2 ? l2_sweep_cycles : 1),
-                  $sformatf("a core port was ready %0d cycles after the reset, during the sweep",
-                            ready_seen - reset_release_cycle));
+      delay = ready_seen - reset_release_cycle;
+      expect_true((delay >= low) && (delay <= low + 3), $sformatf(
+                  "the core ports became ready %0d cycles after the reset release, expected %0d to %0d",
+                  delay, low, low + 3));
       wait_cycles(2 * ThreadsPerCore);
       for (int core = 0; core < NumCores; core++) begin
         longint first;
@@ -239,6 +260,10 @@
                     "core %0d offered loads from the release, took the first at %0d, ready rose at %0d",
                     core, first, ready_seen));
       end
+      wait (apb_done >= 0);
+      expect_true((apb_done >= ready_seen) && (data == header("TSD_ID_VALUE")) && !slverr,
+                  $sformatf("an APB read from the release ended at %0d with 0x%08x, the cores were ready at %0d",
+                            apb_done, data, ready_seen));
       $display("[%0d] reset %0d released at %0d, ready at %0d, first request taken at %0d", cycle,
                round, reset_release_cycle, ready_seen, first_accept[0]);
     end
