@@ -7,5 +7,7 @@ rtl/bus/tsd_bus_ids.sv
 rtl/bus/tsd_bus_beats.sv
 rtl/bus/tsd_bus_fabric.sv
 rtl/mem/tsd_mem_port.sv
+rtl/mem/tsd_err_log.sv
+rtl/mem/tsd_maint.sv
 rtl/mem/tsd_apb_regs.sv
 rtl/tsd_top.sv

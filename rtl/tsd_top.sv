@@ -106,6 +106,29 @@ module tsd_top
   bus_cmpl_t                       bus_cmpl;
   tsd_cfg_t                        regs_l1_cfg;
 
+  // Injection and maintenance
+  inj_ctrl_t   [NumCores-1:0]      regs_l1_inj;
+  inj_done_t   [NumCores-1:0]      l1_regs_inj_done;
+  maint_req_t  [NumCores-1:0]      regs_l1_maint;
+  logic        [NumCores-1:0]      l1_regs_maint_done;
+
+  // L2 banks, quiet in the bus-only build
+  err_event_t  [L2Banks-1:0]       l2_regs_err;
+  inj_ctrl_t   [L2Banks-1:0]       regs_l2_inj;
+  inj_done_t   [L2Banks-1:0]       l2_regs_inj_done;
+  maint_req_t  [L2Banks-1:0]       regs_l2_maint;
+  logic        [L2Banks-1:0]       l2_regs_maint_done;
+
+  assign l2_regs_err        = '0;
+  assign l2_regs_inj_done   = '0;
+  assign l2_regs_maint_done = '0;
+
+  // The L1 walk has no pass source in the tag pipeline yet, so no L1 answers a start
+  assign l1_regs_maint_done = '0;
+
+  logic unused_maint;
+  assign unused_maint = ^{regs_l1_maint, regs_l2_inj, regs_l2_maint};
+
   // Synchronize the reset release
   tsd_reset_sync u_reset_sync (
     .clk_i (clk_i),
@@ -136,6 +159,8 @@ module tsd_top
       .bus_l1_cmpl_i       (bus_cmpl),
       .cfg_l1_i            (regs_l1_cfg),
       .l1_regs_err_o       (l1_regs_err[i]),
+      .regs_l1_inj_i       (regs_l1_inj[i]),
+      .l1_regs_inj_done_o  (l1_regs_inj_done[i]),
       // The testbench reads the perform record through bound monitors
       /* verilator lint_off PINCONNECTEMPTY */
       .l1_perf_o           ()
@@ -238,10 +263,19 @@ module tsd_top
     .apb_prdata_o  (apb_prdata_o),
     .apb_pready_o  (apb_pready_o),
     .apb_pslverr_o (apb_pslverr_o),
-    .l1_regs_err_i (l1_regs_err),
-    .mem_regs_err_i(mem_regs_err),
-    .regs_l1_cfg_o (regs_l1_cfg),
-    .regs_irq_o    (irq_o)
+    .l1_regs_err_i       (l1_regs_err),
+    .mem_regs_err_i      (mem_regs_err),
+    .l2_regs_err_i       (l2_regs_err),
+    .regs_l1_inj_o       (regs_l1_inj),
+    .l1_regs_inj_done_i  (l1_regs_inj_done),
+    .regs_l2_inj_o       (regs_l2_inj),
+    .l2_regs_inj_done_i  (l2_regs_inj_done),
+    .regs_l1_maint_o     (regs_l1_maint),
+    .l1_regs_maint_done_i(l1_regs_maint_done),
+    .regs_l2_maint_o     (regs_l2_maint),
+    .l2_regs_maint_done_i(l2_regs_maint_done),
+    .regs_l1_cfg_o       (regs_l1_cfg),
+    .regs_irq_o          (irq_o)
   );
 
 endmodule

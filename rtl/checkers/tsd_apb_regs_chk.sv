@@ -19,8 +19,8 @@ module tsd_apb_regs_chk
 
   // Interrupt and log state
   input logic                  regs_irq_o,
-  input logic [6:0]            status_q,
-  input logic [6:0]            irq_en_q,
+  input logic [7:0]            status_q,
+  input logic [7:0]            irq_en_q,
   input logic [31:0]           count_q,
   input logic                  write_count
 );

@@ -16,7 +16,11 @@ module tsd_data_array
   // Side port per bank
   input  da_side_req_t [Banks-1:0]          h4_da_side_req_i,
   output logic         [Banks-1:0]          da_h4_side_gnt_o,
-  output da_side_rsp_t [Banks-1:0]          da_h4_side_rsp_o
+  output da_side_rsp_t [Banks-1:0]          da_h4_side_rsp_o,
+
+  // Error injection
+  input  inj_ctrl_t                         regs_da_inj_i,
+  output inj_done_t                         da_regs_inj_done_o
 );
 
   logic [Banks-1:0]                     bank_read_s0;
@@ -32,6 +36,12 @@ module tsd_data_array
   logic [Banks-1:0][Ways-1:0][IndexW-1:0] way_addr;
   logic [Banks-1:0][Ways-1:0][RowW-1:0] way_wdata;
   logic [Banks-1:0][Ways-1:0][RowW-1:0] way_rdata;
+
+  logic [Banks-1:0]                     bank_write;
+  logic [Banks-1:0]                     inj_apply;
+  logic [Banks-1:0][RowW-1:0]           inj_row_flip;
+  logic                                 inj_fired_q;
+  inj_done_t                            inj_done_q;
 
   logic                                 read_bank_s1_q;
   logic [Banks-1:0]                     side_read_s1_q;
@@ -79,6 +89,49 @@ module tsd_data_array
     end
   end
 
+  // Flip the armed word in the next write of its bank, once per arm
+  always_comb begin
+    for (int unsigned b = 0; b < Banks; b++) begin
+      bank_write[b]   = bank_write_s3[b] || (side_gnt[b] && h4_da_side_req_i[b].write);
+      inj_apply[b]    = regs_da_inj_i.arm && !inj_fired_q && bank_write[b]
+                     && (regs_da_inj_i.word[WordSelW-1] == b[0]);
+      inj_row_flip[b] = '0;
+      for (int unsigned i = 0; i < WordsPerRow; i++) begin
+        if (inj_apply[b] && (regs_da_inj_i.word[RowSelW-1:0] == RowSelW'(i))) begin
+          inj_row_flip[b][i*CodeW+:CodeW] = regs_da_inj_i.flip;
+        end
+      end
+    end
+  end
+
+  // Hold the fired flag until the arm falls
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_fired_q <= 1'b0;
+    end else begin
+      inj_fired_q <= regs_da_inj_i.arm && (inj_fired_q || (inj_apply != '0));
+    end
+  end
+
+  // Report the row that took the flip
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_done_q <= '0;
+    end else begin
+      inj_done_q.valid <= inj_apply != '0;
+      if (inj_apply != '0) begin
+        inj_done_q.set <= InjSetW'(bank_write_s3[regs_da_inj_i.word[WordSelW-1]]
+                                   ? tp_da_wr_s3_i.set
+                                   : h4_da_side_req_i[regs_da_inj_i.word[WordSelW-1]].set);
+        inj_done_q.way <= InjWayW'(bank_write_s3[regs_da_inj_i.word[WordSelW-1]]
+                                   ? tp_da_wr_s3_i.way
+                                   : h4_da_side_req_i[regs_da_inj_i.word[WordSelW-1]].way);
+      end
+    end
+  end
+
+  assign da_regs_inj_done_o = inj_done_q;
+
   // Drive each way array: the S3 write wins, then the S0 read, then the side port
   always_comb begin
     for (int unsigned b = 0; b < Banks; b++) begin
@@ -90,13 +143,13 @@ module tsd_data_array
 
         if (way_write_s3[b][w]) begin
           way_addr[b][w]  = tp_da_wr_s3_i.set;
-          way_wdata[b][w] = tp_da_wr_s3_i.row;
+          way_wdata[b][w] = tp_da_wr_s3_i.row ^ inj_row_flip[b];
         end else if (bank_read_s0[b]) begin
           way_addr[b][w]  = tp_da_rd_s0_i.set;
           way_wdata[b][w] = side_row[b];
         end else begin
           way_addr[b][w]  = h4_da_side_req_i[b].set;
-          way_wdata[b][w] = side_row[b];
+          way_wdata[b][w] = side_row[b] ^ inj_row_flip[b];
         end
       end
     end

@@ -36,6 +36,10 @@ module tsd_l1
   /* verilator lint_on UNUSEDSIGNAL */
   output err_event_t                       l1_regs_err_o,
 
+  // Error injection into the data array
+  input  inj_ctrl_t                        regs_l1_inj_i,
+  output inj_done_t                        l1_regs_inj_done_o,
+
   // Perform record for the testbench
   output perf_event_t [PerfSlots-1:0]      l1_perf_o
 );
@@ -263,7 +267,9 @@ module tsd_l1
     .tp_da_wr_s3_i   (tp_da_wr_s3),
     .h4_da_side_req_i(h4_da_side_req),
     .da_h4_side_gnt_o(da_h4_side_gnt),
-    .da_h4_side_rsp_o(da_h4_side_rsp)
+    .da_h4_side_rsp_o(da_h4_side_rsp),
+    .regs_da_inj_i     (regs_l1_inj_i),
+    .da_regs_inj_done_o(l1_regs_inj_done_o)
   );
 
   tsd_mshr_file #(

@@ -24,18 +24,36 @@ module tsd_apb_regs
   // Error events
   input  err_event_t [NumCores-1:0]        l1_regs_err_i,
   input  err_event_t                       mem_regs_err_i,
+  input  err_event_t [L2Banks-1:0]         l2_regs_err_i,
+
+  // Error injection
+  output inj_ctrl_t  [NumCores-1:0]        regs_l1_inj_o,
+  input  inj_done_t  [NumCores-1:0]        l1_regs_inj_done_i,
+  output inj_ctrl_t  [L2Banks-1:0]         regs_l2_inj_o,
+  input  inj_done_t  [L2Banks-1:0]         l2_regs_inj_done_i,
+
+  // Maintenance
+  output maint_req_t [NumCores-1:0]        regs_l1_maint_o,
+  input  logic       [NumCores-1:0]        l1_regs_maint_done_i,
+  output maint_req_t [L2Banks-1:0]         regs_l2_maint_o,
+  input  logic       [L2Banks-1:0]         l2_regs_maint_done_i,
 
   // Configuration and interrupt
   output tsd_cfg_t                         regs_l1_cfg_o,
   output logic                             regs_irq_o
 );
 
-  localparam int unsigned Sources   = NumCores + 1;
-  localparam int unsigned SrcCountW = $clog2(Sources + 1);
-  localparam int unsigned ErrKinds  = 7;
-  localparam int unsigned CountW    = 32;
-  localparam int unsigned WindowW   = 16;
-  localparam int unsigned StrbW     = ApbDataW / 8;
+  localparam int unsigned Sources    = ErrSources;
+  localparam int unsigned SrcCountW  = $clog2(Sources + 1);
+  localparam int unsigned ErrKinds   = 7;
+  localparam int unsigned IrqClasses = 8;
+  localparam int unsigned MaintClass = 7;
+  localparam int unsigned CountW     = 32;
+  localparam int unsigned WindowW    = 16;
+  localparam int unsigned StrbW      = ApbDataW / 8;
+  localparam int unsigned LogRegs    = 4;
+  localparam int unsigned BitPosW    = 7;
+  localparam logic        HasL2      = (Build == BUILD_L2);
 
   // Register offsets
   localparam logic [ApbAddrW-1:0] RegId             = 12'h000;
@@ -48,13 +66,49 @@ module tsd_apb_regs
   localparam logic [ApbAddrW-1:0] RegErrFirstInfo   = 12'h030;
   localparam logic [ApbAddrW-1:0] RegErrFirstAddrLo = 12'h034;
   localparam logic [ApbAddrW-1:0] RegErrFirstAddrHi = 12'h038;
+  localparam logic [ApbAddrW-1:0] RegInjCtrl        = 12'h600;
+  localparam logic [ApbAddrW-1:0] RegInjStatus      = 12'h604;
+  localparam logic [ApbAddrW-1:0] RegMaintCtrl      = 12'h700;
+  localparam logic [ApbAddrW-1:0] RegMaintAddrLo    = 12'h704;
+  localparam logic [ApbAddrW-1:0] RegMaintAddrHi    = 12'h708;
+  localparam logic [ApbAddrW-1:0] RegMaintStatus    = 12'h70C;
 
-  // Fixed values
-  localparam logic [ApbDataW-1:0] IdValue       = 32'h5453_444C;
-  localparam logic [ApbDataW-1:0] VersionValue  = 32'h0001_0000;
-  localparam logic [WindowW-1:0]  WindowReset   = 16'd128;
-  localparam int unsigned         FirstValidBit = 31;
-  localparam int unsigned         FirstSrcLsb   = 8;
+  // Log blocks sit at 0x400 + 0x20 * source
+  localparam logic [2:0]          LogRegion         = 3'b010;
+  localparam int unsigned         LogSrcLsb         = 5;
+  localparam int unsigned         LogSrcW           = 4;
+  localparam int unsigned         LogRegLsb         = 2;
+  localparam int unsigned         LogRegW           = 3;
+  localparam int unsigned         LogInfo           = 0;
+  localparam int unsigned         LogAddrLo         = 1;
+  localparam int unsigned         LogAddrHi         = 2;
+  localparam int unsigned         LogCount          = 3;
+
+  // Fixed values and field positions
+  localparam logic [ApbDataW-1:0] IdValue           = 32'h5453_444C;
+  localparam logic [ApbDataW-1:0] VersionValue      = 32'h0001_0000;
+  localparam logic [WindowW-1:0]  WindowReset       = 16'd128;
+  localparam int unsigned         FirstValidBit     = 31;
+  localparam int unsigned         FirstSrcLsb       = 8;
+  localparam int unsigned         ArmBit            = 31;
+  localparam int unsigned         TargetLsb         = 0;
+  localparam int unsigned         WordLsb           = 4;
+  localparam int unsigned         DoubleBit         = 7;
+  localparam int unsigned         Bit0Lsb           = 8;
+  localparam int unsigned         Bit1Lsb           = 16;
+  localparam int unsigned         InjSetLsb         = 0;
+  localparam int unsigned         InjWayLsb         = 8;
+  localparam int unsigned         InjTargetLsb      = 16;
+  localparam int unsigned         FiredBit          = 31;
+  localparam int unsigned         OpLsb             = 0;
+  localparam int unsigned         ScopeLsb          = 4;
+  localparam int unsigned         MaintTargetLsb    = 8;
+  localparam int unsigned         StartBit          = 31;
+  localparam int unsigned         BusyBit           = 0;
+  localparam int unsigned         DoneBit           = 1;
+  localparam int unsigned         LineLoW           = ApbDataW - OffsetW;
+  localparam int unsigned         LineHiW           = PaddrW - ApbDataW;
+  localparam logic [1:0]          OpReserved        = 2'd3;
 
   logic                      running_q;
 
@@ -62,30 +116,76 @@ module tsd_apb_regs
   logic                      access;
   logic                      write_access;
   logic                      mapped;
+  logic                      refused;
   logic [ApbDataW-1:0]       read_data;
   logic [ApbDataW-1:0]       write_mask;
   logic [ApbDataW-1:0]       write_bits;
+  logic                      log_region;
+  logic [LogSrcW-1:0]        log_src;
+  logic [LogRegW-1:0]        log_reg;
+  logic [Sources-1:0]        log_present;
+
+  // Register writes
   logic                      write_window;
   logic                      write_status;
   logic                      write_irq_en;
   logic                      write_count;
   logic                      write_first;
+  logic                      write_inj_ctrl;
+  logic                      write_inj_status;
+  logic                      write_maint_ctrl;
+  logic                      write_maint_addr_lo;
+  logic                      write_maint_addr_hi;
+  logic                      write_maint_status;
 
-  // Registers
+  // Configuration and summary
   logic [WindowW-1:0]        window_q;
-  logic [ErrKinds-1:0]       status_q;
-  logic [ErrKinds-1:0]       irq_en_q;
+  logic [IrqClasses-1:0]     status_q;
+  logic [IrqClasses-1:0]     status_set;
+  logic [IrqClasses-1:0]     status_clear;
+  logic [IrqClasses-1:0]     irq_en_q;
   logic [CountW-1:0]         count_q;
   err_event_t                first_q;
   logic                      irq_q;
 
   // Error intake
   err_event_t [Sources-1:0]  err_q;
+  err_event_t [Sources-1:0]  err_in;
   logic [SrcCountW-1:0]      err_num;
   logic [ErrKinds-1:0]       err_kinds;
   err_event_t                err_first;
   logic [CountW:0]           count_sum;
   logic                      first_armed;
+
+  // Per-source logs
+  logic [Sources-1:0][LogRegs-1:0][ApbDataW-1:0] log_read;
+
+  // Injection
+  logic [ApbDataW-1:0]       inj_ctrl_q;
+  logic [ApbDataW-1:0]       inj_ctrl_new;
+  logic [ApbDataW-1:0]       inj_status_q;
+  logic                      inj_sets_arm;
+  logic                      inj_target_ok;
+  logic [AgentW-1:0]         inj_target;
+  logic [BitPosW-1:0]        inj_bit0;
+  logic [BitPosW-1:0]        inj_bit1;
+  logic [CodeW-1:0]          inj_flip;
+  inj_done_t [Sources-1:0]   inj_done;
+  inj_done_t                 inj_done_hit;
+
+  // Maintenance
+  logic [ApbDataW-1:0]       maint_ctrl_q;
+  logic [ApbDataW-1:0]       maint_ctrl_new;
+  logic [LineLoW-1:0]        maint_line_lo_q;
+  logic [LineHiW-1:0]        maint_line_hi_q;
+  logic                      maint_sets_start;
+  logic                      maint_start_ok;
+  logic                      maint_start;
+  logic                      maint_busy;
+  logic                      maint_done;
+  maint_op_e                 maint_op_new;
+  maint_scope_e              maint_scope_new;
+  logic [AgentW-1:0]         maint_target_new;
 
   // Accept transfers only once out of reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -99,8 +199,23 @@ module tsd_apb_regs
   // ---------------------------------------------------------------------------------------------
   // APB access
 
-  assign access       = apb_psel_i && apb_penable_i && running_q;
-  assign write_access = access && apb_pwrite_i && mapped;
+  assign access     = apb_psel_i && apb_penable_i && running_q;
+  assign log_region = (apb_paddr_i[ApbAddrW-1-:3] == LogRegion);
+  assign log_src    = apb_paddr_i[LogSrcLsb+:LogSrcW];
+  assign log_reg    = apb_paddr_i[LogRegLsb+:LogRegW];
+
+  // Find the log blocks the build has
+  always_comb begin
+    for (int unsigned s = 0; s < Sources; s++) begin
+      if (s < MemAgent) begin
+        log_present[s] = (s < NumCores);
+      end else if (s == ErrSrcAxi) begin
+        log_present[s] = 1'b1;
+      end else begin
+        log_present[s] = HasL2;
+      end
+    end
+  end
 
   // Decode and read
   always_comb begin
@@ -112,39 +227,79 @@ module tsd_apb_regs
       RegHwcfg: begin
         read_data[3:0] = 4'(NumCores);
         read_data[7:4] = 4'(ThreadsPerCore);
-        read_data[8]   = (Build == BUILD_L2);
+        read_data[8]   = HasL2;
       end
       RegLrscWindow:     read_data[WindowW-1:0] = window_q;
-      RegErrStatus:      read_data[ErrKinds-1:0] = status_q;
-      RegErrIrqEn:       read_data[ErrKinds-1:0] = irq_en_q;
+      RegErrStatus:      read_data[IrqClasses-1:0] = status_q;
+      RegErrIrqEn:       read_data[IrqClasses-1:0] = irq_en_q;
       RegErrCount:       read_data = count_q;
       RegErrFirstInfo: begin
-        read_data[$bits(err_kind_e)-1:0]         = first_q.kind;
-        read_data[FirstSrcLsb+:AgentW]          = first_q.src;
-        read_data[FirstValidBit]                = first_q.valid;
+        read_data[$bits(err_kind_e)-1:0] = first_q.kind;
+        read_data[FirstSrcLsb+:AgentW]   = first_q.src;
+        read_data[FirstValidBit]         = first_q.valid;
       end
       RegErrFirstAddrLo: read_data = first_q.addr[ApbDataW-1:0];
       RegErrFirstAddrHi: read_data[PaddrW-ApbDataW-1:0] = first_q.addr[PaddrW-1:ApbDataW];
-      default:           mapped = 1'b0;
+      RegInjCtrl:        read_data = inj_ctrl_q;
+      RegInjStatus:      read_data = inj_status_q;
+      RegMaintCtrl:      read_data = maint_ctrl_q;
+      RegMaintAddrLo:    read_data = {maint_line_lo_q, OffsetW'(0)};
+      RegMaintAddrHi:    read_data[LineHiW-1:0] = maint_line_hi_q;
+      RegMaintStatus: begin
+        read_data[BusyBit] = maint_busy;
+        read_data[DoneBit] = status_q[MaintClass];
+      end
+      default: begin
+        mapped = 1'b0;
+        if (log_region && (apb_paddr_i[1:0] == 2'b00) && (32'(log_reg) < LogRegs)) begin
+          for (int unsigned s = 0; s < Sources; s++) begin
+            if (32'(log_src) == s) begin
+              mapped    = log_present[s];
+              read_data = log_read[s][log_reg[1:0]];
+            end
+          end
+        end
+      end
     endcase
   end
 
+  // Refuse writes that would break an armed injection or a running operation
+  always_comb begin
+    refused = 1'b0;
+    if (apb_pwrite_i) begin
+      unique case (apb_paddr_i)
+        RegInjCtrl: refused = inj_sets_arm && (inj_ctrl_q[ArmBit] || !inj_target_ok);
+        RegMaintCtrl: refused = maint_busy || (maint_sets_start && !maint_start_ok);
+        RegMaintAddrLo, RegMaintAddrHi: refused = maint_busy;
+        default: refused = 1'b0;
+      endcase
+    end
+  end
+
+  assign write_access  = access && apb_pwrite_i && mapped && !refused;
   assign apb_pready_o  = running_q;
   assign apb_prdata_o  = (access && !apb_pwrite_i && mapped) ? read_data : '0;
-  assign apb_pslverr_o = access && !mapped;
+  assign apb_pslverr_o = access && (!mapped || refused);
 
   // Expand the strobes to a bit mask
   for (genvar b = 0; b < StrbW; b++) begin : gen_mask
     assign write_mask[8*b+:8] = {8{apb_pstrb_i[b]}};
   end
 
-  assign write_bits   = apb_pwdata_i & write_mask;
-  assign write_window = write_access && (apb_paddr_i == RegLrscWindow);
-  assign write_status = write_access && (apb_paddr_i == RegErrStatus);
-  assign write_irq_en = write_access && (apb_paddr_i == RegErrIrqEn);
-  assign write_count  = write_access && (apb_paddr_i == RegErrCount);
-  assign write_first  = write_access && (apb_paddr_i == RegErrFirstInfo) &&
-                        write_bits[FirstValidBit];
+  assign write_bits          = apb_pwdata_i & write_mask;
+  assign write_window        = write_access && (apb_paddr_i == RegLrscWindow);
+  assign write_status        = write_access && (apb_paddr_i == RegErrStatus);
+  assign write_irq_en        = write_access && (apb_paddr_i == RegErrIrqEn);
+  assign write_count         = write_access && (apb_paddr_i == RegErrCount) && (apb_pstrb_i != '0);
+  assign write_first         = write_access && (apb_paddr_i == RegErrFirstInfo) &&
+                               write_bits[FirstValidBit];
+  assign write_inj_ctrl      = write_access && (apb_paddr_i == RegInjCtrl);
+  assign write_inj_status    = write_access && (apb_paddr_i == RegInjStatus);
+  assign write_maint_ctrl    = write_access && (apb_paddr_i == RegMaintCtrl);
+  assign write_maint_addr_lo = write_access && (apb_paddr_i == RegMaintAddrLo);
+  assign write_maint_addr_hi = write_access && (apb_paddr_i == RegMaintAddrHi);
+  assign write_maint_status  = write_access && (apb_paddr_i == RegMaintStatus);
+
 
   // LR/SC window
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -161,20 +316,34 @@ module tsd_apb_regs
     if (!rst_ni) begin
       irq_en_q <= '0;
     end else if (write_irq_en) begin
-      irq_en_q <= (apb_pwdata_i[ErrKinds-1:0] & write_mask[ErrKinds-1:0]) |
-                  (irq_en_q & ~write_mask[ErrKinds-1:0]);
+      irq_en_q <= (apb_pwdata_i[IrqClasses-1:0] & write_mask[IrqClasses-1:0]) |
+                  (irq_en_q & ~write_mask[IrqClasses-1:0]);
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Error log
+  // Error summary
+
+  // Gather the sources in source-number order; absent sources stay quiet
+  always_comb begin
+    err_in = '0;
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      err_in[c] = l1_regs_err_i[c];
+    end
+    err_in[ErrSrcAxi] = mem_regs_err_i;
+    if (HasL2) begin
+      for (int unsigned b = 0; b < L2Banks; b++) begin
+        err_in[ErrSrcL2Base+b] = l2_regs_err_i[b];
+      end
+    end
+  end
 
   // Register the events as they arrive from across the cluster
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_q <= '0;
     end else begin
-      err_q <= {mem_regs_err_i, l1_regs_err_i};
+      err_q <= err_in;
     end
   end
 
@@ -185,19 +354,29 @@ module tsd_apb_regs
     err_first = '0;
     for (int s = Sources - 1; s >= 0; s--) begin
       if (err_q[s].valid) begin
-        err_num                       = err_num + 1'b1;
-        err_kinds[err_q[s].kind]      = 1'b1;
-        err_first                     = err_q[s];
+        err_num                  = err_num + 1'b1;
+        err_kinds[err_q[s].kind] = 1'b1;
+        err_first                = err_q[s];
       end
     end
   end
 
-  // Status bits: a new error wins over a clear in the same cycle
+  // Status bits: a new event wins over a clear in the same cycle
+  always_comb begin
+    status_set               = '0;
+    status_set[ErrKinds-1:0] = err_kinds;
+    status_set[MaintClass]   = maint_done;
+    status_clear             = write_status ? write_bits[IrqClasses-1:0] : '0;
+    if (write_maint_status && write_bits[DoneBit]) begin
+      status_clear[MaintClass] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       status_q <= '0;
-    end else if (write_status || (err_kinds != '0)) begin
-      status_q <= (status_q & ~(write_status ? write_bits[ErrKinds-1:0] : '0)) | err_kinds;
+    end else if ((status_clear != '0) || (status_set != '0)) begin
+      status_q <= (status_q & ~status_clear) | status_set;
     end
   end
 
@@ -223,7 +402,7 @@ module tsd_apb_regs
     end
   end
 
-  // Raise the interrupt for every enabled status bit
+  // Raise the interrupt for every enabled class
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       irq_q <= 1'b0;
@@ -235,8 +414,198 @@ module tsd_apb_regs
   assign regs_irq_o                = irq_q;
   assign regs_l1_cfg_o.lrsc_window = window_q;
 
+  // ---------------------------------------------------------------------------------------------
+  // Per-source logs
+
+  for (genvar s = 0; s < Sources; s++) begin : gen_log
+    if ((s < NumCores) || (s == ErrSrcAxi) || ((s >= ErrSrcL2Base) && HasL2)) begin : gen_present
+      logic write_log;
+      logic write_info;
+      logic write_counts;
+
+      assign write_log    = write_access && log_region && (32'(log_src) == s);
+      assign write_info   = write_log && (log_reg == LogRegW'(LogInfo));
+      assign write_counts = write_log && (log_reg == LogRegW'(LogCount));
+
+      tsd_err_log u_log (
+        .clk_i                         (clk_i),
+        .rst_ni                        (rst_ni),
+        .err_log_event_i               (err_q[s]),
+        .regs_log_clear_valid_i        (write_info && write_bits[31]),
+        .regs_log_clear_overflow_i     (write_info && write_bits[30]),
+        .regs_log_clear_corrected_i    (write_counts && (apb_pstrb_i[1:0] != '0)),
+        .regs_log_clear_uncorrectable_i(write_counts && (apb_pstrb_i[3:2] != '0)),
+        .log_regs_info_o               (log_read[s][LogInfo]),
+        .log_regs_addr_lo_o            (log_read[s][LogAddrLo]),
+        .log_regs_addr_hi_o            (log_read[s][LogAddrHi]),
+        .log_regs_count_o              (log_read[s][LogCount])
+      );
+    end else begin : gen_absent
+      assign log_read[s] = '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Error injection
+
+  assign inj_ctrl_new = (apb_pwdata_i & write_mask) | (inj_ctrl_q & ~write_mask);
+  assign inj_sets_arm = apb_pstrb_i[ArmBit/8] && apb_pwdata_i[ArmBit];
+  assign inj_target   = inj_ctrl_new[TargetLsb+:AgentW];
+
+  always_comb begin
+    if (32'(inj_target) < MemAgent) begin
+      inj_target_ok = (32'(inj_target) < NumCores);
+    end else begin
+      inj_target_ok = HasL2 && (32'(inj_target) >= ErrSrcL2Base) && (32'(inj_target) < Sources);
+    end
+  end
+
+  // Collect the done pulses by source number
+  always_comb begin
+    inj_done = '0;
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      inj_done[c] = l1_regs_inj_done_i[c];
+    end
+    if (HasL2) begin
+      for (int unsigned b = 0; b < L2Banks; b++) begin
+        inj_done[ErrSrcL2Base+b] = l2_regs_inj_done_i[b];
+      end
+    end
+    inj_done_hit = '0;
+    for (int unsigned s = 0; s < Sources; s++) begin
+      if (32'(inj_ctrl_q[TargetLsb+:AgentW]) == s) begin
+        inj_done_hit = inj_done[s];
+      end
+    end
+    inj_done_hit.valid = inj_done_hit.valid && inj_ctrl_q[ArmBit];
+  end
+
+  // Control register; the done pulse clears the arm and wins over a write in its cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_ctrl_q <= '0;
+    end else if (write_inj_ctrl || inj_done_hit.valid) begin
+      if (write_inj_ctrl) begin
+        inj_ctrl_q <= inj_ctrl_new & 32'h807F_7FFF;
+      end
+      if (inj_done_hit.valid) begin
+        inj_ctrl_q[ArmBit] <= 1'b0;
+      end
+    end
+  end
+
+  // Status of the last flip
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_status_q <= '0;
+    end else if (inj_done_hit.valid) begin
+      inj_status_q                             <= '0;
+      inj_status_q[InjSetLsb+:InjSetW]         <= inj_done_hit.set;
+      inj_status_q[InjWayLsb+:InjWayW]         <= inj_done_hit.way;
+      inj_status_q[InjTargetLsb+:AgentW]       <= inj_ctrl_q[TargetLsb+:AgentW];
+      inj_status_q[FiredBit]                   <= 1'b1;
+    end else if (write_inj_status && write_bits[FiredBit]) begin
+      inj_status_q[FiredBit] <= 1'b0;
+    end
+  end
+
+  // Build the flip mask and arm only the chosen target
+  assign inj_bit0 = inj_ctrl_q[Bit0Lsb+:BitPosW];
+  assign inj_bit1 = inj_ctrl_q[Bit1Lsb+:BitPosW];
+
+  always_comb begin
+    for (int unsigned i = 0; i < CodeW; i++) begin
+      inj_flip[i] = (32'(inj_bit0) == i) || (inj_ctrl_q[DoubleBit] && (32'(inj_bit1) == i));
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      regs_l1_inj_o[c].arm  = inj_ctrl_q[ArmBit] && (32'(inj_ctrl_q[TargetLsb+:AgentW]) == c);
+      regs_l1_inj_o[c].word = inj_ctrl_q[WordLsb+:WordSelW];
+      regs_l1_inj_o[c].flip = inj_flip;
+    end
+    for (int unsigned b = 0; b < L2Banks; b++) begin
+      regs_l2_inj_o[b].arm  = HasL2 && inj_ctrl_q[ArmBit] &&
+                              (32'(inj_ctrl_q[TargetLsb+:AgentW]) == ErrSrcL2Base + b);
+      regs_l2_inj_o[b].word = inj_ctrl_q[WordLsb+:WordSelW];
+      regs_l2_inj_o[b].flip = inj_flip;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Maintenance
+
+  assign maint_ctrl_new   = (apb_pwdata_i & write_mask) | (maint_ctrl_q & ~write_mask);
+  assign maint_sets_start = apb_pstrb_i[StartBit/8] && apb_pwdata_i[StartBit];
+  assign maint_op_new     = maint_op_e'(maint_ctrl_new[OpLsb+:2]);
+  assign maint_scope_new  = maint_scope_e'(maint_ctrl_new[ScopeLsb+:2]);
+  assign maint_target_new = maint_ctrl_new[MaintTargetLsb+:AgentW];
+
+  // Check that the operation names a cache of the build
+  always_comb begin
+    unique case (maint_scope_new)
+      MAINT_SCOPE_L1, MAINT_SCOPE_LINE: maint_start_ok = (32'(maint_target_new) < NumCores);
+      MAINT_SCOPE_L2:                   maint_start_ok = HasL2;
+      default:                          maint_start_ok = 1'b1;
+    endcase
+    if (maint_ctrl_new[OpLsb+:2] == OpReserved) begin
+      maint_start_ok = 1'b0;
+    end
+  end
+
+  assign maint_start = write_maint_ctrl && maint_sets_start;
+
+  // Operation fields and address; START itself is not stored
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_ctrl_q <= '0;
+    end else if (write_maint_ctrl) begin
+      maint_ctrl_q <= maint_ctrl_new & 32'h0000_0F33;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_line_lo_q <= '0;
+    end else if (write_maint_addr_lo) begin
+      maint_line_lo_q <= (apb_pwdata_i[ApbDataW-1:OffsetW] & write_mask[ApbDataW-1:OffsetW]) |
+                         (maint_line_lo_q & ~write_mask[ApbDataW-1:OffsetW]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_line_hi_q <= '0;
+    end else if (write_maint_addr_hi) begin
+      maint_line_hi_q <= (apb_pwdata_i[LineHiW-1:0] & write_mask[LineHiW-1:0]) |
+                         (maint_line_hi_q & ~write_mask[LineHiW-1:0]);
+    end
+  end
+
+  tsd_maint #(
+    .NumCores(NumCores),
+    .Build   (Build)
+  ) u_maint (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .regs_maint_start_i (maint_start),
+    .regs_maint_op_i    (maint_op_new),
+    .regs_maint_scope_i (maint_scope_new),
+    .regs_maint_target_i(maint_target_new),
+    .regs_maint_line_i  ({maint_line_hi_q, maint_line_lo_q}),
+    .maint_regs_busy_o  (maint_busy),
+    .maint_regs_done_o  (maint_done),
+    .maint_l1_req_o     (regs_l1_maint_o),
+    .l1_maint_done_i    (l1_regs_maint_done_i),
+    .maint_l2_req_o     (regs_l2_maint_o),
+    .l2_maint_done_i    (l2_regs_maint_done_i)
+  );
+
   // Every access is allowed whatever its protection
   logic unused_inputs;
-  assign unused_inputs = ^{apb_pprot_i, first_q.origin, first_q.syndrome};
+  assign unused_inputs = ^{apb_pprot_i, first_q.origin, first_q.syndrome, inj_ctrl_q[30:23],
+                           inj_ctrl_q[15], maint_ctrl_q[31:12], maint_ctrl_q[7:6],
+                           maint_ctrl_q[3:2]};
 
 endmodule

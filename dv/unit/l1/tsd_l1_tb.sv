@@ -65,6 +65,8 @@ module tsd_l1_tb;
       .bus_l1_cmpl_i      (bus_l1_cmpl),
       .cfg_l1_i           (cfg_l1),
       .l1_regs_err_o      (l1_regs_err),
+      .regs_l1_inj_i      ('0),
+      .l1_regs_inj_done_o (),
       .l1_perf_o          (l1_perf)
   );
 

@@ -81,7 +81,9 @@ module tb_data_array;
     .tp_da_wr_s3_i   (wr),
     .h4_da_side_req_i(side_req),
     .da_h4_side_gnt_o(side_gnt),
-    .da_h4_side_rsp_o(side_rsp)
+    .da_h4_side_rsp_o(side_rsp),
+    .regs_da_inj_i     ('0),
+    .da_regs_inj_done_o()
   );
 
   initial begin

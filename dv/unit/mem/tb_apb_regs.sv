@@ -69,6 +69,15 @@ module tb_apb_regs;
     .apb_pslverr_o (pslverr),
     .l1_regs_err_i (l1_err),
     .mem_regs_err_i(mem_err),
+    .l2_regs_err_i ('0),
+    .regs_l1_inj_o (),
+    .l1_regs_inj_done_i('0),
+    .regs_l2_inj_o (),
+    .l2_regs_inj_done_i('0),
+    .regs_l1_maint_o(),
+    .l1_regs_maint_done_i('0),
+    .regs_l2_maint_o(),
+    .l2_regs_maint_done_i('0),
     .regs_l1_cfg_o (cfg),
     .regs_irq_o    (irq)
   );

@@ -222,7 +222,9 @@
     .tp_da_wr_s3_i   (tp_da_wr_s3),
     .h4_da_side_req_i(h4_da_side_req),
     .da_h4_side_gnt_o(da_h4_side_gnt),
-    .da_h4_side_rsp_o(da_h4_side_rsp)
+    .da_h4_side_rsp_o(da_h4_side_rsp),
+    .regs_da_inj_i     ('0),
+    .da_regs_inj_done_o()
   );
 
   pipe_side_mux u_side_mux (
