@@ -107,12 +107,18 @@ module tsd_thread_bfm
       req.be = ByteEnW'($urandom_range(255));
       if (be_legal(req.be)) req.be = 8'b0000_0110;
       req.addr[2:0] = '0;
-    end else if (atomics_built && ($urandom_range(
-            99
-        ) < mix_atomic_pct) && (read_resp_of(
-            addr
-        ) == AxiOkay)) begin
-      req = atomic_request(line, word);
+    end else if (atomics_built && ($urandom_range(99) < mix_atomic_pct)) begin
+      core_req_t atomic;
+      atomic = atomic_request(line, word);
+
+      // A failing line takes only AMOs and LRs, which must answer RSP_ERROR
+      if (read_resp_of(addr) == AxiOkay) begin
+        req = atomic;
+      end else begin
+        pending_sc_valid = 1'b0;
+        last_lr.op = OP_LOAD;
+        if ((atomic.op == OP_AMO) || (atomic.op == OP_LR)) req = atomic;
+      end
     end
     return req;
   endfunction

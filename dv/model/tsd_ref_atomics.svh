@@ -457,3 +457,19 @@
       end
     end
   endfunction
+
+  // Perform events go to the event log with the operation they belong to
+  function automatic void log_perform(int unsigned gid, perf_event_t perf);
+    core_op_e op;
+    case (perf.kind)
+      PERF_LOAD: op = OP_LOAD;
+      PERF_STORE: op = OP_STORE;
+      PERF_AMO: op = OP_AMO;
+      PERF_LR: op = OP_LR;
+      PERF_SC: op = OP_SC;
+      default: op = OP_CBO_ZERO;
+    endcase
+    log_event(LogPerform, gid, perf.tag, op, line_of_word(perf.addr), '0, '0, 1'b0,
+              ((perf.kind == PERF_LOAD) || (perf.kind == PERF_LR)) ? perf.rdata : perf.wdata,
+              RSP_OKAY);
+  endfunction

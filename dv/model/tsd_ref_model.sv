@@ -441,6 +441,7 @@ module tsd_ref_model
     perf = record.perf;
     gid  = record.core * ThreadsPerCore + perf.thread;
     word = perf.addr;
+    log_perform(gid, perf);
     case (perf.kind)
       PERF_LOAD, PERF_LR, PERF_AMO: begin
         logic [63:0] expected;

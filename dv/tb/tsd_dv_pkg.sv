@@ -71,7 +71,8 @@ package tsd_dv_pkg;
     LogBeat,
     LogWriteDone,
     LogKill,
-    LogBusRequest
+    LogBusRequest,
+    LogPerform
   } log_kind_e;
 
   typedef struct {
