@@ -1,6 +1,8 @@
 +incdir+dv/tests
 +incdir+dv/model
 dv/tb/tsd_dv_pkg.sv
+dv/tb/tsd_regs_dpi_pkg.sv
+dv/tb/tsd_regs_dpi.c
 dv/bfm/tsd_thread_bfm.sv
 dv/bfm/tsd_core_driver.sv
 dv/bfm/tsd_axi_slave.sv
@@ -12,5 +14,3 @@ dv/tb/tsd_fabric_mon.sv
 dv/tb/tsd_tb_binds.sv
 dv/tests/tsd_test_runner.sv
 dv/tb/tsd_tb_top.sv
-dv/tb/tsd_tb_c2.sv
-dv/tb/tsd_tb_c8.sv
