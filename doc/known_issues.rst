@@ -58,8 +58,13 @@ Failing tests
    * - ``top_sc_upgrade_loses_c2``, ``top_random_atomics_c2``, ``top_amo_after_store_c2``,
        ``top_amo_row_c2``, ``top_amo_vs_snoop_c2``, ``top_lr_spin_c2``,
        ``top_lrsc_window_c8``, ``top_release_after_miss_c2``,
-       ``top_upgrade_after_victim_c2``
+       ``top_upgrade_after_victim_c2``, ``top_random_atomics_c8``,
+       ``top_random_atomics_errors_c2``, ``top_reset_mid_atomics_c2``,
+       ``top_random_atomics_contend_c8``
      - LR, SC and AMO are not wired into the L1.
+   * - ``top_rcsc_order_c2``
+     - Its rl and aq AMOs answer ``RSP_ERROR`` because atomics are not wired into the L1, and
+       the test now fails on that response and on the forbidden store-buffering outcome.
    * - ``top_cbo_c2``, ``top_dr01_zero_then_unique_c2``, ``top_self_clean_full_wb_c2``,
        ``top_store_vs_clean_c2``, ``top_cbo_dma_c2``
      - Cache-block operations are not built.
@@ -107,6 +112,12 @@ Weaknesses not yet mended
    * - Memory-port formal depth
      - The memory port's end-to-end properties are proved only to 15 cycles, and its progress
        property was not decided.
+   * - SC checks of the reference model
+     - An SC must succeed only where it directly follows its LR and no window block can be in
+       force; every other SC whose reservation the model cannot see broken may fail, because
+       an eviction of a clean line is not visible at the ports. A spurious SC failure outside
+       that case is not caught. A thread's own cbo.flush or cbo.inval is allowed to keep or
+       clear its reservation, as the specification does not say which.
    * - Coverage points
      - Verilator counts procedural statements only, and the test plan's cover points are not
        yet written as cover properties or covergroups.

@@ -97,9 +97,13 @@ Requirement corner cases
        if the store is ahead of it in the target list, before it otherwise.
    * - an SC whose upgrade loses to a snoop invalidation
      - ``top_sc_upgrade_loses_c2``
-     - LR on a line that is then downgraded to S; the window times out; another core's
-       ReadUnique commits before the SC's Upgrade. The Upgrade is killed by its own
-       requester and the SC answers 1 without writing.
+     - Core 0 runs LR on a line, closes the window with a load elsewhere, and core 1 reads
+       the line, so both hold it S. Core 0's SC then races a store of core 1, 32 rounds with
+       core 1 delayed by 0 to 15 cycles. A round counts when core 0 presented an Upgrade after
+       the SC was accepted, core 1's invalidation committed after that, core 0's Upgrade
+       never committed and the SC answered 1. The SC must leave no perform event and a later
+       load must not see its data. At least one round must count. The test also reports how
+       many Upgrades core 0 killed itself on the bus.
    * - a victim whose copyback is killed and reissued
      - ``top_victim_kill_c2``
      - A dirty victim's WriteBack is killed (by a committed MSHR or the memory side) and
@@ -129,16 +133,21 @@ known-issues list until it passes.
    * - ``top_dr01_zero_then_unique_c2``
      - DR-01, protocol model trace
      - Core 0 runs cbo.zero on X; while its MakeUnique is committed but not installed, core 1
-       issues LR and a store to X. Core 1's ReadUnique must be killed until core 0 installs M,
-       and at most one transaction to X is ever ordered.
+       issues LR and a store to X. A round counts when core 0 answered kill to core 1 between
+       its MakeUnique commit and its zero perform event; at least one must. No transaction of
+       core 1 may commit in that interval.
    * - ``top_amo_after_store_c2``
      - DR-02
      - Thread 0 stores 5 to X, then ``amoadd.d X,1`` without aq or rl on an M line. The AMO
-       returns 5 and X ends as 6. Repeat with LR/SC and cbo.zero.
+       returns 5 and X ends as 6. Repeat with LR/SC and cbo.zero. Each operation must perform
+       after the store, and in at least one round of eight each was accepted while the store
+       had not yet performed.
    * - ``top_release_after_miss_c2``
      - DR-03
      - Thread 0's load to X misses; ``amoswap.w.rl L,0`` follows. Core 1 spins on L, then
-       stores X=1. Thread 0's load must return the old X.
+       stores X=1. Thread 0's load must return the old X, and the release must perform no
+       earlier than the load's response. At least one round must take the release while the
+       load is outstanding.
    * - ``top_store_after_grant_c2``
      - DR-04, both models
      - Core 1's load misses X and is granted; in the window a store of core 1 to X merges;
@@ -150,19 +159,27 @@ known-issues list until it passes.
    * - ``top_lrsc_window_c8``
      - DR-05, MF-3
      - Thread 0 of core 0 runs LR X; core 1 reads X and cores 2 and 3 store X during the
-       window; thread 1 of core 0 stores X. All are held until the SC, which succeeds; the
-       window never stays open without its reservation.
+       window; thread 1 of core 0 stores X. All are held until the SC, which succeeds, and
+       every store to X performs after the SC. Core 0 must answer kill to core 1's ReadShared
+       in at least one round. Then all 32 threads take one lock four times each (test with a
+       load, LR.aq, SC, bump a counter on another line, release with an rl store or
+       ``amoswap.rl``). Every request must respond within the specification's bound, which
+       holds one window at most, the lock must be taken 128 times and the counter must have
+       grown by 128.
    * - ``top_load_store_load_miss_c2``
      - DR-06
      - Load X misses, store X=5, load X: the first returns the old value, the second 5.
    * - ``top_amo_vs_snoop_c2``
      - DR-07
-     - Core 0 holds X in M and streams AMOs to X while core 1 issues ReadUnique to X. Every
-       AMO result must be in the value core 1 sees.
+     - Core 0 holds X in M and streams six AMOs to X while core 1 issues ReadUnique to X.
+       Every AMO result must be in the value core 1 sees (a later load returns 6). At least one
+       round must broadcast core 1's request while an AMO of core 0 is accepted and not yet
+       performed.
    * - ``top_store_vs_clean_c2``
      - DR-07, protocol model trace
      - Core 0 streams stores to its M line X while core 1 runs cbo.clean on X. No store is
-       lost and memory holds the value of the commit point.
+       lost, memory holds the value of the commit point when the clean responds, and in at
+       least one round stores of core 0 perform on both sides of the clean's commit.
    * - ``l1_store_vs_snoop_window``
      - DR-07, pipeline model trace
      - A store to an M line is in S2 at T+3 of another agent's ReadShared. It must replay and
@@ -174,8 +191,9 @@ known-issues list until it passes.
    * - ``top_self_clean_full_wb_c2``
      - DR-09, protocol model trace
      - Core 0 fills its four victim entries while AXI writes are held off, then runs cbo.clean
-       on its own M line. The clean supplies from the supply entry and completes once writes
-       resume; nothing hangs.
+       on its own M line. The clean must commit while writes are held with four WriteBacks
+       committed and not acknowledged, respond only after writes resume, and find memory
+       holding the line at its response; nothing hangs.
    * - ``coh_unit``
      - DR-09, DR-01
      - Supply entry busy kill, kill from commit to install, victim given to a unique request.
@@ -204,15 +222,22 @@ known-issues list until it passes.
        copy is left in an L1 or the L2.
    * - ``top_lr_spin_c2``
      - SR-2
-     - Thread 0 spins LR/SC on X; core 1 stores X. Core 1's store completes within the bound.
+     - Thread 0 spins LR/SC on X; core 1 stores X. Core 0 must kill core 1's request at least
+       once, and core 1 must then commit within ``LRSC_WINDOW`` + 2 (7 + 5 (NumCores - 1)) + 8
+       cycles of the first kill: the rest of one window and two retry walks of the fabric,
+       because no new window opens before the killed request completes. The spin must go on
+       after core 1's commit in at least one round.
    * - ``top_amo_row_c2``
      - SR-4, pipeline model trace
      - Thread 0 runs AMOs on word 0 of a row while thread 1 stores to word 1 of the same row
-       back to back. Both results survive.
+       back to back. Word 0 ends eight higher and word 1 holds the last store. At least one
+       AMO must perform within three cycles of a store to its row.
    * - ``top_rcsc_order_c2``
      - SR-5
-     - A store with rl followed by a load with aq to another line: the load does not perform
-       before the store.
+     - Store buffering across two cores on two lines held S by both: each core writes its
+       line with rl (a store or ``amoswap.rl``) and reads the other line with aq (a load, an
+       LR or ``amoor``). Both reads returning the old values is forbidden, and every operation
+       must answer OKAY. 32 rounds over four variants and four threads.
    * - ``l1_starvation``
      - SR-6
      - A stream of load hits on one bank while a fill, a copy-out and line-buffer responses
@@ -225,9 +250,59 @@ known-issues list until it passes.
        no store is lost.
    * - ``top_upgrade_after_victim_c2``
      - MF-2, protocol model trace
-     - Core 0 makes X dirty and core 1 reads it (O and S); core 0 evicts X with AXI writes held
-       off; core 1 runs LR X. Its Upgrade cancels the victim and must install M; core 1 later
-       evicts X and core 0's read returns the latest data.
+     - Core 0 makes X dirty and core 1 reads it (O and S); core 0 evicts X while core 1 runs
+       LR X. Its Upgrade cancels the unordered victim and must install M; core 1 later
+       evicts X and core 0's read returns the latest data. The LR is swept over 16 delays
+       against the eviction, and at least one round must see core 0 request the WriteBack,
+       core 1's Upgrade commit after it and no WriteBack of core 0 commit.
+
+Atomics and cache-block operations
+----------------------------------
+
+The reference model follows every LR from its perform event to the SC that uses it. An SC
+must fail when its thread has no LR before it, the last LR was to another line, an older SC
+of the thread to the line came in between, or another thread wrote the line or another agent
+committed an invalidating command on it after the LR performed. An SC must succeed when it
+directly follows its LR at the same address, was accepted within half the window after the
+LR's response, and no window block can have been in force (no other local thread's write to
+the line pending at the LR's perform, and no kill of another agent on the line that no commit
+of another agent followed). Every other SC may go either way, because evictions of clean lines
+are not visible at the ports. A failed SC answers 1 and leaves no perform event.
+
+An AMO is one read and one write at its perform event: the read is checked against the latest
+store in witness order and the written word against the AMO function. A clean or flush must
+answer only after a CleanShared or CleanInvalid of its core committed, and memory must then
+hold the line as it stood at that commit, unless a later write of the line committed. After a
+MakeInvalid the line holds what memory holds. No request of a thread may be accepted while an
+older fence, aq or rl operation of the thread waits for its response, and an aq or rl operation
+performs only after the thread's older rl stores.
+
+The thread BFMs add to the random mix AMOs of all nine functions at 4 and 8 bytes with random
+aq and rl, LR and SC in random pairs, LR followed at once by its SC, each CBO, rl stores and aq
+loads. AMOs and LRs also go to failing lines, where they must answer ``RSP_ERROR``. With
+``+lock_pct``, a share of the mix runs lock loops on lines of their own, and the final check
+compares each lock's counter with the number of acquisitions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - test
+     - mix
+   * - ``top_random_atomics_c2``, ``top_random_atomics_c8``
+     - random mix with atomics and lock loops, random AXI latency and backpressure
+   * - ``top_random_atomics_errors_c2``
+     - the same with 5 percent of requests on failing lines
+   * - ``top_reset_mid_atomics_c2``
+     - three resets under the mix with lock loops; lock words are cleared in memory at each
+       reset and the counters are not checked after one
+   * - ``top_random_atomics_contend_c8``
+     - 80 percent of requests on four shared lines, with lock loops
+   * - ``top_cbo_c2``
+     - cbo.clean keeps the line (no new read) and memory holds the store; cbo.flush writes
+       back and the next load reads memory; cbo.inval drops a dirty copy and the next load
+       returns memory's older value; cbo.zero issues MakeUnique, reads nothing and every
+       core then reads zero. Each clean and flush must answer after the BRESP of its line.
 
 Targets
 -------
