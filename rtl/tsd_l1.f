@@ -2,6 +2,7 @@ rtl/tsd_pkg.sv
 rtl/l1/tsd_l1_pkg.sv
 rtl/l1/tsd_l1_bus_pkg.sv
 rtl/l1/tsd_pipe_pkg.sv
+rtl/l1/tsd_atomics_pkg.sv
 rtl/common/tsd_secded_pkg.sv
 rtl/common/tsd_ram_sp.sv
 rtl/common/tsd_ram_1r1w.sv
@@ -19,4 +20,7 @@ rtl/l1/tsd_mshr_file.sv
 rtl/l1/tsd_snoop_pipe.sv
 rtl/l1/tsd_wb_buffer.sv
 rtl/l1/tsd_l1_bus_port.sv
+rtl/l1/tsd_atomics_alu.sv
+rtl/l1/tsd_atomics_window.sv
+rtl/l1/tsd_atomics.sv
 rtl/l1/tsd_l1.sv

@@ -41,7 +41,8 @@ bind tsd_snoop_pipe tsd_snoop_pipe_chk u_chk (
   .wb_sp_supply_busy_i(wb_sp_supply_busy_i),
   .final_valid_i      (final_q.valid),
   .s4_valid_i         (s4_q.valid),
-  .s4_tid_i           (s4_q.tid)
+  .s4_tid_i           (s4_q.tid),
+  .window_kill_s1_i   (window_kill_s1)
 );
 
 bind tsd_wb_buffer tsd_wb_buffer_chk #(

@@ -15,7 +15,8 @@ module tsd_snoop_pipe_chk
   input logic          wb_sp_supply_busy_i,
   input logic          final_valid_i,
   input logic          s4_valid_i,
-  input logic [TxnIdW-1:0] s4_tid_i
+  input logic [TxnIdW-1:0] s4_tid_i,
+  input logic          window_kill_s1_i
   /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -38,6 +39,10 @@ module tsd_snoop_pipe_chk
   // Commits follow broadcast order, one cycle after the answer
   a_commit_in_order: assert property (@(posedge clk_i) disable iff (!rst_ni)
     bus_l1_commit_i.valid |-> (s4_valid_i && (s4_tid_i == bus_l1_commit_i.tid)));
+
+  // A snoop on a line under a forward-progress window is answered with kill
+  a_window_kill: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    window_kill_s1_i |-> ##2 (l1_bus_sresp_o.valid && l1_bus_sresp_o.kill));
 
   // Never start a supply while the supply entry or its final state write is busy
   a_supply_entry_free: assert property (@(posedge clk_i) disable iff (!rst_ni)

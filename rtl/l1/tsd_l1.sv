@@ -5,6 +5,7 @@ module tsd_l1
   import tsd_l1_pkg::*;
   import tsd_l1_bus_pkg::*;
   import tsd_pipe_pkg::*;
+  import tsd_atomics_pkg::*;
 #(
   parameter logic [AgentW-1:0] AgentId = '0
 ) (
@@ -30,10 +31,7 @@ module tsd_l1
   input  bus_cmpl_t                        bus_l1_cmpl_i,
 
   // Configuration and error log
-  // The LR/SC window length has no reader until LR and SC are served
-  /* verilator lint_off UNUSEDSIGNAL */
   input  tsd_cfg_t                         cfg_l1_i,
-  /* verilator lint_on UNUSEDSIGNAL */
   output err_event_t                       l1_regs_err_o,
 
   // Perform record for the testbench
@@ -130,6 +128,36 @@ module tsd_l1
   da_side_req_t  [Banks-1:0]                  wb_h4_side_req;
   logic          [Banks-1:0]                  h4_mf_side_gnt;
   logic          [Banks-1:0]                  h4_wb_side_gnt;
+
+  // Atomics unit. Its answers to the pipeline and the MSHR file have no reader until those
+  // passes are built.
+  au_req_t                                    cp_au_req;
+  /* verilator lint_off UNUSEDSIGNAL */
+  au_rsp_t                                    au_cp_rsp_a2;
+  au_replay_t    [AtomicStages-1:0]           au_cp_replay;
+  au_lookup_rsp_t                             au_tp_lookup_s2;
+  au_protect_t   [ThreadsPerCore-1:0]         au_tp_protect;
+  au_line_t      [ThreadsPerCore-1:0]         au_tp_block;
+  l1_pend_wr_t   [AtomicStages-1:0]           au_tp_pend_wr;
+  logic                                       au_tp_rsp_next;
+  da_wr_t                                     au_da_wr_a2;
+  perf_event_t                                au_perf_a2;
+  logic                                       au_mf_ready;
+  au_mf_result_t                              au_mf_result_a2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                       tp_au_claim_s2;
+  au_op_t                                     tp_au_op_s2;
+  au_lookup_t                                 tp_au_lookup_s2;
+  logic          [ThreadsPerCore-1:0]         tp_au_sc_pending;
+  au_write_t                                  tp_au_write;
+  au_write_t                                  tp_au_replay;
+  au_line_t                                   tp_au_evict;
+  au_op_t                                     mf_au_op;
+  au_write_t                                  mf_au_write;
+  au_line_t                                   sp_au_kill;
+  au_line_t                                   sp_au_commit;
+  au_line_t                                   sp_au_inval;
+  au_protect_t   [ThreadsPerCore-1:0]         au_sp_protect;
 
   // Pipeline error events waiting behind the MSHR file's
   localparam int unsigned ErrQueueDepth = 4;
@@ -317,7 +345,11 @@ module tsd_l1
     .wb_sp_match_s1_i    (wb_sp_match_s1),
     .sp_wb_supply_o      (sp_wb_supply),
     .wb_sp_supply_busy_i (wb_sp_supply_busy),
-    .wb_sp_supply_done_i (wb_sp_supply_done)
+    .wb_sp_supply_done_i (wb_sp_supply_done),
+    .au_sp_protect_i     (au_sp_protect),
+    .sp_au_kill_o        (sp_au_kill),
+    .sp_au_commit_o      (sp_au_commit),
+    .sp_au_inval_o       (sp_au_inval)
   );
 
   tsd_wb_buffer #(
@@ -350,6 +382,38 @@ module tsd_l1
     .da_h4_side_rsp_i       (da_h4_side_rsp)
   );
 
+  tsd_atomics u_atomics (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .cfg_au_i          (cfg_l1_i),
+    .cp_au_req_i       (cp_au_req),
+    .au_cp_rsp_a2_o    (au_cp_rsp_a2),
+    .au_cp_replay_o    (au_cp_replay),
+    .tp_au_claim_s2_i  (tp_au_claim_s2),
+    .tp_au_op_s2_i     (tp_au_op_s2),
+    .tp_au_lookup_s2_i (tp_au_lookup_s2),
+    .au_tp_lookup_s2_o (au_tp_lookup_s2),
+    .tp_au_sc_pending_i(tp_au_sc_pending),
+    .tp_au_write_i     (tp_au_write),
+    .tp_au_replay_i    (tp_au_replay),
+    .tp_au_evict_i     (tp_au_evict),
+    .au_tp_protect_o   (au_tp_protect),
+    .au_tp_block_o     (au_tp_block),
+    .au_tp_pend_wr_o   (au_tp_pend_wr),
+    .au_tp_rsp_next_o  (au_tp_rsp_next),
+    .au_da_wr_a2_o     (au_da_wr_a2),
+    .au_perf_a2_o      (au_perf_a2),
+    .mf_au_op_i        (mf_au_op),
+    .au_mf_ready_o     (au_mf_ready),
+    .au_mf_result_a2_o (au_mf_result_a2),
+    .mf_au_write_i     (mf_au_write),
+    .sp_au_window_i    (sp_tp_window),
+    .sp_au_inval_i     (sp_au_inval),
+    .sp_au_commit_i    (sp_au_commit),
+    .sp_au_kill_i      (sp_au_kill),
+    .au_sp_protect_o   (au_sp_protect)
+  );
+
   tsd_l1_bus_port u_bus_port (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
@@ -370,6 +434,25 @@ module tsd_l1
     .da_h4_side_gnt_i   (da_h4_side_gnt),
     .h4_tp_bank_urgent_o(h4_tp_bank_urgent)
   );
+
+  // Offer every accepted request to the window state, which closes a window at the next request
+  always_comb begin
+    cp_au_req        = '0;
+    cp_au_req.valid  = core_l1_req_valid_i && l1_core_req_ready_o[core_l1_req_i.thread];
+    cp_au_req.thread = core_l1_req_i.thread;
+    cp_au_req.op     = core_l1_req_i.op;
+  end
+
+  // Hold the pipeline and MSHR side of the atomics unit idle until their passes are built
+  assign tp_au_claim_s2   = 1'b0;
+  assign tp_au_op_s2      = '0;
+  assign tp_au_lookup_s2  = '0;
+  assign tp_au_sc_pending = '0;
+  assign tp_au_write      = '0;
+  assign tp_au_replay     = '0;
+  assign tp_au_evict      = '0;
+  assign mf_au_op         = '0;
+  assign mf_au_write      = '0;
 
   // Order perform events: line-buffer service first, then the pipeline
   assign l1_perf_o = {tp_perf, mf_perf};

@@ -4,6 +4,7 @@ module tsd_snoop_pipe
   import tsd_pkg::*;
   import tsd_l1_pkg::*;
   import tsd_l1_bus_pkg::*;
+  import tsd_atomics_pkg::*;
 #(
   parameter logic [AgentW-1:0] AgentId = '0
 ) (
@@ -12,7 +13,7 @@ module tsd_snoop_pipe
 
   // Bus broadcasts and snoop response
   input  bus_snoop_t                          bus_l1_snoop_i,
-  // The commit is matched by its ID alone, since commits follow broadcast order
+  // Shared and owner of a commit are not read here
   /* verilator lint_off UNUSEDSIGNAL */
   input  bus_commit_t                         bus_l1_commit_i,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -33,7 +34,16 @@ module tsd_snoop_pipe
   // Supply entry
   output supply_start_t                       sp_wb_supply_o,
   input  logic                                wb_sp_supply_busy_i,
-  input  logic                                wb_sp_supply_done_i
+  input  logic                                wb_sp_supply_done_i,
+
+  // Forward-progress windows and the events that end reservations. The way of a protected
+  // line is not needed to match a snoop.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  au_protect_t   [ThreadsPerCore-1:0]  au_sp_protect_i = '0,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output au_line_t                            sp_au_kill_o,
+  output au_line_t                            sp_au_commit_o,
+  output au_line_t                            sp_au_inval_o
 );
 
   // Snoop decision carried from stage 2 to the commit
@@ -84,6 +94,8 @@ module tsd_snoop_pipe
   logic         [WayW-1:0]      hit_way_s1;
   line_state_e                  hit_state_s1;
   logic                         kill_s1;
+  logic                         window_kill_s1;
+  logic                         other_commit;
   snoop_s2_t                    s2_d;
   snoop_s2_t                    s2_q;
 
@@ -138,7 +150,7 @@ module tsd_snoop_pipe
     hit_state_s1 = LS_I;
     for (int w = 0; w < Ways; w++) begin
       way_hit_s1[w] = (tag_row_s1[w*TagW+:TagW] == tag_of_line(snoop_s1_q.line)) &&
-                      (tp_sp_state_rd_row_i[w] != LS_I);
+          (tp_sp_state_rd_row_i[w] != LS_I);
       if (way_hit_s1[w]) begin
         hit_s1       = 1'b1;
         hit_way_s1   = WayW'(w);
@@ -147,11 +159,21 @@ module tsd_snoop_pipe
     end
   end
 
+  // Kill another agent's command on a line that a forward-progress window protects
+  always_comb begin
+    window_kill_s1 = 1'b0;
+    for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
+      if (au_sp_protect_i[t].valid && (au_sp_protect_i[t].line == snoop_s1_q.line)) begin
+        window_kill_s1 = snoop_s1_q.valid && !own_s1;
+      end
+    end
+  end
+
   // Kill an own grant that is no longer wanted, an own Upgrade whose line was taken away before
   // its grant, and any command on a line in transition here. An own request to a line still in
   // copyback is killed too, so its install cannot come before the copy's final state.
   always_comb begin
-    kill_s1 = mf_sp_match_s1_i.kill || wb_sp_match_s1_i.kill ||
+    kill_s1 = mf_sp_match_s1_i.kill || wb_sp_match_s1_i.kill || window_kill_s1 ||
               (hit_s1 && ((hit_state_s1 == LS_COPY_O) || (hit_state_s1 == LS_COPY_I)));
     if (own_s1) begin
       kill_s1 = kill_s1 || ((snoop_s1_q.cmd == CMD_UPGRADE) &&
@@ -253,6 +275,22 @@ module tsd_snoop_pipe
   end
 
   assign l1_bus_sresp_o = sresp_q;
+
+  // Report window kills, and other agents' commits that end blocks and reservations
+  assign other_commit = bus_l1_commit_i.valid && !bus_l1_commit_i.killed &&
+                        (bus_l1_commit_i.src != AgentId);
+
+  always_comb begin
+    sp_au_kill_o         = '0;
+    sp_au_kill_o.valid   = window_kill_s1;
+    sp_au_kill_o.line    = snoop_s1_q.line;
+    sp_au_commit_o       = '0;
+    sp_au_commit_o.valid = other_commit;
+    sp_au_commit_o.line  = bus_l1_commit_i.line;
+    sp_au_inval_o        = '0;
+    sp_au_inval_o.valid  = other_commit && cmd_invalidates(bus_l1_commit_i.cmd);
+    sp_au_inval_o.line   = bus_l1_commit_i.line;
+  end
 
   // Apply the state change at the commit
   assign commit_hit_s4 = s4_q.valid && bus_l1_commit_i.valid && !bus_l1_commit_i.killed &&

@@ -2,6 +2,8 @@
 rtl/tsd_pkg.sv
 rtl/l1/tsd_l1_pkg.sv
 rtl/l1/tsd_l1_bus_pkg.sv
+rtl/l1/tsd_pipe_pkg.sv
+rtl/l1/tsd_atomics_pkg.sv
 rtl/common/tsd_ram_1r1w.sv
 rtl/common/tsd_rr_arb.sv
 rtl/macros/fakeregfile_128x64.sv
