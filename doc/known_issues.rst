@@ -69,9 +69,9 @@ Failing tests
        ``top_store_vs_clean_c2``, ``top_cbo_dma_c2``
      - Cache-block operations are not built.
    * - ``top_register_map_c2``, ``top_register_map_c8``
-     - The per-source error logs, the injection registers and the maintenance engine are in
-       the register map and the header but not yet in the RTL, so their offsets answer
-       ``PSLVERR``.
+     - No L1 answers a maintenance start yet, so the idle invalidate of L1 0 that the test
+       starts never ends and ``MAINT_STATUS.DONE`` is never set. The rest of the register walk
+       passes.
    * - ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``
      - Target merging is not built, so four loads to one failing line take four fills.
    * - every L2-build top-level test (``top_*_l2_c2*`` and ``top_*_l2_c8*``), including
