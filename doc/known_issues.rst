@@ -72,6 +72,10 @@ Failing tests
      - No L1 answers a maintenance start yet, so the idle invalidate of L1 0 that the test
        starts never ends and ``MAINT_STATUS.DONE`` is never set. The rest of the register walk
        passes.
+   * - ``top_ecc_c2``, ``top_ecc_c8``, ``top_err_saturate_c2``
+     - The L1 logs its ECC errors with ``SYNDROME`` 0, where the interface's error log gives
+       the SECDED syndrome, and 0xFF for a word stored poisoned. Injection, correction, poison,
+       counts, saturation, overflow and the interrupt pass.
    * - ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``
      - Target merging is not built, so four loads to one failing line take four fills.
    * - every L2-build top-level test (``top_*_l2_c2*`` and ``top_*_l2_c8*``), including

@@ -13,6 +13,10 @@
     for (int word = 0; word < WordsPerLine; word++) begin
       expected[word] = u_model.shadow_word(line * WordsPerLine + word);
       unknown[word]  = u_model.unknown_bytes(line * WordsPerLine + word);
+      if (shadow_poison.exists(line * WordsPerLine + word) &&
+          shadow_poison[line*WordsPerLine+word]) begin
+        unknown[word] = 8'hff;
+      end
     end
     checks++;
     mismatches = u_axi.check_line(line, expected, unknown, when);

@@ -423,6 +423,7 @@ module tsd_test_runner
   `include "tsd_corner_tests.svh"
   `include "tsd_review_tests.svh"
   `include "tsd_l2_tests.svh"
+  `include "tsd_ecc_tests.svh"
 
   // Test selection
   initial begin
@@ -492,6 +493,8 @@ module tsd_test_runner
       "perf_stream_binv": test_perf_stream_binv();
       "cbo_dma": test_cbo_dma();
       "reset_sweep": test_reset_sweep();
+      "ecc": test_ecc();
+      "err_saturate": test_err_saturate();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
