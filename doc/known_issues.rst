@@ -76,6 +76,9 @@ Failing tests
      - The L1 logs its ECC errors with ``SYNDROME`` 0, where the interface's error log gives
        the SECDED syndrome, and 0xFF for a word stored poisoned. Injection, correction, poison,
        counts, saturation, overflow and the interrupt pass.
+   * - ``top_maint_c2``, ``top_maint_c8``, ``top_maint_reset_c2``
+     - No L1 answers a maintenance start yet, so the first operation stays busy and the test
+       stops after 50,000 cycles.
    * - ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``
      - Target merging is not built, so four loads to one failing line take four fills.
    * - every L2-build top-level test (``top_*_l2_c2*`` and ``top_*_l2_c8*``), including

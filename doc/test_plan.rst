@@ -367,6 +367,51 @@ header drops stops the build, so header and test cannot drift apart.
 ``top_registers_c2`` and ``top_registers_c8`` check the error capture of fill errors, a dropped
 store and a write error through the summary registers.
 
+ECC and error logs
+------------------
+
+Errors are injected only through ``INJ_CTRL``, never by reaching into a RAM model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - test
+     - procedure and check
+   * - ``top_ecc_c2``, ``top_ecc_c8``, ``top_ecc_l2_c2``, ``top_ecc_l2_c8``
+     - Single-bit flips at data and check-bit positions, armed for an L1 and caught by the
+       fill: ``INJ_STATUS`` names the target and set, the next load is corrected in line and
+       logged (kind, origin ``PIPE``, non-zero syndrome, word address, counts, summary and
+       first-error capture), later loads find no error because the corrected row was written
+       back, and the line leaves the cache with memory equal to the model and no WUSER
+       poison. Double-bit flips: the load answers ``RSP_POISON`` and is logged, the write-back
+       carries WUSER, a reload from memory answers ``RSP_POISON`` through RUSER, and a store
+       of the whole word clears it. In the L2 build the same for each L2 bank: a flip in a
+       fill corrected on an L2 hit (origin ``PIPE``), a flip in a WriteBack corrected when the
+       line is evicted to memory (origin ``COPY``), and a double-bit flip reaching the core
+       as poison and AXI as WUSER. The interrupt of each class is checked raised with its
+       enable and cleared by the status write.
+   * - ``top_err_saturate_c2``, ``top_err_saturate_l2_c2``
+     - 65,596 loads of a word stored poisoned: ``LOG_COUNT.UNCORRECTABLE`` stops at 0xFFFF,
+       ``OVERFLOW`` is set, the capture keeps the first error (syndrome 0xFF) and
+       ``ERR_COUNT`` counts on. ``OVERFLOW`` clears alone, each count clears by a write with a
+       strobe in its half, and a cleared capture takes the next error. ``ERR_COUNT`` cannot
+       be brought to 2^32 errors in simulation, so its saturation is not tested.
+
+Maintenance
+-----------
+
+``top_maint_c2`` and ``top_maint_c8`` (and the L2-build twins) start every operation of the
+build under random traffic: clean and flush of one L1, of one line, and in the L2 build of the
+L2 and of everything, then invalidate at each scope under load-only traffic, with the model
+told before each start that every word not yet in memory may be lost. Each operation must end
+within 50,000 cycles with ``DONE``, the ``MAINT_DONE`` class and the interrupt. With the
+traffic stopped, a clean and then a flush of everything (every L1 in turn in the bus-only
+build, ``SCOPE`` ALL in the L2 build) must leave every word of AXI memory equal to the
+model's, and after the flush each load of a sample of lines must read memory.
+``top_maint_reset_c2`` resets the block three times during a flush, reads ``MAINT_STATUS``
+from the first cycle after the release (zero, no interrupt) and runs a clean to its end.
+
 Reset
 -----
 

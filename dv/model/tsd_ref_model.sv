@@ -841,6 +841,37 @@ module tsd_ref_model
     unknown.delete(word);
   endfunction
 
+  // Words whose latest value an invalidating maintenance operation may discard
+  function automatic void forget_unwritten();
+    foreach (shadow[word]) begin
+      if (shadow[word] !== memory_word(word)) unknown[word] = 8'hff;
+    end
+  endfunction
+
+  // Memory against the latest value of every word written, skipping unknown and poisoned bytes
+  function automatic int unsigned check_memory_image(string when);
+    int unsigned mismatches;
+    mismatches = 0;
+    foreach (shadow[word]) begin
+      logic [63:0] mask;
+      logic [ 7:0] lost;
+      lost = unknown_bytes(word);
+      for (int byte_index = 0; byte_index < 8; byte_index++) begin
+        mask[byte_index*8+:8] = lost[byte_index] ? 8'h00 : 8'hff;
+      end
+      if (shadow_poison.exists(word) && shadow_poison[word]) mask = '0;
+      if (((memory_word(word) ^ shadow[word]) & mask) != 0) begin
+        mismatches++;
+        if (mismatches <= 8) begin
+          fail($sformatf("%s: memory word 0x%0x holds 0x%016x, its latest value is 0x%016x", when,
+                         word, memory_word(word), shadow[word]));
+        end
+      end
+    end
+    if (mismatches > 8) fail($sformatf("%s: %0d memory words differ in all", when, mismatches));
+    return mismatches;
+  endfunction
+
   // Lines whose write-back failed lose their value
   function automatic void lose_line(longint unsigned line);
     for (int word = 0; word < WordsPerLine; word++) begin

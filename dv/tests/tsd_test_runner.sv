@@ -424,6 +424,7 @@ module tsd_test_runner
   `include "tsd_review_tests.svh"
   `include "tsd_l2_tests.svh"
   `include "tsd_ecc_tests.svh"
+  `include "tsd_maint_tests.svh"
 
   // Test selection
   initial begin
@@ -495,6 +496,8 @@ module tsd_test_runner
       "reset_sweep": test_reset_sweep();
       "ecc": test_ecc();
       "err_saturate": test_err_saturate();
+      "maint": test_maint();
+      "maint_reset": test_maint_reset();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();

@@ -1,0 +1,169 @@
+// Maintenance engine tests, included in the test runner
+
+  // Start one operation; a line scope takes its address first
+  task automatic maint_start(int unsigned op, int unsigned scope, int unsigned target,
+                             longint unsigned line = 0);
+    if (scope == header("TSD_MAINT_SCOPE_LINE")) begin
+      write_expect(RegMaintAddrLo, 32'(line << OffsetW));
+      write_expect(RegMaintAddrHi, 32'((line << OffsetW) >> 32));
+    end
+    write_expect(RegMaintCtrl, header("TSD_MAINT_CTRL_START_MASK") |
+                 maint_fields(op, scope, target));
+  endtask
+
+  // Poll until the operation is done, then check and clear DONE
+  task automatic maint_finish(string what, longint limit = 50000);
+    logic [ApbDataW-1:0] status;
+    longint started;
+    started = cycle;
+    do begin
+      read_reg(RegMaintStatus, status);
+    end while (((status & header("TSD_MAINT_STATUS_BUSY_MASK")) != 0) &&
+               (cycle - started < limit));
+    expect_true(status == header("TSD_MAINT_STATUS_DONE_MASK"), $sformatf(
+                "%s: MAINT_STATUS reads 0x%08x after %0d cycles, expected DONE", what, status,
+                cycle - started));
+    if ((status & header("TSD_MAINT_STATUS_BUSY_MASK")) != 0) begin
+      $fatal(1, "[%0d] %s: the operation did not end within %0d cycles", cycle, what, limit);
+    end
+    read_expect(RegErrStatus, 32'(1) << header("TSD_IRQ_MAINT_DONE"),
+                32'(1) << header("TSD_IRQ_MAINT_DONE"));
+    write_expect(RegMaintStatus, header("TSD_MAINT_STATUS_DONE_MASK"));
+    read_expect(RegMaintStatus, '0);
+    $display("[%0d] maint: %s done in %0d cycles", cycle, what, cycle - started);
+  endtask
+
+  // Quiet every thread and let every buffered store perform
+  task automatic quiesce(string what);
+    wait_idle(what);
+    for (int gid = 0; gid < Threads; gid++) begin
+      push_script(gid / ThreadsPerCore, gid % ThreadsPerCore, make_fence(4'b0011, 4'b0011));
+    end
+    wait_idle({what, ", fences"});
+  endtask
+
+  // Clean or flush every cache of the build with no traffic, then compare all of memory
+  task automatic maint_everything(int unsigned op, string what);
+    quiesce("traffic before a clean of everything");
+    if (build_l2) begin
+      maint_start(op, header("TSD_MAINT_SCOPE_ALL"), 0);
+      maint_finish({what, " of everything"});
+    end else begin
+      for (int core = 0; core < NumCores; core++) begin
+        maint_start(op, header("TSD_MAINT_SCOPE_L1"), core);
+        maint_finish($sformatf("%s of L1 %0d", what, core));
+      end
+    end
+    wait_cycles(50);
+    checks++;
+    if (u_model.check_memory_image({what, " of everything"}) != 0) directed_fails++;
+  endtask
+
+  // Every operation under random traffic, then whole-memory checks
+  task automatic test_maint();
+    bit atomics_were_built;
+    int unsigned ops_list[2];
+    int unsigned scopes[$];
+    longint unsigned sample[$];
+    ops_list = '{header("TSD_MAINT_OP_CLEAN"), header("TSD_MAINT_OP_FLUSH")};
+    write_expect(RegErrIrqEn, 32'(1) << header("TSD_IRQ_MAINT_DONE"));
+
+    // Clean and flush under traffic, each scope of the build
+    foreach (ops_list[choice]) begin
+      scopes = '{header("TSD_MAINT_SCOPE_L1"), header("TSD_MAINT_SCOPE_LINE")};
+      if (build_l2) begin
+        scopes.push_back(header("TSD_MAINT_SCOPE_L2"));
+        scopes.push_back(header("TSD_MAINT_SCOPE_ALL"));
+      end
+      foreach (scopes[index]) begin
+        int unsigned target;
+        target = $urandom_range(NumCores - 1);
+        start_random(ops / 4);
+        wait_cycles(200 + $urandom_range(200));
+        maint_start(ops_list[choice], scopes[index], target,
+                    (SharedBase >> OffsetW) + $urandom_range(shared_lines - 1));
+        expect_true(irq_i == 1'b0, "interrupt raised before a maintenance operation ended");
+        maint_finish($sformatf("op %0d scope %0d target %0d under traffic", ops_list[choice],
+                               scopes[index], target));
+        wait_cycles(2);
+        expect_true(irq_i == 1'b1, "no interrupt at the end of a maintenance operation");
+      end
+    end
+
+    // Invalidate under load-only traffic: the model forgets what may be discarded
+    quiesce("traffic before invalidates");
+    mix_store_pct = 0;
+    atomics_were_built = atomics_built;
+    atomics_built = 1'b0;
+    scopes = '{header("TSD_MAINT_SCOPE_L1"), header("TSD_MAINT_SCOPE_LINE")};
+    if (build_l2) begin
+      scopes.push_back(header("TSD_MAINT_SCOPE_L2"));
+      scopes.push_back(header("TSD_MAINT_SCOPE_ALL"));
+    end
+    foreach (scopes[index]) begin
+      int unsigned target;
+      target = $urandom_range(NumCores - 1);
+      u_model.forget_unwritten();
+      start_random(ops / 4);
+      wait_cycles(100 + $urandom_range(200));
+      maint_start(header("TSD_MAINT_OP_INVALIDATE"), scopes[index], target,
+                  (SharedBase >> OffsetW) + $urandom_range(shared_lines - 1));
+      maint_finish($sformatf("invalidate scope %0d target %0d under loads", scopes[index], target));
+      quiesce("loads after an invalidate");
+    end
+    mix_store_pct = 35;
+    atomics_built = atomics_were_built;
+    start_random(ops / 2);
+    wait_cycles(500);
+
+    // Clean, then flush, everything with no traffic: memory equals the model
+    maint_everything(header("TSD_MAINT_OP_CLEAN"), "clean");
+    start_random(ops / 2);
+    wait_cycles(500);
+    maint_everything(header("TSD_MAINT_OP_FLUSH"), "flush");
+
+    // After the flush no cache holds a line, so each load reads memory
+    for (int index = 0; index < shared_lines; index++) begin
+      sample.push_back((SharedBase >> OffsetW) + index);
+    end
+    foreach (sample[index]) begin
+      int unsigned reads_before;
+      reads_before = axi_reads_of_line.exists(sample[index]) ? axi_reads_of_line[sample[index]] : 0;
+      load_word(index % NumCores, 0, sample[index] * WordsPerLine);
+      expect_true(axi_reads_of_line[sample[index]] > reads_before, $sformatf(
+                  "line 0x%0x was still cached after a flush of everything", sample[index]));
+    end
+    write_expect(RegErrIrqEn, '0);
+    clear_error_log();
+  endtask
+
+  // A reset in the middle of an operation stops it; the engine works again afterwards
+  task automatic test_maint_reset();
+    logic [ApbDataW-1:0] data;
+    for (int round = 0; round < 3; round++) begin
+      logic [ApbDataW-1:0] status;
+      start_random(ops / 4);
+      wait_cycles(300 + $urandom_range(200));
+      write_expect(RegErrIrqEn, 32'(1) << header("TSD_IRQ_MAINT_DONE"));
+      maint_start(header("TSD_MAINT_OP_FLUSH"), build_l2 ? header("TSD_MAINT_SCOPE_ALL") :
+                  header("TSD_MAINT_SCOPE_L1"), 0);
+      wait_cycles(20 + $urandom_range(60));
+      read_reg(RegMaintStatus, status);
+      expect_true(status == header("TSD_MAINT_STATUS_BUSY_MASK"), $sformatf(
+                  "MAINT_STATUS reads 0x%08x before the reset, expected BUSY", status));
+      $display("[%0d] maint: reset %0d during a flush", cycle, round);
+      reset_block(3 + $urandom_range(8));
+
+      // An APB read offered in the first cycle after the release
+      read_reg(RegMaintStatus, data);
+      expect_true(data == 0, $sformatf("MAINT_STATUS reads 0x%08x after a reset", data));
+      read_expect(RegErrStatus, '0);
+      read_expect(RegErrIrqEn, '0);
+      expect_true(irq_i == 1'b0, "interrupt raised after a reset in mid-operation");
+
+      // A new operation runs to its end
+      maint_start(header("TSD_MAINT_OP_CLEAN"), header("TSD_MAINT_SCOPE_L1"), NumCores - 1);
+      maint_finish($sformatf("clean of L1 %0d after reset %0d", NumCores - 1, round));
+      clear_error_log();
+    end
+  endtask
