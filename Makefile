@@ -7,6 +7,7 @@ BUILD_DIR    ?= build
 JOBS         ?= $(shell nproc)
 
 BUS_ONLY_F   := rtl/tsd_bus_only.f
+L2_F         := rtl/tsd_l2.f
 MACROS_F     := rtl/macros.f
 MACRO_FILES  := $(shell grep -v '^\s*\(#\|$$\)' $(MACROS_F))
 TOP          := tsd_top
@@ -31,12 +32,18 @@ lint-verilator:
 	  echo "lint: Verilator -Wall, bus-only build, $$cores cores"; \
 	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(MACROS_F) -f $(BUS_ONLY_F) \
 	    --top-module $(TOP) -GNumCores=$$cores || exit 1; \
+	  echo "lint: Verilator -Wall, L2 build, $$cores cores"; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(MACROS_F) -f $(L2_F) \
+	    --top-module $(TOP) -GNumCores=$$cores -GBuild=1 || exit 1; \
 	done
 
 lint-slang:
 	@for cores in 2 8; do \
 	  echo "lint: slang, bus-only build, $$cores cores"; \
 	  $(SLANG) --quiet -f $(MACROS_F) -f $(BUS_ONLY_F) --top $(TOP) -G NumCores=$$cores || exit 1; \
+	  echo "lint: slang, L2 build, $$cores cores"; \
+	  $(SLANG) --quiet -f $(MACROS_F) -f $(L2_F) --top $(TOP) -G NumCores=$$cores \
+	    -G Build=tsd_pkg::BUILD_L2 || exit 1; \
 	done
 
 # Unit and top-level tests of dv/tests.list
@@ -47,10 +54,12 @@ test-one:
 	@test -n "$(TEST)" || { echo "usage: make test-one TEST=name"; exit 1; }
 	@SIM_TEMPLATE='$(SIM_TEMPLATE)' TEST_JOBS=1 dv/run_tests.sh '^$(TEST)$$'
 
-# Elaboration checks of the bus-only build
+# Elaboration checks of both builds
 elab:
 	@echo "elab: bus-only build, top $(TOP)"
 	$(call ELAB_CMD,$(TOP),$(BUS_ONLY_F),$(MACRO_FILES))
+	@echo "elab: L2 build, top $(TOP)"
+	$(call ELAB_CMD,$(TOP),$(L2_F),$(MACRO_FILES),Build=1)
 
 # Protocol models, outside continuous integration
 MODELS := tsd_protocol tsd_pipeline

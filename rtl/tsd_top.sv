@@ -75,12 +75,14 @@ module tsd_top
   output logic                                     irq_o
 );
 
-  // Reject a build that does not exist yet, so the bus-only design never ships under its name
-  if (Build == BUILD_L2) begin : gen_no_l2
-    $error("tsd_top: the L2 build is not yet available");
-  end
-
   logic                            rst_sync_n;
+  logic                            l2_sweep;
+
+  // Core ports and APB seen through the sweep hold
+  logic        [NumCores-1:0]      core_req_valid;
+  logic        [NumCores-1:0][ThreadsPerCore-1:0] l1_req_ready;
+  logic                            apb_sel;
+  logic                            apb_ready;
 
   // L1 bus agents
   bus_req_t    [NumCores-1:0]      l1_bus_req;
@@ -113,6 +115,16 @@ module tsd_top
     .rst_no(rst_sync_n)
   );
 
+  // Hold every core port and the APB while the L2 sweeps its tags. The valid is masked as
+  // well as the ready, so no request slips into an L1 whose ready is hidden.
+  for (genvar i = 0; i < NumCores; i++) begin : gen_core_hold
+    assign core_req_valid[i]      = core_l1_req_valid_i[i] && !l2_sweep;
+    assign l1_core_req_ready_o[i] = l1_req_ready[i] & {ThreadsPerCore{!l2_sweep}};
+  end
+
+  assign apb_sel      = apb_psel_i && !l2_sweep;
+  assign apb_pready_o = apb_ready && !l2_sweep;
+
   // L1 caches
   for (genvar i = 0; i < NumCores; i++) begin : gen_l1
     tsd_l1 #(
@@ -120,9 +132,9 @@ module tsd_top
     ) u_l1 (
       .clk_i               (clk_i),
       .rst_ni              (rst_sync_n),
-      .core_l1_req_valid_i (core_l1_req_valid_i[i]),
+      .core_l1_req_valid_i (core_req_valid[i]),
       .core_l1_req_i       (core_l1_req_i[i]),
-      .l1_core_req_ready_o (l1_core_req_ready_o[i]),
+      .l1_core_req_ready_o (l1_req_ready[i]),
       .l1_core_rsp_valid_o (l1_core_rsp_valid_o[i]),
       .l1_core_rsp_o       (l1_core_rsp_o[i]),
       .l1_bus_req_o        (l1_bus_req[i]),
@@ -166,60 +178,119 @@ module tsd_top
     .bus_cmpl_o          (bus_cmpl)
   );
 
-  // AXI4 memory port
-  tsd_mem_port u_mem_port (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_sync_n),
-    .mem_bus_req_o       (mem_bus_req),
-    .bus_mem_grant_i     (bus_mem_grant),
-    .bus_mem_snoop_i     (bus_snoop),
-    .mem_bus_sresp_o     (mem_bus_sresp),
-    .bus_mem_commit_i    (bus_commit),
-    .mem_bus_beat_o      (mem_bus_beat),
-    .bus_mem_beat_ready_i(bus_mem_beat_ready),
-    .bus_mem_beat_i      (bus_beat),
-    .mem_bus_cmpl_o      (mem_bus_cmpl),
-    .axi_awid_o          (axi_awid_o),
-    .axi_awaddr_o        (axi_awaddr_o),
-    .axi_awlen_o         (axi_awlen_o),
-    .axi_awsize_o        (axi_awsize_o),
-    .axi_awburst_o       (axi_awburst_o),
-    .axi_awlock_o        (axi_awlock_o),
-    .axi_awcache_o       (axi_awcache_o),
-    .axi_awprot_o        (axi_awprot_o),
-    .axi_awqos_o         (axi_awqos_o),
-    .axi_awvalid_o       (axi_awvalid_o),
-    .axi_awready_i       (axi_awready_i),
-    .axi_wdata_o         (axi_wdata_o),
-    .axi_wstrb_o         (axi_wstrb_o),
-    .axi_wlast_o         (axi_wlast_o),
-    .axi_wuser_o         (axi_wuser_o),
-    .axi_wvalid_o        (axi_wvalid_o),
-    .axi_wready_i        (axi_wready_i),
-    .axi_bid_i           (axi_bid_i),
-    .axi_bresp_i         (axi_bresp_i),
-    .axi_bvalid_i        (axi_bvalid_i),
-    .axi_bready_o        (axi_bready_o),
-    .axi_arid_o          (axi_arid_o),
-    .axi_araddr_o        (axi_araddr_o),
-    .axi_arlen_o         (axi_arlen_o),
-    .axi_arsize_o        (axi_arsize_o),
-    .axi_arburst_o       (axi_arburst_o),
-    .axi_arlock_o        (axi_arlock_o),
-    .axi_arcache_o       (axi_arcache_o),
-    .axi_arprot_o        (axi_arprot_o),
-    .axi_arqos_o         (axi_arqos_o),
-    .axi_arvalid_o       (axi_arvalid_o),
-    .axi_arready_i       (axi_arready_i),
-    .axi_rid_i           (axi_rid_i),
-    .axi_rdata_i         (axi_rdata_i),
-    .axi_rresp_i         (axi_rresp_i),
-    .axi_rlast_i         (axi_rlast_i),
-    .axi_ruser_i         (axi_ruser_i),
-    .axi_rvalid_i        (axi_rvalid_i),
-    .axi_rready_o        (axi_rready_o),
-    .mem_regs_err_o      (mem_regs_err)
-  );
+  // Memory side: the AXI4 memory port, or the shared L2 in front of it
+  if (Build == BUILD_L2) begin : gen_l2
+    tsd_l2 u_l2 (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_sync_n),
+      .mem_bus_req_o       (mem_bus_req),
+      .bus_mem_grant_i     (bus_mem_grant),
+      .bus_mem_snoop_i     (bus_snoop),
+      .mem_bus_sresp_o     (mem_bus_sresp),
+      .bus_mem_commit_i    (bus_commit),
+      .mem_bus_beat_o      (mem_bus_beat),
+      .bus_mem_beat_ready_i(bus_mem_beat_ready),
+      .bus_mem_beat_i      (bus_beat),
+      .mem_bus_cmpl_o      (mem_bus_cmpl),
+      .axi_awid_o          (axi_awid_o),
+      .axi_awaddr_o        (axi_awaddr_o),
+      .axi_awlen_o         (axi_awlen_o),
+      .axi_awsize_o        (axi_awsize_o),
+      .axi_awburst_o       (axi_awburst_o),
+      .axi_awlock_o        (axi_awlock_o),
+      .axi_awcache_o       (axi_awcache_o),
+      .axi_awprot_o        (axi_awprot_o),
+      .axi_awqos_o         (axi_awqos_o),
+      .axi_awvalid_o       (axi_awvalid_o),
+      .axi_awready_i       (axi_awready_i),
+      .axi_wdata_o         (axi_wdata_o),
+      .axi_wstrb_o         (axi_wstrb_o),
+      .axi_wlast_o         (axi_wlast_o),
+      .axi_wuser_o         (axi_wuser_o),
+      .axi_wvalid_o        (axi_wvalid_o),
+      .axi_wready_i        (axi_wready_i),
+      .axi_bid_i           (axi_bid_i),
+      .axi_bresp_i         (axi_bresp_i),
+      .axi_bvalid_i        (axi_bvalid_i),
+      .axi_bready_o        (axi_bready_o),
+      .axi_arid_o          (axi_arid_o),
+      .axi_araddr_o        (axi_araddr_o),
+      .axi_arlen_o         (axi_arlen_o),
+      .axi_arsize_o        (axi_arsize_o),
+      .axi_arburst_o       (axi_arburst_o),
+      .axi_arlock_o        (axi_arlock_o),
+      .axi_arcache_o       (axi_arcache_o),
+      .axi_arprot_o        (axi_arprot_o),
+      .axi_arqos_o         (axi_arqos_o),
+      .axi_arvalid_o       (axi_arvalid_o),
+      .axi_arready_i       (axi_arready_i),
+      .axi_rid_i           (axi_rid_i),
+      .axi_rdata_i         (axi_rdata_i),
+      .axi_rresp_i         (axi_rresp_i),
+      .axi_rlast_i         (axi_rlast_i),
+      .axi_ruser_i         (axi_ruser_i),
+      .axi_rvalid_i        (axi_rvalid_i),
+      .axi_rready_o        (axi_rready_o),
+      .mem_regs_err_o      (mem_regs_err),
+      .l2_top_sweep_o      (l2_sweep)
+    );
+  end else begin : gen_mem_port
+    tsd_mem_port u_mem_port (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_sync_n),
+      .mem_bus_req_o       (mem_bus_req),
+      .bus_mem_grant_i     (bus_mem_grant),
+      .bus_mem_snoop_i     (bus_snoop),
+      .mem_bus_sresp_o     (mem_bus_sresp),
+      .bus_mem_commit_i    (bus_commit),
+      .mem_bus_beat_o      (mem_bus_beat),
+      .bus_mem_beat_ready_i(bus_mem_beat_ready),
+      .bus_mem_beat_i      (bus_beat),
+      .mem_bus_cmpl_o      (mem_bus_cmpl),
+      .axi_awid_o          (axi_awid_o),
+      .axi_awaddr_o        (axi_awaddr_o),
+      .axi_awlen_o         (axi_awlen_o),
+      .axi_awsize_o        (axi_awsize_o),
+      .axi_awburst_o       (axi_awburst_o),
+      .axi_awlock_o        (axi_awlock_o),
+      .axi_awcache_o       (axi_awcache_o),
+      .axi_awprot_o        (axi_awprot_o),
+      .axi_awqos_o         (axi_awqos_o),
+      .axi_awvalid_o       (axi_awvalid_o),
+      .axi_awready_i       (axi_awready_i),
+      .axi_wdata_o         (axi_wdata_o),
+      .axi_wstrb_o         (axi_wstrb_o),
+      .axi_wlast_o         (axi_wlast_o),
+      .axi_wuser_o         (axi_wuser_o),
+      .axi_wvalid_o        (axi_wvalid_o),
+      .axi_wready_i        (axi_wready_i),
+      .axi_bid_i           (axi_bid_i),
+      .axi_bresp_i         (axi_bresp_i),
+      .axi_bvalid_i        (axi_bvalid_i),
+      .axi_bready_o        (axi_bready_o),
+      .axi_arid_o          (axi_arid_o),
+      .axi_araddr_o        (axi_araddr_o),
+      .axi_arlen_o         (axi_arlen_o),
+      .axi_arsize_o        (axi_arsize_o),
+      .axi_arburst_o       (axi_arburst_o),
+      .axi_arlock_o        (axi_arlock_o),
+      .axi_arcache_o       (axi_arcache_o),
+      .axi_arprot_o        (axi_arprot_o),
+      .axi_arqos_o         (axi_arqos_o),
+      .axi_arvalid_o       (axi_arvalid_o),
+      .axi_arready_i       (axi_arready_i),
+      .axi_rid_i           (axi_rid_i),
+      .axi_rdata_i         (axi_rdata_i),
+      .axi_rresp_i         (axi_rresp_i),
+      .axi_rlast_i         (axi_rlast_i),
+      .axi_ruser_i         (axi_ruser_i),
+      .axi_rvalid_i        (axi_rvalid_i),
+      .axi_rready_o        (axi_rready_o),
+      .mem_regs_err_o      (mem_regs_err)
+    );
+
+    assign l2_sweep = 1'b0;
+  end
 
   // Register block
   tsd_apb_regs #(
@@ -228,7 +299,7 @@ module tsd_top
   ) u_apb_regs (
     .clk_i         (clk_i),
     .rst_ni        (rst_sync_n),
-    .apb_psel_i    (apb_psel_i),
+    .apb_psel_i    (apb_sel),
     .apb_penable_i (apb_penable_i),
     .apb_pwrite_i  (apb_pwrite_i),
     .apb_paddr_i   (apb_paddr_i),
@@ -236,7 +307,7 @@ module tsd_top
     .apb_pstrb_i   (apb_pstrb_i),
     .apb_pprot_i   (apb_pprot_i),
     .apb_prdata_o  (apb_prdata_o),
-    .apb_pready_o  (apb_pready_o),
+    .apb_pready_o  (apb_ready),
     .apb_pslverr_o (apb_pslverr_o),
     .l1_regs_err_i (l1_regs_err),
     .mem_regs_err_i(mem_regs_err),

@@ -17,10 +17,11 @@ module tsd_ram_sp #(
   localparam int unsigned FlopMaxBits = 4096;
 
   // Macro shape by depth: 64 rows use 64x256, 128 rows use 128x64, and multiples of 256
-  // rows stack 256x256 macros.
+  // rows stack 256x256 macros, or 256x64 macros for rows of 64 bits or fewer.
   localparam bit          UseMacro  = (Depth * Width) > FlopMaxBits;
   localparam int unsigned MacroRows = (Depth == 64) ? 64 : (Depth == 128) ? 128 : 256;
-  localparam int unsigned MacroBits = (Depth == 128) ? 64 : 256;
+  localparam bit          Narrow256 = (MacroRows == 256) && (Width <= 64);
+  localparam int unsigned MacroBits = ((Depth == 128) || Narrow256) ? 64 : 256;
   localparam int unsigned MacroAddrW = $clog2(MacroRows);
   localparam int unsigned Columns   = (Width + MacroBits - 1) / MacroBits;
   localparam int unsigned Stacks    = (Depth + MacroRows - 1) / MacroRows;
@@ -103,6 +104,15 @@ module tsd_ram_sp #(
           );
         end else if (MacroRows == 128) begin : gen_128x64
           fakeram7_128x64 u_macro (
+            .clk    (clk_i),
+            .ce_in  (req_i && stack_sel[s]),
+            .we_in  (we_i),
+            .addr_in(addr_i[MacroAddrW-1:0]),
+            .wd_in  (wdata_pad[c*MacroBits+:MacroBits]),
+            .rd_out (rdata_stack[s][c*MacroBits+:MacroBits])
+          );
+        end else if (Narrow256) begin : gen_256x64
+          fakeram_256x64 u_macro (
             .clk    (clk_i),
             .ce_in  (req_i && stack_sel[s]),
             .we_in  (we_i),

@@ -1,0 +1,294 @@
+// Shared L2
+
+module tsd_l2
+  import tsd_pkg::*;
+  import tsd_l2_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Bus agent
+    output bus_req_t    mem_bus_req_o,
+    input  logic        bus_mem_grant_i,
+    input  bus_snoop_t  bus_mem_snoop_i,
+    output bus_sresp_t  mem_bus_sresp_o,
+    input  bus_commit_t bus_mem_commit_i,
+    output bus_beat_t   mem_bus_beat_o,
+    input  logic        bus_mem_beat_ready_i,
+    input  bus_beat_t   bus_mem_beat_i,
+    output bus_cmpl_t   mem_bus_cmpl_o,
+
+    // AXI4 master
+    output logic [  AxiIdW-1:0] axi_awid_o,
+    output logic [AxiAddrW-1:0] axi_awaddr_o,
+    output logic [         7:0] axi_awlen_o,
+    output logic [         2:0] axi_awsize_o,
+    output logic [         1:0] axi_awburst_o,
+    output logic                axi_awlock_o,
+    output logic [         3:0] axi_awcache_o,
+    output logic [         2:0] axi_awprot_o,
+    output logic [         3:0] axi_awqos_o,
+    output logic                axi_awvalid_o,
+    input  logic                axi_awready_i,
+    output logic [AxiDataW-1:0] axi_wdata_o,
+    output logic [AxiStrbW-1:0] axi_wstrb_o,
+    output logic                axi_wlast_o,
+    output logic [AxiUserW-1:0] axi_wuser_o,
+    output logic                axi_wvalid_o,
+    input  logic                axi_wready_i,
+    input  logic [  AxiIdW-1:0] axi_bid_i,
+    input  logic [         1:0] axi_bresp_i,
+    input  logic                axi_bvalid_i,
+    output logic                axi_bready_o,
+    output logic [  AxiIdW-1:0] axi_arid_o,
+    output logic [AxiAddrW-1:0] axi_araddr_o,
+    output logic [         7:0] axi_arlen_o,
+    output logic [         2:0] axi_arsize_o,
+    output logic [         1:0] axi_arburst_o,
+    output logic                axi_arlock_o,
+    output logic [         3:0] axi_arcache_o,
+    output logic [         2:0] axi_arprot_o,
+    output logic [         3:0] axi_arqos_o,
+    output logic                axi_arvalid_o,
+    input  logic                axi_arready_i,
+    input  logic [  AxiIdW-1:0] axi_rid_i,
+    input  logic [AxiDataW-1:0] axi_rdata_i,
+    input  logic [         1:0] axi_rresp_i,
+    input  logic                axi_rlast_i,
+    input  logic [AxiUserW-1:0] axi_ruser_i,
+    input  logic                axi_rvalid_i,
+    output logic                axi_rready_o,
+
+    // Error log and reset sweep
+    output err_event_t mem_regs_err_o,
+    output logic       l2_top_sweep_o
+);
+
+  // Bank ports
+  bus_sresp_t  [L2Banks-1:0] bank_sresp;
+  bus_req_t    [L2Banks-1:0] bank_req;
+  logic        [L2Banks-1:0] bank_req_valid;
+  logic        [L2Banks-1:0] bank_req_gnt;
+  bus_beat_t   [L2Banks-1:0] bank_beat;
+  logic        [L2Banks-1:0] bank_beat_valid;
+  logic        [L2Banks-1:0] bank_beat_gnt;
+  bus_cmpl_t   [L2Banks-1:0] bank_cmpl;
+  logic        [L2Banks-1:0] bank_cmpl_valid;
+  logic        [L2Banks-1:0] bank_cmpl_gnt;
+  err_event_t  [L2Banks-1:0] bank_err;
+  logic        [L2Banks-1:0] bank_err_valid;
+  logic        [L2Banks-1:0] bank_err_gnt;
+  logic        [L2Banks-1:0] bank_sweep;
+  l2_rd_req_t  [L2Banks-1:0] bank_rd;
+  logic        [L2Banks-1:0] bank_rd_ready;
+  l2_rd_beat_t [L2Banks-1:0] bank_rd_beat;
+  l2_wr_beat_t [L2Banks-1:0] bank_wr;
+  logic        [L2Banks-1:0] bank_wr_ready;
+  l2_wr_rsp_t  [L2Banks-1:0] bank_wrsp;
+
+  bus_req_t                  req_q;
+  logic                      req_slot_free;
+  err_event_t                err_q;
+
+  // Place the banks
+  for (genvar b = 0; b < L2Banks; b++) begin : gen_bank
+    tsd_l2_bank #(
+        .BankId(L2BankW'(b))
+    ) u_bank (
+        .clk_i                (clk_i),
+        .rst_ni               (rst_ni),
+        .bus_bank_snoop_i     (bus_mem_snoop_i),
+        .bank_bus_sresp_o     (bank_sresp[b]),
+        .bus_bank_commit_i    (bus_mem_commit_i),
+        .bank_bus_req_o       (bank_req[b]),
+        .bus_bank_req_ready_i (bank_req_gnt[b] && req_slot_free),
+        .bank_bus_beat_o      (bank_beat[b]),
+        .bus_bank_beat_ready_i(bank_beat_gnt[b] && bus_mem_beat_ready_i),
+        .bus_bank_beat_i      (bus_mem_beat_i),
+        .bank_bus_cmpl_o      (bank_cmpl[b]),
+        .bus_bank_cmpl_ready_i(bank_cmpl_gnt[b]),
+        .bank_mem_rd_o        (bank_rd[b]),
+        .mem_bank_rd_ready_i  (bank_rd_ready[b]),
+        .mem_bank_rd_i        (bank_rd_beat[b]),
+        .bank_mem_wr_o        (bank_wr[b]),
+        .mem_bank_wr_ready_i  (bank_wr_ready[b]),
+        .mem_bank_wrsp_i      (bank_wrsp[b]),
+        .bank_regs_err_o      (bank_err[b]),
+        .regs_bank_err_ready_i(bank_err_gnt[b]),
+        .bank_top_sweep_o     (bank_sweep[b])
+    );
+
+    assign bank_req_valid[b]  = bank_req[b].valid;
+    assign bank_beat_valid[b] = bank_beat[b].valid;
+    assign bank_cmpl_valid[b] = bank_cmpl[b].valid;
+    assign bank_err_valid[b]  = bank_err[b].valid;
+  end
+
+  assign l2_top_sweep_o = |bank_sweep;
+
+  // Combine the answers: every bank answers every broadcast, only the line's bank kills
+  always_comb begin
+    mem_bus_sresp_o = bank_sresp[0];
+    for (int unsigned b = 1; b < L2Banks; b++) begin
+      mem_bus_sresp_o.kill |= bank_sresp[b].kill;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // BackInvalidate requests, one held until its grant
+
+  assign req_slot_free = !req_q.valid;
+
+  tsd_l2_pick #(
+      .N(L2Banks)
+  ) u_req_pick (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (bank_req_valid),
+      .ready_i(req_slot_free),
+      .keep_i (1'b0),
+      .gnt_o  (bank_req_gnt)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q <= '0;
+    end else if (bus_mem_grant_i) begin
+      req_q.valid <= 1'b0;
+    end else if (req_slot_free) begin
+      for (int unsigned b = 0; b < L2Banks; b++) begin
+        if (bank_req_gnt[b]) begin
+          req_q <= bank_req[b];
+        end
+      end
+    end
+  end
+
+  assign mem_bus_req_o = req_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Beats, a line's two back to back
+
+  tsd_l2_pick #(
+      .N(L2Banks)
+  ) u_beat_pick (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (bank_beat_valid),
+      .ready_i(bus_mem_beat_ready_i),
+      .keep_i (!mem_bus_beat_o.beat),
+      .gnt_o  (bank_beat_gnt)
+  );
+
+  always_comb begin
+    mem_bus_beat_o = '0;
+    for (int unsigned b = 0; b < L2Banks; b++) begin
+      if (bank_beat_gnt[b]) begin
+        mem_bus_beat_o = bank_beat[b];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Completions and error events, one a cycle
+
+  tsd_l2_pick #(
+      .N(L2Banks)
+  ) u_cmpl_pick (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (bank_cmpl_valid),
+      .ready_i(1'b1),
+      .keep_i (1'b0),
+      .gnt_o  (bank_cmpl_gnt)
+  );
+
+  always_comb begin
+    mem_bus_cmpl_o = '0;
+    for (int unsigned b = 0; b < L2Banks; b++) begin
+      if (bank_cmpl_gnt[b]) begin
+        mem_bus_cmpl_o = bank_cmpl[b];
+      end
+    end
+  end
+
+  tsd_l2_pick #(
+      .N(L2Banks)
+  ) u_err_pick (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (bank_err_valid),
+      .ready_i(1'b1),
+      .keep_i (1'b0),
+      .gnt_o  (bank_err_gnt)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+    end else begin
+      err_q <= '0;
+      for (int unsigned b = 0; b < L2Banks; b++) begin
+        if (bank_err_gnt[b]) begin
+          err_q <= bank_err[b];
+        end
+      end
+    end
+  end
+
+  assign mem_regs_err_o = err_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // AXI port
+
+  tsd_l2_axi u_axi (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .bank_axi_rd_i      (bank_rd),
+      .axi_bank_rd_ready_o(bank_rd_ready),
+      .axi_bank_rd_o      (bank_rd_beat),
+      .bank_axi_wr_i      (bank_wr),
+      .axi_bank_wr_ready_o(bank_wr_ready),
+      .axi_bank_wrsp_o    (bank_wrsp),
+      .axi_awid_o         (axi_awid_o),
+      .axi_awaddr_o       (axi_awaddr_o),
+      .axi_awlen_o        (axi_awlen_o),
+      .axi_awsize_o       (axi_awsize_o),
+      .axi_awburst_o      (axi_awburst_o),
+      .axi_awlock_o       (axi_awlock_o),
+      .axi_awcache_o      (axi_awcache_o),
+      .axi_awprot_o       (axi_awprot_o),
+      .axi_awqos_o        (axi_awqos_o),
+      .axi_awvalid_o      (axi_awvalid_o),
+      .axi_awready_i      (axi_awready_i),
+      .axi_wdata_o        (axi_wdata_o),
+      .axi_wstrb_o        (axi_wstrb_o),
+      .axi_wlast_o        (axi_wlast_o),
+      .axi_wuser_o        (axi_wuser_o),
+      .axi_wvalid_o       (axi_wvalid_o),
+      .axi_wready_i       (axi_wready_i),
+      .axi_bid_i          (axi_bid_i),
+      .axi_bresp_i        (axi_bresp_i),
+      .axi_bvalid_i       (axi_bvalid_i),
+      .axi_bready_o       (axi_bready_o),
+      .axi_arid_o         (axi_arid_o),
+      .axi_araddr_o       (axi_araddr_o),
+      .axi_arlen_o        (axi_arlen_o),
+      .axi_arsize_o       (axi_arsize_o),
+      .axi_arburst_o      (axi_arburst_o),
+      .axi_arlock_o       (axi_arlock_o),
+      .axi_arcache_o      (axi_arcache_o),
+      .axi_arprot_o       (axi_arprot_o),
+      .axi_arqos_o        (axi_arqos_o),
+      .axi_arvalid_o      (axi_arvalid_o),
+      .axi_arready_i      (axi_arready_i),
+      .axi_rid_i          (axi_rid_i),
+      .axi_rdata_i        (axi_rdata_i),
+      .axi_rresp_i        (axi_rresp_i),
+      .axi_rlast_i        (axi_rlast_i),
+      .axi_ruser_i        (axi_ruser_i),
+      .axi_rvalid_i       (axi_rvalid_i),
+      .axi_rready_o       (axi_rready_o)
+  );
+
+endmodule

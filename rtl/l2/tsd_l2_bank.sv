@@ -1,0 +1,341 @@
+// L2 bank
+
+module tsd_l2_bank
+  import tsd_pkg::*;
+  import tsd_l2_pkg::*;
+#(
+    parameter logic [L2BankW-1:0] BankId = '0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Bus agent
+    input  bus_snoop_t  bus_bank_snoop_i,
+    output bus_sresp_t  bank_bus_sresp_o,
+    input  bus_commit_t bus_bank_commit_i,
+    output bus_req_t    bank_bus_req_o,
+    input  logic        bus_bank_req_ready_i,
+    output bus_beat_t   bank_bus_beat_o,
+    input  logic        bus_bank_beat_ready_i,
+    input  bus_beat_t   bus_bank_beat_i,
+    output bus_cmpl_t   bank_bus_cmpl_o,
+    input  logic        bus_bank_cmpl_ready_i,
+
+    // AXI reads and writes of this bank's IDs
+    output l2_rd_req_t  bank_mem_rd_o,
+    input  logic        mem_bank_rd_ready_i,
+    input  l2_rd_beat_t mem_bank_rd_i,
+    output l2_wr_beat_t bank_mem_wr_o,
+    input  logic        mem_bank_wr_ready_i,
+    input  l2_wr_rsp_t  mem_bank_wrsp_i,
+
+    // Error log
+    output err_event_t bank_regs_err_o,
+    input  logic       regs_bank_err_ready_i,
+
+    // Reset sweep
+    output logic bank_top_sweep_o
+);
+
+  localparam int unsigned ErrSources = 3;
+
+  typedef struct packed {
+    logic                 valid;
+    logic                 hit;
+    logic [L2MshrW-1:0]   mshr;
+    logic [LineAddrW-1:0] line;
+  } read_dst_t;
+
+  // Tags and lookup
+  logic                                         tags_rd_en;
+  logic            [     L2SetW-1:0]            tags_rd_set;
+  l2_row_t                                      tags_row;
+  logic                                         sweep;
+  l2_tag_wr_t                                   tag_wr_q;
+  l2_tag_wr_t                                   lookup_tag_wr;
+  l2_hold_t        [    L2Mshrs-1:0]            mshr_hold;
+  logic            [      L2MshrW:0]            mshr_free;
+  l2_alloc_t                                    alloc;
+  logic            [       L2HitW:0]            hitq_count;
+  logic                                         hitq_reserve;
+  l2_hit_resolve_t                              hitq_resolve;
+  l2_data_rd_t                                  lookup_data_rd;
+
+  // MSHR side ports
+  l2_data_rd_t                                  mshr_data_rd;
+  logic                                         mshr_data_rd_go;
+  l2_data_rd_t                                  mshr_data_wr;
+  l2_line_t                                     mshr_data_wr_line;
+  logic                                         mshr_data_wr_go;
+  l2_tag_wr_t                                   mshr_tag_wr;
+  logic                                         mshr_tag_wr_go;
+  bus_beat_t                                    mshr_beat;
+  logic                                         mshr_beat_ready;
+  err_event_t                                   mshr_rd_err;
+  err_event_t                                   mshr_wr_err;
+
+  // Data array read path
+  l2_data_rd_t                                  data_rd;
+  read_dst_t                                    read_three_q;
+  read_dst_t                                    read_four_q;
+  logic            [L2LineWords-1:0][CodeW-1:0] code_three;
+  logic            [L2LineWords-1:0][CodeW-1:0] code_four_q;
+  l2_line_t                                     line_four;
+  logic            [L2LineWords-1:0]            corrected_four;
+  logic            [L2LineWords-1:0]            uncorrectable_four;
+  logic                                         data_wr_en;
+
+  // Beats
+  bus_beat_t                                    hitq_beat;
+  logic                                         hitq_beat_ready;
+  logic            [            1:0]            beat_gnt;
+
+  // Errors
+  err_event_t      [ ErrSources-1:0]            err_q;
+  logic            [ ErrSources-1:0]            err_valid;
+  logic            [ ErrSources-1:0]            err_gnt;
+  logic                                         err_take;
+
+  // ---------------------------------------------------------------------------------------------
+  // Tags, lookup and MSHRs
+
+  tsd_l2_tags u_tags (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .lookup_tags_rd_en_i (tags_rd_en),
+      .lookup_tags_rd_set_i(tags_rd_set),
+      .tags_lookup_row_o   (tags_row),
+      .bank_tags_wr_i      (tag_wr_q),
+      .tags_bank_sweep_o   (sweep)
+  );
+
+  assign bank_top_sweep_o = sweep;
+
+  tsd_l2_lookup #(
+      .BankId(BankId)
+  ) u_lookup (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .bus_lookup_snoop_i   (bus_bank_snoop_i),
+      .lookup_bus_sresp_o   (bank_bus_sresp_o),
+      .bus_lookup_commit_i  (bus_bank_commit_i),
+      .lookup_tags_rd_en_o  (tags_rd_en),
+      .lookup_tags_rd_set_o (tags_rd_set),
+      .tags_lookup_row_i    (tags_row),
+      .bank_lookup_tag_wr_i (tag_wr_q),
+      .tags_lookup_sweep_i  (sweep),
+      .mshr_lookup_hold_i   (mshr_hold),
+      .mshr_lookup_free_i   (mshr_free),
+      .lookup_mshr_alloc_o  (alloc),
+      .hitq_lookup_count_i  (hitq_count),
+      .lookup_hitq_reserve_o(hitq_reserve),
+      .lookup_hitq_resolve_o(hitq_resolve),
+      .lookup_data_rd_o     (lookup_data_rd),
+      .lookup_tag_wr_o      (lookup_tag_wr)
+  );
+
+  tsd_l2_mshr #(
+      .BankId(BankId)
+  ) u_mshr (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .lookup_mshr_alloc_i  (alloc),
+      .mshr_lookup_hold_o   (mshr_hold),
+      .mshr_lookup_free_o   (mshr_free),
+      .bus_mshr_commit_i    (bus_bank_commit_i),
+      .bus_mshr_beat_i      (bus_bank_beat_i),
+      .mshr_bus_req_o       (bank_bus_req_o),
+      .bus_mshr_req_ready_i (bus_bank_req_ready_i),
+      .mshr_bus_beat_o      (mshr_beat),
+      .bus_mshr_beat_ready_i(mshr_beat_ready),
+      .mshr_bus_cmpl_o      (bank_bus_cmpl_o),
+      .bus_mshr_cmpl_ready_i(bus_bank_cmpl_ready_i),
+      .mshr_mem_rd_o        (bank_mem_rd_o),
+      .mem_mshr_rd_ready_i  (mem_bank_rd_ready_i),
+      .mem_mshr_rd_i        (mem_bank_rd_i),
+      .mshr_mem_wr_o        (bank_mem_wr_o),
+      .mem_mshr_wr_ready_i  (mem_bank_wr_ready_i),
+      .mem_mshr_wrsp_i      (mem_bank_wrsp_i),
+      .mshr_data_rd_o       (mshr_data_rd),
+      .data_mshr_rd_go_i    (mshr_data_rd_go),
+      .data_mshr_rd_done_i  (read_four_q.valid && !read_four_q.hit),
+      .data_mshr_rd_index_i (read_four_q.mshr),
+      .data_mshr_rd_line_i  (line_four),
+      .mshr_data_wr_o       (mshr_data_wr),
+      .mshr_data_wr_line_o  (mshr_data_wr_line),
+      .data_mshr_wr_go_i    (mshr_data_wr_go),
+      .mshr_tag_wr_o        (mshr_tag_wr),
+      .tag_mshr_wr_go_i     (mshr_tag_wr_go),
+      .mshr_regs_rd_err_o   (mshr_rd_err),
+      .mshr_regs_wr_err_o   (mshr_wr_err)
+  );
+
+  // Write tags: the commit's state change first, MSHR writes in other cycles
+  assign mshr_tag_wr_go = mshr_tag_wr.valid && !lookup_tag_wr.valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_wr_q <= '0;
+    end else begin
+      tag_wr_q <= lookup_tag_wr.valid ? lookup_tag_wr : mshr_tag_wr;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Data array
+
+  // Read a hit at T+2 first, an MSHR's line in other cycles
+  assign mshr_data_rd_go = mshr_data_rd.valid && !lookup_data_rd.valid;
+  assign data_rd = lookup_data_rd.valid ? lookup_data_rd : mshr_data_rd;
+
+  // Write a line unless its way is being read in the same cycle
+  assign mshr_data_wr_go = mshr_data_wr.valid &&
+                           !(data_rd.valid && (data_rd.way == mshr_data_wr.way));
+  assign data_wr_en = mshr_data_wr_go;
+
+  tsd_l2_data u_data (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .bank_data_rd_en_i  (data_rd.valid),
+      .bank_data_rd_set_i (data_rd.set),
+      .bank_data_rd_way_i (data_rd.way),
+      .data_bank_rd_code_o(code_three),
+      .bank_data_wr_en_i  (data_wr_en),
+      .bank_data_wr_set_i (mshr_data_wr.set),
+      .bank_data_wr_way_i (mshr_data_wr.way),
+      .bank_data_wr_line_i(mshr_data_wr_line)
+  );
+
+  // Carry the destination beside the read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_three_q <= '0;
+      read_four_q  <= '0;
+    end else begin
+      read_three_q <= '{
+          valid: data_rd.valid,
+          hit: data_rd.hit,
+          mshr: data_rd.mshr,
+          line: data_rd.line
+      };
+      read_four_q <= read_three_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_three_q.valid) begin
+      code_four_q <= code_three;
+    end
+  end
+
+  // Correct every word, flagging an uncorrectable one as poison
+  for (genvar i = 0; i < L2LineWords; i++) begin : gen_decode
+    logic [CheckW-1:0] syndrome;
+
+    tsd_secded_dec u_decode (
+        .code_i         (code_four_q[i]),
+        .data_o         (line_four.data[i*WordW+:WordW]),
+        .corrected_o    (corrected_four[i]),
+        .uncorrectable_o(uncorrectable_four[i]),
+        .syndrome_o     (syndrome)
+    );
+
+    logic unused_syndrome;
+    assign unused_syndrome = ^syndrome;
+  end
+
+  assign line_four.poison = uncorrectable_four;
+
+  // The write port needs only the set and way of the MSHR's request
+  logic unused_wr_fields;
+  assign unused_wr_fields = ^{mshr_data_wr.hit, mshr_data_wr.mshr, mshr_data_wr.line};
+
+  // ---------------------------------------------------------------------------------------------
+  // Hit queue and beats
+
+  tsd_l2_hitq u_hitq (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .lookup_hitq_reserve_i(hitq_reserve),
+      .lookup_hitq_resolve_i(hitq_resolve),
+      .data_hitq_line_i     (line_four),
+      .hitq_lookup_count_o  (hitq_count),
+      .hitq_bus_beat_o      (hitq_beat),
+      .bus_hitq_beat_ready_i(hitq_beat_ready)
+  );
+
+  // Pick hit data or a fill, holding the source for both beats
+  tsd_l2_pick #(
+      .N(2)
+  ) u_beat_pick (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  ({mshr_beat.valid, hitq_beat.valid}),
+      .ready_i(bus_bank_beat_ready_i),
+      .keep_i (!bank_bus_beat_o.beat),
+      .gnt_o  (beat_gnt)
+  );
+
+  assign bank_bus_beat_o = beat_gnt[1] ? mshr_beat : (beat_gnt[0] ? hitq_beat : '0);
+  assign hitq_beat_ready = beat_gnt[0] && bus_bank_beat_ready_i;
+  assign mshr_beat_ready = beat_gnt[1] && bus_bank_beat_ready_i;
+
+  // ---------------------------------------------------------------------------------------------
+  // Error log
+
+  // Hold one event of each source until the register block takes it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < ErrSources; s++) begin
+        if (err_gnt[s] && err_take) begin
+          err_q[s].valid <= 1'b0;
+        end
+      end
+      if (read_four_q.valid && ((corrected_four | uncorrectable_four) != '0) && !err_q[0].valid) begin
+        err_q[0] <= '{
+            valid: 1'b1,
+            kind: (uncorrectable_four != '0) ? ERR_ECC_UNCORR : ERR_ECC_CORR,
+            src: AgentW'(MemAgent),
+            addr: {read_four_q.line, {OffsetW{1'b0}}}
+        };
+      end
+      if (mshr_rd_err.valid && !err_q[1].valid) begin
+        err_q[1] <= mshr_rd_err;
+      end
+      if (mshr_wr_err.valid && !err_q[2].valid) begin
+        err_q[2] <= mshr_wr_err;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < ErrSources; s++) begin
+      err_valid[s] = err_q[s].valid;
+    end
+  end
+
+  tsd_l2_pick #(
+      .N(ErrSources)
+  ) u_err_pick (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (err_valid),
+      .ready_i(regs_bank_err_ready_i),
+      .keep_i (1'b0),
+      .gnt_o  (err_gnt)
+  );
+
+  assign err_take = regs_bank_err_ready_i;
+
+  always_comb begin
+    bank_regs_err_o = '0;
+    for (int unsigned s = 0; s < ErrSources; s++) begin
+      if (err_gnt[s]) begin
+        bank_regs_err_o = err_q[s];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,461 @@
+// L2 bank lookup pipeline in the snoop window
+
+module tsd_l2_lookup
+  import tsd_pkg::*;
+  import tsd_l2_pkg::*;
+#(
+    parameter logic [L2BankW-1:0] BankId = '0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Bus
+    input  bus_snoop_t  bus_lookup_snoop_i,
+    output bus_sresp_t  lookup_bus_sresp_o,
+    input  bus_commit_t bus_lookup_commit_i,
+
+    // Tag array
+    output logic                    lookup_tags_rd_en_o,
+    output logic       [L2SetW-1:0] lookup_tags_rd_set_o,
+    input  l2_row_t                 tags_lookup_row_i,
+    input  l2_tag_wr_t              bank_lookup_tag_wr_i,
+    input  logic                    tags_lookup_sweep_i,
+
+    // MSHR file
+    input  l2_hold_t  [L2Mshrs-1:0] mshr_lookup_hold_i,
+    input  logic      [  L2MshrW:0] mshr_lookup_free_i,
+    output l2_alloc_t               lookup_mshr_alloc_o,
+
+    // Hit queue
+    input  logic            [L2HitW:0] hitq_lookup_count_i,
+    output logic                       lookup_hitq_reserve_o,
+    output l2_hit_resolve_t            lookup_hitq_resolve_o,
+
+    // Data array read of a hit, at T+2
+    output l2_data_rd_t lookup_data_rd_o,
+
+    // State write at the commit
+    output l2_tag_wr_t lookup_tag_wr_o
+);
+
+  typedef struct packed {
+    logic                 valid;
+    logic                 own;
+    logic [TxnIdW-1:0]    tid;
+    logic [AgentW-1:0]    src;
+    logic [SrcTagW-1:0]   src_tag;
+    bus_cmd_e             cmd;
+    logic [LineAddrW-1:0] line;
+  } info_t;
+
+  typedef struct packed {
+    info_t             info;
+    l2_row_t           row;
+    logic              hit;
+    logic [L2WayW-1:0] way;
+  } stage_two_t;
+
+  typedef struct packed {
+    info_t             info;
+    l2_row_t           row;
+    logic              hit;
+    logic [L2WayW-1:0] way;
+    logic              kill;
+    logic              mshr_res;
+    logic              hitq_res;
+    logic              clean;
+    logic              victim_sel;
+    logic [L2WayW-1:0] victim_way;
+  } stage_late_t;
+
+  // Pipeline registers
+  info_t                     stage_one_q;
+  stage_two_t                stage_two_q;
+  stage_late_t               stage_three_q;
+  stage_late_t               stage_four_q;
+  l2_tag_wr_t                tag_wr_last_q;
+  logic        [ L2WayW-1:0] victim_ptr_q;
+
+  // T+1
+  l2_row_t                   row_one;
+  logic        [ L2Ways-1:0] match_one;
+  logic                      hit_one;
+  logic        [ L2WayW-1:0] way_one;
+
+  // T+2
+  info_t                     info_two;
+  l2_row_t                   row_two;
+  logic        [ L2SetW-1:0] set_two;
+  logic                      acts_two;
+  logic                      hit_two;
+  logic                      is_read_two;
+  logic                      is_make_unique_two;
+  logic                      is_write_back_two;
+  logic                      is_clean_two;
+  logic                      held_two;
+  logic                      victim_taken_two;
+  logic                      needs_mshr_two;
+  logic                      needs_hitq_two;
+  logic                      mshr_avail_two;
+  logic                      hitq_avail_two;
+  logic                      clean_kill_two;
+  logic                      kill_two;
+  logic                      mshr_res_two;
+  logic        [L2MshrW+1:0] mshr_res_count;
+  logic        [ L2Ways-1:0] mshr_ways_two;
+  logic        [ L2Ways-1:0] busy_ways_two;
+  logic        [ L2Ways-1:0] class_free;
+  logic        [ L2Ways-1:0] class_quiet;
+  logic        [ L2Ways-1:0] class_outside;
+  logic        [ L2Ways-1:0] class_any;
+  logic        [ L2Ways-1:0] victim_class;
+  logic        [ L2WayW-1:0] victim_way_two;
+  logic                      victim_sel_two;
+  stage_late_t               stage_three_d;
+
+  // T+4
+  l2_row_t                   row_four;
+  l2_tag_t                   entry_four;
+  info_t                     info_four;
+  logic                      acts_four;
+  logic                      commit_ok;
+  logic                      commit_owner;
+  l2_tag_wr_t                tag_wr_four;
+  l2_alloc_t                 alloc_four;
+
+  function automatic logic [L2WayW-1:0] first_from(input logic [L2Ways-1:0] ways,
+                                                   input logic [L2WayW-1:0] start);
+    logic [L2WayW-1:0] pick;
+    logic              found;
+    pick  = '0;
+    found = 1'b0;
+    for (int unsigned k = 0; k < L2Ways; k++) begin
+      if (!found && ways[L2WayW'(start+L2WayW'(k))]) begin
+        pick  = L2WayW'(start + L2WayW'(k));
+        found = 1'b1;
+      end
+    end
+    return pick;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // T: read the tag row of every broadcast to this bank
+
+  assign lookup_tags_rd_en_o = bus_lookup_snoop_i.valid && (l2_bank_of(
+      bus_lookup_snoop_i.line
+  ) == BankId);
+  assign lookup_tags_rd_set_o = l2_set_of(bus_lookup_snoop_i.line);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_one_q   <= '0;
+      tag_wr_last_q <= '0;
+    end else begin
+      stage_one_q.valid   <= bus_lookup_snoop_i.valid;
+      stage_one_q.own     <= lookup_tags_rd_en_o && (bus_lookup_snoop_i.src != AgentW'(MemAgent));
+      stage_one_q.tid     <= bus_lookup_snoop_i.tid;
+      stage_one_q.src     <= bus_lookup_snoop_i.src;
+      stage_one_q.src_tag <= bus_lookup_snoop_i.src_tag;
+      stage_one_q.cmd     <= bus_lookup_snoop_i.cmd;
+      stage_one_q.line    <= bus_lookup_snoop_i.line;
+      tag_wr_last_q       <= bank_lookup_tag_wr_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // T+1: compare the tags
+
+  // Apply the write of the read's own edge, which the array does not return, and this cycle's
+  always_comb begin
+    row_one = l2_forward(tags_lookup_row_i, l2_set_of(stage_one_q.line), tag_wr_last_q);
+    row_one = l2_forward(row_one, l2_set_of(stage_one_q.line), bank_lookup_tag_wr_i);
+  end
+
+  always_comb begin
+    for (int unsigned w = 0; w < L2Ways; w++) begin
+      match_one[w] = row_one[w].valid && (row_one[w].tag == l2_tag_of(stage_one_q.line));
+    end
+  end
+
+  assign hit_one = |match_one;
+
+  always_comb begin
+    way_one = '0;
+    for (int unsigned w = 0; w < L2Ways; w++) begin
+      if (match_one[w]) begin
+        way_one = L2WayW'(w);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_two_q <= '0;
+    end else begin
+      stage_two_q.info <= stage_one_q;
+      stage_two_q.row  <= row_one;
+      stage_two_q.hit  <= hit_one;
+      stage_two_q.way  <= way_one;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // T+2: kill, reservations, victim and data read
+
+  assign info_two = stage_two_q.info;
+  assign set_two = l2_set_of(info_two.line);
+  assign acts_two = info_two.valid && info_two.own;
+  assign row_two = l2_forward(stage_two_q.row, set_two, bank_lookup_tag_wr_i);
+  assign hit_two = stage_two_q.hit && row_two[stage_two_q.way].valid;
+
+  // Classify the command
+  assign is_read_two = (info_two.cmd == CMD_READ_SHARED) || (info_two.cmd == CMD_READ_UNIQUE);
+  assign is_make_unique_two = (info_two.cmd == CMD_MAKE_UNIQUE);
+  assign is_write_back_two = (info_two.cmd == CMD_WRITE_BACK);
+  assign is_clean_two = (info_two.cmd == CMD_CLEAN_SHARED) || (info_two.cmd == CMD_CLEAN_INVALID);
+
+  // Find lines and ways that MSHRs and older transactions hold
+  always_comb begin
+    held_two      = 1'b0;
+    mshr_ways_two = '0;
+    for (int unsigned m = 0; m < L2Mshrs; m++) begin
+      if (mshr_lookup_hold_i[m].valid) begin
+        if ((mshr_lookup_hold_i[m].line == info_two.line) ||
+            (mshr_lookup_hold_i[m].victim_valid &&
+             (mshr_lookup_hold_i[m].victim_line == info_two.line))) begin
+          held_two = 1'b1;
+        end
+        if (mshr_lookup_hold_i[m].set == set_two) begin
+          mshr_ways_two[mshr_lookup_hold_i[m].way] = 1'b1;
+        end
+      end
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    victim_taken_two = 1'b0;
+    for (int unsigned s = 0; s < 2; s++) begin
+      stage_late_t older;
+      older = (s == 0) ? stage_three_q : stage_four_q;
+      if (older.info.valid && older.info.own && (l2_set_of(older.info.line) == set_two)) begin
+        if (older.victim_sel && (older.row[older.victim_way].tag == l2_tag_of(info_two.line))) begin
+          victim_taken_two = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Count MSHRs reserved by older transactions
+  assign mshr_res_count = (L2MshrW + 2)'(stage_three_q.mshr_res) +
+                          (L2MshrW + 2)'(stage_four_q.mshr_res);
+  assign mshr_avail_two = (L2MshrW + 2)'(mshr_lookup_free_i) > mshr_res_count;
+  assign hitq_avail_two = hitq_lookup_count_i < (L2HitW + 1)'(L2HitLines);
+
+  // Decide what the transaction needs and whether to kill it
+  assign needs_mshr_two = ((is_read_two || is_make_unique_two) && !hit_two) ||
+                          is_write_back_two || (is_clean_two && hit_two);
+  assign needs_hitq_two = is_read_two && hit_two;
+  assign clean_kill_two = is_clean_two && hit_two && row_two[stage_two_q.way].dirty;
+  assign kill_two       = acts_two &&
+                          (tags_lookup_sweep_i || held_two || victim_taken_two ||
+                           (needs_mshr_two && !mshr_avail_two) ||
+                           (needs_hitq_two && !hitq_avail_two) || clean_kill_two);
+  assign mshr_res_two   = acts_two && needs_mshr_two && mshr_avail_two && !tags_lookup_sweep_i &&
+                          !held_two && !victim_taken_two;
+
+  // Choose a victim way: invalid, then clean outside every L1, then outside every L1, then any
+  always_comb begin
+    busy_ways_two = mshr_ways_two;
+    for (int unsigned s = 0; s < 2; s++) begin
+      stage_late_t older;
+      older = (s == 0) ? stage_three_q : stage_four_q;
+      if (older.info.valid && older.info.own && (l2_set_of(older.info.line) == set_two)) begin
+        if (older.hit) begin
+          busy_ways_two[older.way] = 1'b1;
+        end
+        if (older.victim_sel) begin
+          busy_ways_two[older.victim_way] = 1'b1;
+        end
+      end
+    end
+  end
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int unsigned w = 0; w < L2Ways; w++) begin
+      class_any[w]     = !busy_ways_two[w];
+      class_free[w]    = class_any[w] && !row_two[w].valid;
+      class_quiet[w]   = class_any[w] && !row_two[w].inl1 && !row_two[w].dirty;
+      class_outside[w] = class_any[w] && !row_two[w].inl1;
+    end
+  end
+
+  always_comb begin
+    if (class_free != '0) begin
+      victim_class = class_free;
+    end else if (class_quiet != '0) begin
+      victim_class = class_quiet;
+    end else if (class_outside != '0) begin
+      victim_class = class_outside;
+    end else begin
+      victim_class = class_any;
+    end
+  end
+
+  assign victim_way_two = first_from(victim_class, victim_ptr_q);
+  assign victim_sel_two = mshr_res_two && !hit_two && (is_read_two || is_make_unique_two);
+
+  // Read the hit way's line for a read that the bank may supply
+  always_comb begin
+    lookup_data_rd_o       = '0;
+    lookup_data_rd_o.valid = acts_two && !kill_two && needs_hitq_two;
+    lookup_data_rd_o.hit   = 1'b1;
+    lookup_data_rd_o.set   = set_two;
+    lookup_data_rd_o.way   = stage_two_q.way;
+    lookup_data_rd_o.line  = info_two.line;
+  end
+
+  assign lookup_hitq_reserve_o = lookup_data_rd_o.valid;
+
+  always_comb begin
+    stage_three_d            = '0;
+    stage_three_d.info       = info_two;
+    stage_three_d.row        = row_two;
+    stage_three_d.hit        = hit_two;
+    stage_three_d.way        = stage_two_q.way;
+    stage_three_d.kill       = kill_two;
+    stage_three_d.mshr_res   = mshr_res_two;
+    stage_three_d.hitq_res   = lookup_hitq_reserve_o;
+    stage_three_d.clean      = mshr_res_two && clean_kill_two;
+    stage_three_d.victim_sel = victim_sel_two;
+    stage_three_d.victim_way = victim_way_two;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_three_q <= '0;
+    end else begin
+      stage_three_q <= stage_three_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // T+3: answer
+
+  always_comb begin
+    lookup_bus_sresp_o       = '0;
+    lookup_bus_sresp_o.valid = stage_three_q.info.valid;
+    lookup_bus_sresp_o.tid   = stage_three_q.info.tid;
+    lookup_bus_sresp_o.kill  = stage_three_q.kill;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_four_q <= '0;
+    end else begin
+      stage_four_q <= stage_three_q;
+      stage_four_q.row <= l2_forward(
+          stage_three_q.row, l2_set_of(stage_three_q.info.line), bank_lookup_tag_wr_i
+      );
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // T+4: act on the commit
+
+  assign info_four = stage_four_q.info;
+  assign acts_four = info_four.valid && info_four.own;
+  assign row_four = l2_forward(stage_four_q.row, l2_set_of(info_four.line), bank_lookup_tag_wr_i);
+  assign entry_four = row_four[stage_four_q.way];
+  assign commit_ok = bus_lookup_commit_i.valid && !bus_lookup_commit_i.killed;
+  assign commit_owner = bus_lookup_commit_i.owner;
+
+  // Write the line's state
+  always_comb begin
+    tag_wr_four       = '0;
+    tag_wr_four.set   = l2_set_of(info_four.line);
+    tag_wr_four.way   = stage_four_q.way;
+    tag_wr_four.entry = entry_four;
+    if (acts_four && commit_ok && stage_four_q.hit) begin
+      unique case (info_four.cmd)
+        CMD_READ_SHARED, CMD_READ_UNIQUE, CMD_MAKE_UNIQUE: begin
+          tag_wr_four.valid      = !entry_four.inl1;
+          tag_wr_four.entry.inl1 = 1'b1;
+        end
+        CMD_CLEAN_INVALID, CMD_MAKE_INVALID: begin
+          tag_wr_four.valid = 1'b1;
+          tag_wr_four.entry = '0;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  assign lookup_tag_wr_o = tag_wr_four;
+
+  // Allocate an MSHR
+  always_comb begin
+    alloc_four         = '0;
+    alloc_four.line    = info_four.line;
+    alloc_four.tid     = bus_lookup_commit_i.tid;
+    alloc_four.src     = info_four.src;
+    alloc_four.src_tag = info_four.src_tag;
+    alloc_four.way     = stage_four_q.way;
+    alloc_four.entry   = entry_four;
+    if (acts_four && stage_four_q.mshr_res) begin
+      if (stage_four_q.clean) begin
+        alloc_four.valid = 1'b1;
+        alloc_four.kind  = L2_MSHR_CLEAN;
+      end else if (commit_ok) begin
+        unique case (info_four.cmd)
+          CMD_READ_SHARED, CMD_READ_UNIQUE, CMD_MAKE_UNIQUE: begin
+            alloc_four.valid = stage_four_q.victim_sel;
+            alloc_four.kind  = L2_MSHR_MISS;
+            alloc_four.zero  = (info_four.cmd == CMD_MAKE_UNIQUE);
+            alloc_four.way   = stage_four_q.victim_way;
+            alloc_four.entry = row_four[stage_four_q.victim_way];
+          end
+          CMD_WRITE_BACK: begin
+            alloc_four.valid = stage_four_q.hit;
+            alloc_four.kind  = L2_MSHR_WB;
+          end
+          CMD_CLEAN_SHARED, CMD_CLEAN_INVALID: begin
+            alloc_four.valid = commit_owner;
+            alloc_four.kind  = L2_MSHR_CBO;
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  assign lookup_mshr_alloc_o = alloc_four;
+
+  // Send or drop the queued hit data
+  always_comb begin
+    lookup_hitq_resolve_o       = '0;
+    lookup_hitq_resolve_o.valid = stage_four_q.hitq_res;
+    lookup_hitq_resolve_o.send  = commit_ok && !commit_owner;
+    lookup_hitq_resolve_o.tid   = info_four.tid;
+  end
+
+  // The commit is matched by its fixed cycle, so only its outcome is read here
+  logic unused_commit;
+  assign unused_commit = ^{bus_lookup_commit_i.tid, bus_lookup_commit_i.src,
+                           bus_lookup_commit_i.src_tag, bus_lookup_commit_i.cmd,
+                           bus_lookup_commit_i.line, bus_lookup_commit_i.shared};
+
+  // Move the victim pointer past each miss allocation
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_ptr_q <= '0;
+    end else if (alloc_four.valid && (alloc_four.kind == L2_MSHR_MISS)) begin
+      victim_ptr_q <= alloc_four.way + 1'b1;
+    end
+  end
+
+endmodule

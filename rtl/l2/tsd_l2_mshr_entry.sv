@@ -1,0 +1,508 @@
+// L2 MSHR
+
+module tsd_l2_mshr_entry
+  import tsd_pkg::*;
+  import tsd_l2_pkg::*;
+#(
+    parameter logic [L2BankW-1:0] BankId = '0,
+    parameter logic [L2MshrW-1:0] Index  = '0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Allocation, qualified for this entry
+    input  l2_alloc_t file_entry_alloc_i,
+    output l2_hold_t  entry_file_hold_o,
+
+    // Bus broadcasts
+    input bus_commit_t bus_entry_commit_i,
+    input bus_beat_t   bus_entry_beat_i,
+
+    // AXI read and write, responses qualified for this entry's ID
+    output logic        entry_file_rd_req_o,
+    input  logic        file_entry_rd_go_i,
+    input  l2_rd_beat_t mem_entry_rd_i,
+    output l2_wr_beat_t entry_file_wr_o,
+    input  logic        file_entry_wr_go_i,
+    input  l2_wr_rsp_t  mem_entry_wrsp_i,
+
+    // BackInvalidate request
+    output logic entry_file_bi_req_o,
+    input  logic file_entry_bi_go_i,
+
+    // Data array
+    output logic     entry_file_data_rd_req_o,
+    input  logic     file_entry_data_rd_go_i,
+    input  logic     file_entry_data_rd_done_i,
+    input  l2_line_t file_entry_data_rd_line_i,
+    output logic     entry_file_data_wr_req_o,
+    output l2_line_t entry_file_data_wr_line_o,
+    input  logic     file_entry_data_wr_go_i,
+
+    // Tag write
+    output l2_tag_wr_t entry_file_tag_wr_o,
+    input  logic       file_entry_tag_wr_go_i,
+
+    // Beats to the requester and completions
+    output bus_beat_t entry_file_beat_o,
+    input  logic      file_entry_beat_go_i,
+    output bus_cmpl_t entry_file_cmpl_o,
+    input  logic      file_entry_cmpl_go_i,
+
+    // Errors
+    output logic entry_file_rd_err_o,
+    output logic entry_file_rd_decerr_o,
+    output logic entry_file_wr_err_o,
+    output logic entry_file_wr_decerr_o
+);
+
+  localparam logic [AxiIdW-1:0] AxiId = {BankId, Index};
+
+  typedef struct packed {
+    logic [BeatWords-1:0] poison;
+    logic [BeatW-1:0]     data;
+  } half_t;
+
+  // Job
+  logic                          valid_q;
+  l2_mshr_kind_e                 kind_q;
+  logic          [LineAddrW-1:0] line_q;
+  logic          [   L2WayW-1:0] way_q;
+  logic          [   TxnIdW-1:0] tid_q;
+  logic          [   AgentW-1:0] src_q;
+  logic          [  SrcTagW-1:0] src_tag_q;
+  logic                          zero_q;
+  l2_tag_t                       entry_q;
+
+  // Progress
+  logic                          rd_todo_q;
+  logic                          rd_wait_q;
+  logic          [          1:0] fill_count_q;
+  logic                          fill_err_q;
+  logic                          fill_decerr_q;
+  logic                          send_todo_q;
+  logic                          send_beat_q;
+  logic                          bi_todo_q;
+  logic                          bi_wait_q;
+  logic                          capture_q;
+  logic                          capture_victim_q;
+  logic          [   TxnIdW-1:0] capture_tid_q;
+  logic                          vread_todo_q;
+  logic                          vread_wait_q;
+  logic                          wr_todo_q;
+  logic                          wr_beat_q;
+  logic                          wr_wait_q;
+  logic                          victim_out_q;
+  logic                          victim_done_q;
+  logic                          awrite_todo_q;
+  logic                          twrite_todo_q;
+  logic                          cmpl_todo_q;
+  logic                          cmpl_err_q;
+  logic                          done_q;
+
+  // Line buffers
+  half_t                         fill_buf_q       [BeatsPerLine];
+  half_t                         victim_buf_q     [BeatsPerLine];
+
+  logic                          alloc;
+  logic                          is_miss;
+  logic                          fill_full;
+  logic                          own_bi_commit;
+  logic                          capture_beat;
+  logic                          rd_beat;
+  logic                          wr_rsp;
+  logic                          wr_rsp_err;
+  logic                          fill_err_now;
+  logic                          done;
+  logic          [LineAddrW-1:0] victim_line;
+  logic          [LineAddrW-1:0] wr_line;
+
+  assign alloc = file_entry_alloc_i.valid;
+  assign is_miss = (kind_q == L2_MSHR_MISS);
+  assign fill_full = (fill_count_q == 2'd2);
+  assign victim_line = l2_line_of(entry_q.tag, l2_set_of(line_q), BankId);
+  assign own_bi_commit = valid_q && bi_wait_q && bus_entry_commit_i.valid &&
+                         (bus_entry_commit_i.src == AgentW'(MemAgent)) &&
+                         (bus_entry_commit_i.cmd == CMD_BACK_INVALIDATE) &&
+                         (bus_entry_commit_i.src_tag == SrcTagW'(Index)) &&
+                         (bus_entry_commit_i.line == victim_line);
+  assign capture_beat  = valid_q && capture_q && bus_entry_beat_i.valid &&
+                         (bus_entry_beat_i.tid == capture_tid_q);
+  assign rd_beat = valid_q && mem_entry_rd_i.valid;
+  assign wr_rsp = valid_q && mem_entry_wrsp_i.valid;
+  assign wr_rsp_err = mem_entry_wrsp_i.resp[1];
+  assign fill_err_now = fill_err_q || (rd_beat && mem_entry_rd_i.resp[1]);
+
+  // Hold the job
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+      done_q  <= 1'b0;
+    end else begin
+      if (alloc) begin
+        valid_q <= 1'b1;
+      end else if (done && done_q) begin
+        valid_q <= 1'b0;
+      end
+      done_q <= valid_q && done && !alloc;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc) begin
+      kind_q    <= file_entry_alloc_i.kind;
+      line_q    <= file_entry_alloc_i.line;
+      way_q     <= file_entry_alloc_i.way;
+      tid_q     <= file_entry_alloc_i.tid;
+      src_q     <= file_entry_alloc_i.src;
+      src_tag_q <= file_entry_alloc_i.src_tag;
+      zero_q    <= file_entry_alloc_i.zero;
+      entry_q   <= file_entry_alloc_i.entry;
+    end
+  end
+
+  // Read the line over AXI
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_todo_q    <= 1'b0;
+      rd_wait_q    <= 1'b0;
+      fill_count_q  <= '0;
+      fill_err_q    <= 1'b0;
+      fill_decerr_q <= 1'b0;
+    end else if (alloc) begin
+      fill_decerr_q <= 1'b0;
+      rd_todo_q <= (file_entry_alloc_i.kind == L2_MSHR_MISS) && !file_entry_alloc_i.zero;
+      rd_wait_q <= 1'b0;
+      fill_count_q <= ((file_entry_alloc_i.kind == L2_MSHR_MISS) && file_entry_alloc_i.zero) ?
+                      2'd2 : 2'd0;
+      fill_err_q <= 1'b0;
+    end else begin
+      if (file_entry_rd_go_i) begin
+        rd_todo_q <= 1'b0;
+        rd_wait_q <= 1'b1;
+      end
+      if (rd_beat) begin
+        fill_count_q <= fill_count_q + 1'b1;
+        fill_err_q    <= fill_err_now;
+        fill_decerr_q <= fill_decerr_q || (mem_entry_rd_i.resp == AxiRespDecerr);
+        if (mem_entry_rd_i.beat) begin
+          rd_wait_q <= 1'b0;
+        end
+      end else if (capture_beat && !capture_victim_q) begin
+        fill_count_q <= fill_count_q + 1'b1;
+      end
+    end
+  end
+
+  // Fill the line buffers
+  always_ff @(posedge clk_i) begin
+    if (alloc) begin
+      for (int unsigned b = 0; b < BeatsPerLine; b++) begin
+        fill_buf_q[b] <= '0;
+      end
+    end else if (rd_beat) begin
+      fill_buf_q[mem_entry_rd_i.beat] <= '{
+          poison: mem_entry_rd_i.poison,
+          data: mem_entry_rd_i.data
+      };
+    end else if (capture_beat && !capture_victim_q) begin
+      fill_buf_q[bus_entry_beat_i.beat] <= '{
+          poison: bus_entry_beat_i.poison,
+          data: bus_entry_beat_i.data
+      };
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (capture_beat && capture_victim_q) begin
+      victim_buf_q[bus_entry_beat_i.beat] <= '{
+          poison: bus_entry_beat_i.poison,
+          data: bus_entry_beat_i.data
+      };
+    end else if (file_entry_data_rd_done_i) begin
+      for (int unsigned b = 0; b < BeatsPerLine; b++) begin
+        victim_buf_q[b] <= '{
+            poison: file_entry_data_rd_line_i.poison[b*BeatWords+:BeatWords],
+            data: file_entry_data_rd_line_i.data[b*BeatW+:BeatW]
+        };
+      end
+    end
+  end
+
+  // Send the fill to the requester
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      send_todo_q <= 1'b0;
+      send_beat_q <= 1'b0;
+    end else if (alloc) begin
+      send_todo_q <= (file_entry_alloc_i.kind == L2_MSHR_MISS) && !file_entry_alloc_i.zero;
+      send_beat_q <= 1'b0;
+    end else if (file_entry_beat_go_i) begin
+      send_beat_q <= !send_beat_q;
+      if (send_beat_q) begin
+        send_todo_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    entry_file_beat_o        = '0;
+    entry_file_beat_o.valid  = valid_q && send_todo_q && fill_full;
+    entry_file_beat_o.tid    = tid_q;
+    entry_file_beat_o.beat   = send_beat_q;
+    entry_file_beat_o.err    = fill_err_q;
+    entry_file_beat_o.poison = fill_buf_q[send_beat_q].poison;
+    entry_file_beat_o.data   = fill_buf_q[send_beat_q].data;
+  end
+
+  assign entry_file_rd_req_o = valid_q && rd_todo_q;
+
+  // Remove the victim from every L1, then take its data
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bi_todo_q        <= 1'b0;
+      bi_wait_q        <= 1'b0;
+      capture_q        <= 1'b0;
+      capture_victim_q <= 1'b0;
+      capture_tid_q    <= '0;
+      vread_todo_q     <= 1'b0;
+      vread_wait_q     <= 1'b0;
+      victim_out_q     <= 1'b0;
+    end else if (alloc) begin
+      bi_todo_q        <= 1'b0;
+      bi_wait_q        <= 1'b0;
+      capture_q        <= 1'b0;
+      capture_victim_q <= 1'b0;
+      capture_tid_q    <= file_entry_alloc_i.tid;
+      vread_todo_q     <= 1'b0;
+      vread_wait_q     <= 1'b0;
+      victim_out_q     <= 1'b1;
+      unique case (file_entry_alloc_i.kind)
+        L2_MSHR_MISS: begin
+          bi_todo_q <= file_entry_alloc_i.entry.valid && file_entry_alloc_i.entry.inl1;
+          vread_todo_q <= file_entry_alloc_i.entry.valid && !file_entry_alloc_i.entry.inl1 &&
+                          file_entry_alloc_i.entry.dirty;
+          victim_out_q <= !file_entry_alloc_i.entry.valid ||
+                          (!file_entry_alloc_i.entry.inl1 && !file_entry_alloc_i.entry.dirty);
+        end
+        L2_MSHR_WB: begin
+          capture_q <= 1'b1;
+        end
+        L2_MSHR_CBO: begin
+          capture_q        <= 1'b1;
+          capture_victim_q <= 1'b1;
+        end
+        default: begin
+          vread_todo_q <= 1'b1;
+        end
+      endcase
+    end else begin
+      if (file_entry_bi_go_i) begin
+        bi_todo_q <= 1'b0;
+        bi_wait_q <= 1'b1;
+      end
+      if (own_bi_commit) begin
+        bi_wait_q <= 1'b0;
+        if (bus_entry_commit_i.killed) begin
+          bi_todo_q <= 1'b1;
+        end else if (bus_entry_commit_i.owner) begin
+          capture_q        <= 1'b1;
+          capture_victim_q <= 1'b1;
+          capture_tid_q    <= bus_entry_commit_i.tid;
+        end else if (entry_q.dirty) begin
+          vread_todo_q <= 1'b1;
+        end else begin
+          victim_out_q <= 1'b1;
+        end
+      end
+      if (capture_beat && bus_entry_beat_i.beat) begin
+        capture_q <= 1'b0;
+        if (capture_victim_q) begin
+          victim_out_q <= 1'b1;
+        end
+      end
+      if (file_entry_data_rd_go_i) begin
+        vread_todo_q <= 1'b0;
+        vread_wait_q <= 1'b1;
+      end
+      if (file_entry_data_rd_done_i) begin
+        vread_wait_q <= 1'b0;
+        victim_out_q <= 1'b1;
+      end
+    end
+  end
+
+  assign entry_file_bi_req_o      = valid_q && bi_todo_q;
+  assign entry_file_data_rd_req_o = valid_q && vread_todo_q;
+
+  // Write the victim buffer over AXI
+  assign wr_line                  = is_miss ? victim_line : line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_todo_q     <= 1'b0;
+      wr_beat_q     <= 1'b0;
+      wr_wait_q     <= 1'b0;
+      victim_done_q <= 1'b0;
+    end else if (alloc) begin
+      wr_todo_q <= 1'b0;
+      wr_beat_q <= 1'b0;
+      wr_wait_q <= 1'b0;
+      victim_done_q <= (file_entry_alloc_i.kind != L2_MSHR_MISS) ||
+                       !file_entry_alloc_i.entry.valid ||
+                       (!file_entry_alloc_i.entry.dirty && !file_entry_alloc_i.entry.inl1);
+    end else begin
+      if ((capture_beat && capture_victim_q && bus_entry_beat_i.beat) ||
+          file_entry_data_rd_done_i) begin
+        wr_todo_q <= 1'b1;
+      end
+      if (file_entry_wr_go_i) begin
+        wr_beat_q <= !wr_beat_q;
+        if (wr_beat_q) begin
+          wr_todo_q <= 1'b0;
+          wr_wait_q <= 1'b1;
+        end
+      end
+      if (wr_rsp) begin
+        wr_wait_q <= 1'b0;
+        if (is_miss) begin
+          victim_done_q <= 1'b1;
+        end
+      end
+      if (own_bi_commit && !bus_entry_commit_i.killed && !bus_entry_commit_i.owner &&
+          !entry_q.dirty) begin
+        victim_done_q <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    entry_file_wr_o        = '0;
+    entry_file_wr_o.valid  = valid_q && wr_todo_q;
+    entry_file_wr_o.id     = AxiId;
+    entry_file_wr_o.line   = wr_line;
+    entry_file_wr_o.beat   = wr_beat_q;
+    entry_file_wr_o.poison = victim_buf_q[wr_beat_q].poison;
+    entry_file_wr_o.data   = victim_buf_q[wr_beat_q].data;
+  end
+
+  // Write the line into the array once the victim has left it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      awrite_todo_q <= 1'b0;
+      twrite_todo_q <= 1'b0;
+    end else if (alloc) begin
+      awrite_todo_q <= (file_entry_alloc_i.kind == L2_MSHR_MISS) ||
+                       (file_entry_alloc_i.kind == L2_MSHR_WB);
+      twrite_todo_q <= 1'b0;
+    end else begin
+      if (file_entry_data_wr_go_i) begin
+        awrite_todo_q <= 1'b0;
+        twrite_todo_q <= 1'b1;
+      end else if (awrite_todo_q && is_miss && fill_full && fill_err_q && victim_out_q) begin
+        awrite_todo_q <= 1'b0;
+        twrite_todo_q <= 1'b1;
+      end
+      if (wr_rsp && (kind_q == L2_MSHR_CLEAN)) begin
+        twrite_todo_q <= 1'b1;
+      end
+      if (file_entry_tag_wr_go_i) begin
+        twrite_todo_q <= 1'b0;
+      end
+    end
+  end
+
+  assign entry_file_data_wr_req_o = valid_q && awrite_todo_q && fill_full && !fill_err_q &&
+                                    victim_out_q;
+
+  always_comb begin
+    entry_file_data_wr_line_o = '0;
+    for (int unsigned b = 0; b < BeatsPerLine; b++) begin
+      entry_file_data_wr_line_o.poison[b*BeatWords+:BeatWords] = fill_buf_q[b].poison;
+      entry_file_data_wr_line_o.data[b*BeatW+:BeatW]           = fill_buf_q[b].data;
+    end
+  end
+
+  // Write the tag and state
+  always_comb begin
+    entry_file_tag_wr_o       = '0;
+    entry_file_tag_wr_o.valid = valid_q && twrite_todo_q;
+    entry_file_tag_wr_o.set   = l2_set_of(line_q);
+    entry_file_tag_wr_o.way   = way_q;
+    unique case (kind_q)
+      L2_MSHR_MISS: begin
+        entry_file_tag_wr_o.entry.tag   = l2_tag_of(line_q);
+        entry_file_tag_wr_o.entry.valid = !fill_err_q;
+        entry_file_tag_wr_o.entry.dirty = zero_q && !fill_err_q;
+        entry_file_tag_wr_o.entry.inl1  = !fill_err_q;
+      end
+      L2_MSHR_WB: begin
+        entry_file_tag_wr_o.entry       = entry_q;
+        entry_file_tag_wr_o.entry.dirty = 1'b1;
+      end
+      default: begin
+        entry_file_tag_wr_o.entry       = entry_q;
+        entry_file_tag_wr_o.entry.dirty = 1'b0;
+      end
+    endcase
+  end
+
+  // Acknowledge written data to its requester
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmpl_todo_q <= 1'b0;
+      cmpl_err_q  <= 1'b0;
+    end else if (alloc) begin
+      cmpl_todo_q <= 1'b0;
+      cmpl_err_q  <= 1'b0;
+    end else begin
+      if (file_entry_tag_wr_go_i && (kind_q == L2_MSHR_WB)) begin
+        cmpl_todo_q <= 1'b1;
+      end
+      if (wr_rsp && (kind_q == L2_MSHR_CBO)) begin
+        cmpl_todo_q <= 1'b1;
+        cmpl_err_q  <= wr_rsp_err;
+      end
+      if (file_entry_cmpl_go_i) begin
+        cmpl_todo_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    entry_file_cmpl_o         = '0;
+    entry_file_cmpl_o.valid   = valid_q && cmpl_todo_q;
+    entry_file_cmpl_o.dst     = src_q;
+    entry_file_cmpl_o.src_tag = src_tag_q;
+    entry_file_cmpl_o.err     = cmpl_err_q;
+  end
+
+  // Finish when nothing is left to do
+  assign done = !rd_todo_q && !rd_wait_q && (!is_miss || fill_full) && !send_todo_q && !bi_todo_q &&
+                !bi_wait_q && !capture_q && !vread_todo_q && !vread_wait_q && !wr_todo_q &&
+                !wr_wait_q && victim_done_q && victim_out_q && !awrite_todo_q &&
+                !twrite_todo_q && !cmpl_todo_q;
+
+  // Report errors once per line
+  assign entry_file_rd_err_o = rd_beat && mem_entry_rd_i.beat && fill_err_now;
+  assign entry_file_wr_err_o = wr_rsp && wr_rsp_err;
+  assign entry_file_rd_decerr_o = fill_decerr_q || (mem_entry_rd_i.resp == AxiRespDecerr);
+  assign entry_file_wr_decerr_o = (mem_entry_wrsp_i.resp == AxiRespDecerr);
+
+  // Read data and responses come already routed to this entry
+  logic unused_inputs;
+  assign unused_inputs = ^{bus_entry_commit_i.shared, bus_entry_beat_i.valid, bus_entry_beat_i.err,
+                           mem_entry_rd_i.id, mem_entry_wrsp_i.id};
+
+  // Describe what this entry holds
+  always_comb begin
+    entry_file_hold_o              = '0;
+    entry_file_hold_o.valid        = valid_q;
+    entry_file_hold_o.line         = line_q;
+    entry_file_hold_o.victim_valid = is_miss && entry_q.valid && !victim_done_q;
+    entry_file_hold_o.victim_line  = victim_line;
+    entry_file_hold_o.set          = l2_set_of(line_q);
+    entry_file_hold_o.way          = way_q;
+  end
+
+endmodule

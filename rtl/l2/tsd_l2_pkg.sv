@@ -1,0 +1,170 @@
+// Shared L2 definitions
+
+package tsd_l2_pkg;
+
+  import tsd_pkg::*;
+
+  // Geometry
+  localparam int unsigned L2Banks = 4;
+  localparam int unsigned L2BankW = 2;
+  localparam int unsigned L2Sets = 256;
+  localparam int unsigned L2SetW = 8;
+  localparam int unsigned L2Ways = 16;
+  localparam int unsigned L2WayW = 4;
+  localparam int unsigned L2TagW = LineAddrW - L2SetW - L2BankW;
+  localparam int unsigned L2TagSlotW = 32;
+
+  // Queues
+  localparam int unsigned L2Mshrs = 8;
+  localparam int unsigned L2MshrW = 3;
+  localparam int unsigned L2HitLines = 4;
+  localparam int unsigned L2HitW = 2;
+  localparam int unsigned L2SweepCycles = L2Sets;
+
+  // Line data with per-word poison, and its stored codewords
+  localparam int unsigned L2LineW = BeatsPerLine * BeatW;
+  localparam int unsigned L2LineWords = WordsPerLine;
+  localparam int unsigned L2CheckRowW = L2LineWords * CheckW;
+
+  // AXI response codes
+  localparam logic [1:0] AxiRespDecerr = 2'b11;
+
+  // Tag and state of one way
+  typedef struct packed {
+    logic [L2TagW-1:0] tag;
+    logic              valid;
+    logic              dirty;
+    logic              inl1;
+  } l2_tag_t;
+
+  localparam int unsigned L2TagEntryW = $bits(l2_tag_t);
+
+  // One line with poison
+  typedef struct packed {
+    logic [L2LineWords-1:0] poison;
+    logic [L2LineW-1:0]     data;
+  } l2_line_t;
+
+  // Read of one line over AXI, held until ready
+  typedef struct packed {
+    logic                 valid;
+    logic [AxiIdW-1:0]    id;
+    logic [LineAddrW-1:0] line;
+  } l2_rd_req_t;
+
+  // One AXI read beat with RRESP and RUSER
+  typedef struct packed {
+    logic                 valid;
+    logic [AxiIdW-1:0]    id;
+    logic                 beat;
+    logic [1:0]           resp;
+    logic [BeatWords-1:0] poison;
+    logic [BeatW-1:0]     data;
+  } l2_rd_beat_t;
+
+  // One write beat, held until ready; beat 0 carries the address
+  typedef struct packed {
+    logic                 valid;
+    logic [AxiIdW-1:0]    id;
+    logic [LineAddrW-1:0] line;
+    logic                 beat;
+    logic [BeatWords-1:0] poison;
+    logic [BeatW-1:0]     data;
+  } l2_wr_beat_t;
+
+  // One write response with BRESP
+  typedef struct packed {
+    logic              valid;
+    logic [AxiIdW-1:0] id;
+    logic [1:0]        resp;
+  } l2_wr_rsp_t;
+
+  // Write of one way's tag and state
+  typedef struct packed {
+    logic              valid;
+    logic [L2SetW-1:0] set;
+    logic [L2WayW-1:0] way;
+    l2_tag_t           entry;
+  } l2_tag_wr_t;
+
+  // MSHR jobs
+  typedef enum logic [1:0] {
+    L2_MSHR_MISS  = 2'd0,
+    L2_MSHR_WB    = 2'd1,
+    L2_MSHR_CBO   = 2'd2,
+    L2_MSHR_CLEAN = 2'd3
+  } l2_mshr_kind_e;
+
+  // MSHR allocation at the commit
+  typedef struct packed {
+    logic                 valid;
+    l2_mshr_kind_e        kind;
+    logic [LineAddrW-1:0] line;
+    logic [L2WayW-1:0]    way;
+    logic [TxnIdW-1:0]    tid;
+    logic [AgentW-1:0]    src;
+    logic [SrcTagW-1:0]   src_tag;
+    logic                 zero;
+    l2_tag_t              entry;
+  } l2_alloc_t;
+
+  // What an MSHR holds, for the lookup's kill and victim checks
+  typedef struct packed {
+    logic                 valid;
+    logic [LineAddrW-1:0] line;
+    logic                 victim_valid;
+    logic [LineAddrW-1:0] victim_line;
+    logic [L2SetW-1:0]    set;
+    logic [L2WayW-1:0]    way;
+  } l2_hold_t;
+
+  // Array read request and the destination of its data
+  typedef struct packed {
+    logic                 valid;
+    logic                 hit;
+    logic [L2MshrW-1:0]   mshr;
+    logic [L2SetW-1:0]    set;
+    logic [L2WayW-1:0]    way;
+    logic [LineAddrW-1:0] line;
+  } l2_data_rd_t;
+
+  // Hit-queue resolution at the commit
+  typedef struct packed {
+    logic              valid;
+    logic              send;
+    logic [TxnIdW-1:0] tid;
+  } l2_hit_resolve_t;
+
+  // Tag row of one set
+  typedef l2_tag_t [L2Ways-1:0] l2_row_t;
+
+  // Apply a tag write to the row of its set
+  function automatic l2_row_t l2_forward(input l2_row_t row, input logic [L2SetW-1:0] set,
+                                         input l2_tag_wr_t wr);
+    l2_row_t result;
+    result = row;
+    if (wr.valid && (wr.set == set)) begin
+      result[wr.way] = wr.entry;
+    end
+    return result;
+  endfunction
+
+  // Address fields
+  function automatic logic [L2BankW-1:0] l2_bank_of(input logic [LineAddrW-1:0] line);
+    return line[L2BankW-1:0];
+  endfunction
+
+  function automatic logic [L2SetW-1:0] l2_set_of(input logic [LineAddrW-1:0] line);
+    return line[L2BankW+:L2SetW];
+  endfunction
+
+  function automatic logic [L2TagW-1:0] l2_tag_of(input logic [LineAddrW-1:0] line);
+    return line[LineAddrW-1-:L2TagW];
+  endfunction
+
+  function automatic logic [LineAddrW-1:0] l2_line_of(
+      input logic [L2TagW-1:0] tag, input logic [L2SetW-1:0] set, input logic [L2BankW-1:0] bank);
+    return {tag, set, bank};
+  endfunction
+
+endpackage
