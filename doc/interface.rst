@@ -299,7 +299,7 @@ APB4 register slave
    * - ``apb_pready_o``
      - out
      - 1
-     - high (no wait states) except in reset
+     - high (no wait states) except in reset and during the L2 tag sweep
    * - ``apb_pslverr_o``
      - out
      - 1
@@ -637,7 +637,7 @@ Maintenance engine
      - ``LINE``: the line at ``MAINT_ADDR``, through the L1 of core ``TARGET``
    * -
      - 3
-     - ``ALL``: every L1, then the L2 (L2 build)
+     - ``ALL``: every L1, then the L2 in the L2 build (every L1 alone in the bus-only build)
 
 Writing ``START`` as one with the operation fields in the same write starts the operation and
 sets ``BUSY`` in the next cycle. ``BUSY`` falls and ``DONE`` (with ``ERR_STATUS.MAINT_DONE``) is

@@ -119,6 +119,9 @@ module tsd_top
   maint_req_t  [L2Banks-1:0]       regs_l2_maint;
   logic        [L2Banks-1:0]       l2_regs_maint_done;
 
+  logic                            l2_regs_sweep;
+
+  assign l2_regs_sweep      = 1'b0;
   assign l2_regs_err        = '0;
   assign l2_regs_inj_done   = '0;
   assign l2_regs_maint_done = '0;
@@ -266,6 +269,7 @@ module tsd_top
     .l1_regs_err_i       (l1_regs_err),
     .mem_regs_err_i      (mem_regs_err),
     .l2_regs_err_i       (l2_regs_err),
+    .l2_regs_sweep_i     (l2_regs_sweep),
     .regs_l1_inj_o       (regs_l1_inj),
     .l1_regs_inj_done_i  (l1_regs_inj_done),
     .regs_l2_inj_o       (regs_l2_inj),

@@ -26,6 +26,9 @@ module tsd_apb_regs
   input  err_event_t                       mem_regs_err_i,
   input  err_event_t [L2Banks-1:0]         l2_regs_err_i,
 
+  // L2 tag sweep after reset, high while any bank sweeps
+  input  logic                             l2_regs_sweep_i,
+
   // Error injection
   output inj_ctrl_t  [NumCores-1:0]        regs_l1_inj_o,
   input  inj_done_t  [NumCores-1:0]        l1_regs_inj_done_i,
@@ -113,6 +116,7 @@ module tsd_apb_regs
   logic                      running_q;
 
   // APB access
+  logic                      ready;
   logic                      access;
   logic                      write_access;
   logic                      mapped;
@@ -199,7 +203,8 @@ module tsd_apb_regs
   // ---------------------------------------------------------------------------------------------
   // APB access
 
-  assign access     = apb_psel_i && apb_penable_i && running_q;
+  assign ready      = running_q && !(HasL2 && l2_regs_sweep_i);
+  assign access     = apb_psel_i && apb_penable_i && ready;
   assign log_region = (apb_paddr_i[ApbAddrW-1-:3] == LogRegion);
   assign log_src    = apb_paddr_i[LogSrcLsb+:LogSrcW];
   assign log_reg    = apb_paddr_i[LogRegLsb+:LogRegW];
@@ -277,7 +282,7 @@ module tsd_apb_regs
   end
 
   assign write_access  = access && apb_pwrite_i && mapped && !refused;
-  assign apb_pready_o  = running_q;
+  assign apb_pready_o  = ready;
   assign apb_prdata_o  = (access && !apb_pwrite_i && mapped) ? read_data : '0;
   assign apb_pslverr_o = access && (!mapped || refused);
 

@@ -70,6 +70,7 @@ module tb_apb_regs;
     .l1_regs_err_i (l1_err),
     .mem_regs_err_i(mem_err),
     .l2_regs_err_i ('0),
+    .l2_regs_sweep_i(1'b0),
     .regs_l1_inj_o (),
     .l1_regs_inj_done_i('0),
     .regs_l2_inj_o (),
