@@ -512,7 +512,9 @@ every other kind. Both counts go on counting while ``VALID`` is set.
 
 The capture (``KIND``, ``ORIGIN``, ``SYNDROME`` and the address) takes the first error while
 ``VALID`` is zero and sets ``VALID``. An error that finds ``VALID`` set is counted but not
-captured, and sets ``OVERFLOW``. Writing one to ``VALID`` clears ``VALID``, ``OVERFLOW`` and the
+captured, and sets ``OVERFLOW``. ``OVERFLOW`` is also set when a source reports that it had to
+drop errors before they reached the log (specification, register block); dropped errors are
+not counted. Writing one to ``VALID`` clears ``VALID``, ``OVERFLOW`` and the
 captured fields and rearms the capture. Writing one to ``OVERFLOW`` clears only ``OVERFLOW``.
 An error in the cycle of such a write is captured (after a clear of ``VALID``) or sets
 ``OVERFLOW`` again (after a clear of ``OVERFLOW`` alone), and it is always counted.

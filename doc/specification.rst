@@ -355,6 +355,15 @@ until software rearms it. Errors lost from the capture set the log's overflow bi
 interrupt summary in ``ERR_STATUS`` gathers the classes of every source and the end of a
 maintenance operation, and ``irq_o`` is raised for every enabled class.
 
+An L1 sends, in this order of priority, a dropped-store event of its MSHR file, a pipeline
+ECC event (queued, and S0 issues no pass while the queue holds one) and an event of a side
+read (copy-out or supply). A read that finds errors in several words of a row reports one
+event: uncorrectable if any word is, with the lowest such word's address and syndrome. Side
+reads never wait for the log, so each bank keeps a queue of two side-read events. An event
+that finds its bank's queue full is dropped, and the next event queued for that bank sets the
+log's ``OVERFLOW``. Dropped events are not counted, which can only happen when more than two
+side reads of one bank find errors while the L1's higher-priority events hold the log port.
+
 Error injection. The register block drives one injection control (``inj_ctrl_t``) to each L1
 and each L2 bank. Only the target's control is armed. It holds the 64-bit word of the line
 and a 72-bit flip mask. The target applies the mask to that word's codeword in its next

@@ -282,7 +282,8 @@ package tsd_pkg;
   } err_origin_e;
 
   // One error event per source and cycle. The syndrome field holds the SECDED syndrome of an
-  // ECC error or the AXI response in its low two bits.
+  // ECC error or the AXI response in its low two bits. Lost marks that the source dropped
+  // earlier events, which the log shows as an overflow.
   typedef struct packed {
     logic                 valid;
     err_kind_e            kind;
@@ -290,6 +291,7 @@ package tsd_pkg;
     logic [PaddrW-1:0]    addr;
     err_origin_e          origin;
     logic [SyndromeW-1:0] syndrome;
+    logic                 lost;
   } err_event_t;
 
   // Error injection into a data array

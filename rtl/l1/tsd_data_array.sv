@@ -18,10 +18,16 @@ module tsd_data_array
   output logic         [Banks-1:0]          da_h4_side_gnt_o,
   output da_side_rsp_t [Banks-1:0]          da_h4_side_rsp_o,
 
+  // Errors found by side reads, one event a cycle
+  output err_event_t                        da_l1_err_o,
+  input  logic                              l1_da_err_ready_i,
+
   // Error injection
   input  inj_ctrl_t                         regs_da_inj_i,
   output inj_done_t                         da_regs_inj_done_o
 );
+
+  localparam int unsigned ErrQueueDepth = 2;
 
   logic [Banks-1:0]                     bank_read_s0;
   logic [Banks-1:0]                     bank_write_s3;
@@ -46,7 +52,21 @@ module tsd_data_array
   logic                                 read_bank_s1_q;
   logic [Banks-1:0]                     side_read_s1_q;
   logic [Banks-1:0][WayW-1:0]           side_way_s1_q;
+  logic [Banks-1:0][TagW-1:0]           side_tag_s1_q;
+  logic [Banks-1:0][IndexW-1:0]         side_set_s1_q;
   logic [Banks-1:0][RowW-1:0]           side_row_s1;
+  logic [Banks-1:0][WordsPerRow-1:0]    side_corrected_s1;
+  logic [Banks-1:0][WordsPerRow-1:0]    side_poison_s1;
+  logic [Banks-1:0][WordsPerRow-1:0][CheckW-1:0] side_syndrome_s1;
+
+  err_event_t [Banks-1:0]               side_err_s1;
+  logic [Banks-1:0]                     err_lost_q;
+  logic [Banks-1:0]                     err_in_ready;
+  logic [Banks-1:0]                     err_out_valid;
+  logic [Banks-1:0]                     err_out_ready;
+  err_event_t [Banks-1:0]               err_out;
+  logic                                 err_pick_q;
+  logic                                 err_pick;
 
   logic                                 out_valid_s2_q;
   logic [RowSelW-1:0]                   out_word_s2_q;
@@ -222,11 +242,15 @@ module tsd_data_array
     if (!rst_ni) begin
       side_read_s1_q <= '0;
       side_way_s1_q  <= '0;
+      side_tag_s1_q  <= '0;
+      side_set_s1_q  <= '0;
     end else begin
       for (int unsigned b = 0; b < Banks; b++) begin
         side_read_s1_q[b] <= side_gnt[b] && !h4_da_side_req_i[b].write;
         if (side_gnt[b]) begin
           side_way_s1_q[b] <= h4_da_side_req_i[b].way;
+          side_tag_s1_q[b] <= h4_da_side_req_i[b].tag;
+          side_set_s1_q[b] <= h4_da_side_req_i[b].set;
         end
       end
     end
@@ -234,24 +258,99 @@ module tsd_data_array
 
   // Decode the side read row, flagging each uncorrectable word as poison
   for (genvar b = 0; b < Banks; b++) begin : gen_side_dec
-    logic [WordsPerRow-1:0] corrected;
-
     assign side_row_s1[b] = way_rdata[b][side_way_s1_q[b]];
 
     for (genvar i = 0; i < WordsPerRow; i++) begin : gen_word
-      /* verilator lint_off PINCONNECTEMPTY */
       tsd_secded_dec u_dec (
         .code_i         (side_row_s1[b][i*CodeW+:CodeW]),
         .data_o         (da_h4_side_rsp_o[b].data[i*WordW+:WordW]),
-        .corrected_o    (corrected[i]),
-        .uncorrectable_o(da_h4_side_rsp_o[b].poison[i]),
-        .syndrome_o     ()
+        .corrected_o    (side_corrected_s1[b][i]),
+        .uncorrectable_o(side_poison_s1[b][i]),
+        .syndrome_o     (side_syndrome_s1[b][i])
       );
-      /* verilator lint_on PINCONNECTEMPTY */
     end
 
     assign da_h4_side_rsp_o[b].valid     = side_read_s1_q[b];
-    assign da_h4_side_rsp_o[b].corrected = |corrected;
+    assign da_h4_side_rsp_o[b].poison    = side_poison_s1[b];
+    assign da_h4_side_rsp_o[b].corrected = |side_corrected_s1[b];
+  end
+
+  // Report one event per side read: its lowest uncorrectable word, else its lowest corrected one
+  always_comb begin
+    for (int unsigned b = 0; b < Banks; b++) begin
+      logic [RowSelW-1:0] word;
+      logic               uncorrectable;
+
+      word          = '0;
+      uncorrectable = |side_poison_s1[b];
+      for (int i = WordsPerRow - 1; i >= 0; i--) begin
+        if (uncorrectable ? side_poison_s1[b][i] : side_corrected_s1[b][i]) begin
+          word = RowSelW'(i);
+        end
+      end
+
+      side_err_s1[b]          = '0;
+      side_err_s1[b].valid    = side_read_s1_q[b] && (side_poison_s1[b] != '0 ||
+                                                      side_corrected_s1[b] != '0);
+      side_err_s1[b].kind     = uncorrectable ? ERR_ECC_UNCORR : ERR_ECC_CORR;
+      side_err_s1[b].origin   = ERR_ORIGIN_COPY;
+      side_err_s1[b].addr     = {side_tag_s1_q[b], side_set_s1_q[b], b[0], word, 3'b000};
+      side_err_s1[b].syndrome = side_syndrome_s1[b][word];
+    end
+  end
+
+  // Queue the events per bank. Side reads never wait for the log, so an event that finds its
+  // queue full is dropped and the next queued one carries the loss.
+  for (genvar b = 0; b < Banks; b++) begin : gen_err_queue
+    err_event_t err_push;
+
+    always_comb begin
+      err_push      = side_err_s1[b];
+      err_push.lost = err_lost_q[b];
+    end
+
+    tsd_fifo #(
+      .Depth(ErrQueueDepth),
+      .Width($bits(err_event_t))
+    ) u_err_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (side_err_s1[b].valid && err_in_ready[b]),
+      .in_ready_o (err_in_ready[b]),
+      .in_data_i  (err_push),
+      .out_valid_o(err_out_valid[b]),
+      .out_ready_i(err_out_ready[b]),
+      .out_data_o (err_out[b])
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        err_lost_q[b] <= 1'b0;
+      end else if (side_err_s1[b].valid) begin
+        err_lost_q[b] <= !err_in_ready[b];
+      end
+    end
+  end
+
+  // Alternate between the banks when both hold an event
+  always_comb begin
+    if (&err_out_valid) begin
+      err_pick = !err_pick_q;
+    end else begin
+      err_pick = err_out_valid[1];
+    end
+    err_out_ready    = '0;
+    err_out_ready[err_pick] = l1_da_err_ready_i;
+    da_l1_err_o      = err_out[err_pick];
+    da_l1_err_o.valid = err_out_valid[err_pick];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_pick_q <= 1'b0;
+    end else if (da_l1_err_o.valid && l1_da_err_ready_i) begin
+      err_pick_q <= err_pick;
+    end
   end
 
 endmodule

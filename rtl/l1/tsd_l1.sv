@@ -141,6 +141,8 @@ module tsd_l1
   logic                                       tp_err_push;
   logic                                       l1_tp_err_busy;
   err_event_t                                 tp_err_head;
+  err_event_t                                 da_l1_err;
+  logic                                       l1_da_err_ready;
 
   tsd_core_port u_core_port (
     .clk_i               (clk_i),
@@ -268,6 +270,8 @@ module tsd_l1
     .h4_da_side_req_i(h4_da_side_req),
     .da_h4_side_gnt_o(da_h4_side_gnt),
     .da_h4_side_rsp_o(da_h4_side_rsp),
+    .da_l1_err_o       (da_l1_err),
+    .l1_da_err_ready_i (l1_da_err_ready),
     .regs_da_inj_i     (regs_l1_inj_i),
     .da_regs_inj_done_o(l1_regs_inj_done_o)
   );
@@ -401,14 +405,20 @@ module tsd_l1
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Send the MSHR event first, then the oldest pipeline event
+  // Send the MSHR event first, then the oldest pipeline event, then a side-read event
+  assign l1_da_err_ready = !mf_regs_err.valid && !l1_tp_err_busy && !tp_regs_err.valid;
+
   always_comb begin
     if (mf_regs_err.valid) begin
-      l1_regs_err_o = mf_regs_err;
+      l1_regs_err_o        = mf_regs_err;
+      l1_regs_err_o.origin = ERR_ORIGIN_MEM;
     end else if (l1_tp_err_busy) begin
       l1_regs_err_o = tp_err_head;
-    end else begin
+    end else if (tp_regs_err.valid) begin
       l1_regs_err_o = tp_regs_err;
+    end else begin
+      l1_regs_err_o     = da_l1_err;
+      l1_regs_err_o.src = AgentId;
     end
   end
 

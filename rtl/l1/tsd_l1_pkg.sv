@@ -79,6 +79,7 @@ package tsd_l1_pkg;
   typedef struct packed {
     logic                 valid;
     logic                 write;
+    logic [TagW-1:0]      tag;
     logic [IndexW-1:0]    set;
     logic [WayW-1:0]      way;
     logic [BeatW-1:0]     data;

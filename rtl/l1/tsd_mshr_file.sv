@@ -537,6 +537,7 @@ module tsd_mshr_file
       mf_h4_side_req_o[b]       = '0;
       mf_h4_side_req_o[b].valid = (wr_cand[b] != '0) || rd_any[b] || side_hold_q[b].valid;
       mf_h4_side_req_o[b].write = entry[side_idx[b]].phase == MPH_INSTALL;
+      mf_h4_side_req_o[b].tag   = tag_of_line(entry[side_idx[b]].line);
       mf_h4_side_req_o[b].set   = set_of_line(entry[side_idx[b]].line);
       mf_h4_side_req_o[b].way   = entry[side_idx[b]].way;
       if (data_valid[b]) begin

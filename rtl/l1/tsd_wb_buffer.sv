@@ -188,6 +188,7 @@ module tsd_wb_buffer
       wb_h4_side_req_o[b].valid = rd_pick_valid[b];
       for (int e = 0; e < WbEntries; e++) begin
         if (rd_pick[b] == WbW'(e)) begin
+          wb_h4_side_req_o[b].tag = tag_of_line(ent_q[e].line);
           wb_h4_side_req_o[b].set = set_of_line(ent_q[e].line);
           wb_h4_side_req_o[b].way = ent_q[e].way;
         end

@@ -609,7 +609,7 @@ module tsd_apb_regs
 
   // Every access is allowed whatever its protection
   logic unused_inputs;
-  assign unused_inputs = ^{apb_pprot_i, first_q.origin, first_q.syndrome, inj_ctrl_q[30:23],
+  assign unused_inputs = ^{apb_pprot_i, first_q.origin, first_q.syndrome, first_q.lost, inj_ctrl_q[30:23],
                            inj_ctrl_q[15], maint_ctrl_q[31:12], maint_ctrl_q[7:6],
                            maint_ctrl_q[3:2]};
 

@@ -65,6 +65,9 @@ module tsd_err_log
       end else begin
         overflow_d = 1'b1;
       end
+      if (err_log_event_i.lost) begin
+        overflow_d = 1'b1;
+      end
     end
   end
 

@@ -82,6 +82,8 @@ module tb_data_array;
     .h4_da_side_req_i(side_req),
     .da_h4_side_gnt_o(side_gnt),
     .da_h4_side_rsp_o(side_rsp),
+    .da_l1_err_o       (),
+    .l1_da_err_ready_i (1'b1),
     .regs_da_inj_i     ('0),
     .da_regs_inj_done_o()
   );

@@ -223,6 +223,8 @@
     .h4_da_side_req_i(h4_da_side_req),
     .da_h4_side_gnt_o(da_h4_side_gnt),
     .da_h4_side_rsp_o(da_h4_side_rsp),
+    .da_l1_err_o       (),
+    .l1_da_err_ready_i (1'b1),
     .regs_da_inj_i     ('0),
     .da_regs_inj_done_o()
   );
