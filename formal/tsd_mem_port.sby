@@ -29,6 +29,8 @@ tsd_pkg.sv
 tsd_fifo.sv
 tsd_ram_1r1w.sv
 fakeregfile_64x64.sv
+tsd_axi_read.sv
+tsd_axi_write.sv
 tsd_mem_port.sv
 tsd_mem_port_formal.sv
 
@@ -37,5 +39,7 @@ rtl/tsd_pkg.sv
 rtl/common/tsd_fifo.sv
 rtl/common/tsd_ram_1r1w.sv
 rtl/macros/fakeregfile_64x64.sv
+rtl/mem/tsd_axi_read.sv
+rtl/mem/tsd_axi_write.sv
 rtl/mem/tsd_mem_port.sv
 formal/tsd_mem_port_formal.sv

@@ -596,15 +596,15 @@ module tsd_mem_port_formal
   // Keep the queue pointers, counts and ready flags consistent
   always_comb begin
     if (check) begin
-      assert (u_dut.u_ar_queue.count_q <= 6'd32);
-      assert (u_dut.u_ar_queue.wr_ptr_q == 5'(u_dut.u_ar_queue.rd_ptr_q + u_dut.u_ar_queue.count_q));
-      assert (!u_dut.u_ar_queue.in_ready_q || u_dut.u_ar_queue.count_q != 6'd32);
-      assert (u_dut.u_aw_queue.count_q <= 6'd32);
-      assert (u_dut.u_aw_queue.wr_ptr_q == 5'(u_dut.u_aw_queue.rd_ptr_q + u_dut.u_aw_queue.count_q));
-      assert (!u_dut.u_aw_queue.in_ready_q || u_dut.u_aw_queue.count_q != 6'd32);
-      assert (u_dut.u_w_beats.count_q <= 3'd4);
-      assert (u_dut.u_w_beats.wr_ptr_q == 2'(u_dut.u_w_beats.rd_ptr_q + u_dut.u_w_beats.count_q));
-      assert (!u_dut.u_w_beats.in_ready_q || u_dut.u_w_beats.count_q != 3'd4);
+      assert (u_dut.u_axi_read.u_ar_queue.count_q <= 6'd32);
+      assert (u_dut.u_axi_read.u_ar_queue.wr_ptr_q == 5'(u_dut.u_axi_read.u_ar_queue.rd_ptr_q + u_dut.u_axi_read.u_ar_queue.count_q));
+      assert (!u_dut.u_axi_read.u_ar_queue.in_ready_q || u_dut.u_axi_read.u_ar_queue.count_q != 6'd32);
+      assert (u_dut.u_axi_write.u_aw_queue.count_q <= 6'd32);
+      assert (u_dut.u_axi_write.u_aw_queue.wr_ptr_q == 5'(u_dut.u_axi_write.u_aw_queue.rd_ptr_q + u_dut.u_axi_write.u_aw_queue.count_q));
+      assert (!u_dut.u_axi_write.u_aw_queue.in_ready_q || u_dut.u_axi_write.u_aw_queue.count_q != 6'd32);
+      assert (u_dut.u_axi_write.u_w_beats.count_q <= 3'd4);
+      assert (u_dut.u_axi_write.u_w_beats.wr_ptr_q == 2'(u_dut.u_axi_write.u_w_beats.rd_ptr_q + u_dut.u_axi_write.u_w_beats.count_q));
+      assert (!u_dut.u_axi_write.u_w_beats.in_ready_q || u_dut.u_axi_write.u_w_beats.count_q != 3'd4);
       assert (u_dut.u_send_beats.count_q <= 3'd4);
       assert (u_dut.u_send_beats.wr_ptr_q == 2'(u_dut.u_send_beats.rd_ptr_q + u_dut.u_send_beats.count_q));
       assert (!u_dut.u_send_beats.in_ready_q || u_dut.u_send_beats.count_q != 3'd4);

@@ -6,6 +6,8 @@ rtl/bus/tsd_bus_window.sv
 rtl/bus/tsd_bus_ids.sv
 rtl/bus/tsd_bus_beats.sv
 rtl/bus/tsd_bus_fabric.sv
+rtl/mem/tsd_axi_read.sv
+rtl/mem/tsd_axi_write.sv
 rtl/mem/tsd_mem_port.sv
 rtl/mem/tsd_apb_regs.sv
 rtl/tsd_top.sv

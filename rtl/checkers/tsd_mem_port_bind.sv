@@ -48,8 +48,12 @@ bind tsd_mem_port tsd_mem_port_chk u_mem_port_chk (
   .out_push            (out_push),
   .out_ready           (out_ready),
   .wq_push             (wq_push),
-  .aw_queue_ready      (aw_queue_ready),
-  .wq_ready            (wq_ready),
-  .w_beat_push         (w_beat_push),
-  .w_fifo_ready        (w_fifo_ready)
+  .wq_ready            (wq_ready)
+);
+
+bind tsd_axi_write tsd_axi_write_chk u_axi_write_chk (
+  .clk_i       (clk_i),
+  .rst_ni      (rst_ni),
+  .w_beat_push (w_beat_push),
+  .w_fifo_ready(w_fifo_ready)
 );

@@ -56,10 +56,7 @@ module tsd_mem_port_chk
   input logic                out_push,
   input logic                out_ready,
   input logic                wq_push,
-  input logic                aw_queue_ready,
-  input logic                wq_ready,
-  input logic                w_beat_push,
-  input logic                w_fifo_ready
+  input logic                wq_ready
 );
 
   localparam int unsigned AxiIds = 1 << AxiIdW;
@@ -311,9 +308,6 @@ module tsd_mem_port_chk
     out_push |-> out_ready);
 
   a_aw_queue: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wq_push |-> aw_queue_ready && wq_ready);
-
-  a_w_beats: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    w_beat_push |-> w_fifo_ready);
+    wq_push |-> wq_ready);
 
 endmodule
