@@ -13,6 +13,10 @@ rtl/l1/tsd_data_array.sv
 rtl/l1/tsd_core_port.sv
 rtl/l1/tsd_store_buffer.sv
 rtl/l1/tsd_line_state.sv
+rtl/l1/tsd_tag_pipe_select.sv
+rtl/l1/tsd_tag_pipe_lookup.sv
+rtl/l1/tsd_tag_pipe_decide.sv
+rtl/l1/tsd_tag_pipe_respond.sv
 rtl/l1/tsd_tag_pipe.sv
 rtl/l1/tsd_mshr_entry.sv
 rtl/l1/tsd_mshr_file.sv

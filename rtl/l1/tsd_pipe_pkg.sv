@@ -215,4 +215,65 @@ package tsd_pipe_pkg;
         || (state == LS_COPY_O) || (state == LS_COPY_I);
   endfunction
 
+  // Set and bank of a word address
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [IndexW-1:0] set_of_word(input logic [WordAddrW-1:0] word);
+    return word[WordSelW+:IndexW];
+  endfunction
+
+  function automatic logic bank_of_word(input logic [WordAddrW-1:0] word);
+    return word[WordSelW-1];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Pass in the tag pipeline
+  typedef struct packed {
+    logic                 valid;
+    pass_kind_e           kind;
+    logic [ThreadW-1:0]   thread;
+    logic [QueueW-1:0]    qidx;
+    logic [SbW-1:0]       sbidx;
+    logic [ReqTagW-1:0]   tag;
+    logic [WordAddrW-1:0] word;
+    logic [ByteEnW-1:0]   be;
+    logic [WordW-1:0]     data;
+  } tp_pass_t;
+
+  // Lookup results carried from S1 to S2
+  typedef struct packed {
+    logic                 hit;
+    logic [WayW-1:0]      hit_way;
+    line_state_e          hit_state;
+    logic                 victim_ok;
+    logic [WayW-1:0]      victim_way;
+    line_state_e          victim_state;
+    logic [LineAddrW-1:0] victim_line;
+    logic [TagRowW-1:0]   new_tag_row;
+    logic                 mshr_hit;
+    logic                 wb_hit;
+    logic [SbEntries-1:0] fwd;
+    logic                 sb_pending;
+    logic                 changed;
+  } tp_look_t;
+
+  // Response and row write carried from S2 to S3
+  typedef struct packed {
+    logic                 rsp_valid;
+    core_rsp_t            rsp;
+    logic [QueueW-1:0]    qidx;
+    logic [WordAddrW-1:0] word;
+    logic [ByteEnW-1:0]   be;
+    logic                 corrected;
+    logic                 uncorrectable;
+    logic                 wr_valid;
+    logic                 store;
+    logic [WayW-1:0]      wr_way;
+    logic [RowW-1:0]      row;
+    logic [WordW-1:0]     old_word;
+    logic                 old_poison;
+    logic [WordW-1:0]     store_data;
+    logic [SbW-1:0]       sbidx;
+    logic [ThreadW-1:0]   thread;
+  } tp_s3_t;
+
 endpackage

@@ -1,0 +1,289 @@
+// Tag pipeline S2 outcome and state decision
+
+module tsd_tag_pipe_decide
+  import tsd_pkg::*;
+  import tsd_l1_pkg::*;
+  import tsd_pipe_pkg::*;
+(
+  input  logic                                           clk_i,
+  input  logic                                           rst_ni,
+
+  // Pass and lookups from S1
+  input  tp_pass_t                                       s2_pass_i,
+  input  tp_look_t                                       s2_look_i,
+  input  tp_look_t                                       s2_look_plain_i,
+  input  logic                                           s1_valid_i,
+  input  logic                                           s1_bypassed_i,
+
+  // Thread queues and store buffer
+  input  logic         [QueueSlots-1:0]                  cp_tp_blocked_i,
+  output tp_cp_result_t                                  tp_cp_result_s2_o,
+  output tp_sb_result_t                                  tp_sb_result_s2_o,
+  input  sb_view_t     [SbEntries-1:0]                   sb_tp_entry_i,
+  input  logic         [SbEntries-1:0][SbEntries-1:0]    sb_tp_older_i,
+
+  // Data array word
+  // The pipeline knows which stage holds a read, so the valid flag is not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  da_out_t                                        da_tp_out_s2_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // MSHR file, writeback buffer, snoop and fill writes
+  output l1_alloc_t                                      tp_mf_alloc_s2_o,
+  input  logic                                           mf_tp_alloc_ready_i,
+  output l1_victim_t                                     tp_wb_victim_s2_o,
+  input  logic                                           wb_tp_victim_ready_i,
+  output l1_tag_wr_t                                     tp_sp_tag_wr_o,
+  // Only the valid flag and set of a snoop or fill write are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  l1_state_wr_t                                   sp_tp_state_wr_i,
+  input  l1_state_wr_t                                   mf_tp_state_wr_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  l1_window_t   [SnoopWindow-1:0]                 sp_tp_window_i,
+
+  // Decision
+  output tp_look_t                                       s2_look_o,
+  output l1_state_wr_t                                   s2_state_intent_o,
+  output logic                                           s2_tag_intent_o,
+  output l1_state_wr_t                                   s2_state_wr_o,
+  output logic                                           s2_alloc_o,
+  output logic                                           s2_upgrade_o,
+  output logic                                           s2_perform_o,
+  output logic                                           s2_respond_o,
+  output logic                                           s2_scrub_o,
+  output logic         [WordW-1:0]                       s2_load_data_o,
+  output logic         [ByteEnW-1:0]                     s2_fwd_bytes_o
+);
+
+  tp_look_t             s2_look;
+  logic [LineAddrW-1:0] s2_line;
+  logic [IndexW-1:0]    s2_set;
+  logic                 s2_changed_now;
+  logic                 s2_window_line;
+  logic                 s2_window_victim;
+  logic                 s2_victim_dirty;
+  pass_out_e            s2_outcome;
+  wait_e                s2_wait;
+  logic                 s2_alloc;
+  logic                 s2_upgrade;
+  logic                 s2_perform;
+  logic                 s2_respond;
+  l1_state_wr_t         s2_state_wr;
+  l1_state_wr_t         s2_state_intent;
+  logic                 s2_tag_intent;
+  logic [WordW-1:0]     s2_load_data;
+  logic [ByteEnW-1:0]   s2_fwd_bytes;
+  logic                 s2_replayed_intent_q;
+
+  // Take the plain lookup when the pass ahead replayed after S1 had seen its intended writes
+  assign s2_look = s2_replayed_intent_q ? s2_look_plain_i : s2_look_i;
+
+  assign s2_line = line_of_word(s2_pass_i.word);
+  assign s2_set  = set_of_word(s2_pass_i.word);
+
+  // Check this cycle's snoop and fill writes and the snoop window
+  always_comb begin
+    s2_changed_now   = (sp_tp_state_wr_i.valid && (sp_tp_state_wr_i.set == s2_set))
+                    || (mf_tp_state_wr_i.valid && (mf_tp_state_wr_i.set == s2_set));
+    s2_window_line   = 1'b0;
+    s2_window_victim = 1'b0;
+    for (int unsigned k = 0; k < SnoopWindow; k++) begin
+      if (sp_tp_window_i[k].valid && (sp_tp_window_i[k].line == s2_line)) begin
+        s2_window_line = 1'b1;
+      end
+      if (sp_tp_window_i[k].valid && (sp_tp_window_i[k].line == s2_look.victim_line)
+          && (s2_look.victim_state != LS_I)) begin
+        s2_window_victim = 1'b1;
+      end
+    end
+    s2_victim_dirty = (s2_look.victim_state == LS_M) || (s2_look.victim_state == LS_O);
+  end
+
+  // Decide the outcome of the pass
+  always_comb begin
+    line_state_e hit_state;
+    hit_state  = s2_look.hit_state;
+    s2_outcome = OUT_REPLAY;
+    s2_wait    = WAIT_NONE;
+    s2_alloc   = 1'b0;
+    s2_upgrade = 1'b0;
+    s2_perform = 1'b0;
+    s2_respond = 1'b0;
+
+    if (s2_look.changed || s2_changed_now
+        || ((s2_pass_i.kind == PASS_LOAD) && cp_tp_blocked_i[{s2_pass_i.thread, s2_pass_i.qidx}])) begin
+      s2_wait = WAIT_NONE;
+    end else if (s2_look.mshr_hit) begin
+      s2_wait = WAIT_LINE;
+    end else if (s2_look.hit && is_transient(hit_state)) begin
+      s2_wait = ((hit_state == LS_COPY_O) || (hit_state == LS_COPY_I)) ? WAIT_NONE : WAIT_LINE;
+    end else if (s2_look.hit && (s2_pass_i.kind == PASS_LOAD)) begin
+      s2_outcome = OUT_DONE;
+      s2_respond = 1'b1;
+    end else if (s2_look.hit && is_writable(hit_state)) begin
+      if (!s2_window_line) begin
+        s2_outcome = OUT_DONE;
+        s2_perform = 1'b1;
+      end
+    end else if (s2_look.hit) begin
+      if (s2_window_line) begin
+        s2_wait = WAIT_NONE;
+      end else if (!mf_tp_alloc_ready_i) begin
+        s2_wait = WAIT_MSHR_FREE;
+      end else begin
+        s2_outcome = OUT_TARGET;
+        s2_upgrade = 1'b1;
+      end
+    end else if (s2_look.wb_hit) begin
+      s2_wait = WAIT_WB;
+    end else if ((s2_pass_i.kind == PASS_LOAD) && s2_look.sb_pending) begin
+      s2_wait = WAIT_SB;
+    end else if (!s2_look.victim_ok) begin
+      s2_wait = WAIT_ANY;
+    end else if (s2_window_line || s2_window_victim) begin
+      s2_wait = WAIT_NONE;
+    end else if (!mf_tp_alloc_ready_i) begin
+      s2_wait = WAIT_MSHR_FREE;
+    end else if (s2_victim_dirty && !wb_tp_victim_ready_i) begin
+      s2_wait = WAIT_VICTIM;
+    end else begin
+      s2_outcome = OUT_TARGET;
+      s2_alloc   = 1'b1;
+    end
+
+    if (!s2_pass_i.valid) begin
+      s2_outcome = OUT_REPLAY;
+      s2_alloc   = 1'b0;
+      s2_upgrade = 1'b0;
+      s2_perform = 1'b0;
+      s2_respond = 1'b0;
+    end
+  end
+
+  // Work out the tag and state writes the pass makes if it goes ahead
+  always_comb begin
+    s2_state_intent = '0;
+    s2_tag_intent   = 1'b0;
+    if (s2_pass_i.valid && !s2_look.mshr_hit) begin
+      if (!s2_look.hit && s2_look.victim_ok) begin
+        s2_state_intent.valid = 1'b1;
+        s2_state_intent.way   = s2_look.victim_way;
+        s2_state_intent.state = LS_FILL;
+        s2_tag_intent         = 1'b1;
+      end else if (s2_look.hit && (s2_pass_i.kind == PASS_DRAIN)) begin
+        s2_state_intent.way = s2_look.hit_way;
+        unique case (s2_look.hit_state)
+          LS_E: begin
+            s2_state_intent.valid = 1'b1;
+            s2_state_intent.state = LS_M;
+          end
+          LS_S: begin
+            s2_state_intent.valid = 1'b1;
+            s2_state_intent.state = LS_UPG_S;
+          end
+          LS_O: begin
+            s2_state_intent.valid = 1'b1;
+            s2_state_intent.state = LS_UPG_O;
+          end
+          default: ;
+        endcase
+      end
+    end
+    s2_state_intent.set = s2_set;
+  end
+
+  always_comb begin
+    s2_state_wr       = s2_state_intent;
+    s2_state_wr.valid = s2_state_intent.valid && (s2_alloc || s2_upgrade || s2_perform);
+  end
+
+  // Catch a younger pass that saw a write which then did not happen
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_replayed_intent_q <= 1'b0;
+    end else begin
+      s2_replayed_intent_q <= s1_valid_i && s1_bypassed_i && (s2_outcome == OUT_REPLAY);
+    end
+  end
+
+  // Write the tag row to both copies at allocation
+  always_comb begin
+    tp_sp_tag_wr_o.valid = s2_alloc;
+    tp_sp_tag_wr_o.set   = s2_set;
+    tp_sp_tag_wr_o.row   = s2_look.new_tag_row;
+  end
+
+  // Allocate the MSHR and hand over a dirty victim
+  always_comb begin
+    tp_mf_alloc_s2_o               = '0;
+    tp_mf_alloc_s2_o.valid         = s2_alloc || s2_upgrade;
+    tp_mf_alloc_s2_o.line          = s2_line;
+    tp_mf_alloc_s2_o.way           = s2_upgrade ? s2_look.hit_way : s2_look.victim_way;
+    tp_mf_alloc_s2_o.req           = s2_upgrade ? MREQ_UPGRADE
+                                   : (s2_pass_i.kind == PASS_DRAIN) ? MREQ_UNIQUE : MREQ_SHARED;
+    tp_mf_alloc_s2_o.target.kind   = (s2_pass_i.kind == PASS_DRAIN) ? TGT_STORE : TGT_LOAD;
+    tp_mf_alloc_s2_o.target.thread = s2_pass_i.thread;
+    tp_mf_alloc_s2_o.target.tag    = s2_pass_i.tag;
+    tp_mf_alloc_s2_o.target.word   = s2_pass_i.word[WordSelW-1:0];
+    tp_mf_alloc_s2_o.target.be     = s2_pass_i.be;
+    tp_mf_alloc_s2_o.target.data   = s2_pass_i.data;
+    tp_mf_alloc_s2_o.target.amo_fn = AMO_SWAP;
+    tp_mf_alloc_s2_o.target.sb_idx = s2_pass_i.sbidx;
+
+    tp_wb_victim_s2_o       = '0;
+    tp_wb_victim_s2_o.valid = s2_alloc && s2_victim_dirty;
+    tp_wb_victim_s2_o.line  = s2_look.victim_line;
+    tp_wb_victim_s2_o.way   = s2_look.victim_way;
+    tp_wb_victim_s2_o.state = s2_look.victim_state;
+  end
+
+  // Report the outcome to the source of the pass
+  always_comb begin
+    tp_cp_result_s2_o.valid   = s2_pass_i.valid && (s2_pass_i.kind == PASS_LOAD);
+    tp_cp_result_s2_o.thread  = s2_pass_i.thread;
+    tp_cp_result_s2_o.idx     = s2_pass_i.qidx;
+    tp_cp_result_s2_o.outcome = s2_outcome;
+    tp_cp_result_s2_o.wait_on = s2_wait;
+    tp_sb_result_s2_o.valid   = s2_pass_i.valid && (s2_pass_i.kind == PASS_DRAIN);
+    tp_sb_result_s2_o.idx     = s2_pass_i.sbidx;
+    tp_sb_result_s2_o.outcome = s2_outcome;
+    tp_sb_result_s2_o.wait_on = s2_wait;
+  end
+
+  // Forward the youngest older buffered byte over the array word
+  always_comb begin
+    s2_load_data = da_tp_out_s2_i.word;
+    s2_fwd_bytes = '0;
+    for (int unsigned b = 0; b < ByteEnW; b++) begin
+      for (int unsigned e = 0; e < SbEntries; e++) begin
+        logic youngest;
+        youngest = s2_look.fwd[e] && sb_tp_entry_i[e].valid && sb_tp_entry_i[e].be[b];
+        for (int unsigned f = 0; f < SbEntries; f++) begin
+          if (s2_look.fwd[f] && sb_tp_entry_i[f].valid && sb_tp_entry_i[f].be[b]
+              && sb_tp_older_i[f][e]) begin
+            youngest = 1'b0;
+          end
+        end
+        if (youngest) begin
+          s2_load_data[8*b+:8] = sb_tp_entry_i[e].data[8*b+:8];
+          s2_fwd_bytes[b]      = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign s2_look_o         = s2_look;
+  assign s2_state_intent_o = s2_state_intent;
+  assign s2_tag_intent_o   = s2_tag_intent;
+  assign s2_state_wr_o     = s2_state_wr;
+  assign s2_alloc_o        = s2_alloc;
+  assign s2_upgrade_o      = s2_upgrade;
+  assign s2_perform_o      = s2_perform;
+  assign s2_respond_o      = s2_respond;
+  assign s2_load_data_o    = s2_load_data;
+  assign s2_fwd_bytes_o    = s2_fwd_bytes;
+
+  // Write the corrected row back when a load hit a correctable error
+  assign s2_scrub_o = s2_respond && da_tp_out_s2_i.corrected;
+
+endmodule

@@ -1,0 +1,206 @@
+// Tag pipeline S0 pass selection
+
+module tsd_tag_pipe_select
+  import tsd_pkg::*;
+  import tsd_l1_pkg::*;
+  import tsd_pipe_pkg::*;
+(
+  input  logic                                clk_i,
+  input  logic                                rst_ni,
+
+  // Sources
+  input  cp_cand_t     [ThreadsPerCore-1:0]   cp_tp_cand_i,
+  input  cp_bypass_t                          cp_tp_bypass_i,
+  input  sb_drain_t                           sb_tp_drain_i,
+  input  logic                                sb_tp_drain_urgent_i,
+  output tp_issue_t                           tp_cp_issue_o,
+  output logic                                tp_sb_issue_o,
+  output logic                                tp_sb_queued_pick_o,
+
+  // Hazards
+  input  logic                                cp_tp_rsp_urgent_i,
+  input  logic                                mf_tp_rsp_urgent_i,
+  input  logic         [Banks-1:0]            h4_tp_bank_urgent_i,
+  input  logic                                l1_tp_err_busy_i,
+  // Only the kind and row of the pass in S2 are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  tp_pass_t                            s2_pass_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                                s3_wr_valid_i,
+  input  logic         [WordAddrW-1:0]        s3_word_i,
+
+  // Selected pass
+  output da_rd_t                              tp_da_rd_s0_o,
+  output tp_pass_t                            s0_pass_o,
+  output tp_pass_t                            s1_pass_o
+);
+
+  localparam int unsigned Sources = ThreadsPerCore + 1;
+  localparam int unsigned DrainSource = ThreadsPerCore;
+  localparam int unsigned BypassSource = ThreadsPerCore + 1;
+  localparam int unsigned SourceW = 3;
+
+  tp_pass_t s1_q;
+  logic [SourceW-1:0] rr_q;
+
+  tp_pass_t [Sources:0]    cand;
+  logic  [Sources:0]    cand_ok;
+  logic                 rsp_bubble;
+  logic  [Sources-1:0]  queued_grant;
+  logic                 queued_pick;
+  tp_pass_t             queued_pass;
+  logic  [SourceW-1:0]  queued_src;
+  logic  [ThreadsPerCore-1:0] thread_passed;
+  logic                 bypass_win;
+  logic                 s0_pick;
+  logic [SourceW-1:0]   s0_src;
+  tp_pass_t             s0_pass;
+  logic [SourceW-1:0]   rr_d;
+  logic [SourceW-1:0]   rr_start;
+  logic [Sources-1:0][SourceW-1:0] position;
+
+  // Build the S0 candidates: thread queue heads, the drain, and the load on the bypass
+  always_comb begin
+    for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
+      cand[t]        = '0;
+      cand[t].valid  = cp_tp_cand_i[t].valid;
+      cand[t].kind   = PASS_LOAD;
+      cand[t].thread = ThreadW'(t);
+      cand[t].qidx   = cp_tp_cand_i[t].idx;
+      cand[t].tag    = cp_tp_cand_i[t].tag;
+      cand[t].word   = word_of(cp_tp_cand_i[t].addr);
+      cand[t].be     = cp_tp_cand_i[t].be;
+    end
+    cand[DrainSource]        = '0;
+    cand[DrainSource].valid  = sb_tp_drain_i.valid;
+    cand[DrainSource].kind   = PASS_DRAIN;
+    cand[DrainSource].thread = sb_tp_drain_i.thread;
+    cand[DrainSource].sbidx  = sb_tp_drain_i.idx;
+    cand[DrainSource].word   = sb_tp_drain_i.word;
+    cand[DrainSource].be     = sb_tp_drain_i.be;
+    cand[DrainSource].data   = sb_tp_drain_i.data;
+    cand[BypassSource]        = '0;
+    cand[BypassSource].valid  = cp_tp_bypass_i.valid;
+    cand[BypassSource].kind   = PASS_LOAD;
+    cand[BypassSource].thread = cp_tp_bypass_i.thread;
+    cand[BypassSource].qidx   = cp_tp_bypass_i.idx;
+    cand[BypassSource].tag    = cp_tp_bypass_i.tag;
+    cand[BypassSource].word   = word_of(cp_tp_bypass_i.addr);
+    cand[BypassSource].be     = cp_tp_bypass_i.be;
+  end
+
+  // Leave S3 free when a waiting response is urgent and no empty slot is already coming
+  assign rsp_bubble = (mf_tp_rsp_urgent_i || cp_tp_rsp_urgent_i)
+                   && (s1_q.valid && (s1_q.kind == PASS_LOAD))
+                   && (s2_pass_i.valid && (s2_pass_i.kind == PASS_LOAD));
+
+  // Keep candidates off rows with a write pending and off banks in use
+  always_comb begin
+    for (int unsigned c = 0; c <= Sources; c++) begin
+      logic [IndexW-1:0] set;
+      logic              bank;
+      set  = set_of_word(cand[c].word);
+      bank = bank_of_word(cand[c].word);
+      cand_ok[c] = cand[c].valid && !h4_tp_bank_urgent_i[bank] && !l1_tp_err_busy_i
+                && !(s3_wr_valid_i && (bank_of_word(s3_word_i) == bank))
+                && !(s1_q.valid && (s1_q.kind == PASS_DRAIN) && (set_of_word(s1_q.word) == set)
+                     && (bank_of_word(s1_q.word) == bank))
+                && !(s2_pass_i.valid && (s2_pass_i.kind == PASS_DRAIN)
+                     && (set_of_word(s2_pass_i.word) == set)
+                     && (bank_of_word(s2_pass_i.word) == bank))
+                && !((cand[c].kind == PASS_LOAD) && rsp_bubble);
+    end
+  end
+
+  // Place every source in this cycle's rotation, starting at the one after the last winner
+  assign rr_start = (32'(rr_q) < Sources) ? rr_q : '0;
+
+  always_comb begin
+    for (int unsigned c = 0; c < Sources; c++) begin
+      position[c] = (SourceW'(c) >= rr_start) ? SourceW'(c) - rr_start
+                                              : SourceW'(c + Sources) - rr_start;
+    end
+  end
+
+  // Pick among the queued sources, the drain first under pressure, else the first in rotation
+  always_comb begin
+    for (int unsigned c = 0; c < Sources; c++) begin
+      queued_grant[c] = cand_ok[c];
+      for (int unsigned d = 0; d < Sources; d++) begin
+        if (cand_ok[d] && (position[d] < position[c])) begin
+          queued_grant[c] = 1'b0;
+        end
+      end
+    end
+    if (cand_ok[DrainSource] && sb_tp_drain_urgent_i) begin
+      queued_grant              = '0;
+      queued_grant[DrainSource] = 1'b1;
+    end
+    queued_pick = |queued_grant;
+  end
+
+  // Find the threads that some queued candidate comes before in this cycle's order. The load on
+  // the bypass loses only to those, so its late valid reaches the RAM address through one mux.
+  always_comb begin
+    for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
+      thread_passed[t] = cand_ok[DrainSource] && sb_tp_drain_urgent_i;
+      for (int unsigned c = 0; c < Sources; c++) begin
+        if (cand_ok[c] && (position[c] < position[t])) begin
+          thread_passed[t] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign bypass_win = cand_ok[BypassSource] && !thread_passed[cp_tp_bypass_i.thread];
+
+  // Select the queued pass with an AND-OR mux
+  always_comb begin
+    queued_pass = '0;
+    queued_src  = '0;
+    for (int unsigned c = 0; c < Sources; c++) begin
+      queued_pass = queued_pass | ({$bits(tp_pass_t){queued_grant[c]}} & cand[c]);
+      queued_src  = queued_src | ({SourceW{queued_grant[c]}} & SourceW'(c));
+    end
+  end
+
+  always_comb begin
+    s0_pick = bypass_win || queued_pick;
+    s0_src  = bypass_win ? SourceW'(cp_tp_bypass_i.thread) : queued_src;
+    s0_pass = bypass_win ? cand[BypassSource] : queued_pass;
+    s0_pass.valid = s0_pick;
+  end
+
+  assign rr_d = !s0_pick ? rr_q : (32'(s0_src) == Sources - 1) ? '0 : s0_src + SourceW'(1);
+
+  // Tell the sources which one was taken
+  always_comb begin
+    tp_cp_issue_o.valid  = s0_pick && (s0_pass.kind == PASS_LOAD);
+    tp_cp_issue_o.thread = s0_pass.thread;
+    tp_cp_issue_o.idx    = s0_pass.qidx;
+    tp_sb_issue_o        = s0_pick && (s0_pass.kind == PASS_DRAIN);
+    tp_sb_queued_pick_o  = queued_grant[DrainSource];
+  end
+
+  // Read the data row of every way
+  always_comb begin
+    tp_da_rd_s0_o.valid = s0_pick;
+    tp_da_rd_s0_o.bank  = bank_of_word(s0_pass.word);
+    tp_da_rd_s0_o.set   = set_of_word(s0_pass.word);
+  end
+
+  // Register S0 into S1
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_q <= '0;
+      rr_q <= '0;
+    end else begin
+      s1_q <= s0_pass;
+      rr_q <= rr_d;
+    end
+  end
+
+  assign s0_pass_o = s0_pass;
+  assign s1_pass_o = s1_q;
+
+endmodule
