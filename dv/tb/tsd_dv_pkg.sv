@@ -68,7 +68,10 @@ package tsd_dv_pkg;
     LogResponse,
     LogCommit,
     LogBeat,
-    LogWriteDone
+    LogWriteDone,
+    LogPerform,
+    LogRequest,
+    LogAnswer
   } log_kind_e;
 
   typedef struct {
@@ -83,6 +86,10 @@ package tsd_dv_pkg;
     logic               beat;
     logic [63:0]        data;
     rsp_status_e        status;
+    int unsigned        agent;
+    perf_event_t        perf;
+    bus_req_t           bus_req;
+    bus_sresp_t         sresp;
   } log_rec_t;
 
   // Global cycle count, advanced by the clock generator, and the last request or response
@@ -327,6 +334,10 @@ package tsd_dv_pkg;
     record.beat = beat;
     record.data = data;
     record.status = status;
+    record.agent = 0;
+    record.perf = '0;
+    record.bus_req = '0;
+    record.sresp = '0;
     event_log.push_back(record);
   endfunction
 

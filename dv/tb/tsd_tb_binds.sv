@@ -9,6 +9,17 @@ module tsd_tb_binds;
       .l1_perf_i(l1_perf_o)
   );
 
+  bind tsd_l1 tsd_merge_mon u_merge_mon (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .agent_i        (AgentId),
+      .l1_bus_req_i   (l1_bus_req_o),
+      .bus_l1_snoop_i (bus_l1_snoop_i),
+      .l1_bus_sresp_i (l1_bus_sresp_o),
+      .bus_l1_commit_i(bus_l1_commit_i),
+      .l1_perf_i      (l1_perf_o)
+  );
+
   bind tsd_bus_fabric tsd_fabric_mon u_fabric_mon (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

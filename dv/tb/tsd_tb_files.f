@@ -1,5 +1,6 @@
 +incdir+dv/tests
 dv/tb/tsd_dv_pkg.sv
+dv/tb/tsd_merge_pkg.sv
 dv/bfm/tsd_thread_bfm.sv
 dv/bfm/tsd_core_driver.sv
 dv/bfm/tsd_axi_slave.sv
@@ -7,6 +8,7 @@ dv/bfm/tsd_apb_master.sv
 dv/model/tsd_ref_model.sv
 dv/tb/tsd_l1_perf_mon.sv
 dv/tb/tsd_fabric_mon.sv
+dv/tb/tsd_merge_mon.sv
 dv/tb/tsd_tb_binds.sv
 dv/tests/tsd_test_runner.sv
 dv/tb/tsd_tb_top.sv

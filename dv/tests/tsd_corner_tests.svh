@@ -39,6 +39,134 @@
     return count;
   endfunction
 
+  // Log queries for the merge cases
+  function automatic int count_commits_cmd(longint unsigned line, int src, int cmd, int killed,
+                                           longint after = -1);
+    int count;
+    count = 0;
+    foreach (event_log[index]) begin
+      log_rec_t record;
+      record = event_log[index];
+      if ((record.kind != LogCommit) || (record.line != line) || (record.cycle <= after)) continue;
+      if ((src >= 0) && (record.commit.src != AgentW'(src))) continue;
+      if ((cmd >= 0) && (record.commit.cmd != bus_cmd_e'(cmd))) continue;
+      if ((killed >= 0) && (record.commit.killed != killed[0])) continue;
+      count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int reads_of(longint unsigned line);
+    return axi_reads_of_line.exists(line) ? axi_reads_of_line[line] : 0;
+  endfunction
+
+  // Perform events of one core on one line, in record order
+  function automatic void performs_on(longint unsigned line, int unsigned core,
+                                      ref log_rec_t found[$]);
+    found.delete();
+    foreach (event_log[index]) begin
+      if ((event_log[index].kind == LogPerform) && (event_log[index].line == line) &&
+          (event_log[index].agent == core)) begin
+        found.push_back(event_log[index]);
+      end
+    end
+  endfunction
+
+  // Line-buffer perform events of one MSHR on one line
+  function automatic int targets_of(longint unsigned line, int unsigned core, int mshr);
+    log_rec_t found[$];
+    int count;
+    performs_on(line, core, found);
+    count = 0;
+    foreach (found[index]) begin
+      if (perf_from_line_buffer(found[index].perf) && (perf_mshr(found[index].perf) == mshr)) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // The perform event of one request, or a record with cycle -1
+  function automatic log_rec_t perform_of(int unsigned gid, logic [ReqTagW-1:0] tag,
+                                          longint unsigned line);
+    log_rec_t none;
+    none.cycle = -1;
+    foreach (event_log[index]) begin
+      if ((event_log[index].kind == LogPerform) && (event_log[index].gid == gid) &&
+          (event_log[index].tag == tag) && (event_log[index].line == line)) begin
+        return event_log[index];
+      end
+    end
+    return none;
+  endfunction
+
+  // Accept and response cycles and the answer of a thread's only request to a line
+  function automatic bit request_times(int unsigned gid, longint unsigned line, core_op_e op,
+                                       output longint accepted_at, output longint answered_at,
+                                       output logic [ReqTagW-1:0] tag, output logic [63:0] data,
+                                       output rsp_status_e status);
+    accepted_at = -1;
+    answered_at = -1;
+    tag = '0;
+    data = '0;
+    status = RSP_OKAY;
+    foreach (event_log[index]) begin
+      log_rec_t record;
+      record = event_log[index];
+      if ((record.gid != gid) || (record.line != line) || (record.op != op)) continue;
+      if ((record.kind == LogAccept) && (accepted_at < 0)) begin
+        accepted_at = record.cycle;
+        tag = record.tag;
+      end
+      if ((record.kind == LogResponse) && (answered_at < 0) && (record.tag == tag) &&
+          (accepted_at >= 0)) begin
+        answered_at = record.cycle;
+        data = record.data;
+        status = record.status;
+      end
+    end
+    return (accepted_at >= 0) && (answered_at >= 0);
+  endfunction
+
+  // Whether an L1 snarfed a committed ReadShared of another agent: it asked for the line with
+  // its own ReadShared, answered shared, and never had a transaction of its own committed
+  function automatic bit snarfed(longint unsigned line, int unsigned core, longint commit_cycle,
+                                 logic [TxnIdW-1:0] tid);
+    bit asked;
+    bit answered;
+    asked = 1'b0;
+    answered = 1'b0;
+    foreach (event_log[index]) begin
+      log_rec_t record;
+      record = event_log[index];
+      if ((record.agent != core) || (record.line != line)) continue;
+      if ((record.kind == LogRequest) && record.bus_req.valid &&
+          (record.bus_req.cmd == CMD_READ_SHARED) && (record.cycle <= commit_cycle)) begin
+        asked = 1'b1;
+      end
+      if ((record.kind == LogAnswer) && (record.tid == tid) && record.sresp.shared &&
+          (record.cycle < commit_cycle) && (record.cycle >= commit_cycle - 2)) begin
+        answered = 1'b1;
+      end
+    end
+    return asked && answered && (count_commits_cmd(line, core, -1, 0) == 0);
+  endfunction
+
+  // Report the merge counters of every L1 and fail on an entry with more than four targets
+  task automatic report_merges();
+    $display("merge: %0d line-buffer performs, MSHRs with 1/2/3/4 targets %0d/%0d/%0d/%0d",
+             line_buffer_events, merged_groups[1], merged_groups[2], merged_groups[3],
+             merged_groups[4]);
+    $display("merge: %0d requests turned unique before the grant, %0d snarfs", unique_turns,
+             snarfs);
+    expect_true(over_full == 0, $sformatf("%0d MSHRs served more than %0d targets", over_full,
+                                          MshrTargets));
+    if ($test$plusargs("expect_merges")) begin
+      expect_true(groups_with_targets(2) > 0, "no MSHR served two or more targets");
+      expect_true(snarfs > 0, "no L1 snarfed another cache's fill");
+    end
+  endtask
+
   // Dirty a line in core 0, evict it with four lines of its set, and send core 1 at it after
   // a delay, so core 1's request meets the copyback at a different point each round
   task automatic copyback_round(int unsigned set, int unsigned delay, bit store,
@@ -65,16 +193,29 @@
     push_script(1, 0, make_fence(4'b0011, 4'b0011));
     wait_idle("copyback fence");
 
-    // Core 1 on the bus between the WriteBack's commit and its acknowledgment
+    // Core 1 broadcast between the WriteBack's commit and its acknowledgment must be killed
+    // there and commit after the acknowledgment
     wb_commit = find_event(LogCommit, victim, 0, CMD_WRITE_BACK, 0, -1);
     wb_done = find_event(LogWriteDone, victim, -1, -1, -1, wb_commit);
     touch = find_event(LogCommit, victim, 1, -1, -1, wb_commit);
     met_copyback = (wb_commit >= 0) && (touch > wb_commit) && ((wb_done < 0) || (touch <= wb_done));
+    if (met_copyback) begin
+      expect_true(find_event(LogCommit, victim, 1, -1, 0, wb_commit) > wb_done, $sformatf(
+                  "core 1 committed on line 0x%0x while its WriteBack was in flight (%0d to %0d)",
+                  victim, wb_commit, wb_done));
+      expect_true(find_event(LogCommit, victim, 1, -1, 1, wb_commit) == touch, $sformatf(
+                  "core 1 met the copyback of line 0x%0x at %0d and was not killed", victim,
+                  touch));
+    end
 
     // The WriteBack killed once and ordered later
     wb_kill = find_event(LogCommit, victim, 0, CMD_WRITE_BACK, 1, -1);
     wb_killed_reissued = (wb_kill >= 0) &&
         (find_event(LogCommit, victim, 0, CMD_WRITE_BACK, 0, wb_kill) > wb_kill);
+    if (wb_kill >= 0) begin
+      expect_true(find_event(LogCommit, victim, 0, CMD_WRITE_BACK, 0, wb_kill) > wb_kill,
+                  $sformatf("the killed WriteBack of line 0x%0x was never ordered", victim));
+    end
   endtask
 
   task automatic copyback_sweep(bit want_met, bit want_kill);
@@ -102,7 +243,8 @@
     log_events = 1'b0;
   endtask
 
-  // A third request meets the supply copy of a dirty line that a ReadShared took
+  // A third request meets the supply copy of a dirty line that a ReadShared took: it is
+  // broadcast between the read's commit and its last beat, killed, and committed later
   task automatic copy_in_flight_sweep();
     int unsigned killed_rounds;
     steady_memory();
@@ -111,6 +253,9 @@
     for (int round = 0; round < 32; round++) begin
       longint unsigned line;
       longint read_commit;
+      longint last_beat;
+      longint killed_at;
+      logic [TxnIdW-1:0] read_tid;
       line = (SharedBase >> OffsetW) + 600 + round;
       push_script(0, 0, make_req(OP_STORE, line_addr(line), 8'hff, {$urandom, $urandom}));
       push_script(0, 0, make_fence(4'b0011, 4'b0011));
@@ -122,8 +267,34 @@
       push_script(round[0], 1, make_fence(4'b0011, 4'b0011));
       wait_idle("read and a third request");
       read_commit = find_event(LogCommit, line, 1, CMD_READ_SHARED, 0, -1);
-      if ((read_commit >= 0) && (find_event(LogCommit, line, -1, -1, 1, read_commit) >= 0)) begin
+      if (read_commit < 0) continue;
+      read_tid = '0;
+      last_beat = -1;
+      foreach (event_log[index]) begin
+        if ((event_log[index].kind == LogCommit) && (event_log[index].cycle == read_commit) &&
+            (event_log[index].line == line)) begin
+          read_tid = event_log[index].tid;
+        end
+        if ((event_log[index].kind == LogBeat) && (event_log[index].tid == read_tid) &&
+            event_log[index].beat && (event_log[index].cycle > read_commit) && (last_beat < 0)) begin
+          last_beat = event_log[index].cycle;
+        end
+      end
+      killed_at = find_event(LogCommit, line, -1, -1, 1, read_commit);
+      if ((killed_at > read_commit) && (last_beat >= 0) && (killed_at <= last_beat + SnoopWindow))
+      begin
+        int killed_src;
+        killed_src = -1;
+        foreach (event_log[index]) begin
+          if ((event_log[index].kind == LogCommit) && (event_log[index].cycle == killed_at) &&
+              (event_log[index].line == line)) begin
+            killed_src = event_log[index].commit.src;
+          end
+        end
         killed_rounds++;
+        expect_true(find_event(LogCommit, line, killed_src, -1, 0, killed_at) > killed_at,
+                    $sformatf("the request of core %0d killed at %0d on line 0x%0x never committed",
+                              killed_src, killed_at, line));
       end
     end
     $display("corner: a request met the supply copy and was killed in %0d of 32 rounds",
@@ -141,43 +312,325 @@
     copyback_sweep(1'b0, 1'b1);
   endtask
 
-  // A load from thread 1 merges into thread 0's write miss on the same line
+  // A load from thread 1 merges into thread 0's write miss on the same line. A round counts
+  // only when both perform from the line buffer of the MSHR whose ReadUnique committed, the
+  // store first, and that ReadUnique is the line's only transaction.
   task automatic test_load_merge();
     int unsigned merged_rounds;
+    int unsigned load_first_rounds;
     steady_memory();
     log_events = 1'b1;
     merged_rounds = 0;
+    load_first_rounds = 0;
     for (int round = 0; round < 24; round++) begin
       longint unsigned line;
-      longint store_accept;
-      longint load_accept;
-      longint last_beat;
+      longint unsigned reads_before;
+      longint commit_at;
+      int mshr;
+      int load_word;
+      logic [63:0] store_data;
+      logic [63:0] load_data;
+      logic [ReqTagW-1:0] load_tag;
+      logic [ReqTagW-1:0] store_tag;
+      longint accepted_at;
+      longint answered_at;
+      rsp_status_e status;
+      log_rec_t store_perf;
+      log_rec_t load_perf;
       line = (SharedBase >> OffsetW) + 256 + round;
+      load_word = 2 + round % 2;
+      store_data = {$urandom, $urandom};
+      reads_before = reads_of(line);
       event_log.delete();
-      push_script(0, 0, make_req(OP_STORE, line_addr(line, 2), 8'hff, {$urandom, $urandom}));
-      push_script(0, 1, make_req(OP_LOAD, line_addr(line, 2 + round % 2), 8'hff, '0), round);
+      push_script(0, 0, make_req(OP_STORE, line_addr(line, 2), 8'hff, store_data));
+      push_script(0, 1, make_req(OP_LOAD, line_addr(line, load_word), 8'hff, '0), round);
       wait_idle("write miss and load");
-      store_accept = -1;
-      load_accept = -1;
-      last_beat = -1;
+      dump_log($sformatf("load merge round %0d", round));
+      void'(request_times(0, line, OP_STORE, accepted_at, answered_at, store_tag, load_data,
+                          status));
+      if (!request_times(1, line, OP_LOAD, accepted_at, answered_at, load_tag, load_data, status))
+      begin
+        expect_true(1'b0, $sformatf("round %0d: the load got no response", round));
+        continue;
+      end
+      commit_at = find_event(LogCommit, line, 0, CMD_READ_UNIQUE, 0, -1);
+      mshr = -1;
       foreach (event_log[index]) begin
-        log_rec_t record;
-        record = event_log[index];
-        if ((record.kind == LogAccept) && (record.op == OP_STORE)) store_accept = record.cycle;
-        if ((record.kind == LogAccept) && (record.op == OP_LOAD)) load_accept = record.cycle;
-        if ((record.kind == LogBeat) && (record.line == line) && record.beat) begin
-          last_beat = record.cycle;
+        if ((event_log[index].kind == LogCommit) && (event_log[index].cycle == commit_at) &&
+            (event_log[index].line == line)) begin
+          mshr = event_log[index].commit.src_tag;
         end
       end
-      if ((store_accept >= 0) && (load_accept > store_accept) && (load_accept < last_beat) &&
-          (count_commits(line, 0, 0) == 1) &&
-          (find_event(LogCommit, line, 0, CMD_READ_UNIQUE, 0, -1) >= 0)) begin
-        merged_rounds++;
+      store_perf = perform_of(0, store_tag, line);
+      load_perf = perform_of(1, load_tag, line);
+      note($sformatf("round %0d: ReadUnique at %0d MSHR %0d, store perform %0d, load perform %0d",
+                     round, commit_at, mshr, store_perf.cycle, load_perf.cycle));
+      if ((commit_at < 0) || (store_perf.cycle < 0) || (load_perf.cycle < 0)) continue;
+      if (!perf_from_line_buffer(load_perf.perf) || (perf_mshr(load_perf.perf) != mshr) ||
+          !perf_from_line_buffer(store_perf.perf) || (perf_mshr(store_perf.perf) != mshr)) begin
+        continue;
+      end
+      if (load_perf.cycle < store_perf.cycle) begin
+        load_first_rounds++;
+        continue;
+      end
+
+      // The merge happened: one ReadUnique, one AXI read, the store's bytes over the fill
+      merged_rounds++;
+      expect_true(count_commits_cmd(line, -1, -1, 0) == 1, $sformatf(
+                  "round %0d: %0d transactions committed on a line with one merged miss", round,
+                  count_commits_cmd(line, -1, -1, 0)));
+      expect_true(reads_of(line) == reads_before + 1, $sformatf(
+                  "round %0d: %0d AXI reads for one merged miss", round,
+                  reads_of(line) - reads_before));
+      expect_true((status == RSP_OKAY) && (load_data == ((load_word == 2) ? store_data :
+                  memory_word(line * WordsPerLine + load_word))), $sformatf(
+                  "round %0d: the merged load of word %0d answered 0x%016x", round, load_word,
+                  load_data));
+    end
+    $display("corner: the load was a target behind the other thread's write miss in %0d of 24 rounds",
+             merged_rounds);
+    $display("corner: the load was the first target in %0d rounds", load_first_rounds);
+    expect_true(merged_rounds > 0, "no load merged into the other thread's write miss");
+    log_events = 1'b0;
+  endtask
+
+  // Fill errors: four loads of at least three threads merge on a failing line, another L1
+  // snarfs the fill, and the error reaches every target once
+  task automatic test_fill_error(longint unsigned base);
+    int unsigned snarf_rounds;
+    int unsigned merged_rounds;
+    longint unsigned line;
+    steady_memory();
+    log_events = 1'b1;
+    snarf_rounds = 0;
+    merged_rounds = 0;
+    for (int round = 0; round < 8; round++) begin
+      longint unsigned reads_before;
+      longint commit_at;
+      logic [TxnIdW-1:0] tid;
+      int requester;
+      int errors_seen;
+      int threads[4];
+      line = (base >> OffsetW) + 16 * round;
+      clear_error_log();
+      event_log.delete();
+      reads_before = reads_of(line);
+
+      // Four targets in core 0, threads 0 to 3 or 0, 1, 2 and 0 again; core 1 a little later
+      threads = round[0] ? '{0, 1, 2, 0} : '{0, 1, 2, 3};
+      foreach (threads[index]) begin
+        push_script(0, threads[index], make_req(OP_LOAD, line_addr(line, index), 8'hff, '0));
+      end
+      push_script(1, 0, make_req(OP_LOAD, line_addr(line, 5), 8'hff, '0), 2 + round / 2);
+      push_script(1, 1, make_req(OP_LOAD, line_addr(line, 6), 8'hff, '0), 3 + round / 2);
+      wait_idle("merged loads on a failing line");
+      dump_log($sformatf("fill error round %0d", round));
+
+      // One read on the bus and at AXI, answered ERROR to every load of both cores
+      commit_at = find_event(LogCommit, line, -1, -1, 0, -1);
+      requester = -1;
+      tid = '0;
+      foreach (event_log[index]) begin
+        if ((event_log[index].kind == LogCommit) && (event_log[index].cycle == commit_at) &&
+            (event_log[index].line == line)) begin
+          requester = event_log[index].commit.src;
+          tid = event_log[index].tid;
+        end
+      end
+      errors_seen = 0;
+      foreach (event_log[index]) begin
+        if ((event_log[index].kind == LogResponse) && (event_log[index].line == line) &&
+            (event_log[index].op == OP_LOAD) && (event_log[index].status == RSP_ERROR)) begin
+          errors_seen++;
+        end
+      end
+      expect_true(errors_seen == 6, $sformatf("round %0d: %0d of 6 loads answered ERROR", round,
+                                              errors_seen));
+      expect_true(reads_of(line) == reads_before + 1, $sformatf(
+                  "round %0d: six loads to failing line 0x%0x took %0d AXI reads, not one", round,
+                  line, reads_of(line) - reads_before));
+      expect_true(count_commits_cmd(line, -1, -1, 0) == 1, $sformatf(
+                  "round %0d: %0d transactions committed for one merged and snarfed fill", round,
+                  count_commits_cmd(line, -1, -1, 0)));
+      if ((requester == 0) && (reads_of(line) == reads_before + 1)) merged_rounds++;
+      if ((requester >= 0) && snarfed(line, 1 - requester, commit_at, tid)) snarf_rounds++;
+
+      // The error is logged once, with its address
+      wait_cycles(4);
+      read_expect(RegErrCount, 32'd1);
+      read_expect(RegErrFirstAddrLo, 32'(line_addr(line)), 32'hffff_ffc0);
+
+      // No cache installed the line, so each core's next load reads it again
+      event_log.delete();
+      reads_before = reads_of(line);
+      push_script(1, 2, make_req(OP_LOAD, line_addr(line), 8'hff, '0));
+      wait_idle("core 1 loads the failing line again");
+      push_script(0, 3, make_req(OP_LOAD, line_addr(line, 1), 8'hff, '0));
+      wait_idle("core 0 loads the failing line again");
+      expect_true(reads_of(line) == reads_before + 2, $sformatf(
+                  "round %0d: failing line 0x%0x read %0d times by two later loads", round, line,
+                  reads_of(line) - reads_before));
+      expect_true((count_commits_cmd(line, 0, -1, 0) == 1) &&
+                  (count_commits_cmd(line, 1, -1, 0) == 1),
+                  $sformatf("round %0d: a core did not fetch failing line 0x%0x again", round,
+                            line));
+
+      // A store to the line is dropped, and the next fence reports it
+      push_script(0, round % ThreadsPerCore, make_req(
+                  OP_STORE, line_addr(line, 4), 8'hff, 64'h0123_4567_89ab_cdef));
+      push_script(0, round % ThreadsPerCore, make_fence(4'b0011, 4'b0011));
+      push_script(0, round % ThreadsPerCore, make_fence(4'b0011, 4'b0011));
+      wait_idle("dropped store");
+    end
+    $display("corner: four loads merged on one failing fill of core 0 in %0d of 8 rounds",
+             merged_rounds);
+    $display("corner: the other L1 snarfed the failing fill in %0d of 8 rounds", snarf_rounds);
+    expect_true(merged_rounds > 0, "no round merged four loads on one failing fill");
+    expect_true(snarf_rounds > 0, "no round had another L1 snarf the failing fill");
+
+    // With the error gone the line fills normally
+    axi_regions_on = 1'b0;
+    push_script(0, 0, make_req(OP_LOAD, line_addr(line), 8'hff, '0));
+    wait_idle("load after the error cleared");
+    axi_regions_on = 1'b1;
+    log_events = 1'b0;
+  endtask
+
+  // A load to a line waiting for its Upgrade, or to a line being copied out for a supply,
+  // hits in three cycles. A round counts when the load's S1 cycle falls where the line must be
+  // in transition: from the Upgrade request to its commit, or from two cycles after a
+  // supplying commit to three cycles before its first beat.
+  task automatic transit_round(longint unsigned line, bit owned, int unsigned delay,
+                               output bit in_transition, output longint latency);
+    longint accepted_at;
+    longint answered_at;
+    longint from_cycle;
+    longint to_cycle;
+    logic [ReqTagW-1:0] tag;
+    logic [63:0] data;
+    rsp_status_e status;
+
+    // Both cores share the line, core 0 as its owner when asked
+    if (owned) begin
+      push_script(0, 0, make_req(OP_STORE, line_addr(line), 8'hff, {$urandom, $urandom}));
+      push_script(0, 0, make_fence(4'b0011, 4'b0011));
+      wait_idle("core 0 writes the line");
+    end else begin
+      push_script(0, 0, make_req(OP_LOAD, line_addr(line), 8'hff, '0));
+      wait_idle("core 0 reads the line");
+    end
+    push_script(1, 0, make_req(OP_LOAD, line_addr(line, 1), 8'hff, '0));
+    wait_idle("core 1 reads the line");
+    wait_cycles(20);
+    event_log.delete();
+
+    // Store in thread 0 of core 0, load in thread 1 after a delay
+    push_script(0, 0, make_req(OP_STORE, line_addr(line, 2), 8'hff, {$urandom, $urandom}));
+    push_script(0, 1, make_req(OP_LOAD, line_addr(line, 3), 8'hff, '0), delay, 1'b1);
+    wait_idle("store and load");
+    push_script(0, 0, make_fence(4'b0011, 4'b0011));
+    wait_idle("fence");
+    dump_log($sformatf("transit round line 0x%0x delay %0d", line, delay));
+    in_transition = 1'b0;
+    latency = -1;
+    if (!request_times(1, line, OP_LOAD, accepted_at, answered_at, tag, data, status)) return;
+    latency = answered_at - accepted_at;
+    from_cycle = -1;
+    foreach (event_log[index]) begin
+      if ((event_log[index].kind == LogRequest) && (event_log[index].agent == 0) &&
+          event_log[index].bus_req.valid && (event_log[index].bus_req.cmd == CMD_UPGRADE) &&
+          (event_log[index].line == line) && (from_cycle < 0)) begin
+        from_cycle = event_log[index].cycle;
       end
     end
-    $display("corner: a load met the other thread's pending write miss in %0d of 24 rounds",
-             merged_rounds);
-    expect_true(merged_rounds > 0, "no load arrived during another thread's write miss");
+    to_cycle = find_event(LogCommit, line, 0, CMD_UPGRADE, 0, -1);
+    in_transition = (from_cycle >= 0) && (to_cycle >= 0) && (accepted_at + 1 >= from_cycle) &&
+        (accepted_at + 1 <= to_cycle);
+  endtask
+
+  task automatic copy_transit_round(longint unsigned line, int unsigned delay,
+                                    output bit in_transition, output longint latency);
+    longint accepted_at;
+    longint answered_at;
+    longint commit_at;
+    longint first_beat;
+    logic [TxnIdW-1:0] tid;
+    logic [ReqTagW-1:0] tag;
+    logic [63:0] data;
+    rsp_status_e status;
+    push_script(0, 0, make_req(OP_STORE, line_addr(line), 8'hff, {$urandom, $urandom}));
+    push_script(0, 0, make_fence(4'b0011, 4'b0011));
+    wait_idle("core 0 writes the line");
+    wait_cycles(20);
+    event_log.delete();
+
+    // Threads 2 and 3 keep the low bank of the line busy with hits, so the copy-out waits.
+    // The measured load reads the high bank, which no starvation bubble holds.
+    push_script(1, 0, make_req(OP_LOAD, line_addr(line, 1), 8'hff, '0));
+    for (int count = 0; count < 8; count++) begin
+      push_script(0, 2, make_req(OP_LOAD, line_addr(line, count % 4), 8'hff, '0));
+      push_script(0, 3, make_req(OP_LOAD, line_addr(line, (count + 2) % 4), 8'hff, '0));
+    end
+    push_script(0, 1, make_req(OP_LOAD, line_addr(line, 5), 8'hff, '0), delay, 1'b1);
+    wait_idle("supply and load");
+    dump_log($sformatf("copy transit round line 0x%0x delay %0d", line, delay));
+    in_transition = 1'b0;
+    latency = -1;
+    if (!request_times(1, line, OP_LOAD, accepted_at, answered_at, tag, data, status)) return;
+    latency = answered_at - accepted_at;
+    commit_at = find_event(LogCommit, line, 1, CMD_READ_SHARED, 0, -1);
+    tid = '0;
+    first_beat = -1;
+    foreach (event_log[index]) begin
+      if ((event_log[index].kind == LogCommit) && (event_log[index].cycle == commit_at)) begin
+        tid = event_log[index].tid;
+      end
+      if ((event_log[index].kind == LogBeat) && (event_log[index].tid == tid) &&
+          (event_log[index].cycle > commit_at) && (commit_at >= 0) && (first_beat < 0)) begin
+        first_beat = event_log[index].cycle;
+      end
+    end
+    in_transition = (commit_at >= 0) && (first_beat >= 0) &&
+        (accepted_at + 1 >= commit_at + 2) && (accepted_at + 1 <= first_beat - 3);
+  endtask
+
+  task automatic test_transit_hit();
+    int unsigned upgrade_rounds;
+    int unsigned owned_rounds;
+    int unsigned copy_rounds;
+    steady_memory();
+    log_events = 1'b1;
+    upgrade_rounds = 0;
+    owned_rounds = 0;
+    copy_rounds = 0;
+    for (int round = 0; round < 60; round++) begin
+      bit in_transition;
+      longint latency;
+      longint unsigned line;
+      line = (SharedBase >> OffsetW) + 1400 + round;
+      case (round % 3)
+        0, 1: transit_round(line, round % 3 == 1, round / 3, in_transition, latency);
+        default: copy_transit_round(line, round / 3, in_transition, latency);
+      endcase
+      note($sformatf("transit round %0d: latency %0d, in transition %0d", round, latency,
+                     in_transition));
+      expect_true(latency == 3, $sformatf(
+                  "round %0d: a load of an idle thread to line 0x%0x took %0d cycles, not 3%s",
+                  round, line, latency, in_transition ? " in transition" : ""));
+      if (in_transition) begin
+        case (round % 3)
+          0: upgrade_rounds++;
+          1: owned_rounds++;
+          default: copy_rounds++;
+        endcase
+      end
+    end
+    $display("corner: loads met a pending Upgrade from S in %0d, from O in %0d, a supply copy in %0d rounds",
+             upgrade_rounds, owned_rounds, copy_rounds);
+    expect_true(upgrade_rounds > 0, "no load met a line waiting for its Upgrade from S");
+    expect_true(owned_rounds > 0, "no load met a line waiting for its Upgrade from O");
+    expect_true(copy_rounds > 0, "no load met a line whose supply copy was in flight");
     log_events = 1'b0;
   endtask
 

@@ -3,6 +3,7 @@
 module tsd_test_runner
   import tsd_pkg::*;
   import tsd_dv_pkg::*;
+  import tsd_merge_pkg::*;
 #(
     parameter int unsigned NumCores = 2
 ) (
@@ -94,6 +95,7 @@ module tsd_test_runner
       push_script(gid / ThreadsPerCore, gid % ThreadsPerCore, make_fence(4'b0011, 4'b0011));
     end
     wait_idle("final fences");
+    report_merges();
     end_requested = 1'b1;
     wait (end_done);
     $display("test %s: %0d errors, %0d checks, %0d AXI reads, %0d AXI writes", test_name, errors,
@@ -214,51 +216,6 @@ module tsd_test_runner
                     OP_LOAD, line_addr(line), 8'hff, '0));
       end
     end
-  endtask
-
-  // Fill errors: four targets merged on one failing line, stores dropped and reported
-  task automatic test_fill_error(longint unsigned base);
-    longint unsigned line;
-    for (int round = 0; round < 4; round++) begin
-      line = (base >> OffsetW) + 16 * round;
-      clear_error_log();
-      for (int thread = 0; thread < ThreadsPerCore; thread++) begin
-        push_script(0, thread, make_req(OP_LOAD, line_addr(line, thread), 8'hff, '0));
-      end
-      wait_idle("merged loads on a failing line");
-
-      // The error is logged once, with its address
-      wait_cycles(4);
-      read_expect(RegErrCount, 32'd1);
-      read_expect(RegErrFirstAddrLo, 32'(line_addr(line)), 32'hffff_ffc0);
-      expect_true(axi_reads_of_line.exists(line) && (axi_reads_of_line[line] == 1), $sformatf(
-                  "four loads to failing line 0x%0x took %0d AXI reads, not one merged fill",
-                  line,
-                  axi_reads_of_line.exists(
-                      line
-                  ) ? axi_reads_of_line[line] : 0
-                  ));
-
-      // The line was not installed, so the next load reads memory again
-      push_script(1, 0, make_req(OP_LOAD, line_addr(line), 8'hff, '0));
-      push_script(0, 0, make_req(OP_LOAD, line_addr(line, 1), 8'hff, '0));
-      wait_idle("second load on a failing line");
-      expect_true(axi_reads_of_line[line] >= 2, $sformatf(
-                  "failing line 0x%0x seems to have been installed", line));
-
-      // A store to the line is dropped, and the next fence reports it
-      push_script(0, round % ThreadsPerCore, make_req(
-                  OP_STORE, line_addr(line, 4), 8'hff, 64'h0123_4567_89ab_cdef));
-      push_script(0, round % ThreadsPerCore, make_fence(4'b0011, 4'b0011));
-      push_script(0, round % ThreadsPerCore, make_fence(4'b0011, 4'b0011));
-      wait_idle("dropped store");
-    end
-
-    // With the error gone the line fills normally
-    axi_regions_on = 1'b0;
-    push_script(0, 0, make_req(OP_LOAD, line_addr(line), 8'hff, '0));
-    wait_idle("load after the error cleared");
-    axi_regions_on = 1'b1;
   endtask
 
   // Poisoned words come back with POISON status
@@ -417,8 +374,8 @@ module tsd_test_runner
     for (int gid = 0; gid < Threads; gid++) random_left[gid] = 0;
   endtask
 
-  `include "tsd_corner_tests.svh"
   `include "tsd_register_tests.svh"
+  `include "tsd_corner_tests.svh"
   `include "tsd_review_tests.svh"
 
   // Test selection
@@ -466,6 +423,7 @@ module tsd_test_runner
       "load_merge": test_load_merge();
       "sc_upgrade_loses": test_sc_upgrade_loses();
       "victim_kill": test_victim_kill();
+      "transit_hit": test_transit_hit();
       "registers": test_registers();
       "cbo": test_cbo();
       "load_store_load_miss": test_load_store_load_miss();
