@@ -96,8 +96,9 @@ module tsd_merge_mon
           bus_req_t held;
           mshr = l1_bus_req_i.src_tag;
           held = pending_q[mshr];
-          if (held.valid && (held.line == l1_bus_req_i.line) &&
-              (held.cmd == CMD_READ_SHARED) && (l1_bus_req_i.cmd == CMD_READ_UNIQUE)) begin
+          if (request_q.valid && (request_q.src_tag == l1_bus_req_i.src_tag) &&
+              (request_q.line == l1_bus_req_i.line) && (request_q.cmd == CMD_READ_SHARED) &&
+              (l1_bus_req_i.cmd == CMD_READ_UNIQUE)) begin
             unique_turns++;
           end
           if (!held.valid || (held.line != l1_bus_req_i.line)) close_group(mshr);

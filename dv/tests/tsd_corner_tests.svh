@@ -163,6 +163,8 @@
                                           MshrTargets));
     if ($test$plusargs("expect_merges")) begin
       expect_true(groups_with_targets(2) > 0, "no MSHR served two or more targets");
+    end
+    if ($test$plusargs("expect_snarfs")) begin
       expect_true(snarfs > 0, "no L1 snarfed another cache's fill");
     end
   endtask
@@ -631,6 +633,298 @@
     expect_true(upgrade_rounds > 0, "no load met a line waiting for its Upgrade from S");
     expect_true(owned_rounds > 0, "no load met a line waiting for its Upgrade from O");
     expect_true(copy_rounds > 0, "no load met a line whose supply copy was in flight");
+    log_events = 1'b0;
+  endtask
+
+  // MSHR index of the first committed transaction of a core on a line, or -1
+  function automatic int committed_mshr(longint unsigned line, int unsigned core, int cmd,
+                                        output longint commit_at);
+    commit_at = find_event(LogCommit, line, core, cmd, 0, -1);
+    foreach (event_log[index]) begin
+      if ((event_log[index].kind == LogCommit) && (event_log[index].cycle == commit_at) &&
+          (event_log[index].line == line)) begin
+        return event_log[index].commit.src_tag;
+      end
+    end
+    return -1;
+  endfunction
+
+  // MSHR index of a core's first ReadShared request for a line, or -1
+  function automatic int requested_mshr(longint unsigned line, int unsigned core);
+    foreach (event_log[index]) begin
+      if ((event_log[index].kind == LogRequest) && (event_log[index].agent == core) &&
+          (event_log[index].line == line) && event_log[index].bus_req.valid &&
+          (event_log[index].bus_req.cmd == CMD_READ_SHARED)) begin
+        return event_log[index].bus_req.src_tag;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic bit from_mshr(log_rec_t record, int mshr);
+    return (record.cycle >= 0) && perf_from_line_buffer(record.perf) &&
+        (perf_mshr(record.perf) == mshr);
+  endfunction
+
+  function automatic log_rec_t perform_of_request(int unsigned gid, longint unsigned line,
+                                                  core_op_e op, int unsigned nth = 0);
+    log_rec_t none;
+    int seen;
+    none.cycle = -1;
+    seen = 0;
+    foreach (event_log[index]) begin
+      if ((event_log[index].kind == LogAccept) && (event_log[index].gid == gid) &&
+          (event_log[index].line == line) && (event_log[index].op == op)) begin
+        if (seen == nth) return perform_of(gid, event_log[index].tag, line);
+        seen++;
+      end
+    end
+    return none;
+  endfunction
+
+  // Four loads fill an entry; a fifth of the same line is no target and waits for the install
+  task automatic test_merge_full();
+    int unsigned full_rounds;
+    steady_memory();
+    log_events = 1'b1;
+    full_rounds = 0;
+    for (int round = 0; round < 8; round++) begin
+      longint unsigned line;
+      longint unsigned reads_before;
+      longint commit_at;
+      int mshr;
+      log_rec_t fifth;
+      line = (SharedBase >> OffsetW) + 1700 + round;
+      reads_before = reads_of(line);
+      event_log.delete();
+      for (int thread = 0; thread < ThreadsPerCore; thread++) begin
+        push_script(0, thread, make_req(OP_LOAD, line_addr(line, thread), 8'hff, '0));
+      end
+      push_script(0, round % ThreadsPerCore, make_req(OP_LOAD, line_addr(line, 4), 8'hff, '0),
+                  round);
+      wait_idle("five loads to one missing line");
+      dump_log($sformatf("full entry round %0d", round));
+      mshr = committed_mshr(line, 0, CMD_READ_SHARED, commit_at);
+      fifth = perform_of_request(round % ThreadsPerCore, line, OP_LOAD, 1);
+      expect_true((count_commits_cmd(line, -1, -1, 0) == 1) && (reads_of(line) == reads_before + 1),
+                  $sformatf("round %0d: five loads to line 0x%0x took %0d transactions", round,
+                            line, count_commits_cmd(line, -1, -1, 0)));
+      expect_true(targets_of(line, 0, mshr) <= MshrTargets, $sformatf(
+                  "round %0d: MSHR %0d served %0d targets", round, mshr,
+                  targets_of(line, 0, mshr)));
+      if ((targets_of(line, 0, mshr) == MshrTargets) && (fifth.cycle >= 0) &&
+          !perf_from_line_buffer(fifth.perf)) begin
+        full_rounds++;
+      end
+    end
+    $display("corner: four targets filled the entry and a fifth load waited in %0d of 8 rounds",
+             full_rounds);
+    expect_true(full_rounds > 0, "no round filled an MSHR with four targets");
+    log_events = 1'b0;
+  endtask
+
+  // Stores merge into a ReadUnique, and into a ReadShared before its grant, which turns unique
+  task automatic test_merge_stores();
+    int unsigned unique_rounds;
+    int unsigned turned_rounds;
+    steady_memory();
+    log_events = 1'b1;
+    unique_rounds = 0;
+    turned_rounds = 0;
+    for (int round = 0; round < 24; round++) begin
+      longint unsigned line;
+      longint commit_at;
+      int mshr;
+      bit turned;
+      bit shared_seen;
+      log_rec_t second;
+      line = (SharedBase >> OffsetW) + 1800 + round;
+      event_log.delete();
+      push_script(0, 0, make_req(round[0] ? OP_LOAD : OP_STORE, line_addr(line), 8'hff,
+                                 {$urandom, $urandom}));
+      push_script(0, 1, make_req(OP_STORE, line_addr(line, 1), 8'hff, {$urandom, $urandom}),
+                  round / 2);
+      push_script(0, 2, make_req(OP_LOAD, line_addr(line, 1), 8'hff, '0), round / 2 + 3);
+      wait_idle("two requests to one missing line");
+      push_script(0, 1, make_fence(4'b0011, 4'b0011));
+      wait_idle("fence");
+      dump_log($sformatf("store merge round %0d", round));
+      mshr = committed_mshr(line, 0, CMD_READ_UNIQUE, commit_at);
+      second = perform_of_request(1, line, OP_STORE);
+      expect_true(count_commits_cmd(line, -1, -1, 0) == 1, $sformatf(
+                  "round %0d: %0d transactions on line 0x%0x for one merged miss", round,
+                  count_commits_cmd(line, -1, -1, 0), line));
+      if (!from_mshr(second, mshr)) continue;
+      if (!round[0]) begin
+        unique_rounds++;
+        continue;
+      end
+
+      // The ReadShared request of the same MSHR turned into a ReadUnique before its grant
+      turned = 1'b0;
+      shared_seen = 1'b0;
+      foreach (event_log[index]) begin
+        if ((event_log[index].kind != LogRequest) || (event_log[index].agent != 0)) continue;
+        if (shared_seen && event_log[index].bus_req.valid &&
+            (event_log[index].bus_req.cmd == CMD_READ_UNIQUE) &&
+            (event_log[index].bus_req.src_tag == SrcTagW'(mshr)) &&
+            (event_log[index].line == line)) begin
+          turned = 1'b1;
+        end
+        shared_seen = event_log[index].bus_req.valid &&
+            (event_log[index].bus_req.cmd == CMD_READ_SHARED) &&
+            (event_log[index].bus_req.src_tag == SrcTagW'(mshr)) && (event_log[index].line == line);
+      end
+      expect_true(turned && (count_commits_cmd(line, -1, CMD_READ_SHARED, -1) == 0), $sformatf(
+                  "round %0d: a store merged into a ReadShared without turning it unique", round));
+      turned_rounds += turned;
+    end
+    $display("corner: a store merged into a ReadUnique in %0d, into an ungranted ReadShared in %0d rounds",
+             unique_rounds, turned_rounds);
+    expect_true(unique_rounds > 0, "no store merged into a ReadUnique");
+    expect_true(turned_rounds > 0, "no store merged into a ReadShared before its grant");
+    log_events = 1'b0;
+  endtask
+
+  // A store meets a granted ReadShared on a line that core 1 shares: the MSHR installs S,
+  // issues its own Upgrade and performs the store after it
+  task automatic test_merge_store_granted();
+    int unsigned granted_rounds;
+    steady_memory();
+    log_events = 1'b1;
+    granted_rounds = 0;
+    for (int round = 0; round < 24; round++) begin
+      longint unsigned line;
+      longint read_at;
+      longint upgrade_at;
+      longint accepted_at;
+      int read_mshr;
+      int upgrade_mshr;
+      log_rec_t store_perf;
+      line = (SharedBase >> OffsetW) + 1900 + round;
+      push_script(1, 0, make_req(OP_LOAD, line_addr(line, 7), 8'hff, '0));
+      wait_idle("core 1 shares the line");
+      event_log.delete();
+      push_script(0, 0, make_req(OP_LOAD, line_addr(line), 8'hff, '0));
+      push_script(0, 1, make_req(OP_STORE, line_addr(line, 1), 8'hff, {$urandom, $urandom}),
+                  2 + round);
+      wait_idle("load miss and a later store");
+      push_script(0, 1, make_fence(4'b0011, 4'b0011));
+      wait_idle("fence");
+      dump_log($sformatf("store after grant round %0d", round));
+      read_mshr = committed_mshr(line, 0, CMD_READ_SHARED, read_at);
+      upgrade_mshr = committed_mshr(line, 0, CMD_UPGRADE, upgrade_at);
+      store_perf = perform_of_request(1, line, OP_STORE);
+      accepted_at = -1;
+      foreach (event_log[index]) begin
+        if ((event_log[index].kind == LogAccept) && (event_log[index].gid == 1) &&
+            (event_log[index].op == OP_STORE)) begin
+          accepted_at = event_log[index].cycle;
+        end
+      end
+      expect_true(count_commits_cmd(line, 0, CMD_READ_UNIQUE, 0) == 0, $sformatf(
+                  "round %0d: a store after the grant turned the request unique", round));
+      if ((read_at < 0) || (upgrade_at < 0) || (accepted_at < read_at - SnoopWindow) ||
+          (accepted_at > read_at) || !from_mshr(store_perf, read_mshr)) begin
+        continue;
+      end
+      granted_rounds++;
+      expect_true((upgrade_mshr == read_mshr) && (store_perf.cycle > upgrade_at), $sformatf(
+                  {"round %0d: the store merged into MSHR %0d was performed at %0d, the ",
+                   "Upgrade of MSHR %0d committed at %0d"}, round, read_mshr, store_perf.cycle,
+                  upgrade_mshr, upgrade_at));
+    end
+    $display("corner: a store merged into a granted ReadShared and upgraded in %0d of 24 rounds",
+             granted_rounds);
+    expect_true(granted_rounds > 0, "no store merged into a granted ReadShared");
+    log_events = 1'b0;
+  endtask
+
+  // Load, store, load of thread 0 and a load of thread 1 on one missing line: targets keep
+  // each thread's order and the second load of thread 0 sees its own store
+  task automatic test_merge_order();
+    int unsigned ordered_rounds;
+    steady_memory();
+    log_events = 1'b1;
+    ordered_rounds = 0;
+    for (int round = 0; round < 16; round++) begin
+      longint unsigned line;
+      longint commit_at;
+      int mshr;
+      logic [63:0] value;
+      log_rec_t first_load;
+      log_rec_t second_load;
+      log_rec_t other_load;
+      line = (SharedBase >> OffsetW) + 2000 + round;
+      value = {$urandom, $urandom};
+      event_log.delete();
+      push_script(0, 0, make_req(OP_LOAD, line_addr(line, 3), 8'hff, '0));
+      push_script(0, 0, make_req(OP_STORE, line_addr(line, 3), 8'hff, value), round % 4);
+      push_script(0, 0, make_req(OP_LOAD, line_addr(line, 3), 8'hff, '0), round / 4);
+      push_script(0, 1, make_req(OP_LOAD, line_addr(line, 3), 8'hff, '0), round);
+      wait_idle("load, store, load and another thread's load");
+      push_script(0, 0, make_fence(4'b0011, 4'b0011));
+      wait_idle("fence");
+      dump_log($sformatf("merge order round %0d", round));
+      mshr = committed_mshr(line, 0, -1, commit_at);
+      first_load = perform_of_request(0, line, OP_LOAD, 0);
+      second_load = perform_of_request(0, line, OP_LOAD, 1);
+      other_load = perform_of_request(1, line, OP_LOAD);
+      expect_true((second_load.cycle < 0) || (second_load.data == value), $sformatf(
+                  "round %0d: thread 0 reloaded 0x%016x after storing 0x%016x", round,
+                  second_load.data, value));
+      if (from_mshr(first_load, mshr) && from_mshr(second_load, mshr) &&
+          from_mshr(other_load, mshr)) begin
+        ordered_rounds++;
+      end
+    end
+    $display("corner: both loads of thread 0 and a load of thread 1 were targets of one MSHR in %0d of 16 rounds",
+             ordered_rounds);
+    expect_true(ordered_rounds > 0, "no round merged a thread's load, store and load as targets");
+    log_events = 1'b0;
+  endtask
+
+  // Loads of core 1 merge into an MSHR that snarfs core 0's fill and complete from its data
+  task automatic test_merge_snarf();
+    int unsigned snarf_rounds;
+    steady_memory();
+    log_events = 1'b1;
+    snarf_rounds = 0;
+    for (int round = 0; round < 16; round++) begin
+      longint unsigned line;
+      longint unsigned reads_before;
+      longint commit_at;
+      int mshr;
+      logic [TxnIdW-1:0] tid;
+      line = (SharedBase >> OffsetW) + 2100 + round;
+      reads_before = reads_of(line);
+      event_log.delete();
+      for (int thread = 0; thread < 3; thread++) begin
+        push_script(0, thread, make_req(OP_LOAD, line_addr(line, thread), 8'hff, '0));
+      end
+      for (int thread = 0; thread < ThreadsPerCore; thread++) begin
+        push_script(1, thread, make_req(OP_LOAD, line_addr(line, 4 + thread), 8'hff, '0),
+                    1 + round / 2 + thread);
+      end
+      wait_idle("loads of two cores to one line");
+      dump_log($sformatf("merge snarf round %0d", round));
+      mshr = committed_mshr(line, 0, CMD_READ_SHARED, commit_at);
+      tid = '0;
+      foreach (event_log[index]) begin
+        if ((event_log[index].kind == LogCommit) && (event_log[index].cycle == commit_at) &&
+            (event_log[index].line == line)) begin
+          tid = event_log[index].tid;
+        end
+      end
+      if ((commit_at < 0) || !snarfed(line, 1, commit_at, tid)) continue;
+      expect_true(reads_of(line) == reads_before + 1, $sformatf(
+                  "round %0d: a snarfed fill of line 0x%0x took %0d AXI reads", round, line,
+                  reads_of(line) - reads_before));
+      if (targets_of(line, 1, requested_mshr(line, 1)) >= 2) snarf_rounds++;
+    end
+    $display("corner: two or more targets completed from a snarfed fill in %0d of 16 rounds",
+             snarf_rounds);
+    expect_true(snarf_rounds > 0, "no snarfing MSHR completed two or more targets");
     log_events = 1'b0;
   endtask
 

@@ -424,6 +424,11 @@ module tsd_test_runner
       "sc_upgrade_loses": test_sc_upgrade_loses();
       "victim_kill": test_victim_kill();
       "transit_hit": test_transit_hit();
+      "merge_full": test_merge_full();
+      "merge_stores": test_merge_stores();
+      "merge_store_granted": test_merge_store_granted();
+      "merge_order": test_merge_order();
+      "merge_snarf": test_merge_snarf();
       "registers": test_registers();
       "cbo": test_cbo();
       "load_store_load_miss": test_load_store_load_miss();
