@@ -298,6 +298,11 @@ compares each lock's counter with the number of acquisitions.
        reset and the counters are not checked after one
    * - ``top_random_atomics_contend_c8``
      - 80 percent of requests on four shared lines, with lock loops
+   * - ``top_amo_functions_c2``
+     - each of the nine AMO functions on a doubleword and on each word half, with three
+       operand pairs that differ in sign and unsigned order, on a line held M by the issuing
+       core and on one held by the other core, plain, with rl and with aq. Every AMO must
+       answer the old word and leave a perform event, and the model checks each result.
    * - ``top_cbo_c2``
      - cbo.clean keeps the line (no new read) and memory holds the store; cbo.flush writes
        back and the next load reads memory; cbo.inval drops a dirty copy and the next load

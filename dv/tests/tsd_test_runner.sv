@@ -488,6 +488,7 @@ module tsd_test_runner
       "zero_then_unique": test_zero_then_unique();
       "store_vs_clean": test_store_vs_clean();
       "self_clean_full_wb": test_self_clean_full_wb();
+      "amo_functions": test_amo_functions();
       "l2_hit_latency": test_l2_hit_latency();
       "perf_stream_binv": test_perf_stream_binv();
       "cbo_dma": test_cbo_dma();
