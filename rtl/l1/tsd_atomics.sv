@@ -94,6 +94,10 @@ module tsd_atomics
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [ThreadsPerCore-1:0] sc_busy;
 
+  // Events that end reservations
+  au_write_t   [2:0]                clear_writes;
+  au_line_t    [1:0]                clear_losses;
+
   // A1 and A2
   logic [LineAddrW-1:0] a1_line;
   logic [LineAddrW-1:0] a2_line;
@@ -108,24 +112,36 @@ module tsd_atomics
   logic [CodeW-1:0]     a2_code;
 
   // Find whether this cycle's events end a reservation on the line for the thread
-  function automatic logic clears_now(input logic [ThreadW-1:0] thread,
+  function automatic logic clears_now(input au_write_t [2:0] writes, input au_line_t [1:0] losses,
+                                      input logic [ThreadW-1:0] thread,
                                       input logic [LineAddrW-1:0] line);
-    return write_clears(tp_au_write_i, thread, line) || write_clears(mf_au_write_i, thread, line)
-        || write_clears(done_write, thread, line) || line_hits(tp_au_evict_i, line)
-        || line_hits(sp_au_inval_i, line);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned k = 0; k < 3; k++) begin
+      hit = hit || write_clears(writes[k], thread, line);
+    end
+    for (int unsigned k = 0; k < 2; k++) begin
+      hit = hit || line_hits(losses[k], line);
+    end
+    return hit;
   endfunction
 
   // Find whether a snoop that this cache does not kill is in the window on the line
-  function automatic logic in_snoop_window(input logic [LineAddrW-1:0] line);
+  function automatic logic in_snoop_window(input l1_window_t [SnoopWindow-1:0] window,
+                                           input logic [LineAddrW-1:0] line);
     logic hit;
     hit = 1'b0;
     for (int unsigned k = 0; k < SnoopWindow; k++) begin
-      if (sp_au_window_i[k].valid && (sp_au_window_i[k].line == line)) begin
+      if (window[k].valid && (window[k].line == line)) begin
         hit = 1'b1;
       end
     end
     return hit;
   endfunction
+
+  // Gather the writes and line losses that end reservations
+  assign clear_writes = {done_write, mf_au_write_i, tp_au_write_i};
+  assign clear_losses = {sp_au_inval_i, tp_au_evict_i};
 
   // Take the pipeline's pass, else the MSHR target when the pipeline has no atomic in S2. The
   // claim comes from S2's registers, while the pass's valid is decided late in S2, so only the
@@ -153,7 +169,7 @@ module tsd_atomics
     entry.sc_ok      = (entry_op.kind == AU_SC) && !entry_op.sc_fail && entry_resv;
     entry.write      = ((entry_op.kind == AU_AMO) && !entry_op.old_poison) || entry.sc_ok;
     entry.resv_ok    = (entry_op.kind == AU_LR) && !entry_op.old_poison
-                    && !clears_now(entry_op.thread, entry_line);
+                    && !clears_now(clear_writes, clear_losses, entry_op.thread, entry_line);
     entry.open       = entry.resv_ok && entry_open_ok;
   end
 
@@ -189,9 +205,9 @@ module tsd_atomics
     a1_in_window = protect[a1_q.thread].valid && (protect[a1_q.thread].line == a1_line);
     a2_in_window = protect[a2_q.thread].valid && (protect[a2_q.thread].line == a2_line);
     a1_drop = a1_valid_q && !a1_q.from_mshr && (a1_q.write || a1_q.open)
-           && !((a1_q.kind == AU_SC) && a1_in_window) && in_snoop_window(a1_line);
+           && !((a1_q.kind == AU_SC) && a1_in_window) && in_snoop_window(sp_au_window_i, a1_line);
     a2_drop = a2_valid_q && !a2_q.from_mshr && (a2_q.write || a2_q.open)
-           && !((a2_q.kind == AU_SC) && a2_in_window) && in_snoop_window(a2_line);
+           && !((a2_q.kind == AU_SC) && a2_in_window) && in_snoop_window(sp_au_window_i, a2_line);
   end
 
   // Compute in A1
@@ -203,7 +219,7 @@ module tsd_atomics
     .result_o (a1_result)
   );
 
-  assign a1_resv_ok = a1_q.resv_ok && !clears_now(a1_q.thread, a1_line);
+  assign a1_resv_ok = a1_q.resv_ok && !clears_now(clear_writes, clear_losses, a1_q.thread, a1_line);
 
   // Register A1 into A2
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -227,7 +243,7 @@ module tsd_atomics
   end
 
   assign a2_fire    = a2_valid_q && !a2_drop;
-  assign a2_resv_ok = a2_q.resv_ok && !clears_now(a2_q.thread, a2_line);
+  assign a2_resv_ok = a2_q.resv_ok && !clears_now(clear_writes, clear_losses, a2_q.thread, a2_line);
 
   // Merge the result into the word and re-encode it. A partial SC leaves a poisoned word poisoned.
   always_comb begin
