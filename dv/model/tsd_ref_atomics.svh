@@ -50,6 +50,7 @@
   cbo_rec_t cbo_commit[MaxCores][longint unsigned];
   int unsigned memory_generation[longint unsigned];
   bit kill_open[MaxCores][longint unsigned];
+  longint kill_cycles[MaxCores][longint unsigned][$];
 
   function automatic bit is_write_op(core_op_e op);
     return (op == OP_STORE) || (op == OP_AMO) || (op == OP_SC) || (op == OP_CBO_CLEAN) ||
@@ -73,6 +74,7 @@
     for (int core = 0; core < MaxCores; core++) begin
       cbo_commit[core].delete();
       kill_open[core].delete();
+      kill_cycles[core].delete();
     end
     memory_generation.delete();
   endfunction
@@ -189,6 +191,10 @@
     lr_log[gid][index].responded = 1'b1;
     lr_log[gid][index].status = status;
     lr_log[gid][index].rsp_cycle = cycle;
+    if (kill_open[gid/ThreadsPerCore].exists(lr_log[gid][index].line) &&
+        kill_open[gid/ThreadsPerCore][lr_log[gid][index].line]) begin
+      lr_log[gid][index].maybe_blocked = 1'b1;
+    end
   endfunction
 
   // Another thread's write to the line clears every reservation on it
@@ -214,8 +220,13 @@
     line = commit_event.line;
     for (int core = 0; core < MaxCores; core++) begin
       if (core == commit_event.src) continue;
-      if (commit_event.killed) kill_open[core][line] = 1'b1;
-      else if (kill_open[core].exists(line)) kill_open[core].delete(line);
+      if (commit_event.killed) begin
+        kill_open[core][line] = 1'b1;
+        kill_cycles[core][line].push_back(cycle);
+        if (kill_cycles[core][line].size() > 16) void'(kill_cycles[core][line].pop_front());
+      end else if (kill_open[core].exists(line)) begin
+        kill_open[core].delete(line);
+      end
     end
     if (commit_event.killed) return;
     for (int gid = 0; gid < MaxThreads; gid++) begin
@@ -309,7 +320,8 @@
     if (index < 0) return;
     lr = lr_log[gid][index];
     if (!lr.responded || (lr.status != RSP_OKAY) || lr.broken || lr.maybe_lost ||
-        lr.maybe_blocked || (sc.accept_cycle > lr.rsp_cycle + lrsc_window / 2)) begin
+        lr.maybe_blocked || (sc.accept_cycle > lr.rsp_cycle + lrsc_window / 2) ||
+        kill_near(gid / ThreadsPerCore, lr) || other_window(gid, lr, sc.accept_cycle)) begin
       return;
     end
     sc_window_fail_count++;
@@ -328,6 +340,36 @@
          lr.rsp_cycle,
          lrsc_window
          ));
+  endfunction
+
+  // A kill of another agent on the line around the LR may have set a window block before the
+  // window opened; one from three cycles after the response on is the window's own
+  function automatic bit kill_near(int unsigned core, lr_rec_t lr);
+    if (!kill_cycles[core].exists(lr.line)) return 1'b0;
+    for (int index = 0; index < kill_cycles[core][lr.line].size(); index++) begin
+      if ((kill_cycles[core][lr.line][index] > lr.perf_cycle - 8) &&
+          (kill_cycles[core][lr.line][index] <= lr.rsp_cycle + 2)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Another local thread's window on the line may hold the SC back past its own window
+  function automatic bit other_window(int unsigned gid, lr_rec_t lr, longint sc_accept);
+    int unsigned core;
+    core = gid / ThreadsPerCore;
+    for (int other = core * ThreadsPerCore; other < (core + 1) * ThreadsPerCore; other++) begin
+      if (other == gid) continue;
+      for (int index = 0; index < lr_log[other].size(); index++) begin
+        if ((lr_log[other][index].line == lr.line) && lr_log[other][index].responded &&
+            (lr_log[other][index].rsp_cycle <= cycle) &&
+            (lr_log[other][index].rsp_cycle + lrsc_window >= sc_accept)) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
   endfunction
 
   // A clean or flush answers only once memory holds the line as it stood at its commit
