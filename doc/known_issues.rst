@@ -60,7 +60,8 @@ Failing tests
        ``top_lrsc_window_c8``, ``top_release_after_miss_c2``,
        ``top_upgrade_after_victim_c2``, ``top_random_atomics_c8``,
        ``top_random_atomics_errors_c2``, ``top_reset_mid_atomics_c2``,
-       ``top_random_atomics_contend_c8``, ``top_amo_functions_c2``
+       ``top_random_atomics_contend_c8``, ``top_amo_functions_c2``,
+       ``top_lrsc_timeout_c2``
      - LR, SC and AMO are not wired into the L1.
    * - ``top_rcsc_order_c2``
      - Its rl and aq AMOs answer ``RSP_ERROR`` because atomics are not wired into the L1, and

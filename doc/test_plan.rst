@@ -303,6 +303,12 @@ compares each lock's counter with the number of acquisitions.
        operand pairs that differ in sign and unsigned order, on a line held M by the issuing
        core and on one held by the other core, plain, with rl and with aq. Every AMO must
        answer the old word and leave a perform event, and the model checks each result.
+   * - ``top_lrsc_timeout_c2``
+     - ``LRSC_WINDOW`` set to 16, 64 and 128 cycles; core 0 runs LR, core 1 stores to the line
+       and core 0's SC comes after the window. Core 1 must commit no earlier than the window
+       length after the LR's response (less 2 cycles) and no later than that plus two retry
+       walks and 8 cycles, a window of 64 or more must have killed it first, and the SC must
+       fail.
    * - ``top_cbo_c2``
      - cbo.clean keeps the line (no new read) and memory holds the store; cbo.flush writes
        back and the next load reads memory; cbo.inval drops a dirty copy and the next load

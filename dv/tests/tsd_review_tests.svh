@@ -998,3 +998,48 @@
     expect_true(performed == (AMO_MAXU + 1) * 9, "an AMO left no perform event");
     log_events = 1'b0;
   endtask
+
+  // The window holds another core's store for the length in LRSC_WINDOW and no longer: the
+  // store commits once the window has timed out, and the late SC then fails
+  task automatic test_lrsc_timeout();
+    int unsigned lengths[3];
+    atomics_built = 1'b1;
+    steady_memory();
+    log_events = 1'b1;
+    lengths = '{16, 64, 128};
+    foreach (lengths[round]) begin
+      longint unsigned line;
+      longint lr_response;
+      longint kill;
+      longint committed;
+      longint limit;
+      line = (SharedBase >> OffsetW) + 2700 + round;
+      write_expect(RegLrscWindow, lengths[round]);
+      lrsc_window = lengths[round];
+      wait_cycles(2);
+      event_log.delete();
+      push_op(0, 0, OP_LR, line, 0);
+      wait_idle("LR");
+      push_op(1, 0, OP_STORE, line, 1, {$urandom, $urandom});
+      push_script(1, 0, make_fence(4'b0011, 4'b0011));
+      push_op(0, 0, OP_SC, line, 0, {$urandom, $urandom}, lengths[round] + 100);
+      wait_idle("store against a window that times out");
+      lr_response = first_event(LogResponse, 0, OP_LR, line, -1);
+      kill = first_bus_event(LogKill, 0, 1, -1, line, lr_response);
+      committed = find_event(LogCommit, line, 1, -1, 0, lr_response);
+      limit = lr_response + lengths[round] + 2 * (7 + 5 * (NumCores - 1)) + 8;
+      $display("window %0d: LR answered in cycle %0d, first kill %0d, core 1 committed in cycle %0d",
+               lengths[round], lr_response, kill, committed);
+      expect_true((committed >= lr_response + lengths[round] - 2) && (committed <= limit),
+                  $sformatf("window of %0d cycles: core 1 committed %0d cycles after the LR answered",
+                            lengths[round], committed - lr_response));
+      if (lengths[round] >= 64) begin
+        expect_true(kill > lr_response, $sformatf("window of %0d cycles killed nothing",
+                                                  lengths[round]));
+      end
+      expect_response(0, OP_SC, line, 64'd1, RSP_OKAY, "SC after its window timed out");
+    end
+    write_expect(RegLrscWindow, 32'd128);
+    lrsc_window = 128;
+    log_events = 1'b0;
+  endtask

@@ -489,6 +489,7 @@ module tsd_test_runner
       "store_vs_clean": test_store_vs_clean();
       "self_clean_full_wb": test_self_clean_full_wb();
       "amo_functions": test_amo_functions();
+      "lrsc_timeout": test_lrsc_timeout();
       "l2_hit_latency": test_l2_hit_latency();
       "perf_stream_binv": test_perf_stream_binv();
       "cbo_dma": test_cbo_dma();
