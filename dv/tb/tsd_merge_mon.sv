@@ -65,7 +65,7 @@ module tsd_merge_mon
         if (l1_perf_i[slot].valid) begin
           if (log_events) begin
             log_rec_t record;
-            record = blank_record(LogPerform);
+            record = blank_record(LogPerfRecord);
             record.gid = agent_i * ThreadsPerCore + l1_perf_i[slot].thread;
             record.tag = l1_perf_i[slot].tag;
             record.line = l1_perf_i[slot].addr >> (OffsetW - 3);

@@ -65,7 +65,7 @@
                                       ref log_rec_t found[$]);
     found.delete();
     foreach (event_log[index]) begin
-      if ((event_log[index].kind == LogPerform) && (event_log[index].line == line) &&
+      if ((event_log[index].kind == LogPerfRecord) && (event_log[index].line == line) &&
           (event_log[index].agent == core)) begin
         found.push_back(event_log[index]);
       end
@@ -92,7 +92,7 @@
     log_rec_t none;
     none.cycle = -1;
     foreach (event_log[index]) begin
-      if ((event_log[index].kind == LogPerform) && (event_log[index].gid == gid) &&
+      if ((event_log[index].kind == LogPerfRecord) && (event_log[index].gid == gid) &&
           (event_log[index].tag == tag) && (event_log[index].line == line)) begin
         return event_log[index];
       end
@@ -926,87 +926,4 @@
              snarf_rounds);
     expect_true(snarf_rounds > 0, "no snarfing MSHR completed two or more targets");
     log_events = 1'b0;
-  endtask
-
-  // An SC whose Upgrade loses to a snoop invalidation fails and writes nothing
-  task automatic test_sc_upgrade_loses();
-    int unsigned lost_rounds;
-    steady_memory();
-    atomics_built = 1'b1;
-    log_events = 1'b1;
-    lost_rounds = 0;
-    for (int round = 0; round < 16; round++) begin
-      longint unsigned line;
-      core_req_t req;
-      line = (SharedBase >> OffsetW) + 512 + round;
-
-      // Reserve in core 0, close the window, then let core 1 share the line
-      push_script(0, 0, make_req(OP_LR, line_addr(line), 8'hff, '0));
-      wait_idle("LR");
-      push_script(0, 0, make_req(OP_LOAD, line_addr(line + 64), 8'hff, '0));
-      push_script(1, 0, make_req(OP_LOAD, line_addr(line, 1), 8'hff, '0));
-      wait_idle("share the reserved line");
-      event_log.delete();
-
-      // SC from core 0 races a store from core 1
-      push_script(0, 0, make_req(OP_SC, line_addr(line), 8'hff, 64'h5c5c_5c5c_0000_0000 + round));
-      push_script(1, 1, make_req(OP_STORE, line_addr(line, 3), 8'hff, {$urandom, $urandom}),
-                  round % 8);
-      wait_idle("SC against a store");
-      foreach (event_log[index]) begin
-        if ((event_log[index].kind == LogResponse) && (event_log[index].op == OP_SC) &&
-            (event_log[index].status == RSP_OKAY) && (event_log[index].data != 0) &&
-            (count_commits(line, 1, 0) > 0)) begin
-          lost_rounds++;
-        end
-      end
-    end
-    $display("corner: the SC lost its Upgrade to core 1 in %0d of 16 rounds", lost_rounds);
-    expect_true(lost_rounds > 0, "no SC lost its Upgrade to a snoop invalidation");
-    log_events = 1'b0;
-  endtask
-
-  // Cache-block operations: clean and flush write dirty data back, zero clears the line
-  task automatic test_cbo();
-    atomics_built = 1'b1;
-    for (int round = 0; round < 4; round++) begin
-      longint unsigned line;
-      int unsigned writes_before;
-      int unsigned reads_before;
-      line = (SharedBase >> OffsetW) + 768 + round;
-
-      // Clean keeps the line and writes it back
-      push_script(0, 0, make_req(OP_STORE, line_addr(line, 1), 8'hff, {$urandom, $urandom}));
-      push_script(0, 0, make_fence(4'b0011, 4'b0011));
-      wait_idle("dirty the line");
-      writes_before = axi_writes;
-      push_script(0, 0, make_req(OP_CBO_CLEAN, line_addr(line), 8'hff, '0));
-      push_script(0, 0, make_req(OP_LOAD, line_addr(line, 1), 8'hff, '0));
-      wait_idle("cbo.clean");
-      wait_cycles(100);
-      expect_true(axi_writes > writes_before, "cbo.clean wrote nothing back");
-
-      // Flush writes back and invalidates, so the next load reads memory again
-      push_script(1, 0, make_req(OP_STORE, line_addr(line, 2), 8'hff, {$urandom, $urandom}));
-      push_script(1, 0, make_fence(4'b0011, 4'b0011));
-      wait_idle("dirty the line in core 1");
-      writes_before = axi_writes;
-      reads_before = axi_reads_of_line[line];
-      push_script(1, 0, make_req(OP_CBO_FLUSH, line_addr(line), 8'hff, '0));
-      push_script(1, 0, make_fence(4'b0011, 4'b0011));
-      wait_idle("cbo.flush");
-      wait_cycles(100);
-      push_script(1, 1, make_req(OP_LOAD, line_addr(line, 2), 8'hff, '0));
-      wait_idle("load after cbo.flush");
-      expect_true(axi_writes > writes_before, "cbo.flush wrote nothing back");
-      expect_true(axi_reads_of_line[line] > reads_before,
-                  "the line was still cached after cbo.flush");
-
-      // Zero clears every byte of the line for every core
-      push_script(0, 1, make_req(OP_CBO_ZERO, line_addr(line), 8'hff, '0));
-      push_script(0, 1, make_req(OP_LOAD, line_addr(line, 7), 8'hff, '0));
-      wait_idle("cbo.zero");
-      push_script(1, 2, make_req(OP_LOAD, line_addr(line, 3), 8'hff, '0));
-      wait_idle("load of the zeroed line");
-    end
   endtask

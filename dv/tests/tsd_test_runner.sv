@@ -122,6 +122,8 @@ module tsd_test_runner
     end
   endfunction
 
+  `include "tsd_register_tests.svh"
+
   // Directed smoke: each thread writes and reads back words of every size
   task automatic test_smoke();
     for (int gid = 0; gid < Threads; gid++) begin
@@ -290,11 +292,11 @@ module tsd_test_runner
           u_apb.read_reg('0, data, slverr);
         end
       join
-      wait_cycles(40);
+      wait_cycles(40 + (build_l2 ? l2_sweep_cycles : 0));
       drive_unready = 1'b0;
       for (int gid = 0; gid < Threads; gid++) begin
         expect_true(first_accept[gid] >= reset_release_cycle, $sformatf(
-                    "thread %0d took no request within 40 cycles of the reset", gid));
+                    "thread %0d took no request within the wait after the reset", gid));
       end
       $display("[%0d] reset %0d released at cycle %0d, first request taken at cycle %0d", cycle,
                round, reset_release_cycle, first_accept[0]);
@@ -358,6 +360,7 @@ module tsd_test_runner
     real busy;
     axi_fixed = 1'b1;
     window = 4000;
+    if (build_l2) stream_skew = 1024 / Threads;
     for (int gid = 0; gid < Threads; gid++) begin
       gen_mode[gid] = GenStream;
       random_left[gid] = 1_000_000;
@@ -374,9 +377,9 @@ module tsd_test_runner
     for (int gid = 0; gid < Threads; gid++) random_left[gid] = 0;
   endtask
 
-  `include "tsd_register_tests.svh"
   `include "tsd_corner_tests.svh"
   `include "tsd_review_tests.svh"
+  `include "tsd_l2_tests.svh"
 
   // Test selection
   initial begin
@@ -396,6 +399,7 @@ module tsd_test_runner
     void'($value$plusargs("axi_interleave=%d", axi_interleave));
     void'($value$plusargs("axi_fixed=%d", axi_fixed));
     void'($value$plusargs("atomics=%d", atomics_built));
+    void'($value$plusargs("lock_pct=%d", mix_lock_pct));
     void'($value$plusargs("hit_misses=%d", hit_mix_misses));
     quiet = $test$plusargs("quiet");
     $display("test %s on %0d cores, %0d random requests per thread", test_name, NumCores, ops);
@@ -430,6 +434,7 @@ module tsd_test_runner
       "merge_order": test_merge_order();
       "merge_snarf": test_merge_snarf();
       "registers": test_registers();
+      "register_map": test_register_map();
       "cbo": test_cbo();
       "load_store_load_miss": test_load_store_load_miss();
       "store_error_fence": test_store_error_fence();
@@ -446,6 +451,12 @@ module tsd_test_runner
       "zero_then_unique": test_zero_then_unique();
       "store_vs_clean": test_store_vs_clean();
       "self_clean_full_wb": test_self_clean_full_wb();
+      "amo_functions": test_amo_functions();
+      "lrsc_timeout": test_lrsc_timeout();
+      "l2_hit_latency": test_l2_hit_latency();
+      "perf_stream_binv": test_perf_stream_binv();
+      "cbo_dma": test_cbo_dma();
+      "reset_sweep": test_reset_sweep();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
