@@ -200,6 +200,27 @@ module tsd_l1_tb;
     end
   end
 
+  // Count merge evidence: line-buffer performs and ReadShared requests turned unique
+  int unsigned line_buffer_performs = 0;
+  int unsigned unique_turn_count = 0;
+  bus_req_t    last_bus_req;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int slot = 0; slot < PerfSlots; slot++) begin
+        if (l1_perf[slot].valid && tsd_merge_pkg::perf_from_line_buffer(l1_perf[slot])) begin
+          line_buffer_performs++;
+        end
+      end
+      if (last_bus_req.valid && l1_bus_req.valid && (last_bus_req.line == l1_bus_req.line) &&
+          (last_bus_req.src_tag == l1_bus_req.src_tag) &&
+          (last_bus_req.cmd == CMD_READ_SHARED) && (l1_bus_req.cmd == CMD_READ_UNIQUE)) begin
+        unique_turn_count++;
+      end
+    end
+    last_bus_req <= rst_n ? l1_bus_req : '0;
+  end
+
   // Warm lines into the cache and wait for their installs
   task automatic warm(input line_t lines[$], input bit dirty = 1'b0);
     foreach (lines[i]) begin

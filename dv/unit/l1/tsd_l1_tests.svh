@@ -560,6 +560,25 @@ task automatic test_random();
   drain();
 endtask
 
+// Random traffic on four lines with slow memory, so most misses meet a live MSHR
+task automatic test_random_merge();
+  cfg_mem_latency_min = 40;
+  cfg_mem_latency_max = 90;
+  cfg_beat_ready_pct = 70;
+  cfg_mem_kill_pct = 3;
+  cfg_grant_pct = 70;
+  remote_pct = 2;
+  $display("[l1] random merge: four threads, 4 lines, slow memory, remote traffic");
+  random_mix(2000, 4);
+  remote_pct = 0;
+  wait_remote();
+  drain();
+  $display("[l1] random merge: %0d line-buffer performs, %0d requests turned unique",
+           line_buffer_performs, unique_turn_count);
+  check(line_buffer_performs > 0, "no request was served as an MSHR target");
+  check(unique_turn_count > 0, "no store turned a waiting ReadShared into a ReadUnique");
+endtask
+
 // Reset in the middle of traffic, then an access in the first cycle after it
 task automatic test_reset();
   remote_pct   = 3;
@@ -741,6 +760,7 @@ task automatic run_test(input string name);
     "load_shared":           test_load_shared();
     "victim_fill":           test_victim_fill();
     "random":                test_random();
+    "random_merge":          test_random_merge();
     "reset":                 test_reset();
     default:                 check(1'b0, $sformatf("unknown test %s", name));
   endcase
