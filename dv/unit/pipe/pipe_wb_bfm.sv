@@ -6,6 +6,7 @@ module pipe_wb_bfm
 (
   input  logic                           clk_i,
   input  logic                           rst_ni,
+  input  logic                           copy_hold_i,
   input  logic                           tp_h4_lookup_valid_s1_i,
   input  logic         [LineAddrW-1:0]   tp_h4_lookup_line_s1_i,
   output logic                           wb_tp_lookup_hit_s1_o,
@@ -47,7 +48,7 @@ module pipe_wb_bfm
           pend = 1'b1;
         end
       end
-      if (busy && !granted[b] && (!pend || raised[b])) begin
+      if (busy && !granted[b] && (!pend || raised[b]) && !copy_hold_i) begin
         wb_h4_side_req_o[b].valid = 1'b1;
         wb_h4_side_req_o[b].set   = victim.line[IndexW-1:0];
         wb_h4_side_req_o[b].way   = victim.way;

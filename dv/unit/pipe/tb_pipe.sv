@@ -30,6 +30,9 @@ module tb_pipe;
   logic                       rsp_valid;
   core_rsp_t                  rsp;
 
+  // Hold a victim copy-out off the banks, as bank pressure would
+  logic wb_copy_hold = 1'b0;
+
   // Hold S0 now and then as a full error-event queue would
   logic err_busy;
 

@@ -167,8 +167,115 @@
     check("no uncorrectable error", ecc_uncorrectable_events == 0);
   endtask
 
+  // Issue a load and count the cycles from its acceptance to its response
+  task automatic timed_load(input int thread, input int tag, input logic [PaddrW-1:0] addr,
+                            output int latency);
+    issue(OP_LOAD, thread, tag, addr, 8'hff, '0);
+    req_valid <= 1'b0;
+    latency = 0;
+    while (latency < 200) begin
+      @(posedge clk);
+      latency++;
+      if (rsp_valid && (rsp.thread == ThreadW'(thread)) && (rsp.tag == ReqTagW'(tag))) break;
+    end
+    #1;
+  endtask
+
+  // Index of a busy MSHR model entry with an Upgrade for a line, or -1
+  function automatic int upgrade_entry(input logic [LineAddrW-1:0] line);
+    for (int i = 0; i < Mshrs; i++) begin
+      if (u_mshr.busy[i] && (u_mshr.entry[i].line == line) &&
+          (u_mshr.entry[i].req == MREQ_UPGRADE)) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Loads to a line waiting for its Upgrade and to a dirty victim being copied out hit in
+  // three cycles, while the entry behind the transient state is still busy
+  task automatic test_transit();
+    logic [LineAddrW-1:0] line;
+    logic [LineAddrW-1:0] victim;
+    logic [LineAddrW-1:0] set_lines[5];
+    int took;
+    int entry;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    #1;
+    snoop_pct  = 0;
+    shared_pct = 100;
+    latency    = 12;
+
+    $display("[%0d] transit: a plain load hit for reference", cycle);
+    line = {LineAddrW'(9) << IndexW} | LineAddrW'(90);
+    issue(OP_LOAD, 0, 0, {line, OffsetW'(0)}, 8'hff, '0);
+    drain(400);
+    repeat (20) @(posedge clk);
+    #1;
+    timed_load(1, 0, {line, OffsetW'(8)}, took);
+    check($sformatf("a load hit on an S line took %0d cycles, not 3", took), took == 3);
+    drain(400);
+
+    $display("[%0d] transit: a load while the line waits for its Upgrade", cycle);
+    latency = 80;
+    issue(OP_STORE, 0, 1, {line, OffsetW'(16)}, 8'hff, 64'h0bad_cafe_1234_5678);
+    req_valid <= 1'b0;
+    entry = -1;
+    for (int wait_cycles = 0; (wait_cycles < 60) && (entry < 0); wait_cycles++) begin
+      @(posedge clk);
+      #1;
+      entry = upgrade_entry(line);
+    end
+    check("the store allocated an Upgrade", entry >= 0);
+    repeat (4) @(posedge clk);
+    #1;
+    timed_load(2, 0, {line, OffsetW'(24)}, took);
+    check($sformatf("a load to a line waiting for its Upgrade took %0d cycles, not 3", took),
+          took == 3);
+    check("the Upgrade was still waiting when the load answered",
+          (entry >= 0) && (upgrade_entry(line) == entry) && (u_mshr.age[entry] < 80));
+    latency = 12;
+    drain(2000);
+
+    $display("[%0d] transit: a load while a dirty victim is copied out", cycle);
+    for (int way = 0; way < 5; way++) begin
+      set_lines[way] = {LineAddrW'(20 + way) << IndexW} | LineAddrW'(91);
+    end
+    for (int way = 0; way < 4; way++) begin
+      issue(OP_STORE, way, 2, {set_lines[way], OffsetW'(8 * way)}, 8'hff, {$urandom, $urandom});
+      req_valid <= 1'b0;
+    end
+    drain(2000);
+    for (int t = 0; t < ThreadsPerCore; t++) issue(OP_FENCE, t, 3, '0, '0, '0);
+    req_valid <= 1'b0;
+    drain(2000);
+    repeat (40) @(posedge clk);
+    #1;
+    wb_copy_hold = 1'b1;
+    issue(OP_LOAD, 3, 4, {set_lines[4], OffsetW'(0)}, 8'hff, '0);
+    req_valid <= 1'b0;
+    for (int wait_cycles = 0; (wait_cycles < 60) && !u_wb.busy; wait_cycles++) begin
+      @(posedge clk);
+      #1;
+    end
+    check("the miss chose a dirty victim", u_wb.busy);
+    victim = u_wb.victim.line;
+    repeat (4) @(posedge clk);
+    #1;
+    timed_load(1, 5, {victim, OffsetW'(40)}, took);
+    check($sformatf("a load to a victim being copied out took %0d cycles, not 3", took),
+          took == 3);
+    check("the copy-out was still held when the load answered", u_wb.busy && (u_wb.got == '0));
+    wb_copy_hold = 1'b0;
+    drain(2000);
+    read_back();
+  endtask
+
   task automatic run_test(input string test);
     case (test)
+      "transit": test_transit();
       "directed": test_directed();
       "scrub": test_scrub();
       "random", "hot": begin

@@ -267,6 +267,7 @@
   pipe_wb_bfm u_wb (
     .clk_i                  (clk),
     .rst_ni                 (rst_n),
+    .copy_hold_i            (wb_copy_hold),
     .tp_h4_lookup_valid_s1_i(tp_h4_lookup_valid_s1),
     .tp_h4_lookup_line_s1_i (tp_h4_lookup_line_s1),
     .wb_tp_lookup_hit_s1_o  (wb_tp_lookup_hit_s1),
