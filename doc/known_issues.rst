@@ -74,7 +74,27 @@ Failing tests
        starts never ends and ``MAINT_STATUS.DONE`` is never set. The rest of the register walk
        passes.
    * - ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``
-     - Target merging is not built, so four loads to one failing line take four fills.
+     - Target merging is not built, so the six loads of two cores to one failing line take
+       four AXI reads and the error is logged four times.
+   * - ``top_load_merge_c2``, ``top_merge_full_c2``, ``top_merge_stores_c2``,
+       ``top_merge_store_granted_c2``, ``top_merge_order_c2``, ``top_merge_snarf_c2``
+     - Target merging is not built. The perform record also does not yet say whether an
+       operation performed from an MSHR line buffer, and which MSHR, so no test can see a
+       merge happen. Each test fails with "no ... merged" until both are in.
+   * - ``top_random_merge_c2_s1``, ``top_random_merge_c2_s2``, ``top_random_merge_c8``,
+       ``l1_random_merge_s1``
+     - Target merging is not built, so no MSHR serves two targets and no store turns a waiting
+       ReadShared into a ReadUnique.
+   * - ``l1_random_merge_s2``
+     - Besides the missing merges, a load binds the dirty value of a line in the cycle a remote
+       MakeInvalid commits on it. Its perform event comes two cycles after its array read, in
+       the commit cycle, so the witness order puts it after the invalidation. Either the
+       specification states the perform stage of a load and a replay on an invalidating
+       commit, or the RTL emits the event earlier.
+   * - ``top_transit_hit_c2``, ``pipe_transit``
+     - A load to a line waiting for its Upgrade, to a line whose supply copy is in flight, or to
+       a dirty victim being copied out replays until the install (17 to 88 cycles in these
+       runs) instead of hitting in three cycles.
    * - every L2-build top-level test (``top_*_l2_c2*`` and ``top_*_l2_c8*``), including
        ``top_hit_latency_l2_c2``, ``top_perf_stream_binv_l2_c8``, ``top_cbo_l2_c2`` and
        ``top_reset_sweep_l2_c2``
@@ -103,6 +123,7 @@ Weaknesses not yet mended
    * - Loads to a line with a pending Upgrade or a copyback in flight
      - Design review: such a load replays until the line is installed instead of hitting in
        three cycles, as the specification's tables say. Latency only, no wrong data.
+       ``top_transit_hit_c2`` and ``pipe_transit`` measure it.
    * - L1 timing
      - ``make synth`` closes the L1 by 14 ps by the layout estimate. Before repair with ideal
        clocks, the commit input to the line-state flops misses by 374 ps and the S1 side-port
@@ -123,6 +144,14 @@ Weaknesses not yet mended
        an eviction of a clean line is not visible at the ports. A spurious SC failure outside
        that case is not caught. A thread's own cbo.flush or cbo.inval is allowed to keep or
        clear its reservation, as the specification does not say which.
+   * - Full MSHR entry
+     - A pass that meets an entry with four targets must wait for that MSHR's install rather
+       than replay every cycle. The ports show only that the fifth request is no target and
+       that the line is read once, so ``top_merge_full_c2`` cannot tell waiting from replaying.
+   * - Store merged after the grant
+     - At the ports, an MSHR that issues its own Upgrade after an S install looks like a store
+       that waited for the fill and allocated an Upgrade of its own. ``top_merge_store_granted_c2``
+       tells them apart only through the perform record's MSHR of the store.
    * - Coverage points
      - Verilator counts procedural statements only, and the test plan's cover points are not
        yet written as cover properties or covergroups.

@@ -87,31 +87,88 @@ Requirement corner cases
      - procedure and check
    * - a snoop that hits a line whose copyback is on the bus
      - ``top_copyback_snoop_c2``
-     - Core 0 writes X, core 1 reads X (core 0 goes to ``LS_COPY_O``); a third request to X
-       arrives while the copy is in flight. It must be killed and retried, and every load must
-       match the witness order.
+     - Core 0 evicts a dirty line while core 1 reads or writes it at 32 delays, then core 0
+       writes X and core 1 reads it (core 0 goes to ``LS_COPY_O``) while a third request to X
+       follows at 32 delays. Shown by the bus: core 1's transaction broadcast between the
+       WriteBack's commit and its memory acknowledgment is killed and commits only after the
+       acknowledgment, and a request killed between the supplying commit and its last beat
+       commits later. At least one round of each kind must meet the copyback.
    * - a load merged into another thread's pending write miss
      - ``top_load_merge_c2``
-     - Thread 0 stores to a missing line; thread 1 loads the same line before the fill. The
-       load is a target of the ReadUnique MSHR and returns the value after thread 0's store
-       if the store is ahead of it in the target list, before it otherwise.
+     - Thread 0 stores to a missing line, and thread 1 loads the same line 0 to 23 cycles
+       later. A round counts only when the perform record shows the store and then the load
+       served from the line buffer of the MSHR whose ReadUnique committed. In such a round the
+       ReadUnique is the line's only transaction, memory is read once, and the load returns
+       the store's bytes over the fill. The test fails when no round merges.
    * - an SC whose upgrade loses to a snoop invalidation
      - ``top_sc_upgrade_loses_c2``
-     - Core 0 runs LR on a line, closes the window with a load elsewhere, and core 1 reads
-       the line, so both hold it S. Core 0's SC then races a store of core 1, 32 rounds with
-       core 1 delayed by 0 to 15 cycles. A round counts when core 0 presented an Upgrade after
-       the SC was accepted, core 1's invalidation committed after that, core 0's Upgrade
-       never committed and the SC answered 1. The SC must leave no perform event and a later
-       load must not see its data. At least one round must count. The test also reports how
-       many Upgrades core 0 killed itself on the bus.
+     - LR on a line that is then downgraded to S; the window times out; another core's
+       ReadUnique commits before the SC's Upgrade. The Upgrade is killed by its own
+       requester and the SC answers 1 without writing.
    * - a victim whose copyback is killed and reissued
      - ``top_victim_kill_c2``
-     - A dirty victim's WriteBack is killed (by a committed MSHR or the memory side) and
-       retried aged until it commits; memory ends with the latest data.
+     - The eviction rounds of ``top_copyback_snoop_c2``. Shown by the bus: a WriteBack of core
+       0 is killed and the same line's WriteBack commits later. Every killed WriteBack must be
+       ordered in the end, and the reference model checks that memory holds the latest data.
    * - an AXI error on a fill with four merged targets
      - ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``
-     - Four threads miss on one line; the read returns SLVERR (DECERR). All four answer
-       ``RSP_ERROR``, the line is not installed, the error is logged once with its address.
+     - Four loads of threads 0 to 3 (or 0, 1, 2 and 0) of core 0 miss on one line of the
+       SLVERR (DECERR) region, and two loads of core 1 follow two to five cycles later. Each of
+       the eight rounds checks: one committed transaction and one AXI read, all six loads
+       answered ``RSP_ERROR``, ``ERR_COUNT`` of 1 with the line's address, and a later load of
+       each core reading the line again on the bus and at AXI (nothing was installed). A
+       round shows four merged targets when core 0 is the requester and one AXI read served
+       its four loads, and a snarf when core 1 asked with its own ReadShared, answered shared
+       and committed nothing. At least one round of each must occur.
+
+MSHR merging and loads in transition
+------------------------------------
+
+These tests show each merge case through the perform record (line buffer and MSHR of every
+perform event), the L1's bus request and answer (``tsd_merge_mon``, bound to every L1) and
+the bus commits. Each sweeps the arrival time of the second request and must see its case
+in at least one round.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - test
+     - procedure and check
+   * - ``top_merge_full_c2``
+     - Four threads load one missing line and one thread loads it again. The MSHR serves
+       four targets, the fifth load is no target, and the line is read once.
+   * - ``top_merge_stores_c2``
+     - A store merges into another thread's ReadUnique, or into a ReadShared before its grant,
+       which must turn into a ReadUnique of the same MSHR on the bus. One transaction only.
+   * - ``top_merge_store_granted_c2``
+     - Core 1 shares the line. A store meets core 0's granted ReadShared: no ReadUnique, the
+       same MSHR commits an Upgrade after the S install, and the store performs after it.
+   * - ``top_merge_order_c2``
+     - Load, store, load of thread 0 and a load of thread 1 on one missing word. All loads are
+       targets of one MSHR, thread 0's second load returns its own store, and the reference
+       model checks per-thread per-line order.
+   * - ``top_merge_snarf_c2``
+     - Core 1's loads merge into an MSHR that snarfs core 0's fill. Two or more targets
+       complete from the snarfed beats and memory is read once.
+   * - ``top_random_merge_c2_s1``, ``top_random_merge_c2_s2``, ``top_random_merge_c8``
+     - Random mixes on a few hot lines. The run reports MSHRs by target count, requests turned
+       unique and snarfs, and fails if no MSHR served two targets (and, at eight cores, if no
+       L1 snarfed). Every run of the top-level bench fails if an MSHR serves more than four
+       targets.
+   * - ``l1_random_merge_s1``, ``l1_random_merge_s2``
+     - The L1 bench on four lines with slow memory and remote traffic. Some operations must
+       perform from a line buffer and some ReadShared must turn unique.
+   * - ``top_transit_hit_c2``
+     - An idle thread's load to a line waiting for its Upgrade from S or from O, or to a line
+       whose supply copy is held by bank traffic, answers in exactly 3 cycles. A round counts
+       as in transition when the load's S1 cycle lies between the Upgrade request and its
+       commit, or between two cycles after the supplying commit and three cycles before its
+       first beat.
+   * - ``pipe_transit``
+     - The pipeline bench holds an Upgrade in its MSHR model and a victim copy-out in its
+       writeback model. A load to either line answers in 3 cycles while the entry is still
+       busy.
 
 Design-review and model cases
 -----------------------------
