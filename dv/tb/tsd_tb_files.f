@@ -1,6 +1,7 @@
 +incdir+dv/tests
 +incdir+dv/model
 dv/tb/tsd_dv_pkg.sv
+dv/tb/tsd_merge_pkg.sv
 dv/tb/tsd_regs_dpi_pkg.sv
 dv/tb/tsd_regs_dpi.c
 dv/bfm/tsd_thread_bfm.sv
@@ -11,6 +12,7 @@ dv/model/tsd_ref_model.sv
 dv/tb/tsd_l1_perf_mon.sv
 dv/tb/tsd_l1_bus_mon.sv
 dv/tb/tsd_fabric_mon.sv
+dv/tb/tsd_merge_mon.sv
 dv/tb/tsd_tb_binds.sv
 dv/tests/tsd_test_runner.sv
 dv/tb/tsd_tb_top.sv
