@@ -49,12 +49,15 @@
                  record.commit.killed, record.commit.shared, record.commit.owner, record.tid);
         LogAccept, LogResponse, LogPerform:
         $display("  [%0d] %s thread %0d %s line 0x%0x tag %0d data 0x%016x", record.cycle,
-                 record.kind.name(), record.gid, record.op.name(), record.line, record.tag,
+                 record.kind.name(), record.gid, record_op(record).name(), record.line, record.tag,
                  record.data);
-        LogKill, LogBusRequest:
-        $display("  [%0d] %s agent %0d %s of agent %0d line 0x%0x", record.cycle,
-                 record.kind.name(), record.gid, record.commit.cmd.name(), record.commit.src,
-                 record.line);
+        LogRequest:
+        $display("  [%0d] request agent %0d valid %0d %s line 0x%0x", record.cycle, record.agent,
+                 record.bus_req.valid, record.bus_req.cmd.name(), record.bus_req.line);
+        LogAnswer:
+        $display("  [%0d] answer agent %0d tid %0d line 0x%0x shared %0d owner %0d kill %0d",
+                 record.cycle, record.agent, record.tid, record.line, record.sresp.shared,
+                 record.sresp.owner, record.sresp.kill);
         default: ;
       endcase
     end
@@ -148,8 +151,20 @@
     expect_true(kills > 0, "no round killed core 1's ReadShared of B");
   endtask
 
-  // Events of the log: gid is the thread for accepts, responses and performs, and the agent
-  // for kills and bus requests; -1 matches any
+  // Operation of a log record; a perform record names its operation by the perform kind
+  function automatic core_op_e record_op(log_rec_t record);
+    if (record.kind != LogPerform) return record.op;
+    case (record.perf.kind)
+      PERF_LOAD: return OP_LOAD;
+      PERF_STORE: return OP_STORE;
+      PERF_AMO: return OP_AMO;
+      PERF_LR: return OP_LR;
+      PERF_SC: return OP_SC;
+      default: return OP_CBO_ZERO;
+    endcase
+  endfunction
+
+  // Accepts, responses and performs of a thread (gid), or of any with -1, after a cycle
   function automatic longint first_event(log_kind_e kind, int gid, int op, longint unsigned line,
                                          longint after);
     foreach (event_log[index]) begin
@@ -157,7 +172,7 @@
       record = event_log[index];
       if ((record.kind != kind) || (record.cycle <= after) || (record.line != line)) continue;
       if ((gid >= 0) && (record.gid != gid)) continue;
-      if ((op >= 0) && (record.op != core_op_e'(op))) continue;
+      if ((op >= 0) && (record_op(record) != core_op_e'(op))) continue;
       return record.cycle;
     end
     return -1;
@@ -171,23 +186,46 @@
       record = event_log[index];
       if ((record.kind != kind) || (record.line != line)) continue;
       if ((gid >= 0) && (record.gid != gid)) continue;
-      if ((op >= 0) && (record.op != core_op_e'(op))) continue;
+      if ((op >= 0) && (record_op(record) != core_op_e'(op))) continue;
       found = record.cycle;
     end
     return found;
   endfunction
 
-  // Kill answered by an agent to a broadcast of another, or a new bus request of an agent
-  function automatic longint first_bus_event(log_kind_e kind, int agent, int src, int cmd,
-                                             longint unsigned line, longint after);
+  // First new request of an agent for a command on a line after a cycle
+  function automatic longint first_request(int agent, bus_cmd_e cmd, longint unsigned line,
+                                           longint after);
     foreach (event_log[index]) begin
       log_rec_t record;
       record = event_log[index];
-      if ((record.kind != kind) || (record.cycle <= after) || (record.line != line)) continue;
-      if ((agent >= 0) && (record.gid != agent)) continue;
-      if ((src >= 0) && (record.commit.src != AgentW'(src))) continue;
-      if ((cmd >= 0) && (record.commit.cmd != bus_cmd_e'(cmd))) continue;
-      return record.cycle;
+      if ((record.kind == LogRequest) && (record.cycle > after) && (record.agent == agent) &&
+          record.bus_req.valid && (record.bus_req.cmd == cmd) && (record.bus_req.line == line)) begin
+        return record.cycle;
+      end
+    end
+    return -1;
+  endfunction
+
+  // First kill that an agent answered on a line after a cycle, to a transaction of src and
+  // command cmd (-1 for any), read from the answer and the kill commit one cycle later
+  function automatic longint first_kill(int killer, int src, int cmd, longint unsigned line,
+                                        longint after);
+    foreach (event_log[index]) begin
+      log_rec_t answer;
+      answer = event_log[index];
+      if ((answer.kind != LogAnswer) || !answer.sresp.kill || (answer.cycle <= after) ||
+          (answer.line != line) || ((killer >= 0) && (answer.agent != killer))) begin
+        continue;
+      end
+      foreach (event_log[later]) begin
+        log_rec_t commit;
+        commit = event_log[later];
+        if ((commit.kind == LogCommit) && (commit.cycle == answer.cycle + 1) &&
+            (commit.commit.tid == answer.tid) && ((src < 0) || (commit.commit.src == AgentW'(src))) &&
+            ((cmd < 0) || (commit.commit.cmd == bus_cmd_e'(cmd)))) begin
+          return answer.cycle;
+        end
+      end
     end
     return -1;
   endfunction
@@ -425,9 +463,9 @@
 
       // An AMO and a store to its row within three cycles shared the pipeline
       foreach (event_log[index]) begin
-        if ((event_log[index].kind != LogPerform) || (event_log[index].op != OP_AMO)) continue;
+        if ((event_log[index].kind != LogPerform) || (record_op(event_log[index]) != OP_AMO)) continue;
         foreach (event_log[other]) begin
-          if ((event_log[other].kind == LogPerform) && (event_log[other].op == OP_STORE) &&
+          if ((event_log[other].kind == LogPerform) && (record_op(event_log[other]) == OP_STORE) &&
               (event_log[other].line == line) &&
               (event_log[other].cycle >= event_log[index].cycle - 3) &&
               (event_log[other].cycle <= event_log[index].cycle + 3)) begin
@@ -518,7 +556,7 @@
     limit = lrsc_window + 2 * (7 + 5 * (NumCores - 1)) + 8;
     for (int round = 0; round < 8; round++) begin
       longint unsigned line;
-      longint first_kill;
+      longint killed_at;
       longint committed;
       line = (SharedBase >> OffsetW) + 1800 + round;
       event_log.delete();
@@ -528,15 +566,15 @@
       end
       push_op(1, 0, OP_STORE, line, 0, {$urandom, $urandom}, 10 + 5 * round);
       wait_idle("LR/SC spin against a store");
-      first_kill = first_bus_event(LogKill, 0, 1, -1, line, -1);
-      committed = find_event(LogCommit, line, 1, -1, 0, first_kill);
-      if (first_kill < 0) continue;
+      killed_at = first_kill(0, 1, -1, line, -1);
+      committed = find_event(LogCommit, line, 1, -1, 0, killed_at);
+      if (killed_at < 0) continue;
       killed_rounds++;
-      expect_true((committed > first_kill) && (committed - first_kill <= limit), $sformatf(
+      expect_true((committed > killed_at) && (committed - killed_at <= limit), $sformatf(
                   "core 1 committed %0d cycles after a window first killed it, limit %0d",
-                  committed - first_kill, limit));
+                  committed - killed_at, limit));
       if (last_event(LogAccept, 0, OP_LR, line) > committed) spin_after++;
-      note($sformatf("round %0d: killed in cycle %0d, committed in cycle %0d", round, first_kill,
+      note($sformatf("round %0d: killed in cycle %0d, committed in cycle %0d", round, killed_at,
                      committed));
     end
     $display("%s", $sformatf({"corner: a window killed core 1's store in %0d of 8 rounds; the ",
@@ -571,12 +609,12 @@
       push_script(0, 1, make_fence(4'b0011, 4'b0011));
       wait_idle("window against loads and stores");
       expect_response(0, OP_SC, line, 64'd0, RSP_OKAY, "SC inside its window");
-      if (first_bus_event(LogKill, 0, 1, CMD_READ_SHARED, line, -1) >= 0) read_kills++;
+      if (first_kill(0, 1, CMD_READ_SHARED, line, -1) >= 0) read_kills++;
 
       // Every write to the line performed after the SC
       sc_perform = first_event(LogPerform, 0, OP_SC, line, -1);
       foreach (event_log[index]) begin
-        if ((event_log[index].kind == LogPerform) && (event_log[index].op == OP_STORE) &&
+        if ((event_log[index].kind == LogPerform) && (record_op(event_log[index]) == OP_STORE) &&
             (event_log[index].line == line)) begin
           expect_true(event_log[index].cycle > sc_perform, $sformatf(
                       "a store of thread %0d performed in cycle %0d, inside the window (SC in cycle %0d)",
@@ -632,7 +670,7 @@
       wait_idle("evict it from core 0 while core 1 runs LR");
 
       // Core 0's victim asked for its WriteBack, and core 1's Upgrade cancelled it
-      victim_request = first_bus_event(LogBusRequest, 0, 0, CMD_WRITE_BACK, line, -1);
+      victim_request = first_request(0, CMD_WRITE_BACK, line, -1);
       upgrade = find_event(LogCommit, line, 1, CMD_UPGRADE, 0, -1);
       if ((victim_request >= 0) && (upgrade > victim_request) &&
           (find_event(LogCommit, line, 0, CMD_WRITE_BACK, 0, -1) < 0)) begin
@@ -673,7 +711,7 @@
       // Core 0 killed core 1 between its commit and its install, and nothing else committed
       zero_commit = find_event(LogCommit, line, 0, CMD_MAKE_UNIQUE, 0, -1);
       zero_perform = first_event(LogPerform, 0, OP_CBO_ZERO, line, -1);
-      kill = first_bus_event(LogKill, 0, 1, -1, line, zero_commit);
+      kill = first_kill(0, 1, -1, line, zero_commit);
       other = find_event(LogCommit, line, 1, -1, 0, zero_commit);
       if ((zero_commit >= 0) && (kill > zero_commit) && (kill <= zero_perform + 1)) met++;
       if ((zero_commit >= 0) && (other >= 0)) begin
@@ -819,14 +857,14 @@
       // The SC asked for an Upgrade, core 1's invalidation committed after that, the Upgrade
       // never committed and the SC answered failure
       sc_accept = first_event(LogAccept, 0, OP_SC, line, -1);
-      upgrade_request = first_bus_event(LogBusRequest, 0, 0, CMD_UPGRADE, line, sc_accept);
+      upgrade_request = first_request(0, CMD_UPGRADE, line, sc_accept);
       invalidation = find_event(LogCommit, line, 1, -1, 0, upgrade_request);
       if ((upgrade_request >= 0) && (invalidation > upgrade_request) &&
           (find_event(LogCommit, line, 0, CMD_UPGRADE, 0, sc_accept) < 0) &&
           find_response(0, OP_SC, line, data, status) && (status == RSP_OKAY) &&
           (data == 64'd1)) begin
         lost_rounds++;
-        if (first_bus_event(LogKill, 0, 0, CMD_UPGRADE, line, upgrade_request) >= 0) begin
+        if (first_kill(0, 0, CMD_UPGRADE, line, upgrade_request) >= 0) begin
           self_killed++;
         end
       end
@@ -1025,7 +1063,7 @@
       push_op(0, 0, OP_SC, line, 0, {$urandom, $urandom}, lengths[round] + 100);
       wait_idle("store against a window that times out");
       lr_response = first_event(LogResponse, 0, OP_LR, line, -1);
-      kill = first_bus_event(LogKill, 0, 1, -1, line, lr_response);
+      kill = first_kill(0, 1, -1, line, lr_response);
       committed = find_event(LogCommit, line, 1, -1, 0, lr_response);
       limit = lr_response + lengths[round] + 2 * (7 + 5 * (NumCores - 1)) + 8;
       $display("window %0d: LR answered in cycle %0d, first kill %0d, core 1 committed in cycle %0d",
