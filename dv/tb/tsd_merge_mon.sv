@@ -65,7 +65,7 @@ module tsd_merge_mon
         if (l1_perf_i[slot].valid) begin
           if (log_events) begin
             log_rec_t record;
-            record = blank_record(LogPerform);
+            record = blank_record(LogPerfRecord);
             record.gid = agent_i * ThreadsPerCore + l1_perf_i[slot].thread;
             record.tag = l1_perf_i[slot].tag;
             record.line = l1_perf_i[slot].addr >> (OffsetW - 3);
@@ -96,8 +96,9 @@ module tsd_merge_mon
           bus_req_t held;
           mshr = l1_bus_req_i.src_tag;
           held = pending_q[mshr];
-          if (held.valid && (held.line == l1_bus_req_i.line) &&
-              (held.cmd == CMD_READ_SHARED) && (l1_bus_req_i.cmd == CMD_READ_UNIQUE)) begin
+          if (request_q.valid && (request_q.src_tag == l1_bus_req_i.src_tag) &&
+              (request_q.line == l1_bus_req_i.line) && (request_q.cmd == CMD_READ_SHARED) &&
+              (l1_bus_req_i.cmd == CMD_READ_UNIQUE)) begin
             unique_turns++;
           end
           if (!held.valid || (held.line != l1_bus_req_i.line)) close_group(mshr);
