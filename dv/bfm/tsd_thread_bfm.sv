@@ -162,9 +162,9 @@ module tsd_thread_bfm
         pending_sc.data = {$urandom, $urandom};
         pending_sc_valid = 1'b1;
       end
-      7: req = make_req(OP_CBO_CLEAN, line << OffsetW, 8'hff, '0);
-      8: req = make_req(OP_CBO_FLUSH, line << OffsetW, 8'hff, '0);
-      9: req = make_req(OP_CBO_INVAL, line << OffsetW, 8'hff, '0);
+      7:  req = make_req(OP_CBO_CLEAN, line << OffsetW, 8'hff, '0);
+      8:  req = make_req(OP_CBO_FLUSH, line << OffsetW, 8'hff, '0);
+      9:  req = make_req(OP_CBO_INVAL, line << OffsetW, 8'hff, '0);
       10: req = make_req(OP_CBO_ZERO, line << OffsetW, 8'hff, '0);
       11: begin
         req = make_req(OP_STORE, addr, be, {$urandom, $urandom});
@@ -219,8 +219,13 @@ module tsd_thread_bfm
   function automatic void lock_answer(core_rsp_t rsp);
     lock_wait = 1'b0;
     if (rsp.status != RSP_OKAY) begin
-      fail($sformatf("lock step %s of core %0d thread %0d answered %s", lock_step.name(),
-                     CoreIndex, ThreadIndex, rsp.status.name()));
+      fail($sformatf(
+           "lock step %s of core %0d thread %0d answered %s",
+           lock_step.name(),
+           CoreIndex,
+           ThreadIndex,
+           rsp.status.name()
+           ));
       lock_step = LockOff;
       return;
     end
@@ -249,16 +254,26 @@ module tsd_thread_bfm
       end
       default: begin
         if (rsp.data != 64'(Gid + 1)) begin
-          fail($sformatf("core %0d thread %0d released lock %0d holding 0x%0x, not its own id",
-                         CoreIndex, ThreadIndex, lock_index, rsp.data));
+          fail($sformatf(
+               "core %0d thread %0d released lock %0d holding 0x%0x, not its own id",
+               CoreIndex,
+               ThreadIndex,
+               lock_index,
+               rsp.data
+               ));
         end
         lock_step = LockOff;
       end
     endcase
     if ((lock_step == LockTest) && (lock_spins > lock_spin_limit)) begin
       if (!lock_give_up) begin
-        fail($sformatf("core %0d thread %0d did not take lock %0d in %0d tries", CoreIndex,
-                       ThreadIndex, lock_index, lock_spins));
+        fail($sformatf(
+             "core %0d thread %0d did not take lock %0d in %0d tries",
+             CoreIndex,
+             ThreadIndex,
+             lock_index,
+             lock_spins
+             ));
       end
       lock_step = LockOff;
     end

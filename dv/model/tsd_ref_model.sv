@@ -595,9 +595,19 @@ module tsd_ref_model
         end
         if ((word != (longint'(outstanding[gid][index].req.addr) >> 3)) ||
             (perf.be != outstanding[gid][index].req.be) ||
-            bytes_differ(perf.wdata, outstanding[gid][index].req.data, perf.be)) begin
-          fail($sformatf("SC perform event for %s tag %0d names word 0x%0x be %02x data 0x%016x",
-                         who(gid), perf.tag, word, perf.be, perf.wdata));
+            bytes_differ(
+                perf.wdata, outstanding[gid][index].req.data, perf.be
+            )) begin
+          fail($sformatf(
+               "SC perform event for %s tag %0d names word 0x%0x be %02x data 0x%016x",
+               who(
+                   gid
+               ),
+               perf.tag,
+               word,
+               perf.be,
+               perf.wdata
+               ));
         end
         check_rcsc_order(gid, outstanding[gid][index]);
         check_rcsc_performed(gid, outstanding[gid][index]);
