@@ -230,8 +230,9 @@ known-issues list until it passes.
    * - ``top_amo_row_c2``
      - SR-4, pipeline model trace
      - Thread 0 runs AMOs on word 0 of a row while thread 1 stores to word 1 of the same row
-       back to back. Word 0 ends eight higher and word 1 holds the last store. At least one
-       AMO must perform within three cycles of a store to its row.
+       back to back. Word 0 ends eight higher and word 1 holds the last store. At least once, a
+       store accepted before an AMO performed must perform within eight cycles after it, so a
+       store waited in the store buffer while the AMO held the row.
    * - ``top_rcsc_order_c2``
      - SR-5
      - Store buffering across two cores on two lines held S by both: each core writes its

@@ -461,14 +461,18 @@
       end
       wait_idle("AMOs and stores on one row");
 
-      // An AMO and a store to its row within three cycles shared the pipeline
+      // A store to the row was waiting in the store buffer while an AMO went through the
+      // pipeline, and performed within eight cycles after the AMO's write
       foreach (event_log[index]) begin
-        if ((event_log[index].kind != LogPerform) || (record_op(event_log[index]) != OP_AMO)) continue;
+        if ((event_log[index].kind != LogPerform) || (record_op(event_log[index]) != OP_AMO)) begin
+          continue;
+        end
         foreach (event_log[other]) begin
-          if ((event_log[other].kind == LogPerform) && (record_op(event_log[other]) == OP_STORE) &&
-              (event_log[other].line == line) &&
-              (event_log[other].cycle >= event_log[index].cycle - 3) &&
-              (event_log[other].cycle <= event_log[index].cycle + 3)) begin
+          if ((event_log[other].kind == LogPerform) &&
+              (record_op(event_log[other]) == OP_STORE) && (event_log[other].line == line) &&
+              (event_log[other].cycle > event_log[index].cycle) &&
+              (event_log[other].cycle <= event_log[index].cycle + 8) &&
+              (store_accepted_at(event_log[other]) < event_log[index].cycle)) begin
             close_pairs++;
             break;
           end
@@ -480,11 +484,25 @@
       expect_response(ThreadsPerCore, OP_LOAD, line, last_store, RSP_OKAY,
                       "word 1 after the stores");
     end
-    $display("corner: %0d AMOs performed within three cycles of a store to their row",
+    $display("corner: %0d AMOs had a waiting store to their row perform right after them",
              close_pairs);
-    expect_true(close_pairs > 0, "no AMO met a store to its row in the pipeline");
+    expect_true(close_pairs > 0, "no store to the row waited behind an AMO");
     check_row_values();
   endtask
+
+  // Acceptance of the store whose perform record this is: its tag's last acceptance before it
+  function automatic longint store_accepted_at(log_rec_t performed);
+    longint found;
+    found = -1;
+    foreach (event_log[index]) begin
+      if ((event_log[index].kind == LogAccept) && (event_log[index].gid == performed.gid) &&
+          (event_log[index].op == OP_STORE) && (event_log[index].tag == performed.tag) &&
+          (event_log[index].cycle < performed.cycle)) begin
+        found = event_log[index].cycle;
+      end
+    end
+    return found;
+  endfunction
 
   // Every line of the row test ends with eight added to word 0
   task automatic check_row_values();
