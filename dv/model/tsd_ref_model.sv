@@ -443,7 +443,6 @@ module tsd_ref_model
     perf = record.perf;
     gid  = record.core * ThreadsPerCore + perf.thread;
     word = perf.addr;
-    log_perform(gid, perf);
     case (perf.kind)
       PERF_LOAD, PERF_LR, PERF_AMO: begin
         logic [63:0] expected;
@@ -596,9 +595,19 @@ module tsd_ref_model
         end
         if ((word != (longint'(outstanding[gid][index].req.addr) >> 3)) ||
             (perf.be != outstanding[gid][index].req.be) ||
-            bytes_differ(perf.wdata, outstanding[gid][index].req.data, perf.be)) begin
-          fail($sformatf("SC perform event for %s tag %0d names word 0x%0x be %02x data 0x%016x",
-                         who(gid), perf.tag, word, perf.be, perf.wdata));
+            bytes_differ(
+                perf.wdata, outstanding[gid][index].req.data, perf.be
+            )) begin
+          fail($sformatf(
+               "SC perform event for %s tag %0d names word 0x%0x be %02x data 0x%016x",
+               who(
+                   gid
+               ),
+               perf.tag,
+               word,
+               perf.be,
+               perf.wdata
+               ));
         end
         check_rcsc_order(gid, outstanding[gid][index]);
         check_rcsc_performed(gid, outstanding[gid][index]);
