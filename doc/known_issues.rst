@@ -80,6 +80,10 @@ Failing tests
    * - ``top_maint_c2``, ``top_maint_c8``, ``top_maint_reset_c2``
      - No L1 answers a maintenance start yet, so the first operation stays busy and the test
        stops after 50,000 cycles.
+   * - ``l2_bank_random_s1``, ``l2_bank_random_s2``
+     - A request to a line whose eviction is ending (the victim's BRESP has come, the fill's tag
+       is not yet written) is not killed and hits the evicted way. It gets the L2's stale data,
+       or it takes ownership of a line that then leaves the L2, and inclusion is lost.
    * - ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``
      - Target merging is not built, so the six loads of two cores to one failing line take
        four AXI reads and the error is logged four times.
@@ -162,6 +166,11 @@ Weaknesses not yet mended
    * - Coverage points
      - Verilator counts procedural statements only, and the test plan's cover points are not
        yet written as cover properties or covergroups.
+
+   * - A CBO by the L1 that holds the line dirty, in the L2 build
+     - The commit's owner bit leaves out the requester, and the L2 section does not say how
+       the bank learns that the requester's own dirty data is coming. The L2 bank bench does not
+       issue such a CBO until the specification says.
 
 Checks not yet run
 ------------------

@@ -409,6 +409,48 @@ Targets
      - every top-level test
      - every response within the bound of the specification
 
+L2 bank
+-------
+
+``dv/unit/l2/tb_l2_bank.sv`` tests one ``tsd_l2_bank`` (bank 1) alone, written from the
+specification's L2 section and the interface's L2 bank table. The bench plays the fabric (one
+broadcast a cycle, no two transactions to one line in the window, IDs reused two cycles after
+they free, beats from T+6), four L1s that keep their own holder, owner and dirty-data state and
+answer shared, owner and kill, and an AXI memory with random latency, backpressure and
+per-line read and write errors and RUSER poison. Expected data comes from the bench's own record
+of the latest value of every line. A probe transaction, which its own L1 kills, shows the bank's
+kill bit without side effects.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - procedure and check
+   * - ``l2_bank_directed``
+     - The sweep output stays high for 256 cycles after reset and the bank's lines are killed
+       meanwhile, other banks' lines never; after the sweep, from random initial state, every
+       read misses. An unloaded hit presents beat 0 at T+5. Nine misses with AXI reads held:
+       eight AXI reads, the ninth killed, and a read of a line being filled killed. Sixteen
+       L1-held lines fill a set and each further miss requests a BackInvalidate within 40
+       cycles, overlapping its AXI read. WriteBack with its completion, a clean of an L2-dirty
+       line killed and written to memory first, CBOs with an owner completing only after BRESP
+       with memory updated, MakeInvalid reading memory again, MakeUnique and Upgrade. Fill
+       errors on both beats, not installed, logged once each; RUSER poison kept; a write error
+       logged and flagged in the completion.
+   * - ``l2_bank_random_s1``, ``l2_bank_random_s2``
+     - Four L1s issue 300 random transactions each on three crowded sets and a few lines of
+       other banks, with 20 percent of BackInvalidates and 5 percent of reads killed by an L1.
+       Every hit and fill beat is checked, the bank must never read a line from memory that an
+       L1 held before the read's commit (inclusion), and never send beats for a read with an
+       owner.
+   * - ``l2_bank_reset``
+     - Random traffic reset three times; after each sweep every read misses.
+
+Every test ends by writing back every dirty L1 line and cleaning every line out of the bank,
+after which AXI memory must equal the bench's record. A CBO from the L1 that holds the line
+dirty is left out (see the known issues).
+
 Registers
 ---------
 
