@@ -223,16 +223,13 @@ module tsd_data_array
   // Decode the selected word in S2
   assign out_code_s2 = out_row_s2_q[out_word_s2_q*CodeW+:CodeW];
 
-  // The syndrome is left open because errors are logged by kind and address only
-  /* verilator lint_off PINCONNECTEMPTY */
   tsd_secded_dec u_out_dec (
     .code_i         (out_code_s2),
     .data_o         (da_tp_out_s2_o.word),
     .corrected_o    (da_tp_out_s2_o.corrected),
     .uncorrectable_o(da_tp_out_s2_o.uncorrectable),
-    .syndrome_o     ()
+    .syndrome_o     (da_tp_out_s2_o.syndrome)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   assign da_tp_out_s2_o.valid = out_valid_s2_q;
   assign da_tp_out_s2_o.row   = out_row_s2_q;

@@ -65,6 +65,7 @@ package tsd_l1_pkg;
     logic [WordW-1:0] word;
     logic            corrected;
     logic            uncorrectable;
+    logic [CheckW-1:0] syndrome;
   } da_out_t;
 
   typedef struct packed {

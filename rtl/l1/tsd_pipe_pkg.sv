@@ -265,6 +265,7 @@ package tsd_pipe_pkg;
     logic [ByteEnW-1:0]   be;
     logic                 corrected;
     logic                 uncorrectable;
+    logic [CheckW-1:0]    syndrome;
     logic                 wr_valid;
     logic                 store;
     logic [WayW-1:0]      wr_way;

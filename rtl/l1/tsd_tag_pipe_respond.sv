@@ -63,6 +63,7 @@ module tsd_tag_pipe_respond
         s3_q.be            <= s2_pass_i.be;
         s3_q.corrected     <= da_tp_out_s2_i.corrected;
         s3_q.uncorrectable <= da_tp_out_s2_i.uncorrectable;
+        s3_q.syndrome      <= da_tp_out_s2_i.syndrome;
         s3_q.wr_way        <= s2_hit_way_i;
         s3_q.row           <= da_tp_out_s2_i.row;
         s3_q.old_word      <= da_tp_out_s2_i.word;
@@ -130,11 +131,13 @@ module tsd_tag_pipe_respond
 
   // Log array errors seen by loads
   always_comb begin
-    tp_regs_err_o       = '0;
-    tp_regs_err_o.valid = s3_q.rsp_valid && (s3_q.corrected || s3_q.uncorrectable);
-    tp_regs_err_o.kind  = s3_q.uncorrectable ? ERR_ECC_UNCORR : ERR_ECC_CORR;
-    tp_regs_err_o.src   = AgentId;
-    tp_regs_err_o.addr  = {s3_q.word, 3'b000};
+    tp_regs_err_o          = '0;
+    tp_regs_err_o.valid    = s3_q.rsp_valid && (s3_q.corrected || s3_q.uncorrectable);
+    tp_regs_err_o.kind     = s3_q.uncorrectable ? ERR_ECC_UNCORR : ERR_ECC_CORR;
+    tp_regs_err_o.src      = AgentId;
+    tp_regs_err_o.addr     = {s3_q.word, 3'b000};
+    tp_regs_err_o.origin   = ERR_ORIGIN_PIPE;
+    tp_regs_err_o.syndrome = s3_q.syndrome;
   end
 
   assign s3_o = s3_q;

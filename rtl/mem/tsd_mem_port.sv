@@ -70,6 +70,10 @@ module tsd_mem_port
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountW = 3;
 
+  // AXI error responses, logged as the syndrome
+  localparam logic [1:0] AxiRespSlverr = 2'b10;
+  localparam logic [1:0] AxiRespDecerr = 2'b11;
+
   typedef struct packed {
     logic              valid;
     logic [TxnIdW-1:0] tid;
@@ -527,9 +531,11 @@ module tsd_mem_port
     end else if (r_logs || pick_rd_log) begin
       rd_log_q.valid <= r_logs;
       if (r_logs) begin
-        rd_log_q.kind <= r_line_decerr ? ERR_AXI_RD_DECERR : ERR_AXI_RD_SLVERR;
-        rd_log_q.src  <= AgentW'(MemAgent);
-        rd_log_q.addr <= {rd_line_q[r_done_slot], {OffsetW{1'b0}}};
+        rd_log_q.kind     <= r_line_decerr ? ERR_AXI_RD_DECERR : ERR_AXI_RD_SLVERR;
+        rd_log_q.src      <= AgentW'(ErrSrcAxi);
+        rd_log_q.addr     <= {rd_line_q[r_done_slot], {OffsetW{1'b0}}};
+        rd_log_q.origin   <= ERR_ORIGIN_MEM;
+        rd_log_q.syndrome <= SyndromeW'(r_line_decerr ? AxiRespDecerr : AxiRespSlverr);
       end
     end
   end
@@ -541,9 +547,11 @@ module tsd_mem_port
     end else if ((b_take && b_err) || pick_wr_log) begin
       wr_log_q.valid <= b_take && b_err;
       if (b_take && b_err) begin
-        wr_log_q.kind <= b_decerr ? ERR_AXI_WR_DECERR : ERR_AXI_WR_SLVERR;
-        wr_log_q.src  <= AgentW'(MemAgent);
-        wr_log_q.addr <= {wr_line_q[b_slot], {OffsetW{1'b0}}};
+        wr_log_q.kind     <= b_decerr ? ERR_AXI_WR_DECERR : ERR_AXI_WR_SLVERR;
+        wr_log_q.src      <= AgentW'(ErrSrcAxi);
+        wr_log_q.addr     <= {wr_line_q[b_slot], {OffsetW{1'b0}}};
+        wr_log_q.origin   <= ERR_ORIGIN_MEM;
+        wr_log_q.syndrome <= SyndromeW'(b_decerr ? AxiRespDecerr : AxiRespSlverr);
       end
     end
   end
