@@ -256,11 +256,11 @@ package tsd_pkg;
     logic [15:0] lrsc_window;
   } tsd_cfg_t;
 
-  // Error sources: the L1s by core number, the AXI port, then the L2 banks
-  localparam int unsigned L2Banks = 4;
+  // Error sources: the L1s by core number, the AXI port, then one per L2 bank
+  localparam int unsigned ErrL2Banks = 4;
   localparam int unsigned ErrSrcAxi = MemAgent;
   localparam int unsigned ErrSrcL2Base = MemAgent + 1;
-  localparam int unsigned ErrSources = ErrSrcL2Base + L2Banks;
+  localparam int unsigned ErrSources = ErrSrcL2Base + ErrL2Banks;
   localparam int unsigned SyndromeW = 8;
 
   // Error kinds, also the low interrupt classes

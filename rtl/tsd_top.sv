@@ -113,11 +113,11 @@ module tsd_top
   logic        [NumCores-1:0]      l1_regs_maint_done;
 
   // L2 banks, quiet in the bus-only build
-  err_event_t  [L2Banks-1:0]       l2_regs_err;
-  inj_ctrl_t   [L2Banks-1:0]       regs_l2_inj;
-  inj_done_t   [L2Banks-1:0]       l2_regs_inj_done;
-  maint_req_t  [L2Banks-1:0]       regs_l2_maint;
-  logic        [L2Banks-1:0]       l2_regs_maint_done;
+  err_event_t  [ErrL2Banks-1:0]       l2_regs_err;
+  inj_ctrl_t   [ErrL2Banks-1:0]       regs_l2_inj;
+  inj_done_t   [ErrL2Banks-1:0]       l2_regs_inj_done;
+  maint_req_t  [ErrL2Banks-1:0]       regs_l2_maint;
+  logic        [ErrL2Banks-1:0]       l2_regs_maint_done;
 
   logic                            l2_regs_sweep;
 

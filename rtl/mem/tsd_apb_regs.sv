@@ -24,7 +24,7 @@ module tsd_apb_regs
   // Error events
   input  err_event_t [NumCores-1:0]        l1_regs_err_i,
   input  err_event_t                       mem_regs_err_i,
-  input  err_event_t [L2Banks-1:0]         l2_regs_err_i,
+  input  err_event_t [ErrL2Banks-1:0]         l2_regs_err_i,
 
   // L2 tag sweep after reset, high while any bank sweeps
   input  logic                             l2_regs_sweep_i,
@@ -32,14 +32,14 @@ module tsd_apb_regs
   // Error injection
   output inj_ctrl_t  [NumCores-1:0]        regs_l1_inj_o,
   input  inj_done_t  [NumCores-1:0]        l1_regs_inj_done_i,
-  output inj_ctrl_t  [L2Banks-1:0]         regs_l2_inj_o,
-  input  inj_done_t  [L2Banks-1:0]         l2_regs_inj_done_i,
+  output inj_ctrl_t  [ErrL2Banks-1:0]         regs_l2_inj_o,
+  input  inj_done_t  [ErrL2Banks-1:0]         l2_regs_inj_done_i,
 
   // Maintenance
   output maint_req_t [NumCores-1:0]        regs_l1_maint_o,
   input  logic       [NumCores-1:0]        l1_regs_maint_done_i,
-  output maint_req_t [L2Banks-1:0]         regs_l2_maint_o,
-  input  logic       [L2Banks-1:0]         l2_regs_maint_done_i,
+  output maint_req_t [ErrL2Banks-1:0]         regs_l2_maint_o,
+  input  logic       [ErrL2Banks-1:0]         l2_regs_maint_done_i,
 
   // Configuration and interrupt
   output tsd_cfg_t                         regs_l1_cfg_o,
@@ -337,7 +337,7 @@ module tsd_apb_regs
     end
     err_in[ErrSrcAxi] = mem_regs_err_i;
     if (HasL2) begin
-      for (int unsigned b = 0; b < L2Banks; b++) begin
+      for (int unsigned b = 0; b < ErrL2Banks; b++) begin
         err_in[ErrSrcL2Base+b] = l2_regs_err_i[b];
       end
     end
@@ -472,7 +472,7 @@ module tsd_apb_regs
       inj_done[c] = l1_regs_inj_done_i[c];
     end
     if (HasL2) begin
-      for (int unsigned b = 0; b < L2Banks; b++) begin
+      for (int unsigned b = 0; b < ErrL2Banks; b++) begin
         inj_done[ErrSrcL2Base+b] = l2_regs_inj_done_i[b];
       end
     end
@@ -530,7 +530,7 @@ module tsd_apb_regs
       regs_l1_inj_o[c].word = inj_ctrl_q[WordLsb+:WordSelW];
       regs_l1_inj_o[c].flip = inj_flip;
     end
-    for (int unsigned b = 0; b < L2Banks; b++) begin
+    for (int unsigned b = 0; b < ErrL2Banks; b++) begin
       regs_l2_inj_o[b].arm  = HasL2 && inj_ctrl_q[ArmBit] &&
                               (32'(inj_ctrl_q[TargetLsb+:AgentW]) == ErrSrcL2Base + b);
       regs_l2_inj_o[b].word = inj_ctrl_q[WordLsb+:WordSelW];

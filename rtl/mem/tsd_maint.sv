@@ -23,8 +23,8 @@ module tsd_maint
   input  logic       [NumCores-1:0]        l1_maint_done_i,
 
   // L2 bank shares
-  output maint_req_t [L2Banks-1:0]         maint_l2_req_o,
-  input  logic       [L2Banks-1:0]         l2_maint_done_i
+  output maint_req_t [ErrL2Banks-1:0]         maint_l2_req_o,
+  input  logic       [ErrL2Banks-1:0]         l2_maint_done_i
 );
 
   typedef enum logic [1:0] {
@@ -41,13 +41,13 @@ module tsd_maint
   logic                     then_l2_q;
   logic [NumCores-1:0]      l1_pending_q;
   logic [NumCores-1:0]      l1_pending_d;
-  logic [L2Banks-1:0]       l2_pending_q;
-  logic [L2Banks-1:0]       l2_pending_d;
+  logic [ErrL2Banks-1:0]       l2_pending_q;
+  logic [ErrL2Banks-1:0]       l2_pending_d;
   logic [NumCores-1:0]      l1_start_d;
-  logic [L2Banks-1:0]       l2_start_d;
+  logic [ErrL2Banks-1:0]       l2_start_d;
   logic                     one_line_d;
   logic [NumCores-1:0]      l1_start_q;
-  logic [L2Banks-1:0]       l2_start_q;
+  logic [ErrL2Banks-1:0]       l2_start_q;
   logic                     one_line_q;
   logic [LineAddrW-1:0]     line_q;
   logic                     finish;
@@ -147,7 +147,7 @@ module tsd_maint
       maint_l1_req_o[c].one_line = one_line_q;
       maint_l1_req_o[c].line     = line_q;
     end
-    for (int unsigned b = 0; b < L2Banks; b++) begin
+    for (int unsigned b = 0; b < ErrL2Banks; b++) begin
       maint_l2_req_o[b].start    = l2_start_q[b];
       maint_l2_req_o[b].op       = op_q;
       maint_l2_req_o[b].one_line = 1'b0;
