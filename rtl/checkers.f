@@ -15,5 +15,7 @@ rtl/checkers/tsd_pipe_binds.sv
 rtl/checkers/tsd_mem_port_chk.sv
 rtl/checkers/tsd_axi_write_chk.sv
 rtl/checkers/tsd_mem_port_bind.sv
+rtl/checkers/tsd_err_log_chk.sv
+rtl/checkers/tsd_maint_chk.sv
 rtl/checkers/tsd_apb_regs_chk.sv
 rtl/checkers/tsd_apb_regs_bind.sv

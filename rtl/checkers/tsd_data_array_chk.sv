@@ -14,7 +14,11 @@ module tsd_data_array_chk
   input da_wr_t                   tp_da_wr_s3_i,
   input da_side_req_t [Banks-1:0] h4_da_side_req_i,
   input logic [Banks-1:0]         da_h4_side_gnt_o,
-  input da_side_rsp_t [Banks-1:0] da_h4_side_rsp_o
+  input da_side_rsp_t [Banks-1:0] da_h4_side_rsp_o,
+  input err_event_t               da_l1_err_o,
+  input logic                     l1_da_err_ready_i,
+  input inj_ctrl_t                regs_da_inj_i,
+  input inj_done_t                da_regs_inj_done_o
   /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -93,5 +97,32 @@ module tsd_data_array_chk
       |-> !$isunknown({da_h4_side_rsp_o[b].poison, da_h4_side_rsp_o[b].corrected})
     ) else $error("tsd_data_array_chk: bank %0d side response flags unknown", b);
   end
+
+  // One flip per arm: a done pulse follows an armed write, and no second one until the arm falls
+  logic inj_fired_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_fired_q <= 1'b0;
+    end else begin
+      inj_fired_q <= regs_da_inj_i.arm && (inj_fired_q || da_regs_inj_done_o.valid);
+    end
+  end
+
+  a_inj_once : assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    da_regs_inj_done_o.valid |-> !inj_fired_q
+  ) else $error("tsd_data_array_chk: second flip for one arm");
+
+  a_inj_armed : assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    da_regs_inj_done_o.valid |-> $past(regs_da_inj_i.arm)
+  ) else $error("tsd_data_array_chk: flip without an arm");
+
+  // A side-read event is held until the L1 takes it
+  a_err_held : assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    da_l1_err_o.valid && !l1_da_err_ready_i |=> da_l1_err_o.valid && $stable(da_l1_err_o)
+  ) else $error("tsd_data_array_chk: side-read error event withdrawn or changed");
 
 endmodule

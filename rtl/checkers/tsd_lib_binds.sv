@@ -34,5 +34,9 @@ bind tsd_data_array tsd_data_array_chk u_data_array_chk (
   .tp_da_wr_s3_i   (tp_da_wr_s3_i),
   .h4_da_side_req_i(h4_da_side_req_i),
   .da_h4_side_gnt_o(da_h4_side_gnt_o),
-  .da_h4_side_rsp_o(da_h4_side_rsp_o)
+  .da_h4_side_rsp_o(da_h4_side_rsp_o),
+  .da_l1_err_o       (da_l1_err_o),
+  .l1_da_err_ready_i (l1_da_err_ready_i),
+  .regs_da_inj_i     (regs_da_inj_i),
+  .da_regs_inj_done_o(da_regs_inj_done_o)
 );
