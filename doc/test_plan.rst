@@ -273,8 +273,10 @@ are not visible at the ports. A failed SC answers 1 and leaves no perform event.
 An AMO is one read and one write at its perform event: the read is checked against the latest
 store in witness order and the written word against the AMO function. A clean or flush must
 answer only after a CleanShared or CleanInvalid of its core committed, and memory must then
-hold the line as it stood at that commit, unless a later write of the line committed. After a
-MakeInvalid the line holds what memory holds. No request of a thread may be accepted while an
+hold the line as it stood at that commit, unless a later write of the line committed. A
+clean, flush or inval must not commit while an older store of its thread to the line is still
+buffered, and a cbo.zero must not perform before one. After a MakeInvalid the line holds what
+memory holds. No request of a thread may be accepted while an
 older fence, aq or rl operation of the thread waits for its response, and an aq or rl operation
 performs only after the thread's older rl stores.
 

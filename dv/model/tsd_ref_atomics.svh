@@ -41,6 +41,12 @@
     logic [7:0]  unknown[WordsPerLine];
   } cbo_rec_t;
 
+  // Oldest store of each local thread still buffered for the line at a CBO command's commit
+  typedef struct {
+    longint cycle;
+    longint oldest_pending[ThreadsPerCore];
+  } cbo_order_t;
+
   lr_rec_t lr_log[MaxThreads][$];
   sc_rec_t sc_info[longint];
   longint last_seq[MaxThreads];
@@ -48,6 +54,7 @@
   bit sc_after_lr[MaxThreads][longint unsigned];
   bit other_sc_after_lr[MaxThreads];
   cbo_rec_t cbo_commit[MaxCores][longint unsigned];
+  cbo_order_t cbo_order[MaxCores][longint unsigned];
   int unsigned memory_generation[longint unsigned];
   bit kill_open[MaxCores][longint unsigned];
   longint kill_cycles[MaxCores][longint unsigned][$];
@@ -73,6 +80,7 @@
     sc_info.delete();
     for (int core = 0; core < MaxCores; core++) begin
       cbo_commit[core].delete();
+      cbo_order[core].delete();
       kill_open[core].delete();
       kill_cycles[core].delete();
     end
@@ -264,6 +272,43 @@
         record.unknown[word] = unknown_bytes(line * WordsPerLine + word);
       end
       cbo_commit[commit_event.src][line] = record;
+    end
+    if (((commit_event.cmd == CMD_CLEAN_SHARED) || (commit_event.cmd == CMD_CLEAN_INVALID) ||
+         (commit_event.cmd == CMD_MAKE_INVALID)) && (commit_event.src < MaxCores)) begin
+      cbo_order_t order;
+      order.cycle = cycle;
+      for (int thread = 0; thread < ThreadsPerCore; thread++) begin
+        int unsigned gid;
+        gid = commit_event.src * ThreadsPerCore + thread;
+        order.oldest_pending[thread] = -1;
+        for (int index = 0; index < pending_stores[gid].size(); index++) begin
+          if (line_of_word(pending_stores[gid][index].word) == line) begin
+            order.oldest_pending[thread] = pending_stores[gid][index].seq;
+            break;
+          end
+        end
+      end
+      cbo_order[commit_event.src][line] = order;
+    end
+  endfunction
+
+  // A clean, flush or inval commits only after its thread's older stores to the line performed
+  function automatic void cbo_ordered(int unsigned core, dv_req_t item);
+    longint unsigned line;
+    longint oldest;
+    line = line_of_req(item.req);
+    if (!cbo_order[core].exists(line) || (cbo_order[core][line].cycle < item.accept_cycle)) begin
+      fail($sformatf("%s by %s tag %0d at 0x%0x answered with no command of its core on the bus",
+                     item.req.op.name(), who(core * ThreadsPerCore + item.thread), item.req.tag,
+                     item.req.addr));
+      return;
+    end
+    oldest = cbo_order[core][line].oldest_pending[item.thread];
+    if ((oldest >= 0) && (oldest < item.seq)) begin
+      fail($sformatf(
+           "%s by %s tag %0d at 0x%0x committed in cycle %0d before an older store of its thread performed",
+           item.req.op.name(), who(core * ThreadsPerCore + item.thread), item.req.tag,
+           item.req.addr, cbo_order[core][line].cycle));
     end
   endfunction
 

@@ -619,6 +619,19 @@ module tsd_ref_model
         break_reservations_by_write(gid, line_of_word(word), "SC");
       end
       default: begin
+        index = find_tag(gid, perf.tag);
+        if ((index < 0) || (outstanding[gid][index].req.op != OP_CBO_ZERO)) begin
+          fail($sformatf(
+               "zero perform event for %s tag %0d matches no outstanding cbo.zero",
+               who(
+                   gid
+               ),
+               perf.tag
+               ));
+        end else begin
+          check_atomic_order(gid, outstanding[gid][index]);
+          outstanding[gid][index].performed = 1'b1;
+        end
         check_writer(record, word);
         for (int position = 0; position < WordsPerLine; position++) begin
           write_shadow((line_of_word(word) << (OffsetW - 3)) + position, '0, 8'hff);
@@ -801,6 +814,7 @@ module tsd_ref_model
     if ((item.req.op >= OP_CBO_CLEAN) && (item.req.op <= OP_CBO_ZERO) &&
         (record.rsp.status == RSP_OKAY)) begin
       check_atomic_order(gid, item);
+      if (item.req.op <= OP_CBO_INVAL) cbo_ordered(record.core, item);
       if (item.req.op <= OP_CBO_FLUSH) cbo_responded(record.core, item);
     end
 
