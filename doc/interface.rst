@@ -304,7 +304,7 @@ APB4 register slave
    * - ``apb_pready_o``
      - out
      - 1
-     - high (no wait states) except in reset
+     - high (no wait states) except in reset and during the L2 tag sweep
    * - ``apb_pslverr_o``
      - out
      - 1
@@ -517,7 +517,9 @@ every other kind. Both counts go on counting while ``VALID`` is set.
 
 The capture (``KIND``, ``ORIGIN``, ``SYNDROME`` and the address) takes the first error while
 ``VALID`` is zero and sets ``VALID``. An error that finds ``VALID`` set is counted but not
-captured, and sets ``OVERFLOW``. Writing one to ``VALID`` clears ``VALID``, ``OVERFLOW`` and the
+captured, and sets ``OVERFLOW``. ``OVERFLOW`` is also set when a source reports that it had to
+drop errors before they reached the log (specification, register block); dropped errors are
+not counted. Writing one to ``VALID`` clears ``VALID``, ``OVERFLOW`` and the
 captured fields and rearms the capture. Writing one to ``OVERFLOW`` clears only ``OVERFLOW``.
 An error in the cycle of such a write is captured (after a clear of ``VALID``) or sets
 ``OVERFLOW`` again (after a clear of ``OVERFLOW`` alone), and it is always counted.
@@ -642,7 +644,7 @@ Maintenance engine
      - ``LINE``: the line at ``MAINT_ADDR``, through the L1 of core ``TARGET``
    * -
      - 3
-     - ``ALL``: every L1, then the L2 (L2 build)
+     - ``ALL``: every L1, then the L2 in the L2 build (every L1 alone in the bus-only build)
 
 Writing ``START`` as one with the operation fields in the same write starts the operation and
 sets ``BUSY`` in the next cycle. ``BUSY`` falls and ``DONE`` (with ``ERR_STATUS.MAINT_DONE``) is

@@ -77,6 +77,9 @@ Failing tests
      - The L1 logs its ECC errors with ``SYNDROME`` 0, where the interface's error log gives
        the SECDED syndrome, and 0xFF for a word stored poisoned. Injection, correction, poison,
        counts, saturation, overflow and the interrupt pass.
+   * - ``top_maint_c2``, ``top_maint_c8``, ``top_maint_reset_c2``
+     - No L1 answers a maintenance start yet, so the first operation stays busy and the test
+       stops after 50,000 cycles.
    * - ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``
      - Target merging is not built, so the six loads of two cores to one failing line take
        four AXI reads and the error is logged four times.
