@@ -73,10 +73,11 @@ Failing tests
      - No L1 answers a maintenance start yet, so the idle invalidate of L1 0 that the test
        starts never ends and ``MAINT_STATUS.DONE`` is never set. The rest of the register walk
        passes.
-   * - ``top_ecc_c2``, ``top_ecc_c8``, ``top_err_saturate_c2``
-     - The L1 logs its ECC errors with ``SYNDROME`` 0, where the interface's error log gives
-       the SECDED syndrome, and 0xFF for a word stored poisoned. Injection, correction, poison,
-       counts, saturation, overflow and the interrupt pass.
+   * - ``top_victim_kill_c2``, ``top_copyback_snoop_c2``
+     - They pass on the branch that holds target merging alone but fail once the atomics and
+       register-block RTL are merged in: a killed WriteBack is never seen ordered in the test's
+       window, and in the copyback test no request is killed by a supply copy in flight. The
+       cause is not yet found.
    * - ``top_maint_c2``, ``top_maint_c8``, ``top_maint_reset_c2``
      - No L1 answers a maintenance start yet, so the first operation stays busy and the test
        stops after 50,000 cycles.
@@ -109,8 +110,13 @@ Failing tests
    * - every L2-build top-level test (``top_*_l2_c2*`` and ``top_*_l2_c8*``), including
        ``top_hit_latency_l2_c2``, ``top_perf_stream_binv_l2_c8``, ``top_cbo_l2_c2`` and
        ``top_reset_sweep_l2_c2``
-     - The L2 build is not built. ``rtl/tsd_l2.f`` does not exist and ``tsd_top`` rejects
-       ``BUILD_L2`` at elaboration, so these runs stop before the first cycle.
+     - ``rtl/tsd_l2.f`` does not yet list the register block's error-log and maintenance units,
+       so the L2 build does not compile. On a copy with the two files added, the smoke, private,
+       random (two cores), error, malformed-request, poison and accept-rate tests passed in the
+       L2 build. The fill-error and reset tests failed on an APB assertion during the sweep
+       (``PENABLE`` reaches the register block without ``PSEL``), and the eight-core random
+       tests read lines older than their last write, possibly through the eviction hazard that
+       the L2 bank bench found (below). The rest were not run on that copy.
    * - ``top_contend_c8``
      - With 32 threads on four lines, some loads respond after 3,558 cycles against the
        specification's bound of 3,324. They wait behind other threads' store MSHRs for the

@@ -7,5 +7,7 @@ rtl/checkers/tsd_maint_chk.sv
 rtl/checkers/tsd_apb_regs_chk.sv
 rtl/checkers/tsd_apb_regs_bind.sv
 dv/tb/tsd_dv_pkg.sv
+dv/tb/tsd_regs_dpi_pkg.sv
+dv/tb/tsd_regs_dpi.c
 dv/bfm/tsd_apb_master.sv
 dv/unit/mem/tb_apb_regs.sv

@@ -116,6 +116,26 @@ module tb_apb_regs;
     if (slverr) fail($sformatf("write to 0x%03x: slave error", addr));
   endtask
 
+  // Reset values of every register of the header's tables, through DPI-C
+  task automatic check_header_resets(input string when);
+    int count;
+    count = tsd_regs_dpi_pkg::tsd_regs_build(Cores, 0);
+    for (int index = 0; index < count; index++) begin
+      tsd_regs_dpi_pkg::reg_row_t row;
+      logic [31:0] value;
+      logic [31:0] data;
+      logic slverr;
+      row = tsd_regs_dpi_pkg::reg_row(index);
+      value = row.reset;
+      if (row.name == "HWCFG") value = 32'(Cores) | (32'(ThreadsPerCore) << 4);
+      u_apb.read_reg(ApbAddrW'(row.offset), data, slverr);
+      if (slverr || (data !== (value & row.defined))) begin
+        fail($sformatf("%s: %s at 0x%03x reads 0x%08x slverr %0d, expected 0x%08x", when,
+                       row.name, row.offset, data, slverr, value & row.defined));
+      end
+    end
+  endtask
+
   // Drive one cycle of error events, sources as given
   task automatic pulse(input logic [Sources-1:0] sources, input err_kind_e kind,
                        input logic [PaddrW-1:0] addr);
@@ -181,6 +201,11 @@ module tb_apb_regs;
     if (cfg.lrsc_window != 16'd128) fail("configuration window not 128 after reset");
     if (irq) fail("interrupt after reset");
     finish_phase("reset_values", errors_before);
+
+    // Every register of the header's tables for this build, at its reset value
+    errors_before = errors;
+    check_header_resets("after reset");
+    finish_phase("header_reset_values", errors_before);
 
     // Configuration write, strobes and read-only registers
     errors_before = errors;
@@ -263,6 +288,7 @@ module tb_apb_regs;
     rst_n = 1'b0;
     repeat (2) @(posedge clk);
     #0.5 rst_n = 1'b1;
+    check_header_resets("after the second reset");
     expect_read(RegLrscWindow, 32'd128, "LRSC_WINDOW after reset");
     expect_read(RegErrStatus, '0, "ERR_STATUS after reset");
     expect_read(RegErrCount, '0, "ERR_COUNT after reset");
