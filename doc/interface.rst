@@ -52,9 +52,9 @@ Clock, reset and interrupt
 While ``rst_ni`` is low, and until the reset has left the synchronizer, every thread ready is
 low, ``l1_core_rsp_valid_o`` is low, every AXI valid and ready output is low, and
 ``apb_pready_o`` is low. They stay low in the first cycle after the reset has left the
-synchronizer and rise from the second. In the L2 build the thread readies and
-``apb_pready_o`` stay low until the L2's tag sweep ends and rise in the 257th cycle after the
-reset has left the synchronizer (cycle 256 when the first cycle is cycle 0). The AXI slave
+synchronizer and rise from the second. In the L2 build the thread readies stay low until the
+L2's tag sweep ends and rise in the 257th cycle after the reset has left the synchronizer
+(cycle 256 when the first cycle is cycle 0). The AXI slave
 must be reset together with the block.
 
 Core request channel

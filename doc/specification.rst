@@ -538,10 +538,11 @@ overlaps the AXI read. The BackInvalidate wins arbitration over every L1 request
 killed (an L1 has the victim line in transition), the MSHR requests it again. At its commit
 every L1 copy goes to I, and a dirty L1 copy is supplied to the L2 as two beats, which the MSHR
 takes into its victim buffer. A victim that is dirty in the L2 and was not supplied by an L1 is
-read from the array into the victim buffer. A dirty victim is then written over AXI, and
-the MSHR holds the victim line until its BRESP. The fill is written into the array only after
-the victim has left it, and the tag is written in the same cycle. The MSHR is freed when the
-fill is written and the victim's write has its BRESP.
+read from the array into the victim buffer. A dirty victim is then written over AXI. The fill
+is written into the array only after the victim has left it, and the tag is written after it.
+The MSHR is freed when the fill and the tag are written and the victim's write has its BRESP,
+and it holds both its line and the victim line until then. A lookup of the victim line
+therefore never finds the victim's tag still in the array after the MSHR has let the line go.
 
 Every state change of a way while an MSHR holds it (a WriteBack setting dirty, for example)
 is applied to the MSHR's copy of the victim state as well.
@@ -576,10 +577,9 @@ Reset sweep
 
 After reset each bank writes every tag row invalid, one set a cycle, all 16 ways at once, for
 256 cycles. The four banks sweep together. While they sweep, ``tsd_l2`` holds its sweep output
-high and ``tsd_top`` holds every thread ready and ``apb_pready_o`` low and passes no request or
-APB transfer on. Let cycle 0 be the first cycle after the reset has left the synchronizer. The
-banks write sets 0 to 255 in cycles 0 to 255, and the thread readies and ``apb_pready_o`` rise
-in cycle 256. The data arrays are not swept: a way is read only after it has been written.
+high and ``tsd_top`` holds every thread ready low and passes no request on. Let cycle 0 be the
+first cycle after the reset has left the synchronizer. The banks write sets 0 to 255 in cycles
+0 to 255, and the thread readies rise in cycle 256. The data arrays are not swept: a way is read only after it has been written.
 
 L2 hit latency
 ~~~~~~~~~~~~~~
@@ -686,15 +686,16 @@ Reset
 whole block is one reset domain. A reset puts every line in I, every queue and entry empty,
 every ID free, every reservation and window clear, every register at its reset value, and in
 the L2 build starts the tag sweep of 256 cycles per bank. No port accepts a transfer while
-the block is in reset or the L2 sweeps: every thread ready is low, the APB answers no transfer,
-and the AXI master drives no valid. The AXI slave must be reset with the block, as AXI4
+the block is in reset: every thread ready is low, the APB answers no transfer, and the AXI
+master drives no valid. While the L2 sweeps, the thread readies stay low, because the logic
+behind the core ports cannot look a line up yet. The APB and the AXI port work as usual. The AXI slave must be reset with the block, as AXI4
 requires.
 
 Reset ends inside the block when ``rst_ni`` has passed the synchronizer. In the first cycle
 after that, the thread readies, ``apb_pready_o`` and the AXI ready outputs are still low and the
 response channel takes no beat. In the bus-only build every thread ready is high from the
 second cycle on, and the first request is handled like any other. In the L2 build the AXI
-ready outputs rise in the second cycle, and the thread readies and ``apb_pready_o`` rise when
+ready outputs and ``apb_pready_o`` rise in the second cycle, and the thread readies rise when
 the tag sweep ends, 256 cycles after the reset has left the synchronizer (see the reset
 sweep of the shared L2). A transfer offered earlier simply waits for its ready, as each
 protocol allows.

@@ -81,8 +81,6 @@ module tsd_top
   // Core ports and APB seen through the sweep hold
   logic        [NumCores-1:0]      core_req_valid;
   logic        [NumCores-1:0][ThreadsPerCore-1:0] l1_req_ready;
-  logic                            apb_sel;
-  logic                            apb_ready;
 
   // L1 bus agents
   bus_req_t    [NumCores-1:0]      l1_bus_req;
@@ -115,15 +113,12 @@ module tsd_top
     .rst_no(rst_sync_n)
   );
 
-  // Hold every core port and the APB while the L2 sweeps its tags. The valid is masked as
-  // well as the ready, so no request slips into an L1 whose ready is hidden.
+  // Hold every core port while the L2 sweeps its tags. The valid is masked as well as the
+  // ready, so no request slips into an L1 whose ready is hidden.
   for (genvar i = 0; i < NumCores; i++) begin : gen_core_hold
     assign core_req_valid[i]      = core_l1_req_valid_i[i] && !l2_sweep;
     assign l1_core_req_ready_o[i] = l1_req_ready[i] & {ThreadsPerCore{!l2_sweep}};
   end
-
-  assign apb_sel      = apb_psel_i && !l2_sweep;
-  assign apb_pready_o = apb_ready && !l2_sweep;
 
   // L1 caches
   for (genvar i = 0; i < NumCores; i++) begin : gen_l1
@@ -299,7 +294,7 @@ module tsd_top
   ) u_apb_regs (
     .clk_i         (clk_i),
     .rst_ni        (rst_sync_n),
-    .apb_psel_i    (apb_sel),
+    .apb_psel_i    (apb_psel_i),
     .apb_penable_i (apb_penable_i),
     .apb_pwrite_i  (apb_pwrite_i),
     .apb_paddr_i   (apb_paddr_i),
@@ -307,7 +302,7 @@ module tsd_top
     .apb_pstrb_i   (apb_pstrb_i),
     .apb_pprot_i   (apb_pprot_i),
     .apb_prdata_o  (apb_prdata_o),
-    .apb_pready_o  (apb_ready),
+    .apb_pready_o  (apb_pready_o),
     .apb_pslverr_o (apb_pslverr_o),
     .l1_regs_err_i (l1_regs_err),
     .mem_regs_err_i(mem_regs_err),

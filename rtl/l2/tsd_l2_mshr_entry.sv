@@ -98,7 +98,6 @@ module tsd_l2_mshr_entry
   logic                          twrite_todo_q;
   logic                          cmpl_todo_q;
   logic                          cmpl_err_q;
-  logic                          done_q;
 
   // Line buffers
   half_t                         fill_buf_q       [BeatsPerLine];
@@ -133,18 +132,15 @@ module tsd_l2_mshr_entry
   assign wr_rsp_err = mem_entry_wrsp_i.resp[1];
   assign fill_err_now = fill_err_q || (rd_beat && mem_entry_rd_i.resp[1]);
 
-  // Hold the job
+  // Hold the job. The entry is freed in the cycle after its tag write was issued, so a lookup
+  // that compared tags before that write still finds the line held.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= 1'b0;
-      done_q  <= 1'b0;
-    end else begin
-      if (alloc) begin
-        valid_q <= 1'b1;
-      end else if (done && done_q) begin
-        valid_q <= 1'b0;
-      end
-      done_q <= valid_q && done && !alloc;
+    end else if (alloc) begin
+      valid_q <= 1'b1;
+    end else if (done) begin
+      valid_q <= 1'b0;
     end
   end
 
@@ -499,7 +495,7 @@ module tsd_l2_mshr_entry
     entry_file_hold_o              = '0;
     entry_file_hold_o.valid        = valid_q;
     entry_file_hold_o.line         = line_q;
-    entry_file_hold_o.victim_valid = is_miss && entry_q.valid && !victim_done_q;
+    entry_file_hold_o.victim_valid = is_miss && entry_q.valid;
     entry_file_hold_o.victim_line  = victim_line;
     entry_file_hold_o.set          = l2_set_of(line_q);
     entry_file_hold_o.way          = way_q;
