@@ -42,9 +42,15 @@ Features not yet built
      - ``Build = BUILD_L2`` stops elaboration with an error, so the L2 hit latency target is
        not measured, and the L2 rules of the specification (CBOs through the L2,
        BackInvalidate) are not exercised at the top level.
-   * - ECC error injection, ECC logs and the maintenance engine
-     - Their register windows are reserved and answer ``PSLVERR``. No top-level test injects
-       an ECC error into the data arrays.
+   * - Maintenance engine in the caches
+     - The maintenance registers and the sequencer in the register block are built, but no
+       L1 and no L2 bank has its share of the walk yet. The L1 walk waits for the
+       cache-block operations, whose passes it reuses. A write of ``MAINT_CTRL.START`` is
+       accepted and ``MAINT_STATUS.BUSY`` then stays high until reset, so every later write of
+       ``MAINT_CTRL`` or ``MAINT_ADDR`` ends with ``PSLVERR``.
+   * - L2 error logs and injection
+     - The register block has the L2 bank logs, injection targets and sweep input, but the
+       bus-only top ties them off, so only the L2 build can exercise them.
 
 Failing tests
 -------------
@@ -105,6 +111,16 @@ Weaknesses not yet mended
    * - Coverage points
      - Verilator counts procedural statements only, and the test plan's cover points are not
        yet written as cover properties or covergroups.
+   * - Lost side-read error events
+     - By design (specification, register block): an L1 drops a copy-out or supply ECC event
+       when more than two side reads of one bank
+       find errors while its higher-priority events hold the log port. The log then shows
+       ``OVERFLOW`` but the counts miss the dropped errors.
+   * - Partial stores over a bad word
+     - Reading of the RTL: only loads log the ECC errors of pipeline reads. A partial store
+       or AMO that merges
+       into a row with a correctable error writes the corrected word back without logging
+       it.
 
 Checks not yet run
 ------------------
@@ -119,7 +135,11 @@ Checks not yet run
      - ``make coverage`` and ``make formal`` run by hand. They join ``make ci`` once every
        unit runs at the top level.
    * - Mutants
-     - 27 of the 30 mutant rows are drawn. The three rows of the L2 join with the L2.
+     - 27 of the 30 mutant rows are drawn. The three rows of the L2 join with the L2. The
+       register block grew into three units: its old row's line is gone, a replacement row
+       (m32) survives ``apb_regs`` because that test reads no maintenance register, and the
+       error-log and maintenance units get one row each once their own tests pass on this
+       branch, which makes 32 rows.
    * - Place and route, equivalence, gate-level simulation
      - ``make pnr`` is not written. No routed netlist exists, so no equivalence check and no
        netlist simulation from unknown state has been run.
