@@ -116,10 +116,6 @@ Weaknesses not yet mended
        when more than two side reads of one bank find errors while its higher-priority events
        hold the log port. The log then shows ``OVERFLOW``, but the counts miss the dropped
        errors.
-   * - Partial stores over a bad word
-     - Reading of the RTL: only loads log the ECC errors of pipeline reads. A partial store
-       or AMO that merges into a row with a correctable error writes the corrected word back
-       without logging it.
 
 Checks not yet run
 ------------------

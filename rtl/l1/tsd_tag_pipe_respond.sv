@@ -129,10 +129,11 @@ module tsd_tag_pipe_respond
     tp_perf_o[1].wdata = s3_q.store_data;
   end
 
-  // Log array errors seen by loads
+  // Log array errors seen by loads and by stores that merge into the row
   always_comb begin
     tp_regs_err_o          = '0;
-    tp_regs_err_o.valid    = s3_q.rsp_valid && (s3_q.corrected || s3_q.uncorrectable);
+    tp_regs_err_o.valid    = (s3_q.rsp_valid || s3_q.store)
+                          && (s3_q.corrected || s3_q.uncorrectable);
     tp_regs_err_o.kind     = s3_q.uncorrectable ? ERR_ECC_UNCORR : ERR_ECC_CORR;
     tp_regs_err_o.src      = AgentId;
     tp_regs_err_o.addr     = {s3_q.word, 3'b000};
