@@ -415,8 +415,10 @@ on the line that the position holds when the pass reaches S1:
      - same
 
 A pass that needs a resource it cannot get (an MSHR or a writeback entry for a write-back)
-replays as a thread's CBO does. The walk moves to the next position only when the pass at the
-current one has completed, so every position is handled exactly once.
+replays as a thread's CBO does. The walk issues one position a cycle without waiting for
+results. When a pass replays, the walk goes back to that position and issues again from there,
+so a position can be passed more than once, and the rules below refer to its last pass. The
+share is done when the pass at the last position has completed and no earlier pass replays.
 
 Whole L2 (``SCOPE`` L2, or after every L1 for ``SCOPE`` ALL, L2 build). Each bank walks its
 256 sets and 16 ways, one way a cycle where its own pipeline leaves a slot. ``CLEAN`` writes a
