@@ -17,6 +17,10 @@ rtl/l2/tsd_l2_mshr_entry.sv
 rtl/l2/tsd_l2_mshr.sv
 rtl/l2/tsd_l2_bank.sv
 rtl/l2/tsd_l2_axi.sv
+rtl/mem/tsd_axi_read.sv
+rtl/mem/tsd_axi_write.sv
 rtl/l2/tsd_l2.sv
+rtl/mem/tsd_err_log.sv
+rtl/mem/tsd_maint.sv
 rtl/mem/tsd_apb_regs.sv
 rtl/tsd_top.sv

@@ -106,6 +106,28 @@ module tsd_top
   bus_cmpl_t                       bus_cmpl;
   tsd_cfg_t                        regs_l1_cfg;
 
+  // Injection and maintenance
+  inj_ctrl_t   [NumCores-1:0]      regs_l1_inj;
+  inj_done_t   [NumCores-1:0]      l1_regs_inj_done;
+  maint_req_t  [NumCores-1:0]      regs_l1_maint;
+  logic        [NumCores-1:0]      l1_regs_maint_done;
+
+  // L2 banks, quiet in the bus-only build
+  err_event_t  [ErrL2Banks-1:0]       l2_regs_err;
+  inj_ctrl_t   [ErrL2Banks-1:0]       regs_l2_inj;
+  inj_done_t   [ErrL2Banks-1:0]       l2_regs_inj_done;
+  maint_req_t  [ErrL2Banks-1:0]       regs_l2_maint;
+  logic        [ErrL2Banks-1:0]       l2_regs_maint_done;
+
+    logic                            l2_regs_sweep;
+
+
+  // The L1 walk has no pass source in the tag pipeline yet, so no L1 answers a start
+  assign l1_regs_maint_done = '0;
+
+    logic unused_maint;
+  assign unused_maint = ^regs_l1_maint;
+
   // Synchronize the reset release
   tsd_reset_sync u_reset_sync (
     .clk_i (clk_i),
@@ -143,6 +165,8 @@ module tsd_top
       .bus_l1_cmpl_i       (bus_cmpl),
       .cfg_l1_i            (regs_l1_cfg),
       .l1_regs_err_o       (l1_regs_err[i]),
+      .regs_l1_inj_i       (regs_l1_inj[i]),
+      .l1_regs_inj_done_o  (l1_regs_inj_done[i]),
       // The testbench reads the perform record through bound monitors
       /* verilator lint_off PINCONNECTEMPTY */
       .l1_perf_o           ()
@@ -227,6 +251,11 @@ module tsd_top
       .axi_rvalid_i        (axi_rvalid_i),
       .axi_rready_o        (axi_rready_o),
       .mem_regs_err_o      (mem_regs_err),
+      .l2_regs_err_o       (l2_regs_err),
+      .regs_l2_inj_i       (regs_l2_inj),
+      .l2_regs_inj_done_o  (l2_regs_inj_done),
+      .regs_l2_maint_i     (regs_l2_maint),
+      .l2_regs_maint_done_o(l2_regs_maint_done),
       .l2_top_sweep_o      (l2_sweep)
     );
   end else begin : gen_mem_port
@@ -284,8 +313,18 @@ module tsd_top
       .mem_regs_err_o      (mem_regs_err)
     );
 
-    assign l2_sweep = 1'b0;
+        // Tie off the L2's register ports, which the bus-only build has no use for
+    assign l2_sweep           = 1'b0;
+    assign l2_regs_err        = '0;
+    assign l2_regs_inj_done   = '0;
+    assign l2_regs_maint_done = '0;
+
+    logic unused_l2_regs;
+    assign unused_l2_regs = ^{regs_l2_inj, regs_l2_maint};
   end
+
+  // The register block holds the APB off while the L2 sweeps
+  assign l2_regs_sweep = l2_sweep;
 
   // Register block
   tsd_apb_regs #(
@@ -304,10 +343,20 @@ module tsd_top
     .apb_prdata_o  (apb_prdata_o),
     .apb_pready_o  (apb_pready_o),
     .apb_pslverr_o (apb_pslverr_o),
-    .l1_regs_err_i (l1_regs_err),
-    .mem_regs_err_i(mem_regs_err),
-    .regs_l1_cfg_o (regs_l1_cfg),
-    .regs_irq_o    (irq_o)
+    .l1_regs_err_i       (l1_regs_err),
+    .mem_regs_err_i      (mem_regs_err),
+    .l2_regs_err_i       (l2_regs_err),
+    .l2_regs_sweep_i     (l2_regs_sweep),
+    .regs_l1_inj_o       (regs_l1_inj),
+    .l1_regs_inj_done_i  (l1_regs_inj_done),
+    .regs_l2_inj_o       (regs_l2_inj),
+    .l2_regs_inj_done_i  (l2_regs_inj_done),
+    .regs_l1_maint_o     (regs_l1_maint),
+    .l1_regs_maint_done_i(l1_regs_maint_done),
+    .regs_l2_maint_o     (regs_l2_maint),
+    .l2_regs_maint_done_i(l2_regs_maint_done),
+    .regs_l1_cfg_o       (regs_l1_cfg),
+    .regs_irq_o          (irq_o)
   );
 
 endmodule

@@ -17,10 +17,12 @@ module tsd_l2_data
     input logic                  bank_data_wr_en_i,
     input logic     [L2SetW-1:0] bank_data_wr_set_i,
     input logic     [L2WayW-1:0] bank_data_wr_way_i,
-    input l2_line_t              bank_data_wr_line_i
+    input l2_line_t              bank_data_wr_line_i,
+    input  logic [L2LineWords-1:0][CodeW-1:0] bank_data_wr_flip_i
 );
 
   logic [L2LineWords-1:0][      CodeW-1:0] wr_code;
+  logic [L2LineWords-1:0][CodeW-1:0] wr_code_clean;
   logic [    L2LineW-1:0]                  wr_data;
   logic [L2CheckRowW-1:0]                  wr_check;
   logic [     L2WayW-1:0]                  rd_way_q;
@@ -32,8 +34,9 @@ module tsd_l2_data
     tsd_secded_enc u_encode (
         .data_i  (bank_data_wr_line_i.data[i*WordW+:WordW]),
         .poison_i(bank_data_wr_line_i.poison[i]),
-        .code_o  (wr_code[i])
+        .code_o  (wr_code_clean[i])
     );
+    assign wr_code[i] = wr_code_clean[i] ^ bank_data_wr_flip_i[i];
     assign wr_data[i*WordW+:WordW]    = wr_code[i][WordW-1:0];
     assign wr_check[i*CheckW+:CheckW] = wr_code[i][CodeW-1:WordW];
   end

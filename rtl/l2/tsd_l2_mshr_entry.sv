@@ -47,13 +47,7 @@ module tsd_l2_mshr_entry
     output bus_beat_t entry_file_beat_o,
     input  logic      file_entry_beat_go_i,
     output bus_cmpl_t entry_file_cmpl_o,
-    input  logic      file_entry_cmpl_go_i,
-
-    // Errors
-    output logic entry_file_rd_err_o,
-    output logic entry_file_rd_decerr_o,
-    output logic entry_file_wr_err_o,
-    output logic entry_file_wr_decerr_o
+    input  logic      file_entry_cmpl_go_i
 );
 
   localparam logic [AxiIdW-1:0] AxiId = {BankId, Index};
@@ -79,7 +73,6 @@ module tsd_l2_mshr_entry
   logic                          rd_wait_q;
   logic          [          1:0] fill_count_q;
   logic                          fill_err_q;
-  logic                          fill_decerr_q;
   logic                          send_todo_q;
   logic                          send_beat_q;
   logic                          bi_todo_q;
@@ -164,9 +157,7 @@ module tsd_l2_mshr_entry
       rd_wait_q    <= 1'b0;
       fill_count_q  <= '0;
       fill_err_q    <= 1'b0;
-      fill_decerr_q <= 1'b0;
     end else if (alloc) begin
-      fill_decerr_q <= 1'b0;
       rd_todo_q <= (file_entry_alloc_i.kind == L2_MSHR_MISS) && !file_entry_alloc_i.zero;
       rd_wait_q <= 1'b0;
       fill_count_q <= ((file_entry_alloc_i.kind == L2_MSHR_MISS) && file_entry_alloc_i.zero) ?
@@ -180,7 +171,6 @@ module tsd_l2_mshr_entry
       if (rd_beat) begin
         fill_count_q <= fill_count_q + 1'b1;
         fill_err_q    <= fill_err_now;
-        fill_decerr_q <= fill_decerr_q || (mem_entry_rd_i.resp == AxiRespDecerr);
         if (mem_entry_rd_i.beat) begin
           rd_wait_q <= 1'b0;
         end
@@ -478,12 +468,6 @@ module tsd_l2_mshr_entry
                 !bi_wait_q && !capture_q && !vread_todo_q && !vread_wait_q && !wr_todo_q &&
                 !wr_wait_q && victim_done_q && victim_out_q && !awrite_todo_q &&
                 !twrite_todo_q && !cmpl_todo_q;
-
-  // Report errors once per line
-  assign entry_file_rd_err_o = rd_beat && mem_entry_rd_i.beat && fill_err_now;
-  assign entry_file_wr_err_o = wr_rsp && wr_rsp_err;
-  assign entry_file_rd_decerr_o = fill_decerr_q || (mem_entry_rd_i.resp == AxiRespDecerr);
-  assign entry_file_wr_decerr_o = (mem_entry_wrsp_i.resp == AxiRespDecerr);
 
   // Read data and responses come already routed to this entry
   logic unused_inputs;
