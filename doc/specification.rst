@@ -816,7 +816,9 @@ low as well, because the L2 behind them cannot look a line up yet. The AXI port 
 usual. The AXI slave must be reset with the block, as AXI4
 requires.
 
-Reset ends inside the block when ``rst_ni`` has passed the synchronizer. In the first cycle
+Reset ends inside the block when ``rst_ni`` has passed the synchronizer, which has two stages:
+the synchronized reset rises at the second rising clock edge that samples ``rst_ni`` high, and
+the cycle that this edge starts is the first cycle after reset (cycle 0 below). In the first cycle
 after that, the thread readies, ``apb_pready_o`` and the AXI ready outputs are still low and the
 response channel takes no beat. In the bus-only build every thread ready is high from the
 second cycle on, and the first request is handled like any other. In the L2 build the AXI
