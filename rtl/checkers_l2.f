@@ -1,0 +1,3 @@
+rtl/checkers/tsd_l2_chk.sv
+rtl/checkers/tsd_l2_bank_chk.sv
+rtl/checkers/tsd_l2_bind.sv
