@@ -15,7 +15,7 @@ foreach group {AO INVBUF OA SIMPLE} {
 }
 lappend cells [glob $libdir/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib]
 set macros {}
-foreach shape {fakeram7_128x64 fakeram7_64x256 fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64} {
+foreach shape {fakeram7_128x64 fakeram7_64x256 fakeram7_256x256 fakeram_256x64 fakeregfile_128x64 fakeregfile_64x64} {
   lappend macros $libdir/$shape.lib
 }
 
@@ -25,7 +25,7 @@ foreach lib [concat $cells $macros] {
 }
 read_lef -tech $platform/lef/asap7_tech_1x_201209.lef
 read_lef -library $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
-foreach shape {fakeram7_128x64 fakeram7_64x256 fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64} {
+foreach shape {fakeram7_128x64 fakeram7_64x256 fakeram7_256x256 fakeram_256x64 fakeregfile_128x64 fakeregfile_64x64} {
   read_lef -library $platform/lef/$shape.lef
 }
 
@@ -65,7 +65,10 @@ set stages [dict create \
     S1 {u_tag_pipe.s1_q*} \
     S2 {u_tag_pipe.s2_q* u_data_array.out_row_s2_q* u_data_array.out_word_s2_q*}] \
   tsd_bus_fabric [dict create \
-    A2 {u_arbiter.req_valid_a2_q* u_arbiter.req_body_a2_q* u_arbiter.pair_hit_a2_q* u_arbiter.window_hit_a2_q*}]]
+    A2 {u_arbiter.req_valid_a2_q* u_arbiter.req_body_a2_q* u_arbiter.pair_hit_a2_q* u_arbiter.window_hit_a2_q*}] \
+  tsd_l2_bank [dict create \
+    T2 {u_lookup.stage_two_q*} \
+    T4 {u_lookup.stage_four_q* code_four_q*}]]
 if {[dict exists $stages $top]} {
   dict for {stage pattern} [dict get $stages $top] {
     report_checks -from $pattern -path_count 3 -format end > $outdir/stage_$stage.txt
