@@ -1,4 +1,4 @@
-// L2 AXI4 master
+// L2 client of the AXI4 read and write engines
 
 module tsd_l2_axi
   import tsd_pkg::*;
@@ -14,6 +14,9 @@ module tsd_l2_axi
     input  l2_wr_beat_t [L2Banks-1:0] bank_axi_wr_i,
     output logic        [L2Banks-1:0] axi_bank_wr_ready_o,
     output l2_wr_rsp_t  [L2Banks-1:0] axi_bank_wrsp_o,
+
+    // AXI errors, logged as the AXI port's
+    output err_event_t axi_regs_err_o,
 
     // AXI4 master
     output logic [  AxiIdW-1:0] axi_awid_o,
@@ -57,40 +60,60 @@ module tsd_l2_axi
     output logic                axi_rready_o
 );
 
-  // AXI burst attributes of a line
-  localparam logic [7:0] AxiLenLine = 8'd1;
-  localparam logic [2:0] AxiSizeBeat = 3'd5;
-  localparam logic [1:0] AxiBurstIncr = 2'b01;
-  localparam logic [3:0] AxiCacheNormal = 4'b0011;
-  localparam logic [2:0] AxiProtData = 3'b000;
+  localparam int unsigned BufRowW = BeatWords + BeatW;
+  localparam int unsigned Slots = 1 << AxiIdW;
+  localparam logic [1:0] AxiRespSlverr = 2'b10;
 
-  logic                      running_q;
-  logic        [L2Banks-1:0] rd_valid;
-  logic        [L2Banks-1:0] rd_gnt;
-  l2_rd_req_t                rd_sel;
-  logic        [L2Banks-1:0] wr_valid;
-  logic        [L2Banks-1:0] wr_gnt;
-  l2_wr_beat_t               wr_sel;
-  logic                      aw_sent_q;
-  logic                      w_sent_q;
-  logic                      aw_done;
-  logic                      w_done;
-  logic                      wr_take;
-  l2_rd_beat_t               r_q;
-  l2_wr_rsp_t                b_q;
+  typedef struct packed {
+    logic [AxiIdW-1:0] slot;
+    logic              err;
+    logic              decerr;
+  } done_t;
 
-  // Accept AXI responses only once out of reset
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      running_q <= 1'b0;
-    end else begin
-      running_q <= 1'b1;
-    end
-  end
+  // Read side
+  logic [L2Banks-1:0]   rd_valid;
+  logic [L2Banks-1:0]   rd_gnt;
+  l2_rd_req_t           rd_sel;
+  logic                 read_ready;
+  logic                 read_done;
+  done_t                read_done_info;
+  logic                 done_queue_ready;
+  logic                 done_queue_valid;
+  done_t                done_head;
+  logic                 send_start;
+  logic                 send_second_q;
+  done_t                send_q;
+  logic                 buf_en;
+  logic [AxiIdW:0]      buf_addr;
+  logic [BufRowW-1:0]   buf_data;
+  logic                 beat_valid_q;
+  logic                 beat_index_q;
+  done_t                beat_info_q;
+  logic                 slot_err;
+
+  // Write side
+  logic [L2Banks-1:0]   wr_valid;
+  logic [L2Banks-1:0]   wr_gnt;
+  l2_wr_beat_t          wr_sel;
+  logic                 write_ready;
+  logic                 wr_take;
+  logic                 write_done;
+  done_t                write_done_info;
+
+  // Error log
+  err_event_t           rd_log_q;
+  err_event_t           wr_log_q;
+  err_event_t           err_out_q;
+  logic                 err_turn_q;
+  logic                 pick_rd_log;
+  logic                 pick_wr_log;
+  logic [LineAddrW-1:0] rd_line_q[Slots];
+  logic [LineAddrW-1:0] wr_line_q[Slots];
 
   // ---------------------------------------------------------------------------------------------
-  // Read address
+  // Reads
 
+  // Pass one bank's line read to the engine at a time
   always_comb begin
     for (int unsigned b = 0; b < L2Banks; b++) begin
       rd_valid[b] = bank_axi_rd_i[b].valid;
@@ -98,14 +121,14 @@ module tsd_l2_axi
   end
 
   tsd_l2_pick #(
-      .N(L2Banks)
+    .N(L2Banks)
   ) u_rd_pick (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (rd_valid),
-      .ready_i(axi_arready_i),
-      .keep_i (1'b0),
-      .gnt_o  (rd_gnt)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .req_i  (rd_valid),
+    .ready_i(read_ready),
+    .keep_i (1'b0),
+    .gnt_o  (rd_gnt)
   );
 
   always_comb begin
@@ -117,48 +140,114 @@ module tsd_l2_axi
     end
   end
 
-  assign axi_bank_rd_ready_o = rd_gnt & {L2Banks{axi_arready_i}};
-  assign axi_arvalid_o       = rd_sel.valid;
-  assign axi_arid_o          = rd_sel.id;
-  assign axi_araddr_o        = {rd_sel.line, {OffsetW{1'b0}}};
-  assign axi_arlen_o         = AxiLenLine;
-  assign axi_arsize_o        = AxiSizeBeat;
-  assign axi_arburst_o       = AxiBurstIncr;
-  assign axi_arlock_o        = 1'b0;
-  assign axi_arcache_o       = AxiCacheNormal;
-  assign axi_arprot_o        = AxiProtData;
-  assign axi_arqos_o         = '0;
+  assign axi_bank_rd_ready_o = rd_gnt & {L2Banks{read_ready}};
 
-  // ---------------------------------------------------------------------------------------------
-  // Read data, registered and routed by the ID's bank bits
+  // Remember each slot's line for the error log
+  always_ff @(posedge clk_i) begin
+    if (rd_sel.valid && read_ready) begin
+      rd_line_q[rd_sel.id] <= rd_sel.line;
+    end
+  end
 
-  assign axi_rready_o        = running_q;
+  tsd_axi_read u_axi_read (
+    .clk_i                    (clk_i),
+    .rst_ni                   (rst_ni),
+    .client_read_valid_i      (rd_sel.valid),
+    .read_client_ready_o      (read_ready),
+    .client_read_slot_i       (rd_sel.id),
+    .client_read_line_i       (rd_sel.line),
+    .client_read_hold_i       (rd_log_q.valid),
+    .read_client_done_o       (read_done),
+    .read_client_done_slot_o  (read_done_info.slot),
+    .read_client_done_err_o   (read_done_info.err),
+    .read_client_done_decerr_o(read_done_info.decerr),
+    .client_read_buf_en_i     (buf_en),
+    .client_read_buf_addr_i   (buf_addr),
+    .read_client_buf_data_o   (buf_data),
+    .client_read_err_slot_i   (send_q.slot),
+    .read_client_slot_err_o   (slot_err),
+    .axi_arid_o               (axi_arid_o),
+    .axi_araddr_o             (axi_araddr_o),
+    .axi_arlen_o              (axi_arlen_o),
+    .axi_arsize_o             (axi_arsize_o),
+    .axi_arburst_o            (axi_arburst_o),
+    .axi_arlock_o             (axi_arlock_o),
+    .axi_arcache_o            (axi_arcache_o),
+    .axi_arprot_o             (axi_arprot_o),
+    .axi_arqos_o              (axi_arqos_o),
+    .axi_arvalid_o            (axi_arvalid_o),
+    .axi_arready_i            (axi_arready_i),
+    .axi_rid_i                (axi_rid_i),
+    .axi_rdata_i              (axi_rdata_i),
+    .axi_rresp_i              (axi_rresp_i),
+    .axi_rlast_i              (axi_rlast_i),
+    .axi_ruser_i              (axi_ruser_i),
+    .axi_rvalid_i             (axi_rvalid_i),
+    .axi_rready_o             (axi_rready_o)
+  );
+
+  // Queue finished lines, one row per slot, so the queue never fills
+  tsd_fifo #(
+    .Depth(Slots),
+    .Width($bits(done_t))
+  ) u_done_queue (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (read_done),
+    .in_ready_o (done_queue_ready),
+    .in_data_i  (read_done_info),
+    .out_valid_o(done_queue_valid),
+    .out_ready_i(send_start),
+    .out_data_o (done_head)
+  );
+
+  // Read each finished line out of the engine's buffer as two beats to its bank
+  assign send_start = done_queue_valid && !send_second_q;
+  assign buf_en     = send_start || send_second_q;
+  assign buf_addr   = send_second_q ? {send_q.slot, 1'b1} : {done_head.slot, 1'b0};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      r_q <= '0;
+      send_second_q <= 1'b0;
+      send_q        <= '0;
     end else begin
-      r_q.valid <= axi_rvalid_i && axi_rready_o;
-      if (axi_rvalid_i && axi_rready_o) begin
-        r_q.id     <= axi_rid_i;
-        r_q.beat   <= axi_rlast_i;
-        r_q.resp   <= axi_rresp_i;
-        r_q.poison <= axi_ruser_i;
-        r_q.data   <= axi_rdata_i;
+      send_second_q <= send_start;
+      if (send_start) begin
+        send_q <= done_head;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q <= 1'b0;
+      beat_index_q <= 1'b0;
+      beat_info_q  <= '0;
+    end else begin
+      beat_valid_q <= buf_en;
+      beat_index_q <= send_second_q;
+      beat_info_q  <= send_second_q ? send_q : done_head;
     end
   end
 
   always_comb begin
     for (int unsigned b = 0; b < L2Banks; b++) begin
-      axi_bank_rd_o[b]       = r_q;
-      axi_bank_rd_o[b].valid = r_q.valid && (r_q.id[AxiIdW-1-:L2BankW] == L2BankW'(b));
+      axi_bank_rd_o[b]        = '0;
+      axi_bank_rd_o[b].valid  = beat_valid_q &&
+                                (beat_info_q.slot[AxiIdW-1-:L2BankW] == L2BankW'(b));
+      axi_bank_rd_o[b].id     = beat_info_q.slot;
+      axi_bank_rd_o[b].beat   = beat_index_q;
+      axi_bank_rd_o[b].resp   = !beat_info_q.err ? AxiRespOkay :
+                                (beat_info_q.decerr ? AxiRespDecerr : AxiRespSlverr);
+      axi_bank_rd_o[b].poison = buf_data[BufRowW-1-:BeatWords];
+      axi_bank_rd_o[b].data   = buf_data[BeatW-1:0];
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Write address and data: beat 0 needs both handshakes, beat 1 only the data
+  // Writes
 
+  // Take one bank's line at a time: beat 0 into the buffer, beat 1 with the line request
   always_comb begin
     for (int unsigned b = 0; b < L2Banks; b++) begin
       wr_valid[b] = bank_axi_wr_i[b].valid;
@@ -166,14 +255,14 @@ module tsd_l2_axi
   end
 
   tsd_l2_pick #(
-      .N(L2Banks)
+    .N(L2Banks)
   ) u_wr_pick (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (wr_valid),
-      .ready_i(wr_take),
-      .keep_i (!wr_sel.beat),
-      .gnt_o  (wr_gnt)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .req_i  (wr_valid),
+    .ready_i(wr_take),
+    .keep_i (!wr_sel.beat),
+    .gnt_o  (wr_gnt)
   );
 
   always_comb begin
@@ -185,66 +274,124 @@ module tsd_l2_axi
     end
   end
 
-  assign axi_awvalid_o = wr_sel.valid && !wr_sel.beat && !aw_sent_q;
-  assign axi_wvalid_o  = wr_sel.valid && !w_sent_q;
-  assign aw_done       = wr_sel.beat || aw_sent_q || axi_awready_i;
-  assign w_done        = w_sent_q || axi_wready_i;
-  assign wr_take       = wr_sel.valid && aw_done && w_done;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_sent_q <= 1'b0;
-      w_sent_q  <= 1'b0;
-    end else if (wr_take) begin
-      aw_sent_q <= 1'b0;
-      w_sent_q  <= 1'b0;
-    end else begin
-      if (axi_awvalid_o && axi_awready_i) begin
-        aw_sent_q <= 1'b1;
-      end
-      if (axi_wvalid_o && axi_wready_i) begin
-        w_sent_q <= 1'b1;
-      end
-    end
-  end
-
+  assign wr_take             = wr_sel.valid && (!wr_sel.beat || write_ready);
   assign axi_bank_wr_ready_o = wr_gnt & {L2Banks{wr_take}};
-  assign axi_awid_o          = wr_sel.id;
-  assign axi_awaddr_o        = {wr_sel.line, {OffsetW{1'b0}}};
-  assign axi_awlen_o         = AxiLenLine;
-  assign axi_awsize_o        = AxiSizeBeat;
-  assign axi_awburst_o       = AxiBurstIncr;
-  assign axi_awlock_o        = 1'b0;
-  assign axi_awcache_o       = AxiCacheNormal;
-  assign axi_awprot_o        = AxiProtData;
-  assign axi_awqos_o         = '0;
-  assign axi_wdata_o         = wr_sel.data;
-  assign axi_wstrb_o         = '1;
-  assign axi_wlast_o         = wr_sel.beat;
-  assign axi_wuser_o         = wr_sel.poison;
 
-  // ---------------------------------------------------------------------------------------------
-  // Write responses, registered and routed by the ID's bank bits
-
-  assign axi_bready_o        = running_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_q <= '0;
-    end else begin
-      b_q.valid <= axi_bvalid_i && axi_bready_o;
-      if (axi_bvalid_i && axi_bready_o) begin
-        b_q.id   <= axi_bid_i;
-        b_q.resp <= axi_bresp_i;
-      end
+  always_ff @(posedge clk_i) begin
+    if (wr_take && wr_sel.beat) begin
+      wr_line_q[wr_sel.id] <= wr_sel.line;
     end
   end
 
+  tsd_axi_write u_axi_write (
+    .clk_i                     (clk_i),
+    .rst_ni                    (rst_ni),
+    .client_write_beat_valid_i (wr_take),
+    .client_write_beat_slot_i  (wr_sel.id),
+    .client_write_beat_index_i (wr_sel.beat),
+    .client_write_beat_poison_i(wr_sel.poison),
+    .client_write_beat_data_i  (wr_sel.data),
+    .client_write_valid_i      (wr_take && wr_sel.beat),
+    .write_client_ready_o      (write_ready),
+    .client_write_slot_i       (wr_sel.id),
+    .client_write_line_i       (wr_sel.line),
+    .client_write_hold_i       (wr_log_q.valid),
+    .write_client_done_o       (write_done),
+    .write_client_done_slot_o  (write_done_info.slot),
+    .write_client_done_err_o   (write_done_info.err),
+    .write_client_done_decerr_o(write_done_info.decerr),
+    .axi_awid_o                (axi_awid_o),
+    .axi_awaddr_o              (axi_awaddr_o),
+    .axi_awlen_o               (axi_awlen_o),
+    .axi_awsize_o              (axi_awsize_o),
+    .axi_awburst_o             (axi_awburst_o),
+    .axi_awlock_o              (axi_awlock_o),
+    .axi_awcache_o             (axi_awcache_o),
+    .axi_awprot_o              (axi_awprot_o),
+    .axi_awqos_o               (axi_awqos_o),
+    .axi_awvalid_o             (axi_awvalid_o),
+    .axi_awready_i             (axi_awready_i),
+    .axi_wdata_o               (axi_wdata_o),
+    .axi_wstrb_o               (axi_wstrb_o),
+    .axi_wlast_o               (axi_wlast_o),
+    .axi_wuser_o               (axi_wuser_o),
+    .axi_wvalid_o              (axi_wvalid_o),
+    .axi_wready_i              (axi_wready_i),
+    .axi_bid_i                 (axi_bid_i),
+    .axi_bresp_i               (axi_bresp_i),
+    .axi_bvalid_i              (axi_bvalid_i),
+    .axi_bready_o              (axi_bready_o)
+  );
+
+  // Return each write response to its bank
   always_comb begin
     for (int unsigned b = 0; b < L2Banks; b++) begin
-      axi_bank_wrsp_o[b]       = b_q;
-      axi_bank_wrsp_o[b].valid = b_q.valid && (b_q.id[AxiIdW-1-:L2BankW] == L2BankW'(b));
+      axi_bank_wrsp_o[b]       = '0;
+      axi_bank_wrsp_o[b].valid = write_done &&
+                                 (write_done_info.slot[AxiIdW-1-:L2BankW] == L2BankW'(b));
+      axi_bank_wrsp_o[b].id    = write_done_info.slot;
+      axi_bank_wrsp_o[b].resp  = !write_done_info.err ? AxiRespOkay :
+                                 (write_done_info.decerr ? AxiRespDecerr : AxiRespSlverr);
     end
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Error log
+
+  // Log a read error once per line; the engine holds read data while it waits
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_log_q <= '0;
+    end else if ((read_done && read_done_info.err) || pick_rd_log) begin
+      rd_log_q <= '0;
+      if (read_done && read_done_info.err) begin
+        rd_log_q.valid    <= 1'b1;
+        rd_log_q.kind     <= read_done_info.decerr ? ERR_AXI_RD_DECERR : ERR_AXI_RD_SLVERR;
+        rd_log_q.src      <= AgentW'(ErrSrcAxi);
+        rd_log_q.addr     <= {rd_line_q[read_done_info.slot], {OffsetW{1'b0}}};
+        rd_log_q.origin   <= ERR_ORIGIN_MEM;
+        rd_log_q.syndrome <= SyndromeW'(read_done_info.decerr ? AxiRespDecerr : AxiRespSlverr);
+      end
+    end
+  end
+
+  // Log a write error; the engine holds write responses while it waits
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_log_q <= '0;
+    end else if ((write_done && write_done_info.err) || pick_wr_log) begin
+      wr_log_q <= '0;
+      if (write_done && write_done_info.err) begin
+        wr_log_q.valid    <= 1'b1;
+        wr_log_q.kind     <= write_done_info.decerr ? ERR_AXI_WR_DECERR : ERR_AXI_WR_SLVERR;
+        wr_log_q.src      <= AgentW'(ErrSrcAxi);
+        wr_log_q.addr     <= {wr_line_q[write_done_info.slot], {OffsetW{1'b0}}};
+        wr_log_q.origin   <= ERR_ORIGIN_MEM;
+        wr_log_q.syndrome <= SyndromeW'(write_done_info.decerr ? AxiRespDecerr : AxiRespSlverr);
+      end
+    end
+  end
+
+  // Send one event a cycle, alternating when both wait
+  assign pick_rd_log = rd_log_q.valid && (!wr_log_q.valid || err_turn_q);
+  assign pick_wr_log = wr_log_q.valid && !pick_rd_log;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_turn_q <= 1'b0;
+      err_out_q  <= '0;
+    end else begin
+      if (rd_log_q.valid && wr_log_q.valid) begin
+        err_turn_q <= !err_turn_q;
+      end
+      err_out_q <= pick_rd_log ? rd_log_q : (pick_wr_log ? wr_log_q : '0);
+    end
+  end
+
+  assign axi_regs_err_o = err_out_q;
+
+  // The done queue has a row per slot and never fills, and the done pulse carries the error
+  logic unused_signals;
+  assign unused_signals = ^{done_queue_ready, slot_err};
 
 endmodule
