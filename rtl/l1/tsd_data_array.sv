@@ -109,15 +109,19 @@ module tsd_data_array
     end
   end
 
-  // Flip the armed word in the next write of its bank, once per arm
+  // Flip the armed word in the next write of its bank, once per arm. The mask does not wait
+  // for the grant, so the write data path gains only the XOR; a cycle without a write to the
+  // bank simply drops it.
   always_comb begin
     for (int unsigned b = 0; b < Banks; b++) begin
-      bank_write[b]   = bank_write_s3[b] || (side_gnt[b] && h4_da_side_req_i[b].write);
-      inj_apply[b]    = regs_da_inj_i.arm && !inj_fired_q && bank_write[b]
+      logic armed;
+      armed           = regs_da_inj_i.arm && !inj_fired_q
                      && (regs_da_inj_i.word[WordSelW-1] == b[0]);
+      bank_write[b]   = bank_write_s3[b] || (side_gnt[b] && h4_da_side_req_i[b].write);
+      inj_apply[b]    = armed && bank_write[b];
       inj_row_flip[b] = '0;
       for (int unsigned i = 0; i < WordsPerRow; i++) begin
-        if (inj_apply[b] && (regs_da_inj_i.word[RowSelW-1:0] == RowSelW'(i))) begin
+        if (armed && (regs_da_inj_i.word[RowSelW-1:0] == RowSelW'(i))) begin
           inj_row_flip[b][i*CodeW+:CodeW] = regs_da_inj_i.flip;
         end
       end
