@@ -344,8 +344,8 @@ Register block
 The APB4 slave holds the identification registers, the LR/SC window length, the interrupt
 summary, one error log per source, the error-injection registers and the maintenance engine.
 The map is in :doc:`interface` and in ``sw/tsd_regs.h``. The block is split into the APB
-decoder and configuration (``tsd_apb_regs``), the error logs (``tsd_err_logs``) and the
-maintenance engine (``tsd_maint``).
+decoder and configuration (``tsd_apb_regs``), one error log per source (``tsd_err_log``)
+and the maintenance sequencer (``tsd_maint``).
 
 Every source (each L1, each L2 bank and the AXI port) drives at most one error event a cycle
 (``err_event_t``) to the register block. The event carries the kind, the source number, the
