@@ -932,6 +932,17 @@ Where requests meet
        responses (acknowledgments, errors, fences), then line-buffer responses
    * - an error and a W1C of its status bit in one cycle
      - the bit stays set
+   * - L2 build: a request to a line an L2 MSHR holds (being filled, evicted, written or
+       cleaned)
+     - killed at T+3 and retried
+   * - L2 build: a request that needs an L2 MSHR or hit-queue entry when none is free
+     - killed at T+3 and retried
+   * - L2 build: cbo.clean or cbo.flush on a line dirty in the L2
+     - killed at T+3 while the L2 writes the line to memory, then committed on a retry
+   * - L2 build: BackInvalidate of a line an L1 has in transition
+     - killed by that L1 and issued again; it wins arbitration every time
+   * - L2 build: two L2 misses in one set
+     - each takes its own victim way; a way held by an MSHR is never a victim
    * - an error and a write that clears its log's ``VALID`` or a count in one cycle
      - the error is captured and counted after the clear
    * - an error found at a source while its log capture is full
@@ -946,14 +957,3 @@ Where requests meet
      - the done pulse wins: ``ARM`` clears and a write that sets ``ARM`` ends with ``PSLVERR``
    * - a maintenance start and a reset
      - the reset wins; the operation does not run
-   * - L2 build: a request to a line an L2 MSHR holds (being filled, evicted, written or
-       cleaned)
-     - killed at T+3 and retried
-   * - L2 build: a request that needs an L2 MSHR or hit-queue entry when none is free
-     - killed at T+3 and retried
-   * - L2 build: cbo.clean or cbo.flush on a line dirty in the L2
-     - killed at T+3 while the L2 writes the line to memory, then committed on a retry
-   * - L2 build: BackInvalidate of a line an L1 has in transition
-     - killed by that L1 and issued again; it wins arbitration every time
-   * - L2 build: two L2 misses in one set
-     - each takes its own victim way; a way held by an MSHR is never a victim

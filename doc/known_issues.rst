@@ -64,13 +64,59 @@ Failing tests
    * - ``top_sc_upgrade_loses_c2``, ``top_random_atomics_c2``, ``top_amo_after_store_c2``,
        ``top_amo_row_c2``, ``top_amo_vs_snoop_c2``, ``top_lr_spin_c2``,
        ``top_lrsc_window_c8``, ``top_release_after_miss_c2``,
-       ``top_upgrade_after_victim_c2``
+       ``top_upgrade_after_victim_c2``, ``top_random_atomics_c8``,
+       ``top_random_atomics_errors_c2``, ``top_reset_mid_atomics_c2``,
+       ``top_random_atomics_contend_c8``, ``top_amo_functions_c2``,
+       ``top_lrsc_timeout_c2``
      - LR, SC and AMO are not wired into the L1.
+   * - ``top_rcsc_order_c2``
+     - Its rl and aq AMOs answer ``RSP_ERROR`` because atomics are not wired into the L1, and
+       the test now fails on that response and on the forbidden store-buffering outcome.
    * - ``top_cbo_c2``, ``top_dr01_zero_then_unique_c2``, ``top_self_clean_full_wb_c2``,
-       ``top_store_vs_clean_c2``
+       ``top_store_vs_clean_c2``, ``top_cbo_dma_c2``
      - Cache-block operations are not built.
+   * - ``top_register_map_c2``, ``top_register_map_c8``
+     - No L1 answers a maintenance start yet, so the idle invalidate of L1 0 that the test
+       starts never ends and ``MAINT_STATUS.DONE`` is never set. The rest of the register walk
+       passes.
+   * - ``top_ecc_c2``, ``top_ecc_c8``, ``top_err_saturate_c2``
+     - The L1 logs its ECC errors with ``SYNDROME`` 0, where the interface's error log gives
+       the SECDED syndrome, and 0xFF for a word stored poisoned. Injection, correction, poison,
+       counts, saturation, overflow and the interrupt pass.
+   * - ``top_maint_c2``, ``top_maint_c8``, ``top_maint_reset_c2``
+     - No L1 answers a maintenance start yet, so the first operation stays busy and the test
+       stops after 50,000 cycles.
+   * - ``l2_bank_random_s1``, ``l2_bank_random_s2``
+     - A request to a line whose eviction is ending (the victim's BRESP has come, the fill's tag
+       is not yet written) is not killed and hits the evicted way. It gets the L2's stale data,
+       or it takes ownership of a line that then leaves the L2, and inclusion is lost.
    * - ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``
-     - Target merging is not built, so four loads to one failing line take four fills.
+     - Target merging is not built, so the six loads of two cores to one failing line take
+       four AXI reads and the error is logged four times.
+   * - ``top_load_merge_c2``, ``top_merge_full_c2``, ``top_merge_stores_c2``,
+       ``top_merge_store_granted_c2``, ``top_merge_order_c2``, ``top_merge_snarf_c2``
+     - Target merging is not built. The perform record also does not yet say whether an
+       operation performed from an MSHR line buffer, and which MSHR, so no test can see a
+       merge happen. Each test fails with "no ... merged" until both are in.
+   * - ``top_random_merge_c2_s1``, ``top_random_merge_c2_s2``, ``top_random_merge_c8``,
+       ``l1_random_merge_s1``
+     - Target merging is not built, so no MSHR serves two targets and no store turns a waiting
+       ReadShared into a ReadUnique.
+   * - ``l1_random_merge_s2``
+     - Besides the missing merges, a load binds the dirty value of a line in the cycle a remote
+       MakeInvalid commits on it. Its perform event comes two cycles after its array read, in
+       the commit cycle, so the witness order puts it after the invalidation. Either the
+       specification states the perform stage of a load and a replay on an invalidating
+       commit, or the RTL emits the event earlier.
+   * - ``top_transit_hit_c2``, ``pipe_transit``
+     - A load to a line waiting for its Upgrade, to a line whose supply copy is in flight, or to
+       a dirty victim being copied out replays until the install (17 to 88 cycles in these
+       runs) instead of hitting in three cycles.
+   * - every L2-build top-level test (``top_*_l2_c2*`` and ``top_*_l2_c8*``), including
+       ``top_hit_latency_l2_c2``, ``top_perf_stream_binv_l2_c8``, ``top_cbo_l2_c2`` and
+       ``top_reset_sweep_l2_c2``
+     - The L2 build is not built. ``rtl/tsd_l2.f`` does not exist and ``tsd_top`` rejects
+       ``BUILD_L2`` at elaboration, so these runs stop before the first cycle.
    * - ``top_contend_c8``
      - With 32 threads on four lines, some loads respond after 3,558 cycles against the
        specification's bound of 3,324. They wait behind other threads' store MSHRs for the
@@ -94,6 +140,7 @@ Weaknesses not yet mended
    * - Loads to a line with a pending Upgrade or a copyback in flight
      - Design review: such a load replays until the line is installed instead of hitting in
        three cycles, as the specification's tables say. Latency only, no wrong data.
+       ``top_transit_hit_c2`` and ``pipe_transit`` measure it.
    * - L1 timing
      - ``make synth`` closes the L1 by 14 ps by the layout estimate. Before repair with ideal
        clocks, the commit input to the line-state flops misses by 374 ps and the S1 side-port
@@ -108,6 +155,20 @@ Weaknesses not yet mended
    * - Memory-port formal depth
      - The memory port's end-to-end properties are proved only to 15 cycles, and its progress
        property was not decided.
+   * - SC checks of the reference model
+     - An SC must succeed only where it directly follows its LR and no window block can be in
+       force; every other SC whose reservation the model cannot see broken may fail, because
+       an eviction of a clean line is not visible at the ports. A spurious SC failure outside
+       that case is not caught. A thread's own cbo.flush or cbo.inval is allowed to keep or
+       clear its reservation, as the specification does not say which.
+   * - Full MSHR entry
+     - A pass that meets an entry with four targets must wait for that MSHR's install rather
+       than replay every cycle. The ports show only that the fifth request is no target and
+       that the line is read once, so ``top_merge_full_c2`` cannot tell waiting from replaying.
+   * - Store merged after the grant
+     - At the ports, an MSHR that issues its own Upgrade after an S install looks like a store
+       that waited for the fill and allocated an Upgrade of its own. ``top_merge_store_granted_c2``
+       tells them apart only through the perform record's MSHR of the store.
    * - Coverage points
      - Verilator counts procedural statements only, and the test plan's cover points are not
        yet written as cover properties or covergroups.
@@ -116,6 +177,11 @@ Weaknesses not yet mended
        when more than two side reads of one bank find errors while its higher-priority events
        hold the log port. The log then shows ``OVERFLOW``, but the counts miss the dropped
        errors.
+
+   * - A CBO by the L1 that holds the line dirty, in the L2 build
+     - The commit's owner bit leaves out the requester, and the L2 section does not say how
+       the bank learns that the requester's own dirty data is coming. The L2 bank bench does not
+       issue such a CBO until the specification says.
 
 Checks not yet run
 ------------------

@@ -800,8 +800,8 @@ Errors
 Errors are logged in the register block with their source (the core number, 8 for the AXI
 port, or 9 to 12 for an L2 bank), kind, origin, address and syndrome or AXI response. A read
 of a word stored poisoned is logged as uncorrectable with syndrome 0xFF each time it is
-read. In the L2 build the L2 handles
-fill and write errors as its section says, with the same effect at the core.
+read. In the L2 build the L2 handles fill and write errors as its section says, with the same
+effect at the core.
 
 Reset
 -----

@@ -22,6 +22,7 @@ package tsd_dv_pkg;
   localparam longint unsigned PoisonBase = 64'ha0_0000_0000;
   localparam longint unsigned WrErrBase = 64'hb0_0000_0000;
   localparam longint unsigned RegionSize = 64'h01_0000_0000;
+  localparam longint unsigned LockBase = 64'h00_0080_0000;
 
   // One request as the testbench sees it
   typedef struct {
@@ -68,7 +69,11 @@ package tsd_dv_pkg;
     LogResponse,
     LogCommit,
     LogBeat,
-    LogWriteDone
+    LogWriteDone,
+    LogPerform,
+    LogPerfRecord,
+    LogRequest,
+    LogAnswer
   } log_kind_e;
 
   typedef struct {
@@ -83,12 +88,17 @@ package tsd_dv_pkg;
     logic               beat;
     logic [63:0]        data;
     rsp_status_e        status;
+    int unsigned        agent;
+    perf_event_t        perf;
+    bus_req_t           bus_req;
+    bus_sresp_t         sresp;
   } log_rec_t;
 
   // Global cycle count, advanced by the clock generator, and the last request or response
   longint cycle;
   longint last_activity;
   int unsigned num_cores = 2;
+  bit build_l2 = 1'b0;
 
   // Event queues filled by monitors at the rising edge, drained by the checker
   dv_req_t accept_queue[$];
@@ -102,7 +112,8 @@ package tsd_dv_pkg;
   typedef enum int unsigned {
     GenMix,
     GenStream,
-    GenHits
+    GenHits,
+    GenLock
   } gen_mode_e;
 
   // Scripted requests per thread, taken before any random ones
@@ -120,6 +131,11 @@ package tsd_dv_pkg;
   bit log_events = 1'b0;
   log_rec_t event_log[$];
   int unsigned axi_reads_of_line[longint unsigned];
+  longint unsigned commits_of_cmd[int unsigned];
+  int unsigned axi_writes_of_line[longint unsigned];
+  longint axi_bresp_cycle_of_line[longint unsigned];
+  logic [1:0] axi_read_error_once[longint unsigned];
+  logic [1:0] axi_write_error_once[longint unsigned];
 
   // End-of-test handshake with the checker
   bit end_requested;
@@ -138,6 +154,8 @@ package tsd_dv_pkg;
   int unsigned mix_gap_max = 3;
   int unsigned hit_mix_misses = 0;
   int unsigned miss_target = 8;
+  int unsigned stream_skew = 0;
+  int unsigned l2_sweep_cycles = 256;
   int unsigned misses_in_flight[MaxCores];
   bit drive_unready = 1'b0;
   longint first_accept[MaxThreads];
@@ -154,6 +172,19 @@ package tsd_dv_pkg;
   int unsigned errors;
   int unsigned checks;
   bit quiet = 1'b0;
+
+  // Lock loops, and what the checker saw of SCs and cache-block operations
+  int unsigned mix_lock_pct = 0;
+  int unsigned lock_lines = 1;
+  int unsigned lock_spin_limit = 64;
+  longint unsigned lock_acquired[8];
+  bit lock_count_valid = 1'b1;
+  int unsigned sc_success_count;
+  int unsigned sc_fail_count;
+  int unsigned sc_must_fail_count;
+  int unsigned sc_window_fail_count;
+  int unsigned cbo_memory_checks;
+  int unsigned cbo_memory_skipped;
 
   // Memory contents behind the AXI port
   logic [63:0] axi_mem[longint unsigned];
@@ -178,6 +209,15 @@ package tsd_dv_pkg;
     logic [31:0] low;
     low = word[31:0];
     return {low * 32'h9e37_79b1 ^ 32'h7f4a_7c15, low ^ 32'hc2b2_ae35 ^ {word[39:32], 24'h0}};
+  endfunction
+
+  // Lock k and the counter it guards sit on two lines of their own
+  function automatic longint unsigned lock_word(int unsigned lock);
+    return (LockBase >> 3) + lock * 2 * WordsPerLine;
+  endfunction
+
+  function automatic longint unsigned lock_counter_word(int unsigned lock);
+    return lock_word(lock) + WordsPerLine;
   endfunction
 
   function automatic logic [63:0] memory_word(longint unsigned word);
@@ -327,6 +367,10 @@ package tsd_dv_pkg;
     record.beat = beat;
     record.data = data;
     record.status = status;
+    record.agent = 0;
+    record.perf = '0;
+    record.bus_req = '0;
+    record.sresp = '0;
     event_log.push_back(record);
   endfunction
 
