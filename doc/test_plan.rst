@@ -86,12 +86,13 @@ Requirement corner cases
      - test
      - procedure and check
    * - a snoop that hits a line whose copyback is on the bus
-     - ``top_copyback_snoop_c2``
-     - Core 0 evicts a dirty line while core 1 reads or writes it at 32 delays, then core 0
-       writes X and core 1 reads it (core 0 goes to ``LS_COPY_O``) while a third request to X
-       follows at 32 delays. Shown by the bus: core 1's transaction broadcast between the
-       WriteBack's commit and its memory acknowledgment is killed and commits only after the
-       acknowledgment, and a request killed between the supplying commit and its last beat
+     - ``top_copyback_snoop_c2``, ``top_copyback_snoop_c8``
+     - Core 0 evicts a dirty line while core 1 reads or writes it at 32 delays. Shown by the
+       bus: core 1's transaction broadcast between the WriteBack's commit and its memory
+       acknowledgment is killed and commits only after the acknowledgment. At eight cores,
+       core 0 also writes X and core 1 reads it (core 0 goes to ``LS_COPY_O``, its copy-out
+       held by core 0's own hits on the low bank) while core 2 loads or stores X at 32 delays.
+       A request broadcast between the supplying commit and its last beat is killed and
        commits later. At least one round of each kind must meet the copyback.
    * - a load merged into another thread's pending write miss
      - ``top_load_merge_c2``

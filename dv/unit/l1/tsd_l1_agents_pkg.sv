@@ -45,6 +45,8 @@ package tsd_l1_agents_pkg;
     bit         late_reported;
     longint     free_cycle;
     longint     first_beat_cycle;
+    bit         line_owner;
+    bit         supply_entry;
   } txn_t;
 
   // Line on its way from memory or a remote cache
@@ -98,6 +100,8 @@ package tsd_l1_agents_pkg;
 
   int l1_supply_pending;
   longint last_supply_done;
+  int supply_entry_pending;
+  longint last_supply_entry_done;
   int unsigned remote_pct;
   int unsigned mem_error_pct;
   line_t error_lines[$];
@@ -201,10 +205,13 @@ package tsd_l1_agents_pkg;
   endfunction
 
   // Tell whether the supply entry may be taken by another transaction
+  // The supply entry is busy from an owner answer of an O or M line until that transaction is
+  // killed or its last beat is taken. Victim entries supply on their own and never count. The
+  // last beat is allowed a few cycles, as the bench sees it taken a little after the cache.
   function automatic bit supply_busy(input int tid);
-    if (l1_supply_pending > 0 || last_supply_done + 4 >= cycle) return 1'b1;
+    if (supply_entry_pending > 0 || last_supply_entry_done + 4 >= cycle) return 1'b1;
     for (int k = 0; k < SnoopWindow; k++) begin
-      if (pipe[k] >= 0 && pipe[k] != tid && txn[pipe[k]].l1_owner && !txn[pipe[k]].l1_kill)
+      if (pipe[k] >= 0 && pipe[k] != tid && txn[pipe[k]].line_owner && !txn[pipe[k]].l1_kill)
         return 1'b1;
     end
     return 1'b0;
@@ -233,6 +240,8 @@ package tsd_l1_agents_pkg;
     entry.late_reported = 1'b0;
     entry.free_cycle = -8;
     entry.first_beat_cycle = 0;
+    entry.line_owner = 1'b0;
+    entry.supply_entry = 1'b0;
     return entry;
   endfunction
 
@@ -309,6 +318,8 @@ package tsd_l1_agents_pkg;
     l1_read_seen.delete();
     last_remote_take.delete();
     l1_supply_pending = 0;
+    supply_entry_pending = 0;
+    last_supply_entry_done = -100;
   endfunction
 
 endpackage

@@ -38,6 +38,7 @@ package tsd_l1_commit_pkg;
     txn[tid].l1_kill   = sresp.valid && sresp.kill;
     txn[tid].l1_shared = sresp.valid && sresp.shared;
     txn[tid].l1_owner  = sresp.valid && sresp.owner;
+    txn[tid].line_owner = sresp.valid && sresp.owner && (state inside {MS_M, MS_O});
     if (sresp.kill) stat_l1_kills++;
     if (snoop.src == agent_id) return;
 
@@ -48,7 +49,7 @@ package tsd_l1_commit_pkg;
       return;
     end
     if (sresp.kill) begin
-      kill_ok = loose_kill(line) || (expect_owner && supply_busy(tid));
+      kill_ok = loose_kill(line) || ((state inside {MS_M, MS_O}) && supply_busy(tid));
       txn[tid].kill_supply_only = !loose_kill(line);
       if (!kill_ok && state inside {MS_M, MS_O}) begin
         // A dirty victim being copied out kills before its WriteBack shows, so wait for it.
@@ -287,6 +288,10 @@ package tsd_l1_commit_pkg;
 
     // Copy-out of a line this cache supplies kills until the last beat
     if (txn[tid].l1_owner) l1_loose_until[line] = cycle + 100000;
+    if (txn[tid].l1_owner && (state inside {MS_M, MS_O})) begin
+      txn[tid].supply_entry = 1'b1;
+      supply_entry_pending++;
+    end
 
     case (snoop.cmd)
       CMD_READ_SHARED: begin
@@ -412,6 +417,10 @@ package tsd_l1_commit_pkg;
   function automatic void finish_data(input int tid);
     line_t line;
     line = txn[tid].snoop.line;
+    if (txn[tid].supply_entry) begin
+      supply_entry_pending--;
+      last_supply_entry_done = cycle;
+    end
     if (txn[tid].data_src == DATA_L1) begin
       l1_supply_pending--;
       last_supply_done = cycle;
