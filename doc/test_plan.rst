@@ -288,8 +288,9 @@ known-issues list until it passes.
    * - ``top_amo_row_c2``
      - SR-4, pipeline model trace
      - Thread 0 runs AMOs on word 0 of a row while thread 1 stores to word 1 of the same row
-       back to back. Word 0 ends eight higher and word 1 holds the last store. At least one
-       AMO must perform within three cycles of a store to its row.
+       back to back. Word 0 ends eight higher and word 1 holds the last store. At least once, a
+       store accepted before an AMO performed must perform within eight cycles after it, so a
+       store waited in the store buffer while the AMO held the row.
    * - ``top_rcsc_order_c2``
      - SR-5
      - Store buffering across two cores on two lines held S by both: each core writes its
@@ -330,8 +331,10 @@ are not visible at the ports. A failed SC answers 1 and leaves no perform event.
 An AMO is one read and one write at its perform event: the read is checked against the latest
 store in witness order and the written word against the AMO function. A clean or flush must
 answer only after a CleanShared or CleanInvalid of its core committed, and memory must then
-hold the line as it stood at that commit, unless a later write of the line committed. After a
-MakeInvalid the line holds what memory holds. No request of a thread may be accepted while an
+hold the line as it stood at that commit, unless a later write of the line committed. A
+clean, flush or inval must not commit while an older store of its thread to the line is still
+buffered, and a cbo.zero must not perform before one. After a MakeInvalid the line holds what
+memory holds. No request of a thread may be accepted while an
 older fence, aq or rl operation of the thread waits for its response, and an aq or rl operation
 performs only after the thread's older rl stores.
 
@@ -409,6 +412,48 @@ Targets
      - every top-level test
      - every response within the bound of the specification
 
+L2 bank
+-------
+
+``dv/unit/l2/tb_l2_bank.sv`` tests one ``tsd_l2_bank`` (bank 1) alone, written from the
+specification's L2 section and the interface's L2 bank table. The bench plays the fabric (one
+broadcast a cycle, no two transactions to one line in the window, IDs reused two cycles after
+they free, beats from T+6), four L1s that keep their own holder, owner and dirty-data state and
+answer shared, owner and kill, and an AXI memory with random latency, backpressure and
+per-line read and write errors and RUSER poison. Expected data comes from the bench's own record
+of the latest value of every line. A probe transaction, which its own L1 kills, shows the bank's
+kill bit without side effects.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - procedure and check
+   * - ``l2_bank_directed``
+     - The sweep output stays high for 256 cycles after reset and the bank's lines are killed
+       meanwhile, other banks' lines never; after the sweep, from random initial state, every
+       read misses. An unloaded hit presents beat 0 at T+5. Nine misses with AXI reads held:
+       eight AXI reads, the ninth killed, and a read of a line being filled killed. Sixteen
+       L1-held lines fill a set and each further miss requests a BackInvalidate within 40
+       cycles, overlapping its AXI read. WriteBack with its completion, a clean of an L2-dirty
+       line killed and written to memory first, CBOs with an owner completing only after BRESP
+       with memory updated, MakeInvalid reading memory again, MakeUnique and Upgrade. Fill
+       errors on both beats, not installed, logged once each; RUSER poison kept; a write error
+       logged and flagged in the completion.
+   * - ``l2_bank_random_s1``, ``l2_bank_random_s2``
+     - Four L1s issue 300 random transactions each on three crowded sets and a few lines of
+       other banks, with 20 percent of BackInvalidates and 5 percent of reads killed by an L1.
+       Every hit and fill beat is checked, the bank must never read a line from memory that an
+       L1 held before the read's commit (inclusion), and never send beats for a read with an
+       owner.
+   * - ``l2_bank_reset``
+     - Random traffic reset three times; after each sweep every read misses.
+
+Every test ends by writing back every dirty L1 line and cleaning every line out of the bank,
+after which AXI memory must equal the bench's record. A CBO from the L1 that holds the line
+dirty is left out (see the known issues).
+
 Registers
 ---------
 
@@ -435,6 +480,51 @@ header drops stops the build, so header and test cannot drift apart.
 
 ``top_registers_c2`` and ``top_registers_c8`` check the error capture of fill errors, a dropped
 store and a write error through the summary registers.
+
+ECC and error logs
+------------------
+
+Errors are injected only through ``INJ_CTRL``, never by reaching into a RAM model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - test
+     - procedure and check
+   * - ``top_ecc_c2``, ``top_ecc_c8``, ``top_ecc_l2_c2``, ``top_ecc_l2_c8``
+     - Single-bit flips at data and check-bit positions, armed for an L1 and caught by the
+       fill: ``INJ_STATUS`` names the target and set, the next load is corrected in line and
+       logged (kind, origin ``PIPE``, non-zero syndrome, word address, counts, summary and
+       first-error capture), later loads find no error because the corrected row was written
+       back, and the line leaves the cache with memory equal to the model and no WUSER
+       poison. Double-bit flips: the load answers ``RSP_POISON`` and is logged, the write-back
+       carries WUSER, a reload from memory answers ``RSP_POISON`` through RUSER, and a store
+       of the whole word clears it. In the L2 build the same for each L2 bank: a flip in a
+       fill corrected on an L2 hit (origin ``PIPE``), a flip in a WriteBack corrected when the
+       line is evicted to memory (origin ``COPY``), and a double-bit flip reaching the core
+       as poison and AXI as WUSER. The interrupt of each class is checked raised with its
+       enable and cleared by the status write.
+   * - ``top_err_saturate_c2``, ``top_err_saturate_l2_c2``
+     - 65,596 loads of a word stored poisoned: ``LOG_COUNT.UNCORRECTABLE`` stops at 0xFFFF,
+       ``OVERFLOW`` is set, the capture keeps the first error (syndrome 0xFF) and
+       ``ERR_COUNT`` counts on. ``OVERFLOW`` clears alone, each count clears by a write with a
+       strobe in its half, and a cleared capture takes the next error. ``ERR_COUNT`` cannot
+       be brought to 2^32 errors in simulation, so its saturation is not tested.
+
+Maintenance
+-----------
+
+``top_maint_c2`` and ``top_maint_c8`` (and the L2-build twins) start every operation of the
+build under random traffic: clean and flush of one L1, of one line, and in the L2 build of the
+L2 and of everything, then invalidate at each scope under load-only traffic, with the model
+told before each start that every word not yet in memory may be lost. Each operation must end
+within 50,000 cycles with ``DONE``, the ``MAINT_DONE`` class and the interrupt. With the
+traffic stopped, a clean and then a flush of everything (every L1 in turn in the bus-only
+build, ``SCOPE`` ALL in the L2 build) must leave every word of AXI memory equal to the
+model's, and after the flush each load of a sample of lines must read memory.
+``top_maint_reset_c2`` resets the block three times during a flush, reads ``MAINT_STATUS``
+from the first cycle after the release (zero, no interrupt) and runs a clean to its end.
 
 Reset
 -----

@@ -443,7 +443,6 @@ module tsd_ref_model
     perf = record.perf;
     gid  = record.core * ThreadsPerCore + perf.thread;
     word = perf.addr;
-    log_perform(gid, perf);
     case (perf.kind)
       PERF_LOAD, PERF_LR, PERF_AMO: begin
         logic [63:0] expected;
@@ -596,9 +595,19 @@ module tsd_ref_model
         end
         if ((word != (longint'(outstanding[gid][index].req.addr) >> 3)) ||
             (perf.be != outstanding[gid][index].req.be) ||
-            bytes_differ(perf.wdata, outstanding[gid][index].req.data, perf.be)) begin
-          fail($sformatf("SC perform event for %s tag %0d names word 0x%0x be %02x data 0x%016x",
-                         who(gid), perf.tag, word, perf.be, perf.wdata));
+            bytes_differ(
+                perf.wdata, outstanding[gid][index].req.data, perf.be
+            )) begin
+          fail($sformatf(
+               "SC perform event for %s tag %0d names word 0x%0x be %02x data 0x%016x",
+               who(
+                   gid
+               ),
+               perf.tag,
+               word,
+               perf.be,
+               perf.wdata
+               ));
         end
         check_rcsc_order(gid, outstanding[gid][index]);
         check_rcsc_performed(gid, outstanding[gid][index]);
@@ -610,6 +619,19 @@ module tsd_ref_model
         break_reservations_by_write(gid, line_of_word(word), "SC");
       end
       default: begin
+        index = find_tag(gid, perf.tag);
+        if ((index < 0) || (outstanding[gid][index].req.op != OP_CBO_ZERO)) begin
+          fail($sformatf(
+               "zero perform event for %s tag %0d matches no outstanding cbo.zero",
+               who(
+                   gid
+               ),
+               perf.tag
+               ));
+        end else begin
+          check_atomic_order(gid, outstanding[gid][index]);
+          outstanding[gid][index].performed = 1'b1;
+        end
         check_writer(record, word);
         for (int position = 0; position < WordsPerLine; position++) begin
           write_shadow((line_of_word(word) << (OffsetW - 3)) + position, '0, 8'hff);
@@ -792,6 +814,7 @@ module tsd_ref_model
     if ((item.req.op >= OP_CBO_CLEAN) && (item.req.op <= OP_CBO_ZERO) &&
         (record.rsp.status == RSP_OKAY)) begin
       check_atomic_order(gid, item);
+      if (item.req.op <= OP_CBO_INVAL) cbo_ordered(record.core, item);
       if (item.req.op <= OP_CBO_FLUSH) cbo_responded(record.core, item);
     end
 
@@ -839,6 +862,37 @@ module tsd_ref_model
     shadow[word] = data;
     shadow_poison[word] = 1'b0;
     unknown.delete(word);
+  endfunction
+
+  // Words whose latest value an invalidating maintenance operation may discard
+  function automatic void forget_unwritten();
+    foreach (shadow[word]) begin
+      if (shadow[word] !== memory_word(word)) unknown[word] = 8'hff;
+    end
+  endfunction
+
+  // Memory against the latest value of every word written, skipping unknown and poisoned bytes
+  function automatic int unsigned check_memory_image(string when);
+    int unsigned mismatches;
+    mismatches = 0;
+    foreach (shadow[word]) begin
+      logic [63:0] mask;
+      logic [ 7:0] lost;
+      lost = unknown_bytes(word);
+      for (int byte_index = 0; byte_index < 8; byte_index++) begin
+        mask[byte_index*8+:8] = lost[byte_index] ? 8'h00 : 8'hff;
+      end
+      if (shadow_poison.exists(word) && shadow_poison[word]) mask = '0;
+      if (((memory_word(word) ^ shadow[word]) & mask) != 0) begin
+        mismatches++;
+        if (mismatches <= 8) begin
+          fail($sformatf("%s: memory word 0x%0x holds 0x%016x, its latest value is 0x%016x", when,
+                         word, memory_word(word), shadow[word]));
+        end
+      end
+    end
+    if (mismatches > 8) fail($sformatf("%s: %0d memory words differ in all", when, mismatches));
+    return mismatches;
   endfunction
 
   // Lines whose write-back failed lose their value

@@ -70,8 +70,6 @@ package tsd_dv_pkg;
     LogCommit,
     LogBeat,
     LogWriteDone,
-    LogKill,
-    LogBusRequest,
     LogPerform,
     LogPerfRecord,
     LogRequest,

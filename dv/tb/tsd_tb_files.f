@@ -10,7 +10,6 @@ dv/bfm/tsd_axi_slave.sv
 dv/bfm/tsd_apb_master.sv
 dv/model/tsd_ref_model.sv
 dv/tb/tsd_l1_perf_mon.sv
-dv/tb/tsd_l1_bus_mon.sv
 dv/tb/tsd_fabric_mon.sv
 dv/tb/tsd_merge_mon.sv
 dv/tb/tsd_tb_binds.sv

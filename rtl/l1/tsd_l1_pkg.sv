@@ -65,6 +65,7 @@ package tsd_l1_pkg;
     logic [WordW-1:0] word;
     logic            corrected;
     logic            uncorrectable;
+    logic [CheckW-1:0] syndrome;
   } da_out_t;
 
   typedef struct packed {
@@ -79,6 +80,7 @@ package tsd_l1_pkg;
   typedef struct packed {
     logic                 valid;
     logic                 write;
+    logic [TagW-1:0]      tag;
     logic [IndexW-1:0]    set;
     logic [WayW-1:0]      way;
     logic [BeatW-1:0]     data;
