@@ -19,6 +19,7 @@ bind tsd_mshr_file tsd_mshr_file_chk #(
   .entry_i                (entry),
   .alloc_i                (alloc),
   .free_i                 (free),
+  .rearm_i                (rearm),
   .count_i                (count_q),
   .target_i               (target_q),
   .srv_valid_i            (srv_valid_q),

@@ -25,6 +25,7 @@ module tsd_mshr_file_chk
   input mshr_entry_t  [Mshrs-1:0]                    entry_i,
   input logic         [Mshrs-1:0]                    alloc_i,
   input logic         [Mshrs-1:0]                    free_i,
+  input logic         [Mshrs-1:0]                    rearm_i,
   input logic         [Mshrs-1:0][$clog2(MshrTargets):0] count_i,
   input mshr_target_t [Mshrs-1:0][MshrTargets-1:0]   target_i,
   input logic                                        srv_valid_i,
@@ -47,7 +48,6 @@ module tsd_mshr_file_chk
   logic                               served_twice;
   logic                               left_unserved;
   logic [Mshrs-1:0]                   store_held;
-  logic [Mshrs-1:0]                   read_only;
   logic                               merge_now;
   logic [MshrW-1:0]                   merge_idx;
   logic                               merge_legal;
@@ -94,7 +94,7 @@ module tsd_mshr_file_chk
           (bus_l1_beat_i.tid == entry_i[i].tid)) begin
         early_beat = 1'b1;
       end
-      if (free_i[i]) begin
+      if (free_i[i] && !rearm_i[i]) begin
         for (int t = 0; t < MshrTargets; t++) begin
           if ((($clog2(MshrTargets) + 1)'(t) < count_i[i]) && !served_q[i][t]) begin
             left_unserved = 1'b1;
@@ -113,7 +113,7 @@ module tsd_mshr_file_chk
     end
   end
 
-  // Find entries that hold a store target, and entries that can only install a read-only copy
+  // Find entries that hold a store target
   always_comb begin
     for (int i = 0; i < Mshrs; i++) begin
       store_held[i] = 1'b0;
@@ -122,8 +122,6 @@ module tsd_mshr_file_chk
           store_held[i] = 1'b1;
         end
       end
-      read_only[i] = entry_i[i].valid && (entry_i[i].req == MREQ_SHARED) &&
-                     ((entry_i[i].phase != MPH_WAIT) || entry_i[i].snarf_pend);
     end
   end
 
@@ -137,11 +135,6 @@ module tsd_mshr_file_chk
                   (count_i[merge_idx] < ($clog2(MshrTargets) + 1)'(MshrTargets)) &&
                   (entry_i[merge_idx].phase != MPH_INSTALL) &&
                   !(srv_valid_i && (srv_idx_i == merge_idx));
-    if ((tp_mf_alloc_s2_i.target.kind == TGT_STORE) &&
-        (entry_i[merge_idx].req == MREQ_SHARED)) begin
-      merge_legal = merge_legal && (entry_i[merge_idx].phase == MPH_WAIT) &&
-                    !entry_i[merge_idx].snarf_pend;
-    end
   end
 
   a_alloc_when_ready: assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -150,18 +143,14 @@ module tsd_mshr_file_chk
   // A merge follows an S1 lookup of the same line that offered it
   a_merge_offered: assert property (@(posedge clk_i) disable iff (!rst_ni)
     merge_now |-> ($past(mf_tp_lookup_s1_o.mshr_hit && mf_tp_lookup_s1_o.mshr_merge_ok) &&
-                   ($past(mf_tp_lookup_s1_o.mshr_idx) == merge_idx) &&
-                   ($past(tp_h4_lookup_store_s1_i) ==
-                    (tp_mf_alloc_s2_i.target.kind == TGT_STORE))));
+                   ($past(mf_tp_lookup_s1_o.mshr_idx) == merge_idx)));
 
   a_merge_legal: assert property (@(posedge clk_i) disable iff (!rst_ni)
     merge_now |-> merge_legal);
 
-  // A read-only install never carries a store target
-  for (genvar i = 0; i < Mshrs; i++) begin : gen_read_only
-    a_no_store_read_only: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      read_only[i] |-> !store_held[i]);
-  end
+  // An entry that stops for an Upgrade installs UPG_S and stays live with its store target
+  a_rearm_upgrade: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (inst_valid_i && rearm_i[inst_idx_i]) |-> (inst_state_i == LS_UPG_S) && store_held[inst_idx_i]);
 
   a_no_store_in_s: assert property (@(posedge clk_i) disable iff (!rst_ni)
     (inst_valid_i && (inst_state_i == LS_S)) |-> !store_held[inst_idx_i]);

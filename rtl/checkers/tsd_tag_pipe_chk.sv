@@ -111,9 +111,13 @@ module tsd_tag_pipe_chk
   a_err_hold: assert property (l1_tp_err_busy_i |-> !tp_da_rd_s0_i.valid);
 
   // Allocation and victim handshakes
-  a_alloc_ready: assert property (tp_mf_alloc_s2_i.valid |-> mf_tp_alloc_ready_i);
+  a_alloc_ready: assert property (
+    tp_mf_alloc_s2_i.valid && !tp_mf_alloc_s2_i.merge |-> mf_tp_alloc_ready_i
+  );
   a_victim_ready: assert property (tp_wb_victim_s2_i.valid |-> wb_tp_victim_ready_i);
-  a_victim_with_alloc: assert property (tp_wb_victim_s2_i.valid |-> tp_mf_alloc_s2_i.valid);
+  a_victim_with_alloc: assert property (
+    tp_wb_victim_s2_i.valid |-> tp_mf_alloc_s2_i.valid && !tp_mf_alloc_s2_i.merge
+  );
   a_victim_dirty: assert property (
     tp_wb_victim_s2_i.valid |-> (tp_wb_victim_s2_i.state == LS_M) || (tp_wb_victim_s2_i.state == LS_O)
   );

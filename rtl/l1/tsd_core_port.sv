@@ -242,6 +242,7 @@ module tsd_core_port
           WAIT_MSHR_FREE: wake_match[t][i] = mf_tp_alloc_ready_i;
           WAIT_VICTIM:    wake_match[t][i] = wb_tp_victim_ready_i;
           WAIT_LINE:      wake_match[t][i] = line_wake || mf_l1_wake_i.mshr_free;
+          WAIT_INSTALL:   wake_match[t][i] = line_wake;
           WAIT_WB:        wake_match[t][i] = wb_wake;
           WAIT_SB:        wake_match[t][i] = sb_cp_progress_i[t];
           default:        wake_match[t][i] = wake_any[t][i];

@@ -94,10 +94,12 @@ package tsd_l1_pkg;
 
   // S1 lookup of the MSHRs and writeback entries
   typedef struct packed {
-    logic             mshr_hit;
-    logic [MshrW-1:0] mshr_idx;
-    logic             mshr_merge_ok;
-    logic             wb_hit;
+    logic                      mshr_hit;
+    logic [MshrW-1:0]          mshr_idx;
+    logic                      mshr_merge_ok;
+    logic                      mshr_committed;
+    logic [ThreadsPerCore-1:0] mshr_load_threads;
+    logic                      wb_hit;
   } l1_lookup_t;
 
   // S2 miss allocation, or with merge set a target added to the MSHR that mshr_idx names

@@ -39,6 +39,7 @@ module tsd_mshr_entry
   input  logic [Banks-1:0]      wr_gnt_i,
   input  logic                  serve_done_i,
   input  logic                  free_i,
+  input  logic                  rearm_i,
 
   // Entry state and answers
   output mshr_entry_t           entry_o,
@@ -73,9 +74,11 @@ module tsd_mshr_entry
   assign req_o.cmd   = want_cmd;
   assign req_o.line  = entry_q.line;
 
-  // A store merged before the grant turns a ReadShared into a ReadUnique
+  // A store merged before the grant turns a ReadShared into a ReadUnique. One merged later, or
+  // into a snarf, keeps the ReadShared and waits for the Upgrade that follows an S install.
   assign store_merge = merge_i && (alloc_req_i.target.kind == TGT_STORE);
-  assign make_unique = store_merge && (entry_q.req == MREQ_SHARED);
+  assign make_unique = store_merge && (entry_q.req == MREQ_SHARED) &&
+                       (entry_q.phase == MPH_WAIT) && !entry_q.snarf_pend;
 
   // Answer the stage 1 broadcast
   assign own_s1    = sp_h4_snoop_s1_i.src == AgentId;
@@ -182,6 +185,16 @@ module tsd_mshr_entry
     if (free_i) begin
       entry_d       = '0;
       entry_d.phase = MPH_IDLE;
+    end
+
+    // Go on as an Upgrade for the targets left behind an S install
+    if (rearm_i) begin
+      entry_d       = '0;
+      entry_d.valid = 1'b1;
+      entry_d.line  = entry_q.line;
+      entry_d.way   = entry_q.way;
+      entry_d.req   = MREQ_UPGRADE;
+      entry_d.phase = MPH_WAIT;
     end
 
     if (alloc_i) begin

@@ -13,8 +13,10 @@ module tsd_mshr_file
   // Pipeline lookup and allocation
   input  logic                                 tp_h4_lookup_valid_s1_i,
   input  logic         [LineAddrW-1:0]         tp_h4_lookup_line_s1_i,
-  // A lookup is taken for a load where no pass kind is driven
+  // Loads and stores are offered the same merges, so the pass kind is not read
+  /* verilator lint_off UNUSEDSIGNAL */
   input  logic                                 tp_h4_lookup_store_s1_i = 1'b0,
+  /* verilator lint_on UNUSEDSIGNAL */
   output l1_lookup_t                           mf_tp_lookup_s1_o,
   input  l1_alloc_t                            tp_mf_alloc_s2_i,
   output logic                                 mf_tp_alloc_ready_o,
@@ -76,10 +78,14 @@ module tsd_mshr_file
   logic         [Mshrs-1:0]                                alloc;
   logic         [Mshrs-1:0]                                merge;
   logic         [Mshrs-1:0]                                merge_ok;
+  logic         [Mshrs-1:0][ThreadsPerCore-1:0]            load_threads;
+  logic         [Mshrs-1:0]                                rearm;
 
   mshr_target_t [Mshrs-1:0][MshrTargets-1:0]               target_q;
   logic         [Mshrs-1:0][CountW-1:0]                    count_q;
   logic         [Mshrs-1:0]                                stored_q;
+  logic         [Mshrs-1:0][PosW-1:0]                      base_q;
+  logic         [Mshrs-1:0]                                chain_q;
   logic         [Mshrs-1:0][WordsPerLine-1:0][WordW-1:0]   lb_q;
   logic         [Mshrs-1:0][WordsPerLine-1:0]              lb_poison_q;
 
@@ -109,6 +115,7 @@ module tsd_mshr_file
   logic                                                    srv_step;
   logic                                                    srv_last;
   logic                                                    srv_merge;
+  logic                                                    srv_chain;
   logic         [WordW-1:0]                                merge_word;
   logic         [WaitW-1:0]                                rsp_wait_q;
   logic                                                    rsp_urgent_q;
@@ -161,6 +168,7 @@ module tsd_mshr_file
       .wr_gnt_i        (wr_gnt[i]),
       .serve_done_i    (serve_done[i]),
       .free_i          (free[i]),
+      .rearm_i         (rearm[i]),
       .entry_o         (entry[i]),
       .req_o           (mf_h4_req_o[i]),
       .kill_s1_o       (kill_s1[i]),
@@ -183,24 +191,35 @@ module tsd_mshr_file
   assign mf_sp_match_s1_o.shared = shared_s1 != '0;
 
   // Offer a merge that will still be taken in S2. A target slot is kept for the S2 pass when it
-  // is to the same line, since its own decision comes too late to count here. A store into a
-  // read-only entry needs the request not yet granted (no grant this cycle either) and no snarf.
+  // is to the same line, since its own decision comes too late to count here. A store that
+  // meets a granted or snarfing ReadShared merges too, and waits for the Upgrade behind it.
   for (genvar i = 0; i < Mshrs; i++) begin : gen_merge_ok
     logic room;
     logic early;
-    logic grant_now;
-    logic store_ok;
 
-    assign room      = (count_q[i] + CountW'(tp_mf_alloc_s2_i.line == entry[i].line)) <
-                       CountW'(MshrTargets);
-    assign early     = (entry[i].phase == MPH_WAIT) || (entry[i].phase == MPH_BCAST) ||
-                       (entry[i].phase == MPH_ORDERED) || (entry[i].phase == MPH_SNARF);
-    assign grant_now = bus_l1_grant_i && (bus_l1_snoop_i.src == AgentId) &&
-                       (bus_l1_snoop_i.src_tag == SrcTagW'(SrcTagMshrBase + i));
-    assign store_ok  = (entry[i].req != MREQ_SHARED) ||
-                       ((entry[i].phase == MPH_WAIT) && !entry[i].snarf_pend && !shared_s1[i] &&
-                        !grant_now);
-    assign merge_ok[i] = room && early && (store_ok || !tp_h4_lookup_store_s1_i);
+    assign room  = (count_q[i] + CountW'(tp_mf_alloc_s2_i.line == entry[i].line)) <
+                   CountW'(MshrTargets);
+    assign early = (entry[i].phase == MPH_WAIT) || (entry[i].phase == MPH_BCAST) ||
+                   (entry[i].phase == MPH_ORDERED) || (entry[i].phase == MPH_SNARF);
+    assign merge_ok[i] = room && early;
+  end
+
+  // Find the threads with a load target still to serve, counting the S2 pass on the line. A
+  // younger load of such a thread must not hit the array ahead of it.
+  for (genvar i = 0; i < Mshrs; i++) begin : gen_load_threads
+    always_comb begin
+      load_threads[i] = '0;
+      for (int t = 0; t < MshrTargets; t++) begin
+        if ((PosW'(t) >= base_q[i]) && (CountW'(t) < count_q[i]) &&
+            (target_q[i][t].kind == TGT_LOAD)) begin
+          load_threads[i][target_q[i][t].thread] = 1'b1;
+        end
+      end
+      if ((tp_mf_alloc_s2_i.line == entry[i].line) &&
+          (tp_mf_alloc_s2_i.target.kind == TGT_LOAD)) begin
+        load_threads[i][tp_mf_alloc_s2_i.target.thread] = 1'b1;
+      end
+    end
   end
 
   // Look up the pass in S1, with the allocation of this cycle
@@ -211,18 +230,28 @@ module tsd_mshr_file
         mf_tp_lookup_s1_o.mshr_hit      = tp_h4_lookup_valid_s1_i;
         mf_tp_lookup_s1_o.mshr_idx      = MshrW'(i);
         mf_tp_lookup_s1_o.mshr_merge_ok = tp_h4_lookup_valid_s1_i && merge_ok[i];
+        mf_tp_lookup_s1_o.mshr_committed = (entry[i].phase == MPH_ORDERED) ||
+                                           (entry[i].phase == MPH_SNARF) ||
+                                           (entry[i].phase == MPH_SERVE) ||
+                                           (entry[i].phase == MPH_INSTALL);
+        mf_tp_lookup_s1_o.mshr_load_threads = load_threads[i];
       end
     end
     if (alloc_now && (tp_mf_alloc_s2_i.line == tp_h4_lookup_line_s1_i)) begin
       mf_tp_lookup_s1_o.mshr_hit      = tp_h4_lookup_valid_s1_i;
       mf_tp_lookup_s1_o.mshr_idx      = alloc_idx_q;
       mf_tp_lookup_s1_o.mshr_merge_ok = tp_h4_lookup_valid_s1_i;
+      mf_tp_lookup_s1_o.mshr_committed = 1'b0;
+      mf_tp_lookup_s1_o.mshr_load_threads = '0;
+      if (tp_mf_alloc_s2_i.target.kind == TGT_LOAD) begin
+        mf_tp_lookup_s1_o.mshr_load_threads[tp_mf_alloc_s2_i.target.thread] = 1'b1;
+      end
     end
   end
 
   // Offer a free entry for the next cycle
   for (genvar i = 0; i < Mshrs; i++) begin : gen_live
-    assign live_next[i] = (entry[i].valid && !free[i]) || alloc[i];
+    assign live_next[i] = (entry[i].valid && !(free[i] && !rearm[i])) || alloc[i];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -241,17 +270,28 @@ module tsd_mshr_file
 
   assign mf_tp_alloc_ready_o = alloc_ready_q;
 
-  // Keep the targets in arrival order
+  // Keep the targets in arrival order, and where service stopped for an Upgrade
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q  <= '0;
       stored_q <= '0;
+      base_q   <= '0;
+      chain_q  <= '0;
     end else begin
       for (int i = 0; i < Mshrs; i++) begin
         if (alloc[i]) begin
           count_q[i]  <= CountW'(1);
           stored_q[i] <= 1'b0;
+          base_q[i]   <= '0;
+          chain_q[i]  <= 1'b0;
         end else begin
+          if (srv_chain && (srv_idx_q == MshrW'(i))) begin
+            base_q[i]  <= srv_pos_q;
+            chain_q[i] <= 1'b1;
+          end
+          if (rearm[i]) begin
+            chain_q[i] <= 1'b0;
+          end
           if (merge[i] && (count_q[i] != CountW'(MshrTargets))) begin
             count_q[i] <= count_q[i] + CountW'(1);
           end
@@ -335,10 +375,15 @@ module tsd_mshr_file
   assign srv_word   = lb_q[srv_idx_q][srv_target.word];
   assign srv_poison = lb_poison_q[srv_idx_q][srv_target.word];
   assign srv_store  = srv_target.kind == TGT_STORE;
-  assign srv_step   = srv_valid_q && (srv_store || cp_mf_rsp_ready_i);
+  assign srv_step   = srv_valid_q && !srv_chain && (srv_store || cp_mf_rsp_ready_i);
   assign srv_last   = CountW'(srv_pos_q) == (count_q[srv_idx_q] - CountW'(1));
   assign srv_merge  = srv_step && srv_store && !srv_err;
-  assign srv_load   = !srv_valid_q || (srv_step && srv_last);
+  assign srv_load   = !srv_valid_q || (srv_step && srv_last) || srv_chain;
+
+  // Stop at a store that a shared ReadShared fill cannot take; the line installs in UPG_S and
+  // the entry goes on as an Upgrade for the rest
+  assign srv_chain  = srv_valid_q && srv_store && !srv_err &&
+                      (entry[srv_idx_q].req == MREQ_SHARED) && entry[srv_idx_q].shared;
 
   always_comb begin
     for (int k = 0; k < ByteEnW; k++) begin
@@ -354,14 +399,14 @@ module tsd_mshr_file
     end else if (srv_load) begin
       srv_valid_q <= serve_cand != '0;
       srv_idx_q   <= serve_pick_idx;
-      srv_pos_q   <= '0;
+      srv_pos_q   <= base_q[serve_pick_idx];
     end else if (srv_step) begin
       srv_pos_q <= srv_pos_q + 1'b1;
     end
   end
 
   for (genvar i = 0; i < Mshrs; i++) begin : gen_serve_done
-    assign serve_done[i] = srv_step && srv_last && (srv_idx_q == MshrW'(i));
+    assign serve_done[i] = ((srv_step && srv_last) || srv_chain) && (srv_idx_q == MshrW'(i));
   end
 
   // Answer loads and the kinds not run here, and report stores. Fields stay zero while idle so
@@ -588,8 +633,10 @@ module tsd_mshr_file
   always_comb begin
     if (entry[inst_idx].err) begin
       inst_state = LS_I;
+    end else if (chain_q[inst_idx]) begin
+      inst_state = LS_UPG_S;
     end else if (entry[inst_idx].req == MREQ_SHARED) begin
-      inst_state = entry[inst_idx].shared ? LS_S : LS_E;
+      inst_state = entry[inst_idx].shared ? LS_S : (stored_q[inst_idx] ? LS_M : LS_E);
     end else if (entry[inst_idx].req == MREQ_UNIQUE) begin
       inst_state = (stored_q[inst_idx] || entry[inst_idx].owner) ? LS_M : LS_E;
     end else begin
@@ -598,7 +645,8 @@ module tsd_mshr_file
   end
 
   for (genvar i = 0; i < Mshrs; i++) begin : gen_free
-    assign free[i] = inst_valid && (inst_idx == MshrW'(i));
+    assign free[i]  = inst_valid && (inst_idx == MshrW'(i));
+    assign rearm[i] = free[i] && chain_q[i];
   end
 
   always_comb begin
@@ -609,7 +657,7 @@ module tsd_mshr_file
     mf_tp_state_wr_o.state = inst_state;
 
     mf_l1_wake_o            = '0;
-    mf_l1_wake_o.mshr_free  = inst_valid;
+    mf_l1_wake_o.mshr_free  = inst_valid && !chain_q[inst_idx];
     mf_l1_wake_o.line_valid = inst_valid;
     mf_l1_wake_o.line       = entry[inst_idx].line;
   end

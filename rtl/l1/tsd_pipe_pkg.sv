@@ -24,7 +24,8 @@ package tsd_pipe_pkg;
     WAIT_WB        = 3'd3,
     WAIT_SB        = 3'd4,
     WAIT_ANY       = 3'd5,
-    WAIT_VICTIM    = 3'd6
+    WAIT_VICTIM    = 3'd6,
+    WAIT_INSTALL   = 3'd7
   } wait_e;
 
   // Outcome of a pass, decided in S2
@@ -210,6 +211,12 @@ package tsd_pipe_pkg;
     return (state == LS_S) || (state == LS_E) || (state == LS_O) || (state == LS_M);
   endfunction
 
+  // Line state whose array copy a load may read
+  function automatic logic is_readable(input line_state_e state);
+    return is_stable_valid(state) || (state == LS_UPG_S) || (state == LS_UPG_O)
+        || (state == LS_COPY_O) || (state == LS_COPY_I);
+  endfunction
+
   function automatic logic is_transient(input line_state_e state);
     return (state == LS_FILL) || (state == LS_UPG_S) || (state == LS_UPG_O)
         || (state == LS_COPY_O) || (state == LS_COPY_I);
@@ -250,6 +257,9 @@ package tsd_pipe_pkg;
     logic [LineAddrW-1:0] victim_line;
     logic [TagRowW-1:0]   new_tag_row;
     logic                 mshr_hit;
+    logic [MshrW-1:0]     mshr_idx;
+    logic                 mshr_merge_ok;
+    logic                 mshr_hold;
     logic                 wb_hit;
     logic [SbEntries-1:0] fwd;
     logic                 sb_pending;

@@ -301,6 +301,12 @@ module tsd_store_buffer
           WAIT_MSHR_FREE: if (mf_tp_alloc_ready_i) entry_d[i].state = SB_IDLE;
           WAIT_VICTIM:    if (wb_tp_victim_ready_i) entry_d[i].state = SB_IDLE;
           WAIT_WB:        if (wb_l1_wake_i.wb_free || wake) entry_d[i].state = SB_IDLE;
+          WAIT_INSTALL: begin
+            if (mf_l1_wake_i.line_valid
+                && (mf_l1_wake_i.line == line_of_word(entry_q[i].word))) begin
+              entry_d[i].state = SB_IDLE;
+            end
+          end
           default:        if (wake) entry_d[i].state = SB_IDLE;
         endcase
       end

@@ -66,6 +66,7 @@ module tsd_tag_pipe_decide
   wait_e                s2_wait;
   logic                 s2_alloc;
   logic                 s2_upgrade;
+  logic                 s2_merge;
   logic                 s2_perform;
   logic                 s2_respond;
   l1_state_wr_t         s2_state_wr;
@@ -107,20 +108,29 @@ module tsd_tag_pipe_decide
     s2_wait    = WAIT_NONE;
     s2_alloc   = 1'b0;
     s2_upgrade = 1'b0;
+    s2_merge   = 1'b0;
     s2_perform = 1'b0;
     s2_respond = 1'b0;
 
     if (s2_look.changed || s2_changed_now
         || ((s2_pass_i.kind == PASS_LOAD) && cp_tp_blocked_i[{s2_pass_i.thread, s2_pass_i.qidx}])) begin
       s2_wait = WAIT_NONE;
-    end else if (s2_look.mshr_hit) begin
-      s2_wait = WAIT_LINE;
-    end else if (s2_look.hit && is_transient(hit_state)) begin
-      s2_wait = ((hit_state == LS_COPY_O) || (hit_state == LS_COPY_I)) ? WAIT_NONE : WAIT_LINE;
-    end else if (s2_look.hit && (s2_pass_i.kind == PASS_LOAD)) begin
+    end else if (s2_look.hit && (s2_pass_i.kind == PASS_LOAD) && is_readable(hit_state)
+                 && !(s2_look.mshr_hit && s2_look.mshr_hold)) begin
       s2_outcome = OUT_DONE;
       s2_respond = 1'b1;
-    end else if (s2_look.hit && is_writable(hit_state)) begin
+    end else if (s2_look.mshr_hit) begin
+      if ((s2_pass_i.kind == PASS_LOAD) && s2_look.sb_pending) begin
+        s2_wait = WAIT_SB;
+      end else if (s2_look.mshr_merge_ok) begin
+        s2_outcome = OUT_TARGET;
+        s2_merge   = 1'b1;
+      end else begin
+        s2_wait = WAIT_INSTALL;
+      end
+    end else if (s2_look.hit && is_transient(hit_state)) begin
+      s2_wait = ((hit_state == LS_COPY_O) || (hit_state == LS_COPY_I)) ? WAIT_NONE : WAIT_LINE;
+    end else if (s2_look.hit && is_writable(hit_state) && (s2_pass_i.kind == PASS_DRAIN)) begin
       if (!s2_window_line) begin
         s2_outcome = OUT_DONE;
         s2_perform = 1'b1;
@@ -155,6 +165,7 @@ module tsd_tag_pipe_decide
       s2_outcome = OUT_REPLAY;
       s2_alloc   = 1'b0;
       s2_upgrade = 1'b0;
+      s2_merge   = 1'b0;
       s2_perform = 1'b0;
       s2_respond = 1'b0;
     end
@@ -216,7 +227,9 @@ module tsd_tag_pipe_decide
   // Allocate the MSHR and hand over a dirty victim
   always_comb begin
     tp_mf_alloc_s2_o               = '0;
-    tp_mf_alloc_s2_o.valid         = s2_alloc || s2_upgrade;
+    tp_mf_alloc_s2_o.valid         = s2_alloc || s2_upgrade || s2_merge;
+    tp_mf_alloc_s2_o.merge         = s2_merge;
+    tp_mf_alloc_s2_o.mshr_idx      = s2_look.mshr_idx;
     tp_mf_alloc_s2_o.line          = s2_line;
     tp_mf_alloc_s2_o.way           = s2_upgrade ? s2_look.hit_way : s2_look.victim_way;
     tp_mf_alloc_s2_o.req           = s2_upgrade ? MREQ_UPGRADE
@@ -283,7 +296,8 @@ module tsd_tag_pipe_decide
   assign s2_load_data_o    = s2_load_data;
   assign s2_fwd_bytes_o    = s2_fwd_bytes;
 
-  // Write the corrected row back when a load hit a correctable error
-  assign s2_scrub_o = s2_respond && da_tp_out_s2_i.corrected;
+  // Write the corrected row back when a load hit a correctable error on a stable line. A line in
+  // transition is left alone, since its entry may be reading the row.
+  assign s2_scrub_o = s2_respond && da_tp_out_s2_i.corrected && is_stable_valid(s2_look.hit_state);
 
 endmodule

@@ -33,7 +33,7 @@ module tsd_tag_pipe_lookup
   // MSHR file, writeback buffer, snoop and fill writes, store buffer
   output logic                                           tp_h4_lookup_valid_s1_o,
   output logic         [LineAddrW-1:0]                   tp_h4_lookup_line_s1_o,
-  // The MSHR file offers no merge into a live entry, so only the hit flag is read
+  // The writeback hit comes on its own port
   /* verilator lint_off UNUSEDSIGNAL */
   input  l1_lookup_t                                     mf_tp_lookup_s1_i,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -183,7 +183,15 @@ module tsd_tag_pipe_lookup
     s1_look       = lookup_row(s1_states, s1_tag_row, ls_plru_i, s1_line);
     s1_look_plain = lookup_row(ls_row_i, s1_tag_row_plain, ls_plru_i, s1_line);
 
-    s1_look.mshr_hit = mf_tp_lookup_s1_i.mshr_hit;
+    s1_look.mshr_hit      = mf_tp_lookup_s1_i.mshr_hit;
+    s1_look.mshr_idx      = mf_tp_lookup_s1_i.mshr_idx;
+    s1_look.mshr_merge_ok = mf_tp_lookup_s1_i.mshr_merge_ok;
+
+    // Keep a load off the array copy once its MSHR has committed, since the MSHR's stores then
+    // perform in the line buffer, and while it holds an older load of the same thread
+    s1_look.mshr_hold = mf_tp_lookup_s1_i.mshr_hit
+                     && (mf_tp_lookup_s1_i.mshr_committed
+                         || mf_tp_lookup_s1_i.mshr_load_threads[s1_pass_i.thread]);
     s1_look.wb_hit   = wb_tp_lookup_hit_s1_i;
     s1_look.changed  = (sp_tp_state_wr_i.valid && (sp_tp_state_wr_i.set == s1_set))
                     || (mf_tp_state_wr_i.valid && (mf_tp_state_wr_i.set == s1_set));
@@ -201,7 +209,10 @@ module tsd_tag_pipe_lookup
       end
     end
 
-    s1_look_plain.mshr_hit   = s1_look.mshr_hit;
+    s1_look_plain.mshr_hit      = s1_look.mshr_hit;
+    s1_look_plain.mshr_idx      = s1_look.mshr_idx;
+    s1_look_plain.mshr_merge_ok = s1_look.mshr_merge_ok;
+    s1_look_plain.mshr_hold     = s1_look.mshr_hold;
     s1_look_plain.wb_hit     = s1_look.wb_hit;
     s1_look_plain.fwd        = s1_look.fwd;
     s1_look_plain.sb_pending = s1_look.sb_pending;
@@ -212,12 +223,12 @@ module tsd_tag_pipe_lookup
   assign tp_h4_lookup_valid_s1_o = s1_pass_i.valid;
   assign tp_h4_lookup_line_s1_o  = s1_line;
 
-  // Select with the plain lookup. A stable hit in the intended lookup is a stable hit on the same
-  // way in the plain one, because S2 only ever makes a way transient or turns E into M, so the
-  // select serves whichever lookup S2 takes.
+  // Select with the plain lookup. A readable hit in the intended lookup is a readable hit on the
+  // same way in the plain one, because S2 only ever turns S or O into UPG_S or UPG_O, E into M,
+  // or a missed way into FILL, so the select serves whichever lookup S2 takes.
   always_comb begin
     tp_da_sel_s1_o.valid = s1_pass_i.valid && s1_look_plain.hit
-                        && is_stable_valid(s1_look_plain.hit_state);
+                        && is_readable(s1_look_plain.hit_state);
     tp_da_sel_s1_o.way   = s1_look_plain.hit_way;
     tp_da_sel_s1_o.word  = s1_pass_i.word[RowSelW-1:0];
   end

@@ -60,6 +60,7 @@ module pipe_mshr_bfm
       if (busy[i] && (entry[i].line == tp_h4_lookup_line_s1_i)) begin
         mf_tp_lookup_s1_o.mshr_hit = tp_h4_lookup_valid_s1_i;
         mf_tp_lookup_s1_o.mshr_idx = MshrW'(i);
+        mf_tp_lookup_s1_o.mshr_committed = (step != ST_IDLE) && (step != ST_WAIT) && (cur == i);
       end
     end
   end
