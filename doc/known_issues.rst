@@ -26,18 +26,6 @@ Features not yet built
      - cbo.clean, cbo.flush, cbo.inval and cbo.zero are answered ``RSP_ERROR`` with no side
        effect. The snoop pipeline and the memory port handle CleanShared, CleanInvalid,
        MakeInvalid and MakeUnique from other agents.
-   * - MSHR target merging
-     - The MSHR file offers merges (up to four targets, loads into any entry, stores into a
-       unique entry or a shared one not yet granted) and serves merged targets in order, as
-       its own bench shows. The pipeline does not yet send merges, so a request to a line with
-       a pending MSHR waits for the fill. A trial of the pipeline side passed the merge tests
-       and cured the contention failure below, but made ``l1_random_s3`` fail in a way traced
-       to that bench's model of supply-busy kills, so it is not in.
-   * - Store merged after the grant
-     - The specification lets a store merge into a granted ReadShared and issue an Upgrade
-       after an S install. The MSHR file refuses that merge instead, and the store waits for
-       the fill and then upgrades on its own. The result is the same, but the specification
-       and the RTL must be brought to one rule.
    * - L2 build
      - ``Build = BUILD_L2`` stops elaboration with an error, so the L2 hit latency target is
        not measured, and the L2 rules of the specification (CBOs through the L2,
@@ -63,12 +51,11 @@ Failing tests
    * - ``top_cbo_c2``, ``top_dr01_zero_then_unique_c2``, ``top_self_clean_full_wb_c2``,
        ``top_store_vs_clean_c2``
      - Cache-block operations are not built.
-   * - ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``
-     - Target merging is not built, so four loads to one failing line take four fills.
-   * - ``top_contend_c8``
-     - With 32 threads on four lines, some loads respond after 3,558 cycles against the
-       specification's bound of 3,324. They wait behind other threads' store MSHRs for the
-       line and lose it again before they replay. Target merging is expected to cure it.
+   * - ``coh_unit``
+     - Its store-refusal case expects the MSHR file to refuse a store after the grant of a
+       ReadShared or into a snarfing entry. The specification now lets that store merge, and
+       the entry continues as an Upgrade after an S install, so the bench case disagrees with
+       the specification and is to be rewritten.
 
 Weaknesses not yet mended
 -------------------------
@@ -85,9 +72,6 @@ Weaknesses not yet mended
        L1s that keep re-requesting lines in the window could in principle hold it back
        without bound. Aging every passed-over requester closes this but lengthened the worst
        response in the streaming test past its bound. The arbitration scheme needs a decision.
-   * - Loads to a line with a pending Upgrade or a copyback in flight
-     - Design review: such a load replays until the line is installed instead of hitting in
-       three cycles, as the specification's tables say. Latency only, no wrong data.
    * - L1 timing
      - ``make synth`` closes the L1 by 14 ps by the layout estimate. Before repair with ideal
        clocks, the commit input to the line-state flops misses by 374 ps and the S1 side-port

@@ -133,6 +133,13 @@ and the fill port with fixed priority: a snoop's change first, then the processo
 the fill. Replacement is pseudo-LRU per set. A way in a transient state, with an MSHR, or held
 by an LR/SC window is never a victim.
 
+A load hits in S2 when its line is readable: stable, waiting for an Upgrade (``LS_UPG_S``,
+``LS_UPG_O``) or with a copyback in flight (``LS_COPY_O``, ``LS_COPY_I``). It responds in three
+cycles like any hit. Two cases keep a load off a readable line that has an MSHR: the MSHR has
+committed, since its stores then perform in the line buffer, and the MSHR holds an older load
+target of the same thread, which must answer first. Such a load merges or waits for the
+install. A load that corrects a single-bit error writes the row back only on a stable line.
+
 MSHR target service, fill row writes, victim copy-outs and snoop supplies take no S0 slot.
 Line-buffer responses use response cycles that S3 leaves empty, half lines are written in idle
 cycles of their bank, and the fill's final state has its own write port. A miss that finds no
@@ -193,14 +200,32 @@ command), its bus phase, its transaction ID, a 64-byte line buffer with per-word
 to 4 targets in arrival order from any threads: loads, store-buffer entries, AMOs, LR, SC and
 CBOs. The line buffer always accepts both beats, so the bus never waits for an L1.
 
-A request may change only before its grant: a store merging into a ReadShared that is still
-waiting turns it into a ReadUnique. A store that arrives after the grant, or into a snarfing
-MSHR, waits for the fill, and the MSHR then issues an Upgrade (design review DR-04). From its
-commit, or the commit it snarfs, until its final state is installed, an MSHR kills every other
-request to its line (design review DR-01).
+A load or a store drain that finds a live MSHR for its line in S1 joins it as a target in S2,
+provided the MSHR has not reached ``MPH_SERVE`` and has a free target slot. Loads and stores
+merge into entries of every request kind. A pass that finds the MSHR full or already serving
+waits for that MSHR's install (``WAIT_INSTALL``) instead of replaying, and re-enters S0 on the
+install's line wakeup. A merged target answers exactly as the first target does, also when the
+entry snarfs another cache's data or its fill returns an error.
 
-A load that matches its own thread's store-buffer bytes on a missing or pending line replays
-until those entries have merged into the MSHR, so target order equals program order.
+A request may change only before its grant: a store merging into a ReadShared that is still
+waiting turns it into a ReadUnique. A store that merges after the grant, or into a snarfing
+MSHR, keeps the ReadShared (design review DR-04). If the fill installs E, the store performs
+in the line buffer and the line installs M. If it installs S, the MSHR serves the targets ahead
+of the store, installs the line in ``LS_UPG_S`` and stays allocated as an Upgrade for the store
+and the targets behind it, which it serves after the Upgrade commits. From its commit, or the
+commit it snarfs, until its final state is installed, an MSHR kills every other request to its
+line (design review DR-01).
+
+Targets are served in arrival order from the line buffer, one a cycle. A load target needs a
+free response cycle and is counted by the response-port wait counter like any line-buffer
+response. A store target merges its bytes into the line buffer and performs there. Because a
+thread's loads to one line join in program order, and a load that matches its own thread's
+store-buffer bytes on a missing or pending line replays until those entries have merged into
+the MSHR, target order equals program order for each thread.
+
+A fill that returns an error answers every load target ``RSP_ERROR`` and finishes every store
+target with an error, installs ``LS_I`` in the allocated way and frees the MSHR, so the next
+access to the line misses and fetches it again.
 
 Snarf (reference section 2.2, read miss). When another cache's ReadShared commits while this
 cache has an MSHR that waits for the bus on the same line with only load targets, this cache
