@@ -3,6 +3,7 @@
 module tsd_test_runner
   import tsd_pkg::*;
   import tsd_dv_pkg::*;
+  import tsd_merge_pkg::*;
 #(
     parameter int unsigned NumCores = 2
 ) (
@@ -94,6 +95,7 @@ module tsd_test_runner
       push_script(gid / ThreadsPerCore, gid % ThreadsPerCore, make_fence(4'b0011, 4'b0011));
     end
     wait_idle("final fences");
+    report_merges();
     end_requested = 1'b1;
     wait (end_done);
     $display("test %s: %0d errors, %0d checks, %0d AXI reads, %0d AXI writes", test_name, errors,
@@ -119,6 +121,8 @@ module tsd_test_runner
       random_left[gid] = count;
     end
   endfunction
+
+  `include "tsd_register_tests.svh"
 
   // Directed smoke: each thread writes and reads back words of every size
   task automatic test_smoke();
@@ -216,51 +220,6 @@ module tsd_test_runner
     end
   endtask
 
-  // Fill errors: four targets merged on one failing line, stores dropped and reported
-  task automatic test_fill_error(longint unsigned base);
-    longint unsigned line;
-    for (int round = 0; round < 4; round++) begin
-      line = (base >> OffsetW) + 16 * round;
-      clear_error_log();
-      for (int thread = 0; thread < ThreadsPerCore; thread++) begin
-        push_script(0, thread, make_req(OP_LOAD, line_addr(line, thread), 8'hff, '0));
-      end
-      wait_idle("merged loads on a failing line");
-
-      // The error is logged once, with its address
-      wait_cycles(4);
-      read_expect(RegErrCount, 32'd1);
-      read_expect(RegErrFirstAddrLo, 32'(line_addr(line)), 32'hffff_ffc0);
-      expect_true(axi_reads_of_line.exists(line) && (axi_reads_of_line[line] == 1), $sformatf(
-                  "four loads to failing line 0x%0x took %0d AXI reads, not one merged fill",
-                  line,
-                  axi_reads_of_line.exists(
-                      line
-                  ) ? axi_reads_of_line[line] : 0
-                  ));
-
-      // The line was not installed, so the next load reads memory again
-      push_script(1, 0, make_req(OP_LOAD, line_addr(line), 8'hff, '0));
-      push_script(0, 0, make_req(OP_LOAD, line_addr(line, 1), 8'hff, '0));
-      wait_idle("second load on a failing line");
-      expect_true(axi_reads_of_line[line] >= 2, $sformatf(
-                  "failing line 0x%0x seems to have been installed", line));
-
-      // A store to the line is dropped, and the next fence reports it
-      push_script(0, round % ThreadsPerCore, make_req(
-                  OP_STORE, line_addr(line, 4), 8'hff, 64'h0123_4567_89ab_cdef));
-      push_script(0, round % ThreadsPerCore, make_fence(4'b0011, 4'b0011));
-      push_script(0, round % ThreadsPerCore, make_fence(4'b0011, 4'b0011));
-      wait_idle("dropped store");
-    end
-
-    // With the error gone the line fills normally
-    axi_regions_on = 1'b0;
-    push_script(0, 0, make_req(OP_LOAD, line_addr(line), 8'hff, '0));
-    wait_idle("load after the error cleared");
-    axi_regions_on = 1'b1;
-  endtask
-
   // Poisoned words come back with POISON status
   task automatic test_poison();
     for (int gid = 0; gid < Threads; gid++) begin
@@ -333,11 +292,11 @@ module tsd_test_runner
           u_apb.read_reg('0, data, slverr);
         end
       join
-      wait_cycles(40);
+      wait_cycles(40 + (build_l2 ? l2_sweep_cycles : 0));
       drive_unready = 1'b0;
       for (int gid = 0; gid < Threads; gid++) begin
         expect_true(first_accept[gid] >= reset_release_cycle, $sformatf(
-                    "thread %0d took no request within 40 cycles of the reset", gid));
+                    "thread %0d took no request within the wait after the reset", gid));
       end
       $display("[%0d] reset %0d released at cycle %0d, first request taken at cycle %0d", cycle,
                round, reset_release_cycle, first_accept[0]);
@@ -401,6 +360,7 @@ module tsd_test_runner
     real busy;
     axi_fixed = 1'b1;
     window = 4000;
+    if (build_l2) stream_skew = 1024 / Threads;
     for (int gid = 0; gid < Threads; gid++) begin
       gen_mode[gid] = GenStream;
       random_left[gid] = 1_000_000;
@@ -418,8 +378,9 @@ module tsd_test_runner
   endtask
 
   `include "tsd_corner_tests.svh"
-  `include "tsd_register_tests.svh"
   `include "tsd_review_tests.svh"
+  `include "tsd_l2_tests.svh"
+  `include "tsd_ecc_tests.svh"
 
   // Test selection
   initial begin
@@ -439,6 +400,7 @@ module tsd_test_runner
     void'($value$plusargs("axi_interleave=%d", axi_interleave));
     void'($value$plusargs("axi_fixed=%d", axi_fixed));
     void'($value$plusargs("atomics=%d", atomics_built));
+    void'($value$plusargs("lock_pct=%d", mix_lock_pct));
     void'($value$plusargs("hit_misses=%d", hit_mix_misses));
     quiet = $test$plusargs("quiet");
     $display("test %s on %0d cores, %0d random requests per thread", test_name, NumCores, ops);
@@ -466,7 +428,9 @@ module tsd_test_runner
       "load_merge": test_load_merge();
       "sc_upgrade_loses": test_sc_upgrade_loses();
       "victim_kill": test_victim_kill();
+      "transit_hit": test_transit_hit();
       "registers": test_registers();
+      "register_map": test_register_map();
       "cbo": test_cbo();
       "load_store_load_miss": test_load_store_load_miss();
       "store_error_fence": test_store_error_fence();
@@ -483,6 +447,14 @@ module tsd_test_runner
       "zero_then_unique": test_zero_then_unique();
       "store_vs_clean": test_store_vs_clean();
       "self_clean_full_wb": test_self_clean_full_wb();
+      "amo_functions": test_amo_functions();
+      "lrsc_timeout": test_lrsc_timeout();
+      "l2_hit_latency": test_l2_hit_latency();
+      "perf_stream_binv": test_perf_stream_binv();
+      "cbo_dma": test_cbo_dma();
+      "reset_sweep": test_reset_sweep();
+      "ecc": test_ecc();
+      "err_saturate": test_err_saturate();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
