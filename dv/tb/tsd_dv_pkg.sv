@@ -71,6 +71,7 @@ package tsd_dv_pkg;
     LogBeat,
     LogWriteDone,
     LogPerform,
+    LogPerfRecord,
     LogRequest,
     LogAnswer
   } log_kind_e;
