@@ -18,8 +18,6 @@ module tsd_merge_mon
   bus_req_t             request_q;
   logic [LineAddrW-1:0] line_of_tid  [TxnIds];
   logic                 shared_of_tid[TxnIds];
-  int unsigned          targets      [Mshrs];
-  bus_req_t             pending_q    [Mshrs];
   logic [LineAddrW-1:0] read_line_q;
   longint               read_seen_q;
 
@@ -37,28 +35,17 @@ module tsd_merge_mon
     record.data = '0;
     record.status = RSP_OKAY;
     record.agent = agent_i;
+    record.slot = 0;
     record.perf = '0;
     record.bus_req = '0;
     record.sresp = '0;
     return record;
   endfunction
 
-  // Close the target count of an MSHR when it presents a new request
-  function automatic void close_group(int unsigned mshr);
-    if (targets[mshr] == 0) return;
-    if (targets[mshr] > MshrTargets) over_full++;
-    merged_groups[targets[mshr] > MaxTargetsSeen ? MaxTargetsSeen : targets[mshr]]++;
-    targets[mshr] = 0;
-  endfunction
-
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       request_q <= '0;
       read_seen_q = -100;
-      for (int mshr = 0; mshr < Mshrs; mshr++) begin
-        targets[mshr]   = 0;
-        pending_q[mshr] = '0;
-      end
     end else begin
       // Log perform events with their source
       for (int slot = 0; slot < PerfSlots; slot++) begin
@@ -70,14 +57,16 @@ module tsd_merge_mon
             record.tag = l1_perf_i[slot].tag;
             record.line = l1_perf_i[slot].addr >> (OffsetW - 3);
             record.data = l1_perf_i[slot].rdata;
+            record.slot = slot;
             record.perf = l1_perf_i[slot];
             event_log.push_back(record);
           end
-          if (perf_from_line_buffer(l1_perf_i[slot])) begin
-            int mshr;
-            mshr = perf_mshr(l1_perf_i[slot]);
+          if (slot_from_line_buffer(slot)) begin
+            logic [LineAddrW-1:0] line;
+            line = LineAddrW'(l1_perf_i[slot].addr >> (OffsetW - 3));
             line_buffer_events++;
-            if ((mshr >= 0) && (mshr < Mshrs)) targets[mshr]++;
+            if (targets.exists(target_key(agent_i, line))) targets[target_key(agent_i, line)]++;
+            else targets[target_key(agent_i, line)] = 1;
           end
         end
       end
@@ -92,17 +81,15 @@ module tsd_merge_mon
           event_log.push_back(record);
         end
         if (l1_bus_req_i.valid && (l1_bus_req_i.src_tag < SrcTagW'(Mshrs))) begin
-          int unsigned mshr;
-          bus_req_t held;
-          mshr = l1_bus_req_i.src_tag;
-          held = pending_q[mshr];
           if (request_q.valid && (request_q.src_tag == l1_bus_req_i.src_tag) &&
               (request_q.line == l1_bus_req_i.line) && (request_q.cmd == CMD_READ_SHARED) &&
               (l1_bus_req_i.cmd == CMD_READ_UNIQUE)) begin
             unique_turns++;
           end
-          if (!held.valid || (held.line != l1_bus_req_i.line)) close_group(mshr);
-          pending_q[mshr] = l1_bus_req_i;
+          if (!request_q.valid || (request_q.line != l1_bus_req_i.line) ||
+              (request_q.src_tag != l1_bus_req_i.src_tag)) begin
+            close_group(target_key(agent_i, l1_bus_req_i.line));
+          end
         end
       end
       request_q <= l1_bus_req_i;

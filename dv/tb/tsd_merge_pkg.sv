@@ -6,14 +6,11 @@ package tsd_merge_pkg;
 
   localparam int unsigned MaxTargetsSeen = 8;
 
-  // Line-buffer source of a perform event. The perform record does not yet say where a load
-  // bound its value, so no event counts as a line-buffer target until it does.
-  function automatic bit perf_from_line_buffer(perf_event_t perf);
-    return 1'b0;
-  endfunction
+  // Perform slots that carry MSHR target events, served from a line buffer
+  localparam int unsigned LineBufferSlots = 2;
 
-  function automatic int perf_mshr(perf_event_t perf);
-    return -1;
+  function automatic bit slot_from_line_buffer(int unsigned slot);
+    return slot < LineBufferSlots;
   endfunction
 
   // Counters of every L1, for the random tests' merge report
@@ -23,12 +20,34 @@ package tsd_merge_pkg;
   longint unsigned snarfs;
   longint unsigned over_full;
 
+  // Line-buffer performs of each L1 and line since that L1 last asked for the line
+  int unsigned targets[longint unsigned];
+
+  function automatic longint unsigned target_key(int unsigned agent, longint unsigned line);
+    return (longint'(agent) << 48) | line;
+  endfunction
+
+  // Close the target count of a line when its L1 asks for the line again, or at the end
+  function automatic void close_group(longint unsigned key);
+    if (!targets.exists(key)) return;
+    if (targets[key] > MshrTargets) over_full++;
+    merged_groups[targets[key] > MaxTargetsSeen ? MaxTargetsSeen : targets[key]]++;
+    targets.delete(key);
+  endfunction
+
+  function automatic void close_all_groups();
+    longint unsigned keys[$];
+    foreach (targets[key]) keys.push_back(key);
+    foreach (keys[index]) close_group(keys[index]);
+  endfunction
+
   function automatic void clear_merge_stats();
     line_buffer_events = 0;
     foreach (merged_groups[count]) merged_groups[count] = 0;
     unique_turns = 0;
     snarfs = 0;
     over_full = 0;
+    targets.delete();
   endfunction
 
   function automatic longint unsigned groups_with_targets(int unsigned least);

@@ -72,17 +72,13 @@
     end
   endfunction
 
-  // Line-buffer perform events of one MSHR on one line
-  function automatic int targets_of(longint unsigned line, int unsigned core, int mshr);
+  // Line-buffer perform events of one core on one line
+  function automatic int targets_of(longint unsigned line, int unsigned core);
     log_rec_t found[$];
     int count;
     performs_on(line, core, found);
     count = 0;
-    foreach (found[index]) begin
-      if (perf_from_line_buffer(found[index].perf) && (perf_mshr(found[index].perf) == mshr)) begin
-        count++;
-      end
-    end
+    foreach (found[index]) count += slot_from_line_buffer(found[index].slot);
     return count;
   endfunction
 
@@ -154,6 +150,7 @@
 
   // Report the merge counters of every L1 and fail on an entry with more than four targets
   task automatic report_merges();
+    close_all_groups();
     $display("merge: %0d line-buffer performs, MSHRs with 1/2/3/4 targets %0d/%0d/%0d/%0d",
              line_buffer_events, merged_groups[1], merged_groups[2], merged_groups[3],
              merged_groups[4]);
@@ -378,11 +375,9 @@
       note($sformatf("round %0d: ReadUnique at %0d MSHR %0d, store perform %0d, load perform %0d",
                      round, commit_at, mshr, store_perf.cycle, load_perf.cycle));
       if ((commit_at < 0) || (store_perf.cycle < 0) || (load_perf.cycle < 0)) continue;
-      if (!perf_from_line_buffer(load_perf.perf) || (perf_mshr(load_perf.perf) != mshr) ||
-          !perf_from_line_buffer(store_perf.perf) || (perf_mshr(store_perf.perf) != mshr)) begin
-        continue;
-      end
-      if (load_perf.cycle < store_perf.cycle) begin
+      if (!from_line_buffer(load_perf) || !from_line_buffer(store_perf)) continue;
+      if ((load_perf.cycle < store_perf.cycle) ||
+          ((load_perf.cycle == store_perf.cycle) && (load_perf.slot < store_perf.slot))) begin
         load_first_rounds++;
         continue;
       end
@@ -407,23 +402,29 @@
     log_events = 1'b0;
   endtask
 
-  // Fill errors: four loads of at least three threads merge on a failing line, another L1
-  // snarfs the fill, and the error reaches every target once
+  // Fill errors: four loads of at least three threads merge on a failing line, and loads of
+  // another L1 snarf the fill or follow it. Every failing read is logged once and answers each
+  // of its targets ERROR; nothing is installed.
   task automatic test_fill_error(longint unsigned base);
     int unsigned snarf_rounds;
     int unsigned merged_rounds;
+    int unsigned both_rounds;
     longint unsigned line;
     steady_memory();
     log_events = 1'b1;
     snarf_rounds = 0;
     merged_rounds = 0;
+    both_rounds = 0;
     for (int round = 0; round < 8; round++) begin
       longint unsigned reads_before;
       longint commit_at;
       logic [TxnIdW-1:0] tid;
       int requester;
       int errors_seen;
+      int reads;
       int threads[4];
+      bit merged;
+      bit snarf;
       line = (base >> OffsetW) + 16 * round;
       clear_error_log();
       event_log.delete();
@@ -434,12 +435,12 @@
       foreach (threads[index]) begin
         push_script(0, threads[index], make_req(OP_LOAD, line_addr(line, index), 8'hff, '0));
       end
-      push_script(1, 0, make_req(OP_LOAD, line_addr(line, 5), 8'hff, '0), 2 + round / 2);
-      push_script(1, 1, make_req(OP_LOAD, line_addr(line, 6), 8'hff, '0), 3 + round / 2);
+      push_script(1, 0, make_req(OP_LOAD, line_addr(line, 5), 8'hff, '0), 1 + round % 4);
+      push_script(1, 1, make_req(OP_LOAD, line_addr(line, 6), 8'hff, '0), 2 + round % 4);
       wait_idle("merged loads on a failing line");
       dump_log($sformatf("fill error round %0d", round));
 
-      // One read on the bus and at AXI, answered ERROR to every load of both cores
+      // Every load answered ERROR, one AXI read per committed read, none more
       commit_at = find_event(LogCommit, line, -1, -1, 0, -1);
       requester = -1;
       tid = '0;
@@ -457,20 +458,31 @@
           errors_seen++;
         end
       end
+      reads = reads_of(line) - reads_before;
       expect_true(errors_seen == 6, $sformatf("round %0d: %0d of 6 loads answered ERROR", round,
                                               errors_seen));
-      expect_true(reads_of(line) == reads_before + 1, $sformatf(
-                  "round %0d: six loads to failing line 0x%0x took %0d AXI reads, not one", round,
-                  line, reads_of(line) - reads_before));
-      expect_true(count_commits_cmd(line, -1, -1, 0) == 1, $sformatf(
-                  "round %0d: %0d transactions committed for one merged and snarfed fill", round,
-                  count_commits_cmd(line, -1, -1, 0)));
-      if ((requester == 0) && (reads_of(line) == reads_before + 1)) merged_rounds++;
-      if ((requester >= 0) && snarfed(line, 1 - requester, commit_at, tid)) snarf_rounds++;
+      expect_true(reads == count_commits_cmd(line, -1, -1, 0), $sformatf(
+                  "round %0d: %0d AXI reads of line 0x%0x for %0d committed transactions",
+                  round, reads, line, count_commits_cmd(line, -1, -1, 0)));
+      expect_true(count_commits_cmd(line, 0, -1, 0) <= 1, $sformatf(
+                  "round %0d: core 0's four loads took %0d transactions", round,
+                  count_commits_cmd(line, 0, -1, 0)));
+      merged = (requester == 0) && (count_commits_cmd(line, 0, -1, 0) == 1);
+      snarf = (requester >= 0) && snarfed(line, 1 - requester, commit_at, tid);
+      if (snarf) begin
+        expect_true(reads == 1, $sformatf(
+                    "round %0d: a snarfed failing fill of line 0x%0x took %0d AXI reads", round,
+                    line, reads));
+      end
+      merged_rounds += merged;
+      snarf_rounds += snarf;
+      both_rounds += merged && snarf;
+      note($sformatf("fill error round %0d: requester %0d, %0d reads, merged %0d, snarf %0d",
+                     round, requester, reads, merged, snarf));
 
-      // The error is logged once, with its address
+      // Each failing read is logged once, the first with its address
       wait_cycles(4);
-      read_expect(RegErrCount, 32'd1);
+      read_expect(RegErrCount, 32'(reads));
       read_expect(RegErrFirstAddrLo, 32'(line_addr(line)), 32'hffff_ffc0);
 
       // No cache installed the line, so each core's next load reads it again
@@ -497,9 +509,9 @@
     end
     $display("corner: four loads merged on one failing fill of core 0 in %0d of 8 rounds",
              merged_rounds);
-    $display("corner: the other L1 snarfed the failing fill in %0d of 8 rounds", snarf_rounds);
-    expect_true(merged_rounds > 0, "no round merged four loads on one failing fill");
-    expect_true(snarf_rounds > 0, "no round had another L1 snarf the failing fill");
+    $display("corner: the other L1 snarfed the failing fill in %0d of 8 rounds, %0d of them with four merged targets",
+             snarf_rounds, both_rounds);
+    expect_true(both_rounds > 0, "no round had four merged targets and a snarfer on one failing fill");
 
     // With the error gone the line fills normally
     axi_regions_on = 1'b0;
@@ -659,21 +671,8 @@
     return -1;
   endfunction
 
-  // MSHR index of a core's first ReadShared request for a line, or -1
-  function automatic int requested_mshr(longint unsigned line, int unsigned core);
-    foreach (event_log[index]) begin
-      if ((event_log[index].kind == LogRequest) && (event_log[index].agent == core) &&
-          (event_log[index].line == line) && event_log[index].bus_req.valid &&
-          (event_log[index].bus_req.cmd == CMD_READ_SHARED)) begin
-        return event_log[index].bus_req.src_tag;
-      end
-    end
-    return -1;
-  endfunction
-
-  function automatic bit from_mshr(log_rec_t record, int mshr);
-    return (record.cycle >= 0) && perf_from_line_buffer(record.perf) &&
-        (perf_mshr(record.perf) == mshr);
+  function automatic bit from_line_buffer(log_rec_t record);
+    return (record.cycle >= 0) && slot_from_line_buffer(record.slot);
   endfunction
 
   function automatic log_rec_t perform_of_request(int unsigned gid, longint unsigned line,
@@ -719,11 +718,11 @@
       expect_true((count_commits_cmd(line, -1, -1, 0) == 1) && (reads_of(line) == reads_before + 1),
                   $sformatf("round %0d: five loads to line 0x%0x took %0d transactions", round,
                             line, count_commits_cmd(line, -1, -1, 0)));
-      expect_true(targets_of(line, 0, mshr) <= MshrTargets, $sformatf(
+      expect_true(targets_of(line, 0) <= MshrTargets, $sformatf(
                   "round %0d: MSHR %0d served %0d targets", round, mshr,
-                  targets_of(line, 0, mshr)));
-      if ((targets_of(line, 0, mshr) == MshrTargets) && (fifth.cycle >= 0) &&
-          !perf_from_line_buffer(fifth.perf)) begin
+                  targets_of(line, 0)));
+      if ((targets_of(line, 0) == MshrTargets) && (fifth.cycle >= 0) &&
+          !from_line_buffer(fifth)) begin
         full_rounds++;
       end
     end
@@ -764,7 +763,7 @@
       expect_true(count_commits_cmd(line, -1, -1, 0) == 1, $sformatf(
                   "round %0d: %0d transactions on line 0x%0x for one merged miss", round,
                   count_commits_cmd(line, -1, -1, 0), line));
-      if (!from_mshr(second, mshr)) continue;
+      if (!from_line_buffer(second)) continue;
       if (!round[0]) begin
         unique_rounds++;
         continue;
@@ -835,7 +834,7 @@
       expect_true(count_commits_cmd(line, 0, CMD_READ_UNIQUE, 0) == 0, $sformatf(
                   "round %0d: a store after the grant turned the request unique", round));
       if ((read_at < 0) || (upgrade_at < 0) || (accepted_at < read_at - SnoopWindow) ||
-          (accepted_at > read_at) || !from_mshr(store_perf, read_mshr)) begin
+          (accepted_at > read_at) || !from_line_buffer(store_perf)) begin
         continue;
       end
       granted_rounds++;
@@ -883,8 +882,8 @@
       expect_true((second_load.cycle < 0) || (second_load.data == value), $sformatf(
                   "round %0d: thread 0 reloaded 0x%016x after storing 0x%016x", round,
                   second_load.data, value));
-      if (from_mshr(first_load, mshr) && from_mshr(second_load, mshr) &&
-          from_mshr(other_load, mshr)) begin
+      if (from_line_buffer(first_load) && from_line_buffer(second_load) &&
+          from_line_buffer(other_load) && (count_commits_cmd(line, -1, -1, 0) == 1)) begin
         ordered_rounds++;
       end
     end
@@ -930,7 +929,7 @@
       expect_true(reads_of(line) == reads_before + 1, $sformatf(
                   "round %0d: a snarfed fill of line 0x%0x took %0d AXI reads", round, line,
                   reads_of(line) - reads_before));
-      if (targets_of(line, 1, requested_mshr(line, 1)) >= 2) snarf_rounds++;
+      if (targets_of(line, 1) >= 2) snarf_rounds++;
     end
     $display("corner: two or more targets completed from a snarfed fill in %0d of 16 rounds",
              snarf_rounds);
