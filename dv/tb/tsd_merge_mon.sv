@@ -16,6 +16,7 @@ module tsd_merge_mon
 );
 
   bus_req_t             request_q;
+  bus_req_t             last_valid_q [Mshrs];
   logic [LineAddrW-1:0] line_of_tid  [TxnIds];
   logic                 shared_of_tid[TxnIds];
   logic [LineAddrW-1:0] read_line_q;
@@ -46,6 +47,7 @@ module tsd_merge_mon
     if (!rst_ni) begin
       request_q <= '0;
       read_seen_q = -100;
+      for (int mshr = 0; mshr < Mshrs; mshr++) last_valid_q[mshr] = '0;
     end else begin
       // Log perform events with their source
       for (int slot = 0; slot < PerfSlots; slot++) begin
@@ -81,11 +83,13 @@ module tsd_merge_mon
           event_log.push_back(record);
         end
         if (l1_bus_req_i.valid && (l1_bus_req_i.src_tag < SrcTagW'(Mshrs))) begin
-          if (request_q.valid && (request_q.src_tag == l1_bus_req_i.src_tag) &&
-              (request_q.line == l1_bus_req_i.line) && (request_q.cmd == CMD_READ_SHARED) &&
+          bus_req_t held;
+          held = last_valid_q[l1_bus_req_i.src_tag];
+          if (held.valid && (held.line == l1_bus_req_i.line) && (held.cmd == CMD_READ_SHARED) &&
               (l1_bus_req_i.cmd == CMD_READ_UNIQUE)) begin
             unique_turns++;
           end
+          last_valid_q[l1_bus_req_i.src_tag] = l1_bus_req_i;
           if (!request_q.valid || (request_q.line != l1_bus_req_i.line) ||
               (request_q.src_tag != l1_bus_req_i.src_tag)) begin
             close_group(target_key(agent_i, l1_bus_req_i.line));

@@ -203,7 +203,7 @@ module tsd_l1_tb;
   // Count merge evidence: line-buffer performs and ReadShared requests turned unique
   int unsigned line_buffer_performs = 0;
   int unsigned unique_turn_count = 0;
-  bus_req_t    last_bus_req;
+  bus_req_t    last_bus_req[Mshrs];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -212,13 +212,18 @@ module tsd_l1_tb;
           line_buffer_performs++;
         end
       end
-      if (last_bus_req.valid && l1_bus_req.valid && (last_bus_req.line == l1_bus_req.line) &&
-          (last_bus_req.src_tag == l1_bus_req.src_tag) &&
-          (last_bus_req.cmd == CMD_READ_SHARED) && (l1_bus_req.cmd == CMD_READ_UNIQUE)) begin
-        unique_turn_count++;
+      if (l1_bus_req.valid && (l1_bus_req.src_tag < SrcTagW'(Mshrs))) begin
+        if (last_bus_req[l1_bus_req.src_tag].valid &&
+            (last_bus_req[l1_bus_req.src_tag].line == l1_bus_req.line) &&
+            (last_bus_req[l1_bus_req.src_tag].cmd == CMD_READ_SHARED) &&
+            (l1_bus_req.cmd == CMD_READ_UNIQUE)) begin
+          unique_turn_count++;
+        end
+        last_bus_req[l1_bus_req.src_tag] = l1_bus_req;
       end
+    end else begin
+      for (int mshr = 0; mshr < Mshrs; mshr++) last_bus_req[mshr] = '0;
     end
-    last_bus_req <= rst_n ? l1_bus_req : '0;
   end
 
   // Warm lines into the cache and wait for their installs
