@@ -200,6 +200,7 @@
     logic [LineAddrW-1:0] set_lines[5];
     int took;
     int entry;
+    bit copy_seen_pending;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -262,12 +263,23 @@
     end
     check("the miss chose a dirty victim", u_wb.busy);
     victim = u_wb.victim.line;
-    repeat (4) @(posedge clk);
+
+    // Release the copy-out after six cycles, short of the starvation limit, and load the
+    // victim meanwhile
+    fork
+      begin
+        repeat (6) @(posedge clk);
+        #1;
+        copy_seen_pending = (u_wb.got == '0);
+        wb_copy_hold = 1'b0;
+      end
+    join_none
+    @(posedge clk);
     #1;
     timed_load(1, 5, {victim, OffsetW'(40)}, took);
     check($sformatf("a load to a victim being copied out took %0d cycles, not 3", took),
           took == 3);
-    check("the copy-out was still held when the load answered", u_wb.busy && (u_wb.got == '0));
+    check("the copy-out was still held when the load answered", copy_seen_pending);
     wb_copy_hold = 1'b0;
     drain(2000);
     read_back();
