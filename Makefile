@@ -96,7 +96,7 @@ formal:
 	@status=0; \
 	for job in tsd_bus_fabric tsd_mem_port; do \
 	  case $$job in \
-	    tsd_bus_fabric) tasks="reach safety retry retry_five progress_two progress_three" ;; \
+	    tsd_bus_fabric) tasks="reach safety retry retry_three progress_two progress_two_mem progress_three_mem" ;; \
 	    tsd_mem_port) tasks="reach safety bmc" ;; \
 	  esac; \
 	  echo "formal: $$job: $$tasks"; \

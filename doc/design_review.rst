@@ -205,3 +205,27 @@ Model findings
      - serious
      - Other local threads' stores, AMOs and CBOs to the line replay during the window.
      - ``top_lrsc_window_c8``, pipeline model
+
+Findings during design
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 10 28 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DF-1
+     - With more than two L1s, a request that is neither blocked nor aged loses every A2 cycle
+       to aged requesters, and a requester that is killed again and again stays aged and is
+       taken first, so the request can wait without bound. With eight L1s the fabric
+       testbench saw a wait of 99 cycles against the held bound of 41.
+     - serious
+     - Every requester that A2 passes over ages, blocked or not, and aged requesters are taken
+       oldest first with no preference for retries, so every other requester is served ahead
+       of a waiting request at most once. The specification derives the bound from this.
+     - ``fabric_fairness``, the fabric checker's held bound, formal held bound with two and
+       three L1s

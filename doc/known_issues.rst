@@ -65,6 +65,14 @@ Failing tests
      - Cache-block operations are not built.
    * - ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``
      - Target merging is not built, so four loads to one failing line take four fills.
+   * - ``top_perf_stream_c8``
+     - The response channel meets its target (90.2 percent busy against 85), but some loads
+       respond after 4,956 cycles against the specification's bound of 3,504. A miss that
+       finds every MSHR busy waits for a free one, and each MSHR that frees goes to a younger
+       request, so one load per thread waits until the stream ends. The bound's walk assumes
+       the oldest waiter gets the next MSHR. On the arbiter before the fairness change the
+       same loads waited 2,908 cycles, under the bound by chance. The grant order only moved
+       the timing.
    * - ``top_contend_c8``
      - With 32 threads on four lines, some loads respond after 3,558 cycles against the
        specification's bound of 3,324. They wait behind other threads' store MSHRs for the
@@ -79,12 +87,21 @@ Weaknesses not yet mended
 
    * - weakness
      - found by, and state
-   * - Fabric fairness with more than two L1s
-     - Formal proof with two L1s and the memory side bounds every held request. With eight
-       L1s, a request that is neither blocked nor aged loses to every aged requester, so seven
-       L1s that keep re-requesting lines in the window could in principle hold it back
-       without bound. Aging every passed-over requester closes this but lengthened the worst
-       response in the streaming test past its bound. The arbitration scheme needs a decision.
+   * - Fabric grant bound, proof depth
+     - Every requester that A2 passes over now ages, so each held request has the bound that
+       the specification derives (design review DF-1). The formal proofs of the grant bounds
+       are bounded: 30 cycles from reset with two L1s and the memory side, 25 cycles (held
+       request) and 24 cycles (retry) with three L1s and the memory side. Eight L1s are
+       checked only in simulation (``fabric_fairness`` and the fabric checker in every test).
+   * - Transaction IDs in the response-time bound
+     - Reading of the bound: the walk takes a free ID in every cycle. WriteBacks and the 64
+       MSHRs together can use more than the 64 IDs, and the cycles a request then waits for an
+       ID (F in the fabric's grant bound) are not yet bounded.
+   * - Memory-port kills in the response-time bound
+     - Reading of the bound: the bus-only memory port kills a read or write it has no slot for
+       (32 of each), and the walk counts only kills by an earlier transaction to the same
+       line. ``top_perf_stream_c8`` sees about 1.2 kills per committed read. A request can be
+       killed this way more often than the walk allows.
    * - Loads to a line with a pending Upgrade or a copyback in flight
      - Design review: such a load replays until the line is installed instead of hitting in
        three cycles, as the specification's tables say. Latency only, no wrong data.

@@ -303,17 +303,46 @@ No two transactions to one line are ever in the window together, and an ordered 
 kills later ones to its line until it completes, so each line has at most one ordered
 transaction in progress. A killed transaction frees its ID and gets no data.
 
-A requester ages when its transaction is killed, or when it holds a request whose line is
-blocked in A2 and is not granted, and it stays aged until its next grant. A2 takes a
-BackInvalidate first, then killed requesters, oldest first, then the other aged requesters,
-oldest first, then round robin. Requesters that age in the same cycle follow the round-robin
-order after that cycle's winner, and a winner that ages in that cycle goes behind them. An L1
-request held from cycle P is broadcast by P + 6 + 5 (NumCores - 1 + B + R) + F, and a retry
-after a kill at commit cycle K by K + 7 + 5 (NumCores - 1 + B) + F, where B counts
-memory-side grants, R grants to killed requesters, and F cycles in which no ID was free. Each
-winner that takes the waiting requester's line costs it five A2 cycles: the cycle it wins and
-four cycles in which the line is blocked. The first bound is proved only with two L1s and the
-memory side (see the known issues).
+A requester ages when its transaction is killed, and whenever it holds a request that A2
+does not grant, whether its line was blocked, another requester won or no ID was free. It
+stays aged until its next grant. A2 takes a BackInvalidate first, then the aged requesters
+oldest first, then round robin among the requesters that are not aged. Requesters that age
+in the same cycle follow the round-robin order after that cycle's winner, and a winner that
+ages in that cycle (its earlier transaction killed) goes behind them.
+
+Grant bound. A winner leaves the aged order and can only rejoin it behind every requester
+aged before it. Once a request has lost one A2 cycle it is aged, so every other requester is
+served ahead of it at most once. A requester that is not ahead of it wins only in a cycle in
+which the waiting request is blocked, and then on another line, so it does not lengthen the
+wait. A requester served ahead costs at most five A2 cycles: the cycle it wins and four
+cycles in which a shared line is blocked. A request first held in cycle P is compared in A1
+in P and can win in A2 in P + 1, and a line broadcast just before can block it for four A2
+cycles, so with nobody ahead it is broadcast by P + 6. A retry follows the kill at commit
+cycle K one cycle later. With B grants to the memory side (BackInvalidates, which bypass the
+order, and memory-side requests ahead in it) and F cycles without a free ID while the
+request waits, the broadcast comes by:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - request
+     - broadcast at the latest
+   * - L1 request held from cycle P
+     - P + 6 + 5 (NumCores - 1 + B) + F
+   * - L1 retry after a kill at commit cycle K, presented from K + 1 and held
+     - K + 7 + 5 (NumCores - 1 + B) + F
+   * - memory-side request held from cycle P
+     - P + 6 + 5 NumCores + F
+   * - BackInvalidate held from cycle P
+     - P + 6 + F
+
+In the bus-only build the memory side makes no requests (B = 0), so with eight L1s a held
+request waits at most 41 cycles and a retry 42, plus F. The constants and these formulas are
+in the package ``tsd_bus_fabric_bound_pkg`` (``rtl/checkers``), from which the fabric's
+checker, the fabric testbench and the top-level response check take them. The held bound is
+proved to a bounded depth with two and three L1s and the memory side (see
+:doc:`test_plan`, Formal verification).
 
 The response channel carries one 256-bit beat a cycle, out of order, without backpressure to
 receivers. Every receiver reserves space before the commit. Sources (supplying L1s, the
@@ -431,7 +460,8 @@ from an address handshake to its last data or response beat:
 
 .. code-block:: text
 
-   B = 2 * (9 * (G + 5 + D) + W + 40)      with  D = L + 36,  G = 42,  W = LRSC_WINDOW
+   B = 2 * ((NumCores + 1) * (G + 5 + D) + W + 40)
+       with  G = 7 + 5 * (NumCores - 1),  D = L + 36,  W = LRSC_WINDOW
 
 The walk for one request that needs the bus:
 
@@ -447,7 +477,8 @@ The walk for one request that needs the bus:
      - 5 sources round robin, plus replays on a busy set (one round of 8 plus allocation)
    * - grant after the request or after a kill
      - G = 42
-     - fabric walk with 8 cores: 7 + 5 * (NumCores - 1), five cycles per same-line winner
+     - the larger of the held and retry bounds of the bus fabric with 8 cores, no
+       memory-side grants (bus-only build) and a free ID in every cycle (F = 0)
    * - window to commit
      - 5
      - T to T+4
@@ -456,9 +487,9 @@ The walk for one request that needs the bus:
      - AXI slot and address (2), L, beat-0 wait of at most 17, two beats, fill row writes
        (8 + 3 each bank), state write
    * - kills before the commit
-     - 8 rounds
-     - aging: once killed, only older aged requesters win first, each at most once, and each
-       holds the line for at most one round
+     - NumCores rounds
+     - aging: once killed, only requesters aged before it win first, each at most once, and
+       each holds the line for at most one round
    * - an open LR/SC window
      - W
      - at most one window, because no new window opens before the killed request completes
@@ -469,10 +500,18 @@ The walk for one request that needs the bus:
      - factor 2
      - the request first waits for one other request, which is bounded by the same walk
 
-With ``L = 200`` and the reset window of 128 cycles, ``B = 2 * (9 * 283 + 128 + 40) = 5430``
-cycles. When you run the testbench with another AXI latency, use the formula with its ``L``. A load hit responds in exactly 3
-cycles when its thread queue is empty, and a store that needs no older response is
-acknowledged within the 14-cycle response bound.
+With eight L1s, ``L = 200`` and the reset window of 128 cycles,
+``B = 2 * (9 * 283 + 128 + 40) = 5430`` cycles, and with two L1s ``G = 12`` and
+``B = 2 * (3 * 253 + 128 + 40) = 1854``. When you run the testbench with another AXI latency,
+use the formula with its ``L``. The function ``response_bound`` of
+``tsd_bus_fabric_bound_pkg`` computes ``B`` from the number of L1s, ``L`` and ``W``. A load hit
+responds in exactly 3 cycles when its thread queue is empty, and a store that needs no older
+response is acknowledged within the 14-cycle response bound.
+
+The walk takes a free transaction ID in every cycle (F = 0 in the grant bound). The 64 IDs
+cover the 64 MSHRs of eight L1s, but WriteBacks take IDs as well, so IDs can run out for a
+few cycles while every MSHR is on the bus. The bound does not yet include those cycles (see
+the known issues).
 
 Latency and throughput
 ----------------------
@@ -531,10 +570,10 @@ routed yet, so neither figure is a sign-off result.
      - +14 ps
      - -374 ps
    * - ``tsd_bus_fabric`` (8 cores)
-     - 9,950
+     - 10,056
      - 1,241
-     - +407 ps
-     - +455 ps
+     - +402 ps
+     - +454 ps
 
 .. list-table:: Worst paths by stage (ideal clocks, before repair)
    :header-rows: 1
@@ -555,13 +594,15 @@ routed yet, so neither figure is a sign-off result.
      - +299 ps
    * - fabric A2 (DR-13)
      - A2 match matrix through aged round robin to the age registers
-     - +1,245 ps
+     - +896 ps
    * - fabric outputs
      - beat valid of a source to the beat ready of every source
-     - +455 ps
+     - +454 ps
 
 The S2 stage and the two arbitration cycles, which the plan split to meet the clock, now
-have margin. The L1 closes only by a few picoseconds by the layout estimate, and two paths
+have margin. Aging every passed-over requester (design review DF-1) costs the A2 stage about
+350 ps of its margin, because every requester can now join the age order in one cycle. The
+longest path into the age registers starts at the previous grant (+778 ps). The L1 closes only by a few picoseconds by the layout estimate, and two paths
 miss before repair: the commit input, which spends 750 ps of its budget outside the block,
 and the S1 side-port write path. Both must be pipelined before layout (see the known issues).
 

@@ -187,6 +187,12 @@ known-issues list until it passes.
    * - ``fabric``
      - DR-13, SR-3
      - Arbitration phases, aging, ID exhaustion, BackInvalidate priority and the grant bounds.
+   * - ``fabric_fairness``
+     - DF-1
+     - Agent 3 requests lines of its own while the other seven L1s contend for 12 lines and
+       six in ten of their broadcasts are killed. Every held request of agent 3 is granted
+       within the held bound, and the run counts the grants to aged requesters while it
+       waited, so the case is shown to happen.
    * - ``top_cbo_l2_c2`` (planned, L2 build)
      - SR-1
      - cbo.clean, cbo.flush and cbo.inval on lines dirty in an L1 and in the L2: each

@@ -8,9 +8,9 @@ module tsd_bus_fabric_formal
   parameter int unsigned DataBits    = 8,
   parameter bit          MemRequests = 1'b1,
   parameter bit          Progress    = 1'b0,
-  parameter int unsigned ProgressMax = 11,
+  parameter int unsigned ProgressMax = tsd_bus_fabric_bound_pkg::held_wait(NumCores, 0, 0),
   parameter bit          Retry       = 1'b0,
-  parameter int unsigned RetryStep   = 5
+  parameter int unsigned RetryStep   = tsd_bus_fabric_bound_pkg::WinnerCost
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -54,6 +54,7 @@ module tsd_bus_fabric_formal
   // Reset sequence
   logic                       first_q = 1'b1;
   logic                       check;
+  logic                       check_all;
 
   // Broadcasts of the last four cycles, index 0 the most recent
   bus_snoop_t  [ History-1:0] history_q;
@@ -89,7 +90,6 @@ module tsd_bus_fabric_formal
   // Progress
   logic        [   WaitW-1:0] wait_q;
   logic        [  RetryW-1:0] wait_credit_q;
-  logic        [  NumReq-1:0] killed_prev_q;
   logic        [  AgentW-1:0] watch_q;
   logic                       watch_asks;
   logic                       watch_same;
@@ -161,6 +161,9 @@ module tsd_bus_fabric_formal
   end
 
   assign check = rst_ni;
+
+  // Leave the safety checks to the other tasks while a bound is checked, to keep its depth
+  assign check_all = check && !Progress && !Retry;
 
   // ---------------------------------------------------------------------------------------------
   // Harness state
@@ -321,7 +324,7 @@ module tsd_bus_fabric_formal
 
   // Commit every broadcast exactly four cycles later, in broadcast order
   always_comb begin
-    if (check) begin
+    if (check_all) begin
       assert (bus_commit.valid == history_q[3].valid);
       if (bus_commit.valid) begin
         assert (bus_commit.tid == history_q[3].tid);
@@ -335,7 +338,7 @@ module tsd_bus_fabric_formal
 
   // Keep one transaction per line in the window
   always_comb begin
-    if (check && bus_snoop.valid) begin
+    if (check_all && bus_snoop.valid) begin
       for (int unsigned k = 0; k < History; k++) begin
         assert (!(history_q[k].valid && history_q[k].line == bus_snoop.line));
       end
@@ -347,7 +350,7 @@ module tsd_bus_fabric_formal
 
   // Grant at most one requester a cycle, one that asked two cycles before, with its request
   always_comb begin
-    if (check) begin
+    if (check_all) begin
       assert (one_or_none(agent_grant));
       assert ((|agent_grant) == bus_snoop.valid);
       for (int unsigned a = 0; a < NumReq; a++) begin
@@ -368,7 +371,7 @@ module tsd_bus_fabric_formal
 
   // Grant only a free ID and free each one once, at the point its command calls for
   always_comb begin
-    if (check) begin
+    if (check_all) begin
       if (bus_snoop.valid) begin
         assert (!id_busy_q[bus_snoop.tid]);
       end
@@ -388,7 +391,7 @@ module tsd_bus_fabric_formal
 
   // Keep the harness ID states consistent
   always_comb begin
-    if (check) begin
+    if (check_all) begin
       assert ((id_data_q & ~id_busy_q) == '0);
       assert ((id_started_q & ~id_data_q) == '0);
       for (int unsigned s = 0; s < NumReq; s++) begin
@@ -401,7 +404,7 @@ module tsd_bus_fabric_formal
 
   // Keep the aged requesters in a strict order and the next ID free
   always_comb begin
-    if (check) begin
+    if (check_all) begin
       for (int unsigned i = 0; i < NumReq; i++) begin
         assert (!u_dut.u_arbiter.older_q[i][i]);
         for (int unsigned j = 0; j < NumReq; j++) begin
@@ -431,7 +434,7 @@ module tsd_bus_fabric_formal
 
   // Take beat 1 from the source of beat 0 in the next cycle, and nothing else then
   always_comb begin
-    if (check) begin
+    if (check_all) begin
       assert (one_or_none(agent_ready));
       for (int unsigned s = 0; s < NumReq; s++) begin
         if (second_q[s]) begin
@@ -446,7 +449,7 @@ module tsd_bus_fabric_formal
 
   // Broadcast each taken beat one cycle later, beat 1 right behind beat 0
   always_comb begin
-    if (check) begin
+    if (check_all) begin
       assert (bus_beat.valid == any_taken_q);
       if (bus_beat.valid) begin
         assert (bus_beat.tid == taken_beat_q.tid);
@@ -460,7 +463,7 @@ module tsd_bus_fabric_formal
 
   // Forward acknowledgments one cycle later
   always_comb begin
-    if (check) begin
+    if (check_all) begin
       assert (bus_cmpl.valid == cmpl_prev_q.valid);
       if (bus_cmpl.valid) begin
         assert (bus_cmpl == cmpl_prev_q);
@@ -470,7 +473,7 @@ module tsd_bus_fabric_formal
 
   // Reach a commit, a killed retry, and both beats of a line
   always_comb begin
-    if (check) begin
+    if (check_all) begin
       cover (commit_data);
       cover (bus_commit.valid && bus_commit.killed);
       cover (beat_frees);
@@ -502,11 +505,6 @@ module tsd_bus_fabric_formal
       end
     end
 
-    // Remember which requesters retry after a kill
-    always_ff @(posedge clk_i) begin
-      killed_prev_q <= u_dut.u_arbiter.killed_q;
-    end
-
     // Count the cycles the watched request waits, with credits from its first A2 cycle on
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -519,14 +517,13 @@ module tsd_bus_fabric_formal
         wait_q <= wait_q + 1'b1;
         if (wait_q != '0) begin
           wait_credit_q <= wait_credit_q + (bus_mem_grant ? RetryW'(RetryStep) : '0)
-                           + ((agent_grant & killed_prev_q) != '0 ? RetryW'(RetryStep) : '0)
                            + RetryW'(!u_dut.u_ids.next_valid_q);
         end
       end
     end
 
-    // Grant within ProgressMax plus RetryStep per memory-side grant and per grant of a retry
-    // after a kill, and one per cycle without a free ID. The memory side itself waits one RetryStep longer, for the last L1.
+    // Grant within ProgressMax plus RetryStep per memory-side grant and one per cycle without a
+    // free ID. The memory side itself waits one RetryStep longer, for the last L1.
     always_comb begin
       if (check) begin
         assert (RetryW'(wait_q) <= RetryW'(ProgressMax) + wait_credit_q
@@ -534,7 +531,7 @@ module tsd_bus_fabric_formal
       end
     end
   end else if (Retry) begin : gen_retry
-    localparam int unsigned RetryBound = 7 + RetryStep * (NumCores - 1);
+    localparam int unsigned RetryBound = tsd_bus_fabric_bound_pkg::retry_wait(NumCores, 0, 0);
 
     // Watch one requester for the whole run
     always_ff @(posedge clk_i) begin
@@ -592,13 +589,11 @@ module tsd_bus_fabric_formal
 
     assign wait_q        = '0;
     assign wait_credit_q = '0;
-    assign killed_prev_q = '0;
   end else begin : gen_no_progress
-    assign watch_asks = 1'b0;
-    assign watch_same = 1'b0;
+    assign watch_asks    = 1'b0;
+    assign watch_same    = 1'b0;
     assign wait_q        = '0;
     assign wait_credit_q = '0;
-    assign killed_prev_q = '0;
     assign watch_q       = '0;
   end
 

@@ -1,3 +1,4 @@
+rtl/checkers/tsd_bus_fabric_bound_pkg.sv
 rtl/checkers/tsd_fifo_chk.sv
 rtl/checkers/tsd_rr_arb_chk.sv
 rtl/checkers/tsd_data_array_chk.sv

@@ -52,8 +52,6 @@ module tsd_bus_arbiter
   logic      [NumReq-1:0]             blocked_a2;
   logic      [NumReq-1:0]             eligible_a2;
   logic      [NumReq-1:0]             aged_eligible_a2;
-  logic      [NumReq-1:0]             retry_eligible_a2;
-  logic      [NumReq-1:0]             aged_pick_a2;
   logic      [NumReq-1:0]             oldest_a2;
   logic      [NumReq-1:0]             rr_pick_a2;
   logic                               back_inval_a2;
@@ -71,8 +69,6 @@ module tsd_bus_arbiter
   logic      [NumReq-1:0]             passed_a2;
   logic      [NumReq-1:0]             after_winner_a2;
   logic      [NumReq-1:0]             aged_stay;
-  logic      [NumReq-1:0]             killed_q;
-  logic      [NumReq-1:0]             killed_d;
   logic      [NumReq-1:0]             kill_now;
   logic      [NumReq-1:0]             newly_aged;
 
@@ -131,19 +127,17 @@ module tsd_bus_arbiter
 
   assign eligible_a2 = req_valid_a2_q & ~blocked_a2 & ~grant_t_q & {NumReq{ids_arb_avail_i}};
 
-  // Pick the oldest aged request, a retry after a kill first
-  assign aged_eligible_a2  = eligible_a2 & aged_q;
-  assign retry_eligible_a2 = aged_eligible_a2 & killed_q;
-  assign aged_pick_a2      = (|retry_eligible_a2) ? retry_eligible_a2 : aged_eligible_a2;
+  // Pick the oldest aged request
+  assign aged_eligible_a2 = eligible_a2 & aged_q;
 
   always_comb begin
     for (int unsigned r = 0; r < NumReq; r++) begin
       logic older_waiting;
       older_waiting = 1'b0;
       for (int unsigned i = 0; i < NumReq; i++) begin
-        older_waiting |= aged_pick_a2[i] & older_q[i][r];
+        older_waiting |= aged_eligible_a2[i] & older_q[i][r];
       end
-      oldest_a2[r] = aged_pick_a2[r] & ~older_waiting;
+      oldest_a2[r] = aged_eligible_a2[r] & ~older_waiting;
     end
   end
 
@@ -158,7 +152,7 @@ module tsd_bus_arbiter
     .grant_o  (rr_pick_a2)
   );
 
-  // Prefer a memory-side BackInvalidate, then aged requests, then round robin
+  // Prefer a memory-side BackInvalidate, then aged requests oldest first, then round robin
   assign back_inval_a2 = eligible_a2[MemIdx] & (req_body_a2_q[MemIdx].cmd == CMD_BACK_INVALIDATE);
 
   always_comb begin
@@ -183,14 +177,14 @@ module tsd_bus_arbiter
     end
   end
 
-  // Age a requester at its kill or when it is passed over, behind every requester already aged
+  // Age a requester at its kill or whenever its request is passed over, blocked or not, behind
+  // every requester already aged
   assign granted_a2 = winner_a2 & {NumReq{winner_valid_a2}};
-  assign passed_a2  = req_valid_a2_q & ~grant_t_q & ~granted_a2 & blocked_a2;
+  assign passed_a2  = req_valid_a2_q & ~grant_t_q & ~granted_a2;
   assign kill_now   = commit_arb_src_i & {NumReq{commit_arb_kill_i}};
   assign aged_stay  = aged_q & ~granted_a2;
   assign newly_aged = (kill_now | passed_a2) & ~aged_stay;
   assign aged_d     = aged_stay | newly_aged;
-  assign killed_d   = (killed_q & aged_stay) | kill_now;
 
   // Several requesters can age in one cycle. The winner, aged by a kill of an earlier
   // transaction, goes behind those passed over, so it cannot pass them twice. The others keep
@@ -221,13 +215,11 @@ module tsd_bus_arbiter
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aged_q   <= '0;
-      killed_q <= '0;
-      older_q  <= '0;
+      aged_q  <= '0;
+      older_q <= '0;
     end else begin
-      aged_q   <= aged_d;
-      killed_q <= killed_d;
-      older_q  <= older_d;
+      aged_q  <= aged_d;
+      older_q <= older_d;
     end
   end
 

@@ -5,9 +5,9 @@ module tsd_bus_fabric_chk
 #(
   parameter  int unsigned NumCores   = 8,
   localparam int unsigned NumReq     = NumCores + 1,
-  localparam int unsigned RetryBase  = 7,
-  localparam int unsigned HeldBase   = 6,
-  localparam int unsigned WinnerCost = 5
+  localparam int unsigned RetryBase  = tsd_bus_fabric_bound_pkg::RetryBase,
+  localparam int unsigned HeldBase   = tsd_bus_fabric_bound_pkg::HeldBase,
+  localparam int unsigned WinnerCost = tsd_bus_fabric_bound_pkg::WinnerCost
 ) (
   input logic                       clk_i,
   input logic                       rst_ni,
@@ -29,7 +29,6 @@ module tsd_bus_fabric_chk
   input logic        [  TxnIds-1:0] ids_free_i,
   input logic                       ids_next_valid_i,
   input logic        [  NumReq-1:0] arb_aged_i,
-  input logic        [  NumReq-1:0] arb_killed_i,
   input logic [NumReq-1:0][NumReq-1:0] arb_older_i
 );
 
@@ -62,8 +61,6 @@ module tsd_bus_fabric_chk
   // Grant bounds, per requester
   logic       [ NumReq-1:0] agent_killed;
   logic                     mem_granted;
-  logic                     retry_granted;
-  logic       [ NumReq-1:0] killed_prev_q;
   logic       [ NumReq-1:0] held_run_q;
   logic       [ NumReq-1:0] held_fresh;
   bus_req_t   [ NumReq-1:0] req_prev_q;
@@ -169,8 +166,7 @@ module tsd_bus_fabric_chk
   end
 
   // Follow each held request and each retry after a kill
-  assign mem_granted   = bus_mem_grant_o;
-  assign retry_granted = |(agent_grant & killed_prev_q);
+  assign mem_granted = bus_mem_grant_o;
 
   always_comb begin
     for (int unsigned a = 0; a < NumReq; a++) begin
@@ -192,7 +188,6 @@ module tsd_bus_fabric_chk
       held_run_q  <= '0;
       retry_run_q <= '0;
       req_prev_q  <= '0;
-      killed_prev_q <= '0;
       for (int unsigned a = 0; a < NumReq; a++) begin
         held_count_q[a]   <= '0;
         held_credit_q[a]  <= '0;
@@ -200,8 +195,7 @@ module tsd_bus_fabric_chk
         retry_credit_q[a] <= '0;
       end
     end else begin
-      req_prev_q    <= agent_req;
-      killed_prev_q <= arb_killed_i;
+      req_prev_q <= agent_req;
       for (int unsigned a = 0; a < NumReq; a++) begin
         // Restart at a new or changed request, stop at the grant
         if (agent_grant[a] || !agent_req[a].valid) begin
@@ -213,8 +207,7 @@ module tsd_bus_fabric_chk
         end else if (held_count_q[a] != '1) begin
           held_count_q[a]  <= held_count_q[a] + 1'b1;
           held_credit_q[a] <= held_credit_q[a] + CountW'(!ids_next_valid_i)
-                            + ((mem_granted && a != NumCores) ? CountW'(WinnerCost) : '0)
-                            + (retry_granted ? CountW'(WinnerCost) : '0);
+                            + ((mem_granted && a != NumCores) ? CountW'(WinnerCost) : '0);
         end
 
         // Start at a kill and drop the check if the retry stops or changes
@@ -368,8 +361,8 @@ module tsd_bus_fabric_chk
     a_grant_spacing :
     assert property (agent_grant[a] |=> !agent_grant[a] ##1 !agent_grant[a]);
 
-    // A held request is granted within its bound: the base, five cycles per memory-side
-    // grant and per grant of a retry after a kill, and one per cycle without a free ID. A late grant fails one cycle after the bound.
+    // A held request is granted within its bound: the base, five cycles per memory-side grant
+    // and one per cycle without a free ID. A late grant fails one cycle after the bound.
     a_held_bound :
     assert property (
       held_run_q[a] && agent_req[a].valid && !held_fresh[a]

@@ -3,6 +3,7 @@
 module tb_fabric;
   import tsd_pkg::*;
   import tb_fabric_pkg::*;
+  import tsd_bus_fabric_bound_pkg::*;
 
   localparam int unsigned NumCores = 8;
   localparam int unsigned NumReq = NumCores + 1;
@@ -108,6 +109,17 @@ module tb_fabric;
   int unsigned                    mem_wait_max;
   bus_req_t                       mem_last_req;
   int unsigned                    starve             [  NumReq];
+
+  // Held-request bound of the solo agent
+  logic                           solo_run;
+  bus_req_t                       solo_req;
+  longint unsigned                solo_start;
+  int unsigned                    solo_mem;
+  int unsigned                    solo_stalls;
+  int unsigned                    solo_grants;
+  int unsigned                    solo_overtaken;
+  int unsigned                    solo_max;
+  logic            [  NumReq-1:0] aged_prev;
 
   initial begin
     clk = 1'b0;
@@ -220,7 +232,9 @@ module tb_fabric;
     d.owner       = '0;
     d.owner_agent = -1;
     if ($urandom_range(0, 999) < kill_rate) begin
-      d.kill[$urandom_range(0, NumReq-1)] = 1'b1;
+      if (!(knobs.solo && d.src == knobs.solo_agent)) begin
+        d.kill[$urandom_range(0, NumReq-1)] = 1'b1;
+      end
     end
     for (int unsigned a = 0; a < NumCores; a++) begin
       d.shared[a] = ($urandom_range(0, 999) < shared_rate);
@@ -416,6 +430,7 @@ module tb_fabric;
     for (int unsigned a = 0; a < NumReq; a++) begin
       starve[a] = 0;
     end
+    solo_run = 1'b0;
   endtask
 
   initial begin
@@ -431,6 +446,8 @@ module tb_fabric;
     bound_checked = 0;
     bound_dropped = 0;
     mem_wait_max  = 0;
+    solo_run      = 1'b0;
+    aged_prev     = '0;
     clear_scoreboard();
   end
 
@@ -550,6 +567,48 @@ module tb_fabric;
         end
       end
 
+      // Follow the solo agent's held request to its grant
+      if (knobs.solo) begin
+        int unsigned s;
+        s = knobs.solo_agent;
+        if (agent_grant[s]) begin
+          if (solo_run) begin
+            int unsigned limit;
+            limit = held_wait(NumCores, solo_mem, solo_stalls);
+            if (cycle - solo_start > longint'(solo_max)) begin
+              solo_max = int'(cycle - solo_start);
+            end
+            if (cycle - solo_start > longint'(limit)) begin
+              fail($sformatf(
+                   "agent %0d granted %0d cycles after its request, held bound %0d",
+                   s,
+                   cycle - solo_start,
+                   limit
+                   ));
+            end
+            solo_grants++;
+          end
+          solo_run = 1'b0;
+        end else if (agent_req[s].valid && (!solo_run || agent_req[s] != solo_req)) begin
+          solo_run    = 1'b1;
+          solo_req    = agent_req[s];
+          solo_start  = cycle;
+          solo_mem    = 0;
+          solo_stalls = 0;
+        end else if (!agent_req[s].valid) begin
+          solo_run = 1'b0;
+        end else begin
+          solo_mem += bus_mem_grant;
+          solo_stalls += !u_dut.u_ids.next_valid_q;
+          for (int unsigned o = 0; o < NumReq; o++) begin
+            if (o != s && agent_grant[o] && aged_prev[o]) begin
+              solo_overtaken++;
+            end
+          end
+        end
+      end
+      aged_prev = u_dut.u_arbiter.aged_q;
+
       // Grant bound bookkeeping
       for (int unsigned a = 0; a < NumCores; a++) begin
         if (bound_run[a]) begin
@@ -600,6 +659,9 @@ module tb_fabric;
     k.change_rate     = 5;
     k.back_inval_rate = 20;
     k.beat_delay_max  = 3;
+    k.solo            = 1'b0;
+    k.solo_agent      = 0;
+    k.solo_line_base  = 0;
     return k;
   endfunction
 
@@ -681,6 +743,44 @@ module tb_fabric;
     run_traffic("aging", 20000);
     $display("phase aging: %0d waits ended by a dropped request, BackInvalidate waited at most %0d",
              bound_dropped, mem_wait_max);
+  endtask
+
+  // One agent on lines of its own while the others contend for a few lines and are killed often
+  task automatic phase_fairness();
+    int unsigned errors_before;
+    @(negedge clk);
+    errors_before         = errors + agent_error_sum();
+    knobs                 = base_knobs();
+    knobs.solo            = 1'b1;
+    knobs.solo_agent      = 3;
+    knobs.solo_line_base  = 32'h30_0000;
+    knobs.pool_lines      = 12;
+    knobs.line_base       = 32'h300;
+    knobs.new_rate        = 600;
+    knobs.change_rate     = 0;
+    knobs.back_inval_rate = 0;
+    kill_rate             = 600;
+    owner_rate            = 200;
+    shared_rate           = 200;
+    solo_run              = 1'b0;
+    solo_grants           = 0;
+    solo_overtaken        = 0;
+    solo_max              = 0;
+    start_phase();
+    $display("phase fairness: agent %0d on its own lines, the others on %0d lines with kills",
+             knobs.solo_agent, knobs.pool_lines);
+    repeat (20000) @(negedge clk);
+    drain("fairness");
+    $display(
+      "phase fairness: agent %0d granted %0d times, passed over by aged requesters %0d times",
+      knobs.solo_agent, solo_grants, solo_overtaken);
+    $display("phase fairness: longest held wait %0d cycles (bound %0d plus stalls)", solo_max,
+             held_wait(NumCores, 0, 0));
+    if (solo_grants == 0 || solo_overtaken == 0) begin
+      fail("fairness: the solo agent was never passed over by an aged requester");
+    end
+    knobs.solo = 1'b0;
+    finish_phase("fairness", errors_before);
   endtask
 
   task automatic phase_exhaust();
@@ -831,6 +931,7 @@ module tb_fabric;
     if (phase == "all" || phase == "exhaust") phase_exhaust();
     if (phase == "all" || phase == "contention") phase_contention();
     if (phase == "all" || phase == "reset") phase_reset();
+    if (phase == "fairness") phase_fairness();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_fabric: %0d phases failed", failed);

@@ -92,6 +92,10 @@ module tb_fabric_agent
   endfunction
 
   function automatic logic [LineAddrW-1:0] pick_line();
+    if (knobs_i.solo && knobs_i.solo_agent == Index) begin
+      unique_count++;
+      return LineAddrW'(knobs_i.solo_line_base) + LineAddrW'(unique_count[19:0]);
+    end
     if (knobs_i.line_mode == LINES_UNIQUE) begin
       unique_count++;
       return LineAddrW'(knobs_i.line_base) + LineAddrW'({Index[7:0], unique_count[19:0]});

@@ -27,6 +27,9 @@ package tb_fabric_pkg;
     int unsigned change_rate;
     int unsigned back_inval_rate;
     int unsigned beat_delay_max;
+    logic        solo;
+    int unsigned solo_agent;
+    int unsigned solo_line_base;
   } tb_knobs_t;
 
   localparam int unsigned Entries = 12;
