@@ -412,7 +412,7 @@ broadcast and the completion broadcast. A requester names its entry in ``src_tag
    * - ``bus_commit_t``
      - valid, killed, tid, src, src_tag, cmd, line, shared, owner
      - the commit or kill in cycle T+4, with shared and owner ORed over every agent but the
-       requester
+       requester, and the requester's owner included for CleanShared and CleanInvalid
    * - ``bus_beat_t``
      - valid, tid, beat, err, poison, data
      - a response-channel beat; beat 0 carries line bytes 0 to 31, ``poison`` one bit per

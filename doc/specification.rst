@@ -299,6 +299,10 @@ L2). Arbitration takes two registered cycles:
    * - T+4
      - Commit or kill, the ordering point. Commits happen in broadcast order.
 
+The commit's shared and owner bits combine every agent's answer but the requester's. For
+CleanShared and CleanInvalid the requester's owner answer counts as well, because the
+requester then supplies its own dirty line to the memory side and the transaction moves data.
+
 No two transactions to one line are ever in the window together, and an ordered transaction
 kills later ones to its line until it completes, so each line has at most one ordered
 transaction in progress. A killed transaction frees its ID and gets no data.

@@ -53,6 +53,9 @@ module tsd_bus_window
   logic                                   kill_t3;
   logic                                   shared_t3;
   logic                                   owner_t3;
+  logic                                   other_owner_t3;
+  logic                                   own_owner_t3;
+  logic                                   own_counts_t3;
   logic                                   dataless_t3;
   window_entry_t                          entry_t3;
   logic          [NumReq-1:0]             src_t3;
@@ -103,15 +106,22 @@ module tsd_bus_window
   assign src_t3   = stage_src_q[Stages-1];
 
   always_comb begin
-    kill_t3   = 1'b0;
-    shared_t3 = 1'b0;
-    owner_t3  = 1'b0;
+    kill_t3        = 1'b0;
+    shared_t3      = 1'b0;
+    other_owner_t3 = 1'b0;
+    own_owner_t3   = 1'b0;
     for (int unsigned a = 0; a < NumReq; a++) begin
       kill_t3 |= agent_window_sresp_i[a].valid & agent_window_sresp_i[a].kill;
       shared_t3 |= agent_window_sresp_i[a].valid & agent_window_sresp_i[a].shared & ~src_t3[a];
-      owner_t3 |= agent_window_sresp_i[a].valid & agent_window_sresp_i[a].owner & ~src_t3[a];
+      other_owner_t3 |= agent_window_sresp_i[a].valid & agent_window_sresp_i[a].owner & ~src_t3[a];
+      own_owner_t3 |= agent_window_sresp_i[a].valid & agent_window_sresp_i[a].owner & src_t3[a];
     end
   end
+
+  // Count the requester's own owner answer for CleanShared and CleanInvalid, because it then
+  // supplies its own dirty line to the memory side
+  assign own_counts_t3 = (entry_t3.cmd == CMD_CLEAN_SHARED) || (entry_t3.cmd == CMD_CLEAN_INVALID);
+  assign owner_t3      = other_owner_t3 | (own_owner_t3 & own_counts_t3);
 
   // Find transactions that end at their commit
   always_comb begin

@@ -45,6 +45,7 @@ module tsd_bus_fabric_chk
   logic                     combined_kill;
   logic                     combined_shared;
   logic                     combined_owner;
+  logic                     own_owner_counts;
 
   // Broadcasts of the last four cycles, index 0 the most recent
   bus_snoop_t [History-1:0] history_q;
@@ -85,7 +86,11 @@ module tsd_bus_fabric_chk
     end
   end
 
-  // Combine the responses as the ordering point must
+  // Combine the responses as the ordering point must, the requester's owner counted only for
+  // CleanShared and CleanInvalid
+  assign own_owner_counts = (history_q[History-2].cmd == CMD_CLEAN_SHARED)
+                          || (history_q[History-2].cmd == CMD_CLEAN_INVALID);
+
   always_comb begin
     combined_kill   = 1'b0;
     combined_shared = 1'b0;
@@ -94,6 +99,8 @@ module tsd_bus_fabric_chk
       combined_kill |= agent_sresp[a].valid & agent_sresp[a].kill;
       if (a != index_of(history_q[History-2].src)) begin
         combined_shared |= agent_sresp[a].valid & agent_sresp[a].shared;
+        combined_owner |= agent_owner[a];
+      end else if (own_owner_counts) begin
         combined_owner |= agent_owner[a];
       end
     end

@@ -288,6 +288,8 @@ module tb_fabric;
       if (a != d.src) begin
         want_shared |= d.shared[a];
         want_owner |= d.owner[a];
+      end else if (d.snoop.cmd == CMD_CLEAN_SHARED || d.snoop.cmd == CMD_CLEAN_INVALID) begin
+        want_owner |= d.owner[a];
       end
     end
     if (bus_commit.killed != want_killed || bus_commit.shared != want_shared
@@ -331,6 +333,8 @@ module tb_fabric;
         supplier = d.src;
       end else if (d.owner_agent >= 0) begin
         supplier = d.owner_agent;
+      end else if (d.owner[d.src]) begin
+        supplier = d.src;
       end else begin
         supplier = MemIdx;
       end
