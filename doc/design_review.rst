@@ -228,4 +228,4 @@ Findings during design
        oldest first with no preference for retries, so every other requester is served ahead
        of a waiting request at most once. The specification derives the bound from this.
      - ``fabric_fairness``, the fabric checker's held bound, formal held bound with two and
-       three L1s
+       three L1s (the arbiter before the fix fails it at step 18)

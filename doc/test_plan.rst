@@ -376,9 +376,14 @@ Formal verification
 ``make formal`` runs SymbiYosys on the bus fabric and the memory port. Each design is wrapped
 in a harness under ``formal/`` that drives its inputs freely within the bus rules and the AXI4
 slave rules, and checks immediate assertions. The fabric runs with two L1s and the memory
-side, narrowed to 3-bit line addresses and 8-bit data; the memory port with at most eight
-transactions in flight. Reset is applied in the first cycle only. Every property also exists
-as a concurrent assertion in the design's bound checker, which runs in every simulation.
+side, narrowed to 3-bit line addresses and 8-bit data, and its grant bounds also with three
+L1s and the memory side, narrowed to 2-bit lines and 1-bit data. A grant-bound task watches one
+requester, chosen freely at reset, holds its request until the grant and lets every other
+agent request, answer and kill freely. It checks only the bound, and leaves the other
+assertions to the safety task, so that it reaches a useful depth. The memory port runs with at
+most eight transactions in flight. Reset is applied in the first cycle only. Every property
+also exists as a concurrent assertion in the design's bound checker, which runs in every
+simulation (the grant bounds as ``a_held_bound`` and ``a_retry_bound`` in the fabric checker).
 
 .. list-table::
    :header-rows: 1
@@ -404,10 +409,14 @@ as a concurrent assertion in the design's bound checker, which runs in every sim
      - proved (k-induction)
    * - a killed requester is broadcast within K + 7 + 5 (NumCores - 1 + B) + F
      - fabric
-     - bounded, 30 cycles
-   * - a held request is broadcast within the held bound, two and three requesters
+     - bounded: 30 cycles with two L1s (``retry``), 24 cycles with three L1s
+       (``retry_three``)
+   * - a held request is broadcast within P + 6 + 5 (NumCores - 1 + B) + F, and a memory-side
+       request within P + 6 + 5 NumCores + F
      - fabric
-     - bounded, 30 cycles
+     - bounded: 30 cycles with two L1s, without and with memory-side requests
+       (``progress_two``, ``progress_two_mem``), 25 cycles with three L1s and the memory
+       side (``progress_three_mem``)
    * - AXI requests and write data held until ready with a stable payload, burst shape
      - memory port
      - proved (k-induction)
@@ -421,7 +430,14 @@ as a concurrent assertion in the design's bound checker, which runs in every sim
      - memory port
      - undecided, not run
 
-A bounded result holds only for traces of that many cycles from reset. At the memory port,
+A bounded result holds only for traces of that many cycles from reset. With three L1s the
+held bound is 16 cycles for an L1 and 21 for the memory side, so a 25-cycle trace holds a
+whole violating wait only if the watched request starts within the first few cycles after
+reset. Each further cycle of depth took several minutes more on a shared machine. The task
+catches the fault it was written for: with the arbiter from before design review DF-1, which
+took retries after a kill first and aged only blocked requesters, ``progress_three_mem``
+fails at step 18. At the
+memory port,
 15 cycles reach one complete read and one write acknowledgment, so its end-to-end properties
 rest on simulation. Formal is not yet part of ``make ci``.
 

@@ -15,7 +15,7 @@ safety: depth 8
 retry: mode bmc
 retry: depth 30
 retry_three: mode bmc
-retry_three: depth 24
+retry_three: depth 40
 progress_two: mode bmc
 progress_two: depth 30
 progress_two_mem: mode bmc
