@@ -512,6 +512,9 @@ use the formula with its ``L``. The function ``response_bound`` of
 responds in exactly 3 cycles when its thread queue is empty, and a store that needs no older
 response is acknowledged within the 14-cycle response bound.
 
+The factor 2 for a full MSHR file holds only if a freed MSHR goes to the oldest miss of the
+core that waits for one. The L1 does not yet keep that order (see the known issues).
+
 The walk takes a free transaction ID in every cycle (F = 0 in the grant bound). The 64 IDs
 cover the 64 MSHRs of eight L1s, but WriteBacks take IDs as well, so IDs can run out for a
 few cycles while every MSHR is on the bus. The bound does not yet include those cycles (see
