@@ -343,8 +343,8 @@ request waits, the broadcast comes by:
 
 In the bus-only build the memory side makes no requests (B = 0), so with eight L1s a held
 request waits at most 41 cycles and a retry 42, plus F. The constants and these formulas are
-in the package ``tsd_bus_fabric_bound_pkg`` (``rtl/checkers``), from which the fabric's
-checker, the fabric testbench and the top-level response check take them. The held bound is
+in the package ``tsd_bus_fabric_bound_pkg`` (``rtl/checkers``). The fabric's checker and the
+fabric testbench take them from there, and so can the top-level response check. The held bound is
 proved to a bounded depth with two and three L1s and the memory side (see
 :doc:`test_plan`, Formal verification).
 
