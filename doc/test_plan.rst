@@ -100,7 +100,8 @@ Requirement corner cases
        later. A round counts only when the perform record shows the store and then the load
        served from the line buffer of the MSHR whose ReadUnique committed. In such a round the
        ReadUnique is the line's only transaction, memory is read once, and the load returns
-       the store's bytes over the fill. The test fails when no round merges.
+       the store's bytes over the fill. The test fails when no round merges. (The perform
+       slot names the line buffer; the interface is asked to state the slot meaning.)
    * - an SC whose upgrade loses to a snoop invalidation
      - ``top_sc_upgrade_loses_c2``
      - LR on a line that is then downgraded to S; the window times out; another core's
@@ -125,9 +126,9 @@ Requirement corner cases
 MSHR merging and loads in transition
 ------------------------------------
 
-These tests show each merge case through the perform record (line buffer and MSHR of every
-perform event), the L1's bus request and answer (``tsd_merge_mon``, bound to every L1) and
-the bus commits. Each sweeps the arrival time of the second request and must see its case
+These tests show each merge case through the perform record (an event in a line-buffer slot
+is an MSHR target), the L1's bus request and answer (``tsd_merge_mon``, bound to every L1)
+and the bus commits. An MSHR is named by its line and by the source tag of its transaction. Each sweeps the arrival time of the second request and must see its case
 in at least one round.
 
 .. list-table::
@@ -146,9 +147,10 @@ in at least one round.
      - Core 1 shares the line. A store meets core 0's granted ReadShared: no ReadUnique, the
        same MSHR commits an Upgrade after the S install, and the store performs after it.
    * - ``top_merge_order_c2``
-     - Load, store, load of thread 0 and a load of thread 1 on one missing word. All loads are
-       targets of one MSHR, thread 0's second load returns its own store, and the reference
-       model checks per-thread per-line order.
+     - Two loads of thread 0 and one of thread 1 on one missing line, then a store and a load
+       of thread 0 to the same word. The three loads are targets of one MSHR, thread 0's
+       targets perform in its order, its last load returns its own store, and the reference
+       model checks per-thread per-line response order.
    * - ``top_merge_snarf_c2``
      - Core 1's loads merge into an MSHR that snarfs core 0's fill. Two or more targets
        complete from the snarfed beats and memory is read once.
@@ -415,8 +417,10 @@ Targets
      - 20 cycles or fewer from request to response, unloaded, for a line pushed out of its L1
        and still in the L2 (no AXI read of the line during the load)
    * - response-time bound
-     - every top-level test
-     - every response within the bound of the specification
+     - every top-level test, ``top_contend_c8`` with 32 threads on four lines
+     - every response within the bound of the specification, computed by
+       ``tsd_bus_fabric_bound_pkg::response_bound`` from the number of L1s, the slowest AXI
+       answer of the run and the window length
 
 L2 bank
 -------
