@@ -26,18 +26,6 @@ Features not yet built
      - cbo.clean, cbo.flush, cbo.inval and cbo.zero are answered ``RSP_ERROR`` with no side
        effect. The snoop pipeline and the memory port handle CleanShared, CleanInvalid,
        MakeInvalid and MakeUnique from other agents.
-   * - MSHR target merging
-     - The MSHR file offers merges (up to four targets, loads into any entry, stores into a
-       unique entry or a shared one not yet granted) and serves merged targets in order, as
-       its own bench shows. The pipeline does not yet send merges, so a request to a line with
-       a pending MSHR waits for the fill. A trial of the pipeline side passed the merge tests
-       and cured the contention failure below, but made ``l1_random_s3`` fail in a way traced
-       to that bench's model of supply-busy kills, so it is not in.
-   * - Store merged after the grant
-     - The specification lets a store merge into a granted ReadShared and issue an Upgrade
-       after an S install. The MSHR file refuses that merge instead, and the store waits for
-       the fill and then upgrades on its own. The result is the same, but the specification
-       and the RTL must be brought to one rule.
    * - L2 build
      - ``Build = BUILD_L2`` stops elaboration with an error, so the L2 hit latency target is
        not measured, and the L2 rules of the specification (CBOs through the L2,
@@ -75,6 +63,11 @@ Failing tests
    * - ``top_cbo_c2``, ``top_dr01_zero_then_unique_c2``, ``top_self_clean_full_wb_c2``,
        ``top_store_vs_clean_c2``, ``top_cbo_dma_c2``
      - Cache-block operations are not built.
+   * - ``coh_unit``
+     - Its store-refusal case expects the MSHR file to refuse a store after the grant of a
+       ReadShared or into a snarfing entry. The specification now lets that store merge, and
+       the entry continues as an Upgrade after an S install, so the bench case disagrees with
+       the specification and is to be rewritten.
    * - ``top_register_map_c2``, ``top_register_map_c8``
      - No L1 answers a maintenance start yet, so the idle invalidate of L1 0 that the test
        starts never ends and ``MAINT_STATUS.DONE`` is never set. The rest of the register walk
@@ -91,28 +84,18 @@ Failing tests
      - A request to a line whose eviction is ending (the victim's BRESP has come, the fill's tag
        is not yet written) is not killed and hits the evicted way. It gets the L2's stale data,
        or it takes ownership of a line that then leaves the L2, and inclusion is lost.
-   * - ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``
-     - Target merging is not built, so the six loads of two cores to one failing line take
-       four AXI reads and the error is logged four times.
-   * - ``top_load_merge_c2``, ``top_merge_full_c2``, ``top_merge_stores_c2``,
-       ``top_merge_store_granted_c2``, ``top_merge_order_c2``, ``top_merge_snarf_c2``
-     - Target merging is not built. The perform record also does not yet say whether an
-       operation performed from an MSHR line buffer, and which MSHR, so no test can see a
-       merge happen. Each test fails with "no ... merged" until both are in.
-   * - ``top_random_merge_c2_s1``, ``top_random_merge_c2_s2``, ``top_random_merge_c8``,
-       ``l1_random_merge_s1``
-     - Target merging is not built, so no MSHR serves two targets and no store turns a waiting
-       ReadShared into a ReadUnique.
    * - ``l1_random_merge_s2``
-     - Besides the missing merges, a load binds the dirty value of a line in the cycle a remote
-       MakeInvalid commits on it. Its perform event comes two cycles after its array read, in
-       the commit cycle, so the witness order puts it after the invalidation. Either the
-       specification states the perform stage of a load and a replay on an invalidating
-       commit, or the RTL emits the event earlier.
-   * - ``top_transit_hit_c2``, ``pipe_transit``
-     - A load to a line waiting for its Upgrade, to a line whose supply copy is in flight, or to
-       a dirty victim being copied out replays until the install (17 to 88 cycles in these
-       runs) instead of hitting in three cycles.
+     - A load binds the dirty value of a line in the cycle a remote MakeInvalid commits on it.
+       Its perform event comes two cycles after its array read, in the commit cycle, so the
+       witness order puts it after the invalidation. Either the specification states the
+       perform stage of a load and a replay on an invalidating commit, or the RTL emits the
+       event earlier.
+   * - ``top_transit_hit_c2``
+     - A load of an idle thread to a line in ``LS_COPY_O`` answers in 6 cycles instead of 3
+       (round 38). Loads to a line waiting for its Upgrade answer in 3.
+   * - ``pipe_transit``
+     - A load of an idle thread to a dirty victim in ``LS_COPY_I`` waits until the victim entry
+       is freed (31 cycles) instead of hitting in 3.
    * - every L2-build top-level test (``top_*_l2_c2*`` and ``top_*_l2_c8*``), including
        ``top_hit_latency_l2_c2``, ``top_perf_stream_binv_l2_c8``, ``top_cbo_l2_c2`` and
        ``top_reset_sweep_l2_c2``
@@ -127,6 +110,14 @@ Failing tests
      - With 32 threads on four lines, some loads respond after 3,558 cycles against the
        specification's bound of 3,324. They wait behind other threads' store MSHRs for the
        line and lose it again before they replay. Target merging is expected to cure it.
+   * - ``top_perf_stream_c8``
+     - The response channel meets its target (90.2 percent busy against 85), but some loads
+       respond after 4,956 cycles against the specification's bound of 3,504. A miss that
+       finds every MSHR busy waits for a free one, and each MSHR that frees goes to a younger
+       request, so one load per thread waits until the stream ends. The bound's walk assumes
+       the oldest waiter gets the next MSHR. On the arbiter before the fairness change the
+       same loads waited 2,908 cycles, under the bound by chance. The grant order only moved
+       the timing.
 
 Weaknesses not yet mended
 -------------------------
@@ -137,16 +128,26 @@ Weaknesses not yet mended
 
    * - weakness
      - found by, and state
-   * - Fabric fairness with more than two L1s
-     - Formal proof with two L1s and the memory side bounds every held request. With eight
-       L1s, a request that is neither blocked nor aged loses to every aged requester, so seven
-       L1s that keep re-requesting lines in the window could in principle hold it back
-       without bound. Aging every passed-over requester closes this but lengthened the worst
-       response in the streaming test past its bound. The arbitration scheme needs a decision.
+   * - Fabric grant bound, proof depth
+     - Every requester that A2 passes over now ages, so each held request has the bound that
+       the specification derives (design review DF-1). The formal proofs of the grant bounds
+       are bounded: 30 cycles from reset with two L1s and the memory side, 25 cycles (held
+       request) and 24 cycles (retry) with three L1s and the memory side. Eight L1s are
+       checked only in simulation (``fabric_fairness`` and the fabric checker in every test).
+   * - Transaction IDs in the response-time bound
+     - Reading of the bound: the walk takes a free ID in every cycle. WriteBacks and the 64
+       MSHRs together can use more than the 64 IDs, and the cycles a request then waits for an
+       ID (F in the fabric's grant bound) are not yet bounded.
+   * - Memory-port kills in the response-time bound
+     - Reading of the bound: the bus-only memory port kills a read or write it has no slot for
+       (32 of each), and the walk counts only kills by an earlier transaction to the same
+       line. ``top_perf_stream_c8`` sees about 1.2 kills per committed read. A request can be
+       killed this way more often than the walk allows.
    * - Loads to a line with a pending Upgrade or a copyback in flight
-     - Design review: such a load replays until the line is installed instead of hitting in
-       three cycles, as the specification's tables say. Latency only, no wrong data.
-       ``top_transit_hit_c2`` and ``pipe_transit`` measure it.
+     - A load to a line whose MSHR has committed, or whose MSHR holds an older load of the
+       same thread, merges or waits for the install, as the specification now states. A load
+       in ``LS_COPY_O`` or ``LS_COPY_I`` still waits in some cases (see the failing tests
+       ``top_transit_hit_c2`` and ``pipe_transit``). Latency only, no wrong data.
    * - L1 timing
      - ``make synth`` closes the L1 by 14 ps by the layout estimate. Before repair with ideal
        clocks, the commit input to the line-state flops misses by 374 ps and the S1 side-port
@@ -173,8 +174,9 @@ Weaknesses not yet mended
        that the line is read once, so ``top_merge_full_c2`` cannot tell waiting from replaying.
    * - Store merged after the grant
      - At the ports, an MSHR that issues its own Upgrade after an S install looks like a store
-       that waited for the fill and allocated an Upgrade of its own. ``top_merge_store_granted_c2``
-       tells them apart only through the perform record's MSHR of the store.
+       that waited for the fill and allocated an Upgrade of its own.
+       ``top_merge_store_granted_c2`` tells them apart by the Upgrade's source tag (the same
+       MSHR as the ReadShared) and the store's perform slot (a line-buffer slot).
    * - Coverage points
      - Verilator counts procedural statements only, and the test plan's cover points are not
        yet written as cover properties or covergroups.

@@ -86,12 +86,13 @@ Requirement corner cases
      - test
      - procedure and check
    * - a snoop that hits a line whose copyback is on the bus
-     - ``top_copyback_snoop_c2``
-     - Core 0 evicts a dirty line while core 1 reads or writes it at 32 delays, then core 0
-       writes X and core 1 reads it (core 0 goes to ``LS_COPY_O``) while a third request to X
-       follows at 32 delays. Shown by the bus: core 1's transaction broadcast between the
-       WriteBack's commit and its memory acknowledgment is killed and commits only after the
-       acknowledgment, and a request killed between the supplying commit and its last beat
+     - ``top_copyback_snoop_c2``, ``top_copyback_snoop_c8``
+     - Core 0 evicts a dirty line while core 1 reads or writes it at 32 delays. Shown by the
+       bus: core 1's transaction broadcast between the WriteBack's commit and its memory
+       acknowledgment is killed and commits only after the acknowledgment. At eight cores,
+       core 0 also writes X and core 1 reads it (core 0 goes to ``LS_COPY_O``, its copy-out
+       held by core 0's own hits on the low bank) while core 2 loads or stores X at 32 delays.
+       A request broadcast between the supplying commit and its last beat is killed and
        commits later. At least one round of each kind must meet the copyback.
    * - a load merged into another thread's pending write miss
      - ``top_load_merge_c2``
@@ -99,7 +100,8 @@ Requirement corner cases
        later. A round counts only when the perform record shows the store and then the load
        served from the line buffer of the MSHR whose ReadUnique committed. In such a round the
        ReadUnique is the line's only transaction, memory is read once, and the load returns
-       the store's bytes over the fill. The test fails when no round merges.
+       the store's bytes over the fill. The test fails when no round merges. (The perform
+       slot names the line buffer; the interface is asked to state the slot meaning.)
    * - an SC whose upgrade loses to a snoop invalidation
      - ``top_sc_upgrade_loses_c2``
      - LR on a line that is then downgraded to S; the window times out; another core's
@@ -124,9 +126,9 @@ Requirement corner cases
 MSHR merging and loads in transition
 ------------------------------------
 
-These tests show each merge case through the perform record (line buffer and MSHR of every
-perform event), the L1's bus request and answer (``tsd_merge_mon``, bound to every L1) and
-the bus commits. Each sweeps the arrival time of the second request and must see its case
+These tests show each merge case through the perform record (an event in a line-buffer slot
+is an MSHR target), the L1's bus request and answer (``tsd_merge_mon``, bound to every L1)
+and the bus commits. An MSHR is named by its line and by the source tag of its transaction. Each sweeps the arrival time of the second request and must see its case
 in at least one round.
 
 .. list-table::
@@ -145,9 +147,10 @@ in at least one round.
      - Core 1 shares the line. A store meets core 0's granted ReadShared: no ReadUnique, the
        same MSHR commits an Upgrade after the S install, and the store performs after it.
    * - ``top_merge_order_c2``
-     - Load, store, load of thread 0 and a load of thread 1 on one missing word. All loads are
-       targets of one MSHR, thread 0's second load returns its own store, and the reference
-       model checks per-thread per-line order.
+     - Two loads of thread 0 and one of thread 1 on one missing line, then a store and a load
+       of thread 0 to the same word. The three loads are targets of one MSHR, thread 0's
+       targets perform in its order, its last load returns its own store, and the reference
+       model checks per-thread per-line response order.
    * - ``top_merge_snarf_c2``
      - Core 1's loads merge into an MSHR that snarfs core 0's fill. Two or more targets
        complete from the snarfed beats and memory is read once.
@@ -268,6 +271,12 @@ known-issues list until it passes.
    * - ``fabric``
      - DR-13, SR-3
      - Arbitration phases, aging, ID exhaustion, BackInvalidate priority and the grant bounds.
+   * - ``fabric_fairness``
+     - DF-1
+     - Agent 3 requests lines of its own while the other seven L1s contend for 12 lines and
+       six in ten of their broadcasts are killed. Every held request of agent 3 is granted
+       within the held bound, and the run counts the grants to aged requesters while it
+       waited, so the case is shown to happen.
    * - ``top_cbo_l2_c2`` (L2 build), ``top_cbo_dma_c2``
      - SR-1
      - cbo.clean, cbo.flush and cbo.inval, issued by the core holding the line and by the
@@ -408,8 +417,10 @@ Targets
      - 20 cycles or fewer from request to response, unloaded, for a line pushed out of its L1
        and still in the L2 (no AXI read of the line during the load)
    * - response-time bound
-     - every top-level test
-     - every response within the bound of the specification
+     - every top-level test, ``top_contend_c8`` with 32 threads on four lines
+     - every response within the bound of the specification, computed by
+       ``tsd_bus_fabric_bound_pkg::response_bound`` from the number of L1s, the slowest AXI
+       answer of the run and the window length
 
 L2 bank
 -------
@@ -656,9 +667,14 @@ Formal verification
 ``make formal`` runs SymbiYosys on the bus fabric and the memory port. Each design is wrapped
 in a harness under ``formal/`` that drives its inputs freely within the bus rules and the AXI4
 slave rules, and checks immediate assertions. The fabric runs with two L1s and the memory
-side, narrowed to 3-bit line addresses and 8-bit data; the memory port with at most eight
-transactions in flight. Reset is applied in the first cycle only. Every property also exists
-as a concurrent assertion in the design's bound checker, which runs in every simulation.
+side, narrowed to 3-bit line addresses and 8-bit data, and its grant bounds also with three
+L1s and the memory side, narrowed to 2-bit lines and 1-bit data. A grant-bound task watches one
+requester, chosen freely at reset, holds its request until the grant and lets every other
+agent request, answer and kill freely. It checks only the bound, and leaves the other
+assertions to the safety task, so that it reaches a useful depth. The memory port runs with at
+most eight transactions in flight. Reset is applied in the first cycle only. Every property
+also exists as a concurrent assertion in the design's bound checker, which runs in every
+simulation (the grant bounds as ``a_held_bound`` and ``a_retry_bound`` in the fabric checker).
 
 .. list-table::
    :header-rows: 1
@@ -684,10 +700,14 @@ as a concurrent assertion in the design's bound checker, which runs in every sim
      - proved (k-induction)
    * - a killed requester is broadcast within K + 7 + 5 (NumCores - 1 + B) + F
      - fabric
-     - bounded, 30 cycles
-   * - a held request is broadcast within the held bound, two and three requesters
+     - bounded: 30 cycles with two L1s (``retry``), 24 cycles with three L1s
+       (``retry_three``)
+   * - a held request is broadcast within P + 6 + 5 (NumCores - 1 + B) + F, and a memory-side
+       request within P + 6 + 5 NumCores + F
      - fabric
-     - bounded, 30 cycles
+     - bounded: 30 cycles with two L1s, without and with memory-side requests
+       (``progress_two``, ``progress_two_mem``), 25 cycles with three L1s and the memory
+       side (``progress_three_mem``)
    * - AXI requests and write data held until ready with a stable payload, burst shape
      - memory port
      - proved (k-induction)
@@ -701,7 +721,14 @@ as a concurrent assertion in the design's bound checker, which runs in every sim
      - memory port
      - undecided, not run
 
-A bounded result holds only for traces of that many cycles from reset. At the memory port,
+A bounded result holds only for traces of that many cycles from reset. With three L1s the
+held bound is 16 cycles for an L1 and 21 for the memory side, so a 25-cycle trace holds a
+whole violating wait only if the watched request starts within the first few cycles after
+reset. Each further cycle of depth took several minutes more on a shared machine. The task
+catches the fault it was written for: with the arbiter from before design review DF-1, which
+took retries after a kill first and aged only blocked requesters, ``progress_three_mem``
+fails at step 18. At the
+memory port,
 15 cycles reach one complete read and one write acknowledgment, so its end-to-end properties
 rest on simulation. Formal is not yet part of ``make ci``.
 
