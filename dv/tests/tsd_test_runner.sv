@@ -379,6 +379,7 @@ module tsd_test_runner
 
   `include "tsd_corner_tests.svh"
   `include "tsd_review_tests.svh"
+  `include "tsd_atomics_tests.svh"
   `include "tsd_l2_tests.svh"
   `include "tsd_ecc_tests.svh"
   `include "tsd_maint_tests.svh"

@@ -1,0 +1,266 @@
+// Atomics and cache-block operation tests, included in the test runner
+
+  // An SC whose Upgrade loses to a snoop invalidation fails and writes nothing
+  task automatic test_sc_upgrade_loses();
+    int unsigned lost_rounds;
+    int unsigned self_killed;
+    steady_memory();
+    atomics_built = 1'b1;
+    log_events = 1'b1;
+    lost_rounds = 0;
+    self_killed = 0;
+    for (int round = 0; round < 32; round++) begin
+      longint unsigned line;
+      logic [63:0] sc_data;
+      logic [63:0] data;
+      rsp_status_e status;
+      longint sc_accept;
+      bit sc_failed;
+      longint upgrade_request;
+      longint invalidation;
+      line = (SharedBase >> OffsetW) + 512 + round;
+      sc_data = 64'h5c5c_5c5c_0000_0000 + round;
+
+      // Reserve in core 0, close the window, then let core 1 share the line
+      push_script(0, 0, make_req(OP_LR, line_addr(line), 8'hff, '0));
+      wait_idle("LR");
+      push_script(0, 0, make_req(OP_LOAD, line_addr(line + 64), 8'hff, '0));
+      push_script(1, 0, make_req(OP_LOAD, line_addr(line, 1), 8'hff, '0));
+      wait_idle("share the reserved line");
+      event_log.delete();
+
+      // SC from core 0 races a store from core 1
+      push_script(0, 0, make_req(OP_SC, line_addr(line), 8'hff, sc_data));
+      push_script(1, 1, make_req(OP_STORE, line_addr(line, 3), 8'hff, {$urandom, $urandom}),
+                  round % 16);
+      push_script(1, 1, make_fence(4'b0011, 4'b0011));
+      wait_idle("SC against a store");
+      dump_log($sformatf("SC round %0d", round));
+
+      // The SC asked for an Upgrade, core 1's invalidation committed after that, the Upgrade
+      // never committed and the SC answered failure
+      sc_accept = first_event(LogAccept, 0, OP_SC, line, -1);
+      upgrade_request = first_request(0, CMD_UPGRADE, line, sc_accept);
+      invalidation = find_event(LogCommit, line, 1, -1, 0, upgrade_request);
+      if ((upgrade_request >= 0) && (invalidation > upgrade_request) &&
+          (find_event(LogCommit, line, 0, CMD_UPGRADE, 0, sc_accept) < 0) &&
+          find_response(0, OP_SC, line, data, status) && (status == RSP_OKAY) &&
+          (data == 64'd1)) begin
+        lost_rounds++;
+        if (first_kill(0, 0, CMD_UPGRADE, line, upgrade_request) >= 0) begin
+          self_killed++;
+        end
+      end
+      sc_failed = find_response(0, OP_SC, line, data, status) && (data == 64'd1);
+
+      // Nothing of a failed SC reached the line
+      event_log.delete();
+      push_script(1, 2, make_req(OP_LOAD, line_addr(line), 8'hff, '0));
+      wait_idle("read the SC's word");
+      if (sc_failed && find_response(ThreadsPerCore + 2, OP_LOAD, line, data, status)) begin
+        expect_true(data != sc_data, $sformatf("round %0d: the failed SC's data 0x%016x is in the line",
+                                                round, sc_data));
+      end
+    end
+    $display("%s", $sformatf({"corner: the SC lost its Upgrade to core 1 in %0d of 32 rounds, ",
+                              "%0d of them killed on the bus by core 0 itself"}, lost_rounds,
+                               self_killed));
+    expect_true(lost_rounds > 0, "no SC lost its Upgrade to a snoop invalidation");
+    log_events = 1'b0;
+  endtask
+
+  // Cache-block operations: clean and flush write dirty data back and answer after memory has
+  // it, inval drops dirty data, zero clears the line without reading memory
+  task automatic test_cbo();
+    int unsigned checked_before;
+    atomics_built = 1'b1;
+    steady_memory();
+    log_events = 1'b1;
+    checked_before = cbo_memory_checks;
+    for (int round = 0; round < 4; round++) begin
+      longint unsigned line;
+      int unsigned reads_before;
+      logic [63:0] value;
+      logic [63:0] memory_before;
+      line = (SharedBase >> OffsetW) + 768 + round;
+
+      // Clean keeps the line clean and writes it back
+      value = {$urandom, $urandom};
+      push_op(0, 0, OP_STORE, line, 1, value);
+      push_script(0, 0, make_fence(4'b0011, 4'b0011));
+      wait_idle("dirty the line");
+      event_log.delete();
+      reads_before = axi_reads_of_line[line];
+      push_op(0, 0, OP_CBO_CLEAN, line, 0);
+      push_op(0, 0, OP_LOAD, line, 1);
+      wait_idle("cbo.clean");
+      expect_cbo(line, OP_CBO_CLEAN, CMD_CLEAN_SHARED, 0, 1'b1);
+      expect_true(memory_word(line * WordsPerLine + 1) == value, "cbo.clean left memory stale");
+      expect_true(axi_reads_of_line[line] == reads_before, "the line left the cache at cbo.clean");
+      expect_response(0, OP_LOAD, line, value, RSP_OKAY, "load after cbo.clean");
+
+      // Flush writes back and invalidates, so the next load reads memory again
+      value = {$urandom, $urandom};
+      push_op(1, 0, OP_STORE, line, 2, value);
+      push_script(1, 0, make_fence(4'b0011, 4'b0011));
+      wait_idle("dirty the line in core 1");
+      event_log.delete();
+      reads_before = axi_reads_of_line[line];
+      push_op(1, 0, OP_CBO_FLUSH, line, 0);
+      push_script(1, 0, make_fence(4'b0011, 4'b0011));
+      wait_idle("cbo.flush");
+      expect_cbo(line, OP_CBO_FLUSH, CMD_CLEAN_INVALID, 1, 1'b1);
+      expect_true(memory_word(line * WordsPerLine + 2) == value, "cbo.flush left memory stale");
+      push_op(1, 1, OP_LOAD, line, 2);
+      wait_idle("load after cbo.flush");
+      expect_true(axi_reads_of_line[line] > reads_before,
+                  "the line was still cached after cbo.flush");
+
+      // Inval drops a dirty copy, so the line reads what memory holds
+      push_op(0, 1, OP_STORE, line, 3, {$urandom, $urandom});
+      push_script(0, 1, make_fence(4'b0011, 4'b0011));
+      wait_idle("dirty the line in core 0");
+      memory_before = memory_word(line * WordsPerLine + 3);
+      event_log.delete();
+      push_op(1, 2, OP_CBO_INVAL, line, 0);
+      wait_idle("cbo.inval");
+      expect_cbo(line, OP_CBO_INVAL, CMD_MAKE_INVALID, 1, 1'b0);
+      event_log.delete();
+      push_op(0, 2, OP_LOAD, line, 3);
+      wait_idle("load after cbo.inval");
+      expect_response(2, OP_LOAD, line, memory_before, RSP_OKAY, "load after cbo.inval");
+
+      // Zero clears every byte of the line for every core, without a read
+      event_log.delete();
+      reads_before = axi_reads_of_line[line];
+      push_op(1, 3, OP_LOAD, line, 3);
+      wait_idle("share the line");
+      push_op(0, 1, OP_CBO_ZERO, line, 0);
+      push_op(0, 1, OP_LOAD, line, 7);
+      wait_idle("cbo.zero");
+      expect_true(find_event(LogCommit, line, 0, CMD_MAKE_UNIQUE, 0, -1) >= 0,
+                  "cbo.zero issued no MakeUnique");
+      expect_true(axi_reads_of_line[line] <= reads_before + 1, "cbo.zero read memory");
+      expect_response(1, OP_LOAD, line, 64'd0, RSP_OKAY, "load after cbo.zero");
+      push_op(1, 2, OP_LOAD, line, 3);
+      wait_idle("load of the zeroed line");
+      expect_response(ThreadsPerCore + 2, OP_LOAD, line, 64'd0, RSP_OKAY,
+                      "other core's load after cbo.zero");
+    end
+    expect_true(cbo_memory_checks - checked_before == 8, $sformatf(
+                "%0d of 8 cleans and flushes had their memory image checked at their response",
+                cbo_memory_checks - checked_before));
+    log_events = 1'b0;
+  endtask
+
+  // The CBO answered OKAY after its command committed, and after memory acknowledged the
+  // written data when it moved data
+  task automatic expect_cbo(longint unsigned line, core_op_e op, bus_cmd_e cmd, int core,
+                            bit wrote);
+    longint committed;
+    longint answered;
+    longint written;
+    logic [63:0] data;
+    rsp_status_e status;
+    committed = find_event(LogCommit, line, core, cmd, 0, -1);
+    answered = last_event(LogResponse, -1, op, line);
+    written = find_event(LogWriteDone, line, -1, -1, -1, committed);
+    expect_true(committed >= 0, $sformatf("%s issued no %s", op.name(), cmd.name()));
+    expect_true((answered >= committed) && (committed >= 0), $sformatf(
+                "%s answered in cycle %0d, its %s committed in cycle %0d", op.name(), answered,
+                cmd.name(), committed));
+    if (wrote) begin
+      expect_true((written >= 0) && (written < answered), $sformatf(
+                  "%s answered in cycle %0d, memory acknowledged the line in cycle %0d",
+                  op.name(), answered, written));
+    end else begin
+      expect_true(written < 0, $sformatf("%s wrote the line to memory", op.name()));
+    end
+  endtask
+
+  // Every AMO function on a doubleword and on each word half, with operands that differ in
+  // sign and in unsigned order, on an M line and on a line another core holds
+  task automatic test_amo_functions();
+    logic [63:0] olds[3];
+    logic [63:0] operands[3];
+    logic [7:0] byte_enables[3];
+    int unsigned performed;
+    atomics_built = 1'b1;
+    log_events = 1'b1;
+    olds = '{64'h8000_0000_7fff_fffe, 64'h0000_0001_ffff_fff0, 64'hffff_ffff_0000_0005};
+    operands = '{64'h7fff_ffff_8000_0003, 64'hffff_fff0_0000_0002, 64'h0000_0002_ffff_ffff};
+    byte_enables = '{8'hff, 8'h0f, 8'hf0};
+    performed = 0;
+    for (int fn = 0; fn <= AMO_MAXU; fn++) begin
+      foreach (byte_enables[size]) begin
+        for (int pair = 0; pair < 3; pair++) begin
+          longint unsigned line;
+          int unsigned holder;
+          logic [63:0] seen;
+          rsp_status_e status;
+          line = (SharedBase >> OffsetW) + 2400 + (fn * 3 + size) * 3 + pair;
+          holder = pair % 2;
+          event_log.delete();
+          push_op(holder, 0, OP_STORE, line, 2, olds[pair]);
+          push_script(holder, 0, make_fence(4'b0011, 4'b0011));
+          wait_idle("set the old value");
+          push_script(0, 1, make_amo(amo_fn_e'(fn), line_addr(line, 2), byte_enables[size],
+                                     operands[pair], pair == 2, pair == 1));
+          push_op(1, 2, OP_LOAD, line, 2, '0, 4);
+          wait_idle("AMO and a load of its word");
+          expect_response(1, OP_AMO, line, olds[pair], RSP_OKAY, $sformatf(
+                          "%s be %02x", amo_fn_e'(fn), byte_enables[size]));
+          if (first_event(LogPerform, 1, OP_AMO, line, -1) >= 0) performed++;
+        end
+      end
+    end
+    $display("amo: %0d of %0d AMOs performed, every result checked by the reference model",
+             performed, (AMO_MAXU + 1) * 9);
+    expect_true(performed == (AMO_MAXU + 1) * 9, "an AMO left no perform event");
+    log_events = 1'b0;
+  endtask
+
+  // The window holds another core's store for the length in LRSC_WINDOW and no longer: the
+  // store commits once the window has timed out, and the late SC then fails
+  task automatic test_lrsc_timeout();
+    int unsigned lengths[3];
+    atomics_built = 1'b1;
+    steady_memory();
+    log_events = 1'b1;
+    lengths = '{16, 64, 128};
+    foreach (lengths[round]) begin
+      longint unsigned line;
+      longint lr_response;
+      longint kill;
+      longint committed;
+      longint limit;
+      line = (SharedBase >> OffsetW) + 2700 + round;
+      write_expect(RegLrscWindow, lengths[round]);
+      lrsc_window = lengths[round];
+      wait_cycles(2);
+      event_log.delete();
+      push_op(0, 0, OP_LR, line, 0);
+      wait_idle("LR");
+      push_op(1, 0, OP_STORE, line, 1, {$urandom, $urandom});
+      push_script(1, 0, make_fence(4'b0011, 4'b0011));
+      push_op(0, 0, OP_SC, line, 0, {$urandom, $urandom}, lengths[round] + 100);
+      wait_idle("store against a window that times out");
+      lr_response = first_event(LogResponse, 0, OP_LR, line, -1);
+      kill = first_kill(0, 1, -1, line, lr_response);
+      committed = find_event(LogCommit, line, 1, -1, 0, lr_response);
+      limit = lr_response + lengths[round] + 2 * (7 + 5 * (NumCores - 1)) + 8;
+      $display("window %0d: LR answered in cycle %0d, first kill %0d, core 1 committed in cycle %0d",
+               lengths[round], lr_response, kill, committed);
+      expect_true((committed >= lr_response + lengths[round] - 2) && (committed <= limit),
+                  $sformatf("window of %0d cycles: core 1 committed %0d cycles after the LR answered",
+                            lengths[round], committed - lr_response));
+      if (lengths[round] >= 64) begin
+        expect_true(kill > lr_response, $sformatf("window of %0d cycles killed nothing",
+                                                  lengths[round]));
+      end
+      expect_response(0, OP_SC, line, 64'd1, RSP_OKAY, "SC after its window timed out");
+    end
+    write_expect(RegLrscWindow, 32'd128);
+    lrsc_window = 128;
+    log_events = 1'b0;
+  endtask
