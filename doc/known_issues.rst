@@ -80,10 +80,6 @@ Failing tests
    * - ``top_maint_c2``, ``top_maint_c8``, ``top_maint_reset_c2``
      - No L1 answers a maintenance start yet, so the first operation stays busy and the test
        stops after 50,000 cycles.
-   * - ``l2_bank_random_s1``, ``l2_bank_random_s2``
-     - A request to a line whose eviction is ending (the victim's BRESP has come, the fill's tag
-       is not yet written) is not killed and hits the evicted way. It gets the L2's stale data,
-       or it takes ownership of a line that then leaves the L2, and inclusion is lost.
    * - ``l1_random_merge_s2``
      - A load binds the dirty value of a line in the cycle a remote MakeInvalid commits on it.
        Its perform event comes two cycles after its array read, in the commit cycle, so the

@@ -449,8 +449,8 @@ kill bit without side effects.
        cycles, overlapping its AXI read. WriteBack with its completion, a clean of an L2-dirty
        line killed and written to memory first, CBOs with an owner completing only after BRESP
        with memory updated, MakeInvalid reading memory again, MakeUnique and Upgrade. Fill
-       errors on both beats, not installed, logged once each; RUSER poison kept; a write error
-       logged and flagged in the completion.
+       errors on both beats and not installed; RUSER poison kept; a write error flagged in the
+       completion. The bank logs no AXI error itself, because the AXI port logs them.
    * - ``l2_bank_random_s1``, ``l2_bank_random_s2``
      - Four L1s issue 300 random transactions each on three crowded sets and a few lines of
        other banks, with 20 percent of BackInvalidates and 5 percent of reads killed by an L1.
@@ -546,8 +546,9 @@ test runs from random initial register state (``-initreg random``).
 
 ``top_reset_sweep_c2`` and ``top_reset_sweep_c8``, and their L2-build twins, reset the block
 three times under random traffic and offer a load on every thread from the cycle after the
-reset is asserted. No core port may be ready for the L2 sweep after the release (one cycle in
-the bus-only build), and each core must take its first load in the cycle its readies rise.
+reset is asserted. The readies must rise exactly in cycle 1 after the two-stage synchronizer
+(bus-only build) or in cycle 256 at the end of the L2 sweep, each core must take its first
+load in that cycle, and an APB read offered from the release must end no earlier.
 
 Hazard-rule assertions
 ----------------------

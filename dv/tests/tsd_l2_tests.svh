@@ -36,11 +36,15 @@
     return found;
   endfunction
 
-  // Push a line out of one L1 with four loads to its set that fall in other L2 sets
+  // Push a line out of one L1 with four loads to its set that fall in other L2 sets. Each call
+  // takes lines not used before, so none of them is still in the L1 and every one misses.
+  int unsigned evict_calls = 0;
+
   task automatic evict_from_l1(int unsigned core, int unsigned thread, longint unsigned line);
+    evict_calls++;
     for (int way = 1; way <= Ways; way++) begin
-      push_script(core, thread, make_req(OP_LOAD, line_addr(line + way * Sets + 8 * L2Slices),
-                                         8'hff, '0));
+      push_script(core, thread, make_req(OP_LOAD, line_addr(
+                  line + way * Sets + (8 + evict_calls) * L2Slices), 8'hff, '0));
     end
     wait_idle("evict a line from its L1");
   endtask
@@ -202,9 +206,9 @@
     longint delay;
     longint low;
 
-    // Readies rise in cycle 1 (bus-only) or 256 (L2 sweep) after the reset leaves a
-    // synchronizer of one to four stages
-    low = build_l2 ? l2_sweep_cycles + 1 : 2;
+    // The two-stage synchronizer's second edge after the release starts cycle 0, and the readies
+    // rise in cycle 1 (bus-only) or in cycle 256 at the end of the L2 sweep
+    low = 2 + (build_l2 ? l2_sweep_cycles : 1);
     start_random(ops);
     for (int round = 0; round < 3; round++) begin
       longint ready_seen;
@@ -248,9 +252,9 @@
         end
       join
       delay = ready_seen - reset_release_cycle;
-      expect_true((delay >= low) && (delay <= low + 3), $sformatf(
-                  "the core ports became ready %0d cycles after the reset release, expected %0d to %0d",
-                  delay, low, low + 3));
+      expect_true(delay == low, $sformatf(
+                  "the core ports became ready %0d cycles after the reset release, expected %0d",
+                  delay, low));
       wait_cycles(2 * ThreadsPerCore);
       for (int core = 0; core < NumCores; core++) begin
         longint first;

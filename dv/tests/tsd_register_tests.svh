@@ -321,6 +321,7 @@
       push_script(0, 0, make_req(OP_LOAD, line_addr(set_line(SetBase, 21, way)), 8'hff, '0));
     end
     wait_idle("evict it");
+    if (build_l2) evict_from_l2(line);
     wait_cycles(200);
     expect_logged(header("TSD_ERR_AXI_WR_SLVERR"), line_addr(line));
     write_expect(RegErrIrqEn, '0);

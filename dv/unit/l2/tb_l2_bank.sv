@@ -66,7 +66,8 @@ module tb_l2_bank;
   logic                         wr_ready;
   l2_wr_rsp_t                   wr_rsp;
   err_event_t                   err;
-  logic                         err_ready;
+  inj_done_t                    inj_done;
+  logic                         maint_done;
   logic                         sweep;
 
   // Test state
@@ -162,7 +163,10 @@ module tb_l2_bank;
       .mem_bank_wr_ready_i  (wr_ready),
       .mem_bank_wrsp_i      (wr_rsp),
       .bank_regs_err_o      (err),
-      .regs_bank_err_ready_i(err_ready),
+      .regs_bank_inj_i      ('0),
+      .bank_regs_inj_done_o (inj_done),
+      .regs_bank_maint_i    ('0),
+      .bank_regs_maint_done_o(maint_done),
       .bank_top_sweep_o     (sweep)
   );
 
@@ -405,7 +409,6 @@ module tb_l2_bank;
     rd_beat = '0;
     wr_ready = 1'b0;
     wr_rsp = '0;
-    err_ready = 1'b0;
   endtask
 
   task automatic clear_state();
@@ -575,7 +578,7 @@ module tb_l2_bank;
     end
 
     // Error events
-    if (err.valid && err_ready) err_seen.push_back(err);
+    if (err.valid) err_seen.push_back(err);
   endtask
 
   function automatic line_words_t owner_data_at(txn_t t);
@@ -740,7 +743,6 @@ module tb_l2_bank;
     cmpl_ready = chance(ready_pct);
     rd_ready = chance(ready_pct);
     wr_ready = chance(ready_pct);
-    err_ready = chance(ready_pct);
   endtask
 
   function automatic bit cmpl_pending(int tid);
@@ -1068,7 +1070,8 @@ module tb_l2_bank;
     drain();
   endtask
 
-  // Fill errors reach both beats and install nothing; poison is kept; write errors are logged
+  // Fill errors reach both beats and install nothing; poison is kept; a write error reaches the
+  // completion
   task automatic test_errors();
     int tid;
     for (int round = 0; round < 4; round++) begin
@@ -1080,9 +1083,10 @@ module tb_l2_bank;
       read_line((round + 1) % Agents, line);
       expect_axi_reads(line, 2, "read of a line whose fill failed");
       drain();
+      // AXI errors are logged at the AXI port, not by the bank
       checks++;
-      if (errors_of(round[0] ? ERR_AXI_RD_DECERR : ERR_AXI_RD_SLVERR, line) != 2) begin
-        fail($sformatf("two failed fills of line 0x%0x logged %0d times", line,
+      if (errors_of(round[0] ? ERR_AXI_RD_DECERR : ERR_AXI_RD_SLVERR, line) != 0) begin
+        fail($sformatf("the bank logged failed fills of line 0x%0x %0d times", line,
                        errors_of(round[0] ? ERR_AXI_RD_DECERR : ERR_AXI_RD_SLVERR, line)));
       end
       read_error.delete(line);
@@ -1105,8 +1109,8 @@ module tb_l2_bank;
       issue((round + 1) % Agents, CMD_CLEAN_INVALID, line, tid);
       drain();
       checks++;
-      if (errors_of(ERR_AXI_WR_SLVERR, line) != 1) begin
-        fail($sformatf("write error of line 0x%0x logged %0d times", line,
+      if (errors_of(ERR_AXI_WR_SLVERR, line) != 0) begin
+        fail($sformatf("the bank logged the write error of line 0x%0x %0d times", line,
                        errors_of(ERR_AXI_WR_SLVERR, line)));
       end
     end
