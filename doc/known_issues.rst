@@ -92,16 +92,22 @@ Failing tests
    * - ``pipe_transit``
      - A load of an idle thread to a dirty victim in ``LS_COPY_I`` waits until the victim entry
        is freed (31 cycles) instead of hitting in 3.
-   * - every L2-build top-level test (``top_*_l2_c2*`` and ``top_*_l2_c8*``), including
-       ``top_hit_latency_l2_c2``, ``top_perf_stream_binv_l2_c8``, ``top_cbo_l2_c2`` and
-       ``top_reset_sweep_l2_c2``
-     - ``rtl/tsd_l2.f`` does not yet list the register block's error-log and maintenance units,
-       so the L2 build does not compile. On a copy with the two files added, the smoke, private,
-       random (two cores), error, malformed-request, poison and accept-rate tests passed in the
-       L2 build. The fill-error and reset tests failed on an APB assertion during the sweep
-       (``PENABLE`` reaches the register block without ``PSEL``), and the eight-core random
-       tests read lines older than their last write, possibly through the eviction hazard that
-       the L2 bank bench found (below). The rest were not run on that copy.
+   * - L2-build twins of failing bus-only tests (atomics, CBOs, maintenance, target merging,
+       transit hits)
+     - They fail in the L2 build for the reason their bus-only twin fails, as listed in
+       ``dv/known_failures.list``.
+   * - ``top_ecc_l2_c2``
+     - A second L2 hit on a word whose single-bit error was corrected logs it again. The Errors
+       table of the specification has the bank write the corrected word back when the line
+       stays in the L2. The L1 rounds and the other L2 rounds pass in the L2 build.
+   * - ``top_reset_mid_c2``, ``top_reset_mid_c8``, ``top_reset_sweep_c2``, ``top_reset_sweep_c8``,
+       ``top_reset_mid_l2_c2``, ``top_reset_sweep_l2_c2``, ``top_random_errors_l2_c2``
+     - The merge monitor reports an MSHR that served more than 4 targets, after a reset in
+       mid-traffic or a failed fill. Every other check of these tests passes, the readies'
+       rise after reset included. The cause is not yet found.
+   * - ``top_copyback_snoop_l2_c2``, ``top_victim_kill_l2_c2``
+     - In the L2 build a request of core 1 meets the copyback of the line and is not killed.
+       The cause is not yet found.
    * - ``top_contend_c8``
      - With 32 threads on four lines, some loads respond after 3,558 cycles against the
        specification's bound of 3,324. They wait behind other threads' store MSHRs for the

@@ -415,7 +415,8 @@ Targets
    * - L2 hit latency (L2 build)
      - ``top_hit_latency_l2_c2``
      - 20 cycles or fewer from request to response, unloaded, for a line pushed out of its L1
-       and still in the L2 (no AXI read of the line during the load)
+       and still in the L2 (no AXI read of the line during the load). Measured 15 cycles for
+       every thread (``make test-one TEST=top_hit_latency_l2_c2``)
    * - response-time bound
      - every top-level test, ``top_contend_c8`` with 32 threads on four lines
      - every response within the bound of the specification, computed by
