@@ -188,11 +188,6 @@ Weaknesses not yet mended
        hold the log port. The log then shows ``OVERFLOW``, but the counts miss the dropped
        errors.
 
-   * - A CBO by the L1 that holds the line dirty, in the L2 build
-     - The commit's owner bit leaves out the requester, and the L2 section does not say how
-       the bank learns that the requester's own dirty data is coming. The L2 bank bench does not
-       issue such a CBO until the specification says.
-
 Checks not yet run
 ------------------
 

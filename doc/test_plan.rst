@@ -462,8 +462,8 @@ kill bit without side effects.
      - Random traffic reset three times; after each sweep every read misses.
 
 Every test ends by writing back every dirty L1 line and cleaning every line out of the bank,
-after which AXI memory must equal the bench's record. A CBO from the L1 that holds the line
-dirty is left out (see the known issues).
+after which AXI memory must equal the bench's record. A clean or flush from the L1 that holds
+the line dirty carries owner in its commit, as the interface's commit structure says.
 
 Registers
 ---------

@@ -1135,10 +1135,11 @@ module tb_l2_bank;
             pick = $urandom_range(99);
 
             // An L1 reads only lines it lacks, upgrades only lines it shares
-            // A CBO by the L1 that holds the line dirty is left out: the commit's owner bit
-            // excludes the requester, and the L2 section does not say how it takes that data
+            // The commit's owner bit counts the requester's own dirty line for a clean or flush
             if (owner[line] == me) begin
-              issue(me, CMD_WRITE_BACK, line, tid);
+              if (pick < 60) issue(me, CMD_WRITE_BACK, line, tid);
+              else if (pick < 80) issue(me, CMD_CLEAN_SHARED, line, tid);
+              else issue(me, CMD_CLEAN_INVALID, line, tid);
             end else if (holders[line][me] && (pick < 75)) begin
               if (pick < 40) issue(me, CMD_UPGRADE, line, tid);
               else issue(me, CMD_CLEAN_INVALID, line, tid);
