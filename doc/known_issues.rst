@@ -100,11 +100,14 @@ Failing tests
      - A second L2 hit on a word whose single-bit error was corrected logs it again. The Errors
        table of the specification has the bank write the corrected word back when the line
        stays in the L2. The L1 rounds and the other L2 rounds pass in the L2 build.
-   * - ``top_reset_mid_c2``, ``top_reset_mid_c8``, ``top_reset_sweep_c2``, ``top_reset_sweep_c8``,
-       ``top_reset_mid_l2_c2``, ``top_reset_sweep_l2_c2``, ``top_random_errors_l2_c2``
-     - The merge monitor reports an MSHR that served more than 4 targets, after a reset in
-       mid-traffic or a failed fill. Every other check of these tests passes, the readies'
-       rise after reset included. The cause is not yet found.
+   * - ``top_random_c2_s1``, ``top_random_c2_s2``, ``top_random_c8_s1``, ``top_random_c8_s2``,
+       ``top_sets_c8``, the reset tests (``top_reset_mid_*``, ``top_reset_sweep_*``) and their
+       L2-build twins, ``top_random_errors_l2_c2``, ``top_contend_l2_c8``,
+       ``top_random_merge_l2_c8``
+     - The merge monitor reports MSHRs that served more than 4 targets once the atomics unit is
+       in the L1. The same tests pass with the monitor alone and with the atomics unit alone.
+       Every other check of these tests passes, the readies' rise after reset included. The
+       cause is not yet found.
    * - ``top_copyback_snoop_l2_c2``, ``top_victim_kill_l2_c2``
      - In the L2 build a request of core 1 meets the copyback of the line and is not killed.
        The cause is not yet found.
