@@ -117,11 +117,12 @@ formal:
 mutants:
 	@dv/mutants/run.sh
 
-# Synthesis of one L1 and of the bus fabric at 400 MHz
+# Synthesis of one L1, the bus fabric and one L2 bank at 400 MHz
 synth:
 	@mkdir -p $(BUILD_DIR)/synth
 	$(call SYNTH_CMD,tsd_l1,rtl/tsd_l1.f,$(BUILD_DIR)/synth/tsd_l1)
 	$(call SYNTH_CMD,tsd_bus_fabric,$(BUS_ONLY_F),$(BUILD_DIR)/synth/tsd_bus_fabric)
+	$(call SYNTH_CMD,tsd_l2_bank,rtl/tsd_l2_bank.f,$(BUILD_DIR)/synth/tsd_l2_bank)
 
 clean:
 	rm -rf $(BUILD_DIR)

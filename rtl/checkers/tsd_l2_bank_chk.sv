@@ -32,8 +32,8 @@ module tsd_l2_bank_chk
   input l2_hold_t [L2Mshrs-1:0] mshr_hold,
   input logic [L2HitW:0]        hitq_count,
   input l2_data_rd_t            data_rd,
-  input logic                   data_wr_en,
-  input l2_data_rd_t            mshr_data_wr,
+  input logic                   data_wr_fire,
+  input logic [L2WayW-1:0]      data_wr_way,
   input logic                   commit_acts,
   input logic                   commit_hit,
   input bus_cmd_e               commit_cmd
@@ -112,10 +112,10 @@ module tsd_l2_bank_chk
 
   // No state write during the sweep, and no read and write of one way in a cycle
   a_sweep_quiet: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sweep |-> !tag_wr_q.valid && !data_rd.valid && !data_wr_en);
+    sweep |-> !tag_wr_q.valid && !data_rd.valid && !data_wr_fire);
 
   a_way_port: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    data_rd.valid && data_wr_en |-> (data_rd.way != mshr_data_wr.way));
+    data_rd.valid && data_wr_fire |-> (data_rd.way != data_wr_way));
 
   a_hitq_count: assert property (@(posedge clk_i) disable iff (!rst_ni)
     hitq_count <= (L2HitW + 1)'(L2HitLines));

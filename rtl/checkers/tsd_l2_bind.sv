@@ -33,8 +33,8 @@ bind tsd_l2_bank tsd_l2_bank_chk #(
   .mshr_hold            (mshr_hold),
   .hitq_count           (hitq_count),
   .data_rd              (data_rd),
-  .data_wr_en           (data_wr_en),
-  .mshr_data_wr         (mshr_data_wr),
+  .data_wr_fire         (data_wr_fire),
+  .data_wr_way          (data_wr_way),
   .commit_acts          (u_lookup.acts_four),
   .commit_hit           (u_lookup.stage_four_q.hit),
   .commit_cmd           (u_lookup.info_four.cmd)

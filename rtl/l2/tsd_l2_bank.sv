@@ -86,7 +86,12 @@ module tsd_l2_bank
   l2_line_t                                     line_four;
   logic            [L2LineWords-1:0]            corrected_four;
   logic            [L2LineWords-1:0]            uncorrectable_four;
-  logic                                         data_wr_en;
+  logic                                         data_wr_ready;
+  logic                                         data_wr_busy;
+  logic                                         data_wr_fire;
+  logic                                         data_wr_flipped;
+  logic [L2SetW-1:0]                            data_wr_set;
+  logic [L2WayW-1:0]                            data_wr_way;
 
   // Beats
   bus_beat_t                                    hitq_beat;
@@ -177,8 +182,9 @@ module tsd_l2_bank
       .tag_mshr_wr_go_i     (mshr_tag_wr_go)
   );
 
-  // Write tags: the commit's state change first, MSHR writes in other cycles
-  assign mshr_tag_wr_go = mshr_tag_wr.valid && !lookup_tag_wr.valid;
+  // Write tags: the commit's state change first, MSHR writes in other cycles. An MSHR's tag
+  // waits until its line has left the array's write stage, so no lookup finds the tag first.
+  assign mshr_tag_wr_go = mshr_tag_wr.valid && !lookup_tag_wr.valid && !data_wr_busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -196,9 +202,8 @@ module tsd_l2_bank
   assign data_rd = lookup_data_rd.valid ? lookup_data_rd : mshr_data_rd;
 
   // Write a line unless its way is being read in the same cycle
-  assign mshr_data_wr_go = mshr_data_wr.valid &&
-                           !(data_rd.valid && (data_rd.way == mshr_data_wr.way));
-  assign data_wr_en = mshr_data_wr_go;
+    assign mshr_data_wr_go = mshr_data_wr.valid && data_wr_ready;
+  
 
   tsd_l2_data u_data (
       .clk_i              (clk_i),
@@ -207,7 +212,13 @@ module tsd_l2_bank
       .bank_data_rd_set_i (data_rd.set),
       .bank_data_rd_way_i (data_rd.way),
       .data_bank_rd_code_o(code_three),
-      .bank_data_wr_en_i  (data_wr_en),
+      .bank_data_wr_load_i   (mshr_data_wr_go),
+      .data_bank_wr_ready_o  (data_wr_ready),
+      .data_bank_wr_busy_o   (data_wr_busy),
+      .data_bank_wr_fire_o   (data_wr_fire),
+      .data_bank_wr_flipped_o(data_wr_flipped),
+      .data_bank_wr_set_o    (data_wr_set),
+      .data_bank_wr_way_o    (data_wr_way),
       .bank_data_wr_set_i (mshr_data_wr.set),
       .bank_data_wr_way_i (mshr_data_wr.way),
       .bank_data_wr_line_i(mshr_data_wr_line),
@@ -320,8 +331,9 @@ module tsd_l2_bank
   // ---------------------------------------------------------------------------------------------
   // Error injection
 
-  // Flip the armed word of the next array write, once per arming
-  assign inj_flip = regs_bank_inj_i.arm && !inj_fired_q && data_wr_en;
+  // Flip the armed word of the next line loaded for an array write, once per arming; the done
+  // pulse follows the macro write
+  assign inj_flip = regs_bank_inj_i.arm && !inj_fired_q && mshr_data_wr_go;
 
   always_comb begin
     wr_flip = '0;
@@ -340,10 +352,10 @@ module tsd_l2_bank
       end else if (inj_flip) begin
         inj_fired_q <= 1'b1;
       end
-      inj_done_q.valid <= inj_flip;
-      if (inj_flip) begin
-        inj_done_q.set <= InjSetW'(mshr_data_wr.set);
-        inj_done_q.way <= InjWayW'(mshr_data_wr.way);
+            inj_done_q.valid <= data_wr_fire && data_wr_flipped;
+      if (data_wr_fire && data_wr_flipped) begin
+        inj_done_q.set <= InjSetW'(data_wr_set);
+        inj_done_q.way <= InjWayW'(data_wr_way);
       end
     end
   end

@@ -51,8 +51,10 @@ module tsd_l2_lookup
   typedef struct packed {
     info_t             info;
     l2_row_t           row;
-    logic              hit;
+        logic              hit;
     logic [L2WayW-1:0] way;
+    logic              held;
+    logic [L2Ways-1:0] busy_ways;
   } stage_two_t;
 
   typedef struct packed {
@@ -79,7 +81,9 @@ module tsd_l2_lookup
   // T+1
   l2_row_t                   row_one;
   logic        [ L2Ways-1:0] match_one;
-  logic                      hit_one;
+    logic                  hit_one;
+  logic                  held_one;
+  logic [L2Ways-1:0]     busy_ways_one;
   logic        [ L2WayW-1:0] way_one;
 
   // T+2
@@ -102,7 +106,6 @@ module tsd_l2_lookup
   logic                      kill_two;
   logic                      mshr_res_two;
   logic        [L2MshrW+1:0] mshr_res_count;
-  logic        [ L2Ways-1:0] mshr_ways_two;
   logic        [ L2Ways-1:0] busy_ways_two;
   logic        [ L2Ways-1:0] class_free;
   logic        [ L2Ways-1:0] class_quiet;
@@ -188,14 +191,57 @@ module tsd_l2_lookup
     end
   end
 
+  // Find lines and ways held by MSHRs, and by the two transactions ahead that may allocate
+  // one by T+2. The transaction right ahead at T+2 is checked there.
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    held_one      = 1'b0;
+    busy_ways_one = '0;
+    for (int unsigned m = 0; m < L2Mshrs; m++) begin
+      if (mshr_lookup_hold_i[m].valid) begin
+        if ((mshr_lookup_hold_i[m].line == stage_one_q.line) ||
+            (mshr_lookup_hold_i[m].victim_valid &&
+             (mshr_lookup_hold_i[m].victim_line == stage_one_q.line))) begin
+          held_one = 1'b1;
+        end
+        if (mshr_lookup_hold_i[m].set == l2_set_of(stage_one_q.line)) begin
+          busy_ways_one[mshr_lookup_hold_i[m].way] = 1'b1;
+        end
+      end
+    end
+    for (int unsigned s = 0; s < 2; s++) begin
+      stage_late_t older;
+      older = (s == 0) ? stage_three_q : stage_four_q;
+      if (older.info.valid && older.info.own &&
+          (l2_set_of(older.info.line) == l2_set_of(stage_one_q.line))) begin
+        if (older.mshr_res && (older.info.line == stage_one_q.line)) begin
+          held_one = 1'b1;
+        end
+        if (older.victim_sel &&
+            (older.row[older.victim_way].tag == l2_tag_of(stage_one_q.line))) begin
+          held_one = 1'b1;
+        end
+        if (older.hit) begin
+          busy_ways_one[older.way] = 1'b1;
+        end
+        if (older.victim_sel) begin
+          busy_ways_one[older.victim_way] = 1'b1;
+        end
+      end
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_two_q <= '0;
     end else begin
       stage_two_q.info <= stage_one_q;
       stage_two_q.row  <= row_one;
-      stage_two_q.hit  <= hit_one;
+            stage_two_q.hit  <= hit_one;
       stage_two_q.way  <= way_one;
+      stage_two_q.held      <= held_one;
+      stage_two_q.busy_ways <= busy_ways_one;
     end
   end
 
@@ -214,30 +260,15 @@ module tsd_l2_lookup
   assign is_write_back_two = (info_two.cmd == CMD_WRITE_BACK);
   assign is_clean_two = (info_two.cmd == CMD_CLEAN_SHARED) || (info_two.cmd == CMD_CLEAN_INVALID);
 
-  // Find lines and ways that MSHRs and older transactions hold
-  always_comb begin
-    held_two      = 1'b0;
-    mshr_ways_two = '0;
-    for (int unsigned m = 0; m < L2Mshrs; m++) begin
-      if (mshr_lookup_hold_i[m].valid) begin
-        if ((mshr_lookup_hold_i[m].line == info_two.line) ||
-            (mshr_lookup_hold_i[m].victim_valid &&
-             (mshr_lookup_hold_i[m].victim_line == info_two.line))) begin
-          held_two = 1'b1;
-        end
-        if (mshr_lookup_hold_i[m].set == set_two) begin
-          mshr_ways_two[mshr_lookup_hold_i[m].way] = 1'b1;
-        end
-      end
-    end
-  end
+  // Take the holds found at T+1
+  assign held_two = stage_two_q.held;
 
   /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
-    victim_taken_two = 1'b0;
-    for (int unsigned s = 0; s < 2; s++) begin
+        victim_taken_two = 1'b0;
+    for (int unsigned s = 0; s < 1; s++) begin
       stage_late_t older;
-      older = (s == 0) ? stage_three_q : stage_four_q;
+      older = stage_three_q;
       if (older.info.valid && older.info.own && (l2_set_of(older.info.line) == set_two)) begin
         if (older.victim_sel && (older.row[older.victim_way].tag == l2_tag_of(info_two.line))) begin
           victim_taken_two = 1'b1;
@@ -265,11 +296,16 @@ module tsd_l2_lookup
                           !held_two && !victim_taken_two;
 
   // Choose a victim way: invalid, then clean outside every L1, then outside every L1, then any
+      // A way whose state is written in this cycle is not chosen, so the classes can come from
+  // the registered row without the forwarding mux.
   always_comb begin
-    busy_ways_two = mshr_ways_two;
-    for (int unsigned s = 0; s < 2; s++) begin
+    busy_ways_two = stage_two_q.busy_ways;
+    if (bank_lookup_tag_wr_i.valid && (bank_lookup_tag_wr_i.set == set_two)) begin
+      busy_ways_two[bank_lookup_tag_wr_i.way] = 1'b1;
+    end
+    for (int unsigned s = 0; s < 1; s++) begin
       stage_late_t older;
-      older = (s == 0) ? stage_three_q : stage_four_q;
+      older = stage_three_q;
       if (older.info.valid && older.info.own && (l2_set_of(older.info.line) == set_two)) begin
         if (older.hit) begin
           busy_ways_two[older.way] = 1'b1;
@@ -286,9 +322,9 @@ module tsd_l2_lookup
   always_comb begin
     for (int unsigned w = 0; w < L2Ways; w++) begin
       class_any[w]     = !busy_ways_two[w];
-      class_free[w]    = class_any[w] && !row_two[w].valid;
-      class_quiet[w]   = class_any[w] && !row_two[w].inl1 && !row_two[w].dirty;
-      class_outside[w] = class_any[w] && !row_two[w].inl1;
+            class_free[w]    = class_any[w] && !stage_two_q.row[w].valid;
+      class_quiet[w]   = class_any[w] && !stage_two_q.row[w].inl1 && !stage_two_q.row[w].dirty;
+      class_outside[w] = class_any[w] && !stage_two_q.row[w].inl1;
     end
   end
 
@@ -307,17 +343,19 @@ module tsd_l2_lookup
   assign victim_way_two = first_from(victim_class, victim_ptr_q);
   assign victim_sel_two = mshr_res_two && !hit_two && (is_read_two || is_make_unique_two);
 
-  // Read the hit way's line for a read that the bank may supply
+  // Read the hit way's line for every read that hit at T+1. The read depends on registers
+  // only, to keep the kill decision off the array's address path; a killed read's data is
+  // dropped.
   always_comb begin
     lookup_data_rd_o       = '0;
-    lookup_data_rd_o.valid = acts_two && !kill_two && needs_hitq_two;
+    lookup_data_rd_o.valid = acts_two && stage_two_q.hit && is_read_two;
     lookup_data_rd_o.hit   = 1'b1;
     lookup_data_rd_o.set   = set_two;
     lookup_data_rd_o.way   = stage_two_q.way;
     lookup_data_rd_o.line  = info_two.line;
   end
 
-  assign lookup_hitq_reserve_o = lookup_data_rd_o.valid;
+  assign lookup_hitq_reserve_o = acts_two && !kill_two && needs_hitq_two;
 
   always_comb begin
     stage_three_d            = '0;
