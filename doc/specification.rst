@@ -908,8 +908,8 @@ Latency and throughput
 Timing
 ------
 
-``make synth`` synthesizes one L1 (``tsd_l1``) and the bus fabric (``tsd_bus_fabric``) at the
-slow corner of ASAP7 (RVT cells, SS libraries) against ``syn/constraints.sdc``: a 2,500 ps
+``make synth`` synthesizes one L1 (``tsd_l1``), the bus fabric (``tsd_bus_fabric``) and one L2
+bank (``tsd_l2_bank``) at the slow corner of ASAP7 (RVT cells, SS libraries) against ``syn/constraints.sdc``: a 2,500 ps
 clock with 50 ps of setup uncertainty, and 30 percent of the period as the maximum delay on
 every input and output. Two figures are given for each block. The layout estimate counts
 wires, the clock tree and port buffers, and is the figure synthesis closes on. The
@@ -931,11 +931,16 @@ routed yet, so neither figure is a sign-off result.
      - 15,051
      - +14 ps
      - -374 ps
-   * - ``tsd_bus_fabric`` (8 cores)
+      * - ``tsd_bus_fabric`` (8 cores)
      - 9,950
      - 1,241
      - +407 ps
      - +455 ps
+   * - ``tsd_l2_bank`` (macros as black boxes)
+     - 67,154
+     - 14,400
+     - +22 ps
+     - -299 ps
 
 .. list-table:: Worst paths by stage (ideal clocks, before repair)
    :header-rows: 1
@@ -957,14 +962,36 @@ routed yet, so neither figure is a sign-off result.
    * - fabric A2 (DR-13)
      - A2 match matrix through aged round robin to the age registers
      - +1,245 ps
-   * - fabric outputs
+      * - fabric outputs
      - beat valid of a source to the beat ready of every source
      - +455 ps
+   * - L2 bank T+2
+     - tag write register through the write's way mask and the victim choice to the T+3
+       victim way
+     - -299 ps
+   * - L2 bank T+2 (from the T+1 register)
+     - registered row through the classes and the rotating pick to the T+3 victim way
+     - -253 ps
+   * - L2 bank sweep
+     - sweep flag to the write mask of all 512 tag bits (fan-out before buffering)
+     - -219 ps
+   * - L2 bank T+4
+     - commit stage to the MSHR's completion flag
+     - +161 ps
+   * - L2 bank, layout estimate
+     - latest path: an MSHR's fill count through the beat choice to the bank's beat output
+     - +22 ps
 
 The S2 stage and the two arbitration cycles, which the plan split to meet the clock, now
 have margin. The L1 closes only by a few picoseconds by the layout estimate, and two paths
 miss before repair: the commit input, which spends 750 ps of its budget outside the block,
 and the S1 side-port write path. Both must be pipelined before layout (see the known issues).
+
+The L2 bank closes by 22 ps by the layout estimate. Before repair its T+2 victim choice
+misses by up to 299 ps. The array write is registered after encoding and the MSHR holds are
+found at T+1, which took the bank from -2,554 ps to this figure. The victim choice must be
+split further before layout (see the known issues). The SRAM macros enter as black boxes with
+their library timing, and the 16-way data and check arrays hang on one write bus per bank.
 
 Protocol models
 ---------------
