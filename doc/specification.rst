@@ -988,9 +988,9 @@ miss before repair: the commit input, which spends 750 ps of its budget outside 
 and the S1 side-port write path. Both must be pipelined before layout (see the known issues).
 
 The L2 bank closes by 22 ps by the layout estimate. Before repair its T+2 victim choice
-misses by up to 299 ps. The array write is registered after encoding and the MSHR holds are
-found at T+1, which took the bank from -2,554 ps to this figure. The victim choice must be
-split further before layout (see the known issues). The SRAM macros enter as black boxes with
+misses by up to 299 ps. The array write is registered after encoding, and the MSHR holds are
+found at T+1, to keep both off that stage. The victim choice must be split further before
+layout (see the known issues). The SRAM macros enter as black boxes with
 their library timing, and the 16-way data and check arrays hang on one write bus per bank.
 
 Protocol models
