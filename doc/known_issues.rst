@@ -38,19 +38,32 @@ Features not yet built
        after an S install. The MSHR file refuses that merge instead, and the store waits for
        the fill and then upgrades on its own. The result is the same, but the specification
        and the RTL must be brought to one rule.
-   * - L2 build
-     - ``Build = BUILD_L2`` stops elaboration with an error, so the L2 hit latency target is
-       not measured, and the L2 rules of the specification (CBOs through the L2,
-       BackInvalidate) are not exercised at the top level.
+      * - L2 build in the test suite
+     - The L2 build lints, elaborates and synthesizes, but no test in ``dv/tests.list`` runs it
+       yet: the L2 bank bench and the L2-build top-level tests are being written from the
+       specification. The L2 hit latency and the L2-build streaming figure are therefore not
+       measured by ``make test``.
+   * - L2 maintenance walk
+     - The L2 banks take ``maint_req_t`` but never answer with done, so a maintenance
+       operation with L2 scope stays busy until reset.
+   * - Corrected words written back into the L2
+     - The errors table says a corrected word is written back to the L2 array when the line
+       stays in the L2. The banks correct in line and log, but do not write the word back, so
+       a later hit on the word corrects and logs it again.
+   * - CBO on a line the requester itself holds dirty, L2 build
+     - The commit's owner bit leaves out the requester, so the L2 sees such a cleaning CBO as
+       one without an owner and completes it at the commit without taking the data. This
+       waits for the fabric to count the requester's own owner answer for CleanShared and
+       CleanInvalid, as the cache-block operations need in both builds.
    * - Maintenance engine in the caches
      - The maintenance registers and the sequencer in the register block are built, but no
        L1 and no L2 bank has its share of the walk yet. The L1 walk waits for the
        cache-block operations, whose passes it reuses. A write of ``MAINT_CTRL.START`` is
        accepted and ``MAINT_STATUS.BUSY`` then stays high until reset, so every later write of
        ``MAINT_CTRL`` or ``MAINT_ADDR`` ends with ``PSLVERR``.
-   * - L2 error logs and injection
-     - The register block has the L2 bank logs, injection targets and sweep input, but the
-       bus-only top ties them off, so only the L2 build can exercise them.
+      * - L2 error logs and injection
+     - The L2 banks log their ECC errors and take injections in the L2 build. The bus-only
+       top ties these ports off, and no test in the suite runs the L2 build yet.
 
 Failing tests
 -------------
@@ -111,6 +124,17 @@ Weaknesses not yet mended
    * - Coverage points
      - Verilator counts procedural statements only, and the test plan's cover points are not
        yet written as cover properties or covergroups.
+      * - L2 fairness under full MSHRs
+     - A scratch run of ``top_perf_stream_c8`` on a copy of the top-level bench set to the L2
+       build (not in the suite) kept the response channel 81.4% busy against 85%, and some
+       loads responded after 4,700 cycles, past the specification's bound. A bank kills a
+       request when its eight MSHRs are in use, and a retried request has no claim on the next
+       MSHR that frees, so later requests can take it first. The response-time bound of the
+       specification does not yet count these kills either.
+   * - L2 timing
+     - ``make synth`` closes one L2 bank by 22 ps by the layout estimate. Before repair with
+       ideal clocks the T+2 victim choice misses by up to 299 ps and the sweep's write mask by
+       219 ps. The victim choice needs another register stage before layout.
    * - Lost side-read error events
      - By design (specification, register block): an L1 drops a copy-out or supply ECC event
        when more than two side reads of one bank find errors while its higher-priority events
@@ -130,7 +154,8 @@ Checks not yet run
      - ``make coverage`` and ``make formal`` run by hand. They join ``make ci`` once every
        unit runs at the top level.
    * - Mutants
-     - 27 of the 30 mutant rows are drawn. The three rows of the L2 join with the L2. The
+          - 27 of the 30 mutant rows are drawn. The three rows of the L2 are drawn once the L2's
+       own tests pass in the suite. The
        register block grew into three units: its old row's line is gone, a replacement row
        (m32) survives ``apb_regs`` because that test reads no maintenance register, and the
        error-log and maintenance units get one row each once their own tests pass on this
