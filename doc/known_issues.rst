@@ -124,12 +124,16 @@ Weaknesses not yet mended
    * - Coverage points
      - Verilator counts procedural statements only, and the test plan's cover points are not
        yet written as cover properties or covergroups.
-      * - L2 fairness under full MSHRs
+         * - L2 streaming rate and fairness under full MSHRs
      - A scratch run of ``top_perf_stream_c8`` on a copy of the top-level bench set to the L2
-       build (not in the suite) kept the response channel 81.4% busy against 85%, and some
-       loads responded after 4,700 cycles, past the specification's bound. A bank kills a
-       request when its eight MSHRs are in use, and a retried request has no claim on the next
-       MSHR that frees, so later requests can take it first. The response-time bound of the
+       build (not in the suite) kept the response channel 77.4% busy against 85%, and some
+       loads responded after about 4,800 cycles, past the specification's bound. The 32 L2
+       MSHRs are all in use in that test, each for the AXI latency plus about 15 cycles of
+       queueing, buffer read-out and array and tag writes, which caps the rate near 0.4 lines
+       a cycle. A bank kills a request when its eight MSHRs are in use, and a retried request
+       has no claim on the next MSHR that frees, so later requests can take it first. A trial
+       that reserved freed MSHRs for killed requests left them idle while the requests came
+       back and lowered the rate, so it was not kept. The response-time bound of the
        specification does not yet count these kills either.
    * - L2 timing
      - ``make synth`` closes one L2 bank by 22 ps by the layout estimate. Before repair with

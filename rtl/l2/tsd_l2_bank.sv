@@ -183,8 +183,10 @@ module tsd_l2_bank
   );
 
   // Write tags: the commit's state change first, MSHR writes in other cycles. An MSHR's tag
-  // waits until its line has left the array's write stage, so no lookup finds the tag first.
-  assign mshr_tag_wr_go = mshr_tag_wr.valid && !lookup_tag_wr.valid && !data_wr_busy;
+  // waits until its line leaves the array's write stage, at the latest in the same cycle, so
+  // no lookup reads the data before it is written.
+  assign mshr_tag_wr_go = mshr_tag_wr.valid && !lookup_tag_wr.valid &&
+                          (!data_wr_busy || data_wr_fire);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
