@@ -46,10 +46,11 @@ Features not yet built
    * - L2 maintenance walk
      - The L2 banks take ``maint_req_t`` but never answer with done, so a maintenance
        operation with L2 scope stays busy until reset.
-   * - Corrected words written back into the L2
-     - The errors table says a corrected word is written back to the L2 array when the line
-       stays in the L2. The banks correct in line and log, but do not write the word back, so
-       a later hit on the word corrects and logs it again.
+      * - Corrected words after a cleaning read
+     - A bank writes a corrected line back after a read hit, but not after the read of a
+       cbo.clean or cbo.flush cleaning, although a cleaned line stays in the L2. A later hit on
+       the word corrects and logs it again.
+
    * - CBO on a line the requester itself holds dirty, L2 build
      - The commit's owner bit leaves out the requester, so the L2 sees such a cleaning CBO as
        one without an owner and completes it at the commit without taking the data. This

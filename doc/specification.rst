@@ -560,7 +560,9 @@ Errors and poison
 ~~~~~~~~~~~~~~~~~
 
 Every word read from the data array is checked. A correctable error is corrected in line and
-logged as ``ERR_ECC_CORR``. An uncorrectable word is sent with its poison bit set and logged
+logged as ``ERR_ECC_CORR``. When a read hit that the bank did not kill found only correctable
+errors, the corrected line is written back to its way ahead of any MSHR write, unless an MSHR
+takes the line first. A victim or cleaning read is not written back. An uncorrectable word is sent with its poison bit set and logged
 as ``ERR_ECC_UNCORR``. A read that finds errors in several words gives one event for the
 lowest uncorrectable word, or else the lowest corrected one, with that word's address and
 syndrome. Bank ``b`` logs as source ``ErrSrcL2Base + b`` (9 to 12), with origin

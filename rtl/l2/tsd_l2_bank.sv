@@ -47,9 +47,19 @@ module tsd_l2_bank
   typedef struct packed {
     logic                 valid;
     logic                 hit;
-    logic [L2MshrW-1:0]   mshr;
+        logic [L2MshrW-1:0]   mshr;
+    logic [L2SetW-1:0]    set;
+    logic [L2WayW-1:0]    way;
     logic [LineAddrW-1:0] line;
   } read_dst_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [L2SetW-1:0]    set;
+    logic [L2WayW-1:0]    way;
+    logic [LineAddrW-1:0] line;
+    l2_line_t             data;
+  } scrub_t;
 
   // Tags and lookup
   logic                                         tags_rd_en;
@@ -86,7 +96,14 @@ module tsd_l2_bank
   l2_line_t                                     line_four;
   logic            [L2LineWords-1:0]            corrected_four;
   logic            [L2LineWords-1:0]            uncorrectable_four;
-  logic                                         data_wr_ready;
+    logic                                         data_wr_ready;
+  logic                                         data_wr_load;
+  logic [L2SetW-1:0]                            data_wr_set_in;
+  logic [L2WayW-1:0]                            data_wr_way_in;
+  l2_line_t                                     data_wr_line;
+  scrub_t                                       scrub_q;
+  logic                                         scrub_go;
+  logic                                         scrub_held;
   logic                                         data_wr_busy;
   logic                                         data_wr_fire;
   logic                                         data_wr_flipped;
@@ -204,7 +221,11 @@ module tsd_l2_bank
   assign data_rd = lookup_data_rd.valid ? lookup_data_rd : mshr_data_rd;
 
   // Write a line unless its way is being read in the same cycle
-    assign mshr_data_wr_go = mshr_data_wr.valid && data_wr_ready;
+    assign mshr_data_wr_go = mshr_data_wr.valid && data_wr_ready && !scrub_go;
+  assign data_wr_load    = scrub_go || mshr_data_wr_go;
+  assign data_wr_set_in  = scrub_go ? scrub_q.set : mshr_data_wr.set;
+  assign data_wr_way_in  = scrub_go ? scrub_q.way : mshr_data_wr.way;
+  assign data_wr_line    = scrub_go ? scrub_q.data : mshr_data_wr_line;
   
 
   tsd_l2_data u_data (
@@ -214,16 +235,16 @@ module tsd_l2_bank
       .bank_data_rd_set_i (data_rd.set),
       .bank_data_rd_way_i (data_rd.way),
       .data_bank_rd_code_o(code_three),
-      .bank_data_wr_load_i   (mshr_data_wr_go),
+      .bank_data_wr_load_i   (data_wr_load),
       .data_bank_wr_ready_o  (data_wr_ready),
       .data_bank_wr_busy_o   (data_wr_busy),
       .data_bank_wr_fire_o   (data_wr_fire),
       .data_bank_wr_flipped_o(data_wr_flipped),
       .data_bank_wr_set_o    (data_wr_set),
       .data_bank_wr_way_o    (data_wr_way),
-      .bank_data_wr_set_i (mshr_data_wr.set),
-      .bank_data_wr_way_i (mshr_data_wr.way),
-      .bank_data_wr_line_i(mshr_data_wr_line),
+      .bank_data_wr_set_i (data_wr_set_in),
+      .bank_data_wr_way_i (data_wr_way_in),
+      .bank_data_wr_line_i(data_wr_line),
       .bank_data_wr_flip_i(wr_flip)
   );
 
@@ -236,7 +257,9 @@ module tsd_l2_bank
       read_three_q <= '{
           valid: data_rd.valid,
           hit: data_rd.hit,
-          mshr: data_rd.mshr,
+                    mshr: data_rd.mshr,
+          set: data_rd.set,
+          way: data_rd.way,
           line: data_rd.line
       };
       read_four_q <= read_three_q;
@@ -266,6 +289,34 @@ module tsd_l2_bank
   // The write port needs only the set and way of the MSHR's request
   logic unused_wr_fields;
   assign unused_wr_fields = ^{mshr_data_wr.hit, mshr_data_wr.mshr, mshr_data_wr.line};
+
+  // Write a corrected line back when the hit that found the error keeps it in the L2. The
+  // scrub goes ahead of MSHR writes, and is dropped if an MSHR takes the line meanwhile,
+  // because that MSHR's own write carries newer data.
+  always_comb begin
+    scrub_held = 1'b0;
+    for (int unsigned m = 0; m < L2Mshrs; m++) begin
+      if (mshr_hold[m].valid && ((mshr_hold[m].line == scrub_q.line) ||
+                                 (mshr_hold[m].victim_valid &&
+                                  (mshr_hold[m].victim_line == scrub_q.line)))) begin
+        scrub_held = 1'b1;
+      end
+    end
+  end
+
+  assign scrub_go = scrub_q.valid && !scrub_held && data_wr_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_q <= '0;
+    end else if (hitq_resolve.valid && (corrected_four != '0) && (uncorrectable_four == '0) &&
+                 !scrub_q.valid) begin
+      scrub_q <= '{valid: 1'b1, set: read_four_q.set, way: read_four_q.way,
+                   line: read_four_q.line, data: line_four};
+    end else if (scrub_go || scrub_held) begin
+      scrub_q.valid <= 1'b0;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Hit queue and beats
@@ -335,7 +386,7 @@ module tsd_l2_bank
 
   // Flip the armed word of the next line loaded for an array write, once per arming; the done
   // pulse follows the macro write
-  assign inj_flip = regs_bank_inj_i.arm && !inj_fired_q && mshr_data_wr_go;
+  assign inj_flip = regs_bank_inj_i.arm && !inj_fired_q && data_wr_load;
 
   always_comb begin
     wr_flip = '0;
