@@ -402,11 +402,12 @@ only when line-address bits 1 and 0 equal its bank number. The lookup runs in th
 
    * - cycle
      - work in the bank
-   * - T
-     - Tag row read. The line is compared with every MSHR's line and victim line.
+      * - T
+     - Tag row read.
    * - T+1
      - 16-way tag compare, hit and hit way, with state writes of cycles T and T+1 to the
-       set forwarded into the row.
+       set forwarded into the row. The line is compared with every MSHR's line and victim
+       line, and the ways of the set held by MSHRs are found.
    * - T+2
      - Kill decision, MSHR and hit-queue reservation, victim choice for a miss. The hit
        way's three data macros are read.
@@ -562,7 +563,7 @@ Errors and poison
 Every word read from the data array is checked. A correctable error is corrected in line and
 logged as ``ERR_ECC_CORR``. When a read hit that the bank did not kill found only correctable
 errors, the corrected line is written back to its way ahead of any MSHR write, unless an MSHR
-takes the line first. A victim or cleaning read is not written back. An uncorrectable word is sent with its poison bit set and logged
+takes the line or its way first. A victim or cleaning read is not written back. An uncorrectable word is sent with its poison bit set and logged
 as ``ERR_ECC_UNCORR``. A read that finds errors in several words gives one event for the
 lowest uncorrectable word, or else the lowest corrected one, with that word's address and
 syndrome. Bank ``b`` logs as source ``ErrSrcL2Base + b`` (9 to 12), with origin

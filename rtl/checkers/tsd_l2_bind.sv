@@ -1,41 +1,41 @@
 // Shared L2 checker binds
 
 bind tsd_l2 tsd_l2_chk u_l2_chk (
-  .clk_i               (clk_i),
-  .rst_ni              (rst_ni),
-  .mem_bus_req_o       (mem_bus_req_o),
-  .bus_mem_grant_i     (bus_mem_grant_i),
-  .mem_bus_beat_o      (mem_bus_beat_o),
-  .bus_mem_beat_ready_i(bus_mem_beat_ready_i),
-  .l2_top_sweep_o      (l2_top_sweep_o)
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .mem_bus_req_o       (mem_bus_req_o),
+    .bus_mem_grant_i     (bus_mem_grant_i),
+    .mem_bus_beat_o      (mem_bus_beat_o),
+    .bus_mem_beat_ready_i(bus_mem_beat_ready_i),
+    .l2_top_sweep_o      (l2_top_sweep_o)
 );
 
 bind tsd_l2_bank tsd_l2_bank_chk #(
-  .BankId(BankId)
+    .BankId(BankId)
 ) u_bank_chk (
-  .clk_i                (clk_i),
-  .rst_ni               (rst_ni),
-  .bus_bank_snoop_i     (bus_bank_snoop_i),
-  .bank_bus_sresp_o     (bank_bus_sresp_o),
-  .bus_bank_commit_i    (bus_bank_commit_i),
-  .bank_bus_req_o       (bank_bus_req_o),
-  .bus_bank_req_ready_i (bus_bank_req_ready_i),
-  .bank_bus_beat_o      (bank_bus_beat_o),
-  .bus_bank_beat_ready_i(bus_bank_beat_ready_i),
-  .bank_bus_cmpl_o      (bank_bus_cmpl_o),
-  .bus_bank_cmpl_ready_i(bus_bank_cmpl_ready_i),
-  .bank_mem_rd_o        (bank_mem_rd_o),
-  .mem_bank_rd_ready_i  (mem_bank_rd_ready_i),
-  .bank_mem_wr_o        (bank_mem_wr_o),
-  .mem_bank_wr_ready_i  (mem_bank_wr_ready_i),
-  .sweep                (sweep),
-  .tag_wr_q             (tag_wr_q),
-  .mshr_hold            (mshr_hold),
-  .hitq_count           (hitq_count),
-  .data_rd              (data_rd),
-  .data_wr_fire         (data_wr_fire),
-  .data_wr_way          (data_wr_way),
-  .commit_acts          (u_lookup.acts_four),
-  .commit_hit           (u_lookup.stage_four_q.hit),
-  .commit_cmd           (u_lookup.info_four.cmd)
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .bus_bank_snoop_i     (bus_bank_snoop_i),
+    .bank_bus_sresp_o     (bank_bus_sresp_o),
+    .bus_bank_commit_i    (bus_bank_commit_i),
+    .bank_bus_req_o       (bank_bus_req_o),
+    .bus_bank_req_ready_i (bus_bank_req_ready_i),
+    .bank_bus_beat_o      (bank_bus_beat_o),
+    .bus_bank_beat_ready_i(bus_bank_beat_ready_i),
+    .bank_bus_cmpl_o      (bank_bus_cmpl_o),
+    .bus_bank_cmpl_ready_i(bus_bank_cmpl_ready_i),
+    .bank_mem_rd_o        (bank_mem_rd_o),
+    .mem_bank_rd_ready_i  (mem_bank_rd_ready_i),
+    .bank_mem_wr_o        (bank_mem_wr_o),
+    .mem_bank_wr_ready_i  (mem_bank_wr_ready_i),
+    .sweep                (sweep),
+    .tag_wr_q             (tag_wr_q),
+    .mshr_hold            (mshr_hold),
+    .hitq_count           (hitq_count),
+    .data_rd              (data_rd),
+    .data_wr_fire         (data_wr_fire),
+    .data_wr_way          (data_wr_way),
+    .commit_acts          (u_lookup.acts_four),
+    .commit_hit           (u_lookup.stage_four_q.hit),
+    .commit_cmd           (u_lookup.info_four.cmd)
 );

@@ -60,13 +60,13 @@ module tsd_l2
     output logic                axi_rready_o,
 
     // Error logs, injection, maintenance and the reset sweep
-    output err_event_t                 mem_regs_err_o,
-    output err_event_t [L2Banks-1:0]   l2_regs_err_o,
-    input  inj_ctrl_t  [L2Banks-1:0]   regs_l2_inj_i,
-    output inj_done_t  [L2Banks-1:0]   l2_regs_inj_done_o,
-    input  maint_req_t [L2Banks-1:0]   regs_l2_maint_i,
-    output logic       [L2Banks-1:0]   l2_regs_maint_done_o,
-    output logic                       l2_top_sweep_o
+    output err_event_t               mem_regs_err_o,
+    output err_event_t [L2Banks-1:0] l2_regs_err_o,
+    input  inj_ctrl_t  [L2Banks-1:0] regs_l2_inj_i,
+    output inj_done_t  [L2Banks-1:0] l2_regs_inj_done_o,
+    input  maint_req_t [L2Banks-1:0] regs_l2_maint_i,
+    output logic       [L2Banks-1:0] l2_regs_maint_done_o,
+    output logic                     l2_top_sweep_o
 );
 
   // The register block sizes its L2 ports by its own count of L2 error sources
@@ -85,9 +85,9 @@ module tsd_l2
   bus_cmpl_t   [L2Banks-1:0] bank_cmpl;
   logic        [L2Banks-1:0] bank_cmpl_valid;
   logic        [L2Banks-1:0] bank_cmpl_gnt;
-  
-  
-  
+
+
+
   logic        [L2Banks-1:0] bank_sweep;
   l2_rd_req_t  [L2Banks-1:0] bank_rd;
   logic        [L2Banks-1:0] bank_rd_ready;
@@ -98,43 +98,43 @@ module tsd_l2
 
   bus_req_t                  req_q;
   logic                      req_slot_free;
-  
+
 
   // Place the banks
   for (genvar b = 0; b < L2Banks; b++) begin : gen_bank
     tsd_l2_bank #(
         .BankId(L2BankW'(b))
     ) u_bank (
-        .clk_i                (clk_i),
-        .rst_ni               (rst_ni),
-        .bus_bank_snoop_i     (bus_mem_snoop_i),
-        .bank_bus_sresp_o     (bank_sresp[b]),
-        .bus_bank_commit_i    (bus_mem_commit_i),
-        .bank_bus_req_o       (bank_req[b]),
-        .bus_bank_req_ready_i (bank_req_gnt[b] && req_slot_free),
-        .bank_bus_beat_o      (bank_beat[b]),
-        .bus_bank_beat_ready_i(bank_beat_gnt[b] && bus_mem_beat_ready_i),
-        .bus_bank_beat_i      (bus_mem_beat_i),
-        .bank_bus_cmpl_o      (bank_cmpl[b]),
-        .bus_bank_cmpl_ready_i(bank_cmpl_gnt[b]),
-        .bank_mem_rd_o        (bank_rd[b]),
-        .mem_bank_rd_ready_i  (bank_rd_ready[b]),
-        .mem_bank_rd_i        (bank_rd_beat[b]),
-        .bank_mem_wr_o        (bank_wr[b]),
-        .mem_bank_wr_ready_i  (bank_wr_ready[b]),
-        .mem_bank_wrsp_i      (bank_wrsp[b]),
+        .clk_i                 (clk_i),
+        .rst_ni                (rst_ni),
+        .bus_bank_snoop_i      (bus_mem_snoop_i),
+        .bank_bus_sresp_o      (bank_sresp[b]),
+        .bus_bank_commit_i     (bus_mem_commit_i),
+        .bank_bus_req_o        (bank_req[b]),
+        .bus_bank_req_ready_i  (bank_req_gnt[b] && req_slot_free),
+        .bank_bus_beat_o       (bank_beat[b]),
+        .bus_bank_beat_ready_i (bank_beat_gnt[b] && bus_mem_beat_ready_i),
+        .bus_bank_beat_i       (bus_mem_beat_i),
+        .bank_bus_cmpl_o       (bank_cmpl[b]),
+        .bus_bank_cmpl_ready_i (bank_cmpl_gnt[b]),
+        .bank_mem_rd_o         (bank_rd[b]),
+        .mem_bank_rd_ready_i   (bank_rd_ready[b]),
+        .mem_bank_rd_i         (bank_rd_beat[b]),
+        .bank_mem_wr_o         (bank_wr[b]),
+        .mem_bank_wr_ready_i   (bank_wr_ready[b]),
+        .mem_bank_wrsp_i       (bank_wrsp[b]),
         .bank_regs_err_o       (l2_regs_err_o[b]),
         .regs_bank_inj_i       (regs_l2_inj_i[b]),
         .bank_regs_inj_done_o  (l2_regs_inj_done_o[b]),
         .regs_bank_maint_i     (regs_l2_maint_i[b]),
         .bank_regs_maint_done_o(l2_regs_maint_done_o[b]),
-        .bank_top_sweep_o     (bank_sweep[b])
+        .bank_top_sweep_o      (bank_sweep[b])
     );
 
     assign bank_req_valid[b]  = bank_req[b].valid;
     assign bank_beat_valid[b] = bank_beat[b].valid;
     assign bank_cmpl_valid[b] = bank_cmpl[b].valid;
-    
+
   end
 
   assign l2_top_sweep_o = |bank_sweep;

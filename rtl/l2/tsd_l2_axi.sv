@@ -71,44 +71,44 @@ module tsd_l2_axi
   } done_t;
 
   // Read side
-  logic [L2Banks-1:0]   rd_valid;
-  logic [L2Banks-1:0]   rd_gnt;
-  l2_rd_req_t           rd_sel;
-  logic                 read_ready;
-  logic                 read_done;
-  done_t                read_done_info;
-  logic                 done_queue_ready;
-  logic                 done_queue_valid;
-  done_t                done_head;
-  logic                 send_start;
-  logic                 send_second_q;
-  done_t                send_q;
-  logic                 buf_en;
-  logic [AxiIdW:0]      buf_addr;
-  logic [BufRowW-1:0]   buf_data;
-  logic                 beat_valid_q;
-  logic                 beat_index_q;
-  done_t                beat_info_q;
-  logic                 slot_err;
+  logic        [  L2Banks-1:0] rd_valid;
+  logic        [  L2Banks-1:0] rd_gnt;
+  l2_rd_req_t                  rd_sel;
+  logic                        read_ready;
+  logic                        read_done;
+  done_t                       read_done_info;
+  logic                        done_queue_ready;
+  logic                        done_queue_valid;
+  done_t                       done_head;
+  logic                        send_start;
+  logic                        send_second_q;
+  done_t                       send_q;
+  logic                        buf_en;
+  logic        [     AxiIdW:0] buf_addr;
+  logic        [  BufRowW-1:0] buf_data;
+  logic                        beat_valid_q;
+  logic                        beat_index_q;
+  done_t                       beat_info_q;
+  logic                        slot_err;
 
   // Write side
-  logic [L2Banks-1:0]   wr_valid;
-  logic [L2Banks-1:0]   wr_gnt;
-  l2_wr_beat_t          wr_sel;
-  logic                 write_ready;
-  logic                 wr_take;
-  logic                 write_done;
-  done_t                write_done_info;
+  logic        [  L2Banks-1:0] wr_valid;
+  logic        [  L2Banks-1:0] wr_gnt;
+  l2_wr_beat_t                 wr_sel;
+  logic                        write_ready;
+  logic                        wr_take;
+  logic                        write_done;
+  done_t                       write_done_info;
 
   // Error log
-  err_event_t           rd_log_q;
-  err_event_t           wr_log_q;
-  err_event_t           err_out_q;
-  logic                 err_turn_q;
-  logic                 pick_rd_log;
-  logic                 pick_wr_log;
-  logic [LineAddrW-1:0] rd_line_q[Slots];
-  logic [LineAddrW-1:0] wr_line_q[Slots];
+  err_event_t                  rd_log_q;
+  err_event_t                  wr_log_q;
+  err_event_t                  err_out_q;
+  logic                        err_turn_q;
+  logic                        pick_rd_log;
+  logic                        pick_wr_log;
+  logic        [LineAddrW-1:0] rd_line_q        [Slots];
+  logic        [LineAddrW-1:0] wr_line_q        [Slots];
 
   // ---------------------------------------------------------------------------------------------
   // Reads
@@ -121,14 +121,14 @@ module tsd_l2_axi
   end
 
   tsd_l2_pick #(
-    .N(L2Banks)
+      .N(L2Banks)
   ) u_rd_pick (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .req_i  (rd_valid),
-    .ready_i(read_ready),
-    .keep_i (1'b0),
-    .gnt_o  (rd_gnt)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (rd_valid),
+      .ready_i(read_ready),
+      .keep_i (1'b0),
+      .gnt_o  (rd_gnt)
   );
 
   always_comb begin
@@ -150,55 +150,55 @@ module tsd_l2_axi
   end
 
   tsd_axi_read u_axi_read (
-    .clk_i                    (clk_i),
-    .rst_ni                   (rst_ni),
-    .client_read_valid_i      (rd_sel.valid),
-    .read_client_ready_o      (read_ready),
-    .client_read_slot_i       (rd_sel.id),
-    .client_read_line_i       (rd_sel.line),
-    .client_read_hold_i       (rd_log_q.valid),
-    .read_client_done_o       (read_done),
-    .read_client_done_slot_o  (read_done_info.slot),
-    .read_client_done_err_o   (read_done_info.err),
-    .read_client_done_decerr_o(read_done_info.decerr),
-    .client_read_buf_en_i     (buf_en),
-    .client_read_buf_addr_i   (buf_addr),
-    .read_client_buf_data_o   (buf_data),
-    .client_read_err_slot_i   (send_q.slot),
-    .read_client_slot_err_o   (slot_err),
-    .axi_arid_o               (axi_arid_o),
-    .axi_araddr_o             (axi_araddr_o),
-    .axi_arlen_o              (axi_arlen_o),
-    .axi_arsize_o             (axi_arsize_o),
-    .axi_arburst_o            (axi_arburst_o),
-    .axi_arlock_o             (axi_arlock_o),
-    .axi_arcache_o            (axi_arcache_o),
-    .axi_arprot_o             (axi_arprot_o),
-    .axi_arqos_o              (axi_arqos_o),
-    .axi_arvalid_o            (axi_arvalid_o),
-    .axi_arready_i            (axi_arready_i),
-    .axi_rid_i                (axi_rid_i),
-    .axi_rdata_i              (axi_rdata_i),
-    .axi_rresp_i              (axi_rresp_i),
-    .axi_rlast_i              (axi_rlast_i),
-    .axi_ruser_i              (axi_ruser_i),
-    .axi_rvalid_i             (axi_rvalid_i),
-    .axi_rready_o             (axi_rready_o)
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .client_read_valid_i      (rd_sel.valid),
+      .read_client_ready_o      (read_ready),
+      .client_read_slot_i       (rd_sel.id),
+      .client_read_line_i       (rd_sel.line),
+      .client_read_hold_i       (rd_log_q.valid),
+      .read_client_done_o       (read_done),
+      .read_client_done_slot_o  (read_done_info.slot),
+      .read_client_done_err_o   (read_done_info.err),
+      .read_client_done_decerr_o(read_done_info.decerr),
+      .client_read_buf_en_i     (buf_en),
+      .client_read_buf_addr_i   (buf_addr),
+      .read_client_buf_data_o   (buf_data),
+      .client_read_err_slot_i   (send_q.slot),
+      .read_client_slot_err_o   (slot_err),
+      .axi_arid_o               (axi_arid_o),
+      .axi_araddr_o             (axi_araddr_o),
+      .axi_arlen_o              (axi_arlen_o),
+      .axi_arsize_o             (axi_arsize_o),
+      .axi_arburst_o            (axi_arburst_o),
+      .axi_arlock_o             (axi_arlock_o),
+      .axi_arcache_o            (axi_arcache_o),
+      .axi_arprot_o             (axi_arprot_o),
+      .axi_arqos_o              (axi_arqos_o),
+      .axi_arvalid_o            (axi_arvalid_o),
+      .axi_arready_i            (axi_arready_i),
+      .axi_rid_i                (axi_rid_i),
+      .axi_rdata_i              (axi_rdata_i),
+      .axi_rresp_i              (axi_rresp_i),
+      .axi_rlast_i              (axi_rlast_i),
+      .axi_ruser_i              (axi_ruser_i),
+      .axi_rvalid_i             (axi_rvalid_i),
+      .axi_rready_o             (axi_rready_o)
   );
 
   // Queue finished lines, one row per slot, so the queue never fills
   tsd_fifo #(
-    .Depth(Slots),
-    .Width($bits(done_t))
+      .Depth(Slots),
+      .Width($bits(done_t))
   ) u_done_queue (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (read_done),
-    .in_ready_o (done_queue_ready),
-    .in_data_i  (read_done_info),
-    .out_valid_o(done_queue_valid),
-    .out_ready_i(send_start),
-    .out_data_o (done_head)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (read_done),
+      .in_ready_o (done_queue_ready),
+      .in_data_i  (read_done_info),
+      .out_valid_o(done_queue_valid),
+      .out_ready_i(send_start),
+      .out_data_o (done_head)
   );
 
   // Read each finished line out of the engine's buffer as two beats to its bank
@@ -232,15 +232,14 @@ module tsd_l2_axi
 
   always_comb begin
     for (int unsigned b = 0; b < L2Banks; b++) begin
-      axi_bank_rd_o[b]        = '0;
-      axi_bank_rd_o[b].valid  = beat_valid_q &&
-                                (beat_info_q.slot[AxiIdW-1-:L2BankW] == L2BankW'(b));
-      axi_bank_rd_o[b].id     = beat_info_q.slot;
-      axi_bank_rd_o[b].beat   = beat_index_q;
+      axi_bank_rd_o[b] = '0;
+      axi_bank_rd_o[b].valid = beat_valid_q && (beat_info_q.slot[AxiIdW-1-:L2BankW] == L2BankW'(b));
+      axi_bank_rd_o[b].id = beat_info_q.slot;
+      axi_bank_rd_o[b].beat = beat_index_q;
       axi_bank_rd_o[b].resp   = !beat_info_q.err ? AxiRespOkay :
                                 (beat_info_q.decerr ? AxiRespDecerr : AxiRespSlverr);
       axi_bank_rd_o[b].poison = buf_data[BufRowW-1-:BeatWords];
-      axi_bank_rd_o[b].data   = buf_data[BeatW-1:0];
+      axi_bank_rd_o[b].data = buf_data[BeatW-1:0];
     end
   end
 
@@ -255,14 +254,14 @@ module tsd_l2_axi
   end
 
   tsd_l2_pick #(
-    .N(L2Banks)
+      .N(L2Banks)
   ) u_wr_pick (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .req_i  (wr_valid),
-    .ready_i(wr_take),
-    .keep_i (!wr_sel.beat),
-    .gnt_o  (wr_gnt)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (wr_valid),
+      .ready_i(wr_take),
+      .keep_i (!wr_sel.beat),
+      .gnt_o  (wr_gnt)
   );
 
   always_comb begin
@@ -284,52 +283,52 @@ module tsd_l2_axi
   end
 
   tsd_axi_write u_axi_write (
-    .clk_i                     (clk_i),
-    .rst_ni                    (rst_ni),
-    .client_write_beat_valid_i (wr_take),
-    .client_write_beat_slot_i  (wr_sel.id),
-    .client_write_beat_index_i (wr_sel.beat),
-    .client_write_beat_poison_i(wr_sel.poison),
-    .client_write_beat_data_i  (wr_sel.data),
-    .client_write_valid_i      (wr_take && wr_sel.beat),
-    .write_client_ready_o      (write_ready),
-    .client_write_slot_i       (wr_sel.id),
-    .client_write_line_i       (wr_sel.line),
-    .client_write_hold_i       (wr_log_q.valid),
-    .write_client_done_o       (write_done),
-    .write_client_done_slot_o  (write_done_info.slot),
-    .write_client_done_err_o   (write_done_info.err),
-    .write_client_done_decerr_o(write_done_info.decerr),
-    .axi_awid_o                (axi_awid_o),
-    .axi_awaddr_o              (axi_awaddr_o),
-    .axi_awlen_o               (axi_awlen_o),
-    .axi_awsize_o              (axi_awsize_o),
-    .axi_awburst_o             (axi_awburst_o),
-    .axi_awlock_o              (axi_awlock_o),
-    .axi_awcache_o             (axi_awcache_o),
-    .axi_awprot_o              (axi_awprot_o),
-    .axi_awqos_o               (axi_awqos_o),
-    .axi_awvalid_o             (axi_awvalid_o),
-    .axi_awready_i             (axi_awready_i),
-    .axi_wdata_o               (axi_wdata_o),
-    .axi_wstrb_o               (axi_wstrb_o),
-    .axi_wlast_o               (axi_wlast_o),
-    .axi_wuser_o               (axi_wuser_o),
-    .axi_wvalid_o              (axi_wvalid_o),
-    .axi_wready_i              (axi_wready_i),
-    .axi_bid_i                 (axi_bid_i),
-    .axi_bresp_i               (axi_bresp_i),
-    .axi_bvalid_i              (axi_bvalid_i),
-    .axi_bready_o              (axi_bready_o)
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .client_write_beat_valid_i (wr_take),
+      .client_write_beat_slot_i  (wr_sel.id),
+      .client_write_beat_index_i (wr_sel.beat),
+      .client_write_beat_poison_i(wr_sel.poison),
+      .client_write_beat_data_i  (wr_sel.data),
+      .client_write_valid_i      (wr_take && wr_sel.beat),
+      .write_client_ready_o      (write_ready),
+      .client_write_slot_i       (wr_sel.id),
+      .client_write_line_i       (wr_sel.line),
+      .client_write_hold_i       (wr_log_q.valid),
+      .write_client_done_o       (write_done),
+      .write_client_done_slot_o  (write_done_info.slot),
+      .write_client_done_err_o   (write_done_info.err),
+      .write_client_done_decerr_o(write_done_info.decerr),
+      .axi_awid_o                (axi_awid_o),
+      .axi_awaddr_o              (axi_awaddr_o),
+      .axi_awlen_o               (axi_awlen_o),
+      .axi_awsize_o              (axi_awsize_o),
+      .axi_awburst_o             (axi_awburst_o),
+      .axi_awlock_o              (axi_awlock_o),
+      .axi_awcache_o             (axi_awcache_o),
+      .axi_awprot_o              (axi_awprot_o),
+      .axi_awqos_o               (axi_awqos_o),
+      .axi_awvalid_o             (axi_awvalid_o),
+      .axi_awready_i             (axi_awready_i),
+      .axi_wdata_o               (axi_wdata_o),
+      .axi_wstrb_o               (axi_wstrb_o),
+      .axi_wlast_o               (axi_wlast_o),
+      .axi_wuser_o               (axi_wuser_o),
+      .axi_wvalid_o              (axi_wvalid_o),
+      .axi_wready_i              (axi_wready_i),
+      .axi_bid_i                 (axi_bid_i),
+      .axi_bresp_i               (axi_bresp_i),
+      .axi_bvalid_i              (axi_bvalid_i),
+      .axi_bready_o              (axi_bready_o)
   );
 
   // Return each write response to its bank
   always_comb begin
     for (int unsigned b = 0; b < L2Banks; b++) begin
-      axi_bank_wrsp_o[b]       = '0;
+      axi_bank_wrsp_o[b] = '0;
       axi_bank_wrsp_o[b].valid = write_done &&
                                  (write_done_info.slot[AxiIdW-1-:L2BankW] == L2BankW'(b));
-      axi_bank_wrsp_o[b].id    = write_done_info.slot;
+      axi_bank_wrsp_o[b].id = write_done_info.slot;
       axi_bank_wrsp_o[b].resp  = !write_done_info.err ? AxiRespOkay :
                                  (write_done_info.decerr ? AxiRespDecerr : AxiRespSlverr);
     end

@@ -47,7 +47,7 @@ module tsd_l2_bank
   typedef struct packed {
     logic                 valid;
     logic                 hit;
-        logic [L2MshrW-1:0]   mshr;
+    logic [L2MshrW-1:0]   mshr;
     logic [L2SetW-1:0]    set;
     logic [L2WayW-1:0]    way;
     logic [LineAddrW-1:0] line;
@@ -62,70 +62,70 @@ module tsd_l2_bank
   } scrub_t;
 
   // Tags and lookup
-  logic                                         tags_rd_en;
-  logic            [     L2SetW-1:0]            tags_rd_set;
-  l2_row_t                                      tags_row;
-  logic                                         sweep;
-  l2_tag_wr_t                                   tag_wr_q;
-  l2_tag_wr_t                                   lookup_tag_wr;
-  l2_hold_t        [    L2Mshrs-1:0]            mshr_hold;
-  logic            [      L2MshrW:0]            mshr_free;
-  l2_alloc_t                                    alloc;
-  logic            [       L2HitW:0]            hitq_count;
-  logic                                         hitq_reserve;
-  l2_hit_resolve_t                              hitq_resolve;
-  l2_data_rd_t                                  lookup_data_rd;
+  logic                                          tags_rd_en;
+  logic            [     L2SetW-1:0]             tags_rd_set;
+  l2_row_t                                       tags_row;
+  logic                                          sweep;
+  l2_tag_wr_t                                    tag_wr_q;
+  l2_tag_wr_t                                    lookup_tag_wr;
+  l2_hold_t        [    L2Mshrs-1:0]             mshr_hold;
+  logic            [      L2MshrW:0]             mshr_free;
+  l2_alloc_t                                     alloc;
+  logic            [       L2HitW:0]             hitq_count;
+  logic                                          hitq_reserve;
+  l2_hit_resolve_t                               hitq_resolve;
+  l2_data_rd_t                                   lookup_data_rd;
 
   // MSHR side ports
-  l2_data_rd_t                                  mshr_data_rd;
-  logic                                         mshr_data_rd_go;
-  l2_data_rd_t                                  mshr_data_wr;
-  l2_line_t                                     mshr_data_wr_line;
-  logic                                         mshr_data_wr_go;
-  l2_tag_wr_t                                   mshr_tag_wr;
-  logic                                         mshr_tag_wr_go;
-  bus_beat_t                                    mshr_beat;
-  logic                                         mshr_beat_ready;
+  l2_data_rd_t                                   mshr_data_rd;
+  logic                                          mshr_data_rd_go;
+  l2_data_rd_t                                   mshr_data_wr;
+  l2_line_t                                      mshr_data_wr_line;
+  logic                                          mshr_data_wr_go;
+  l2_tag_wr_t                                    mshr_tag_wr;
+  logic                                          mshr_tag_wr_go;
+  bus_beat_t                                     mshr_beat;
+  logic                                          mshr_beat_ready;
 
   // Data array read path
-  l2_data_rd_t                                  data_rd;
-  read_dst_t                                    read_three_q;
-  read_dst_t                                    read_four_q;
-  logic            [L2LineWords-1:0][CodeW-1:0] code_three;
-  logic            [L2LineWords-1:0][CodeW-1:0] code_four_q;
-  l2_line_t                                     line_four;
-  logic            [L2LineWords-1:0]            corrected_four;
-  logic            [L2LineWords-1:0]            uncorrectable_four;
-    logic                                         data_wr_ready;
-  logic                                         data_wr_load;
-  logic [L2SetW-1:0]                            data_wr_set_in;
-  logic [L2WayW-1:0]                            data_wr_way_in;
-  l2_line_t                                     data_wr_line;
-  scrub_t                                       scrub_q;
-  logic                                         scrub_go;
-  logic                                         scrub_held;
-  logic                                         data_wr_busy;
-  logic                                         data_wr_fire;
-  logic                                         data_wr_flipped;
-  logic [L2SetW-1:0]                            data_wr_set;
-  logic [L2WayW-1:0]                            data_wr_way;
+  l2_data_rd_t                                   data_rd;
+  read_dst_t                                     read_three_q;
+  read_dst_t                                     read_four_q;
+  logic            [L2LineWords-1:0][ CodeW-1:0] code_three;
+  logic            [L2LineWords-1:0][ CodeW-1:0] code_four_q;
+  l2_line_t                                      line_four;
+  logic            [L2LineWords-1:0]             corrected_four;
+  logic            [L2LineWords-1:0]             uncorrectable_four;
+  logic                                          data_wr_ready;
+  logic                                          data_wr_load;
+  logic            [     L2SetW-1:0]             data_wr_set_in;
+  logic            [     L2WayW-1:0]             data_wr_way_in;
+  l2_line_t                                      data_wr_line;
+  scrub_t                                        scrub_q;
+  logic                                          scrub_go;
+  logic                                          scrub_held;
+  logic                                          data_wr_busy;
+  logic                                          data_wr_fire;
+  logic                                          data_wr_flipped;
+  logic            [     L2SetW-1:0]             data_wr_set;
+  logic            [     L2WayW-1:0]             data_wr_way;
 
   // Beats
-  bus_beat_t                                    hitq_beat;
-  logic                                         hitq_beat_ready;
-  logic            [            1:0]            beat_gnt;
+  bus_beat_t                                     hitq_beat;
+  logic                                          hitq_beat_ready;
+  logic            [            1:0]             beat_gnt;
 
   // Errors
-  err_event_t                                   err_q;
-  logic            [L2LineWords-1:0]            err_words;
-  logic            [WordSelW-1:0]               err_word;
+  err_event_t                                    err_q;
+  logic            [L2LineWords-1:0]             err_words;
+  logic            [   WordSelW-1:0]             err_word;
   logic            [L2LineWords-1:0][CheckW-1:0] syndrome_four;
 
   // Injection
-  logic                                         inj_fired_q;
-  logic                                         inj_flip;
-  logic            [L2LineWords-1:0][CodeW-1:0] wr_flip;
-  inj_done_t                                    inj_done_q;
+  logic                                          inj_fired_q;
+  logic                                          inj_flip;
+  logic            [L2LineWords-1:0][ CodeW-1:0] wr_flip;
+  inj_done_t                                     inj_done_q;
 
   // ---------------------------------------------------------------------------------------------
   // Tags, lookup and MSHRs
@@ -221,20 +221,20 @@ module tsd_l2_bank
   assign data_rd = lookup_data_rd.valid ? lookup_data_rd : mshr_data_rd;
 
   // Write a line unless its way is being read in the same cycle
-    assign mshr_data_wr_go = mshr_data_wr.valid && data_wr_ready && !scrub_go;
+  assign mshr_data_wr_go = mshr_data_wr.valid && data_wr_ready && !scrub_go;
   assign data_wr_load    = scrub_go || mshr_data_wr_go;
   assign data_wr_set_in  = scrub_go ? scrub_q.set : mshr_data_wr.set;
   assign data_wr_way_in  = scrub_go ? scrub_q.way : mshr_data_wr.way;
   assign data_wr_line    = scrub_go ? scrub_q.data : mshr_data_wr_line;
-  
+
 
   tsd_l2_data u_data (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .bank_data_rd_en_i  (data_rd.valid),
-      .bank_data_rd_set_i (data_rd.set),
-      .bank_data_rd_way_i (data_rd.way),
-      .data_bank_rd_code_o(code_three),
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .bank_data_rd_en_i     (data_rd.valid),
+      .bank_data_rd_set_i    (data_rd.set),
+      .bank_data_rd_way_i    (data_rd.way),
+      .data_bank_rd_code_o   (code_three),
       .bank_data_wr_load_i   (data_wr_load),
       .data_bank_wr_ready_o  (data_wr_ready),
       .data_bank_wr_busy_o   (data_wr_busy),
@@ -242,10 +242,10 @@ module tsd_l2_bank
       .data_bank_wr_flipped_o(data_wr_flipped),
       .data_bank_wr_set_o    (data_wr_set),
       .data_bank_wr_way_o    (data_wr_way),
-      .bank_data_wr_set_i (data_wr_set_in),
-      .bank_data_wr_way_i (data_wr_way_in),
-      .bank_data_wr_line_i(data_wr_line),
-      .bank_data_wr_flip_i(wr_flip)
+      .bank_data_wr_set_i    (data_wr_set_in),
+      .bank_data_wr_way_i    (data_wr_way_in),
+      .bank_data_wr_line_i   (data_wr_line),
+      .bank_data_wr_flip_i   (wr_flip)
   );
 
   // Carry the destination beside the read
@@ -257,7 +257,7 @@ module tsd_l2_bank
       read_three_q <= '{
           valid: data_rd.valid,
           hit: data_rd.hit,
-                    mshr: data_rd.mshr,
+          mshr: data_rd.mshr,
           set: data_rd.set,
           way: data_rd.way,
           line: data_rd.line
@@ -291,14 +291,16 @@ module tsd_l2_bank
   assign unused_wr_fields = ^{mshr_data_wr.hit, mshr_data_wr.mshr, mshr_data_wr.line};
 
   // Write a corrected line back when the hit that found the error keeps it in the L2. The
-  // scrub goes ahead of MSHR writes, and is dropped if an MSHR takes the line meanwhile,
-  // because that MSHR's own write carries newer data.
+  // scrub goes ahead of MSHR writes, and is dropped if an MSHR takes the line or its way
+  // meanwhile, because that MSHR's own write carries newer data.
   always_comb begin
     scrub_held = 1'b0;
     for (int unsigned m = 0; m < L2Mshrs; m++) begin
       if (mshr_hold[m].valid && ((mshr_hold[m].line == scrub_q.line) ||
                                  (mshr_hold[m].victim_valid &&
-                                  (mshr_hold[m].victim_line == scrub_q.line)))) begin
+                                  (mshr_hold[m].victim_line == scrub_q.line)) ||
+                                 ((mshr_hold[m].set == scrub_q.set) &&
+                                  (mshr_hold[m].way == scrub_q.way)))) begin
         scrub_held = 1'b1;
       end
     end
@@ -311,8 +313,13 @@ module tsd_l2_bank
       scrub_q <= '0;
     end else if (hitq_resolve.valid && (corrected_four != '0) && (uncorrectable_four == '0) &&
                  !scrub_q.valid) begin
-      scrub_q <= '{valid: 1'b1, set: read_four_q.set, way: read_four_q.way,
-                   line: read_four_q.line, data: line_four};
+      scrub_q <= '{
+          valid: 1'b1,
+          set: read_four_q.set,
+          way: read_four_q.way,
+          line: read_four_q.line,
+          data: line_four
+      };
     end else if (scrub_go || scrub_held) begin
       scrub_q.valid <= 1'b0;
     end
@@ -405,7 +412,7 @@ module tsd_l2_bank
       end else if (inj_flip) begin
         inj_fired_q <= 1'b1;
       end
-            inj_done_q.valid <= data_wr_fire && data_wr_flipped;
+      inj_done_q.valid <= data_wr_fire && data_wr_flipped;
       if (data_wr_fire && data_wr_flipped) begin
         inj_done_q.set <= InjSetW'(data_wr_set);
         inj_done_q.way <= InjWayW'(data_wr_way);
@@ -413,7 +420,7 @@ module tsd_l2_bank
     end
   end
 
-  assign bank_regs_inj_done_o = inj_done_q;
+  assign bank_regs_inj_done_o   = inj_done_q;
 
   // The maintenance walk of the L2 is not built: a start is never answered
   assign bank_regs_maint_done_o = 1'b0;

@@ -15,28 +15,28 @@ module tsd_l2_data
 
     // Write of one whole line, encoded and registered, then written in a cycle without a read
     // of its way
-    input  logic                        bank_data_wr_load_i,
-    output logic                        data_bank_wr_ready_o,
-    output logic                        data_bank_wr_busy_o,
-    output logic                        data_bank_wr_fire_o,
-    output logic                        data_bank_wr_flipped_o,
-    output logic [L2SetW-1:0]           data_bank_wr_set_o,
-    output logic [L2WayW-1:0]           data_bank_wr_way_o,
-    input logic     [L2SetW-1:0] bank_data_wr_set_i,
-    input logic     [L2WayW-1:0] bank_data_wr_way_i,
-    input l2_line_t              bank_data_wr_line_i,
-    input  logic [L2LineWords-1:0][CodeW-1:0] bank_data_wr_flip_i
+    input  logic                                  bank_data_wr_load_i,
+    output logic                                  data_bank_wr_ready_o,
+    output logic                                  data_bank_wr_busy_o,
+    output logic                                  data_bank_wr_fire_o,
+    output logic                                  data_bank_wr_flipped_o,
+    output logic     [     L2SetW-1:0]            data_bank_wr_set_o,
+    output logic     [     L2WayW-1:0]            data_bank_wr_way_o,
+    input  logic     [     L2SetW-1:0]            bank_data_wr_set_i,
+    input  logic     [     L2WayW-1:0]            bank_data_wr_way_i,
+    input  l2_line_t                              bank_data_wr_line_i,
+    input  logic     [L2LineWords-1:0][CodeW-1:0] bank_data_wr_flip_i
 );
 
   logic [L2LineWords-1:0][      CodeW-1:0] wr_code;
-  logic [L2LineWords-1:0][CodeW-1:0] wr_code_clean;
-  logic                              stage_valid_q;
-  logic                              stage_flipped_q;
-  logic [L2SetW-1:0]                 stage_set_q;
-  logic [L2WayW-1:0]                 stage_way_q;
-  logic [L2LineW-1:0]                stage_data_q;
-  logic [L2CheckRowW-1:0]            stage_check_q;
-  logic                              stage_fire;
+  logic [L2LineWords-1:0][      CodeW-1:0] wr_code_clean;
+  logic                                    stage_valid_q;
+  logic                                    stage_flipped_q;
+  logic [     L2SetW-1:0]                  stage_set_q;
+  logic [     L2WayW-1:0]                  stage_way_q;
+  logic [    L2LineW-1:0]                  stage_data_q;
+  logic [L2CheckRowW-1:0]                  stage_check_q;
+  logic                                    stage_fire;
   logic [    L2LineW-1:0]                  wr_data;
   logic [L2CheckRowW-1:0]                  wr_check;
   logic [     L2WayW-1:0]                  rd_way_q;
@@ -56,14 +56,13 @@ module tsd_l2_data
   end
 
   // Hold the encoded line until its way is free of reads
-  assign stage_fire = stage_valid_q &&
-                      !(bank_data_rd_en_i && (bank_data_rd_way_i == stage_way_q));
-  assign data_bank_wr_ready_o   = !stage_valid_q || stage_fire;
-  assign data_bank_wr_busy_o    = stage_valid_q;
-  assign data_bank_wr_fire_o    = stage_fire;
+  assign stage_fire = stage_valid_q && !(bank_data_rd_en_i && (bank_data_rd_way_i == stage_way_q));
+  assign data_bank_wr_ready_o = !stage_valid_q || stage_fire;
+  assign data_bank_wr_busy_o = stage_valid_q;
+  assign data_bank_wr_fire_o = stage_fire;
   assign data_bank_wr_flipped_o = stage_flipped_q;
-  assign data_bank_wr_set_o     = stage_set_q;
-  assign data_bank_wr_way_o     = stage_way_q;
+  assign data_bank_wr_set_o = stage_set_q;
+  assign data_bank_wr_way_o = stage_way_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -51,7 +51,7 @@ module tsd_l2_lookup
   typedef struct packed {
     info_t             info;
     l2_row_t           row;
-        logic              hit;
+    logic              hit;
     logic [L2WayW-1:0] way;
     logic              held;
     logic [L2Ways-1:0] busy_ways;
@@ -81,9 +81,9 @@ module tsd_l2_lookup
   // T+1
   l2_row_t                   row_one;
   logic        [ L2Ways-1:0] match_one;
-    logic                  hit_one;
-  logic                  held_one;
-  logic [L2Ways-1:0]     busy_ways_one;
+  logic                      hit_one;
+  logic                      held_one;
+  logic        [ L2Ways-1:0] busy_ways_one;
   logic        [ L2WayW-1:0] way_one;
 
   // T+2
@@ -212,13 +212,17 @@ module tsd_l2_lookup
     for (int unsigned s = 0; s < 2; s++) begin
       stage_late_t older;
       older = (s == 0) ? stage_three_q : stage_four_q;
-      if (older.info.valid && older.info.own &&
-          (l2_set_of(older.info.line) == l2_set_of(stage_one_q.line))) begin
+      if (older.info.valid && older.info.own && (l2_set_of(
+              older.info.line
+          ) == l2_set_of(
+              stage_one_q.line
+          ))) begin
         if (older.mshr_res && (older.info.line == stage_one_q.line)) begin
           held_one = 1'b1;
         end
-        if (older.victim_sel &&
-            (older.row[older.victim_way].tag == l2_tag_of(stage_one_q.line))) begin
+        if (older.victim_sel && (older.row[older.victim_way].tag == l2_tag_of(
+                stage_one_q.line
+            ))) begin
           held_one = 1'b1;
         end
         if (older.hit) begin
@@ -236,10 +240,10 @@ module tsd_l2_lookup
     if (!rst_ni) begin
       stage_two_q <= '0;
     end else begin
-      stage_two_q.info <= stage_one_q;
-      stage_two_q.row  <= row_one;
-            stage_two_q.hit  <= hit_one;
-      stage_two_q.way  <= way_one;
+      stage_two_q.info      <= stage_one_q;
+      stage_two_q.row       <= row_one;
+      stage_two_q.hit       <= hit_one;
+      stage_two_q.way       <= way_one;
       stage_two_q.held      <= held_one;
       stage_two_q.busy_ways <= busy_ways_one;
     end
@@ -265,7 +269,7 @@ module tsd_l2_lookup
 
   /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
-        victim_taken_two = 1'b0;
+    victim_taken_two = 1'b0;
     for (int unsigned s = 0; s < 1; s++) begin
       stage_late_t older;
       older = stage_three_q;
@@ -296,7 +300,7 @@ module tsd_l2_lookup
                           !held_two && !victim_taken_two;
 
   // Choose a victim way: invalid, then clean outside every L1, then outside every L1, then any
-      // A way whose state is written in this cycle is not chosen, so the classes can come from
+  // A way whose state is written in this cycle is not chosen, so the classes can come from
   // the registered row without the forwarding mux.
   always_comb begin
     busy_ways_two = stage_two_q.busy_ways;
@@ -322,7 +326,7 @@ module tsd_l2_lookup
   always_comb begin
     for (int unsigned w = 0; w < L2Ways; w++) begin
       class_any[w]     = !busy_ways_two[w];
-            class_free[w]    = class_any[w] && !stage_two_q.row[w].valid;
+      class_free[w]    = class_any[w] && !stage_two_q.row[w].valid;
       class_quiet[w]   = class_any[w] && !stage_two_q.row[w].inl1 && !stage_two_q.row[w].dirty;
       class_outside[w] = class_any[w] && !stage_two_q.row[w].inl1;
     end

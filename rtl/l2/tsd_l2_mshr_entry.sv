@@ -170,7 +170,7 @@ module tsd_l2_mshr_entry
       end
       if (rd_beat) begin
         fill_count_q <= fill_count_q + 1'b1;
-        fill_err_q    <= fill_err_now;
+        fill_err_q   <= fill_err_now;
         if (mem_entry_rd_i.beat) begin
           rd_wait_q <= 1'b0;
         end
