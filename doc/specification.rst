@@ -528,8 +528,8 @@ read ID and AXI write ID ``8 * b + m``, so the 32 MSHRs use exactly the port's 3
 32 write IDs. The L2's reads and its own writebacks never wait for each other's IDs, and an
 MSHR never waits for an ID at all, so they cannot deadlock on them. A way held by an MSHR is never chosen as a victim.
 
-The victim is chosen at T+2 among the ways of the set that no MSHR holds and no older
-transaction in the pipeline chose: an invalid way first, then a way without in-L1 that is
+The victim is chosen at T+2 among the ways of the set that no MSHR holds, that no older
+transaction in the pipeline hits or chose, and whose state is not written in that cycle: an invalid way first, then a way without in-L1 that is
 clean, then one without in-L1 that is dirty, then any. Within a class the bank takes the first
 way at or after a rotating pointer, which moves on at every allocation.
 
