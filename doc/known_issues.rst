@@ -137,9 +137,9 @@ Weaknesses not yet mended
        back and lowered the rate, so it was not kept. The response-time bound of the
        specification does not yet count these kills either.
    * - L2 timing
-     - ``make synth`` closes one L2 bank by 22 ps by the layout estimate. Before repair with
-       ideal clocks the T+2 victim choice misses by up to 299 ps and the sweep's write mask by
-       219 ps. The victim choice needs another register stage before layout.
+          - ``make synth`` closes one L2 bank by 32 ps by the layout estimate. Before repair with
+       ideal clocks the T+2 victim choice misses by up to 280 ps and the sweep's write mask by
+       99 ps. The victim choice needs another register stage before layout.
    * - Lost side-read error events
      - By design (specification, register block): an L1 drops a copy-out or supply ECC event
        when more than two side reads of one bank find errors while its higher-priority events

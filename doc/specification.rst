@@ -939,11 +939,11 @@ routed yet, so neither figure is a sign-off result.
      - 1,241
      - +407 ps
      - +455 ps
-   * - ``tsd_l2_bank`` (macros as black boxes)
-     - 67,154
-     - 14,400
-     - +22 ps
-     - -299 ps
+      * - ``tsd_l2_bank`` (macros as black boxes)
+     - 69,465
+     - 14,975
+     - +32 ps
+     - -280 ps
 
 .. list-table:: Worst paths by stage (ideal clocks, before repair)
    :header-rows: 1
@@ -968,30 +968,30 @@ routed yet, so neither figure is a sign-off result.
       * - fabric outputs
      - beat valid of a source to the beat ready of every source
      - +455 ps
-   * - L2 bank T+2
+      * - L2 bank T+2
      - tag write register through the write's way mask and the victim choice to the T+3
        victim way
-     - -299 ps
+     - -280 ps
    * - L2 bank T+2 (from the T+1 register)
      - registered row through the classes and the rotating pick to the T+3 victim way
-     - -253 ps
+     - -246 ps
    * - L2 bank sweep
      - sweep flag to the write mask of all 512 tag bits (fan-out before buffering)
-     - -219 ps
+     - -99 ps
    * - L2 bank T+4
-     - commit stage to the MSHR's completion flag
-     - +161 ps
+     - SECDED decode of the read line to the error event
+     - +88 ps
    * - L2 bank, layout estimate
      - latest path: an MSHR's fill count through the beat choice to the bank's beat output
-     - +22 ps
+     - +32 ps
 
 The S2 stage and the two arbitration cycles, which the plan split to meet the clock, now
 have margin. The L1 closes only by a few picoseconds by the layout estimate, and two paths
 miss before repair: the commit input, which spends 750 ps of its budget outside the block,
 and the S1 side-port write path. Both must be pipelined before layout (see the known issues).
 
-The L2 bank closes by 22 ps by the layout estimate. Before repair its T+2 victim choice
-misses by up to 299 ps. The array write is registered after encoding, and the MSHR holds are
+The L2 bank closes by 32 ps by the layout estimate. Before repair its T+2 victim choice
+misses by up to 280 ps. The array write is registered after encoding, and the MSHR holds are
 found at T+1, to keep both off that stage. The victim choice must be split further before
 layout (see the known issues). The SRAM macros enter as black boxes with
 their library timing, and the 16-way data and check arrays hang on one write bus per bank.

@@ -66,7 +66,8 @@ module tsd_l2_bank
   logic            [     L2SetW-1:0]             tags_rd_set;
   l2_row_t                                       tags_row;
   logic                                          sweep;
-  l2_tag_wr_t                                    tag_wr_q;
+    l2_tag_wr_t                                    tag_wr_q;
+  logic            [L2Ways-1:0]                  tag_wr_ways_q;
   l2_tag_wr_t                                    lookup_tag_wr;
   l2_hold_t        [    L2Mshrs-1:0]             mshr_hold;
   logic            [      L2MshrW:0]             mshr_free;
@@ -137,6 +138,7 @@ module tsd_l2_bank
       .lookup_tags_rd_set_i(tags_rd_set),
       .tags_lookup_row_o   (tags_row),
       .bank_tags_wr_i      (tag_wr_q),
+      .bank_tags_wr_ways_i (tag_wr_ways_q),
       .tags_bank_sweep_o   (sweep)
   );
 
@@ -207,9 +209,18 @@ module tsd_l2_bank
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tag_wr_q <= '0;
+            tag_wr_q      <= '0;
+      tag_wr_ways_q <= '0;
     end else begin
-      tag_wr_q <= lookup_tag_wr.valid ? lookup_tag_wr : mshr_tag_wr;
+      tag_wr_q      <= '0;
+      tag_wr_ways_q <= '0;
+      if (lookup_tag_wr.valid) begin
+        tag_wr_q                           <= lookup_tag_wr;
+        tag_wr_ways_q[lookup_tag_wr.way]   <= 1'b1;
+      end else if (mshr_tag_wr_go) begin
+        tag_wr_q                           <= mshr_tag_wr;
+        tag_wr_ways_q[mshr_tag_wr.way]     <= 1'b1;
+      end
     end
   end
 

@@ -126,16 +126,21 @@ module tsd_l2_lookup
   l2_tag_wr_t                tag_wr_four;
   l2_alloc_t                 alloc_four;
 
+    // First way at or after start, wrapping: the lowest set bit at or above start if there is
+  // one, else the lowest set bit of all
   function automatic logic [L2WayW-1:0] first_from(input logic [L2Ways-1:0] ways,
                                                    input logic [L2WayW-1:0] start);
+    logic [L2Ways-1:0] upper;
+    logic [L2Ways-1:0] from;
+    logic [L2Ways-1:0] lowest;
     logic [L2WayW-1:0] pick;
-    logic              found;
-    pick  = '0;
-    found = 1'b0;
-    for (int unsigned k = 0; k < L2Ways; k++) begin
-      if (!found && ways[L2WayW'(start+L2WayW'(k))]) begin
-        pick  = L2WayW'(start + L2WayW'(k));
-        found = 1'b1;
+    upper  = ways & ({L2Ways{1'b1}} << start);
+    from   = (upper != '0) ? upper : ways;
+    lowest = from & (~from + 1'b1);
+    pick   = '0;
+    for (int unsigned w = 0; w < L2Ways; w++) begin
+      if (lowest[w]) begin
+        pick = L2WayW'(w);
       end
     end
     return pick;

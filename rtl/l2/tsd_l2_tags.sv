@@ -14,6 +14,7 @@ module tsd_l2_tags
 
     // One way written per cycle
     input l2_tag_wr_t bank_tags_wr_i,
+    input logic [L2Ways-1:0] bank_tags_wr_ways_i,
 
     // Sweep in progress
     output logic tags_bank_sweep_o
@@ -50,14 +51,12 @@ module tsd_l2_tags
   assign wr_set   = sweep_q ? sweep_set_q : bank_tags_wr_i.set;
   assign wr_entry = sweep_q ? '0 : bank_tags_wr_i.entry;
 
-  always_comb begin
-    wr_mask = '0;
-    if (sweep_q) begin
-      wr_mask = '1;
-    end else begin
-      wr_mask[bank_tags_wr_i.way] = 1'b1;
-    end
-  end
+    // The bank registers its write's way as a one-hot mask, to keep the decode off the macro's
+  // mask inputs
+    assign wr_mask = {L2Ways{sweep_q}} | bank_tags_wr_ways_i;
+
+  logic unused_way;
+  assign unused_way = ^bank_tags_wr_i.way;
 
   always_comb begin
     for (int unsigned w = 0; w < L2Ways; w++) begin
