@@ -47,6 +47,7 @@ module tsd_merge_mon
     if (!rst_ni) begin
       request_q <= '0;
       read_seen_q = -100;
+      close_all_groups();
       for (int mshr = 0; mshr < Mshrs; mshr++) last_valid_q[mshr] = '0;
     end else begin
       // Log perform events with their source
@@ -67,8 +68,7 @@ module tsd_merge_mon
             logic [LineAddrW-1:0] line;
             line = LineAddrW'(l1_perf_i[slot].addr >> (OffsetW - 3));
             line_buffer_events++;
-            if (targets.exists(target_key(agent_i, line))) targets[target_key(agent_i, line)]++;
-            else targets[target_key(agent_i, line)] = 1;
+            count_target(target_key(agent_i, line), cycle);
           end
         end
       end

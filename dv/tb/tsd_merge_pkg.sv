@@ -20,8 +20,13 @@ package tsd_merge_pkg;
   longint unsigned snarfs;
   longint unsigned over_full;
 
-  // Line-buffer performs of each L1 and line since that L1 last asked for the line
+  // Line-buffer performs of each L1 and line since that L1 last asked for the line. A gap
+  // longer than any wait between two targets of one entry also starts a new count, because
+  // an entry that snarfs may never show its request.
+  localparam int unsigned TargetGap = 24;
+
   int unsigned targets[longint unsigned];
+  longint last_target[longint unsigned];
 
   function automatic longint unsigned target_key(int unsigned agent, longint unsigned line);
     return (longint'(agent) << 48) | line;
@@ -33,6 +38,14 @@ package tsd_merge_pkg;
     if (targets[key] > MshrTargets) over_full++;
     merged_groups[targets[key] > MaxTargetsSeen ? MaxTargetsSeen : targets[key]]++;
     targets.delete(key);
+    last_target.delete(key);
+  endfunction
+
+  function automatic void count_target(longint unsigned key, longint now);
+    if (last_target.exists(key) && (now - last_target[key] > TargetGap)) close_group(key);
+    if (targets.exists(key)) targets[key]++;
+    else targets[key] = 1;
+    last_target[key] = now;
   endfunction
 
   function automatic void close_all_groups();
@@ -48,6 +61,7 @@ package tsd_merge_pkg;
     snarfs = 0;
     over_full = 0;
     targets.delete();
+    last_target.delete();
   endfunction
 
   function automatic longint unsigned groups_with_targets(int unsigned least);
