@@ -152,6 +152,11 @@ Weaknesses not yet mended
        an eviction of a clean line is not visible at the ports. A spurious SC failure outside
        that case is not caught. A thread's own cbo.flush or cbo.inval is allowed to keep or
        clear its reservation, as the specification does not say which.
+   * - Source of a perform event
+     - The merge tests take an event in perform slot 0 or 1 as an MSHR target served from a
+       line buffer, as the RTL emits them today. The interface does not yet state the meaning
+       of the slots, and no field names the MSHR, so the tests name an entry by its line and by
+       the source tag of its transaction on the bus.
    * - Full MSHR entry
      - A pass that meets an entry with four targets must wait for that MSHR's install rather
        than replay every cycle. The ports show only that the fifth request is no target and
