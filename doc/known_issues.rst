@@ -30,9 +30,15 @@ Features not yet built
      - ``Build = BUILD_L2`` stops elaboration with an error, so the L2 hit latency target is
        not measured, and the L2 rules of the specification (CBOs through the L2,
        BackInvalidate) are not exercised at the top level.
-   * - ECC error injection, ECC logs and the maintenance engine
-     - Their register windows are reserved and answer ``PSLVERR``. No top-level test injects
-       an ECC error into the data arrays.
+   * - Maintenance engine in the caches
+     - The maintenance registers and the sequencer in the register block are built, but no
+       L1 and no L2 bank has its share of the walk yet. The L1 walk waits for the
+       cache-block operations, whose passes it reuses. A write of ``MAINT_CTRL.START`` is
+       accepted and ``MAINT_STATUS.BUSY`` then stays high until reset, so every later write of
+       ``MAINT_CTRL`` or ``MAINT_ADDR`` ends with ``PSLVERR``.
+   * - L2 error logs and injection
+     - The register block has the L2 bank logs, injection targets and sweep input, but the
+       bus-only top ties them off, so only the L2 build can exercise them.
 
 Failing tests
 -------------
@@ -66,17 +72,14 @@ Failing tests
      - No L1 answers a maintenance start yet, so the idle invalidate of L1 0 that the test
        starts never ends and ``MAINT_STATUS.DONE`` is never set. The rest of the register walk
        passes.
-   * - ``top_ecc_c2``, ``top_ecc_c8``, ``top_err_saturate_c2``
-     - The L1 logs its ECC errors with ``SYNDROME`` 0, where the interface's error log gives
-       the SECDED syndrome, and 0xFF for a word stored poisoned. Injection, correction, poison,
-       counts, saturation, overflow and the interrupt pass.
+   * - ``top_victim_kill_c2``, ``top_copyback_snoop_c2``
+     - They pass on the branch that holds target merging alone but fail once the atomics and
+       register-block RTL are merged in: a killed WriteBack is never seen ordered in the test's
+       window, and in the copyback test no request is killed by a supply copy in flight. The
+       cause is not yet found.
    * - ``top_maint_c2``, ``top_maint_c8``, ``top_maint_reset_c2``
      - No L1 answers a maintenance start yet, so the first operation stays busy and the test
        stops after 50,000 cycles.
-   * - ``l2_bank_random_s1``, ``l2_bank_random_s2``
-     - A request to a line whose eviction is ending (the victim's BRESP has come, the fill's tag
-       is not yet written) is not killed and hits the evicted way. It gets the L2's stale data,
-       or it takes ownership of a line that then leaves the L2, and inclusion is lost.
    * - ``l1_random_merge_s2``
      - A load binds the dirty value of a line in the cycle a remote MakeInvalid commits on it.
        Its perform event comes two cycles after its array read, in the commit cycle, so the
@@ -89,11 +92,26 @@ Failing tests
    * - ``pipe_transit``
      - A load of an idle thread to a dirty victim in ``LS_COPY_I`` waits until the victim entry
        is freed (31 cycles) instead of hitting in 3.
-   * - every L2-build top-level test (``top_*_l2_c2*`` and ``top_*_l2_c8*``), including
-       ``top_hit_latency_l2_c2``, ``top_perf_stream_binv_l2_c8``, ``top_cbo_l2_c2`` and
-       ``top_reset_sweep_l2_c2``
-     - The L2 build is not built. ``rtl/tsd_l2.f`` does not exist and ``tsd_top`` rejects
-       ``BUILD_L2`` at elaboration, so these runs stop before the first cycle.
+   * - L2-build twins of failing bus-only tests (atomics, CBOs, maintenance, target merging,
+       transit hits)
+     - They fail in the L2 build for the reason their bus-only twin fails, as listed in
+       ``dv/known_failures.list``.
+   * - ``top_ecc_l2_c2``
+     - A second L2 hit on a word whose single-bit error was corrected logs it again. The Errors
+       table of the specification has the bank write the corrected word back when the line
+       stays in the L2. The L1 rounds and the other L2 rounds pass in the L2 build.
+   * - ``top_reset_mid_c2``, ``top_reset_mid_c8``, ``top_reset_sweep_c2``, ``top_reset_sweep_c8``,
+       ``top_reset_mid_l2_c2``, ``top_reset_sweep_l2_c2``, ``top_random_errors_l2_c2``
+     - The merge monitor reports an MSHR that served more than 4 targets, after a reset in
+       mid-traffic or a failed fill. Every other check of these tests passes, the readies'
+       rise after reset included. The cause is not yet found.
+   * - ``top_copyback_snoop_l2_c2``, ``top_victim_kill_l2_c2``
+     - In the L2 build a request of core 1 meets the copyback of the line and is not killed.
+       The cause is not yet found.
+   * - ``top_contend_c8``
+     - With 32 threads on four lines, some loads respond after 3,558 cycles against the
+       specification's bound of 3,324. They wait behind other threads' store MSHRs for the
+       line and lose it again before they replay. Target merging is expected to cure it.
    * - ``top_perf_stream_c8``
      - The response channel meets its target (90.2 percent busy against 85), but some loads
        respond after 4,956 cycles against the specification's bound of 3,504. A miss that
@@ -169,6 +187,11 @@ Weaknesses not yet mended
    * - Coverage points
      - Verilator counts procedural statements only, and the test plan's cover points are not
        yet written as cover properties or covergroups.
+   * - Lost side-read error events
+     - By design (specification, register block): an L1 drops a copy-out or supply ECC event
+       when more than two side reads of one bank find errors while its higher-priority events
+       hold the log port. The log then shows ``OVERFLOW``, but the counts miss the dropped
+       errors.
 
    * - A CBO by the L1 that holds the line dirty, in the L2 build
      - The commit's owner bit leaves out the requester, and the L2 section does not say how
@@ -188,7 +211,11 @@ Checks not yet run
      - ``make coverage`` and ``make formal`` run by hand. They join ``make ci`` once every
        unit runs at the top level.
    * - Mutants
-     - 27 of the 30 mutant rows are drawn. The three rows of the L2 join with the L2.
+     - 27 of the 30 mutant rows are drawn. The three rows of the L2 join with the L2. The
+       register block grew into three units: its old row's line is gone, a replacement row
+       (m32) survives ``apb_regs`` because that test reads no maintenance register, and the
+       error-log and maintenance units get one row each once their own tests pass on this
+       branch, which makes 32 rows.
    * - Place and route, equivalence, gate-level simulation
      - ``make pnr`` is not written. No routed netlist exists, so no equivalence check and no
        netlist simulation from unknown state has been run.

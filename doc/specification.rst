@@ -596,10 +596,11 @@ overlaps the AXI read. The BackInvalidate wins arbitration over every L1 request
 killed (an L1 has the victim line in transition), the MSHR requests it again. At its commit
 every L1 copy goes to I, and a dirty L1 copy is supplied to the L2 as two beats, which the MSHR
 takes into its victim buffer. A victim that is dirty in the L2 and was not supplied by an L1 is
-read from the array into the victim buffer. A dirty victim is then written over AXI, and
-the MSHR holds the victim line until its BRESP. The fill is written into the array only after
-the victim has left it, and the tag is written in the same cycle. The MSHR is freed when the
-fill is written and the victim's write has its BRESP.
+read from the array into the victim buffer. A dirty victim is then written over AXI. The fill
+is written into the array only after the victim has left it, and the tag is written after it.
+The MSHR is freed when the fill and the tag are written and the victim's write has its BRESP,
+and it holds both its line and the victim line until then. A lookup of the victim line
+therefore never finds the victim's tag still in the array after the MSHR has let the line go.
 
 Every state change of a way while an MSHR holds it (a WriteBack setting dirty, for example)
 is applied to the MSHR's copy of the victim state as well.
@@ -617,8 +618,12 @@ Errors and poison
 ~~~~~~~~~~~~~~~~~
 
 Every word read from the data array is checked. A correctable error is corrected in line and
-logged as ``ERR_ECC_CORR``; the array keeps the error until the line is next written. An
-uncorrectable word is sent with its poison bit set and logged as ``ERR_ECC_UNCORR``. A
+logged as ``ERR_ECC_CORR``. An uncorrectable word is sent with its poison bit set and logged
+as ``ERR_ECC_UNCORR``. A read that finds errors in several words gives one event for the
+lowest uncorrectable word, or else the lowest corrected one, with that word's address and
+syndrome. Bank ``b`` logs as source ``ErrSrcL2Base + b`` (9 to 12), with origin
+``ERR_ORIGIN_PIPE`` for a read that answers a request and ``ERR_ORIGIN_COPY`` for a victim or
+cleaning read. A
 poisoned word keeps its poison through the array, the response channel and AXI WUSER, and a
 word read over AXI with RUSER set is stored poisoned.
 
@@ -626,18 +631,22 @@ An SLVERR or DECERR on either beat of a fill makes the whole line an error. Both
 sent to the requester with ``err`` set, so every waiting target of every L1 MSHR that takes
 them, snarfers included, answers ``RSP_ERROR``. Neither the L2 nor any L1 installs the line:
 the way is left invalid. The error is logged once. An SLVERR or DECERR on a write (a victim,
-a cleaned line or CBO data) is logged, and a CBO's completion carries ``err``. The L2's events
-are logged with source 8, as those of the memory port.
+a cleaned line or CBO data) is logged, and a CBO's completion carries ``err``. AXI errors are
+logged with source 8 (``ErrSrcAxi``), as in the bus-only build.
+
+An armed injection (``inj_ctrl_t`` from the register block) flips the chosen bits of the chosen
+word's codeword in the bank's next data-array write, once per arming, and the bank answers
+with ``inj_done_t`` (set and way) in the cycle after that write.
 
 Reset sweep
 ~~~~~~~~~~~
 
 After reset each bank writes every tag row invalid, one set a cycle, all 16 ways at once, for
 256 cycles. The four banks sweep together. While they sweep, ``tsd_l2`` holds its sweep output
-high and ``tsd_top`` holds every thread ready and ``apb_pready_o`` low and passes no request or
-APB transfer on. Let cycle 0 be the first cycle after the reset has left the synchronizer. The
-banks write sets 0 to 255 in cycles 0 to 255, and the thread readies and ``apb_pready_o`` rise
-in cycle 256. The data arrays are not swept: a way is read only after it has been written.
+high. ``tsd_top`` then holds every thread ready low and passes no request on, and the register
+block holds ``apb_pready_o`` low. Let cycle 0 be the first cycle after the reset has left the
+synchronizer. The banks write sets 0 to 255 in cycles 0 to 255, and the thread readies and
+``apb_pready_o`` rise in cycle 256. The data arrays are not swept: a way is read only after it has been written.
 
 L2 hit latency
 ~~~~~~~~~~~~~~
@@ -675,8 +684,8 @@ Register block
 The APB4 slave holds the identification registers, the LR/SC window length, the interrupt
 summary, one error log per source, the error-injection registers and the maintenance engine.
 The map is in :doc:`interface` and in ``sw/tsd_regs.h``. The block is split into the APB
-decoder and configuration (``tsd_apb_regs``), the error logs (``tsd_err_logs``) and the
-maintenance engine (``tsd_maint``).
+decoder and configuration (``tsd_apb_regs``), one error log per source (``tsd_err_log``)
+and the maintenance sequencer (``tsd_maint``).
 
 Every source (each L1, each L2 bank and the AXI port) drives at most one error event a cycle
 (``err_event_t``) to the register block. The event carries the kind, the source number, the
@@ -746,8 +755,10 @@ on the line that the position holds when the pass reaches S1:
      - same
 
 A pass that needs a resource it cannot get (an MSHR or a writeback entry for a write-back)
-replays as a thread's CBO does. The walk moves to the next position only when the pass at the
-current one has completed, so every position is handled exactly once.
+replays as a thread's CBO does. The walk issues one position a cycle without waiting for
+results. When a pass replays, the walk goes back to that position and issues again from there,
+so a position can be passed more than once, and the rules below refer to its last pass. The
+share is done when the pass at the last position has completed and no earlier pass replays.
 
 Whole L2 (``SCOPE`` L2, or after every L1 for ``SCOPE`` ALL, L2 build). Each bank walks its
 256 sets and 16 ways, one way a cycle where its own pipeline leaves a slot. ``CLEAN`` writes a
@@ -857,11 +868,15 @@ Reset
 whole block is one reset domain. A reset puts every line in I, every queue and entry empty,
 every ID free, every reservation and window clear, every register at its reset value, and in
 the L2 build starts the tag sweep of 256 cycles per bank. No port accepts a transfer while
-the block is in reset or the L2 sweeps: every thread ready is low, the APB answers no transfer,
-and the AXI master drives no valid. The AXI slave must be reset with the block, as AXI4
+the block is in reset: every thread ready is low, the APB answers no transfer, and the AXI
+master drives no valid. While the L2 sweeps, the thread readies and ``apb_pready_o`` stay
+low as well, because the L2 behind them cannot look a line up yet. The AXI port works as
+usual. The AXI slave must be reset with the block, as AXI4
 requires.
 
-Reset ends inside the block when ``rst_ni`` has passed the synchronizer. In the first cycle
+Reset ends inside the block when ``rst_ni`` has passed the synchronizer, which has two stages:
+the synchronized reset rises at the second rising clock edge that samples ``rst_ni`` high, and
+the cycle that this edge starts is the first cycle after reset (cycle 0 below). In the first cycle
 after that, the thread readies, ``apb_pready_o`` and the AXI ready outputs are still low and the
 response channel takes no beat. In the bus-only build every thread ready is high from the
 second cycle on, and the first request is handled like any other. In the L2 build the AXI

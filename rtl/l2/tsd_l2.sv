@@ -59,10 +59,20 @@ module tsd_l2
     input  logic                axi_rvalid_i,
     output logic                axi_rready_o,
 
-    // Error log and reset sweep
-    output err_event_t mem_regs_err_o,
-    output logic       l2_top_sweep_o
+    // Error logs, injection, maintenance and the reset sweep
+    output err_event_t                 mem_regs_err_o,
+    output err_event_t [L2Banks-1:0]   l2_regs_err_o,
+    input  inj_ctrl_t  [L2Banks-1:0]   regs_l2_inj_i,
+    output inj_done_t  [L2Banks-1:0]   l2_regs_inj_done_o,
+    input  maint_req_t [L2Banks-1:0]   regs_l2_maint_i,
+    output logic       [L2Banks-1:0]   l2_regs_maint_done_o,
+    output logic                       l2_top_sweep_o
 );
+
+  // The register block sizes its L2 ports by its own count of L2 error sources
+  if (L2Banks != ErrL2Banks) begin : gen_bad_banks
+    $error("tsd_l2: L2Banks differs from the register block's ErrL2Banks");
+  end
 
   // Bank ports
   bus_sresp_t  [L2Banks-1:0] bank_sresp;
@@ -75,9 +85,9 @@ module tsd_l2
   bus_cmpl_t   [L2Banks-1:0] bank_cmpl;
   logic        [L2Banks-1:0] bank_cmpl_valid;
   logic        [L2Banks-1:0] bank_cmpl_gnt;
-  err_event_t  [L2Banks-1:0] bank_err;
-  logic        [L2Banks-1:0] bank_err_valid;
-  logic        [L2Banks-1:0] bank_err_gnt;
+  
+  
+  
   logic        [L2Banks-1:0] bank_sweep;
   l2_rd_req_t  [L2Banks-1:0] bank_rd;
   logic        [L2Banks-1:0] bank_rd_ready;
@@ -88,7 +98,7 @@ module tsd_l2
 
   bus_req_t                  req_q;
   logic                      req_slot_free;
-  err_event_t                err_q;
+  
 
   // Place the banks
   for (genvar b = 0; b < L2Banks; b++) begin : gen_bank
@@ -113,15 +123,18 @@ module tsd_l2
         .bank_mem_wr_o        (bank_wr[b]),
         .mem_bank_wr_ready_i  (bank_wr_ready[b]),
         .mem_bank_wrsp_i      (bank_wrsp[b]),
-        .bank_regs_err_o      (bank_err[b]),
-        .regs_bank_err_ready_i(bank_err_gnt[b]),
+        .bank_regs_err_o       (l2_regs_err_o[b]),
+        .regs_bank_inj_i       (regs_l2_inj_i[b]),
+        .bank_regs_inj_done_o  (l2_regs_inj_done_o[b]),
+        .regs_bank_maint_i     (regs_l2_maint_i[b]),
+        .bank_regs_maint_done_o(l2_regs_maint_done_o[b]),
         .bank_top_sweep_o     (bank_sweep[b])
     );
 
     assign bank_req_valid[b]  = bank_req[b].valid;
     assign bank_beat_valid[b] = bank_beat[b].valid;
     assign bank_cmpl_valid[b] = bank_cmpl[b].valid;
-    assign bank_err_valid[b]  = bank_err[b].valid;
+    
   end
 
   assign l2_top_sweep_o = |bank_sweep;
@@ -190,7 +203,7 @@ module tsd_l2
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Completions and error events, one a cycle
+  // Completions, one a cycle
 
   tsd_l2_pick #(
       .N(L2Banks)
@@ -212,32 +225,6 @@ module tsd_l2
     end
   end
 
-  tsd_l2_pick #(
-      .N(L2Banks)
-  ) u_err_pick (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (bank_err_valid),
-      .ready_i(1'b1),
-      .keep_i (1'b0),
-      .gnt_o  (bank_err_gnt)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_q <= '0;
-    end else begin
-      err_q <= '0;
-      for (int unsigned b = 0; b < L2Banks; b++) begin
-        if (bank_err_gnt[b]) begin
-          err_q <= bank_err[b];
-        end
-      end
-    end
-  end
-
-  assign mem_regs_err_o = err_q;
-
   // ---------------------------------------------------------------------------------------------
   // AXI port
 
@@ -250,6 +237,7 @@ module tsd_l2
       .bank_axi_wr_i      (bank_wr),
       .axi_bank_wr_ready_o(bank_wr_ready),
       .axi_bank_wrsp_o    (bank_wrsp),
+      .axi_regs_err_o     (mem_regs_err_o),
       .axi_awid_o         (axi_awid_o),
       .axi_awaddr_o       (axi_awaddr_o),
       .axi_awlen_o        (axi_awlen_o),

@@ -44,11 +44,7 @@ module tsd_l2_mshr
 
     // Tag write
     output l2_tag_wr_t mshr_tag_wr_o,
-    input  logic       tag_mshr_wr_go_i,
-
-    // Errors, one of each kind per cycle at most
-    output err_event_t mshr_regs_rd_err_o,
-    output err_event_t mshr_regs_wr_err_o
+    input  logic       tag_mshr_wr_go_i
 );
 
   // Per-entry signals
@@ -73,10 +69,6 @@ module tsd_l2_mshr
   logic        [L2Mshrs-1:0] entry_beat_go;
   bus_cmpl_t   [L2Mshrs-1:0] entry_cmpl;
   logic        [L2Mshrs-1:0] entry_cmpl_go;
-  logic        [L2Mshrs-1:0] entry_rd_err;
-  logic        [L2Mshrs-1:0] entry_wr_err;
-  logic        [L2Mshrs-1:0] entry_rd_decerr;
-  logic        [L2Mshrs-1:0] entry_wr_decerr;
 
   // Grants
   logic        [L2Mshrs-1:0] free;
@@ -138,11 +130,7 @@ module tsd_l2_mshr
         .entry_file_beat_o        (entry_beat[m]),
         .file_entry_beat_go_i     (entry_beat_go[m]),
         .entry_file_cmpl_o        (entry_cmpl[m]),
-        .file_entry_cmpl_go_i     (entry_cmpl_go[m]),
-        .entry_file_rd_err_o      (entry_rd_err[m]),
-        .entry_file_rd_decerr_o   (entry_rd_decerr[m]),
-        .entry_file_wr_err_o      (entry_wr_err[m]),
-        .entry_file_wr_decerr_o   (entry_wr_decerr[m])
+        .file_entry_cmpl_go_i     (entry_cmpl_go[m])
     );
   end
 
@@ -385,25 +373,5 @@ module tsd_l2_mshr
   end
 
   assign entry_wr_go = wr_gnt & {L2Mshrs{mem_mshr_wr_ready_i && mshr_mem_wr_o.valid}};
-
-  // Report errors with their lines
-  always_comb begin
-    mshr_regs_rd_err_o     = '0;
-    mshr_regs_rd_err_o.src = AgentW'(MemAgent);
-    mshr_regs_wr_err_o     = '0;
-    mshr_regs_wr_err_o.src = AgentW'(MemAgent);
-    for (int unsigned m = 0; m < L2Mshrs; m++) begin
-      if (entry_rd_err[m]) begin
-        mshr_regs_rd_err_o.valid = 1'b1;
-        mshr_regs_rd_err_o.kind  = entry_rd_decerr[m] ? ERR_AXI_RD_DECERR : ERR_AXI_RD_SLVERR;
-        mshr_regs_rd_err_o.addr  = {mshr_lookup_hold_o[m].line, {OffsetW{1'b0}}};
-      end
-      if (entry_wr_err[m]) begin
-        mshr_regs_wr_err_o.valid = 1'b1;
-        mshr_regs_wr_err_o.kind  = entry_wr_decerr[m] ? ERR_AXI_WR_DECERR : ERR_AXI_WR_SLVERR;
-        mshr_regs_wr_err_o.addr  = {entry_wr[m].line, {OffsetW{1'b0}}};
-      end
-    end
-  end
 
 endmodule
