@@ -16,12 +16,9 @@ Features not yet built
 
    * - item
      - state
-   * - LR, SC and AMO
-     - The atomics unit (``rtl/l1/tsd_atomics*.sv``) is written and passes its own testbench
-       (``amo``, ``amo_s2``), including the no-new-window rule of the LR spin case, but it is
-       not wired into the pipeline, the snoop pipeline and the MSHR file. The core port answers
-       LR, SC and AMO with ``RSP_ERROR`` and no side effect. The forward-progress window
-       therefore kills no snoop, and the aq and rl ordering rules act on no operation yet.
+   * - Atomics merging into an MSHR
+     - An AMO, LR or SC that meets an MSHR on its line does not become one of its targets. It
+       waits for that MSHR's install and then runs on the installed line.
    * - Cache-block operations
      - cbo.clean, cbo.flush, cbo.inval and cbo.zero are answered ``RSP_ERROR`` with no side
        effect. The snoop pipeline and the memory port handle CleanShared, CleanInvalid,
@@ -43,17 +40,25 @@ Failing tests
 
    * - test
      - reason
-   * - ``top_sc_upgrade_loses_c2``, ``top_random_atomics_c2``, ``top_amo_after_store_c2``,
-       ``top_amo_row_c2``, ``top_amo_vs_snoop_c2``, ``top_lr_spin_c2``,
-       ``top_lrsc_window_c8``, ``top_release_after_miss_c2``,
-       ``top_upgrade_after_victim_c2``, ``top_random_atomics_c8``,
+   * - ``top_random_atomics_c2``, ``top_random_atomics_c8``,
        ``top_random_atomics_errors_c2``, ``top_reset_mid_atomics_c2``,
-       ``top_random_atomics_contend_c8``, ``top_amo_functions_c2``,
-       ``top_lrsc_timeout_c2``
-     - LR, SC and AMO are not wired into the L1.
-   * - ``top_rcsc_order_c2``
-     - Its rl and aq AMOs answer ``RSP_ERROR`` because atomics are not wired into the L1, and
-       the test now fails on that response and on the forbidden store-buffering outcome.
+       ``top_random_atomics_contend_c8``
+     - Their mixes hold CBOs, which are not built and answer ``RSP_ERROR``. The checker finds
+       no other fault in these runs.
+   * - ``top_amo_vs_snoop_c2``, ``top_release_after_miss_c2``, ``top_amo_functions_c2``
+     - The tests look for the perform events of the atomics in the event log, and the
+       checker does not log perform events, so none is ever found. The reference model checks
+       every AMO's perform event and finds no fault.
+   * - ``top_amo_row_c2``
+     - As above, and the test counts an AMO and a store to its row that perform within three
+       cycles of each other. Rule 5 keeps them at least four cycles apart (the AMO performs in
+       its write stage, S0 + 4, the store in S3, S0 + 3).
+   * - ``top_amo_after_store_c2``
+     - cbo.zero is not built, and the test also looks for perform events in the event log.
+   * - ``top_sc_upgrade_loses_c2``
+     - The other core's store reaches the bus at least two cycles after the SC's Upgrade in
+       every round, so the Upgrade never loses and the case is not shown. With the SC delayed
+       instead, the SC loses, answers 1 and writes nothing.
    * - ``top_cbo_c2``, ``top_dr01_zero_then_unique_c2``, ``top_self_clean_full_wb_c2``,
        ``top_store_vs_clean_c2``, ``top_cbo_dma_c2``
      - Cache-block operations are not built.

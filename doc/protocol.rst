@@ -220,7 +220,7 @@ Further rules for processor events:
 * While an LR/SC window is open on a line, every store, AMO and CBO of another local thread
   to that line replays. Only the window's own SC writes.
 * An SC whose Upgrade is killed by its own requester because the line was lost fails, and
-  answers 0.
+  answers 1.
 
 Snoop answers
 -------------

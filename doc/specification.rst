@@ -263,8 +263,24 @@ killed at T+3 (design review DR-09).
 Atomics unit
 ------------
 
-AMOs, LR and SC run in the L1 once the line is held E or M. The AMO ALU sits in its own stage
-after S2, and the new word is written back through the store path (rule 5 holds the whole row).
+AMOs, LR and SC run in the L1 once the line is held E or M. An atomic goes through S0 to S2
+like a load, reading its word and row, and then through two stages of its own: A1, which holds
+the AMO ALU, and A2, which writes the merged and re-encoded row through the pipeline's write
+port and answers the core. An AMO or SC that hits E turns the line to M in S2. Rule 5 holds the
+whole row from the atomic's S0 until its A2 write, and S0 issues nothing in the cycle after an
+atomic, so that no S3 write or response meets the A2 write or response.
+
+An atomic that misses, or hits S or O, becomes an MSHR target, a ReadUnique or an Upgrade, and
+does not merge into an MSHR that is already there: it replays until that MSHR installs. When
+the data is in, the MSHR hands the target's word to A1 and waits for the result from A2 before
+it serves its next target, so a younger target of the same MSHR sees the new word. The AMO then
+answers from A2 and the line installs M. The pipeline leaves the response port free in the
+cycle such an answer takes it.
+
+A failed SC answers 1 and writes nothing; a successful SC answers 0. An SC without its
+reservation fails in S2 without a bus request, whatever the line's state. An AMO or LR that
+reads a poisoned word answers ``RSP_POISON`` and writes nothing, and such an LR sets no
+reservation.
 
 LR fetches the line unique and sets the thread's reservation. The reservation is cleared by
 the thread's SC, by another thread's store, AMO or SC to the line, by a snoop that invalidates
@@ -272,7 +288,10 @@ the line, and by eviction. After an LR responds, the line is protected by a forw
 window of ``LRSC_WINDOW`` cycles (128 after reset). During the window every snoop to the line
 is killed, ReadShared included, other local threads' stores, AMOs and CBOs to it replay, and it
 cannot be evicted. An SC inside the window therefore always completes in the L1. The window
-closes at the thread's SC, at the thread's next other memory request, or at timeout.
+closes at the thread's SC, at the thread's next request other than an SC or a fence, or at
+timeout. The count stops while the thread's SC is in S1 or S2, so an SC that reached the
+pipeline in time is never failed by the timeout. The window opens in A1, where the LR also
+replays if a snoop it does not kill is in the snoop window (rule 3).
 
 Once a window has killed a snoop or replayed a local write, no new window opens on that line,
 for any local thread, until the killed request has committed or the replayed write has
@@ -282,7 +301,17 @@ still sets the reservation, without a window.
 
 An SC that finds its reservation gone fails without bus traffic. An SC on a line that was
 downgraded to S or O issues an Upgrade; if the Upgrade loses the line before its commit, its
-requester kills it and the SC fails.
+requester kills it and the SC fails. The invalidation that took the line has already cleared
+the reservation, so the MSHR, which continues as a ReadUnique, serves the SC as a failure.
+
+Livelock bound. A window kills snoops and replays writes on its line for at most
+``LRSC_WINDOW`` cycles. Before another window can open on that line, every request it killed
+has committed and every write it replayed has performed, and a killed request is aged, so it
+wins arbitration within the fabric's bound. An LR/SC pair whose LR opened a window and whose SC
+follows within the window with no request between them succeeds. While threads contend on one
+line, at least one SC succeeds or one killed or replayed request completes in every
+``LRSC_WINDOW + G + 5 + D`` cycles, with ``G`` and ``D`` as in the response-time bound below, so
+the line never livelocks and every request to it meets at most one window per attempt.
 
 Snoop pipeline
 --------------
@@ -762,13 +791,20 @@ from its own thread's store buffer. Every rule below is per thread.
   older request to the same line outstanding. Then the acknowledgment waits for that response.
 * A fence responds once every older request of the thread has responded and every older store
   has performed. Younger requests wait behind it. Every fence is treated as ``fence rw,rw``.
-* An aq operation holds younger requests of its thread until it has completed.
+* An aq operation holds younger requests of its thread until it has completed. The thread's
+  ready stays low from the acceptance of a fence, or of an operation with aq or rl, until its
+  response, so no younger request is even accepted.
 * An rl operation waits, as ``fence rw,w`` does, until every older request has responded and
   every older store has performed.
 * An operation with aq or rl also waits until every older aq or rl operation of its thread has
-  performed, which gives RCsc order among them (second review, case 5).
-* An AMO, LR, SC or CBO waits until the thread's older store-buffer entries on its line have
-  performed (design review DR-02).
+  performed, which gives RCsc order among them (second review, case 5). The held ready gives
+  this for older aq and rl operations, and a thread with a release store still in its store
+  buffer is not ready either.
+* An AMO, LR, SC or CBO waits until the thread's older store-buffer entries have performed
+  (design review DR-02). The L1 waits for every older entry of the thread, not only those on
+  the line, and hurries the thread's drains meanwhile.
+* A request to the line of an older atomic of its thread waits until the atomic has responded,
+  because A1 or A2 can still send the atomic back to its queue.
 * Forwarding takes bytes only from the thread's own older entries. A load that matches them on
   a missing or pending line replays until they have merged into the MSHR (DR-06).
 

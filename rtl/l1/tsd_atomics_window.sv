@@ -71,12 +71,11 @@ module tsd_atomics_window
   // Find the reservations that this cycle's events end
   always_comb begin
     for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
-      resv_clear[t] = write_clears(tp_au_write_i, ThreadW'(t), resv_q[t].line)
-                   || write_clears(mf_au_write_i, ThreadW'(t), resv_q[t].line)
-                   || write_clears(done_write_i, ThreadW'(t), resv_q[t].line)
-                   || line_hits(tp_au_evict_i, resv_q[t].line)
-                   || line_hits(sp_au_inval_i, resv_q[t].line)
-                   || (done_i.valid && (done_i.kind == AU_SC) && (done_i.thread == ThreadW'(t)));
+      resv_clear[t] = write_clears(tp_au_write_i, ThreadW'(t), resv_q[t].line) ||
+          write_clears(mf_au_write_i, ThreadW'(t), resv_q[t].line) ||
+          write_clears(done_write_i, ThreadW'(t), resv_q[t].line) ||
+          line_hits(tp_au_evict_i, resv_q[t].line) || line_hits(sp_au_inval_i, resv_q[t].line) ||
+          (done_i.valid && (done_i.kind == AU_SC) && (done_i.thread == ThreadW'(t)));
     end
   end
 
@@ -145,6 +144,10 @@ module tsd_atomics_window
         window_d[t].valid = 1'b0;
       end
       if (entry_open_i && (entry_thread_i == ThreadW'(t))) begin
+        window_d[t].valid = 1'b0;
+      end
+      // A later LR of the thread takes the reservation elsewhere, or keeps it without a window
+      if (done_i.valid && (done_i.kind == AU_LR) && (done_i.thread == ThreadW'(t))) begin
         window_d[t].valid = 1'b0;
       end
       if (reopen) begin

@@ -4,14 +4,14 @@ module tsd_core_port
   import tsd_pkg::*;
   import tsd_l1_pkg::*;
   import tsd_pipe_pkg::*;
+  import tsd_atomics_pkg::*;
 (
   input  logic                                               clk_i,
   input  logic                                               rst_ni,
 
   // Core request and response
   input  logic                                               core_l1_req_valid_i,
-  // Every fence orders all earlier and later accesses, so its sets are not read, and AMOs are
-  // refused here, so their function is not read
+  // Every fence orders all earlier and later accesses, so its sets are not read
   /* verilator lint_off UNUSEDSIGNAL */
   input  core_req_t                                          core_l1_req_i,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -57,7 +57,11 @@ module tsd_core_port
   input  l1_wake_t                                           wb_l1_wake_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic                                               mf_tp_alloc_ready_i,
-  input  logic                                               wb_tp_victim_ready_i
+  input  logic                                               wb_tp_victim_ready_i,
+
+  // Atomics unit responses and replays
+  input  au_rsp_t                                            au_cp_rsp_a2_i = '0,
+  input  au_replay_t    [AtomicStages-1:0]                   au_cp_replay_i = '0
 );
 
   // Local response chosen a cycle ahead of the port
@@ -86,6 +90,7 @@ module tsd_core_port
   logic                        accept;
   logic [ThreadW-1:0]          req_thread;
   logic                        req_well_formed;
+  logic                        req_atomic;
   q_kind_e                     req_kind;
   logic                        req_block;
   logic [LineAddrW-1:0]        req_line;
@@ -99,6 +104,7 @@ module tsd_core_port
   logic [ThreadsPerCore-1:0][QueueDepth-1:0] valid_vec;
   logic [ThreadsPerCore-1:0][QueueDepth-1:0] hold_vec;
   logic [ThreadsPerCore-1:0][QueueDepth-1:0] behind_vec;
+  logic [ThreadsPerCore-1:0][QueueDepth-1:0] atomic_vec;
   logic [ThreadsPerCore-1:0][QueueDepth-1:0] ready_vec;
   logic [ThreadsPerCore-1:0][QueueDepth-1:0] issue_ok;
   logic [ThreadsPerCore-1:0][QueueDepth-1:0] local_ok;
@@ -120,6 +126,9 @@ module tsd_core_port
   logic                        local_take;
   logic                        mf_take;
   logic [QueueDepth-1:0]       mf_match;
+  logic [QueueDepth-1:0]       au_match;
+  logic                        rsp_release;
+  logic                        rsp_sticky;
 
   // Decode the request
   assign req_thread = core_l1_req_i.thread;
@@ -128,6 +137,7 @@ module tsd_core_port
 
   always_comb begin
     req_well_formed = 1'b0;
+    req_atomic      = 1'b0;
     req_kind        = Q_ERR;
     unique case (core_l1_req_i.op)
       OP_LOAD: begin
@@ -137,6 +147,16 @@ module tsd_core_port
       OP_STORE: begin
         req_well_formed = be_aligned(core_l1_req_i.be);
         req_kind        = req_well_formed ? Q_ACK : Q_ERR;
+      end
+      OP_LR, OP_SC: begin
+        req_well_formed = be_atomic(core_l1_req_i.be);
+        req_atomic      = req_well_formed;
+        req_kind        = req_well_formed ? Q_LOAD : Q_ERR;
+      end
+      OP_AMO: begin
+        req_well_formed = be_atomic(core_l1_req_i.be) && (core_l1_req_i.amo_fn <= AMO_MAXU);
+        req_atomic      = req_well_formed;
+        req_kind        = req_well_formed ? Q_LOAD : Q_ERR;
       end
       OP_FENCE: begin
         req_well_formed = 1'b1;
@@ -169,6 +189,7 @@ module tsd_core_port
                            || (q_q[t][i].state == Q_WAIT));
         behind_vec[t][i] = q_q[t][i].valid && (q_q[t][i].kind == Q_LOAD)
                         && (q_q[t][i].state == Q_PIPE) && !q_q[t][i].decided;
+        atomic_vec[t][i] = q_q[t][i].valid && q_q[t][i].atomic;
         if (q_q[t][i].valid && q_q[t][i].block) begin
           blocker[t] = 1'b1;
         end
@@ -190,8 +211,9 @@ module tsd_core_port
     for (int unsigned i = 0; i < QueueDepth; i++) begin
       if (q_q[req_thread][i].valid && !freed[req_thread][i]) begin
         req_older[i] = 1'b1;
-        if ((q_q[req_thread][i].kind != Q_FENCE)
-            && (line_of(q_q[req_thread][i].addr) == req_line)) begin
+        if ((q_q[req_thread][i].kind != Q_FENCE) && (line_of(
+                q_q[req_thread][i].addr
+            ) == req_line)) begin
           req_line_dep[i] = 1'b1;
         end
       end
@@ -205,15 +227,16 @@ module tsd_core_port
     for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
       bypass_ready[t] = l1_core_req_ready_o[t] && !(|ready_vec[t]);
       for (int unsigned i = 0; i < QueueDepth; i++) begin
-        same_line[t][i] = hold_vec[t][i] && (q_q[t][i].kind != Q_FENCE)
+        same_line[t][i] = (hold_vec[t][i] || atomic_vec[t][i]) && (q_q[t][i].kind != Q_FENCE)
                        && (line_of(q_q[t][i].addr) == req_line);
       end
     end
   end
 
   assign req_bypass = core_l1_req_valid_i && bypass_ready[req_thread]
-                   && (core_l1_req_i.op == OP_LOAD) && be_aligned(core_l1_req_i.be)
-                   && !core_l1_req_i.rl && !(|same_line[req_thread]);
+                   && (core_l1_req_i.op == OP_LOAD) && be_aligned(
+      core_l1_req_i.be
+  ) && !core_l1_req_i.rl && !(|same_line[req_thread]);
 
   // Write stores into the store buffer at acceptance
   always_comb begin
@@ -258,12 +281,17 @@ module tsd_core_port
         logic older_done;
         logic blocked;
         older_done = !(|(q_q[t][i].older & valid_vec[t]));
-        blocked    = |(q_q[t][i].line_dep & hold_vec[t]);
+        // An atomic holds younger requests to its line until it responds, since A1 and A2 can
+        // still send it back to the queue. An atomic waits for every older request to its line,
+        // because a failing SC answers without looking for an MSHR.
+        blocked    = |(q_q[t][i].line_dep & (hold_vec[t] | atomic_vec[t]))
+                  || (q_q[t][i].atomic && |(q_q[t][i].line_dep & valid_vec[t]));
         // An older load on the line that is in flight but undecided re-entered S0 after this one
         cp_tp_blocked_o[t*QueueDepth+i]  = blocked || |(q_q[t][i].line_dep & behind_vec[t]);
         cp_tp_sb_older_o[t*QueueDepth+i] = q_q[t][i].sb_older;
         issue_ok[t][i] = ready_vec[t][i] && !blocked
-                      && (!q_q[t][i].sync || (older_done && sb_cp_empty_i[t]));
+                      && (!q_q[t][i].sync || (older_done && sb_cp_empty_i[t]))
+                      && !(q_q[t][i].atomic && (q_q[t][i].sb_older != '0));
         local_ok[t][i] = 1'b0;
         if (q_q[t][i].valid && (q_q[t][i].state == Q_LOCAL)) begin
           unique case (q_q[t][i].kind)
@@ -291,10 +319,12 @@ module tsd_core_port
         if (issue_ok[t][i] && !(|(issue_ok[t] & q_q[t][i].older))) begin
           cp_tp_cand_o[t].valid = 1'b1;
           cp_tp_cand_o[t].idx   = QueueW'(i);
-          cp_tp_cand_o[t].op    = q_q[t][i].op;
-          cp_tp_cand_o[t].tag   = q_q[t][i].tag;
-          cp_tp_cand_o[t].addr  = q_q[t][i].addr;
-          cp_tp_cand_o[t].be    = q_q[t][i].be;
+          cp_tp_cand_o[t].op     = q_q[t][i].op;
+          cp_tp_cand_o[t].amo_fn = q_q[t][i].amo_fn;
+          cp_tp_cand_o[t].tag    = q_q[t][i].tag;
+          cp_tp_cand_o[t].addr   = q_q[t][i].addr;
+          cp_tp_cand_o[t].be     = q_q[t][i].be;
+          cp_tp_cand_o[t].data   = q_q[t][i].data;
         end
       end
     end
@@ -379,16 +409,47 @@ module tsd_core_port
     end
   end
 
-  // Share the response port: S3 first, then an urgent line-buffer response
-  assign cp_mf_rsp_ready_o = !tp_cp_rsp_s3_i.valid && (mf_tp_rsp_urgent_i || !local_q.valid);
+  // Share the response port: the atomic write stage or S3 first, which the pipeline keeps apart,
+  // then an urgent line-buffer response
+  assign cp_mf_rsp_ready_o = !tp_cp_rsp_s3_i.valid && !au_cp_rsp_a2_i.valid
+                          && (mf_tp_rsp_urgent_i || !local_q.valid);
   assign mf_take           = mf_cp_rsp_valid_i && cp_mf_rsp_ready_o;
-  assign local_take        = local_q.valid && !tp_cp_rsp_s3_i.valid
+  assign local_take        = local_q.valid && !tp_cp_rsp_s3_i.valid && !au_cp_rsp_a2_i.valid
                           && !(mf_cp_rsp_valid_i && mf_tp_rsp_urgent_i);
+
+  // Find whether the pipeline, atomic or line-buffer answer belongs to a release, which reports
+  // the thread's sticky store error
+  always_comb begin
+    logic [ThreadW-1:0] t;
+    t           = '0;
+    rsp_release = 1'b0;
+    if (au_cp_rsp_a2_i.valid) begin
+      t = au_cp_rsp_a2_i.rsp.thread;
+      if (au_cp_rsp_a2_i.from_mshr) begin
+        for (int unsigned i = 0; i < QueueDepth; i++) begin
+          rsp_release = rsp_release || (au_match[i] && q_q[t][i].sync);
+        end
+      end else begin
+        rsp_release = q_q[t][au_cp_rsp_a2_i.idx].sync;
+      end
+    end else if (tp_cp_rsp_s3_i.valid) begin
+      rsp_release = q_q[tp_cp_rsp_s3_i.rsp.thread][tp_cp_rsp_s3_i.idx].sync;
+    end else if (mf_take) begin
+      t = mf_cp_rsp_i.thread;
+      for (int unsigned i = 0; i < QueueDepth; i++) begin
+        rsp_release = rsp_release || (mf_match[i] && q_q[t][i].sync);
+      end
+    end
+  end
 
   always_comb begin
     l1_core_rsp_valid_o = 1'b0;
     l1_core_rsp_o       = '0;
-    if (tp_cp_rsp_s3_i.valid) begin
+    rsp_sticky          = 1'b0;
+    if (au_cp_rsp_a2_i.valid) begin
+      l1_core_rsp_valid_o = 1'b1;
+      l1_core_rsp_o       = au_cp_rsp_a2_i.rsp;
+    end else if (tp_cp_rsp_s3_i.valid) begin
       l1_core_rsp_valid_o = 1'b1;
       l1_core_rsp_o       = tp_cp_rsp_s3_i.rsp;
     end else if (mf_take) begin
@@ -397,6 +458,11 @@ module tsd_core_port
     end else if (local_take) begin
       l1_core_rsp_valid_o = 1'b1;
       l1_core_rsp_o       = local_q.rsp;
+    end
+    if (rsp_release && sticky_err_q[l1_core_rsp_o.thread] && (l1_core_rsp_o.status == RSP_OKAY))
+    begin
+      rsp_sticky           = 1'b1;
+      l1_core_rsp_o.status = RSP_ERROR;
     end
   end
 
@@ -419,9 +485,25 @@ module tsd_core_port
     end
   end
 
+  // Match an atomic answered from an MSHR target to its entry
+  always_comb begin
+    for (int unsigned i = 0; i < QueueDepth; i++) begin
+      au_match[i] = q_q[au_cp_rsp_a2_i.rsp.thread][i].valid
+                 && (q_q[au_cp_rsp_a2_i.rsp.thread][i].state == Q_MSHR)
+                 && (q_q[au_cp_rsp_a2_i.rsp.thread][i].tag == au_cp_rsp_a2_i.rsp.tag);
+    end
+  end
+
   // Mark entries that respond this cycle
   always_comb begin
     freed = '0;
+    if (au_cp_rsp_a2_i.valid) begin
+      if (au_cp_rsp_a2_i.from_mshr) begin
+        freed[au_cp_rsp_a2_i.rsp.thread] = au_match;
+      end else begin
+        freed[au_cp_rsp_a2_i.rsp.thread][au_cp_rsp_a2_i.idx] = 1'b1;
+      end
+    end
     if (tp_cp_rsp_s3_i.valid) begin
       freed[tp_cp_rsp_s3_i.rsp.thread][tp_cp_rsp_s3_i.idx] = 1'b1;
     end
@@ -443,17 +525,20 @@ module tsd_core_port
     if (local_take && local_q.clear_sticky) begin
       sticky_err_d[local_q.thread] = 1'b0;
     end
+    if (rsp_sticky) begin
+      sticky_err_d[l1_core_rsp_o.thread] = 1'b0;
+    end
     if (mf_sb_done_i.valid && mf_sb_done_i.err) begin
       sticky_err_d[mf_sb_done_i.thread] = 1'b1;
     end
   end
 
-  // Hurry drains while a fence or sync store of the thread waits for them
+  // Hurry drains while a fence, a sync store or an atomic of the thread waits for them
   always_comb begin
     for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
       cp_sb_flush_o[t] = 1'b0;
       for (int unsigned i = 0; i < QueueDepth; i++) begin
-        if (q_q[t][i].valid && q_q[t][i].block) begin
+        if (q_q[t][i].valid && (q_q[t][i].block || (q_q[t][i].atomic && (q_q[t][i].sb_older != '0)))) begin
           cp_sb_flush_o[t] = 1'b1;
         end
       end
@@ -509,6 +594,13 @@ module tsd_core_port
       endcase
     end
 
+    // Send atomics dropped in A1 or A2 back to their queues
+    for (int unsigned s = 0; s < AtomicStages; s++) begin
+      if (au_cp_replay_i[s].valid) begin
+        q_d[au_cp_replay_i[s].thread][au_cp_replay_i[s].idx].state = Q_READY;
+      end
+    end
+
     // Retire responded entries and drop them from every older mask
     for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
       for (int unsigned i = 0; i < QueueDepth; i++) begin
@@ -532,10 +624,13 @@ module tsd_core_port
                     && !((req_kind == Q_LOAD) && !core_l1_req_i.rl);
       entry.block    = req_block;
       entry.sb_held  = (req_kind == Q_ACK) && cp_sb_write_o.hold;
+      entry.atomic   = req_atomic;
       entry.op       = core_l1_req_i.op;
+      entry.amo_fn   = core_l1_req_i.amo_fn;
       entry.tag      = core_l1_req_i.tag;
       entry.addr     = core_l1_req_i.addr;
       entry.be       = core_l1_req_i.be;
+      entry.data     = core_l1_req_i.data;
       entry.older    = req_older;
       entry.line_dep = req_line_dep;
       entry.sb_older = sb_cp_thread_mask_i[req_thread] & ~sb_cp_freed_i;

@@ -81,6 +81,7 @@ module tsd_l1
   da_sel_t                                    tp_da_sel_s1;
   da_out_t                                    da_tp_out_s2;
   da_wr_t                                     tp_da_wr_s3;
+  da_wr_t                                     da_wr;
 
   // Pipeline and bus side
   logic                                       tp_h4_lookup_valid_s1;
@@ -106,7 +107,10 @@ module tsd_l1
   l1_sb_done_t                                mf_sb_done;
   l1_wake_t                                   mf_l1_wake;
   l1_wake_t                                   wb_l1_wake;
+  // The line-buffer service records one event a cycle, in the first slot
+  /* verilator lint_off UNUSEDSIGNAL */
   perf_event_t   [1:0]                        mf_perf;
+  /* verilator lint_on UNUSEDSIGNAL */
   perf_event_t   [1:0]                        tp_perf;
   err_event_t                                 mf_regs_err;
   err_event_t                                 tp_regs_err;
@@ -133,22 +137,22 @@ module tsd_l1
   logic          [Banks-1:0]                  h4_mf_side_gnt;
   logic          [Banks-1:0]                  h4_wb_side_gnt;
 
-  // Atomics unit. Its answers to the pipeline and the MSHR file have no reader until those
-  // passes are built.
+  // Atomics unit
   au_req_t                                    cp_au_req;
-  /* verilator lint_off UNUSEDSIGNAL */
   au_rsp_t                                    au_cp_rsp_a2;
   au_replay_t    [AtomicStages-1:0]           au_cp_replay;
-  au_lookup_rsp_t                             au_tp_lookup_s2;
-  au_protect_t   [ThreadsPerCore-1:0]         au_tp_protect;
-  au_line_t      [ThreadsPerCore-1:0]         au_tp_block;
-  l1_pend_wr_t   [AtomicStages-1:0]           au_tp_pend_wr;
-  logic                                       au_tp_rsp_next;
   da_wr_t                                     au_da_wr_a2;
   perf_event_t                                au_perf_a2;
   logic                                       au_mf_ready;
   au_mf_result_t                              au_mf_result_a2;
+  au_lookup_rsp_t                             au_tp_lookup_s2;
+  au_protect_t   [ThreadsPerCore-1:0]         au_tp_protect;
+  // The pipeline does not need the blocked lines, which only stop new windows
+  /* verilator lint_off UNUSEDSIGNAL */
+  au_line_t      [ThreadsPerCore-1:0]         au_tp_block;
   /* verilator lint_on UNUSEDSIGNAL */
+  l1_pend_wr_t   [AtomicStages-1:0]           au_tp_pend_wr;
+  logic                                       au_tp_rsp_next;
   logic                                       tp_au_claim_s2;
   au_op_t                                     tp_au_op_s2;
   au_lookup_t                                 tp_au_lookup_s2;
@@ -207,7 +211,9 @@ module tsd_l1
     .mf_l1_wake_i        (mf_l1_wake),
     .wb_l1_wake_i        (wb_l1_wake),
     .mf_tp_alloc_ready_i (mf_tp_alloc_ready),
-    .wb_tp_victim_ready_i(wb_tp_victim_ready)
+    .wb_tp_victim_ready_i(wb_tp_victim_ready),
+    .au_cp_rsp_a2_i      (au_cp_rsp_a2),
+    .au_cp_replay_i      (au_cp_replay)
   );
 
   tsd_store_buffer u_store_buffer (
@@ -285,7 +291,18 @@ module tsd_l1
     .sp_tp_window_i          (sp_tp_window),
     .tp_perf_o               (tp_perf),
     .tp_regs_err_o           (tp_regs_err),
-    .l1_tp_err_busy_i        (l1_tp_err_busy)
+    .l1_tp_err_busy_i        (l1_tp_err_busy),
+    .tp_au_claim_s2_o        (tp_au_claim_s2),
+    .tp_au_op_s2_o           (tp_au_op_s2),
+    .tp_au_lookup_s2_o       (tp_au_lookup_s2),
+    .au_tp_lookup_s2_i       (au_tp_lookup_s2),
+    .tp_au_sc_pending_o      (tp_au_sc_pending),
+    .tp_au_write_o           (tp_au_write),
+    .tp_au_replay_o          (tp_au_replay),
+    .tp_au_evict_o           (tp_au_evict),
+    .au_tp_protect_i         (au_tp_protect),
+    .au_tp_pend_wr_i         (au_tp_pend_wr),
+    .au_tp_rsp_next_i        (au_tp_rsp_next)
   );
 
   tsd_data_array u_data_array (
@@ -294,7 +311,7 @@ module tsd_l1
     .tp_da_rd_s0_i   (tp_da_rd_s0),
     .tp_da_sel_s1_i  (tp_da_sel_s1),
     .da_tp_out_s2_o  (da_tp_out_s2),
-    .tp_da_wr_s3_i   (tp_da_wr_s3),
+    .tp_da_wr_s3_i   (da_wr),
     .h4_da_side_req_i(h4_da_side_req),
     .da_h4_side_gnt_o(da_h4_side_gnt),
     .da_h4_side_rsp_o(da_h4_side_rsp),
@@ -324,6 +341,10 @@ module tsd_l1
     .mf_l1_wake_o           (mf_l1_wake),
     .mf_perf_o              (mf_perf),
     .mf_regs_err_o          (mf_regs_err),
+    .mf_au_op_o             (mf_au_op),
+    .au_mf_ready_i          (au_mf_ready),
+    .au_mf_result_a2_i      (au_mf_result_a2),
+    .mf_au_write_o          (mf_au_write),
     .bus_l1_grant_i         (bus_l1_grant_i),
     .bus_l1_snoop_i         (bus_l1_snoop_i),
     .bus_l1_commit_i        (bus_l1_commit_i),
@@ -453,19 +474,13 @@ module tsd_l1
     cp_au_req.op     = core_l1_req_i.op;
   end
 
-  // Hold the pipeline and MSHR side of the atomics unit idle until their passes are built
-  assign tp_au_claim_s2   = 1'b0;
-  assign tp_au_op_s2      = '0;
-  assign tp_au_lookup_s2  = '0;
-  assign tp_au_sc_pending = '0;
-  assign tp_au_write      = '0;
-  assign tp_au_replay     = '0;
-  assign tp_au_evict      = '0;
-  assign mf_au_op         = '0;
-  assign mf_au_write      = '0;
+  // Merge the atomic row write into the pipeline's write port, which S3 leaves free in that cycle
+  assign da_wr = au_da_wr_a2.valid ? au_da_wr_a2 : tp_da_wr_s3;
 
-  // Order perform events: line-buffer service first, then the pipeline
-  assign l1_perf_o = {tp_perf, mf_perf};
+  // Order perform events: line-buffer service first, then the atomic write stage, then the
+  // pipeline. The line-buffer service waits while one of its targets is in the atomic stages, so
+  // its second slot is free for them.
+  assign l1_perf_o = {tp_perf, au_perf_a2, mf_perf[0]};
 
   // Queue pipeline error events that meet an MSHR event or an older queued one. S0 issues no
   // pass while the queue holds an event, so the passes already in S1 to S3 always find room.

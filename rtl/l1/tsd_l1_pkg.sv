@@ -5,7 +5,7 @@ package tsd_l1_pkg;
   import tsd_pkg::*;
 
   localparam int unsigned RowSelW = 2;
-  localparam int unsigned PendWrites = 4;
+  localparam int unsigned PendWrites = 5;
   localparam int unsigned SeqW = 5;
 
   // MSHR request kind and bus phase

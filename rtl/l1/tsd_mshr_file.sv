@@ -4,6 +4,7 @@ module tsd_mshr_file
   import tsd_pkg::*;
   import tsd_l1_pkg::*;
   import tsd_l1_bus_pkg::*;
+  import tsd_atomics_pkg::*;
 #(
   parameter logic [AgentW-1:0] AgentId = '0
 ) (
@@ -33,6 +34,12 @@ module tsd_mshr_file
   output perf_event_t  [1:0]                   mf_perf_o,
   output err_event_t                           mf_regs_err_o,
 
+  // Atomic targets, run in the atomics unit on the line buffer's word
+  output au_op_t                               mf_au_op_o,
+  input  logic                                 au_mf_ready_i = 1'b1,
+  input  au_mf_result_t                        au_mf_result_a2_i = '0,
+  output au_write_t                            mf_au_write_o,
+
   // Bus broadcasts
   input  logic                                 bus_l1_grant_i,
   input  bus_snoop_t                           bus_l1_snoop_i,
@@ -56,7 +63,7 @@ module tsd_mshr_file
   /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  localparam int unsigned PosW   = $clog2(MshrTargets);
+  localparam int unsigned PosW = $clog2(MshrTargets);
   localparam int unsigned CountW = PosW + 1;
 
   typedef struct packed {
@@ -105,13 +112,12 @@ module tsd_mshr_file
   logic                                                    srv_load;
   logic                                                    srv_err;
   logic         [LineAddrW-1:0]                            srv_line;
-  // The AMO function is not used by the target kinds served here
-  /* verilator lint_off UNUSEDSIGNAL */
   mshr_target_t                                            srv_target;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic         [WordW-1:0]                                srv_word;
   logic                                                    srv_poison;
   logic                                                    srv_store;
+  logic                                                    srv_atomic;
+  logic                                                    srv_au_sent_q;
   logic                                                    srv_step;
   logic                                                    srv_last;
   logic                                                    srv_merge;
@@ -295,7 +301,8 @@ module tsd_mshr_file
           if (merge[i] && (count_q[i] != CountW'(MshrTargets))) begin
             count_q[i] <= count_q[i] + CountW'(1);
           end
-          if (srv_merge && (srv_idx_q == MshrW'(i))) begin
+          if ((srv_merge || (au_mf_result_a2_i.valid && au_mf_result_a2_i.write))
+              && (srv_idx_q == MshrW'(i))) begin
             stored_q[i] <= 1'b1;
           end
         end
@@ -338,6 +345,10 @@ module tsd_mshr_file
           lb_poison_q[i][srv_target.word] <= 1'b0;
         end
       end
+      if (au_mf_result_a2_i.valid && au_mf_result_a2_i.write && (srv_idx_q == MshrW'(i))) begin
+        lb_q[i][au_mf_result_a2_i.word]        <= au_mf_result_a2_i.data;
+        lb_poison_q[i][au_mf_result_a2_i.word] <= au_mf_result_a2_i.poison;
+      end
     end
   end
 
@@ -375,7 +386,11 @@ module tsd_mshr_file
   assign srv_word   = lb_q[srv_idx_q][srv_target.word];
   assign srv_poison = lb_poison_q[srv_idx_q][srv_target.word];
   assign srv_store  = srv_target.kind == TGT_STORE;
-  assign srv_step   = srv_valid_q && !srv_chain && (srv_store || cp_mf_rsp_ready_i);
+  assign srv_atomic = !srv_err && ((srv_target.kind == TGT_AMO) || (srv_target.kind == TGT_LR)
+                                   || (srv_target.kind == TGT_SC));
+  assign srv_step   = srv_valid_q && !srv_chain
+                   && (srv_atomic ? (srv_au_sent_q && au_mf_result_a2_i.valid)
+                                  : (srv_store || cp_mf_rsp_ready_i));
   assign srv_last   = CountW'(srv_pos_q) == (count_q[srv_idx_q] - CountW'(1));
   assign srv_merge  = srv_step && srv_store && !srv_err;
   assign srv_load   = !srv_valid_q || (srv_step && srv_last) || srv_chain;
@@ -405,6 +420,45 @@ module tsd_mshr_file
     end
   end
 
+  // Hand an atomic target to the atomics unit once, then wait for its result in A2 before the
+  // next target reads the line buffer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      srv_au_sent_q <= 1'b0;
+    end else if (srv_step) begin
+      srv_au_sent_q <= 1'b0;
+    end else if (mf_au_op_o.valid && au_mf_ready_i) begin
+      srv_au_sent_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    mf_au_op_o = '0;
+    if (srv_valid_q && srv_atomic && !srv_au_sent_q) begin
+      mf_au_op_o.valid      = 1'b1;
+      mf_au_op_o.kind       = (srv_target.kind == TGT_AMO) ? AU_AMO
+                            : (srv_target.kind == TGT_LR) ? AU_LR : AU_SC;
+      mf_au_op_o.amo_fn     = srv_target.amo_fn;
+      mf_au_op_o.thread     = srv_target.thread;
+      mf_au_op_o.tag        = srv_target.tag;
+      mf_au_op_o.word       = {srv_line, srv_target.word};
+      mf_au_op_o.way        = entry[srv_idx_q].way;
+      mf_au_op_o.be         = srv_target.be;
+      mf_au_op_o.operand    = srv_target.data;
+      mf_au_op_o.old_word   = srv_word;
+      mf_au_op_o.old_poison = srv_poison;
+    end
+  end
+
+  // Report merged stores, which end other threads' reservations on the line
+  always_comb begin
+    mf_au_write_o        = '0;
+    mf_au_write_o.valid  = srv_merge;
+    mf_au_write_o.thread = srv_target.thread;
+    mf_au_write_o.wrote  = 1'b1;
+    mf_au_write_o.line   = srv_line;
+  end
+
   for (genvar i = 0; i < Mshrs; i++) begin : gen_serve_done
     assign serve_done[i] = ((srv_step && srv_last) || srv_chain) && (srv_idx_q == MshrW'(i));
   end
@@ -412,7 +466,7 @@ module tsd_mshr_file
   // Answer loads and the kinds not run here, and report stores. Fields stay zero while idle so
   // that no unwritten target or line buffer reaches the outputs.
   always_comb begin
-    mf_cp_rsp_valid_o = srv_valid_q && !srv_store && cp_mf_rsp_ready_i;
+    mf_cp_rsp_valid_o = srv_valid_q && !srv_store && !srv_atomic && cp_mf_rsp_ready_i;
     mf_cp_rsp_o       = '0;
     if (mf_cp_rsp_valid_o) begin
       mf_cp_rsp_o.thread = srv_target.thread;
@@ -466,7 +520,7 @@ module tsd_mshr_file
       rsp_wait_q   <= '0;
       rsp_urgent_q <= 1'b0;
     end else begin
-      if (!srv_valid_q || srv_store || cp_mf_rsp_ready_i) begin
+      if (!srv_valid_q || srv_store || srv_atomic || cp_mf_rsp_ready_i) begin
         rsp_wait_q   <= '0;
         rsp_urgent_q <= 1'b0;
       end else begin
@@ -485,9 +539,9 @@ module tsd_mshr_file
     copy_block = '0;
     for (int i = 0; i < Mshrs; i++) begin
       for (int e = 0; e < WbEntries; e++) begin
-        if (wb_mf_copy_pend_i[e].valid &&
-            (wb_mf_copy_pend_i[e].set == set_of_line(entry[i].line)) &&
-            (wb_mf_copy_pend_i[e].way == entry[i].way)) begin
+        if (wb_mf_copy_pend_i[e].valid && (wb_mf_copy_pend_i[e].set == set_of_line(
+                entry[i].line
+            )) && (wb_mf_copy_pend_i[e].way == entry[i].way)) begin
           copy_block[i] = 1'b1;
         end
       end
@@ -515,8 +569,9 @@ module tsd_mshr_file
                         (entry[i].req == MREQ_UPGRADE) && !entry[i].rd_sent[b];
         for (int p = 0; p < PendWrites; p++) begin
           if (pend_wr_q[p].valid && (pend_wr_q[p].bank == 1'(b)) &&
-              (pend_wr_q[p].set == set_of_line(entry[i].line)) &&
-              (pend_wr_q[p].way == entry[i].way)) begin
+              (pend_wr_q[p].set == set_of_line(
+                  entry[i].line
+              )) && (pend_wr_q[p].way == entry[i].way)) begin
             rd_cand[b][i] = 1'b0;
           end
         end

@@ -37,8 +37,9 @@ package tsd_pipe_pkg;
 
   // Kind of a pass in the pipeline
   typedef enum logic [1:0] {
-    PASS_LOAD  = 2'd0,
-    PASS_DRAIN = 2'd1
+    PASS_LOAD   = 2'd0,
+    PASS_DRAIN  = 2'd1,
+    PASS_ATOMIC = 2'd2
   } pass_kind_e;
 
   // Thread queue entry
@@ -67,10 +68,13 @@ package tsd_pipe_pkg;
     logic                  sync;
     logic                  block;
     logic                  sb_held;
+    logic                  atomic;
     core_op_e              op;
+    amo_fn_e               amo_fn;
     logic [ReqTagW-1:0]    tag;
     logic [PaddrW-1:0]     addr;
     logic [ByteEnW-1:0]    be;
+    logic [WordW-1:0]      data;
     logic [QueueDepth-1:0] older;
     logic [QueueDepth-1:0] line_dep;
     logic [SbEntries-1:0]  sb_older;
@@ -103,9 +107,11 @@ package tsd_pipe_pkg;
     logic               valid;
     logic [QueueW-1:0]  idx;
     core_op_e           op;
+    amo_fn_e            amo_fn;
     logic [ReqTagW-1:0] tag;
     logic [PaddrW-1:0]  addr;
     logic [ByteEnW-1:0] be;
+    logic [WordW-1:0]   data;
   } cp_cand_t;
 
   // Load offered to S0 in its acceptance cycle
@@ -192,6 +198,11 @@ package tsd_pipe_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // LR, SC and AMO access a naturally aligned word or doubleword
+  function automatic logic be_atomic(input logic [ByteEnW-1:0] be);
+    return (be == 8'hff) || (be == 8'h0f) || (be == 8'hf0);
+  endfunction
+
   // Byte enables form a naturally aligned group of 1, 2, 4 or 8 bytes
   function automatic logic be_aligned(input logic [ByteEnW-1:0] be);
     logic ok;
@@ -244,6 +255,8 @@ package tsd_pipe_pkg;
     logic [WordAddrW-1:0] word;
     logic [ByteEnW-1:0]   be;
     logic [WordW-1:0]     data;
+    core_op_e             op;
+    amo_fn_e              amo_fn;
   } tp_pass_t;
 
   // Lookup results carried from S1 to S2

@@ -4,6 +4,7 @@ module tsd_tag_pipe
   import tsd_pkg::*;
   import tsd_l1_pkg::*;
   import tsd_pipe_pkg::*;
+  import tsd_atomics_pkg::*;
 #(
   parameter logic [AgentW-1:0] AgentId = '0
 ) (
@@ -61,7 +62,20 @@ module tsd_tag_pipe
   // Perform events (load bound, store performed) and error log
   output perf_event_t  [1:0]                             tp_perf_o,
   output err_event_t                                     tp_regs_err_o,
-  input  logic                                           l1_tp_err_busy_i
+  input  logic                                           l1_tp_err_busy_i,
+
+  // Atomics unit
+  output logic                                           tp_au_claim_s2_o,
+  output au_op_t                                         tp_au_op_s2_o,
+  output au_lookup_t                                     tp_au_lookup_s2_o,
+  input  au_lookup_rsp_t                                 au_tp_lookup_s2_i = '0,
+  output logic         [ThreadsPerCore-1:0]              tp_au_sc_pending_o,
+  output au_write_t                                      tp_au_write_o,
+  output au_write_t                                      tp_au_replay_o,
+  output au_line_t                                       tp_au_evict_o,
+  input  au_protect_t  [ThreadsPerCore-1:0]              au_tp_protect_i = '0,
+  input  l1_pend_wr_t  [AtomicStages-1:0]                au_tp_pend_wr_i = '0,
+  input  logic                                           au_tp_rsp_next_i = 1'b0
 );
 
   // Some stage signals are read only by the bound checker
@@ -96,6 +110,9 @@ module tsd_tag_pipe
   logic                 s2_scrub;
   logic [WordW-1:0]     s2_load_data;
   logic [ByteEnW-1:0]   s2_fwd_bytes;
+  logic                 s2_atomic_go;
+  logic                 s2_sc_fail;
+  logic                 s2_window_replay;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign s1_set  = set_of_word(s1_pass.word);
@@ -120,6 +137,7 @@ module tsd_tag_pipe
     .s2_pass_i           (s2_pass),
     .s3_wr_valid_i       (s3.wr_valid),
     .s3_word_i           (s3.word),
+    .au_tp_pend_wr_i     (au_tp_pend_wr_i),
     .tp_da_rd_s0_o       (tp_da_rd_s0_o),
     .s0_pass_o           (s0_pass),
     .s1_pass_o           (s1_pass)
@@ -137,7 +155,7 @@ module tsd_tag_pipe
     .sp_tp_state_wr_i    (sp_tp_state_wr_i),
     .mf_tp_state_wr_i    (mf_tp_state_wr_i),
     .tp_ls_state_wr_i    (s2_state_wr),
-    .tp_ls_touch_valid_i (s2_respond || s2_perform || s2_alloc),
+    .tp_ls_touch_valid_i (s2_respond || s2_perform || s2_alloc || s2_atomic_go),
     .tp_ls_touch_set_i   (s2_set),
     .tp_ls_touch_way_i   (s2_alloc ? s2_look.victim_way : s2_look.hit_way)
   );
@@ -164,6 +182,7 @@ module tsd_tag_pipe
     .mf_tp_state_wr_i       (mf_tp_state_wr_i),
     .sb_tp_entry_i          (sb_tp_entry_i),
     .cp_tp_sb_older_i       (cp_tp_sb_older_i),
+    .au_tp_protect_i        (au_tp_protect_i),
     .tp_da_sel_s1_o         (tp_da_sel_s1_o),
     .s1_states_o            (s1_states),
     .s1_tag_row_o           (s1_tag_row),
@@ -197,6 +216,12 @@ module tsd_tag_pipe
     .sp_tp_state_wr_i    (sp_tp_state_wr_i),
     .mf_tp_state_wr_i    (mf_tp_state_wr_i),
     .sp_tp_window_i      (sp_tp_window_i),
+    .au_tp_lookup_s2_i   (au_tp_lookup_s2_i),
+    .au_tp_rsp_next_i    (au_tp_rsp_next_i),
+    .tp_au_op_s2_o       (tp_au_op_s2_o),
+    .s2_atomic_go_o      (s2_atomic_go),
+    .s2_sc_fail_o        (s2_sc_fail),
+    .s2_window_replay_o  (s2_window_replay),
     .s2_look_o           (s2_look),
     .s2_state_intent_o   (s2_state_intent),
     .s2_tag_intent_o     (s2_tag_intent),
@@ -233,14 +258,14 @@ module tsd_tag_pipe
     .tp_regs_err_o           (tp_regs_err_o)
   );
 
-  // Publish row writes pending in S1 to S3
+  // Publish row writes pending in S1 to S3 and in the atomic stages
   always_comb begin
     tp_h4_pend_wr_o          = '0;
-    tp_h4_pend_wr_o[0].valid = s1_pass.valid && (s1_pass.kind == PASS_DRAIN) && s1_look_plain.hit;
+    tp_h4_pend_wr_o[0].valid = s1_pass.valid && (s1_pass.kind != PASS_LOAD) && s1_look_plain.hit;
     tp_h4_pend_wr_o[0].bank  = bank_of_word(s1_pass.word);
     tp_h4_pend_wr_o[0].set   = s1_set;
     tp_h4_pend_wr_o[0].way   = s1_look_plain.hit_way;
-    tp_h4_pend_wr_o[1].valid = s2_pass.valid && (s2_pass.kind == PASS_DRAIN) && s2_look.hit;
+    tp_h4_pend_wr_o[1].valid = s2_pass.valid && (s2_pass.kind != PASS_LOAD) && s2_look.hit;
     tp_h4_pend_wr_o[1].bank  = bank_of_word(s2_pass.word);
     tp_h4_pend_wr_o[1].set   = s2_set;
     tp_h4_pend_wr_o[1].way   = s2_look.hit_way;
@@ -248,6 +273,39 @@ module tsd_tag_pipe
     tp_h4_pend_wr_o[2].bank  = bank_of_word(s3.word);
     tp_h4_pend_wr_o[2].set   = set_of_word(s3.word);
     tp_h4_pend_wr_o[2].way   = s3.wr_way;
+    tp_h4_pend_wr_o[3]       = au_tp_pend_wr_i[StageA1];
+    tp_h4_pend_wr_o[4]       = au_tp_pend_wr_i[StageA2];
+  end
+
+  // Claim the atomics unit from the S2 registers alone, and ask for the pass's reservation
+  assign tp_au_claim_s2_o         = s2_pass.valid && (s2_pass.kind == PASS_ATOMIC);
+  assign tp_au_lookup_s2_o.thread = s2_pass.thread;
+  assign tp_au_lookup_s2_o.line   = s2_line;
+
+  // Report stores, evictions and window replays to the reservations, and keep the window of a
+  // thread whose SC is on its way
+  always_comb begin
+    tp_au_write_o        = '0;
+    tp_au_write_o.valid  = s3.store;
+    tp_au_write_o.thread = s3.thread;
+    tp_au_write_o.wrote  = 1'b1;
+    tp_au_write_o.line   = line_of_word(s3.word);
+
+    tp_au_replay_o        = '0;
+    tp_au_replay_o.valid  = s2_window_replay;
+    tp_au_replay_o.thread = s2_pass.thread;
+    tp_au_replay_o.line   = s2_line;
+
+    tp_au_evict_o       = '0;
+    tp_au_evict_o.valid = s2_alloc && (s2_look.victim_state != LS_I);
+    tp_au_evict_o.line  = s2_look.victim_line;
+
+    for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
+      tp_au_sc_pending_o[t] = (s1_pass.valid && (s1_pass.kind == PASS_ATOMIC)
+                               && (s1_pass.op == OP_SC) && (s1_pass.thread == ThreadW'(t)))
+                           || (s2_pass.valid && (s2_pass.kind == PASS_ATOMIC)
+                               && (s2_pass.op == OP_SC) && (s2_pass.thread == ThreadW'(t)));
+    end
   end
 
 endmodule

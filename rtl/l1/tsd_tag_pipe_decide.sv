@@ -4,6 +4,7 @@ module tsd_tag_pipe_decide
   import tsd_pkg::*;
   import tsd_l1_pkg::*;
   import tsd_pipe_pkg::*;
+  import tsd_atomics_pkg::*;
 (
   input  logic                                           clk_i,
   input  logic                                           rst_ni,
@@ -41,6 +42,14 @@ module tsd_tag_pipe_decide
   /* verilator lint_on UNUSEDSIGNAL */
   input  l1_window_t   [SnoopWindow-1:0]                 sp_tp_window_i,
 
+  // Atomics unit
+  input  au_lookup_rsp_t                                 au_tp_lookup_s2_i,
+  input  logic                                           au_tp_rsp_next_i,
+  output au_op_t                                         tp_au_op_s2_o,
+  output logic                                           s2_atomic_go_o,
+  output logic                                           s2_sc_fail_o,
+  output logic                                           s2_window_replay_o,
+
   // Decision
   output tp_look_t                                       s2_look_o,
   output l1_state_wr_t                                   s2_state_intent_o,
@@ -75,12 +84,20 @@ module tsd_tag_pipe_decide
   logic [WordW-1:0]     s2_load_data;
   logic [ByteEnW-1:0]   s2_fwd_bytes;
   logic                 s2_replayed_intent_q;
+  logic                 s2_atomic;
+  logic                 s2_sc_no_resv;
+  logic                 s2_atomic_go;
+  logic                 s2_sc_fail;
+  logic                 s2_window_replay;
 
   // Take the plain lookup when the pass ahead replayed after S1 had seen its intended writes
   assign s2_look = s2_replayed_intent_q ? s2_look_plain_i : s2_look_i;
 
   assign s2_line = line_of_word(s2_pass_i.word);
   assign s2_set  = set_of_word(s2_pass_i.word);
+
+  assign s2_atomic     = s2_pass_i.kind == PASS_ATOMIC;
+  assign s2_sc_no_resv = s2_atomic && (s2_pass_i.op == OP_SC) && !au_tp_lookup_s2_i.resv;
 
   // Check this cycle's snoop and fill writes and the snoop window
   always_comb begin
@@ -100,29 +117,44 @@ module tsd_tag_pipe_decide
     s2_victim_dirty = (s2_look.victim_state == LS_M) || (s2_look.victim_state == LS_O);
   end
 
-  // Decide the outcome of the pass
+  // Decide the outcome of the pass. An SC without its reservation fails at once, wherever its
+  // line is. A store, AMO or SC of another thread to a line under a window replays.
   always_comb begin
     line_state_e hit_state;
-    hit_state  = s2_look.hit_state;
-    s2_outcome = OUT_REPLAY;
-    s2_wait    = WAIT_NONE;
-    s2_alloc   = 1'b0;
-    s2_upgrade = 1'b0;
-    s2_merge   = 1'b0;
-    s2_perform = 1'b0;
-    s2_respond = 1'b0;
+    logic        write_class;
+    hit_state        = s2_look.hit_state;
+    write_class      = (s2_pass_i.kind == PASS_DRAIN) || (s2_atomic && (s2_pass_i.op != OP_LR));
+    s2_outcome       = OUT_REPLAY;
+    s2_wait          = WAIT_NONE;
+    s2_alloc         = 1'b0;
+    s2_upgrade       = 1'b0;
+    s2_merge         = 1'b0;
+    s2_perform       = 1'b0;
+    s2_respond       = 1'b0;
+    s2_atomic_go     = 1'b0;
+    s2_sc_fail       = 1'b0;
+    s2_window_replay = 1'b0;
 
     if (s2_look.changed || s2_changed_now
-        || ((s2_pass_i.kind == PASS_LOAD) && cp_tp_blocked_i[{s2_pass_i.thread, s2_pass_i.qidx}])) begin
+        || ((s2_pass_i.kind != PASS_DRAIN) && cp_tp_blocked_i[{s2_pass_i.thread, s2_pass_i.qidx}]))
+    begin
       s2_wait = WAIT_NONE;
-    end else if (s2_look.hit && (s2_pass_i.kind == PASS_LOAD) && is_readable(hit_state)
-                 && !(s2_look.mshr_hit && s2_look.mshr_hold)) begin
-      s2_outcome = OUT_DONE;
-      s2_respond = 1'b1;
+    end else if (s2_sc_no_resv) begin
+      s2_outcome   = OUT_DONE;
+      s2_atomic_go = 1'b1;
+      s2_sc_fail   = 1'b1;
+    end else if (s2_look.hit && (s2_pass_i.kind == PASS_LOAD) && is_readable(
+            hit_state
+        ) && !(s2_look.mshr_hit && s2_look.mshr_hold)) begin
+      // Leave the port to an atomic that answers from its write stage in the next cycle
+      if (!au_tp_rsp_next_i) begin
+        s2_outcome = OUT_DONE;
+        s2_respond = 1'b1;
+      end
     end else if (s2_look.mshr_hit) begin
       if ((s2_pass_i.kind == PASS_LOAD) && s2_look.sb_pending) begin
         s2_wait = WAIT_SB;
-      end else if (s2_look.mshr_merge_ok) begin
+      end else if (s2_look.mshr_merge_ok && !s2_atomic) begin
         s2_outcome = OUT_TARGET;
         s2_merge   = 1'b1;
       end else begin
@@ -130,10 +162,13 @@ module tsd_tag_pipe_decide
       end
     end else if (s2_look.hit && is_transient(hit_state)) begin
       s2_wait = ((hit_state == LS_COPY_O) || (hit_state == LS_COPY_I)) ? WAIT_NONE : WAIT_LINE;
-    end else if (s2_look.hit && is_writable(hit_state) && (s2_pass_i.kind == PASS_DRAIN)) begin
+    end else if (s2_look.hit && write_class && au_tp_lookup_s2_i.other_window) begin
+      s2_window_replay = 1'b1;
+    end else if (s2_look.hit && is_writable(hit_state) && (s2_pass_i.kind != PASS_LOAD)) begin
       if (!s2_window_line) begin
-        s2_outcome = OUT_DONE;
-        s2_perform = 1'b1;
+        s2_outcome   = OUT_DONE;
+        s2_perform   = !s2_atomic;
+        s2_atomic_go = s2_atomic;
       end
     end else if (s2_look.hit) begin
       if (s2_window_line) begin
@@ -144,6 +179,10 @@ module tsd_tag_pipe_decide
         s2_outcome = OUT_TARGET;
         s2_upgrade = 1'b1;
       end
+    end else if (s2_atomic && (s2_pass_i.op == OP_SC)) begin
+      s2_outcome   = OUT_DONE;
+      s2_atomic_go = 1'b1;
+      s2_sc_fail   = 1'b1;
     end else if (s2_look.wb_hit) begin
       s2_wait = WAIT_WB;
     end else if ((s2_pass_i.kind == PASS_LOAD) && s2_look.sb_pending) begin
@@ -162,12 +201,15 @@ module tsd_tag_pipe_decide
     end
 
     if (!s2_pass_i.valid) begin
-      s2_outcome = OUT_REPLAY;
-      s2_alloc   = 1'b0;
-      s2_upgrade = 1'b0;
-      s2_merge   = 1'b0;
-      s2_perform = 1'b0;
-      s2_respond = 1'b0;
+      s2_outcome       = OUT_REPLAY;
+      s2_alloc         = 1'b0;
+      s2_upgrade       = 1'b0;
+      s2_merge         = 1'b0;
+      s2_perform       = 1'b0;
+      s2_respond       = 1'b0;
+      s2_atomic_go     = 1'b0;
+      s2_sc_fail       = 1'b0;
+      s2_window_replay = 1'b0;
     end
   end
 
@@ -181,7 +223,10 @@ module tsd_tag_pipe_decide
         s2_state_intent.way   = s2_look.victim_way;
         s2_state_intent.state = LS_FILL;
         s2_tag_intent         = 1'b1;
-      end else if (s2_look.hit && (s2_pass_i.kind == PASS_DRAIN)) begin
+      end else if (s2_look.hit && ((s2_pass_i.kind == PASS_DRAIN) || (s2_atomic && !s2_sc_no_resv
+                                   && !((s2_pass_i.op == OP_LR) && is_writable(
+              s2_look.hit_state
+          ))))) begin
         s2_state_intent.way = s2_look.hit_way;
         unique case (s2_look.hit_state)
           LS_E: begin
@@ -205,7 +250,8 @@ module tsd_tag_pipe_decide
 
   always_comb begin
     s2_state_wr       = s2_state_intent;
-    s2_state_wr.valid = s2_state_intent.valid && (s2_alloc || s2_upgrade || s2_perform);
+    s2_state_wr.valid = s2_state_intent.valid
+                     && (s2_alloc || s2_upgrade || s2_perform || (s2_atomic_go && !s2_sc_fail));
   end
 
   // Catch a younger pass that saw a write which then did not happen
@@ -233,14 +279,20 @@ module tsd_tag_pipe_decide
     tp_mf_alloc_s2_o.line          = s2_line;
     tp_mf_alloc_s2_o.way           = s2_upgrade ? s2_look.hit_way : s2_look.victim_way;
     tp_mf_alloc_s2_o.req           = s2_upgrade ? MREQ_UPGRADE
-                                   : (s2_pass_i.kind == PASS_DRAIN) ? MREQ_UNIQUE : MREQ_SHARED;
-    tp_mf_alloc_s2_o.target.kind   = (s2_pass_i.kind == PASS_DRAIN) ? TGT_STORE : TGT_LOAD;
+                                   : (s2_pass_i.kind == PASS_LOAD) ? MREQ_SHARED : MREQ_UNIQUE;
+    unique case (s2_pass_i.op)
+      OP_STORE: tp_mf_alloc_s2_o.target.kind = TGT_STORE;
+      OP_AMO:   tp_mf_alloc_s2_o.target.kind = TGT_AMO;
+      OP_LR:    tp_mf_alloc_s2_o.target.kind = TGT_LR;
+      OP_SC:    tp_mf_alloc_s2_o.target.kind = TGT_SC;
+      default:  tp_mf_alloc_s2_o.target.kind = TGT_LOAD;
+    endcase
     tp_mf_alloc_s2_o.target.thread = s2_pass_i.thread;
     tp_mf_alloc_s2_o.target.tag    = s2_pass_i.tag;
     tp_mf_alloc_s2_o.target.word   = s2_pass_i.word[WordSelW-1:0];
     tp_mf_alloc_s2_o.target.be     = s2_pass_i.be;
     tp_mf_alloc_s2_o.target.data   = s2_pass_i.data;
-    tp_mf_alloc_s2_o.target.amo_fn = AMO_SWAP;
+    tp_mf_alloc_s2_o.target.amo_fn = s2_pass_i.amo_fn;
     tp_mf_alloc_s2_o.target.sb_idx = s2_pass_i.sbidx;
 
     tp_wb_victim_s2_o       = '0;
@@ -252,7 +304,7 @@ module tsd_tag_pipe_decide
 
   // Report the outcome to the source of the pass
   always_comb begin
-    tp_cp_result_s2_o.valid   = s2_pass_i.valid && (s2_pass_i.kind == PASS_LOAD);
+    tp_cp_result_s2_o.valid   = s2_pass_i.valid && (s2_pass_i.kind != PASS_DRAIN);
     tp_cp_result_s2_o.thread  = s2_pass_i.thread;
     tp_cp_result_s2_o.idx     = s2_pass_i.qidx;
     tp_cp_result_s2_o.outcome = s2_outcome;
@@ -294,7 +346,30 @@ module tsd_tag_pipe_decide
   assign s2_perform_o      = s2_perform;
   assign s2_respond_o      = s2_respond;
   assign s2_load_data_o    = s2_load_data;
+  assign s2_atomic_go_o     = s2_atomic_go;
+  assign s2_sc_fail_o       = s2_sc_fail;
+  assign s2_window_replay_o = s2_window_replay;
   assign s2_fwd_bytes_o    = s2_fwd_bytes;
+
+  // Hand the atomic to the atomics unit with its word and row
+  always_comb begin
+    tp_au_op_s2_o            = '0;
+    tp_au_op_s2_o.valid      = s2_atomic_go;
+    tp_au_op_s2_o.kind       = (s2_pass_i.op == OP_LR) ? AU_LR
+                             : (s2_pass_i.op == OP_SC) ? AU_SC : AU_AMO;
+    tp_au_op_s2_o.amo_fn     = s2_pass_i.amo_fn;
+    tp_au_op_s2_o.sc_fail    = s2_sc_fail;
+    tp_au_op_s2_o.thread     = s2_pass_i.thread;
+    tp_au_op_s2_o.qidx       = s2_pass_i.qidx;
+    tp_au_op_s2_o.tag        = s2_pass_i.tag;
+    tp_au_op_s2_o.word       = s2_pass_i.word;
+    tp_au_op_s2_o.way        = s2_look.hit_way;
+    tp_au_op_s2_o.be         = s2_pass_i.be;
+    tp_au_op_s2_o.operand    = s2_pass_i.data;
+    tp_au_op_s2_o.old_word   = da_tp_out_s2_i.word;
+    tp_au_op_s2_o.old_poison = da_tp_out_s2_i.uncorrectable && !s2_sc_fail;
+    tp_au_op_s2_o.row        = da_tp_out_s2_i.row;
+  end
 
   // Write the corrected row back when a load hit a correctable error on a stable line. A line in
   // transition is left alone, since its entry may be reading the row.

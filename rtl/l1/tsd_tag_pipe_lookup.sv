@@ -4,6 +4,7 @@ module tsd_tag_pipe_lookup
   import tsd_pkg::*;
   import tsd_l1_pkg::*;
   import tsd_pipe_pkg::*;
+  import tsd_atomics_pkg::*;
 (
   input  logic                                           clk_i,
   input  logic                                           rst_ni,
@@ -46,6 +47,9 @@ module tsd_tag_pipe_lookup
   input  sb_view_t     [SbEntries-1:0]                   sb_tp_entry_i,
   input  logic         [QueueSlots-1:0][SbEntries-1:0]   cp_tp_sb_older_i,
 
+  // Lines that forward-progress windows keep from eviction
+  input  au_protect_t  [ThreadsPerCore-1:0]              au_tp_protect_i,
+
   // Data array way select
   output da_sel_t                                        tp_da_sel_s1_o,
 
@@ -76,6 +80,7 @@ module tsd_tag_pipe_lookup
   logic [TagRowW-1:0]      s1_tag_row_plain;
   logic [LineAddrW-1:0]    s1_line;
   logic [IndexW-1:0]       s1_set;
+  logic [Ways-1:0]         s1_held;
 
   // Processor tag copy
   tsd_ram_1r1w #(
@@ -132,11 +137,20 @@ module tsd_tag_pipe_lookup
     end
   end
 
+  // Find the ways that a forward-progress window keeps from eviction
+  always_comb begin
+    s1_held = '0;
+    for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
+      if (au_tp_protect_i[t].valid && (set_of_line(au_tp_protect_i[t].line) == s1_set)) begin
+        s1_held[au_tp_protect_i[t].way] = 1'b1;
+      end
+    end
+  end
+
   // Compare tags and choose a victim
-  function automatic tp_look_t lookup_row(input line_state_e [Ways-1:0] states,
-                                          input logic [TagRowW-1:0] tag_row,
-                                          input logic [Ways-2:0] plru,
-                                          input logic [LineAddrW-1:0] line);
+  function automatic tp_look_t lookup_row(
+      input line_state_e [Ways-1:0] states, input logic [TagRowW-1:0] tag_row,
+      input logic [Ways-2:0] plru, input logic [Ways-1:0] held, input logic [LineAddrW-1:0] line);
     tp_look_t         look;
     logic [Ways-1:0]  hit_vec;
     logic [Ways-1:0]  free_vec;
@@ -146,7 +160,7 @@ module tsd_tag_pipe_lookup
     for (int unsigned w = 0; w < Ways; w++) begin
       hit_vec[w]    = (states[w] != LS_I) && (tag_row[w*TagW+:TagW] == tag_of_line(line));
       free_vec[w]   = (states[w] == LS_I);
-      usable_vec[w] = !is_transient(states[w]);
+      usable_vec[w] = !is_transient(states[w]) && !held[w];
     end
     for (int w = Ways - 1; w >= 0; w--) begin
       if (hit_vec[w]) begin
@@ -180,8 +194,8 @@ module tsd_tag_pipe_lookup
 
   // Look up the row as S2 intends to leave it, and as it is in case the S2 pass replays
   always_comb begin
-    s1_look       = lookup_row(s1_states, s1_tag_row, ls_plru_i, s1_line);
-    s1_look_plain = lookup_row(ls_row_i, s1_tag_row_plain, ls_plru_i, s1_line);
+    s1_look       = lookup_row(s1_states, s1_tag_row, ls_plru_i, s1_held, s1_line);
+    s1_look_plain = lookup_row(ls_row_i, s1_tag_row_plain, ls_plru_i, s1_held, s1_line);
 
     s1_look.mshr_hit      = mf_tp_lookup_s1_i.mshr_hit;
     s1_look.mshr_idx      = mf_tp_lookup_s1_i.mshr_idx;

@@ -4,6 +4,7 @@ module tsd_tag_pipe_select
   import tsd_pkg::*;
   import tsd_l1_pkg::*;
   import tsd_pipe_pkg::*;
+  import tsd_atomics_pkg::*;
 (
   input  logic                                clk_i,
   input  logic                                rst_ni,
@@ -28,6 +29,10 @@ module tsd_tag_pipe_select
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic                                s3_wr_valid_i,
   input  logic         [WordAddrW-1:0]        s3_word_i,
+  // The way of an atomic row write is not needed, since rule 5 holds the row in every way
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  l1_pend_wr_t  [AtomicStages-1:0]     au_tp_pend_wr_i,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Selected pass
   output da_rd_t                              tp_da_rd_s0_o,
@@ -64,7 +69,10 @@ module tsd_tag_pipe_select
     for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
       cand[t]        = '0;
       cand[t].valid  = cp_tp_cand_i[t].valid;
-      cand[t].kind   = PASS_LOAD;
+      cand[t].kind   = (cp_tp_cand_i[t].op == OP_LOAD) ? PASS_LOAD : PASS_ATOMIC;
+      cand[t].op     = cp_tp_cand_i[t].op;
+      cand[t].amo_fn = cp_tp_cand_i[t].amo_fn;
+      cand[t].data   = cp_tp_cand_i[t].data;
       cand[t].thread = ThreadW'(t);
       cand[t].qidx   = cp_tp_cand_i[t].idx;
       cand[t].tag    = cp_tp_cand_i[t].tag;
@@ -74,6 +82,7 @@ module tsd_tag_pipe_select
     cand[DrainSource]        = '0;
     cand[DrainSource].valid  = sb_tp_drain_i.valid;
     cand[DrainSource].kind   = PASS_DRAIN;
+    cand[DrainSource].op     = OP_STORE;
     cand[DrainSource].thread = sb_tp_drain_i.thread;
     cand[DrainSource].sbidx  = sb_tp_drain_i.idx;
     cand[DrainSource].word   = sb_tp_drain_i.word;
@@ -82,6 +91,7 @@ module tsd_tag_pipe_select
     cand[BypassSource]        = '0;
     cand[BypassSource].valid  = cp_tp_bypass_i.valid;
     cand[BypassSource].kind   = PASS_LOAD;
+    cand[BypassSource].op     = OP_LOAD;
     cand[BypassSource].thread = cp_tp_bypass_i.thread;
     cand[BypassSource].qidx   = cp_tp_bypass_i.idx;
     cand[BypassSource].tag    = cp_tp_bypass_i.tag;
@@ -94,7 +104,9 @@ module tsd_tag_pipe_select
                    && (s1_q.valid && (s1_q.kind == PASS_LOAD))
                    && (s2_pass_i.valid && (s2_pass_i.kind == PASS_LOAD));
 
-  // Keep candidates off rows with a write pending and off banks in use
+  // Keep candidates off rows with a write pending and off banks in use. Nothing follows an atomic
+  // directly, because its write stage takes the row write port and the response port in the
+  // cycle the next pass would use them in S3, and the write stage's bank is taken too.
   always_comb begin
     for (int unsigned c = 0; c <= Sources; c++) begin
       logic [IndexW-1:0] set;
@@ -105,9 +117,13 @@ module tsd_tag_pipe_select
                 && !(s3_wr_valid_i && (bank_of_word(s3_word_i) == bank))
                 && !(s1_q.valid && (s1_q.kind == PASS_DRAIN) && (set_of_word(s1_q.word) == set)
                      && (bank_of_word(s1_q.word) == bank))
-                && !(s2_pass_i.valid && (s2_pass_i.kind == PASS_DRAIN)
+                && !(s2_pass_i.valid && (s2_pass_i.kind != PASS_LOAD)
                      && (set_of_word(s2_pass_i.word) == set)
                      && (bank_of_word(s2_pass_i.word) == bank))
+                && !(s1_q.valid && (s1_q.kind == PASS_ATOMIC))
+                && !(au_tp_pend_wr_i[StageA1].valid && (au_tp_pend_wr_i[StageA1].set == set)
+                     && (au_tp_pend_wr_i[StageA1].bank == bank))
+                && !(au_tp_pend_wr_i[StageA2].valid && (au_tp_pend_wr_i[StageA2].bank == bank))
                 && !((cand[c].kind == PASS_LOAD) && rsp_bubble);
     end
   end
@@ -175,7 +191,7 @@ module tsd_tag_pipe_select
 
   // Tell the sources which one was taken
   always_comb begin
-    tp_cp_issue_o.valid  = s0_pick && (s0_pass.kind == PASS_LOAD);
+    tp_cp_issue_o.valid  = s0_pick && (s0_pass.kind != PASS_DRAIN);
     tp_cp_issue_o.thread = s0_pass.thread;
     tp_cp_issue_o.idx    = s0_pass.qidx;
     tp_sb_issue_o        = s0_pick && (s0_pass.kind == PASS_DRAIN);

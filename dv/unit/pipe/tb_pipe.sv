@@ -262,7 +262,9 @@ module tb_pipe;
       r.op = OP_LOAD;
       r.be = 8'h06;
     end else if (pick < 98) begin
-      r.op = OP_AMO;
+      // An AMO with an unknown function is malformed; this bench has no atomics unit
+      r.op     = OP_AMO;
+      r.amo_fn = amo_fn_e'(4'd12);
     end else begin
       r.op = core_op_e'(4'd12);
     end
