@@ -357,10 +357,13 @@
       fail($sformatf("SC by %s tag %0d answered 0x%016x, not 0 or 1", who(gid), item.req.tag, data
            ));
     end
-    if (data == 64'd0) return;
-    sc_fail_count++;
-    if (sc.verdict == ScMustFail) sc_must_fail_count++;
+    if (data != 64'd0) sc_fail_count++;
+    if ((data != 64'd0) && (sc.verdict == ScMustFail)) sc_must_fail_count++;
     if ((sc.verdict != ScMustSucceed) || !sc.adjacent) return;
+
+    // A younger request of the thread may overtake the SC on another line and close the window,
+    // and a younger LR replaces the reservation
+    if (last_seq[gid] > item.seq) return;
     index = find_lr(gid, sc.lr_seq);
     if (index < 0) return;
     lr = lr_log[gid][index];
@@ -369,6 +372,8 @@
         kill_near(gid / ThreadsPerCore, lr) || other_window(gid, lr, sc.accept_cycle)) begin
       return;
     end
+    sc_window_checks++;
+    if (data == 64'd0) return;
     sc_window_fail_count++;
     fail($sformatf(
          {

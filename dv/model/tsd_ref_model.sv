@@ -886,8 +886,15 @@ module tsd_ref_model
       if (((memory_word(word) ^ shadow[word]) & mask) != 0) begin
         mismatches++;
         if (mismatches <= 8) begin
-          fail($sformatf("%s: memory word 0x%0x holds 0x%016x, its latest value is 0x%016x", when,
-                         word, memory_word(word), shadow[word]));
+          fail($sformatf(
+               "%s: memory word 0x%0x holds 0x%016x, its latest value is 0x%016x",
+               when,
+               word,
+               memory_word(
+                   word
+               ),
+               shadow[word]
+               ));
         end
       end
     end
@@ -1008,9 +1015,10 @@ module tsd_ref_model
              stat_max_latency, response_bound(), axi_max_latency);
     check_lock_counters();
     $display("%s", $sformatf({"checker: %0d SCs succeeded, %0d failed (%0d without a ",
-                              "reservation); %0d cleans and flushes matched memory, %0d ",
-                              "superseded"}, sc_success_count, sc_fail_count, sc_must_fail_count,
-                               cbo_memory_checks, cbo_memory_skipped));
+                              "reservation), %0d held to their window; %0d cleans and flushes ",
+                              "matched memory, %0d superseded"}, sc_success_count, sc_fail_count,
+                               sc_must_fail_count, sc_window_checks, cbo_memory_checks,
+                               cbo_memory_skipped));
   endfunction
 
 endmodule

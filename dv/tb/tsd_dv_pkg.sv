@@ -70,7 +70,6 @@ package tsd_dv_pkg;
     LogCommit,
     LogBeat,
     LogWriteDone,
-    LogPerform,
     LogPerfRecord,
     LogRequest,
     LogAnswer
@@ -183,6 +182,7 @@ package tsd_dv_pkg;
   int unsigned sc_fail_count;
   int unsigned sc_must_fail_count;
   int unsigned sc_window_fail_count;
+  int unsigned sc_window_checks;
   int unsigned cbo_memory_checks;
   int unsigned cbo_memory_skipped;
 

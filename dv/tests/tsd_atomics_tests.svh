@@ -210,7 +210,7 @@
           wait_idle("AMO and a load of its word");
           expect_response(1, OP_AMO, line, olds[pair], RSP_OKAY, $sformatf(
                           "%s be %02x", amo_fn_e'(fn), byte_enables[size]));
-          if (first_event(LogPerform, 1, OP_AMO, line, -1) >= 0) performed++;
+          if (first_event(LogPerfRecord, 1, OP_AMO, line, -1) >= 0) performed++;
         end
       end
     end

@@ -47,7 +47,7 @@
         $display("  [%0d] commit %s src %0d line 0x%0x killed %0d shared %0d owner %0d tid %0d",
                  record.cycle, record.commit.cmd.name(), record.commit.src, record.line,
                  record.commit.killed, record.commit.shared, record.commit.owner, record.tid);
-        LogAccept, LogResponse, LogPerform:
+        LogAccept, LogResponse, LogPerfRecord:
         $display("  [%0d] %s thread %0d %s line 0x%0x tag %0d data 0x%016x", record.cycle,
                  record.kind.name(), record.gid, record_op(record).name(), record.line, record.tag,
                  record.data);
@@ -153,7 +153,7 @@
 
   // Operation of a log record; a perform record names its operation by the perform kind
   function automatic core_op_e record_op(log_rec_t record);
-    if (record.kind != LogPerform) return record.op;
+    if (record.kind != LogPerfRecord) return record.op;
     case (record.perf.kind)
       PERF_LOAD: return OP_LOAD;
       PERF_STORE: return OP_STORE;
@@ -302,9 +302,9 @@
     longint store_perform;
     longint op_accept;
     longint op_perform;
-    store_perform = first_event(LogPerform, 0, OP_STORE, line, -1);
+    store_perform = first_event(LogPerfRecord, 0, OP_STORE, line, -1);
     op_accept = first_event(LogAccept, 0, op, line, -1);
-    op_perform = first_event(LogPerform, 0, op, line, -1);
+    op_perform = first_event(LogPerfRecord, 0, op, line, -1);
     expect_true((store_perform >= 0) && (op_perform > store_perform), $sformatf(
                 "%s performed in cycle %0d, its thread's older store in cycle %0d", op.name(),
                 op_perform, store_perform));
@@ -350,7 +350,7 @@
       // The release came while the load was outstanding and performed after its response
       load_response = first_event(LogResponse, 0, OP_LOAD, data_line, -1);
       release_accept = first_event(LogAccept, 0, OP_AMO, flag_line, -1);
-      release_perform = first_event(LogPerform, 0, OP_AMO, flag_line, -1);
+      release_perform = first_event(LogPerfRecord, 0, OP_AMO, flag_line, -1);
       if ((release_accept >= 0) && (release_accept < load_response)) behind_miss++;
       expect_true((release_perform >= 0) && (release_perform >= load_response), $sformatf(
                   "the release performed in cycle %0d, the older load responded in cycle %0d",
@@ -464,11 +464,11 @@
       // A store to the row was waiting in the store buffer while an AMO went through the
       // pipeline, and performed within eight cycles after the AMO's write
       foreach (event_log[index]) begin
-        if ((event_log[index].kind != LogPerform) || (record_op(event_log[index]) != OP_AMO)) begin
+        if ((event_log[index].kind != LogPerfRecord) || (record_op(event_log[index]) != OP_AMO)) begin
           continue;
         end
         foreach (event_log[other]) begin
-          if ((event_log[other].kind == LogPerform) &&
+          if ((event_log[other].kind == LogPerfRecord) &&
               (record_op(event_log[other]) == OP_STORE) && (event_log[other].line == line) &&
               (event_log[other].cycle > event_log[index].cycle) &&
               (event_log[other].cycle <= event_log[index].cycle + 8) &&
@@ -544,7 +544,7 @@
       foreach (event_log[index]) begin
         if ((event_log[index].kind == LogAccept) && (event_log[index].op == OP_AMO) &&
             (event_log[index].cycle < broadcast) &&
-            (first_event(LogPerform, event_log[index].gid, OP_AMO, line, broadcast) >= 0)) begin
+            (first_event(LogPerfRecord, event_log[index].gid, OP_AMO, line, broadcast) >= 0)) begin
           met++;
           break;
         end
@@ -630,9 +630,9 @@
       if (first_kill(0, 1, CMD_READ_SHARED, line, -1) >= 0) read_kills++;
 
       // Every write to the line performed after the SC
-      sc_perform = first_event(LogPerform, 0, OP_SC, line, -1);
+      sc_perform = first_event(LogPerfRecord, 0, OP_SC, line, -1);
       foreach (event_log[index]) begin
-        if ((event_log[index].kind == LogPerform) && (record_op(event_log[index]) == OP_STORE) &&
+        if ((event_log[index].kind == LogPerfRecord) && (record_op(event_log[index]) == OP_STORE) &&
             (event_log[index].line == line)) begin
           expect_true(event_log[index].cycle > sc_perform, $sformatf(
                       "a store of thread %0d performed in cycle %0d, inside the window (SC in cycle %0d)",
@@ -657,6 +657,7 @@
     $display("%s", $sformatf({"lock: %0d threads took one lock %0d times in %0d cycles, ",
                               "%0d SCs failed"}, Threads, lock_acquired[0], cycle - start,
                                sc_fail_count));
+    expect_true(sc_window_checks > 0, "no SC of the lock loops was held to its window");
     expect_true(lock_acquired[0] == Threads * rounds_per_thread, $sformatf(
                 "the lock was taken %0d times, not %0d", lock_acquired[0],
                 Threads * rounds_per_thread));
@@ -728,7 +729,7 @@
 
       // Core 0 killed core 1 between its commit and its install, and nothing else committed
       zero_commit = find_event(LogCommit, line, 0, CMD_MAKE_UNIQUE, 0, -1);
-      zero_perform = first_event(LogPerform, 0, OP_CBO_ZERO, line, -1);
+      zero_perform = first_event(LogPerfRecord, 0, OP_CBO_ZERO, line, -1);
       kill = first_kill(0, 1, -1, line, zero_commit);
       other = find_event(LogCommit, line, 1, -1, 0, zero_commit);
       if ((zero_commit >= 0) && (kill > zero_commit) && (kill <= zero_perform + 1)) met++;
@@ -768,8 +769,8 @@
 
       // Stores of core 0 performed on both sides of the clean's commit
       clean = find_event(LogCommit, line, 1, CMD_CLEAN_SHARED, 0, -1);
-      if ((clean >= 0) && (first_event(LogPerform, -1, OP_STORE, line, clean) >= 0) &&
-          (first_event(LogPerform, -1, OP_STORE, line, -1) < clean)) begin
+      if ((clean >= 0) && (first_event(LogPerfRecord, -1, OP_STORE, line, clean) >= 0) &&
+          (first_event(LogPerfRecord, -1, OP_STORE, line, -1) < clean)) begin
         met++;
       end
     end
