@@ -29,10 +29,10 @@
       wait_idle("share the reserved line");
       event_log.delete();
 
-      // SC from core 0 races a store from core 1
-      push_script(0, 0, make_req(OP_SC, line_addr(line), 8'hff, sc_data));
-      push_script(1, 1, make_req(OP_STORE, line_addr(line, 3), 8'hff, {$urandom, $urandom}),
-                  round % 16);
+      // SC from core 0 races a store from core 1. The store's drain reaches the bus about ten
+      // cycles later than the SC's Upgrade, so the store goes first by a sweep of lead times.
+      push_script(1, 1, make_req(OP_STORE, line_addr(line, 3), 8'hff, {$urandom, $urandom}));
+      push_script(0, 0, make_req(OP_SC, line_addr(line), 8'hff, sc_data), 4 + round % 16);
       push_script(1, 1, make_fence(4'b0011, 4'b0011));
       wait_idle("SC against a store");
       dump_log($sformatf("SC round %0d", round));
