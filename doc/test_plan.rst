@@ -102,9 +102,14 @@ Requirement corner cases
        the store's bytes over the fill. The test fails when no round merges.
    * - an SC whose upgrade loses to a snoop invalidation
      - ``top_sc_upgrade_loses_c2``
-     - LR on a line that is then downgraded to S; the window times out; another core's
-       ReadUnique commits before the SC's Upgrade. The Upgrade is killed by its own
-       requester and the SC answers 1 without writing.
+     - Core 0 runs LR on a line, closes the window with a load elsewhere, and core 1 reads
+       the line, so both hold it S. Core 1 then stores to the line and core 0's SC follows 4
+       to 19 cycles later over 32 rounds, because the store's drain reaches the bus about ten
+       cycles later than the SC's Upgrade. A round counts when core 0 presented an Upgrade
+       after the SC was accepted, core 1's invalidation committed after that, core 0's
+       Upgrade never committed and the SC answered 1. The SC must leave no perform event and
+       a later load must not see its data. At least one round must count; the test also
+       reports how many of those Upgrades core 0 killed itself on the bus.
    * - a victim whose copyback is killed and reissued
      - ``top_victim_kill_c2``
      - The eviction rounds of ``top_copyback_snoop_c2``. Shown by the bus: a WriteBack of core
