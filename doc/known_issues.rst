@@ -43,22 +43,13 @@ Failing tests
    * - ``top_random_atomics_c2``, ``top_random_atomics_c8``,
        ``top_random_atomics_errors_c2``, ``top_reset_mid_atomics_c2``,
        ``top_random_atomics_contend_c8``
-     - Their mixes hold CBOs, which are not built and answer ``RSP_ERROR``. The checker finds
-       no other fault in these runs.
-   * - ``top_amo_vs_snoop_c2``, ``top_release_after_miss_c2``, ``top_amo_functions_c2``
-     - The tests look for the perform events of the atomics in the event log, and the
-       checker does not log perform events, so none is ever found. The reference model checks
-       every AMO's perform event and finds no fault.
-   * - ``top_amo_row_c2``
-     - As above, and the test counts an AMO and a store to its row that perform within three
-       cycles of each other. Rule 5 keeps them at least four cycles apart (the AMO performs in
-       its write stage, S0 + 4, the store in S3, S0 + 3).
+     - Their mixes hold CBOs, which are not built and answer ``RSP_ERROR``. In
+       ``top_random_atomics_contend_c8`` (32 threads, 80 percent of requests on four lines)
+       two AMOs to one line also respond after up to 3,573 cycles, against the
+       specification's bound of 3,306 for the AXI latency of that run. The checker finds no
+       other fault in these runs.
    * - ``top_amo_after_store_c2``
-     - cbo.zero is not built, and the test also looks for perform events in the event log.
-   * - ``top_sc_upgrade_loses_c2``
-     - The other core's store reaches the bus at least two cycles after the SC's Upgrade in
-       every round, so the Upgrade never loses and the case is not shown. With the SC delayed
-       instead, the SC loses, answers 1 and writes nothing.
+     - cbo.zero is not built. The AMO and LR/SC rounds pass.
    * - ``top_cbo_c2``, ``top_dr01_zero_then_unique_c2``, ``top_self_clean_full_wb_c2``,
        ``top_store_vs_clean_c2``, ``top_cbo_dma_c2``
      - Cache-block operations are not built.
@@ -136,10 +127,13 @@ Weaknesses not yet mended
      - The memory port's end-to-end properties are proved only to 15 cycles, and its progress
        property was not decided.
    * - SC checks of the reference model
-     - An SC must succeed only where it directly follows its LR and no window block can be in
-       force; every other SC whose reservation the model cannot see broken may fail, because
-       an eviction of a clean line is not visible at the ports. A spurious SC failure outside
-       that case is not caught. A thread's own cbo.flush or cbo.inval is allowed to keep or
+     - An SC must succeed only where it directly follows its LR, no younger request of its
+       thread was accepted before it answered, no other local thread had a window on the line
+       and no window block can be in force. Every other SC whose reservation the model cannot
+       see broken may fail, because an eviction of a clean line is not visible at the ports.
+       A spurious SC failure outside that case is not caught; in the lock loops of
+       ``top_lrsc_window_c8`` only a few SCs (4 of 276 in the last run) are held to their
+       window. A thread's own cbo.flush or cbo.inval is allowed to keep or
        clear its reservation, as the specification does not say which.
    * - Full MSHR entry
      - A pass that meets an entry with four targets must wait for that MSHR's install rather
