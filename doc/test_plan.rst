@@ -692,4 +692,6 @@ source by ``dv/mutants/draw.sh``, each with the operator that made it and the te
 catch it. ``make mutants`` applies each to a copy of the tree and runs its test; a fault counts
 as caught only when the test fails on a check or on the cycle watchdog, never on a build error
 or a wall-clock time-out. A unit's rows joined the table in the landing where its own tests
-first passed, and later draws only add rows. The L2 rows join with the L2.
+first passed, and later draws only add rows. The L2 rows join with the L2. The atomics
+unit's row runs against ``top_lr_spin_c2`` since atomics run at the top level, and that test
+kills it (run with ``dv/mutants/run.sh m28``).
