@@ -86,12 +86,13 @@ Requirement corner cases
      - test
      - procedure and check
    * - a snoop that hits a line whose copyback is on the bus
-     - ``top_copyback_snoop_c2``
-     - Core 0 evicts a dirty line while core 1 reads or writes it at 32 delays, then core 0
-       writes X and core 1 reads it (core 0 goes to ``LS_COPY_O``) while a third request to X
-       follows at 32 delays. Shown by the bus: core 1's transaction broadcast between the
-       WriteBack's commit and its memory acknowledgment is killed and commits only after the
-       acknowledgment, and a request killed between the supplying commit and its last beat
+     - ``top_copyback_snoop_c2``, ``top_copyback_snoop_c8``
+     - Core 0 evicts a dirty line while core 1 reads or writes it at 32 delays. Shown by the
+       bus: core 1's transaction broadcast between the WriteBack's commit and its memory
+       acknowledgment is killed and commits only after the acknowledgment. At eight cores,
+       core 0 also writes X and core 1 reads it (core 0 goes to ``LS_COPY_O``, its copy-out
+       held by core 0's own hits on the low bank) while core 2 loads or stores X at 32 delays.
+       A request broadcast between the supplying commit and its last beat is killed and
        commits later. At least one round of each kind must meet the copyback.
    * - a load merged into another thread's pending write miss
      - ``top_load_merge_c2``
@@ -99,7 +100,8 @@ Requirement corner cases
        later. A round counts only when the perform record shows the store and then the load
        served from the line buffer of the MSHR whose ReadUnique committed. In such a round the
        ReadUnique is the line's only transaction, memory is read once, and the load returns
-       the store's bytes over the fill. The test fails when no round merges.
+       the store's bytes over the fill. The test fails when no round merges. (The perform
+       slot names the line buffer; the interface is asked to state the slot meaning.)
    * - an SC whose upgrade loses to a snoop invalidation
      - ``top_sc_upgrade_loses_c2``
      - Core 0 runs LR on a line, closes the window with a load elsewhere, and core 1 reads
@@ -129,9 +131,9 @@ Requirement corner cases
 MSHR merging and loads in transition
 ------------------------------------
 
-These tests show each merge case through the perform record (line buffer and MSHR of every
-perform event), the L1's bus request and answer (``tsd_merge_mon``, bound to every L1) and
-the bus commits. Each sweeps the arrival time of the second request and must see its case
+These tests show each merge case through the perform record (an event in a line-buffer slot
+is an MSHR target), the L1's bus request and answer (``tsd_merge_mon``, bound to every L1)
+and the bus commits. An MSHR is named by its line and by the source tag of its transaction. Each sweeps the arrival time of the second request and must see its case
 in at least one round.
 
 .. list-table::
@@ -150,9 +152,10 @@ in at least one round.
      - Core 1 shares the line. A store meets core 0's granted ReadShared: no ReadUnique, the
        same MSHR commits an Upgrade after the S install, and the store performs after it.
    * - ``top_merge_order_c2``
-     - Load, store, load of thread 0 and a load of thread 1 on one missing word. All loads are
-       targets of one MSHR, thread 0's second load returns its own store, and the reference
-       model checks per-thread per-line order.
+     - Two loads of thread 0 and one of thread 1 on one missing line, then a store and a load
+       of thread 0 to the same word. The three loads are targets of one MSHR, thread 0's
+       targets perform in its order, its last load returns its own store, and the reference
+       model checks per-thread per-line response order.
    * - ``top_merge_snarf_c2``
      - Core 1's loads merge into an MSHR that snarfs core 0's fill. Two or more targets
        complete from the snarfed beats and memory is read once.
@@ -273,6 +276,12 @@ known-issues list until it passes.
    * - ``fabric``
      - DR-13, SR-3
      - Arbitration phases, aging, ID exhaustion, BackInvalidate priority and the grant bounds.
+   * - ``fabric_fairness``
+     - DF-1
+     - Agent 3 requests lines of its own while the other seven L1s contend for 12 lines and
+       six in ten of their broadcasts are killed. Every held request of agent 3 is granted
+       within the held bound, and the run counts the grants to aged requesters while it
+       waited, so the case is shown to happen.
    * - ``top_cbo_l2_c2`` (L2 build), ``top_cbo_dma_c2``
      - SR-1
      - cbo.clean, cbo.flush and cbo.inval, issued by the core holding the line and by the
@@ -413,8 +422,52 @@ Targets
      - 20 cycles or fewer from request to response, unloaded, for a line pushed out of its L1
        and still in the L2 (no AXI read of the line during the load)
    * - response-time bound
-     - every top-level test
-     - every response within the bound of the specification
+     - every top-level test, ``top_contend_c8`` with 32 threads on four lines
+     - every response within the bound of the specification, computed by
+       ``tsd_bus_fabric_bound_pkg::response_bound`` from the number of L1s, the slowest AXI
+       answer of the run and the window length
+
+L2 bank
+-------
+
+``dv/unit/l2/tb_l2_bank.sv`` tests one ``tsd_l2_bank`` (bank 1) alone, written from the
+specification's L2 section and the interface's L2 bank table. The bench plays the fabric (one
+broadcast a cycle, no two transactions to one line in the window, IDs reused two cycles after
+they free, beats from T+6), four L1s that keep their own holder, owner and dirty-data state and
+answer shared, owner and kill, and an AXI memory with random latency, backpressure and
+per-line read and write errors and RUSER poison. Expected data comes from the bench's own record
+of the latest value of every line. A probe transaction, which its own L1 kills, shows the bank's
+kill bit without side effects.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - procedure and check
+   * - ``l2_bank_directed``
+     - The sweep output stays high for 256 cycles after reset and the bank's lines are killed
+       meanwhile, other banks' lines never; after the sweep, from random initial state, every
+       read misses. An unloaded hit presents beat 0 at T+5. Nine misses with AXI reads held:
+       eight AXI reads, the ninth killed, and a read of a line being filled killed. Sixteen
+       L1-held lines fill a set and each further miss requests a BackInvalidate within 40
+       cycles, overlapping its AXI read. WriteBack with its completion, a clean of an L2-dirty
+       line killed and written to memory first, CBOs with an owner completing only after BRESP
+       with memory updated, MakeInvalid reading memory again, MakeUnique and Upgrade. Fill
+       errors on both beats, not installed, logged once each; RUSER poison kept; a write error
+       logged and flagged in the completion.
+   * - ``l2_bank_random_s1``, ``l2_bank_random_s2``
+     - Four L1s issue 300 random transactions each on three crowded sets and a few lines of
+       other banks, with 20 percent of BackInvalidates and 5 percent of reads killed by an L1.
+       Every hit and fill beat is checked, the bank must never read a line from memory that an
+       L1 held before the read's commit (inclusion), and never send beats for a read with an
+       owner.
+   * - ``l2_bank_reset``
+     - Random traffic reset three times; after each sweep every read misses.
+
+Every test ends by writing back every dirty L1 line and cleaning every line out of the bank,
+after which AXI memory must equal the bench's record. A CBO from the L1 that holds the line
+dirty is left out (see the known issues).
 
 Registers
 ---------

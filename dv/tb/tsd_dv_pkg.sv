@@ -88,6 +88,7 @@ package tsd_dv_pkg;
     logic [63:0]        data;
     rsp_status_e        status;
     int unsigned        agent;
+    int unsigned        slot;
     perf_event_t        perf;
     bus_req_t           bus_req;
     bus_sresp_t         sresp;
@@ -270,10 +271,9 @@ package tsd_dv_pkg;
 
   // Response-time bound of the specification, with the slowest AXI answer seen so far
   function automatic longint response_bound();
-    longint data_install;
     if (rsp_bound > 0) return rsp_bound;
-    data_install = axi_max_latency + 36;
-    return 2 * (9 * (42 + 5 + data_install) + lrsc_window + 40);
+    return longint'(tsd_bus_fabric_bound_pkg::response_bound(num_cores, axi_max_latency,
+                                                             lrsc_window));
   endfunction
 
   function automatic bit read_poisoned(longint unsigned word);
@@ -368,6 +368,7 @@ package tsd_dv_pkg;
     record.data = data;
     record.status = status;
     record.agent = 0;
+    record.slot = 0;
     record.perf = '0;
     record.bus_req = '0;
     record.sresp = '0;
