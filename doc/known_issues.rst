@@ -27,9 +27,15 @@ Features not yet built
      - ``Build = BUILD_L2`` stops elaboration with an error, so the L2 hit latency target is
        not measured, and the L2 rules of the specification (CBOs through the L2,
        BackInvalidate) are not exercised at the top level.
-   * - ECC error injection, ECC logs and the maintenance engine
-     - Their register windows are reserved and answer ``PSLVERR``. No top-level test injects
-       an ECC error into the data arrays.
+   * - Maintenance engine in the caches
+     - The maintenance registers and the sequencer in the register block are built, but no
+       L1 and no L2 bank has its share of the walk yet. The L1 walk waits for the
+       cache-block operations, whose passes it reuses. A write of ``MAINT_CTRL.START`` is
+       accepted and ``MAINT_STATUS.BUSY`` then stays high until reset, so every later write of
+       ``MAINT_CTRL`` or ``MAINT_ADDR`` ends with ``PSLVERR``.
+   * - L2 error logs and injection
+     - The register block has the L2 bank logs, injection targets and sweep input, but the
+       bus-only top ties them off, so only the L2 build can exercise them.
 
 Failing tests
 -------------
@@ -62,10 +68,11 @@ Failing tests
      - No L1 answers a maintenance start yet, so the idle invalidate of L1 0 that the test
        starts never ends and ``MAINT_STATUS.DONE`` is never set. The rest of the register walk
        passes.
-   * - ``top_ecc_c2``, ``top_ecc_c8``, ``top_err_saturate_c2``
-     - The L1 logs its ECC errors with ``SYNDROME`` 0, where the interface's error log gives
-       the SECDED syndrome, and 0xFF for a word stored poisoned. Injection, correction, poison,
-       counts, saturation, overflow and the interrupt pass.
+   * - ``top_victim_kill_c2``, ``top_copyback_snoop_c2``
+     - They pass on the branch that holds target merging alone but fail once the atomics and
+       register-block RTL are merged in: a killed WriteBack is never seen ordered in the test's
+       window, and in the copyback test no request is killed by a supply copy in flight. The
+       cause is not yet found.
    * - ``top_maint_c2``, ``top_maint_c8``, ``top_maint_reset_c2``
      - No L1 answers a maintenance start yet, so the first operation stays busy and the test
        stops after 50,000 cycles.
@@ -100,8 +107,17 @@ Failing tests
    * - every L2-build top-level test (``top_*_l2_c2*`` and ``top_*_l2_c8*``), including
        ``top_hit_latency_l2_c2``, ``top_perf_stream_binv_l2_c8``, ``top_cbo_l2_c2`` and
        ``top_reset_sweep_l2_c2``
-     - The L2 build is not built. ``rtl/tsd_l2.f`` does not exist and ``tsd_top`` rejects
-       ``BUILD_L2`` at elaboration, so these runs stop before the first cycle.
+     - ``rtl/tsd_l2.f`` does not yet list the register block's error-log and maintenance units,
+       so the L2 build does not compile. On a copy with the two files added, the smoke, private,
+       random (two cores), error, malformed-request, poison and accept-rate tests passed in the
+       L2 build. The fill-error and reset tests failed on an APB assertion during the sweep
+       (``PENABLE`` reaches the register block without ``PSEL``), and the eight-core random
+       tests read lines older than their last write, possibly through the eviction hazard that
+       the L2 bank bench found (below). The rest were not run on that copy.
+   * - ``top_contend_c8``
+     - With 32 threads on four lines, some loads respond after 3,558 cycles against the
+       specification's bound of 3,324. They wait behind other threads' store MSHRs for the
+       line and lose it again before they replay. Target merging is expected to cure it.
    * - ``top_perf_stream_c8``
      - The response channel meets its target (90.2 percent busy against 85), but some loads
        respond after 4,956 cycles against the specification's bound of 3,504. A miss that
@@ -175,6 +191,11 @@ Weaknesses not yet mended
    * - Coverage points
      - Verilator counts procedural statements only, and the test plan's cover points are not
        yet written as cover properties or covergroups.
+   * - Lost side-read error events
+     - By design (specification, register block): an L1 drops a copy-out or supply ECC event
+       when more than two side reads of one bank find errors while its higher-priority events
+       hold the log port. The log then shows ``OVERFLOW``, but the counts miss the dropped
+       errors.
 
    * - A CBO by the L1 that holds the line dirty, in the L2 build
      - The commit's owner bit leaves out the requester, and the L2 section does not say how
@@ -194,7 +215,11 @@ Checks not yet run
      - ``make coverage`` and ``make formal`` run by hand. They join ``make ci`` once every
        unit runs at the top level.
    * - Mutants
-     - 27 of the 30 mutant rows are drawn. The three rows of the L2 join with the L2.
+     - 27 of the 30 mutant rows are drawn. The three rows of the L2 join with the L2. The
+       register block grew into three units: its old row's line is gone, a replacement row
+       (m32) survives ``apb_regs`` because that test reads no maintenance register, and the
+       error-log and maintenance units get one row each once their own tests pass on this
+       branch, which makes 32 rows.
    * - Place and route, equivalence, gate-level simulation
      - ``make pnr`` is not written. No routed netlist exists, so no equivalence check and no
        netlist simulation from unknown state has been run.

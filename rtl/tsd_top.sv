@@ -81,8 +81,6 @@ module tsd_top
   // Core ports and APB seen through the sweep hold
   logic        [NumCores-1:0]      core_req_valid;
   logic        [NumCores-1:0][ThreadsPerCore-1:0] l1_req_ready;
-  logic                            apb_sel;
-  logic                            apb_ready;
 
   // L1 bus agents
   bus_req_t    [NumCores-1:0]      l1_bus_req;
@@ -121,18 +119,14 @@ module tsd_top
   maint_req_t  [ErrL2Banks-1:0]       regs_l2_maint;
   logic        [ErrL2Banks-1:0]       l2_regs_maint_done;
 
-  logic                            l2_regs_sweep;
+    logic                            l2_regs_sweep;
 
-  assign l2_regs_sweep      = 1'b0;
-  assign l2_regs_err        = '0;
-  assign l2_regs_inj_done   = '0;
-  assign l2_regs_maint_done = '0;
 
   // The L1 walk has no pass source in the tag pipeline yet, so no L1 answers a start
   assign l1_regs_maint_done = '0;
 
-  logic unused_maint;
-  assign unused_maint = ^{regs_l1_maint, regs_l2_inj, regs_l2_maint};
+    logic unused_maint;
+  assign unused_maint = ^regs_l1_maint;
 
   // Synchronize the reset release
   tsd_reset_sync u_reset_sync (
@@ -141,15 +135,12 @@ module tsd_top
     .rst_no(rst_sync_n)
   );
 
-  // Hold every core port and the APB while the L2 sweeps its tags. The valid is masked as
-  // well as the ready, so no request slips into an L1 whose ready is hidden.
+  // Hold every core port while the L2 sweeps its tags. The valid is masked as well as the
+  // ready, so no request slips into an L1 whose ready is hidden.
   for (genvar i = 0; i < NumCores; i++) begin : gen_core_hold
     assign core_req_valid[i]      = core_l1_req_valid_i[i] && !l2_sweep;
     assign l1_core_req_ready_o[i] = l1_req_ready[i] & {ThreadsPerCore{!l2_sweep}};
   end
-
-  assign apb_sel      = apb_psel_i && !l2_sweep;
-  assign apb_pready_o = apb_ready && !l2_sweep;
 
   // L1 caches
   for (genvar i = 0; i < NumCores; i++) begin : gen_l1
@@ -260,6 +251,11 @@ module tsd_top
       .axi_rvalid_i        (axi_rvalid_i),
       .axi_rready_o        (axi_rready_o),
       .mem_regs_err_o      (mem_regs_err),
+      .l2_regs_err_o       (l2_regs_err),
+      .regs_l2_inj_i       (regs_l2_inj),
+      .l2_regs_inj_done_o  (l2_regs_inj_done),
+      .regs_l2_maint_i     (regs_l2_maint),
+      .l2_regs_maint_done_o(l2_regs_maint_done),
       .l2_top_sweep_o      (l2_sweep)
     );
   end else begin : gen_mem_port
@@ -317,8 +313,18 @@ module tsd_top
       .mem_regs_err_o      (mem_regs_err)
     );
 
-    assign l2_sweep = 1'b0;
+        // Tie off the L2's register ports, which the bus-only build has no use for
+    assign l2_sweep           = 1'b0;
+    assign l2_regs_err        = '0;
+    assign l2_regs_inj_done   = '0;
+    assign l2_regs_maint_done = '0;
+
+    logic unused_l2_regs;
+    assign unused_l2_regs = ^{regs_l2_inj, regs_l2_maint};
   end
+
+  // The register block holds the APB off while the L2 sweeps
+  assign l2_regs_sweep = l2_sweep;
 
   // Register block
   tsd_apb_regs #(
@@ -327,7 +333,7 @@ module tsd_top
   ) u_apb_regs (
     .clk_i         (clk_i),
     .rst_ni        (rst_sync_n),
-    .apb_psel_i    (apb_sel),
+    .apb_psel_i    (apb_psel_i),
     .apb_penable_i (apb_penable_i),
     .apb_pwrite_i  (apb_pwrite_i),
     .apb_paddr_i   (apb_paddr_i),
@@ -335,7 +341,7 @@ module tsd_top
     .apb_pstrb_i   (apb_pstrb_i),
     .apb_pprot_i   (apb_pprot_i),
     .apb_prdata_o  (apb_prdata_o),
-    .apb_pready_o  (apb_ready),
+    .apb_pready_o  (apb_pready_o),
     .apb_pslverr_o (apb_pslverr_o),
     .l1_regs_err_i       (l1_regs_err),
     .mem_regs_err_i      (mem_regs_err),

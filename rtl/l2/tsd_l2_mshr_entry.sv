@@ -47,13 +47,7 @@ module tsd_l2_mshr_entry
     output bus_beat_t entry_file_beat_o,
     input  logic      file_entry_beat_go_i,
     output bus_cmpl_t entry_file_cmpl_o,
-    input  logic      file_entry_cmpl_go_i,
-
-    // Errors
-    output logic entry_file_rd_err_o,
-    output logic entry_file_rd_decerr_o,
-    output logic entry_file_wr_err_o,
-    output logic entry_file_wr_decerr_o
+    input  logic      file_entry_cmpl_go_i
 );
 
   localparam logic [AxiIdW-1:0] AxiId = {BankId, Index};
@@ -79,7 +73,6 @@ module tsd_l2_mshr_entry
   logic                          rd_wait_q;
   logic          [          1:0] fill_count_q;
   logic                          fill_err_q;
-  logic                          fill_decerr_q;
   logic                          send_todo_q;
   logic                          send_beat_q;
   logic                          bi_todo_q;
@@ -98,7 +91,6 @@ module tsd_l2_mshr_entry
   logic                          twrite_todo_q;
   logic                          cmpl_todo_q;
   logic                          cmpl_err_q;
-  logic                          done_q;
 
   // Line buffers
   half_t                         fill_buf_q       [BeatsPerLine];
@@ -133,18 +125,15 @@ module tsd_l2_mshr_entry
   assign wr_rsp_err = mem_entry_wrsp_i.resp[1];
   assign fill_err_now = fill_err_q || (rd_beat && mem_entry_rd_i.resp[1]);
 
-  // Hold the job
+  // Hold the job. The entry is freed in the cycle after its tag write was issued, so a lookup
+  // that compared tags before that write still finds the line held.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= 1'b0;
-      done_q  <= 1'b0;
-    end else begin
-      if (alloc) begin
-        valid_q <= 1'b1;
-      end else if (done && done_q) begin
-        valid_q <= 1'b0;
-      end
-      done_q <= valid_q && done && !alloc;
+    end else if (alloc) begin
+      valid_q <= 1'b1;
+    end else if (done) begin
+      valid_q <= 1'b0;
     end
   end
 
@@ -168,9 +157,7 @@ module tsd_l2_mshr_entry
       rd_wait_q    <= 1'b0;
       fill_count_q  <= '0;
       fill_err_q    <= 1'b0;
-      fill_decerr_q <= 1'b0;
     end else if (alloc) begin
-      fill_decerr_q <= 1'b0;
       rd_todo_q <= (file_entry_alloc_i.kind == L2_MSHR_MISS) && !file_entry_alloc_i.zero;
       rd_wait_q <= 1'b0;
       fill_count_q <= ((file_entry_alloc_i.kind == L2_MSHR_MISS) && file_entry_alloc_i.zero) ?
@@ -184,7 +171,6 @@ module tsd_l2_mshr_entry
       if (rd_beat) begin
         fill_count_q <= fill_count_q + 1'b1;
         fill_err_q    <= fill_err_now;
-        fill_decerr_q <= fill_decerr_q || (mem_entry_rd_i.resp == AxiRespDecerr);
         if (mem_entry_rd_i.beat) begin
           rd_wait_q <= 1'b0;
         end
@@ -483,12 +469,6 @@ module tsd_l2_mshr_entry
                 !wr_wait_q && victim_done_q && victim_out_q && !awrite_todo_q &&
                 !twrite_todo_q && !cmpl_todo_q;
 
-  // Report errors once per line
-  assign entry_file_rd_err_o = rd_beat && mem_entry_rd_i.beat && fill_err_now;
-  assign entry_file_wr_err_o = wr_rsp && wr_rsp_err;
-  assign entry_file_rd_decerr_o = fill_decerr_q || (mem_entry_rd_i.resp == AxiRespDecerr);
-  assign entry_file_wr_decerr_o = (mem_entry_wrsp_i.resp == AxiRespDecerr);
-
   // Read data and responses come already routed to this entry
   logic unused_inputs;
   assign unused_inputs = ^{bus_entry_commit_i.shared, bus_entry_beat_i.valid, bus_entry_beat_i.err,
@@ -499,7 +479,7 @@ module tsd_l2_mshr_entry
     entry_file_hold_o              = '0;
     entry_file_hold_o.valid        = valid_q;
     entry_file_hold_o.line         = line_q;
-    entry_file_hold_o.victim_valid = is_miss && entry_q.valid && !victim_done_q;
+    entry_file_hold_o.victim_valid = is_miss && entry_q.valid;
     entry_file_hold_o.victim_line  = victim_line;
     entry_file_hold_o.set          = l2_set_of(line_q);
     entry_file_hold_o.way          = way_q;
