@@ -16,12 +16,9 @@ Features not yet built
 
    * - item
      - state
-   * - LR, SC and AMO
-     - The atomics unit (``rtl/l1/tsd_atomics*.sv``) is written and passes its own testbench
-       (``amo``, ``amo_s2``), including the no-new-window rule of the LR spin case, but it is
-       not wired into the pipeline, the snoop pipeline and the MSHR file. The core port answers
-       LR, SC and AMO with ``RSP_ERROR`` and no side effect. The forward-progress window
-       therefore kills no snoop, and the aq and rl ordering rules act on no operation yet.
+   * - Atomics merging into an MSHR
+     - An AMO, LR or SC that meets an MSHR on its line does not become one of its targets. It
+       waits for that MSHR's install and then runs on the installed line.
    * - Cache-block operations
      - cbo.clean, cbo.flush, cbo.inval and cbo.zero are answered ``RSP_ERROR`` with no side
        effect. The snoop pipeline and the memory port handle CleanShared, CleanInvalid,
@@ -49,17 +46,16 @@ Failing tests
 
    * - test
      - reason
-   * - ``top_sc_upgrade_loses_c2``, ``top_random_atomics_c2``, ``top_amo_after_store_c2``,
-       ``top_amo_row_c2``, ``top_amo_vs_snoop_c2``, ``top_lr_spin_c2``,
-       ``top_lrsc_window_c8``, ``top_release_after_miss_c2``,
-       ``top_upgrade_after_victim_c2``, ``top_random_atomics_c8``,
+   * - ``top_random_atomics_c2``, ``top_random_atomics_c8``,
        ``top_random_atomics_errors_c2``, ``top_reset_mid_atomics_c2``,
-       ``top_random_atomics_contend_c8``, ``top_amo_functions_c2``,
-       ``top_lrsc_timeout_c2``
-     - LR, SC and AMO are not wired into the L1.
-   * - ``top_rcsc_order_c2``
-     - Its rl and aq AMOs answer ``RSP_ERROR`` because atomics are not wired into the L1, and
-       the test now fails on that response and on the forbidden store-buffering outcome.
+       ``top_random_atomics_contend_c8``
+     - Their mixes hold CBOs, which are not built and answer ``RSP_ERROR``. In
+       ``top_random_atomics_contend_c8`` (32 threads, 80 percent of requests on four lines)
+       two AMOs to one line also respond after up to 3,573 cycles, against the
+       specification's bound of 3,306 for the AXI latency of that run. The checker finds no
+       other fault in these runs.
+   * - ``top_amo_after_store_c2``
+     - cbo.zero is not built. The AMO and LR/SC rounds pass.
    * - ``top_cbo_c2``, ``top_dr01_zero_then_unique_c2``, ``top_self_clean_full_wb_c2``,
        ``top_store_vs_clean_c2``, ``top_cbo_dma_c2``
      - Cache-block operations are not built.
@@ -80,6 +76,22 @@ Failing tests
    * - ``top_maint_c2``, ``top_maint_c8``, ``top_maint_reset_c2``
      - No L1 answers a maintenance start yet, so the first operation stays busy and the test
        stops after 50,000 cycles.
+   * - ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``
+     - Target merging is not built, so the six loads of two cores to one failing line take
+       four AXI reads and the error is logged four times.
+   * - ``top_load_merge_c2``, ``top_merge_full_c2``, ``top_merge_stores_c2``,
+       ``top_merge_store_granted_c2``, ``top_merge_order_c2``, ``top_merge_snarf_c2``
+     - Target merging is not built. The perform record also does not yet say whether an
+       operation performed from an MSHR line buffer, and which MSHR, so no test can see a
+       merge happen. Each test fails with "no ... merged" until both are in.
+   * - ``top_random_merge_c2_s1``, ``top_random_merge_c2_s2``, ``top_random_merge_c8``,
+       ``l1_random_merge_s1``
+     - Target merging is not built, so no MSHR serves two targets and no store turns a waiting
+       ReadShared into a ReadUnique.
+   * - ``l2_bank_random_s1``, ``l2_bank_random_s2``
+     - A request to a line whose eviction is ending (the victim's BRESP has come, the fill's tag
+       is not yet written) is not killed and hits the evicted way. It gets the L2's stale data,
+       or it takes ownership of a line that then leaves the L2, and inclusion is lost.
    * - ``l1_random_merge_s2``
      - A load binds the dirty value of a line in the cycle a remote MakeInvalid commits on it.
        Its perform event comes two cycles after its array read, in the commit cycle, so the
@@ -165,10 +177,13 @@ Weaknesses not yet mended
      - The memory port's end-to-end properties are proved only to 15 cycles, and its progress
        property was not decided.
    * - SC checks of the reference model
-     - An SC must succeed only where it directly follows its LR and no window block can be in
-       force; every other SC whose reservation the model cannot see broken may fail, because
-       an eviction of a clean line is not visible at the ports. A spurious SC failure outside
-       that case is not caught. A thread's own cbo.flush or cbo.inval is allowed to keep or
+     - An SC must succeed only where it directly follows its LR, no younger request of its
+       thread was accepted before it answered, no other local thread had a window on the line
+       and no window block can be in force. Every other SC whose reservation the model cannot
+       see broken may fail, because an eviction of a clean line is not visible at the ports.
+       A spurious SC failure outside that case is not caught; in the lock loops of
+       ``top_lrsc_window_c8`` only a few SCs (4 of 276 in the last run) are held to their
+       window. A thread's own cbo.flush or cbo.inval is allowed to keep or
        clear its reservation, as the specification does not say which.
    * - Source of a perform event
      - The merge tests take an event in perform slot 0 or 1 as an MSHR target served from a

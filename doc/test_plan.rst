@@ -104,9 +104,14 @@ Requirement corner cases
        slot names the line buffer; the interface is asked to state the slot meaning.)
    * - an SC whose upgrade loses to a snoop invalidation
      - ``top_sc_upgrade_loses_c2``
-     - LR on a line that is then downgraded to S; the window times out; another core's
-       ReadUnique commits before the SC's Upgrade. The Upgrade is killed by its own
-       requester and the SC answers 1 without writing.
+     - Core 0 runs LR on a line, closes the window with a load elsewhere, and core 1 reads
+       the line, so both hold it S. Core 1 then stores to the line and core 0's SC follows 4
+       to 19 cycles later over 32 rounds, because the store's drain reaches the bus about ten
+       cycles later than the SC's Upgrade. A round counts when core 0 presented an Upgrade
+       after the SC was accepted, core 1's invalidation committed after that, core 0's
+       Upgrade never committed and the SC answered 1. The SC must leave no perform event and
+       a later load must not see its data. At least one round must count; the test also
+       reports how many of those Upgrades core 0 killed itself on the bus.
    * - a victim whose copyback is killed and reissued
      - ``top_victim_kill_c2``
      - The eviction rounds of ``top_copyback_snoop_c2``. Shown by the bus: a WriteBack of core
@@ -742,4 +747,6 @@ source by ``dv/mutants/draw.sh``, each with the operator that made it and the te
 catch it. ``make mutants`` applies each to a copy of the tree and runs its test; a fault counts
 as caught only when the test fails on a check or on the cycle watchdog, never on a build error
 or a wall-clock time-out. A unit's rows joined the table in the landing where its own tests
-first passed, and later draws only add rows. The L2 rows join with the L2.
+first passed, and later draws only add rows. The L2 rows join with the L2. The atomics
+unit's row runs against ``top_lr_spin_c2`` since atomics run at the top level, and that test
+kills it (run with ``dv/mutants/run.sh m28``).
