@@ -409,13 +409,12 @@ simulation (the grant bounds as ``a_held_bound`` and ``a_retry_bound`` in the fa
      - proved (k-induction)
    * - a killed requester is broadcast within K + 7 + 5 (NumCores - 1 + B) + F
      - fabric
-     - bounded: 30 cycles with two L1s (``retry``), 24 cycles with three L1s
-       (``retry_three``)
+     - bounded: 30 cycles with two L1s (``retry``) and with three L1s (``retry_three``)
    * - a held request is broadcast within P + 6 + 5 (NumCores - 1 + B) + F, and a memory-side
        request within P + 6 + 5 NumCores + F
      - fabric
      - bounded: 30 cycles with two L1s, without and with memory-side requests
-       (``progress_two``, ``progress_two_mem``), 25 cycles with three L1s and the memory
+       (``progress_two``, ``progress_two_mem``), 26 cycles with three L1s and the memory
        side (``progress_three_mem``)
    * - AXI requests and write data held until ready with a stable payload, burst shape
      - memory port
@@ -431,9 +430,9 @@ simulation (the grant bounds as ``a_held_bound`` and ``a_retry_bound`` in the fa
      - undecided, not run
 
 A bounded result holds only for traces of that many cycles from reset. With three L1s the
-held bound is 16 cycles for an L1 and 21 for the memory side, so a 25-cycle trace holds a
-whole violating wait only if the watched request starts within the first few cycles after
-reset. Each further cycle of depth took several minutes more on a shared machine. The task
+held bound is 16 cycles for an L1 and 21 for the memory side, so a 26-cycle trace holds a
+whole violating wait only if the watched request starts within the first 8 cycles after reset
+(the first 3 for the memory side). Each further cycle of depth took several minutes more on a shared machine. The task
 catches the fault it was written for: with the arbiter from before design review DF-1, which
 took retries after a kill first and aged only blocked requesters, ``progress_three_mem``
 fails at step 18. At the

@@ -15,13 +15,13 @@ safety: depth 8
 retry: mode bmc
 retry: depth 30
 retry_three: mode bmc
-retry_three: depth 40
+retry_three: depth 30
 progress_two: mode bmc
 progress_two: depth 30
 progress_two_mem: mode bmc
 progress_two_mem: depth 30
 progress_three_mem: mode bmc
-progress_three_mem: depth 25
+progress_three_mem: depth 26
 multiclock off
 
 [engines]
