@@ -102,6 +102,11 @@ Weaknesses not yet mended
        (32 of each), and the walk counts only kills by an earlier transaction to the same
        line. ``top_perf_stream_c8`` sees about 1.2 kills per committed read. A request can be
        killed this way more often than the walk allows.
+   * - Retry order inside an L1
+     - Reading of the bound: the fabric's retry bound counts from a retry presented in the
+       cycle after its kill. The L1's bus port picks its next entry round robin after every
+       grant, so a killed MSHR can wait behind every other requesting entry of its L1 before
+       it is presented again, which the walk does not count.
    * - Loads to a line with a pending Upgrade or a copyback in flight
      - Design review: such a load replays until the line is installed instead of hitting in
        three cycles, as the specification's tables say. Latency only, no wrong data.
