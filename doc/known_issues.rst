@@ -145,8 +145,8 @@ Weaknesses not yet mended
    * - Fabric grant bound, proof depth
      - Every requester that A2 passes over now ages, so each held request has the bound that
        the specification derives (design review DF-1). The formal proofs of the grant bounds
-       are bounded: 30 cycles from reset with two L1s and the memory side, 25 cycles (held
-       request) and 24 cycles (retry) with three L1s and the memory side. Eight L1s are
+       are bounded: 30 cycles from reset with two L1s and the memory side, 26 cycles (held
+       request) and 30 cycles (retry) with three L1s and the memory side. Eight L1s are
        checked only in simulation (``fabric_fairness`` and the fabric checker in every test).
    * - Transaction IDs in the response-time bound
      - Reading of the bound: the walk takes a free ID in every cycle. WriteBacks and the 64
@@ -157,6 +157,11 @@ Weaknesses not yet mended
        (32 of each), and the walk counts only kills by an earlier transaction to the same
        line. ``top_perf_stream_c8`` sees about 1.2 kills per committed read. A request can be
        killed this way more often than the walk allows.
+   * - Retry order inside an L1
+     - Reading of the bound: the fabric's retry bound counts from a retry presented in the
+       cycle after its kill. The L1's bus port picks its next entry round robin after every
+       grant, so a killed MSHR can wait behind every other requesting entry of its L1 before
+       it is presented again, which the walk does not count.
    * - Loads to a line with a pending Upgrade or a copyback in flight
      - A load to a line whose MSHR has committed, or whose MSHR holds an older load of the
        same thread, merges or waits for the install, as the specification now states. A load
