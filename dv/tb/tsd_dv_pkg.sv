@@ -72,7 +72,8 @@ package tsd_dv_pkg;
     LogWriteDone,
     LogPerfRecord,
     LogRequest,
-    LogAnswer
+    LogAnswer,
+    LogCompletion
   } log_kind_e;
 
   typedef struct {

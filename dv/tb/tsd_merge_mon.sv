@@ -12,6 +12,7 @@ module tsd_merge_mon
     input bus_snoop_t                  bus_l1_snoop_i,
     input bus_sresp_t                  l1_bus_sresp_i,
     input bus_commit_t                 bus_l1_commit_i,
+    input bus_cmpl_t                   bus_l1_cmpl_i,
     input perf_event_t [PerfSlots-1:0] l1_perf_i
 );
 
@@ -100,6 +101,14 @@ module tsd_merge_mon
       if (l1_bus_req_i.valid && (l1_bus_req_i.cmd == CMD_READ_SHARED)) begin
         read_line_q = l1_bus_req_i.line;
         read_seen_q = cycle;
+      end
+
+      // Log the memory side's acknowledgments to this L1
+      if (log_events && bus_l1_cmpl_i.valid && (bus_l1_cmpl_i.dst == agent_i)) begin
+        log_rec_t record;
+        record = blank_record(LogCompletion);
+        record.bus_req.src_tag = bus_l1_cmpl_i.src_tag;
+        event_log.push_back(record);
       end
 
       // Answers, and snarfs: a shared answer to another agent's committed ReadShared while

@@ -17,6 +17,7 @@ module tsd_tb_binds;
       .bus_l1_snoop_i (bus_l1_snoop_i),
       .l1_bus_sresp_i (l1_bus_sresp_o),
       .bus_l1_commit_i(bus_l1_commit_i),
+      .bus_l1_cmpl_i  (bus_l1_cmpl_i),
       .l1_perf_i      (l1_perf_o)
   );
 

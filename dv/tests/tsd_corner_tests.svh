@@ -188,7 +188,9 @@
     longint wb_done;
     longint wb_kill;
     longint touch;
+    logic [SrcTagW-1:0] wb_entry;
     victim = set_line(SetBase, set, 0);
+    wb_entry = '0;
     push_script(0, 0, make_req(OP_STORE, line_addr(victim), 8'hff, {$urandom, $urandom}));
     push_script(0, 0, make_fence(4'b0011, 4'b0011));
     wait_idle("dirty the victim");
@@ -206,10 +208,23 @@
     wait_idle("copyback fence");
     dump_log($sformatf("copyback round set %0d delay %0d", set, delay));
 
-    // Core 1 broadcast between the WriteBack's commit and its acknowledgment must be killed
-    // there and commit after the acknowledgment
+    // Core 1 broadcast between the WriteBack's commit and the memory side's acknowledgment
+    // on the completion channel must be killed there and commit after the acknowledgment
     wb_commit = find_event(LogCommit, victim, 0, CMD_WRITE_BACK, 0, -1);
-    wb_done = find_event(LogWriteDone, victim, -1, -1, -1, wb_commit);
+    wb_done = -1;
+    foreach (event_log[index]) begin
+      if ((event_log[index].kind == LogCommit) && (event_log[index].cycle == wb_commit) &&
+          (event_log[index].line == victim)) begin
+        wb_entry = event_log[index].commit.src_tag;
+      end
+    end
+    foreach (event_log[index]) begin
+      if ((event_log[index].kind == LogCompletion) && (event_log[index].agent == 0) &&
+          (event_log[index].bus_req.src_tag == wb_entry) && (event_log[index].cycle > wb_commit) &&
+          (wb_commit >= 0) && (wb_done < 0)) begin
+        wb_done = event_log[index].cycle;
+      end
+    end
     touch = find_event(LogCommit, victim, 1, -1, -1, wb_commit);
     met_copyback = (wb_commit >= 0) && (touch > wb_commit) && ((wb_done < 0) || (touch <= wb_done));
     if (met_copyback) begin
