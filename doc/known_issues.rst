@@ -98,9 +98,14 @@ Failing tests
        witness order puts it after the invalidation. Either the specification states the
        perform stage of a load and a replay on an invalidating commit, or the RTL emits the
        event earlier.
-   * - ``top_transit_hit_c2``
+   * - ``top_transit_hit_c2``, ``top_transit_hit_l2_c2``
      - A load of an idle thread to a line in ``LS_COPY_O`` answers in 6 cycles instead of 3
        (round 38). Loads to a line waiting for its Upgrade answer in 3.
+   * - ``top_copyback_snoop_l2_c2``, ``top_copyback_snoop_l2_c8``
+     - In the L2 build the L2 acknowledges a WriteBack 8 cycles after its commit (27 in the
+       bus-only build), so none of the 32 eviction rounds puts core 1's request on the ordered
+       victim and the test cannot show its case. The supply-copy rounds at eight cores show
+       theirs (16 of 32).
    * - ``pipe_transit``
      - A load of an idle thread to a dirty victim in ``LS_COPY_I`` waits until the victim entry
        is freed (31 cycles) instead of hitting in 3.

@@ -226,6 +226,8 @@
       end
     end
     touch = find_event(LogCommit, victim, 1, -1, -1, wb_commit);
+    note($sformatf("copyback round: WriteBack committed %0d, acknowledged %0d, core 1 at %0d",
+                   wb_commit, wb_done, touch));
     met_copyback = (wb_commit >= 0) && (touch > wb_commit) && ((wb_done < 0) || (touch <= wb_done));
     if (met_copyback) begin
       expect_true(find_event(LogCommit, victim, 1, -1, 0, wb_commit) > wb_done, $sformatf(
