@@ -117,18 +117,6 @@ Failing tests
      - A second L2 hit on a word whose single-bit error was corrected logs it again. The Errors
        table of the specification has the bank write the corrected word back when the line
        stays in the L2. The L1 rounds and the other L2 rounds pass in the L2 build.
-   * - ``top_reset_mid_c2``, ``top_reset_mid_c8``, ``top_reset_sweep_c2``, ``top_reset_sweep_c8``,
-       ``top_reset_mid_l2_c2``, ``top_reset_sweep_l2_c2``, ``top_random_errors_l2_c2``
-     - The merge monitor reports an MSHR that served more than 4 targets, after a reset in
-       mid-traffic or a failed fill. Every other check of these tests passes, the readies'
-       rise after reset included. The cause is not yet found.
-   * - ``top_copyback_snoop_l2_c2``, ``top_victim_kill_l2_c2``
-     - In the L2 build a request of core 1 meets the copyback of the line and is not killed.
-       The cause is not yet found.
-   * - ``top_contend_c8``
-     - With 32 threads on four lines, some loads respond after 3,558 cycles against the
-       specification's bound of 3,324. They wait behind other threads' store MSHRs for the
-       line and lose it again before they replay. Target merging is expected to cure it.
    * - ``top_perf_stream_c8``
      - The response channel meets its target (90.2 percent busy against 85), but some loads
        respond after 4,956 cycles against the specification's bound of 3,504. A miss that

@@ -103,6 +103,11 @@ module tsd_merge_mon
         read_seen_q = cycle;
       end
 
+      // A commit on a line ends the target count of the entry before it
+      if (bus_l1_commit_i.valid && !bus_l1_commit_i.killed) begin
+        close_group(target_key(agent_i, bus_l1_commit_i.line));
+      end
+
       // Log the memory side's acknowledgments to this L1
       if (log_events && bus_l1_cmpl_i.valid && (bus_l1_cmpl_i.dst == agent_i)) begin
         log_rec_t record;

@@ -20,11 +20,10 @@ package tsd_merge_pkg;
   longint unsigned snarfs;
   longint unsigned over_full;
 
-  // Line-buffer performs of each L1 and line since that L1 last asked for the line. A gap
-  // longer than any wait between two targets of one entry also starts a new count, because
-  // an entry that snarfs may never show its request.
-  localparam int unsigned TargetGap = 24;
-
+  // Line-buffer performs of each L1 and line since the last commit on the line. An entry
+  // serves its targets before its install, and kills every other transaction to its line
+  // until then, so a commit on the line ends the count of the entry before it. An entry that
+  // snarfs may never show its request, so the commit is the only boundary seen for it.
   int unsigned targets[longint unsigned];
   longint last_target[longint unsigned];
 
@@ -35,14 +34,17 @@ package tsd_merge_pkg;
   // Close the target count of a line when its L1 asks for the line again, or at the end
   function automatic void close_group(longint unsigned key);
     if (!targets.exists(key)) return;
-    if (targets[key] > MshrTargets) over_full++;
+    if (targets[key] > MshrTargets) begin
+      over_full++;
+      $display("merge: L1 %0d served %0d line-buffer targets of line 0x%0x, the last at cycle %0d",
+               key >> 48, targets[key], key & 48'hffff_ffff_ffff, last_target[key]);
+    end
     merged_groups[targets[key] > MaxTargetsSeen ? MaxTargetsSeen : targets[key]]++;
     targets.delete(key);
     last_target.delete(key);
   endfunction
 
   function automatic void count_target(longint unsigned key, longint now);
-    if (last_target.exists(key) && (now - last_target[key] > TargetGap)) close_group(key);
     if (targets.exists(key)) targets[key]++;
     else targets[key] = 1;
     last_target[key] = now;
