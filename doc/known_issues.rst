@@ -16,12 +16,9 @@ Features not yet built
 
    * - item
      - state
-   * - LR, SC and AMO
-     - The atomics unit (``rtl/l1/tsd_atomics*.sv``) is written and passes its own testbench
-       (``amo``, ``amo_s2``), including the no-new-window rule of the LR spin case, but it is
-       not wired into the pipeline, the snoop pipeline and the MSHR file. The core port answers
-       LR, SC and AMO with ``RSP_ERROR`` and no side effect. The forward-progress window
-       therefore kills no snoop, and the aq and rl ordering rules act on no operation yet.
+   * - Atomics merging into an MSHR
+     - An AMO, LR or SC that meets an MSHR on its line does not become one of its targets. It
+       waits for that MSHR's install and then runs on the installed line.
    * - Cache-block operations
      - cbo.clean, cbo.flush, cbo.inval and cbo.zero are answered ``RSP_ERROR`` with no side
        effect. The snoop pipeline and the memory port handle CleanShared, CleanInvalid,
@@ -57,17 +54,16 @@ Failing tests
 
    * - test
      - reason
-   * - ``top_sc_upgrade_loses_c2``, ``top_random_atomics_c2``, ``top_amo_after_store_c2``,
-       ``top_amo_row_c2``, ``top_amo_vs_snoop_c2``, ``top_lr_spin_c2``,
-       ``top_lrsc_window_c8``, ``top_release_after_miss_c2``,
-       ``top_upgrade_after_victim_c2``, ``top_random_atomics_c8``,
+   * - ``top_random_atomics_c2``, ``top_random_atomics_c8``,
        ``top_random_atomics_errors_c2``, ``top_reset_mid_atomics_c2``,
-       ``top_random_atomics_contend_c8``, ``top_amo_functions_c2``,
-       ``top_lrsc_timeout_c2``
-     - LR, SC and AMO are not wired into the L1.
-   * - ``top_rcsc_order_c2``
-     - Its rl and aq AMOs answer ``RSP_ERROR`` because atomics are not wired into the L1, and
-       the test now fails on that response and on the forbidden store-buffering outcome.
+       ``top_random_atomics_contend_c8``
+     - Their mixes hold CBOs, which are not built and answer ``RSP_ERROR``. In
+       ``top_random_atomics_contend_c8`` (32 threads, 80 percent of requests on four lines)
+       two AMOs to one line also respond after up to 3,573 cycles, against the
+       specification's bound of 3,306 for the AXI latency of that run. The checker finds no
+       other fault in these runs.
+   * - ``top_amo_after_store_c2``
+     - cbo.zero is not built. The AMO and LR/SC rounds pass.
    * - ``top_cbo_c2``, ``top_dr01_zero_then_unique_c2``, ``top_self_clean_full_wb_c2``,
        ``top_store_vs_clean_c2``, ``top_cbo_dma_c2``
      - Cache-block operations are not built.
@@ -88,15 +84,36 @@ Failing tests
    * - ``top_maint_c2``, ``top_maint_c8``, ``top_maint_reset_c2``
      - No L1 answers a maintenance start yet, so the first operation stays busy and the test
        stops after 50,000 cycles.
+   * - ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``
+     - Target merging is not built, so the six loads of two cores to one failing line take
+       four AXI reads and the error is logged four times.
+   * - ``top_load_merge_c2``, ``top_merge_full_c2``, ``top_merge_stores_c2``,
+       ``top_merge_store_granted_c2``, ``top_merge_order_c2``, ``top_merge_snarf_c2``
+     - Target merging is not built. The perform record also does not yet say whether an
+       operation performed from an MSHR line buffer, and which MSHR, so no test can see a
+       merge happen. Each test fails with "no ... merged" until both are in.
+   * - ``top_random_merge_c2_s1``, ``top_random_merge_c2_s2``, ``top_random_merge_c8``,
+       ``l1_random_merge_s1``
+     - Target merging is not built, so no MSHR serves two targets and no store turns a waiting
+       ReadShared into a ReadUnique.
+   * - ``l2_bank_random_s1``, ``l2_bank_random_s2``
+     - A request to a line whose eviction is ending (the victim's BRESP has come, the fill's tag
+       is not yet written) is not killed and hits the evicted way. It gets the L2's stale data,
+       or it takes ownership of a line that then leaves the L2, and inclusion is lost.
    * - ``l1_random_merge_s2``
      - A load binds the dirty value of a line in the cycle a remote MakeInvalid commits on it.
        Its perform event comes two cycles after its array read, in the commit cycle, so the
        witness order puts it after the invalidation. Either the specification states the
        perform stage of a load and a replay on an invalidating commit, or the RTL emits the
        event earlier.
-   * - ``top_transit_hit_c2``
+   * - ``top_transit_hit_c2``, ``top_transit_hit_l2_c2``
      - A load of an idle thread to a line in ``LS_COPY_O`` answers in 6 cycles instead of 3
        (round 38). Loads to a line waiting for its Upgrade answer in 3.
+   * - ``top_copyback_snoop_l2_c2``, ``top_copyback_snoop_l2_c8``
+     - In the L2 build the L2 acknowledges a WriteBack 8 cycles after its commit (27 in the
+       bus-only build), so none of the 32 eviction rounds puts core 1's request on the ordered
+       victim and the test cannot show its case. The supply-copy rounds at eight cores show
+       theirs (16 of 32).
    * - ``pipe_transit``
      - A load of an idle thread to a dirty victim in ``LS_COPY_I`` waits until the victim entry
        is freed (31 cycles) instead of hitting in 3.
@@ -109,7 +126,7 @@ Failing tests
        table of the specification has the bank write the corrected word back when the line
        stays in the L2. The L1 rounds and the other L2 rounds pass in the L2 build.
    * - ``top_random_c2_s1``, ``top_random_c2_s2``, ``top_random_c8_s1``, ``top_random_c8_s2``,
-       ``top_sets_c8``, the reset tests (``top_reset_mid_*``, ``top_reset_sweep_*``) and their
+       ``top_sets_c8``, ``top_contend_c8``, the reset tests (``top_reset_mid_*``, ``top_reset_sweep_*``) and their
        L2-build twins, ``top_random_errors_l2_c2``, ``top_contend_l2_c8``,
        ``top_random_merge_l2_c8``
      - The merge monitor reports MSHRs that served more than 4 targets once the atomics unit is
@@ -119,10 +136,6 @@ Failing tests
    * - ``top_copyback_snoop_l2_c2``, ``top_victim_kill_l2_c2``
      - In the L2 build a request of core 1 meets the copyback of the line and is not killed.
        The cause is not yet found.
-   * - ``top_contend_c8``
-     - With 32 threads on four lines, some loads respond after 3,558 cycles against the
-       specification's bound of 3,324. They wait behind other threads' store MSHRs for the
-       line and lose it again before they replay. Target merging is expected to cure it.
    * - ``top_perf_stream_c8``
      - The response channel meets its target (90.2 percent busy against 85), but some loads
        respond after 4,956 cycles against the specification's bound of 3,504. A miss that
@@ -144,8 +157,8 @@ Weaknesses not yet mended
    * - Fabric grant bound, proof depth
      - Every requester that A2 passes over now ages, so each held request has the bound that
        the specification derives (design review DF-1). The formal proofs of the grant bounds
-       are bounded: 30 cycles from reset with two L1s and the memory side, 25 cycles (held
-       request) and 24 cycles (retry) with three L1s and the memory side. Eight L1s are
+       are bounded: 30 cycles from reset with two L1s and the memory side, 26 cycles (held
+       request) and 30 cycles (retry) with three L1s and the memory side. Eight L1s are
        checked only in simulation (``fabric_fairness`` and the fabric checker in every test).
    * - Transaction IDs in the response-time bound
      - Reading of the bound: the walk takes a free ID in every cycle. WriteBacks and the 64
@@ -156,6 +169,11 @@ Weaknesses not yet mended
        (32 of each), and the walk counts only kills by an earlier transaction to the same
        line. ``top_perf_stream_c8`` sees about 1.2 kills per committed read. A request can be
        killed this way more often than the walk allows.
+   * - Retry order inside an L1
+     - Reading of the bound: the fabric's retry bound counts from a retry presented in the
+       cycle after its kill. The L1's bus port picks its next entry round robin after every
+       grant, so a killed MSHR can wait behind every other requesting entry of its L1 before
+       it is presented again, which the walk does not count.
    * - Loads to a line with a pending Upgrade or a copyback in flight
      - A load to a line whose MSHR has committed, or whose MSHR holds an older load of the
        same thread, merges or waits for the install, as the specification now states. A load
@@ -176,11 +194,19 @@ Weaknesses not yet mended
      - The memory port's end-to-end properties are proved only to 15 cycles, and its progress
        property was not decided.
    * - SC checks of the reference model
-     - An SC must succeed only where it directly follows its LR and no window block can be in
-       force; every other SC whose reservation the model cannot see broken may fail, because
-       an eviction of a clean line is not visible at the ports. A spurious SC failure outside
-       that case is not caught. A thread's own cbo.flush or cbo.inval is allowed to keep or
+     - An SC must succeed only where it directly follows its LR, no younger request of its
+       thread was accepted before it answered, no other local thread had a window on the line
+       and no window block can be in force. Every other SC whose reservation the model cannot
+       see broken may fail, because an eviction of a clean line is not visible at the ports.
+       A spurious SC failure outside that case is not caught; in the lock loops of
+       ``top_lrsc_window_c8`` only a few SCs (4 of 276 in the last run) are held to their
+       window. A thread's own cbo.flush or cbo.inval is allowed to keep or
        clear its reservation, as the specification does not say which.
+   * - Source of a perform event
+     - The merge tests take an event in perform slot 0 or 1 as an MSHR target served from a
+       line buffer, as the RTL emits them today. The interface does not yet state the meaning
+       of the slots, and no field names the MSHR, so the tests name an entry by its line and by
+       the source tag of its transaction on the bus.
    * - Full MSHR entry
      - A pass that meets an entry with four targets must wait for that MSHR's install rather
        than replay every cycle. The ports show only that the fifth request is no target and

@@ -104,9 +104,14 @@ Requirement corner cases
        slot names the line buffer; the interface is asked to state the slot meaning.)
    * - an SC whose upgrade loses to a snoop invalidation
      - ``top_sc_upgrade_loses_c2``
-     - LR on a line that is then downgraded to S; the window times out; another core's
-       ReadUnique commits before the SC's Upgrade. The Upgrade is killed by its own
-       requester and the SC answers 1 without writing.
+     - Core 0 runs LR on a line, closes the window with a load elsewhere, and core 1 reads
+       the line, so both hold it S. Core 1 then stores to the line and core 0's SC follows 4
+       to 19 cycles later over 32 rounds, because the store's drain reaches the bus about ten
+       cycles later than the SC's Upgrade. A round counts when core 0 presented an Upgrade
+       after the SC was accepted, core 1's invalidation committed after that, core 0's
+       Upgrade never committed and the SC answered 1. The SC must leave no perform event and
+       a later load must not see its data. At least one round must count; the test also
+       reports how many of those Upgrades core 0 killed itself on the bus.
    * - a victim whose copyback is killed and reissued
      - ``top_victim_kill_c2``
      - The eviction rounds of ``top_copyback_snoop_c2``. Shown by the bus: a WriteBack of core
@@ -702,13 +707,12 @@ simulation (the grant bounds as ``a_held_bound`` and ``a_retry_bound`` in the fa
      - proved (k-induction)
    * - a killed requester is broadcast within K + 7 + 5 (NumCores - 1 + B) + F
      - fabric
-     - bounded: 30 cycles with two L1s (``retry``), 24 cycles with three L1s
-       (``retry_three``)
+     - bounded: 30 cycles with two L1s (``retry``) and with three L1s (``retry_three``)
    * - a held request is broadcast within P + 6 + 5 (NumCores - 1 + B) + F, and a memory-side
        request within P + 6 + 5 NumCores + F
      - fabric
      - bounded: 30 cycles with two L1s, without and with memory-side requests
-       (``progress_two``, ``progress_two_mem``), 25 cycles with three L1s and the memory
+       (``progress_two``, ``progress_two_mem``), 26 cycles with three L1s and the memory
        side (``progress_three_mem``)
    * - AXI requests and write data held until ready with a stable payload, burst shape
      - memory port
@@ -724,9 +728,9 @@ simulation (the grant bounds as ``a_held_bound`` and ``a_retry_bound`` in the fa
      - undecided, not run
 
 A bounded result holds only for traces of that many cycles from reset. With three L1s the
-held bound is 16 cycles for an L1 and 21 for the memory side, so a 25-cycle trace holds a
-whole violating wait only if the watched request starts within the first few cycles after
-reset. Each further cycle of depth took several minutes more on a shared machine. The task
+held bound is 16 cycles for an L1 and 21 for the memory side, so a 26-cycle trace holds a
+whole violating wait only if the watched request starts within the first 8 cycles after reset
+(the first 3 for the memory side). Each further cycle of depth took several minutes more on a shared machine. The task
 catches the fault it was written for: with the arbiter from before design review DF-1, which
 took retries after a kill first and aged only blocked requesters, ``progress_three_mem``
 fails at step 18. At the
@@ -742,4 +746,6 @@ source by ``dv/mutants/draw.sh``, each with the operator that made it and the te
 catch it. ``make mutants`` applies each to a copy of the tree and runs its test; a fault counts
 as caught only when the test fails on a check or on the cycle watchdog, never on a build error
 or a wall-clock time-out. A unit's rows joined the table in the landing where its own tests
-first passed, and later draws only add rows. The L2 rows join with the L2.
+first passed, and later draws only add rows. The L2 rows join with the L2. The atomics
+unit's row runs against ``top_lr_spin_c2`` since atomics run at the top level, and that test
+kills it (run with ``dv/mutants/run.sh m28``).

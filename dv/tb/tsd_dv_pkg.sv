@@ -70,10 +70,10 @@ package tsd_dv_pkg;
     LogCommit,
     LogBeat,
     LogWriteDone,
-    LogPerform,
     LogPerfRecord,
     LogRequest,
-    LogAnswer
+    LogAnswer,
+    LogCompletion
   } log_kind_e;
 
   typedef struct {
@@ -184,6 +184,7 @@ package tsd_dv_pkg;
   int unsigned sc_fail_count;
   int unsigned sc_must_fail_count;
   int unsigned sc_window_fail_count;
+  int unsigned sc_window_checks;
   int unsigned cbo_memory_checks;
   int unsigned cbo_memory_skipped;
 

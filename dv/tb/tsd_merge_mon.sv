@@ -12,6 +12,7 @@ module tsd_merge_mon
     input bus_snoop_t                  bus_l1_snoop_i,
     input bus_sresp_t                  l1_bus_sresp_i,
     input bus_commit_t                 bus_l1_commit_i,
+    input bus_cmpl_t                   bus_l1_cmpl_i,
     input perf_event_t [PerfSlots-1:0] l1_perf_i
 );
 
@@ -47,6 +48,7 @@ module tsd_merge_mon
     if (!rst_ni) begin
       request_q <= '0;
       read_seen_q = -100;
+      close_all_groups();
       for (int mshr = 0; mshr < Mshrs; mshr++) last_valid_q[mshr] = '0;
     end else begin
       // Log perform events with their source
@@ -67,8 +69,7 @@ module tsd_merge_mon
             logic [LineAddrW-1:0] line;
             line = LineAddrW'(l1_perf_i[slot].addr >> (OffsetW - 3));
             line_buffer_events++;
-            if (targets.exists(target_key(agent_i, line))) targets[target_key(agent_i, line)]++;
-            else targets[target_key(agent_i, line)] = 1;
+            count_target(target_key(agent_i, line), cycle);
           end
         end
       end
@@ -100,6 +101,19 @@ module tsd_merge_mon
       if (l1_bus_req_i.valid && (l1_bus_req_i.cmd == CMD_READ_SHARED)) begin
         read_line_q = l1_bus_req_i.line;
         read_seen_q = cycle;
+      end
+
+      // A commit on a line ends the target count of the entry before it
+      if (bus_l1_commit_i.valid && !bus_l1_commit_i.killed) begin
+        close_group(target_key(agent_i, bus_l1_commit_i.line));
+      end
+
+      // Log the memory side's acknowledgments to this L1
+      if (log_events && bus_l1_cmpl_i.valid && (bus_l1_cmpl_i.dst == agent_i)) begin
+        log_rec_t record;
+        record = blank_record(LogCompletion);
+        record.bus_req.src_tag = bus_l1_cmpl_i.src_tag;
+        event_log.push_back(record);
       end
 
       // Answers, and snarfs: a shared answer to another agent's committed ReadShared while
