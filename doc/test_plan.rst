@@ -365,6 +365,8 @@ compares each lock's counter with the number of acquisitions.
      - mix
    * - ``top_random_atomics_c2``, ``top_random_atomics_c8``
      - random mix with atomics and lock loops, random AXI latency and backpressure
+   * - ``top_random_amo_lrsc_c2``, ``top_random_amo_lrsc_c8``
+     - the same mix without CBOs (``+cbo=0``, their share goes to AMOs)
    * - ``top_random_atomics_errors_c2``
      - the same with 5 percent of requests on failing lines
    * - ``top_reset_mid_atomics_c2``

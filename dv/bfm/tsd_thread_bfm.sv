@@ -129,12 +129,13 @@ module tsd_thread_bfm
     longint unsigned       addr;
     int unsigned           offset;
     logic            [7:0] be;
+    int unsigned           pick;
     offset = 4 * $urandom_range(1);
     be     = ($urandom_range(1) != 0) ? 8'hff : be_of(4, offset);
     addr   = (line << OffsetW) + word * 8 + ((be == 8'hff) ? 0 : offset);
-    case ($urandom_range(
-        12
-    ))
+    pick   = $urandom_range(12);
+    if (!mix_cbos && (pick >= 7) && (pick <= 10)) pick = pick - 7;
+    case (pick)
       0, 1, 2, 3: begin
         req = make_req(OP_AMO, addr, be, {$urandom, $urandom});
         req.amo_fn = amo_fn_e'($urandom_range(8));

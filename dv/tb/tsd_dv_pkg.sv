@@ -175,6 +175,7 @@ package tsd_dv_pkg;
 
   // Lock loops, and what the checker saw of SCs and cache-block operations
   int unsigned mix_lock_pct = 0;
+  bit mix_cbos = 1'b1;
   int unsigned lock_lines = 1;
   int unsigned lock_spin_limit = 64;
   longint unsigned lock_acquired[8];

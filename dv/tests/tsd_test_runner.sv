@@ -403,6 +403,7 @@ module tsd_test_runner
     void'($value$plusargs("axi_fixed=%d", axi_fixed));
     void'($value$plusargs("atomics=%d", atomics_built));
     void'($value$plusargs("lock_pct=%d", mix_lock_pct));
+    void'($value$plusargs("cbo=%d", mix_cbos));
     void'($value$plusargs("hit_misses=%d", hit_mix_misses));
     quiet = $test$plusargs("quiet");
     $display("test %s on %0d cores, %0d random requests per thread", test_name, NumCores, ops);
