@@ -121,10 +121,10 @@ Failing tests
        transit hits)
      - They fail in the L2 build for the reason their bus-only twin fails, as listed in
        ``dv/known_failures.list``.
-   * - ``top_ecc_l2_c2``
-     - A second L2 hit on a word whose single-bit error was corrected logs it again. The Errors
-       table of the specification has the bank write the corrected word back when the line
-       stays in the L2. The L1 rounds and the other L2 rounds pass in the L2 build.
+   * - ``l2_bank_directed``, ``l2_bank_random_s1``, ``l2_bank_random_s2``, ``l2_bank_reset``
+     - The L2 bank checker's ``a_sweep_quiet`` fires two cycles into the sweep that follows a
+       second reset: a tag write or array access is seen during the sweep. The bench's own
+       checks pass in all four tests.
    * - ``top_random_c2_s1``, ``top_random_c2_s2``, ``top_random_c8_s1``, ``top_random_c8_s2``,
        ``top_sets_c8``, ``top_contend_c8``, the reset tests (``top_reset_mid_*``, ``top_reset_sweep_*``) and their
        L2-build twins, ``top_random_errors_l2_c2``, ``top_contend_l2_c8``,
