@@ -121,6 +121,13 @@ Failing tests
        transit hits)
      - They fail in the L2 build for the reason their bus-only twin fails, as listed in
        ``dv/known_failures.list``.
+   * - ``top_perf_stream_l2_c8``
+     - In the L2 build with a cold L2 the response channel is 79.1 percent busy against the
+       target of 85 (``make test-one TEST=top_perf_stream_l2_c8``), and a load waits 3,307
+       cycles against the response bound of 3,072.
+   * - ``top_perf_accept_l2_c8``
+     - In the L2 build with eight cores the L1s accept 0.66 to 0.84 requests per cycle against
+       the target of 0.9 (``make test-one TEST=top_perf_accept_l2_c8``). Two cores meet it.
    * - ``l2_bank_directed``, ``l2_bank_random_s1``, ``l2_bank_random_s2``, ``l2_bank_reset``
      - The L2 bank checker's ``a_sweep_quiet`` fires two cycles into the sweep that follows a
        second reset: a tag write or array access is seen during the sweep. The bench's own
