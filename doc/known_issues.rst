@@ -125,6 +125,11 @@ Failing tests
      - In the L2 build with a cold L2 the response channel is 79.1 percent busy against the
        target of 85 (``make test-one TEST=top_perf_stream_l2_c8``), and a load waits 3,307
        cycles against the response bound of 3,072.
+   * - ``top_perf_stream_binv_l2_c8``
+     - With every L2 set full of lines that L1s may hold, each of the 1,001 misses of the
+       measured window took one BackInvalidate, and the response channel was 50.0 percent busy
+       against the target of 85 (``make test-one TEST=top_perf_stream_binv_l2_c8``). Loads also
+       wait past the response bound (up to 9,043 cycles).
    * - ``top_perf_accept_l2_c8``
      - In the L2 build with eight cores the L1s accept 0.66 to 0.84 requests per cycle against
        the target of 0.9 (``make test-one TEST=top_perf_accept_l2_c8``). Two cores meet it.
