@@ -90,7 +90,7 @@ Weaknesses not yet mended
    * - Fabric grant bound, proof depth
      - Every requester that A2 passes over now ages, so each held request has the bound that
        the specification derives (design review DF-1). The formal proofs of the grant bounds
-       are bounded: 30 cycles from reset with two L1s and the memory side, 26 cycles (held
+       are bounded: 30 cycles from reset with two L1s and the memory side, 29 cycles (held
        request) and 30 cycles (retry) with three L1s and the memory side. Eight L1s are
        checked only in simulation (``fabric_fairness`` and the fabric checker in every test).
    * - Transaction IDs in the response-time bound

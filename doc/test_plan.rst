@@ -414,7 +414,7 @@ simulation (the grant bounds as ``a_held_bound`` and ``a_retry_bound`` in the fa
        request within P + 6 + 5 NumCores + F
      - fabric
      - bounded: 30 cycles with two L1s, without and with memory-side requests
-       (``progress_two``, ``progress_two_mem``), 26 cycles with three L1s and the memory
+       (``progress_two``, ``progress_two_mem``), 29 cycles with three L1s and the memory
        side (``progress_three_mem``)
    * - AXI requests and write data held until ready with a stable payload, burst shape
      - memory port
@@ -430,15 +430,15 @@ simulation (the grant bounds as ``a_held_bound`` and ``a_retry_bound`` in the fa
      - undecided, not run
 
 A bounded result holds only for traces of that many cycles from reset. With three L1s the
-held bound is 16 cycles for an L1 and 21 for the memory side, so a 26-cycle trace holds a
-whole violating wait only if the watched request starts within the first 8 cycles after reset
-(the first 3 for the memory side). Each further cycle of depth took several minutes more on a shared machine. The task
-catches the fault it was written for: with the arbiter from before design review DF-1, which
-took retries after a kill first and aged only blocked requesters, ``progress_three_mem``
-fails at step 18. At the
-memory port,
-15 cycles reach one complete read and one write acknowledgment, so its end-to-end properties
-rest on simulation. Formal is not yet part of ``make ci``.
+held bound is 16 cycles for an L1 and 21 for the memory side, so a 29-cycle trace holds a
+whole violating wait only if the watched request starts within the first 11 cycles after
+reset (the first 6 for the memory side). That task took 31 minutes on a shared machine, the
+last cycle of depth 11 of them. The task catches the fault it was written for: with the
+arbiter from before design review DF-1, which took retries after a kill first and aged only
+blocked requesters, ``progress_three_mem`` fails at step 18.
+
+At the memory port, 15 cycles reach one complete read and one write acknowledgment, so its
+end-to-end properties rest on simulation. Formal is not yet part of ``make ci``.
 
 Mutation testing
 ----------------

@@ -21,7 +21,7 @@ progress_two: depth 30
 progress_two_mem: mode bmc
 progress_two_mem: depth 30
 progress_three_mem: mode bmc
-progress_three_mem: depth 26
+progress_three_mem: depth 29
 multiclock off
 
 [engines]
