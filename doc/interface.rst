@@ -893,6 +893,24 @@ Where requests meet
      - performed in store-buffer drain order, which is free between threads
    * - an LR/SC window and another local thread's write to its line
      - the write waits until the window closes
+   * - an LR/SC window and another agent's transaction to its line
+     - the transaction is killed at T+3 and retried; no new window opens on the line until it
+       has committed
+   * - an atomic or CBO and an older request of its thread to its line
+     - the atomic or CBO waits for that request's response
+   * - an LR or SC and an older atomic or CBO of its thread to any line
+     - the LR or SC waits for that response
+   * - an atomic or CBO and an older store-buffer entry of its thread
+     - the atomic or CBO waits until the entry has performed
+   * - an AMO and a pass to another word of its row
+     - the pass waits until the AMO's row write has landed
+   * - an atomic or CBO and an MSHR on its line
+     - the atomic or CBO waits for the MSHR's install; it never joins the MSHR
+   * - a cbo.clean or cbo.flush and this cache's own dirty copy of the line
+     - the copy is supplied to memory at the CBO's commit, and the CBO answers after the
+       memory side's acknowledgment
+   * - a CBO and a victim entry of its line in this cache
+     - the CBO waits until the entry is freed
    * - two cores, requests to one line in one cycle
      - one is granted (A2 priority), the other is masked while the first is in the window,
        then killed while the first is ordered and not installed, and retried aged. Their
@@ -918,9 +936,11 @@ Where requests meet
      - it kills the transaction at T+3
    * - BackInvalidate and any L1 request
      - the BackInvalidate wins
-   * - the response port: S3 response, line-buffer response, store acknowledgment
-     - S3 first, then a line-buffer response that has waited 8 cycles, then core-port
-       responses (acknowledgments, errors, fences), then line-buffer responses
+   * - the response port: atomic write stage, S3 response, line-buffer response, store
+       acknowledgment
+     - the atomic write stage or S3 first (the pipeline never lets both answer in one
+       cycle), then a line-buffer response that has waited 8 cycles, then core-port responses
+       (acknowledgments, errors, fences), then line-buffer responses
    * - an error and a W1C of its status bit in one cycle
      - the bit stays set
    * - L2 build: a request to a line an L2 MSHR holds (being filled, evicted, written or

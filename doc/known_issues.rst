@@ -19,10 +19,6 @@ Features not yet built
    * - Atomics merging into an MSHR
      - An AMO, LR or SC that meets an MSHR on its line does not become one of its targets. It
        waits for that MSHR's install and then runs on the installed line.
-   * - Cache-block operations
-     - cbo.clean, cbo.flush, cbo.inval and cbo.zero are answered ``RSP_ERROR`` with no side
-       effect. The snoop pipeline and the memory port handle CleanShared, CleanInvalid,
-       MakeInvalid and MakeUnique from other agents.
    * - L2 build
      - ``Build = BUILD_L2`` stops elaboration with an error, so the L2 hit latency target is
        not measured, and the L2 rules of the specification (CBOs through the L2,
@@ -40,11 +36,6 @@ Failing tests
 
    * - test
      - reason
-   * - ``top_random_atomics_c2``, ``top_random_atomics_c8``,
-       ``top_random_atomics_errors_c2``, ``top_reset_mid_atomics_c2``,
-       ``top_random_atomics_contend_c8``
-     - Their mixes hold CBOs, which are not built and answer ``RSP_ERROR``. The checker finds
-       no other fault in these runs.
    * - ``top_amo_vs_snoop_c2``, ``top_release_after_miss_c2``, ``top_amo_functions_c2``
      - The tests look for the perform events of the atomics in the event log, and the
        checker does not log perform events, so none is ever found. The reference model checks
@@ -53,15 +44,16 @@ Failing tests
      - As above, and the test counts an AMO and a store to its row that perform within three
        cycles of each other. Rule 5 keeps them at least four cycles apart (the AMO performs in
        its write stage, S0 + 4, the store in S3, S0 + 3).
-   * - ``top_amo_after_store_c2``
-     - cbo.zero is not built, and the test also looks for perform events in the event log.
+   * - ``top_amo_after_store_c2``, ``top_dr01_zero_then_unique_c2``, ``top_store_vs_clean_c2``
+     - The tests look for perform events in the event log, which the checker does not log.
+       The reference model finds no fault in these runs.
+   * - ``top_self_clean_full_wb_c2``
+     - The clean commits (cycle 161 with seed 1) before any victim's WriteBack has committed,
+       so the test sees no full victim entries at the clean's commit. Its other checks pass.
    * - ``top_sc_upgrade_loses_c2``
      - The other core's store reaches the bus at least two cycles after the SC's Upgrade in
        every round, so the Upgrade never loses and the case is not shown. With the SC delayed
        instead, the SC loses, answers 1 and writes nothing.
-   * - ``top_cbo_c2``, ``top_dr01_zero_then_unique_c2``, ``top_self_clean_full_wb_c2``,
-       ``top_store_vs_clean_c2``, ``top_cbo_dma_c2``
-     - Cache-block operations are not built.
    * - ``coh_unit``
      - Its store-refusal case expects the MSHR file to refuse a store after the grant of a
        ReadShared or into a snarfing entry. The specification now lets that store merge, and

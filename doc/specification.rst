@@ -313,6 +313,36 @@ line, at least one SC succeeds or one killed or replayed request completes in ev
 ``LRSC_WINDOW + G + 5 + D`` cycles, with ``G`` and ``D`` as in the response-time bound below, so
 the line never livelocks and every request to it meets at most one window per attempt.
 
+Cache-block operations
+----------------------
+
+A CBO goes through S0 to S2 like an atomic and, in S2, becomes an MSHR of its own: cbo.clean
+issues CleanShared, cbo.flush CleanInvalid, cbo.inval MakeInvalid and cbo.zero MakeUnique. It
+replays while the line is transient or has an MSHR, while another local thread's window holds
+the line, while a snoop it does not kill is in the snoop window, and while the line is still in
+this cache's writeback buffer (so a victim's WriteBack reaches memory first). It waits for its
+thread's older store-buffer entries like an atomic.
+
+A clean, flush or inval leaves the line's state alone in S2. This cache's own copy changes at
+the commit, in the snoop pipeline, as another agent's copy does: an M or O line supplies its
+data to memory from the supply entry (``LS_COPY_O`` then O for a clean, ``LS_COPY_I`` then I
+for a flush), an E or S line goes to I for a flush, and every copy goes to I for an inval. A
+dirty copy is dropped by cbo.inval, whose line then reads as memory holds it. The own owner
+answer counts in the commit's owner bit for CleanShared and CleanInvalid, so the memory side
+takes the data. With an owner, the MSHR answers after the memory side's acknowledgment on the
+completion channel, that is after BRESP, and with the error it carries. Without one, it answers
+at the commit. The MSHR then frees without a fill and without a state write. A clean leaves
+this cache's dirty copy in O, although memory then holds the same data.
+
+A cbo.zero that hits turns the line to ``LS_UPG_S`` (from E or S) or ``LS_UPG_O`` (from M or
+O), and one that misses allocates a way in ``LS_FILL``, as an Upgrade or a miss does. At the
+commit of its MakeUnique the MSHR zeroes its line buffer without reading, answers the core,
+records the zeroed line in the perform record (``PERF_ZERO``) and installs the line M.
+
+A CBO answers ``RSP_OKAY`` with data 0, or ``RSP_ERROR`` when the memory side's write of its
+data failed. A flush or inval of this cache also clears every reservation on the line, as
+another agent's would.
+
 Snoop pipeline
 --------------
 

@@ -158,6 +158,11 @@ module tsd_core_port
         req_atomic      = req_well_formed;
         req_kind        = req_well_formed ? Q_LOAD : Q_ERR;
       end
+      OP_CBO_CLEAN, OP_CBO_FLUSH, OP_CBO_INVAL, OP_CBO_ZERO: begin
+        req_well_formed = 1'b1;
+        req_atomic      = 1'b1;
+        req_kind        = Q_LOAD;
+      end
       OP_FENCE: begin
         req_well_formed = 1'b1;
         req_kind        = Q_FENCE;
@@ -283,9 +288,12 @@ module tsd_core_port
         older_done = !(|(q_q[t][i].older & valid_vec[t]));
         // An atomic holds younger requests to its line until it responds, since A1 and A2 can
         // still send it back to the queue. An atomic waits for every older request to its line,
-        // because a failing SC answers without looking for an MSHR.
+        // because a failing SC answers without looking for an MSHR. LR and SC also wait for
+        // every older atomic of the thread, so that each sees the reservation left by the ones
+        // before it.
         blocked    = |(q_q[t][i].line_dep & (hold_vec[t] | atomic_vec[t]))
-                  || (q_q[t][i].atomic && |(q_q[t][i].line_dep & valid_vec[t]));
+                  || (q_q[t][i].atomic && |(q_q[t][i].line_dep & valid_vec[t]))
+                  || (q_q[t][i].lrsc && |(q_q[t][i].older & atomic_vec[t]));
         // An older load on the line that is in flight but undecided re-entered S0 after this one
         cp_tp_blocked_o[t*QueueDepth+i]  = blocked || |(q_q[t][i].line_dep & behind_vec[t]);
         cp_tp_sb_older_o[t*QueueDepth+i] = q_q[t][i].sb_older;
@@ -625,6 +633,7 @@ module tsd_core_port
       entry.block    = req_block;
       entry.sb_held  = (req_kind == Q_ACK) && cp_sb_write_o.hold;
       entry.atomic   = req_atomic;
+      entry.lrsc     = (core_l1_req_i.op == OP_LR) || (core_l1_req_i.op == OP_SC);
       entry.op       = core_l1_req_i.op;
       entry.amo_fn   = core_l1_req_i.amo_fn;
       entry.tag      = core_l1_req_i.tag;

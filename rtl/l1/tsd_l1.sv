@@ -349,6 +349,7 @@ module tsd_l1
     .bus_l1_snoop_i         (bus_l1_snoop_i),
     .bus_l1_commit_i        (bus_l1_commit_i),
     .bus_l1_beat_i          (bus_l1_beat_i),
+    .bus_l1_cmpl_i          (bus_l1_cmpl_i),
     .sp_h4_snoop_s1_i       (sp_h4_snoop_s1),
     .mf_sp_match_s1_o       (mf_sp_match_s1),
     .mf_h4_req_o            (mf_h4_req),

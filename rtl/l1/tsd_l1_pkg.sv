@@ -9,11 +9,20 @@ package tsd_l1_pkg;
   localparam int unsigned SeqW = 5;
 
   // MSHR request kind and bus phase
-  typedef enum logic [1:0] {
-    MREQ_SHARED  = 2'd0,
-    MREQ_UNIQUE  = 2'd1,
-    MREQ_UPGRADE = 2'd2
+  typedef enum logic [2:0] {
+    MREQ_SHARED  = 3'd0,
+    MREQ_UNIQUE  = 3'd1,
+    MREQ_UPGRADE = 3'd2,
+    MREQ_ZERO    = 3'd3,
+    MREQ_CLEAN   = 3'd4,
+    MREQ_FLUSH   = 3'd5,
+    MREQ_INVAL   = 3'd6
   } mshr_req_e;
+
+  // Requests of cbo.clean, cbo.flush and cbo.inval, which move no line into this cache
+  function automatic logic req_is_cbo(input mshr_req_e req);
+    return (req == MREQ_CLEAN) || (req == MREQ_FLUSH) || (req == MREQ_INVAL);
+  endfunction
 
   typedef enum logic [2:0] {
     MPH_IDLE    = 3'd0,

@@ -32,6 +32,7 @@ module tsd_mshr_entry
   input  bus_beat_t             bus_l1_beat_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input  bus_snoop_t            sp_h4_snoop_s1_i,
+  input  bus_cmpl_t             bus_l1_cmpl_i = '0,
 
   // Line buffer, service and install progress
   input  logic [Banks-1:0]      rd_gnt_i,
@@ -60,11 +61,16 @@ module tsd_mshr_entry
   logic        upgrade_lost;
   logic        store_merge;
   logic        make_unique;
+  logic        cbo_done;
 
   always_comb begin
     unique case (entry_q.req)
       MREQ_UNIQUE:  want_cmd = CMD_READ_UNIQUE;
       MREQ_UPGRADE: want_cmd = CMD_UPGRADE;
+      MREQ_ZERO:    want_cmd = CMD_MAKE_UNIQUE;
+      MREQ_CLEAN:   want_cmd = CMD_CLEAN_SHARED;
+      MREQ_FLUSH:   want_cmd = CMD_CLEAN_INVALID;
+      MREQ_INVAL:   want_cmd = CMD_MAKE_INVALID;
       default:      want_cmd = CMD_READ_SHARED;
     endcase
   end
@@ -124,10 +130,16 @@ module tsd_mshr_entry
                         (entry_q.req == MREQ_UPGRADE) && (entry_q.phase == MPH_WAIT) &&
                         cmd_invalidates(bus_l1_commit_i.cmd);
 
-  // Take the beats of the own transaction or of the one snarfed
+  // Take the beats of the own read or of the one snarfed. The beats of a CBO go to memory.
   assign beat_we_o = bus_l1_beat_i.valid && entry_q.valid && (bus_l1_beat_i.tid == entry_q.tid) &&
-                     (((entry_q.phase == MPH_ORDERED) && (entry_q.req != MREQ_UPGRADE)) ||
+                     (((entry_q.phase == MPH_ORDERED) &&
+                       ((entry_q.req == MREQ_SHARED) || (entry_q.req == MREQ_UNIQUE))) ||
                       (entry_q.phase == MPH_SNARF));
+
+  // Finish a CBO whose data went to memory once the memory side acknowledges it
+  assign cbo_done = bus_l1_cmpl_i.valid && entry_q.valid && (entry_q.phase == MPH_ORDERED) &&
+                    req_is_cbo(entry_q.req) && (bus_l1_cmpl_i.dst == AgentId) &&
+                    (bus_l1_cmpl_i.src_tag == SrcTagW'(SrcTagMshrBase + Index));
 
   always_comb begin
     entry_d = entry_q;
@@ -144,7 +156,16 @@ module tsd_mshr_entry
         entry_d.phase  = MPH_ORDERED;
         entry_d.shared = bus_l1_commit_i.shared;
         entry_d.owner  = bus_l1_commit_i.owner;
+        // A CBO without data completes at its commit
+        if (req_is_cbo(entry_q.req) && !bus_l1_commit_i.owner) begin
+          entry_d.phase = MPH_SERVE;
+        end
       end
+    end
+
+    if (cbo_done) begin
+      entry_d.phase = MPH_SERVE;
+      entry_d.err   = bus_l1_cmpl_i.err;
     end
 
     // Record the ReadShared this entry answered shared, and snarf it if it commits
@@ -204,6 +225,10 @@ module tsd_mshr_entry
       entry_d.way   = alloc_req_i.way;
       entry_d.req   = alloc_req_i.req;
       entry_d.phase = MPH_WAIT;
+      // A CBO writes no rows at its end
+      if (req_is_cbo(alloc_req_i.req)) begin
+        entry_d.wr_done = '1;
+      end
     end
   end
 

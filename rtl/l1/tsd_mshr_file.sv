@@ -45,6 +45,7 @@ module tsd_mshr_file
   input  bus_snoop_t                           bus_l1_snoop_i,
   input  bus_commit_t                          bus_l1_commit_i,
   input  bus_beat_t                            bus_l1_beat_i,
+  input  bus_cmpl_t                            bus_l1_cmpl_i = '0,
 
   // Snoop pipeline
   input  bus_snoop_t                           sp_h4_snoop_s1_i,
@@ -117,6 +118,8 @@ module tsd_mshr_file
   logic                                                    srv_poison;
   logic                                                    srv_store;
   logic                                                    srv_atomic;
+  logic                                                    srv_zero;
+  logic         [Mshrs-1:0]                                zero_fill;
   logic                                                    srv_au_sent_q;
   logic                                                    srv_step;
   logic                                                    srv_last;
@@ -169,6 +172,7 @@ module tsd_mshr_file
       .bus_l1_commit_i (bus_l1_commit_i),
       .bus_l1_beat_i   (bus_l1_beat_i),
       .sp_h4_snoop_s1_i(sp_h4_snoop_s1_i),
+      .bus_l1_cmpl_i   (bus_l1_cmpl_i),
       .rd_gnt_i        (rd_gnt[i]),
       .rd_done_i       (rd_done[i]),
       .wr_gnt_i        (wr_gnt[i]),
@@ -207,7 +211,7 @@ module tsd_mshr_file
                    CountW'(MshrTargets);
     assign early = (entry[i].phase == MPH_WAIT) || (entry[i].phase == MPH_BCAST) ||
                    (entry[i].phase == MPH_ORDERED) || (entry[i].phase == MPH_SNARF);
-    assign merge_ok[i] = room && early;
+    assign merge_ok[i] = room && early && (entry[i].req != MREQ_ZERO) && !req_is_cbo(entry[i].req);
   end
 
   // Find the threads with a load target still to serve, counting the S2 pass on the line. A
@@ -339,6 +343,10 @@ module tsd_mshr_file
           end
         end
       end
+      if (zero_fill[i]) begin
+        lb_q[i]        <= '0;
+        lb_poison_q[i] <= '0;
+      end
       if (srv_merge && (srv_idx_q == MshrW'(i))) begin
         lb_q[i][srv_target.word] <= merge_word;
         if (srv_target.be == '1) begin
@@ -459,6 +467,15 @@ module tsd_mshr_file
     mf_au_write_o.line   = srv_line;
   end
 
+  // Zero the line buffer of a committed MakeUnique, which takes no data, and record the zeroed
+  // line when its cbo.zero is served
+  for (genvar i = 0; i < Mshrs; i++) begin : gen_zero_fill
+    assign zero_fill[i] = entry[i].valid && (entry[i].phase == MPH_ORDERED)
+                       && (entry[i].req == MREQ_ZERO) && (entry[i].half != '1);
+  end
+
+  assign srv_zero = (srv_target.kind == TGT_CBO) && (entry[srv_idx_q].req == MREQ_ZERO);
+
   for (genvar i = 0; i < Mshrs; i++) begin : gen_serve_done
     assign serve_done[i] = ((srv_step && srv_last) || srv_chain) && (srv_idx_q == MshrW'(i));
   end
@@ -471,8 +488,8 @@ module tsd_mshr_file
     if (mf_cp_rsp_valid_o) begin
       mf_cp_rsp_o.thread = srv_target.thread;
       mf_cp_rsp_o.tag    = srv_target.tag;
-      mf_cp_rsp_o.data   = srv_word;
-      if (srv_err || (srv_target.kind != TGT_LOAD)) begin
+      mf_cp_rsp_o.data   = (srv_target.kind == TGT_LOAD) ? srv_word : '0;
+      if (srv_err || ((srv_target.kind != TGT_LOAD) && (srv_target.kind != TGT_CBO))) begin
         mf_cp_rsp_o.status = RSP_ERROR;
       end else if (srv_poison) begin
         mf_cp_rsp_o.status = RSP_POISON;
@@ -492,9 +509,10 @@ module tsd_mshr_file
 
   always_comb begin
     mf_perf_o = '0;
-    if ((mf_cp_rsp_valid_o && (mf_cp_rsp_o.status != RSP_ERROR)) || srv_merge) begin
+    if ((mf_cp_rsp_valid_o && (mf_cp_rsp_o.status != RSP_ERROR)
+         && ((srv_target.kind == TGT_LOAD) || srv_zero)) || srv_merge) begin
       mf_perf_o[0].valid  = 1'b1;
-      mf_perf_o[0].kind   = srv_merge ? PERF_STORE : PERF_LOAD;
+      mf_perf_o[0].kind   = srv_merge ? PERF_STORE : srv_zero ? PERF_ZERO : PERF_LOAD;
       mf_perf_o[0].thread = srv_target.thread;
       mf_perf_o[0].tag    = srv_target.tag;
       mf_perf_o[0].addr   = {srv_line, srv_target.word};
@@ -667,7 +685,7 @@ module tsd_mshr_file
                         (side_idx[b] == MshrW'(i));
         rd_gnt[i][b]  = h4_mf_side_gnt_i[b] && !mf_h4_side_req_o[b].write &&
                         (side_idx[b] == MshrW'(i));
-        rd_done[i][b] = rd_pend_q[b].valid && (rd_pend_q[b].idx == MshrW'(i));
+        rd_done[i][b] = (rd_pend_q[b].valid && (rd_pend_q[b].idx == MshrW'(i))) || zero_fill[i];
       end
     end
   end
@@ -707,7 +725,7 @@ module tsd_mshr_file
 
   always_comb begin
     mf_tp_state_wr_o       = '0;
-    mf_tp_state_wr_o.valid = inst_valid;
+    mf_tp_state_wr_o.valid = inst_valid && !req_is_cbo(entry[inst_idx].req);
     mf_tp_state_wr_o.set   = set_of_line(entry[inst_idx].line);
     mf_tp_state_wr_o.way   = entry[inst_idx].way;
     mf_tp_state_wr_o.state = inst_state;

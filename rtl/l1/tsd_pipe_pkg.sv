@@ -69,6 +69,7 @@ package tsd_pipe_pkg;
     logic                  block;
     logic                  sb_held;
     logic                  atomic;
+    logic                  lrsc;
     core_op_e              op;
     amo_fn_e               amo_fn;
     logic [ReqTagW-1:0]    tag;

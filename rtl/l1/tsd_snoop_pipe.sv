@@ -95,6 +95,7 @@ module tsd_snoop_pipe
   line_state_e                  hit_state_s1;
   logic                         kill_s1;
   logic                         window_kill_s1;
+  logic                         own_cbo_s1;
   logic                         other_commit;
   snoop_s2_t                    s2_d;
   snoop_s2_t                    s2_q;
@@ -158,6 +159,10 @@ module tsd_snoop_pipe
       end
     end
   end
+
+  assign own_cbo_s1 = own_s1 && ((snoop_s1_q.cmd == CMD_CLEAN_SHARED) ||
+                                 (snoop_s1_q.cmd == CMD_CLEAN_INVALID) ||
+                                 (snoop_s1_q.cmd == CMD_MAKE_INVALID));
 
   // Kill another agent's command on a line that a forward-progress window protects
   always_comb begin
@@ -230,6 +235,28 @@ module tsd_snoop_pipe
         endcase
       end
       s2_d.owner = s2_d.owner || s2_d.supply;
+    end else if (hit_s1 && own_cbo_s1) begin
+      // Supply this cache's own dirty copy to memory, and drop its copy for a flush or inval
+      unique case (hit_state_s1)
+        LS_M, LS_O: begin
+          if (snoop_s1_q.cmd == CMD_MAKE_INVALID) begin
+            s2_d.change = 1'b1;
+            s2_d.next   = LS_I;
+          end else begin
+            s2_d.supply      = 1'b1;
+            s2_d.owner       = 1'b1;
+            s2_d.change      = 1'b1;
+            s2_d.next        = (snoop_s1_q.cmd == CMD_CLEAN_SHARED) ? LS_COPY_O : LS_COPY_I;
+            s2_d.final_state = (snoop_s1_q.cmd == CMD_CLEAN_SHARED) ? LS_O : LS_I;
+          end
+        end
+        LS_E, LS_S: begin
+          s2_d.change = snoop_s1_q.cmd != CMD_CLEAN_SHARED;
+          s2_d.next   = s2_d.change ? LS_I : hit_state_s1;
+        end
+        default: begin
+        end
+      endcase
     end
   end
 
@@ -288,7 +315,11 @@ module tsd_snoop_pipe
     sp_au_commit_o.valid = other_commit;
     sp_au_commit_o.line  = bus_l1_commit_i.line;
     sp_au_inval_o        = '0;
-    sp_au_inval_o.valid  = other_commit && cmd_invalidates(bus_l1_commit_i.cmd);
+    sp_au_inval_o.valid  = bus_l1_commit_i.valid && !bus_l1_commit_i.killed
+                        && cmd_invalidates(bus_l1_commit_i.cmd)
+                        && ((bus_l1_commit_i.src != AgentId)
+                            || (bus_l1_commit_i.cmd == CMD_CLEAN_INVALID)
+                            || (bus_l1_commit_i.cmd == CMD_MAKE_INVALID));
     sp_au_inval_o.line   = bus_l1_commit_i.line;
   end
 

@@ -89,6 +89,10 @@ module tsd_tag_pipe_decide
   logic                 s2_atomic_go;
   logic                 s2_sc_fail;
   logic                 s2_window_replay;
+  logic                 s2_cbo;
+  logic                 s2_cbo_zero;
+  logic                 s2_cbo_alloc;
+  mshr_req_e            s2_cbo_req;
 
   // Take the plain lookup when the pass ahead replayed after S1 had seen its intended writes
   assign s2_look = s2_replayed_intent_q ? s2_look_plain_i : s2_look_i;
@@ -98,6 +102,19 @@ module tsd_tag_pipe_decide
 
   assign s2_atomic     = s2_pass_i.kind == PASS_ATOMIC;
   assign s2_sc_no_resv = s2_atomic && (s2_pass_i.op == OP_SC) && !au_tp_lookup_s2_i.resv;
+
+  // Cache-block operations: cbo.zero takes the line unique, the others send their command
+  always_comb begin
+    s2_cbo      = s2_atomic && (s2_pass_i.op inside {OP_CBO_CLEAN, OP_CBO_FLUSH, OP_CBO_INVAL,
+                                                     OP_CBO_ZERO});
+    s2_cbo_zero = s2_atomic && (s2_pass_i.op == OP_CBO_ZERO);
+    unique case (s2_pass_i.op)
+      OP_CBO_CLEAN: s2_cbo_req = MREQ_CLEAN;
+      OP_CBO_FLUSH: s2_cbo_req = MREQ_FLUSH;
+      OP_CBO_INVAL: s2_cbo_req = MREQ_INVAL;
+      default:      s2_cbo_req = MREQ_ZERO;
+    endcase
+  end
 
   // Check this cycle's snoop and fill writes and the snoop window
   always_comb begin
@@ -134,6 +151,7 @@ module tsd_tag_pipe_decide
     s2_atomic_go     = 1'b0;
     s2_sc_fail       = 1'b0;
     s2_window_replay = 1'b0;
+    s2_cbo_alloc     = 1'b0;
 
     if (s2_look.changed || s2_changed_now
         || ((s2_pass_i.kind != PASS_DRAIN) && cp_tp_blocked_i[{s2_pass_i.thread, s2_pass_i.qidx}]))
@@ -164,6 +182,26 @@ module tsd_tag_pipe_decide
       s2_wait = ((hit_state == LS_COPY_O) || (hit_state == LS_COPY_I)) ? WAIT_NONE : WAIT_LINE;
     end else if (s2_look.hit && write_class && au_tp_lookup_s2_i.other_window) begin
       s2_window_replay = 1'b1;
+    end else if (s2_cbo && !s2_cbo_zero) begin
+      if (s2_window_line) begin
+        s2_wait = WAIT_NONE;
+      end else if (s2_look.wb_hit) begin
+        s2_wait = WAIT_WB;
+      end else if (!mf_tp_alloc_ready_i) begin
+        s2_wait = WAIT_MSHR_FREE;
+      end else begin
+        s2_outcome   = OUT_TARGET;
+        s2_cbo_alloc = 1'b1;
+      end
+    end else if (s2_look.hit && s2_cbo_zero) begin
+      if (s2_window_line) begin
+        s2_wait = WAIT_NONE;
+      end else if (!mf_tp_alloc_ready_i) begin
+        s2_wait = WAIT_MSHR_FREE;
+      end else begin
+        s2_outcome = OUT_TARGET;
+        s2_upgrade = 1'b1;
+      end
     end else if (s2_look.hit && is_writable(hit_state) && (s2_pass_i.kind != PASS_LOAD)) begin
       if (!s2_window_line) begin
         s2_outcome   = OUT_DONE;
@@ -210,6 +248,7 @@ module tsd_tag_pipe_decide
       s2_atomic_go     = 1'b0;
       s2_sc_fail       = 1'b0;
       s2_window_replay = 1'b0;
+      s2_cbo_alloc     = 1'b0;
     end
   end
 
@@ -217,8 +256,13 @@ module tsd_tag_pipe_decide
   always_comb begin
     s2_state_intent = '0;
     s2_tag_intent   = 1'b0;
-    if (s2_pass_i.valid && !s2_look.mshr_hit) begin
-      if (!s2_look.hit && s2_look.victim_ok) begin
+    if (s2_pass_i.valid && !s2_look.mshr_hit && !(s2_cbo && !s2_cbo_zero)) begin
+      if (s2_look.hit && s2_cbo_zero) begin
+        s2_state_intent.way   = s2_look.hit_way;
+        s2_state_intent.valid = is_stable_valid(s2_look.hit_state);
+        s2_state_intent.state = ((s2_look.hit_state == LS_M) || (s2_look.hit_state == LS_O))
+                              ? LS_UPG_O : LS_UPG_S;
+      end else if (!s2_look.hit && s2_look.victim_ok) begin
         s2_state_intent.valid = 1'b1;
         s2_state_intent.way   = s2_look.victim_way;
         s2_state_intent.state = LS_FILL;
@@ -273,18 +317,21 @@ module tsd_tag_pipe_decide
   // Allocate the MSHR and hand over a dirty victim
   always_comb begin
     tp_mf_alloc_s2_o               = '0;
-    tp_mf_alloc_s2_o.valid         = s2_alloc || s2_upgrade || s2_merge;
+    tp_mf_alloc_s2_o.valid         = s2_alloc || s2_upgrade || s2_merge || s2_cbo_alloc;
     tp_mf_alloc_s2_o.merge         = s2_merge;
     tp_mf_alloc_s2_o.mshr_idx      = s2_look.mshr_idx;
     tp_mf_alloc_s2_o.line          = s2_line;
     tp_mf_alloc_s2_o.way           = s2_upgrade ? s2_look.hit_way : s2_look.victim_way;
-    tp_mf_alloc_s2_o.req           = s2_upgrade ? MREQ_UPGRADE
+    tp_mf_alloc_s2_o.req           = s2_cbo ? s2_cbo_req
+                                   : s2_upgrade ? MREQ_UPGRADE
                                    : (s2_pass_i.kind == PASS_LOAD) ? MREQ_SHARED : MREQ_UNIQUE;
     unique case (s2_pass_i.op)
       OP_STORE: tp_mf_alloc_s2_o.target.kind = TGT_STORE;
       OP_AMO:   tp_mf_alloc_s2_o.target.kind = TGT_AMO;
       OP_LR:    tp_mf_alloc_s2_o.target.kind = TGT_LR;
       OP_SC:    tp_mf_alloc_s2_o.target.kind = TGT_SC;
+      OP_CBO_CLEAN, OP_CBO_FLUSH, OP_CBO_INVAL, OP_CBO_ZERO:
+                tp_mf_alloc_s2_o.target.kind = TGT_CBO;
       default:  tp_mf_alloc_s2_o.target.kind = TGT_LOAD;
     endcase
     tp_mf_alloc_s2_o.target.thread = s2_pass_i.thread;
