@@ -52,9 +52,9 @@ Clock, reset and interrupt
 While ``rst_ni`` is low, and until the reset has left the synchronizer, every thread ready is
 low, ``l1_core_rsp_valid_o`` is low, every AXI valid and ready output is low, and
 ``apb_pready_o`` is low. They stay low in the first cycle after the reset has left the
-synchronizer and rise from the second. In the L2 build the thread readies and
-``apb_pready_o`` stay low until the L2's tag sweep ends and rise in the 257th cycle after the
-reset has left the synchronizer (cycle 256 when the first cycle is cycle 0). The AXI slave
+synchronizer and rise from the second. In the L2 build the thread readies stay low until the
+L2's tag sweep ends and rise in the 257th cycle after the reset has left the synchronizer
+(cycle 256 when the first cycle is cycle 0). The AXI slave
 must be reset together with the block.
 
 Core request channel
@@ -805,10 +805,18 @@ here so that a bank can be tested alone. Types are those of ``rtl/tsd_pkg.sv`` a
      - in
      - ``l2_wr_rsp_t``
      - write response of the bank's own IDs, taken in any cycle
-   * - ``bank_regs_err_o``, ``regs_bank_err_ready_i``
-     - out, in
-     - ``err_event_t``, 1
-     - an error event, held until ready
+      * - ``bank_regs_err_o``
+     - out
+     - ``err_event_t``
+     - an ECC error event, one a cycle at most, source ``ErrSrcL2Base + BankId``
+   * - ``regs_bank_inj_i``, ``bank_regs_inj_done_o``
+     - in, out
+     - ``inj_ctrl_t``, ``inj_done_t``
+     - error injection into the bank's next data-array write, and its done pulse
+   * - ``regs_bank_maint_i``, ``bank_regs_maint_done_o``
+     - in, out
+     - ``maint_req_t``, 1
+     - maintenance start and done (the L2 walk is not built, see the known issues)
    * - ``bank_top_sweep_o``
      - out
      - 1
@@ -837,7 +845,8 @@ here so that a bank can be tested alone. Types are those of ``rtl/tsd_pkg.sv`` a
 ``tsd_l2`` ORs the banks' kill bits into ``mem_bus_sresp_o``, presents at most one bank
 request at a time to the fabric and holds it until the grant, passes beats and completions
 on round robin, routes read data and write responses to the bank named by ID bits 4 and 3,
-and drives ``l2_top_sweep_o`` high while any bank sweeps.
+logs AXI errors as source 8, and drives ``l2_top_sweep_o`` high while any bank sweeps. Its
+reads and writes go through the same AXI read and write engines as the memory port's.
 
 Perform-event record
 --------------------
@@ -943,17 +952,6 @@ Where requests meet
        (acknowledgments, errors, fences), then line-buffer responses
    * - an error and a W1C of its status bit in one cycle
      - the bit stays set
-   * - L2 build: a request to a line an L2 MSHR holds (being filled, evicted, written or
-       cleaned)
-     - killed at T+3 and retried
-   * - L2 build: a request that needs an L2 MSHR or hit-queue entry when none is free
-     - killed at T+3 and retried
-   * - L2 build: cbo.clean or cbo.flush on a line dirty in the L2
-     - killed at T+3 while the L2 writes the line to memory, then committed on a retry
-   * - L2 build: BackInvalidate of a line an L1 has in transition
-     - killed by that L1 and issued again; it wins arbitration every time
-   * - L2 build: two L2 misses in one set
-     - each takes its own victim way; a way held by an MSHR is never a victim
    * - an error and a write that clears its log's ``VALID`` or a count in one cycle
      - the error is captured and counted after the clear
    * - an error found at a source while its log capture is full
@@ -968,3 +966,14 @@ Where requests meet
      - the done pulse wins: ``ARM`` clears and a write that sets ``ARM`` ends with ``PSLVERR``
    * - a maintenance start and a reset
      - the reset wins; the operation does not run
+   * - L2 build: a request to a line an L2 MSHR holds (being filled, evicted, written or
+       cleaned)
+     - killed at T+3 and retried
+   * - L2 build: a request that needs an L2 MSHR or hit-queue entry when none is free
+     - killed at T+3 and retried
+   * - L2 build: cbo.clean or cbo.flush on a line dirty in the L2
+     - killed at T+3 while the L2 writes the line to memory, then committed on a retry
+   * - L2 build: BackInvalidate of a line an L1 has in transition
+     - killed by that L1 and issued again; it wins arbitration every time
+   * - L2 build: two L2 misses in one set
+     - each takes its own victim way; a way held by an MSHR is never a victim

@@ -31,13 +31,18 @@ module tsd_l2_bank
 
     // Error log
     output err_event_t bank_regs_err_o,
-    input  logic       regs_bank_err_ready_i,
+
+    // Error injection and maintenance
+    input  inj_ctrl_t  regs_bank_inj_i,
+    output inj_done_t  bank_regs_inj_done_o,
+    input  maint_req_t regs_bank_maint_i,
+    output logic       bank_regs_maint_done_o,
 
     // Reset sweep
     output logic bank_top_sweep_o
 );
 
-  localparam int unsigned ErrSources = 3;
+  localparam logic [AgentW-1:0] ErrSrc = AgentW'(ErrSrcL2Base + BankId);
 
   typedef struct packed {
     logic                 valid;
@@ -71,8 +76,6 @@ module tsd_l2_bank
   logic                                         mshr_tag_wr_go;
   bus_beat_t                                    mshr_beat;
   logic                                         mshr_beat_ready;
-  err_event_t                                   mshr_rd_err;
-  err_event_t                                   mshr_wr_err;
 
   // Data array read path
   l2_data_rd_t                                  data_rd;
@@ -83,7 +86,12 @@ module tsd_l2_bank
   l2_line_t                                     line_four;
   logic            [L2LineWords-1:0]            corrected_four;
   logic            [L2LineWords-1:0]            uncorrectable_four;
-  logic                                         data_wr_en;
+  logic                                         data_wr_ready;
+  logic                                         data_wr_busy;
+  logic                                         data_wr_fire;
+  logic                                         data_wr_flipped;
+  logic [L2SetW-1:0]                            data_wr_set;
+  logic [L2WayW-1:0]                            data_wr_way;
 
   // Beats
   bus_beat_t                                    hitq_beat;
@@ -91,10 +99,16 @@ module tsd_l2_bank
   logic            [            1:0]            beat_gnt;
 
   // Errors
-  err_event_t      [ ErrSources-1:0]            err_q;
-  logic            [ ErrSources-1:0]            err_valid;
-  logic            [ ErrSources-1:0]            err_gnt;
-  logic                                         err_take;
+  err_event_t                                   err_q;
+  logic            [L2LineWords-1:0]            err_words;
+  logic            [WordSelW-1:0]               err_word;
+  logic            [L2LineWords-1:0][CheckW-1:0] syndrome_four;
+
+  // Injection
+  logic                                         inj_fired_q;
+  logic                                         inj_flip;
+  logic            [L2LineWords-1:0][CodeW-1:0] wr_flip;
+  inj_done_t                                    inj_done_q;
 
   // ---------------------------------------------------------------------------------------------
   // Tags, lookup and MSHRs
@@ -165,13 +179,14 @@ module tsd_l2_bank
       .mshr_data_wr_line_o  (mshr_data_wr_line),
       .data_mshr_wr_go_i    (mshr_data_wr_go),
       .mshr_tag_wr_o        (mshr_tag_wr),
-      .tag_mshr_wr_go_i     (mshr_tag_wr_go),
-      .mshr_regs_rd_err_o   (mshr_rd_err),
-      .mshr_regs_wr_err_o   (mshr_wr_err)
+      .tag_mshr_wr_go_i     (mshr_tag_wr_go)
   );
 
-  // Write tags: the commit's state change first, MSHR writes in other cycles
-  assign mshr_tag_wr_go = mshr_tag_wr.valid && !lookup_tag_wr.valid;
+  // Write tags: the commit's state change first, MSHR writes in other cycles. An MSHR's tag
+  // waits until its line leaves the array's write stage, at the latest in the same cycle, so
+  // no lookup reads the data before it is written.
+  assign mshr_tag_wr_go = mshr_tag_wr.valid && !lookup_tag_wr.valid &&
+                          (!data_wr_busy || data_wr_fire);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -189,9 +204,8 @@ module tsd_l2_bank
   assign data_rd = lookup_data_rd.valid ? lookup_data_rd : mshr_data_rd;
 
   // Write a line unless its way is being read in the same cycle
-  assign mshr_data_wr_go = mshr_data_wr.valid &&
-                           !(data_rd.valid && (data_rd.way == mshr_data_wr.way));
-  assign data_wr_en = mshr_data_wr_go;
+    assign mshr_data_wr_go = mshr_data_wr.valid && data_wr_ready;
+  
 
   tsd_l2_data u_data (
       .clk_i              (clk_i),
@@ -200,10 +214,17 @@ module tsd_l2_bank
       .bank_data_rd_set_i (data_rd.set),
       .bank_data_rd_way_i (data_rd.way),
       .data_bank_rd_code_o(code_three),
-      .bank_data_wr_en_i  (data_wr_en),
+      .bank_data_wr_load_i   (mshr_data_wr_go),
+      .data_bank_wr_ready_o  (data_wr_ready),
+      .data_bank_wr_busy_o   (data_wr_busy),
+      .data_bank_wr_fire_o   (data_wr_fire),
+      .data_bank_wr_flipped_o(data_wr_flipped),
+      .data_bank_wr_set_o    (data_wr_set),
+      .data_bank_wr_way_o    (data_wr_way),
       .bank_data_wr_set_i (mshr_data_wr.set),
       .bank_data_wr_way_i (mshr_data_wr.way),
-      .bank_data_wr_line_i(mshr_data_wr_line)
+      .bank_data_wr_line_i(mshr_data_wr_line),
+      .bank_data_wr_flip_i(wr_flip)
   );
 
   // Carry the destination beside the read
@@ -230,18 +251,14 @@ module tsd_l2_bank
 
   // Correct every word, flagging an uncorrectable one as poison
   for (genvar i = 0; i < L2LineWords; i++) begin : gen_decode
-    logic [CheckW-1:0] syndrome;
 
     tsd_secded_dec u_decode (
         .code_i         (code_four_q[i]),
         .data_o         (line_four.data[i*WordW+:WordW]),
         .corrected_o    (corrected_four[i]),
         .uncorrectable_o(uncorrectable_four[i]),
-        .syndrome_o     (syndrome)
+        .syndrome_o     (syndrome_four[i])
     );
-
-    logic unused_syndrome;
-    assign unused_syndrome = ^syndrome;
   end
 
   assign line_four.poison = uncorrectable_four;
@@ -283,59 +300,74 @@ module tsd_l2_bank
   // ---------------------------------------------------------------------------------------------
   // Error log
 
-  // Hold one event of each source until the register block takes it
+  // Report one event per read: the lowest uncorrectable word, else the lowest corrected one
+  assign err_words = (uncorrectable_four != '0) ? uncorrectable_four : corrected_four;
+
+  always_comb begin
+    err_word = '0;
+    for (int i = L2LineWords - 1; i >= 0; i--) begin
+      if (err_words[i]) begin
+        err_word = WordSelW'(i);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_q <= '0;
     end else begin
-      for (int unsigned s = 0; s < ErrSources; s++) begin
-        if (err_gnt[s] && err_take) begin
-          err_q[s].valid <= 1'b0;
-        end
-      end
-      if (read_four_q.valid && ((corrected_four | uncorrectable_four) != '0) && !err_q[0].valid) begin
-        err_q[0] <= '{
-            valid: 1'b1,
-            kind: (uncorrectable_four != '0) ? ERR_ECC_UNCORR : ERR_ECC_CORR,
-            src: AgentW'(MemAgent),
-            addr: {read_four_q.line, {OffsetW{1'b0}}}
-        };
-      end
-      if (mshr_rd_err.valid && !err_q[1].valid) begin
-        err_q[1] <= mshr_rd_err;
-      end
-      if (mshr_wr_err.valid && !err_q[2].valid) begin
-        err_q[2] <= mshr_wr_err;
+      err_q <= '0;
+      if (read_four_q.valid && (err_words != '0)) begin
+        err_q.valid    <= 1'b1;
+        err_q.kind     <= (uncorrectable_four != '0) ? ERR_ECC_UNCORR : ERR_ECC_CORR;
+        err_q.src      <= ErrSrc;
+        err_q.addr     <= {read_four_q.line, err_word, 3'b000};
+        err_q.origin   <= read_four_q.hit ? ERR_ORIGIN_PIPE : ERR_ORIGIN_COPY;
+        err_q.syndrome <= syndrome_four[err_word];
       end
     end
   end
+
+  assign bank_regs_err_o = err_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Error injection
+
+  // Flip the armed word of the next line loaded for an array write, once per arming; the done
+  // pulse follows the macro write
+  assign inj_flip = regs_bank_inj_i.arm && !inj_fired_q && mshr_data_wr_go;
 
   always_comb begin
-    for (int unsigned s = 0; s < ErrSources; s++) begin
-      err_valid[s] = err_q[s].valid;
+    wr_flip = '0;
+    if (inj_flip) begin
+      wr_flip[regs_bank_inj_i.word] = regs_bank_inj_i.flip;
     end
   end
 
-  tsd_l2_pick #(
-      .N(ErrSources)
-  ) u_err_pick (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (err_valid),
-      .ready_i(regs_bank_err_ready_i),
-      .keep_i (1'b0),
-      .gnt_o  (err_gnt)
-  );
-
-  assign err_take = regs_bank_err_ready_i;
-
-  always_comb begin
-    bank_regs_err_o = '0;
-    for (int unsigned s = 0; s < ErrSources; s++) begin
-      if (err_gnt[s]) begin
-        bank_regs_err_o = err_q[s];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_fired_q <= 1'b0;
+      inj_done_q  <= '0;
+    end else begin
+      if (!regs_bank_inj_i.arm) begin
+        inj_fired_q <= 1'b0;
+      end else if (inj_flip) begin
+        inj_fired_q <= 1'b1;
+      end
+            inj_done_q.valid <= data_wr_fire && data_wr_flipped;
+      if (data_wr_fire && data_wr_flipped) begin
+        inj_done_q.set <= InjSetW'(data_wr_set);
+        inj_done_q.way <= InjWayW'(data_wr_way);
       end
     end
   end
+
+  assign bank_regs_inj_done_o = inj_done_q;
+
+  // The maintenance walk of the L2 is not built: a start is never answered
+  assign bank_regs_maint_done_o = 1'b0;
+
+  logic unused_maint;
+  assign unused_maint = ^regs_bank_maint_i;
 
 endmodule
