@@ -69,6 +69,11 @@ Failing tests
    * - ``top_amo_after_store_c2``, ``top_dr01_zero_then_unique_c2``, ``top_store_vs_clean_c2``
      - The tests look for perform events in the event log, which the checker does not log.
        The reference model finds no fault in these runs.
+   * - ``top_copyback_snoop_c2``, ``top_victim_kill_c2``
+     - The tests report a WriteBack that was killed by another core's request and never seen
+       ordered afterwards, and ``top_copyback_snoop_c2`` sees no request killed by a supply copy
+       in flight. Both fail the same way without the atomics and CBO changes, on the MSHR
+       merging work they were merged with. Not yet traced.
    * - ``top_self_clean_full_wb_c2``
      - The clean commits (cycle 161 with seed 1) before any victim's WriteBack has committed,
        so the test sees no full victim entries at the clean's commit. Its other checks pass.

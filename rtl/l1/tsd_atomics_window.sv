@@ -146,8 +146,9 @@ module tsd_atomics_window
       if (entry_open_i && (entry_thread_i == ThreadW'(t))) begin
         window_d[t].valid = 1'b0;
       end
-      // A later LR of the thread takes the reservation elsewhere, or keeps it without a window
-      if (done_i.valid && (done_i.kind == AU_LR) && (done_i.thread == ThreadW'(t))) begin
+      // A later LR of the thread to another line takes the reservation there
+      if (done_i.valid && (done_i.kind == AU_LR) && (done_i.thread == ThreadW'(t))
+          && (done_i.line != window_q[t].line)) begin
         window_d[t].valid = 1'b0;
       end
       if (reopen) begin
