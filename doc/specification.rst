@@ -270,15 +270,19 @@ port and answers the core. An AMO or SC that hits E turns the line to M in S2. R
 whole row from the atomic's S0 until its A2 write, and S0 issues nothing in the cycle after an
 atomic, so that no S3 write or response meets the A2 write or response.
 
-An atomic that misses, or hits S or O, becomes an MSHR target, a ReadUnique or an Upgrade, and
-does not merge into an MSHR that is already there: it replays until that MSHR installs. When
+An AMO or LR that misses, or hits S or O, becomes an MSHR target, a ReadUnique or an Upgrade,
+and so does an SC that holds its reservation on an S or O line. An atomic does not merge into an
+MSHR that is already there: it replays until that MSHR installs. When
 the data is in, the MSHR hands the target's word to A1 and waits for the result from A2 before
 it serves its next target, so a younger target of the same MSHR sees the new word. The AMO then
 answers from A2 and the line installs M. The pipeline leaves the response port free in the
 cycle such an answer takes it.
 
 A failed SC answers 1 and writes nothing; a successful SC answers 0. An SC without its
-reservation fails in S2 without a bus request, whatever the line's state. An AMO or LR that
+reservation fails in S2 without a bus request, whatever the line's state, and so does an SC
+that misses. An LR or SC waits until every older atomic and CBO of its thread has responded,
+so that it sees the reservation the older ones left, and every SC, failed or not, clears its
+thread's reservation. An AMO or LR that
 reads a poisoned word answers ``RSP_POISON`` and writes nothing, and such an LR sets no
 reservation.
 
@@ -288,8 +292,8 @@ the line, and by eviction. After an LR responds, the line is protected by a forw
 window of ``LRSC_WINDOW`` cycles (128 after reset). During the window every snoop to the line
 is killed, ReadShared included, other local threads' stores, AMOs and CBOs to it replay, and it
 cannot be evicted. An SC inside the window therefore always completes in the L1. The window
-closes at the thread's SC, at the thread's next request other than an SC or a fence, or at
-timeout. The count stops while the thread's SC is in S1 or S2, so an SC that reached the
+closes at the thread's SC, at the thread's next request other than an SC or a fence, when a
+later LR of the thread takes the reservation to another line, or at timeout. The count stops while the thread's SC is in S1 or S2, so an SC that reached the
 pipeline in time is never failed by the timeout. The window opens in A1, where the LR also
 replays if a snoop it does not kill is in the snoop window (rule 3).
 

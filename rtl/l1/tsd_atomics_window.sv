@@ -71,11 +71,12 @@ module tsd_atomics_window
   // Find the reservations that this cycle's events end
   always_comb begin
     for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
-      resv_clear[t] = write_clears(tp_au_write_i, ThreadW'(t), resv_q[t].line) ||
-          write_clears(mf_au_write_i, ThreadW'(t), resv_q[t].line) ||
-          write_clears(done_write_i, ThreadW'(t), resv_q[t].line) ||
-          line_hits(tp_au_evict_i, resv_q[t].line) || line_hits(sp_au_inval_i, resv_q[t].line) ||
-          (done_i.valid && (done_i.kind == AU_SC) && (done_i.thread == ThreadW'(t)));
+      resv_clear[t] = write_clears(tp_au_write_i, ThreadW'(t), resv_q[t].line)
+                   || write_clears(mf_au_write_i, ThreadW'(t), resv_q[t].line)
+                   || write_clears(done_write_i, ThreadW'(t), resv_q[t].line)
+                   || line_hits(tp_au_evict_i, resv_q[t].line)
+                   || line_hits(sp_au_inval_i, resv_q[t].line)
+                   || (done_i.valid && (done_i.kind == AU_SC) && (done_i.thread == ThreadW'(t)));
     end
   end
 
