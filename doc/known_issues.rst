@@ -90,10 +90,11 @@ Failing tests
      - No L1 answers a maintenance start yet, so the idle invalidate of L1 0 that the test
        starts never ends and ``MAINT_STATUS.DONE`` is never set. The rest of the register walk
        passes.
-   * - ``top_ecc_c2``, ``top_ecc_c8``, ``top_err_saturate_c2``
-     - The L1 logs its ECC errors with ``SYNDROME`` 0, where the interface's error log gives
-       the SECDED syndrome, and 0xFF for a word stored poisoned. Injection, correction, poison,
-       counts, saturation, overflow and the interrupt pass.
+   * - ``top_victim_kill_c2``, ``top_copyback_snoop_c2``
+     - They pass on the branch that holds target merging alone but fail once the atomics and
+       register-block RTL are merged in: a killed WriteBack is never seen ordered in the test's
+       window, and in the copyback test no request is killed by a supply copy in flight. The
+       cause is not yet found.
    * - ``top_maint_c2``, ``top_maint_c8``, ``top_maint_reset_c2``
      - No L1 answers a maintenance start yet, so the first operation stays busy and the test
        stops after 50,000 cycles.
@@ -109,21 +110,44 @@ Failing tests
        ``l1_random_merge_s1``
      - Target merging is not built, so no MSHR serves two targets and no store turns a waiting
        ReadShared into a ReadUnique.
+   * - ``l2_bank_random_s1``, ``l2_bank_random_s2``
+     - A request to a line whose eviction is ending (the victim's BRESP has come, the fill's tag
+       is not yet written) is not killed and hits the evicted way. It gets the L2's stale data,
+       or it takes ownership of a line that then leaves the L2, and inclusion is lost.
    * - ``l1_random_merge_s2``
-     - Besides the missing merges, a load binds the dirty value of a line in the cycle a remote
-       MakeInvalid commits on it. Its perform event comes two cycles after its array read, in
-       the commit cycle, so the witness order puts it after the invalidation. Either the
-       specification states the perform stage of a load and a replay on an invalidating
-       commit, or the RTL emits the event earlier.
-   * - ``top_transit_hit_c2``, ``pipe_transit``
-     - A load to a line waiting for its Upgrade, to a line whose supply copy is in flight, or to
-       a dirty victim being copied out replays until the install (17 to 88 cycles in these
-       runs) instead of hitting in three cycles.
+     - A load binds the dirty value of a line in the cycle a remote MakeInvalid commits on it.
+       Its perform event comes two cycles after its array read, in the commit cycle, so the
+       witness order puts it after the invalidation. Either the specification states the
+       perform stage of a load and a replay on an invalidating commit, or the RTL emits the
+       event earlier.
+   * - ``top_transit_hit_c2``
+     - A load of an idle thread to a line in ``LS_COPY_O`` answers in 6 cycles instead of 3
+       (round 38). Loads to a line waiting for its Upgrade answer in 3.
+   * - ``pipe_transit``
+     - A load of an idle thread to a dirty victim in ``LS_COPY_I`` waits until the victim entry
+       is freed (31 cycles) instead of hitting in 3.
    * - every L2-build top-level test (``top_*_l2_c2*`` and ``top_*_l2_c8*``), including
        ``top_hit_latency_l2_c2``, ``top_perf_stream_binv_l2_c8``, ``top_cbo_l2_c2`` and
        ``top_reset_sweep_l2_c2``
-     - The L2 build is not built. ``rtl/tsd_l2.f`` does not exist and ``tsd_top`` rejects
-       ``BUILD_L2`` at elaboration, so these runs stop before the first cycle.
+     - ``rtl/tsd_l2.f`` does not yet list the register block's error-log and maintenance units,
+       so the L2 build does not compile. On a copy with the two files added, the smoke, private,
+       random (two cores), error, malformed-request, poison and accept-rate tests passed in the
+       L2 build. The fill-error and reset tests failed on an APB assertion during the sweep
+       (``PENABLE`` reaches the register block without ``PSEL``), and the eight-core random
+       tests read lines older than their last write, possibly through the eviction hazard that
+       the L2 bank bench found (below). The rest were not run on that copy.
+   * - ``top_contend_c8``
+     - With 32 threads on four lines, some loads respond after 3,558 cycles against the
+       specification's bound of 3,324. They wait behind other threads' store MSHRs for the
+       line and lose it again before they replay. Target merging is expected to cure it.
+   * - ``top_perf_stream_c8``
+     - The response channel meets its target (90.2 percent busy against 85), but some loads
+       respond after 4,956 cycles against the specification's bound of 3,504. A miss that
+       finds every MSHR busy waits for a free one, and each MSHR that frees goes to a younger
+       request, so one load per thread waits until the stream ends. The bound's walk assumes
+       the oldest waiter gets the next MSHR. On the arbiter before the fairness change the
+       same loads waited 2,908 cycles, under the bound by chance. The grant order only moved
+       the timing.
 
 Weaknesses not yet mended
 -------------------------
@@ -134,12 +158,26 @@ Weaknesses not yet mended
 
    * - weakness
      - found by, and state
-   * - Fabric fairness with more than two L1s
-     - Formal proof with two L1s and the memory side bounds every held request. With eight
-       L1s, a request that is neither blocked nor aged loses to every aged requester, so seven
-       L1s that keep re-requesting lines in the window could in principle hold it back
-       without bound. Aging every passed-over requester closes this but lengthened the worst
-       response in the streaming test past its bound. The arbitration scheme needs a decision.
+   * - Fabric grant bound, proof depth
+     - Every requester that A2 passes over now ages, so each held request has the bound that
+       the specification derives (design review DF-1). The formal proofs of the grant bounds
+       are bounded: 30 cycles from reset with two L1s and the memory side, 25 cycles (held
+       request) and 24 cycles (retry) with three L1s and the memory side. Eight L1s are
+       checked only in simulation (``fabric_fairness`` and the fabric checker in every test).
+   * - Transaction IDs in the response-time bound
+     - Reading of the bound: the walk takes a free ID in every cycle. WriteBacks and the 64
+       MSHRs together can use more than the 64 IDs, and the cycles a request then waits for an
+       ID (F in the fabric's grant bound) are not yet bounded.
+   * - Memory-port kills in the response-time bound
+     - Reading of the bound: the bus-only memory port kills a read or write it has no slot for
+       (32 of each), and the walk counts only kills by an earlier transaction to the same
+       line. ``top_perf_stream_c8`` sees about 1.2 kills per committed read. A request can be
+       killed this way more often than the walk allows.
+   * - Loads to a line with a pending Upgrade or a copyback in flight
+     - A load to a line whose MSHR has committed, or whose MSHR holds an older load of the
+       same thread, merges or waits for the install, as the specification now states. A load
+       in ``LS_COPY_O`` or ``LS_COPY_I`` still waits in some cases (see the failing tests
+       ``top_transit_hit_c2`` and ``pipe_transit``). Latency only, no wrong data.
    * - L1 timing
      - ``make synth`` closes the L1 by 14 ps by the layout estimate. Before repair with ideal
        clocks, the commit input to the line-state flops misses by 374 ps and the S1 side-port
@@ -155,10 +193,13 @@ Weaknesses not yet mended
      - The memory port's end-to-end properties are proved only to 15 cycles, and its progress
        property was not decided.
    * - SC checks of the reference model
-     - An SC must succeed only where it directly follows its LR and no window block can be in
-       force; every other SC whose reservation the model cannot see broken may fail, because
-       an eviction of a clean line is not visible at the ports. A spurious SC failure outside
-       that case is not caught. A thread's own cbo.flush or cbo.inval is allowed to keep or
+     - An SC must succeed only where it directly follows its LR, no younger request of its
+       thread was accepted before it answered, no other local thread had a window on the line
+       and no window block can be in force. Every other SC whose reservation the model cannot
+       see broken may fail, because an eviction of a clean line is not visible at the ports.
+       A spurious SC failure outside that case is not caught; in the lock loops of
+       ``top_lrsc_window_c8`` only a few SCs (4 of 276 in the last run) are held to their
+       window. A thread's own cbo.flush or cbo.inval is allowed to keep or
        clear its reservation, as the specification does not say which.
    * - Full MSHR entry
      - A pass that meets an entry with four targets must wait for that MSHR's install rather
@@ -166,8 +207,9 @@ Weaknesses not yet mended
        that the line is read once, so ``top_merge_full_c2`` cannot tell waiting from replaying.
    * - Store merged after the grant
      - At the ports, an MSHR that issues its own Upgrade after an S install looks like a store
-       that waited for the fill and allocated an Upgrade of its own. ``top_merge_store_granted_c2``
-       tells them apart only through the perform record's MSHR of the store.
+       that waited for the fill and allocated an Upgrade of its own.
+       ``top_merge_store_granted_c2`` tells them apart by the Upgrade's source tag (the same
+       MSHR as the ReadShared) and the store's perform slot (a line-buffer slot).
    * - Coverage points
      - Verilator counts procedural statements only, and the test plan's cover points are not
        yet written as cover properties or covergroups.
@@ -191,6 +233,11 @@ Weaknesses not yet mended
        when more than two side reads of one bank find errors while its higher-priority events
        hold the log port. The log then shows ``OVERFLOW``, but the counts miss the dropped
        errors.
+
+   * - A CBO by the L1 that holds the line dirty, in the L2 build
+     - The commit's owner bit leaves out the requester, and the L2 section does not say how
+       the bank learns that the requester's own dirty data is coming. The L2 bank bench does not
+       issue such a CBO until the specification says.
 
 Checks not yet run
 ------------------
