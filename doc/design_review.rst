@@ -33,15 +33,14 @@ First review
        overwrites its result. Same for LR, SC and cbo.zero.
      - critical
      - AMO, LR, SC and CBO wait for the thread's older store-buffer entries on their line.
-     - ``top_amo_after_store_c2`` (fails: cbo.zero is not built, see the known issues)
+     - ``top_amo_after_store_c2``
    * - DR-03
      - A release AMO performs while an older load of its thread still misses, so another core
        can acquire and write before that load binds.
      - critical
      - An rl operation waits for every older request's response and every older store's
        perform.
-     - ``top_release_after_miss_c2`` (fails: it finds no perform event in the log, see the
-       known issues)
+     - ``top_release_after_miss_c2``
    * - DR-04
      - A store merges into a granted ReadShared and turns it unique. The ReadShared commits
        with an owner that keeps O, and the MSHR installs M: two owners. A snarfing MSHR has the
@@ -69,8 +68,7 @@ First review
      - critical
      - A data-writing pass counts as a change under rule 3 until its write lands, and a
        copy-out or supply waits for writes pending to its line.
-     - ``top_amo_vs_snoop_c2`` (fails: it finds no perform event in the log), both models
-       with ``FIX_DR07`` off
+     - ``top_amo_vs_snoop_c2``, both models with ``FIX_DR07`` off
    * - DR-08
      - A store to a DECERR region is acknowledged, its fill fails, and the store is lost
        silently or retried for ever, so the next fence never responds.
@@ -161,8 +159,7 @@ Second review
        lands after S3, and merges the old AMO word back.
      - critical
      - Rule 5 holds the AMO's whole row until its write has landed.
-     - ``top_amo_row_c2`` (fails: see the known issues), pipeline model with ``FIX_AMO_ROW``
-       off
+     - ``top_amo_row_c2``, pipeline model with ``FIX_AMO_ROW`` off
    * - SR-5
      - Two aq or rl operations of one thread perform out of order, which breaks RCsc order.
      - serious

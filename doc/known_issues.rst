@@ -58,17 +58,9 @@ Failing tests
 
    * - test
      - reason
-   * - ``top_amo_vs_snoop_c2``, ``top_release_after_miss_c2``, ``top_amo_functions_c2``
-     - The tests look for the perform events of the atomics in the event log, and the
-       checker does not log perform events, so none is ever found. The reference model checks
-       every AMO's perform event and finds no fault.
-   * - ``top_amo_row_c2``
-     - As above, and the test counts an AMO and a store to its row that perform within three
-       cycles of each other. Rule 5 keeps them at least four cycles apart (the AMO performs in
-       its write stage, S0 + 4, the store in S3, S0 + 3).
-   * - ``top_amo_after_store_c2``, ``top_dr01_zero_then_unique_c2``, ``top_store_vs_clean_c2``
-     - The tests look for perform events in the event log, which the checker does not log.
-       The reference model finds no fault in these runs.
+   * - ``top_store_vs_clean_c2``
+     - In none of the eight rounds did core 0's stores perform on both sides of core 1's
+       clean commit, so the case is not shown. The data checks pass.
    * - ``top_copyback_snoop_c2``, ``top_victim_kill_c2``
      - The tests report a WriteBack that was killed by another core's request and never seen
        ordered afterwards, and ``top_copyback_snoop_c2`` sees no request killed by a supply copy
@@ -77,10 +69,6 @@ Failing tests
    * - ``top_self_clean_full_wb_c2``
      - The clean commits (cycle 161 with seed 1) before any victim's WriteBack has committed,
        so the test sees no full victim entries at the clean's commit. Its other checks pass.
-   * - ``top_sc_upgrade_loses_c2``
-     - The other core's store reaches the bus at least two cycles after the SC's Upgrade in
-       every round, so the Upgrade never loses and the case is not shown. With the SC delayed
-       instead, the SC loses, answers 1 and writes nothing.
    * - ``coh_unit``
      - Its store-refusal case expects the MSHR file to refuse a store after the grant of a
        ReadShared or into a snarfing entry. The specification now lets that store merge, and

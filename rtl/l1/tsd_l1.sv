@@ -479,9 +479,17 @@ module tsd_l1
   assign da_wr = au_da_wr_a2.valid ? au_da_wr_a2 : tp_da_wr_s3;
 
   // Order perform events: line-buffer service first, then the atomic write stage, then the
-  // pipeline. The line-buffer service waits while one of its targets is in the atomic stages, so
-  // its second slot is free for them.
-  assign l1_perf_o = {tp_perf, au_perf_a2, mf_perf[0]};
+  // pipeline. An atomic of the line-buffer service takes the service's second slot, since the
+  // service waits for it. One run from the pipeline takes S3's load slot, which is empty in its
+  // write stage's cycle because S0 issues nothing right behind an atomic.
+  always_comb begin
+    l1_perf_o = {tp_perf, perf_event_t'('0), mf_perf[0]};
+    if (au_perf_a2.valid && au_cp_rsp_a2.from_mshr) begin
+      l1_perf_o[1] = au_perf_a2;
+    end else if (au_perf_a2.valid) begin
+      l1_perf_o[2] = au_perf_a2;
+    end
+  end
 
   // Queue pipeline error events that meet an MSHR event or an older queued one. S0 issues no
   // pass while the queue holds an event, so the passes already in S1 to S3 always find room.
