@@ -878,8 +878,10 @@ the operation performs.
      - a cbo.zero zeroes its line. ``addr`` is the line's first word.
 
 ``addr`` is the word address (physical address bits 39 to 3) and ``thread`` and ``tag`` are
-the request's. Events of one cycle are ordered by slot index, and all of them come after any
-commit broadcast in the same cycle. The witness order is the commit order merged with each
+the request's. Slots 0 and 1 hold events of the MSHR line buffers (slot 1 only for an atomic
+served from one), slot 2 a load of S3 or an atomic run from the pipeline, and slot 3 a store of
+S3. Events of one cycle are ordered by slot index, and all of them come after any commit
+broadcast in the same cycle. The witness order is the commit order merged with each
 L1's event order: an event of cycle ``k`` comes after every commit of cycle ``k`` or earlier.
 
 Where requests meet
