@@ -61,11 +61,16 @@ Failing tests
    * - ``top_store_vs_clean_c2``
      - In none of the eight rounds did core 0's stores perform on both sides of core 1's
        clean commit, so the case is not shown. The data checks pass.
-   * - ``top_copyback_snoop_c2``, ``top_victim_kill_c2``
-     - The tests report a WriteBack that was killed by another core's request and never seen
-       ordered afterwards, and ``top_copyback_snoop_c2`` sees no request killed by a supply copy
-       in flight. Both fail the same way without the atomics and CBO changes, on the MSHR
-       merging work they were merged with. Not yet traced.
+   * - ``top_random_c2_s1``, ``top_random_c2_s2``, ``top_random_c8_s1``, ``top_random_c8_s2``,
+       ``top_sets_c8``, ``top_contend_c8``, ``top_reset_mid_c2``, ``top_reset_mid_c8``,
+       ``top_reset_sweep_c2``, ``top_reset_sweep_c8``, ``top_random_atomics_c8``,
+       ``top_random_atomics_contend_c8``, ``top_reset_mid_atomics_c2``,
+       ``top_random_amo_lrsc_c8``
+     - The merge monitor reports MSHRs that served more than four targets (it counts
+       line-buffer perform events of an L1 and line between two bus requests of that L1 for
+       the line). The reference model finds no fault in these runs. These tests passed before
+       the merge of the MSHR merging, fabric, L2 and test branches, and the same report is seen
+       on the atomics verification branch. Not yet traced.
    * - ``top_self_clean_full_wb_c2``
      - The clean commits (cycle 161 with seed 1) before any victim's WriteBack has committed,
        so the test sees no full victim entries at the clean's commit. Its other checks pass.
