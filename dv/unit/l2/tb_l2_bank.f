@@ -12,6 +12,5 @@ rtl/l2/tsd_l2_mshr.sv
 rtl/l2/tsd_l2_bank.sv
 -f rtl/checkers.f
 -f rtl/checkers_l2.f
-rtl/checkers/tsd_bus_fabric_bound_pkg.sv
 dv/tb/tsd_dv_pkg.sv
 dv/unit/l2/tb_l2_bank.sv
