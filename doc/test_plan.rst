@@ -120,13 +120,14 @@ Requirement corner cases
    * - an AXI error on a fill with four merged targets
      - ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``
      - Four loads of threads 0 to 3 (or 0, 1, 2 and 0) of core 0 miss on one line of the
-       SLVERR (DECERR) region, and two loads of core 1 follow two to five cycles later. Each of
-       the eight rounds checks: one committed transaction and one AXI read, all six loads
-       answered ``RSP_ERROR``, ``ERR_COUNT`` of 1 with the line's address, and a later load of
-       each core reading the line again on the bus and at AXI (nothing was installed). A
-       round shows four merged targets when core 0 is the requester and one AXI read served
-       its four loads, and a snarf when core 1 asked with its own ReadShared, answered shared
-       and committed nothing. At least one round of each must occur.
+       SLVERR (DECERR) region, and two loads of core 1 follow one to four cycles later. Each of
+       the eight rounds checks: all six loads answered ``RSP_ERROR``, core 0's four loads served
+       by at most one transaction, one AXI read per committed read, one read only when core 1
+       snarfed, ``ERR_COUNT`` equal to the failing reads with the line's address captured, and
+       a later load of each core reading the line again on the bus and at AXI (nothing was
+       installed). A round shows four merged targets when core 0 is the requester of the only
+       read of its loads, and a snarf when core 1 asked with its own ReadShared, answered
+       shared and committed nothing. At least one round must show both.
 
 MSHR merging and loads in transition
 ------------------------------------
