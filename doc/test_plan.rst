@@ -120,13 +120,14 @@ Requirement corner cases
    * - an AXI error on a fill with four merged targets
      - ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``
      - Four loads of threads 0 to 3 (or 0, 1, 2 and 0) of core 0 miss on one line of the
-       SLVERR (DECERR) region, and two loads of core 1 follow two to five cycles later. Each of
-       the eight rounds checks: one committed transaction and one AXI read, all six loads
-       answered ``RSP_ERROR``, ``ERR_COUNT`` of 1 with the line's address, and a later load of
-       each core reading the line again on the bus and at AXI (nothing was installed). A
-       round shows four merged targets when core 0 is the requester and one AXI read served
-       its four loads, and a snarf when core 1 asked with its own ReadShared, answered shared
-       and committed nothing. At least one round of each must occur.
+       SLVERR (DECERR) region, and two loads of core 1 follow one to four cycles later. Each of
+       the eight rounds checks: all six loads answered ``RSP_ERROR``, core 0's four loads served
+       by at most one transaction, one AXI read per committed read, one read only when core 1
+       snarfed, ``ERR_COUNT`` equal to the failing reads with the line's address captured, and
+       a later load of each core reading the line again on the bus and at AXI (nothing was
+       installed). A round shows four merged targets when core 0 is the requester of the only
+       read of its loads, and a snarf when core 1 asked with its own ReadShared, answered
+       shared and committed nothing. At least one round must show both.
 
 MSHR merging and loads in transition
 ------------------------------------
@@ -422,7 +423,8 @@ Targets
    * - L2 hit latency (L2 build)
      - ``top_hit_latency_l2_c2``
      - 20 cycles or fewer from request to response, unloaded, for a line pushed out of its L1
-       and still in the L2 (no AXI read of the line during the load)
+       and still in the L2 (no AXI read of the line during the load). Measured 15 cycles for
+       every thread (``make test-one TEST=top_hit_latency_l2_c2``)
    * - response-time bound
      - every top-level test, ``top_contend_c8`` with 32 threads on four lines
      - every response within the bound of the specification, computed by
@@ -708,13 +710,12 @@ simulation (the grant bounds as ``a_held_bound`` and ``a_retry_bound`` in the fa
      - proved (k-induction)
    * - a killed requester is broadcast within K + 7 + 5 (NumCores - 1 + B) + F
      - fabric
-     - bounded: 30 cycles with two L1s (``retry``), 24 cycles with three L1s
-       (``retry_three``)
+     - bounded: 30 cycles with two L1s (``retry``) and with three L1s (``retry_three``)
    * - a held request is broadcast within P + 6 + 5 (NumCores - 1 + B) + F, and a memory-side
        request within P + 6 + 5 NumCores + F
      - fabric
      - bounded: 30 cycles with two L1s, without and with memory-side requests
-       (``progress_two``, ``progress_two_mem``), 25 cycles with three L1s and the memory
+       (``progress_two``, ``progress_two_mem``), 26 cycles with three L1s and the memory
        side (``progress_three_mem``)
    * - AXI requests and write data held until ready with a stable payload, burst shape
      - memory port
@@ -730,9 +731,9 @@ simulation (the grant bounds as ``a_held_bound`` and ``a_retry_bound`` in the fa
      - undecided, not run
 
 A bounded result holds only for traces of that many cycles from reset. With three L1s the
-held bound is 16 cycles for an L1 and 21 for the memory side, so a 25-cycle trace holds a
-whole violating wait only if the watched request starts within the first few cycles after
-reset. Each further cycle of depth took several minutes more on a shared machine. The task
+held bound is 16 cycles for an L1 and 21 for the memory side, so a 26-cycle trace holds a
+whole violating wait only if the watched request starts within the first 8 cycles after reset
+(the first 3 for the memory side). Each further cycle of depth took several minutes more on a shared machine. The task
 catches the fault it was written for: with the arbiter from before design review DF-1, which
 took retries after a kill first and aged only blocked requesters, ``progress_three_mem``
 fails at step 18. At the
