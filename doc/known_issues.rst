@@ -30,10 +30,10 @@ Features not yet built
    * - L2 maintenance walk
      - The L2 banks take ``maint_req_t`` but never answer with done, so a maintenance
        operation with L2 scope stays busy until reset.
-   * - Corrected words written back into the L2
-     - The errors table says a corrected word is written back to the L2 array when the line
-       stays in the L2. The banks correct in line and log, but do not write the word back, so
-       a later hit on the word corrects and logs it again.
+   * - Corrected words after a cleaning read
+     - A bank writes a corrected line back after a read hit, but not after the read of a
+       cbo.clean or cbo.flush cleaning, although a cleaned line stays in the L2. A later hit on
+       the word corrects and logs it again.
    * - CBO on a line the requester itself holds dirty, L2 build
      - The commit's owner bit leaves out the requester, so the L2 sees such a cleaning CBO as
        one without an owner and completes it at the commit without taking the data. This
@@ -47,7 +47,7 @@ Features not yet built
        ``MAINT_CTRL`` or ``MAINT_ADDR`` ends with ``PSLVERR``.
    * - L2 error logs and injection
      - The L2 banks log their ECC errors and take injections in the L2 build. The bus-only
-       top ties these ports off, and no test in the suite runs the L2 build yet.
+       top ties these ports off.
 
 Failing tests
 -------------
@@ -123,10 +123,28 @@ Failing tests
        transit hits)
      - They fail in the L2 build for the reason their bus-only twin fails, as listed in
        ``dv/known_failures.list``.
-   * - ``top_ecc_l2_c2``
-     - A second L2 hit on a word whose single-bit error was corrected logs it again. The Errors
-       table of the specification has the bank write the corrected word back when the line
-       stays in the L2. The L1 rounds and the other L2 rounds pass in the L2 build.
+   * - ``top_perf_stream_l2_c8``
+     - In the L2 build with a cold L2 the response channel is 79.1 percent busy against the
+       target of 85 (``make test-one TEST=top_perf_stream_l2_c8``), and a load waits 3,307
+       cycles against the response bound of 3,072.
+   * - ``top_perf_accept_l2_c8``
+     - In the L2 build with eight cores the L1s accept 0.66 to 0.84 requests per cycle against
+       the target of 0.9 (``make test-one TEST=top_perf_accept_l2_c8``). Two cores meet it.
+   * - ``l2_bank_directed``, ``l2_bank_random_s1``, ``l2_bank_random_s2``, ``l2_bank_reset``
+     - The L2 bank checker's ``a_sweep_quiet`` fires two cycles into the sweep that follows a
+       second reset: a tag write or array access is seen during the sweep. The bench's own
+       checks pass in all four tests.
+   * - ``top_random_c2_s1``, ``top_random_c2_s2``, ``top_random_c8_s1``, ``top_random_c8_s2``,
+       ``top_sets_c8``, ``top_contend_c8``, the reset tests (``top_reset_mid_*``, ``top_reset_sweep_*``) and their
+       L2-build twins, ``top_random_errors_l2_c2``, ``top_contend_l2_c8``,
+       ``top_random_merge_l2_c8``
+     - The merge monitor reports MSHRs that served more than 4 targets once the atomics unit is
+       in the L1. The same tests pass with the monitor alone and with the atomics unit alone.
+       Every other check of these tests passes, the readies' rise after reset included. The
+       cause is not yet found.
+   * - ``top_copyback_snoop_l2_c2``, ``top_victim_kill_l2_c2``
+     - In the L2 build a request of core 1 meets the copyback of the line and is not killed.
+       The cause is not yet found.
    * - ``top_perf_stream_c8``
      - The response channel meets its target (90.2 percent busy against 85), but some loads
        respond after 4,956 cycles against the specification's bound of 3,504. A miss that
@@ -222,19 +240,14 @@ Weaknesses not yet mended
        back and lowered the rate, so it was not kept. The response-time bound of the
        specification does not yet count these kills either.
    * - L2 timing
-     - ``make synth`` closes one L2 bank by 22 ps by the layout estimate. Before repair with
-       ideal clocks the T+2 victim choice misses by up to 299 ps and the sweep's write mask by
-       219 ps. The victim choice needs another register stage before layout.
+          - ``make synth`` closes one L2 bank by 32 ps by the layout estimate. Before repair with
+       ideal clocks the T+2 victim choice misses by up to 280 ps and the sweep's write mask by
+       99 ps. The victim choice needs another register stage before layout.
    * - Lost side-read error events
      - By design (specification, register block): an L1 drops a copy-out or supply ECC event
        when more than two side reads of one bank find errors while its higher-priority events
        hold the log port. The log then shows ``OVERFLOW``, but the counts miss the dropped
        errors.
-
-   * - A CBO by the L1 that holds the line dirty, in the L2 build
-     - The commit's owner bit leaves out the requester, and the L2 section does not say how
-       the bank learns that the requester's own dirty data is coming. The L2 bank bench does not
-       issue such a CBO until the specification says.
 
 Checks not yet run
 ------------------

@@ -523,11 +523,12 @@ only when line-address bits 1 and 0 equal its bank number. The lookup runs in th
 
    * - cycle
      - work in the bank
-   * - T
-     - Tag row read. The line is compared with every MSHR's line and victim line.
+      * - T
+     - Tag row read.
    * - T+1
      - 16-way tag compare, hit and hit way, with state writes of cycles T and T+1 to the
-       set forwarded into the row.
+       set forwarded into the row. The line is compared with every MSHR's line and victim
+       line, and the ways of the set held by MSHRs are found.
    * - T+2
      - Kill decision, MSHR and hit-queue reservation, victim choice for a miss. The hit
        way's three data macros are read.
@@ -648,8 +649,8 @@ read ID and AXI write ID ``8 * b + m``, so the 32 MSHRs use exactly the port's 3
 32 write IDs. The L2's reads and its own writebacks never wait for each other's IDs, and an
 MSHR never waits for an ID at all, so they cannot deadlock on them. A way held by an MSHR is never chosen as a victim.
 
-The victim is chosen at T+2 among the ways of the set that no MSHR holds and no older
-transaction in the pipeline chose: an invalid way first, then a way without in-L1 that is
+The victim is chosen at T+2 among the ways of the set that no MSHR holds, that no older
+transaction in the pipeline hits or chose, and whose state is not written in that cycle: an invalid way first, then a way without in-L1 that is
 clean, then one without in-L1 that is dirty, then any. Within a class the bank takes the first
 way at or after a rotating pointer, which moves on at every allocation.
 
@@ -681,7 +682,9 @@ Errors and poison
 ~~~~~~~~~~~~~~~~~
 
 Every word read from the data array is checked. A correctable error is corrected in line and
-logged as ``ERR_ECC_CORR``. An uncorrectable word is sent with its poison bit set and logged
+logged as ``ERR_ECC_CORR``. When a read hit that the bank did not kill found only correctable
+errors, the corrected line is written back to its way ahead of any MSHR write, unless an MSHR
+takes the line or its way first. A victim or cleaning read is not written back. An uncorrectable word is sent with its poison bit set and logged
 as ``ERR_ECC_UNCORR``. A read that finds errors in several words gives one event for the
 lowest uncorrectable word, or else the lowest corrected one, with that word's address and
 syndrome. Bank ``b`` logs as source ``ErrSrcL2Base + b`` (9 to 12), with origin
@@ -1078,10 +1081,10 @@ routed yet, so neither figure is a sign-off result.
      - +402 ps
      - +454 ps
    * - ``tsd_l2_bank`` (macros as black boxes)
-     - 67,154
-     - 14,400
-     - +22 ps
-     - -299 ps
+     - 69,465
+     - 14,975
+     - +32 ps
+     - -280 ps
 
 .. list-table:: Worst paths by stage (ideal clocks, before repair)
    :header-rows: 1
@@ -1109,19 +1112,19 @@ routed yet, so neither figure is a sign-off result.
    * - L2 bank T+2
      - tag write register through the write's way mask and the victim choice to the T+3
        victim way
-     - -299 ps
+     - -280 ps
    * - L2 bank T+2 (from the T+1 register)
      - registered row through the classes and the rotating pick to the T+3 victim way
-     - -253 ps
+     - -246 ps
    * - L2 bank sweep
      - sweep flag to the write mask of all 512 tag bits (fan-out before buffering)
-     - -219 ps
+     - -99 ps
    * - L2 bank T+4
-     - commit stage to the MSHR's completion flag
-     - +161 ps
+     - SECDED decode of the read line to the error event
+     - +88 ps
    * - L2 bank, layout estimate
      - latest path: an MSHR's fill count through the beat choice to the bank's beat output
-     - +22 ps
+     - +32 ps
 
 The S2 stage and the two arbitration cycles, which the plan split to meet the clock, now
 have margin. Aging every passed-over requester (design review DF-1) costs the A2 stage about
@@ -1130,8 +1133,8 @@ longest path into the age registers starts at the previous grant (+778 ps). The 
 miss before repair: the commit input, which spends 750 ps of its budget outside the block,
 and the S1 side-port write path. Both must be pipelined before layout (see the known issues).
 
-The L2 bank closes by 22 ps by the layout estimate. Before repair its T+2 victim choice
-misses by up to 299 ps. The array write is registered after encoding, and the MSHR holds are
+The L2 bank closes by 32 ps by the layout estimate. Before repair its T+2 victim choice
+misses by up to 280 ps. The array write is registered after encoding, and the MSHR holds are
 found at T+1, to keep both off that stage. The victim choice must be split further before
 layout (see the known issues). The SRAM macros enter as black boxes with
 their library timing, and the 16-way data and check arrays hang on one write bus per bank.
