@@ -58,17 +58,11 @@ Failing tests
 
    * - test
      - reason
-   * - ``top_store_vs_clean_c2``
-     - In none of the eight rounds did core 0's stores perform on both sides of core 1's
-       clean commit, so the case is not shown. The data checks pass.
    * - ``top_copyback_snoop_c2``, ``top_victim_kill_c2``
      - The tests report a WriteBack that was killed by another core's request and never seen
        ordered afterwards, and ``top_copyback_snoop_c2`` sees no request killed by a supply copy
        in flight. Both fail the same way without the atomics and CBO changes, on the MSHR
        merging work they were merged with. Not yet traced.
-   * - ``top_self_clean_full_wb_c2``
-     - The clean commits (cycle 161 with seed 1) before any victim's WriteBack has committed,
-       so the test sees no full victim entries at the clean's commit. Its other checks pass.
    * - ``coh_unit``
      - Its store-refusal case expects the MSHR file to refuse a store after the grant of a
        ReadShared or into a snarfing entry. The specification now lets that store merge, and

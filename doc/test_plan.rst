@@ -245,7 +245,8 @@ known-issues list until it passes.
      - DR-07, protocol model trace
      - Core 0 streams stores to its M line X while core 1 runs cbo.clean on X. No store is
        lost, memory holds the value of the commit point when the clean responds, and in at
-       least one round stores of core 0 perform on both sides of the clean's commit.
+       least one round stores of core 0 perform on both sides of the clean's commit. The
+       eight stores are spread over about 40 cycles and the clean is swept over 0 to 14.
    * - ``l1_store_vs_snoop_window``
      - DR-07, pipeline model trace
      - A store to an M line is in S2 at T+3 of another agent's ReadShared. It must replay and
@@ -257,8 +258,8 @@ known-issues list until it passes.
    * - ``top_self_clean_full_wb_c2``
      - DR-09, protocol model trace
      - Core 0 fills its four victim entries while AXI writes are held off, then runs cbo.clean
-       on its own M line. The clean must commit while writes are held with four WriteBacks
-       committed and not acknowledged, respond only after writes resume, and find memory
+       on its own M line once four WriteBacks are committed and not acknowledged. The clean
+       must commit while writes are held with those four waiting, respond only after writes resume, and find memory
        holding the line at its response; nothing hangs.
    * - ``coh_unit``
      - DR-09, DR-01

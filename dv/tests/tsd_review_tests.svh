@@ -761,10 +761,12 @@
       push_script(0, 0, make_fence(4'b0011, 4'b0011));
       wait_idle("make the line M");
       event_log.delete();
+      // Spread the stores over about 40 cycles so that the clean commits among them
       for (int step = 0; step < 8; step++) begin
-        push_op(0, step % ThreadsPerCore, OP_STORE, line, step, {$urandom, $urandom});
+        push_op(0, step % ThreadsPerCore, OP_STORE, line, step, {$urandom, $urandom},
+                (step / ThreadsPerCore) * 20 + (step % ThreadsPerCore) * 5);
       end
-      push_op(1, 0, OP_CBO_CLEAN, line, 0, '0, round);
+      push_op(1, 0, OP_CBO_CLEAN, line, 0, '0, 2 * round);
       wait_idle("stores against cbo.clean");
 
       // Stores of core 0 performed on both sides of the clean's commit
@@ -809,8 +811,23 @@
         push_op(0, 2, OP_STORE, set_line(SetBase, set, way), 0, {$urandom, $urandom});
       end
     end
-    push_op(0, 0, OP_CBO_CLEAN, line, 0, '0, 40);
-    wait_cycles(400);
+
+    // Issue the clean once every victim entry holds a WriteBack that waits for its write
+    for (int wait_count = 0; wait_count < 3000; wait_count++) begin
+      int waiting;
+      waiting = 0;
+      foreach (event_log[index]) begin
+        if ((event_log[index].kind == LogCommit) && !event_log[index].commit.killed &&
+            (event_log[index].commit.cmd == CMD_WRITE_BACK)) begin
+          waiting++;
+        end
+        if (event_log[index].kind == LogWriteDone) waiting--;
+      end
+      if (waiting >= WbVictims) break;
+      wait_cycles(1);
+    end
+    push_op(0, 0, OP_CBO_CLEAN, line, 0);
+    wait_cycles(300);
     released = cycle;
     axi_hold_writes = 1'b0;
     wait_idle("clean with full victim entries");
