@@ -58,11 +58,6 @@ Failing tests
 
    * - test
      - reason
-   * - ``top_copyback_snoop_c2``, ``top_victim_kill_c2``
-     - The tests report a WriteBack that was killed by another core's request and never seen
-       ordered afterwards, and ``top_copyback_snoop_c2`` sees no request killed by a supply copy
-       in flight. Both fail the same way without the atomics and CBO changes, on the MSHR
-       merging work they were merged with. Not yet traced.
    * - ``coh_unit``
      - Its store-refusal case expects the MSHR file to refuse a store after the grant of a
        ReadShared or into a snarfing entry. The specification now lets that store merge, and
@@ -72,11 +67,6 @@ Failing tests
      - No L1 answers a maintenance start yet, so the idle invalidate of L1 0 that the test
        starts never ends and ``MAINT_STATUS.DONE`` is never set. The rest of the register walk
        passes.
-   * - ``top_victim_kill_c2``, ``top_copyback_snoop_c2``
-     - They pass on the branch that holds target merging alone but fail once the atomics and
-       register-block RTL are merged in: a killed WriteBack is never seen ordered in the test's
-       window, and in the copyback test no request is killed by a supply copy in flight. The
-       cause is not yet found.
    * - ``top_maint_c2``, ``top_maint_c8``, ``top_maint_reset_c2``
      - No L1 answers a maintenance start yet, so the first operation stays busy and the test
        stops after 50,000 cycles.
@@ -128,14 +118,11 @@ Failing tests
      - The L2 bank checker's ``a_sweep_quiet`` fires two cycles into the sweep that follows a
        second reset: a tag write or array access is seen during the sweep. The bench's own
        checks pass in all four tests.
-   * - ``top_random_c2_s1``, ``top_random_c2_s2``, ``top_random_c8_s1``, ``top_random_c8_s2``,
-       ``top_sets_c8``, ``top_contend_c8``, the reset tests (``top_reset_mid_*``, ``top_reset_sweep_*``) and their
-       L2-build twins, ``top_random_errors_l2_c2``, ``top_contend_l2_c8``,
-       ``top_random_merge_l2_c8``
-     - The merge monitor reports MSHRs that served more than 4 targets once the atomics unit is
-       in the L1. The same tests pass with the monitor alone and with the atomics unit alone.
-       Every other check of these tests passes, the readies' rise after reset included. The
-       cause is not yet found.
+   * - L2-build twins of the random and reset tests, ``top_random_errors_l2_c2``,
+       ``top_contend_l2_c8``, ``top_random_merge_l2_c8``
+     - The merge monitor reported MSHRs that served more than 4 targets once the atomics unit
+       was in the L1. The bus-only tests pass again since an atomic's perform event takes the
+       line-buffer slot only when it comes from an MSHR; the L2-build runs were not repeated.
    * - ``top_copyback_snoop_l2_c2``, ``top_victim_kill_l2_c2``
      - In the L2 build a request of core 1 meets the copyback of the line and is not killed.
        The cause is not yet found.
