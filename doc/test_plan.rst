@@ -179,6 +179,11 @@ in at least one round.
        writeback model. A load to either line answers in 3 cycles while the entry is still
        busy.
 
+The L1 bench accepts a kill for a busy supply entry only where the specification allows it:
+the line is O or M in the cache, and the entry is busy from an owner answer of such a line
+until that transaction is killed or its last beat is taken (with four cycles of slack for
+the bench's view of the beat). A victim's supply and a WriteBack never make the entry busy.
+
 Design-review and model cases
 -----------------------------
 
