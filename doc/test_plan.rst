@@ -132,8 +132,8 @@ Requirement corner cases
 MSHR merging and loads in transition
 ------------------------------------
 
-These tests show each merge case through the perform record (an event in a line-buffer slot
-is an MSHR target), the L1's bus request and answer (``tsd_merge_mon``, bound to every L1)
+These tests show each merge case through the perform record (a load or store event in slot
+0 is an MSHR target), the L1's bus request and answer (``tsd_merge_mon``, bound to every L1)
 and the bus commits. An MSHR is named by its line and by the source tag of its transaction. Each sweeps the arrival time of the second request and must see its case
 in at least one round.
 

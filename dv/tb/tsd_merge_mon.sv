@@ -65,7 +65,7 @@ module tsd_merge_mon
             record.perf = l1_perf_i[slot];
             event_log.push_back(record);
           end
-          if (slot_from_line_buffer(slot)) begin
+          if (from_line_buffer_slot(slot, l1_perf_i[slot])) begin
             logic [LineAddrW-1:0] line;
             line = LineAddrW'(l1_perf_i[slot].addr >> (OffsetW - 3));
             line_buffer_events++;

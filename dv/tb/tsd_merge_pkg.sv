@@ -6,11 +6,12 @@ package tsd_merge_pkg;
 
   localparam int unsigned MaxTargetsSeen = 8;
 
-  // Perform slots that carry MSHR target events, served from a line buffer
-  localparam int unsigned LineBufferSlots = 2;
+  // Perform slot that carries MSHR target events, served from a line buffer. Only loads and
+  // stores merge today; the atomics unit's events share the low slots.
+  localparam int unsigned LineBufferSlot = 0;
 
-  function automatic bit slot_from_line_buffer(int unsigned slot);
-    return slot < LineBufferSlots;
+  function automatic bit from_line_buffer_slot(int unsigned slot, perf_event_t perf);
+    return (slot == LineBufferSlot) && ((perf.kind == PERF_LOAD) || (perf.kind == PERF_STORE));
   endfunction
 
   // Counters of every L1, for the random tests' merge report

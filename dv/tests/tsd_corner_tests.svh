@@ -78,7 +78,7 @@
     int count;
     performs_on(line, core, found);
     count = 0;
-    foreach (found[index]) count += slot_from_line_buffer(found[index].slot);
+    foreach (found[index]) count += from_line_buffer_slot(found[index].slot, found[index].perf);
     return count;
   endfunction
 
@@ -705,7 +705,7 @@
   endfunction
 
   function automatic bit from_line_buffer(log_rec_t record);
-    return (record.cycle >= 0) && slot_from_line_buffer(record.slot);
+    return (record.cycle >= 0) && from_line_buffer_slot(record.slot, record.perf);
   endfunction
 
   function automatic log_rec_t perform_of_request(int unsigned gid, longint unsigned line,

@@ -208,7 +208,7 @@ module tsd_l1_tb;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int slot = 0; slot < PerfSlots; slot++) begin
-        if (l1_perf[slot].valid && tsd_merge_pkg::slot_from_line_buffer(slot)) begin
+        if (l1_perf[slot].valid && tsd_merge_pkg::from_line_buffer_slot(slot, l1_perf[slot])) begin
           line_buffer_performs++;
         end
       end
