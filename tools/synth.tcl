@@ -62,8 +62,13 @@ report_cell_usage > $outdir/cells.txt
 # Report the stages that the specification's timing section names
 set stages [dict create \
   tsd_l1 [dict create \
-    S1 {u_tag_pipe.s1_q*} \
-    S2 {u_tag_pipe.s2_q* u_data_array.out_row_s2_q* u_data_array.out_word_s2_q*}] \
+    commit {bus_l1_commit_i*} \
+    bus_inputs {bus_l1_*} \
+    core_inputs {core_l1_req*} \
+    S1 {u_tag_pipe.u_select.s1_q*} \
+    S2 {u_tag_pipe.u_lookup.s2_q* u_tag_pipe.u_lookup.s2_look* u_data_array.out_row_s2_q* u_data_array.out_word_s2_q*} \
+    S3 {u_tag_pipe.u_respond.s3_q*} \
+    snoop_write {u_tag_pipe.u_line_state.snoop_wr_q*}] \
   tsd_bus_fabric [dict create \
     A2 {u_arbiter.req_valid_a2_q* u_arbiter.req_body_a2_q* u_arbiter.pair_hit_a2_q* u_arbiter.window_hit_a2_q*}]]
 if {[dict exists $stages $top]} {

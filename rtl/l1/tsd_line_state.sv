@@ -29,13 +29,35 @@ module tsd_line_state
 
   line_state_e [Sets-1:0][Ways-1:0] state_q;
   logic        [Sets-1:0][Ways-2:0] plru_q;
+  l1_state_wr_t                     snoop_wr_q;
+
+  // Show a read the snoop write still waiting in its register
+  function automatic line_state_e [Ways-1:0] read_row(input logic [IndexW-1:0] set);
+    line_state_e [Ways-1:0] row;
+    row = state_q[set];
+    if (snoop_wr_q.valid && (snoop_wr_q.set == set)) begin
+      row[snoop_wr_q.way] = snoop_wr_q.state;
+    end
+    return row;
+  endfunction
 
   // Read both ports before this cycle's writes
-  assign ls_tp_rd_row_o       = state_q[tp_ls_rd_set_i];
+  assign ls_tp_rd_row_o       = read_row(tp_ls_rd_set_i);
   assign ls_tp_rd_plru_o      = plru_q[tp_ls_rd_set_i];
-  assign tp_sp_state_rd_row_o = state_q[sp_tp_state_rd_set_i];
+  assign tp_sp_state_rd_row_o = read_row(sp_tp_state_rd_set_i);
 
-  // Write states with the snoop first, then the pass, then the fill
+  // Register the snoop write, which comes late in the cycle from the commit input. It lands a
+  // cycle later than it is decided, and reads see it through the bypass above in the meantime.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_wr_q <= '0;
+    end else begin
+      snoop_wr_q <= sp_tp_state_wr_i;
+    end
+  end
+
+  // Write the registered snoop write first, then this cycle's fill, then the pass. The fill and
+  // the pass are decided after the snoop write, so they win on the same way.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned s = 0; s < Sets; s++) begin
@@ -44,14 +66,14 @@ module tsd_line_state
         end
       end
     end else begin
+      if (snoop_wr_q.valid) begin
+        state_q[snoop_wr_q.set][snoop_wr_q.way] <= snoop_wr_q.state;
+      end
       if (mf_tp_state_wr_i.valid) begin
         state_q[mf_tp_state_wr_i.set][mf_tp_state_wr_i.way] <= mf_tp_state_wr_i.state;
       end
       if (tp_ls_state_wr_i.valid) begin
         state_q[tp_ls_state_wr_i.set][tp_ls_state_wr_i.way] <= tp_ls_state_wr_i.state;
-      end
-      if (sp_tp_state_wr_i.valid) begin
-        state_q[sp_tp_state_wr_i.set][sp_tp_state_wr_i.way] <= sp_tp_state_wr_i.state;
       end
     end
   end
