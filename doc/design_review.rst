@@ -46,9 +46,11 @@ First review
        with an owner that keeps O, and the MSHR installs M: two owners. A snarfing MSHR has the
        same hole.
      - critical
-     - The request changes only before the grant. A later store waits for the fill and the
-       MSHR issues an Upgrade.
-     - ``l1_merge``, ``top_store_after_grant_c2``, both models with ``FIX_DR04`` off
+     - The request changes only before the grant. A later store joins the MSHR as a target and
+       waits for the fill. If the fill installs S, the MSHR installs ``LS_UPG_S`` and goes on as
+       an Upgrade, which performs the store.
+     - ``l1_merge``, ``top_store_after_grant_c2``, ``top_merge_store_granted_c2`` (failing, see
+       the known issues), both models with ``FIX_DR04`` off
    * - DR-05
      - During an LR window a plain ReadShared is not killed, the line drops to S, aged
        ReadUniques beat the SC's Upgrade, and the SC fails every time.

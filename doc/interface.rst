@@ -866,6 +866,10 @@ the operation performs.
    * - ``PERF_ZERO``
      - a cbo.zero zeroes its line. ``addr`` is the line's first word.
 
+``src`` says where the word was taken or put: ``PERF_SRC_ARRAY`` for the data array,
+``PERF_SRC_LBUF`` for the line buffer of the MSHR that ``mshr`` names (a merged or first
+target served at the install), and ``PERF_SRC_FORWARD`` for a load that took at least one
+of its bytes from the store buffer. ``mshr`` is zero unless ``src`` is ``PERF_SRC_LBUF``.
 ``addr`` is the word address (physical address bits 39 to 3) and ``thread`` and ``tag`` are
 the request's. Events of one cycle are ordered by slot index, and all of them come after any
 commit broadcast in the same cycle. The witness order is the commit order merged with each

@@ -57,6 +57,19 @@ Failing tests
    * - ``top_cbo_c2``, ``top_dr01_zero_then_unique_c2``, ``top_self_clean_full_wb_c2``,
        ``top_store_vs_clean_c2``, ``top_cbo_dma_c2``
      - Cache-block operations are not built.
+   * - ``pipe_random_s1``, ``pipe_random_s2``, ``pipe_reset_s1``, ``pipe_reset_s2``,
+       ``pipe_err_hold``
+     - The pipeline bench's snoop model writes line states on random ways whose line is not in
+       its snoop window. The real snoop pipeline writes a commit's state only while the line
+       is in the last window cycle, which the pipeline now relies on (specification, hazard
+       rules), so rule 1's assertion fires and a store is lost under that model. The bench
+       model is to be brought to the specification.
+   * - ``top_copyback_snoop_c2``, ``top_victim_kill_c2``
+     - They expect a WriteBack that was killed once to be ordered later, and a request to be
+       killed by a supply copy in flight. With merging and loads hitting lines in
+       ``LS_COPY_O`` and ``LS_COPY_I``, fewer requests reach the bus in these rounds, and a
+       WriteBack can be cancelled by a ReadUnique after its kill, which the specification
+       allows. The expectations are under review with the test's owner.
    * - ``coh_unit``
      - Its store-refusal case expects the MSHR file to refuse a store after the grant of a
        ReadShared or into a snarfing entry. The specification now lets that store merge, and
@@ -74,24 +87,25 @@ Failing tests
      - Target merging is not built, so the six loads of two cores to one failing line take
        four AXI reads and the error is logged four times.
    * - ``top_load_merge_c2``, ``top_merge_full_c2``, ``top_merge_stores_c2``,
-       ``top_merge_store_granted_c2``, ``top_merge_order_c2``, ``top_merge_snarf_c2``
-     - Target merging is not built. The perform record also does not yet say whether an
-       operation performed from an MSHR line buffer, and which MSHR, so no test can see a
-       merge happen. Each test fails with "no ... merged" until both are in.
-   * - ``top_random_merge_c2_s1``, ``top_random_merge_c2_s2``, ``top_random_merge_c8``,
-       ``l1_random_merge_s1``
-     - Target merging is not built, so no MSHR serves two targets and no store turns a waiting
-       ReadShared into a ReadUnique.
-   * - ``l1_random_merge_s2``
-     - Besides the missing merges, a load binds the dirty value of a line in the cycle a remote
-       MakeInvalid commits on it. Its perform event comes two cycles after its array read, in
-       the commit cycle, so the witness order puts it after the invalidation. Either the
-       specification states the perform stage of a load and a replay on an invalidating
-       commit, or the RTL emits the event earlier.
-   * - ``top_transit_hit_c2``, ``pipe_transit``
-     - A load to a line waiting for its Upgrade, to a line whose supply copy is in flight, or to
-       a dirty victim being copied out replays until the install (17 to 88 cycles in these
-       runs) instead of hitting in three cycles.
+       ``top_merge_store_granted_c2``, ``top_merge_order_c2``, ``top_merge_snarf_c2``,
+       ``top_random_merge_c2_s1``, ``top_random_merge_c2_s2``, ``top_random_merge_c8``,
+       ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``, ``l1_random_merge_s1``,
+       ``l1_random_merge_s2``
+     - Target merging is built, and the perform record now names the line buffer and MSHR
+       that served an operation (``src``, ``mshr``). The testbench's merge monitor and the L1
+       bench do not read these fields yet, so every test fails with "no merge seen" or "no
+       request was served as an MSHR target". ``top_contend_c8`` passes with merging.
+   * - ``top_transit_hit_c2``
+     - It expects a 3-cycle load in every round. The specification has a load to a line with a
+       pending Upgrade hit only until that Upgrade commits, and replay while another agent's
+       snoop to its line is in the last two window cycles, so some rounds take 4 to 9 cycles.
+       The rounds inside the Upgrade interval and the copy interval are to be counted alone.
+   * - ``pipe_transit``
+     - It expects a load to a dirty victim being copied out to hit. The victim's tag is
+       replaced at allocation, so the load misses and waits for the writeback entry. The
+       specification's tables cover a line that stays in the array while its supply copy is
+       read, not a victim.
+
    * - every L2-build top-level test (``top_*_l2_c2*`` and ``top_*_l2_c8*``), including
        ``top_hit_latency_l2_c2``, ``top_perf_stream_binv_l2_c8``, ``top_cbo_l2_c2`` and
        ``top_reset_sweep_l2_c2``
@@ -114,9 +128,18 @@ Weaknesses not yet mended
        without bound. Aging every passed-over requester closes this but lengthened the worst
        response in the streaming test past its bound. The arbitration scheme needs a decision.
    * - L1 timing
-     - ``make synth`` closes the L1 by 14 ps by the layout estimate. Before repair with ideal
-       clocks, the commit input to the line-state flops misses by 374 ps and the S1 side-port
-       write path by 107 ps. Both need a register stage before layout.
+     - ``make synth`` closes the L1 with 0 ps to spare by the layout estimate. Before repair
+       with ideal clocks, the core request input misses by 204 ps through the store-buffer
+       write and its coalescing check, and the completion input by 39 ps. The commit input and
+       the S1 side-port path now meet (+646 ps, and +403 ps for the S1 stage). Successive runs
+       on slightly different RTL gave -204 ps to -344 ps for the core request path. The core request path
+       needs the store-buffer write registered, which moves a store's first forwarding cycle.
+   * - Pipeline model and the registered snoop write
+     - The snoop pipeline's state write now lands a cycle after its commit, and S2 relies on
+       the snoop window instead of comparing that write (specification, hazard rules). The
+       pipeline model (``model/tsd_pipeline.m``) still writes the snoop's state in the commit
+       cycle and was not re-run for this change. Rule 1's and rule 2's assertions in the
+       tag-pipe checker cover the new timing in every L1 test.
    * - Acceptance-cycle bypass of a load
      - A fault that removes the same-line condition from the bypass passed
        ``top_random_c2_s1`` and ``top_sets_c8``. Either the other conditions cover it or no

@@ -149,14 +149,17 @@ own thread. Younger requests of that thread to other lines may pass it.
 
 The pipeline has exactly five hazard rules:
 
-1. A snoop's state change wins over a processor state write to the same line in the same
-   cycle, and the processor pass replays.
+1. A snoop's state change wins over a processor state write to the same line, and the
+   processor pass replays.
 2. A processor pass replays if the state of its line changed between its S1 read and its S2
    write.
 3. A processor pass that would change the state or the data of a line with a snoop in the
    snoop window (T to T+4) replays. A data-writing pass (store, AMO, SC, cbo.zero) counts as a
    change until its row write lands, and is checked in every stage until then. An LR opening
-   a window counts as a change. A snoop that this cache kills through a latched kill
+   a window counts as a change. A load hit replays while the snoop is in the last two window
+   cycles (T+3, T+4), because the snoop can commit in the load's S3 cycle, except when the
+   load's own MSHR is in the window, since the fabric orders one request to a line at a time.
+   A snoop that this cache kills through a latched kill
    (conditions 1 to 4 of :doc:`protocol`) is ignored. A snoop killed only because the supply
    entry is busy is not ignored.
 4. Back-to-back passes to the same set see each other's tag and state writes through a bypass
@@ -164,6 +167,18 @@ The pipeline has exactly five hazard rules:
 5. S0 issues no pass to a data row that has a write pending in S1 to S3 or in the AMO stages,
    whatever word the pass wants. A copy-out or supply read waits for writes pending to its
    line.
+
+The snoop pipeline's state write is registered in the line-state unit and lands one cycle
+after the commit that decides it, to keep the commit input off the line-state flops. A read in
+that cycle sees the registered write through a bypass, so every read sees the state exactly as
+if the write had landed in the cycle it was decided. The S2 decision does not compare the
+snoop write of its own cycle. That write is either a commit, which arrives while its line is
+in the last cycle of the snoop window, so rule 3 replays every pass that would change that line
+or evict it, or the end of a copyback, on a line in ``LS_COPY_O`` or ``LS_COPY_I`` that no pass
+changes or evicts. A pass's own write to another way of the set lands first. A pass
+whose S1 read falls in the commit cycle replays by rule 2. Rule 1 keeps its meaning, for the
+same line, and its assertion checks the commit cycle and the landing cycle. Fill writes are
+compared in S2 by set as before.
 
 Rule 5 covers the AMO's whole row until its write has landed (second review, case 4). A pass
 to another word of the row would otherwise read the row before the AMO's write and merge the
@@ -928,44 +943,67 @@ routed yet, so neither figure is a sign-off result.
      - slack, layout estimate
      - slack, ideal clocks before repair
    * - ``tsd_l1``
-     - 88,368
-     - 15,051
-     - +14 ps
-     - -374 ps
+     - 102,330
+     - 17,219
+     - 0 ps
+     - -204 ps
    * - ``tsd_bus_fabric`` (8 cores)
-     - 9,950
-     - 1,241
-     - +407 ps
+     - 10,104
+     - 1,250
+     - +403 ps
      - +455 ps
 
-.. list-table:: Worst paths by stage (ideal clocks, before repair)
+``make synth`` also reports each named stage of the L1 separately, from the stage's registers
+or input ports to any endpoint. The table gives the worst path of each.
+
+.. list-table:: Worst paths by stage (``make synth``, ideal clocks, before repair)
    :header-rows: 1
    :widths: 22 48 30
 
    * - stage
      - worst path
      - slack
-   * - L1 inputs
-     - ``bus_l1_commit_i`` through the commit state change to the line-state flops
-     - -374 ps
+   * - L1 core request input
+     - ``core_l1_req_i`` through the store-buffer write and coalescing check to the
+       store-buffer entry
+     - -204 ps
+   * - L1 bus inputs
+     - ``bus_l1_cmpl_i`` (completion channel) to the store-buffer entry and the core port's
+       queue
+     - -39 ps
+   * - L1 commit input
+     - ``bus_l1_commit_i`` through the commit match to the S2 lookup registers
+     - +646 ps
    * - L1 S1
-     - S1 lookup through the pending-write check, the side-port choice and the side-port
-       encoder to the data macro write data
-     - -107 ps
+     - S1 register through the way select to the data array's S2 row register
+     - +403 ps
    * - L1 S2 (DR-12)
-     - S2 register through forwarding and the store-buffer update
-     - +299 ps
+     - S2 register through the pending-write check and the side-port choice to the data
+       macro write data
+     - +159 ps
+   * - L1 S3
+     - S3 register through the store perform to the store-buffer entry
+     - +113 ps
+   * - L1 snoop state write
+     - registered snoop write through the line-state bypass to the core port's queue
+     - +263 ps
    * - fabric A2 (DR-13)
      - A2 match matrix through aged round robin to the age registers
-     - +1,245 ps
+     - +881 ps
    * - fabric outputs
      - beat valid of a source to the beat ready of every source
      - +455 ps
 
-The S2 stage and the two arbitration cycles, which the plan split to meet the clock, now
-have margin. The L1 closes only by a few picoseconds by the layout estimate, and two paths
-miss before repair: the commit input, which spends 750 ps of its budget outside the block,
-and the S1 side-port write path. Both must be pipelined before layout (see the known issues).
+The commit input is registered before the line-state flops: the snoop pipeline's state write
+lands a cycle after its commit (see the hazard rules), which moved the commit path from
+-374 ps to +646 ps. The S1 side-port write path (S1 lookup through the pending-write check to
+the data macro write data, -107 ps before) no longer appears, because the MSHR file and the
+writeback buffer take the pending row writes a cycle late, and the worst S1 path now ends at the
+data array's row register. The MSHR file holds the target in
+service in a register, which keeps its target select off the store-buffer update. Two input
+paths still miss before repair: the core request through the store-buffer write, and the
+completion input. The L1 meets the clock by the layout estimate with no margin left (see
+the known issues).
 
 Protocol models
 ---------------

@@ -240,9 +240,18 @@ package tsd_pkg;
     PERF_ZERO  = 3'd5
   } perf_kind_e;
 
+  // Where the operation took or put its word
+  typedef enum logic [1:0] {
+    PERF_SRC_ARRAY   = 2'd0,
+    PERF_SRC_LBUF    = 2'd1,
+    PERF_SRC_FORWARD = 2'd2
+  } perf_src_e;
+
   typedef struct packed {
     logic                 valid;
     perf_kind_e           kind;
+    perf_src_e            src;
+    logic [MshrW-1:0]     mshr;
     logic [ThreadW-1:0]   thread;
     logic [ReqTagW-1:0]   tag;
     logic [WordAddrW-1:0] addr;

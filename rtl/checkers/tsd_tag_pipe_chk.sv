@@ -65,16 +65,21 @@ module tsd_tag_pipe_chk
   default clocking @(posedge clk_i); endclocking
   default disable iff (!rst_ni);
 
-  // Rule 1: a snoop write never meets a pass write to the same set
+  // Rule 1: a snoop write never meets a pass write to the same line. The snoop write lands a
+  // cycle after it is decided, so the pass write of that cycle and of the next are checked.
   a_rule1_snoop_wins: assert property (
-    pass_state_wr_i.valid |-> !(sp_tp_state_wr_i.valid && (sp_tp_state_wr_i.set == pass_state_wr_i.set))
+    pass_state_wr_i.valid |->
+      !(sp_tp_state_wr_i.valid && (sp_tp_state_wr_i.set == pass_state_wr_i.set)
+        && (sp_tp_state_wr_i.way == pass_state_wr_i.way))
+      && !($past(sp_tp_state_wr_i.valid) && ($past(sp_tp_state_wr_i.set) == pass_state_wr_i.set)
+           && ($past(sp_tp_state_wr_i.way) == pass_state_wr_i.way))
   );
 
-  // Rule 2: no pass writes a set that a snoop or fill wrote since its S1 read
+  // Rule 2: no pass writes a set that a fill wrote since its S1 read, or that a snoop wrote in
+  // its S1 cycle. A snoop write in its S2 cycle is to another line (rule 1).
   a_rule2_changed: assert property (
     s2_valid_i && pass_changes |->
-      !(sp_tp_state_wr_i.valid && (sp_tp_state_wr_i.set == s2_set_i))
-      && !(mf_tp_state_wr_i.valid && (mf_tp_state_wr_i.set == s2_set_i))
+      !(mf_tp_state_wr_i.valid && (mf_tp_state_wr_i.set == s2_set_i))
       && !$past(sp_tp_state_wr_i.valid && (sp_tp_state_wr_i.set == s1_set_i) && s1_valid_i)
       && !$past(mf_tp_state_wr_i.valid && (mf_tp_state_wr_i.set == s1_set_i) && s1_valid_i)
   );

@@ -98,6 +98,7 @@ package tsd_l1_pkg;
     logic [MshrW-1:0]          mshr_idx;
     logic                      mshr_merge_ok;
     logic                      mshr_committed;
+    logic                      mshr_bcast;
     logic [ThreadsPerCore-1:0] mshr_load_threads;
     logic                      wb_hit;
   } l1_lookup_t;

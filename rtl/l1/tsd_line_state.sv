@@ -32,19 +32,22 @@ module tsd_line_state
   l1_state_wr_t                     snoop_wr_q;
 
   // Show a read the snoop write still waiting in its register
-  function automatic line_state_e [Ways-1:0] read_row(input logic [IndexW-1:0] set);
-    line_state_e [Ways-1:0] row;
-    row = state_q[set];
-    if (snoop_wr_q.valid && (snoop_wr_q.set == set)) begin
-      row[snoop_wr_q.way] = snoop_wr_q.state;
+  function automatic line_state_e [Ways-1:0] read_row(input line_state_e [Ways-1:0] row,
+                                                      input logic [IndexW-1:0] set,
+                                                      input l1_state_wr_t pending);
+    line_state_e [Ways-1:0] result;
+    result = row;
+    if (pending.valid && (pending.set == set)) begin
+      result[pending.way] = pending.state;
     end
-    return row;
+    return result;
   endfunction
 
   // Read both ports before this cycle's writes
-  assign ls_tp_rd_row_o       = read_row(tp_ls_rd_set_i);
+  assign ls_tp_rd_row_o       = read_row(state_q[tp_ls_rd_set_i], tp_ls_rd_set_i, snoop_wr_q);
   assign ls_tp_rd_plru_o      = plru_q[tp_ls_rd_set_i];
-  assign tp_sp_state_rd_row_o = read_row(sp_tp_state_rd_set_i);
+  assign tp_sp_state_rd_row_o = read_row(state_q[sp_tp_state_rd_set_i], sp_tp_state_rd_set_i,
+                                         snoop_wr_q);
 
   // Register the snoop write, which comes late in the cycle from the commit input. It lands a
   // cycle later than it is decided, and reads see it through the bypass above in the meantime.

@@ -108,6 +108,7 @@ module tsd_mshr_file
   // The AMO function is not used by the target kinds served here
   /* verilator lint_off UNUSEDSIGNAL */
   mshr_target_t                                            srv_target;
+  mshr_target_t                                            srv_target_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic         [WordW-1:0]                                srv_word;
   logic                                                    srv_poison;
@@ -235,6 +236,7 @@ module tsd_mshr_file
                                            (entry[i].phase == MPH_SERVE) ||
                                            (entry[i].phase == MPH_INSTALL);
         mf_tp_lookup_s1_o.mshr_load_threads = load_threads[i];
+        mf_tp_lookup_s1_o.mshr_bcast = entry[i].phase == MPH_BCAST;
       end
     end
     if (alloc_now && (tp_mf_alloc_s2_i.line == tp_h4_lookup_line_s1_i)) begin
@@ -242,6 +244,7 @@ module tsd_mshr_file
       mf_tp_lookup_s1_o.mshr_idx      = alloc_idx_q;
       mf_tp_lookup_s1_o.mshr_merge_ok = tp_h4_lookup_valid_s1_i;
       mf_tp_lookup_s1_o.mshr_committed = 1'b0;
+      mf_tp_lookup_s1_o.mshr_bcast = 1'b0;
       mf_tp_lookup_s1_o.mshr_load_threads = '0;
       if (tp_mf_alloc_s2_i.target.kind == TGT_LOAD) begin
         mf_tp_lookup_s1_o.mshr_load_threads[tp_mf_alloc_s2_i.target.thread] = 1'b1;
@@ -371,7 +374,7 @@ module tsd_mshr_file
   // it drops.
   assign srv_err    = entry[srv_idx_q].err;
   assign srv_line   = entry[srv_idx_q].line;
-  assign srv_target = target_q[srv_idx_q][srv_pos_q];
+  assign srv_target = srv_target_q;
   assign srv_word   = lb_q[srv_idx_q][srv_target.word];
   assign srv_poison = lb_poison_q[srv_idx_q][srv_target.word];
   assign srv_store  = srv_target.kind == TGT_STORE;
@@ -402,6 +405,17 @@ module tsd_mshr_file
       srv_pos_q   <= base_q[serve_pick_idx];
     end else if (srv_step) begin
       srv_pos_q <= srv_pos_q + 1'b1;
+    end
+  end
+
+  // Hold the target in service in a register, loaded with the first target to serve of the
+  // picked entry or with the next one, so the target select stays off the paths it feeds. An
+  // entry in service takes no merges, so its targets do not change under it.
+  always_ff @(posedge clk_i) begin
+    if (srv_load) begin
+      srv_target_q <= target_q[serve_pick_idx][base_q[serve_pick_idx]];
+    end else if (srv_step) begin
+      srv_target_q <= target_q[srv_idx_q][srv_pos_q + 1'b1];
     end
   end
 
@@ -441,6 +455,8 @@ module tsd_mshr_file
     if ((mf_cp_rsp_valid_o && (mf_cp_rsp_o.status != RSP_ERROR)) || srv_merge) begin
       mf_perf_o[0].valid  = 1'b1;
       mf_perf_o[0].kind   = srv_merge ? PERF_STORE : PERF_LOAD;
+      mf_perf_o[0].src    = PERF_SRC_LBUF;
+      mf_perf_o[0].mshr   = srv_idx_q;
       mf_perf_o[0].thread = srv_target.thread;
       mf_perf_o[0].tag    = srv_target.tag;
       mf_perf_o[0].addr   = {srv_line, srv_target.word};

@@ -260,6 +260,7 @@ package tsd_pipe_pkg;
     logic [MshrW-1:0]     mshr_idx;
     logic                 mshr_merge_ok;
     logic                 mshr_hold;
+    logic                 mshr_bcast;
     logic                 wb_hit;
     logic [SbEntries-1:0] fwd;
     logic                 sb_pending;
@@ -284,6 +285,7 @@ package tsd_pipe_pkg;
     logic [WordW-1:0]     store_data;
     logic [SbW-1:0]       sbidx;
     logic [ThreadW-1:0]   thread;
+    logic                 forwarded;
   } tp_s3_t;
 
 endpackage

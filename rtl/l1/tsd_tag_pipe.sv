@@ -194,7 +194,6 @@ module tsd_tag_pipe
     .tp_wb_victim_s2_o   (tp_wb_victim_s2_o),
     .wb_tp_victim_ready_i(wb_tp_victim_ready_i),
     .tp_sp_tag_wr_o      (tp_sp_tag_wr_o),
-    .sp_tp_state_wr_i    (sp_tp_state_wr_i),
     .mf_tp_state_wr_i    (mf_tp_state_wr_i),
     .sp_tp_window_i      (sp_tp_window_i),
     .s2_look_o           (s2_look),

@@ -34,9 +34,8 @@ module tsd_tag_pipe_decide
   output l1_victim_t                                     tp_wb_victim_s2_o,
   input  logic                                           wb_tp_victim_ready_i,
   output l1_tag_wr_t                                     tp_sp_tag_wr_o,
-  // Only the valid flag and set of a snoop or fill write are read
+  // Only the valid flag and set of a fill write are read
   /* verilator lint_off UNUSEDSIGNAL */
-  input  l1_state_wr_t                                   sp_tp_state_wr_i,
   input  l1_state_wr_t                                   mf_tp_state_wr_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input  l1_window_t   [SnoopWindow-1:0]                 sp_tp_window_i,
@@ -60,6 +59,7 @@ module tsd_tag_pipe_decide
   logic [IndexW-1:0]    s2_set;
   logic                 s2_changed_now;
   logic                 s2_window_line;
+  logic                 s2_window_commit;
   logic                 s2_window_victim;
   logic                 s2_victim_dirty;
   pass_out_e            s2_outcome;
@@ -82,15 +82,21 @@ module tsd_tag_pipe_decide
   assign s2_line = line_of_word(s2_pass_i.word);
   assign s2_set  = set_of_word(s2_pass_i.word);
 
-  // Check this cycle's snoop and fill writes and the snoop window
+  // Check this cycle's fill write and the snoop window. A snoop write of this cycle lands a cycle
+  // late, after the pass's own write, and its line is still in the window (the commit comes in
+  // the window's last cycle), so the window check stands in for it and keeps the commit input
+  // off this decision.
   always_comb begin
-    s2_changed_now   = (sp_tp_state_wr_i.valid && (sp_tp_state_wr_i.set == s2_set))
-                    || (mf_tp_state_wr_i.valid && (mf_tp_state_wr_i.set == s2_set));
+    s2_changed_now   = mf_tp_state_wr_i.valid && (mf_tp_state_wr_i.set == s2_set);
     s2_window_line   = 1'b0;
+    s2_window_commit = 1'b0;
     s2_window_victim = 1'b0;
     for (int unsigned k = 0; k < SnoopWindow; k++) begin
       if (sp_tp_window_i[k].valid && (sp_tp_window_i[k].line == s2_line)) begin
         s2_window_line = 1'b1;
+        if (k >= SnoopWindow - 2) begin
+          s2_window_commit = 1'b1;
+        end
       end
       if (sp_tp_window_i[k].valid && (sp_tp_window_i[k].line == s2_look.victim_line)
           && (s2_look.victim_state != LS_I)) begin
@@ -100,7 +106,11 @@ module tsd_tag_pipe_decide
     s2_victim_dirty = (s2_look.victim_state == LS_M) || (s2_look.victim_state == LS_O);
   end
 
-  // Decide the outcome of the pass
+  // Decide the outcome of the pass. A load hit replays while a snoop to its line is in the last
+  // two window cycles, because the snoop can commit in the load's S3 cycle, or has committed
+  // after the load's S1 read and lands its state a cycle late. While
+  // the line's own MSHR is in the window, the snoop there is that request, since the fabric
+  // orders one request a line at a time, and it changes no state in the snoop pipeline.
   always_comb begin
     line_state_e hit_state;
     hit_state  = s2_look.hit_state;
@@ -114,6 +124,9 @@ module tsd_tag_pipe_decide
 
     if (s2_look.changed || s2_changed_now
         || ((s2_pass_i.kind == PASS_LOAD) && cp_tp_blocked_i[{s2_pass_i.thread, s2_pass_i.qidx}])) begin
+      s2_wait = WAIT_NONE;
+    end else if ((s2_pass_i.kind == PASS_LOAD) && s2_look.hit && is_readable(hit_state)
+                 && s2_window_commit && !s2_look.mshr_bcast) begin
       s2_wait = WAIT_NONE;
     end else if (s2_look.hit && (s2_pass_i.kind == PASS_LOAD) && is_readable(hit_state)
                  && !(s2_look.mshr_hit && s2_look.mshr_hold)) begin

@@ -70,6 +70,7 @@ module tsd_tag_pipe_respond
         s3_q.store_data    <= s2_pass_i.data;
         s3_q.sbidx         <= s2_pass_i.sbidx;
         s3_q.thread        <= s2_pass_i.thread;
+        s3_q.forwarded     <= (s2_fwd_bytes_i & s2_pass_i.be) != '0;
       end
     end
   end
@@ -115,6 +116,7 @@ module tsd_tag_pipe_respond
     tp_perf_o          = '0;
     tp_perf_o[0].valid = s3_q.rsp_valid;
     tp_perf_o[0].kind  = PERF_LOAD;
+    tp_perf_o[0].src   = s3_q.forwarded ? PERF_SRC_FORWARD : PERF_SRC_ARRAY;
     tp_perf_o[0].thread = s3_q.rsp.thread;
     tp_perf_o[0].tag   = s3_q.rsp.tag;
     tp_perf_o[0].addr  = s3_q.word;
