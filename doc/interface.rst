@@ -52,9 +52,9 @@ Clock, reset and interrupt
 While ``rst_ni`` is low, and until the reset has left the synchronizer, every thread ready is
 low, ``l1_core_rsp_valid_o`` is low, every AXI valid and ready output is low, and
 ``apb_pready_o`` is low. They stay low in the first cycle after the reset has left the
-synchronizer and rise from the second. In the L2 build the thread readies and
-``apb_pready_o`` stay low until the L2's tag sweep ends and rise in the 257th cycle after the
-reset has left the synchronizer (cycle 256 when the first cycle is cycle 0). The AXI slave
+synchronizer and rise from the second. In the L2 build the thread readies stay low until the
+L2's tag sweep ends and rise in the 257th cycle after the reset has left the synchronizer
+(cycle 256 when the first cycle is cycle 0). The AXI slave
 must be reset together with the block.
 
 Core request channel
@@ -304,7 +304,7 @@ APB4 register slave
    * - ``apb_pready_o``
      - out
      - 1
-     - high (no wait states) except in reset
+     - high (no wait states) except in reset and during the L2 tag sweep
    * - ``apb_pslverr_o``
      - out
      - 1
@@ -517,7 +517,9 @@ every other kind. Both counts go on counting while ``VALID`` is set.
 
 The capture (``KIND``, ``ORIGIN``, ``SYNDROME`` and the address) takes the first error while
 ``VALID`` is zero and sets ``VALID``. An error that finds ``VALID`` set is counted but not
-captured, and sets ``OVERFLOW``. Writing one to ``VALID`` clears ``VALID``, ``OVERFLOW`` and the
+captured, and sets ``OVERFLOW``. ``OVERFLOW`` is also set when a source reports that it had to
+drop errors before they reached the log (specification, register block); dropped errors are
+not counted. Writing one to ``VALID`` clears ``VALID``, ``OVERFLOW`` and the
 captured fields and rearms the capture. Writing one to ``OVERFLOW`` clears only ``OVERFLOW``.
 An error in the cycle of such a write is captured (after a clear of ``VALID``) or sets
 ``OVERFLOW`` again (after a clear of ``OVERFLOW`` alone), and it is always counted.
@@ -642,7 +644,7 @@ Maintenance engine
      - ``LINE``: the line at ``MAINT_ADDR``, through the L1 of core ``TARGET``
    * -
      - 3
-     - ``ALL``: every L1, then the L2 (L2 build)
+     - ``ALL``: every L1, then the L2 in the L2 build (every L1 alone in the bus-only build)
 
 Writing ``START`` as one with the operation fields in the same write starts the operation and
 sets ``BUSY`` in the next cycle. ``BUSY`` falls and ``DONE`` (with ``ERR_STATUS.MAINT_DONE``) is
@@ -688,7 +690,7 @@ broadcast and the completion broadcast. A requester names its entry in ``src_tag
    * - ``bus_commit_t``
      - valid, killed, tid, src, src_tag, cmd, line, shared, owner
      - the commit or kill in cycle T+4, with shared and owner ORed over every agent but the
-       requester
+       requester, and the requester's owner included for CleanShared and CleanInvalid
    * - ``bus_beat_t``
      - valid, tid, beat, err, poison, data
      - a response-channel beat; beat 0 carries line bytes 0 to 31, ``poison`` one bit per
@@ -803,10 +805,18 @@ here so that a bank can be tested alone. Types are those of ``rtl/tsd_pkg.sv`` a
      - in
      - ``l2_wr_rsp_t``
      - write response of the bank's own IDs, taken in any cycle
-   * - ``bank_regs_err_o``, ``regs_bank_err_ready_i``
-     - out, in
-     - ``err_event_t``, 1
-     - an error event, held until ready
+      * - ``bank_regs_err_o``
+     - out
+     - ``err_event_t``
+     - an ECC error event, one a cycle at most, source ``ErrSrcL2Base + BankId``
+   * - ``regs_bank_inj_i``, ``bank_regs_inj_done_o``
+     - in, out
+     - ``inj_ctrl_t``, ``inj_done_t``
+     - error injection into the bank's next data-array write, and its done pulse
+   * - ``regs_bank_maint_i``, ``bank_regs_maint_done_o``
+     - in, out
+     - ``maint_req_t``, 1
+     - maintenance start and done (the L2 walk is not built, see the known issues)
    * - ``bank_top_sweep_o``
      - out
      - 1
@@ -835,7 +845,8 @@ here so that a bank can be tested alone. Types are those of ``rtl/tsd_pkg.sv`` a
 ``tsd_l2`` ORs the banks' kill bits into ``mem_bus_sresp_o``, presents at most one bank
 request at a time to the fabric and holds it until the grant, passes beats and completions
 on round robin, routes read data and write responses to the bank named by ID bits 4 and 3,
-and drives ``l2_top_sweep_o`` high while any bank sweeps.
+logs AXI errors as source 8, and drives ``l2_top_sweep_o`` high while any bank sweeps. Its
+reads and writes go through the same AXI read and write engines as the memory port's.
 
 Perform-event record
 --------------------
@@ -871,8 +882,10 @@ the operation performs.
 target served at the install), and ``PERF_SRC_FORWARD`` for a load that took at least one
 of its bytes from the store buffer. ``mshr`` is zero unless ``src`` is ``PERF_SRC_LBUF``.
 ``addr`` is the word address (physical address bits 39 to 3) and ``thread`` and ``tag`` are
-the request's. Events of one cycle are ordered by slot index, and all of them come after any
-commit broadcast in the same cycle. The witness order is the commit order merged with each
+the request's. Slots 0 and 1 hold events of the MSHR line buffers (slot 1 only for an atomic
+served from one), slot 2 a load of S3 or an atomic run from the pipeline, and slot 3 a store of
+S3. Events of one cycle are ordered by slot index, and all of them come after any commit
+broadcast in the same cycle. The witness order is the commit order merged with each
 L1's event order: an event of cycle ``k`` comes after every commit of cycle ``k`` or earlier.
 
 Where requests meet
@@ -895,6 +908,24 @@ Where requests meet
      - performed in store-buffer drain order, which is free between threads
    * - an LR/SC window and another local thread's write to its line
      - the write waits until the window closes
+   * - an LR/SC window and another agent's transaction to its line
+     - the transaction is killed at T+3 and retried; no new window opens on the line until it
+       has committed
+   * - an atomic or CBO and an older request of its thread to its line
+     - the atomic or CBO waits for that request's response
+   * - an LR or SC and an older atomic or CBO of its thread to any line
+     - the LR or SC waits for that response
+   * - an atomic or CBO and an older store-buffer entry of its thread
+     - the atomic or CBO waits until the entry has performed
+   * - an AMO and a pass to another word of its row
+     - the pass waits until the AMO's row write has landed
+   * - an atomic or CBO and an MSHR on its line
+     - the atomic or CBO waits for the MSHR's install; it never joins the MSHR
+   * - a cbo.clean or cbo.flush and this cache's own dirty copy of the line
+     - the copy is supplied to memory at the CBO's commit, and the CBO answers after the
+       memory side's acknowledgment
+   * - a CBO and a victim entry of its line in this cache
+     - the CBO waits until the entry is freed
    * - two cores, requests to one line in one cycle
      - one is granted (A2 priority), the other is masked while the first is in the window,
        then killed while the first is ordered and not installed, and retried aged. Their
@@ -920,22 +951,13 @@ Where requests meet
      - it kills the transaction at T+3
    * - BackInvalidate and any L1 request
      - the BackInvalidate wins
-   * - the response port: S3 response, line-buffer response, store acknowledgment
-     - S3 first, then a line-buffer response that has waited 8 cycles, then core-port
-       responses (acknowledgments, errors, fences), then line-buffer responses
+   * - the response port: atomic write stage, S3 response, line-buffer response, store
+       acknowledgment
+     - the atomic write stage or S3 first (the pipeline never lets both answer in one
+       cycle), then a line-buffer response that has waited 8 cycles, then core-port responses
+       (acknowledgments, errors, fences), then line-buffer responses
    * - an error and a W1C of its status bit in one cycle
      - the bit stays set
-   * - L2 build: a request to a line an L2 MSHR holds (being filled, evicted, written or
-       cleaned)
-     - killed at T+3 and retried
-   * - L2 build: a request that needs an L2 MSHR or hit-queue entry when none is free
-     - killed at T+3 and retried
-   * - L2 build: cbo.clean or cbo.flush on a line dirty in the L2
-     - killed at T+3 while the L2 writes the line to memory, then committed on a retry
-   * - L2 build: BackInvalidate of a line an L1 has in transition
-     - killed by that L1 and issued again; it wins arbitration every time
-   * - L2 build: two L2 misses in one set
-     - each takes its own victim way; a way held by an MSHR is never a victim
    * - an error and a write that clears its log's ``VALID`` or a count in one cycle
      - the error is captured and counted after the clear
    * - an error found at a source while its log capture is full
@@ -950,3 +972,14 @@ Where requests meet
      - the done pulse wins: ``ARM`` clears and a write that sets ``ARM`` ends with ``PSLVERR``
    * - a maintenance start and a reset
      - the reset wins; the operation does not run
+   * - L2 build: a request to a line an L2 MSHR holds (being filled, evicted, written or
+       cleaned)
+     - killed at T+3 and retried
+   * - L2 build: a request that needs an L2 MSHR or hit-queue entry when none is free
+     - killed at T+3 and retried
+   * - L2 build: cbo.clean or cbo.flush on a line dirty in the L2
+     - killed at T+3 while the L2 writes the line to memory, then committed on a retry
+   * - L2 build: BackInvalidate of a line an L1 has in transition
+     - killed by that L1 and issued again; it wins arbitration every time
+   * - L2 build: two L2 misses in one set
+     - each takes its own victim way; a way held by an MSHR is never a victim

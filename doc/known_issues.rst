@@ -16,23 +16,38 @@ Features not yet built
 
    * - item
      - state
-   * - LR, SC and AMO
-     - The atomics unit (``rtl/l1/tsd_atomics*.sv``) is written and passes its own testbench
-       (``amo``, ``amo_s2``), including the no-new-window rule of the LR spin case, but it is
-       not wired into the pipeline, the snoop pipeline and the MSHR file. The core port answers
-       LR, SC and AMO with ``RSP_ERROR`` and no side effect. The forward-progress window
-       therefore kills no snoop, and the aq and rl ordering rules act on no operation yet.
-   * - Cache-block operations
-     - cbo.clean, cbo.flush, cbo.inval and cbo.zero are answered ``RSP_ERROR`` with no side
-       effect. The snoop pipeline and the memory port handle CleanShared, CleanInvalid,
-       MakeInvalid and MakeUnique from other agents.
-   * - L2 build
-     - ``Build = BUILD_L2`` stops elaboration with an error, so the L2 hit latency target is
-       not measured, and the L2 rules of the specification (CBOs through the L2,
-       BackInvalidate) are not exercised at the top level.
+   * - Atomics merging into an MSHR
+     - An AMO, LR or SC that meets an MSHR on its line does not become one of its targets. It
+       waits for that MSHR's install and then runs on the installed line.
    * - ECC error injection, ECC logs and the maintenance engine
      - Their register windows are reserved and answer ``PSLVERR``. No top-level test injects
        an ECC error into the data arrays.
+   * - L2 build in the test suite
+     - The L2 build lints, elaborates and synthesizes, but no test in ``dv/tests.list`` runs it
+       yet: the L2 bank bench and the L2-build top-level tests are being written from the
+       specification. The L2 hit latency and the L2-build streaming figure are therefore not
+       measured by ``make test``.
+   * - L2 maintenance walk
+     - The L2 banks take ``maint_req_t`` but never answer with done, so a maintenance
+       operation with L2 scope stays busy until reset.
+   * - Corrected words written back into the L2
+     - The errors table says a corrected word is written back to the L2 array when the line
+       stays in the L2. The banks correct in line and log, but do not write the word back, so
+       a later hit on the word corrects and logs it again.
+   * - CBO on a line the requester itself holds dirty, L2 build
+     - The commit's owner bit leaves out the requester, so the L2 sees such a cleaning CBO as
+       one without an owner and completes it at the commit without taking the data. This
+       waits for the fabric to count the requester's own owner answer for CleanShared and
+       CleanInvalid, as the cache-block operations need in both builds.
+   * - Maintenance engine in the caches
+     - The maintenance registers and the sequencer in the register block are built, but no
+       L1 and no L2 bank has its share of the walk yet. The L1 walk waits for the
+       cache-block operations, whose passes it reuses. A write of ``MAINT_CTRL.START`` is
+       accepted and ``MAINT_STATUS.BUSY`` then stays high until reset, so every later write of
+       ``MAINT_CTRL`` or ``MAINT_ADDR`` ends with ``PSLVERR``.
+   * - L2 error logs and injection
+     - The L2 banks log their ECC errors and take injections in the L2 build. The bus-only
+       top ties these ports off, and no test in the suite runs the L2 build yet.
 
 Failing tests
 -------------
@@ -43,20 +58,22 @@ Failing tests
 
    * - test
      - reason
-   * - ``top_sc_upgrade_loses_c2``, ``top_random_atomics_c2``, ``top_amo_after_store_c2``,
-       ``top_amo_row_c2``, ``top_amo_vs_snoop_c2``, ``top_lr_spin_c2``,
-       ``top_lrsc_window_c8``, ``top_release_after_miss_c2``,
-       ``top_upgrade_after_victim_c2``, ``top_random_atomics_c8``,
-       ``top_random_atomics_errors_c2``, ``top_reset_mid_atomics_c2``,
-       ``top_random_atomics_contend_c8``, ``top_amo_functions_c2``,
-       ``top_lrsc_timeout_c2``
-     - LR, SC and AMO are not wired into the L1.
-   * - ``top_rcsc_order_c2``
-     - Its rl and aq AMOs answer ``RSP_ERROR`` because atomics are not wired into the L1, and
-       the test now fails on that response and on the forbidden store-buffering outcome.
-   * - ``top_cbo_c2``, ``top_dr01_zero_then_unique_c2``, ``top_self_clean_full_wb_c2``,
-       ``top_store_vs_clean_c2``, ``top_cbo_dma_c2``
-     - Cache-block operations are not built.
+   * - ``top_store_vs_clean_c2``
+     - In none of the eight rounds did core 0's stores perform on both sides of core 1's
+       clean commit, so the case is not shown. The data checks pass.
+   * - ``top_random_c2_s1``, ``top_random_c2_s2``, ``top_random_c8_s1``, ``top_random_c8_s2``,
+       ``top_sets_c8``, ``top_contend_c8``, ``top_reset_mid_c2``, ``top_reset_mid_c8``,
+       ``top_reset_sweep_c2``, ``top_reset_sweep_c8``, ``top_random_atomics_c8``,
+       ``top_random_atomics_contend_c8``, ``top_reset_mid_atomics_c2``,
+       ``top_random_amo_lrsc_c8``
+     - The merge monitor reports MSHRs that served more than four targets (it counts
+       line-buffer perform events of an L1 and line between two bus requests of that L1 for
+       the line). The reference model finds no fault in these runs. These tests passed before
+       the merge of the MSHR merging, fabric, L2 and test branches, and the same report is seen
+       on the atomics verification branch. Not yet traced.
+   * - ``top_self_clean_full_wb_c2``
+     - The clean commits (cycle 161 with seed 1) before any victim's WriteBack has committed,
+       so the test sees no full victim entries at the clean's commit. Its other checks pass.
    * - ``pipe_random_s1``, ``pipe_random_s2``, ``pipe_reset_s1``, ``pipe_reset_s2``,
        ``pipe_err_hold``
      - The pipeline bench's snoop model writes line states on random ways whose line is not in
@@ -79,10 +96,14 @@ Failing tests
      - No L1 answers a maintenance start yet, so the idle invalidate of L1 0 that the test
        starts never ends and ``MAINT_STATUS.DONE`` is never set. The rest of the register walk
        passes.
-   * - ``top_ecc_c2``, ``top_ecc_c8``, ``top_err_saturate_c2``
-     - The L1 logs its ECC errors with ``SYNDROME`` 0, where the interface's error log gives
-       the SECDED syndrome, and 0xFF for a word stored poisoned. Injection, correction, poison,
-       counts, saturation, overflow and the interrupt pass.
+   * - ``top_victim_kill_c2``, ``top_copyback_snoop_c2``
+     - They pass on the branch that holds target merging alone but fail once the atomics and
+       register-block RTL are merged in: a killed WriteBack is never seen ordered in the test's
+       window, and in the copyback test no request is killed by a supply copy in flight. The
+       cause is not yet found.
+   * - ``top_maint_c2``, ``top_maint_c8``, ``top_maint_reset_c2``
+     - No L1 answers a maintenance start yet, so the first operation stays busy and the test
+       stops after 50,000 cycles.
    * - ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``
      - Target merging is not built, so the six loads of two cores to one failing line take
        four AXI reads and the error is logged four times.
@@ -105,12 +126,33 @@ Failing tests
        replaced at allocation, so the load misses and waits for the writeback entry. The
        specification's tables cover a line that stays in the array while its supply copy is
        read, not a victim.
+   * - ``l2_bank_random_s1``, ``l2_bank_random_s2``
+     - A request to a line whose eviction is ending (the victim's BRESP has come, the fill's tag
+       is not yet written) is not killed and hits the evicted way. It gets the L2's stale data,
+       or it takes ownership of a line that then leaves the L2, and inclusion is lost.
 
    * - every L2-build top-level test (``top_*_l2_c2*`` and ``top_*_l2_c8*``), including
        ``top_hit_latency_l2_c2``, ``top_perf_stream_binv_l2_c8``, ``top_cbo_l2_c2`` and
        ``top_reset_sweep_l2_c2``
-     - The L2 build is not built. ``rtl/tsd_l2.f`` does not exist and ``tsd_top`` rejects
-       ``BUILD_L2`` at elaboration, so these runs stop before the first cycle.
+     - ``rtl/tsd_l2.f`` does not yet list the register block's error-log and maintenance units,
+       so the L2 build does not compile. On a copy with the two files added, the smoke, private,
+       random (two cores), error, malformed-request, poison and accept-rate tests passed in the
+       L2 build. The fill-error and reset tests failed on an APB assertion during the sweep
+       (``PENABLE`` reaches the register block without ``PSEL``), and the eight-core random
+       tests read lines older than their last write, possibly through the eviction hazard that
+       the L2 bank bench found (below). The rest were not run on that copy.
+   * - ``top_contend_c8``
+     - With 32 threads on four lines, some loads respond after 3,558 cycles against the
+       specification's bound of 3,324. They wait behind other threads' store MSHRs for the
+       line and lose it again before they replay. Target merging is expected to cure it.
+   * - ``top_perf_stream_c8``
+     - The response channel meets its target (90.2 percent busy against 85), but some loads
+       respond after 4,956 cycles against the specification's bound of 3,504. A miss that
+       finds every MSHR busy waits for a free one, and each MSHR that frees goes to a younger
+       request, so one load per thread waits until the stream ends. The bound's walk assumes
+       the oldest waiter gets the next MSHR. On the arbiter before the fairness change the
+       same loads waited 2,908 cycles, under the bound by chance. The grant order only moved
+       the timing.
 
 Weaknesses not yet mended
 -------------------------
@@ -121,12 +163,26 @@ Weaknesses not yet mended
 
    * - weakness
      - found by, and state
-   * - Fabric fairness with more than two L1s
-     - Formal proof with two L1s and the memory side bounds every held request. With eight
-       L1s, a request that is neither blocked nor aged loses to every aged requester, so seven
-       L1s that keep re-requesting lines in the window could in principle hold it back
-       without bound. Aging every passed-over requester closes this but lengthened the worst
-       response in the streaming test past its bound. The arbitration scheme needs a decision.
+   * - Fabric grant bound, proof depth
+     - Every requester that A2 passes over now ages, so each held request has the bound that
+       the specification derives (design review DF-1). The formal proofs of the grant bounds
+       are bounded: 30 cycles from reset with two L1s and the memory side, 25 cycles (held
+       request) and 24 cycles (retry) with three L1s and the memory side. Eight L1s are
+       checked only in simulation (``fabric_fairness`` and the fabric checker in every test).
+   * - Transaction IDs in the response-time bound
+     - Reading of the bound: the walk takes a free ID in every cycle. WriteBacks and the 64
+       MSHRs together can use more than the 64 IDs, and the cycles a request then waits for an
+       ID (F in the fabric's grant bound) are not yet bounded.
+   * - Memory-port kills in the response-time bound
+     - Reading of the bound: the bus-only memory port kills a read or write it has no slot for
+       (32 of each), and the walk counts only kills by an earlier transaction to the same
+       line. ``top_perf_stream_c8`` sees about 1.2 kills per committed read. A request can be
+       killed this way more often than the walk allows.
+   * - Loads to a line with a pending Upgrade or a copyback in flight
+     - A load to a line whose MSHR has committed, or whose MSHR holds an older load of the
+       same thread, merges or waits for the install, as the specification now states. A load
+       in ``LS_COPY_O`` or ``LS_COPY_I`` still waits in some cases (see the failing tests
+       ``top_transit_hit_c2`` and ``pipe_transit``). Latency only, no wrong data.
    * - L1 timing
      - ``make synth`` closes the L1 with 0 ps to spare by the layout estimate. Before repair
        with ideal clocks, the core request input misses by 204 ps through the store-buffer
@@ -151,10 +207,13 @@ Weaknesses not yet mended
      - The memory port's end-to-end properties are proved only to 15 cycles, and its progress
        property was not decided.
    * - SC checks of the reference model
-     - An SC must succeed only where it directly follows its LR and no window block can be in
-       force; every other SC whose reservation the model cannot see broken may fail, because
-       an eviction of a clean line is not visible at the ports. A spurious SC failure outside
-       that case is not caught. A thread's own cbo.flush or cbo.inval is allowed to keep or
+     - An SC must succeed only where it directly follows its LR, no younger request of its
+       thread was accepted before it answered, no other local thread had a window on the line
+       and no window block can be in force. Every other SC whose reservation the model cannot
+       see broken may fail, because an eviction of a clean line is not visible at the ports.
+       A spurious SC failure outside that case is not caught; in the lock loops of
+       ``top_lrsc_window_c8`` only a few SCs (4 of 276 in the last run) are held to their
+       window. A thread's own cbo.flush or cbo.inval is allowed to keep or
        clear its reservation, as the specification does not say which.
    * - Full MSHR entry
      - A pass that meets an entry with four targets must wait for that MSHR's install rather
@@ -162,11 +221,37 @@ Weaknesses not yet mended
        that the line is read once, so ``top_merge_full_c2`` cannot tell waiting from replaying.
    * - Store merged after the grant
      - At the ports, an MSHR that issues its own Upgrade after an S install looks like a store
-       that waited for the fill and allocated an Upgrade of its own. ``top_merge_store_granted_c2``
-       tells them apart only through the perform record's MSHR of the store.
+       that waited for the fill and allocated an Upgrade of its own.
+       ``top_merge_store_granted_c2`` tells them apart by the Upgrade's source tag (the same
+       MSHR as the ReadShared) and the store's perform slot (a line-buffer slot).
    * - Coverage points
      - Verilator counts procedural statements only, and the test plan's cover points are not
        yet written as cover properties or covergroups.
+         * - L2 streaming rate and fairness under full MSHRs
+     - A scratch run of ``top_perf_stream_c8`` on a copy of the top-level bench set to the L2
+       build (not in the suite) kept the response channel 77.4% busy against 85%, and some
+       loads responded after about 4,800 cycles, past the specification's bound. The 32 L2
+       MSHRs are all in use in that test, each for the AXI latency plus about 15 cycles of
+       queueing, buffer read-out and array and tag writes, which caps the rate near 0.4 lines
+       a cycle. A bank kills a request when its eight MSHRs are in use, and a retried request
+       has no claim on the next MSHR that frees, so later requests can take it first. A trial
+       that reserved freed MSHRs for killed requests left them idle while the requests came
+       back and lowered the rate, so it was not kept. The response-time bound of the
+       specification does not yet count these kills either.
+   * - L2 timing
+     - ``make synth`` closes one L2 bank by 22 ps by the layout estimate. Before repair with
+       ideal clocks the T+2 victim choice misses by up to 299 ps and the sweep's write mask by
+       219 ps. The victim choice needs another register stage before layout.
+   * - Lost side-read error events
+     - By design (specification, register block): an L1 drops a copy-out or supply ECC event
+       when more than two side reads of one bank find errors while its higher-priority events
+       hold the log port. The log then shows ``OVERFLOW``, but the counts miss the dropped
+       errors.
+
+   * - A CBO by the L1 that holds the line dirty, in the L2 build
+     - The commit's owner bit leaves out the requester, and the L2 section does not say how
+       the bank learns that the requester's own dirty data is coming. The L2 bank bench does not
+       issue such a CBO until the specification says.
 
 Checks not yet run
 ------------------
@@ -181,7 +266,12 @@ Checks not yet run
      - ``make coverage`` and ``make formal`` run by hand. They join ``make ci`` once every
        unit runs at the top level.
    * - Mutants
-     - 27 of the 30 mutant rows are drawn. The three rows of the L2 join with the L2.
+          - 27 of the 30 mutant rows are drawn. The three rows of the L2 are drawn once the L2's
+       own tests pass in the suite. The
+       register block grew into three units: its old row's line is gone, a replacement row
+       (m32) survives ``apb_regs`` because that test reads no maintenance register, and the
+       error-log and maintenance units get one row each once their own tests pass on this
+       branch, which makes 32 rows.
    * - Place and route, equivalence, gate-level simulation
      - ``make pnr`` is not written. No routed netlist exists, so no equivalence check and no
        netlist simulation from unknown state has been run.

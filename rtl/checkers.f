@@ -1,3 +1,4 @@
+rtl/checkers/tsd_bus_fabric_bound_pkg.sv
 rtl/checkers/tsd_fifo_chk.sv
 rtl/checkers/tsd_rr_arb_chk.sv
 rtl/checkers/tsd_data_array_chk.sv
@@ -15,6 +16,9 @@ rtl/checkers/tsd_pipe_binds.sv
 rtl/checkers/tsd_atomics_chk.sv
 rtl/checkers/tsd_atomics_bind.sv
 rtl/checkers/tsd_mem_port_chk.sv
+rtl/checkers/tsd_axi_write_chk.sv
 rtl/checkers/tsd_mem_port_bind.sv
+rtl/checkers/tsd_err_log_chk.sv
+rtl/checkers/tsd_maint_chk.sv
 rtl/checkers/tsd_apb_regs_chk.sv
 rtl/checkers/tsd_apb_regs_bind.sv

@@ -265,11 +265,11 @@ package tsd_pkg;
     logic [15:0] lrsc_window;
   } tsd_cfg_t;
 
-  // Error sources: the L1s by core number, the AXI port, then the L2 banks
-  localparam int unsigned L2Banks = 4;
+  // Error sources: the L1s by core number, the AXI port, then one per L2 bank
+  localparam int unsigned ErrL2Banks = 4;
   localparam int unsigned ErrSrcAxi = MemAgent;
   localparam int unsigned ErrSrcL2Base = MemAgent + 1;
-  localparam int unsigned ErrSources = ErrSrcL2Base + L2Banks;
+  localparam int unsigned ErrSources = ErrSrcL2Base + ErrL2Banks;
   localparam int unsigned SyndromeW = 8;
 
   // Error kinds, also the low interrupt classes
@@ -291,7 +291,8 @@ package tsd_pkg;
   } err_origin_e;
 
   // One error event per source and cycle. The syndrome field holds the SECDED syndrome of an
-  // ECC error or the AXI response in its low two bits.
+  // ECC error or the AXI response in its low two bits. Lost marks that the source dropped
+  // earlier events, which the log shows as an overflow.
   typedef struct packed {
     logic                 valid;
     err_kind_e            kind;
@@ -299,6 +300,7 @@ package tsd_pkg;
     logic [PaddrW-1:0]    addr;
     err_origin_e          origin;
     logic [SyndromeW-1:0] syndrome;
+    logic                 lost;
   } err_event_t;
 
   // Error injection into a data array

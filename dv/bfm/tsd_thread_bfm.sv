@@ -129,12 +129,13 @@ module tsd_thread_bfm
     longint unsigned       addr;
     int unsigned           offset;
     logic            [7:0] be;
+    int unsigned           pick;
     offset = 4 * $urandom_range(1);
     be     = ($urandom_range(1) != 0) ? 8'hff : be_of(4, offset);
     addr   = (line << OffsetW) + word * 8 + ((be == 8'hff) ? 0 : offset);
-    case ($urandom_range(
-        12
-    ))
+    pick   = $urandom_range(12);
+    if (!mix_cbos && (pick >= 7) && (pick <= 10)) pick = pick - 7;
+    case (pick)
       0, 1, 2, 3: begin
         req = make_req(OP_AMO, addr, be, {$urandom, $urandom});
         req.amo_fn = amo_fn_e'($urandom_range(8));
@@ -162,9 +163,9 @@ module tsd_thread_bfm
         pending_sc.data = {$urandom, $urandom};
         pending_sc_valid = 1'b1;
       end
-      7: req = make_req(OP_CBO_CLEAN, line << OffsetW, 8'hff, '0);
-      8: req = make_req(OP_CBO_FLUSH, line << OffsetW, 8'hff, '0);
-      9: req = make_req(OP_CBO_INVAL, line << OffsetW, 8'hff, '0);
+      7:  req = make_req(OP_CBO_CLEAN, line << OffsetW, 8'hff, '0);
+      8:  req = make_req(OP_CBO_FLUSH, line << OffsetW, 8'hff, '0);
+      9:  req = make_req(OP_CBO_INVAL, line << OffsetW, 8'hff, '0);
       10: req = make_req(OP_CBO_ZERO, line << OffsetW, 8'hff, '0);
       11: begin
         req = make_req(OP_STORE, addr, be, {$urandom, $urandom});
@@ -219,8 +220,13 @@ module tsd_thread_bfm
   function automatic void lock_answer(core_rsp_t rsp);
     lock_wait = 1'b0;
     if (rsp.status != RSP_OKAY) begin
-      fail($sformatf("lock step %s of core %0d thread %0d answered %s", lock_step.name(),
-                     CoreIndex, ThreadIndex, rsp.status.name()));
+      fail($sformatf(
+           "lock step %s of core %0d thread %0d answered %s",
+           lock_step.name(),
+           CoreIndex,
+           ThreadIndex,
+           rsp.status.name()
+           ));
       lock_step = LockOff;
       return;
     end
@@ -249,16 +255,26 @@ module tsd_thread_bfm
       end
       default: begin
         if (rsp.data != 64'(Gid + 1)) begin
-          fail($sformatf("core %0d thread %0d released lock %0d holding 0x%0x, not its own id",
-                         CoreIndex, ThreadIndex, lock_index, rsp.data));
+          fail($sformatf(
+               "core %0d thread %0d released lock %0d holding 0x%0x, not its own id",
+               CoreIndex,
+               ThreadIndex,
+               lock_index,
+               rsp.data
+               ));
         end
         lock_step = LockOff;
       end
     endcase
     if ((lock_step == LockTest) && (lock_spins > lock_spin_limit)) begin
       if (!lock_give_up) begin
-        fail($sformatf("core %0d thread %0d did not take lock %0d in %0d tries", CoreIndex,
-                       ThreadIndex, lock_index, lock_spins));
+        fail($sformatf(
+             "core %0d thread %0d did not take lock %0d in %0d tries",
+             CoreIndex,
+             ThreadIndex,
+             lock_index,
+             lock_spins
+             ));
       end
       lock_step = LockOff;
     end

@@ -41,6 +41,12 @@
     logic [7:0]  unknown[WordsPerLine];
   } cbo_rec_t;
 
+  // Oldest store of each local thread still buffered for the line at a CBO command's commit
+  typedef struct {
+    longint cycle;
+    longint oldest_pending[ThreadsPerCore];
+  } cbo_order_t;
+
   lr_rec_t lr_log[MaxThreads][$];
   sc_rec_t sc_info[longint];
   longint last_seq[MaxThreads];
@@ -48,6 +54,7 @@
   bit sc_after_lr[MaxThreads][longint unsigned];
   bit other_sc_after_lr[MaxThreads];
   cbo_rec_t cbo_commit[MaxCores][longint unsigned];
+  cbo_order_t cbo_order[MaxCores][longint unsigned];
   int unsigned memory_generation[longint unsigned];
   bit kill_open[MaxCores][longint unsigned];
   longint kill_cycles[MaxCores][longint unsigned][$];
@@ -73,6 +80,7 @@
     sc_info.delete();
     for (int core = 0; core < MaxCores; core++) begin
       cbo_commit[core].delete();
+      cbo_order[core].delete();
       kill_open[core].delete();
       kill_cycles[core].delete();
     end
@@ -265,6 +273,43 @@
       end
       cbo_commit[commit_event.src][line] = record;
     end
+    if (((commit_event.cmd == CMD_CLEAN_SHARED) || (commit_event.cmd == CMD_CLEAN_INVALID) ||
+         (commit_event.cmd == CMD_MAKE_INVALID)) && (commit_event.src < MaxCores)) begin
+      cbo_order_t order;
+      order.cycle = cycle;
+      for (int thread = 0; thread < ThreadsPerCore; thread++) begin
+        int unsigned gid;
+        gid = commit_event.src * ThreadsPerCore + thread;
+        order.oldest_pending[thread] = -1;
+        for (int index = 0; index < pending_stores[gid].size(); index++) begin
+          if (line_of_word(pending_stores[gid][index].word) == line) begin
+            order.oldest_pending[thread] = pending_stores[gid][index].seq;
+            break;
+          end
+        end
+      end
+      cbo_order[commit_event.src][line] = order;
+    end
+  endfunction
+
+  // A clean, flush or inval commits only after its thread's older stores to the line performed
+  function automatic void cbo_ordered(int unsigned core, dv_req_t item);
+    longint unsigned line;
+    longint oldest;
+    line = line_of_req(item.req);
+    if (!cbo_order[core].exists(line) || (cbo_order[core][line].cycle < item.accept_cycle)) begin
+      fail($sformatf("%s by %s tag %0d at 0x%0x answered with no command of its core on the bus",
+                     item.req.op.name(), who(core * ThreadsPerCore + item.thread), item.req.tag,
+                     item.req.addr));
+      return;
+    end
+    oldest = cbo_order[core][line].oldest_pending[item.thread];
+    if ((oldest >= 0) && (oldest < item.seq)) begin
+      fail($sformatf(
+           "%s by %s tag %0d at 0x%0x committed in cycle %0d before an older store of its thread performed",
+           item.req.op.name(), who(core * ThreadsPerCore + item.thread), item.req.tag,
+           item.req.addr, cbo_order[core][line].cycle));
+    end
   endfunction
 
   // After a MakeInvalid every copy is gone and the line holds what memory holds
@@ -312,10 +357,13 @@
       fail($sformatf("SC by %s tag %0d answered 0x%016x, not 0 or 1", who(gid), item.req.tag, data
            ));
     end
-    if (data == 64'd0) return;
-    sc_fail_count++;
-    if (sc.verdict == ScMustFail) sc_must_fail_count++;
+    if (data != 64'd0) sc_fail_count++;
+    if ((data != 64'd0) && (sc.verdict == ScMustFail)) sc_must_fail_count++;
     if ((sc.verdict != ScMustSucceed) || !sc.adjacent) return;
+
+    // A younger request of the thread may overtake the SC on another line and close the window,
+    // and a younger LR replaces the reservation
+    if (last_seq[gid] > item.seq) return;
     index = find_lr(gid, sc.lr_seq);
     if (index < 0) return;
     lr = lr_log[gid][index];
@@ -324,6 +372,8 @@
         kill_near(gid / ThreadsPerCore, lr) || other_window(gid, lr, sc.accept_cycle)) begin
       return;
     end
+    sc_window_checks++;
+    if (data == 64'd0) return;
     sc_window_fail_count++;
     fail($sformatf(
          {

@@ -70,7 +70,6 @@ package tsd_dv_pkg;
     LogCommit,
     LogBeat,
     LogWriteDone,
-    LogPerform,
     LogPerfRecord,
     LogRequest,
     LogAnswer
@@ -89,6 +88,7 @@ package tsd_dv_pkg;
     logic [63:0]        data;
     rsp_status_e        status;
     int unsigned        agent;
+    int unsigned        slot;
     perf_event_t        perf;
     bus_req_t           bus_req;
     bus_sresp_t         sresp;
@@ -175,6 +175,7 @@ package tsd_dv_pkg;
 
   // Lock loops, and what the checker saw of SCs and cache-block operations
   int unsigned mix_lock_pct = 0;
+  bit mix_cbos = 1'b1;
   int unsigned lock_lines = 1;
   int unsigned lock_spin_limit = 64;
   longint unsigned lock_acquired[8];
@@ -183,6 +184,7 @@ package tsd_dv_pkg;
   int unsigned sc_fail_count;
   int unsigned sc_must_fail_count;
   int unsigned sc_window_fail_count;
+  int unsigned sc_window_checks;
   int unsigned cbo_memory_checks;
   int unsigned cbo_memory_skipped;
 
@@ -270,10 +272,9 @@ package tsd_dv_pkg;
 
   // Response-time bound of the specification, with the slowest AXI answer seen so far
   function automatic longint response_bound();
-    longint data_install;
     if (rsp_bound > 0) return rsp_bound;
-    data_install = axi_max_latency + 36;
-    return 2 * (9 * (42 + 5 + data_install) + lrsc_window + 40);
+    return longint'(tsd_bus_fabric_bound_pkg::response_bound(num_cores, axi_max_latency,
+                                                             lrsc_window));
   endfunction
 
   function automatic bit read_poisoned(longint unsigned word);
@@ -368,6 +369,7 @@ package tsd_dv_pkg;
     record.data = data;
     record.status = status;
     record.agent = 0;
+    record.slot = 0;
     record.perf = '0;
     record.bus_req = '0;
     record.sresp = '0;

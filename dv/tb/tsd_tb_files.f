@@ -1,9 +1,9 @@
 +incdir+dv/tests
 +incdir+dv/model
 dv/tb/tsd_dv_pkg.sv
+dv/tb/tsd_merge_pkg.sv
 dv/tb/tsd_regs_dpi_pkg.sv
 dv/tb/tsd_regs_dpi.c
-dv/tb/tsd_merge_pkg.sv
 dv/bfm/tsd_thread_bfm.sv
 dv/bfm/tsd_core_driver.sv
 dv/bfm/tsd_axi_slave.sv

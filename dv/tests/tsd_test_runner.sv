@@ -379,8 +379,10 @@ module tsd_test_runner
 
   `include "tsd_corner_tests.svh"
   `include "tsd_review_tests.svh"
+  `include "tsd_atomics_tests.svh"
   `include "tsd_l2_tests.svh"
   `include "tsd_ecc_tests.svh"
+  `include "tsd_maint_tests.svh"
 
   // Test selection
   initial begin
@@ -401,6 +403,7 @@ module tsd_test_runner
     void'($value$plusargs("axi_fixed=%d", axi_fixed));
     void'($value$plusargs("atomics=%d", atomics_built));
     void'($value$plusargs("lock_pct=%d", mix_lock_pct));
+    void'($value$plusargs("cbo=%d", mix_cbos));
     void'($value$plusargs("hit_misses=%d", hit_mix_misses));
     quiet = $test$plusargs("quiet");
     $display("test %s on %0d cores, %0d random requests per thread", test_name, NumCores, ops);
@@ -460,6 +463,8 @@ module tsd_test_runner
       "reset_sweep": test_reset_sweep();
       "ecc": test_ecc();
       "err_saturate": test_err_saturate();
+      "maint": test_maint();
+      "maint_reset": test_maint_reset();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();

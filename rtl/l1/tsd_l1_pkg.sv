@@ -5,15 +5,24 @@ package tsd_l1_pkg;
   import tsd_pkg::*;
 
   localparam int unsigned RowSelW = 2;
-  localparam int unsigned PendWrites = 4;
+  localparam int unsigned PendWrites = 5;
   localparam int unsigned SeqW = 5;
 
   // MSHR request kind and bus phase
-  typedef enum logic [1:0] {
-    MREQ_SHARED  = 2'd0,
-    MREQ_UNIQUE  = 2'd1,
-    MREQ_UPGRADE = 2'd2
+  typedef enum logic [2:0] {
+    MREQ_SHARED  = 3'd0,
+    MREQ_UNIQUE  = 3'd1,
+    MREQ_UPGRADE = 3'd2,
+    MREQ_ZERO    = 3'd3,
+    MREQ_CLEAN   = 3'd4,
+    MREQ_FLUSH   = 3'd5,
+    MREQ_INVAL   = 3'd6
   } mshr_req_e;
+
+  // Requests of cbo.clean, cbo.flush and cbo.inval, which move no line into this cache
+  function automatic logic req_is_cbo(input mshr_req_e req);
+    return (req == MREQ_CLEAN) || (req == MREQ_FLUSH) || (req == MREQ_INVAL);
+  endfunction
 
   typedef enum logic [2:0] {
     MPH_IDLE    = 3'd0,
@@ -65,6 +74,7 @@ package tsd_l1_pkg;
     logic [WordW-1:0] word;
     logic            corrected;
     logic            uncorrectable;
+    logic [CheckW-1:0] syndrome;
   } da_out_t;
 
   typedef struct packed {
@@ -79,6 +89,7 @@ package tsd_l1_pkg;
   typedef struct packed {
     logic                 valid;
     logic                 write;
+    logic [TagW-1:0]      tag;
     logic [IndexW-1:0]    set;
     logic [WayW-1:0]      way;
     logic [BeatW-1:0]     data;

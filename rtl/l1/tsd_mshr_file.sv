@@ -4,6 +4,7 @@ module tsd_mshr_file
   import tsd_pkg::*;
   import tsd_l1_pkg::*;
   import tsd_l1_bus_pkg::*;
+  import tsd_atomics_pkg::*;
 #(
   parameter logic [AgentW-1:0] AgentId = '0
 ) (
@@ -33,11 +34,18 @@ module tsd_mshr_file
   output perf_event_t  [1:0]                   mf_perf_o,
   output err_event_t                           mf_regs_err_o,
 
+  // Atomic targets, run in the atomics unit on the line buffer's word
+  output au_op_t                               mf_au_op_o,
+  input  logic                                 au_mf_ready_i = 1'b1,
+  input  au_mf_result_t                        au_mf_result_a2_i = '0,
+  output au_write_t                            mf_au_write_o,
+
   // Bus broadcasts
   input  logic                                 bus_l1_grant_i,
   input  bus_snoop_t                           bus_l1_snoop_i,
   input  bus_commit_t                          bus_l1_commit_i,
   input  bus_beat_t                            bus_l1_beat_i,
+  input  bus_cmpl_t                            bus_l1_cmpl_i = '0,
 
   // Snoop pipeline
   input  bus_snoop_t                           sp_h4_snoop_s1_i,
@@ -56,7 +64,7 @@ module tsd_mshr_file
   /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  localparam int unsigned PosW   = $clog2(MshrTargets);
+  localparam int unsigned PosW = $clog2(MshrTargets);
   localparam int unsigned CountW = PosW + 1;
 
   typedef struct packed {
@@ -105,14 +113,15 @@ module tsd_mshr_file
   logic                                                    srv_load;
   logic                                                    srv_err;
   logic         [LineAddrW-1:0]                            srv_line;
-  // The AMO function is not used by the target kinds served here
-  /* verilator lint_off UNUSEDSIGNAL */
   mshr_target_t                                            srv_target;
   mshr_target_t                                            srv_target_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic         [WordW-1:0]                                srv_word;
   logic                                                    srv_poison;
   logic                                                    srv_store;
+  logic                                                    srv_atomic;
+  logic                                                    srv_zero;
+  logic         [Mshrs-1:0]                                zero_fill;
+  logic                                                    srv_au_sent_q;
   logic                                                    srv_step;
   logic                                                    srv_last;
   logic                                                    srv_merge;
@@ -164,6 +173,7 @@ module tsd_mshr_file
       .bus_l1_commit_i (bus_l1_commit_i),
       .bus_l1_beat_i   (bus_l1_beat_i),
       .sp_h4_snoop_s1_i(sp_h4_snoop_s1_i),
+      .bus_l1_cmpl_i   (bus_l1_cmpl_i),
       .rd_gnt_i        (rd_gnt[i]),
       .rd_done_i       (rd_done[i]),
       .wr_gnt_i        (wr_gnt[i]),
@@ -202,7 +212,7 @@ module tsd_mshr_file
                    CountW'(MshrTargets);
     assign early = (entry[i].phase == MPH_WAIT) || (entry[i].phase == MPH_BCAST) ||
                    (entry[i].phase == MPH_ORDERED) || (entry[i].phase == MPH_SNARF);
-    assign merge_ok[i] = room && early;
+    assign merge_ok[i] = room && early && (entry[i].req != MREQ_ZERO) && !req_is_cbo(entry[i].req);
   end
 
   // Find the threads with a load target still to serve, counting the S2 pass on the line. A
@@ -298,7 +308,8 @@ module tsd_mshr_file
           if (merge[i] && (count_q[i] != CountW'(MshrTargets))) begin
             count_q[i] <= count_q[i] + CountW'(1);
           end
-          if (srv_merge && (srv_idx_q == MshrW'(i))) begin
+          if ((srv_merge || (au_mf_result_a2_i.valid && au_mf_result_a2_i.write))
+              && (srv_idx_q == MshrW'(i))) begin
             stored_q[i] <= 1'b1;
           end
         end
@@ -335,11 +346,19 @@ module tsd_mshr_file
           end
         end
       end
+      if (zero_fill[i]) begin
+        lb_q[i]        <= '0;
+        lb_poison_q[i] <= '0;
+      end
       if (srv_merge && (srv_idx_q == MshrW'(i))) begin
         lb_q[i][srv_target.word] <= merge_word;
         if (srv_target.be == '1) begin
           lb_poison_q[i][srv_target.word] <= 1'b0;
         end
+      end
+      if (au_mf_result_a2_i.valid && au_mf_result_a2_i.write && (srv_idx_q == MshrW'(i))) begin
+        lb_q[i][au_mf_result_a2_i.word]        <= au_mf_result_a2_i.data;
+        lb_poison_q[i][au_mf_result_a2_i.word] <= au_mf_result_a2_i.poison;
       end
     end
   end
@@ -378,7 +397,11 @@ module tsd_mshr_file
   assign srv_word   = lb_q[srv_idx_q][srv_target.word];
   assign srv_poison = lb_poison_q[srv_idx_q][srv_target.word];
   assign srv_store  = srv_target.kind == TGT_STORE;
-  assign srv_step   = srv_valid_q && !srv_chain && (srv_store || cp_mf_rsp_ready_i);
+  assign srv_atomic = !srv_err && ((srv_target.kind == TGT_AMO) || (srv_target.kind == TGT_LR)
+                                   || (srv_target.kind == TGT_SC));
+  assign srv_step   = srv_valid_q && !srv_chain
+                   && (srv_atomic ? (srv_au_sent_q && au_mf_result_a2_i.valid)
+                                  : (srv_store || cp_mf_rsp_ready_i));
   assign srv_last   = CountW'(srv_pos_q) == (count_q[srv_idx_q] - CountW'(1));
   assign srv_merge  = srv_step && srv_store && !srv_err;
   assign srv_load   = !srv_valid_q || (srv_step && srv_last) || srv_chain;
@@ -419,6 +442,54 @@ module tsd_mshr_file
     end
   end
 
+  // Hand an atomic target to the atomics unit once, then wait for its result in A2 before the
+  // next target reads the line buffer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      srv_au_sent_q <= 1'b0;
+    end else if (srv_step) begin
+      srv_au_sent_q <= 1'b0;
+    end else if (mf_au_op_o.valid && au_mf_ready_i) begin
+      srv_au_sent_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    mf_au_op_o = '0;
+    if (srv_valid_q && srv_atomic && !srv_au_sent_q) begin
+      mf_au_op_o.valid      = 1'b1;
+      mf_au_op_o.kind       = (srv_target.kind == TGT_AMO) ? AU_AMO
+                            : (srv_target.kind == TGT_LR) ? AU_LR : AU_SC;
+      mf_au_op_o.amo_fn     = srv_target.amo_fn;
+      mf_au_op_o.thread     = srv_target.thread;
+      mf_au_op_o.tag        = srv_target.tag;
+      mf_au_op_o.word       = {srv_line, srv_target.word};
+      mf_au_op_o.way        = entry[srv_idx_q].way;
+      mf_au_op_o.be         = srv_target.be;
+      mf_au_op_o.operand    = srv_target.data;
+      mf_au_op_o.old_word   = srv_word;
+      mf_au_op_o.old_poison = srv_poison;
+    end
+  end
+
+  // Report merged stores, which end other threads' reservations on the line
+  always_comb begin
+    mf_au_write_o        = '0;
+    mf_au_write_o.valid  = srv_merge;
+    mf_au_write_o.thread = srv_target.thread;
+    mf_au_write_o.wrote  = 1'b1;
+    mf_au_write_o.line   = srv_line;
+  end
+
+  // Zero the line buffer of a committed MakeUnique, which takes no data, and record the zeroed
+  // line when its cbo.zero is served
+  for (genvar i = 0; i < Mshrs; i++) begin : gen_zero_fill
+    assign zero_fill[i] = entry[i].valid && (entry[i].phase == MPH_ORDERED)
+                       && (entry[i].req == MREQ_ZERO) && (entry[i].half != '1);
+  end
+
+  assign srv_zero = (srv_target.kind == TGT_CBO) && (entry[srv_idx_q].req == MREQ_ZERO);
+
   for (genvar i = 0; i < Mshrs; i++) begin : gen_serve_done
     assign serve_done[i] = ((srv_step && srv_last) || srv_chain) && (srv_idx_q == MshrW'(i));
   end
@@ -426,13 +497,13 @@ module tsd_mshr_file
   // Answer loads and the kinds not run here, and report stores. Fields stay zero while idle so
   // that no unwritten target or line buffer reaches the outputs.
   always_comb begin
-    mf_cp_rsp_valid_o = srv_valid_q && !srv_store && cp_mf_rsp_ready_i;
+    mf_cp_rsp_valid_o = srv_valid_q && !srv_store && !srv_atomic && cp_mf_rsp_ready_i;
     mf_cp_rsp_o       = '0;
     if (mf_cp_rsp_valid_o) begin
       mf_cp_rsp_o.thread = srv_target.thread;
       mf_cp_rsp_o.tag    = srv_target.tag;
-      mf_cp_rsp_o.data   = srv_word;
-      if (srv_err || (srv_target.kind != TGT_LOAD)) begin
+      mf_cp_rsp_o.data   = (srv_target.kind == TGT_LOAD) ? srv_word : '0;
+      if (srv_err || ((srv_target.kind != TGT_LOAD) && (srv_target.kind != TGT_CBO))) begin
         mf_cp_rsp_o.status = RSP_ERROR;
       end else if (srv_poison) begin
         mf_cp_rsp_o.status = RSP_POISON;
@@ -452,9 +523,10 @@ module tsd_mshr_file
 
   always_comb begin
     mf_perf_o = '0;
-    if ((mf_cp_rsp_valid_o && (mf_cp_rsp_o.status != RSP_ERROR)) || srv_merge) begin
+    if ((mf_cp_rsp_valid_o && (mf_cp_rsp_o.status != RSP_ERROR)
+         && ((srv_target.kind == TGT_LOAD) || srv_zero)) || srv_merge) begin
       mf_perf_o[0].valid  = 1'b1;
-      mf_perf_o[0].kind   = srv_merge ? PERF_STORE : PERF_LOAD;
+      mf_perf_o[0].kind   = srv_merge ? PERF_STORE : srv_zero ? PERF_ZERO : PERF_LOAD;
       mf_perf_o[0].src    = PERF_SRC_LBUF;
       mf_perf_o[0].mshr   = srv_idx_q;
       mf_perf_o[0].thread = srv_target.thread;
@@ -482,7 +554,7 @@ module tsd_mshr_file
       rsp_wait_q   <= '0;
       rsp_urgent_q <= 1'b0;
     end else begin
-      if (!srv_valid_q || srv_store || cp_mf_rsp_ready_i) begin
+      if (!srv_valid_q || srv_store || srv_atomic || cp_mf_rsp_ready_i) begin
         rsp_wait_q   <= '0;
         rsp_urgent_q <= 1'b0;
       end else begin
@@ -501,9 +573,9 @@ module tsd_mshr_file
     copy_block = '0;
     for (int i = 0; i < Mshrs; i++) begin
       for (int e = 0; e < WbEntries; e++) begin
-        if (wb_mf_copy_pend_i[e].valid &&
-            (wb_mf_copy_pend_i[e].set == set_of_line(entry[i].line)) &&
-            (wb_mf_copy_pend_i[e].way == entry[i].way)) begin
+        if (wb_mf_copy_pend_i[e].valid && (wb_mf_copy_pend_i[e].set == set_of_line(
+                entry[i].line
+            )) && (wb_mf_copy_pend_i[e].way == entry[i].way)) begin
           copy_block[i] = 1'b1;
         end
       end
@@ -531,8 +603,9 @@ module tsd_mshr_file
                         (entry[i].req == MREQ_UPGRADE) && !entry[i].rd_sent[b];
         for (int p = 0; p < PendWrites; p++) begin
           if (pend_wr_q[p].valid && (pend_wr_q[p].bank == 1'(b)) &&
-              (pend_wr_q[p].set == set_of_line(entry[i].line)) &&
-              (pend_wr_q[p].way == entry[i].way)) begin
+              (pend_wr_q[p].set == set_of_line(
+                  entry[i].line
+              )) && (pend_wr_q[p].way == entry[i].way)) begin
             rd_cand[b][i] = 1'b0;
           end
         end
@@ -598,6 +671,7 @@ module tsd_mshr_file
       mf_h4_side_req_o[b]       = '0;
       mf_h4_side_req_o[b].valid = (wr_cand[b] != '0) || rd_any[b] || side_hold_q[b].valid;
       mf_h4_side_req_o[b].write = entry[side_idx[b]].phase == MPH_INSTALL;
+      mf_h4_side_req_o[b].tag   = tag_of_line(entry[side_idx[b]].line);
       mf_h4_side_req_o[b].set   = set_of_line(entry[side_idx[b]].line);
       mf_h4_side_req_o[b].way   = entry[side_idx[b]].way;
       if (data_valid[b]) begin
@@ -627,7 +701,7 @@ module tsd_mshr_file
                         (side_idx[b] == MshrW'(i));
         rd_gnt[i][b]  = h4_mf_side_gnt_i[b] && !mf_h4_side_req_o[b].write &&
                         (side_idx[b] == MshrW'(i));
-        rd_done[i][b] = rd_pend_q[b].valid && (rd_pend_q[b].idx == MshrW'(i));
+        rd_done[i][b] = (rd_pend_q[b].valid && (rd_pend_q[b].idx == MshrW'(i))) || zero_fill[i];
       end
     end
   end
@@ -667,7 +741,7 @@ module tsd_mshr_file
 
   always_comb begin
     mf_tp_state_wr_o       = '0;
-    mf_tp_state_wr_o.valid = inst_valid;
+    mf_tp_state_wr_o.valid = inst_valid && !req_is_cbo(entry[inst_idx].req);
     mf_tp_state_wr_o.set   = set_of_line(entry[inst_idx].line);
     mf_tp_state_wr_o.way   = entry[inst_idx].way;
     mf_tp_state_wr_o.state = inst_state;
