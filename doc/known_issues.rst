@@ -19,14 +19,26 @@ Features not yet built
    * - Atomics merging into an MSHR
      - An AMO, LR or SC that meets an MSHR on its line does not become one of its targets. It
        waits for that MSHR's install and then runs on the installed line.
-   * - Cache-block operations
-     - cbo.clean, cbo.flush, cbo.inval and cbo.zero are answered ``RSP_ERROR`` with no side
-       effect. The snoop pipeline and the memory port handle CleanShared, CleanInvalid,
-       MakeInvalid and MakeUnique from other agents.
-   * - L2 build
-     - ``Build = BUILD_L2`` stops elaboration with an error, so the L2 hit latency target is
-       not measured, and the L2 rules of the specification (CBOs through the L2,
-       BackInvalidate) are not exercised at the top level.
+   * - ECC error injection, ECC logs and the maintenance engine
+     - Their register windows are reserved and answer ``PSLVERR``. No top-level test injects
+       an ECC error into the data arrays.
+   * - L2 build in the test suite
+     - The L2 build lints, elaborates and synthesizes, but no test in ``dv/tests.list`` runs it
+       yet: the L2 bank bench and the L2-build top-level tests are being written from the
+       specification. The L2 hit latency and the L2-build streaming figure are therefore not
+       measured by ``make test``.
+   * - L2 maintenance walk
+     - The L2 banks take ``maint_req_t`` but never answer with done, so a maintenance
+       operation with L2 scope stays busy until reset.
+   * - Corrected words written back into the L2
+     - The errors table says a corrected word is written back to the L2 array when the line
+       stays in the L2. The banks correct in line and log, but do not write the word back, so
+       a later hit on the word corrects and logs it again.
+   * - CBO on a line the requester itself holds dirty, L2 build
+     - The commit's owner bit leaves out the requester, so the L2 sees such a cleaning CBO as
+       one without an owner and completes it at the commit without taking the data. This
+       waits for the fabric to count the requester's own owner answer for CleanShared and
+       CleanInvalid, as the cache-block operations need in both builds.
    * - Maintenance engine in the caches
      - The maintenance registers and the sequencer in the register block are built, but no
        L1 and no L2 bank has its share of the walk yet. The L1 walk waits for the
@@ -34,8 +46,8 @@ Features not yet built
        accepted and ``MAINT_STATUS.BUSY`` then stays high until reset, so every later write of
        ``MAINT_CTRL`` or ``MAINT_ADDR`` ends with ``PSLVERR``.
    * - L2 error logs and injection
-     - The register block has the L2 bank logs, injection targets and sweep input, but the
-       bus-only top ties them off, so only the L2 build can exercise them.
+     - The L2 banks log their ECC errors and take injections in the L2 build. The bus-only
+       top ties these ports off, and no test in the suite runs the L2 build yet.
 
 Failing tests
 -------------
@@ -46,19 +58,25 @@ Failing tests
 
    * - test
      - reason
-   * - ``top_random_atomics_c2``, ``top_random_atomics_c8``,
-       ``top_random_atomics_errors_c2``, ``top_reset_mid_atomics_c2``,
-       ``top_random_atomics_contend_c8``
-     - Their mixes hold CBOs, which are not built and answer ``RSP_ERROR``. In
-       ``top_random_atomics_contend_c8`` (32 threads, 80 percent of requests on four lines)
-       two AMOs to one line also respond after up to 3,573 cycles, against the
-       specification's bound of 3,306 for the AXI latency of that run. The checker finds no
-       other fault in these runs.
-   * - ``top_amo_after_store_c2``
-     - cbo.zero is not built. The AMO and LR/SC rounds pass.
-   * - ``top_cbo_c2``, ``top_dr01_zero_then_unique_c2``, ``top_self_clean_full_wb_c2``,
-       ``top_store_vs_clean_c2``, ``top_cbo_dma_c2``
-     - Cache-block operations are not built.
+   * - ``top_store_vs_clean_c2``
+     - In none of the eight rounds did core 0's stores perform on both sides of core 1's
+       clean commit, so the case is not shown. The data checks pass.
+   * - ``top_self_clean_full_wb_c2``
+     - The clean commits (cycle 161 with seed 1) before any victim's WriteBack has committed,
+       so the test sees no full victim entries at the clean's commit. Its other checks pass.
+   * - ``pipe_random_s1``, ``pipe_random_s2``, ``pipe_reset_s1``, ``pipe_reset_s2``,
+       ``pipe_err_hold``
+     - The pipeline bench's snoop model writes line states on random ways whose line is not in
+       its snoop window. The real snoop pipeline writes a commit's state only while the line
+       is in the last window cycle, which the pipeline now relies on (specification, hazard
+       rules), so rule 1's assertion fires and a store is lost under that model. The bench
+       model is to be brought to the specification.
+   * - ``top_copyback_snoop_c2``, ``top_victim_kill_c2``
+     - They expect a WriteBack that was killed once to be ordered later, and a request to be
+       killed by a supply copy in flight. With merging and loads hitting lines in
+       ``LS_COPY_O`` and ``LS_COPY_I``, fewer requests reach the bus in these rounds, and a
+       WriteBack can be cancelled by a ReadUnique after its kill, which the specification
+       allows. The expectations are under review with the test's owner.
    * - ``coh_unit``
      - Its store-refusal case expects the MSHR file to refuse a store after the grant of a
        ReadShared or into a snarfing entry. The specification now lets that store merge, and
@@ -68,26 +86,14 @@ Failing tests
      - No L1 answers a maintenance start yet, so the idle invalidate of L1 0 that the test
        starts never ends and ``MAINT_STATUS.DONE`` is never set. The rest of the register walk
        passes.
-   * - ``top_victim_kill_c2``, ``top_copyback_snoop_c2``
-     - They pass on the branch that holds target merging alone but fail once the atomics and
-       register-block RTL are merged in: a killed WriteBack is never seen ordered in the test's
-       window, and in the copyback test no request is killed by a supply copy in flight. The
-       cause is not yet found.
    * - ``top_maint_c2``, ``top_maint_c8``, ``top_maint_reset_c2``
      - No L1 answers a maintenance start yet, so the first operation stays busy and the test
        stops after 50,000 cycles.
-   * - ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``
-     - Target merging is not built, so the six loads of two cores to one failing line take
-       four AXI reads and the error is logged four times.
-   * - ``top_load_merge_c2``, ``top_merge_full_c2``, ``top_merge_stores_c2``,
-       ``top_merge_store_granted_c2``, ``top_merge_order_c2``, ``top_merge_snarf_c2``
-     - Target merging is not built. The perform record also does not yet say whether an
-       operation performed from an MSHR line buffer, and which MSHR, so no test can see a
-       merge happen. Each test fails with "no ... merged" until both are in.
-   * - ``top_random_merge_c2_s1``, ``top_random_merge_c2_s2``, ``top_random_merge_c8``,
-       ``l1_random_merge_s1``
-     - Target merging is not built, so no MSHR serves two targets and no store turns a waiting
-       ReadShared into a ReadUnique.
+   * - ``pipe_transit`` (designer's reading)
+     - It expects a load to a dirty victim being copied out to hit. The victim's tag is
+       replaced at allocation, so the load misses and waits for the writeback entry. The
+       specification's tables cover a line that stays in the array while its supply copy is
+       read, not a victim.
    * - ``l2_bank_random_s1``, ``l2_bank_random_s2``
      - A request to a line whose eviction is ending (the victim's BRESP has come, the fill's tag
        is not yet written) is not killed and hits the evicted way. It gets the L2's stale data,
@@ -161,9 +167,18 @@ Weaknesses not yet mended
        in ``LS_COPY_O`` or ``LS_COPY_I`` still waits in some cases (see the failing tests
        ``top_transit_hit_c2`` and ``pipe_transit``). Latency only, no wrong data.
    * - L1 timing
-     - ``make synth`` closes the L1 by 14 ps by the layout estimate. Before repair with ideal
-       clocks, the commit input to the line-state flops misses by 374 ps and the S1 side-port
-       write path by 107 ps. Both need a register stage before layout.
+     - ``make synth`` closes the L1 with 0 ps to spare by the layout estimate. Before repair
+       with ideal clocks, the core request input misses by 204 ps through the store-buffer
+       write and its coalescing check, and the completion input by 39 ps. The commit input and
+       the S1 side-port path now meet (+646 ps, and +403 ps for the S1 stage). Successive runs
+       on slightly different RTL gave -204 ps to -344 ps for the core request path. The core request path
+       needs the store-buffer write registered, which moves a store's first forwarding cycle.
+   * - Pipeline model and the registered snoop write
+     - The snoop pipeline's state write now lands a cycle after its commit, and S2 relies on
+       the snoop window instead of comparing that write (specification, hazard rules). The
+       pipeline model (``model/tsd_pipeline.m``) still writes the snoop's state in the commit
+       cycle and was not re-run for this change. Rule 1's and rule 2's assertions in the
+       tag-pipe checker cover the new timing in every L1 test.
    * - Acceptance-cycle bypass of a load
      - A fault that removes the same-line condition from the bypass passed
        ``top_random_c2_s1`` and ``top_sets_c8``. Either the other conditions cover it or no
@@ -201,6 +216,21 @@ Weaknesses not yet mended
    * - Coverage points
      - Verilator counts procedural statements only, and the test plan's cover points are not
        yet written as cover properties or covergroups.
+         * - L2 streaming rate and fairness under full MSHRs
+     - A scratch run of ``top_perf_stream_c8`` on a copy of the top-level bench set to the L2
+       build (not in the suite) kept the response channel 77.4% busy against 85%, and some
+       loads responded after about 4,800 cycles, past the specification's bound. The 32 L2
+       MSHRs are all in use in that test, each for the AXI latency plus about 15 cycles of
+       queueing, buffer read-out and array and tag writes, which caps the rate near 0.4 lines
+       a cycle. A bank kills a request when its eight MSHRs are in use, and a retried request
+       has no claim on the next MSHR that frees, so later requests can take it first. A trial
+       that reserved freed MSHRs for killed requests left them idle while the requests came
+       back and lowered the rate, so it was not kept. The response-time bound of the
+       specification does not yet count these kills either.
+   * - L2 timing
+     - ``make synth`` closes one L2 bank by 22 ps by the layout estimate. Before repair with
+       ideal clocks the T+2 victim choice misses by up to 299 ps and the sweep's write mask by
+       219 ps. The victim choice needs another register stage before layout.
    * - Lost side-read error events
      - By design (specification, register block): an L1 drops a copy-out or supply ECC event
        when more than two side reads of one bank find errors while its higher-priority events
@@ -225,7 +255,8 @@ Checks not yet run
      - ``make coverage`` and ``make formal`` run by hand. They join ``make ci`` once every
        unit runs at the top level.
    * - Mutants
-     - 27 of the 30 mutant rows are drawn. The three rows of the L2 join with the L2. The
+          - 27 of the 30 mutant rows are drawn. The three rows of the L2 are drawn once the L2's
+       own tests pass in the suite. The
        register block grew into three units: its old row's line is gone, a replacement row
        (m32) survives ``apb_regs`` because that test reads no maintenance register, and the
        error-log and maintenance units get one row each once their own tests pass on this

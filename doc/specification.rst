@@ -149,14 +149,17 @@ own thread. Younger requests of that thread to other lines may pass it.
 
 The pipeline has exactly five hazard rules:
 
-1. A snoop's state change wins over a processor state write to the same line in the same
-   cycle, and the processor pass replays.
+1. A snoop's state change wins over a processor state write to the same line, and the
+   processor pass replays.
 2. A processor pass replays if the state of its line changed between its S1 read and its S2
    write.
 3. A processor pass that would change the state or the data of a line with a snoop in the
    snoop window (T to T+4) replays. A data-writing pass (store, AMO, SC, cbo.zero) counts as a
    change until its row write lands, and is checked in every stage until then. An LR opening
-   a window counts as a change. A snoop that this cache kills through a latched kill
+   a window counts as a change. A load hit replays while the snoop is in the last two window
+   cycles (T+3, T+4), because the snoop can commit in the load's S3 cycle, except when the
+   load's own MSHR is in the window, since the fabric orders one request to a line at a time.
+   A snoop that this cache kills through a latched kill
    (conditions 1 to 4 of :doc:`protocol`) is ignored. A snoop killed only because the supply
    entry is busy is not ignored.
 4. Back-to-back passes to the same set see each other's tag and state writes through a bypass
@@ -164,6 +167,18 @@ The pipeline has exactly five hazard rules:
 5. S0 issues no pass to a data row that has a write pending in S1 to S3 or in the AMO stages,
    whatever word the pass wants. A copy-out or supply read waits for writes pending to its
    line.
+
+The snoop pipeline's state write is registered in the line-state unit and lands one cycle
+after the commit that decides it, to keep the commit input off the line-state flops. A read in
+that cycle sees the registered write through a bypass, so every read sees the state exactly as
+if the write had landed in the cycle it was decided. The S2 decision does not compare the
+snoop write of its own cycle. That write is either a commit, which arrives while its line is
+in the last cycle of the snoop window, so rule 3 replays every pass that would change that line
+or evict it, or the end of a copyback, on a line in ``LS_COPY_O`` or ``LS_COPY_I`` that no pass
+changes or evicts. A pass's own write to another way of the set lands first. A pass
+whose S1 read falls in the commit cycle replays by rule 2. Rule 1 keeps its meaning, for the
+same line, and its assertion checks the commit cycle and the landing cycle. Fill writes are
+compared in S2 by set as before.
 
 Rule 5 covers the AMO's whole row until its write has landed (second review, case 4). A pass
 to another word of the row would otherwise read the row before the AMO's write and merge the
@@ -270,15 +285,19 @@ port and answers the core. An AMO or SC that hits E turns the line to M in S2. R
 whole row from the atomic's S0 until its A2 write, and S0 issues nothing in the cycle after an
 atomic, so that no S3 write or response meets the A2 write or response.
 
-An atomic that misses, or hits S or O, becomes an MSHR target, a ReadUnique or an Upgrade, and
-does not merge into an MSHR that is already there: it replays until that MSHR installs. When
+An AMO or LR that misses, or hits S or O, becomes an MSHR target, a ReadUnique or an Upgrade,
+and so does an SC that holds its reservation on an S or O line. An atomic does not merge into an
+MSHR that is already there: it replays until that MSHR installs. When
 the data is in, the MSHR hands the target's word to A1 and waits for the result from A2 before
 it serves its next target, so a younger target of the same MSHR sees the new word. The AMO then
 answers from A2 and the line installs M. The pipeline leaves the response port free in the
 cycle such an answer takes it.
 
 A failed SC answers 1 and writes nothing; a successful SC answers 0. An SC without its
-reservation fails in S2 without a bus request, whatever the line's state. An AMO or LR that
+reservation fails in S2 without a bus request, whatever the line's state, and so does an SC
+that misses. An LR or SC waits until every older atomic and CBO of its thread has responded,
+so that it sees the reservation the older ones left, and every SC, failed or not, clears its
+thread's reservation. An AMO or LR that
 reads a poisoned word answers ``RSP_POISON`` and writes nothing, and such an LR sets no
 reservation.
 
@@ -288,8 +307,8 @@ the line, and by eviction. After an LR responds, the line is protected by a forw
 window of ``LRSC_WINDOW`` cycles (128 after reset). During the window every snoop to the line
 is killed, ReadShared included, other local threads' stores, AMOs and CBOs to it replay, and it
 cannot be evicted. An SC inside the window therefore always completes in the L1. The window
-closes at the thread's SC, at the thread's next request other than an SC or a fence, or at
-timeout. The count stops while the thread's SC is in S1 or S2, so an SC that reached the
+closes at the thread's SC, at the thread's next request other than an SC or a fence, when a
+later LR of the thread takes the reservation to another line, or at timeout. The count stops while the thread's SC is in S1 or S2, so an SC that reached the
 pipeline in time is never failed by the timeout. The window opens in A1, where the LR also
 replays if a snoop it does not kill is in the snoop window (rule 3).
 
@@ -312,6 +331,36 @@ follows within the window with no request between them succeeds. While threads c
 line, at least one SC succeeds or one killed or replayed request completes in every
 ``LRSC_WINDOW + G + 5 + D`` cycles, with ``G`` and ``D`` as in the response-time bound below, so
 the line never livelocks and every request to it meets at most one window per attempt.
+
+Cache-block operations
+----------------------
+
+A CBO goes through S0 to S2 like an atomic and, in S2, becomes an MSHR of its own: cbo.clean
+issues CleanShared, cbo.flush CleanInvalid, cbo.inval MakeInvalid and cbo.zero MakeUnique. It
+replays while the line is transient or has an MSHR, while another local thread's window holds
+the line, while a snoop it does not kill is in the snoop window, and while the line is still in
+this cache's writeback buffer (so a victim's WriteBack reaches memory first). It waits for its
+thread's older store-buffer entries like an atomic.
+
+A clean, flush or inval leaves the line's state alone in S2. This cache's own copy changes at
+the commit, in the snoop pipeline, as another agent's copy does: an M or O line supplies its
+data to memory from the supply entry (``LS_COPY_O`` then O for a clean, ``LS_COPY_I`` then I
+for a flush), an E or S line goes to I for a flush, and every copy goes to I for an inval. A
+dirty copy is dropped by cbo.inval, whose line then reads as memory holds it. The own owner
+answer counts in the commit's owner bit for CleanShared and CleanInvalid, so the memory side
+takes the data. With an owner, the MSHR answers after the memory side's acknowledgment on the
+completion channel, that is after BRESP, and with the error it carries. Without one, it answers
+at the commit. The MSHR then frees without a fill and without a state write. A clean leaves
+this cache's dirty copy in O, although memory then holds the same data.
+
+A cbo.zero that hits turns the line to ``LS_UPG_S`` (from E or S) or ``LS_UPG_O`` (from M or
+O), and one that misses allocates a way in ``LS_FILL``, as an Upgrade or a miss does. At the
+commit of its MakeUnique the MSHR zeroes its line buffer without reading, answers the core,
+records the zeroed line in the perform record (``PERF_ZERO``) and installs the line M.
+
+A CBO answers ``RSP_OKAY`` with data 0, or ``RSP_ERROR`` when the memory side's write of its
+data failed. A flush or inval of this cache also clears every reservation on the line, as
+another agent's would.
 
 Snoop pipeline
 --------------
@@ -1015,8 +1064,8 @@ Latency and throughput
 Timing
 ------
 
-``make synth`` synthesizes one L1 (``tsd_l1``) and the bus fabric (``tsd_bus_fabric``) at the
-slow corner of ASAP7 (RVT cells, SS libraries) against ``syn/constraints.sdc``: a 2,500 ps
+``make synth`` synthesizes one L1 (``tsd_l1``), the bus fabric (``tsd_bus_fabric``) and one L2
+bank (``tsd_l2_bank``) at the slow corner of ASAP7 (RVT cells, SS libraries) against ``syn/constraints.sdc``: a 2,500 ps
 clock with 50 ps of setup uncertainty, and 30 percent of the period as the maximum delay on
 every input and output. Two figures are given for each block. The layout estimate counts
 wires, the clock tree and port buffers, and is the figure synthesis closes on. The
@@ -1034,46 +1083,99 @@ routed yet, so neither figure is a sign-off result.
      - slack, layout estimate
      - slack, ideal clocks before repair
    * - ``tsd_l1``
-     - 88,368
-     - 15,051
-     - +14 ps
-     - -374 ps
+     - 102,330
+     - 17,219
+     - 0 ps
+     - -204 ps
    * - ``tsd_bus_fabric`` (8 cores)
      - 10,056
      - 1,241
      - +402 ps
      - +454 ps
+   * - ``tsd_l2_bank`` (macros as black boxes)
+     - 67,154
+     - 14,400
+     - +22 ps
+     - -299 ps
 
-.. list-table:: Worst paths by stage (ideal clocks, before repair)
+``make synth`` also reports each named stage of the L1 separately, from the stage's registers
+or input ports to any endpoint. The table gives the worst path of each.
+
+.. list-table:: Worst paths by stage (``make synth``, ideal clocks, before repair)
    :header-rows: 1
    :widths: 22 48 30
 
    * - stage
      - worst path
      - slack
-   * - L1 inputs
-     - ``bus_l1_commit_i`` through the commit state change to the line-state flops
-     - -374 ps
+   * - L1 core request input
+     - ``core_l1_req_i`` through the store-buffer write and coalescing check to the
+       store-buffer entry
+     - -204 ps
+   * - L1 bus inputs
+     - ``bus_l1_cmpl_i`` (completion channel) to the store-buffer entry and the core port's
+       queue
+     - -39 ps
+   * - L1 commit input
+     - ``bus_l1_commit_i`` through the commit match to the S2 lookup registers
+     - +646 ps
    * - L1 S1
-     - S1 lookup through the pending-write check, the side-port choice and the side-port
-       encoder to the data macro write data
-     - -107 ps
+     - S1 register through the way select to the data array's S2 row register
+     - +403 ps
    * - L1 S2 (DR-12)
-     - S2 register through forwarding and the store-buffer update
-     - +299 ps
+     - S2 register through the pending-write check and the side-port choice to the data
+       macro write data
+     - +159 ps
+   * - L1 S3
+     - S3 register through the store perform to the store-buffer entry
+     - +113 ps
+   * - L1 snoop state write
+     - registered snoop write through the line-state bypass to the core port's queue
+     - +263 ps
    * - fabric A2 (DR-13)
      - A2 match matrix through aged round robin to the age registers
      - +896 ps
    * - fabric outputs
      - beat valid of a source to the beat ready of every source
      - +454 ps
+   * - L2 bank T+2
+     - tag write register through the write's way mask and the victim choice to the T+3
+       victim way
+     - -299 ps
+   * - L2 bank T+2 (from the T+1 register)
+     - registered row through the classes and the rotating pick to the T+3 victim way
+     - -253 ps
+   * - L2 bank sweep
+     - sweep flag to the write mask of all 512 tag bits (fan-out before buffering)
+     - -219 ps
+   * - L2 bank T+4
+     - commit stage to the MSHR's completion flag
+     - +161 ps
+   * - L2 bank, layout estimate
+     - latest path: an MSHR's fill count through the beat choice to the bank's beat output
+     - +22 ps
 
 The S2 stage and the two arbitration cycles, which the plan split to meet the clock, now
 have margin. Aging every passed-over requester (design review DF-1) costs the A2 stage about
 350 ps of its margin, because every requester can now join the age order in one cycle. The
-longest path into the age registers starts at the previous grant (+778 ps). The L1 closes only by a few picoseconds by the layout estimate, and two paths
-miss before repair: the commit input, which spends 750 ps of its budget outside the block,
-and the S1 side-port write path. Both must be pipelined before layout (see the known issues).
+longest path into the age registers starts at the previous grant (+778 ps).
+
+The commit input is registered before the line-state flops: the snoop pipeline's state write
+lands a cycle after its commit (see the hazard rules), which moved the commit path from
+-374 ps to +646 ps. The S1 side-port write path (S1 lookup through the pending-write check to
+the data macro write data, -107 ps before) no longer appears, because the MSHR file and the
+writeback buffer take the pending row writes a cycle late, and the worst S1 path now ends at the
+data array's row register. The MSHR file holds the target in
+service in a register, which keeps its target select off the store-buffer update. Two input
+paths still miss before repair: the core request through the store-buffer write, and the
+completion input. The L1 meets the clock by the layout estimate with no margin left (see
+the known issues).
+
+The L2 bank closes by 22 ps by the layout estimate. Before repair its T+2 victim choice
+misses by up to 299 ps. The array write is registered after encoding, and the MSHR holds are
+found at T+1, to keep both off that stage. The victim choice must be split further before
+layout (see the known issues). The SRAM macros enter as black boxes with
+their library timing, and the 16-way data and check arrays hang on one write bus per bank.
 
 Protocol models
 ---------------

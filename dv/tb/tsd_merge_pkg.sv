@@ -6,12 +6,9 @@ package tsd_merge_pkg;
 
   localparam int unsigned MaxTargetsSeen = 8;
 
-  // Perform slot that carries MSHR target events, served from a line buffer. Only loads and
-  // stores merge today; the atomics unit's events share the low slots.
-  localparam int unsigned LineBufferSlot = 0;
-
+  // An MSHR target served from a line buffer, as the perform record's source says
   function automatic bit from_line_buffer_slot(int unsigned slot, perf_event_t perf);
-    return (slot == LineBufferSlot) && ((perf.kind == PERF_LOAD) || (perf.kind == PERF_STORE));
+    return perf.src == PERF_SRC_LBUF;
   endfunction
 
   // Counters of every L1, for the random tests' merge report

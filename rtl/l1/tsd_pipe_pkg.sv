@@ -69,6 +69,7 @@ package tsd_pipe_pkg;
     logic                  block;
     logic                  sb_held;
     logic                  atomic;
+    logic                  lrsc;
     core_op_e              op;
     amo_fn_e               amo_fn;
     logic [ReqTagW-1:0]    tag;
@@ -273,6 +274,7 @@ package tsd_pipe_pkg;
     logic [MshrW-1:0]     mshr_idx;
     logic                 mshr_merge_ok;
     logic                 mshr_hold;
+    logic                 mshr_bcast;
     logic                 wb_hit;
     logic [SbEntries-1:0] fwd;
     logic                 sb_pending;
@@ -298,6 +300,7 @@ package tsd_pipe_pkg;
     logic [WordW-1:0]     store_data;
     logic [SbW-1:0]       sbidx;
     logic [ThreadW-1:0]   thread;
+    logic                 forwarded;
   } tp_s3_t;
 
 endpackage

@@ -213,7 +213,6 @@ module tsd_tag_pipe
     .tp_wb_victim_s2_o   (tp_wb_victim_s2_o),
     .wb_tp_victim_ready_i(wb_tp_victim_ready_i),
     .tp_sp_tag_wr_o      (tp_sp_tag_wr_o),
-    .sp_tp_state_wr_i    (sp_tp_state_wr_i),
     .mf_tp_state_wr_i    (mf_tp_state_wr_i),
     .sp_tp_window_i      (sp_tp_window_i),
     .au_tp_lookup_s2_i   (au_tp_lookup_s2_i),

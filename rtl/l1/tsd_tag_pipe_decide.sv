@@ -35,9 +35,8 @@ module tsd_tag_pipe_decide
   output l1_victim_t                                     tp_wb_victim_s2_o,
   input  logic                                           wb_tp_victim_ready_i,
   output l1_tag_wr_t                                     tp_sp_tag_wr_o,
-  // Only the valid flag and set of a snoop or fill write are read
+  // Only the valid flag and set of a fill write are read
   /* verilator lint_off UNUSEDSIGNAL */
-  input  l1_state_wr_t                                   sp_tp_state_wr_i,
   input  l1_state_wr_t                                   mf_tp_state_wr_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input  l1_window_t   [SnoopWindow-1:0]                 sp_tp_window_i,
@@ -69,6 +68,7 @@ module tsd_tag_pipe_decide
   logic [IndexW-1:0]    s2_set;
   logic                 s2_changed_now;
   logic                 s2_window_line;
+  logic                 s2_window_commit;
   logic                 s2_window_victim;
   logic                 s2_victim_dirty;
   pass_out_e            s2_outcome;
@@ -89,6 +89,10 @@ module tsd_tag_pipe_decide
   logic                 s2_atomic_go;
   logic                 s2_sc_fail;
   logic                 s2_window_replay;
+  logic                 s2_cbo;
+  logic                 s2_cbo_zero;
+  logic                 s2_cbo_alloc;
+  mshr_req_e            s2_cbo_req;
 
   // Take the plain lookup when the pass ahead replayed after S1 had seen its intended writes
   assign s2_look = s2_replayed_intent_q ? s2_look_plain_i : s2_look_i;
@@ -99,15 +103,34 @@ module tsd_tag_pipe_decide
   assign s2_atomic     = s2_pass_i.kind == PASS_ATOMIC;
   assign s2_sc_no_resv = s2_atomic && (s2_pass_i.op == OP_SC) && !au_tp_lookup_s2_i.resv;
 
-  // Check this cycle's snoop and fill writes and the snoop window
+  // Cache-block operations: cbo.zero takes the line unique, the others send their command
   always_comb begin
-    s2_changed_now   = (sp_tp_state_wr_i.valid && (sp_tp_state_wr_i.set == s2_set))
-                    || (mf_tp_state_wr_i.valid && (mf_tp_state_wr_i.set == s2_set));
+    s2_cbo      = s2_atomic && (s2_pass_i.op inside {OP_CBO_CLEAN, OP_CBO_FLUSH, OP_CBO_INVAL,
+                                                     OP_CBO_ZERO});
+    s2_cbo_zero = s2_atomic && (s2_pass_i.op == OP_CBO_ZERO);
+    unique case (s2_pass_i.op)
+      OP_CBO_CLEAN: s2_cbo_req = MREQ_CLEAN;
+      OP_CBO_FLUSH: s2_cbo_req = MREQ_FLUSH;
+      OP_CBO_INVAL: s2_cbo_req = MREQ_INVAL;
+      default:      s2_cbo_req = MREQ_ZERO;
+    endcase
+  end
+
+  // Check this cycle's fill write and the snoop window. A snoop write of this cycle lands a cycle
+  // late, after the pass's own write, and its line is still in the window (the commit comes in
+  // the window's last cycle), so the window check stands in for it and keeps the commit input
+  // off this decision.
+  always_comb begin
+    s2_changed_now   = mf_tp_state_wr_i.valid && (mf_tp_state_wr_i.set == s2_set);
     s2_window_line   = 1'b0;
+    s2_window_commit = 1'b0;
     s2_window_victim = 1'b0;
     for (int unsigned k = 0; k < SnoopWindow; k++) begin
       if (sp_tp_window_i[k].valid && (sp_tp_window_i[k].line == s2_line)) begin
         s2_window_line = 1'b1;
+        if (k >= SnoopWindow - 2) begin
+          s2_window_commit = 1'b1;
+        end
       end
       if (sp_tp_window_i[k].valid && (sp_tp_window_i[k].line == s2_look.victim_line)
           && (s2_look.victim_state != LS_I)) begin
@@ -118,7 +141,12 @@ module tsd_tag_pipe_decide
   end
 
   // Decide the outcome of the pass. An SC without its reservation fails at once, wherever its
-  // line is. A store, AMO or SC of another thread to a line under a window replays.
+  // line is. A store, AMO or SC of another thread to a line under a window replays. A load hit
+  // replays while a snoop to its line is in the last two window cycles, because the snoop can
+  // commit in the load's S3 cycle, or has committed after the load's S1 read and lands its
+  // state a cycle late. While the line's own MSHR is in the window, the snoop there is that
+  // request, since the fabric orders one request a line at a time, and it changes no state in
+  // the snoop pipeline.
   always_comb begin
     line_state_e hit_state;
     logic        write_class;
@@ -134,18 +162,21 @@ module tsd_tag_pipe_decide
     s2_atomic_go     = 1'b0;
     s2_sc_fail       = 1'b0;
     s2_window_replay = 1'b0;
+    s2_cbo_alloc     = 1'b0;
 
     if (s2_look.changed || s2_changed_now
         || ((s2_pass_i.kind != PASS_DRAIN) && cp_tp_blocked_i[{s2_pass_i.thread, s2_pass_i.qidx}]))
     begin
       s2_wait = WAIT_NONE;
+    end else if ((s2_pass_i.kind == PASS_LOAD) && s2_look.hit && is_readable(hit_state)
+                 && s2_window_commit && !s2_look.mshr_bcast) begin
+      s2_wait = WAIT_NONE;
     end else if (s2_sc_no_resv) begin
       s2_outcome   = OUT_DONE;
       s2_atomic_go = 1'b1;
       s2_sc_fail   = 1'b1;
-    end else if (s2_look.hit && (s2_pass_i.kind == PASS_LOAD) && is_readable(
-            hit_state
-        ) && !(s2_look.mshr_hit && s2_look.mshr_hold)) begin
+    end else if (s2_look.hit && (s2_pass_i.kind == PASS_LOAD) && is_readable(hit_state)
+                 && !(s2_look.mshr_hit && s2_look.mshr_hold)) begin
       // Leave the port to an atomic that answers from its write stage in the next cycle
       if (!au_tp_rsp_next_i) begin
         s2_outcome = OUT_DONE;
@@ -164,6 +195,26 @@ module tsd_tag_pipe_decide
       s2_wait = ((hit_state == LS_COPY_O) || (hit_state == LS_COPY_I)) ? WAIT_NONE : WAIT_LINE;
     end else if (s2_look.hit && write_class && au_tp_lookup_s2_i.other_window) begin
       s2_window_replay = 1'b1;
+    end else if (s2_cbo && !s2_cbo_zero) begin
+      if (s2_window_line) begin
+        s2_wait = WAIT_NONE;
+      end else if (s2_look.wb_hit) begin
+        s2_wait = WAIT_WB;
+      end else if (!mf_tp_alloc_ready_i) begin
+        s2_wait = WAIT_MSHR_FREE;
+      end else begin
+        s2_outcome   = OUT_TARGET;
+        s2_cbo_alloc = 1'b1;
+      end
+    end else if (s2_look.hit && s2_cbo_zero) begin
+      if (s2_window_line) begin
+        s2_wait = WAIT_NONE;
+      end else if (!mf_tp_alloc_ready_i) begin
+        s2_wait = WAIT_MSHR_FREE;
+      end else begin
+        s2_outcome = OUT_TARGET;
+        s2_upgrade = 1'b1;
+      end
     end else if (s2_look.hit && is_writable(hit_state) && (s2_pass_i.kind != PASS_LOAD)) begin
       if (!s2_window_line) begin
         s2_outcome   = OUT_DONE;
@@ -210,6 +261,7 @@ module tsd_tag_pipe_decide
       s2_atomic_go     = 1'b0;
       s2_sc_fail       = 1'b0;
       s2_window_replay = 1'b0;
+      s2_cbo_alloc     = 1'b0;
     end
   end
 
@@ -217,8 +269,13 @@ module tsd_tag_pipe_decide
   always_comb begin
     s2_state_intent = '0;
     s2_tag_intent   = 1'b0;
-    if (s2_pass_i.valid && !s2_look.mshr_hit) begin
-      if (!s2_look.hit && s2_look.victim_ok) begin
+    if (s2_pass_i.valid && !s2_look.mshr_hit && !(s2_cbo && !s2_cbo_zero)) begin
+      if (s2_look.hit && s2_cbo_zero) begin
+        s2_state_intent.way   = s2_look.hit_way;
+        s2_state_intent.valid = is_stable_valid(s2_look.hit_state);
+        s2_state_intent.state = ((s2_look.hit_state == LS_M) || (s2_look.hit_state == LS_O))
+                              ? LS_UPG_O : LS_UPG_S;
+      end else if (!s2_look.hit && s2_look.victim_ok) begin
         s2_state_intent.valid = 1'b1;
         s2_state_intent.way   = s2_look.victim_way;
         s2_state_intent.state = LS_FILL;
@@ -273,18 +330,21 @@ module tsd_tag_pipe_decide
   // Allocate the MSHR and hand over a dirty victim
   always_comb begin
     tp_mf_alloc_s2_o               = '0;
-    tp_mf_alloc_s2_o.valid         = s2_alloc || s2_upgrade || s2_merge;
+    tp_mf_alloc_s2_o.valid         = s2_alloc || s2_upgrade || s2_merge || s2_cbo_alloc;
     tp_mf_alloc_s2_o.merge         = s2_merge;
     tp_mf_alloc_s2_o.mshr_idx      = s2_look.mshr_idx;
     tp_mf_alloc_s2_o.line          = s2_line;
     tp_mf_alloc_s2_o.way           = s2_upgrade ? s2_look.hit_way : s2_look.victim_way;
-    tp_mf_alloc_s2_o.req           = s2_upgrade ? MREQ_UPGRADE
+    tp_mf_alloc_s2_o.req           = s2_cbo ? s2_cbo_req
+                                   : s2_upgrade ? MREQ_UPGRADE
                                    : (s2_pass_i.kind == PASS_LOAD) ? MREQ_SHARED : MREQ_UNIQUE;
     unique case (s2_pass_i.op)
       OP_STORE: tp_mf_alloc_s2_o.target.kind = TGT_STORE;
       OP_AMO:   tp_mf_alloc_s2_o.target.kind = TGT_AMO;
       OP_LR:    tp_mf_alloc_s2_o.target.kind = TGT_LR;
       OP_SC:    tp_mf_alloc_s2_o.target.kind = TGT_SC;
+      OP_CBO_CLEAN, OP_CBO_FLUSH, OP_CBO_INVAL, OP_CBO_ZERO:
+                tp_mf_alloc_s2_o.target.kind = TGT_CBO;
       default:  tp_mf_alloc_s2_o.target.kind = TGT_LOAD;
     endcase
     tp_mf_alloc_s2_o.target.thread = s2_pass_i.thread;
