@@ -58,6 +58,13 @@ Failing tests
 
    * - test
      - reason
+   * - ``pipe_random_s1``, ``pipe_random_s2``, ``pipe_reset_s1``, ``pipe_reset_s2``,
+       ``pipe_err_hold``
+     - The pipeline bench's snoop model writes line states on random ways whose line is not in
+       its snoop window. The real snoop pipeline writes a commit's state only while the line
+       is in the last window cycle, which the pipeline now relies on (specification, hazard
+       rules), so rule 1's assertion fires and a store is lost under that model. The bench
+       model is to be brought to the specification.
    * - ``coh_unit``
      - Its store-refusal case expects the MSHR file to refuse a store after the grant of a
        ReadShared or into a snarfing entry. The specification now lets that store merge, and
@@ -70,18 +77,11 @@ Failing tests
    * - ``top_maint_c2``, ``top_maint_c8``, ``top_maint_reset_c2``
      - No L1 answers a maintenance start yet, so the first operation stays busy and the test
        stops after 50,000 cycles.
-   * - ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``
-     - Target merging is not built, so the six loads of two cores to one failing line take
-       four AXI reads and the error is logged four times.
-   * - ``top_load_merge_c2``, ``top_merge_full_c2``, ``top_merge_stores_c2``,
-       ``top_merge_store_granted_c2``, ``top_merge_order_c2``, ``top_merge_snarf_c2``
-     - Target merging is not built. The perform record also does not yet say whether an
-       operation performed from an MSHR line buffer, and which MSHR, so no test can see a
-       merge happen. Each test fails with "no ... merged" until both are in.
-   * - ``top_random_merge_c2_s1``, ``top_random_merge_c2_s2``, ``top_random_merge_c8``,
-       ``l1_random_merge_s1``
-     - Target merging is not built, so no MSHR serves two targets and no store turns a waiting
-       ReadShared into a ReadUnique.
+   * - ``pipe_transit`` (designer's reading)
+     - It expects a load to a dirty victim being copied out to hit. The victim's tag is
+       replaced at allocation, so the load misses and waits for the writeback entry. The
+       specification's tables cover a line that stays in the array while its supply copy is
+       read, not a victim.
    * - ``l2_bank_random_s1``, ``l2_bank_random_s2``
      - A request to a line whose eviction is ending (the victim's BRESP has come, the fill's tag
        is not yet written) is not killed and hits the evicted way. It gets the L2's stale data,
@@ -170,9 +170,18 @@ Weaknesses not yet mended
        in ``LS_COPY_O`` or ``LS_COPY_I`` still waits in some cases (see the failing tests
        ``top_transit_hit_c2`` and ``pipe_transit``). Latency only, no wrong data.
    * - L1 timing
-     - ``make synth`` closes the L1 by 14 ps by the layout estimate. Before repair with ideal
-       clocks, the commit input to the line-state flops misses by 374 ps and the S1 side-port
-       write path by 107 ps. Both need a register stage before layout.
+     - ``make synth`` closes the L1 with 0 ps to spare by the layout estimate. Before repair
+       with ideal clocks, the core request input misses by 204 ps through the store-buffer
+       write and its coalescing check, and the completion input by 39 ps. The commit input and
+       the S1 side-port path now meet (+646 ps, and +403 ps for the S1 stage). Successive runs
+       on slightly different RTL gave -204 ps to -344 ps for the core request path. The core request path
+       needs the store-buffer write registered, which moves a store's first forwarding cycle.
+   * - Pipeline model and the registered snoop write
+     - The snoop pipeline's state write now lands a cycle after its commit, and S2 relies on
+       the snoop window instead of comparing that write (specification, hazard rules). The
+       pipeline model (``model/tsd_pipeline.m``) still writes the snoop's state in the commit
+       cycle and was not re-run for this change. Rule 1's and rule 2's assertions in the
+       tag-pipe checker cover the new timing in every L1 test.
    * - Acceptance-cycle bypass of a load
      - A fault that removes the same-line condition from the bypass passed
        ``top_random_c2_s1`` and ``top_sets_c8``. Either the other conditions cover it or no
@@ -193,8 +202,9 @@ Weaknesses not yet mended
        window. A thread's own cbo.flush or cbo.inval is allowed to keep or
        clear its reservation, as the specification does not say which.
    * - Source of a perform event
-     - The merge tests take an event in perform slot 0 or 1 as an MSHR target served from a
-       line buffer, as the RTL emits them today. The interface does not yet state the meaning
+     - The merge tests take a load or store event in perform slot 0 as an MSHR target served
+       from a line buffer, as the RTL emits them today (the atomics unit also uses the low
+       slots). The interface does not yet state the meaning
        of the slots, and no field names the MSHR, so the tests name an entry by its line and by
        the source tag of its transaction on the bus.
    * - Full MSHR entry
@@ -205,7 +215,7 @@ Weaknesses not yet mended
      - At the ports, an MSHR that issues its own Upgrade after an S install looks like a store
        that waited for the fill and allocated an Upgrade of its own.
        ``top_merge_store_granted_c2`` tells them apart by the Upgrade's source tag (the same
-       MSHR as the ReadShared) and the store's perform slot (a line-buffer slot).
+       MSHR as the ReadShared) and the store's perform slot (slot 0).
    * - Coverage points
      - Verilator counts procedural statements only, and the test plan's cover points are not
        yet written as cover properties or covergroups.

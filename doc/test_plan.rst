@@ -132,8 +132,8 @@ Requirement corner cases
 MSHR merging and loads in transition
 ------------------------------------
 
-These tests show each merge case through the perform record (an event in a line-buffer slot
-is an MSHR target), the L1's bus request and answer (``tsd_merge_mon``, bound to every L1)
+These tests show each merge case through the perform record (a load or store event in slot
+0 is an MSHR target), the L1's bus request and answer (``tsd_merge_mon``, bound to every L1)
 and the bus commits. An MSHR is named by its line and by the source tag of its transaction. Each sweeps the arrival time of the second request and must see its case
 in at least one round.
 
@@ -178,6 +178,11 @@ in at least one round.
      - The pipeline bench holds an Upgrade in its MSHR model and a victim copy-out in its
        writeback model. A load to either line answers in 3 cycles while the entry is still
        busy.
+
+The L1 bench accepts a kill for a busy supply entry only where the specification allows it:
+the line is O or M in the cache, and the entry is busy from an owner answer of such a line
+until that transaction is killed or its last beat is taken (with four cycles of slack for
+the bench's view of the beat). A victim's supply and a WriteBack never make the entry busy.
 
 Design-review and model cases
 -----------------------------

@@ -6,11 +6,9 @@ package tsd_merge_pkg;
 
   localparam int unsigned MaxTargetsSeen = 8;
 
-  // Perform slots that carry MSHR target events, served from a line buffer
-  localparam int unsigned LineBufferSlots = 2;
-
-  function automatic bit slot_from_line_buffer(int unsigned slot);
-    return slot < LineBufferSlots;
+  // An MSHR target served from a line buffer, as the perform record's source says
+  function automatic bit from_line_buffer_slot(int unsigned slot, perf_event_t perf);
+    return perf.src == PERF_SRC_LBUF;
   endfunction
 
   // Counters of every L1, for the random tests' merge report
