@@ -65,6 +65,12 @@ Failing tests
        is in the last window cycle, which the pipeline now relies on (specification, hazard
        rules), so rule 1's assertion fires and a store is lost under that model. The bench
        model is to be brought to the specification.
+   * - ``top_reset_mid_atomics_c2``, ``top_random_atomics_errors_c2``
+     - With the current MSHR merging RTL merged in, a cbo.flush answers two cycles after its
+       CleanInvalid commits while memory still holds an older word of the line, and the memory
+       port's checker sees a second data transaction committed to a line it still has in
+       flight (``a_one_per_line``). Both tests pass on the tree just before that merge. Not
+       yet traced.
    * - ``coh_unit``
      - Its store-refusal case expects the MSHR file to refuse a store after the grant of a
        ReadShared or into a snarfing entry. The specification now lets that store merge, and
