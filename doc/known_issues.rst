@@ -71,6 +71,12 @@ Failing tests
        port's checker sees a second data transaction committed to a line it still has in
        flight (``a_one_per_line``). Both tests pass on the tree just before that merge. Not
        yet traced.
+   * - ``top_random_atomics_contend_c8``
+     - With 32 threads sending 80 percent of their requests, AMOs and lock loops included, to
+       four lines, two AMOs and a load to one line respond after up to 4,037 cycles against
+       the specification's bound of 3,324 for the AXI latency of the run. The same run passed
+       on the tree before the merge of the current MSHR merging RTL, and an earlier tree
+       showed 3,573 cycles. Not yet traced.
    * - ``coh_unit``
      - Its store-refusal case expects the MSHR file to refuse a store after the grant of a
        ReadShared or into a snarfing entry. The specification now lets that store merge, and
