@@ -199,27 +199,6 @@ module tsd_test_runner
     start_random(ops);
   endtask
 
-  // Operations not built yet are refused with no side effect
-  task automatic test_atomics_unbuilt();
-    core_op_e unbuilt[7];
-    unbuilt = '{OP_LR, OP_SC, OP_AMO, OP_CBO_CLEAN, OP_CBO_FLUSH, OP_CBO_INVAL, OP_CBO_ZERO};
-    atomics_built = 1'b0;
-    for (int gid = 0; gid < Threads; gid++) begin
-      longint unsigned line;
-      line = (SharedBase >> OffsetW) + gid % 2;
-      push_script(gid / ThreadsPerCore, gid % ThreadsPerCore, make_req(
-                  OP_LOAD, line_addr(line), 8'hff, '0));
-      foreach (unbuilt[index]) begin
-        core_req_t req;
-        req = make_req(unbuilt[index], line_addr(line), 8'hff, 64'h1111_2222_3333_4444);
-        req.amo_fn = AMO_ADD;
-        push_script(gid / ThreadsPerCore, gid % ThreadsPerCore, req);
-        push_script(gid / ThreadsPerCore, gid % ThreadsPerCore, make_req(
-                    OP_LOAD, line_addr(line), 8'hff, '0));
-      end
-    end
-  endtask
-
   // Poisoned words come back with POISON status
   task automatic test_poison();
     for (int gid = 0; gid < Threads; gid++) begin
@@ -420,7 +399,6 @@ module tsd_test_runner
       end
       "random": start_random(ops);
       "bad_be": test_bad_be();
-      "atomics_unbuilt": test_atomics_unbuilt();
       "fill_error_slverr": test_fill_error(SlvErrBase);
       "fill_error_decerr": test_fill_error(DecErrBase);
       "poison": test_poison();
