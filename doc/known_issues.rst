@@ -98,15 +98,6 @@ Failing tests
      - A request to a line whose eviction is ending (the victim's BRESP has come, the fill's tag
        is not yet written) is not killed and hits the evicted way. It gets the L2's stale data,
        or it takes ownership of a line that then leaves the L2, and inclusion is lost.
-   * - ``l1_random_merge_s2``
-     - A load binds the dirty value of a line in the cycle a remote MakeInvalid commits on it.
-       Its perform event comes two cycles after its array read, in the commit cycle, so the
-       witness order puts it after the invalidation. Either the specification states the
-       perform stage of a load and a replay on an invalidating commit, or the RTL emits the
-       event earlier.
-   * - ``top_transit_hit_c2``, ``top_transit_hit_l2_c2``
-     - A load of an idle thread to a line in ``LS_COPY_O`` answers in 6 cycles instead of 3
-       (round 38). Loads to a line waiting for its Upgrade answer in 3.
    * - ``top_copyback_snoop_l2_c2``, ``top_copyback_snoop_l2_c8``
      - In the L2 build the L2 acknowledges a WriteBack 8 cycles after its commit (27 in the
        bus-only build), so none of the 32 eviction rounds puts core 1's request on the ordered
@@ -164,8 +155,8 @@ Weaknesses not yet mended
    * - Loads to a line with a pending Upgrade or a copyback in flight
      - A load to a line whose MSHR has committed, or whose MSHR holds an older load of the
        same thread, merges or waits for the install, as the specification now states. A load
-       in ``LS_COPY_O`` or ``LS_COPY_I`` still waits in some cases (see the failing tests
-       ``top_transit_hit_c2`` and ``pipe_transit``). Latency only, no wrong data.
+       to a dirty victim in ``LS_COPY_I`` still waits for the victim entry (``pipe_transit``).
+       Latency only, no wrong data.
    * - L1 timing
      - ``make synth`` closes the L1 with 0 ps to spare by the layout estimate. Before repair
        with ideal clocks, the core request input misses by 204 ps through the store-buffer
