@@ -189,12 +189,6 @@ Weaknesses not yet mended
        ``top_lrsc_window_c8`` only a few SCs (4 of 276 in the last run) are held to their
        window. A thread's own cbo.flush or cbo.inval is allowed to keep or
        clear its reservation, as the specification does not say which.
-   * - Source of a perform event
-     - The merge tests take a load or store event in perform slot 0 as an MSHR target served
-       from a line buffer, as the RTL emits them today (the atomics unit also uses the low
-       slots). The interface does not yet state the meaning
-       of the slots, and no field names the MSHR, so the tests name an entry by its line and by
-       the source tag of its transaction on the bus.
    * - Full MSHR entry
      - A pass that meets an entry with four targets must wait for that MSHR's install rather
        than replay every cycle. The ports show only that the fifth request is no target and
@@ -203,7 +197,7 @@ Weaknesses not yet mended
      - At the ports, an MSHR that issues its own Upgrade after an S install looks like a store
        that waited for the fill and allocated an Upgrade of its own.
        ``top_merge_store_granted_c2`` tells them apart by the Upgrade's source tag (the same
-       MSHR as the ReadShared) and the store's perform slot (slot 0).
+       MSHR as the ReadShared) and the store's perform source (the line buffer).
    * - Coverage points
      - Verilator counts procedural statements only, and the test plan's cover points are not
        yet written as cover properties or covergroups.

@@ -100,8 +100,7 @@ Requirement corner cases
        later. A round counts only when the perform record shows the store and then the load
        served from the line buffer of the MSHR whose ReadUnique committed. In such a round the
        ReadUnique is the line's only transaction, memory is read once, and the load returns
-       the store's bytes over the fill. The test fails when no round merges. (The perform
-       slot names the line buffer; the interface is asked to state the slot meaning.)
+       the store's bytes over the fill. The test fails when no round merges.
    * - an SC whose upgrade loses to a snoop invalidation
      - ``top_sc_upgrade_loses_c2``
      - Core 0 runs LR on a line, closes the window with a load elsewhere, and core 1 reads
@@ -132,8 +131,8 @@ Requirement corner cases
 MSHR merging and loads in transition
 ------------------------------------
 
-These tests show each merge case through the perform record (a load or store event in slot
-0 is an MSHR target), the L1's bus request and answer (``tsd_merge_mon``, bound to every L1)
+These tests show each merge case through the perform record (an event whose ``src`` is
+``PERF_SRC_LBUF`` is an MSHR target), the L1's bus request and answer (``tsd_merge_mon``, bound to every L1)
 and the bus commits. An MSHR is named by its line and by the source tag of its transaction. Each sweeps the arrival time of the second request and must see its case
 in at least one round.
 
