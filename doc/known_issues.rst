@@ -98,15 +98,6 @@ Failing tests
      - A request to a line whose eviction is ending (the victim's BRESP has come, the fill's tag
        is not yet written) is not killed and hits the evicted way. It gets the L2's stale data,
        or it takes ownership of a line that then leaves the L2, and inclusion is lost.
-   * - ``l1_random_merge_s2``
-     - A load binds the dirty value of a line in the cycle a remote MakeInvalid commits on it.
-       Its perform event comes two cycles after its array read, in the commit cycle, so the
-       witness order puts it after the invalidation. Either the specification states the
-       perform stage of a load and a replay on an invalidating commit, or the RTL emits the
-       event earlier.
-   * - ``top_transit_hit_c2``, ``top_transit_hit_l2_c2``
-     - A load of an idle thread to a line in ``LS_COPY_O`` answers in 6 cycles instead of 3
-       (round 38). Loads to a line waiting for its Upgrade answer in 3.
    * - ``top_copyback_snoop_l2_c2``, ``top_copyback_snoop_l2_c8``
      - In the L2 build the L2 acknowledges a WriteBack 8 cycles after its commit (27 in the
        bus-only build), so none of the 32 eviction rounds puts core 1's request on the ordered
@@ -184,8 +175,8 @@ Weaknesses not yet mended
    * - Loads to a line with a pending Upgrade or a copyback in flight
      - A load to a line whose MSHR has committed, or whose MSHR holds an older load of the
        same thread, merges or waits for the install, as the specification now states. A load
-       in ``LS_COPY_O`` or ``LS_COPY_I`` still waits in some cases (see the failing tests
-       ``top_transit_hit_c2`` and ``pipe_transit``). Latency only, no wrong data.
+       to a dirty victim in ``LS_COPY_I`` still waits for the victim entry (``pipe_transit``).
+       Latency only, no wrong data.
    * - L1 timing
      - ``make synth`` closes the L1 with 0 ps to spare by the layout estimate. Before repair
        with ideal clocks, the core request input misses by 204 ps through the store-buffer
@@ -218,12 +209,6 @@ Weaknesses not yet mended
        ``top_lrsc_window_c8`` only a few SCs (4 of 276 in the last run) are held to their
        window. A thread's own cbo.flush or cbo.inval is allowed to keep or
        clear its reservation, as the specification does not say which.
-   * - Source of a perform event
-     - The merge tests take a load or store event in perform slot 0 as an MSHR target served
-       from a line buffer, as the RTL emits them today (the atomics unit also uses the low
-       slots). The interface does not yet state the meaning
-       of the slots, and no field names the MSHR, so the tests name an entry by its line and by
-       the source tag of its transaction on the bus.
    * - Full MSHR entry
      - A pass that meets an entry with four targets must wait for that MSHR's install rather
        than replay every cycle. The ports show only that the fifth request is no target and
@@ -232,7 +217,7 @@ Weaknesses not yet mended
      - At the ports, an MSHR that issues its own Upgrade after an S install looks like a store
        that waited for the fill and allocated an Upgrade of its own.
        ``top_merge_store_granted_c2`` tells them apart by the Upgrade's source tag (the same
-       MSHR as the ReadShared) and the store's perform slot (slot 0).
+       MSHR as the ReadShared) and the store's perform source (the line buffer).
    * - Coverage points
      - Verilator counts procedural statements only, and the test plan's cover points are not
        yet written as cover properties or covergroups.
