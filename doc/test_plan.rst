@@ -100,8 +100,7 @@ Requirement corner cases
        later. A round counts only when the perform record shows the store and then the load
        served from the line buffer of the MSHR whose ReadUnique committed. In such a round the
        ReadUnique is the line's only transaction, memory is read once, and the load returns
-       the store's bytes over the fill. The test fails when no round merges. (The perform
-       slot names the line buffer; the interface is asked to state the slot meaning.)
+       the store's bytes over the fill. The test fails when no round merges.
    * - an SC whose upgrade loses to a snoop invalidation
      - ``top_sc_upgrade_loses_c2``
      - Core 0 runs LR on a line, closes the window with a load elsewhere, and core 1 reads
@@ -120,19 +119,20 @@ Requirement corner cases
    * - an AXI error on a fill with four merged targets
      - ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``
      - Four loads of threads 0 to 3 (or 0, 1, 2 and 0) of core 0 miss on one line of the
-       SLVERR (DECERR) region, and two loads of core 1 follow two to five cycles later. Each of
-       the eight rounds checks: one committed transaction and one AXI read, all six loads
-       answered ``RSP_ERROR``, ``ERR_COUNT`` of 1 with the line's address, and a later load of
-       each core reading the line again on the bus and at AXI (nothing was installed). A
-       round shows four merged targets when core 0 is the requester and one AXI read served
-       its four loads, and a snarf when core 1 asked with its own ReadShared, answered shared
-       and committed nothing. At least one round of each must occur.
+       SLVERR (DECERR) region, and two loads of core 1 follow one to four cycles later. Each of
+       the eight rounds checks: all six loads answered ``RSP_ERROR``, core 0's four loads served
+       by at most one transaction, one AXI read per committed read, one read only when core 1
+       snarfed, ``ERR_COUNT`` equal to the failing reads with the line's address captured, and
+       a later load of each core reading the line again on the bus and at AXI (nothing was
+       installed). A round shows four merged targets when core 0 is the requester of the only
+       read of its loads, and a snarf when core 1 asked with its own ReadShared, answered
+       shared and committed nothing. At least one round must show both.
 
 MSHR merging and loads in transition
 ------------------------------------
 
-These tests show each merge case through the perform record (an event in a line-buffer slot
-is an MSHR target), the L1's bus request and answer (``tsd_merge_mon``, bound to every L1)
+These tests show each merge case through the perform record (an event whose ``src`` is
+``PERF_SRC_LBUF`` is an MSHR target), the L1's bus request and answer (``tsd_merge_mon``, bound to every L1)
 and the bus commits. An MSHR is named by its line and by the source tag of its transaction. Each sweeps the arrival time of the second request and must see its case
 in at least one round.
 
@@ -177,6 +177,11 @@ in at least one round.
      - The pipeline bench holds an Upgrade in its MSHR model and a victim copy-out in its
        writeback model. A load to either line answers in 3 cycles while the entry is still
        busy.
+
+The L1 bench accepts a kill for a busy supply entry only where the specification allows it:
+the line is O or M in the cache, and the entry is busy from an owner answer of such a line
+until that transaction is killed or its last beat is taken (with four cycles of slack for
+the bench's view of the beat). A victim's supply and a WriteBack never make the entry busy.
 
 Design-review and model cases
 -----------------------------
@@ -244,7 +249,8 @@ known-issues list until it passes.
      - DR-07, protocol model trace
      - Core 0 streams stores to its M line X while core 1 runs cbo.clean on X. No store is
        lost, memory holds the value of the commit point when the clean responds, and in at
-       least one round stores of core 0 perform on both sides of the clean's commit.
+       least one round stores of core 0 perform on both sides of the clean's commit. The
+       eight stores are spread over about 40 cycles and the clean is swept over 0 to 14.
    * - ``l1_store_vs_snoop_window``
      - DR-07, pipeline model trace
      - A store to an M line is in S2 at T+3 of another agent's ReadShared. It must replay and
@@ -256,8 +262,8 @@ known-issues list until it passes.
    * - ``top_self_clean_full_wb_c2``
      - DR-09, protocol model trace
      - Core 0 fills its four victim entries while AXI writes are held off, then runs cbo.clean
-       on its own M line. The clean must commit while writes are held with four WriteBacks
-       committed and not acknowledged, respond only after writes resume, and find memory
+       on its own M line once four WriteBacks are committed and not acknowledged. The clean
+       must commit while writes are held with those four waiting, respond only after writes resume, and find memory
        holding the line at its response; nothing hangs.
    * - ``coh_unit``
      - DR-09, DR-01

@@ -114,6 +114,7 @@ module tsd_mshr_file
   logic                                                    srv_err;
   logic         [LineAddrW-1:0]                            srv_line;
   mshr_target_t                                            srv_target;
+  mshr_target_t                                            srv_target_q;
   logic         [WordW-1:0]                                srv_word;
   logic                                                    srv_poison;
   logic                                                    srv_store;
@@ -245,6 +246,7 @@ module tsd_mshr_file
                                            (entry[i].phase == MPH_SERVE) ||
                                            (entry[i].phase == MPH_INSTALL);
         mf_tp_lookup_s1_o.mshr_load_threads = load_threads[i];
+        mf_tp_lookup_s1_o.mshr_bcast = entry[i].phase == MPH_BCAST;
       end
     end
     if (alloc_now && (tp_mf_alloc_s2_i.line == tp_h4_lookup_line_s1_i)) begin
@@ -252,6 +254,7 @@ module tsd_mshr_file
       mf_tp_lookup_s1_o.mshr_idx      = alloc_idx_q;
       mf_tp_lookup_s1_o.mshr_merge_ok = tp_h4_lookup_valid_s1_i;
       mf_tp_lookup_s1_o.mshr_committed = 1'b0;
+      mf_tp_lookup_s1_o.mshr_bcast = 1'b0;
       mf_tp_lookup_s1_o.mshr_load_threads = '0;
       if (tp_mf_alloc_s2_i.target.kind == TGT_LOAD) begin
         mf_tp_lookup_s1_o.mshr_load_threads[tp_mf_alloc_s2_i.target.thread] = 1'b1;
@@ -390,7 +393,7 @@ module tsd_mshr_file
   // it drops.
   assign srv_err    = entry[srv_idx_q].err;
   assign srv_line   = entry[srv_idx_q].line;
-  assign srv_target = target_q[srv_idx_q][srv_pos_q];
+  assign srv_target = srv_target_q;
   assign srv_word   = lb_q[srv_idx_q][srv_target.word];
   assign srv_poison = lb_poison_q[srv_idx_q][srv_target.word];
   assign srv_store  = srv_target.kind == TGT_STORE;
@@ -425,6 +428,17 @@ module tsd_mshr_file
       srv_pos_q   <= base_q[serve_pick_idx];
     end else if (srv_step) begin
       srv_pos_q <= srv_pos_q + 1'b1;
+    end
+  end
+
+  // Hold the target in service in a register, loaded with the first target to serve of the
+  // picked entry or with the next one, so the target select stays off the paths it feeds. An
+  // entry in service takes no merges, so its targets do not change under it.
+  always_ff @(posedge clk_i) begin
+    if (srv_load) begin
+      srv_target_q <= target_q[serve_pick_idx][base_q[serve_pick_idx]];
+    end else if (srv_step) begin
+      srv_target_q <= target_q[srv_idx_q][srv_pos_q + 1'b1];
     end
   end
 
@@ -513,6 +527,8 @@ module tsd_mshr_file
          && ((srv_target.kind == TGT_LOAD) || srv_zero)) || srv_merge) begin
       mf_perf_o[0].valid  = 1'b1;
       mf_perf_o[0].kind   = srv_merge ? PERF_STORE : srv_zero ? PERF_ZERO : PERF_LOAD;
+      mf_perf_o[0].src    = PERF_SRC_LBUF;
+      mf_perf_o[0].mshr   = srv_idx_q;
       mf_perf_o[0].thread = srv_target.thread;
       mf_perf_o[0].tag    = srv_target.tag;
       mf_perf_o[0].addr   = {srv_line, srv_target.word};
