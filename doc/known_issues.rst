@@ -61,8 +61,7 @@ Failing tests
    * - ``top_store_vs_clean_c2``
      - In none of the eight rounds did core 0's stores perform on both sides of core 1's
        clean commit, so the case is not shown. The data checks pass.
-   * - ``top_random_c2_s1``, ``top_random_c2_s2``, ``top_random_c8_s1``, ``top_random_c8_s2``,
-       ``top_sets_c8``, ``top_contend_c8``, ``top_reset_mid_c2``, ``top_reset_mid_c8``,
+   * - ``top_random_c8_s1``, ``top_random_c8_s2``, ``top_sets_c8``, ``top_contend_c8``, ``top_reset_mid_c2``, ``top_reset_mid_c8``,
        ``top_reset_sweep_c2``, ``top_reset_sweep_c8``, ``top_random_atomics_c8``,
        ``top_random_atomics_contend_c8``, ``top_reset_mid_atomics_c2``,
        ``top_random_amo_lrsc_c8``
@@ -81,12 +80,6 @@ Failing tests
        is in the last window cycle, which the pipeline now relies on (specification, hazard
        rules), so rule 1's assertion fires and a store is lost under that model. The bench
        model is to be brought to the specification.
-   * - ``top_copyback_snoop_c2``, ``top_victim_kill_c2``
-     - They expect a WriteBack that was killed once to be ordered later, and a request to be
-       killed by a supply copy in flight. With merging and loads hitting lines in
-       ``LS_COPY_O`` and ``LS_COPY_I``, fewer requests reach the bus in these rounds, and a
-       WriteBack can be cancelled by a ReadUnique after its kill, which the specification
-       allows. The expectations are under review with the test's owner.
    * - ``coh_unit``
      - Its store-refusal case expects the MSHR file to refuse a store after the grant of a
        ReadShared or into a snarfing entry. The specification now lets that store merge, and
@@ -96,31 +89,14 @@ Failing tests
      - No L1 answers a maintenance start yet, so the idle invalidate of L1 0 that the test
        starts never ends and ``MAINT_STATUS.DONE`` is never set. The rest of the register walk
        passes.
-   * - ``top_victim_kill_c2``, ``top_copyback_snoop_c2``
-     - They pass on the branch that holds target merging alone but fail once the atomics and
-       register-block RTL are merged in: a killed WriteBack is never seen ordered in the test's
-       window, and in the copyback test no request is killed by a supply copy in flight. The
-       cause is not yet found.
    * - ``top_maint_c2``, ``top_maint_c8``, ``top_maint_reset_c2``
      - No L1 answers a maintenance start yet, so the first operation stays busy and the test
        stops after 50,000 cycles.
-   * - ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``
-     - Target merging is not built, so the six loads of two cores to one failing line take
-       four AXI reads and the error is logged four times.
-   * - ``top_load_merge_c2``, ``top_merge_full_c2``, ``top_merge_stores_c2``,
-       ``top_merge_store_granted_c2``, ``top_merge_order_c2``, ``top_merge_snarf_c2``,
-       ``top_random_merge_c2_s1``, ``top_random_merge_c2_s2``, ``top_random_merge_c8``,
-       ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``, ``l1_random_merge_s1``,
-       ``l1_random_merge_s2``
-     - Target merging is built, and the perform record now names the line buffer and MSHR
-       that served an operation (``src``, ``mshr``). The testbench's merge monitor and the L1
-       bench do not read these fields yet, so every test fails with "no merge seen" or "no
-       request was served as an MSHR target". ``top_contend_c8`` passes with merging.
-   * - ``top_transit_hit_c2``
-     - It expects a 3-cycle load in every round. The specification has a load to a line with a
-       pending Upgrade hit only until that Upgrade commits, and replay while another agent's
-       snoop to its line is in the last two window cycles, so some rounds take 4 to 9 cycles.
-       The rounds inside the Upgrade interval and the copy interval are to be counted alone.
+   * - ``top_random_fixed_c2``, ``top_random_atomics_errors_c2``
+     - Both pass on the atomics branch and fail after its merge with the registered snoop
+       write, the load replay near a commit and the MSHR's target register. The first has the
+       merge monitor report an MSHR that served more than four targets, the second has the
+       memory port's checker see two reads of one line. Not yet traced.
    * - ``pipe_transit``
      - It expects a load to a dirty victim being copied out to hit. The victim's tag is
        replaced at allocation, so the load misses and waits for the writeback entry. The
@@ -184,11 +160,11 @@ Weaknesses not yet mended
        in ``LS_COPY_O`` or ``LS_COPY_I`` still waits in some cases (see the failing tests
        ``top_transit_hit_c2`` and ``pipe_transit``). Latency only, no wrong data.
    * - L1 timing
-     - ``make synth`` closes the L1 with 0 ps to spare by the layout estimate. Before repair
-       with ideal clocks, the core request input misses by 204 ps through the store-buffer
-       write and its coalescing check, and the completion input by 39 ps. The commit input and
-       the S1 side-port path now meet (+646 ps, and +403 ps for the S1 stage). Successive runs
-       on slightly different RTL gave -204 ps to -344 ps for the core request path. The core request path
+     - ``make synth`` closes the L1 by 53 ps by the layout estimate. Before repair with ideal
+       clocks, the snoop pipeline's S1 register misses by 157 ps into the store buffer, the
+       snoop input by 146 ps and the core request input by 94 ps. The commit input and the S1
+       side-port path now meet (+615 ps, and +552 ps for the S1 stage). Runs a few commits
+       apart gave the core request path between -94 ps and -344 ps. The core request path
        needs the store-buffer write registered, which moves a store's first forwarding cycle.
    * - Pipeline model and the registered snoop write
      - The snoop pipeline's state write now lands a cycle after its commit, and S2 relies on

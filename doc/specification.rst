@@ -1083,10 +1083,10 @@ routed yet, so neither figure is a sign-off result.
      - slack, layout estimate
      - slack, ideal clocks before repair
    * - ``tsd_l1``
-     - 102,330
-     - 17,219
-     - 0 ps
-     - -204 ps
+     - 119,825
+     - 20,426
+     - +53 ps
+     - -157 ps
    * - ``tsd_bus_fabric`` (8 cores)
      - 10,056
      - 1,241
@@ -1108,30 +1108,30 @@ or input ports to any endpoint. The table gives the worst path of each.
    * - stage
      - worst path
      - slack
-   * - L1 core request input
-     - ``core_l1_req_i`` through the store-buffer write and coalescing check to the
-       store-buffer entry
-     - -204 ps
+   * - L1 snoop pipeline
+     - snoop S1 register through the window and kill logic to the store-buffer entry
+     - -157 ps
    * - L1 bus inputs
-     - ``bus_l1_cmpl_i`` (completion channel) to the store-buffer entry and the core port's
-       queue
-     - -39 ps
+     - ``bus_l1_snoop_i`` to the store-buffer entry
+     - -146 ps
+   * - L1 core request input
+     - ``core_l1_req_i`` through the S0 pick of the load bypass to the data macro enable
+     - -94 ps
    * - L1 commit input
-     - ``bus_l1_commit_i`` through the commit match to the S2 lookup registers
-     - +646 ps
+     - ``bus_l1_commit_i`` to the atomics unit's window registers
+     - +615 ps
    * - L1 S1
-     - S1 register through the way select to the data array's S2 row register
-     - +403 ps
+     - S1 register through the lookup to the S2 lookup registers
+     - +552 ps
    * - L1 S2 (DR-12)
-     - S2 register through the pending-write check and the side-port choice to the data
-       macro write data
-     - +159 ps
+     - S2 register through the decision to the S2 lookup registers of the next pass
+     - +222 ps
    * - L1 S3
      - S3 register through the store perform to the store-buffer entry
-     - +113 ps
+     - +407 ps
    * - L1 snoop state write
-     - registered snoop write through the line-state bypass to the core port's queue
-     - +263 ps
+     - registered snoop write through the line-state bypass to the store-buffer entry
+     - +132 ps
    * - fabric A2 (DR-13)
      - A2 match matrix through aged round robin to the age registers
      - +896 ps
@@ -1162,14 +1162,14 @@ longest path into the age registers starts at the previous grant (+778 ps).
 
 The commit input is registered before the line-state flops: the snoop pipeline's state write
 lands a cycle after its commit (see the hazard rules), which moved the commit path from
--374 ps to +646 ps. The S1 side-port write path (S1 lookup through the pending-write check to
+-374 ps to +615 ps. The S1 side-port write path (S1 lookup through the pending-write check to
 the data macro write data, -107 ps before) no longer appears, because the MSHR file and the
 writeback buffer take the pending row writes a cycle late, and the worst S1 path now ends at the
 data array's row register. The MSHR file holds the target in
-service in a register, which keeps its target select off the store-buffer update. Two input
-paths still miss before repair: the core request through the store-buffer write, and the
-completion input. The L1 meets the clock by the layout estimate with no margin left (see
-the known issues).
+service in a register, which keeps its target select off the store-buffer update. With the
+atomics unit in, three paths still miss before repair, all into the store buffer or the data
+macros: from the snoop pipeline's S1 register, from the snoop input, and from the core
+request. The L1 meets the clock by the layout estimate by 53 ps (see the known issues).
 
 The L2 bank closes by 22 ps by the layout estimate. Before repair its T+2 victim choice
 misses by up to 299 ps. The array write is registered after encoding, and the MSHR holds are
