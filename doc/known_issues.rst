@@ -61,15 +61,12 @@ Failing tests
    * - ``top_store_vs_clean_c2``
      - In none of the eight rounds did core 0's stores perform on both sides of core 1's
        clean commit, so the case is not shown. The data checks pass.
-   * - ``top_random_c8_s1``, ``top_random_c8_s2``, ``top_sets_c8``, ``top_contend_c8``, ``top_reset_mid_c2``, ``top_reset_mid_c8``,
-       ``top_reset_sweep_c2``, ``top_reset_sweep_c8``, ``top_random_atomics_c8``,
-       ``top_random_atomics_contend_c8``, ``top_reset_mid_atomics_c2``,
-       ``top_random_amo_lrsc_c8``
-     - The merge monitor reports MSHRs that served more than four targets (it counts
-       line-buffer perform events of an L1 and line between two bus requests of that L1 for
-       the line). The reference model finds no fault in these runs. These tests passed before
-       the merge of the MSHR merging, fabric, L2 and test branches, and the same report is seen
-       on the atomics verification branch. Not yet traced.
+   * - ``top_random_atomics_c8``, ``top_random_atomics_contend_c8``,
+       ``top_reset_mid_atomics_c2``, ``top_random_amo_lrsc_c8``
+     - The merge monitor reported MSHRs that served more than four targets. The monitor now
+       ends a count at every commit on the line and at reset, which cleared the same report in
+       the bus-only random, reset, sets and contend tests. These atomics tests have not been
+       run again since, so they stay listed.
    * - ``top_self_clean_full_wb_c2``
      - The clean commits (cycle 161 with seed 1) before any victim's WriteBack has committed,
        so the test sees no full victim entries at the clean's commit. Its other checks pass.
@@ -106,21 +103,22 @@ Failing tests
      - A request to a line whose eviction is ending (the victim's BRESP has come, the fill's tag
        is not yet written) is not killed and hits the evicted way. It gets the L2's stale data,
        or it takes ownership of a line that then leaves the L2, and inclusion is lost.
-
-   * - every L2-build top-level test (``top_*_l2_c2*`` and ``top_*_l2_c8*``), including
-       ``top_hit_latency_l2_c2``, ``top_perf_stream_binv_l2_c8``, ``top_cbo_l2_c2`` and
-       ``top_reset_sweep_l2_c2``
-     - ``rtl/tsd_l2.f`` does not yet list the register block's error-log and maintenance units,
-       so the L2 build does not compile. On a copy with the two files added, the smoke, private,
-       random (two cores), error, malformed-request, poison and accept-rate tests passed in the
-       L2 build. The fill-error and reset tests failed on an APB assertion during the sweep
-       (``PENABLE`` reaches the register block without ``PSEL``), and the eight-core random
-       tests read lines older than their last write, possibly through the eviction hazard that
-       the L2 bank bench found (below). The rest were not run on that copy.
-   * - ``top_contend_c8``
-     - With 32 threads on four lines, some loads respond after 3,558 cycles against the
-       specification's bound of 3,324. They wait behind other threads' store MSHRs for the
-       line and lose it again before they replay. Target merging is expected to cure it.
+   * - ``top_copyback_snoop_l2_c2``, ``top_copyback_snoop_l2_c8``
+     - In the L2 build the L2 acknowledges a WriteBack 8 cycles after its commit (27 in the
+       bus-only build), so none of the 32 eviction rounds puts core 1's request on the ordered
+       victim and the test cannot show its case. The supply-copy rounds at eight cores show
+       theirs (16 of 32).
+   * - ``pipe_transit``
+     - A load of an idle thread to a dirty victim in ``LS_COPY_I`` waits until the victim entry
+       is freed (31 cycles) instead of hitting in 3.
+   * - L2-build twins of failing bus-only tests (atomics, CBOs, maintenance, target merging,
+       transit hits)
+     - They fail in the L2 build for the reason their bus-only twin fails, as listed in
+       ``dv/known_failures.list``.
+   * - ``top_ecc_l2_c2``
+     - A second L2 hit on a word whose single-bit error was corrected logs it again. The Errors
+       table of the specification has the bank write the corrected word back when the line
+       stays in the L2. The L1 rounds and the other L2 rounds pass in the L2 build.
    * - ``top_perf_stream_c8``
      - The response channel meets its target (90.2 percent busy against 85), but some loads
        respond after 4,956 cycles against the specification's bound of 3,504. A miss that
@@ -142,8 +140,8 @@ Weaknesses not yet mended
    * - Fabric grant bound, proof depth
      - Every requester that A2 passes over now ages, so each held request has the bound that
        the specification derives (design review DF-1). The formal proofs of the grant bounds
-       are bounded: 30 cycles from reset with two L1s and the memory side, 25 cycles (held
-       request) and 24 cycles (retry) with three L1s and the memory side. Eight L1s are
+       are bounded: 30 cycles from reset with two L1s and the memory side, 26 cycles (held
+       request) and 30 cycles (retry) with three L1s and the memory side. Eight L1s are
        checked only in simulation (``fabric_fairness`` and the fabric checker in every test).
    * - Transaction IDs in the response-time bound
      - Reading of the bound: the walk takes a free ID in every cycle. WriteBacks and the 64
@@ -154,11 +152,16 @@ Weaknesses not yet mended
        (32 of each), and the walk counts only kills by an earlier transaction to the same
        line. ``top_perf_stream_c8`` sees about 1.2 kills per committed read. A request can be
        killed this way more often than the walk allows.
+   * - Retry order inside an L1
+     - Reading of the bound: the fabric's retry bound counts from a retry presented in the
+       cycle after its kill. The L1's bus port picks its next entry round robin after every
+       grant, so a killed MSHR can wait behind every other requesting entry of its L1 before
+       it is presented again, which the walk does not count.
    * - Loads to a line with a pending Upgrade or a copyback in flight
      - A load to a line whose MSHR has committed, or whose MSHR holds an older load of the
        same thread, merges or waits for the install, as the specification now states. A load
-       in ``LS_COPY_O`` or ``LS_COPY_I`` still waits in some cases (see the failing tests
-       ``top_transit_hit_c2`` and ``pipe_transit``). Latency only, no wrong data.
+       to a dirty victim in ``LS_COPY_I`` still waits for the victim entry (``pipe_transit``).
+       Latency only, no wrong data.
    * - L1 timing
      - ``make synth`` closes the L1 by 53 ps by the layout estimate. Before repair with ideal
        clocks, the snoop pipeline's S1 register misses by 157 ps into the store buffer, the
@@ -191,6 +194,12 @@ Weaknesses not yet mended
        ``top_lrsc_window_c8`` only a few SCs (4 of 276 in the last run) are held to their
        window. A thread's own cbo.flush or cbo.inval is allowed to keep or
        clear its reservation, as the specification does not say which.
+   * - Source of a perform event
+     - The merge tests take a load or store event in perform slot 0 as an MSHR target served
+       from a line buffer, as the RTL emits them today (the atomics unit also uses the low
+       slots). The interface does not yet state the meaning
+       of the slots, and no field names the MSHR, so the tests name an entry by its line and by
+       the source tag of its transaction on the bus.
    * - Full MSHR entry
      - A pass that meets an entry with four targets must wait for that MSHR's install rather
        than replay every cycle. The ports show only that the fifth request is no target and
@@ -199,7 +208,7 @@ Weaknesses not yet mended
      - At the ports, an MSHR that issues its own Upgrade after an S install looks like a store
        that waited for the fill and allocated an Upgrade of its own.
        ``top_merge_store_granted_c2`` tells them apart by the Upgrade's source tag (the same
-       MSHR as the ReadShared) and the store's perform slot (a line-buffer slot).
+       MSHR as the ReadShared) and the store's perform slot (slot 0).
    * - Coverage points
      - Verilator counts procedural statements only, and the test plan's cover points are not
        yet written as cover properties or covergroups.
