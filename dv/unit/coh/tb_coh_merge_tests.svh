@@ -57,33 +57,78 @@ task automatic test_merge_store_before_grant();
   check(perf_log.size() == 3 && perf_log[1].kind == PERF_STORE, "perform order");
 endtask
 
-// A store after the grant of a ReadShared, or into a snarfing entry, waits; loads still merge
-task automatic test_merge_store_refused();
+// A store merges after the grant of a ReadShared and into a snarfing entry, and the ReadShared
+// stays. An E install performs the store and installs M. An S install serves the load ahead,
+// installs LS_UPG_S and goes on as an Upgrade that serves the store and the load behind it.
+task automatic test_merge_store_granted();
   logic [LineAddrW-1:0] line_a = mkline('h07171, 23);
   logic [LineAddrW-1:0] line_b = mkline('h07172, 24);
+  logic [BeatW-1:0] half;
   bus_sresp_t r;
   int t;
+
+  // Store after the grant, no other holder, E fill
   alloc(line_a, 1, MREQ_SHARED, load_target(0, 0, 0));
   wait_req(CMD_READ_SHARED, line_a, 0);
   bcast(t, Self, 0, CMD_READ_SHARED, line_a, 35);
-  no_merge(line_a, store_target(1, 2, 0, 8'hff, 64'h1));
+  merge(line_a, store_target(1, 2, 0, 8'hff, 64'h1));
   merge(line_a, load_target(1, 1, 0));
+  resp(t, r);
+  check(!r.kill, "granted ReadShared killed after a store merged");
+
+  // Store into a snarfing entry, S fill. The way's tag is written as the miss allocation
+  // writes it, so that the Upgrade finds its line.
+  set_line(line_b, 3, LS_I, 0);
   alloc(line_b, 3, MREQ_SHARED, load_target(2, 2, 5));
   wait_req(CMD_READ_SHARED, line_b, 1);
   bcast(t, Other, 4, CMD_READ_SHARED, line_b, 36);
-  next();
-  no_merge(line_b, store_target(3, 3, 5, 8'hff, 64'h2));
-  merge(line_b, load_target(3, 4, 5));
   resp(t, r);
   check(r.shared && !r.kill, "snarfer did not answer shared");
-  next(3);
-  no_merge(line_b, store_target(3, 3, 5, 8'hff, 64'h2));
+  next(2);
+  merge(line_b, store_target(3, 3, 5, 8'hff, 64'h2));
+  merge(line_b, load_target(3, 4, 5));
+
   send_beats(35, line_a, 1);
   send_beats(36, line_b, 2);
+  wait_rsp(3);
+  wait_state(line_a, 1, LS_M);
+  wait_state(line_b, 3, LS_UPG_S);
+  check(sb_log.size() == 1 && sb_log[0].idx == 3'd2 && !sb_log[0].err,
+        "store merged after the grant not performed at the E install");
+  half = half_of(line_a, 0, 1);
+  half[0+:WordW] = 64'h1;
+  check(wrote_half(line_a, 1, 0, half), "store merged after the grant not written");
+
+  // Upgrade from the same entry, store and younger load held until it commits
+  wait_req(CMD_UPGRADE, line_b, 1);
+  check(rsp_log.size() == 3, "load behind the store answered before the Upgrade");
+  check(sb_log.size() == 1, "store into the snarfing entry performed before the Upgrade");
+  bcast(t, Self, 1, CMD_UPGRADE, line_b, 37);
+  resp(t, r);
+  check(!r.kill, "own Upgrade killed");
   wait_rsp(4);
-  wait_state(line_a, 1, LS_E);
-  wait_state(line_b, 3, LS_S);
-  check(sb_log.size() == 0, "refused store served");
+  wait_state(line_b, 3, LS_M);
+  check(sb_log.size() == 2 && sb_log[1].idx == 3'd3 && !sb_log[1].err,
+        "store into the snarfing entry not performed after the Upgrade");
+  half = half_of(line_b, 1, 2);
+  half[1*WordW+:WordW] = 64'h2;
+  check(wrote_half(line_b, 3, 1, half), "store after the Upgrade not written");
+
+  // Responses per thread and tag
+  foreach (rsp_log[i]) begin
+    logic [WordW-1:0] expect_data;
+    case ({rsp_log[i].rsp.thread, rsp_log[i].rsp.tag})
+      {2'd0, 3'd0}: expect_data = word_of(line_a, 0, 1);
+      {2'd1, 3'd1}: expect_data = 64'h1;
+      {2'd2, 3'd2}: expect_data = word_of(line_b, 5, 2);
+      {2'd3, 3'd4}: expect_data = 64'h2;
+      default:      expect_data = 'x;
+    endcase
+    check((rsp_log[i].rsp.data === expect_data) && (rsp_log[i].rsp.status == RSP_OKAY),
+          $sformatf("thread %0d tag %0d load returned %h, expected %h", rsp_log[i].rsp.thread,
+                    rsp_log[i].rsp.tag, rsp_log[i].rsp.data, expect_data));
+  end
+  check(rsp_log[3].rsp.thread == 2'd3, "last response not the load behind the Upgrade");
 endtask
 
 // A store merging in the cycle of a ReadShared grant leaves that grant to the self-kill

@@ -349,6 +349,10 @@ module tb_pipe;
     $display("tb_pipe: test %s, latency %0d, shared %0d%%, snoop %0d%%", test, latency, shared_pct,
              snoop_pct);
     run_test(test);
+    $display("tb_pipe: %0d snoop commits changed a line state", snoop_commits);
+    if (((test == "random") || (test == "hot") || (test == "reset")) && (snoop_pct > 0)) begin
+      check("snoops committed state changes inside their window", snoop_commits > 0);
+    end
     if (flip_every > 0) begin
       $display("tb_pipe: %0d bits flipped, %0d corrected errors logged", flips, ecc_corrected_events);
       check("no uncorrectable error after single flips", ecc_uncorrectable_events == 0);

@@ -192,14 +192,25 @@
     return -1;
   endfunction
 
-  // Loads to a line waiting for its Upgrade and to a dirty victim being copied out hit in
-  // three cycles, while the entry behind the transient state is still busy
+  // A load to a line waiting for its Upgrade hits in three cycles. A load to a dirty victim
+  // being copied out misses and waits for the victim entry to be freed.
   task automatic test_transit();
+    // Copy-out starvation bound, 8 cycles plus an S3 row write in flight, with the side read
+    localparam int CopyOutBound = 8 + 3 + 2;
+    // Writeback model: entry freed 7 cycles after both halves are read
+    localparam int WbModelDone = 7;
+    // Replay wakeup after the free, before the load re-enters S0
+    localparam int MissWake = 4;
     logic [LineAddrW-1:0] line;
     logic [LineAddrW-1:0] victim;
     logic [LineAddrW-1:0] set_lines[5];
     int took;
+    int miss_took;
     int entry;
+    int release_cycle;
+    int freed_cycle;
+    int answer_cycle;
+    int wb_hits;
     bit copy_seen_pending;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -209,9 +220,10 @@
     shared_pct = 100;
     latency    = 12;
 
-    $display("[%0d] transit: a plain load hit for reference", cycle);
+    $display("[%0d] transit: a plain miss and a plain load hit for reference", cycle);
     line = {LineAddrW'(9) << IndexW} | LineAddrW'(90);
-    issue(OP_LOAD, 0, 0, {line, OffsetW'(0)}, 8'hff, '0);
+    timed_load(0, 0, {line, OffsetW'(0)}, miss_took);
+    $display("[%0d] transit: a miss took %0d cycles", cycle, miss_took);
     drain(400);
     repeat (20) @(posedge clk);
     #1;
@@ -265,21 +277,47 @@
     victim = u_wb.victim.line;
 
     // Release the copy-out after six cycles, short of the starvation limit, and load the
-    // victim meanwhile
+    // victim meanwhile. The victim's tag was replaced at the miss allocation, so the load is a
+    // miss to a line in the writeback buffer and waits until the entry is freed.
+    release_cycle = -1;
+    freed_cycle   = -1;
+    wb_hits       = 0;
     fork
       begin
         repeat (6) @(posedge clk);
         #1;
         copy_seen_pending = (u_wb.got == '0);
-        wb_copy_hold = 1'b0;
+        wb_copy_hold      = 1'b0;
+        release_cycle     = cycle;
+      end
+      begin
+        while (u_wb.busy) begin
+          @(posedge clk);
+          if (tp_h4_lookup_valid_s1 && wb_tp_lookup_hit_s1 && (tp_h4_lookup_line_s1 == victim)) begin
+            wb_hits++;
+          end
+        end
+        freed_cycle = cycle;
       end
     join_none
     @(posedge clk);
     #1;
     timed_load(1, 5, {victim, OffsetW'(40)}, took);
-    check($sformatf("a load to a victim being copied out took %0d cycles, not 3", took),
-          took == 3);
-    check("the copy-out was still held when the load answered", copy_seen_pending);
+    answer_cycle = cycle;
+    check("the victim load answered within 200 cycles", took < 200);
+    $display("[%0d] transit: victim load answered after %0d cycles, copy-out released at %0d, entry freed at %0d, %0d lookups found the line in the writeback buffer",
+             cycle, took, release_cycle, freed_cycle, wb_hits);
+    check("the copy-out was still held when the victim was looked up", copy_seen_pending);
+    check("the load found the victim line in the writeback buffer", wb_hits > 0);
+    check($sformatf("a load to a victim being copied out answered at %0d, before its entry was freed at %0d",
+                    answer_cycle, freed_cycle), (freed_cycle >= 0) && (answer_cycle > freed_cycle));
+    check($sformatf("the victim entry was freed %0d cycles after its copy-out was released, over %0d",
+                    freed_cycle - release_cycle, CopyOutBound + WbModelDone),
+          (release_cycle >= 0) && (freed_cycle >= 0)
+            && (freed_cycle - release_cycle <= CopyOutBound + WbModelDone));
+    check($sformatf("the victim load answered %0d cycles after the entry was freed, over a miss of %0d",
+                    answer_cycle - freed_cycle, miss_took + MissWake),
+          (freed_cycle >= 0) && (answer_cycle - freed_cycle <= miss_took + MissWake));
     wb_copy_hold = 1'b0;
     drain(2000);
     read_back();

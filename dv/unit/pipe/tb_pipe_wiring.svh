@@ -55,6 +55,7 @@
   l1_state_wr_t                               sp_tp_state_wr;
   l1_state_wr_t                               mf_tp_state_wr;
   l1_window_t    [SnoopWindow-1:0]            sp_tp_window;
+  int                                         snoop_commits;
   l1_pend_wr_t   [PendWrites-1:0]             tp_h4_pend_wr;
   logic          [Banks-1:0]                  h4_tp_bank_urgent;
   logic                                       mf_cp_rsp_valid;
@@ -290,8 +291,10 @@
     .rst_ni              (rst_n),
     .rate_pct_i          (snoop_pct),
     .window_line_i       (window_line),
+    .tp_sp_tag_wr_i      (tp_sp_tag_wr),
     .sp_tp_state_rd_set_o(sp_tp_state_rd_set),
     .tp_sp_state_rd_row_i(tp_sp_state_rd_row),
     .sp_tp_state_wr_o    (sp_tp_state_wr),
-    .sp_tp_window_o      (sp_tp_window)
+    .sp_tp_window_o      (sp_tp_window),
+    .commits_o           (snoop_commits)
   );
