@@ -70,18 +70,6 @@ Failing tests
    * - ``top_self_clean_full_wb_c2``
      - The clean commits (cycle 161 with seed 1) before any victim's WriteBack has committed,
        so the test sees no full victim entries at the clean's commit. Its other checks pass.
-   * - ``pipe_random_s1``, ``pipe_random_s2``, ``pipe_reset_s1``, ``pipe_reset_s2``,
-       ``pipe_err_hold``
-     - The pipeline bench's snoop model writes line states on random ways whose line is not in
-       its snoop window. The real snoop pipeline writes a commit's state only while the line
-       is in the last window cycle, which the pipeline now relies on (specification, hazard
-       rules), so rule 1's assertion fires and a store is lost under that model. The bench
-       model is to be brought to the specification.
-   * - ``coh_unit``
-     - Its store-refusal case expects the MSHR file to refuse a store after the grant of a
-       ReadShared or into a snarfing entry. The specification now lets that store merge, and
-       the entry continues as an Upgrade after an S install, so the bench case disagrees with
-       the specification and is to be rewritten.
    * - ``top_register_map_c2``, ``top_register_map_c8``
      - No L1 answers a maintenance start yet, so the idle invalidate of L1 0 that the test
        starts never ends and ``MAINT_STATUS.DONE`` is never set. The rest of the register walk
@@ -94,11 +82,6 @@ Failing tests
        write, the load replay near a commit and the MSHR's target register. The first has the
        merge monitor report an MSHR that served more than four targets, the second has the
        memory port's checker see two reads of one line. Not yet traced.
-   * - ``pipe_transit``
-     - It expects a load to a dirty victim being copied out to hit. The victim's tag is
-       replaced at allocation, so the load misses and waits for the writeback entry. The
-       specification's tables cover a line that stays in the array while its supply copy is
-       read, not a victim.
    * - ``l2_bank_random_s1``, ``l2_bank_random_s2``
      - A request to a line whose eviction is ending (the victim's BRESP has come, the fill's tag
        is not yet written) is not killed and hits the evicted way. It gets the L2's stale data,
@@ -108,9 +91,6 @@ Failing tests
        bus-only build), so none of the 32 eviction rounds puts core 1's request on the ordered
        victim and the test cannot show its case. The supply-copy rounds at eight cores show
        theirs (16 of 32).
-   * - ``pipe_transit``
-     - A load of an idle thread to a dirty victim in ``LS_COPY_I`` waits until the victim entry
-       is freed (31 cycles) instead of hitting in 3.
    * - L2-build twins of failing bus-only tests (atomics, CBOs, maintenance, target merging,
        transit hits)
      - They fail in the L2 build for the reason their bus-only twin fails, as listed in
@@ -159,9 +139,10 @@ Weaknesses not yet mended
        it is presented again, which the walk does not count.
    * - Loads to a line with a pending Upgrade or a copyback in flight
      - A load to a line whose MSHR has committed, or whose MSHR holds an older load of the
-       same thread, merges or waits for the install, as the specification now states. A load
-       to a dirty victim in ``LS_COPY_I`` still waits for the victim entry (``pipe_transit``).
-       Latency only, no wrong data.
+       same thread, merges or waits for the install. A load to a dirty victim being copied out
+       misses and waits for the victim entry to be freed (31 cycles with
+       ``make test-one TEST=pipe_transit``). Both
+       are the specification's rules and cost latency only, no wrong data.
    * - L1 timing
      - ``make synth`` closes the L1 by 53 ps by the layout estimate. Before repair with ideal
        clocks, the snoop pipeline's S1 register misses by 157 ps into the store buffer, the

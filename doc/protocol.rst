@@ -69,11 +69,14 @@ transient. A transient state always has an entry behind it: an MSHR for ``LS_FIL
      - yes
      - no
      - Copyback in flight, final state I (or ``LS_FILL`` when an upgrade is pending), or a dirty
-       victim being copied into its victim entry.
+       victim being copied into its victim entry. A victim's way already carries the new line's
+       tag.
 
-A load may hit in ``LS_COPY_O`` and ``LS_COPY_I``. The line was ordered away at the commit,
-but the new owner cannot write until it has installed the data, and it installs only after
-the copy has been read, so the array still holds the latest value.
+A load may hit a line in ``LS_COPY_O`` or ``LS_COPY_I`` that is copied out for a supply. The
+line was ordered away at the commit, but the new owner cannot write until it has installed the
+data, and it installs only after the copy has been read, so the array still holds the latest
+value. A dirty victim is different: the miss allocation replaced its tag with the new line's,
+so a load to the victim's line misses and waits for the victim entry to be freed.
 
 The reference document ("Cache for Multi-Threaded Processors on a Split-Transaction Bus",
 section 2.2) has the same structure: its wait-for-bus state is ``LS_FILL`` before order, its
@@ -143,7 +146,8 @@ snoop in the window replays.
      - hit
      - hit
      - hit
-     - ``LS_UPG_*``, ``LS_COPY_*``: hit. ``LS_FILL``: merge as target (see below) or replay
+     - ``LS_UPG_*``, ``LS_COPY_*`` of a supply: hit. ``LS_FILL``: merge as target (see below)
+       or replay. A victim's line in ``LS_COPY_I``: miss, wait for the victim entry
    * - store drain, AMO
      - allocate MSHR ReadUnique, ``LS_FILL``
      - allocate MSHR Upgrade, ``LS_UPG_S``
@@ -207,7 +211,8 @@ Further rules for processor events:
   LR/SC window. A dirty victim needs a free victim entry, or the miss that wanted the way
   replays.
 * A miss to a line that has an entry in this cache's writeback buffer replays until that entry
-  is freed.
+  is freed. A load to a dirty victim that is still being copied out is such a miss. It waits
+  at most the copy-out's starvation bound plus the time the WriteBack takes to complete.
 * A CBO needs a free MSHR of its own and no other MSHR on the line. It replays while the line
   is transient or its thread has older store-buffer entries on the line.
 * Merging. A load merges into an MSHR in ``LS_FILL`` of command ReadShared or ReadUnique

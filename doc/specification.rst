@@ -134,11 +134,18 @@ the fill. Replacement is pseudo-LRU per set. A way in a transient state, with an
 by an LR/SC window is never a victim.
 
 A load hits in S2 when its line is readable: stable, waiting for an Upgrade (``LS_UPG_S``,
-``LS_UPG_O``) or with a copyback in flight (``LS_COPY_O``, ``LS_COPY_I``). It responds in three
-cycles like any hit. Two cases keep a load off a readable line that has an MSHR: the MSHR has
-committed, since its stores then perform in the line buffer, and the MSHR holds an older load
-target of the same thread, which must answer first. Such a load merges or waits for the
+``LS_UPG_O``) or being copied out for a supply (``LS_COPY_O``, ``LS_COPY_I``). It responds in
+three cycles like any hit. Two cases keep a load off a readable line that has an MSHR: the MSHR
+has committed, since its stores then perform in the line buffer, and the MSHR holds an older
+load target of the same thread, which must answer first. Such a load merges or waits for the
 install. A load that corrects a single-bit error writes the row back only on a stable line.
+
+Loads to lines in transition differ for a supply and a victim. A line that is copied out for a
+snoop keeps its tag and hits while it is readable. A dirty victim that is copied out has
+already given its way to the new line at the miss allocation, whose tag replaced the victim's.
+A load to the victim's line is therefore a miss to a line in this cache's writeback buffer,
+and it waits until that victim entry is freed. The wait is bounded by the copy-out's
+starvation bound (below) plus the time the victim's WriteBack takes to complete.
 
 MSHR target service, fill row writes, victim copy-outs and snoop supplies take no S0 slot.
 Line-buffer responses use response cycles that S3 leaves empty, half lines are written in idle
@@ -1015,7 +1022,7 @@ The walk for one request that needs the bus:
    * - line-buffer response
      - 14
      - starvation counter 8 plus 6
-   * - MSHR full, fence or older same-line request
+   * - MSHR full, fence, older same-line request or a victim entry on the line
      - factor 2
      - the request first waits for one other request, which is bounded by the same walk
 

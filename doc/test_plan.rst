@@ -174,9 +174,13 @@ in at least one round.
        commit, or between two cycles after the supplying commit and three cycles before its
        first beat.
    * - ``pipe_transit``
-     - The pipeline bench holds an Upgrade in its MSHR model and a victim copy-out in its
-       writeback model. A load to either line answers in 3 cycles while the entry is still
-       busy.
+     - The pipeline bench holds an Upgrade in its MSHR model, and a load to that line answers
+       in 3 cycles while the Upgrade still waits. It then holds a dirty victim's copy-out in
+       its writeback model for six cycles and loads the victim line. The load must find the
+       line in the writeback buffer at its S1 lookup, answer only after the victim entry is
+       freed, and see the entry freed within the copy-out's starvation bound (13 cycles with
+       the side read) plus the model's 7 cycles of WriteBack after the release. It must then
+       answer within a reference miss of the same run plus 4 cycles, with the victim's data.
 
 The L1 bench accepts a kill for a busy supply entry only where the specification allows it:
 the line is O or M in the cache, and the entry is busy from an owner answer of such a line
@@ -265,8 +269,13 @@ known-issues list until it passes.
        committed and not acknowledged, respond only after writes resume, and find memory
        holding the line at its response; nothing hangs.
    * - ``coh_unit``
-     - DR-09, DR-01
+     - DR-09, DR-01, DR-04
      - Supply entry busy kill, kill from commit to install, victim given to a unique request.
+       A store merges after the grant of a ReadShared and into a snarfing entry. The granted
+       ReadShared is not killed and its E install performs the store (M). The snarfed S install
+       serves the load ahead of the store, writes ``LS_UPG_S`` and presents an Upgrade with the
+       same source tag, and the store and the load behind it are served only after that
+       Upgrade commits (M).
    * - ``top_poison_c2``, ``top_poison_c8``
      - DR-10
      - Poisoned words written back and read again answer ``RSP_POISON``.
@@ -598,6 +607,13 @@ its rule, applied to a copy of the tree:
      - S0 no longer blocks a row with a drain write pending in S1
      - ``pipe_hot_s1``
      - ``a_rule5_pending_row`` and the data checks
+
+The rule 1 and rule 2 rows were measured with the pipeline bench's earlier snoop model, which
+wrote the states of lines outside its snoop window. The model now keeps a copy of the tag rows
+from the pipeline's tag writes and changes the state of a clean line only in the last window
+cycle of a snoop that found it at T, as the snoop pipeline does. The two faults have not been
+applied again with this model. A ``pipe_*`` run reports how many snoop commits changed a line
+state, and the random, hot and reset runs fail if none did.
 
 A second rule 1 fault, which gave the pass write priority over the snoop write in the state
 flops, was caught by nothing, because the replay of rule 1 keeps the two writes from ever
