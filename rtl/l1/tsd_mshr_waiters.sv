@@ -1,0 +1,119 @@
+// MSHR waiter order
+
+module tsd_mshr_waiters
+  import tsd_pkg::*;
+  import tsd_l1_pkg::*;
+  import tsd_pipe_pkg::*;
+#(
+    parameter int unsigned LapseLimit = 64
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Free MSHR and the outcomes of S2
+    input logic          mf_wt_ready_i,
+    input tp_cp_result_t tp_cp_result_s2_i,
+    input tp_sb_result_t tp_sb_result_s2_i,
+
+    // Allocation rights
+    output logic                  wt_alloc_open_o,
+    output logic [QueueSlots-1:0] wt_cp_grant_o,
+    output logic [ SbEntries-1:0] wt_sb_grant_o
+);
+
+  localparam int unsigned Waiters = QueueSlots + SbEntries;
+  localparam int unsigned LapseW = $clog2(LapseLimit);
+  localparam int unsigned SlotW = $clog2(Waiters);
+
+  logic [Waiters-1:0]              waiting_q;
+  logic [Waiters-1:0]              waiting_d;
+  logic [Waiters-1:0][Waiters-1:0] older_q;
+  logic [Waiters-1:0][Waiters-1:0] older_d;
+  logic [Waiters-1:0]              oldest_q;
+  logic [Waiters-1:0]              oldest_d;
+  logic [ LapseW-1:0]              lapse_q;
+  logic [ LapseW-1:0]              lapse_d;
+  logic                            lapse_end;
+  logic                            result_valid;
+  logic                            result_refused;
+  logic [Waiters-1:0]              result_slot;
+
+  // Name the slot of the pass leaving S2
+  always_comb begin
+    result_slot    = '0;
+    result_valid   = 1'b0;
+    result_refused = 1'b0;
+    if (tp_cp_result_s2_i.valid) begin
+      result_valid = 1'b1;
+      result_refused = (tp_cp_result_s2_i.outcome == OUT_REPLAY)
+                    && (tp_cp_result_s2_i.wait_on == WAIT_MSHR_FREE);
+      result_slot[SlotW'({tp_cp_result_s2_i.thread, tp_cp_result_s2_i.idx})] = 1'b1;
+    end else if (tp_sb_result_s2_i.valid) begin
+      result_valid = 1'b1;
+      result_refused = (tp_sb_result_s2_i.outcome == OUT_REPLAY)
+                    && (tp_sb_result_s2_i.wait_on == WAIT_MSHR_FREE);
+      result_slot[SlotW'(QueueSlots)+SlotW'(tp_sb_result_s2_i.idx)] = 1'b1;
+    end
+  end
+
+  // Drop the oldest waiter when it has not come back while an MSHR stayed free, so that a
+  // waiter held behind an older request of its own thread cannot stop every allocation.
+  assign lapse_end = (lapse_q == LapseW'(LapseLimit - 1));
+
+  always_comb begin
+    lapse_d = lapse_q;
+    if (!mf_wt_ready_i || !(|waiting_q) || (result_valid && |(result_slot & oldest_q))) begin
+      lapse_d = '0;
+    end else if (!lapse_end) begin
+      lapse_d = lapse_q + LapseW'(1);
+    end
+  end
+
+  // Add a refused pass behind every waiter, remove a pass that went ahead
+  always_comb begin
+    waiting_d = waiting_q;
+    older_d   = older_q;
+    if (lapse_end) begin
+      waiting_d = waiting_d & ~oldest_q;
+    end
+    if (result_valid && result_refused && !(|(result_slot & waiting_q))) begin
+      for (int unsigned i = 0; i < Waiters; i++) begin
+        if (result_slot[i]) begin
+          older_d[i] = waiting_d;
+        end else begin
+          older_d[i] = older_d[i] & ~result_slot;
+        end
+      end
+      waiting_d = waiting_d | result_slot;
+    end else if (result_valid && !result_refused) begin
+      waiting_d = waiting_d & ~result_slot;
+    end
+  end
+
+  // Find the oldest waiter for the next cycle
+  always_comb begin
+    for (int unsigned i = 0; i < Waiters; i++) begin
+      oldest_d[i] = waiting_d[i] && !(|(older_d[i] & waiting_d));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q <= '0;
+      older_q   <= '0;
+      oldest_q  <= '0;
+      lapse_q   <= '0;
+    end else begin
+      waiting_q <= waiting_d;
+      older_q   <= older_d;
+      oldest_q  <= oldest_d;
+      lapse_q   <= lapse_d;
+    end
+  end
+
+  // Let the oldest waiter, or anyone when none waits, take the next free MSHR
+  assign wt_alloc_open_o = !(|waiting_q);
+  assign wt_cp_grant_o   = oldest_q[QueueSlots-1:0];
+  assign wt_sb_grant_o   = oldest_q[Waiters-1:QueueSlots];
+
+endmodule
