@@ -134,11 +134,18 @@ the fill. Replacement is pseudo-LRU per set. A way in a transient state, with an
 by an LR/SC window is never a victim.
 
 A load hits in S2 when its line is readable: stable, waiting for an Upgrade (``LS_UPG_S``,
-``LS_UPG_O``) or with a copyback in flight (``LS_COPY_O``, ``LS_COPY_I``). It responds in three
-cycles like any hit. Two cases keep a load off a readable line that has an MSHR: the MSHR has
-committed, since its stores then perform in the line buffer, and the MSHR holds an older load
-target of the same thread, which must answer first. Such a load merges or waits for the
+``LS_UPG_O``) or being copied out for a supply (``LS_COPY_O``, ``LS_COPY_I``). It responds in
+three cycles like any hit. Two cases keep a load off a readable line that has an MSHR: the MSHR
+has committed, since its stores then perform in the line buffer, and the MSHR holds an older
+load target of the same thread, which must answer first. Such a load merges or waits for the
 install. A load that corrects a single-bit error writes the row back only on a stable line.
+
+Loads to lines in transition differ for a supply and a victim. A line that is copied out for a
+snoop keeps its tag and hits while it is readable. A dirty victim that is copied out has
+already given its way to the new line at the miss allocation, whose tag replaced the victim's.
+A load to the victim's line is therefore a miss to a line in this cache's writeback buffer,
+and it waits until that victim entry is freed. The wait is bounded by the copy-out's
+starvation bound (below) plus the time the victim's WriteBack takes to complete.
 
 MSHR target service, fill row writes, victim copy-outs and snoop supplies take no S0 slot.
 Line-buffer responses use response cycles that S3 leaves empty, half lines are written in idle
@@ -221,6 +228,15 @@ merge into entries of every request kind. A pass that finds the MSHR full or alr
 waits for that MSHR's install (``WAIT_INSTALL``) instead of replaying, and re-enters S0 on the
 install's line wakeup. A merged target answers exactly as the first target does, also when the
 entry snarfs another cache's data or its fill returns an error.
+
+A pass that needs a new MSHR while none is free replays with ``WAIT_MSHR_FREE``, and the L1
+records it in an age matrix of its waiters (the 16 queue slots and the 8 store-buffer entries).
+While any waiter is recorded, only the oldest one may allocate: its wakeup and its S2 allocation
+are gated on being the oldest, and every other pass that needs a new MSHR is refused, also a
+pass that has never waited. A waiter leaves the matrix when its pass comes back to S2 with any
+other outcome. If an MSHR stays free for 64 cycles without the oldest waiter coming back (it can
+be held behind an older request of its own thread), that waiter is dropped and re-enters behind
+the others on its next refusal, so that no allocation waits without bound.
 
 A request may change only before its grant: a store merging into a ReadShared that is still
 waiting turns it into a ReadUnique. A store that merges after the grant, or into a snarfing
@@ -984,7 +1000,7 @@ The walk for one request that needs the bus:
    * - line-buffer response
      - 14
      - starvation counter 8 plus 6
-   * - MSHR full, fence or older same-line request
+   * - MSHR full, fence, older same-line request or a victim entry on the line
      - factor 2
      - the request first waits for one other request, which is bounded by the same walk
 
@@ -996,8 +1012,8 @@ use the formula with its ``L``. The function ``response_bound`` of
 responds in exactly 3 cycles when its thread queue is empty, and a store that needs no older
 response is acknowledged within the 14-cycle response bound.
 
-The factor 2 for a full MSHR file holds only if a freed MSHR goes to the oldest miss of the
-core that waits for one. The L1 does not yet keep that order (see the known issues).
+The factor 2 for a full MSHR file holds because a freed MSHR goes to the oldest miss of the
+core that waits for one (see "MSHR file").
 
 The walk takes a free transaction ID in every cycle (F = 0 in the grant bound). The 64 IDs
 cover the 64 MSHRs of eight L1s, but WriteBacks take IDs as well, so IDs can run out for a
@@ -1052,10 +1068,10 @@ routed yet, so neither figure is a sign-off result.
      - slack, layout estimate
      - slack, ideal clocks before repair
    * - ``tsd_l1``
-     - 102,330
-     - 17,219
-     - 0 ps
-     - -204 ps
+     - 119,825
+     - 20,426
+     - +53 ps
+     - -157 ps
    * - ``tsd_bus_fabric`` (8 cores)
      - 10,056
      - 1,241
@@ -1077,30 +1093,30 @@ or input ports to any endpoint. The table gives the worst path of each.
    * - stage
      - worst path
      - slack
-   * - L1 core request input
-     - ``core_l1_req_i`` through the store-buffer write and coalescing check to the
-       store-buffer entry
-     - -204 ps
+   * - L1 snoop pipeline
+     - snoop S1 register through the window and kill logic to the store-buffer entry
+     - -157 ps
    * - L1 bus inputs
-     - ``bus_l1_cmpl_i`` (completion channel) to the store-buffer entry and the core port's
-       queue
-     - -39 ps
+     - ``bus_l1_snoop_i`` to the store-buffer entry
+     - -146 ps
+   * - L1 core request input
+     - ``core_l1_req_i`` through the S0 pick of the load bypass to the data macro enable
+     - -94 ps
    * - L1 commit input
-     - ``bus_l1_commit_i`` through the commit match to the S2 lookup registers
-     - +646 ps
+     - ``bus_l1_commit_i`` to the atomics unit's window registers
+     - +615 ps
    * - L1 S1
-     - S1 register through the way select to the data array's S2 row register
-     - +403 ps
+     - S1 register through the lookup to the S2 lookup registers
+     - +552 ps
    * - L1 S2 (DR-12)
-     - S2 register through the pending-write check and the side-port choice to the data
-       macro write data
-     - +159 ps
+     - S2 register through the decision to the S2 lookup registers of the next pass
+     - +222 ps
    * - L1 S3
      - S3 register through the store perform to the store-buffer entry
-     - +113 ps
+     - +407 ps
    * - L1 snoop state write
-     - registered snoop write through the line-state bypass to the core port's queue
-     - +263 ps
+     - registered snoop write through the line-state bypass to the store-buffer entry
+     - +132 ps
    * - fabric A2 (DR-13)
      - A2 match matrix through aged round robin to the age registers
      - +896 ps
@@ -1131,14 +1147,14 @@ longest path into the age registers starts at the previous grant (+778 ps).
 
 The commit input is registered before the line-state flops: the snoop pipeline's state write
 lands a cycle after its commit (see the hazard rules), which moved the commit path from
--374 ps to +646 ps. The S1 side-port write path (S1 lookup through the pending-write check to
+-374 ps to +615 ps. The S1 side-port write path (S1 lookup through the pending-write check to
 the data macro write data, -107 ps before) no longer appears, because the MSHR file and the
 writeback buffer take the pending row writes a cycle late, and the worst S1 path now ends at the
 data array's row register. The MSHR file holds the target in
-service in a register, which keeps its target select off the store-buffer update. Two input
-paths still miss before repair: the core request through the store-buffer write, and the
-completion input. The L1 meets the clock by the layout estimate with no margin left (see
-the known issues).
+service in a register, which keeps its target select off the store-buffer update. With the
+atomics unit in, three paths still miss before repair, all into the store buffer or the data
+macros: from the snoop pipeline's S1 register, from the snoop input, and from the core
+request. The L1 meets the clock by the layout estimate by 53 ps (see the known issues).
 
 The L2 bank closes by 32 ps by the layout estimate. Before repair its T+2 victim choice
 misses by up to 280 ps. The array write is registered after encoding, and the MSHR holds are
