@@ -38,19 +38,15 @@ Features not yet built
        after an S install. The MSHR file refuses that merge instead, and the store waits for
        the fill and then upgrades on its own. The result is the same, but the specification
        and the RTL must be brought to one rule.
-   * - L2 build
-     - ``Build = BUILD_L2`` stops elaboration with an error, so the L2 hit latency target is
-       not measured, and the L2 rules of the specification (CBOs through the L2,
-       BackInvalidate) are not exercised at the top level.
+   * - L2 corrected-word write-back
+     - An L2 bank corrects a single-bit error in the data it sends but does not write the
+       corrected word back into its array, so every later read logs the error again.
    * - Maintenance engine in the caches
      - The maintenance registers and the sequencer in the register block are built, but no
        L1 and no L2 bank has its share of the walk yet. The L1 walk waits for the
        cache-block operations, whose passes it reuses. A write of ``MAINT_CTRL.START`` is
        accepted and ``MAINT_STATUS.BUSY`` then stays high until reset, so every later write of
        ``MAINT_CTRL`` or ``MAINT_ADDR`` ends with ``PSLVERR``.
-   * - L2 error logs and injection
-     - The register block has the L2 bank logs, injection targets and sweep input, but the
-       bus-only top ties them off, so only the L2 build can exercise them.
 
 Failing tests
 -------------
@@ -79,13 +75,25 @@ Failing tests
      - No L1 answers a maintenance start yet, so the idle invalidate of L1 0 that the test
        starts never ends and ``MAINT_STATUS.DONE`` is never set. The rest of the register walk
        passes.
-   * - ``top_ecc_c2``, ``top_ecc_c8``, ``top_err_saturate_c2``
-     - The L1 logs its ECC errors with ``SYNDROME`` 0, where the interface's error log gives
-       the SECDED syndrome, and 0xFF for a word stored poisoned. Injection, correction, poison,
-       counts, saturation, overflow and the interrupt pass.
-   * - ``top_maint_c2``, ``top_maint_c8``, ``top_maint_reset_c2``
-     - No L1 answers a maintenance start yet, so the first operation stays busy and the test
-       stops after 50,000 cycles.
+   * - ``top_maint_c2``, ``top_maint_c8``, ``top_maint_reset_c2``, ``top_maint_l2_c2``,
+       ``top_maint_l2_c8``, ``top_maint_reset_l2_c2``, ``top_register_map_l2_c2``,
+       ``top_register_map_l2_c8``
+     - No L1 and no L2 bank answers a maintenance start yet, so the first operation stays
+       busy and the test stops after 50,000 cycles (the register walks fail only on
+       ``DONE``).
+   * - ``top_ecc_l2_c2``, ``top_ecc_l2_c8``
+     - The L2 does not write a corrected word back, and an armed flip is not taken by the
+       array write of a WriteBack into the L2, so ``INJ_CTRL.ARM`` stays set. The L1 rounds
+       pass.
+   * - ``top_registers_l2_c2``, ``top_registers_l2_c8``
+     - In the L2 build an AXI write error on a victim written back to memory is not logged.
+   * - ``top_victim_kill_c2``, ``top_copyback_snoop_c2`` and their L2 twins
+     - The tests now require the corner case to be seen (the killed WriteBack of the victim
+       ordered later, a request killed by a supply copy in flight), and the L1 on this branch
+       does not reach it. A later L1 with MSHR merging passes both.
+   * - ``l2_bank_directed``, ``l2_bank_reset``
+     - The L2 bank testbench drives an error-ready input (``regs_bank_err_ready_i``) that the
+       L2 bank does not have, so it does not compile.
    * - ``l2_bank_random_s1``, ``l2_bank_random_s2``
      - A request to a line whose eviction is ending (the victim's BRESP has come, the fill's tag
        is not yet written) is not killed and hits the evicted way. It gets the L2's stale data,
@@ -112,11 +120,10 @@ Failing tests
      - A load to a line waiting for its Upgrade, to a line whose supply copy is in flight, or to
        a dirty victim being copied out replays until the install (17 to 88 cycles in these
        runs) instead of hitting in three cycles.
-   * - every L2-build top-level test (``top_*_l2_c2*`` and ``top_*_l2_c8*``), including
-       ``top_hit_latency_l2_c2``, ``top_perf_stream_binv_l2_c8``, ``top_cbo_l2_c2`` and
-       ``top_reset_sweep_l2_c2``
-     - The L2 build is not built. ``rtl/tsd_l2.f`` does not exist and ``tsd_top`` rejects
-       ``BUILD_L2`` at elaboration, so these runs stop before the first cycle.
+   * - the other L2-build top-level tests in ``dv/known_failures.list``
+     - Most fail as their bus-only twins do (atomics, CBOs, merging), and the list gives that
+       reason. ``top_perf_stream_l2_c8``, ``top_perf_accept_l2_c8``, ``top_cbo_basic_l2_c2``
+       and ``top_perf_stream_binv_l2_c8`` fail for causes not yet traced.
    * - ``top_contend_c8``
      - With 32 threads on four lines, some loads respond after 3,558 cycles against the
        specification's bound of 3,324. They wait behind other threads' store MSHRs for the
