@@ -205,9 +205,9 @@ Checks not yet run
    * - Mutants
      - 27 of the 30 mutant rows are drawn. The three rows of the L2 join with the L2. The
        register block grew into three units: its old row's line is gone, a replacement row
-       (m32) survives ``apb_regs`` because that test reads no maintenance register, and the
-       error-log and maintenance units get one row each once their own tests pass on this
-       branch, which makes 32 rows.
+       (m32) survives ``apb_regs`` because that test reads no maintenance register, the
+       error-log unit has one row (m33), and the maintenance unit gets one once its own test
+       passes, which makes 32 rows.
    * - Place and route, equivalence, gate-level simulation
      - ``make pnr`` is not written. No routed netlist exists, so no equivalence check and no
        netlist simulation from unknown state has been run.
