@@ -105,7 +105,7 @@ formal:
 	@status=0; \
 	for job in tsd_bus_fabric tsd_mem_port; do \
 	  case $$job in \
-	    tsd_bus_fabric) tasks="reach safety retry retry_five progress_two progress_three" ;; \
+	    tsd_bus_fabric) tasks="reach safety retry retry_three progress_two progress_two_mem progress_three_mem" ;; \
 	    tsd_mem_port) tasks="reach safety bmc" ;; \
 	  esac; \
 	  echo "formal: $$job: $$tasks"; \
@@ -117,11 +117,12 @@ formal:
 mutants:
 	@dv/mutants/run.sh
 
-# Synthesis of one L1 and of the bus fabric at 400 MHz
+# Synthesis of one L1, the bus fabric and one L2 bank at 400 MHz
 synth:
 	@mkdir -p $(BUILD_DIR)/synth
 	$(call SYNTH_CMD,tsd_l1,rtl/tsd_l1.f,$(BUILD_DIR)/synth/tsd_l1)
 	$(call SYNTH_CMD,tsd_bus_fabric,$(BUS_ONLY_F),$(BUILD_DIR)/synth/tsd_bus_fabric)
+	$(call SYNTH_CMD,tsd_l2_bank,rtl/tsd_l2_bank.f,$(BUILD_DIR)/synth/tsd_l2_bank)
 
 clean:
 	rm -rf $(BUILD_DIR)

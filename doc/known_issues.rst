@@ -16,16 +16,6 @@ Features not yet built
 
    * - item
      - state
-   * - LR, SC and AMO
-     - The atomics unit (``rtl/l1/tsd_atomics*.sv``) is written and passes its own testbench
-       (``amo``, ``amo_s2``), including the no-new-window rule of the LR spin case, but it is
-       not wired into the pipeline, the snoop pipeline and the MSHR file. The core port answers
-       LR, SC and AMO with ``RSP_ERROR`` and no side effect. The forward-progress window
-       therefore kills no snoop, and the aq and rl ordering rules act on no operation yet.
-   * - Cache-block operations
-     - cbo.clean, cbo.flush, cbo.inval and cbo.zero are answered ``RSP_ERROR`` with no side
-       effect. The snoop pipeline and the memory port handle CleanShared, CleanInvalid,
-       MakeInvalid and MakeUnique from other agents.
    * - MSHR target merging
      - The MSHR file offers merges (up to four targets, loads into any entry, stores into a
        unique entry or a shared one not yet granted) and serves merged targets in order, as
@@ -41,6 +31,17 @@ Features not yet built
    * - L2 corrected-word write-back
      - An L2 bank corrects a single-bit error in the data it sends but does not write the
        corrected word back into its array, so every later read logs the error again.
+   * - Atomics merging into an MSHR
+     - An AMO, LR or SC that meets an MSHR on its line does not become one of its targets. It
+       waits for that MSHR's install and then runs on the installed line.
+   * - L2 maintenance walk
+     - The L2 banks take ``maint_req_t`` but never answer with done, so a maintenance
+       operation with L2 scope stays busy until reset.
+   * - CBO on a line the requester itself holds dirty, L2 build
+     - The commit's owner bit leaves out the requester, so the L2 sees such a cleaning CBO as
+       one without an owner and completes it at the commit without taking the data. This
+       waits for the fabric to count the requester's own owner answer for CleanShared and
+       CleanInvalid, as the cache-block operations need in both builds.
    * - Maintenance engine in the caches
      - The maintenance registers and the sequencer in the register block are built, but no
        L1 and no L2 bank has its share of the walk yet. The L1 walk waits for the
@@ -57,20 +58,22 @@ Failing tests
 
    * - test
      - reason
-   * - ``top_sc_upgrade_loses_c2``, ``top_random_atomics_c2``, ``top_amo_after_store_c2``,
-       ``top_amo_row_c2``, ``top_amo_vs_snoop_c2``, ``top_lr_spin_c2``,
-       ``top_lrsc_window_c8``, ``top_release_after_miss_c2``,
-       ``top_upgrade_after_victim_c2``, ``top_random_atomics_c8``,
-       ``top_random_atomics_errors_c2``, ``top_reset_mid_atomics_c2``,
-       ``top_random_atomics_contend_c8``, ``top_amo_functions_c2``,
-       ``top_lrsc_timeout_c2``
-     - LR, SC and AMO are not wired into the L1.
-   * - ``top_rcsc_order_c2``
-     - Its rl and aq AMOs answer ``RSP_ERROR`` because atomics are not wired into the L1, and
-       the test now fails on that response and on the forbidden store-buffering outcome.
-   * - ``top_cbo_c2``, ``top_dr01_zero_then_unique_c2``, ``top_self_clean_full_wb_c2``,
-       ``top_store_vs_clean_c2``, ``top_cbo_dma_c2``
-     - Cache-block operations are not built.
+   * - ``top_store_vs_clean_c2``
+     - In none of the eight rounds did core 0's stores perform on both sides of core 1's
+       clean commit, so the case is not shown. The data checks pass.
+   * - ``top_copyback_snoop_c2``, ``top_victim_kill_c2``
+     - The tests report a WriteBack that was killed by another core's request and never seen
+       ordered afterwards, and ``top_copyback_snoop_c2`` sees no request killed by a supply copy
+       in flight. Both fail the same way without the atomics and CBO changes, on the MSHR
+       merging work they were merged with. Not yet traced.
+   * - ``top_self_clean_full_wb_c2``
+     - The clean commits (cycle 161 with seed 1) before any victim's WriteBack has committed,
+       so the test sees no full victim entries at the clean's commit. Its other checks pass.
+   * - ``coh_unit``
+     - Its store-refusal case expects the MSHR file to refuse a store after the grant of a
+       ReadShared or into a snarfing entry. The specification now lets that store merge, and
+       the entry continues as an Upgrade after an S install, so the bench case disagrees with
+       the specification and is to be rewritten.
    * - ``top_register_map_c2``, ``top_register_map_c8``
      - No L1 answers a maintenance start yet, so the idle invalidate of L1 0 that the test
        starts never ends and ``MAINT_STATUS.DONE`` is never set. The rest of the register walk
@@ -87,17 +90,9 @@ Failing tests
        pass.
    * - ``top_registers_l2_c2``, ``top_registers_l2_c8``
      - In the L2 build an AXI write error on a victim written back to memory is not logged.
-   * - ``top_victim_kill_c2``, ``top_copyback_snoop_c2`` and their L2 twins
-     - The tests now require the corner case to be seen (the killed WriteBack of the victim
-       ordered later, a request killed by a supply copy in flight), and the L1 on this branch
-       does not reach it. A later L1 with MSHR merging passes both.
    * - ``l2_bank_directed``, ``l2_bank_reset``
      - The L2 bank testbench drives an error-ready input (``regs_bank_err_ready_i``) that the
        L2 bank does not have, so it does not compile.
-   * - ``l2_bank_random_s1``, ``l2_bank_random_s2``
-     - A request to a line whose eviction is ending (the victim's BRESP has come, the fill's tag
-       is not yet written) is not killed and hits the evicted way. It gets the L2's stale data,
-       or it takes ownership of a line that then leaves the L2, and inclusion is lost.
    * - ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``
      - Target merging is not built, so the six loads of two cores to one failing line take
        four AXI reads and the error is logged four times.
@@ -110,16 +105,22 @@ Failing tests
        ``l1_random_merge_s1``
      - Target merging is not built, so no MSHR serves two targets and no store turns a waiting
        ReadShared into a ReadUnique.
+   * - ``l2_bank_random_s1``, ``l2_bank_random_s2``
+     - A request to a line whose eviction is ending (the victim's BRESP has come, the fill's tag
+       is not yet written) is not killed and hits the evicted way. It gets the L2's stale data,
+       or it takes ownership of a line that then leaves the L2, and inclusion is lost.
    * - ``l1_random_merge_s2``
-     - Besides the missing merges, a load binds the dirty value of a line in the cycle a remote
-       MakeInvalid commits on it. Its perform event comes two cycles after its array read, in
-       the commit cycle, so the witness order puts it after the invalidation. Either the
-       specification states the perform stage of a load and a replay on an invalidating
-       commit, or the RTL emits the event earlier.
-   * - ``top_transit_hit_c2``, ``pipe_transit``
-     - A load to a line waiting for its Upgrade, to a line whose supply copy is in flight, or to
-       a dirty victim being copied out replays until the install (17 to 88 cycles in these
-       runs) instead of hitting in three cycles.
+     - A load binds the dirty value of a line in the cycle a remote MakeInvalid commits on it.
+       Its perform event comes two cycles after its array read, in the commit cycle, so the
+       witness order puts it after the invalidation. Either the specification states the
+       perform stage of a load and a replay on an invalidating commit, or the RTL emits the
+       event earlier.
+   * - ``top_transit_hit_c2``
+     - A load of an idle thread to a line in ``LS_COPY_O`` answers in 6 cycles instead of 3
+       (round 38). Loads to a line waiting for its Upgrade answer in 3.
+   * - ``pipe_transit``
+     - A load of an idle thread to a dirty victim in ``LS_COPY_I`` waits until the victim entry
+       is freed (31 cycles) instead of hitting in 3.
    * - the other L2-build top-level tests in ``dv/known_failures.list``
      - Most fail as their bus-only twins do (atomics, CBOs, merging), and the list gives that
        reason. ``top_perf_stream_l2_c8``, ``top_perf_accept_l2_c8``, ``top_cbo_basic_l2_c2``
@@ -128,6 +129,14 @@ Failing tests
      - With 32 threads on four lines, some loads respond after 3,558 cycles against the
        specification's bound of 3,324. They wait behind other threads' store MSHRs for the
        line and lose it again before they replay. Target merging is expected to cure it.
+   * - ``top_perf_stream_c8``
+     - The response channel meets its target (90.2 percent busy against 85), but some loads
+       respond after 4,956 cycles against the specification's bound of 3,504. A miss that
+       finds every MSHR busy waits for a free one, and each MSHR that frees goes to a younger
+       request, so one load per thread waits until the stream ends. The bound's walk assumes
+       the oldest waiter gets the next MSHR. On the arbiter before the fairness change the
+       same loads waited 2,908 cycles, under the bound by chance. The grant order only moved
+       the timing.
 
 Weaknesses not yet mended
 -------------------------
@@ -138,16 +147,26 @@ Weaknesses not yet mended
 
    * - weakness
      - found by, and state
-   * - Fabric fairness with more than two L1s
-     - Formal proof with two L1s and the memory side bounds every held request. With eight
-       L1s, a request that is neither blocked nor aged loses to every aged requester, so seven
-       L1s that keep re-requesting lines in the window could in principle hold it back
-       without bound. Aging every passed-over requester closes this but lengthened the worst
-       response in the streaming test past its bound. The arbitration scheme needs a decision.
+   * - Fabric grant bound, proof depth
+     - Every requester that A2 passes over now ages, so each held request has the bound that
+       the specification derives (design review DF-1). The formal proofs of the grant bounds
+       are bounded: 30 cycles from reset with two L1s and the memory side, 25 cycles (held
+       request) and 24 cycles (retry) with three L1s and the memory side. Eight L1s are
+       checked only in simulation (``fabric_fairness`` and the fabric checker in every test).
+   * - Transaction IDs in the response-time bound
+     - Reading of the bound: the walk takes a free ID in every cycle. WriteBacks and the 64
+       MSHRs together can use more than the 64 IDs, and the cycles a request then waits for an
+       ID (F in the fabric's grant bound) are not yet bounded.
+   * - Memory-port kills in the response-time bound
+     - Reading of the bound: the bus-only memory port kills a read or write it has no slot for
+       (32 of each), and the walk counts only kills by an earlier transaction to the same
+       line. ``top_perf_stream_c8`` sees about 1.2 kills per committed read. A request can be
+       killed this way more often than the walk allows.
    * - Loads to a line with a pending Upgrade or a copyback in flight
-     - Design review: such a load replays until the line is installed instead of hitting in
-       three cycles, as the specification's tables say. Latency only, no wrong data.
-       ``top_transit_hit_c2`` and ``pipe_transit`` measure it.
+     - A load to a line whose MSHR has committed, or whose MSHR holds an older load of the
+       same thread, merges or waits for the install, as the specification now states. A load
+       in ``LS_COPY_O`` or ``LS_COPY_I`` still waits in some cases (see the failing tests
+       ``top_transit_hit_c2`` and ``pipe_transit``). Latency only, no wrong data.
    * - L1 timing
      - ``make synth`` closes the L1 by 14 ps by the layout estimate. Before repair with ideal
        clocks, the commit input to the line-state flops misses by 374 ps and the S1 side-port
@@ -163,10 +182,13 @@ Weaknesses not yet mended
      - The memory port's end-to-end properties are proved only to 15 cycles, and its progress
        property was not decided.
    * - SC checks of the reference model
-     - An SC must succeed only where it directly follows its LR and no window block can be in
-       force; every other SC whose reservation the model cannot see broken may fail, because
-       an eviction of a clean line is not visible at the ports. A spurious SC failure outside
-       that case is not caught. A thread's own cbo.flush or cbo.inval is allowed to keep or
+     - An SC must succeed only where it directly follows its LR, no younger request of its
+       thread was accepted before it answered, no other local thread had a window on the line
+       and no window block can be in force. Every other SC whose reservation the model cannot
+       see broken may fail, because an eviction of a clean line is not visible at the ports.
+       A spurious SC failure outside that case is not caught; in the lock loops of
+       ``top_lrsc_window_c8`` only a few SCs (4 of 276 in the last run) are held to their
+       window. A thread's own cbo.flush or cbo.inval is allowed to keep or
        clear its reservation, as the specification does not say which.
    * - Full MSHR entry
      - A pass that meets an entry with four targets must wait for that MSHR's install rather
@@ -174,11 +196,27 @@ Weaknesses not yet mended
        that the line is read once, so ``top_merge_full_c2`` cannot tell waiting from replaying.
    * - Store merged after the grant
      - At the ports, an MSHR that issues its own Upgrade after an S install looks like a store
-       that waited for the fill and allocated an Upgrade of its own. ``top_merge_store_granted_c2``
-       tells them apart only through the perform record's MSHR of the store.
+       that waited for the fill and allocated an Upgrade of its own.
+       ``top_merge_store_granted_c2`` tells them apart by the Upgrade's source tag (the same
+       MSHR as the ReadShared) and the store's perform slot (a line-buffer slot).
    * - Coverage points
      - Verilator counts procedural statements only, and the test plan's cover points are not
        yet written as cover properties or covergroups.
+         * - L2 streaming rate and fairness under full MSHRs
+     - A scratch run of ``top_perf_stream_c8`` on a copy of the top-level bench set to the L2
+       build (not in the suite) kept the response channel 77.4% busy against 85%, and some
+       loads responded after about 4,800 cycles, past the specification's bound. The 32 L2
+       MSHRs are all in use in that test, each for the AXI latency plus about 15 cycles of
+       queueing, buffer read-out and array and tag writes, which caps the rate near 0.4 lines
+       a cycle. A bank kills a request when its eight MSHRs are in use, and a retried request
+       has no claim on the next MSHR that frees, so later requests can take it first. A trial
+       that reserved freed MSHRs for killed requests left them idle while the requests came
+       back and lowered the rate, so it was not kept. The response-time bound of the
+       specification does not yet count these kills either.
+   * - L2 timing
+     - ``make synth`` closes one L2 bank by 22 ps by the layout estimate. Before repair with
+       ideal clocks the T+2 victim choice misses by up to 299 ps and the sweep's write mask by
+       219 ps. The victim choice needs another register stage before layout.
    * - Lost side-read error events
      - By design (specification, register block): an L1 drops a copy-out or supply ECC event
        when more than two side reads of one bank find errors while its higher-priority events
@@ -203,7 +241,8 @@ Checks not yet run
      - ``make coverage`` and ``make formal`` run by hand. They join ``make ci`` once every
        unit runs at the top level.
    * - Mutants
-     - 27 of the 30 mutant rows are drawn. The three rows of the L2 join with the L2. The
+          - 27 of the 30 mutant rows are drawn. The three rows of the L2 are drawn once the L2's
+       own tests pass in the suite. The
        register block grew into three units: its old row's line is gone, a replacement row
        (m32) survives ``apb_regs`` because that test reads no maintenance register, the
        error-log unit has one row (m33), and the maintenance unit gets one once its own test

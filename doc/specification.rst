@@ -133,6 +133,13 @@ and the fill port with fixed priority: a snoop's change first, then the processo
 the fill. Replacement is pseudo-LRU per set. A way in a transient state, with an MSHR, or held
 by an LR/SC window is never a victim.
 
+A load hits in S2 when its line is readable: stable, waiting for an Upgrade (``LS_UPG_S``,
+``LS_UPG_O``) or with a copyback in flight (``LS_COPY_O``, ``LS_COPY_I``). It responds in three
+cycles like any hit. Two cases keep a load off a readable line that has an MSHR: the MSHR has
+committed, since its stores then perform in the line buffer, and the MSHR holds an older load
+target of the same thread, which must answer first. Such a load merges or waits for the
+install. A load that corrects a single-bit error writes the row back only on a stable line.
+
 MSHR target service, fill row writes, victim copy-outs and snoop supplies take no S0 slot.
 Line-buffer responses use response cycles that S3 leaves empty, half lines are written in idle
 cycles of their bank, and the fill's final state has its own write port. A miss that finds no
@@ -193,14 +200,32 @@ command), its bus phase, its transaction ID, a 64-byte line buffer with per-word
 to 4 targets in arrival order from any threads: loads, store-buffer entries, AMOs, LR, SC and
 CBOs. The line buffer always accepts both beats, so the bus never waits for an L1.
 
-A request may change only before its grant: a store merging into a ReadShared that is still
-waiting turns it into a ReadUnique. A store that arrives after the grant, or into a snarfing
-MSHR, waits for the fill, and the MSHR then issues an Upgrade (design review DR-04). From its
-commit, or the commit it snarfs, until its final state is installed, an MSHR kills every other
-request to its line (design review DR-01).
+A load or a store drain that finds a live MSHR for its line in S1 joins it as a target in S2,
+provided the MSHR has not reached ``MPH_SERVE`` and has a free target slot. Loads and stores
+merge into entries of every request kind. A pass that finds the MSHR full or already serving
+waits for that MSHR's install (``WAIT_INSTALL``) instead of replaying, and re-enters S0 on the
+install's line wakeup. A merged target answers exactly as the first target does, also when the
+entry snarfs another cache's data or its fill returns an error.
 
-A load that matches its own thread's store-buffer bytes on a missing or pending line replays
-until those entries have merged into the MSHR, so target order equals program order.
+A request may change only before its grant: a store merging into a ReadShared that is still
+waiting turns it into a ReadUnique. A store that merges after the grant, or into a snarfing
+MSHR, keeps the ReadShared (design review DR-04). If the fill installs E, the store performs
+in the line buffer and the line installs M. If it installs S, the MSHR serves the targets ahead
+of the store, installs the line in ``LS_UPG_S`` and stays allocated as an Upgrade for the store
+and the targets behind it, which it serves after the Upgrade commits. From its commit, or the
+commit it snarfs, until its final state is installed, an MSHR kills every other request to its
+line (design review DR-01).
+
+Targets are served in arrival order from the line buffer, one a cycle. A load target needs a
+free response cycle and is counted by the response-port wait counter like any line-buffer
+response. A store target merges its bytes into the line buffer and performs there. Because a
+thread's loads to one line join in program order, and a load that matches its own thread's
+store-buffer bytes on a missing or pending line replays until those entries have merged into
+the MSHR, target order equals program order for each thread.
+
+A fill that returns an error answers every load target ``RSP_ERROR`` and finishes every store
+target with an error, installs ``LS_I`` in the allocated way and frees the MSHR, so the next
+access to the line misses and fetches it again.
 
 Snarf (reference section 2.2, read miss). When another cache's ReadShared commits while this
 cache has an MSHR that waits for the bus on the same line with only load targets, this cache
@@ -238,8 +263,28 @@ killed at T+3 (design review DR-09).
 Atomics unit
 ------------
 
-AMOs, LR and SC run in the L1 once the line is held E or M. The AMO ALU sits in its own stage
-after S2, and the new word is written back through the store path (rule 5 holds the whole row).
+AMOs, LR and SC run in the L1 once the line is held E or M. An atomic goes through S0 to S2
+like a load, reading its word and row, and then through two stages of its own: A1, which holds
+the AMO ALU, and A2, which writes the merged and re-encoded row through the pipeline's write
+port and answers the core. An AMO or SC that hits E turns the line to M in S2. Rule 5 holds the
+whole row from the atomic's S0 until its A2 write, and S0 issues nothing in the cycle after an
+atomic, so that no S3 write or response meets the A2 write or response.
+
+An AMO or LR that misses, or hits S or O, becomes an MSHR target, a ReadUnique or an Upgrade,
+and so does an SC that holds its reservation on an S or O line. An atomic does not merge into an
+MSHR that is already there: it replays until that MSHR installs. When
+the data is in, the MSHR hands the target's word to A1 and waits for the result from A2 before
+it serves its next target, so a younger target of the same MSHR sees the new word. The AMO then
+answers from A2 and the line installs M. The pipeline leaves the response port free in the
+cycle such an answer takes it.
+
+A failed SC answers 1 and writes nothing; a successful SC answers 0. An SC without its
+reservation fails in S2 without a bus request, whatever the line's state, and so does an SC
+that misses. An LR or SC waits until every older atomic and CBO of its thread has responded,
+so that it sees the reservation the older ones left, and every SC, failed or not, clears its
+thread's reservation. An AMO or LR that
+reads a poisoned word answers ``RSP_POISON`` and writes nothing, and such an LR sets no
+reservation.
 
 LR fetches the line unique and sets the thread's reservation. The reservation is cleared by
 the thread's SC, by another thread's store, AMO or SC to the line, by a snoop that invalidates
@@ -247,7 +292,10 @@ the line, and by eviction. After an LR responds, the line is protected by a forw
 window of ``LRSC_WINDOW`` cycles (128 after reset). During the window every snoop to the line
 is killed, ReadShared included, other local threads' stores, AMOs and CBOs to it replay, and it
 cannot be evicted. An SC inside the window therefore always completes in the L1. The window
-closes at the thread's SC, at the thread's next other memory request, or at timeout.
+closes at the thread's SC, at the thread's next request other than an SC or a fence, when a
+later LR of the thread takes the reservation to another line, or at timeout. The count stops while the thread's SC is in S1 or S2, so an SC that reached the
+pipeline in time is never failed by the timeout. The window opens in A1, where the LR also
+replays if a snoop it does not kill is in the snoop window (rule 3).
 
 Once a window has killed a snoop or replayed a local write, no new window opens on that line,
 for any local thread, until the killed request has committed or the replayed write has
@@ -257,7 +305,47 @@ still sets the reservation, without a window.
 
 An SC that finds its reservation gone fails without bus traffic. An SC on a line that was
 downgraded to S or O issues an Upgrade; if the Upgrade loses the line before its commit, its
-requester kills it and the SC fails.
+requester kills it and the SC fails. The invalidation that took the line has already cleared
+the reservation, so the MSHR, which continues as a ReadUnique, serves the SC as a failure.
+
+Livelock bound. A window kills snoops and replays writes on its line for at most
+``LRSC_WINDOW`` cycles. Before another window can open on that line, every request it killed
+has committed and every write it replayed has performed, and a killed request is aged, so it
+wins arbitration within the fabric's bound. An LR/SC pair whose LR opened a window and whose SC
+follows within the window with no request between them succeeds. While threads contend on one
+line, at least one SC succeeds or one killed or replayed request completes in every
+``LRSC_WINDOW + G + 5 + D`` cycles, with ``G`` and ``D`` as in the response-time bound below, so
+the line never livelocks and every request to it meets at most one window per attempt.
+
+Cache-block operations
+----------------------
+
+A CBO goes through S0 to S2 like an atomic and, in S2, becomes an MSHR of its own: cbo.clean
+issues CleanShared, cbo.flush CleanInvalid, cbo.inval MakeInvalid and cbo.zero MakeUnique. It
+replays while the line is transient or has an MSHR, while another local thread's window holds
+the line, while a snoop it does not kill is in the snoop window, and while the line is still in
+this cache's writeback buffer (so a victim's WriteBack reaches memory first). It waits for its
+thread's older store-buffer entries like an atomic.
+
+A clean, flush or inval leaves the line's state alone in S2. This cache's own copy changes at
+the commit, in the snoop pipeline, as another agent's copy does: an M or O line supplies its
+data to memory from the supply entry (``LS_COPY_O`` then O for a clean, ``LS_COPY_I`` then I
+for a flush), an E or S line goes to I for a flush, and every copy goes to I for an inval. A
+dirty copy is dropped by cbo.inval, whose line then reads as memory holds it. The own owner
+answer counts in the commit's owner bit for CleanShared and CleanInvalid, so the memory side
+takes the data. With an owner, the MSHR answers after the memory side's acknowledgment on the
+completion channel, that is after BRESP, and with the error it carries. Without one, it answers
+at the commit. The MSHR then frees without a fill and without a state write. A clean leaves
+this cache's dirty copy in O, although memory then holds the same data.
+
+A cbo.zero that hits turns the line to ``LS_UPG_S`` (from E or S) or ``LS_UPG_O`` (from M or
+O), and one that misses allocates a way in ``LS_FILL``, as an Upgrade or a miss does. At the
+commit of its MakeUnique the MSHR zeroes its line buffer without reading, answers the core,
+records the zeroed line in the perform record (``PERF_ZERO``) and installs the line M.
+
+A CBO answers ``RSP_OKAY`` with data 0, or ``RSP_ERROR`` when the memory side's write of its
+data failed. A flush or inval of this cache also clears every reservation on the line, as
+another agent's would.
 
 Snoop pipeline
 --------------
@@ -299,21 +387,54 @@ L2). Arbitration takes two registered cycles:
    * - T+4
      - Commit or kill, the ordering point. Commits happen in broadcast order.
 
+The commit's shared and owner bits combine every agent's answer but the requester's. For
+CleanShared and CleanInvalid the requester's owner answer counts as well, because the
+requester then supplies its own dirty line to the memory side and the transaction moves data.
+
 No two transactions to one line are ever in the window together, and an ordered transaction
 kills later ones to its line until it completes, so each line has at most one ordered
 transaction in progress. A killed transaction frees its ID and gets no data.
 
-A requester ages when its transaction is killed, or when it holds a request whose line is
-blocked in A2 and is not granted, and it stays aged until its next grant. A2 takes a
-BackInvalidate first, then killed requesters, oldest first, then the other aged requesters,
-oldest first, then round robin. Requesters that age in the same cycle follow the round-robin
-order after that cycle's winner, and a winner that ages in that cycle goes behind them. An L1
-request held from cycle P is broadcast by P + 6 + 5 (NumCores - 1 + B + R) + F, and a retry
-after a kill at commit cycle K by K + 7 + 5 (NumCores - 1 + B) + F, where B counts
-memory-side grants, R grants to killed requesters, and F cycles in which no ID was free. Each
-winner that takes the waiting requester's line costs it five A2 cycles: the cycle it wins and
-four cycles in which the line is blocked. The first bound is proved only with two L1s and the
-memory side (see the known issues).
+A requester ages when its transaction is killed, and whenever it holds a request that A2
+does not grant, whether its line was blocked, another requester won or no ID was free. It
+stays aged until its next grant. A2 takes a BackInvalidate first, then the aged requesters
+oldest first, then round robin among the requesters that are not aged. Requesters that age
+in the same cycle follow the round-robin order after that cycle's winner, and a winner that
+ages in that cycle (its earlier transaction killed) goes behind them.
+
+Grant bound. A winner leaves the aged order and can only rejoin it behind every requester
+aged before it. Once a request has lost one A2 cycle it is aged, so every other requester is
+served ahead of it at most once. A requester that is not ahead of it wins only in a cycle in
+which the waiting request is blocked, and then on another line, so it does not lengthen the
+wait. A requester served ahead costs at most five A2 cycles: the cycle it wins and four
+cycles in which a shared line is blocked. A request first held in cycle P is compared in A1
+in P and can win in A2 in P + 1, and a line broadcast just before can block it for four A2
+cycles, so with nobody ahead it is broadcast by P + 6. A retry follows the kill at commit
+cycle K one cycle later. With B grants to the memory side (BackInvalidates, which bypass the
+order, and memory-side requests ahead in it) and F cycles without a free ID while the
+request waits, the broadcast comes by:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - request
+     - broadcast at the latest
+   * - L1 request held from cycle P
+     - P + 6 + 5 (NumCores - 1 + B) + F
+   * - L1 retry after a kill at commit cycle K, presented from K + 1 and held
+     - K + 7 + 5 (NumCores - 1 + B) + F
+   * - memory-side request held from cycle P
+     - P + 6 + 5 NumCores + F
+   * - BackInvalidate held from cycle P
+     - P + 6 + F
+
+In the bus-only build the memory side makes no requests (B = 0), so with eight L1s a held
+request waits at most 41 cycles and a retry 42, plus F. The constants and these formulas are
+in the package ``tsd_bus_fabric_bound_pkg`` (``rtl/checkers``). The fabric's checker and the
+fabric testbench take them from there, and so can the top-level response check. The held bound is
+proved to a bounded depth with two and three L1s and the memory side (see
+:doc:`test_plan`, Formal verification).
 
 The response channel carries one 256-bit beat a cycle, out of order, without backpressure to
 receivers. Every receiver reserves space before the commit. Sources (supplying L1s, the
@@ -748,13 +869,20 @@ from its own thread's store buffer. Every rule below is per thread.
   older request to the same line outstanding. Then the acknowledgment waits for that response.
 * A fence responds once every older request of the thread has responded and every older store
   has performed. Younger requests wait behind it. Every fence is treated as ``fence rw,rw``.
-* An aq operation holds younger requests of its thread until it has completed.
+* An aq operation holds younger requests of its thread until it has completed. The thread's
+  ready stays low from the acceptance of a fence, or of an operation with aq or rl, until its
+  response, so no younger request is even accepted.
 * An rl operation waits, as ``fence rw,w`` does, until every older request has responded and
   every older store has performed.
 * An operation with aq or rl also waits until every older aq or rl operation of its thread has
-  performed, which gives RCsc order among them (second review, case 5).
-* An AMO, LR, SC or CBO waits until the thread's older store-buffer entries on its line have
-  performed (design review DR-02).
+  performed, which gives RCsc order among them (second review, case 5). The held ready gives
+  this for older aq and rl operations, and a thread with a release store still in its store
+  buffer is not ready either.
+* An AMO, LR, SC or CBO waits until the thread's older store-buffer entries have performed
+  (design review DR-02). The L1 waits for every older entry of the thread, not only those on
+  the line, and hurries the thread's drains meanwhile.
+* A request to the line of an older atomic of its thread waits until the atomic has responded,
+  because A1 or A2 can still send the atomic back to its queue.
 * Forwarding takes bytes only from the thread's own older entries. A load that matches them on
   a missing or pending line replays until they have merged into the MSHR (DR-06).
 
@@ -836,7 +964,8 @@ from an address handshake to its last data or response beat:
 
 .. code-block:: text
 
-   B = 2 * (9 * (G + 5 + D) + W + 40)      with  D = L + 36,  G = 42,  W = LRSC_WINDOW
+   B = 2 * ((NumCores + 1) * (G + 5 + D) + W + 40)
+       with  G = 7 + 5 * (NumCores - 1),  D = L + 36,  W = LRSC_WINDOW
 
 The walk for one request that needs the bus:
 
@@ -852,7 +981,8 @@ The walk for one request that needs the bus:
      - 5 sources round robin, plus replays on a busy set (one round of 8 plus allocation)
    * - grant after the request or after a kill
      - G = 42
-     - fabric walk with 8 cores: 7 + 5 * (NumCores - 1), five cycles per same-line winner
+     - the larger of the held and retry bounds of the bus fabric with 8 cores, no
+       memory-side grants (bus-only build) and a free ID in every cycle (F = 0)
    * - window to commit
      - 5
      - T to T+4
@@ -861,9 +991,9 @@ The walk for one request that needs the bus:
      - AXI slot and address (2), L, beat-0 wait of at most 17, two beats, fill row writes
        (8 + 3 each bank), state write
    * - kills before the commit
-     - 8 rounds
-     - aging: once killed, only older aged requesters win first, each at most once, and each
-       holds the line for at most one round
+     - NumCores rounds
+     - aging: once killed, only requesters aged before it win first, each at most once, and
+       each holds the line for at most one round
    * - an open LR/SC window
      - W
      - at most one window, because no new window opens before the killed request completes
@@ -874,10 +1004,21 @@ The walk for one request that needs the bus:
      - factor 2
      - the request first waits for one other request, which is bounded by the same walk
 
-With ``L = 200`` and the reset window of 128 cycles, ``B = 2 * (9 * 283 + 128 + 40) = 5430``
-cycles. When you run the testbench with another AXI latency, use the formula with its ``L``. A load hit responds in exactly 3
-cycles when its thread queue is empty, and a store that needs no older response is
-acknowledged within the 14-cycle response bound.
+With eight L1s, ``L = 200`` and the reset window of 128 cycles,
+``B = 2 * (9 * 283 + 128 + 40) = 5430`` cycles, and with two L1s ``G = 12`` and
+``B = 2 * (3 * 253 + 128 + 40) = 1854``. When you run the testbench with another AXI latency,
+use the formula with its ``L``. The function ``response_bound`` of
+``tsd_bus_fabric_bound_pkg`` computes ``B`` from the number of L1s, ``L`` and ``W``. A load hit
+responds in exactly 3 cycles when its thread queue is empty, and a store that needs no older
+response is acknowledged within the 14-cycle response bound.
+
+The factor 2 for a full MSHR file holds only if a freed MSHR goes to the oldest miss of the
+core that waits for one. The L1 does not yet keep that order (see the known issues).
+
+The walk takes a free transaction ID in every cycle (F = 0 in the grant bound). The 64 IDs
+cover the 64 MSHRs of eight L1s, but WriteBacks take IDs as well, so IDs can run out for a
+few cycles while every MSHR is on the bus. The bound does not yet include those cycles (see
+the known issues).
 
 Latency and throughput
 ----------------------
@@ -908,8 +1049,8 @@ Latency and throughput
 Timing
 ------
 
-``make synth`` synthesizes one L1 (``tsd_l1``) and the bus fabric (``tsd_bus_fabric``) at the
-slow corner of ASAP7 (RVT cells, SS libraries) against ``syn/constraints.sdc``: a 2,500 ps
+``make synth`` synthesizes one L1 (``tsd_l1``), the bus fabric (``tsd_bus_fabric``) and one L2
+bank (``tsd_l2_bank``) at the slow corner of ASAP7 (RVT cells, SS libraries) against ``syn/constraints.sdc``: a 2,500 ps
 clock with 50 ps of setup uncertainty, and 30 percent of the period as the maximum delay on
 every input and output. Two figures are given for each block. The layout estimate counts
 wires, the clock tree and port buffers, and is the figure synthesis closes on. The
@@ -932,10 +1073,15 @@ routed yet, so neither figure is a sign-off result.
      - +14 ps
      - -374 ps
    * - ``tsd_bus_fabric`` (8 cores)
-     - 9,950
+     - 10,056
      - 1,241
-     - +407 ps
-     - +455 ps
+     - +402 ps
+     - +454 ps
+   * - ``tsd_l2_bank`` (macros as black boxes)
+     - 67,154
+     - 14,400
+     - +22 ps
+     - -299 ps
 
 .. list-table:: Worst paths by stage (ideal clocks, before repair)
    :header-rows: 1
@@ -956,15 +1102,39 @@ routed yet, so neither figure is a sign-off result.
      - +299 ps
    * - fabric A2 (DR-13)
      - A2 match matrix through aged round robin to the age registers
-     - +1,245 ps
+     - +896 ps
    * - fabric outputs
      - beat valid of a source to the beat ready of every source
-     - +455 ps
+     - +454 ps
+   * - L2 bank T+2
+     - tag write register through the write's way mask and the victim choice to the T+3
+       victim way
+     - -299 ps
+   * - L2 bank T+2 (from the T+1 register)
+     - registered row through the classes and the rotating pick to the T+3 victim way
+     - -253 ps
+   * - L2 bank sweep
+     - sweep flag to the write mask of all 512 tag bits (fan-out before buffering)
+     - -219 ps
+   * - L2 bank T+4
+     - commit stage to the MSHR's completion flag
+     - +161 ps
+   * - L2 bank, layout estimate
+     - latest path: an MSHR's fill count through the beat choice to the bank's beat output
+     - +22 ps
 
 The S2 stage and the two arbitration cycles, which the plan split to meet the clock, now
-have margin. The L1 closes only by a few picoseconds by the layout estimate, and two paths
+have margin. Aging every passed-over requester (design review DF-1) costs the A2 stage about
+350 ps of its margin, because every requester can now join the age order in one cycle. The
+longest path into the age registers starts at the previous grant (+778 ps). The L1 closes only by a few picoseconds by the layout estimate, and two paths
 miss before repair: the commit input, which spends 750 ps of its budget outside the block,
 and the S1 side-port write path. Both must be pipelined before layout (see the known issues).
+
+The L2 bank closes by 22 ps by the layout estimate. Before repair its T+2 victim choice
+misses by up to 299 ps. The array write is registered after encoding, and the MSHR holds are
+found at T+1, to keep both off that stage. The victim choice must be split further before
+layout (see the known issues). The SRAM macros enter as black boxes with
+their library timing, and the 16-way data and check arrays hang on one write bus per bank.
 
 Protocol models
 ---------------

@@ -86,12 +86,13 @@ Requirement corner cases
      - test
      - procedure and check
    * - a snoop that hits a line whose copyback is on the bus
-     - ``top_copyback_snoop_c2``
-     - Core 0 evicts a dirty line while core 1 reads or writes it at 32 delays, then core 0
-       writes X and core 1 reads it (core 0 goes to ``LS_COPY_O``) while a third request to X
-       follows at 32 delays. Shown by the bus: core 1's transaction broadcast between the
-       WriteBack's commit and its memory acknowledgment is killed and commits only after the
-       acknowledgment, and a request killed between the supplying commit and its last beat
+     - ``top_copyback_snoop_c2``, ``top_copyback_snoop_c8``
+     - Core 0 evicts a dirty line while core 1 reads or writes it at 32 delays. Shown by the
+       bus: core 1's transaction broadcast between the WriteBack's commit and its memory
+       acknowledgment is killed and commits only after the acknowledgment. At eight cores,
+       core 0 also writes X and core 1 reads it (core 0 goes to ``LS_COPY_O``, its copy-out
+       held by core 0's own hits on the low bank) while core 2 loads or stores X at 32 delays.
+       A request broadcast between the supplying commit and its last beat is killed and
        commits later. At least one round of each kind must meet the copyback.
    * - a load merged into another thread's pending write miss
      - ``top_load_merge_c2``
@@ -99,12 +100,18 @@ Requirement corner cases
        later. A round counts only when the perform record shows the store and then the load
        served from the line buffer of the MSHR whose ReadUnique committed. In such a round the
        ReadUnique is the line's only transaction, memory is read once, and the load returns
-       the store's bytes over the fill. The test fails when no round merges.
+       the store's bytes over the fill. The test fails when no round merges. (The perform
+       slot names the line buffer; the interface is asked to state the slot meaning.)
    * - an SC whose upgrade loses to a snoop invalidation
      - ``top_sc_upgrade_loses_c2``
-     - LR on a line that is then downgraded to S; the window times out; another core's
-       ReadUnique commits before the SC's Upgrade. The Upgrade is killed by its own
-       requester and the SC answers 1 without writing.
+     - Core 0 runs LR on a line, closes the window with a load elsewhere, and core 1 reads
+       the line, so both hold it S. Core 1 then stores to the line and core 0's SC follows 4
+       to 19 cycles later over 32 rounds, because the store's drain reaches the bus about ten
+       cycles later than the SC's Upgrade. A round counts when core 0 presented an Upgrade
+       after the SC was accepted, core 1's invalidation committed after that, core 0's
+       Upgrade never committed and the SC answered 1. The SC must leave no perform event and
+       a later load must not see its data. At least one round must count; the test also
+       reports how many of those Upgrades core 0 killed itself on the bus.
    * - a victim whose copyback is killed and reissued
      - ``top_victim_kill_c2``
      - The eviction rounds of ``top_copyback_snoop_c2``. Shown by the bus: a WriteBack of core
@@ -124,9 +131,9 @@ Requirement corner cases
 MSHR merging and loads in transition
 ------------------------------------
 
-These tests show each merge case through the perform record (line buffer and MSHR of every
-perform event), the L1's bus request and answer (``tsd_merge_mon``, bound to every L1) and
-the bus commits. Each sweeps the arrival time of the second request and must see its case
+These tests show each merge case through the perform record (an event in a line-buffer slot
+is an MSHR target), the L1's bus request and answer (``tsd_merge_mon``, bound to every L1)
+and the bus commits. An MSHR is named by its line and by the source tag of its transaction. Each sweeps the arrival time of the second request and must see its case
 in at least one round.
 
 .. list-table::
@@ -145,9 +152,10 @@ in at least one round.
      - Core 1 shares the line. A store meets core 0's granted ReadShared: no ReadUnique, the
        same MSHR commits an Upgrade after the S install, and the store performs after it.
    * - ``top_merge_order_c2``
-     - Load, store, load of thread 0 and a load of thread 1 on one missing word. All loads are
-       targets of one MSHR, thread 0's second load returns its own store, and the reference
-       model checks per-thread per-line order.
+     - Two loads of thread 0 and one of thread 1 on one missing line, then a store and a load
+       of thread 0 to the same word. The three loads are targets of one MSHR, thread 0's
+       targets perform in its order, its last load returns its own store, and the reference
+       model checks per-thread per-line response order.
    * - ``top_merge_snarf_c2``
      - Core 1's loads merge into an MSHR that snarfs core 0's fill. Two or more targets
        complete from the snarfed beats and memory is read once.
@@ -268,6 +276,12 @@ known-issues list until it passes.
    * - ``fabric``
      - DR-13, SR-3
      - Arbitration phases, aging, ID exhaustion, BackInvalidate priority and the grant bounds.
+   * - ``fabric_fairness``
+     - DF-1
+     - Agent 3 requests lines of its own while the other seven L1s contend for 12 lines and
+       six in ten of their broadcasts are killed. Every held request of agent 3 is granted
+       within the held bound, and the run counts the grants to aged requesters while it
+       waited, so the case is shown to happen.
    * - ``top_cbo_l2_c2`` (L2 build), ``top_cbo_dma_c2``
      - SR-1
      - cbo.clean, cbo.flush and cbo.inval, issued by the core holding the line and by the
@@ -351,6 +365,8 @@ compares each lock's counter with the number of acquisitions.
      - mix
    * - ``top_random_atomics_c2``, ``top_random_atomics_c8``
      - random mix with atomics and lock loops, random AXI latency and backpressure
+   * - ``top_random_amo_lrsc_c2``, ``top_random_amo_lrsc_c8``
+     - the same mix without CBOs (``+cbo=0``, their share goes to AMOs)
    * - ``top_random_atomics_errors_c2``
      - the same with 5 percent of requests on failing lines
    * - ``top_reset_mid_atomics_c2``
@@ -408,8 +424,10 @@ Targets
      - 20 cycles or fewer from request to response, unloaded, for a line pushed out of its L1
        and still in the L2 (no AXI read of the line during the load)
    * - response-time bound
-     - every top-level test
-     - every response within the bound of the specification
+     - every top-level test, ``top_contend_c8`` with 32 threads on four lines
+     - every response within the bound of the specification, computed by
+       ``tsd_bus_fabric_bound_pkg::response_bound`` from the number of L1s, the slowest AXI
+       answer of the run and the window length
 
 L2 bank
 -------
@@ -438,8 +456,8 @@ kill bit without side effects.
        cycles, overlapping its AXI read. WriteBack with its completion, a clean of an L2-dirty
        line killed and written to memory first, CBOs with an owner completing only after BRESP
        with memory updated, MakeInvalid reading memory again, MakeUnique and Upgrade. Fill
-       errors on both beats, not installed, logged once each; RUSER poison kept; a write error
-       logged and flagged in the completion.
+       errors on both beats and not installed; RUSER poison kept; a write error flagged in the
+       completion. The bank logs no AXI error itself, because the AXI port logs them.
    * - ``l2_bank_random_s1``, ``l2_bank_random_s2``
      - Four L1s issue 300 random transactions each on three crowded sets and a few lines of
        other banks, with 20 percent of BackInvalidates and 5 percent of reads killed by an L1.
@@ -535,8 +553,9 @@ test runs from random initial register state (``-initreg random``).
 
 ``top_reset_sweep_c2`` and ``top_reset_sweep_c8``, and their L2-build twins, reset the block
 three times under random traffic and offer a load on every thread from the cycle after the
-reset is asserted. No core port may be ready for the L2 sweep after the release (one cycle in
-the bus-only build), and each core must take its first load in the cycle its readies rise.
+reset is asserted. The readies must rise exactly in cycle 1 after the two-stage synchronizer
+(bus-only build) or in cycle 256 at the end of the L2 sweep, each core must take its first
+load in that cycle, and an APB read offered from the release must end no earlier.
 
 Hazard-rule assertions
 ----------------------
@@ -656,9 +675,14 @@ Formal verification
 ``make formal`` runs SymbiYosys on the bus fabric and the memory port. Each design is wrapped
 in a harness under ``formal/`` that drives its inputs freely within the bus rules and the AXI4
 slave rules, and checks immediate assertions. The fabric runs with two L1s and the memory
-side, narrowed to 3-bit line addresses and 8-bit data; the memory port with at most eight
-transactions in flight. Reset is applied in the first cycle only. Every property also exists
-as a concurrent assertion in the design's bound checker, which runs in every simulation.
+side, narrowed to 3-bit line addresses and 8-bit data, and its grant bounds also with three
+L1s and the memory side, narrowed to 2-bit lines and 1-bit data. A grant-bound task watches one
+requester, chosen freely at reset, holds its request until the grant and lets every other
+agent request, answer and kill freely. It checks only the bound, and leaves the other
+assertions to the safety task, so that it reaches a useful depth. The memory port runs with at
+most eight transactions in flight. Reset is applied in the first cycle only. Every property
+also exists as a concurrent assertion in the design's bound checker, which runs in every
+simulation (the grant bounds as ``a_held_bound`` and ``a_retry_bound`` in the fabric checker).
 
 .. list-table::
    :header-rows: 1
@@ -684,10 +708,14 @@ as a concurrent assertion in the design's bound checker, which runs in every sim
      - proved (k-induction)
    * - a killed requester is broadcast within K + 7 + 5 (NumCores - 1 + B) + F
      - fabric
-     - bounded, 30 cycles
-   * - a held request is broadcast within the held bound, two and three requesters
+     - bounded: 30 cycles with two L1s (``retry``), 24 cycles with three L1s
+       (``retry_three``)
+   * - a held request is broadcast within P + 6 + 5 (NumCores - 1 + B) + F, and a memory-side
+       request within P + 6 + 5 NumCores + F
      - fabric
-     - bounded, 30 cycles
+     - bounded: 30 cycles with two L1s, without and with memory-side requests
+       (``progress_two``, ``progress_two_mem``), 25 cycles with three L1s and the memory
+       side (``progress_three_mem``)
    * - AXI requests and write data held until ready with a stable payload, burst shape
      - memory port
      - proved (k-induction)
@@ -701,7 +729,14 @@ as a concurrent assertion in the design's bound checker, which runs in every sim
      - memory port
      - undecided, not run
 
-A bounded result holds only for traces of that many cycles from reset. At the memory port,
+A bounded result holds only for traces of that many cycles from reset. With three L1s the
+held bound is 16 cycles for an L1 and 21 for the memory side, so a 25-cycle trace holds a
+whole violating wait only if the watched request starts within the first few cycles after
+reset. Each further cycle of depth took several minutes more on a shared machine. The task
+catches the fault it was written for: with the arbiter from before design review DF-1, which
+took retries after a kill first and aged only blocked requesters, ``progress_three_mem``
+fails at step 18. At the
+memory port,
 15 cycles reach one complete read and one write acknowledgment, so its end-to-end properties
 rest on simulation. Formal is not yet part of ``make ci``.
 
@@ -713,4 +748,6 @@ source by ``dv/mutants/draw.sh``, each with the operator that made it and the te
 catch it. ``make mutants`` applies each to a copy of the tree and runs its test; a fault counts
 as caught only when the test fails on a check or on the cycle watchdog, never on a build error
 or a wall-clock time-out. A unit's rows joined the table in the landing where its own tests
-first passed, and later draws only add rows. The L2 rows join with the L2.
+first passed, and later draws only add rows. The L2 rows join with the L2. The atomics
+unit's row runs against ``top_lr_spin_c2`` since atomics run at the top level, and that test
+kills it (run with ``dv/mutants/run.sh m28``).

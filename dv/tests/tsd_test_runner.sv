@@ -379,6 +379,7 @@ module tsd_test_runner
 
   `include "tsd_corner_tests.svh"
   `include "tsd_review_tests.svh"
+  `include "tsd_atomics_tests.svh"
   `include "tsd_l2_tests.svh"
   `include "tsd_ecc_tests.svh"
   `include "tsd_maint_tests.svh"
@@ -402,6 +403,7 @@ module tsd_test_runner
     void'($value$plusargs("axi_fixed=%d", axi_fixed));
     void'($value$plusargs("atomics=%d", atomics_built));
     void'($value$plusargs("lock_pct=%d", mix_lock_pct));
+    void'($value$plusargs("cbo=%d", mix_cbos));
     void'($value$plusargs("hit_misses=%d", hit_mix_misses));
     quiet = $test$plusargs("quiet");
     $display("test %s on %0d cores, %0d random requests per thread", test_name, NumCores, ops);

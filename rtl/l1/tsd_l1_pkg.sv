@@ -5,15 +5,24 @@ package tsd_l1_pkg;
   import tsd_pkg::*;
 
   localparam int unsigned RowSelW = 2;
-  localparam int unsigned PendWrites = 4;
+  localparam int unsigned PendWrites = 5;
   localparam int unsigned SeqW = 5;
 
   // MSHR request kind and bus phase
-  typedef enum logic [1:0] {
-    MREQ_SHARED  = 2'd0,
-    MREQ_UNIQUE  = 2'd1,
-    MREQ_UPGRADE = 2'd2
+  typedef enum logic [2:0] {
+    MREQ_SHARED  = 3'd0,
+    MREQ_UNIQUE  = 3'd1,
+    MREQ_UPGRADE = 3'd2,
+    MREQ_ZERO    = 3'd3,
+    MREQ_CLEAN   = 3'd4,
+    MREQ_FLUSH   = 3'd5,
+    MREQ_INVAL   = 3'd6
   } mshr_req_e;
+
+  // Requests of cbo.clean, cbo.flush and cbo.inval, which move no line into this cache
+  function automatic logic req_is_cbo(input mshr_req_e req);
+    return (req == MREQ_CLEAN) || (req == MREQ_FLUSH) || (req == MREQ_INVAL);
+  endfunction
 
   typedef enum logic [2:0] {
     MPH_IDLE    = 3'd0,
@@ -96,10 +105,12 @@ package tsd_l1_pkg;
 
   // S1 lookup of the MSHRs and writeback entries
   typedef struct packed {
-    logic             mshr_hit;
-    logic [MshrW-1:0] mshr_idx;
-    logic             mshr_merge_ok;
-    logic             wb_hit;
+    logic                      mshr_hit;
+    logic [MshrW-1:0]          mshr_idx;
+    logic                      mshr_merge_ok;
+    logic                      mshr_committed;
+    logic [ThreadsPerCore-1:0] mshr_load_threads;
+    logic                      wb_hit;
   } l1_lookup_t;
 
   // S2 miss allocation, or with merge set a target added to the MSHR that mshr_idx names
