@@ -13,6 +13,8 @@ rtl/checkers/tsd_core_port_chk.sv
 rtl/checkers/tsd_store_buffer_chk.sv
 rtl/checkers/tsd_tag_pipe_chk.sv
 rtl/checkers/tsd_pipe_binds.sv
+rtl/checkers/tsd_l1_maint_chk.sv
+rtl/checkers/tsd_l1_maint_bind.sv
 rtl/checkers/tsd_atomics_chk.sv
 rtl/checkers/tsd_atomics_bind.sv
 rtl/checkers/tsd_mem_port_chk.sv

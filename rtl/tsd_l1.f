@@ -27,4 +27,5 @@ rtl/l1/tsd_l1_bus_port.sv
 rtl/l1/tsd_atomics_alu.sv
 rtl/l1/tsd_atomics_window.sv
 rtl/l1/tsd_atomics.sv
+rtl/l1/tsd_l1_maint.sv
 rtl/l1/tsd_l1.sv

@@ -118,15 +118,7 @@ module tsd_top
   inj_done_t   [ErrL2Banks-1:0]       l2_regs_inj_done;
   maint_req_t  [ErrL2Banks-1:0]       regs_l2_maint;
   logic        [ErrL2Banks-1:0]       l2_regs_maint_done;
-
-    logic                            l2_regs_sweep;
-
-
-  // The L1 walk has no pass source in the tag pipeline yet, so no L1 answers a start
-  assign l1_regs_maint_done = '0;
-
-    logic unused_maint;
-  assign unused_maint = ^regs_l1_maint;
+  logic                            l2_regs_sweep;
 
   // Synchronize the reset release
   tsd_reset_sync u_reset_sync (
@@ -167,6 +159,8 @@ module tsd_top
       .l1_regs_err_o       (l1_regs_err[i]),
       .regs_l1_inj_i       (regs_l1_inj[i]),
       .l1_regs_inj_done_o  (l1_regs_inj_done[i]),
+      .regs_l1_maint_i     (regs_l1_maint[i]),
+      .l1_regs_maint_done_o(l1_regs_maint_done[i]),
       // The testbench reads the perform record through bound monitors
       /* verilator lint_off PINCONNECTEMPTY */
       .l1_perf_o           ()

@@ -15,7 +15,8 @@ bind tsd_tag_pipe tsd_tag_pipe_chk u_chk (
   .pass_state_wr_i     (s2_state_wr),
   .sp_tp_window_i      (sp_tp_window_i),
   .s1_valid_i          (s1_pass.valid),
-  .s1_drain_i          (s1_pass.kind != tsd_pipe_pkg::PASS_LOAD),
+  .s1_drain_i          ((s1_pass.kind != tsd_pipe_pkg::PASS_LOAD)
+                        && (s1_pass.kind != tsd_pipe_pkg::PASS_MAINT)),
   .s1_bank_i           (s1_pass.word[tsd_pkg::WordSelW-1]),
   .s1_set_i            (s1_set),
   .s1_states_i         (s1_states),

@@ -38,6 +38,10 @@ module tsd_l1
   input  inj_ctrl_t                        regs_l1_inj_i,
   output inj_done_t                        l1_regs_inj_done_o,
 
+  // Maintenance
+  input  maint_req_t                       regs_l1_maint_i,
+  output logic                             l1_regs_maint_done_o,
+
   // Perform record for the testbench
   output perf_event_t [PerfSlots-1:0]      l1_perf_o
 );
@@ -114,6 +118,16 @@ module tsd_l1
   perf_event_t   [1:0]                        tp_perf;
   err_event_t                                 mf_regs_err;
   err_event_t                                 tp_regs_err;
+
+  // Maintenance walker and pipeline
+  tp_pass_t                                   mt_tp_pass;
+  logic                                       mt_tp_urgent;
+  logic                                       tp_mt_issue;
+  logic                                       tp_mt_result_valid;
+  logic                                       tp_mt_result_replay;
+  logic                                       tp_mt_result_target;
+  logic          [IndexW+WayW-1:0]            tp_mt_result_pos;
+  logic                                       mf_mt_done;
 
   // Data array side ports
   da_side_req_t  [Banks-1:0]                  h4_da_side_req;
@@ -302,7 +316,14 @@ module tsd_l1
     .tp_au_evict_o           (tp_au_evict),
     .au_tp_protect_i         (au_tp_protect),
     .au_tp_pend_wr_i         (au_tp_pend_wr),
-    .au_tp_rsp_next_i        (au_tp_rsp_next)
+    .au_tp_rsp_next_i        (au_tp_rsp_next),
+    .mt_tp_pass_i            (mt_tp_pass),
+    .mt_tp_urgent_i          (mt_tp_urgent),
+    .tp_mt_issue_o           (tp_mt_issue),
+    .tp_mt_result_valid_o    (tp_mt_result_valid),
+    .tp_mt_result_replay_o   (tp_mt_result_replay),
+    .tp_mt_result_target_o   (tp_mt_result_target),
+    .tp_mt_result_pos_o      (tp_mt_result_pos)
   );
 
   tsd_data_array u_data_array (
@@ -319,6 +340,21 @@ module tsd_l1
     .l1_da_err_ready_i (l1_da_err_ready),
     .regs_da_inj_i     (regs_l1_inj_i),
     .da_regs_inj_done_o(l1_regs_inj_done_o)
+  );
+
+  tsd_l1_maint u_maint (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .regs_mt_req_i        (regs_l1_maint_i),
+    .mt_regs_done_o       (l1_regs_maint_done_o),
+    .mt_tp_pass_o         (mt_tp_pass),
+    .mt_tp_urgent_o       (mt_tp_urgent),
+    .tp_mt_issue_i        (tp_mt_issue),
+    .tp_mt_result_valid_i (tp_mt_result_valid),
+    .tp_mt_result_replay_i(tp_mt_result_replay),
+    .tp_mt_result_target_i(tp_mt_result_target),
+    .tp_mt_result_pos_i   (tp_mt_result_pos),
+    .mf_mt_done_i         (mf_mt_done)
   );
 
   tsd_mshr_file #(
@@ -341,6 +377,7 @@ module tsd_l1
     .mf_l1_wake_o           (mf_l1_wake),
     .mf_perf_o              (mf_perf),
     .mf_regs_err_o          (mf_regs_err),
+    .mf_mt_done_o           (mf_mt_done),
     .mf_au_op_o             (mf_au_op),
     .au_mf_ready_i          (au_mf_ready),
     .au_mf_result_a2_i      (au_mf_result_a2),

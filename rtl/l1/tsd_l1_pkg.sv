@@ -41,7 +41,8 @@ package tsd_l1_pkg;
     TGT_AMO   = 3'd2,
     TGT_LR    = 3'd3,
     TGT_SC    = 3'd4,
-    TGT_CBO   = 3'd5
+    TGT_CBO   = 3'd5,
+    TGT_MAINT = 3'd6
   } target_kind_e;
 
   typedef struct packed {

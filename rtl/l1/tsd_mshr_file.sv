@@ -33,6 +33,7 @@ module tsd_mshr_file
   output l1_wake_t                             mf_l1_wake_o,
   output perf_event_t  [1:0]                   mf_perf_o,
   output err_event_t                           mf_regs_err_o,
+  output logic                                 mf_mt_done_o,
 
   // Atomic targets, run in the atomics unit on the line buffer's word
   output au_op_t                               mf_au_op_o,
@@ -117,6 +118,7 @@ module tsd_mshr_file
   logic         [WordW-1:0]                                srv_word;
   logic                                                    srv_poison;
   logic                                                    srv_store;
+  logic                                                    srv_maint;
   logic                                                    srv_atomic;
   logic                                                    srv_zero;
   logic         [Mshrs-1:0]                                zero_fill;
@@ -250,7 +252,9 @@ module tsd_mshr_file
     if (alloc_now && (tp_mf_alloc_s2_i.line == tp_h4_lookup_line_s1_i)) begin
       mf_tp_lookup_s1_o.mshr_hit      = tp_h4_lookup_valid_s1_i;
       mf_tp_lookup_s1_o.mshr_idx      = alloc_idx_q;
-      mf_tp_lookup_s1_o.mshr_merge_ok = tp_h4_lookup_valid_s1_i;
+      mf_tp_lookup_s1_o.mshr_merge_ok = tp_h4_lookup_valid_s1_i
+                                      && (tp_mf_alloc_s2_i.req != MREQ_ZERO)
+                                      && !req_is_cbo(tp_mf_alloc_s2_i.req);
       mf_tp_lookup_s1_o.mshr_committed = 1'b0;
       mf_tp_lookup_s1_o.mshr_load_threads = '0;
       if (tp_mf_alloc_s2_i.target.kind == TGT_LOAD) begin
@@ -394,11 +398,12 @@ module tsd_mshr_file
   assign srv_word   = lb_q[srv_idx_q][srv_target.word];
   assign srv_poison = lb_poison_q[srv_idx_q][srv_target.word];
   assign srv_store  = srv_target.kind == TGT_STORE;
+  assign srv_maint  = srv_target.kind == TGT_MAINT;
   assign srv_atomic = !srv_err && ((srv_target.kind == TGT_AMO) || (srv_target.kind == TGT_LR)
                                    || (srv_target.kind == TGT_SC));
   assign srv_step   = srv_valid_q && !srv_chain
                    && (srv_atomic ? (srv_au_sent_q && au_mf_result_a2_i.valid)
-                                  : (srv_store || cp_mf_rsp_ready_i));
+                                  : (srv_store || srv_maint || cp_mf_rsp_ready_i));
   assign srv_last   = CountW'(srv_pos_q) == (count_q[srv_idx_q] - CountW'(1));
   assign srv_merge  = srv_step && srv_store && !srv_err;
   assign srv_load   = !srv_valid_q || (srv_step && srv_last) || srv_chain;
@@ -483,7 +488,8 @@ module tsd_mshr_file
   // Answer loads and the kinds not run here, and report stores. Fields stay zero while idle so
   // that no unwritten target or line buffer reaches the outputs.
   always_comb begin
-    mf_cp_rsp_valid_o = srv_valid_q && !srv_store && !srv_atomic && cp_mf_rsp_ready_i;
+    mf_cp_rsp_valid_o = srv_valid_q && !srv_store && !srv_atomic && !srv_maint
+                     && cp_mf_rsp_ready_i;
     mf_cp_rsp_o       = '0;
     if (mf_cp_rsp_valid_o) begin
       mf_cp_rsp_o.thread = srv_target.thread;
@@ -532,13 +538,16 @@ module tsd_mshr_file
     end
   end
 
+  // Tell the maintenance walker that its CBO has finished
+  assign mf_mt_done_o = srv_step && srv_maint;
+
   // Count the cycles a line-buffer response waits for the port
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_wait_q   <= '0;
       rsp_urgent_q <= 1'b0;
     end else begin
-      if (!srv_valid_q || srv_store || srv_atomic || cp_mf_rsp_ready_i) begin
+      if (!srv_valid_q || srv_store || srv_atomic || srv_maint || cp_mf_rsp_ready_i) begin
         rsp_wait_q   <= '0;
         rsp_urgent_q <= 1'b0;
       end else begin

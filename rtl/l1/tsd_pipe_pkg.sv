@@ -39,7 +39,8 @@ package tsd_pipe_pkg;
   typedef enum logic [1:0] {
     PASS_LOAD   = 2'd0,
     PASS_DRAIN  = 2'd1,
-    PASS_ATOMIC = 2'd2
+    PASS_ATOMIC = 2'd2,
+    PASS_MAINT  = 2'd3
   } pass_kind_e;
 
   // Thread queue entry
@@ -258,6 +259,8 @@ package tsd_pipe_pkg;
     logic [WordW-1:0]     data;
     core_op_e             op;
     amo_fn_e              amo_fn;
+    logic                 walk;
+    logic [WayW-1:0]      way;
   } tp_pass_t;
 
   // Lookup results carried from S1 to S2
@@ -265,6 +268,7 @@ package tsd_pipe_pkg;
     logic                 hit;
     logic [WayW-1:0]      hit_way;
     line_state_e          hit_state;
+    logic                 hit_held;
     logic                 victim_ok;
     logic [WayW-1:0]      victim_way;
     line_state_e          victim_state;

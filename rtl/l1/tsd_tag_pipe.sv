@@ -75,7 +75,16 @@ module tsd_tag_pipe
   output au_line_t                                       tp_au_evict_o,
   input  au_protect_t  [ThreadsPerCore-1:0]              au_tp_protect_i = '0,
   input  l1_pend_wr_t  [AtomicStages-1:0]                au_tp_pend_wr_i = '0,
-  input  logic                                           au_tp_rsp_next_i = 1'b0
+  input  logic                                           au_tp_rsp_next_i = 1'b0,
+
+  // Maintenance walker
+  input  tp_pass_t                                       mt_tp_pass_i = '0,
+  input  logic                                           mt_tp_urgent_i = 1'b0,
+  output logic                                           tp_mt_issue_o,
+  output logic                                           tp_mt_result_valid_o,
+  output logic                                           tp_mt_result_replay_o,
+  output logic                                           tp_mt_result_target_o,
+  output logic         [IndexW+WayW-1:0]                 tp_mt_result_pos_o
 );
 
   // Some stage signals are read only by the bound checker
@@ -130,6 +139,9 @@ module tsd_tag_pipe
     .tp_cp_issue_o       (tp_cp_issue_o),
     .tp_sb_issue_o       (tp_sb_issue_o),
     .tp_sb_queued_pick_o (tp_sb_queued_pick_o),
+    .mt_tp_pass_i        (mt_tp_pass_i),
+    .mt_tp_urgent_i      (mt_tp_urgent_i),
+    .tp_mt_issue_o       (tp_mt_issue_o),
     .cp_tp_rsp_urgent_i  (cp_tp_rsp_urgent_i),
     .mf_tp_rsp_urgent_i  (mf_tp_rsp_urgent_i),
     .h4_tp_bank_urgent_i (h4_tp_bank_urgent_i),
@@ -222,6 +234,10 @@ module tsd_tag_pipe
     .s2_atomic_go_o      (s2_atomic_go),
     .s2_sc_fail_o        (s2_sc_fail),
     .s2_window_replay_o  (s2_window_replay),
+    .tp_mt_result_valid_o (tp_mt_result_valid_o),
+    .tp_mt_result_replay_o(tp_mt_result_replay_o),
+    .tp_mt_result_target_o(tp_mt_result_target_o),
+    .tp_mt_result_pos_o   (tp_mt_result_pos_o),
     .s2_look_o           (s2_look),
     .s2_state_intent_o   (s2_state_intent),
     .s2_tag_intent_o     (s2_tag_intent),

@@ -50,6 +50,12 @@ module tsd_tag_pipe_decide
   output logic                                           s2_sc_fail_o,
   output logic                                           s2_window_replay_o,
 
+  // Maintenance walker
+  output logic                                           tp_mt_result_valid_o,
+  output logic                                           tp_mt_result_replay_o,
+  output logic                                           tp_mt_result_target_o,
+  output logic         [IndexW+WayW-1:0]                 tp_mt_result_pos_o,
+
   // Decision
   output tp_look_t                                       s2_look_o,
   output l1_state_wr_t                                   s2_state_intent_o,
@@ -93,6 +99,9 @@ module tsd_tag_pipe_decide
   logic                 s2_cbo_zero;
   logic                 s2_cbo_alloc;
   mshr_req_e            s2_cbo_req;
+  logic                 s2_maint;
+  logic                 s2_maint_walk;
+  logic                 s2_maint_drop;
 
   // Take the plain lookup when the pass ahead replayed after S1 had seen its intended writes
   assign s2_look = s2_replayed_intent_q ? s2_look_plain_i : s2_look_i;
@@ -102,10 +111,12 @@ module tsd_tag_pipe_decide
 
   assign s2_atomic     = s2_pass_i.kind == PASS_ATOMIC;
   assign s2_sc_no_resv = s2_atomic && (s2_pass_i.op == OP_SC) && !au_tp_lookup_s2_i.resv;
+  assign s2_maint      = s2_pass_i.kind == PASS_MAINT;
+  assign s2_maint_walk = s2_maint && s2_pass_i.walk;
 
   // Cache-block operations: cbo.zero takes the line unique, the others send their command
   always_comb begin
-    s2_cbo      = s2_atomic && (s2_pass_i.op inside {OP_CBO_CLEAN, OP_CBO_FLUSH, OP_CBO_INVAL,
+    s2_cbo      = (s2_atomic || s2_maint) && (s2_pass_i.op inside {OP_CBO_CLEAN, OP_CBO_FLUSH, OP_CBO_INVAL,
                                                      OP_CBO_ZERO});
     s2_cbo_zero = s2_atomic && (s2_pass_i.op == OP_CBO_ZERO);
     unique case (s2_pass_i.op)
@@ -141,6 +152,7 @@ module tsd_tag_pipe_decide
     logic        write_class;
     hit_state        = s2_look.hit_state;
     write_class      = (s2_pass_i.kind == PASS_DRAIN) || (s2_atomic && (s2_pass_i.op != OP_LR));
+    s2_maint_drop    = 1'b0;
     s2_outcome       = OUT_REPLAY;
     s2_wait          = WAIT_NONE;
     s2_alloc         = 1'b0;
@@ -154,9 +166,34 @@ module tsd_tag_pipe_decide
     s2_cbo_alloc     = 1'b0;
 
     if (s2_look.changed || s2_changed_now
-        || ((s2_pass_i.kind != PASS_DRAIN) && cp_tp_blocked_i[{s2_pass_i.thread, s2_pass_i.qidx}]))
+        || ((s2_pass_i.kind != PASS_DRAIN) && !s2_maint
+            && cp_tp_blocked_i[{s2_pass_i.thread, s2_pass_i.qidx}]))
     begin
       s2_wait = WAIT_NONE;
+    end else if (s2_maint_walk) begin
+      // Act on the line of one walk position as the maintenance table says. The plain lookup
+      // after a replay ahead may not be the line S1 named, so that pass goes round again.
+      if (s2_replayed_intent_q) begin
+        s2_wait = WAIT_NONE;
+      end else if (!s2_look.hit) begin
+        s2_outcome = OUT_DONE;
+      end else if (is_transient(hit_state) || s2_look.hit_held || s2_look.mshr_hit
+                   || s2_window_line) begin
+        s2_wait = WAIT_LINE;
+      end else if (s2_pass_i.op == OP_CBO_INVAL) begin
+        s2_outcome    = OUT_DONE;
+        s2_maint_drop = 1'b1;
+      end else if ((hit_state == LS_S) || (hit_state == LS_E)) begin
+        s2_outcome    = OUT_DONE;
+        s2_maint_drop = s2_pass_i.op == OP_CBO_FLUSH;
+      end else if (s2_look.wb_hit) begin
+        s2_wait = WAIT_WB;
+      end else if (!mf_tp_alloc_ready_i) begin
+        s2_wait = WAIT_MSHR_FREE;
+      end else begin
+        s2_outcome   = OUT_TARGET;
+        s2_cbo_alloc = 1'b1;
+      end
     end else if (s2_sc_no_resv) begin
       s2_outcome   = OUT_DONE;
       s2_atomic_go = 1'b1;
@@ -172,7 +209,7 @@ module tsd_tag_pipe_decide
     end else if (s2_look.mshr_hit) begin
       if ((s2_pass_i.kind == PASS_LOAD) && s2_look.sb_pending) begin
         s2_wait = WAIT_SB;
-      end else if (s2_look.mshr_merge_ok && !s2_atomic) begin
+      end else if (s2_look.mshr_merge_ok && !s2_atomic && !s2_maint) begin
         s2_outcome = OUT_TARGET;
         s2_merge   = 1'b1;
       end else begin
@@ -182,6 +219,8 @@ module tsd_tag_pipe_decide
       s2_wait = ((hit_state == LS_COPY_O) || (hit_state == LS_COPY_I)) ? WAIT_NONE : WAIT_LINE;
     end else if (s2_look.hit && write_class && au_tp_lookup_s2_i.other_window) begin
       s2_window_replay = 1'b1;
+    end else if (s2_maint && s2_look.hit && s2_look.hit_held) begin
+      s2_wait = WAIT_LINE;
     end else if (s2_cbo && !s2_cbo_zero) begin
       if (s2_window_line) begin
         s2_wait = WAIT_NONE;
@@ -249,6 +288,7 @@ module tsd_tag_pipe_decide
       s2_sc_fail       = 1'b0;
       s2_window_replay = 1'b0;
       s2_cbo_alloc     = 1'b0;
+      s2_maint_drop    = 1'b0;
     end
   end
 
@@ -256,7 +296,15 @@ module tsd_tag_pipe_decide
   always_comb begin
     s2_state_intent = '0;
     s2_tag_intent   = 1'b0;
-    if (s2_pass_i.valid && !s2_look.mshr_hit && !(s2_cbo && !s2_cbo_zero)) begin
+    if (s2_pass_i.valid && s2_maint_walk) begin
+      s2_state_intent.valid = s2_look.hit && !s2_look.mshr_hit
+                           && (s2_look.hit_state inside {LS_S, LS_E, LS_M, LS_O})
+                           && ((s2_pass_i.op == OP_CBO_INVAL)
+                               || ((s2_pass_i.op == OP_CBO_FLUSH)
+                                   && (s2_look.hit_state inside {LS_S, LS_E})));
+      s2_state_intent.way   = s2_look.hit_way;
+      s2_state_intent.state = LS_I;
+    end else if (s2_pass_i.valid && !s2_look.mshr_hit && !(s2_cbo && !s2_cbo_zero)) begin
       if (s2_look.hit && s2_cbo_zero) begin
         s2_state_intent.way   = s2_look.hit_way;
         s2_state_intent.valid = is_stable_valid(s2_look.hit_state);
@@ -295,7 +343,8 @@ module tsd_tag_pipe_decide
   always_comb begin
     s2_state_wr       = s2_state_intent;
     s2_state_wr.valid = s2_state_intent.valid
-                     && (s2_alloc || s2_upgrade || s2_perform || (s2_atomic_go && !s2_sc_fail));
+                     && (s2_alloc || s2_upgrade || s2_perform || (s2_atomic_go && !s2_sc_fail)
+                         || s2_maint_drop);
   end
 
   // Catch a younger pass that saw a write which then did not happen
@@ -334,6 +383,9 @@ module tsd_tag_pipe_decide
                 tp_mf_alloc_s2_o.target.kind = TGT_CBO;
       default:  tp_mf_alloc_s2_o.target.kind = TGT_LOAD;
     endcase
+    if (s2_maint) begin
+      tp_mf_alloc_s2_o.target.kind = TGT_MAINT;
+    end
     tp_mf_alloc_s2_o.target.thread = s2_pass_i.thread;
     tp_mf_alloc_s2_o.target.tag    = s2_pass_i.tag;
     tp_mf_alloc_s2_o.target.word   = s2_pass_i.word[WordSelW-1:0];
@@ -351,7 +403,7 @@ module tsd_tag_pipe_decide
 
   // Report the outcome to the source of the pass
   always_comb begin
-    tp_cp_result_s2_o.valid   = s2_pass_i.valid && (s2_pass_i.kind != PASS_DRAIN);
+    tp_cp_result_s2_o.valid   = s2_pass_i.valid && (s2_pass_i.kind != PASS_DRAIN) && !s2_maint;
     tp_cp_result_s2_o.thread  = s2_pass_i.thread;
     tp_cp_result_s2_o.idx     = s2_pass_i.qidx;
     tp_cp_result_s2_o.outcome = s2_outcome;
@@ -360,6 +412,10 @@ module tsd_tag_pipe_decide
     tp_sb_result_s2_o.idx     = s2_pass_i.sbidx;
     tp_sb_result_s2_o.outcome = s2_outcome;
     tp_sb_result_s2_o.wait_on = s2_wait;
+    tp_mt_result_valid_o      = s2_pass_i.valid && s2_maint;
+    tp_mt_result_replay_o     = s2_outcome == OUT_REPLAY;
+    tp_mt_result_target_o     = s2_cbo_alloc;
+    tp_mt_result_pos_o        = {s2_set, s2_pass_i.way};
   end
 
   // Forward the youngest older buffered byte over the array word

@@ -78,6 +78,7 @@ module tsd_tag_pipe_lookup
   tp_look_t                s1_look;
   tp_look_t                s1_look_plain;
   logic [TagRowW-1:0]      s1_tag_row_plain;
+  tp_pass_t                s1_pass;
   logic [LineAddrW-1:0]    s1_line;
   logic [IndexW-1:0]       s1_set;
   logic [Ways-1:0]         s1_held;
@@ -113,8 +114,7 @@ module tsd_tag_pipe_lookup
     end
   end
 
-  assign s1_line = line_of_word(s1_pass_i.word);
-  assign s1_set  = set_of_word(s1_pass_i.word);
+  assign s1_set = set_of_word(s1_pass_i.word);
 
   // See the tag write of S2 and the one that landed last cycle, which the RAM read missed
   always_comb begin
@@ -136,6 +136,17 @@ module tsd_tag_pipe_lookup
       end
     end
   end
+
+  // Give a maintenance walk pass the line its way holds now. A pass on a way that S2 intends to
+  // fill sees the new line in FILL and replays.
+  always_comb begin
+    s1_pass = s1_pass_i;
+    if ((s1_pass_i.kind == PASS_MAINT) && s1_pass_i.walk) begin
+      s1_pass.word = {s1_tag_row[s1_pass_i.way*TagW+:TagW], s1_set, {WordSelW{1'b0}}};
+    end
+  end
+
+  assign s1_line = line_of_word(s1_pass.word);
 
   // Find the ways that a forward-progress window keeps from eviction
   always_comb begin
@@ -169,6 +180,7 @@ module tsd_tag_pipe_lookup
       end
     end
     look.hit_state = states[look.hit_way];
+    look.hit_held  = held[look.hit_way];
 
     plru_way = plru[0] ? {1'b1, plru[2]} : {1'b0, plru[1]};
     for (int w = Ways - 1; w >= 0; w--) begin
@@ -254,7 +266,7 @@ module tsd_tag_pipe_lookup
       s2_look_q       <= '0;
       s2_look_plain_q <= '0;
     end else begin
-      s2_q <= s1_pass_i;
+      s2_q <= s1_pass;
       if (s1_pass_i.valid) begin
         s2_look_q       <= s1_look;
         s2_look_plain_q <= s1_look_plain;

@@ -17,6 +17,9 @@ module tsd_tag_pipe_select
   output tp_issue_t                           tp_cp_issue_o,
   output logic                                tp_sb_issue_o,
   output logic                                tp_sb_queued_pick_o,
+  input  tp_pass_t                            mt_tp_pass_i,
+  input  logic                                mt_tp_urgent_i,
+  output logic                                tp_mt_issue_o,
 
   // Hazards
   input  logic                                cp_tp_rsp_urgent_i,
@@ -43,13 +46,14 @@ module tsd_tag_pipe_select
   localparam int unsigned Sources = ThreadsPerCore + 1;
   localparam int unsigned DrainSource = ThreadsPerCore;
   localparam int unsigned BypassSource = ThreadsPerCore + 1;
+  localparam int unsigned MaintSource = ThreadsPerCore + 2;
   localparam int unsigned SourceW = 3;
 
   tp_pass_t s1_q;
   logic [SourceW-1:0] rr_q;
 
-  tp_pass_t [Sources:0]    cand;
-  logic  [Sources:0]    cand_ok;
+  tp_pass_t [MaintSource:0] cand;
+  logic  [MaintSource:0] cand_ok;
   logic                 rsp_bubble;
   logic  [Sources-1:0]  queued_grant;
   logic                 queued_pick;
@@ -57,6 +61,9 @@ module tsd_tag_pipe_select
   logic  [SourceW-1:0]  queued_src;
   logic  [ThreadsPerCore-1:0] thread_passed;
   logic                 bypass_win;
+  logic                 maint_win;
+  logic                 bypass_take;
+  logic                 queued_take;
   logic                 s0_pick;
   logic [SourceW-1:0]   s0_src;
   tp_pass_t             s0_pass;
@@ -97,6 +104,7 @@ module tsd_tag_pipe_select
     cand[BypassSource].tag    = cp_tp_bypass_i.tag;
     cand[BypassSource].word   = word_of(cp_tp_bypass_i.addr);
     cand[BypassSource].be     = cp_tp_bypass_i.be;
+    cand[MaintSource]         = mt_tp_pass_i;
   end
 
   // Leave S3 free when a waiting response is urgent and no empty slot is already coming
@@ -108,7 +116,7 @@ module tsd_tag_pipe_select
   // directly, because its write stage takes the row write port and the response port in the
   // cycle the next pass would use them in S3, and the write stage's bank is taken too.
   always_comb begin
-    for (int unsigned c = 0; c <= Sources; c++) begin
+    for (int unsigned c = 0; c <= MaintSource; c++) begin
       logic [IndexW-1:0] set;
       logic              bank;
       set  = set_of_word(cand[c].word);
@@ -170,6 +178,12 @@ module tsd_tag_pipe_select
 
   assign bypass_win = cand_ok[BypassSource] && !thread_passed[cp_tp_bypass_i.thread];
 
+  // Take a maintenance pass in a slot no other source wants, or at once after its wait limit
+  assign maint_win   = cand_ok[MaintSource]
+                    && (mt_tp_urgent_i || (!queued_pick && !cand_ok[BypassSource]));
+  assign bypass_take = bypass_win && !maint_win;
+  assign queued_take = queued_pick && !maint_win;
+
   // Select the queued pass with an AND-OR mux
   always_comb begin
     queued_pass = '0;
@@ -181,21 +195,23 @@ module tsd_tag_pipe_select
   end
 
   always_comb begin
-    s0_pick = bypass_win || queued_pick;
-    s0_src  = bypass_win ? SourceW'(cp_tp_bypass_i.thread) : queued_src;
-    s0_pass = bypass_win ? cand[BypassSource] : queued_pass;
+    s0_pick = bypass_take || queued_take || maint_win;
+    s0_src  = bypass_take ? SourceW'(cp_tp_bypass_i.thread) : queued_src;
+    s0_pass = maint_win ? cand[MaintSource] : bypass_take ? cand[BypassSource] : queued_pass;
     s0_pass.valid = s0_pick;
   end
 
-  assign rr_d = !s0_pick ? rr_q : (32'(s0_src) == Sources - 1) ? '0 : s0_src + SourceW'(1);
+  assign rr_d = !(bypass_take || queued_take) ? rr_q
+              : (32'(s0_src) == Sources - 1) ? '0 : s0_src + SourceW'(1);
 
   // Tell the sources which one was taken
   always_comb begin
-    tp_cp_issue_o.valid  = s0_pick && (s0_pass.kind != PASS_DRAIN);
+    tp_cp_issue_o.valid  = bypass_take || (queued_take && (s0_pass.kind != PASS_DRAIN));
     tp_cp_issue_o.thread = s0_pass.thread;
     tp_cp_issue_o.idx    = s0_pass.qidx;
-    tp_sb_issue_o        = s0_pick && (s0_pass.kind == PASS_DRAIN);
-    tp_sb_queued_pick_o  = queued_grant[DrainSource];
+    tp_sb_issue_o        = queued_take && (s0_pass.kind == PASS_DRAIN);
+    tp_mt_issue_o        = maint_win;
+    tp_sb_queued_pick_o  = queued_grant[DrainSource] && !maint_win;
   end
 
   // Read the data row of every way

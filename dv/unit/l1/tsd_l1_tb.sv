@@ -67,6 +67,8 @@ module tsd_l1_tb;
       .l1_regs_err_o      (l1_regs_err),
       .regs_l1_inj_i      ('0),
       .l1_regs_inj_done_o (),
+      .regs_l1_maint_i    ('0),
+      .l1_regs_maint_done_o(),
       .l1_perf_o          (l1_perf)
   );
 

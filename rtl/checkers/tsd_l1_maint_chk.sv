@@ -1,0 +1,60 @@
+// L1 maintenance walker checker
+
+module tsd_l1_maint_chk
+  import tsd_pkg::*;
+  import tsd_pipe_pkg::*;
+(
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input maint_req_t           regs_mt_req_i,
+    input logic                 mt_regs_done_o,
+    input tp_pass_t             mt_tp_pass_o,
+    input logic                 tp_mt_issue_i,
+    input logic                 tp_mt_result_valid_i,
+    input logic                 tp_mt_result_target_i,
+    input logic                 mf_mt_done_i,
+    input logic                 busy_q,
+    input logic       [    1:0] flight_q,
+    input logic       [MshrW:0] open_q
+);
+
+  // The sequencer starts a share only when the walker is idle
+  a_start_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) regs_mt_req_i.start |-> !busy_q)
+  else $error("tsd_l1_maint_chk: start while busy");
+
+  // The pipeline takes only a pass that is offered, and offers go out only while busy
+  a_issue_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tp_mt_issue_i |-> mt_tp_pass_o.valid)
+  else $error("tsd_l1_maint_chk: issue without a pass");
+
+  a_offer_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mt_tp_pass_o.valid |-> busy_q && (mt_tp_pass_o.kind == PASS_MAINT))
+  else $error("tsd_l1_maint_chk: pass offered while idle");
+
+  // At most two passes sit between S0 and S2, and every S2 result has a pass in flight
+  a_flight_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flight_q <= 2'd2)
+  else $error("tsd_l1_maint_chk: %0d passes in flight", flight_q);
+
+  a_result_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tp_mt_result_valid_i |-> (flight_q != '0))
+  else $error("tsd_l1_maint_chk: S2 result with no pass in flight");
+
+  // Every finished CBO was handed on by this walker, and done waits for all of them
+  a_cbo_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mf_mt_done_i |-> (open_q != '0))
+  else $error("tsd_l1_maint_chk: CBO done with none open");
+
+  a_cbo_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (tp_mt_result_valid_i && tp_mt_result_target_i) |-> (open_q <= (MshrW + 1)'(Mshrs - 1)))
+  else $error("tsd_l1_maint_chk: more CBOs open than MSHRs");
+
+  a_done_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mt_regs_done_o |-> busy_q && (flight_q == '0) && (open_q == '0) ##1 !busy_q)
+  else $error("tsd_l1_maint_chk: done with passes or CBOs outstanding");
+
+endmodule
