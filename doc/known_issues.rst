@@ -42,12 +42,11 @@ Features not yet built
        one without an owner and completes it at the commit without taking the data. This
        waits for the fabric to count the requester's own owner answer for CleanShared and
        CleanInvalid, as the cache-block operations need in both builds.
-   * - Maintenance engine in the caches
-     - The maintenance registers and the sequencer in the register block are built, but no
-       L1 and no L2 bank has its share of the walk yet. The L1 walk waits for the
-       cache-block operations, whose passes it reuses. A write of ``MAINT_CTRL.START`` is
-       accepted and ``MAINT_STATUS.BUSY`` then stays high until reset, so every later write of
-       ``MAINT_CTRL`` or ``MAINT_ADDR`` ends with ``PSLVERR``.
+   * - Maintenance engine in the L2
+     - The L1 share of every operation is built (``SCOPE`` L1, LINE and the L1 part of ALL).
+       The L2 banks have no walk yet (see the L2 maintenance walk above), so ``SCOPE`` L2, and
+       ``SCOPE`` ALL in the L2 build, leave ``MAINT_STATUS.BUSY`` high until reset, and every
+       later write of ``MAINT_CTRL`` or ``MAINT_ADDR`` ends with ``PSLVERR``.
 
 Failing tests
 -------------
@@ -74,16 +73,18 @@ Failing tests
        ReadShared or into a snarfing entry. The specification now lets that store merge, and
        the entry continues as an Upgrade after an S install, so the bench case disagrees with
        the specification and is to be rewritten.
-   * - ``top_register_map_c2``, ``top_register_map_c8``
-     - No L1 answers a maintenance start yet, so the idle invalidate of L1 0 that the test
-       starts never ends and ``MAINT_STATUS.DONE`` is never set. The rest of the register walk
-       passes.
-   * - ``top_maint_c2``, ``top_maint_c8``, ``top_maint_reset_c2``, ``top_maint_l2_c2``,
-       ``top_maint_l2_c8``, ``top_maint_reset_l2_c2``, ``top_register_map_l2_c2``,
-       ``top_register_map_l2_c8``
-     - No L1 and no L2 bank answers a maintenance start yet, so the first operation stays
-       busy and the test stops after 50,000 cycles (the register walks fail only on
-       ``DONE``).
+   * - ``top_maint_c2``, ``top_maint_c8``
+     - Every operation ends and the memory checks after the clean and the flush of everything
+       pass. The test expects ``irq_o`` high two cycles after it has cleared
+       ``MAINT_STATUS.DONE``, which is the same bit as ``ERR_STATUS.MAINT_DONE``, so the
+       interrupt has already fallen (four failures in each). ``top_maint_c8`` also reports
+       MSHRs that served more than four targets, as ``top_random_c8_s1`` does.
+   * - ``top_maint_l2_c2``, ``top_maint_l2_c8``, ``top_maint_reset_l2_c2``
+     - No L2 bank answers a maintenance start, so the first operation with L2 scope stays busy
+       and the test stops after 50,000 cycles.
+   * - ``top_register_map_l2_c2``, ``top_register_map_l2_c8``
+     - Not run since the L1 walk was added. Their maintenance check starts an invalidate of L1
+       0 only, so they may now pass.
    * - ``top_ecc_l2_c2``, ``top_ecc_l2_c8``
      - The L2 does not write a corrected word back, and an armed flip is not taken by the
        array write of a WriteBack into the L2, so ``INJ_CTRL.ARM`` stays set. The L1 rounds
@@ -125,6 +126,12 @@ Failing tests
      - Most fail as their bus-only twins do (atomics, CBOs, merging), and the list gives that
        reason. ``top_perf_stream_l2_c8``, ``top_perf_accept_l2_c8``, ``top_cbo_basic_l2_c2``
        and ``top_perf_stream_binv_l2_c8`` fail for causes not yet traced.
+   * - ``top_random_c2_s1``, ``top_random_c8_s1``, ``top_reset_mid_c2``,
+       ``top_random_amo_lrsc_c8``
+     - The merge monitor reports MSHRs that served more than four targets (one to 25 per
+       run). ``top_random_c2_s1`` passed on this branch before the atomics and cache-block
+       work was merged, and it and ``top_random_c8_s1`` fail the same way on that work's own
+       branch. Not yet traced. The data checks of these runs pass.
    * - ``top_contend_c8``
      - With 32 threads on four lines, some loads respond after 3,558 cycles against the
        specification's bound of 3,324. They wait behind other threads' store MSHRs for the
@@ -147,6 +154,24 @@ Weaknesses not yet mended
 
    * - weakness
      - found by, and state
+   * - Maintenance walk line in S1
+     - Reading of the RTL. A walk pass takes its line from the tag row in S1, so the MSHR and
+       writeback-buffer lookups of S1 start after a way select of the tag RAM output. The
+       path has not yet been through synthesis at 2.5 ns.
+   * - Maintenance walk rate on an idle L1
+     - Reading of the RTL and the times in ``top_maint_c2``. A walk pass in S2 keeps S0 off
+       its set and bank, as every pass other than a load does, so consecutive positions of one
+       set issue two in every three cycles and the specification's rate of one line a cycle
+       on an idle L1 is not met. A walk pass writes no data row and could release S0. A trial
+       of that change made ``top_maint_reset_c2`` (seed 1) fail at cycle 5192 on the memory
+       port's one-transaction-per-line assertion, after the third reset, with an AXI write to
+       line 0x405003 while another write to it was outstanding. That clash is not yet traced
+       and the change is not in.
+   * - Maintenance tests and the CBO merge race
+     - No test shows that a maintenance pass met a core request on its line. The race in
+       which a store merged into a CBO MSHR allocated in the same cycle was found by
+       ``top_maint_c2`` through the reference model and is fixed, but no test checks for it
+       directly.
    * - Fabric grant bound, proof depth
      - Every requester that A2 passes over now ages, so each held request has the bound that
        the specification derives (design review DF-1). The formal proofs of the grant bounds

@@ -73,7 +73,8 @@ Units
 -----
 
 One L1 (``tsd_l1``) contains the core port, the tag and state pipeline, the data array, the
-MSHR file, the store buffer, the snoop pipeline, the writeback buffer and the atomics unit. The
+MSHR file, the store buffer, the snoop pipeline, the writeback buffer, the atomics unit and
+the maintenance walker (``tsd_l1_maint``). The
 bus fabric holds the arbiter, the snoop window, the ordering point, the ID pool, the response
 channel and the completion channel. The memory side is the AXI4 memory port in the bus-only
 build and the L2 banks in front of it in the L2 build. The APB register block holds
@@ -781,16 +782,21 @@ Maintenance
 
 The maintenance engine runs one operation at a time, started by a write of ``MAINT_CTRL``
 with ``START`` set. It drives a maintenance port (``maint_req_t``) into each L1 and each L2
-bank, and each one answers with a done pulse when its share is finished. ``MAINT_STATUS.BUSY``
+bank, and each one answers with a done pulse when its share is finished. In an L1 the port
+goes to the maintenance walker, which offers one pass at a time to S0 of the tag pipeline and
+counts the passes between S0 and S2 and the MSHRs it has taken. ``MAINT_STATUS.BUSY``
 is high from the cycle after the start until the cycle in which the last share is done, when
 ``DONE`` and ``ERR_STATUS.MAINT_DONE`` are set.
 
 Whole L1 (``SCOPE`` L1, or every L1 at once for ``SCOPE`` ALL). The L1 walks its 512 line
 positions in set order and way order within a set. Each position is one maintenance pass,
-which enters S0 as a pass source behind the store-buffer drain and the thread heads. A
-maintenance pass that has waited 8 cycles takes the next slot, so the walk advances by at least
-one line every 9 cycles under any traffic and by one line a cycle on an idle L1. The pass acts
-on the line that the position holds when the pass reaches S1:
+which enters S0 as a pass source behind the store-buffer drain, the thread heads and the
+bypass load. A maintenance pass that has waited 8 cycles takes the next slot ahead of them, so
+the walk advances by at least one line every 9 cycles under any traffic and by one line a
+cycle on an idle L1.
+The pass carries only the set and way. S1 reads the line address from the tag row and looks
+the line up in the MSHRs and the writeback buffer as for any pass, and the pass acts on the
+line that the position holds at that time:
 
 .. list-table::
    :header-rows: 1
@@ -812,7 +818,7 @@ on the line that the position holds when the pass reaches S1:
      - I, dirty data discarded, no bus transaction
      - as ``cbo.clean`` of the line issued by this L1
      - as ``cbo.flush`` of the line issued by this L1
-   * - transient, or held by an LR/SC window
+   * - transient, held by an LR/SC window, with an MSHR of its own or in the snoop window
      - the pass replays until the line is stable
      - same
      - same
@@ -820,8 +826,10 @@ on the line that the position holds when the pass reaches S1:
 A pass that needs a resource it cannot get (an MSHR or a writeback entry for a write-back)
 replays as a thread's CBO does. The walk issues one position a cycle without waiting for
 results. When a pass replays, the walk goes back to that position and issues again from there,
-so a position can be passed more than once, and the rules below refer to its last pass. The
-share is done when the pass at the last position has completed and no earlier pass replays.
+so a position can be passed more than once, and the rules below refer to its last pass. A
+``CLEAN`` or ``FLUSH`` of a dirty line takes an MSHR as the CBO would, and the MSHR answers
+the walker instead of a thread. The share is done when the pass at the last position has left
+S2, no earlier pass replays and every MSHR that the walk took has finished.
 
 Whole L2 (``SCOPE`` L2, or after every L1 for ``SCOPE`` ALL, L2 build). Each bank walks its
 256 sets and 16 ways, one way a cycle where its own pipeline leaves a slot. ``CLEAN`` writes a
@@ -834,14 +842,20 @@ the whole subsystem to memory.
 
 One line (``SCOPE`` LINE). The engine hands ``cbo.clean``, ``cbo.flush`` or ``cbo.inval`` of
 the line at ``MAINT_ADDR`` to the L1 of core ``TARGET``, which performs it exactly as a CBO from
-one of its threads, with its effect in every cache and in the L2. The operation is done when
-that CBO would respond. Its error status is logged, not reported in ``MAINT_STATUS``.
+one of its threads, with its effect in every cache and in the L2. It enters S0 as a walk pass
+does. The operation is done when that CBO would respond. Its error status is logged, not
+reported in ``MAINT_STATUS``.
 
 Core traffic goes on during an operation. These rules state the outcome where the two meet:
 
 * A core request and a maintenance pass on one line in one L1 are ordered freely. The request
   sees the line as it is before the pass or as the pass leaves it. A load after an
-  invalidating pass misses and refetches the line.
+  invalidating pass misses and refetches the line. A store that performed in the line before
+  an ``INVALIDATE`` pass dropped it is lost with the rest of the dirty data.
+* A walk pass and a core request that meets it in the pipeline follow the hazard rules of any
+  two passes. A request behind a pass that drops a line sees the line in I through the S1
+  bypass, and a walk pass behind a request that allocates the way sees the line in FILL and
+  replays.
 * A line installed or written at a position that the walk has already passed is not affected.
   A line installed or written at a position that the walk has not yet reached is handled when
   the walk reaches it.
