@@ -82,9 +82,6 @@ Failing tests
    * - ``top_maint_l2_c2``, ``top_maint_l2_c8``, ``top_maint_reset_l2_c2``
      - No L2 bank answers a maintenance start, so the first operation with L2 scope stays busy
        and the test stops after 50,000 cycles.
-   * - ``top_register_map_l2_c2``, ``top_register_map_l2_c8``
-     - Not run since the L1 walk was added. Their maintenance check starts an invalidate of L1
-       0 only, so they may now pass.
    * - ``top_ecc_l2_c2``, ``top_ecc_l2_c8``
      - The L2 does not write a corrected word back, and an armed flip is not taken by the
        array write of a WriteBack into the L2, so ``INJ_CTRL.ARM`` stays set. The L1 rounds
@@ -167,6 +164,12 @@ Weaknesses not yet mended
        port's one-transaction-per-line assertion, after the third reset, with an AXI write to
        line 0x405003 while another write to it was outstanding. That clash is not yet traced
        and the change is not in.
+   * - Maintenance fault m34 survives
+     - ``make mutants`` run of m34 (a whole-L1 or one-line operation ends one cycle after its
+       start instead of after the L1 walk). ``top_maint_reset_c2`` starts no later operation
+       on that L1 and does not check that ``DONE`` follows the walk, so the fault survives.
+       ``top_maint_c2`` runs operations back to back and may catch it, but it fails on its
+       interrupt check, so it cannot be the fault's test yet.
    * - Maintenance tests and the CBO merge race
      - No test shows that a maintenance pass met a core request on its line. The race in
        which a store merged into a CBO MSHR allocated in the same cycle was found by
