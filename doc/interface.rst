@@ -651,6 +651,12 @@ sets ``BUSY`` in the next cycle. ``BUSY`` falls and ``DONE`` (with ``ERR_STATUS.
 set in the same cycle when the operation has finished. The behaviour of each operation, and
 its outcome where it meets core traffic, is in the specification's maintenance section.
 
+Inside the subsystem the register block drives a ``maint_req_t`` (``start``, ``op``,
+``one_line``, ``line``) into every L1 (``regs_l1_maint_i``) and every L2 bank. ``start`` is a
+one-cycle pulse to each share of the operation, and each share answers with a one-cycle done
+pulse (``l1_regs_maint_done_o`` for an L1) when it has finished. An L1 takes a new start only
+after its done pulse.
+
 Register timing
 ~~~~~~~~~~~~~~~
 
