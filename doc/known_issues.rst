@@ -123,16 +123,15 @@ Failing tests
      - Most fail as their bus-only twins do (atomics, CBOs, merging), and the list gives that
        reason. ``top_perf_stream_l2_c8``, ``top_perf_accept_l2_c8``, ``top_cbo_basic_l2_c2``
        and ``top_perf_stream_binv_l2_c8`` fail for causes not yet traced.
-   * - ``top_random_c2_s1``, ``top_random_c8_s1``, ``top_reset_mid_c2``,
+   * - ``top_random_c2_s1``, ``top_random_c2_s2``, ``top_random_c8_s1``, ``top_random_c8_s2``,
+       ``top_reset_mid_c2``, ``top_reset_mid_c8``, ``top_reset_sweep_c2``,
+       ``top_reset_sweep_c8``, ``top_sets_c8``, ``top_contend_c8``, ``top_random_atomics_c8``,
+       ``top_random_atomics_contend_c8``, ``top_reset_mid_atomics_c2``,
        ``top_random_amo_lrsc_c8``
-     - The merge monitor reports MSHRs that served more than four targets (one to 25 per
-       run). ``top_random_c2_s1`` passed on this branch before the atomics and cache-block
+     - The merge monitor reports MSHRs that served more than four targets (one to 49 per
+       run), and nothing else fails. ``top_random_c2_s1`` passed on this branch before the atomics and cache-block
        work was merged, and it and ``top_random_c8_s1`` fail the same way on that work's own
-       branch. Not yet traced. The data checks of these runs pass.
-   * - ``top_contend_c8``
-     - With 32 threads on four lines, some loads respond after 3,558 cycles against the
-       specification's bound of 3,324. They wait behind other threads' store MSHRs for the
-       line and lose it again before they replay. Target merging is expected to cure it.
+       branch. Not yet traced.
    * - ``top_perf_stream_c8``
      - The response channel meets its target (90.2 percent busy against 85), but some loads
        respond after 4,956 cycles against the specification's bound of 3,504. A miss that

@@ -6,6 +6,7 @@ rtl/checkers/tsd_err_log_chk.sv
 rtl/checkers/tsd_maint_chk.sv
 rtl/checkers/tsd_apb_regs_chk.sv
 rtl/checkers/tsd_apb_regs_bind.sv
+rtl/checkers/tsd_bus_fabric_bound_pkg.sv
 dv/tb/tsd_dv_pkg.sv
 dv/tb/tsd_regs_dpi_pkg.sv
 dv/tb/tsd_regs_dpi.c
