@@ -60,11 +60,6 @@ Failing tests
    * - ``top_store_vs_clean_c2``
      - In none of the eight rounds did core 0's stores perform on both sides of core 1's
        clean commit, so the case is not shown. The data checks pass.
-   * - ``top_copyback_snoop_c2``, ``top_victim_kill_c2``
-     - The tests report a WriteBack that was killed by another core's request and never seen
-       ordered afterwards, and ``top_copyback_snoop_c2`` sees no request killed by a supply copy
-       in flight. Both fail the same way without the atomics and CBO changes, on the MSHR
-       merging work they were merged with. Not yet traced.
    * - ``top_self_clean_full_wb_c2``
      - The clean commits (cycle 161 with seed 1) before any victim's WriteBack has committed,
        so the test sees no full victim entries at the clean's commit. Its other checks pass.
@@ -91,18 +86,6 @@ Failing tests
    * - ``l2_bank_directed``, ``l2_bank_reset``
      - The L2 bank testbench drives an error-ready input (``regs_bank_err_ready_i``) that the
        L2 bank does not have, so it does not compile.
-   * - ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``
-     - Target merging is not built, so the six loads of two cores to one failing line take
-       four AXI reads and the error is logged four times.
-   * - ``top_load_merge_c2``, ``top_merge_full_c2``, ``top_merge_stores_c2``,
-       ``top_merge_store_granted_c2``, ``top_merge_order_c2``, ``top_merge_snarf_c2``
-     - Target merging is not built. The perform record also does not yet say whether an
-       operation performed from an MSHR line buffer, and which MSHR, so no test can see a
-       merge happen. Each test fails with "no ... merged" until both are in.
-   * - ``top_random_merge_c2_s1``, ``top_random_merge_c2_s2``, ``top_random_merge_c8``,
-       ``l1_random_merge_s1``
-     - Target merging is not built, so no MSHR serves two targets and no store turns a waiting
-       ReadShared into a ReadUnique.
    * - ``l2_bank_random_s1``, ``l2_bank_random_s2``
      - A request to a line whose eviction is ending (the victim's BRESP has come, the fill's tag
        is not yet written) is not killed and hits the evicted way. It gets the L2's stale data,
@@ -127,7 +110,7 @@ Failing tests
        ``top_reset_mid_c2``, ``top_reset_mid_c8``, ``top_reset_sweep_c2``,
        ``top_reset_sweep_c8``, ``top_sets_c8``, ``top_contend_c8``, ``top_random_atomics_c8``,
        ``top_random_atomics_contend_c8``, ``top_reset_mid_atomics_c2``,
-       ``top_random_amo_lrsc_c8``
+       ``top_random_amo_lrsc_c8``, ``top_random_merge_c8``
      - The merge monitor reports MSHRs that served more than four targets (one to 49 per
        run), and nothing else fails. ``top_random_c2_s1`` passed on this branch before the atomics and cache-block
        work was merged, and it and ``top_random_c8_s1`` fail the same way on that work's own
