@@ -16,13 +16,6 @@ Features not yet built
 
    * - item
      - state
-   * - MSHR target merging
-     - The MSHR file offers merges (up to four targets, loads into any entry, stores into a
-       unique entry or a shared one not yet granted) and serves merged targets in order, as
-       its own bench shows. The pipeline does not yet send merges, so a request to a line with
-       a pending MSHR waits for the fill. A trial of the pipeline side passed the merge tests
-       and cured the contention failure below, but made ``l1_random_s3`` fail in a way traced
-       to that bench's model of supply-busy kills, so it is not in.
    * - Store merged after the grant
      - The specification lets a store merge into a granted ReadShared and issue an Upgrade
        after an S install. The MSHR file refuses that merge instead, and the store waits for
