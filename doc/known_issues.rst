@@ -27,9 +27,6 @@ Features not yet built
    * - Atomics merging into an MSHR
      - An AMO, LR or SC that meets an MSHR on its line does not become one of its targets. It
        waits for that MSHR's install and then runs on the installed line.
-   * - L2 maintenance walk
-     - The L2 banks take ``maint_req_t`` but never answer with done, so a maintenance
-       operation with L2 scope stays busy until reset.
    * - CBO on a line the requester itself holds dirty, L2 build
      - The commit's owner bit leaves out the requester, so the L2 sees such a cleaning CBO as
        one without an owner and completes it at the commit without taking the data. This
@@ -37,7 +34,7 @@ Features not yet built
        CleanInvalid, as the cache-block operations need in both builds.
    * - Maintenance engine in the L2
      - The L1 share of every operation is built (``SCOPE`` L1, LINE and the L1 part of ALL).
-       The L2 banks have no walk yet (see the L2 maintenance walk above), so ``SCOPE`` L2, and
+       The L2 banks take ``maint_req_t`` but never answer with done, so ``SCOPE`` L2, and
        ``SCOPE`` ALL in the L2 build, leave ``MAINT_STATUS.BUSY`` high until reset, and every
        later write of ``MAINT_CTRL`` or ``MAINT_ADDR`` ends with ``PSLVERR``.
 
