@@ -127,7 +127,7 @@ Weaknesses not yet mended
        yet written as cover properties or covergroups.
          * - L2 streaming rate and fairness under full MSHRs
      - A scratch run of ``top_perf_stream_c8`` on a copy of the top-level bench set to the L2
-       build (not in the suite) kept the response channel 77.4% busy against 85%, and some
+       build (not in the suite) kept the response channel 79.0% busy against 85%, and some
        loads responded after about 4,800 cycles, past the specification's bound. The 32 L2
        MSHRs are all in use in that test, each for the AXI latency plus about 15 cycles of
        queueing, buffer read-out and array and tag writes, which caps the rate near 0.4 lines

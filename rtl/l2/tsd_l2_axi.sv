@@ -80,7 +80,11 @@ module tsd_l2_axi
   logic                        done_queue_ready;
   logic                        done_queue_valid;
   done_t                       done_head;
-  logic                        send_start;
+    logic                        send_start;
+  logic                        send_from_queue;
+  logic                        send_direct;
+  logic                        done_push;
+  done_t                       send_info;
   logic                        send_second_q;
   done_t                       send_q;
   logic                        buf_en;
@@ -193,18 +197,23 @@ module tsd_l2_axi
   ) u_done_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (read_done),
+      .in_valid_i (done_push),
       .in_ready_o (done_queue_ready),
       .in_data_i  (read_done_info),
       .out_valid_o(done_queue_valid),
-      .out_ready_i(send_start),
+      .out_ready_i(send_from_queue),
       .out_data_o (done_head)
   );
 
   // Read each finished line out of the engine's buffer as two beats to its bank
-  assign send_start = done_queue_valid && !send_second_q;
-  assign buf_en     = send_start || send_second_q;
-  assign buf_addr   = send_second_q ? {send_q.slot, 1'b1} : {done_head.slot, 1'b0};
+    // A line that finishes while nothing waits starts at once, without a pass through the queue
+  assign send_from_queue = done_queue_valid && !send_second_q;
+  assign send_direct     = read_done && !done_queue_valid && !send_second_q;
+  assign done_push       = read_done && !send_direct;
+  assign send_start      = send_from_queue || send_direct;
+  assign send_info       = send_from_queue ? done_head : read_done_info;
+  assign buf_en          = send_start || send_second_q;
+  assign buf_addr        = send_second_q ? {send_q.slot, 1'b1} : {send_info.slot, 1'b0};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -212,8 +221,8 @@ module tsd_l2_axi
       send_q        <= '0;
     end else begin
       send_second_q <= send_start;
-      if (send_start) begin
-        send_q <= done_head;
+            if (send_start) begin
+        send_q <= send_info;
       end
     end
   end
@@ -226,7 +235,7 @@ module tsd_l2_axi
     end else begin
       beat_valid_q <= buf_en;
       beat_index_q <= send_second_q;
-      beat_info_q  <= send_second_q ? send_q : done_head;
+            beat_info_q  <= send_second_q ? send_q : send_info;
     end
   end
 
