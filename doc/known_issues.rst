@@ -16,41 +16,20 @@ Features not yet built
 
    * - item
      - state
-   * - LR, SC and AMO
-     - The atomics unit (``rtl/l1/tsd_atomics*.sv``) is written and passes its own testbench
-       (``amo``, ``amo_s2``), including the no-new-window rule of the LR spin case, but it is
-       not wired into the pipeline, the snoop pipeline and the MSHR file. The core port answers
-       LR, SC and AMO with ``RSP_ERROR`` and no side effect. The forward-progress window
-       therefore kills no snoop, and the aq and rl ordering rules act on no operation yet.
+   * - Atomics merging into an MSHR
+     - An AMO, LR or SC that meets an MSHR on its line does not become one of its targets. It
+       waits for that MSHR's install and then runs on the installed line.
    * - Cache-block operations
      - cbo.clean, cbo.flush, cbo.inval and cbo.zero are answered ``RSP_ERROR`` with no side
        effect. The snoop pipeline and the memory port handle CleanShared, CleanInvalid,
        MakeInvalid and MakeUnique from other agents.
-   * - MSHR target merging
-     - The MSHR file offers merges (up to four targets, loads into any entry, stores into a
-       unique entry or a shared one not yet granted) and serves merged targets in order, as
-       its own bench shows. The pipeline does not yet send merges, so a request to a line with
-       a pending MSHR waits for the fill. A trial of the pipeline side passed the merge tests
-       and cured the contention failure below, but made ``l1_random_s3`` fail in a way traced
-       to that bench's model of supply-busy kills, so it is not in.
-   * - Store merged after the grant
-     - The specification lets a store merge into a granted ReadShared and issue an Upgrade
-       after an S install. The MSHR file refuses that merge instead, and the store waits for
-       the fill and then upgrades on its own. The result is the same, but the specification
-       and the RTL must be brought to one rule.
-      * - L2 build in the test suite
-     - The L2 build lints, elaborates and synthesizes, but no test in ``dv/tests.list`` runs it
-       yet: the L2 bank bench and the L2-build top-level tests are being written from the
-       specification. The L2 hit latency and the L2-build streaming figure are therefore not
-       measured by ``make test``.
    * - L2 maintenance walk
      - The L2 banks take ``maint_req_t`` but never answer with done, so a maintenance
        operation with L2 scope stays busy until reset.
-      * - Corrected words after a cleaning read
+   * - Corrected words after a cleaning read
      - A bank writes a corrected line back after a read hit, but not after the read of a
        cbo.clean or cbo.flush cleaning, although a cleaned line stays in the L2. A later hit on
        the word corrects and logs it again.
-
    * - CBO on a line the requester itself holds dirty, L2 build
      - The commit's owner bit leaves out the requester, so the L2 sees such a cleaning CBO as
        one without an owner and completes it at the commit without taking the data. This
@@ -62,9 +41,9 @@ Features not yet built
        cache-block operations, whose passes it reuses. A write of ``MAINT_CTRL.START`` is
        accepted and ``MAINT_STATUS.BUSY`` then stays high until reset, so every later write of
        ``MAINT_CTRL`` or ``MAINT_ADDR`` ends with ``PSLVERR``.
-      * - L2 error logs and injection
+   * - L2 error logs and injection
      - The L2 banks log their ECC errors and take injections in the L2 build. The bus-only
-       top ties these ports off, and no test in the suite runs the L2 build yet.
+       top ties these ports off.
 
 Failing tests
 -------------
@@ -75,20 +54,96 @@ Failing tests
 
    * - test
      - reason
-   * - ``top_sc_upgrade_loses_c2``, ``top_random_atomics_c2``, ``top_amo_after_store_c2``,
-       ``top_amo_row_c2``, ``top_amo_vs_snoop_c2``, ``top_lr_spin_c2``,
-       ``top_lrsc_window_c8``, ``top_release_after_miss_c2``,
-       ``top_upgrade_after_victim_c2``
-     - LR, SC and AMO are not wired into the L1.
+   * - ``top_random_atomics_c2``, ``top_random_atomics_c8``,
+       ``top_random_atomics_errors_c2``, ``top_reset_mid_atomics_c2``,
+       ``top_random_atomics_contend_c8``
+     - Their mixes hold CBOs, which are not built and answer ``RSP_ERROR``. In
+       ``top_random_atomics_contend_c8`` (32 threads, 80 percent of requests on four lines)
+       two AMOs to one line also respond after up to 3,573 cycles, against the
+       specification's bound of 3,306 for the AXI latency of that run. The checker finds no
+       other fault in these runs.
+   * - ``top_amo_after_store_c2``
+     - cbo.zero is not built. The AMO and LR/SC rounds pass.
    * - ``top_cbo_c2``, ``top_dr01_zero_then_unique_c2``, ``top_self_clean_full_wb_c2``,
-       ``top_store_vs_clean_c2``
+       ``top_store_vs_clean_c2``, ``top_cbo_dma_c2``
      - Cache-block operations are not built.
+   * - ``coh_unit``
+     - Its store-refusal case expects the MSHR file to refuse a store after the grant of a
+       ReadShared or into a snarfing entry. The specification now lets that store merge, and
+       the entry continues as an Upgrade after an S install, so the bench case disagrees with
+       the specification and is to be rewritten.
+   * - ``top_register_map_c2``, ``top_register_map_c8``
+     - No L1 answers a maintenance start yet, so the idle invalidate of L1 0 that the test
+       starts never ends and ``MAINT_STATUS.DONE`` is never set. The rest of the register walk
+       passes.
+   * - ``top_victim_kill_c2``, ``top_copyback_snoop_c2``
+     - They pass on the branch that holds target merging alone but fail once the atomics and
+       register-block RTL are merged in: a killed WriteBack is never seen ordered in the test's
+       window, and in the copyback test no request is killed by a supply copy in flight. The
+       cause is not yet found.
+   * - ``top_maint_c2``, ``top_maint_c8``, ``top_maint_reset_c2``
+     - No L1 answers a maintenance start yet, so the first operation stays busy and the test
+       stops after 50,000 cycles.
    * - ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``
-     - Target merging is not built, so four loads to one failing line take four fills.
-   * - ``top_contend_c8``
-     - With 32 threads on four lines, some loads respond after 3,558 cycles against the
-       specification's bound of 3,324. They wait behind other threads' store MSHRs for the
-       line and lose it again before they replay. Target merging is expected to cure it.
+     - Target merging is not built, so the six loads of two cores to one failing line take
+       four AXI reads and the error is logged four times.
+   * - ``top_load_merge_c2``, ``top_merge_full_c2``, ``top_merge_stores_c2``,
+       ``top_merge_store_granted_c2``, ``top_merge_order_c2``, ``top_merge_snarf_c2``
+     - Target merging is not built. The perform record also does not yet say whether an
+       operation performed from an MSHR line buffer, and which MSHR, so no test can see a
+       merge happen. Each test fails with "no ... merged" until both are in.
+   * - ``top_random_merge_c2_s1``, ``top_random_merge_c2_s2``, ``top_random_merge_c8``,
+       ``l1_random_merge_s1``
+     - Target merging is not built, so no MSHR serves two targets and no store turns a waiting
+       ReadShared into a ReadUnique.
+   * - ``l2_bank_random_s1``, ``l2_bank_random_s2``
+     - A request to a line whose eviction is ending (the victim's BRESP has come, the fill's tag
+       is not yet written) is not killed and hits the evicted way. It gets the L2's stale data,
+       or it takes ownership of a line that then leaves the L2, and inclusion is lost.
+   * - ``l1_random_merge_s2``
+     - A load binds the dirty value of a line in the cycle a remote MakeInvalid commits on it.
+       Its perform event comes two cycles after its array read, in the commit cycle, so the
+       witness order puts it after the invalidation. Either the specification states the
+       perform stage of a load and a replay on an invalidating commit, or the RTL emits the
+       event earlier.
+   * - ``top_transit_hit_c2``, ``top_transit_hit_l2_c2``
+     - A load of an idle thread to a line in ``LS_COPY_O`` answers in 6 cycles instead of 3
+       (round 38). Loads to a line waiting for its Upgrade answer in 3.
+   * - ``top_copyback_snoop_l2_c2``, ``top_copyback_snoop_l2_c8``
+     - In the L2 build the L2 acknowledges a WriteBack 8 cycles after its commit (27 in the
+       bus-only build), so none of the 32 eviction rounds puts core 1's request on the ordered
+       victim and the test cannot show its case. The supply-copy rounds at eight cores show
+       theirs (16 of 32).
+   * - ``pipe_transit``
+     - A load of an idle thread to a dirty victim in ``LS_COPY_I`` waits until the victim entry
+       is freed (31 cycles) instead of hitting in 3.
+   * - L2-build twins of failing bus-only tests (atomics, CBOs, maintenance, target merging,
+       transit hits)
+     - They fail in the L2 build for the reason their bus-only twin fails, as listed in
+       ``dv/known_failures.list``.
+   * - ``top_ecc_l2_c2``
+     - A second L2 hit on a word whose single-bit error was corrected logs it again. The Errors
+       table of the specification has the bank write the corrected word back when the line
+       stays in the L2. The L1 rounds and the other L2 rounds pass in the L2 build.
+   * - ``top_random_c2_s1``, ``top_random_c2_s2``, ``top_random_c8_s1``, ``top_random_c8_s2``,
+       ``top_sets_c8``, ``top_contend_c8``, the reset tests (``top_reset_mid_*``, ``top_reset_sweep_*``) and their
+       L2-build twins, ``top_random_errors_l2_c2``, ``top_contend_l2_c8``,
+       ``top_random_merge_l2_c8``
+     - The merge monitor reports MSHRs that served more than 4 targets once the atomics unit is
+       in the L1. The same tests pass with the monitor alone and with the atomics unit alone.
+       Every other check of these tests passes, the readies' rise after reset included. The
+       cause is not yet found.
+   * - ``top_copyback_snoop_l2_c2``, ``top_victim_kill_l2_c2``
+     - In the L2 build a request of core 1 meets the copyback of the line and is not killed.
+       The cause is not yet found.
+   * - ``top_perf_stream_c8``
+     - The response channel meets its target (90.2 percent busy against 85), but some loads
+       respond after 4,956 cycles against the specification's bound of 3,504. A miss that
+       finds every MSHR busy waits for a free one, and each MSHR that frees goes to a younger
+       request, so one load per thread waits until the stream ends. The bound's walk assumes
+       the oldest waiter gets the next MSHR. On the arbiter before the fairness change the
+       same loads waited 2,908 cycles, under the bound by chance. The grant order only moved
+       the timing.
 
 Weaknesses not yet mended
 -------------------------
@@ -99,15 +154,31 @@ Weaknesses not yet mended
 
    * - weakness
      - found by, and state
-   * - Fabric fairness with more than two L1s
-     - Formal proof with two L1s and the memory side bounds every held request. With eight
-       L1s, a request that is neither blocked nor aged loses to every aged requester, so seven
-       L1s that keep re-requesting lines in the window could in principle hold it back
-       without bound. Aging every passed-over requester closes this but lengthened the worst
-       response in the streaming test past its bound. The arbitration scheme needs a decision.
+   * - Fabric grant bound, proof depth
+     - Every requester that A2 passes over now ages, so each held request has the bound that
+       the specification derives (design review DF-1). The formal proofs of the grant bounds
+       are bounded: 30 cycles from reset with two L1s and the memory side, 26 cycles (held
+       request) and 30 cycles (retry) with three L1s and the memory side. Eight L1s are
+       checked only in simulation (``fabric_fairness`` and the fabric checker in every test).
+   * - Transaction IDs in the response-time bound
+     - Reading of the bound: the walk takes a free ID in every cycle. WriteBacks and the 64
+       MSHRs together can use more than the 64 IDs, and the cycles a request then waits for an
+       ID (F in the fabric's grant bound) are not yet bounded.
+   * - Memory-port kills in the response-time bound
+     - Reading of the bound: the bus-only memory port kills a read or write it has no slot for
+       (32 of each), and the walk counts only kills by an earlier transaction to the same
+       line. ``top_perf_stream_c8`` sees about 1.2 kills per committed read. A request can be
+       killed this way more often than the walk allows.
+   * - Retry order inside an L1
+     - Reading of the bound: the fabric's retry bound counts from a retry presented in the
+       cycle after its kill. The L1's bus port picks its next entry round robin after every
+       grant, so a killed MSHR can wait behind every other requesting entry of its L1 before
+       it is presented again, which the walk does not count.
    * - Loads to a line with a pending Upgrade or a copyback in flight
-     - Design review: such a load replays until the line is installed instead of hitting in
-       three cycles, as the specification's tables say. Latency only, no wrong data.
+     - A load to a line whose MSHR has committed, or whose MSHR holds an older load of the
+       same thread, merges or waits for the install, as the specification now states. A load
+       in ``LS_COPY_O`` or ``LS_COPY_I`` still waits in some cases (see the failing tests
+       ``top_transit_hit_c2`` and ``pipe_transit``). Latency only, no wrong data.
    * - L1 timing
      - ``make synth`` closes the L1 by 14 ps by the layout estimate. Before repair with ideal
        clocks, the commit input to the line-state flops misses by 374 ps and the S1 side-port
@@ -122,6 +193,29 @@ Weaknesses not yet mended
    * - Memory-port formal depth
      - The memory port's end-to-end properties are proved only to 15 cycles, and its progress
        property was not decided.
+   * - SC checks of the reference model
+     - An SC must succeed only where it directly follows its LR, no younger request of its
+       thread was accepted before it answered, no other local thread had a window on the line
+       and no window block can be in force. Every other SC whose reservation the model cannot
+       see broken may fail, because an eviction of a clean line is not visible at the ports.
+       A spurious SC failure outside that case is not caught; in the lock loops of
+       ``top_lrsc_window_c8`` only a few SCs (4 of 276 in the last run) are held to their
+       window. A thread's own cbo.flush or cbo.inval is allowed to keep or
+       clear its reservation, as the specification does not say which.
+   * - Source of a perform event
+     - The merge tests take an event in perform slot 0 or 1 as an MSHR target served from a
+       line buffer, as the RTL emits them today. The interface does not yet state the meaning
+       of the slots, and no field names the MSHR, so the tests name an entry by its line and by
+       the source tag of its transaction on the bus.
+   * - Full MSHR entry
+     - A pass that meets an entry with four targets must wait for that MSHR's install rather
+       than replay every cycle. The ports show only that the fifth request is no target and
+       that the line is read once, so ``top_merge_full_c2`` cannot tell waiting from replaying.
+   * - Store merged after the grant
+     - At the ports, an MSHR that issues its own Upgrade after an S install looks like a store
+       that waited for the fill and allocated an Upgrade of its own.
+       ``top_merge_store_granted_c2`` tells them apart by the Upgrade's source tag (the same
+       MSHR as the ReadShared) and the store's perform slot (a line-buffer slot).
    * - Coverage points
      - Verilator counts procedural statements only, and the test plan's cover points are not
        yet written as cover properties or covergroups.

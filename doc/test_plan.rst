@@ -11,7 +11,13 @@ it. A response monitor checks that every request gets exactly one response withi
 of the specification's response-time section. Bound checker modules carry the concurrent
 assertions of each unit.
 
-Tests are listed in ``dv/tests.list``, and you run them with ``make test``. Unit benches exist for the
+Tests are listed in ``dv/tests.list``, and you run them with ``make test``. Every top-level
+test runs in both builds with the same reference model and checkers. The testbench top
+``tsd_tb_top`` takes the build as its ``Build`` parameter, and each build has its own file list
+and two tops: ``dv/tb/tsd_tb.f`` with ``tsd_tb_c2`` and ``tsd_tb_c8`` for the bus-only build,
+and ``dv/tb/tsd_tb_l2.f`` with ``tsd_tb_l2_c2`` and ``tsd_tb_l2_c8`` for the L2 build. An
+L2-build test carries ``_l2`` before its core count (``top_random_l2_c2_s1``) and runs at the
+core counts of its bus-only twin. Unit benches exist for the
 library, the fabric, the memory port, the register block, the pipeline, the bus side of the L1
 and the whole L1. The protocol models run with ``make model``.
 
@@ -80,28 +86,97 @@ Requirement corner cases
      - test
      - procedure and check
    * - a snoop that hits a line whose copyback is on the bus
-     - ``top_copyback_snoop_c2``
-     - Core 0 writes X, core 1 reads X (core 0 goes to ``LS_COPY_O``); a third request to X
-       arrives while the copy is in flight. It must be killed and retried, and every load must
-       match the witness order.
+     - ``top_copyback_snoop_c2``, ``top_copyback_snoop_c8``
+     - Core 0 evicts a dirty line while core 1 reads or writes it at 32 delays. Shown by the
+       bus: core 1's transaction broadcast between the WriteBack's commit and its memory
+       acknowledgment is killed and commits only after the acknowledgment. At eight cores,
+       core 0 also writes X and core 1 reads it (core 0 goes to ``LS_COPY_O``, its copy-out
+       held by core 0's own hits on the low bank) while core 2 loads or stores X at 32 delays.
+       A request broadcast between the supplying commit and its last beat is killed and
+       commits later. At least one round of each kind must meet the copyback.
    * - a load merged into another thread's pending write miss
      - ``top_load_merge_c2``
-     - Thread 0 stores to a missing line; thread 1 loads the same line before the fill. The
-       load is a target of the ReadUnique MSHR and returns the value after thread 0's store
-       if the store is ahead of it in the target list, before it otherwise.
+     - Thread 0 stores to a missing line, and thread 1 loads the same line 0 to 23 cycles
+       later. A round counts only when the perform record shows the store and then the load
+       served from the line buffer of the MSHR whose ReadUnique committed. In such a round the
+       ReadUnique is the line's only transaction, memory is read once, and the load returns
+       the store's bytes over the fill. The test fails when no round merges. (The perform
+       slot names the line buffer; the interface is asked to state the slot meaning.)
    * - an SC whose upgrade loses to a snoop invalidation
      - ``top_sc_upgrade_loses_c2``
-     - LR on a line that is then downgraded to S; the window times out; another core's
-       ReadUnique commits before the SC's Upgrade. The Upgrade is killed by its own
-       requester and the SC answers 1 without writing.
+     - Core 0 runs LR on a line, closes the window with a load elsewhere, and core 1 reads
+       the line, so both hold it S. Core 1 then stores to the line and core 0's SC follows 4
+       to 19 cycles later over 32 rounds, because the store's drain reaches the bus about ten
+       cycles later than the SC's Upgrade. A round counts when core 0 presented an Upgrade
+       after the SC was accepted, core 1's invalidation committed after that, core 0's
+       Upgrade never committed and the SC answered 1. The SC must leave no perform event and
+       a later load must not see its data. At least one round must count; the test also
+       reports how many of those Upgrades core 0 killed itself on the bus.
    * - a victim whose copyback is killed and reissued
      - ``top_victim_kill_c2``
-     - A dirty victim's WriteBack is killed (by a committed MSHR or the memory side) and
-       retried aged until it commits; memory ends with the latest data.
+     - The eviction rounds of ``top_copyback_snoop_c2``. Shown by the bus: a WriteBack of core
+       0 is killed and the same line's WriteBack commits later. Every killed WriteBack must be
+       ordered in the end, and the reference model checks that memory holds the latest data.
    * - an AXI error on a fill with four merged targets
      - ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``
-     - Four threads miss on one line; the read returns SLVERR (DECERR). All four answer
-       ``RSP_ERROR``, the line is not installed, the error is logged once with its address.
+     - Four loads of threads 0 to 3 (or 0, 1, 2 and 0) of core 0 miss on one line of the
+       SLVERR (DECERR) region, and two loads of core 1 follow two to five cycles later. Each of
+       the eight rounds checks: one committed transaction and one AXI read, all six loads
+       answered ``RSP_ERROR``, ``ERR_COUNT`` of 1 with the line's address, and a later load of
+       each core reading the line again on the bus and at AXI (nothing was installed). A
+       round shows four merged targets when core 0 is the requester and one AXI read served
+       its four loads, and a snarf when core 1 asked with its own ReadShared, answered shared
+       and committed nothing. At least one round of each must occur.
+
+MSHR merging and loads in transition
+------------------------------------
+
+These tests show each merge case through the perform record (an event in a line-buffer slot
+is an MSHR target), the L1's bus request and answer (``tsd_merge_mon``, bound to every L1)
+and the bus commits. An MSHR is named by its line and by the source tag of its transaction. Each sweeps the arrival time of the second request and must see its case
+in at least one round.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - test
+     - procedure and check
+   * - ``top_merge_full_c2``
+     - Four threads load one missing line and one thread loads it again. The MSHR serves
+       four targets, the fifth load is no target, and the line is read once.
+   * - ``top_merge_stores_c2``
+     - A store merges into another thread's ReadUnique, or into a ReadShared before its grant,
+       which must turn into a ReadUnique of the same MSHR on the bus. One transaction only.
+   * - ``top_merge_store_granted_c2``
+     - Core 1 shares the line. A store meets core 0's granted ReadShared: no ReadUnique, the
+       same MSHR commits an Upgrade after the S install, and the store performs after it.
+   * - ``top_merge_order_c2``
+     - Two loads of thread 0 and one of thread 1 on one missing line, then a store and a load
+       of thread 0 to the same word. The three loads are targets of one MSHR, thread 0's
+       targets perform in its order, its last load returns its own store, and the reference
+       model checks per-thread per-line response order.
+   * - ``top_merge_snarf_c2``
+     - Core 1's loads merge into an MSHR that snarfs core 0's fill. Two or more targets
+       complete from the snarfed beats and memory is read once.
+   * - ``top_random_merge_c2_s1``, ``top_random_merge_c2_s2``, ``top_random_merge_c8``
+     - Random mixes on a few hot lines. The run reports MSHRs by target count, requests turned
+       unique and snarfs, and fails if no MSHR served two targets (and, at eight cores, if no
+       L1 snarfed). Every run of the top-level bench fails if an MSHR serves more than four
+       targets.
+   * - ``l1_random_merge_s1``, ``l1_random_merge_s2``
+     - The L1 bench on four lines with slow memory and remote traffic. Some operations must
+       perform from a line buffer and some ReadShared must turn unique.
+   * - ``top_transit_hit_c2``
+     - An idle thread's load to a line waiting for its Upgrade from S or from O, or to a line
+       whose supply copy is held by bank traffic, answers in exactly 3 cycles. A round counts
+       as in transition when the load's S1 cycle lies between the Upgrade request and its
+       commit, or between two cycles after the supplying commit and three cycles before its
+       first beat.
+   * - ``pipe_transit``
+     - The pipeline bench holds an Upgrade in its MSHR model and a victim copy-out in its
+       writeback model. A load to either line answers in 3 cycles while the entry is still
+       busy.
 
 Design-review and model cases
 -----------------------------
@@ -123,16 +198,21 @@ known-issues list until it passes.
    * - ``top_dr01_zero_then_unique_c2``
      - DR-01, protocol model trace
      - Core 0 runs cbo.zero on X; while its MakeUnique is committed but not installed, core 1
-       issues LR and a store to X. Core 1's ReadUnique must be killed until core 0 installs M,
-       and at most one transaction to X is ever ordered.
+       issues LR and a store to X. A round counts when core 0 answered kill to core 1 between
+       its MakeUnique commit and its zero perform event; at least one must. No transaction of
+       core 1 may commit in that interval.
    * - ``top_amo_after_store_c2``
      - DR-02
      - Thread 0 stores 5 to X, then ``amoadd.d X,1`` without aq or rl on an M line. The AMO
-       returns 5 and X ends as 6. Repeat with LR/SC and cbo.zero.
+       returns 5 and X ends as 6. Repeat with LR/SC and cbo.zero. Each operation must perform
+       after the store, and in at least one round of eight each was accepted while the store
+       had not yet performed.
    * - ``top_release_after_miss_c2``
      - DR-03
      - Thread 0's load to X misses; ``amoswap.w.rl L,0`` follows. Core 1 spins on L, then
-       stores X=1. Thread 0's load must return the old X.
+       stores X=1. Thread 0's load must return the old X, and the release must perform no
+       earlier than the load's response. At least one round must take the release while the
+       load is outstanding.
    * - ``top_store_after_grant_c2``
      - DR-04, both models
      - Core 1's load misses X and is granted; in the window a store of core 1 to X merges;
@@ -144,19 +224,27 @@ known-issues list until it passes.
    * - ``top_lrsc_window_c8``
      - DR-05, MF-3
      - Thread 0 of core 0 runs LR X; core 1 reads X and cores 2 and 3 store X during the
-       window; thread 1 of core 0 stores X. All are held until the SC, which succeeds; the
-       window never stays open without its reservation.
+       window; thread 1 of core 0 stores X. All are held until the SC, which succeeds, and
+       every store to X performs after the SC. Core 0 must answer kill to core 1's ReadShared
+       in at least one round. Then all 32 threads take one lock four times each (test with a
+       load, LR.aq, SC, bump a counter on another line, release with an rl store or
+       ``amoswap.rl``). Every request must respond within the specification's bound, which
+       holds one window at most, the lock must be taken 128 times and the counter must have
+       grown by 128.
    * - ``top_load_store_load_miss_c2``
      - DR-06
      - Load X misses, store X=5, load X: the first returns the old value, the second 5.
    * - ``top_amo_vs_snoop_c2``
      - DR-07
-     - Core 0 holds X in M and streams AMOs to X while core 1 issues ReadUnique to X. Every
-       AMO result must be in the value core 1 sees.
+     - Core 0 holds X in M and streams six AMOs to X while core 1 issues ReadUnique to X.
+       Every AMO result must be in the value core 1 sees (a later load returns 6). At least one
+       round must broadcast core 1's request while an AMO of core 0 is accepted and not yet
+       performed.
    * - ``top_store_vs_clean_c2``
      - DR-07, protocol model trace
      - Core 0 streams stores to its M line X while core 1 runs cbo.clean on X. No store is
-       lost and memory holds the value of the commit point.
+       lost, memory holds the value of the commit point when the clean responds, and in at
+       least one round stores of core 0 perform on both sides of the clean's commit.
    * - ``l1_store_vs_snoop_window``
      - DR-07, pipeline model trace
      - A store to an M line is in S2 at T+3 of another agent's ReadShared. It must replay and
@@ -168,8 +256,9 @@ known-issues list until it passes.
    * - ``top_self_clean_full_wb_c2``
      - DR-09, protocol model trace
      - Core 0 fills its four victim entries while AXI writes are held off, then runs cbo.clean
-       on its own M line. The clean supplies from the supply entry and completes once writes
-       resume; nothing hangs.
+       on its own M line. The clean must commit while writes are held with four WriteBacks
+       committed and not acknowledged, respond only after writes resume, and find memory
+       holding the line at its response; nothing hangs.
    * - ``coh_unit``
      - DR-09, DR-01
      - Supply entry busy kill, kill from commit to install, victim given to a unique request.
@@ -187,21 +276,40 @@ known-issues list until it passes.
    * - ``fabric``
      - DR-13, SR-3
      - Arbitration phases, aging, ID exhaustion, BackInvalidate priority and the grant bounds.
-   * - ``top_cbo_l2_c2`` (planned, L2 build)
+   * - ``fabric_fairness``
+     - DF-1
+     - Agent 3 requests lines of its own while the other seven L1s contend for 12 lines and
+       six in ten of their broadcasts are killed. Every held request of agent 3 is granted
+       within the held bound, and the run counts the grants to aged requesters while it
+       waited, so the case is shown to happen.
+   * - ``top_cbo_l2_c2`` (L2 build), ``top_cbo_dma_c2``
      - SR-1
-     - cbo.clean, cbo.flush and cbo.inval on lines dirty in an L1 and in the L2: each
-       completes only after BRESP, flush and inval leave no L2 copy.
+     - cbo.clean, cbo.flush and cbo.inval, issued by the core holding the line and by the
+       other, on lines dirty in an L1 and on lines pushed out to the memory side (the L2 in
+       the L2 build). After a clean or flush the AXI memory must hold the line's latest value
+       in witness order, and the BRESP of the line's write must come before the CBO's
+       response. After a flush or inval the testbench writes the line in AXI memory as a DMA
+       master would, and the next loads must read memory and return the new data, so no stale
+       copy is left in an L1 or the L2.
    * - ``top_lr_spin_c2``
      - SR-2
-     - Thread 0 spins LR/SC on X; core 1 stores X. Core 1's store completes within the bound.
+     - Thread 0 spins LR/SC on X; core 1 stores X. Core 0 must kill core 1's request at least
+       once, and core 1 must then commit within ``LRSC_WINDOW`` + 2 (7 + 5 (NumCores - 1)) + 8
+       cycles of the first kill: the rest of one window and two retry walks of the fabric,
+       because no new window opens before the killed request completes. The spin must go on
+       after core 1's commit in at least one round.
    * - ``top_amo_row_c2``
      - SR-4, pipeline model trace
      - Thread 0 runs AMOs on word 0 of a row while thread 1 stores to word 1 of the same row
-       back to back. Both results survive.
+       back to back. Word 0 ends eight higher and word 1 holds the last store. At least once, a
+       store accepted before an AMO performed must perform within eight cycles after it, so a
+       store waited in the store buffer while the AMO held the row.
    * - ``top_rcsc_order_c2``
      - SR-5
-     - A store with rl followed by a load with aq to another line: the load does not perform
-       before the store.
+     - Store buffering across two cores on two lines held S by both: each core writes its
+       line with rl (a store or ``amoswap.rl``) and reads the other line with aq (a load, an
+       LR or ``amoor``). Both reads returning the old values is forbidden, and every operation
+       must answer OKAY. 32 rounds over four variants and four threads.
    * - ``l1_starvation``
      - SR-6
      - A stream of load hits on one bank while a fill, a copy-out and line-buffer responses
@@ -214,9 +322,74 @@ known-issues list until it passes.
        no store is lost.
    * - ``top_upgrade_after_victim_c2``
      - MF-2, protocol model trace
-     - Core 0 makes X dirty and core 1 reads it (O and S); core 0 evicts X with AXI writes held
-       off; core 1 runs LR X. Its Upgrade cancels the victim and must install M; core 1 later
-       evicts X and core 0's read returns the latest data.
+     - Core 0 makes X dirty and core 1 reads it (O and S); core 0 evicts X while core 1 runs
+       LR X. Its Upgrade cancels the unordered victim and must install M; core 1 later
+       evicts X and core 0's read returns the latest data. The LR is swept over 16 delays
+       against the eviction, and at least one round must see core 0 request the WriteBack,
+       core 1's Upgrade commit after it and no WriteBack of core 0 commit.
+
+Atomics and cache-block operations
+----------------------------------
+
+The reference model follows every LR from its perform event to the SC that uses it. An SC
+must fail when its thread has no LR before it, the last LR was to another line, an older SC
+of the thread to the line came in between, or another thread wrote the line or another agent
+committed an invalidating command on it after the LR performed. An SC must succeed when it
+directly follows its LR at the same address, was accepted within half the window after the
+LR's response, and no window block can have been in force (no other local thread's write to
+the line pending at the LR's perform, and no kill of another agent on the line that no commit
+of another agent followed). Every other SC may go either way, because evictions of clean lines
+are not visible at the ports. A failed SC answers 1 and leaves no perform event.
+
+An AMO is one read and one write at its perform event: the read is checked against the latest
+store in witness order and the written word against the AMO function. A clean or flush must
+answer only after a CleanShared or CleanInvalid of its core committed, and memory must then
+hold the line as it stood at that commit, unless a later write of the line committed. A
+clean, flush or inval must not commit while an older store of its thread to the line is still
+buffered, and a cbo.zero must not perform before one. After a MakeInvalid the line holds what
+memory holds. No request of a thread may be accepted while an
+older fence, aq or rl operation of the thread waits for its response, and an aq or rl operation
+performs only after the thread's older rl stores.
+
+The thread BFMs add to the random mix AMOs of all nine functions at 4 and 8 bytes with random
+aq and rl, LR and SC in random pairs, LR followed at once by its SC, each CBO, rl stores and aq
+loads. AMOs and LRs also go to failing lines, where they must answer ``RSP_ERROR``. With
+``+lock_pct``, a share of the mix runs lock loops on lines of their own, and the final check
+compares each lock's counter with the number of acquisitions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - test
+     - mix
+   * - ``top_random_atomics_c2``, ``top_random_atomics_c8``
+     - random mix with atomics and lock loops, random AXI latency and backpressure
+   * - ``top_random_amo_lrsc_c2``, ``top_random_amo_lrsc_c8``
+     - the same mix without CBOs (``+cbo=0``, their share goes to AMOs)
+   * - ``top_random_atomics_errors_c2``
+     - the same with 5 percent of requests on failing lines
+   * - ``top_reset_mid_atomics_c2``
+     - three resets under the mix with lock loops; lock words are cleared in memory at each
+       reset and the counters are not checked after one
+   * - ``top_random_atomics_contend_c8``
+     - 80 percent of requests on four shared lines, with lock loops
+   * - ``top_amo_functions_c2``
+     - each of the nine AMO functions on a doubleword and on each word half, with three
+       operand pairs that differ in sign and unsigned order, on a line held M by the issuing
+       core and on one held by the other core, plain, with rl and with aq. Every AMO must
+       answer the old word and leave a perform event, and the model checks each result.
+   * - ``top_lrsc_timeout_c2``
+     - ``LRSC_WINDOW`` set to 16, 64 and 128 cycles; core 0 runs LR, core 1 stores to the line
+       and core 0's SC comes after the window. Core 1 must commit no earlier than the window
+       length after the LR's response (less 2 cycles) and no later than that plus two retry
+       walks and 8 cycles, a window of 64 or more must have killed it first, and the SC must
+       fail.
+   * - ``top_cbo_c2``
+     - cbo.clean keeps the line (no new read) and memory holds the store; cbo.flush writes
+       back and the next load reads memory; cbo.inval drops a dirty copy and the next load
+       returns memory's older value; cbo.zero issues MakeUnique, reads nothing and every
+       core then reads zero. Each clean and flush must answer after the BRESP of its line.
 
 Targets
 -------
@@ -237,12 +410,139 @@ Targets
    * - response channel busy
      - ``top_perf_stream_c8``
      - 85 percent or more
+   * - response channel busy, L2 build, cold L2
+     - ``top_perf_stream_l2_c8``
+     - 85 percent or more. Each thread's stream starts 1024 / threads lines after the
+       previous thread's, so the streams fall in different L2 sets
+   * - response channel busy, L2 build, every miss evicting a line an L1 may hold
+     - ``top_perf_stream_binv_l2_c8``
+     - 85 percent or more, after 17,408 lines (every L2 set full and more) have been streamed
+       in. The test also shows the case: at least 0.9 BackInvalidate commits per AXI read in
+       the measured window
    * - L2 hit latency (L2 build)
-     - ``top_l2_hit_latency_c2`` (planned)
-     - 20 cycles or fewer unloaded
+     - ``top_hit_latency_l2_c2``
+     - 20 cycles or fewer from request to response, unloaded, for a line pushed out of its L1
+       and still in the L2 (no AXI read of the line during the load). Measured 15 cycles for
+       every thread (``make test-one TEST=top_hit_latency_l2_c2``)
    * - response-time bound
-     - every top-level test
-     - every response within the bound of the specification
+     - every top-level test, ``top_contend_c8`` with 32 threads on four lines
+     - every response within the bound of the specification, computed by
+       ``tsd_bus_fabric_bound_pkg::response_bound`` from the number of L1s, the slowest AXI
+       answer of the run and the window length
+
+L2 bank
+-------
+
+``dv/unit/l2/tb_l2_bank.sv`` tests one ``tsd_l2_bank`` (bank 1) alone, written from the
+specification's L2 section and the interface's L2 bank table. The bench plays the fabric (one
+broadcast a cycle, no two transactions to one line in the window, IDs reused two cycles after
+they free, beats from T+6), four L1s that keep their own holder, owner and dirty-data state and
+answer shared, owner and kill, and an AXI memory with random latency, backpressure and
+per-line read and write errors and RUSER poison. Expected data comes from the bench's own record
+of the latest value of every line. A probe transaction, which its own L1 kills, shows the bank's
+kill bit without side effects.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - procedure and check
+   * - ``l2_bank_directed``
+     - The sweep output stays high for 256 cycles after reset and the bank's lines are killed
+       meanwhile, other banks' lines never; after the sweep, from random initial state, every
+       read misses. An unloaded hit presents beat 0 at T+5. Nine misses with AXI reads held:
+       eight AXI reads, the ninth killed, and a read of a line being filled killed. Sixteen
+       L1-held lines fill a set and each further miss requests a BackInvalidate within 40
+       cycles, overlapping its AXI read. WriteBack with its completion, a clean of an L2-dirty
+       line killed and written to memory first, CBOs with an owner completing only after BRESP
+       with memory updated, MakeInvalid reading memory again, MakeUnique and Upgrade. Fill
+       errors on both beats and not installed; RUSER poison kept; a write error flagged in the
+       completion. The bank logs no AXI error itself, because the AXI port logs them.
+   * - ``l2_bank_random_s1``, ``l2_bank_random_s2``
+     - Four L1s issue 300 random transactions each on three crowded sets and a few lines of
+       other banks, with 20 percent of BackInvalidates and 5 percent of reads killed by an L1.
+       Every hit and fill beat is checked, the bank must never read a line from memory that an
+       L1 held before the read's commit (inclusion), and never send beats for a read with an
+       owner.
+   * - ``l2_bank_reset``
+     - Random traffic reset three times; after each sweep every read misses.
+
+Every test ends by writing back every dirty L1 line and cleaning every line out of the bank,
+after which AXI memory must equal the bench's record. A clean or flush from the L1 that holds
+the line dirty carries owner in its commit, as the interface's commit structure says.
+
+Registers
+---------
+
+The register tests take every offset, field, reset value and access type from
+``sw/tsd_regs.h``. A small C file, ``dv/tb/tsd_regs_dpi.c``, includes the header, builds the
+list of registers of the build from the header's ``TSD_REGS_TABLE`` and ``TSD_LOG_TABLE`` and
+its ``tsd_log_present``, and hands rows and named constants to the testbench through DPI-C
+(``dv/tb/tsd_regs_dpi_pkg.sv``). A constant the C table lacks stops the run, and a macro the
+header drops stops the build, so header and test cannot drift apart.
+
+``top_register_map_c2`` and ``top_register_map_c8``, and their L2-build twins, check:
+
+* the reset value of every register of the build, with ``HWCFG`` from the build;
+* a slave error and zero read data at every other byte offset of the 4 KiB window, for reads,
+  and for writes at every unlisted word offset and every unaligned offset of a register, with
+  every register still at its reset value afterwards;
+* each register's access types, by writing four patterns with six strobe patterns and reading
+  back the value the RW, W1C, WC and W1S masks give, reserved bits reading zero, and
+  ``PRDATA`` zero on every write. The walk never writes a W1S bit or ``INJ_CTRL.ARM`` as one;
+* the slave errors of ``INJ_CTRL`` (arming a target the build lacks, arming twice) and of
+  ``MAINT_CTRL`` (``OP`` 3, a target the build lacks, the L2 scope in the bus-only build, and
+  writes while ``BUSY``), with an idle invalidate of L1 0 ending in ``DONE``, the
+  ``MAINT_DONE`` class and the interrupt, cleared by one write.
+
+``top_registers_c2`` and ``top_registers_c8`` check the error capture of fill errors, a dropped
+store and a write error through the summary registers.
+
+ECC and error logs
+------------------
+
+Errors are injected only through ``INJ_CTRL``, never by reaching into a RAM model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - test
+     - procedure and check
+   * - ``top_ecc_c2``, ``top_ecc_c8``, ``top_ecc_l2_c2``, ``top_ecc_l2_c8``
+     - Single-bit flips at data and check-bit positions, armed for an L1 and caught by the
+       fill: ``INJ_STATUS`` names the target and set, the next load is corrected in line and
+       logged (kind, origin ``PIPE``, non-zero syndrome, word address, counts, summary and
+       first-error capture), later loads find no error because the corrected row was written
+       back, and the line leaves the cache with memory equal to the model and no WUSER
+       poison. Double-bit flips: the load answers ``RSP_POISON`` and is logged, the write-back
+       carries WUSER, a reload from memory answers ``RSP_POISON`` through RUSER, and a store
+       of the whole word clears it. In the L2 build the same for each L2 bank: a flip in a
+       fill corrected on an L2 hit (origin ``PIPE``), a flip in a WriteBack corrected when the
+       line is evicted to memory (origin ``COPY``), and a double-bit flip reaching the core
+       as poison and AXI as WUSER. The interrupt of each class is checked raised with its
+       enable and cleared by the status write.
+   * - ``top_err_saturate_c2``, ``top_err_saturate_l2_c2``
+     - 65,596 loads of a word stored poisoned: ``LOG_COUNT.UNCORRECTABLE`` stops at 0xFFFF,
+       ``OVERFLOW`` is set, the capture keeps the first error (syndrome 0xFF) and
+       ``ERR_COUNT`` counts on. ``OVERFLOW`` clears alone, each count clears by a write with a
+       strobe in its half, and a cleared capture takes the next error. ``ERR_COUNT`` cannot
+       be brought to 2^32 errors in simulation, so its saturation is not tested.
+
+Maintenance
+-----------
+
+``top_maint_c2`` and ``top_maint_c8`` (and the L2-build twins) start every operation of the
+build under random traffic: clean and flush of one L1, of one line, and in the L2 build of the
+L2 and of everything, then invalidate at each scope under load-only traffic, with the model
+told before each start that every word not yet in memory may be lost. Each operation must end
+within 50,000 cycles with ``DONE``, the ``MAINT_DONE`` class and the interrupt. With the
+traffic stopped, a clean and then a flush of everything (every L1 in turn in the bus-only
+build, ``SCOPE`` ALL in the L2 build) must leave every word of AXI memory equal to the
+model's, and after the flush each load of a sample of lines must read memory.
+``top_maint_reset_c2`` resets the block three times during a flush, reads ``MAINT_STATUS``
+from the first cycle after the release (zero, no interrupt) and runs a clean to its end.
 
 Reset
 -----
@@ -251,6 +551,12 @@ Reset
 ``pipe_reset_s1`` reset the block under traffic with requests in every phase, check that no
 port accepts a transfer during reset, and issue an access in the first cycle after reset. A
 test runs from random initial register state (``-initreg random``).
+
+``top_reset_sweep_c2`` and ``top_reset_sweep_c8``, and their L2-build twins, reset the block
+three times under random traffic and offer a load on every thread from the cycle after the
+reset is asserted. The readies must rise exactly in cycle 1 after the two-stage synchronizer
+(bus-only build) or in cycle 256 at the end of the L2 sweep, each core must take its first
+load in that cycle, and an APB read offered from the release must end no earlier.
 
 Hazard-rule assertions
 ----------------------
@@ -370,9 +676,14 @@ Formal verification
 ``make formal`` runs SymbiYosys on the bus fabric and the memory port. Each design is wrapped
 in a harness under ``formal/`` that drives its inputs freely within the bus rules and the AXI4
 slave rules, and checks immediate assertions. The fabric runs with two L1s and the memory
-side, narrowed to 3-bit line addresses and 8-bit data; the memory port with at most eight
-transactions in flight. Reset is applied in the first cycle only. Every property also exists
-as a concurrent assertion in the design's bound checker, which runs in every simulation.
+side, narrowed to 3-bit line addresses and 8-bit data, and its grant bounds also with three
+L1s and the memory side, narrowed to 2-bit lines and 1-bit data. A grant-bound task watches one
+requester, chosen freely at reset, holds its request until the grant and lets every other
+agent request, answer and kill freely. It checks only the bound, and leaves the other
+assertions to the safety task, so that it reaches a useful depth. The memory port runs with at
+most eight transactions in flight. Reset is applied in the first cycle only. Every property
+also exists as a concurrent assertion in the design's bound checker, which runs in every
+simulation (the grant bounds as ``a_held_bound`` and ``a_retry_bound`` in the fabric checker).
 
 .. list-table::
    :header-rows: 1
@@ -398,10 +709,13 @@ as a concurrent assertion in the design's bound checker, which runs in every sim
      - proved (k-induction)
    * - a killed requester is broadcast within K + 7 + 5 (NumCores - 1 + B) + F
      - fabric
-     - bounded, 30 cycles
-   * - a held request is broadcast within the held bound, two and three requesters
+     - bounded: 30 cycles with two L1s (``retry``) and with three L1s (``retry_three``)
+   * - a held request is broadcast within P + 6 + 5 (NumCores - 1 + B) + F, and a memory-side
+       request within P + 6 + 5 NumCores + F
      - fabric
-     - bounded, 30 cycles
+     - bounded: 30 cycles with two L1s, without and with memory-side requests
+       (``progress_two``, ``progress_two_mem``), 26 cycles with three L1s and the memory
+       side (``progress_three_mem``)
    * - AXI requests and write data held until ready with a stable payload, burst shape
      - memory port
      - proved (k-induction)
@@ -415,7 +729,14 @@ as a concurrent assertion in the design's bound checker, which runs in every sim
      - memory port
      - undecided, not run
 
-A bounded result holds only for traces of that many cycles from reset. At the memory port,
+A bounded result holds only for traces of that many cycles from reset. With three L1s the
+held bound is 16 cycles for an L1 and 21 for the memory side, so a 26-cycle trace holds a
+whole violating wait only if the watched request starts within the first 8 cycles after reset
+(the first 3 for the memory side). Each further cycle of depth took several minutes more on a shared machine. The task
+catches the fault it was written for: with the arbiter from before design review DF-1, which
+took retries after a kill first and aged only blocked requesters, ``progress_three_mem``
+fails at step 18. At the
+memory port,
 15 cycles reach one complete read and one write acknowledgment, so its end-to-end properties
 rest on simulation. Formal is not yet part of ``make ci``.
 
@@ -427,4 +748,6 @@ source by ``dv/mutants/draw.sh``, each with the operator that made it and the te
 catch it. ``make mutants`` applies each to a copy of the tree and runs its test; a fault counts
 as caught only when the test fails on a check or on the cycle watchdog, never on a build error
 or a wall-clock time-out. A unit's rows joined the table in the landing where its own tests
-first passed, and later draws only add rows. The L2 rows join with the L2.
+first passed, and later draws only add rows. The L2 rows join with the L2. The atomics
+unit's row runs against ``top_lr_spin_c2`` since atomics run at the top level, and that test
+kills it (run with ``dv/mutants/run.sh m28``).

@@ -1,3 +1,4 @@
+rtl/checkers/tsd_bus_fabric_bound_pkg.sv
 rtl/checkers/tsd_fifo_chk.sv
 rtl/checkers/tsd_rr_arb_chk.sv
 rtl/checkers/tsd_data_array_chk.sv
@@ -12,6 +13,8 @@ rtl/checkers/tsd_core_port_chk.sv
 rtl/checkers/tsd_store_buffer_chk.sv
 rtl/checkers/tsd_tag_pipe_chk.sv
 rtl/checkers/tsd_pipe_binds.sv
+rtl/checkers/tsd_atomics_chk.sv
+rtl/checkers/tsd_atomics_bind.sv
 rtl/checkers/tsd_mem_port_chk.sv
 rtl/checkers/tsd_axi_write_chk.sv
 rtl/checkers/tsd_mem_port_bind.sv

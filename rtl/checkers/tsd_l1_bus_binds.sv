@@ -19,6 +19,7 @@ bind tsd_mshr_file tsd_mshr_file_chk #(
   .entry_i                (entry),
   .alloc_i                (alloc),
   .free_i                 (free),
+  .rearm_i                (rearm),
   .count_i                (count_q),
   .target_i               (target_q),
   .srv_valid_i            (srv_valid_q),
@@ -41,7 +42,8 @@ bind tsd_snoop_pipe tsd_snoop_pipe_chk u_chk (
   .wb_sp_supply_busy_i(wb_sp_supply_busy_i),
   .final_valid_i      (final_q.valid),
   .s4_valid_i         (s4_q.valid),
-  .s4_tid_i           (s4_q.tid)
+  .s4_tid_i           (s4_q.tid),
+  .window_kill_s1_i   (window_kill_s1)
 );
 
 bind tsd_wb_buffer tsd_wb_buffer_chk #(
