@@ -71,10 +71,10 @@ module tsd_l2_bank_chk
       own_snoop, SrespDelay
   ));
 
-  // Kill every own broadcast during the sweep
+  // Kill every own broadcast that finds the sweep running at T+2
   a_sweep_kills :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    own_snoop && sweep |-> ##SrespDelay bank_bus_sresp_o.kill);
+    own_snoop ##(SrespDelay - 1) sweep |-> ##1 bank_bus_sresp_o.kill);
 
   // Hold every offer until it is taken
   a_req_hold :

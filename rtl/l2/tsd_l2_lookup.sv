@@ -354,10 +354,10 @@ module tsd_l2_lookup
 
   // Read the hit way's line for every read that hit at T+1. The read depends on registers
   // only, to keep the kill decision off the array's address path; a killed read's data is
-  // dropped.
+  // dropped. No read is made during the sweep, whose rows are not yet valid.
   always_comb begin
     lookup_data_rd_o       = '0;
-    lookup_data_rd_o.valid = acts_two && stage_two_q.hit && is_read_two;
+    lookup_data_rd_o.valid = acts_two && stage_two_q.hit && is_read_two && !tags_lookup_sweep_i;
     lookup_data_rd_o.hit   = 1'b1;
     lookup_data_rd_o.set   = set_two;
     lookup_data_rd_o.way   = stage_two_q.way;
