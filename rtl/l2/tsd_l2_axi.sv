@@ -60,7 +60,6 @@ module tsd_l2_axi
     output logic                axi_rready_o
 );
 
-  localparam int unsigned BufRowW = BeatWords + BeatW;
   localparam int unsigned Slots = 1 << AxiIdW;
   localparam logic [1:0] AxiRespSlverr = 2'b10;
 
@@ -71,48 +70,37 @@ module tsd_l2_axi
   } done_t;
 
   // Read side
-  logic        [  L2Banks-1:0] rd_valid;
-  logic        [  L2Banks-1:0] rd_gnt;
-  l2_rd_req_t                  rd_sel;
-  logic                        read_ready;
-  logic                        read_done;
-  done_t                       read_done_info;
-  logic                        done_queue_ready;
-  logic                        done_queue_valid;
-  done_t                       done_head;
-    logic                        send_start;
-  logic                        send_from_queue;
-  logic                        send_direct;
-  logic                        done_push;
-  done_t                       send_info;
-  logic                        send_second_q;
-  done_t                       send_q;
-  logic                        buf_en;
-  logic        [     AxiIdW:0] buf_addr;
-  logic        [  BufRowW-1:0] buf_data;
-  logic                        beat_valid_q;
-  logic                        beat_index_q;
-  done_t                       beat_info_q;
-  logic                        slot_err;
+  logic        [        L2Banks-1:0] rd_valid;
+  logic        [        L2Banks-1:0] rd_gnt;
+  l2_rd_req_t                        rd_sel;
+  logic                              read_ready;
+  logic                              read_done;
+  done_t                             read_done_info;
+  logic        [BeatWords+BeatW-1:0] buf_data;
+  logic                              slot_err;
+  logic                              r_take;
+  logic        [          Slots-1:0] r_beat_q;
+  logic                              beat_valid_q;
+  l2_rd_beat_t                       beat_q;
 
   // Write side
-  logic        [  L2Banks-1:0] wr_valid;
-  logic        [  L2Banks-1:0] wr_gnt;
-  l2_wr_beat_t                 wr_sel;
-  logic                        write_ready;
-  logic                        wr_take;
-  logic                        write_done;
-  done_t                       write_done_info;
+  logic        [        L2Banks-1:0] wr_valid;
+  logic        [        L2Banks-1:0] wr_gnt;
+  l2_wr_beat_t                       wr_sel;
+  logic                              write_ready;
+  logic                              wr_take;
+  logic                              write_done;
+  done_t                             write_done_info;
 
   // Error log
-  err_event_t                  rd_log_q;
-  err_event_t                  wr_log_q;
-  err_event_t                  err_out_q;
-  logic                        err_turn_q;
-  logic                        pick_rd_log;
-  logic                        pick_wr_log;
-  logic        [LineAddrW-1:0] rd_line_q        [Slots];
-  logic        [LineAddrW-1:0] wr_line_q        [Slots];
+  err_event_t                        rd_log_q;
+  err_event_t                        wr_log_q;
+  err_event_t                        err_out_q;
+  logic                              err_turn_q;
+  logic                              pick_rd_log;
+  logic                              pick_wr_log;
+  logic        [      LineAddrW-1:0] rd_line_q       [Slots];
+  logic        [      LineAddrW-1:0] wr_line_q       [Slots];
 
   // ---------------------------------------------------------------------------------------------
   // Reads
@@ -165,10 +153,10 @@ module tsd_l2_axi
       .read_client_done_slot_o  (read_done_info.slot),
       .read_client_done_err_o   (read_done_info.err),
       .read_client_done_decerr_o(read_done_info.decerr),
-      .client_read_buf_en_i     (buf_en),
-      .client_read_buf_addr_i   (buf_addr),
+      .client_read_buf_en_i     (1'b0),
+      .client_read_buf_addr_i   ('0),
       .read_client_buf_data_o   (buf_data),
-      .client_read_err_slot_i   (send_q.slot),
+      .client_read_err_slot_i   ('0),
       .read_client_slot_err_o   (slot_err),
       .axi_arid_o               (axi_arid_o),
       .axi_araddr_o             (axi_araddr_o),
@@ -190,39 +178,19 @@ module tsd_l2_axi
       .axi_rready_o             (axi_rready_o)
   );
 
-  // Queue finished lines, one row per slot, so the queue never fills
-  tsd_fifo #(
-      .Depth(Slots),
-      .Width($bits(done_t))
-  ) u_done_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (done_push),
-      .in_ready_o (done_queue_ready),
-      .in_data_i  (read_done_info),
-      .out_valid_o(done_queue_valid),
-      .out_ready_i(send_from_queue),
-      .out_data_o (done_head)
-  );
-
-  // Read each finished line out of the engine's buffer as two beats to its bank
-    // A line that finishes while nothing waits starts at once, without a pass through the queue
-  assign send_from_queue = done_queue_valid && !send_second_q;
-  assign send_direct     = read_done && !done_queue_valid && !send_second_q;
-  assign done_push       = read_done && !send_direct;
-  assign send_start      = send_from_queue || send_direct;
-  assign send_info       = send_from_queue ? done_head : read_done_info;
-  assign buf_en          = send_start || send_second_q;
-  assign buf_addr        = send_second_q ? {send_q.slot, 1'b1} : {send_info.slot, 1'b0};
+  // Pass each read beat to its bank as it arrives. The engine's line buffer is not read, so an
+  // MSHR sees its line one beat at a time, each with its own RRESP, and gathers the error.
+  assign r_take = axi_rvalid_i && axi_rready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      send_second_q <= 1'b0;
-      send_q        <= '0;
-    end else begin
-      send_second_q <= send_start;
-            if (send_start) begin
-        send_q <= send_info;
+      r_beat_q <= '0;
+    end else if ((rd_sel.valid && read_ready) || r_take) begin
+      if (rd_sel.valid && read_ready) begin
+        r_beat_q[rd_sel.id] <= 1'b0;
+      end
+      if (r_take) begin
+        r_beat_q[axi_rid_i] <= !r_beat_q[axi_rid_i];
       end
     end
   end
@@ -230,25 +198,26 @@ module tsd_l2_axi
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_valid_q <= 1'b0;
-      beat_index_q <= 1'b0;
-      beat_info_q  <= '0;
     end else begin
-      beat_valid_q <= buf_en;
-      beat_index_q <= send_second_q;
-            beat_info_q  <= send_second_q ? send_q : send_info;
+      beat_valid_q <= r_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_take) begin
+      beat_q.valid  <= 1'b1;
+      beat_q.id     <= axi_rid_i;
+      beat_q.beat   <= r_beat_q[axi_rid_i];
+      beat_q.resp   <= axi_rresp_i;
+      beat_q.poison <= BeatWords'(axi_ruser_i);
+      beat_q.data   <= axi_rdata_i;
     end
   end
 
   always_comb begin
     for (int unsigned b = 0; b < L2Banks; b++) begin
-      axi_bank_rd_o[b] = '0;
-      axi_bank_rd_o[b].valid = beat_valid_q && (beat_info_q.slot[AxiIdW-1-:L2BankW] == L2BankW'(b));
-      axi_bank_rd_o[b].id = beat_info_q.slot;
-      axi_bank_rd_o[b].beat = beat_index_q;
-      axi_bank_rd_o[b].resp   = !beat_info_q.err ? AxiRespOkay :
-                                (beat_info_q.decerr ? AxiRespDecerr : AxiRespSlverr);
-      axi_bank_rd_o[b].poison = buf_data[BufRowW-1-:BeatWords];
-      axi_bank_rd_o[b].data = buf_data[BeatW-1:0];
+      axi_bank_rd_o[b]       = beat_q;
+      axi_bank_rd_o[b].valid = beat_valid_q && (beat_q.id[AxiIdW-1-:L2BankW] == L2BankW'(b));
     end
   end
 
@@ -398,8 +367,9 @@ module tsd_l2_axi
 
   assign axi_regs_err_o = err_out_q;
 
-  // The done queue has a row per slot and never fills, and the done pulse carries the error
+  // The stored beat's valid bit is replaced by the reset one, and the engine's line buffer
+  // is not read
   logic unused_signals;
-  assign unused_signals = ^{done_queue_ready, slot_err};
+  assign unused_signals = ^{beat_q.valid, buf_data, slot_err};
 
 endmodule

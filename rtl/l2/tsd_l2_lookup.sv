@@ -126,7 +126,7 @@ module tsd_l2_lookup
   l2_tag_wr_t                tag_wr_four;
   l2_alloc_t                 alloc_four;
 
-    // First way at or after start, wrapping: the lowest set bit at or above start if there is
+  // First way at or after start, wrapping: the lowest set bit at or above start if there is
   // one, else the lowest set bit of all
   function automatic logic [L2WayW-1:0] first_from(input logic [L2Ways-1:0] ways,
                                                    input logic [L2WayW-1:0] start);
