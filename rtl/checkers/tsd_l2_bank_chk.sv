@@ -30,6 +30,7 @@ module tsd_l2_bank_chk
     input logic                      sweep,
     input l2_tag_wr_t                tag_wr_q,
     input l2_hold_t    [L2Mshrs-1:0] mshr_hold,
+    input l2_alloc_t                 mshr_alloc,
     input logic        [   L2HitW:0] hitq_count,
     input l2_data_rd_t               data_rd,
     input logic                      data_wr_fire,
@@ -41,8 +42,15 @@ module tsd_l2_bank_chk
 
   localparam int unsigned SrespDelay = 3;
 
-  logic commit_ok;
-  logic own_snoop;
+  logic               commit_ok;
+  logic               own_snoop;
+  logic [L2Mshrs-1:0] mshr_idle;
+
+  always_comb begin
+    for (int unsigned m = 0; m < L2Mshrs; m++) begin
+      mshr_idle[m] = !mshr_hold[m].valid;
+    end
+  end
 
   assign commit_ok = bus_bank_commit_i.valid && !bus_bank_commit_i.killed;
   assign own_snoop = bus_bank_snoop_i.valid && (l2_bank_of(
@@ -146,6 +154,11 @@ module tsd_l2_bank_chk
     ((commit_cmd == CMD_WRITE_BACK) || (commit_cmd == CMD_UPGRADE) ||
      (((commit_cmd == CMD_READ_SHARED) || (commit_cmd == CMD_READ_UNIQUE)) &&
       bus_bank_commit_i.owner)) |-> commit_hit);
+
+  // Find an idle MSHR for every allocation, also when the count took in entries finishing
+  // two cycles before
+  a_alloc_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mshr_alloc.valid |-> (mshr_idle != '0));
 
   // No state write during the sweep, and no read and write of one way in a cycle
   a_sweep_quiet :

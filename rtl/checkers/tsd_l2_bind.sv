@@ -31,6 +31,7 @@ bind tsd_l2_bank tsd_l2_bank_chk #(
     .sweep                (sweep),
     .tag_wr_q             (tag_wr_q),
     .mshr_hold            (mshr_hold),
+    .mshr_alloc           (alloc),
     .hitq_count           (hitq_count),
     .data_rd              (data_rd),
     .data_wr_fire         (data_wr_fire),

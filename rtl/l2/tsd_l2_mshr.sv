@@ -49,6 +49,7 @@ module tsd_l2_mshr
 
   // Per-entry signals
   l2_alloc_t   [L2Mshrs-1:0] entry_alloc;
+  logic        [L2Mshrs-1:0] entry_done;
   logic        [L2Mshrs-1:0] entry_rd_req;
   logic        [L2Mshrs-1:0] entry_rd_go;
   l2_rd_beat_t [L2Mshrs-1:0] entry_rd_beat;
@@ -108,6 +109,7 @@ module tsd_l2_mshr
         .rst_ni                   (rst_ni),
         .file_entry_alloc_i       (entry_alloc[m]),
         .entry_file_hold_o        (mshr_lookup_hold_o[m]),
+        .entry_file_done_o        (entry_done[m]),
         .bus_entry_commit_i       (bus_mshr_commit_i),
         .bus_entry_beat_i         (bus_mshr_beat_i),
         .entry_file_rd_req_o      (entry_rd_req[m]),
@@ -143,10 +145,13 @@ module tsd_l2_mshr
 
   assign alloc_pick = free & (~free + 1'b1);
 
+  // Count an entry that finishes in this cycle as free. A reservation made now allocates two
+  // cycles later, when the entry is idle, and the allocations of the two older reservations
+  // are already subtracted by the lookup.
   always_comb begin
     mshr_lookup_free_o = '0;
     for (int unsigned m = 0; m < L2Mshrs; m++) begin
-      mshr_lookup_free_o += (L2MshrW + 1)'(free[m]);
+      mshr_lookup_free_o += (L2MshrW + 1)'(free[m] || entry_done[m]);
     end
   end
 

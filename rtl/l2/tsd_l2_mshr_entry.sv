@@ -13,6 +13,7 @@ module tsd_l2_mshr_entry
     // Allocation, qualified for this entry
     input  l2_alloc_t file_entry_alloc_i,
     output l2_hold_t  entry_file_hold_o,
+    output logic      entry_file_done_o,
 
     // Bus broadcasts
     input bus_commit_t bus_entry_commit_i,
@@ -468,6 +469,8 @@ module tsd_l2_mshr_entry
                 !bi_wait_q && !capture_q && !vread_todo_q && !vread_wait_q && !wr_todo_q &&
                 !wr_wait_q && victim_done_q && victim_out_q && !awrite_todo_q &&
                 !twrite_todo_q && !cmpl_todo_q;
+
+  assign entry_file_done_o = valid_q && done;
 
   // Read data and responses come already routed to this entry
   logic unused_inputs;
