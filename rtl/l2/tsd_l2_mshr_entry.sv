@@ -106,6 +106,8 @@ module tsd_l2_mshr_entry
   logic                          wr_rsp;
   logic                          wr_rsp_err;
   logic                          fill_err_now;
+  logic                          fill_last;
+  logic                          fill_ready;
   logic                          done;
   logic          [LineAddrW-1:0] victim_line;
   logic          [LineAddrW-1:0] wr_line;
@@ -125,6 +127,11 @@ module tsd_l2_mshr_entry
   assign wr_rsp = valid_q && mem_entry_wrsp_i.valid;
   assign wr_rsp_err = mem_entry_wrsp_i.resp[1];
   assign fill_err_now = fill_err_q || (rd_beat && mem_entry_rd_i.resp[1]);
+
+  // The last AXI beat is taken into the array write and paired with the first bus beat in the
+  // cycle it arrives, which saves a cycle of the MSHR's life
+  assign fill_last = rd_beat && mem_entry_rd_i.beat && (fill_count_q == 2'd1);
+  assign fill_ready = fill_full || fill_last;
 
   // Hold the job. The entry is freed in the cycle after its tag write was issued, so a lookup
   // that compared tags before that write still finds the line held.
@@ -234,10 +241,10 @@ module tsd_l2_mshr_entry
 
   always_comb begin
     entry_file_beat_o        = '0;
-    entry_file_beat_o.valid  = valid_q && send_todo_q && fill_full;
+    entry_file_beat_o.valid  = valid_q && send_todo_q && (fill_full || (fill_last && !send_beat_q));
     entry_file_beat_o.tid    = tid_q;
     entry_file_beat_o.beat   = send_beat_q;
-    entry_file_beat_o.err    = fill_err_q;
+    entry_file_beat_o.err    = fill_err_now;
     entry_file_beat_o.poison = fill_buf_q[send_beat_q].poison;
     entry_file_beat_o.data   = fill_buf_q[send_beat_q].data;
   end
@@ -399,7 +406,7 @@ module tsd_l2_mshr_entry
     end
   end
 
-  assign entry_file_data_wr_req_o = valid_q && awrite_todo_q && fill_full && !fill_err_q &&
+  assign entry_file_data_wr_req_o = valid_q && awrite_todo_q && fill_ready && !fill_err_now &&
                                     victim_out_q;
 
   always_comb begin
@@ -407,6 +414,10 @@ module tsd_l2_mshr_entry
     for (int unsigned b = 0; b < BeatsPerLine; b++) begin
       entry_file_data_wr_line_o.poison[b*BeatWords+:BeatWords] = fill_buf_q[b].poison;
       entry_file_data_wr_line_o.data[b*BeatW+:BeatW]           = fill_buf_q[b].data;
+    end
+    if (fill_last) begin
+      entry_file_data_wr_line_o.poison[BeatWords+:BeatWords] = mem_entry_rd_i.poison;
+      entry_file_data_wr_line_o.data[BeatW+:BeatW]           = mem_entry_rd_i.data;
     end
   end
 
