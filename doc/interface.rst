@@ -846,7 +846,10 @@ here so that a bank can be tested alone. Types are those of ``rtl/tsd_pkg.sv`` a
 request at a time to the fabric and holds it until the grant, passes beats and completions
 on round robin, routes read data and write responses to the bank named by ID bits 4 and 3,
 logs AXI errors as source 8, and drives ``l2_top_sweep_o`` high while any bank sweeps. Its
-reads and writes go through the same AXI read and write engines as the memory port's.
+reads and writes go through the same AXI read and write engines as the memory port's. A read
+beat reaches its bank in the cycle after its R handshake, with its own RRESP and RUSER, so a
+bank can see beat 0 without an error and beat 1 with one. The bank's MSHR gathers the
+line's error over both beats.
 
 Perform-event record
 --------------------

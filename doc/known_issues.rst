@@ -96,10 +96,6 @@ Failing tests
        ``l1_random_merge_s1``
      - Target merging is not built, so no MSHR serves two targets and no store turns a waiting
        ReadShared into a ReadUnique.
-   * - ``l2_bank_random_s1``, ``l2_bank_random_s2``
-     - A request to a line whose eviction is ending (the victim's BRESP has come, the fill's tag
-       is not yet written) is not killed and hits the evicted way. It gets the L2's stale data,
-       or it takes ownership of a line that then leaves the L2, and inclusion is lost.
    * - ``l1_random_merge_s2``
      - A load binds the dirty value of a line in the cycle a remote MakeInvalid commits on it.
        Its perform event comes two cycles after its array read, in the commit cycle, so the
@@ -219,19 +215,21 @@ Weaknesses not yet mended
    * - Coverage points
      - Verilator counts procedural statements only, and the test plan's cover points are not
        yet written as cover properties or covergroups.
-         * - L2 streaming rate and fairness under full MSHRs
-     - A scratch run of ``top_perf_stream_c8`` on a copy of the top-level bench set to the L2
-       build (not in the suite) kept the response channel 79.0% busy against 85%, and some
-       loads responded after about 4,800 cycles, past the specification's bound. The 32 L2
-       MSHRs are all in use in that test, each for the AXI latency plus about 15 cycles of
-       queueing, buffer read-out and array and tag writes, which caps the rate near 0.4 lines
-       a cycle. A bank kills a request when its eight MSHRs are in use, and a retried request
-       has no claim on the next MSHR that frees, so later requests can take it first. A trial
-       that reserved freed MSHRs for killed requests left them idle while the requests came
-       back and lowered the rate, so it was not kept. The response-time bound of the
-       specification does not yet count these kills either.
+   * - L2 streaming rate and fairness under full MSHRs
+     - ``make test-one TEST=top_perf_stream_l2_c8`` (cold L2, seed 1) keeps the response
+       channel 84.9 percent busy against 85, and its longest load takes 4,823 cycles against
+       the bound of 3,090. The 32 L2 MSHRs are all in use, each for about 69 cycles a line (63
+       of them the AXI read). Read beats now go straight from AXI to the bank, the fill is
+       written and sent as its last beat arrives, and an MSHR is counted free in the cycle it
+       finishes. This raised the figure from 79.9 percent. The rest of the loss is the time a
+       freed MSHR waits for a request: a bank kills a request while its eight MSHRs are in use,
+       the address channel is then nearly always busy with retries (about 1.5 kills per
+       line), and a killed request has no claim on the next MSHR that frees, so one can lose
+       it again and again. An earlier trial that reserved freed MSHRs for killed requests left
+       them idle while the requests came back and lowered the rate. The response-time bound
+       does not count these kills either.
    * - L2 timing
-          - ``make synth`` closes one L2 bank by 32 ps by the layout estimate. Before repair with
+     - ``make synth`` closes one L2 bank by 32 ps by the layout estimate. Before repair with
        ideal clocks the T+2 victim choice misses by up to 280 ps and the sweep's write mask by
        99 ps. The victim choice needs another register stage before layout.
    * - Lost side-read error events
@@ -253,7 +251,7 @@ Checks not yet run
      - ``make coverage`` and ``make formal`` run by hand. They join ``make ci`` once every
        unit runs at the top level.
    * - Mutants
-          - 27 of the 30 mutant rows are drawn. The three rows of the L2 are drawn once the L2's
+     - 27 of the 30 mutant rows are drawn. The three rows of the L2 are drawn once the L2's
        own tests pass in the suite. The
        register block grew into three units: its old row's line is gone, a replacement row
        (m32) survives ``apb_regs`` because that test reads no maintenance register, and the

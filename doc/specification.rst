@@ -533,8 +533,9 @@ the L2's. What the bank does at the commit:
    * -
      - miss
      - An MSHR is allocated with the line and a victim way. It reads the line over AXI and
-       evicts the victim at the same time (see below). The beats go to the requester as they
-       arrive, then the line is written with in-L1 set and dirty clear.
+       evicts the victim at the same time (see below). In the cycle the last AXI beat
+       arrives, beat 0 goes to the requester and the line is loaded into the array's write
+       stage with in-L1 set and dirty clear. Beat 1 follows in the next cycle.
    * - Upgrade
      - hit
      - Nothing. An Upgrade cannot miss, because its requester holds the line.
@@ -629,7 +630,9 @@ takes into its victim buffer. A victim that is dirty in the L2 and was not suppl
 read from the array into the victim buffer. A dirty victim is then written over AXI. The fill
 is written into the array only after the victim has left it, and the tag is written after it.
 The MSHR is freed when the fill and the tag are written and the victim's write has its BRESP,
-and it holds both its line and the victim line until then. A lookup of the victim line
+and it holds both its line and the victim line until then. An MSHR that finishes in cycle
+``t`` is counted free by the reservation at T+2 = ``t``, because that reservation allocates at
+T+4, when the entry is idle. A lookup of the victim line
 therefore never finds the victim's tag still in the array after the MSHR has let the line go.
 
 Every state change of a way while an MSHR holds it (a WriteBack setting dirty, for example)
@@ -1014,6 +1017,12 @@ Latency and throughput
      - 8 cores streaming distinct read misses against a 60-cycle memory: 0.425 lines a cycle
        need about 30 lines in flight, against 64 MSHRs, 64 IDs and 32 AXI reads; dataless
        transactions and acknowledgments take no beats
+
+In the L2 build the response channel misses its target. ``make test-one
+TEST=top_perf_stream_l2_c8`` (cold L2, seed 1) measures it 84.9 percent busy, and its longest
+load takes 4,823 cycles against the response bound of 3,090 for that run's AXI latency. Every
+L2 MSHR is in use for about 69 cycles per line, of which about 63 are the AXI read, and a
+killed request has no claim on the MSHR that frees next.
 
 Timing
 ------
