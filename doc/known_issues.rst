@@ -117,21 +117,22 @@ Failing tests
        transit hits)
      - They fail in the L2 build for the reason their bus-only twin fails, as listed in
        ``dv/known_failures.list``.
-   * - ``top_ecc_l2_c2``
-     - A second L2 hit on a word whose single-bit error was corrected logs it again. The Errors
-       table of the specification has the bank write the corrected word back when the line
-       stays in the L2. The L1 rounds and the other L2 rounds pass in the L2 build.
    * - ``top_random_c2_s1``, ``top_random_c2_s2``, ``top_random_c8_s1``, ``top_random_c8_s2``,
-       ``top_sets_c8``, ``top_contend_c8``, the reset tests (``top_reset_mid_*``, ``top_reset_sweep_*``) and their
-       L2-build twins, ``top_random_errors_l2_c2``, ``top_contend_l2_c8``,
-       ``top_random_merge_l2_c8``
+       ``top_sets_c8``, ``top_contend_c8`` and the bus-only reset tests (``top_reset_mid_c*``,
+       ``top_reset_sweep_c*``)
      - The merge monitor reports MSHRs that served more than 4 targets once the atomics unit is
        in the L1. The same tests pass with the monitor alone and with the atomics unit alone.
        Every other check of these tests passes, the readies' rise after reset included. The
        cause is not yet found.
-   * - ``top_copyback_snoop_l2_c2``, ``top_victim_kill_l2_c2``
-     - In the L2 build a request of core 1 meets the copyback of the line and is not killed.
-       The cause is not yet found.
+   * - ``top_perf_stream_l2_c8``, ``top_perf_stream_binv_l2_c8``
+     - The L2 build misses the streaming target: 84.9 percent busy with a cold L2 and 50.2
+       percent with every victim held in an L1, against 85. Loads wait up to 4,823 and
+       44,175 cycles against the bounds of 3,090 and 3,162. See the L2 streaming weakness
+       below.
+   * - ``top_atomics_unbuilt_l2_c2``
+     - It expects LR, SC and AMO to answer ``RSP_ERROR``, but the atomics unit is now in the
+       L1 and executes them. Its bus-only twin has left the test list, and this one is to be
+       dropped or rewritten the same way.
    * - ``top_perf_stream_c8``
      - The response channel meets its target (90.2 percent busy against 85), but some loads
        respond after 4,956 cycles against the specification's bound of 3,504. A miss that
