@@ -125,7 +125,7 @@ Failing tests
        Every other check of these tests passes, the readies' rise after reset included. The
        cause is not yet found.
    * - ``top_perf_stream_l2_c8``, ``top_perf_stream_binv_l2_c8``
-     - The L2 build misses the streaming target: 84.9 percent busy with a cold L2 and 50.2
+     - The L2 build misses the streaming target: 84.9 percent busy with a cold L2 and 66.6
        percent with every victim held in an L1, against 85. Loads wait up to 4,823 and
        44,175 cycles against the bounds of 3,090 and 3,162. See the L2 streaming weakness
        below.
@@ -219,8 +219,8 @@ Weaknesses not yet mended
    * - L2 streaming rate and fairness under full MSHRs
      - ``make test-one TEST=top_perf_stream_l2_c8`` (cold L2, seed 1) keeps the response
        channel 84.9 percent busy against 85, and its longest load takes 4,823 cycles against
-       the bound of 3,090. The 32 L2 MSHRs are all in use, each for about 69 cycles a line (63
-       of them the AXI read). Read beats now go straight from AXI to the bank, the fill is
+       the bound of 3,090. The 32 L2 MSHRs are all in use, each for the AXI latency and a
+       few cycles more per line. Read beats now go straight from AXI to the bank, the fill is
        written and sent as its last beat arrives, and an MSHR is counted free in the cycle it
        finishes. This raised the figure from 79.9 percent. The rest of the loss is the time a
        freed MSHR waits for a request: a bank kills a request while its eight MSHRs are in use,
@@ -228,7 +228,12 @@ Weaknesses not yet mended
        line), and a killed request has no claim on the next MSHR that frees, so one can lose
        it again and again. An earlier trial that reserved freed MSHRs for killed requests left
        them idle while the requests came back and lowered the rate. The response-time bound
-       does not count these kills either.
+       does not count these kills either. With every victim held in an L1,
+       ``top_perf_stream_binv_l2_c8`` reaches 66.6 percent (50.3 before the L2 took its next
+       BackInvalidate in the grant cycle and before the changes above). There every miss
+       needs a BackInvalidate, and the L2 presents one request at a time, at most one every
+       three cycles, so BackInvalidates are capped near 0.33 a cycle and each MSHR waits for
+       its turn. A queue of memory-side requests in the fabric would lift that cap.
    * - L2 timing
      - ``make synth`` closes one L2 bank by 32 ps by the layout estimate. Before repair with
        ideal clocks the T+2 victim choice misses by up to 280 ps and the sweep's write mask by

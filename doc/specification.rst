@@ -642,7 +642,8 @@ Requests
 ~~~~~~~~
 
 ``tsd_l2`` presents at most one BackInvalidate to the fabric at a time, taken from the banks
-round robin, and holds it until its grant. The bank learns the outcome from the commit
+round robin, and holds it until its grant. It takes the next one in the grant cycle and
+presents it in the cycle after. The bank learns the outcome from the commit
 broadcast, which carries ``src`` = ``MemAgent``, the line and the MSHR number as ``src_tag``.
 Beats from the banks go to the fabric round robin, a line's two beats back to back, and
 completions one a cycle.
@@ -1021,8 +1022,10 @@ Latency and throughput
 In the L2 build the response channel misses its target. ``make test-one
 TEST=top_perf_stream_l2_c8`` (cold L2, seed 1) measures it 84.9 percent busy, and its longest
 load takes 4,823 cycles against the response bound of 3,090 for that run's AXI latency. Every
-L2 MSHR is in use for about 69 cycles per line, of which about 63 are the AXI read, and a
-killed request has no claim on the MSHR that frees next.
+L2 MSHR is in use for the AXI latency and a few cycles more per line, and a killed request
+has no claim on the MSHR that frees next. With every victim held in an L1,
+``make test-one TEST=top_perf_stream_binv_l2_c8`` measures 66.6 percent, and its longest load
+takes 44,175 cycles against 3,162.
 
 Timing
 ------

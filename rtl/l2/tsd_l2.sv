@@ -97,7 +97,7 @@ module tsd_l2
   l2_wr_rsp_t  [L2Banks-1:0] bank_wrsp;
 
   bus_req_t                  req_q;
-  logic                      req_slot_free;
+  logic                      req_take;
 
 
   // Place the banks
@@ -111,7 +111,7 @@ module tsd_l2
         .bank_bus_sresp_o      (bank_sresp[b]),
         .bus_bank_commit_i     (bus_mem_commit_i),
         .bank_bus_req_o        (bank_req[b]),
-        .bus_bank_req_ready_i  (bank_req_gnt[b] && req_slot_free),
+        .bus_bank_req_ready_i  (bank_req_gnt[b] && req_take),
         .bank_bus_beat_o       (bank_beat[b]),
         .bus_bank_beat_ready_i (bank_beat_gnt[b] && bus_mem_beat_ready_i),
         .bus_bank_beat_i       (bus_mem_beat_i),
@@ -150,7 +150,9 @@ module tsd_l2
   // ---------------------------------------------------------------------------------------------
   // BackInvalidate requests, one held until its grant
 
-  assign req_slot_free = !req_q.valid;
+  // Take the next request in the cycle the held one is granted, so a request follows every
+  // three cycles instead of four
+  assign req_take = !req_q.valid || bus_mem_grant_i;
 
   tsd_l2_pick #(
       .N(L2Banks)
@@ -158,7 +160,7 @@ module tsd_l2
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .req_i  (bank_req_valid),
-      .ready_i(req_slot_free),
+      .ready_i(req_take),
       .keep_i (1'b0),
       .gnt_o  (bank_req_gnt)
   );
@@ -166,9 +168,8 @@ module tsd_l2
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_q <= '0;
-    end else if (bus_mem_grant_i) begin
+    end else if (req_take) begin
       req_q.valid <= 1'b0;
-    end else if (req_slot_free) begin
       for (int unsigned b = 0; b < L2Banks; b++) begin
         if (bank_req_gnt[b]) begin
           req_q <= bank_req[b];
