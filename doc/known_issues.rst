@@ -257,12 +257,16 @@ Checks not yet run
      - ``make coverage`` and ``make formal`` run by hand. They join ``make ci`` once every
        unit runs at the top level.
    * - Mutants
-     - 27 of the 30 mutant rows are drawn. The three rows of the L2 are drawn once the L2's
-       own tests pass in the suite. The
-       register block grew into three units: its old row's line is gone, a replacement row
+     - 30 of the 32 mutant rows are drawn. The L2's three rows (m33 to m35) run against
+       ``l2_bank_random_s1`` on the bank's own files, and m35 is killed. m33 and m34 have no
+       verdict: the bench reports each fault within 2,000 cycles and the bank's checkers fail,
+       but it then waits without end, because its watchdog counts only broadcasts, commits and
+       completions still open, so neither its summary nor its watchdog comes. Both runs were
+       stopped by hand, and ``make mutants`` will meet the same runs until the bench ends them.
+       The register block grew into three units: its old row's line is gone, a replacement row
        (m32) survives ``apb_regs`` because that test reads no maintenance register, and the
-       error-log and maintenance units get one row each once their own tests pass on this
-       branch, which makes 32 rows.
+       error-log and maintenance units get one row each once their own tests pass, which makes
+       32 rows.
    * - Place and route, equivalence, gate-level simulation
      - ``make pnr`` is not written. No routed netlist exists, so no equivalence check and no
        netlist simulation from unknown state has been run.
