@@ -21,6 +21,8 @@ rtl/l1/tsd_tag_pipe_respond.sv
 rtl/l1/tsd_tag_pipe.sv
 rtl/l1/tsd_mshr_entry.sv
 rtl/l1/tsd_mshr_waiters.sv
+rtl/l1/tsd_mshr_atomic.sv
+rtl/l1/tsd_mshr_respond.sv
 rtl/l1/tsd_mshr_file.sv
 rtl/l1/tsd_snoop_pipe.sv
 rtl/l1/tsd_wb_buffer.sv

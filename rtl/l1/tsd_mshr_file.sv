@@ -6,62 +6,62 @@ module tsd_mshr_file
   import tsd_l1_bus_pkg::*;
   import tsd_atomics_pkg::*;
 #(
-  parameter logic [AgentW-1:0] AgentId = '0
+    parameter logic [AgentW-1:0] AgentId = '0
 ) (
-  input  logic                                 clk_i,
-  input  logic                                 rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Pipeline lookup and allocation
-  input  logic                                 tp_h4_lookup_valid_s1_i,
-  input  logic         [LineAddrW-1:0]         tp_h4_lookup_line_s1_i,
-  // Loads and stores are offered the same merges, so the pass kind is not read
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  logic                                 tp_h4_lookup_store_s1_i = 1'b0,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output l1_lookup_t                           mf_tp_lookup_s1_o,
-  input  l1_alloc_t                            tp_mf_alloc_s2_i,
-  output logic                                 mf_tp_alloc_ready_o,
-  output l1_state_wr_t                         mf_tp_state_wr_o,
-  input  l1_pend_wr_t  [PendWrites-1:0]        tp_h4_pend_wr_i,
+    // Pipeline lookup and allocation
+    input  logic                          tp_h4_lookup_valid_s1_i,
+    input  logic         [ LineAddrW-1:0] tp_h4_lookup_line_s1_i,
+    // Loads and stores are offered the same merges, so the pass kind is not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                          tp_h4_lookup_store_s1_i = 1'b0,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output l1_lookup_t                    mf_tp_lookup_s1_o,
+    input  l1_alloc_t                     tp_mf_alloc_s2_i,
+    output logic                          mf_tp_alloc_ready_o,
+    output l1_state_wr_t                  mf_tp_state_wr_o,
+    input  l1_pend_wr_t  [PendWrites-1:0] tp_h4_pend_wr_i,
 
-  // Target service
-  output logic                                 mf_cp_rsp_valid_o,
-  output core_rsp_t                            mf_cp_rsp_o,
-  input  logic                                 cp_mf_rsp_ready_i,
-  output logic                                 mf_tp_rsp_urgent_o,
-  output l1_sb_done_t                          mf_sb_done_o,
-  output l1_wake_t                             mf_l1_wake_o,
-  output perf_event_t  [1:0]                   mf_perf_o,
-  output err_event_t                           mf_regs_err_o,
+    // Target service
+    output logic              mf_cp_rsp_valid_o,
+    output core_rsp_t         mf_cp_rsp_o,
+    input  logic              cp_mf_rsp_ready_i,
+    output logic              mf_tp_rsp_urgent_o,
+    output l1_sb_done_t       mf_sb_done_o,
+    output l1_wake_t          mf_l1_wake_o,
+    output perf_event_t [1:0] mf_perf_o,
+    output err_event_t        mf_regs_err_o,
 
-  // Atomic targets, run in the atomics unit on the line buffer's word
-  output au_op_t                               mf_au_op_o,
-  input  logic                                 au_mf_ready_i = 1'b1,
-  input  au_mf_result_t                        au_mf_result_a2_i = '0,
-  output au_write_t                            mf_au_write_o,
+    // Atomic targets, run in the atomics unit on the line buffer's word
+    output au_op_t        mf_au_op_o,
+    input  logic          au_mf_ready_i = 1'b1,
+    input  au_mf_result_t au_mf_result_a2_i = '0,
+    output au_write_t     mf_au_write_o,
 
-  // Bus broadcasts
-  input  logic                                 bus_l1_grant_i,
-  input  bus_snoop_t                           bus_l1_snoop_i,
-  input  bus_commit_t                          bus_l1_commit_i,
-  input  bus_beat_t                            bus_l1_beat_i,
-  input  bus_cmpl_t                            bus_l1_cmpl_i = '0,
+    // Bus broadcasts
+    input logic        bus_l1_grant_i,
+    input bus_snoop_t  bus_l1_snoop_i,
+    input bus_commit_t bus_l1_commit_i,
+    input bus_beat_t   bus_l1_beat_i,
+    input bus_cmpl_t   bus_l1_cmpl_i = '0,
 
-  // Snoop pipeline
-  input  bus_snoop_t                           sp_h4_snoop_s1_i,
-  output mshr_snoop_t                          mf_sp_match_s1_o,
+    // Snoop pipeline
+    input  bus_snoop_t  sp_h4_snoop_s1_i,
+    output mshr_snoop_t mf_sp_match_s1_o,
 
-  // Bus requests and victim copy-outs
-  output entry_req_t   [Mshrs-1:0]             mf_h4_req_o,
-  input  copy_pend_t   [WbEntries-1:0]         wb_mf_copy_pend_i,
+    // Bus requests and victim copy-outs
+    output entry_req_t [    Mshrs-1:0] mf_h4_req_o,
+    input  copy_pend_t [WbEntries-1:0] wb_mf_copy_pend_i,
 
-  // Data array side ports
-  output da_side_req_t [Banks-1:0]             mf_h4_side_req_o,
-  input  logic         [Banks-1:0]             h4_mf_side_gnt_i,
-  // The corrected flag of a side read is logged by the data array
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  da_side_rsp_t [Banks-1:0]             da_h4_side_rsp_i
-  /* verilator lint_on UNUSEDSIGNAL */
+    // Data array side ports
+    output da_side_req_t [Banks-1:0] mf_h4_side_req_o,
+    input  logic         [Banks-1:0] h4_mf_side_gnt_i,
+    // The corrected flag of a side read is logged by the data array
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  da_side_rsp_t [Banks-1:0] da_h4_side_rsp_i
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned PosW = $clog2(MshrTargets);
@@ -73,82 +73,80 @@ module tsd_mshr_file
   } rd_pend_t;
 
   // Entries, targets and line buffers
-  mshr_entry_t  [Mshrs-1:0]                                entry;
-  logic         [Mshrs-1:0]                                kill_s1;
-  logic         [Mshrs-1:0]                                shared_s1;
-  logic         [Mshrs-1:0]                                beat_we;
-  logic         [Mshrs-1:0]                                all_loads;
-  logic         [Mshrs-1:0][Banks-1:0]                     rd_gnt;
-  logic         [Mshrs-1:0][Banks-1:0]                     rd_done;
-  logic         [Mshrs-1:0][Banks-1:0]                     wr_gnt;
-  logic         [Mshrs-1:0]                                serve_done;
-  logic         [Mshrs-1:0]                                free;
-  logic         [Mshrs-1:0]                                alloc;
-  logic         [Mshrs-1:0]                                merge;
-  logic         [Mshrs-1:0]                                merge_ok;
-  logic         [Mshrs-1:0][ThreadsPerCore-1:0]            load_threads;
-  logic         [Mshrs-1:0]                                rearm;
+  mshr_entry_t  [     Mshrs-1:0]                                entry;
+  logic         [     Mshrs-1:0]                                kill_s1;
+  logic         [     Mshrs-1:0]                                shared_s1;
+  logic         [     Mshrs-1:0]                                beat_we;
+  logic         [     Mshrs-1:0]                                all_loads;
+  logic         [     Mshrs-1:0][         Banks-1:0]            rd_gnt;
+  logic         [     Mshrs-1:0][         Banks-1:0]            rd_done;
+  logic         [     Mshrs-1:0][         Banks-1:0]            wr_gnt;
+  logic         [     Mshrs-1:0]                                serve_done;
+  logic         [     Mshrs-1:0]                                free;
+  logic         [     Mshrs-1:0]                                alloc;
+  logic         [     Mshrs-1:0]                                merge;
+  logic         [     Mshrs-1:0]                                merge_ok;
+  logic         [     Mshrs-1:0][ThreadsPerCore-1:0]            load_threads;
+  logic         [     Mshrs-1:0]                                rearm;
 
-  mshr_target_t [Mshrs-1:0][MshrTargets-1:0]               target_q;
-  logic         [Mshrs-1:0][CountW-1:0]                    count_q;
-  logic         [Mshrs-1:0]                                stored_q;
-  logic         [Mshrs-1:0][PosW-1:0]                      base_q;
-  logic         [Mshrs-1:0]                                chain_q;
-  logic         [Mshrs-1:0][WordsPerLine-1:0][WordW-1:0]   lb_q;
-  logic         [Mshrs-1:0][WordsPerLine-1:0]              lb_poison_q;
+  mshr_target_t [     Mshrs-1:0][   MshrTargets-1:0]            target_q;
+  logic         [     Mshrs-1:0][        CountW-1:0]            count_q;
+  logic         [     Mshrs-1:0]                                stored_q;
+  logic         [     Mshrs-1:0][          PosW-1:0]            base_q;
+  logic         [     Mshrs-1:0]                                chain_q;
+  logic         [     Mshrs-1:0][  WordsPerLine-1:0][WordW-1:0] lb_q;
+  logic         [     Mshrs-1:0][  WordsPerLine-1:0]            lb_poison_q;
 
   // Allocation
-  logic                                                    alloc_ready_q;
-  logic         [MshrW-1:0]                                alloc_idx_q;
-  logic                                                    alloc_now;
-  logic         [Mshrs-1:0]                                live_next;
+  logic                                                         alloc_ready_q;
+  logic         [     MshrW-1:0]                                alloc_idx_q;
+  logic                                                         alloc_now;
+  logic         [     Mshrs-1:0]                                live_next;
 
   // Service engine
-  logic         [Mshrs-1:0]                                serve_cand;
-  logic         [Mshrs-1:0]                                serve_pick;
-  logic         [MshrW-1:0]                                serve_pick_idx;
-  logic                                                    srv_valid_q;
-  logic         [MshrW-1:0]                                srv_idx_q;
-  logic         [PosW-1:0]                                 srv_pos_q;
-  logic                                                    srv_load;
-  logic                                                    srv_err;
-  logic         [LineAddrW-1:0]                            srv_line;
-  mshr_target_t                                            srv_target;
-  mshr_target_t                                            srv_target_q;
-  logic         [WordW-1:0]                                srv_word;
-  logic                                                    srv_poison;
-  logic                                                    srv_store;
-  logic                                                    srv_atomic;
-  logic                                                    srv_zero;
-  logic         [Mshrs-1:0]                                zero_fill;
-  logic                                                    srv_au_sent_q;
-  logic                                                    srv_step;
-  logic                                                    srv_last;
-  logic                                                    srv_merge;
-  logic                                                    srv_chain;
-  logic         [WordW-1:0]                                merge_word;
-  logic         [WaitW-1:0]                                rsp_wait_q;
-  logic                                                    rsp_urgent_q;
+  logic         [     Mshrs-1:0]                                serve_cand;
+  logic         [     Mshrs-1:0]                                serve_pick;
+  logic         [     MshrW-1:0]                                serve_pick_idx;
+  logic                                                         srv_valid_q;
+  logic         [     MshrW-1:0]                                srv_idx_q;
+  logic         [      PosW-1:0]                                srv_pos_q;
+  logic                                                         srv_load;
+  logic                                                         srv_err;
+  logic         [ LineAddrW-1:0]                                srv_line;
+  mshr_target_t                                                 srv_target;
+  mshr_target_t                                                 srv_target_q;
+  logic         [     WordW-1:0]                                srv_word;
+  logic                                                         srv_poison;
+  logic                                                         srv_store;
+  logic                                                         srv_atomic;
+  logic                                                         srv_zero;
+  logic         [     Mshrs-1:0]                                zero_fill;
+  logic                                                         srv_au_sent_q;
+  logic                                                         srv_step;
+  logic                                                         srv_last;
+  logic                                                         srv_merge;
+  logic                                                         srv_chain;
+  logic         [     WordW-1:0]                                merge_word;
 
   // Side ports and install
-  logic         [Banks-1:0][Mshrs-1:0]                     wr_cand;
-  logic         [Banks-1:0][Mshrs-1:0]                     rd_cand;
-  logic         [Banks-1:0][Mshrs-1:0]                     wr_pick;
-  logic         [Banks-1:0][MshrW-1:0]                     wr_idx;
-  logic         [Banks-1:0]                                rd_any;
-  logic         [Banks-1:0][MshrW-1:0]                     rd_idx;
-  logic         [Banks-1:0][MshrW-1:0]                     data_idx;
-  logic         [Banks-1:0][MshrW-1:0]                     side_idx;
-  rd_pend_t     [Banks-1:0]                                rd_pend_q;
-  rd_pend_t     [Banks-1:0]                                side_hold_q;
-  logic         [Banks-1:0]                                side_hold_write_q;
-  logic         [Banks-1:0]                                data_valid;
-  l1_pend_wr_t  [PendWrites-1:0]                           pend_wr_q;
-  logic         [Mshrs-1:0]                                copy_block;
-  logic         [Mshrs-1:0]                                inst_cand;
-  logic                                                    inst_valid;
-  logic         [MshrW-1:0]                                inst_idx;
-  line_state_e                                             inst_state;
+  logic         [     Banks-1:0][         Mshrs-1:0]            wr_cand;
+  logic         [     Banks-1:0][         Mshrs-1:0]            rd_cand;
+  logic         [     Banks-1:0][         Mshrs-1:0]            wr_pick;
+  logic         [     Banks-1:0][         MshrW-1:0]            wr_idx;
+  logic         [     Banks-1:0]                                rd_any;
+  logic         [     Banks-1:0][         MshrW-1:0]            rd_idx;
+  logic         [     Banks-1:0][         MshrW-1:0]            data_idx;
+  logic         [     Banks-1:0][         MshrW-1:0]            side_idx;
+  rd_pend_t     [     Banks-1:0]                                rd_pend_q;
+  rd_pend_t     [     Banks-1:0]                                side_hold_q;
+  logic         [     Banks-1:0]                                side_hold_write_q;
+  logic         [     Banks-1:0]                                data_valid;
+  l1_pend_wr_t  [PendWrites-1:0]                                pend_wr_q;
+  logic         [     Mshrs-1:0]                                copy_block;
+  logic         [     Mshrs-1:0]                                inst_cand;
+  logic                                                         inst_valid;
+  logic         [     MshrW-1:0]                                inst_idx;
+  line_state_e                                                  inst_state;
 
   assign alloc_now = tp_mf_alloc_s2_i.valid && !tp_mf_alloc_s2_i.merge && alloc_ready_q;
 
@@ -159,32 +157,32 @@ module tsd_mshr_file
                       (tp_mf_alloc_s2_i.mshr_idx == MshrW'(i));
 
     tsd_mshr_entry #(
-      .AgentId(AgentId),
-      .Index  (i)
+        .AgentId(AgentId),
+        .Index  (i)
     ) u_entry (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .alloc_i         (alloc[i]),
-      .alloc_req_i     (tp_mf_alloc_s2_i),
-      .all_loads_i     (all_loads[i]),
-      .merge_i         (merge[i]),
-      .bus_l1_grant_i  (bus_l1_grant_i),
-      .bus_l1_snoop_i  (bus_l1_snoop_i),
-      .bus_l1_commit_i (bus_l1_commit_i),
-      .bus_l1_beat_i   (bus_l1_beat_i),
-      .sp_h4_snoop_s1_i(sp_h4_snoop_s1_i),
-      .bus_l1_cmpl_i   (bus_l1_cmpl_i),
-      .rd_gnt_i        (rd_gnt[i]),
-      .rd_done_i       (rd_done[i]),
-      .wr_gnt_i        (wr_gnt[i]),
-      .serve_done_i    (serve_done[i]),
-      .free_i          (free[i]),
-      .rearm_i         (rearm[i]),
-      .entry_o         (entry[i]),
-      .req_o           (mf_h4_req_o[i]),
-      .kill_s1_o       (kill_s1[i]),
-      .shared_s1_o     (shared_s1[i]),
-      .beat_we_o       (beat_we[i])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .alloc_i         (alloc[i]),
+        .alloc_req_i     (tp_mf_alloc_s2_i),
+        .all_loads_i     (all_loads[i]),
+        .merge_i         (merge[i]),
+        .bus_l1_grant_i  (bus_l1_grant_i),
+        .bus_l1_snoop_i  (bus_l1_snoop_i),
+        .bus_l1_commit_i (bus_l1_commit_i),
+        .bus_l1_beat_i   (bus_l1_beat_i),
+        .sp_h4_snoop_s1_i(sp_h4_snoop_s1_i),
+        .bus_l1_cmpl_i   (bus_l1_cmpl_i),
+        .rd_gnt_i        (rd_gnt[i]),
+        .rd_done_i       (rd_done[i]),
+        .wr_gnt_i        (wr_gnt[i]),
+        .serve_done_i    (serve_done[i]),
+        .free_i          (free[i]),
+        .rearm_i         (rearm[i]),
+        .entry_o         (entry[i]),
+        .req_o           (mf_h4_req_o[i]),
+        .kill_s1_o       (kill_s1[i]),
+        .shared_s1_o     (shared_s1[i]),
+        .beat_we_o       (beat_we[i])
     );
 
     // Snarf only for reads
@@ -238,8 +236,8 @@ module tsd_mshr_file
     mf_tp_lookup_s1_o = '0;
     for (int i = 0; i < Mshrs; i++) begin
       if (entry[i].valid && (entry[i].line == tp_h4_lookup_line_s1_i)) begin
-        mf_tp_lookup_s1_o.mshr_hit      = tp_h4_lookup_valid_s1_i;
-        mf_tp_lookup_s1_o.mshr_idx      = MshrW'(i);
+        mf_tp_lookup_s1_o.mshr_hit = tp_h4_lookup_valid_s1_i;
+        mf_tp_lookup_s1_o.mshr_idx = MshrW'(i);
         mf_tp_lookup_s1_o.mshr_merge_ok = tp_h4_lookup_valid_s1_i && merge_ok[i];
         mf_tp_lookup_s1_o.mshr_committed = (entry[i].phase == MPH_ORDERED) ||
                                            (entry[i].phase == MPH_SNARF) ||
@@ -250,11 +248,11 @@ module tsd_mshr_file
       end
     end
     if (alloc_now && (tp_mf_alloc_s2_i.line == tp_h4_lookup_line_s1_i)) begin
-      mf_tp_lookup_s1_o.mshr_hit      = tp_h4_lookup_valid_s1_i;
-      mf_tp_lookup_s1_o.mshr_idx      = alloc_idx_q;
-      mf_tp_lookup_s1_o.mshr_merge_ok = tp_h4_lookup_valid_s1_i;
-      mf_tp_lookup_s1_o.mshr_committed = 1'b0;
-      mf_tp_lookup_s1_o.mshr_bcast = 1'b0;
+      mf_tp_lookup_s1_o.mshr_hit          = tp_h4_lookup_valid_s1_i;
+      mf_tp_lookup_s1_o.mshr_idx          = alloc_idx_q;
+      mf_tp_lookup_s1_o.mshr_merge_ok     = tp_h4_lookup_valid_s1_i;
+      mf_tp_lookup_s1_o.mshr_committed    = 1'b0;
+      mf_tp_lookup_s1_o.mshr_bcast        = 1'b0;
       mf_tp_lookup_s1_o.mshr_load_threads = '0;
       if (tp_mf_alloc_s2_i.target.kind == TGT_LOAD) begin
         mf_tp_lookup_s1_o.mshr_load_threads[tp_mf_alloc_s2_i.target.thread] = 1'b1;
@@ -370,14 +368,14 @@ module tsd_mshr_file
   end
 
   tsd_rr_arb #(
-    .N(Mshrs)
+      .N(Mshrs)
   ) u_serve_arb (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .req_i   (serve_cand),
-    .prio_i  ('0),
-    .gnt_o   (serve_pick),
-    .accept_i(srv_load)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (serve_cand),
+      .prio_i  ('0),
+      .gnt_o   (serve_pick),
+      .accept_i(srv_load)
   );
 
   always_comb begin
@@ -391,20 +389,20 @@ module tsd_mshr_file
 
   // Serve one target a cycle. The memory port logs the error of a fill, the MSHR only the stores
   // it drops.
-  assign srv_err    = entry[srv_idx_q].err;
-  assign srv_line   = entry[srv_idx_q].line;
+  assign srv_err = entry[srv_idx_q].err;
+  assign srv_line = entry[srv_idx_q].line;
   assign srv_target = srv_target_q;
-  assign srv_word   = lb_q[srv_idx_q][srv_target.word];
+  assign srv_word = lb_q[srv_idx_q][srv_target.word];
   assign srv_poison = lb_poison_q[srv_idx_q][srv_target.word];
-  assign srv_store  = srv_target.kind == TGT_STORE;
+  assign srv_store = srv_target.kind == TGT_STORE;
   assign srv_atomic = !srv_err && ((srv_target.kind == TGT_AMO) || (srv_target.kind == TGT_LR)
                                    || (srv_target.kind == TGT_SC));
   assign srv_step   = srv_valid_q && !srv_chain
                    && (srv_atomic ? (srv_au_sent_q && au_mf_result_a2_i.valid)
                                   : (srv_store || cp_mf_rsp_ready_i));
-  assign srv_last   = CountW'(srv_pos_q) == (count_q[srv_idx_q] - CountW'(1));
-  assign srv_merge  = srv_step && srv_store && !srv_err;
-  assign srv_load   = !srv_valid_q || (srv_step && srv_last) || srv_chain;
+  assign srv_last = CountW'(srv_pos_q) == (count_q[srv_idx_q] - CountW'(1));
+  assign srv_merge = srv_step && srv_store && !srv_err;
+  assign srv_load = !srv_valid_q || (srv_step && srv_last) || srv_chain;
 
   // Stop at a store that a shared ReadShared fill cannot take; the line installs in UPG_S and
   // the entry goes on as an Upgrade for the rest
@@ -438,135 +436,61 @@ module tsd_mshr_file
     if (srv_load) begin
       srv_target_q <= target_q[serve_pick_idx][base_q[serve_pick_idx]];
     end else if (srv_step) begin
-      srv_target_q <= target_q[srv_idx_q][srv_pos_q + 1'b1];
+      srv_target_q <= target_q[srv_idx_q][srv_pos_q+1'b1];
     end
   end
 
-  // Hand an atomic target to the atomics unit once, then wait for its result in A2 before the
-  // next target reads the line buffer
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      srv_au_sent_q <= 1'b0;
-    end else if (srv_step) begin
-      srv_au_sent_q <= 1'b0;
-    end else if (mf_au_op_o.valid && au_mf_ready_i) begin
-      srv_au_sent_q <= 1'b1;
-    end
-  end
-
-  always_comb begin
-    mf_au_op_o = '0;
-    if (srv_valid_q && srv_atomic && !srv_au_sent_q) begin
-      mf_au_op_o.valid      = 1'b1;
-      mf_au_op_o.kind       = (srv_target.kind == TGT_AMO) ? AU_AMO
-                            : (srv_target.kind == TGT_LR) ? AU_LR : AU_SC;
-      mf_au_op_o.amo_fn     = srv_target.amo_fn;
-      mf_au_op_o.thread     = srv_target.thread;
-      mf_au_op_o.tag        = srv_target.tag;
-      mf_au_op_o.word       = {srv_line, srv_target.word};
-      mf_au_op_o.way        = entry[srv_idx_q].way;
-      mf_au_op_o.be         = srv_target.be;
-      mf_au_op_o.operand    = srv_target.data;
-      mf_au_op_o.old_word   = srv_word;
-      mf_au_op_o.old_poison = srv_poison;
-    end
-  end
-
-  // Report merged stores, which end other threads' reservations on the line
-  always_comb begin
-    mf_au_write_o        = '0;
-    mf_au_write_o.valid  = srv_merge;
-    mf_au_write_o.thread = srv_target.thread;
-    mf_au_write_o.wrote  = 1'b1;
-    mf_au_write_o.line   = srv_line;
-  end
-
-  // Zero the line buffer of a committed MakeUnique, which takes no data, and record the zeroed
-  // line when its cbo.zero is served
-  for (genvar i = 0; i < Mshrs; i++) begin : gen_zero_fill
-    assign zero_fill[i] = entry[i].valid && (entry[i].phase == MPH_ORDERED)
-                       && (entry[i].req == MREQ_ZERO) && (entry[i].half != '1);
-  end
-
-  assign srv_zero = (srv_target.kind == TGT_CBO) && (entry[srv_idx_q].req == MREQ_ZERO);
+  // Hand atomic targets to the atomics unit and zero MakeUnique line buffers
+  tsd_mshr_atomic u_atomic (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .entry_i      (entry),
+      .srv_valid_i  (srv_valid_q),
+      .srv_atomic_i (srv_atomic),
+      .srv_step_i   (srv_step),
+      .srv_merge_i  (srv_merge),
+      .srv_target_i (srv_target),
+      .srv_idx_i    (srv_idx_q),
+      .srv_word_i   (srv_word),
+      .srv_poison_i (srv_poison),
+      .au_mf_ready_i(au_mf_ready_i),
+      .srv_au_sent_o(srv_au_sent_q),
+      .srv_zero_o   (srv_zero),
+      .zero_fill_o  (zero_fill),
+      .mf_au_op_o   (mf_au_op_o),
+      .mf_au_write_o(mf_au_write_o)
+  );
 
   for (genvar i = 0; i < Mshrs; i++) begin : gen_serve_done
     assign serve_done[i] = ((srv_step && srv_last) || srv_chain) && (srv_idx_q == MshrW'(i));
   end
 
-  // Answer loads and the kinds not run here, and report stores. Fields stay zero while idle so
-  // that no unwritten target or line buffer reaches the outputs.
-  always_comb begin
-    mf_cp_rsp_valid_o = srv_valid_q && !srv_store && !srv_atomic && cp_mf_rsp_ready_i;
-    mf_cp_rsp_o       = '0;
-    if (mf_cp_rsp_valid_o) begin
-      mf_cp_rsp_o.thread = srv_target.thread;
-      mf_cp_rsp_o.tag    = srv_target.tag;
-      mf_cp_rsp_o.data   = (srv_target.kind == TGT_LOAD) ? srv_word : '0;
-      if (srv_err || ((srv_target.kind != TGT_LOAD) && (srv_target.kind != TGT_CBO))) begin
-        mf_cp_rsp_o.status = RSP_ERROR;
-      end else if (srv_poison) begin
-        mf_cp_rsp_o.status = RSP_POISON;
-      end else begin
-        mf_cp_rsp_o.status = RSP_OKAY;
-      end
-    end
-
-    mf_sb_done_o = '0;
-    if (srv_step && srv_store) begin
-      mf_sb_done_o.valid  = 1'b1;
-      mf_sb_done_o.idx    = srv_target.sb_idx;
-      mf_sb_done_o.thread = srv_target.thread;
-      mf_sb_done_o.err    = srv_err;
-    end
-  end
-
-  always_comb begin
-    mf_perf_o = '0;
-    if ((mf_cp_rsp_valid_o && (mf_cp_rsp_o.status != RSP_ERROR)
-         && ((srv_target.kind == TGT_LOAD) || srv_zero)) || srv_merge) begin
-      mf_perf_o[0].valid  = 1'b1;
-      mf_perf_o[0].kind   = srv_merge ? PERF_STORE : srv_zero ? PERF_ZERO : PERF_LOAD;
-      mf_perf_o[0].src    = PERF_SRC_LBUF;
-      mf_perf_o[0].mshr   = srv_idx_q;
-      mf_perf_o[0].thread = srv_target.thread;
-      mf_perf_o[0].tag    = srv_target.tag;
-      mf_perf_o[0].addr   = {srv_line, srv_target.word};
-      mf_perf_o[0].be     = srv_target.be;
-      mf_perf_o[0].rdata  = srv_word;
-      mf_perf_o[0].wdata  = srv_merge ? srv_target.data : '0;
-    end
-  end
-
-  always_comb begin
-    mf_regs_err_o     = '0;
-    mf_regs_err_o.src = AgentId;
-    if (srv_step && srv_store && srv_err) begin
-      mf_regs_err_o.valid = 1'b1;
-      mf_regs_err_o.kind  = ERR_STORE_DROP;
-      mf_regs_err_o.addr  = {srv_line, srv_target.word, 3'b000};
-    end
-  end
-
-  // Count the cycles a line-buffer response waits for the port
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_wait_q   <= '0;
-      rsp_urgent_q <= 1'b0;
-    end else begin
-      if (!srv_valid_q || srv_store || srv_atomic || cp_mf_rsp_ready_i) begin
-        rsp_wait_q   <= '0;
-        rsp_urgent_q <= 1'b0;
-      end else begin
-        if (rsp_wait_q != WaitW'(WaitLimit)) begin
-          rsp_wait_q <= rsp_wait_q + 1'b1;
-        end
-        rsp_urgent_q <= rsp_wait_q >= WaitW'(WaitLimit - 1);
-      end
-    end
-  end
-
-  assign mf_tp_rsp_urgent_o = rsp_urgent_q;
+  // Answer the target in service and report it
+  tsd_mshr_respond #(
+      .AgentId(AgentId)
+  ) u_respond (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .srv_valid_i       (srv_valid_q),
+      .srv_idx_i         (srv_idx_q),
+      .srv_line_i        (srv_line),
+      .srv_target_i      (srv_target),
+      .srv_word_i        (srv_word),
+      .srv_poison_i      (srv_poison),
+      .srv_err_i         (srv_err),
+      .srv_store_i       (srv_store),
+      .srv_atomic_i      (srv_atomic),
+      .srv_zero_i        (srv_zero),
+      .srv_step_i        (srv_step),
+      .srv_merge_i       (srv_merge),
+      .cp_mf_rsp_ready_i (cp_mf_rsp_ready_i),
+      .mf_cp_rsp_valid_o (mf_cp_rsp_valid_o),
+      .mf_cp_rsp_o       (mf_cp_rsp_o),
+      .mf_sb_done_o      (mf_sb_done_o),
+      .mf_perf_o         (mf_perf_o),
+      .mf_regs_err_o     (mf_regs_err_o),
+      .mf_tp_rsp_urgent_o(mf_tp_rsp_urgent_o)
+  );
 
   // Hold a fill write until the victim copy-out of its set and way has read both rows
   always_comb begin
@@ -617,14 +541,14 @@ module tsd_mshr_file
   // writes of the pipeline, which gate only the reads
   for (genvar b = 0; b < Banks; b++) begin : gen_side
     tsd_rr_arb #(
-      .N(Mshrs)
+        .N(Mshrs)
     ) u_side_arb (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .req_i   (wr_cand[b]),
-      .prio_i  ('0),
-      .gnt_o   (wr_pick[b]),
-      .accept_i(h4_mf_side_gnt_i[b] && !side_hold_q[b].valid && (wr_cand[b] != '0))
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .req_i   (wr_cand[b]),
+        .prio_i  ('0),
+        .gnt_o   (wr_pick[b]),
+        .accept_i(h4_mf_side_gnt_i[b] && !side_hold_q[b].valid && (wr_cand[b] != '0))
     );
 
     always_comb begin
@@ -740,11 +664,11 @@ module tsd_mshr_file
   end
 
   always_comb begin
-    mf_tp_state_wr_o       = '0;
-    mf_tp_state_wr_o.valid = inst_valid && !req_is_cbo(entry[inst_idx].req);
-    mf_tp_state_wr_o.set   = set_of_line(entry[inst_idx].line);
-    mf_tp_state_wr_o.way   = entry[inst_idx].way;
-    mf_tp_state_wr_o.state = inst_state;
+    mf_tp_state_wr_o        = '0;
+    mf_tp_state_wr_o.valid  = inst_valid && !req_is_cbo(entry[inst_idx].req);
+    mf_tp_state_wr_o.set    = set_of_line(entry[inst_idx].line);
+    mf_tp_state_wr_o.way    = entry[inst_idx].way;
+    mf_tp_state_wr_o.state  = inst_state;
 
     mf_l1_wake_o            = '0;
     mf_l1_wake_o.mshr_free  = inst_valid && !chain_q[inst_idx];

@@ -8,6 +8,8 @@ rtl/common/tsd_ram_1r1w.sv
 rtl/common/tsd_rr_arb.sv
 rtl/macros/fakeregfile_128x64.sv
 rtl/l1/tsd_mshr_entry.sv
+rtl/l1/tsd_mshr_atomic.sv
+rtl/l1/tsd_mshr_respond.sv
 rtl/l1/tsd_mshr_file.sv
 rtl/l1/tsd_snoop_pipe.sv
 rtl/l1/tsd_wb_buffer.sv
