@@ -61,12 +61,19 @@ Failing tests
    * - ``top_store_vs_clean_c2``
      - In none of the eight rounds did core 0's stores perform on both sides of core 1's
        clean commit, so the case is not shown. The data checks pass.
-   * - ``top_random_atomics_c8``, ``top_random_atomics_contend_c8``,
-       ``top_reset_mid_atomics_c2``, ``top_random_amo_lrsc_c8``
-     - The merge monitor reported MSHRs that served more than four targets. The monitor now
-       ends a count at every commit on the line and at reset, which cleared the same report in
-       the bus-only random, reset, sets and contend tests. These atomics tests have not been
-       run again since, so they stay listed.
+   * - ``top_random_atomics_c2``
+     - The memory port's assertion ``a_one_per_line`` fires at cycle 8280 (seed 6): an AXI
+       write burst to line 0x10205 starts while another burst to it is outstanding. A second
+       data transaction on a line before the first is done at the memory side can be a
+       coherence fault. Its two bus transactions are not yet traced. The same seed of
+       ``top_random_atomics_errors_c2`` no longer fires it, and passes.
+   * - ``top_reset_mid_atomics_c2``
+     - At cycle 10136 (seed 9) a load of core 0 thread 3 at word 0x20018 reads
+       0x33e4ace10ded6598, where the latest store in witness order gives 0x33e4c1a034086598.
+       Not yet traced.
+   * - ``top_random_atomics_contend_c8``
+     - With 32 threads on contended lines, AMOs respond after up to 3,473 cycles against the
+       bound of 3,324.
    * - ``top_self_clean_full_wb_c2``
      - The clean commits (cycle 161 with seed 1) before any victim's WriteBack has committed,
        so the test sees no full victim entries at the clean's commit. Its other checks pass.
@@ -89,11 +96,6 @@ Failing tests
    * - ``top_maint_c2``, ``top_maint_c8``, ``top_maint_reset_c2``
      - No L1 answers a maintenance start yet, so the first operation stays busy and the test
        stops after 50,000 cycles.
-   * - ``top_random_fixed_c2``, ``top_random_atomics_errors_c2``
-     - Both pass on the atomics branch and fail after its merge with the registered snoop
-       write, the load replay near a commit and the MSHR's target register. The first has the
-       merge monitor report an MSHR that served more than four targets, the second has the
-       memory port's checker see two reads of one line. Not yet traced.
    * - ``pipe_transit``
      - It expects a load to a dirty victim being copied out to hit. The victim's tag is
        replaced at allocation, so the load misses and waits for the writeback entry. The
@@ -119,14 +121,6 @@ Failing tests
      - A second L2 hit on a word whose single-bit error was corrected logs it again. The Errors
        table of the specification has the bank write the corrected word back when the line
        stays in the L2. The L1 rounds and the other L2 rounds pass in the L2 build.
-   * - ``top_perf_stream_c8``
-     - The response channel meets its target (90.2 percent busy against 85), but some loads
-       respond after 4,956 cycles against the specification's bound of 3,504. A miss that
-       finds every MSHR busy waits for a free one, and each MSHR that frees goes to a younger
-       request, so one load per thread waits until the stream ends. The bound's walk assumes
-       the oldest waiter gets the next MSHR. On the arbiter before the fairness change the
-       same loads waited 2,908 cycles, under the bound by chance. The grant order only moved
-       the timing.
 
 Weaknesses not yet mended
 -------------------------
@@ -137,6 +131,12 @@ Weaknesses not yet mended
 
    * - weakness
      - found by, and state
+   * - MSHR waiter order
+     - By reasoning. The oldest waiter loses its claim on a free MSHR if it does not come back
+       to S2 within 64 cycles, and a waiter that replays for another reason (a snoop window, a
+       changed line) re-enters behind the others on its next refusal. Both cases can delay a
+       miss past the factor 2 of the response-time bound. No test measures them, and the
+       waiter matrix has no bound checker yet.
    * - Fabric grant bound, proof depth
      - Every requester that A2 passes over now ages, so each held request has the bound that
        the specification derives (design review DF-1). The formal proofs of the grant bounds
