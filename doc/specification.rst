@@ -222,15 +222,6 @@ waits for that MSHR's install (``WAIT_INSTALL``) instead of replaying, and re-en
 install's line wakeup. A merged target answers exactly as the first target does, also when the
 entry snarfs another cache's data or its fill returns an error.
 
-A pass that needs a new MSHR while none is free replays with ``WAIT_MSHR_FREE``, and the L1
-records it in an age matrix of its waiters (the 16 queue slots and the 8 store-buffer entries).
-While any waiter is recorded, only the oldest one may allocate: its wakeup and its S2 allocation
-are gated on being the oldest, and every other pass that needs a new MSHR is refused, also a
-pass that has never waited. A waiter leaves the matrix when its pass comes back to S2 with any
-other outcome. If an MSHR stays free for 64 cycles without the oldest waiter coming back (it can
-be held behind an older request of its own thread), that waiter is dropped and re-enters behind
-the others on its next refusal, so that no allocation waits without bound.
-
 A request may change only before its grant: a store merging into a ReadShared that is still
 waiting turns it into a ReadUnique. A store that merges after the grant, or into a snarfing
 MSHR, keeps the ReadShared (design review DR-04). If the fill installs E, the store performs
@@ -1036,8 +1027,8 @@ use the formula with its ``L``. The function ``response_bound`` of
 responds in exactly 3 cycles when its thread queue is empty, and a store that needs no older
 response is acknowledged within the 14-cycle response bound.
 
-The factor 2 for a full MSHR file holds because a freed MSHR goes to the oldest miss of the
-core that waits for one (see "MSHR file").
+The factor 2 for a full MSHR file holds only if a freed MSHR goes to the oldest miss of the
+core that waits for one. The L1 does not yet keep that order (see the known issues).
 
 The walk takes a free transaction ID in every cycle (F = 0 in the grant bound). The 64 IDs
 cover the 64 MSHRs of eight L1s, but WriteBacks take IDs as well, so IDs can run out for a

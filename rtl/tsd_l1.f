@@ -20,7 +20,6 @@ rtl/l1/tsd_tag_pipe_decide.sv
 rtl/l1/tsd_tag_pipe_respond.sv
 rtl/l1/tsd_tag_pipe.sv
 rtl/l1/tsd_mshr_entry.sv
-rtl/l1/tsd_mshr_waiters.sv
 rtl/l1/tsd_mshr_atomic.sv
 rtl/l1/tsd_mshr_respond.sv
 rtl/l1/tsd_mshr_file.sv

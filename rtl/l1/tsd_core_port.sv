@@ -6,64 +6,62 @@ module tsd_core_port
   import tsd_pipe_pkg::*;
   import tsd_atomics_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+  input  logic                                               clk_i,
+  input  logic                                               rst_ni,
 
-    // Core request and response
-    input  logic                           core_l1_req_valid_i,
-    // Every fence orders all earlier and later accesses, so its sets are not read
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  core_req_t                      core_l1_req_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic      [ThreadsPerCore-1:0] l1_core_req_ready_o,
-    output logic                           l1_core_rsp_valid_o,
-    output core_rsp_t                      l1_core_rsp_o,
+  // Core request and response
+  input  logic                                               core_l1_req_valid_i,
+  // Every fence orders all earlier and later accesses, so its sets are not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  core_req_t                                          core_l1_req_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic          [ThreadsPerCore-1:0]                 l1_core_req_ready_o,
+  output logic                                               l1_core_rsp_valid_o,
+  output core_rsp_t                                          l1_core_rsp_o,
 
-    // Store buffer
-    output sb_write_t                                     cp_sb_write_o,
-    input  logic      [ThreadsPerCore-1:0]                sb_cp_can_alloc_i,
-    input  logic      [ThreadsPerCore-1:0]                sb_cp_empty_i,
-    input  logic      [ThreadsPerCore-1:0]                sb_cp_sync_pending_i,
-    input  logic      [ThreadsPerCore-1:0]                sb_cp_sync_only_i,
-    input  logic      [           SbW-1:0]                sb_cp_write_idx_i,
-    output logic      [     SbEntries-1:0]                cp_sb_release_o,
-    output logic      [ThreadsPerCore-1:0]                cp_sb_flush_o,
-    input  logic      [ThreadsPerCore-1:0][SbEntries-1:0] sb_cp_thread_mask_i,
-    input  logic      [     SbEntries-1:0]                sb_cp_freed_i,
-    input  logic      [ThreadsPerCore-1:0]                sb_cp_progress_i,
+  // Store buffer
+  output sb_write_t                                          cp_sb_write_o,
+  input  logic          [ThreadsPerCore-1:0]                 sb_cp_can_alloc_i,
+  input  logic          [ThreadsPerCore-1:0]                 sb_cp_empty_i,
+  input  logic          [ThreadsPerCore-1:0]                 sb_cp_sync_pending_i,
+  input  logic          [ThreadsPerCore-1:0]                 sb_cp_sync_only_i,
+  input  logic          [SbW-1:0]                            sb_cp_write_idx_i,
+  output logic          [SbEntries-1:0]                      cp_sb_release_o,
+  output logic          [ThreadsPerCore-1:0]                 cp_sb_flush_o,
+  input  logic          [ThreadsPerCore-1:0][SbEntries-1:0]  sb_cp_thread_mask_i,
+  input  logic          [SbEntries-1:0]                      sb_cp_freed_i,
+  input  logic          [ThreadsPerCore-1:0]                 sb_cp_progress_i,
 
-    // Tag and state pipeline
-    output cp_cand_t      [ThreadsPerCore-1:0]                cp_tp_cand_o,
-    output cp_bypass_t                                        cp_tp_bypass_o,
-    input  tp_issue_t                                         tp_cp_issue_i,
-    input  tp_cp_result_t                                     tp_cp_result_s2_i,
-    output logic          [    QueueSlots-1:0]                cp_tp_blocked_o,
-    output logic          [    QueueSlots-1:0][SbEntries-1:0] cp_tp_sb_older_o,
-    input  tp_cp_rsp_t                                        tp_cp_rsp_s3_i,
-    output logic                                              cp_tp_rsp_urgent_o,
+  // Tag and state pipeline
+  output cp_cand_t      [ThreadsPerCore-1:0]                 cp_tp_cand_o,
+  output cp_bypass_t                                         cp_tp_bypass_o,
+  input  tp_issue_t                                          tp_cp_issue_i,
+  input  tp_cp_result_t                                      tp_cp_result_s2_i,
+  output logic          [QueueSlots-1:0]                     cp_tp_blocked_o,
+  output logic          [QueueSlots-1:0][SbEntries-1:0]      cp_tp_sb_older_o,
+  input  tp_cp_rsp_t                                         tp_cp_rsp_s3_i,
+  output logic                                               cp_tp_rsp_urgent_o,
 
-    // MSHR line-buffer responses and store completions
-    input  logic        mf_cp_rsp_valid_i,
-    input  core_rsp_t   mf_cp_rsp_i,
-    output logic        cp_mf_rsp_ready_o,
-    input  logic        mf_tp_rsp_urgent_i,
-    // Only the thread and error flag of a completion matter here, and each wakeup source
-    // leaves one of its free flags at zero
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  l1_sb_done_t mf_sb_done_i,
+  // MSHR line-buffer responses and store completions
+  input  logic                                               mf_cp_rsp_valid_i,
+  input  core_rsp_t                                          mf_cp_rsp_i,
+  output logic                                               cp_mf_rsp_ready_o,
+  input  logic                                               mf_tp_rsp_urgent_i,
+  // Only the thread and error flag of a completion matter here, and each wakeup source
+  // leaves one of its free flags at zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  l1_sb_done_t                                        mf_sb_done_i,
 
-    // Replay wakeups
-    input l1_wake_t                  mf_l1_wake_i,
-    input l1_wake_t                  wb_l1_wake_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic                      mf_tp_alloc_ready_i,
-    input logic                      wt_cp_alloc_open_i = 1'b1,
-    input logic     [QueueSlots-1:0] wt_cp_grant_i = '0,
-    input logic                      wb_tp_victim_ready_i,
+  // Replay wakeups
+  input  l1_wake_t                                           mf_l1_wake_i,
+  input  l1_wake_t                                           wb_l1_wake_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                                               mf_tp_alloc_ready_i,
+  input  logic                                               wb_tp_victim_ready_i,
 
-    // Atomics unit responses and replays
-    input au_rsp_t                       au_cp_rsp_a2_i = '0,
-    input au_replay_t [AtomicStages-1:0] au_cp_replay_i = '0
+  // Atomics unit responses and replays
+  input  au_rsp_t                                            au_cp_rsp_a2_i = '0,
+  input  au_replay_t    [AtomicStages-1:0]                   au_cp_replay_i = '0
 );
 
   // Local response chosen a cycle ahead of the port
@@ -77,60 +75,60 @@ module tsd_core_port
     core_rsp_t          rsp;
   } local_rsp_t;
 
-  q_entry_t   [ThreadsPerCore-1:0][QueueDepth-1:0] q_q;
-  q_entry_t   [ThreadsPerCore-1:0][QueueDepth-1:0] q_d;
+  q_entry_t [ThreadsPerCore-1:0][QueueDepth-1:0] q_q;
+  q_entry_t [ThreadsPerCore-1:0][QueueDepth-1:0] q_d;
 
-  logic                                            init_q;
-  logic       [ThreadsPerCore-1:0]                 sticky_err_q;
-  logic       [ThreadsPerCore-1:0]                 sticky_err_d;
-  logic       [       ThreadW-1:0]                 local_rr_q;
-  logic       [       ThreadW-1:0]                 local_rr_d;
-  logic       [      RspWaitW-1:0]                 local_wait_q;
-  logic       [      RspWaitW-1:0]                 local_wait_d;
+  logic                        init_q;
+  logic [ThreadsPerCore-1:0]   sticky_err_q;
+  logic [ThreadsPerCore-1:0]   sticky_err_d;
+  logic [ThreadW-1:0]          local_rr_q;
+  logic [ThreadW-1:0]          local_rr_d;
+  logic [RspWaitW-1:0]         local_wait_q;
+  logic [RspWaitW-1:0]         local_wait_d;
 
   // Request decode
-  logic                                            accept;
-  logic       [       ThreadW-1:0]                 req_thread;
-  logic                                            req_well_formed;
-  logic                                            req_atomic;
-  q_kind_e                                         req_kind;
-  logic                                            req_block;
-  logic       [     LineAddrW-1:0]                 req_line;
-  logic       [    QueueDepth-1:0]                 req_older;
-  logic       [    QueueDepth-1:0]                 req_line_dep;
-  logic                                            req_bypass;
-  logic       [ThreadsPerCore-1:0]                 bypass_ready;
-  logic       [ThreadsPerCore-1:0][QueueDepth-1:0] same_line;
+  logic                        accept;
+  logic [ThreadW-1:0]          req_thread;
+  logic                        req_well_formed;
+  logic                        req_atomic;
+  q_kind_e                     req_kind;
+  logic                        req_block;
+  logic [LineAddrW-1:0]        req_line;
+  logic [QueueDepth-1:0]       req_older;
+  logic [QueueDepth-1:0]       req_line_dep;
+  logic                        req_bypass;
+  logic [ThreadsPerCore-1:0]   bypass_ready;
+  logic [ThreadsPerCore-1:0][QueueDepth-1:0] same_line;
 
   // Per-thread queue status
-  logic       [ThreadsPerCore-1:0][QueueDepth-1:0] valid_vec;
-  logic       [ThreadsPerCore-1:0][QueueDepth-1:0] hold_vec;
-  logic       [ThreadsPerCore-1:0][QueueDepth-1:0] behind_vec;
-  logic       [ThreadsPerCore-1:0][QueueDepth-1:0] atomic_vec;
-  logic       [ThreadsPerCore-1:0][QueueDepth-1:0] ready_vec;
-  logic       [ThreadsPerCore-1:0][QueueDepth-1:0] issue_ok;
-  logic       [ThreadsPerCore-1:0][QueueDepth-1:0] local_ok;
-  logic       [ThreadsPerCore-1:0][QueueDepth-1:0] freed;
-  logic       [ThreadsPerCore-1:0][QueueDepth-1:0] wake_any;
-  logic       [ThreadsPerCore-1:0][QueueDepth-1:0] wake_match;
-  logic       [ThreadsPerCore-1:0]                 full;
-  logic       [ThreadsPerCore-1:0]                 blocker;
-  logic       [ThreadsPerCore-1:0][    QueueW-1:0] alloc_idx;
+  logic [ThreadsPerCore-1:0][QueueDepth-1:0] valid_vec;
+  logic [ThreadsPerCore-1:0][QueueDepth-1:0] hold_vec;
+  logic [ThreadsPerCore-1:0][QueueDepth-1:0] behind_vec;
+  logic [ThreadsPerCore-1:0][QueueDepth-1:0] atomic_vec;
+  logic [ThreadsPerCore-1:0][QueueDepth-1:0] ready_vec;
+  logic [ThreadsPerCore-1:0][QueueDepth-1:0] issue_ok;
+  logic [ThreadsPerCore-1:0][QueueDepth-1:0] local_ok;
+  logic [ThreadsPerCore-1:0][QueueDepth-1:0] freed;
+  logic [ThreadsPerCore-1:0][QueueDepth-1:0] wake_any;
+  logic [ThreadsPerCore-1:0][QueueDepth-1:0] wake_match;
+  logic [ThreadsPerCore-1:0]                 full;
+  logic [ThreadsPerCore-1:0]                 blocker;
+  logic [ThreadsPerCore-1:0][QueueW-1:0]     alloc_idx;
 
   // Response port
-  logic                                            local_any;
-  logic       [       ThreadW-1:0]                 local_thread;
-  logic       [        QueueW-1:0]                 local_idx;
-  logic                                            local_load;
-  logic                                            local_direct;
-  local_rsp_t                                      local_next;
-  local_rsp_t                                      local_q;
-  logic                                            local_take;
-  logic                                            mf_take;
-  logic       [    QueueDepth-1:0]                 mf_match;
-  logic       [    QueueDepth-1:0]                 au_match;
-  logic                                            rsp_release;
-  logic                                            rsp_sticky;
+  logic                        local_any;
+  logic [ThreadW-1:0]          local_thread;
+  logic [QueueW-1:0]           local_idx;
+  logic                        local_load;
+  logic                        local_direct;
+  local_rsp_t                  local_next;
+  local_rsp_t                  local_q;
+  logic                        local_take;
+  logic                        mf_take;
+  logic [QueueDepth-1:0]       mf_match;
+  logic [QueueDepth-1:0]       au_match;
+  logic                        rsp_release;
+  logic                        rsp_sticky;
 
   // Decode the request
   assign req_thread = core_l1_req_i.thread;
@@ -263,21 +261,19 @@ module tsd_core_port
       for (int unsigned i = 0; i < QueueDepth; i++) begin
         logic line_wake;
         logic wb_wake;
-        line_wake = (mf_l1_wake_i.line_valid && (mf_l1_wake_i.line == line_of(q_q[t][i].addr))) ||
-            (wb_l1_wake_i.line_valid && (wb_l1_wake_i.line == line_of(q_q[t][i].addr)));
-        wb_wake = wb_l1_wake_i.wb_free ||
-            (wb_l1_wake_i.line_valid && (wb_l1_wake_i.line == line_of(q_q[t][i].addr)));
+        line_wake = (mf_l1_wake_i.line_valid && (mf_l1_wake_i.line == line_of(q_q[t][i].addr)))
+                 || (wb_l1_wake_i.line_valid && (wb_l1_wake_i.line == line_of(q_q[t][i].addr)));
+        wb_wake   = wb_l1_wake_i.wb_free
+                 || (wb_l1_wake_i.line_valid && (wb_l1_wake_i.line == line_of(q_q[t][i].addr)));
         wake_any[t][i] = line_wake || wb_wake || mf_l1_wake_i.mshr_free || sb_cp_progress_i[t];
         case (q_q[t][i].wait_on)
-          WAIT_MSHR_FREE:
-          wake_match[t][i] = mf_tp_alloc_ready_i
-                          && (wt_cp_alloc_open_i || wt_cp_grant_i[t*QueueDepth+i]);
-          WAIT_VICTIM: wake_match[t][i] = wb_tp_victim_ready_i;
-          WAIT_LINE: wake_match[t][i] = line_wake || mf_l1_wake_i.mshr_free;
-          WAIT_INSTALL: wake_match[t][i] = line_wake;
-          WAIT_WB: wake_match[t][i] = wb_wake;
-          WAIT_SB: wake_match[t][i] = sb_cp_progress_i[t];
-          default: wake_match[t][i] = wake_any[t][i];
+          WAIT_MSHR_FREE: wake_match[t][i] = mf_tp_alloc_ready_i;
+          WAIT_VICTIM:    wake_match[t][i] = wb_tp_victim_ready_i;
+          WAIT_LINE:      wake_match[t][i] = line_wake || mf_l1_wake_i.mshr_free;
+          WAIT_INSTALL:   wake_match[t][i] = line_wake;
+          WAIT_WB:        wake_match[t][i] = wb_wake;
+          WAIT_SB:        wake_match[t][i] = sb_cp_progress_i[t];
+          default:        wake_match[t][i] = wake_any[t][i];
         endcase
       end
     end
@@ -299,7 +295,7 @@ module tsd_core_port
                   || (q_q[t][i].atomic && |(q_q[t][i].line_dep & valid_vec[t]))
                   || (q_q[t][i].lrsc && |(q_q[t][i].older & atomic_vec[t]));
         // An older load on the line that is in flight but undecided re-entered S0 after this one
-        cp_tp_blocked_o[t*QueueDepth+i] = blocked || |(q_q[t][i].line_dep & behind_vec[t]);
+        cp_tp_blocked_o[t*QueueDepth+i]  = blocked || |(q_q[t][i].line_dep & behind_vec[t]);
         cp_tp_sb_older_o[t*QueueDepth+i] = q_q[t][i].sb_older;
         issue_ok[t][i] = ready_vec[t][i] && !blocked
                       && (!q_q[t][i].sync || (older_done && sb_cp_empty_i[t]))
@@ -329,8 +325,8 @@ module tsd_core_port
       cp_tp_cand_o[t] = '0;
       for (int unsigned i = 0; i < QueueDepth; i++) begin
         if (issue_ok[t][i] && !(|(issue_ok[t] & q_q[t][i].older))) begin
-          cp_tp_cand_o[t].valid  = 1'b1;
-          cp_tp_cand_o[t].idx    = QueueW'(i);
+          cp_tp_cand_o[t].valid = 1'b1;
+          cp_tp_cand_o[t].idx   = QueueW'(i);
           cp_tp_cand_o[t].op     = q_q[t][i].op;
           cp_tp_cand_o[t].amo_fn = q_q[t][i].amo_fn;
           cp_tp_cand_o[t].tag    = q_q[t][i].tag;
@@ -374,18 +370,18 @@ module tsd_core_port
   // Build its response. Once ready, a local response stays ready, so it can be held here.
   always_comb begin
     q_kind_e kind;
-    kind = q_q[local_thread][local_idx].kind;
-    local_next = '0;
-    local_next.valid = local_any;
-    local_next.thread = local_thread;
-    local_next.idx = local_idx;
+    kind                    = q_q[local_thread][local_idx].kind;
+    local_next              = '0;
+    local_next.valid        = local_any;
+    local_next.thread       = local_thread;
+    local_next.idx          = local_idx;
     local_next.clear_sticky = (kind == Q_FENCE)
                            || ((kind == Q_ACK) && q_q[local_thread][local_idx].sync);
-    local_next.release_sb = (kind == Q_ACK) && q_q[local_thread][local_idx].sb_held;
-    local_next.sb_idx = q_q[local_thread][local_idx].sb_idx;
-    local_next.rsp.thread = local_thread;
-    local_next.rsp.tag = q_q[local_thread][local_idx].tag;
-    local_next.rsp.status = RSP_OKAY;
+    local_next.release_sb   = (kind == Q_ACK) && q_q[local_thread][local_idx].sb_held;
+    local_next.sb_idx       = q_q[local_thread][local_idx].sb_idx;
+    local_next.rsp.thread   = local_thread;
+    local_next.rsp.tag      = q_q[local_thread][local_idx].tag;
+    local_next.rsp.status   = RSP_OKAY;
     if (kind == Q_ERR) begin
       local_next.rsp.status = RSP_ERROR;
     end else if (local_next.clear_sticky && sticky_err_q[local_thread]) begin
@@ -425,7 +421,7 @@ module tsd_core_port
   // then an urgent line-buffer response
   assign cp_mf_rsp_ready_o = !tp_cp_rsp_s3_i.valid && !au_cp_rsp_a2_i.valid
                           && (mf_tp_rsp_urgent_i || !local_q.valid);
-  assign mf_take = mf_cp_rsp_valid_i && cp_mf_rsp_ready_o;
+  assign mf_take           = mf_cp_rsp_valid_i && cp_mf_rsp_ready_o;
   assign local_take        = local_q.valid && !tp_cp_rsp_s3_i.valid && !au_cp_rsp_a2_i.valid
                           && !(mf_cp_rsp_valid_i && mf_tp_rsp_urgent_i);
 
@@ -588,7 +584,7 @@ module tsd_core_port
     // Apply the S2 outcome
     if (tp_cp_result_s2_i.valid) begin
       logic [ThreadW-1:0] t;
-      logic [ QueueW-1:0] i;
+      logic [QueueW-1:0]  i;
       t = tp_cp_result_s2_i.thread;
       i = tp_cp_result_s2_i.idx;
       q_d[t][i].decided = 1'b1;
@@ -627,27 +623,27 @@ module tsd_core_port
     // Take the new request
     if (accept) begin
       q_entry_t entry;
-      entry = '0;
-      entry.valid = 1'b1;
-      entry.kind = req_kind;
-      entry.state = (req_kind == Q_LOAD) ? Q_READY : Q_LOCAL;
-      entry.wait_on = WAIT_NONE;
+      entry          = '0;
+      entry.valid    = 1'b1;
+      entry.kind     = req_kind;
+      entry.state    = (req_kind == Q_LOAD) ? Q_READY : Q_LOCAL;
+      entry.wait_on  = WAIT_NONE;
       entry.sync     = (req_kind != Q_ERR) && (core_l1_req_i.aq || core_l1_req_i.rl)
                     && !((req_kind == Q_LOAD) && !core_l1_req_i.rl);
-      entry.block = req_block;
-      entry.sb_held = (req_kind == Q_ACK) && cp_sb_write_o.hold;
-      entry.atomic = req_atomic;
-      entry.lrsc = (core_l1_req_i.op == OP_LR) || (core_l1_req_i.op == OP_SC);
-      entry.op = core_l1_req_i.op;
-      entry.amo_fn = core_l1_req_i.amo_fn;
-      entry.tag = core_l1_req_i.tag;
-      entry.addr = core_l1_req_i.addr;
-      entry.be = core_l1_req_i.be;
-      entry.data = core_l1_req_i.data;
-      entry.older = req_older;
+      entry.block    = req_block;
+      entry.sb_held  = (req_kind == Q_ACK) && cp_sb_write_o.hold;
+      entry.atomic   = req_atomic;
+      entry.lrsc     = (core_l1_req_i.op == OP_LR) || (core_l1_req_i.op == OP_SC);
+      entry.op       = core_l1_req_i.op;
+      entry.amo_fn   = core_l1_req_i.amo_fn;
+      entry.tag      = core_l1_req_i.tag;
+      entry.addr     = core_l1_req_i.addr;
+      entry.be       = core_l1_req_i.be;
+      entry.data     = core_l1_req_i.data;
+      entry.older    = req_older;
       entry.line_dep = req_line_dep;
       entry.sb_older = sb_cp_thread_mask_i[req_thread] & ~sb_cp_freed_i;
-      entry.sb_idx = sb_cp_write_idx_i;
+      entry.sb_idx   = sb_cp_write_idx_i;
       if (req_bypass && tp_cp_issue_i.valid && (tp_cp_issue_i.thread == req_thread)
           && (tp_cp_issue_i.idx == alloc_idx[req_thread])) begin
         entry.state = Q_PIPE;

@@ -5,85 +5,83 @@ module tsd_store_buffer
   import tsd_l1_pkg::*;
   import tsd_pipe_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+  input  logic                                             clk_i,
+  input  logic                                             rst_ni,
 
-    // Stores from the core port
-    input  sb_write_t                                     cp_sb_write_i,
-    output logic      [ThreadsPerCore-1:0]                sb_cp_can_alloc_o,
-    output logic      [ThreadsPerCore-1:0]                sb_cp_empty_o,
-    output logic      [ThreadsPerCore-1:0]                sb_cp_sync_pending_o,
-    output logic      [ThreadsPerCore-1:0]                sb_cp_sync_only_o,
-    output logic      [           SbW-1:0]                sb_cp_write_idx_o,
-    input  logic      [     SbEntries-1:0]                cp_sb_release_i,
-    input  logic      [ThreadsPerCore-1:0]                cp_sb_flush_i,
-    output logic      [ThreadsPerCore-1:0][SbEntries-1:0] sb_cp_thread_mask_o,
-    output logic      [     SbEntries-1:0]                sb_cp_freed_o,
-    output logic      [ThreadsPerCore-1:0]                sb_cp_progress_o,
+  // Stores from the core port
+  input  sb_write_t                                        cp_sb_write_i,
+  output logic          [ThreadsPerCore-1:0]               sb_cp_can_alloc_o,
+  output logic          [ThreadsPerCore-1:0]               sb_cp_empty_o,
+  output logic          [ThreadsPerCore-1:0]               sb_cp_sync_pending_o,
+  output logic          [ThreadsPerCore-1:0]               sb_cp_sync_only_o,
+  output logic          [SbW-1:0]                          sb_cp_write_idx_o,
+  input  logic          [SbEntries-1:0]                    cp_sb_release_i,
+  input  logic          [ThreadsPerCore-1:0]               cp_sb_flush_i,
+  output logic          [ThreadsPerCore-1:0][SbEntries-1:0] sb_cp_thread_mask_o,
+  output logic          [SbEntries-1:0]                    sb_cp_freed_o,
+  output logic          [ThreadsPerCore-1:0]               sb_cp_progress_o,
 
-    // Drain passes
-    output sb_drain_t               sb_tp_drain_o,
-    output logic                    sb_tp_drain_urgent_o,
-    input  logic                    tp_sb_issue_i,
-    input  logic                    tp_sb_queued_pick_i,
-    input  tp_sb_result_t           tp_sb_result_s2_i,
-    input  logic                    tp_sb_perform_valid_s3_i,
-    input  logic          [SbW-1:0] tp_sb_perform_idx_s3_i,
+  // Drain passes
+  output sb_drain_t                                        sb_tp_drain_o,
+  output logic                                             sb_tp_drain_urgent_o,
+  input  logic                                             tp_sb_issue_i,
+  input  logic                                             tp_sb_queued_pick_i,
+  input  tp_sb_result_t                                    tp_sb_result_s2_i,
+  input  logic                                             tp_sb_perform_valid_s3_i,
+  input  logic          [SbW-1:0]                          tp_sb_perform_idx_s3_i,
 
-    // Entries for same-thread forwarding
-    output sb_view_t [SbEntries-1:0]                sb_tp_entry_o,
-    output logic     [SbEntries-1:0][SbEntries-1:0] sb_tp_older_o,
+  // Entries for same-thread forwarding
+  output sb_view_t      [SbEntries-1:0]                    sb_tp_entry_o,
+  output logic          [SbEntries-1:0][SbEntries-1:0]     sb_tp_older_o,
 
-    // Entries finished as MSHR targets, and replay wakeups. The error flag of a completion is
-    // kept by the core port, and each wakeup source leaves one of its free flags at zero.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input l1_sb_done_t                 mf_sb_done_i,
-    input l1_wake_t                    mf_l1_wake_i,
-    input l1_wake_t                    wb_l1_wake_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic                        mf_tp_alloc_ready_i,
-    input logic                        wt_sb_alloc_open_i = 1'b1,
-    input logic        [SbEntries-1:0] wt_sb_grant_i = '0,
-    input logic                        wb_tp_victim_ready_i
+  // Entries finished as MSHR targets, and replay wakeups. The error flag of a completion is
+  // kept by the core port, and each wakeup source leaves one of its free flags at zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  l1_sb_done_t                                      mf_sb_done_i,
+  input  l1_wake_t                                         mf_l1_wake_i,
+  input  l1_wake_t                                         wb_l1_wake_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                                             mf_tp_alloc_ready_i,
+  input  logic                                             wb_tp_victim_ready_i
 );
 
   localparam int unsigned CountW = SbW + 1;
 
-  sb_entry_t [     SbEntries-1:0]                entry_q;
-  sb_entry_t [     SbEntries-1:0]                entry_d;
+  sb_entry_t [SbEntries-1:0] entry_q;
+  sb_entry_t [SbEntries-1:0] entry_d;
 
   // Row i holds the entries older than entry i
-  logic      [     SbEntries-1:0][SbEntries-1:0] older_q;
-  logic      [     SbEntries-1:0][SbEntries-1:0] older_d;
+  logic [SbEntries-1:0][SbEntries-1:0] older_q;
+  logic [SbEntries-1:0][SbEntries-1:0] older_d;
 
-  logic      [       ThreadW-1:0]                drain_rr_q;
-  logic      [       ThreadW-1:0]                drain_rr_d;
-  logic                                          drain_valid_q;
-  logic      [           SbW-1:0]                drain_idx_q;
-  logic                                          drain_pick_valid;
-  logic      [           SbW-1:0]                drain_pick_idx;
+  logic [ThreadW-1:0] drain_rr_q;
+  logic [ThreadW-1:0] drain_rr_d;
+  logic               drain_valid_q;
+  logic [SbW-1:0]     drain_idx_q;
+  logic               drain_pick_valid;
+  logic [SbW-1:0]     drain_pick_idx;
 
-  logic      [     SbEntries-1:0]                valid_vec;
-  logic      [     SbEntries-1:0]                free_vec;
-  logic      [        CountW-1:0]                free_count;
-  logic      [        CountW-1:0]                used_count;
-  logic      [ThreadsPerCore-1:0]                thread_none;
-  logic      [ThreadsPerCore-1:0]                thread_busy;
-  logic      [ThreadsPerCore-1:0][SbEntries-1:0] idle_vec;
+  logic [SbEntries-1:0]  valid_vec;
+  logic [SbEntries-1:0]  free_vec;
+  logic [CountW-1:0]     free_count;
+  logic [CountW-1:0]     used_count;
+  logic [ThreadsPerCore-1:0] thread_none;
+  logic [ThreadsPerCore-1:0] thread_busy;
+  logic [ThreadsPerCore-1:0][SbEntries-1:0] idle_vec;
 
-  logic      [     SbEntries-1:0]                word_match;
-  logic      [     SbEntries-1:0]                word_youngest;
-  logic                                          coalesce;
-  logic      [           SbW-1:0]                coalesce_idx;
-  logic                                          alloc;
-  logic      [           SbW-1:0]                alloc_idx;
-  logic                                          alloc_found;
+  logic [SbEntries-1:0] word_match;
+  logic [SbEntries-1:0] word_youngest;
+  logic                 coalesce;
+  logic [SbW-1:0]       coalesce_idx;
+  logic                 alloc;
+  logic [SbW-1:0]       alloc_idx;
+  logic                 alloc_found;
 
-  logic      [     SbEntries-1:0]                freed;
-  logic      [     SbEntries-1:0]                to_mshr;
-  logic      [     SbEntries-1:0]                wake_vec;
-  logic                                          issue;
-  logic                                          issue_in_store;
+  logic [SbEntries-1:0] freed;
+  logic [SbEntries-1:0] to_mshr;
+  logic [SbEntries-1:0] wake_vec;
+  logic                 issue;
+  logic                 issue_in_store;
 
   // Summarize entries
   always_comb begin
@@ -227,14 +225,14 @@ module tsd_store_buffer
   always_comb begin
     sb_tp_drain_o.valid  = drain_valid_q && entry_q[drain_idx_q].valid
                         && (entry_q[drain_idx_q].state == SB_IDLE);
-    sb_tp_drain_o.idx = drain_idx_q;
+    sb_tp_drain_o.idx    = drain_idx_q;
     sb_tp_drain_o.thread = entry_q[drain_idx_q].thread;
-    sb_tp_drain_o.word = entry_q[drain_idx_q].word;
-    sb_tp_drain_o.be = entry_q[drain_idx_q].be;
-    sb_tp_drain_o.data = entry_q[drain_idx_q].data;
+    sb_tp_drain_o.word   = entry_q[drain_idx_q].word;
+    sb_tp_drain_o.be     = entry_q[drain_idx_q].be;
+    sb_tp_drain_o.data   = entry_q[drain_idx_q].data;
   end
 
-  assign issue = tp_sb_issue_i && sb_tp_drain_o.valid;
+  assign issue          = tp_sb_issue_i && sb_tp_drain_o.valid;
   assign issue_in_store = tp_sb_queued_pick_i && sb_tp_drain_o.valid;
 
   assign sb_cp_write_idx_o = coalesce ? coalesce_idx : alloc_idx;
@@ -273,8 +271,8 @@ module tsd_store_buffer
   always_comb begin
     for (int unsigned i = 0; i < SbEntries; i++) begin
       wake_vec[i] = mf_l1_wake_i.mshr_free || wb_l1_wake_i.wb_free
-          || (mf_l1_wake_i.line_valid && (mf_l1_wake_i.line == line_of_word(entry_q[i].word))) ||
-          (wb_l1_wake_i.line_valid && (wb_l1_wake_i.line == line_of_word(entry_q[i].word)));
+          || (mf_l1_wake_i.line_valid && (mf_l1_wake_i.line == line_of_word(entry_q[i].word)))
+          || (wb_l1_wake_i.line_valid && (wb_l1_wake_i.line == line_of_word(entry_q[i].word)));
     end
   end
 
@@ -300,20 +298,16 @@ module tsd_store_buffer
       // Leave the wait state on a matching wakeup
       if (entry_q[i].state == SB_WAIT) begin
         case (entry_q[i].wait_on)
-          WAIT_MSHR_FREE:
-          if (mf_tp_alloc_ready_i && (wt_sb_alloc_open_i || wt_sb_grant_i[i])) begin
-            entry_d[i].state = SB_IDLE;
-          end
-          WAIT_VICTIM: if (wb_tp_victim_ready_i) entry_d[i].state = SB_IDLE;
-          WAIT_WB:     if (wb_l1_wake_i.wb_free || wake) entry_d[i].state = SB_IDLE;
+          WAIT_MSHR_FREE: if (mf_tp_alloc_ready_i) entry_d[i].state = SB_IDLE;
+          WAIT_VICTIM:    if (wb_tp_victim_ready_i) entry_d[i].state = SB_IDLE;
+          WAIT_WB:        if (wb_l1_wake_i.wb_free || wake) entry_d[i].state = SB_IDLE;
           WAIT_INSTALL: begin
-            if (mf_l1_wake_i.line_valid && (mf_l1_wake_i.line == line_of_word(
-                    entry_q[i].word
-                ))) begin
+            if (mf_l1_wake_i.line_valid
+                && (mf_l1_wake_i.line == line_of_word(entry_q[i].word))) begin
               entry_d[i].state = SB_IDLE;
             end
           end
-          default:     if (wake) entry_d[i].state = SB_IDLE;
+          default:        if (wake) entry_d[i].state = SB_IDLE;
         endcase
       end
     end
@@ -361,17 +355,17 @@ module tsd_store_buffer
 
     // Allocate a new entry, younger than every live one
     if (alloc) begin
-      entry_d[alloc_idx].valid   = 1'b1;
-      entry_d[alloc_idx].state   = SB_IDLE;
-      entry_d[alloc_idx].thread  = cp_sb_write_i.thread;
-      entry_d[alloc_idx].word    = cp_sb_write_i.word;
-      entry_d[alloc_idx].be      = cp_sb_write_i.be;
-      entry_d[alloc_idx].data    = cp_sb_write_i.data;
-      entry_d[alloc_idx].sync    = cp_sb_write_i.sync;
-      entry_d[alloc_idx].held    = cp_sb_write_i.hold;
-      entry_d[alloc_idx].wait_on = WAIT_NONE;
-      entry_d[alloc_idx].woken   = 1'b0;
-      older_d[alloc_idx]         = valid_vec & ~freed;
+      entry_d[alloc_idx].valid    = 1'b1;
+      entry_d[alloc_idx].state    = SB_IDLE;
+      entry_d[alloc_idx].thread   = cp_sb_write_i.thread;
+      entry_d[alloc_idx].word     = cp_sb_write_i.word;
+      entry_d[alloc_idx].be       = cp_sb_write_i.be;
+      entry_d[alloc_idx].data     = cp_sb_write_i.data;
+      entry_d[alloc_idx].sync     = cp_sb_write_i.sync;
+      entry_d[alloc_idx].held     = cp_sb_write_i.hold;
+      entry_d[alloc_idx].wait_on  = WAIT_NONE;
+      entry_d[alloc_idx].woken    = 1'b0;
+      older_d[alloc_idx]          = valid_vec & ~freed;
       for (int unsigned j = 0; j < SbEntries; j++) begin
         older_d[j][alloc_idx] = 1'b0;
       end
@@ -394,11 +388,11 @@ module tsd_store_buffer
   // Register the next drain offer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      drain_valid_q <= 1'b0;
-      drain_idx_q   <= '0;
+      drain_valid_q  <= 1'b0;
+      drain_idx_q    <= '0;
     end else begin
-      drain_valid_q <= drain_pick_valid;
-      drain_idx_q   <= drain_pick_idx;
+      drain_valid_q  <= drain_pick_valid;
+      drain_idx_q    <= drain_pick_idx;
     end
   end
 

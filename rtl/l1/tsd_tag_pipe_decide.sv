@@ -6,103 +6,99 @@ module tsd_tag_pipe_decide
   import tsd_pipe_pkg::*;
   import tsd_atomics_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+  input  logic                                           clk_i,
+  input  logic                                           rst_ni,
 
-    // Pass and lookups from S1
-    input tp_pass_t s2_pass_i,
-    input tp_look_t s2_look_i,
-    input tp_look_t s2_look_plain_i,
-    input logic     s1_valid_i,
-    input logic     s1_bypassed_i,
+  // Pass and lookups from S1
+  input  tp_pass_t                                       s2_pass_i,
+  input  tp_look_t                                       s2_look_i,
+  input  tp_look_t                                       s2_look_plain_i,
+  input  logic                                           s1_valid_i,
+  input  logic                                           s1_bypassed_i,
 
-    // Thread queues and store buffer
-    input  logic          [QueueSlots-1:0]                cp_tp_blocked_i,
-    output tp_cp_result_t                                 tp_cp_result_s2_o,
-    output tp_sb_result_t                                 tp_sb_result_s2_o,
-    input  sb_view_t      [ SbEntries-1:0]                sb_tp_entry_i,
-    input  logic          [ SbEntries-1:0][SbEntries-1:0] sb_tp_older_i,
+  // Thread queues and store buffer
+  input  logic         [QueueSlots-1:0]                  cp_tp_blocked_i,
+  output tp_cp_result_t                                  tp_cp_result_s2_o,
+  output tp_sb_result_t                                  tp_sb_result_s2_o,
+  input  sb_view_t     [SbEntries-1:0]                   sb_tp_entry_i,
+  input  logic         [SbEntries-1:0][SbEntries-1:0]    sb_tp_older_i,
 
-    // Data array word
-    // The pipeline knows which stage holds a read, so the valid flag is not read
-    /* verilator lint_off UNUSEDSIGNAL */
-    input da_out_t da_tp_out_s2_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+  // Data array word
+  // The pipeline knows which stage holds a read, so the valid flag is not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  da_out_t                                        da_tp_out_s2_i,
+  /* verilator lint_on UNUSEDSIGNAL */
 
-    // MSHR file, writeback buffer, snoop and fill writes
-    output l1_alloc_t                      tp_mf_alloc_s2_o,
-    input  logic                           mf_tp_alloc_ready_i,
-    input  logic                           wt_tp_alloc_open_i,
-    input  logic         [ QueueSlots-1:0] wt_tp_cp_grant_i,
-    input  logic         [  SbEntries-1:0] wt_tp_sb_grant_i,
-    output l1_victim_t                     tp_wb_victim_s2_o,
-    input  logic                           wb_tp_victim_ready_i,
-    output l1_tag_wr_t                     tp_sp_tag_wr_o,
-    // Only the valid flag and set of a fill write are read
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  l1_state_wr_t                   mf_tp_state_wr_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  l1_window_t   [SnoopWindow-1:0] sp_tp_window_i,
+  // MSHR file, writeback buffer, snoop and fill writes
+  output l1_alloc_t                                      tp_mf_alloc_s2_o,
+  input  logic                                           mf_tp_alloc_ready_i,
+  output l1_victim_t                                     tp_wb_victim_s2_o,
+  input  logic                                           wb_tp_victim_ready_i,
+  output l1_tag_wr_t                                     tp_sp_tag_wr_o,
+  // Only the valid flag and set of a fill write are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  l1_state_wr_t                                   mf_tp_state_wr_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  l1_window_t   [SnoopWindow-1:0]                 sp_tp_window_i,
 
-    // Atomics unit
-    input  au_lookup_rsp_t au_tp_lookup_s2_i,
-    input  logic           au_tp_rsp_next_i,
-    output au_op_t         tp_au_op_s2_o,
-    output logic           s2_atomic_go_o,
-    output logic           s2_sc_fail_o,
-    output logic           s2_window_replay_o,
+  // Atomics unit
+  input  au_lookup_rsp_t                                 au_tp_lookup_s2_i,
+  input  logic                                           au_tp_rsp_next_i,
+  output au_op_t                                         tp_au_op_s2_o,
+  output logic                                           s2_atomic_go_o,
+  output logic                                           s2_sc_fail_o,
+  output logic                                           s2_window_replay_o,
 
-    // Decision
-    output tp_look_t                   s2_look_o,
-    output l1_state_wr_t               s2_state_intent_o,
-    output logic                       s2_tag_intent_o,
-    output l1_state_wr_t               s2_state_wr_o,
-    output logic                       s2_alloc_o,
-    output logic                       s2_upgrade_o,
-    output logic                       s2_perform_o,
-    output logic                       s2_respond_o,
-    output logic                       s2_scrub_o,
-    output logic         [  WordW-1:0] s2_load_data_o,
-    output logic         [ByteEnW-1:0] s2_fwd_bytes_o
+  // Decision
+  output tp_look_t                                       s2_look_o,
+  output l1_state_wr_t                                   s2_state_intent_o,
+  output logic                                           s2_tag_intent_o,
+  output l1_state_wr_t                                   s2_state_wr_o,
+  output logic                                           s2_alloc_o,
+  output logic                                           s2_upgrade_o,
+  output logic                                           s2_perform_o,
+  output logic                                           s2_respond_o,
+  output logic                                           s2_scrub_o,
+  output logic         [WordW-1:0]                       s2_load_data_o,
+  output logic         [ByteEnW-1:0]                     s2_fwd_bytes_o
 );
 
-  tp_look_t                     s2_look;
-  logic         [LineAddrW-1:0] s2_line;
-  logic         [   IndexW-1:0] s2_set;
-  logic                         s2_changed_now;
-  logic                         s2_window_line;
-  logic                         s2_window_commit;
-  logic                         s2_window_victim;
-  logic                         s2_victim_dirty;
-  pass_out_e                    s2_outcome;
-  wait_e                        s2_wait;
-  logic                         s2_alloc;
-  logic                         s2_upgrade;
-  logic                         s2_merge;
-  logic                         s2_perform;
-  logic                         s2_respond;
-  l1_state_wr_t                 s2_state_wr;
-  l1_state_wr_t                 s2_state_intent;
-  logic                         s2_tag_intent;
-  logic         [    WordW-1:0] s2_load_data;
-  logic         [  ByteEnW-1:0] s2_fwd_bytes;
-  logic                         s2_replayed_intent_q;
-  logic                         s2_atomic;
-  logic                         s2_sc_no_resv;
-  logic                         s2_atomic_go;
-  logic                         s2_sc_fail;
-  logic                         s2_window_replay;
-  logic                         s2_cbo;
-  logic                         s2_cbo_zero;
-  logic                         s2_cbo_alloc;
-  logic                         s2_alloc_ok;
-  mshr_req_e                    s2_cbo_req;
+  tp_look_t             s2_look;
+  logic [LineAddrW-1:0] s2_line;
+  logic [IndexW-1:0]    s2_set;
+  logic                 s2_changed_now;
+  logic                 s2_window_line;
+  logic                 s2_window_commit;
+  logic                 s2_window_victim;
+  logic                 s2_victim_dirty;
+  pass_out_e            s2_outcome;
+  wait_e                s2_wait;
+  logic                 s2_alloc;
+  logic                 s2_upgrade;
+  logic                 s2_merge;
+  logic                 s2_perform;
+  logic                 s2_respond;
+  l1_state_wr_t         s2_state_wr;
+  l1_state_wr_t         s2_state_intent;
+  logic                 s2_tag_intent;
+  logic [WordW-1:0]     s2_load_data;
+  logic [ByteEnW-1:0]   s2_fwd_bytes;
+  logic                 s2_replayed_intent_q;
+  logic                 s2_atomic;
+  logic                 s2_sc_no_resv;
+  logic                 s2_atomic_go;
+  logic                 s2_sc_fail;
+  logic                 s2_window_replay;
+  logic                 s2_cbo;
+  logic                 s2_cbo_zero;
+  logic                 s2_cbo_alloc;
+  mshr_req_e            s2_cbo_req;
 
   // Take the plain lookup when the pass ahead replayed after S1 had seen its intended writes
-  assign s2_look       = s2_replayed_intent_q ? s2_look_plain_i : s2_look_i;
+  assign s2_look = s2_replayed_intent_q ? s2_look_plain_i : s2_look_i;
 
-  assign s2_line       = line_of_word(s2_pass_i.word);
-  assign s2_set        = set_of_word(s2_pass_i.word);
+  assign s2_line = line_of_word(s2_pass_i.word);
+  assign s2_set  = set_of_word(s2_pass_i.word);
 
   assign s2_atomic     = s2_pass_i.kind == PASS_ATOMIC;
   assign s2_sc_no_resv = s2_atomic && (s2_pass_i.op == OP_SC) && !au_tp_lookup_s2_i.resv;
@@ -151,14 +147,6 @@ module tsd_tag_pipe_decide
   // state a cycle late. While the line's own MSHR is in the window, the snoop there is that
   // request, since the fabric orders one request a line at a time, and it changes no state in
   // the snoop pipeline.
-  // Hold a free MSHR for the oldest pass it refused
-  always_comb begin
-    logic granted;
-    granted = (s2_pass_i.kind == PASS_DRAIN) ? wt_tp_sb_grant_i[s2_pass_i.sbidx]
-                                             : wt_tp_cp_grant_i[{s2_pass_i.thread, s2_pass_i.qidx}];
-    s2_alloc_ok = mf_tp_alloc_ready_i && (wt_tp_alloc_open_i || granted);
-  end
-
   always_comb begin
     line_state_e hit_state;
     logic        write_class;
@@ -180,17 +168,15 @@ module tsd_tag_pipe_decide
         || ((s2_pass_i.kind != PASS_DRAIN) && cp_tp_blocked_i[{s2_pass_i.thread, s2_pass_i.qidx}]))
     begin
       s2_wait = WAIT_NONE;
-    end else if ((s2_pass_i.kind == PASS_LOAD) && s2_look.hit && is_readable(
-            hit_state
-        ) && s2_window_commit && !s2_look.mshr_bcast) begin
+    end else if ((s2_pass_i.kind == PASS_LOAD) && s2_look.hit && is_readable(hit_state)
+                 && s2_window_commit && !s2_look.mshr_bcast) begin
       s2_wait = WAIT_NONE;
     end else if (s2_sc_no_resv) begin
       s2_outcome   = OUT_DONE;
       s2_atomic_go = 1'b1;
       s2_sc_fail   = 1'b1;
-    end else if (s2_look.hit && (s2_pass_i.kind == PASS_LOAD) && is_readable(
-            hit_state
-        ) && !(s2_look.mshr_hit && s2_look.mshr_hold)) begin
+    end else if (s2_look.hit && (s2_pass_i.kind == PASS_LOAD) && is_readable(hit_state)
+                 && !(s2_look.mshr_hit && s2_look.mshr_hold)) begin
       // Leave the port to an atomic that answers from its write stage in the next cycle
       if (!au_tp_rsp_next_i) begin
         s2_outcome = OUT_DONE;
@@ -214,7 +200,7 @@ module tsd_tag_pipe_decide
         s2_wait = WAIT_NONE;
       end else if (s2_look.wb_hit) begin
         s2_wait = WAIT_WB;
-      end else if (!s2_alloc_ok) begin
+      end else if (!mf_tp_alloc_ready_i) begin
         s2_wait = WAIT_MSHR_FREE;
       end else begin
         s2_outcome   = OUT_TARGET;
@@ -223,7 +209,7 @@ module tsd_tag_pipe_decide
     end else if (s2_look.hit && s2_cbo_zero) begin
       if (s2_window_line) begin
         s2_wait = WAIT_NONE;
-      end else if (!s2_alloc_ok) begin
+      end else if (!mf_tp_alloc_ready_i) begin
         s2_wait = WAIT_MSHR_FREE;
       end else begin
         s2_outcome = OUT_TARGET;
@@ -238,7 +224,7 @@ module tsd_tag_pipe_decide
     end else if (s2_look.hit) begin
       if (s2_window_line) begin
         s2_wait = WAIT_NONE;
-      end else if (!s2_alloc_ok) begin
+      end else if (!mf_tp_alloc_ready_i) begin
         s2_wait = WAIT_MSHR_FREE;
       end else begin
         s2_outcome = OUT_TARGET;
@@ -256,7 +242,7 @@ module tsd_tag_pipe_decide
       s2_wait = WAIT_ANY;
     end else if (s2_window_line || s2_window_victim) begin
       s2_wait = WAIT_NONE;
-    end else if (!s2_alloc_ok) begin
+    end else if (!mf_tp_alloc_ready_i) begin
       s2_wait = WAIT_MSHR_FREE;
     end else if (s2_victim_dirty && !wb_tp_victim_ready_i) begin
       s2_wait = WAIT_VICTIM;
@@ -285,7 +271,7 @@ module tsd_tag_pipe_decide
     s2_tag_intent   = 1'b0;
     if (s2_pass_i.valid && !s2_look.mshr_hit && !(s2_cbo && !s2_cbo_zero)) begin
       if (s2_look.hit && s2_cbo_zero) begin
-        s2_state_intent.way = s2_look.hit_way;
+        s2_state_intent.way   = s2_look.hit_way;
         s2_state_intent.valid = is_stable_valid(s2_look.hit_state);
         s2_state_intent.state = ((s2_look.hit_state == LS_M) || (s2_look.hit_state == LS_O))
                               ? LS_UPG_O : LS_UPG_S;
@@ -320,7 +306,7 @@ module tsd_tag_pipe_decide
   end
 
   always_comb begin
-    s2_state_wr = s2_state_intent;
+    s2_state_wr       = s2_state_intent;
     s2_state_wr.valid = s2_state_intent.valid
                      && (s2_alloc || s2_upgrade || s2_perform || (s2_atomic_go && !s2_sc_fail));
   end
@@ -343,22 +329,23 @@ module tsd_tag_pipe_decide
 
   // Allocate the MSHR and hand over a dirty victim
   always_comb begin
-    tp_mf_alloc_s2_o = '0;
-    tp_mf_alloc_s2_o.valid = s2_alloc || s2_upgrade || s2_merge || s2_cbo_alloc;
-    tp_mf_alloc_s2_o.merge = s2_merge;
-    tp_mf_alloc_s2_o.mshr_idx = s2_look.mshr_idx;
-    tp_mf_alloc_s2_o.line = s2_line;
-    tp_mf_alloc_s2_o.way = s2_upgrade ? s2_look.hit_way : s2_look.victim_way;
+    tp_mf_alloc_s2_o               = '0;
+    tp_mf_alloc_s2_o.valid         = s2_alloc || s2_upgrade || s2_merge || s2_cbo_alloc;
+    tp_mf_alloc_s2_o.merge         = s2_merge;
+    tp_mf_alloc_s2_o.mshr_idx      = s2_look.mshr_idx;
+    tp_mf_alloc_s2_o.line          = s2_line;
+    tp_mf_alloc_s2_o.way           = s2_upgrade ? s2_look.hit_way : s2_look.victim_way;
     tp_mf_alloc_s2_o.req           = s2_cbo ? s2_cbo_req
                                    : s2_upgrade ? MREQ_UPGRADE
                                    : (s2_pass_i.kind == PASS_LOAD) ? MREQ_SHARED : MREQ_UNIQUE;
     unique case (s2_pass_i.op)
       OP_STORE: tp_mf_alloc_s2_o.target.kind = TGT_STORE;
-      OP_AMO: tp_mf_alloc_s2_o.target.kind = TGT_AMO;
-      OP_LR: tp_mf_alloc_s2_o.target.kind = TGT_LR;
-      OP_SC: tp_mf_alloc_s2_o.target.kind = TGT_SC;
-      OP_CBO_CLEAN, OP_CBO_FLUSH, OP_CBO_INVAL, OP_CBO_ZERO: tp_mf_alloc_s2_o.target.kind = TGT_CBO;
-      default: tp_mf_alloc_s2_o.target.kind = TGT_LOAD;
+      OP_AMO:   tp_mf_alloc_s2_o.target.kind = TGT_AMO;
+      OP_LR:    tp_mf_alloc_s2_o.target.kind = TGT_LR;
+      OP_SC:    tp_mf_alloc_s2_o.target.kind = TGT_SC;
+      OP_CBO_CLEAN, OP_CBO_FLUSH, OP_CBO_INVAL, OP_CBO_ZERO:
+                tp_mf_alloc_s2_o.target.kind = TGT_CBO;
+      default:  tp_mf_alloc_s2_o.target.kind = TGT_LOAD;
     endcase
     tp_mf_alloc_s2_o.target.thread = s2_pass_i.thread;
     tp_mf_alloc_s2_o.target.tag    = s2_pass_i.tag;
@@ -368,11 +355,11 @@ module tsd_tag_pipe_decide
     tp_mf_alloc_s2_o.target.amo_fn = s2_pass_i.amo_fn;
     tp_mf_alloc_s2_o.target.sb_idx = s2_pass_i.sbidx;
 
-    tp_wb_victim_s2_o              = '0;
-    tp_wb_victim_s2_o.valid        = s2_alloc && s2_victim_dirty;
-    tp_wb_victim_s2_o.line         = s2_look.victim_line;
-    tp_wb_victim_s2_o.way          = s2_look.victim_way;
-    tp_wb_victim_s2_o.state        = s2_look.victim_state;
+    tp_wb_victim_s2_o       = '0;
+    tp_wb_victim_s2_o.valid = s2_alloc && s2_victim_dirty;
+    tp_wb_victim_s2_o.line  = s2_look.victim_line;
+    tp_wb_victim_s2_o.way   = s2_look.victim_way;
+    tp_wb_victim_s2_o.state = s2_look.victim_state;
   end
 
   // Report the outcome to the source of the pass
@@ -410,37 +397,38 @@ module tsd_tag_pipe_decide
     end
   end
 
-  assign s2_look_o          = s2_look;
-  assign s2_state_intent_o  = s2_state_intent;
-  assign s2_tag_intent_o    = s2_tag_intent;
-  assign s2_state_wr_o      = s2_state_wr;
-  assign s2_alloc_o         = s2_alloc;
-  assign s2_upgrade_o       = s2_upgrade;
-  assign s2_perform_o       = s2_perform;
-  assign s2_respond_o       = s2_respond;
-  assign s2_load_data_o     = s2_load_data;
+  assign s2_look_o         = s2_look;
+  assign s2_state_intent_o = s2_state_intent;
+  assign s2_tag_intent_o   = s2_tag_intent;
+  assign s2_state_wr_o     = s2_state_wr;
+  assign s2_alloc_o        = s2_alloc;
+  assign s2_upgrade_o      = s2_upgrade;
+  assign s2_perform_o      = s2_perform;
+  assign s2_respond_o      = s2_respond;
+  assign s2_load_data_o    = s2_load_data;
   assign s2_atomic_go_o     = s2_atomic_go;
   assign s2_sc_fail_o       = s2_sc_fail;
   assign s2_window_replay_o = s2_window_replay;
-  assign s2_fwd_bytes_o     = s2_fwd_bytes;
+  assign s2_fwd_bytes_o    = s2_fwd_bytes;
 
   // Hand the atomic to the atomics unit with its word and row
   always_comb begin
-    tp_au_op_s2_o = '0;
-    tp_au_op_s2_o.valid = s2_atomic_go;
-    tp_au_op_s2_o.kind = (s2_pass_i.op == OP_LR) ? AU_LR : (s2_pass_i.op == OP_SC) ? AU_SC : AU_AMO;
-    tp_au_op_s2_o.amo_fn = s2_pass_i.amo_fn;
-    tp_au_op_s2_o.sc_fail = s2_sc_fail;
-    tp_au_op_s2_o.thread = s2_pass_i.thread;
-    tp_au_op_s2_o.qidx = s2_pass_i.qidx;
-    tp_au_op_s2_o.tag = s2_pass_i.tag;
-    tp_au_op_s2_o.word = s2_pass_i.word;
-    tp_au_op_s2_o.way = s2_look.hit_way;
-    tp_au_op_s2_o.be = s2_pass_i.be;
-    tp_au_op_s2_o.operand = s2_pass_i.data;
-    tp_au_op_s2_o.old_word = da_tp_out_s2_i.word;
+    tp_au_op_s2_o            = '0;
+    tp_au_op_s2_o.valid      = s2_atomic_go;
+    tp_au_op_s2_o.kind       = (s2_pass_i.op == OP_LR) ? AU_LR
+                             : (s2_pass_i.op == OP_SC) ? AU_SC : AU_AMO;
+    tp_au_op_s2_o.amo_fn     = s2_pass_i.amo_fn;
+    tp_au_op_s2_o.sc_fail    = s2_sc_fail;
+    tp_au_op_s2_o.thread     = s2_pass_i.thread;
+    tp_au_op_s2_o.qidx       = s2_pass_i.qidx;
+    tp_au_op_s2_o.tag        = s2_pass_i.tag;
+    tp_au_op_s2_o.word       = s2_pass_i.word;
+    tp_au_op_s2_o.way        = s2_look.hit_way;
+    tp_au_op_s2_o.be         = s2_pass_i.be;
+    tp_au_op_s2_o.operand    = s2_pass_i.data;
+    tp_au_op_s2_o.old_word   = da_tp_out_s2_i.word;
     tp_au_op_s2_o.old_poison = da_tp_out_s2_i.uncorrectable && !s2_sc_fail;
-    tp_au_op_s2_o.row = da_tp_out_s2_i.row;
+    tp_au_op_s2_o.row        = da_tp_out_s2_i.row;
   end
 
   // Write the corrected row back when a load hit a correctable error on a stable line. A line in
