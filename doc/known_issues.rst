@@ -61,12 +61,24 @@ Failing tests
    * - ``top_store_vs_clean_c2``
      - In none of the eight rounds did core 0's stores perform on both sides of core 1's
        clean commit, so the case is not shown. The data checks pass.
-   * - ``top_random_atomics_c2``
-     - The memory port's assertion ``a_one_per_line`` fires at cycle 8280 (seed 6): an AXI
-       write burst to line 0x10205 starts while another burst to it is outstanding. A second
-       data transaction on a line before the first is done at the memory side can be a
-       coherence fault. Its two bus transactions are not yet traced. The same seed of
-       ``top_random_atomics_errors_c2`` no longer fires it, and passes.
+   * - ``top_random_atomics_errors_c2``
+     - The memory port's assertion ``a_one_per_line`` fires at about cycle 6851 (seed 8): a data
+       transaction on a line commits while the memory side still has another one on that line
+       in flight. This can be a coherence fault at the memory side. The two bus transactions
+       are not yet traced. A trial MSHR waiter order (below) moved the same report to
+       ``top_random_atomics_c2`` at cycle 8280 and cleared it here, so it depends on timing
+       rather than on one L1 sequence.
+   * - ``top_perf_stream_c8``
+     - The response channel meets its target (90.2 percent busy against 85), but some loads
+       respond after 4,956 cycles against the specification's bound of 3,504. A miss that
+       finds every MSHR busy waits for a free one, and each MSHR that frees goes to a younger
+       request, so one load per thread waits until the stream ends. The bound's walk assumes
+       the oldest waiter gets the next MSHR. A waiter order was built and withdrawn: an age
+       matrix of the 16 queue slots and 8 store-buffer entries refused for want of an MSHR,
+       which let only the oldest be woken and allocate. With it the longest response was 774
+       cycles, ``top_contend_c8`` and the accept tests passed (0.913 to 0.939 per cycle), but
+       ``top_random_atomics_c2`` failed on the memory port's ``a_one_per_line``, so it was
+       reverted until that report is traced.
    * - ``top_reset_mid_atomics_c2``
      - At cycle 10136 (seed 9) a load of core 0 thread 3 at word 0x20018 reads
        0x33e4ace10ded6598, where the latest store in witness order gives 0x33e4c1a034086598.
@@ -131,12 +143,6 @@ Weaknesses not yet mended
 
    * - weakness
      - found by, and state
-   * - MSHR waiter order
-     - By reasoning. The oldest waiter loses its claim on a free MSHR if it does not come back
-       to S2 within 64 cycles, and a waiter that replays for another reason (a snoop window, a
-       changed line) re-enters behind the others on its next refusal. Both cases can delay a
-       miss past the factor 2 of the response-time bound. No test measures them, and the
-       waiter matrix has no bound checker yet.
    * - Fabric grant bound, proof depth
      - Every requester that A2 passes over now ages, so each held request has the bound that
        the specification derives (design review DF-1). The formal proofs of the grant bounds
