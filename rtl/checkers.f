@@ -11,6 +11,7 @@ rtl/checkers/tsd_wb_buffer_chk.sv
 rtl/checkers/tsd_l1_bus_binds.sv
 rtl/checkers/tsd_core_port_chk.sv
 rtl/checkers/tsd_store_buffer_chk.sv
+rtl/checkers/tsd_mshr_waiters_chk.sv
 rtl/checkers/tsd_tag_pipe_chk.sv
 rtl/checkers/tsd_pipe_binds.sv
 rtl/checkers/tsd_l1_maint_chk.sv

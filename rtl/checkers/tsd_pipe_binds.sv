@@ -76,3 +76,13 @@ bind tsd_store_buffer tsd_store_buffer_chk u_chk (
   .tp_sb_queued_pick_i     (tp_sb_queued_pick_i),
   .cp_sb_release_i         (cp_sb_release_i)
 );
+
+bind tsd_mshr_waiters tsd_mshr_waiters_chk #(
+  .Waiters(Waiters)
+) u_chk (
+  .clk_i    (clk_i),
+  .rst_ni   (rst_ni),
+  .waiting_i(waiting_q),
+  .older_i  (older_q),
+  .oldest_i (oldest_q)
+);
