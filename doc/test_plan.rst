@@ -287,7 +287,9 @@ known-issues list until it passes.
    * - ``top_perf_stream_c8``
      - DR-14
      - Eight cores stream read misses to distinct lines against a 60-cycle memory: the
-       response channel is busy 85 percent of cycles or more.
+       response channel is busy 85 percent of cycles or more. Every thread keeps more misses
+       outstanding than its L1 has MSHRs, so each response within the response-time bound
+       also shows that a freed MSHR goes to the oldest waiting miss.
    * - ``fabric``
      - DR-13, SR-3
      - Arbitration phases, aging, ID exhaustion, BackInvalidate priority and the grant bounds.
