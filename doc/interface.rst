@@ -651,6 +651,12 @@ sets ``BUSY`` in the next cycle. ``BUSY`` falls and ``DONE`` (with ``ERR_STATUS.
 set in the same cycle when the operation has finished. The behaviour of each operation, and
 its outcome where it meets core traffic, is in the specification's maintenance section.
 
+Inside the subsystem the register block drives a ``maint_req_t`` (``start``, ``op``,
+``one_line``, ``line``) into every L1 (``regs_l1_maint_i``) and every L2 bank. ``start`` is a
+one-cycle pulse to each share of the operation, and each share answers with a one-cycle done
+pulse (``l1_regs_maint_done_o`` for an L1) when it has finished. An L1 takes a new start only
+after its done pulse.
+
 Register timing
 ~~~~~~~~~~~~~~~
 
@@ -878,8 +884,10 @@ the operation performs.
      - a cbo.zero zeroes its line. ``addr`` is the line's first word.
 
 ``addr`` is the word address (physical address bits 39 to 3) and ``thread`` and ``tag`` are
-the request's. Events of one cycle are ordered by slot index, and all of them come after any
-commit broadcast in the same cycle. The witness order is the commit order merged with each
+the request's. Slots 0 and 1 hold events of the MSHR line buffers (slot 1 only for an atomic
+served from one), slot 2 a load of S3 or an atomic run from the pipeline, and slot 3 a store of
+S3. Events of one cycle are ordered by slot index, and all of them come after any commit
+broadcast in the same cycle. The witness order is the commit order merged with each
 L1's event order: an event of cycle ``k`` comes after every commit of cycle ``k`` or earlier.
 
 Where requests meet
@@ -902,6 +910,24 @@ Where requests meet
      - performed in store-buffer drain order, which is free between threads
    * - an LR/SC window and another local thread's write to its line
      - the write waits until the window closes
+   * - an LR/SC window and another agent's transaction to its line
+     - the transaction is killed at T+3 and retried; no new window opens on the line until it
+       has committed
+   * - an atomic or CBO and an older request of its thread to its line
+     - the atomic or CBO waits for that request's response
+   * - an LR or SC and an older atomic or CBO of its thread to any line
+     - the LR or SC waits for that response
+   * - an atomic or CBO and an older store-buffer entry of its thread
+     - the atomic or CBO waits until the entry has performed
+   * - an AMO and a pass to another word of its row
+     - the pass waits until the AMO's row write has landed
+   * - an atomic or CBO and an MSHR on its line
+     - the atomic or CBO waits for the MSHR's install; it never joins the MSHR
+   * - a cbo.clean or cbo.flush and this cache's own dirty copy of the line
+     - the copy is supplied to memory at the CBO's commit, and the CBO answers after the
+       memory side's acknowledgment
+   * - a CBO and a victim entry of its line in this cache
+     - the CBO waits until the entry is freed
    * - two cores, requests to one line in one cycle
      - one is granted (A2 priority), the other is masked while the first is in the window,
        then killed while the first is ordered and not installed, and retried aged. Their
@@ -927,9 +953,11 @@ Where requests meet
      - it kills the transaction at T+3
    * - BackInvalidate and any L1 request
      - the BackInvalidate wins
-   * - the response port: S3 response, line-buffer response, store acknowledgment
-     - S3 first, then a line-buffer response that has waited 8 cycles, then core-port
-       responses (acknowledgments, errors, fences), then line-buffer responses
+   * - the response port: atomic write stage, S3 response, line-buffer response, store
+       acknowledgment
+     - the atomic write stage or S3 first (the pipeline never lets both answer in one
+       cycle), then a line-buffer response that has waited 8 cycles, then core-port responses
+       (acknowledgments, errors, fences), then line-buffer responses
    * - an error and a W1C of its status bit in one cycle
      - the bit stays set
    * - an error and a write that clears its log's ``VALID`` or a count in one cycle

@@ -16,16 +16,14 @@ Features not yet built
 
    * - item
      - state
+   * - Store merged after the grant
+     - The specification lets a store merge into a granted ReadShared and issue an Upgrade
+       after an S install. The MSHR file refuses that merge instead, and the store waits for
+       the fill and then upgrades on its own. The result is the same, but the specification
+       and the RTL must be brought to one rule.
    * - Atomics merging into an MSHR
      - An AMO, LR or SC that meets an MSHR on its line does not become one of its targets. It
        waits for that MSHR's install and then runs on the installed line.
-   * - Cache-block operations
-     - cbo.clean, cbo.flush, cbo.inval and cbo.zero are answered ``RSP_ERROR`` with no side
-       effect. The snoop pipeline and the memory port handle CleanShared, CleanInvalid,
-       MakeInvalid and MakeUnique from other agents.
-   * - L2 maintenance walk
-     - The L2 banks take ``maint_req_t`` but never answer with done, so a maintenance
-       operation with L2 scope stays busy until reset.
    * - Corrected words after a cleaning read
      - A bank writes a corrected line back after a read hit, but not after the read of a
        cbo.clean or cbo.flush cleaning, although a cleaned line stays in the L2. A later hit on
@@ -35,15 +33,11 @@ Features not yet built
        one without an owner and completes it at the commit without taking the data. This
        waits for the fabric to count the requester's own owner answer for CleanShared and
        CleanInvalid, as the cache-block operations need in both builds.
-   * - Maintenance engine in the caches
-     - The maintenance registers and the sequencer in the register block are built, but no
-       L1 and no L2 bank has its share of the walk yet. The L1 walk waits for the
-       cache-block operations, whose passes it reuses. A write of ``MAINT_CTRL.START`` is
-       accepted and ``MAINT_STATUS.BUSY`` then stays high until reset, so every later write of
-       ``MAINT_CTRL`` or ``MAINT_ADDR`` ends with ``PSLVERR``.
-   * - L2 error logs and injection
-     - The L2 banks log their ECC errors and take injections in the L2 build. The bus-only
-       top ties these ports off.
+   * - Maintenance engine in the L2
+     - The L1 share of every operation is built (``SCOPE`` L1, LINE and the L1 part of ALL).
+       The L2 banks take ``maint_req_t`` but never answer with done, so ``SCOPE`` L2, and
+       ``SCOPE`` ALL in the L2 build, leave ``MAINT_STATUS.BUSY`` high until reset, and every
+       later write of ``MAINT_CTRL`` or ``MAINT_ADDR`` ends with ``PSLVERR``.
 
 Failing tests
 -------------
@@ -54,48 +48,35 @@ Failing tests
 
    * - test
      - reason
-   * - ``top_random_atomics_c2``, ``top_random_atomics_c8``,
-       ``top_random_atomics_errors_c2``, ``top_reset_mid_atomics_c2``,
-       ``top_random_atomics_contend_c8``
-     - Their mixes hold CBOs, which are not built and answer ``RSP_ERROR``. In
-       ``top_random_atomics_contend_c8`` (32 threads, 80 percent of requests on four lines)
-       two AMOs to one line also respond after up to 3,573 cycles, against the
-       specification's bound of 3,306 for the AXI latency of that run. The checker finds no
-       other fault in these runs.
-   * - ``top_amo_after_store_c2``
-     - cbo.zero is not built. The AMO and LR/SC rounds pass.
-   * - ``top_cbo_c2``, ``top_dr01_zero_then_unique_c2``, ``top_self_clean_full_wb_c2``,
-       ``top_store_vs_clean_c2``, ``top_cbo_dma_c2``
-     - Cache-block operations are not built.
+   * - ``top_store_vs_clean_c2``
+     - In none of the eight rounds did core 0's stores perform on both sides of core 1's
+       clean commit, so the case is not shown. The data checks pass.
+   * - ``top_self_clean_full_wb_c2``
+     - The clean commits (cycle 161 with seed 1) before any victim's WriteBack has committed,
+       so the test sees no full victim entries at the clean's commit. Its other checks pass.
    * - ``coh_unit``
      - Its store-refusal case expects the MSHR file to refuse a store after the grant of a
        ReadShared or into a snarfing entry. The specification now lets that store merge, and
        the entry continues as an Upgrade after an S install, so the bench case disagrees with
        the specification and is to be rewritten.
-   * - ``top_register_map_c2``, ``top_register_map_c8``
-     - No L1 answers a maintenance start yet, so the idle invalidate of L1 0 that the test
-       starts never ends and ``MAINT_STATUS.DONE`` is never set. The rest of the register walk
-       passes.
-   * - ``top_victim_kill_c2``, ``top_copyback_snoop_c2``
-     - They pass on the branch that holds target merging alone but fail once the atomics and
-       register-block RTL are merged in: a killed WriteBack is never seen ordered in the test's
-       window, and in the copyback test no request is killed by a supply copy in flight. The
-       cause is not yet found.
-   * - ``top_maint_c2``, ``top_maint_c8``, ``top_maint_reset_c2``
-     - No L1 answers a maintenance start yet, so the first operation stays busy and the test
-       stops after 50,000 cycles.
-   * - ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``
-     - Target merging is not built, so the six loads of two cores to one failing line take
-       four AXI reads and the error is logged four times.
-   * - ``top_load_merge_c2``, ``top_merge_full_c2``, ``top_merge_stores_c2``,
-       ``top_merge_store_granted_c2``, ``top_merge_order_c2``, ``top_merge_snarf_c2``
-     - Target merging is not built. The perform record also does not yet say whether an
-       operation performed from an MSHR line buffer, and which MSHR, so no test can see a
-       merge happen. Each test fails with "no ... merged" until both are in.
-   * - ``top_random_merge_c2_s1``, ``top_random_merge_c2_s2``, ``top_random_merge_c8``,
-       ``l1_random_merge_s1``
-     - Target merging is not built, so no MSHR serves two targets and no store turns a waiting
-       ReadShared into a ReadUnique.
+   * - ``top_maint_c2``, ``top_maint_c8``
+     - Every operation ends and the memory checks after the clean and the flush of everything
+       pass. The test expects ``irq_o`` high two cycles after it has cleared
+       ``MAINT_STATUS.DONE``, which is the same bit as ``ERR_STATUS.MAINT_DONE``, so the
+       interrupt has already fallen (four failures in each). ``top_maint_c8`` also reports
+       MSHRs that served more than four targets, as ``top_random_c8_s1`` does.
+   * - ``top_maint_l2_c2``, ``top_maint_l2_c8``, ``top_maint_reset_l2_c2``
+     - No L2 bank answers a maintenance start, so the first operation with L2 scope stays busy
+       and the test stops after 50,000 cycles.
+   * - ``top_ecc_l2_c2``, ``top_ecc_l2_c8``
+     - The L2 does not write a corrected word back, and an armed flip is not taken by the
+       array write of a WriteBack into the L2, so ``INJ_CTRL.ARM`` stays set. The L1 rounds
+       pass.
+   * - ``top_registers_l2_c2``, ``top_registers_l2_c8``
+     - In the L2 build an AXI write error on a victim written back to memory is not logged.
+   * - ``l2_bank_directed``, ``l2_bank_reset``
+     - The L2 bank testbench drives an error-ready input (``regs_bank_err_ready_i``) that the
+       L2 bank does not have, so it does not compile.
    * - ``l2_bank_random_s1``, ``l2_bank_random_s2``
      - A request to a line whose eviction is ending (the victim's BRESP has come, the fill's tag
        is not yet written) is not killed and hits the evicted way. It gets the L2's stale data,
@@ -137,17 +118,18 @@ Failing tests
      - The L2 bank checker's ``a_sweep_quiet`` fires two cycles into the sweep that follows a
        second reset: a tag write or array access is seen during the sweep. The bench's own
        checks pass in all four tests.
-   * - ``top_random_c2_s1``, ``top_random_c2_s2``, ``top_random_c8_s1``, ``top_random_c8_s2``,
-       ``top_sets_c8``, ``top_contend_c8``, the reset tests (``top_reset_mid_*``, ``top_reset_sweep_*``) and their
-       L2-build twins, ``top_random_errors_l2_c2``, ``top_contend_l2_c8``,
-       ``top_random_merge_l2_c8``
-     - The merge monitor reports MSHRs that served more than 4 targets once the atomics unit is
-       in the L1. The same tests pass with the monitor alone and with the atomics unit alone.
-       Every other check of these tests passes, the readies' rise after reset included. The
-       cause is not yet found.
    * - ``top_copyback_snoop_l2_c2``, ``top_victim_kill_l2_c2``
      - In the L2 build a request of core 1 meets the copyback of the line and is not killed.
        The cause is not yet found.
+   * - ``top_random_c2_s1``, ``top_random_c2_s2``, ``top_random_c8_s1``, ``top_random_c8_s2``,
+       ``top_reset_mid_c2``, ``top_reset_mid_c8``, ``top_reset_sweep_c2``,
+       ``top_reset_sweep_c8``, ``top_sets_c8``, ``top_contend_c8``, ``top_random_atomics_c8``,
+       ``top_random_atomics_contend_c8``, ``top_reset_mid_atomics_c2``,
+       ``top_random_amo_lrsc_c8``, ``top_random_merge_c8``
+     - The merge monitor reports MSHRs that served more than four targets (one to 49 per
+       run), and nothing else fails. ``top_random_c2_s1`` passed on this branch before the atomics and cache-block
+       work was merged, and it and ``top_random_c8_s1`` fail the same way on that work's own
+       branch. Not yet traced.
    * - ``top_perf_stream_c8``
      - The response channel meets its target (90.2 percent busy against 85), but some loads
        respond after 4,956 cycles against the specification's bound of 3,504. A miss that
@@ -166,6 +148,30 @@ Weaknesses not yet mended
 
    * - weakness
      - found by, and state
+   * - Maintenance walk line in S1
+     - Reading of the RTL. A walk pass takes its line from the tag row in S1, so the MSHR and
+       writeback-buffer lookups of S1 start after a way select of the tag RAM output. The
+       path has not yet been through synthesis at 2.5 ns.
+   * - Maintenance walk rate on an idle L1
+     - Reading of the RTL and the times in ``top_maint_c2``. A walk pass in S2 keeps S0 off
+       its set and bank, as every pass other than a load does, so consecutive positions of one
+       set issue two in every three cycles and the specification's rate of one line a cycle
+       on an idle L1 is not met. A walk pass writes no data row and could release S0. A trial
+       of that change made ``top_maint_reset_c2`` (seed 1) fail at cycle 5192 on the memory
+       port's one-transaction-per-line assertion, after the third reset, with an AXI write to
+       line 0x405003 while another write to it was outstanding. That clash is not yet traced
+       and the change is not in.
+   * - Maintenance fault m34 survives
+     - ``make mutants`` run of m34 (a whole-L1 or one-line operation ends one cycle after its
+       start instead of after the L1 walk). ``top_maint_reset_c2`` starts no later operation
+       on that L1 and does not check that ``DONE`` follows the walk, so the fault survives.
+       ``top_maint_c2`` runs operations back to back and may catch it, but it fails on its
+       interrupt check, so it cannot be the fault's test yet.
+   * - Maintenance tests and the CBO merge race
+     - No test shows that a maintenance pass met a core request on its line. The race in
+       which a store merged into a CBO MSHR allocated in the same cycle was found by
+       ``top_maint_c2`` through the reference model and is fixed, but no test checks for it
+       directly.
    * - Fabric grant bound, proof depth
      - Every requester that A2 passes over now ages, so each held request has the bound that
        the specification derives (design review DF-1). The formal proofs of the grant bounds
@@ -268,9 +274,9 @@ Checks not yet run
           - 27 of the 30 mutant rows are drawn. The three rows of the L2 are drawn once the L2's
        own tests pass in the suite. The
        register block grew into three units: its old row's line is gone, a replacement row
-       (m32) survives ``apb_regs`` because that test reads no maintenance register, and the
-       error-log and maintenance units get one row each once their own tests pass on this
-       branch, which makes 32 rows.
+       (m32) survives ``apb_regs`` because that test reads no maintenance register, the
+       error-log unit has one row (m33), and the maintenance unit gets one once its own test
+       passes, which makes 32 rows.
    * - Place and route, equivalence, gate-level simulation
      - ``make pnr`` is not written. No routed netlist exists, so no equivalence check and no
        netlist simulation from unknown state has been run.

@@ -73,7 +73,8 @@ Units
 -----
 
 One L1 (``tsd_l1``) contains the core port, the tag and state pipeline, the data array, the
-MSHR file, the store buffer, the snoop pipeline, the writeback buffer and the atomics unit. The
+MSHR file, the store buffer, the snoop pipeline, the writeback buffer, the atomics unit and
+the maintenance walker (``tsd_l1_maint``). The
 bus fabric holds the arbiter, the snoop window, the ordering point, the ID pool, the response
 channel and the completion channel. The memory side is the AXI4 memory port in the bus-only
 build and the L2 banks in front of it in the L2 build. The APB register block holds
@@ -270,15 +271,19 @@ port and answers the core. An AMO or SC that hits E turns the line to M in S2. R
 whole row from the atomic's S0 until its A2 write, and S0 issues nothing in the cycle after an
 atomic, so that no S3 write or response meets the A2 write or response.
 
-An atomic that misses, or hits S or O, becomes an MSHR target, a ReadUnique or an Upgrade, and
-does not merge into an MSHR that is already there: it replays until that MSHR installs. When
+An AMO or LR that misses, or hits S or O, becomes an MSHR target, a ReadUnique or an Upgrade,
+and so does an SC that holds its reservation on an S or O line. An atomic does not merge into an
+MSHR that is already there: it replays until that MSHR installs. When
 the data is in, the MSHR hands the target's word to A1 and waits for the result from A2 before
 it serves its next target, so a younger target of the same MSHR sees the new word. The AMO then
 answers from A2 and the line installs M. The pipeline leaves the response port free in the
 cycle such an answer takes it.
 
 A failed SC answers 1 and writes nothing; a successful SC answers 0. An SC without its
-reservation fails in S2 without a bus request, whatever the line's state. An AMO or LR that
+reservation fails in S2 without a bus request, whatever the line's state, and so does an SC
+that misses. An LR or SC waits until every older atomic and CBO of its thread has responded,
+so that it sees the reservation the older ones left, and every SC, failed or not, clears its
+thread's reservation. An AMO or LR that
 reads a poisoned word answers ``RSP_POISON`` and writes nothing, and such an LR sets no
 reservation.
 
@@ -288,8 +293,8 @@ the line, and by eviction. After an LR responds, the line is protected by a forw
 window of ``LRSC_WINDOW`` cycles (128 after reset). During the window every snoop to the line
 is killed, ReadShared included, other local threads' stores, AMOs and CBOs to it replay, and it
 cannot be evicted. An SC inside the window therefore always completes in the L1. The window
-closes at the thread's SC, at the thread's next request other than an SC or a fence, or at
-timeout. The count stops while the thread's SC is in S1 or S2, so an SC that reached the
+closes at the thread's SC, at the thread's next request other than an SC or a fence, when a
+later LR of the thread takes the reservation to another line, or at timeout. The count stops while the thread's SC is in S1 or S2, so an SC that reached the
 pipeline in time is never failed by the timeout. The window opens in A1, where the LR also
 replays if a snoop it does not kill is in the snoop window (rule 3).
 
@@ -312,6 +317,36 @@ follows within the window with no request between them succeeds. While threads c
 line, at least one SC succeeds or one killed or replayed request completes in every
 ``LRSC_WINDOW + G + 5 + D`` cycles, with ``G`` and ``D`` as in the response-time bound below, so
 the line never livelocks and every request to it meets at most one window per attempt.
+
+Cache-block operations
+----------------------
+
+A CBO goes through S0 to S2 like an atomic and, in S2, becomes an MSHR of its own: cbo.clean
+issues CleanShared, cbo.flush CleanInvalid, cbo.inval MakeInvalid and cbo.zero MakeUnique. It
+replays while the line is transient or has an MSHR, while another local thread's window holds
+the line, while a snoop it does not kill is in the snoop window, and while the line is still in
+this cache's writeback buffer (so a victim's WriteBack reaches memory first). It waits for its
+thread's older store-buffer entries like an atomic.
+
+A clean, flush or inval leaves the line's state alone in S2. This cache's own copy changes at
+the commit, in the snoop pipeline, as another agent's copy does: an M or O line supplies its
+data to memory from the supply entry (``LS_COPY_O`` then O for a clean, ``LS_COPY_I`` then I
+for a flush), an E or S line goes to I for a flush, and every copy goes to I for an inval. A
+dirty copy is dropped by cbo.inval, whose line then reads as memory holds it. The own owner
+answer counts in the commit's owner bit for CleanShared and CleanInvalid, so the memory side
+takes the data. With an owner, the MSHR answers after the memory side's acknowledgment on the
+completion channel, that is after BRESP, and with the error it carries. Without one, it answers
+at the commit. The MSHR then frees without a fill and without a state write. A clean leaves
+this cache's dirty copy in O, although memory then holds the same data.
+
+A cbo.zero that hits turns the line to ``LS_UPG_S`` (from E or S) or ``LS_UPG_O`` (from M or
+O), and one that misses allocates a way in ``LS_FILL``, as an Upgrade or a miss does. At the
+commit of its MakeUnique the MSHR zeroes its line buffer without reading, answers the core,
+records the zeroed line in the perform record (``PERF_ZERO``) and installs the line M.
+
+A CBO answers ``RSP_OKAY`` with data 0, or ``RSP_ERROR`` when the memory side's write of its
+data failed. A flush or inval of this cache also clears every reservation on the line, as
+another agent's would.
 
 Snoop pipeline
 --------------
@@ -750,16 +785,21 @@ Maintenance
 
 The maintenance engine runs one operation at a time, started by a write of ``MAINT_CTRL``
 with ``START`` set. It drives a maintenance port (``maint_req_t``) into each L1 and each L2
-bank, and each one answers with a done pulse when its share is finished. ``MAINT_STATUS.BUSY``
+bank, and each one answers with a done pulse when its share is finished. In an L1 the port
+goes to the maintenance walker, which offers one pass at a time to S0 of the tag pipeline and
+counts the passes between S0 and S2 and the MSHRs it has taken. ``MAINT_STATUS.BUSY``
 is high from the cycle after the start until the cycle in which the last share is done, when
 ``DONE`` and ``ERR_STATUS.MAINT_DONE`` are set.
 
 Whole L1 (``SCOPE`` L1, or every L1 at once for ``SCOPE`` ALL). The L1 walks its 512 line
 positions in set order and way order within a set. Each position is one maintenance pass,
-which enters S0 as a pass source behind the store-buffer drain and the thread heads. A
-maintenance pass that has waited 8 cycles takes the next slot, so the walk advances by at least
-one line every 9 cycles under any traffic and by one line a cycle on an idle L1. The pass acts
-on the line that the position holds when the pass reaches S1:
+which enters S0 as a pass source behind the store-buffer drain, the thread heads and the
+bypass load. A maintenance pass that has waited 8 cycles takes the next slot ahead of them, so
+the walk advances by at least one line every 9 cycles under any traffic and by one line a
+cycle on an idle L1.
+The pass carries only the set and way. S1 reads the line address from the tag row and looks
+the line up in the MSHRs and the writeback buffer as for any pass, and the pass acts on the
+line that the position holds at that time:
 
 .. list-table::
    :header-rows: 1
@@ -781,7 +821,7 @@ on the line that the position holds when the pass reaches S1:
      - I, dirty data discarded, no bus transaction
      - as ``cbo.clean`` of the line issued by this L1
      - as ``cbo.flush`` of the line issued by this L1
-   * - transient, or held by an LR/SC window
+   * - transient, held by an LR/SC window, with an MSHR of its own or in the snoop window
      - the pass replays until the line is stable
      - same
      - same
@@ -789,8 +829,10 @@ on the line that the position holds when the pass reaches S1:
 A pass that needs a resource it cannot get (an MSHR or a writeback entry for a write-back)
 replays as a thread's CBO does. The walk issues one position a cycle without waiting for
 results. When a pass replays, the walk goes back to that position and issues again from there,
-so a position can be passed more than once, and the rules below refer to its last pass. The
-share is done when the pass at the last position has completed and no earlier pass replays.
+so a position can be passed more than once, and the rules below refer to its last pass. A
+``CLEAN`` or ``FLUSH`` of a dirty line takes an MSHR as the CBO would, and the MSHR answers
+the walker instead of a thread. The share is done when the pass at the last position has left
+S2, no earlier pass replays and every MSHR that the walk took has finished.
 
 Whole L2 (``SCOPE`` L2, or after every L1 for ``SCOPE`` ALL, L2 build). Each bank walks its
 256 sets and 16 ways, one way a cycle where its own pipeline leaves a slot. ``CLEAN`` writes a
@@ -803,14 +845,20 @@ the whole subsystem to memory.
 
 One line (``SCOPE`` LINE). The engine hands ``cbo.clean``, ``cbo.flush`` or ``cbo.inval`` of
 the line at ``MAINT_ADDR`` to the L1 of core ``TARGET``, which performs it exactly as a CBO from
-one of its threads, with its effect in every cache and in the L2. The operation is done when
-that CBO would respond. Its error status is logged, not reported in ``MAINT_STATUS``.
+one of its threads, with its effect in every cache and in the L2. It enters S0 as a walk pass
+does. The operation is done when that CBO would respond. Its error status is logged, not
+reported in ``MAINT_STATUS``.
 
 Core traffic goes on during an operation. These rules state the outcome where the two meet:
 
 * A core request and a maintenance pass on one line in one L1 are ordered freely. The request
   sees the line as it is before the pass or as the pass leaves it. A load after an
-  invalidating pass misses and refetches the line.
+  invalidating pass misses and refetches the line. A store that performed in the line before
+  an ``INVALIDATE`` pass dropped it is lost with the rest of the dirty data.
+* A walk pass and a core request that meets it in the pipeline follow the hazard rules of any
+  two passes. A request behind a pass that drops a line sees the line in I through the S1
+  bypass, and a walk pass behind a request that allocates the way sees the line in FILL and
+  replays.
 * A line installed or written at a position that the walk has already passed is not affected.
   A line installed or written at a position that the walk has not yet reached is handled when
   the walk reaches it.

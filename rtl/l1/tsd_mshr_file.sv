@@ -33,6 +33,7 @@ module tsd_mshr_file
   output l1_wake_t                             mf_l1_wake_o,
   output perf_event_t  [1:0]                   mf_perf_o,
   output err_event_t                           mf_regs_err_o,
+  output logic                                 mf_mt_done_o,
 
   // Atomic targets, run in the atomics unit on the line buffer's word
   output au_op_t                               mf_au_op_o,
@@ -45,6 +46,7 @@ module tsd_mshr_file
   input  bus_snoop_t                           bus_l1_snoop_i,
   input  bus_commit_t                          bus_l1_commit_i,
   input  bus_beat_t                            bus_l1_beat_i,
+  input  bus_cmpl_t                            bus_l1_cmpl_i = '0,
 
   // Snoop pipeline
   input  bus_snoop_t                           sp_h4_snoop_s1_i,
@@ -116,7 +118,10 @@ module tsd_mshr_file
   logic         [WordW-1:0]                                srv_word;
   logic                                                    srv_poison;
   logic                                                    srv_store;
+  logic                                                    srv_maint;
   logic                                                    srv_atomic;
+  logic                                                    srv_zero;
+  logic         [Mshrs-1:0]                                zero_fill;
   logic                                                    srv_au_sent_q;
   logic                                                    srv_step;
   logic                                                    srv_last;
@@ -169,6 +174,7 @@ module tsd_mshr_file
       .bus_l1_commit_i (bus_l1_commit_i),
       .bus_l1_beat_i   (bus_l1_beat_i),
       .sp_h4_snoop_s1_i(sp_h4_snoop_s1_i),
+      .bus_l1_cmpl_i   (bus_l1_cmpl_i),
       .rd_gnt_i        (rd_gnt[i]),
       .rd_done_i       (rd_done[i]),
       .wr_gnt_i        (wr_gnt[i]),
@@ -207,7 +213,7 @@ module tsd_mshr_file
                    CountW'(MshrTargets);
     assign early = (entry[i].phase == MPH_WAIT) || (entry[i].phase == MPH_BCAST) ||
                    (entry[i].phase == MPH_ORDERED) || (entry[i].phase == MPH_SNARF);
-    assign merge_ok[i] = room && early;
+    assign merge_ok[i] = room && early && (entry[i].req != MREQ_ZERO) && !req_is_cbo(entry[i].req);
   end
 
   // Find the threads with a load target still to serve, counting the S2 pass on the line. A
@@ -246,7 +252,9 @@ module tsd_mshr_file
     if (alloc_now && (tp_mf_alloc_s2_i.line == tp_h4_lookup_line_s1_i)) begin
       mf_tp_lookup_s1_o.mshr_hit      = tp_h4_lookup_valid_s1_i;
       mf_tp_lookup_s1_o.mshr_idx      = alloc_idx_q;
-      mf_tp_lookup_s1_o.mshr_merge_ok = tp_h4_lookup_valid_s1_i;
+      mf_tp_lookup_s1_o.mshr_merge_ok = tp_h4_lookup_valid_s1_i
+                                      && (tp_mf_alloc_s2_i.req != MREQ_ZERO)
+                                      && !req_is_cbo(tp_mf_alloc_s2_i.req);
       mf_tp_lookup_s1_o.mshr_committed = 1'b0;
       mf_tp_lookup_s1_o.mshr_load_threads = '0;
       if (tp_mf_alloc_s2_i.target.kind == TGT_LOAD) begin
@@ -339,6 +347,10 @@ module tsd_mshr_file
           end
         end
       end
+      if (zero_fill[i]) begin
+        lb_q[i]        <= '0;
+        lb_poison_q[i] <= '0;
+      end
       if (srv_merge && (srv_idx_q == MshrW'(i))) begin
         lb_q[i][srv_target.word] <= merge_word;
         if (srv_target.be == '1) begin
@@ -386,11 +398,12 @@ module tsd_mshr_file
   assign srv_word   = lb_q[srv_idx_q][srv_target.word];
   assign srv_poison = lb_poison_q[srv_idx_q][srv_target.word];
   assign srv_store  = srv_target.kind == TGT_STORE;
+  assign srv_maint  = srv_target.kind == TGT_MAINT;
   assign srv_atomic = !srv_err && ((srv_target.kind == TGT_AMO) || (srv_target.kind == TGT_LR)
                                    || (srv_target.kind == TGT_SC));
   assign srv_step   = srv_valid_q && !srv_chain
                    && (srv_atomic ? (srv_au_sent_q && au_mf_result_a2_i.valid)
-                                  : (srv_store || cp_mf_rsp_ready_i));
+                                  : (srv_store || srv_maint || cp_mf_rsp_ready_i));
   assign srv_last   = CountW'(srv_pos_q) == (count_q[srv_idx_q] - CountW'(1));
   assign srv_merge  = srv_step && srv_store && !srv_err;
   assign srv_load   = !srv_valid_q || (srv_step && srv_last) || srv_chain;
@@ -459,6 +472,15 @@ module tsd_mshr_file
     mf_au_write_o.line   = srv_line;
   end
 
+  // Zero the line buffer of a committed MakeUnique, which takes no data, and record the zeroed
+  // line when its cbo.zero is served
+  for (genvar i = 0; i < Mshrs; i++) begin : gen_zero_fill
+    assign zero_fill[i] = entry[i].valid && (entry[i].phase == MPH_ORDERED)
+                       && (entry[i].req == MREQ_ZERO) && (entry[i].half != '1);
+  end
+
+  assign srv_zero = (srv_target.kind == TGT_CBO) && (entry[srv_idx_q].req == MREQ_ZERO);
+
   for (genvar i = 0; i < Mshrs; i++) begin : gen_serve_done
     assign serve_done[i] = ((srv_step && srv_last) || srv_chain) && (srv_idx_q == MshrW'(i));
   end
@@ -466,13 +488,14 @@ module tsd_mshr_file
   // Answer loads and the kinds not run here, and report stores. Fields stay zero while idle so
   // that no unwritten target or line buffer reaches the outputs.
   always_comb begin
-    mf_cp_rsp_valid_o = srv_valid_q && !srv_store && !srv_atomic && cp_mf_rsp_ready_i;
+    mf_cp_rsp_valid_o = srv_valid_q && !srv_store && !srv_atomic && !srv_maint
+                     && cp_mf_rsp_ready_i;
     mf_cp_rsp_o       = '0;
     if (mf_cp_rsp_valid_o) begin
       mf_cp_rsp_o.thread = srv_target.thread;
       mf_cp_rsp_o.tag    = srv_target.tag;
-      mf_cp_rsp_o.data   = srv_word;
-      if (srv_err || (srv_target.kind != TGT_LOAD)) begin
+      mf_cp_rsp_o.data   = (srv_target.kind == TGT_LOAD) ? srv_word : '0;
+      if (srv_err || ((srv_target.kind != TGT_LOAD) && (srv_target.kind != TGT_CBO))) begin
         mf_cp_rsp_o.status = RSP_ERROR;
       end else if (srv_poison) begin
         mf_cp_rsp_o.status = RSP_POISON;
@@ -492,9 +515,10 @@ module tsd_mshr_file
 
   always_comb begin
     mf_perf_o = '0;
-    if ((mf_cp_rsp_valid_o && (mf_cp_rsp_o.status != RSP_ERROR)) || srv_merge) begin
+    if ((mf_cp_rsp_valid_o && (mf_cp_rsp_o.status != RSP_ERROR)
+         && ((srv_target.kind == TGT_LOAD) || srv_zero)) || srv_merge) begin
       mf_perf_o[0].valid  = 1'b1;
-      mf_perf_o[0].kind   = srv_merge ? PERF_STORE : PERF_LOAD;
+      mf_perf_o[0].kind   = srv_merge ? PERF_STORE : srv_zero ? PERF_ZERO : PERF_LOAD;
       mf_perf_o[0].thread = srv_target.thread;
       mf_perf_o[0].tag    = srv_target.tag;
       mf_perf_o[0].addr   = {srv_line, srv_target.word};
@@ -514,13 +538,16 @@ module tsd_mshr_file
     end
   end
 
+  // Tell the maintenance walker that its CBO has finished
+  assign mf_mt_done_o = srv_step && srv_maint;
+
   // Count the cycles a line-buffer response waits for the port
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_wait_q   <= '0;
       rsp_urgent_q <= 1'b0;
     end else begin
-      if (!srv_valid_q || srv_store || srv_atomic || cp_mf_rsp_ready_i) begin
+      if (!srv_valid_q || srv_store || srv_atomic || srv_maint || cp_mf_rsp_ready_i) begin
         rsp_wait_q   <= '0;
         rsp_urgent_q <= 1'b0;
       end else begin
@@ -667,7 +694,7 @@ module tsd_mshr_file
                         (side_idx[b] == MshrW'(i));
         rd_gnt[i][b]  = h4_mf_side_gnt_i[b] && !mf_h4_side_req_o[b].write &&
                         (side_idx[b] == MshrW'(i));
-        rd_done[i][b] = rd_pend_q[b].valid && (rd_pend_q[b].idx == MshrW'(i));
+        rd_done[i][b] = (rd_pend_q[b].valid && (rd_pend_q[b].idx == MshrW'(i))) || zero_fill[i];
       end
     end
   end
@@ -707,7 +734,7 @@ module tsd_mshr_file
 
   always_comb begin
     mf_tp_state_wr_o       = '0;
-    mf_tp_state_wr_o.valid = inst_valid;
+    mf_tp_state_wr_o.valid = inst_valid && !req_is_cbo(entry[inst_idx].req);
     mf_tp_state_wr_o.set   = set_of_line(entry[inst_idx].line);
     mf_tp_state_wr_o.way   = entry[inst_idx].way;
     mf_tp_state_wr_o.state = inst_state;
