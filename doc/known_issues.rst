@@ -81,6 +81,23 @@ Failing tests
      - A request to a line whose eviction is ending (the victim's BRESP has come, the fill's tag
        is not yet written) is not killed and hits the evicted way. It gets the L2's stale data,
        or it takes ownership of a line that then leaves the L2, and inclusion is lost.
+   * - ``top_victim_kill_c2``, ``top_copyback_snoop_c2``
+     - They pass on the branch that holds target merging alone but fail once the atomics and
+       register-block RTL are merged in: a killed WriteBack is never seen ordered in the test's
+       window, and in the copyback test no request is killed by a supply copy in flight. The
+       cause is not yet found.
+   * - ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``
+     - Target merging is not built, so the six loads of two cores to one failing line take
+       four AXI reads and the error is logged four times.
+   * - ``top_load_merge_c2``, ``top_merge_full_c2``, ``top_merge_stores_c2``,
+       ``top_merge_store_granted_c2``, ``top_merge_order_c2``, ``top_merge_snarf_c2``
+     - Target merging is not built. The perform record also does not yet say whether an
+       operation performed from an MSHR line buffer, and which MSHR, so no test can see a
+       merge happen. Each test fails with "no ... merged" until both are in.
+   * - ``top_random_merge_c2_s1``, ``top_random_merge_c2_s2``, ``top_random_merge_c8``,
+       ``l1_random_merge_s1``
+     - Target merging is not built, so no MSHR serves two targets and no store turns a waiting
+       ReadShared into a ReadUnique.
    * - ``l1_random_merge_s2``
      - A load binds the dirty value of a line in the cycle a remote MakeInvalid commits on it.
        Its perform event comes two cycles after its array read, in the commit cycle, so the
@@ -102,15 +119,6 @@ Failing tests
        transit hits)
      - They fail in the L2 build for the reason their bus-only twin fails, as listed in
        ``dv/known_failures.list``.
-   * - ``top_perf_stream_l2_c8``
-     - In the L2 build with a cold L2 the response channel is 79.1 percent busy against the
-       target of 85 (``make test-one TEST=top_perf_stream_l2_c8``), and a load waits 3,307
-       cycles against the response bound of 3,072.
-   * - ``top_perf_stream_binv_l2_c8``
-     - With every L2 set full of lines that L1s may hold, each of the 1,001 misses of the
-       measured window took one BackInvalidate, and the response channel was 50.0 percent busy
-       against the target of 85 (``make test-one TEST=top_perf_stream_binv_l2_c8``). Loads also
-       wait past the response bound (up to 9,043 cycles).
    * - ``top_perf_accept_l2_c8``
      - In the L2 build with eight cores the L1s accept 0.66 to 0.84 requests per cycle against
        the target of 0.9 (``make test-one TEST=top_perf_accept_l2_c8``). Two cores meet it.
@@ -130,6 +138,11 @@ Failing tests
        run), and nothing else fails. ``top_random_c2_s1`` passed on this branch before the atomics and cache-block
        work was merged, and it and ``top_random_c8_s1`` fail the same way on that work's own
        branch. Not yet traced.
+   * - ``top_perf_stream_l2_c8``, ``top_perf_stream_binv_l2_c8``
+     - The L2 build misses the streaming target: 84.9 percent busy with a cold L2 and 66.6
+       percent with every victim held in an L1, against 85. Loads wait up to 4,823 and
+       44,175 cycles against the bounds of 3,090 and 3,162. See the L2 streaming weakness
+       below.
    * - ``top_perf_stream_c8``
      - The response channel meets its target (90.2 percent busy against 85), but some loads
        respond after 4,956 cycles against the specification's bound of 3,504. A miss that
@@ -237,19 +250,26 @@ Weaknesses not yet mended
    * - Coverage points
      - Verilator counts procedural statements only, and the test plan's cover points are not
        yet written as cover properties or covergroups.
-         * - L2 streaming rate and fairness under full MSHRs
-     - A scratch run of ``top_perf_stream_c8`` on a copy of the top-level bench set to the L2
-       build (not in the suite) kept the response channel 77.4% busy against 85%, and some
-       loads responded after about 4,800 cycles, past the specification's bound. The 32 L2
-       MSHRs are all in use in that test, each for the AXI latency plus about 15 cycles of
-       queueing, buffer read-out and array and tag writes, which caps the rate near 0.4 lines
-       a cycle. A bank kills a request when its eight MSHRs are in use, and a retried request
-       has no claim on the next MSHR that frees, so later requests can take it first. A trial
-       that reserved freed MSHRs for killed requests left them idle while the requests came
-       back and lowered the rate, so it was not kept. The response-time bound of the
-       specification does not yet count these kills either.
+   * - L2 streaming rate and fairness under full MSHRs
+     - ``make test-one TEST=top_perf_stream_l2_c8`` (cold L2, seed 1) keeps the response
+       channel 84.9 percent busy against 85, and its longest load takes 4,823 cycles against
+       the bound of 3,090. The 32 L2 MSHRs are all in use, each for the AXI latency and a
+       few cycles more per line. Read beats now go straight from AXI to the bank, the fill is
+       written and sent as its last beat arrives, and an MSHR is counted free in the cycle it
+       finishes. This raised the figure from 79.9 percent. The rest of the loss is the time a
+       freed MSHR waits for a request: a bank kills a request while its eight MSHRs are in use,
+       the address channel is then nearly always busy with retries (about 1.5 kills per
+       line), and a killed request has no claim on the next MSHR that frees, so one can lose
+       it again and again. An earlier trial that reserved freed MSHRs for killed requests left
+       them idle while the requests came back and lowered the rate. The response-time bound
+       does not count these kills either. With every victim held in an L1,
+       ``top_perf_stream_binv_l2_c8`` reaches 66.6 percent (50.3 before the L2 took its next
+       BackInvalidate in the grant cycle and before the changes above). There every miss
+       needs a BackInvalidate, and the L2 presents one request at a time, at most one every
+       three cycles, so BackInvalidates are capped near 0.33 a cycle and each MSHR waits for
+       its turn. A queue of memory-side requests in the fabric would lift that cap.
    * - L2 timing
-          - ``make synth`` closes one L2 bank by 32 ps by the layout estimate. Before repair with
+     - ``make synth`` closes one L2 bank by 32 ps by the layout estimate. Before repair with
        ideal clocks the T+2 victim choice misses by up to 280 ps and the sweep's write mask by
        99 ps. The victim choice needs another register stage before layout.
    * - Lost side-read error events
@@ -271,7 +291,7 @@ Checks not yet run
      - ``make coverage`` and ``make formal`` run by hand. They join ``make ci`` once every
        unit runs at the top level.
    * - Mutants
-          - 27 of the 30 mutant rows are drawn. The three rows of the L2 are drawn once the L2's
+     - 27 of the 30 mutant rows are drawn. The three rows of the L2 are drawn once the L2's
        own tests pass in the suite. The
        register block grew into three units: its old row's line is gone, a replacement row
        (m32) survives ``apb_regs`` because that test reads no maintenance register, the
