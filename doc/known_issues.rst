@@ -59,12 +59,6 @@ Failing tests
        ReadShared or into a snarfing entry. The specification now lets that store merge, and
        the entry continues as an Upgrade after an S install, so the bench case disagrees with
        the specification and is to be rewritten.
-   * - ``top_maint_c2``, ``top_maint_c8``
-     - Every operation ends and the memory checks after the clean and the flush of everything
-       pass. The test expects ``irq_o`` high two cycles after it has cleared
-       ``MAINT_STATUS.DONE``, which is the same bit as ``ERR_STATUS.MAINT_DONE``, so the
-       interrupt has already fallen (four failures in each). ``top_maint_c8`` also reports
-       MSHRs that served more than four targets, as ``top_random_c8_s1`` does.
    * - ``top_maint_l2_c2``, ``top_maint_l2_c8``, ``top_maint_reset_l2_c2``
      - No L2 bank answers a maintenance start, so the first operation with L2 scope stays busy
        and the test stops after 50,000 cycles.

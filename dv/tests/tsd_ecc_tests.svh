@@ -273,6 +273,17 @@
     flips = '{0, 37, 63, 68};
     seconds = '{1, 50, 64, 71};
 
+    // Read every present log at its reset value before any clear
+    for (int source = 0; source < header("TSD_SOURCES"); source++) begin
+      if ((source < header("TSD_SRC_L1_MAX") && source >= NumCores) ||
+          (source > header("TSD_SRC_AXI") && !build_l2)) begin
+        continue;
+      end
+      read_expect(log_reg(source, "TSD_LOG_INFO"), header("TSD_LOG_INFO_RESET"));
+      read_expect(log_reg(source, "TSD_LOG_COUNT"), '0);
+    end
+    $display("[%0d] ecc: every present log reads its reset value", cycle);
+
     // A fixed memory latency keeps L2 fills behind the WriteBack that an injection aims at
     axi_fixed = build_l2;
     for (int round = 0; round < 4; round++) begin

@@ -1,5 +1,10 @@
 // Maintenance engine tests, included in the test runner
 
+  // An L1 walk issues at most one of its 512 positions a cycle, so DONE comes no sooner
+  localparam int unsigned MaintWalkPositions = 512;
+  longint maint_started;
+  bit maint_whole_l1;
+
   // Start one operation; a line scope takes its address first
   task automatic maint_start(int unsigned op, int unsigned scope, int unsigned target,
                              longint unsigned line = 0);
@@ -7,12 +12,15 @@
       write_expect(RegMaintAddrLo, 32'(line << OffsetW));
       write_expect(RegMaintAddrHi, 32'((line << OffsetW) >> 32));
     end
+    maint_started = cycle;
+    maint_whole_l1 = (scope == header("TSD_MAINT_SCOPE_L1")) ||
+                     (scope == header("TSD_MAINT_SCOPE_ALL"));
     write_expect(RegMaintCtrl, header("TSD_MAINT_CTRL_START_MASK") |
                  maint_fields(op, scope, target));
   endtask
 
-  // Poll until the operation is done, then check and clear DONE
-  task automatic maint_finish(string what, longint limit = 50000);
+  // Poll until the operation is done, then check and clear DONE and the interrupt
+  task automatic maint_finish(string what, longint limit = 50000, bit irq_enabled = 1'b0);
     logic [ApbDataW-1:0] status;
     longint started;
     started = cycle;
@@ -26,10 +34,21 @@
     if ((status & header("TSD_MAINT_STATUS_BUSY_MASK")) != 0) begin
       $fatal(1, "[%0d] %s: the operation did not end within %0d cycles", cycle, what, limit);
     end
+    expect_true(!maint_whole_l1 || (cycle - maint_started > MaintWalkPositions), $sformatf(
+                "%s: DONE read %0d cycles after the start, before a walk of %0d positions", what,
+                cycle - maint_started, MaintWalkPositions));
     read_expect(RegErrStatus, 32'(1) << header("TSD_IRQ_MAINT_DONE"),
                 32'(1) << header("TSD_IRQ_MAINT_DONE"));
+
+    // Clearing DONE clears ERR_STATUS.MAINT_DONE, the same bit, so the interrupt falls
+    if (irq_enabled) begin
+      expect_true(irq_i == 1'b1, $sformatf("%s: no interrupt while DONE is set", what));
+    end
     write_expect(RegMaintStatus, header("TSD_MAINT_STATUS_DONE_MASK"));
     read_expect(RegMaintStatus, '0);
+    wait_cycles(2);
+    expect_true(irq_i == 1'b0, $sformatf("%s: interrupt still raised after DONE was cleared",
+                                         what));
     $display("[%0d] maint: %s done in %0d cycles", cycle, what, cycle - started);
   endtask
 
@@ -84,9 +103,7 @@
                     (SharedBase >> OffsetW) + $urandom_range(shared_lines - 1));
         expect_true(irq_i == 1'b0, "interrupt raised before a maintenance operation ended");
         maint_finish($sformatf("op %0d scope %0d target %0d under traffic", ops_list[choice],
-                               scopes[index], target));
-        wait_cycles(2);
-        expect_true(irq_i == 1'b1, "no interrupt at the end of a maintenance operation");
+                               scopes[index], target), 50000, 1'b1);
       end
     end
 
