@@ -68,13 +68,6 @@ Failing tests
        pass.
    * - ``top_registers_l2_c2``, ``top_registers_l2_c8``
      - In the L2 build an AXI write error on a victim written back to memory is not logged.
-   * - ``l2_bank_directed``, ``l2_bank_reset``
-     - The L2 bank testbench drives an error-ready input (``regs_bank_err_ready_i``) that the
-       L2 bank does not have, so it does not compile.
-   * - ``l2_bank_random_s1``, ``l2_bank_random_s2``
-     - A request to a line whose eviction is ending (the victim's BRESP has come, the fill's tag
-       is not yet written) is not killed and hits the evicted way. It gets the L2's stale data,
-       or it takes ownership of a line that then leaves the L2, and inclusion is lost.
    * - ``top_victim_kill_c2``, ``top_copyback_snoop_c2``
      - They pass on the branch that holds target merging alone but fail once the atomics and
        register-block RTL are merged in: a killed WriteBack is never seen ordered in the test's
@@ -116,10 +109,6 @@ Failing tests
    * - ``top_perf_accept_l2_c8``
      - In the L2 build with eight cores the L1s accept 0.66 to 0.84 requests per cycle against
        the target of 0.9 (``make test-one TEST=top_perf_accept_l2_c8``). Two cores meet it.
-   * - ``l2_bank_directed``, ``l2_bank_random_s1``, ``l2_bank_random_s2``, ``l2_bank_reset``
-     - The L2 bank checker's ``a_sweep_quiet`` fires two cycles into the sweep that follows a
-       second reset: a tag write or array access is seen during the sweep. The bench's own
-       checks pass in all four tests.
    * - ``top_copyback_snoop_l2_c2``, ``top_victim_kill_l2_c2``
      - In the L2 build a request of core 1 meets the copyback of the line and is not killed.
        The cause is not yet found.
@@ -169,11 +158,12 @@ Weaknesses not yet mended
        line 0x405003 while another write to it was outstanding. That clash is not yet traced
        and the change is not in.
    * - Maintenance fault m34 survives
-     - ``make mutants`` run of m34 (a whole-L1 or one-line operation ends one cycle after its
-       start instead of after the L1 walk). ``top_maint_reset_c2`` starts no later operation
-       on that L1 and does not check that ``DONE`` follows the walk, so the fault survives.
-       ``top_maint_c2`` runs operations back to back and may catch it, but it fails on its
-       interrupt check, so it cannot be the fault's test yet.
+     - ``dv/mutants/run.sh m34`` against ``top_maint_reset_c2`` and against ``top_maint_c2``
+       (a whole-L1 or one-line operation moves to the L2 phase instead of the L1 phase). In the
+       bus-only build the mutated engine ends every operation in the same cycle as the
+       unmutated one, so both tests pass, including their check that a whole-L1 ``DONE`` comes
+       no sooner than the 512-position walk. The L2 build, where the phase change may matter,
+       cannot be used yet because no L2 bank answers a maintenance start.
    * - Maintenance tests and the CBO merge race
      - No test shows that a maintenance pass met a core request on its line. The race in
        which a store merged into a CBO MSHR allocated in the same cycle was found by
@@ -285,12 +275,11 @@ Checks not yet run
      - ``make coverage`` and ``make formal`` run by hand. They join ``make ci`` once every
        unit runs at the top level.
    * - Mutants
-     - 27 of the 30 mutant rows are drawn. The three rows of the L2 are drawn once the L2's
-       own tests pass in the suite. The
-       register block grew into three units: its old row's line is gone, a replacement row
-       (m32) survives ``apb_regs`` because that test reads no maintenance register, the
-       error-log unit has one row (m33), and the maintenance unit gets one once its own test
-       passes, which makes 32 rows.
+     - The table has 37 rows. The register block grew into three units: its old row's line is
+       gone, a replacement row (m32) survives ``apb_regs`` because that test reads no
+       maintenance register, the error-log row (m33) is killed by ``top_ecc_c2``, and the
+       maintenance row (m34) survives (see above). The three L2 rows (m35 to m37) are drawn
+       but have not been run on this branch.
    * - Place and route, equivalence, gate-level simulation
      - ``make pnr`` is not written. No routed netlist exists, so no equivalence check and no
        netlist simulation from unknown state has been run.
