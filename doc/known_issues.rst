@@ -59,15 +59,18 @@ Failing tests
        ReadShared or into a snarfing entry. The specification now lets that store merge, and
        the entry continues as an Upgrade after an S install, so the bench case disagrees with
        the specification and is to be rewritten.
-   * - ``top_maint_l2_c2``, ``top_maint_l2_c8``, ``top_maint_reset_l2_c2``
-     - No L2 bank answers a maintenance start, so the first operation with L2 scope stays busy
-       and the test stops after 50,000 cycles.
-   * - ``top_ecc_l2_c2``, ``top_ecc_l2_c8``
-     - The L2 does not write a corrected word back, and an armed flip is not taken by the
-       array write of a WriteBack into the L2, so ``INJ_CTRL.ARM`` stays set. The L1 rounds
-       pass.
-   * - ``top_registers_l2_c2``, ``top_registers_l2_c8``
-     - In the L2 build an AXI write error on a victim written back to memory is not logged.
+   * - ``top_maint_l2_c2``, ``top_maint_l2_c8``
+     - No L2 bank answers a maintenance start, so the first operation with ``SCOPE`` L2 stays
+       busy and the test stops after 50,000 cycles. ``top_maint_reset_l2_c2`` passes because
+       its operations with L2 scope are ended by a reset.
+   * - ``top_store_vs_clean_l2_c2``, ``top_self_clean_full_wb_l2_c2``
+     - In the L2 build the case is not shown: no clean of core 1 committed between two of core
+       0's stores to its line, and only one WriteBack waited when the self-clean committed.
+       The data checks pass, as in the bus-only twins.
+   * - ``top_atomics_unbuilt_l2_c2``
+     - It expects LR, SC and AMO to answer ``RSP_ERROR``, but the atomics unit is now in the
+       L1 and executes them. Its bus-only twin has left the test list, and this one is to be
+       dropped or rewritten the same way.
    * - ``top_victim_kill_c2``, ``top_copyback_snoop_c2``
      - They pass on the branch that holds target merging alone but fail once the atomics and
        register-block RTL are merged in: a killed WriteBack is never seen ordered in the test's
