@@ -105,16 +105,9 @@ Failing tests
    * - ``pipe_transit``
      - A load of an idle thread to a dirty victim in ``LS_COPY_I`` waits until the victim entry
        is freed (31 cycles) instead of hitting in 3.
-   * - L2-build twins of failing bus-only tests (atomics, CBOs, maintenance, target merging,
-       transit hits)
-     - They fail in the L2 build for the reason their bus-only twin fails, as listed in
-       ``dv/known_failures.list``.
    * - ``top_perf_accept_l2_c8``
-     - In the L2 build with eight cores the L1s accept 0.66 to 0.84 requests per cycle against
-       the target of 0.9 (``make test-one TEST=top_perf_accept_l2_c8``). Two cores meet it.
-   * - ``top_copyback_snoop_l2_c2``, ``top_victim_kill_l2_c2``
-     - In the L2 build a request of core 1 meets the copyback of the line and is not killed.
-       The cause is not yet found.
+     - In the L2 build with eight cores every L1 accepts fewer requests per cycle than the
+       target of 0.9 (0.78 to 0.88, ``make test-one TEST=top_perf_accept_l2_c8``).
    * - ``top_random_c2_s1``, ``top_random_c2_s2``, ``top_random_c8_s1``, ``top_random_c8_s2``,
        ``top_reset_mid_c2``, ``top_reset_mid_c8``, ``top_reset_sweep_c2``,
        ``top_reset_sweep_c8``, ``top_sets_c8``, ``top_contend_c8``, ``top_random_atomics_c8``,
