@@ -153,13 +153,6 @@ Weaknesses not yet mended
        port's one-transaction-per-line assertion, after the third reset, with an AXI write to
        line 0x405003 while another write to it was outstanding. That clash is not yet traced
        and the change is not in.
-   * - Maintenance fault m34 survives
-     - ``dv/mutants/run.sh m34`` against ``top_maint_reset_c2`` and against ``top_maint_c2``
-       (a whole-L1 or one-line operation moves to the L2 phase instead of the L1 phase). In the
-       bus-only build the mutated engine ends every operation in the same cycle as the
-       unmutated one, so both tests pass, including their check that a whole-L1 ``DONE`` comes
-       no sooner than the 512-position walk. The L2 build, where the phase change may matter,
-       cannot be used yet because no L2 bank answers a maintenance start.
    * - Maintenance tests and the CBO merge race
      - No test shows that a maintenance pass met a core request on its line. The race in
        which a store merged into a CBO MSHR allocated in the same cycle was found by
@@ -274,7 +267,9 @@ Checks not yet run
      - The table has 37 rows. The register block grew into three units: its old row's line is
        gone, a replacement row (m32) survives ``apb_regs`` because that test reads no
        maintenance register, the error-log row (m33) is killed by ``top_ecc_c2``, and the
-       maintenance row (m34) survives (see above). The three L2 rows (m35 to m37) are drawn
+       maintenance row (m34) is killed by ``top_maint_reset_l2_c2`` only. In the bus-only
+       build that fault ends every operation of ``top_maint_reset_c2`` and ``top_maint_c2``
+       in the same cycle as the design does, so those tests cannot catch it. The three L2 rows (m35 to m37) are drawn
        but have not been run on this branch.
    * - Place and route, equivalence, gate-level simulation
      - ``make pnr`` is not written. No routed netlist exists, so no equivalence check and no
