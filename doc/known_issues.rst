@@ -76,14 +76,6 @@ Failing tests
        register-block RTL are merged in: a killed WriteBack is never seen ordered in the test's
        window, and in the copyback test no request is killed by a supply copy in flight. The
        cause is not yet found.
-   * - ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``
-     - Target merging is not built, so the six loads of two cores to one failing line take
-       four AXI reads and the error is logged four times.
-   * - ``top_load_merge_c2``, ``top_merge_full_c2``, ``top_merge_stores_c2``,
-       ``top_merge_store_granted_c2``, ``top_merge_order_c2``, ``top_merge_snarf_c2``
-     - Target merging is not built. The perform record also does not yet say whether an
-       operation performed from an MSHR line buffer, and which MSHR, so no test can see a
-       merge happen. Each test fails with "no ... merged" until both are in.
    * - ``top_random_merge_c2_s1``, ``top_random_merge_c2_s2``, ``top_random_merge_c8``,
        ``l1_random_merge_s1``
      - Target merging is not built, so no MSHR serves two targets and no store turns a waiting
