@@ -71,15 +71,6 @@ Failing tests
      - It expects LR, SC and AMO to answer ``RSP_ERROR``, but the atomics unit is now in the
        L1 and executes them. Its bus-only twin has left the test list, and this one is to be
        dropped or rewritten the same way.
-   * - ``top_victim_kill_c2``, ``top_copyback_snoop_c2``
-     - They pass on the branch that holds target merging alone but fail once the atomics and
-       register-block RTL are merged in: a killed WriteBack is never seen ordered in the test's
-       window, and in the copyback test no request is killed by a supply copy in flight. The
-       cause is not yet found.
-   * - ``top_random_merge_c2_s1``, ``top_random_merge_c2_s2``, ``top_random_merge_c8``,
-       ``l1_random_merge_s1``
-     - Target merging is not built, so no MSHR serves two targets and no store turns a waiting
-       ReadShared into a ReadUnique.
    * - ``l1_random_merge_s2``
      - A load binds the dirty value of a line in the cycle a remote MakeInvalid commits on it.
        Its perform event comes two cycles after its array read, in the commit cycle, so the
