@@ -91,15 +91,6 @@ Failing tests
    * - ``top_perf_accept_l2_c8``
      - In the L2 build with eight cores every L1 accepts fewer requests per cycle than the
        target of 0.9 (0.78 to 0.88, ``make test-one TEST=top_perf_accept_l2_c8``).
-   * - ``top_random_c2_s1``, ``top_random_c2_s2``, ``top_random_c8_s1``, ``top_random_c8_s2``,
-       ``top_reset_mid_c2``, ``top_reset_mid_c8``, ``top_reset_sweep_c2``,
-       ``top_reset_sweep_c8``, ``top_sets_c8``, ``top_contend_c8``, ``top_random_atomics_c8``,
-       ``top_random_atomics_contend_c8``, ``top_reset_mid_atomics_c2``,
-       ``top_random_amo_lrsc_c8``, ``top_random_merge_c8``
-     - The merge monitor reports MSHRs that served more than four targets (one to 49 per
-       run), and nothing else fails. ``top_random_c2_s1`` passed on this branch before the atomics and cache-block
-       work was merged, and it and ``top_random_c8_s1`` fail the same way on that work's own
-       branch. Not yet traced.
    * - ``top_perf_stream_l2_c8``, ``top_perf_stream_binv_l2_c8``
      - The L2 build misses the streaming target: 84.9 percent busy with a cold L2 and 66.6
        percent with every victim held in an L1, against 85. Loads wait up to 4,823 and
