@@ -238,13 +238,18 @@ Checks not yet run
      - ``make coverage`` and ``make formal`` run by hand. They join ``make ci`` once every
        unit runs at the top level.
    * - Mutants
-     - The table has 37 rows. The register block grew into three units: its old row's line is
+     - The table has 37 rows, and 35 of them have a verdict. The L2's three rows (m35 to m37)
+       run against ``l2_bank_random_s1`` on the bank's own files, and m37 is killed. m35 and
+       m36 have no verdict: the bench reports each fault within 2,000 cycles and the bank's
+       checkers fail, but it then waits without end, because its watchdog counts only
+       broadcasts, commits and completions still open, so neither its summary nor its watchdog
+       comes. Both runs were stopped by hand, and ``make mutants`` will meet the same runs until
+       the bench ends them. The register block grew into three units: its old row's line is
        gone, a replacement row (m32) survives ``apb_regs`` because that test reads no
        maintenance register, the error-log row (m33) is killed by ``top_ecc_c2``, and the
        maintenance row (m34) is killed by ``top_maint_reset_l2_c2`` only. In the bus-only
-       build that fault ends every operation of ``top_maint_reset_c2`` and ``top_maint_c2``
-       in the same cycle as the design does, so those tests cannot catch it. The three L2 rows (m35 to m37) are drawn
-       but have not been run on this branch.
+       build that fault ends every operation of ``top_maint_reset_c2`` and ``top_maint_c2`` in
+       the same cycle as the design does, so those tests cannot catch it.
    * - Place and route, equivalence, gate-level simulation
      - ``make pnr`` is not written. No routed netlist exists, so no equivalence check and no
        netlist simulation from unknown state has been run.
