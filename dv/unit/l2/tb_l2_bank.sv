@@ -9,6 +9,7 @@ module tb_l2_bank;
   localparam logic [L2BankW-1:0] Bank = 2'd1;
   localparam int unsigned Agents = 4;
   localparam int unsigned NoAgent = 99;
+  localparam int unsigned ErrorLimit = 10;
 
   typedef logic [63:0] line_words_t[WordsPerLine];
 
@@ -75,6 +76,7 @@ module tb_l2_bank;
   int unsigned                  passed;
   int unsigned                  failed;
   bit                           in_reset;
+  longint                       cycle_limit = 120000;
   longint                       reset_release;
 
   // Transactions: queued broadcasts, those in the window, all by ID
@@ -1208,6 +1210,8 @@ module tb_l2_bank;
     passed = 0;
     failed = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
+    cycle_limit = default_cycle_limit(test_name);
+    void'($value$plusargs("cycle_limit=%d", cycle_limit));
     repeat (4) @(posedge clk);
     clear_state();
     @(negedge clk);
@@ -1280,8 +1284,36 @@ module tb_l2_bank;
       end
       $display("  %0d AXI reads and %0d write responses open, %0d L1 beats queued", reads.size(),
                writes_done.size(), tb_beats.size());
-      $fatal(1, "[%0d] watchdog: nothing finished for 20000 cycles", cycle);
+      stop_run("watchdog: nothing finished for 20000 cycles");
     end
   end
+
+  // Passing runs end below 10000 cycles
+  function automatic longint default_cycle_limit(string name);
+    case (name)
+      "directed", "random": return 50000;
+      "reset": return 25000;
+      default: return 120000;
+    endcase
+  endfunction
+
+  // End a run that goes on too long or keeps failing
+  // A faulty bank can leave the bench waiting with nothing open, so the idle watchdog never fires.
+  always @(posedge clk) begin
+    if (cycle >= cycle_limit) begin
+      stop_run($sformatf("watchdog: cycle limit of %0d reached", cycle_limit));
+    end else if (errors >= ErrorLimit) begin
+      stop_run($sformatf("stopped after %0d errors", errors));
+    end
+  end
+
+  // Count the open phase as failed and print the summary line
+  task automatic stop_run(string reason);
+    $display("[%0d] %s", cycle, reason);
+    $display("L2 bank: %0d checks, %0d BackInvalidates, %0d bank kills", checks, binv_count,
+             bank_kills);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "[%0d] %s", cycle, reason);
+  endtask
 
 endmodule
