@@ -5,7 +5,8 @@ This list holds every feature not yet built, every target not yet met, every tes
 and every weakness found by a test, a model, a proof or a reading of the RTL that is not yet
 mended. A failing test named here is also listed in ``dv/known_failures.list``, so
 ``make test`` reports it without failing. A release has none of the first three kinds and no
-known data corruption or hang.
+known data corruption or hang, so this list also says which entries stand in the way of a
+release.
 
 Features not yet built
 ----------------------
@@ -16,34 +17,55 @@ Features not yet built
 
    * - item
      - state
+   * - L2 maintenance walk
+     - The L2 banks take the maintenance request but never answer it, so an operation with L2
+       or ALL scope stays busy until reset (``top_maint_l2_c2``, ``top_maint_l2_c8``). The L1
+       walk, the one-line operations and the register side are built.
    * - Atomics merging into an MSHR
      - An AMO, LR or SC that meets an MSHR on its line does not become one of its targets. It
-       waits for that MSHR's install and then runs on the installed line.
-   * - Cache-block operations
-     - cbo.clean, cbo.flush, cbo.inval and cbo.zero are answered ``RSP_ERROR`` with no side
-       effect. The snoop pipeline and the memory port handle CleanShared, CleanInvalid,
-       MakeInvalid and MakeUnique from other agents.
-   * - L2 maintenance walk
-     - The L2 banks take ``maint_req_t`` but never answer with done, so a maintenance
-       operation with L2 scope stays busy until reset.
-   * - Corrected words after a cleaning read
-     - A bank writes a corrected line back after a read hit, but not after the read of a
-       cbo.clean or cbo.flush cleaning, although a cleaned line stays in the L2. A later hit on
-       the word corrects and logs it again.
-   * - CBO on a line the requester itself holds dirty, L2 build
-     - The commit's owner bit leaves out the requester, so the L2 sees such a cleaning CBO as
-       one without an owner and completes it at the commit without taking the data. This
-       waits for the fabric to count the requester's own owner answer for CleanShared and
-       CleanInvalid, as the cache-block operations need in both builds.
-   * - Maintenance engine in the caches
-     - The maintenance registers and the sequencer in the register block are built, but no
-       L1 and no L2 bank has its share of the walk yet. The L1 walk waits for the
-       cache-block operations, whose passes it reuses. A write of ``MAINT_CTRL.START`` is
-       accepted and ``MAINT_STATUS.BUSY`` then stays high until reset, so every later write of
-       ``MAINT_CTRL`` or ``MAINT_ADDR`` ends with ``PSLVERR``.
-   * - L2 error logs and injection
-     - The L2 banks log their ECC errors and take injections in the L2 build. The bus-only
-       top ties these ports off.
+       waits for that MSHR's install and then runs on the installed line. Loads and stores
+       merge as specified.
+   * - Maintenance walk rate
+     - An idle L1 walks two lines every three cycles, against the specification's one line a
+       cycle, because a walk pass two stages ahead in the same set holds the next one back. A
+       trial that released it made ``top_maint_reset_c2`` fail the memory port's one-write-per-
+       line check, so it was not kept. A walk pass also takes an MSHR only when no refused core
+       pass waits for one, so a walk can wait behind a sustained miss stream. Its bound is not
+       stated.
+   * - Corrected words after an L2 cleaning read
+     - An L2 bank writes a corrected line back after a read hit, but not after the read of a
+       cbo.clean or cbo.flush cleaning, although the cleaned line stays in the L2. A later hit
+       on the word corrects and logs it again.
+
+Targets not met
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - target
+     - best figure, and the make target that measured it
+   * - Response channel busy, L2 build, every victim held in an L1
+     - 66.7% against 85% (``make test``, ``top_perf_stream_binv_l2_c8``). Every miss needs a
+       BackInvalidate, and the one memory-side request slot of the fabric caps them near one
+       every three cycles. Two attempts were made (taking the next BackInvalidate in the
+       cycle the held one is granted, and shorter L2 MSHR occupancy), which raised the figure
+       from 50.0%. A queue of memory-side requests in the fabric is the next step. With a
+       cold L2 the target is met (86.2%, ``top_perf_stream_l2_c8``).
+   * - L1 accept rate, L2 build, eight cores
+     - 0.81 to 0.90 requests per cycle (the lowest L1 at 0.81) against 0.9 (``make test``, ``top_perf_accept_l2_c8``).
+       Two cores and the bus-only build meet the target.
+   * - L1 timing before repair
+     - ``make synth`` closes the L1 by 53 ps by the layout estimate. With ideal clocks before
+       repair the worst path misses by 157 ps (snoop S1 register to the store buffer), the
+       snoop input by 146 ps and the core request input by 94 ps.
+   * - L2 bank timing before repair
+     - ``make synth`` closes one L2 bank by 32 ps by the layout estimate. With ideal clocks
+       before repair the T+2 victim choice misses by up to 280 ps and the sweep's write mask
+       by 99 ps. The victim choice needs another register stage. The last streaming changes
+       (an MSHR finishing in a cycle counted free at T+2, the fill bypass into the array) add
+       depth to these paths and have not been through synthesis.
 
 Failing tests
 -------------
@@ -54,108 +76,36 @@ Failing tests
 
    * - test
      - reason
-   * - ``top_random_atomics_c2``, ``top_random_atomics_c8``,
-       ``top_random_atomics_errors_c2``, ``top_reset_mid_atomics_c2``,
-       ``top_random_atomics_contend_c8``
-     - Their mixes hold CBOs, which are not built and answer ``RSP_ERROR``. In
-       ``top_random_atomics_contend_c8`` (32 threads, 80 percent of requests on four lines)
-       two AMOs to one line also respond after up to 3,573 cycles, against the
-       specification's bound of 3,306 for the AXI latency of that run. The checker finds no
-       other fault in these runs.
-   * - ``top_amo_after_store_c2``
-     - cbo.zero is not built. The AMO and LR/SC rounds pass.
-   * - ``top_cbo_c2``, ``top_dr01_zero_then_unique_c2``, ``top_self_clean_full_wb_c2``,
-       ``top_store_vs_clean_c2``, ``top_cbo_dma_c2``
-     - Cache-block operations are not built.
-   * - ``coh_unit``
-     - Its store-refusal case expects the MSHR file to refuse a store after the grant of a
-       ReadShared or into a snarfing entry. The specification now lets that store merge, and
-       the entry continues as an Upgrade after an S install, so the bench case disagrees with
-       the specification and is to be rewritten.
-   * - ``top_register_map_c2``, ``top_register_map_c8``
-     - No L1 answers a maintenance start yet, so the idle invalidate of L1 0 that the test
-       starts never ends and ``MAINT_STATUS.DONE`` is never set. The rest of the register walk
-       passes.
-   * - ``top_victim_kill_c2``, ``top_copyback_snoop_c2``
-     - They pass on the branch that holds target merging alone but fail once the atomics and
-       register-block RTL are merged in: a killed WriteBack is never seen ordered in the test's
-       window, and in the copyback test no request is killed by a supply copy in flight. The
-       cause is not yet found.
-   * - ``top_maint_c2``, ``top_maint_c8``, ``top_maint_reset_c2``
-     - No L1 answers a maintenance start yet, so the first operation stays busy and the test
-       stops after 50,000 cycles.
-   * - ``top_fill_error_slverr_c2``, ``top_fill_error_decerr_c2``
-     - Target merging is not built, so the six loads of two cores to one failing line take
-       four AXI reads and the error is logged four times.
-   * - ``top_load_merge_c2``, ``top_merge_full_c2``, ``top_merge_stores_c2``,
-       ``top_merge_store_granted_c2``, ``top_merge_order_c2``, ``top_merge_snarf_c2``
-     - Target merging is not built. The perform record also does not yet say whether an
-       operation performed from an MSHR line buffer, and which MSHR, so no test can see a
-       merge happen. Each test fails with "no ... merged" until both are in.
-   * - ``top_random_merge_c2_s1``, ``top_random_merge_c2_s2``, ``top_random_merge_c8``,
-       ``l1_random_merge_s1``
-     - Target merging is not built, so no MSHR serves two targets and no store turns a waiting
-       ReadShared into a ReadUnique.
-   * - ``l2_bank_random_s1``, ``l2_bank_random_s2``
-     - A request to a line whose eviction is ending (the victim's BRESP has come, the fill's tag
-       is not yet written) is not killed and hits the evicted way. It gets the L2's stale data,
-       or it takes ownership of a line that then leaves the L2, and inclusion is lost.
-   * - ``l1_random_merge_s2``
-     - A load binds the dirty value of a line in the cycle a remote MakeInvalid commits on it.
-       Its perform event comes two cycles after its array read, in the commit cycle, so the
-       witness order puts it after the invalidation. Either the specification states the
-       perform stage of a load and a replay on an invalidating commit, or the RTL emits the
-       event earlier.
-   * - ``top_transit_hit_c2``, ``top_transit_hit_l2_c2``
-     - A load of an idle thread to a line in ``LS_COPY_O`` answers in 6 cycles instead of 3
-       (round 38). Loads to a line waiting for its Upgrade answer in 3.
+   * - ``top_random_atomics_c2``, ``top_maint_c2``
+     - The memory port's checker ``a_one_per_line`` fires: a second AXI write burst to a line
+       (0x10205 at cycle 8280 in the first test) is issued while the first is outstanding. The
+       bus must never order a second data transaction to a line until the first is done at
+       the memory side, so two writes to one line can reach memory out of order. Seen only
+       with atomics or the maintenance walker in the mix. Cause not yet traced. Stands in the
+       way of a release.
+   * - ``top_reset_mid_atomics_c2``
+     - After a reset in mid-traffic, a load of core 0 thread 3 returns a stale value of word
+       0x20018 at cycle 10136 (bytes 2 to 5 differ from the latest store in the witness
+       order). Cause not yet traced, and not yet known whether the RTL or the reference model
+       across the reset is wrong. Possible data corruption, so it stands in the way of a
+       release.
+   * - ``top_random_atomics_l2_c2``
+     - An SC performs although another thread of the same core zeroed its line with cbo.zero
+       after the LR (cycles 3223 to 3230). The forward-progress window replays other local
+       threads' stores and AMOs but not a local cbo.zero, and the zero does not clear the
+       reservation. A failed atomicity guarantee, so it stands in the way of a release.
+   * - ``top_random_atomics_contend_c8``
+     - With 32 threads on four lines, two AMOs and a load respond after up to 4,037 cycles
+       against the specification's bound of 3,342. The atomics wait for an MSHR on their line
+       to install instead of merging, which the bound does not count.
+   * - ``top_maint_l2_c2``, ``top_maint_l2_c8``
+     - The L2 maintenance walk is not built (see above).
    * - ``top_copyback_snoop_l2_c2``, ``top_copyback_snoop_l2_c8``
      - In the L2 build the L2 acknowledges a WriteBack 8 cycles after its commit (27 in the
-       bus-only build), so none of the 32 eviction rounds puts core 1's request on the ordered
-       victim and the test cannot show its case. The supply-copy rounds at eight cores show
-       theirs (16 of 32).
-   * - ``pipe_transit``
-     - A load of an idle thread to a dirty victim in ``LS_COPY_I`` waits until the victim entry
-       is freed (31 cycles) instead of hitting in 3.
-   * - L2-build twins of failing bus-only tests (atomics, CBOs, maintenance, target merging,
-       transit hits)
-     - They fail in the L2 build for the reason their bus-only twin fails, as listed in
-       ``dv/known_failures.list``.
-   * - ``top_perf_stream_l2_c8``
-     - In the L2 build with a cold L2 the response channel is 79.1 percent busy against the
-       target of 85 (``make test-one TEST=top_perf_stream_l2_c8``), and a load waits 3,307
-       cycles against the response bound of 3,072.
-   * - ``top_perf_stream_binv_l2_c8``
-     - With every L2 set full of lines that L1s may hold, each of the 1,001 misses of the
-       measured window took one BackInvalidate, and the response channel was 50.0 percent busy
-       against the target of 85 (``make test-one TEST=top_perf_stream_binv_l2_c8``). Loads also
-       wait past the response bound (up to 9,043 cycles).
-   * - ``top_perf_accept_l2_c8``
-     - In the L2 build with eight cores the L1s accept 0.66 to 0.84 requests per cycle against
-       the target of 0.9 (``make test-one TEST=top_perf_accept_l2_c8``). Two cores meet it.
-   * - ``l2_bank_directed``, ``l2_bank_random_s1``, ``l2_bank_random_s2``, ``l2_bank_reset``
-     - The L2 bank checker's ``a_sweep_quiet`` fires two cycles into the sweep that follows a
-       second reset: a tag write or array access is seen during the sweep. The bench's own
-       checks pass in all four tests.
-   * - ``top_random_c2_s1``, ``top_random_c2_s2``, ``top_random_c8_s1``, ``top_random_c8_s2``,
-       ``top_sets_c8``, ``top_contend_c8``, the reset tests (``top_reset_mid_*``, ``top_reset_sweep_*``) and their
-       L2-build twins, ``top_random_errors_l2_c2``, ``top_contend_l2_c8``,
-       ``top_random_merge_l2_c8``
-     - The merge monitor reports MSHRs that served more than 4 targets once the atomics unit is
-       in the L1. The same tests pass with the monitor alone and with the atomics unit alone.
-       Every other check of these tests passes, the readies' rise after reset included. The
-       cause is not yet found.
-   * - ``top_copyback_snoop_l2_c2``, ``top_victim_kill_l2_c2``
-     - In the L2 build a request of core 1 meets the copyback of the line and is not killed.
-       The cause is not yet found.
-   * - ``top_perf_stream_c8``
-     - The response channel meets its target (90.2 percent busy against 85), but some loads
-       respond after 4,956 cycles against the specification's bound of 3,504. A miss that
-       finds every MSHR busy waits for a free one, and each MSHR that frees goes to a younger
-       request, so one load per thread waits until the stream ends. The bound's walk assumes
-       the oldest waiter gets the next MSHR. On the arbiter before the fairness change the
-       same loads waited 2,908 cycles, under the bound by chance. The grant order only moved
-       the timing.
+       bus-only build), so no round puts the other core's request on the ordered victim and
+       the test cannot show its case. Its data checks pass.
+   * - ``top_perf_accept_l2_c8``, ``top_perf_stream_binv_l2_c8``
+     - Targets not met (see above).
 
 Weaknesses not yet mended
 -------------------------
@@ -167,34 +117,36 @@ Weaknesses not yet mended
    * - weakness
      - found by, and state
    * - Fabric grant bound, proof depth
-     - Every requester that A2 passes over now ages, so each held request has the bound that
-       the specification derives (design review DF-1). The formal proofs of the grant bounds
-       are bounded: 30 cycles from reset with two L1s and the memory side, 29 cycles (held
+     - Every requester that A2 passes over ages, so each held request has the bound that the
+       specification derives (design review DF-1). The formal proofs of the grant bounds are
+       bounded: 30 cycles from reset with two L1s and the memory side, 29 cycles (held
        request) and 30 cycles (retry) with three L1s and the memory side. Eight L1s are
        checked only in simulation (``fabric_fairness`` and the fabric checker in every test).
    * - Transaction IDs in the response-time bound
      - Reading of the bound: the walk takes a free ID in every cycle. WriteBacks and the 64
        MSHRs together can use more than the 64 IDs, and the cycles a request then waits for an
-       ID (F in the fabric's grant bound) are not yet bounded.
-   * - Memory-port kills in the response-time bound
-     - Reading of the bound: the bus-only memory port kills a read or write it has no slot for
-       (32 of each), and the walk counts only kills by an earlier transaction to the same
-       line. ``top_perf_stream_c8`` sees about 1.2 kills per committed read. A request can be
-       killed this way more often than the walk allows.
+       ID are not yet bounded.
+   * - Memory-side kills in the response-time bound
+     - Reading of the bound: the bus-only memory port kills a read or write it has no slot for,
+       and an L2 bank kills a request when its eight MSHRs are in use. The walk counts only
+       kills by an earlier transaction to the same line. ``top_perf_stream_c8`` sees about 1.2
+       memory-port kills per committed read, and a killed request has no claim on the next
+       free L2 MSHR.
    * - Retry order inside an L1
      - Reading of the bound: the fabric's retry bound counts from a retry presented in the
        cycle after its kill. The L1's bus port picks its next entry round robin after every
-       grant, so a killed MSHR can wait behind every other requesting entry of its L1 before
-       it is presented again, which the walk does not count.
-   * - Loads to a line with a pending Upgrade or a copyback in flight
-     - A load to a line whose MSHR has committed, or whose MSHR holds an older load of the
-       same thread, merges or waits for the install, as the specification now states. A load
-       in ``LS_COPY_O`` or ``LS_COPY_I`` still waits in some cases (see the failing tests
-       ``top_transit_hit_c2`` and ``pipe_transit``). Latency only, no wrong data.
-   * - L1 timing
-     - ``make synth`` closes the L1 by 14 ps by the layout estimate. Before repair with ideal
-       clocks, the commit input to the line-state flops misses by 374 ps and the S1 side-port
-       write path by 107 ps. Both need a register stage before layout.
+       grant, so a killed MSHR can wait behind every other requesting entry of its L1.
+   * - MSHR waiter order
+     - A freed MSHR goes to the oldest pass refused for want of one (``tsd_mshr_waiters``),
+       which keeps ``top_perf_stream_c8`` and ``top_contend_c8`` within the bound. A waiter
+       that does not come back within 64 cycles is dropped and re-enters behind the others,
+       which the bound does not count.
+   * - Pipeline model and the registered snoop write
+     - The snoop pipeline's state write is now registered, with a read bypass, to meet the
+       clock at the commit input. The specification's hazard rules were restated for it, but
+       the pipeline model (``model/tsd_pipeline.m``) still lands the snoop write in its commit
+       cycle and ``make model`` was not run after the change. The test plan's fault runs of
+       hazard rules 1 and 2 were made with the earlier snoop model and were not repeated.
    * - Acceptance-cycle bypass of a load
      - A fault that removes the same-line condition from the bypass passed
        ``top_random_c2_s1`` and ``top_sets_c8``. Either the other conditions cover it or no
@@ -208,49 +160,26 @@ Weaknesses not yet mended
    * - SC checks of the reference model
      - An SC must succeed only where it directly follows its LR, no younger request of its
        thread was accepted before it answered, no other local thread had a window on the line
-       and no window block can be in force. Every other SC whose reservation the model cannot
-       see broken may fail, because an eviction of a clean line is not visible at the ports.
-       A spurious SC failure outside that case is not caught; in the lock loops of
-       ``top_lrsc_window_c8`` only a few SCs (4 of 276 in the last run) are held to their
-       window. A thread's own cbo.flush or cbo.inval is allowed to keep or
-       clear its reservation, as the specification does not say which.
-   * - Source of a perform event
-     - The merge tests take an event in perform slot 0 or 1 as an MSHR target served from a
-       line buffer, as the RTL emits them today. The interface does not yet state the meaning
-       of the slots, and no field names the MSHR, so the tests name an entry by its line and by
-       the source tag of its transaction on the bus.
-   * - Full MSHR entry
-     - A pass that meets an entry with four targets must wait for that MSHR's install rather
-       than replay every cycle. The ports show only that the fifth request is no target and
-       that the line is read once, so ``top_merge_full_c2`` cannot tell waiting from replaying.
-   * - Store merged after the grant
-     - At the ports, an MSHR that issues its own Upgrade after an S install looks like a store
-       that waited for the fill and allocated an Upgrade of its own.
-       ``top_merge_store_granted_c2`` tells them apart by the Upgrade's source tag (the same
-       MSHR as the ReadShared) and the store's perform slot (a line-buffer slot).
-   * - Coverage points
-     - Verilator counts procedural statements only, and the test plan's cover points are not
-       yet written as cover properties or covergroups.
-         * - L2 streaming rate and fairness under full MSHRs
-     - A scratch run of ``top_perf_stream_c8`` on a copy of the top-level bench set to the L2
-       build (not in the suite) kept the response channel 77.4% busy against 85%, and some
-       loads responded after about 4,800 cycles, past the specification's bound. The 32 L2
-       MSHRs are all in use in that test, each for the AXI latency plus about 15 cycles of
-       queueing, buffer read-out and array and tag writes, which caps the rate near 0.4 lines
-       a cycle. A bank kills a request when its eight MSHRs are in use, and a retried request
-       has no claim on the next MSHR that frees, so later requests can take it first. A trial
-       that reserved freed MSHRs for killed requests left them idle while the requests came
-       back and lowered the rate, so it was not kept. The response-time bound of the
-       specification does not yet count these kills either.
-   * - L2 timing
-          - ``make synth`` closes one L2 bank by 32 ps by the layout estimate. Before repair with
-       ideal clocks the T+2 victim choice misses by up to 280 ps and the sweep's write mask by
-       99 ps. The victim choice needs another register stage before layout.
+       and no window block can be in force. A spurious SC failure outside that case is not
+       caught, and in the lock loops of ``top_lrsc_window_c8`` only a few SCs are held to
+       their window. The specification does not say whether a thread's own cbo.flush or
+       cbo.inval clears its reservation, whether a core's own line stays dirty after its
+       cbo.clean, or whether an rl store that answers with the sticky error still writes.
+   * - Full MSHR entry at the ports
+     - A pass that meets an entry with four targets waits for that MSHR's install rather than
+       replaying. At the ports waiting and replaying look the same, so ``top_merge_full_c2``
+       shows only that the fifth request is no target and that the line is read once.
    * - Lost side-read error events
      - By design (specification, register block): an L1 drops a copy-out or supply ECC event
        when more than two side reads of one bank find errors while its higher-priority events
        hold the log port. The log then shows ``OVERFLOW``, but the counts miss the dropped
        errors.
+   * - Known failures in CI
+     - A test listed in ``dv/known_failures.list`` passes CI whatever its failure is, so a new
+       fault in a listed test goes unnoticed until the listed one is mended.
+   * - Coverage points
+     - Verilator counts procedural statements only, and the test plan's cover points are not
+       yet written as cover properties or covergroups.
 
 Checks not yet run
 ------------------
@@ -262,15 +191,11 @@ Checks not yet run
    * - check
      - state
    * - Coverage and formal in CI
-     - ``make coverage`` and ``make formal`` run by hand. They join ``make ci`` once every
-       unit runs at the top level.
-   * - Mutants
-          - 27 of the 30 mutant rows are drawn. The three rows of the L2 are drawn once the L2's
-       own tests pass in the suite. The
-       register block grew into three units: its old row's line is gone, a replacement row
-       (m32) survives ``apb_regs`` because that test reads no maintenance register, and the
-       error-log and maintenance units get one row each once their own tests pass on this
-       branch, which makes 32 rows.
+     - ``make coverage`` and ``make formal`` run by hand and were not run on this tree. They
+       join ``make ci`` once every unit runs at the top level, which waits for the L2
+       maintenance walk, and once the test plan's cover points are written.
+   * - Protocol models
+     - ``make model`` and ``make model-cex`` were not run after the registered snoop write.
    * - Place and route, equivalence, gate-level simulation
      - ``make pnr`` is not written. No routed netlist exists, so no equivalence check and no
        netlist simulation from unknown state has been run.
