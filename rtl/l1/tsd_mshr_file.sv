@@ -233,7 +233,8 @@ module tsd_mshr_file
     end
   end
 
-  // Look up the pass in S1, with the allocation of this cycle
+  // Look up the pass in S1, with the allocation of this cycle. A CBO in the window is not
+  // reported as broadcasting, because its commit changes this cache's own copy of the line.
   always_comb begin
     mf_tp_lookup_s1_o = '0;
     for (int i = 0; i < Mshrs; i++) begin
@@ -246,7 +247,7 @@ module tsd_mshr_file
                                            (entry[i].phase == MPH_SERVE) ||
                                            (entry[i].phase == MPH_INSTALL);
         mf_tp_lookup_s1_o.mshr_load_threads = load_threads[i];
-        mf_tp_lookup_s1_o.mshr_bcast = entry[i].phase == MPH_BCAST;
+        mf_tp_lookup_s1_o.mshr_bcast = (entry[i].phase == MPH_BCAST) && !req_is_cbo(entry[i].req);
       end
     end
     if (alloc_now && (tp_mf_alloc_s2_i.line == tp_h4_lookup_line_s1_i)) begin

@@ -161,7 +161,8 @@ module tsd_tag_pipe_decide
   // commit in the load's S3 cycle, or has committed after the load's S1 read and lands its
   // state a cycle late. While the line's own MSHR is in the window, the snoop there is that
   // request, since the fabric orders one request a line at a time, and it changes no state in
-  // the snoop pipeline.
+  // the snoop pipeline. A CBO's MSHR is not counted, since its commit changes this cache's own
+  // line there.
   // Hold a free MSHR for the oldest pass it refused
   always_comb begin
     logic granted;
