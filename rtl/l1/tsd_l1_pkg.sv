@@ -142,6 +142,12 @@ package tsd_l1_pkg;
     line_state_e       state;
   } l1_state_wr_t;
 
+  // Line of an MSHR that leaves the line in its way, so the way is no victim
+  typedef struct packed {
+    logic                 valid;
+    logic [LineAddrW-1:0] line;
+  } l1_mshr_line_t;
+
   // Tag row write, the same row to both copies
   typedef struct packed {
     logic              valid;

@@ -22,6 +22,7 @@ module tsd_mshr_file
     input  l1_alloc_t                     tp_mf_alloc_s2_i,
     output logic                          mf_tp_alloc_ready_o,
     output l1_state_wr_t                  mf_tp_state_wr_o,
+    output l1_mshr_line_t [Mshrs-1:0]     mf_tp_cbo_line_o,
     input  l1_pend_wr_t  [PendWrites-1:0] tp_h4_pend_wr_i,
 
     // Target service
@@ -229,6 +230,18 @@ module tsd_mshr_file
       if ((tp_mf_alloc_s2_i.line == entry[i].line) &&
           (tp_mf_alloc_s2_i.target.kind == TGT_LOAD)) begin
         load_threads[i][tp_mf_alloc_s2_i.target.thread] = 1'b1;
+      end
+    end
+  end
+
+  // Report the lines of CBOs, with the allocation of this cycle
+  always_comb begin
+    for (int i = 0; i < Mshrs; i++) begin
+      mf_tp_cbo_line_o[i].valid = entry[i].valid && req_is_cbo(entry[i].req);
+      mf_tp_cbo_line_o[i].line  = entry[i].line;
+      if (alloc[i]) begin
+        mf_tp_cbo_line_o[i].valid = req_is_cbo(tp_mf_alloc_s2_i.req);
+        mf_tp_cbo_line_o[i].line  = tp_mf_alloc_s2_i.line;
       end
     end
   end

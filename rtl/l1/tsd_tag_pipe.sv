@@ -60,6 +60,7 @@ module tsd_tag_pipe
     output line_state_e  [       Ways-1:0] tp_sp_state_rd_row_o,
     input  l1_state_wr_t                   sp_tp_state_wr_i,
     input  l1_state_wr_t                   mf_tp_state_wr_i,
+    input  l1_mshr_line_t [Mshrs-1:0]      mf_tp_cbo_line_i = '0,
     input  l1_window_t   [SnoopWindow-1:0] sp_tp_window_i,
 
     // Perform events (load bound, store performed) and error log
@@ -198,6 +199,7 @@ module tsd_tag_pipe
       .sb_tp_entry_i          (sb_tp_entry_i),
       .cp_tp_sb_older_i       (cp_tp_sb_older_i),
       .au_tp_protect_i        (au_tp_protect_i),
+      .mf_tp_cbo_line_i       (mf_tp_cbo_line_i),
       .tp_da_sel_s1_o         (tp_da_sel_s1_o),
       .s1_states_o            (s1_states),
       .s1_tag_row_o           (s1_tag_row),

@@ -49,6 +49,7 @@ module tsd_tag_pipe_lookup
 
   // Lines that forward-progress windows keep from eviction
   input  au_protect_t  [ThreadsPerCore-1:0]              au_tp_protect_i,
+  input  l1_mshr_line_t [Mshrs-1:0]                      mf_tp_cbo_line_i,
 
   // Data array way select
   output da_sel_t                                        tp_da_sel_s1_o,
@@ -148,12 +149,22 @@ module tsd_tag_pipe_lookup
 
   assign s1_line = line_of_word(s1_pass.word);
 
-  // Find the ways that a forward-progress window keeps from eviction
+  // Find the ways that a forward-progress window or a CBO keeps from eviction. A CBO leaves its
+  // line stable, so its way is found by tag and not through a transient state.
   always_comb begin
     s1_held = '0;
     for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
       if (au_tp_protect_i[t].valid && (set_of_line(au_tp_protect_i[t].line) == s1_set)) begin
         s1_held[au_tp_protect_i[t].way] = 1'b1;
+      end
+    end
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      for (int unsigned w = 0; w < Ways; w++) begin
+        if (mf_tp_cbo_line_i[m].valid && (set_of_line(mf_tp_cbo_line_i[m].line) == s1_set)
+            && (s1_tag_row[w*TagW+:TagW] == tag_of_line(mf_tp_cbo_line_i[m].line))
+            && (s1_states[w] != LS_I)) begin
+          s1_held[w] = 1'b1;
+        end
       end
     end
   end
