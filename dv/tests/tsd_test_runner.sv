@@ -64,8 +64,8 @@ module tsd_test_runner
     while (!all_idle()) begin
       @(posedge clk_i);
       if (cycle - last_activity > watchdog_cycles) begin
-        $fatal(1, "[%0d] %s: no request taken and no response for %0d cycles", cycle, what,
-               watchdog_cycles);
+        $fatal(1, "[%0d] watchdog: %s: no request taken and no response for %0d cycles", cycle,
+               what, watchdog_cycles);
       end
     end
     @(posedge clk_i);
