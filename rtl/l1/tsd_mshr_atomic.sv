@@ -73,10 +73,11 @@ module tsd_mshr_atomic
     end
   end
 
-  // Report merged stores, which end other threads' reservations on the line
+  // Report merged stores and served cbo.zero targets, which end other threads' reservations on
+  // the line
   always_comb begin
     mf_au_write_o        = '0;
-    mf_au_write_o.valid  = srv_merge_i;
+    mf_au_write_o.valid  = srv_merge_i || (srv_step_i && srv_zero_o);
     mf_au_write_o.thread = srv_target_i.thread;
     mf_au_write_o.wrote  = 1'b1;
     mf_au_write_o.line   = line;

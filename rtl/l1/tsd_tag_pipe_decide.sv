@@ -175,7 +175,8 @@ module tsd_tag_pipe_decide
     line_state_e hit_state;
     logic        write_class;
     hit_state        = s2_look.hit_state;
-    write_class      = (s2_pass_i.kind == PASS_DRAIN) || (s2_atomic && (s2_pass_i.op != OP_LR));
+    write_class      = (s2_pass_i.kind == PASS_DRAIN) || (s2_atomic && (s2_pass_i.op != OP_LR))
+                     || s2_cbo;
     s2_maint_drop    = 1'b0;
     s2_outcome       = OUT_REPLAY;
     s2_wait          = WAIT_NONE;
