@@ -315,8 +315,8 @@ reads a poisoned word answers ``RSP_POISON`` and writes nothing, and such an LR 
 reservation.
 
 LR fetches the line unique and sets the thread's reservation. The reservation is cleared by
-the thread's SC, by another thread's store, AMO or SC to the line, by a snoop that invalidates
-the line, and by eviction. After an LR responds, the line is protected by a forward-progress
+the thread's SC, by another thread's store, AMO, SC or cbo.zero to the line, by a snoop that
+invalidates the line, and by eviction. After an LR responds, the line is protected by a forward-progress
 window of ``LRSC_WINDOW`` cycles (128 after reset). During the window every snoop to the line
 is killed, ReadShared included, other local threads' stores, AMOs and CBOs to it replay, and it
 cannot be evicted. An SC inside the window therefore always completes in the L1. The window
