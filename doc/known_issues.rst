@@ -76,28 +76,10 @@ Failing tests
 
    * - test
      - reason
-   * - ``top_random_atomics_c2``, ``top_maint_c2``
-     - The memory port's checker ``a_one_per_line`` fires: a second AXI write burst to a line
-       (0x10205 at cycle 8280 in the first test) is issued while the first is outstanding. The
-       bus must never order a second data transaction to a line until the first is done at
-       the memory side, so two writes to one line can reach memory out of order. Seen only
-       with atomics or the maintenance walker in the mix. Cause not yet traced. Stands in the
-       way of a release.
-   * - ``top_reset_mid_atomics_c2``
-     - After a reset in mid-traffic, a load of core 0 thread 3 returns a stale value of word
-       0x20018 at cycle 10136 (bytes 2 to 5 differ from the latest store in the witness
-       order). Cause not yet traced, and not yet known whether the RTL or the reference model
-       across the reset is wrong. Possible data corruption, so it stands in the way of a
-       release.
-   * - ``top_random_atomics_l2_c2``
-     - An SC performs although another thread of the same core zeroed its line with cbo.zero
-       after the LR (cycles 3223 to 3230). The forward-progress window replays other local
-       threads' stores and AMOs but not a local cbo.zero, and the zero does not clear the
-       reservation. A failed atomicity guarantee, so it stands in the way of a release.
    * - ``top_random_atomics_contend_c8``
      - With 32 threads on four lines, two AMOs and a load respond after up to 4,037 cycles
-       against the specification's bound of 3,342. The atomics wait for an MSHR on their line
-       to install instead of merging, which the bound does not count.
+       against the specification's bound of 3,342 (``make test``). The atomics wait for an MSHR
+       on their line to install instead of merging, which the bound does not count.
    * - ``top_maint_l2_c2``, ``top_maint_l2_c8``
      - The L2 maintenance walk is not built (see above).
    * - ``top_copyback_snoop_l2_c2``, ``top_copyback_snoop_l2_c8``
@@ -141,6 +123,13 @@ Weaknesses not yet mended
        which keeps ``top_perf_stream_c8`` and ``top_contend_c8`` within the bound. A waiter
        that does not come back within 64 cycles is dropped and re-enters behind the others,
        which the bound does not count.
+   * - Two data transactions to one line at the memory side
+     - Before the last fixes, ``top_random_atomics_c2`` and ``top_maint_c2`` saw a second AXI
+       write burst to a line while the first was outstanding. It came from a line with a CBO in
+       an MSHR that was evicted, so its WriteBack and the CBO both wrote the line. A way with a
+       CBO in an MSHR is now never a victim, and both tests pass. A second guard, in which an
+       ordered MSHR kills its own L1's later requests to the line, was written and not merged,
+       because it was not run over the whole suite.
    * - Pipeline model and the registered snoop write
      - The snoop pipeline's state write is now registered, with a read bypass, to meet the
        clock at the commit input. The specification's hazard rules were restated for it, but
