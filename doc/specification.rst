@@ -391,7 +391,10 @@ requester then supplies its own dirty line to the memory side and the transactio
 
 No two transactions to one line are ever in the window together, and an ordered transaction
 kills later ones to its line until it completes, so each line has at most one ordered
-transaction in progress. A killed transaction frees its ID and gets no data.
+transaction in progress. The requester's own later requests are killed as well. An L1's
+WriteBack is killed while its CleanShared or CleanInvalid with data waits for the memory-side
+acknowledgment, and its MSHR requests are killed while its WriteBack of the line does. A
+killed transaction frees its ID and gets no data.
 
 A requester ages when its transaction is killed, and whenever it holds a request that A2
 does not grant, whether its line was blocked, another requester won or no ID was free. It

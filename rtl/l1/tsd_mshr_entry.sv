@@ -96,9 +96,14 @@ module tsd_mshr_entry
     shared_s1_o = 1'b0;
     if (sp_h4_snoop_s1_i.valid && own_s1) begin
       // Kill an own grant that this entry did not take
-      kill_s1_o = (sp_h4_snoop_s1_i.src_tag == SrcTagW'(SrcTagMshrBase + Index)) &&
-                  !(entry_q.valid && (entry_q.phase == MPH_BCAST) &&
-                    (entry_q.tid == sp_h4_snoop_s1_i.tid));
+      if (sp_h4_snoop_s1_i.src_tag == SrcTagW'(SrcTagMshrBase + Index)) begin
+        kill_s1_o = !(entry_q.valid && (entry_q.phase == MPH_BCAST) &&
+                      (entry_q.tid == sp_h4_snoop_s1_i.tid));
+      end else begin
+        // Kill an own later request to the line while this entry is ordered. A CBO that
+        // supplied the line keeps its write at the memory side until the acknowledgment.
+        kill_s1_o = entry_q.valid && committed && (entry_q.line == sp_h4_snoop_s1_i.line);
+      end
     end else if (sp_h4_snoop_s1_i.valid && entry_q.valid &&
                  (entry_q.line == sp_h4_snoop_s1_i.line)) begin
       kill_s1_o   = committed;

@@ -126,6 +126,14 @@ module tsd_wb_buffer
             wb_sp_match_s1_o.kill = 1'b0;
           end
         end
+      end else begin
+        // Kill an own MSHR request to a line whose WriteBack is ordered
+        for (int v = 0; v < WbVictims; v++) begin
+          if (ent_q[v].valid && (ent_q[v].phase == VPH_ORDERED) &&
+              (ent_q[v].line == sp_h4_snoop_s1_i.line)) begin
+            wb_sp_match_s1_o.kill = 1'b1;
+          end
+        end
       end
     end else if (sp_h4_snoop_s1_i.valid) begin
       for (int v = 0; v < WbVictims; v++) begin
