@@ -125,11 +125,12 @@ Weaknesses not yet mended
        which the bound does not count.
    * - Two data transactions to one line at the memory side
      - Before the last fixes, ``top_random_atomics_c2`` and ``top_maint_c2`` saw a second AXI
-       write burst to a line while the first was outstanding. It came from a line with a CBO in
-       an MSHR that was evicted, so its WriteBack and the CBO both wrote the line. A way with a
-       CBO in an MSHR is now never a victim, and both tests pass. A second guard, in which an
-       ordered MSHR kills its own L1's later requests to the line, was written and not merged,
-       because it was not run over the whole suite.
+       write burst to a line while the first was outstanding: an L1's own WriteBack of a line
+       was ordered while its own CleanShared of that line, which had supplied the data, still
+       waited for the memory acknowledgment. Two guards are now in: a way with a CBO in an
+       MSHR is never a victim, and an ordered MSHR or WriteBack kills its own L1's later
+       requests to the line until it completes. Both tests pass. No formal property covers
+       the requester's own later requests yet.
    * - Pipeline model and the registered snoop write
      - The snoop pipeline's state write is now registered, with a read bypass, to meet the
        clock at the commit input. The specification's hazard rules were restated for it, but
