@@ -94,20 +94,18 @@ module tsd_mshr_entry
   always_comb begin
     kill_s1_o   = 1'b0;
     shared_s1_o = 1'b0;
-    if (sp_h4_snoop_s1_i.valid && own_s1) begin
+    if (sp_h4_snoop_s1_i.valid && own_s1 &&
+        (sp_h4_snoop_s1_i.src_tag == SrcTagW'(SrcTagMshrBase + Index))) begin
       // Kill an own grant that this entry did not take
-      if (sp_h4_snoop_s1_i.src_tag == SrcTagW'(SrcTagMshrBase + Index)) begin
-        kill_s1_o = !(entry_q.valid && (entry_q.phase == MPH_BCAST) &&
-                      (entry_q.tid == sp_h4_snoop_s1_i.tid));
-      end else begin
-        // Kill an own later request to the line while this entry is ordered. A CBO that
-        // supplied the line keeps its write at the memory side until the acknowledgment.
-        kill_s1_o = entry_q.valid && committed && (entry_q.line == sp_h4_snoop_s1_i.line);
-      end
+      kill_s1_o = !(entry_q.valid && (entry_q.phase == MPH_BCAST) &&
+                    (entry_q.tid == sp_h4_snoop_s1_i.tid));
     end else if (sp_h4_snoop_s1_i.valid && entry_q.valid &&
                  (entry_q.line == sp_h4_snoop_s1_i.line)) begin
+      // Kill every later request to the line while this entry is ordered, this L1's own ones
+      // too. A CBO that supplied the line keeps its write at the memory side until the
+      // acknowledgment.
       kill_s1_o   = committed;
-      shared_s1_o = (sp_h4_snoop_s1_i.cmd == CMD_READ_SHARED) &&
+      shared_s1_o = !own_s1 && (sp_h4_snoop_s1_i.cmd == CMD_READ_SHARED) &&
                     (entry_q.phase == MPH_WAIT) && (entry_q.req == MREQ_SHARED) &&
                     !entry_q.snarf_pend && all_loads_i && !store_merge;
     end

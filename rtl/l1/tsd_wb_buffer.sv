@@ -115,32 +115,25 @@ module tsd_wb_buffer
 
   always_comb begin
     wb_sp_match_s1_o = '0;
-    if (sp_h4_snoop_s1_i.valid && own_s1) begin
+    if (sp_h4_snoop_s1_i.valid && own_s1 && (sp_h4_snoop_s1_i.src_tag >= SrcTagW'(SrcTagWbBase)))
+    begin
       // Kill an own grant that the entry no longer wants
-      if (sp_h4_snoop_s1_i.src_tag >= SrcTagW'(SrcTagWbBase)) begin
-        wb_sp_match_s1_o.kill = 1'b1;
-        for (int v = 0; v < WbVictims; v++) begin
-          if ((sp_h4_snoop_s1_i.src_tag == SrcTagW'(SrcTagWbBase + v)) &&
-              ent_q[v].valid && (ent_q[v].phase == VPH_BCAST) &&
-              (ent_q[v].tid == sp_h4_snoop_s1_i.tid)) begin
-            wb_sp_match_s1_o.kill = 1'b0;
-          end
-        end
-      end else begin
-        // Kill an own MSHR request to a line whose WriteBack is ordered
-        for (int v = 0; v < WbVictims; v++) begin
-          if (ent_q[v].valid && (ent_q[v].phase == VPH_ORDERED) &&
-              (ent_q[v].line == sp_h4_snoop_s1_i.line)) begin
-            wb_sp_match_s1_o.kill = 1'b1;
-          end
+      wb_sp_match_s1_o.kill = 1'b1;
+      for (int v = 0; v < WbVictims; v++) begin
+        if ((sp_h4_snoop_s1_i.src_tag == SrcTagW'(SrcTagWbBase + v)) &&
+            ent_q[v].valid && (ent_q[v].phase == VPH_BCAST) &&
+            (ent_q[v].tid == sp_h4_snoop_s1_i.tid)) begin
+          wb_sp_match_s1_o.kill = 1'b0;
         end
       end
     end else if (sp_h4_snoop_s1_i.valid) begin
+      // Kill every request to a line whose WriteBack is ordered, this L1's own MSHRs' too, and
+      // supply the line as owner to other agents before then
       for (int v = 0; v < WbVictims; v++) begin
         if (ent_q[v].valid && (ent_q[v].line == sp_h4_snoop_s1_i.line)) begin
           if (ent_q[v].phase == VPH_ORDERED) begin
             wb_sp_match_s1_o.kill = 1'b1;
-          end else if (ent_q[v].phase != VPH_GIVE) begin
+          end else if (!own_s1 && (ent_q[v].phase != VPH_GIVE)) begin
             wb_sp_match_s1_o.owner  = cmd_wants_data(sp_h4_snoop_s1_i.cmd);
             wb_sp_match_s1_o.shared = sp_h4_snoop_s1_i.cmd == CMD_READ_SHARED;
           end
