@@ -3,8 +3,9 @@ Known issues
 
 This list holds every feature not yet built, every target not yet met, every test that fails
 and every weakness found by a test, a model, a proof or a reading of the RTL that is not yet
-mended. A failing test named here is also listed in ``dv/known_failures.list``, so
-``make test`` reports it without failing. A release has none of the first three kinds and no
+mended. A failing test named here is also listed in ``dv/known_failures.list`` with the text
+of the first check it is expected to fail on. ``make test`` reports such a test without
+failing, but fails when it passes or fails on another check. A release has none of the first three kinds and no
 known data corruption or hang, so this list also says which entries stand in the way of a
 release.
 
@@ -164,9 +165,6 @@ Weaknesses not yet mended
        when more than two side reads of one bank find errors while its higher-priority events
        hold the log port. The log then shows ``OVERFLOW``, but the counts miss the dropped
        errors.
-   * - Known failures in CI
-     - A test listed in ``dv/known_failures.list`` passes CI whatever its failure is, so a new
-       fault in a listed test goes unnoticed until the listed one is mended.
    * - Coverage points
      - Verilator counts procedural statements only, and the test plan's cover points are not
        yet written as cover properties or covergroups.

@@ -43,7 +43,8 @@ if [ ${#lines[@]} -eq 0 ]; then
 fi
 echo "running ${#lines[@]} tests, $jobs at a time"
 
-# Run and count; a failure listed in the known-failures file is reported but does not fail the run
+# Run and count. A listed known failure must fail with its expected first check: a listed test
+# that passes, or that fails on another check, fails the run so that the list stays exact.
 known="${KNOWN_LIST:-dv/known_failures.list}"
 results=$(printf '%s\n' "${lines[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _)
 echo "$results" | sort -k2
@@ -52,14 +53,29 @@ failed=0
 known_failed=0
 while read -r verdict name _; do
   [ -n "$verdict" ] || continue
-  listed=0
-  [ -f "$known" ] && grep -q -E "^$name(\s|$)" "$known" && listed=1
+  entry=""
+  [ -f "$known" ] && entry=$(grep -E "^$name[[:space:]]*\|" "$known" | head -n 1)
+  if [ -z "$entry" ]; then
+    if [ "$verdict" = PASS ]; then
+      passed=$((passed + 1))
+    else
+      failed=$((failed + 1))
+    fi
+    continue
+  fi
+  expected=$(echo "$entry" | awk -F'|' '{ gsub(/^[ \t]+|[ \t]+$/, "", $2); print $2 }')
+  first=$(grep -m 1 -E '^(ERROR|FATAL)' "$logs/$name.log" 2> /dev/null)
   if [ "$verdict" = PASS ]; then
-    passed=$((passed + 1))
-    [ $listed -eq 1 ] && echo "note: $name passes but is still listed in $known"
-  elif [ $listed -eq 1 ]; then
+    echo "known failure $name passes: take it off $known"
+    failed=$((failed + 1))
+  elif [ -z "$expected" ]; then
+    echo "known failure $name has no expected check in $known"
+    failed=$((failed + 1))
+  elif [[ $first == *"$expected"* ]]; then
     known_failed=$((known_failed + 1))
   else
+    echo "known failure $name fails on another check: ${first:-no error line}"
+    echo "  expected: $expected"
     failed=$((failed + 1))
   fi
 done <<< "$results"
