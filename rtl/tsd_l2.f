@@ -15,6 +15,7 @@ rtl/l2/tsd_l2_lookup.sv
 rtl/l2/tsd_l2_hitq.sv
 rtl/l2/tsd_l2_mshr_entry.sv
 rtl/l2/tsd_l2_mshr.sv
+rtl/l2/tsd_l2_walk.sv
 rtl/l2/tsd_l2_bank.sv
 rtl/l2/tsd_l2_axi.sv
 rtl/mem/tsd_axi_read.sv

@@ -77,6 +77,13 @@ module tsd_l2_bank
   l2_hit_resolve_t                               hitq_resolve;
   l2_data_rd_t                                   lookup_data_rd;
 
+  // Maintenance walk
+  logic                                          walk_slot_busy;
+  l2_walk_pass_t                                 walk_pass;
+  maint_op_e                                     walk_op;
+  l2_walk_pass_t                                 walk_retry;
+  logic                                          walk_busy;
+
   // MSHR side ports
   l2_data_rd_t                                   mshr_data_rd;
   logic                                          mshr_data_rd_go;
@@ -164,7 +171,26 @@ module tsd_l2_bank
       .lookup_hitq_reserve_o(hitq_reserve),
       .lookup_hitq_resolve_o(hitq_resolve),
       .lookup_data_rd_o     (lookup_data_rd),
-      .lookup_tag_wr_o      (lookup_tag_wr)
+      .lookup_tag_wr_o      (lookup_tag_wr),
+      .lookup_walk_slot_busy_o(walk_slot_busy),
+      .walk_lookup_pass_i   (walk_pass),
+      .walk_lookup_op_i     (walk_op),
+      .lookup_walk_retry_o  (walk_retry),
+      .lookup_walk_busy_o   (walk_busy)
+  );
+
+  tsd_l2_walk u_walk (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .regs_walk_maint_i      (regs_bank_maint_i),
+      .walk_regs_done_o       (bank_regs_maint_done_o),
+      .lookup_walk_slot_busy_i(walk_slot_busy),
+      .tags_walk_sweep_i      (sweep),
+      .walk_lookup_pass_o     (walk_pass),
+      .walk_lookup_op_o       (walk_op),
+      .lookup_walk_retry_i    (walk_retry),
+      .lookup_walk_busy_i     (walk_busy),
+      .mshr_walk_hold_i       (mshr_hold)
   );
 
   tsd_l2_mshr #(
@@ -194,6 +220,7 @@ module tsd_l2_bank
       .data_mshr_rd_done_i  (read_four_q.valid && !read_four_q.hit),
       .data_mshr_rd_index_i (read_four_q.mshr),
       .data_mshr_rd_line_i  (line_four),
+      .data_mshr_rd_fixed_i ((corrected_four != '0) && (uncorrectable_four == '0)),
       .mshr_data_wr_o       (mshr_data_wr),
       .mshr_data_wr_line_o  (mshr_data_wr_line),
       .data_mshr_wr_go_i    (mshr_data_wr_go),
@@ -431,12 +458,6 @@ module tsd_l2_bank
     end
   end
 
-  assign bank_regs_inj_done_o   = inj_done_q;
-
-  // The maintenance walk of the L2 is not built: a start is never answered
-  assign bank_regs_maint_done_o = 1'b0;
-
-  logic unused_maint;
-  assign unused_maint = ^regs_bank_maint_i;
+  assign bank_regs_inj_done_o = inj_done_q;
 
 endmodule

@@ -35,7 +35,14 @@ module tsd_l2_lookup
     output l2_data_rd_t lookup_data_rd_o,
 
     // State write at the commit
-    output l2_tag_wr_t lookup_tag_wr_o
+    output l2_tag_wr_t lookup_tag_wr_o,
+
+    // Maintenance walk
+    output logic          lookup_walk_slot_busy_o,
+    input  l2_walk_pass_t walk_lookup_pass_i,
+    input  maint_op_e     walk_lookup_op_i,
+    output l2_walk_pass_t lookup_walk_retry_o,
+    output logic          lookup_walk_busy_o
 );
 
   typedef struct packed {
@@ -55,6 +62,7 @@ module tsd_l2_lookup
     logic [L2WayW-1:0] way;
     logic              held;
     logic [L2Ways-1:0] busy_ways;
+    logic              walk;
   } stage_two_t;
 
   typedef struct packed {
@@ -68,10 +76,14 @@ module tsd_l2_lookup
     logic              clean;
     logic              victim_sel;
     logic [L2WayW-1:0] victim_way;
+    logic              walk;
+    logic              walk_take;
   } stage_late_t;
 
   // Pipeline registers
   info_t                     stage_one_q;
+  logic                      walk_one_q;
+  logic        [ L2WayW-1:0] walk_way_one_q;
   stage_two_t                stage_two_q;
   stage_late_t               stage_three_q;
   stage_late_t               stage_four_q;
@@ -85,6 +97,7 @@ module tsd_l2_lookup
   logic                      held_one;
   logic        [ L2Ways-1:0] busy_ways_one;
   logic        [ L2WayW-1:0] way_one;
+  logic        [LineAddrW-1:0] line_one;
 
   // T+2
   info_t                     info_two;
@@ -114,6 +127,14 @@ module tsd_l2_lookup
   logic        [ L2Ways-1:0] victim_class;
   logic        [ L2WayW-1:0] victim_way_two;
   logic                      victim_sel_two;
+  logic                      walk_valid_two;
+  logic                      walk_dirty_two;
+  logic                      walk_inl1_two;
+  logic                      walk_need_mshr_two;
+  logic                      walk_want_two;
+  logic                      walk_retry_two;
+  logic                      walk_take_two;
+  logic                      walk_res_two;
   stage_late_t               stage_three_d;
 
   // T+4
@@ -125,6 +146,7 @@ module tsd_l2_lookup
   logic                      commit_owner;
   l2_tag_wr_t                tag_wr_four;
   l2_alloc_t                 alloc_four;
+  logic                      walk_take_four;
 
   // First way at or after start, wrapping: the lowest set bit at or above start if there is
   // one, else the lowest set bit of all
@@ -149,24 +171,38 @@ module tsd_l2_lookup
   // ---------------------------------------------------------------------------------------------
   // T: read the tag row of every broadcast to this bank
 
-  assign lookup_tags_rd_en_o = bus_lookup_snoop_i.valid && (l2_bank_of(
+  assign lookup_walk_slot_busy_o = bus_lookup_snoop_i.valid && (l2_bank_of(
       bus_lookup_snoop_i.line
   ) == BankId);
-  assign lookup_tags_rd_set_o = l2_set_of(bus_lookup_snoop_i.line);
+
+  // Give a free slot to the walk, which the walk unit only offers then
+  assign lookup_tags_rd_en_o = lookup_walk_slot_busy_o || walk_lookup_pass_i.valid;
+  assign lookup_tags_rd_set_o = walk_lookup_pass_i.valid ? walk_lookup_pass_i.set :
+                                                           l2_set_of(bus_lookup_snoop_i.line);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_one_q   <= '0;
-      tag_wr_last_q <= '0;
+      stage_one_q    <= '0;
+      tag_wr_last_q  <= '0;
+      walk_one_q     <= 1'b0;
+      walk_way_one_q <= '0;
     end else begin
       stage_one_q.valid   <= bus_lookup_snoop_i.valid;
-      stage_one_q.own     <= lookup_tags_rd_en_o && (bus_lookup_snoop_i.src != AgentW'(MemAgent));
+      stage_one_q.own     <= lookup_walk_slot_busy_o && (bus_lookup_snoop_i.src != AgentW'(MemAgent));
       stage_one_q.tid     <= bus_lookup_snoop_i.tid;
       stage_one_q.src     <= bus_lookup_snoop_i.src;
       stage_one_q.src_tag <= bus_lookup_snoop_i.src_tag;
       stage_one_q.cmd     <= bus_lookup_snoop_i.cmd;
       stage_one_q.line    <= bus_lookup_snoop_i.line;
       tag_wr_last_q       <= bank_lookup_tag_wr_i;
+      walk_one_q          <= walk_lookup_pass_i.valid;
+      walk_way_one_q      <= walk_lookup_pass_i.way;
+
+      // Carry the walk's set in the line so that the set compares below serve it too. A
+      // broadcast to another bank in the same slot needs only its ID from here on.
+      if (walk_lookup_pass_i.valid) begin
+        stage_one_q.line <= l2_line_of('0, walk_lookup_pass_i.set, BankId);
+      end
     end
   end
 
@@ -237,20 +273,34 @@ module tsd_l2_lookup
           busy_ways_one[older.victim_way] = 1'b1;
         end
       end
+      if (older.walk_take && (l2_set_of(older.info.line) == l2_set_of(stage_one_q.line))) begin
+        if (older.info.line == stage_one_q.line) begin
+          held_one = 1'b1;
+        end
+        busy_ways_one[older.way] = 1'b1;
+      end
     end
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Name the line a walk pass found at its position
+  assign line_one = walk_one_q ? l2_line_of(
+      row_one[walk_way_one_q].tag, l2_set_of(stage_one_q.line), BankId
+  ) : stage_one_q.line;
+
+  // Drop the walk pass behind one that retries, because the walk issues again from there
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_two_q <= '0;
     end else begin
       stage_two_q.info      <= stage_one_q;
+      stage_two_q.info.line <= line_one;
       stage_two_q.row       <= row_one;
-      stage_two_q.hit       <= hit_one;
-      stage_two_q.way       <= way_one;
+      stage_two_q.hit       <= hit_one && !walk_one_q;
+      stage_two_q.way       <= walk_one_q ? walk_way_one_q : way_one;
       stage_two_q.held      <= held_one;
       stage_two_q.busy_ways <= busy_ways_one;
+      stage_two_q.walk      <= walk_one_q && !walk_retry_two;
     end
   end
 
@@ -283,6 +333,9 @@ module tsd_l2_lookup
           victim_taken_two = 1'b1;
         end
       end
+      if (older.walk_take && (older.info.line == info_two.line)) begin
+        victim_taken_two = 1'b1;
+      end
     end
   end
 
@@ -301,8 +354,8 @@ module tsd_l2_lookup
                           (tags_lookup_sweep_i || held_two || victim_taken_two ||
                            (needs_mshr_two && !mshr_avail_two) ||
                            (needs_hitq_two && !hitq_avail_two) || clean_kill_two);
-  assign mshr_res_two   = acts_two && needs_mshr_two && mshr_avail_two && !tags_lookup_sweep_i &&
-                          !held_two && !victim_taken_two;
+  assign mshr_res_two   = (acts_two && needs_mshr_two && mshr_avail_two && !tags_lookup_sweep_i &&
+                           !held_two && !victim_taken_two) || walk_res_two;
 
   // Choose a victim way: invalid, then clean outside every L1, then outside every L1, then any
   // A way whose state is written in this cycle is not chosen, so the classes can come from
@@ -322,6 +375,9 @@ module tsd_l2_lookup
         if (older.victim_sel) begin
           busy_ways_two[older.victim_way] = 1'b1;
         end
+      end
+      if (older.walk_take && (l2_set_of(older.info.line) == set_two)) begin
+        busy_ways_two[older.way] = 1'b1;
       end
     end
   end
@@ -366,6 +422,43 @@ module tsd_l2_lookup
 
   assign lookup_hitq_reserve_o = acts_two && !kill_two && needs_hitq_two;
 
+  // Decide a walk pass on the way's state now. A way that an MSHR, an older transaction or a
+  // state write of this cycle holds is passed again later, as is one that needs an MSHR when
+  // none is free.
+  assign walk_valid_two = row_two[stage_two_q.way].valid;
+  assign walk_dirty_two = row_two[stage_two_q.way].dirty;
+  assign walk_inl1_two  = row_two[stage_two_q.way].inl1;
+
+  always_comb begin
+    unique case (walk_lookup_op_i)
+      MAINT_CLEAN: begin
+        walk_want_two      = walk_valid_two && walk_dirty_two;
+        walk_need_mshr_two = walk_valid_two && walk_dirty_two;
+      end
+      MAINT_FLUSH: begin
+        walk_want_two      = walk_valid_two;
+        walk_need_mshr_two = walk_valid_two && (walk_inl1_two || walk_dirty_two);
+      end
+      default: begin
+        walk_want_two      = walk_valid_two;
+        walk_need_mshr_two = walk_valid_two && walk_inl1_two;
+      end
+    endcase
+  end
+
+  assign walk_retry_two = stage_two_q.walk &&
+                          (tags_lookup_sweep_i || busy_ways_two[stage_two_q.way] ||
+                           (walk_need_mshr_two && !mshr_avail_two));
+  assign walk_take_two = stage_two_q.walk && !walk_retry_two && walk_want_two;
+  assign walk_res_two = walk_take_two && walk_need_mshr_two;
+
+  always_comb begin
+    lookup_walk_retry_o       = '0;
+    lookup_walk_retry_o.valid = walk_retry_two;
+    lookup_walk_retry_o.set   = set_two;
+    lookup_walk_retry_o.way   = stage_two_q.way;
+  end
+
   always_comb begin
     stage_three_d            = '0;
     stage_three_d.info       = info_two;
@@ -378,6 +471,8 @@ module tsd_l2_lookup
     stage_three_d.clean      = mshr_res_two && clean_kill_two;
     stage_three_d.victim_sel = victim_sel_two;
     stage_three_d.victim_way = victim_way_two;
+    stage_three_d.walk       = stage_two_q.walk && !walk_retry_two;
+    stage_three_d.walk_take  = walk_take_two;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -418,6 +513,7 @@ module tsd_l2_lookup
   assign entry_four = row_four[stage_four_q.way];
   assign commit_ok = bus_lookup_commit_i.valid && !bus_lookup_commit_i.killed;
   assign commit_owner = bus_lookup_commit_i.owner;
+  assign walk_take_four = stage_four_q.walk && stage_four_q.walk_take;
 
   // Write the line's state
   always_comb begin
@@ -438,6 +534,12 @@ module tsd_l2_lookup
         default: begin
         end
       endcase
+    end
+
+    // Remove a line that the walk takes without an MSHR
+    if (walk_take_four && !stage_four_q.mshr_res) begin
+      tag_wr_four.valid = 1'b1;
+      tag_wr_four.entry = '0;
     end
   end
 
@@ -478,9 +580,20 @@ module tsd_l2_lookup
         endcase
       end
     end
+
+    // Hand a walk's dirty or L1-held line to an MSHR
+    if (walk_take_four && stage_four_q.mshr_res) begin
+      alloc_four.valid = 1'b1;
+      alloc_four.kind  = (walk_lookup_op_i == MAINT_CLEAN) ? L2_MSHR_CLEAN : L2_MSHR_EVICT;
+      alloc_four.walk  = 1'b1;
+      alloc_four.drop  = (walk_lookup_op_i == MAINT_INVALIDATE);
+    end
   end
 
   assign lookup_mshr_alloc_o = alloc_four;
+
+  assign lookup_walk_busy_o = walk_one_q || stage_two_q.walk || stage_three_q.walk ||
+                              stage_four_q.walk;
 
   // Send or drop the queued hit data
   always_comb begin

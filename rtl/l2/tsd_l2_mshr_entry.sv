@@ -36,6 +36,7 @@ module tsd_l2_mshr_entry
     input  logic     file_entry_data_rd_go_i,
     input  logic     file_entry_data_rd_done_i,
     input  l2_line_t file_entry_data_rd_line_i,
+    input  logic     file_entry_data_rd_fixed_i,
     output logic     entry_file_data_wr_req_o,
     output l2_line_t entry_file_data_wr_line_o,
     input  logic     file_entry_data_wr_go_i,
@@ -67,6 +68,8 @@ module tsd_l2_mshr_entry
   logic          [   AgentW-1:0] src_q;
   logic          [  SrcTagW-1:0] src_tag_q;
   logic                          zero_q;
+  logic                          walk_q;
+  logic                          drop_q;
   l2_tag_t                       entry_q;
 
   // Progress
@@ -90,6 +93,7 @@ module tsd_l2_mshr_entry
   logic                          victim_done_q;
   logic                          awrite_todo_q;
   logic                          twrite_todo_q;
+  logic                          evict_tag_q;
   logic                          cmpl_todo_q;
   logic                          cmpl_err_q;
 
@@ -99,6 +103,8 @@ module tsd_l2_mshr_entry
 
   logic                          alloc;
   logic                          is_miss;
+  logic                          is_evict;
+  logic                          is_clean;
   logic                          fill_full;
   logic                          own_bi_commit;
   logic                          capture_beat;
@@ -114,6 +120,8 @@ module tsd_l2_mshr_entry
 
   assign alloc = file_entry_alloc_i.valid;
   assign is_miss = (kind_q == L2_MSHR_MISS);
+  assign is_evict = (kind_q == L2_MSHR_EVICT);
+  assign is_clean = (kind_q == L2_MSHR_CLEAN);
   assign fill_full = (fill_count_q == 2'd2);
   assign victim_line = l2_line_of(entry_q.tag, l2_set_of(line_q), BankId);
   assign own_bi_commit = valid_q && bi_wait_q && bus_entry_commit_i.valid &&
@@ -154,6 +162,8 @@ module tsd_l2_mshr_entry
       src_q     <= file_entry_alloc_i.src;
       src_tag_q <= file_entry_alloc_i.src_tag;
       zero_q    <= file_entry_alloc_i.zero;
+      walk_q    <= file_entry_alloc_i.walk;
+      drop_q    <= file_entry_alloc_i.drop;
       entry_q   <= file_entry_alloc_i.entry;
     end
   end
@@ -286,6 +296,11 @@ module tsd_l2_mshr_entry
           capture_q        <= 1'b1;
           capture_victim_q <= 1'b1;
         end
+        L2_MSHR_EVICT: begin
+          bi_todo_q <= file_entry_alloc_i.entry.inl1;
+          vread_todo_q <= !file_entry_alloc_i.entry.inl1 && file_entry_alloc_i.entry.dirty &&
+                          !file_entry_alloc_i.drop;
+        end
         default: begin
           vread_todo_q <= 1'b1;
         end
@@ -303,7 +318,7 @@ module tsd_l2_mshr_entry
           capture_q        <= 1'b1;
           capture_victim_q <= 1'b1;
           capture_tid_q    <= bus_entry_commit_i.tid;
-        end else if (entry_q.dirty) begin
+        end else if (entry_q.dirty && !drop_q) begin
           vread_todo_q <= 1'b1;
         end else begin
           victim_out_q <= 1'b1;
@@ -342,13 +357,21 @@ module tsd_l2_mshr_entry
       wr_todo_q <= 1'b0;
       wr_beat_q <= 1'b0;
       wr_wait_q <= 1'b0;
-      victim_done_q <= (file_entry_alloc_i.kind != L2_MSHR_MISS) ||
-                       !file_entry_alloc_i.entry.valid ||
-                       (!file_entry_alloc_i.entry.dirty && !file_entry_alloc_i.entry.inl1);
+      if (file_entry_alloc_i.kind == L2_MSHR_EVICT) begin
+        victim_done_q <= !file_entry_alloc_i.entry.inl1 &&
+                         (!file_entry_alloc_i.entry.dirty || file_entry_alloc_i.drop);
+      end else begin
+        victim_done_q <= (file_entry_alloc_i.kind != L2_MSHR_MISS) ||
+                         !file_entry_alloc_i.entry.valid ||
+                         (!file_entry_alloc_i.entry.dirty && !file_entry_alloc_i.entry.inl1);
+      end
     end else begin
-      if ((capture_beat && capture_victim_q && bus_entry_beat_i.beat) ||
+      if ((capture_beat && capture_victim_q && bus_entry_beat_i.beat && !drop_q) ||
           file_entry_data_rd_done_i) begin
         wr_todo_q <= 1'b1;
+      end
+      if (capture_beat && capture_victim_q && bus_entry_beat_i.beat && drop_q) begin
+        victim_done_q <= 1'b1;
       end
       if (file_entry_wr_go_i) begin
         wr_beat_q <= !wr_beat_q;
@@ -359,12 +382,12 @@ module tsd_l2_mshr_entry
       end
       if (wr_rsp) begin
         wr_wait_q <= 1'b0;
-        if (is_miss) begin
+        if (is_miss || is_evict) begin
           victim_done_q <= 1'b1;
         end
       end
       if (own_bi_commit && !bus_entry_commit_i.killed && !bus_entry_commit_i.owner &&
-          !entry_q.dirty) begin
+          (!entry_q.dirty || drop_q)) begin
         victim_done_q <= 1'b1;
       end
     end
@@ -381,18 +404,27 @@ module tsd_l2_mshr_entry
   end
 
   // Write the line into the array once the victim has left it
+  // A cleaning read that corrected words writes the corrected line back, because the line
+  // stays in the L2. The tag write of a clean still waits for BRESP.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       awrite_todo_q <= 1'b0;
       twrite_todo_q <= 1'b0;
+      evict_tag_q   <= 1'b0;
     end else if (alloc) begin
       awrite_todo_q <= (file_entry_alloc_i.kind == L2_MSHR_MISS) ||
                        (file_entry_alloc_i.kind == L2_MSHR_WB);
       twrite_todo_q <= 1'b0;
+      evict_tag_q   <= (file_entry_alloc_i.kind == L2_MSHR_EVICT);
     end else begin
+      if (file_entry_data_rd_done_i && file_entry_data_rd_fixed_i && is_clean) begin
+        awrite_todo_q <= 1'b1;
+      end
       if (file_entry_data_wr_go_i) begin
         awrite_todo_q <= 1'b0;
-        twrite_todo_q <= 1'b1;
+        if (!is_clean) begin
+          twrite_todo_q <= 1'b1;
+        end
       end else if (awrite_todo_q && is_miss && fill_full && fill_err_q && victim_out_q) begin
         awrite_todo_q <= 1'b0;
         twrite_todo_q <= 1'b1;
@@ -402,12 +434,13 @@ module tsd_l2_mshr_entry
       end
       if (file_entry_tag_wr_go_i) begin
         twrite_todo_q <= 1'b0;
+        evict_tag_q   <= 1'b0;
       end
     end
   end
 
-  assign entry_file_data_wr_req_o = valid_q && awrite_todo_q && fill_ready && !fill_err_now &&
-                                    victim_out_q;
+  assign entry_file_data_wr_req_o = valid_q && awrite_todo_q &&
+                                    (is_clean || (fill_ready && !fill_err_now && victim_out_q));
 
   always_comb begin
     entry_file_data_wr_line_o = '0;
@@ -419,12 +452,18 @@ module tsd_l2_mshr_entry
       entry_file_data_wr_line_o.poison[BeatWords+:BeatWords] = mem_entry_rd_i.poison;
       entry_file_data_wr_line_o.data[BeatW+:BeatW]           = mem_entry_rd_i.data;
     end
+    if (is_clean) begin
+      for (int unsigned b = 0; b < BeatsPerLine; b++) begin
+        entry_file_data_wr_line_o.poison[b*BeatWords+:BeatWords] = victim_buf_q[b].poison;
+        entry_file_data_wr_line_o.data[b*BeatW+:BeatW]           = victim_buf_q[b].data;
+      end
+    end
   end
 
   // Write the tag and state
   always_comb begin
     entry_file_tag_wr_o       = '0;
-    entry_file_tag_wr_o.valid = valid_q && twrite_todo_q;
+    entry_file_tag_wr_o.valid = valid_q && (twrite_todo_q || (evict_tag_q && victim_done_q));
     entry_file_tag_wr_o.set   = l2_set_of(line_q);
     entry_file_tag_wr_o.way   = way_q;
     unique case (kind_q)
@@ -437,6 +476,9 @@ module tsd_l2_mshr_entry
       L2_MSHR_WB: begin
         entry_file_tag_wr_o.entry       = entry_q;
         entry_file_tag_wr_o.entry.dirty = 1'b1;
+      end
+      L2_MSHR_EVICT: begin
+        entry_file_tag_wr_o.entry = '0;
       end
       default: begin
         entry_file_tag_wr_o.entry       = entry_q;
@@ -479,7 +521,7 @@ module tsd_l2_mshr_entry
   assign done = !rd_todo_q && !rd_wait_q && (!is_miss || fill_full) && !send_todo_q && !bi_todo_q &&
                 !bi_wait_q && !capture_q && !vread_todo_q && !vread_wait_q && !wr_todo_q &&
                 !wr_wait_q && victim_done_q && victim_out_q && !awrite_todo_q &&
-                !twrite_todo_q && !cmpl_todo_q;
+                !twrite_todo_q && !evict_tag_q && !cmpl_todo_q;
 
   assign entry_file_done_o = valid_q && done;
 
@@ -493,10 +535,11 @@ module tsd_l2_mshr_entry
     entry_file_hold_o              = '0;
     entry_file_hold_o.valid        = valid_q;
     entry_file_hold_o.line         = line_q;
-    entry_file_hold_o.victim_valid = is_miss && entry_q.valid;
+    entry_file_hold_o.victim_valid = (is_miss && entry_q.valid) || is_evict;
     entry_file_hold_o.victim_line  = victim_line;
     entry_file_hold_o.set          = l2_set_of(line_q);
     entry_file_hold_o.way          = way_q;
+    entry_file_hold_o.walk         = walk_q;
   end
 
 endmodule

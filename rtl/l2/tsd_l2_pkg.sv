@@ -89,11 +89,12 @@ package tsd_l2_pkg;
   } l2_tag_wr_t;
 
   // MSHR jobs
-  typedef enum logic [1:0] {
-    L2_MSHR_MISS  = 2'd0,
-    L2_MSHR_WB    = 2'd1,
-    L2_MSHR_CBO   = 2'd2,
-    L2_MSHR_CLEAN = 2'd3
+  typedef enum logic [2:0] {
+    L2_MSHR_MISS  = 3'd0,
+    L2_MSHR_WB    = 3'd1,
+    L2_MSHR_CBO   = 3'd2,
+    L2_MSHR_CLEAN = 3'd3,
+    L2_MSHR_EVICT = 3'd4
   } l2_mshr_kind_e;
 
   // MSHR allocation at the commit
@@ -106,6 +107,8 @@ package tsd_l2_pkg;
     logic [AgentW-1:0]    src;
     logic [SrcTagW-1:0]   src_tag;
     logic                 zero;
+    logic                 walk;
+    logic                 drop;
     l2_tag_t              entry;
   } l2_alloc_t;
 
@@ -117,7 +120,17 @@ package tsd_l2_pkg;
     logic [LineAddrW-1:0] victim_line;
     logic [L2SetW-1:0]    set;
     logic [L2WayW-1:0]    way;
+    logic                 walk;
   } l2_hold_t;
+
+  // Maintenance walk position
+  localparam int unsigned L2WalkPosW = L2SetW + L2WayW;
+
+  typedef struct packed {
+    logic              valid;
+    logic [L2SetW-1:0] set;
+    logic [L2WayW-1:0] way;
+  } l2_walk_pass_t;
 
   // Array read request and the destination of its data
   typedef struct packed {

@@ -9,6 +9,7 @@ rtl/l2/tsd_l2_lookup.sv
 rtl/l2/tsd_l2_hitq.sv
 rtl/l2/tsd_l2_mshr_entry.sv
 rtl/l2/tsd_l2_mshr.sv
+rtl/l2/tsd_l2_walk.sv
 rtl/l2/tsd_l2_bank.sv
 -f rtl/checkers.f
 -f rtl/checkers_l2.f
