@@ -1,3 +1,4 @@
 rtl/checkers/tsd_l2_chk.sv
 rtl/checkers/tsd_l2_bank_chk.sv
+rtl/checkers/tsd_l2_walk_chk.sv
 rtl/checkers/tsd_l2_bind.sv

@@ -40,3 +40,22 @@ bind tsd_l2_bank tsd_l2_bank_chk #(
     .commit_hit           (u_lookup.stage_four_q.hit),
     .commit_cmd           (u_lookup.info_four.cmd)
 );
+
+bind tsd_l2_bank tsd_l2_walk_chk u_walk_chk (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .regs_bank_maint_i     (regs_bank_maint_i),
+    .bank_regs_maint_done_o(bank_regs_maint_done_o),
+    .bank_mem_wr_o         (bank_mem_wr_o),
+    .mem_bank_wr_ready_i   (mem_bank_wr_ready_i),
+    .mem_bank_wrsp_i       (mem_bank_wrsp_i),
+    .sweep                 (sweep),
+    .walk_slot_busy        (walk_slot_busy),
+    .walk_pass             (walk_pass),
+    .walk_retry            (walk_retry),
+    .walk_active           (u_walk.active_q),
+    .walk_decide           (u_lookup.stage_two_q.walk && !u_lookup.walk_retry_two),
+    .walk_decide_set       (u_lookup.set_two),
+    .walk_decide_way       (u_lookup.stage_two_q.way),
+    .mshr_hold             (mshr_hold)
+);
