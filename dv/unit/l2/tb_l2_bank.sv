@@ -70,6 +70,8 @@ module tb_l2_bank;
   inj_done_t                    inj_done;
   logic                         maint_done;
   logic                         sweep;
+  maint_req_t                   maint;
+  inj_ctrl_t                    inj;
 
   // Test state
   string                        test_name;
@@ -113,6 +115,7 @@ module tb_l2_bank;
   logic         [          1:0] write_error         [longint unsigned];
   longint                       bresp_cycle         [longint unsigned];
   bit                           hold_reads;
+  bit                           hold_requests;
   int unsigned                  axi_lat_lo = 4;
   int unsigned                  axi_lat_hi = 40;
   int unsigned                  ready_pct = 80;
@@ -131,6 +134,15 @@ module tb_l2_bank;
   int unsigned                  binv_killed;
   longint                       last_binv_req;
   int unsigned                  bank_kills;
+
+  // Maintenance walk: done pulses, BackInvalidates and AXI writes per line, meetings seen
+  int unsigned                  walk_dones;
+  int unsigned                  axi_writes;
+  int unsigned                  binv_of             [longint unsigned];
+  int unsigned                  axi_writes_of       [longint unsigned];
+  int unsigned                  walk_miss_retries;
+  int unsigned                  walk_kills;
+  int unsigned                  inj_dones;
 
   // Clock, with the cycle count advanced just before each rising edge
   initial begin
@@ -165,9 +177,9 @@ module tb_l2_bank;
       .mem_bank_wr_ready_i  (wr_ready),
       .mem_bank_wrsp_i      (wr_rsp),
       .bank_regs_err_o      (err),
-      .regs_bank_inj_i      ('0),
+      .regs_bank_inj_i      (inj),
       .bank_regs_inj_done_o (inj_done),
-      .regs_bank_maint_i    ('0),
+      .regs_bank_maint_i    (maint),
       .bank_regs_maint_done_o(maint_done),
       .bank_top_sweep_o     (sweep)
   );
@@ -457,6 +469,7 @@ module tb_l2_bank;
         end
         txns[tid].bank_kill = sresp.kill;
         if (sresp.kill) bank_kills++;
+        if (sresp.kill && (txns[tid].src != MemAgent) && walk_holds(txns[tid].line)) walk_kills++;
       end
     end
 
@@ -520,6 +533,7 @@ module tb_l2_bank;
       tid_busy[tid] = 1'b1;
       snoop_queue.push_front(tid);
       binv_count++;
+      binv_of[bank_req.line] = binv_of.exists(bank_req.line) ? binv_of[bank_req.line] + 1 : 1;
       last_binv_req = cycle;
     end
 
@@ -563,6 +577,8 @@ module tb_l2_bank;
         end
         wr_open = 1'b0;
         touch(wr_line);
+        axi_writes++;
+        axi_writes_of[wr_line] = axi_writes_of.exists(wr_line) ? axi_writes_of[wr_line] + 1 : 1;
         done.id = wr_id;
         done.line = wr_line;
         done.due = cycle + $urandom_range(axi_lat_hi / 2, 2);
@@ -582,6 +598,15 @@ module tb_l2_bank;
     // Error events
     if (err.valid) err_seen.push_back(err);
   endtask
+
+  // A line that an MSHR of the walk holds
+  function automatic bit walk_holds(longint unsigned line);
+    for (int m = 0; m < L2Mshrs; m++) begin
+      if (u_dut.mshr_hold[m].valid && u_dut.mshr_hold[m].walk && (u_dut.mshr_hold[m].line == line))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   function automatic line_words_t owner_data_at(txn_t t);
     return memside[t.line];
@@ -741,7 +766,7 @@ module tb_l2_bank;
       end
     end
 
-    req_ready = chance(50);
+    req_ready = chance(50) && !hold_requests;
     cmpl_ready = chance(ready_pct);
     rd_ready = chance(ready_pct);
     wr_ready = chance(ready_pct);
@@ -1192,6 +1217,378 @@ module tb_l2_bank;
     end
   endtask
 
+  // ---------------------------------------------------------------------------------------------
+  // Maintenance walk
+
+  // Done pulses, and walk passes that retry on a way held by an MSHR of core traffic
+  always @(posedge clk) begin
+    if (rst_n && maint_done) walk_dones++;
+    if (rst_n && inj_done.valid) inj_dones++;
+    if (rst_n && u_dut.walk_retry.valid) begin
+      for (int m = 0; m < L2Mshrs; m++) begin
+        if (u_dut.mshr_hold[m].valid && !u_dut.mshr_hold[m].walk &&
+            (u_dut.mshr_hold[m].set == u_dut.walk_retry.set) &&
+            (u_dut.mshr_hold[m].way == u_dut.walk_retry.way)) begin
+          walk_miss_retries++;
+        end
+      end
+    end
+  end
+
+  // Start a walk and wait for its done pulse
+  // Without core traffic every AXI write open at the done pulse would be the walk's own
+  task automatic run_walk(maint_op_e op, string what, bit quiet = 1'b1, longint limit = 60000);
+    int unsigned dones_before;
+    longint start;
+    dones_before = walk_dones;
+    @(negedge clk);
+    maint = '0;
+    maint.start = 1'b1;
+    maint.op = op;
+    @(negedge clk);
+    maint.start = 1'b0;
+    start = cycle;
+    $display("[%0d] walk: %s started", cycle, what);
+    while ((walk_dones == dones_before) && (cycle - start < limit)) @(posedge clk);
+    checks++;
+    if (walk_dones == dones_before) begin
+      fail($sformatf("%s: no done pulse within %0d cycles", what, limit));
+      return;
+    end
+    if (walk_dones != dones_before + 1)
+      fail($sformatf("%s: %0d done pulses", what, walk_dones - dones_before));
+    if (cycle - start < L2Sets * L2Ways) begin
+      fail($sformatf("%s: done after %0d cycles, fewer than one a way", what, cycle - start));
+    end
+    if (quiet && (wr_open || (writes_done.size() != 0)))
+      fail($sformatf("%s: done before every write was acknowledged", what));
+    $display("[%0d] walk: %s done in %0d cycles", cycle, what, cycle - start);
+  endtask
+
+  // Lines of one set in each state the walk meets: clean and held by an L1, clean and silently
+  // dropped by its L1, dirty in the L2, dirty in an L1
+  typedef struct {
+    longint unsigned held;
+    longint unsigned dropped;
+    longint unsigned l2_dirty;
+    longint unsigned l1_dirty;
+  } walk_lines_t;
+
+  task automatic setup_walk_lines(int unsigned set, output walk_lines_t lines);
+    int tid;
+    lines.held = bank_line(set, 0);
+    lines.dropped = bank_line(set, 1);
+    lines.l2_dirty = bank_line(set, 2);
+    lines.l1_dirty = bank_line(set, 3);
+    read_line(0, lines.held);
+    read_line(1, lines.dropped);
+    holders[lines.dropped] = '0;
+    read_line(2, lines.l2_dirty, 1'b1);
+    issue(2, CMD_WRITE_BACK, lines.l2_dirty, tid);
+    read_line(3, lines.l1_dirty, 1'b1);
+    drain();
+  endtask
+
+  function automatic int unsigned count_of(int unsigned counts[longint unsigned],
+                                           longint unsigned line);
+    return counts.exists(line) ? counts[line] : 0;
+  endfunction
+
+  // Each operation on clean, dirty, L1-held and empty ways, checked against the specification
+  task automatic test_walk_ops();
+    walk_lines_t lines;
+    longint unsigned all[$];
+    int unsigned binv_before;
+    int unsigned writes_before;
+    int unsigned reads_before[4];
+    line_words_t l1_memory_before;
+
+    // CLEAN writes only the L2-dirty line, removes nothing and sends no BackInvalidate
+    setup_walk_lines(130, lines);
+    all = '{lines.held, lines.dropped, lines.l2_dirty, lines.l1_dirty};
+    binv_before = binv_count;
+    writes_before = axi_writes;
+    l1_memory_before = axi_words[lines.l1_dirty];
+    run_walk(MAINT_CLEAN, "clean");
+    checks++;
+    if (binv_count != binv_before)
+      fail($sformatf("clean walk sent %0d BackInvalidates", binv_count - binv_before));
+    if (axi_writes != writes_before + 1)
+      fail($sformatf("clean walk made %0d AXI writes, expected 1", axi_writes - writes_before));
+    if (count_of(axi_writes_of, lines.l2_dirty) != 1)
+      fail("clean walk did not write the L2-dirty line");
+    if (axi_words[lines.l2_dirty] != memside[lines.l2_dirty])
+      fail("clean walk left the L2-dirty line stale in memory");
+    if (axi_words[lines.l1_dirty] != l1_memory_before) fail("clean walk wrote the line an L1 owns");
+    if ((holders[lines.held] != 4'b0001) || (owner[lines.l1_dirty] != 3))
+      fail("clean walk changed the L1 copies");
+    foreach (all[index]) reads_before[index] = axi_reads_of[all[index]];
+    read_line(1, lines.held);
+    read_line(0, lines.dropped);
+    read_line(3, lines.l2_dirty);
+    expect_axi_reads(lines.held, reads_before[0], "hit after a clean walk");
+    expect_axi_reads(lines.dropped, reads_before[1], "hit after a clean walk");
+    expect_axi_reads(lines.l2_dirty, reads_before[2], "hit after a clean walk");
+    drain();
+
+    // FLUSH removes every line, writing dirty data from the L2 or from the L1 owner
+    setup_walk_lines(134, lines);
+    all = '{lines.held, lines.dropped, lines.l2_dirty, lines.l1_dirty};
+    foreach (all[index]) binv_of[all[index]] = 0;
+    foreach (all[index]) axi_writes_of[all[index]] = 0;
+    run_walk(MAINT_FLUSH, "flush");
+    foreach (all[index]) begin
+      checks++;
+      if (count_of(binv_of, all[index]) != 1) begin
+        fail($sformatf(
+             "flush walk sent %0d BackInvalidates of line 0x%0x, expected 1",
+             count_of(
+                 binv_of, all[index]
+             ),
+             all[index]
+             ));
+      end
+      if (holders[all[index]] != 0)
+        fail($sformatf("line 0x%0x still in an L1 after a flush walk", all[index]));
+    end
+    if (count_of(axi_writes_of, lines.l2_dirty) != 1)
+      fail("flush walk did not write the L2-dirty line once");
+    if (count_of(axi_writes_of, lines.l1_dirty) != 1)
+      fail("flush walk did not write the L1 owner's data once");
+    if (count_of(axi_writes_of, lines.held) + count_of(axi_writes_of, lines.dropped) != 0) begin
+      fail("flush walk wrote a clean line");
+    end
+    foreach (memside[line]) begin
+      checks++;
+      if (own_line(line) && !write_error.exists(line) && (axi_words[line] != memside[line])) begin
+        fail($sformatf("memory line 0x%0x stale after a flush walk", line));
+      end
+    end
+    foreach (all[index]) reads_before[index] = axi_reads_of[all[index]];
+    foreach (all[index]) read_line(index % Agents, all[index]);
+    foreach (all[index])
+      expect_axi_reads(all[index], reads_before[index] + 1, "read after a flush walk");
+    drain();
+
+    // INVALIDATE removes every line and writes nothing; the model forgets the dirty data
+    setup_walk_lines(138, lines);
+    all = '{lines.held, lines.dropped, lines.l2_dirty, lines.l1_dirty};
+    foreach (all[index]) binv_of[all[index]] = 0;
+    writes_before = axi_writes;
+    run_walk(MAINT_INVALIDATE, "invalidate");
+    checks++;
+    if (axi_writes != writes_before)
+      fail($sformatf("invalidate walk made %0d AXI writes", axi_writes - writes_before));
+    foreach (all[index]) begin
+      if (count_of(binv_of, all[index]) != 1) begin
+        fail($sformatf(
+             "invalidate walk sent %0d BackInvalidates of line 0x%0x, expected 1",
+             count_of(
+                 binv_of, all[index]
+             ),
+             all[index]
+             ));
+      end
+    end
+    foreach (memside[line]) begin
+      memside[line] = axi_words[line];
+      for (int word = 0; word < WordsPerLine; word++)
+      memside_poison[line][word] = axi_pois[line][word];
+    end
+    foreach (all[index]) reads_before[index] = axi_reads_of[all[index]];
+    foreach (all[index]) read_line(index % Agents, all[index]);
+    foreach (all[index])
+      expect_axi_reads(all[index], reads_before[index] + 1, "read after an invalidate walk");
+    drain();
+
+    // An empty bank: a flush finds nothing to do
+    run_walk(MAINT_INVALIDATE, "invalidate to empty the bank");
+    binv_before   = binv_count;
+    writes_before = axi_writes;
+    run_walk(MAINT_FLUSH, "flush of an empty bank");
+    checks++;
+    if ((binv_count != binv_before) || (axi_writes != writes_before))
+      fail("flush of an empty bank sent requests");
+    foreach (memside[line]) begin
+      memside[line] = axi_words[line];
+      for (int word = 0; word < WordsPerLine; word++)
+      memside_poison[line][word] = axi_pois[line][word];
+    end
+  endtask
+
+  // A flush walk reaches ways that misses hold: it waits for each fill, then removes the line
+  task automatic test_walk_miss();
+    longint unsigned misses[4];
+    int unsigned reads_before[4];
+    int unsigned retries_before;
+    retries_before = walk_miss_retries;
+    hold_reads = 1'b1;
+    for (int index = 0; index < 4; index++) begin
+      automatic int slot = index;
+      misses[index] = bank_line(index / 2, 40 + index);
+      touch(misses[index]);
+      binv_of[misses[index]] = 0;
+      fork
+        read_line(slot, misses[slot]);
+      join_none
+    end
+    repeat (60) @(posedge clk);
+    fork
+      run_walk(MAINT_FLUSH, "flush over held misses");
+      begin
+        repeat (400) @(posedge clk);
+        hold_reads = 1'b0;
+      end
+    join
+    wait fork;
+    drain();
+    checks++;
+    if (walk_miss_retries == retries_before) fail("the walk never met a way held by a miss");
+    foreach (misses[index]) begin
+      checks++;
+      if (count_of(binv_of, misses[index]) != 1) begin
+        fail($sformatf(
+             "line 0x%0x filled before the walk reached it got %0d BackInvalidates",
+             misses[index],
+             count_of(
+                 binv_of, misses[index]
+             )
+             ));
+      end
+      if (holders[misses[index]] != 0)
+        fail($sformatf("line 0x%0x still in an L1 after the flush walk", misses[index]));
+      reads_before[index] = axi_reads_of[misses[index]];
+      read_line(index, misses[index]);
+      expect_axi_reads(misses[index], reads_before[index] + 1, "read after the flush walk");
+    end
+    $display("[%0d] walk: %0d retries on ways held by misses", cycle,
+             walk_miss_retries - retries_before);
+    drain();
+  endtask
+
+  // Flush and clean walks under random traffic on the first sets; data checks run throughout
+  task automatic test_walk_traffic();
+    int unsigned kills_before;
+    kills_before = walk_kills;
+    fork
+      test_random(300);
+      begin
+        repeat (200) @(posedge clk);
+        run_walk(MAINT_FLUSH, "flush under traffic", 1'b0);
+        run_walk(MAINT_CLEAN, "clean under traffic", 1'b0);
+      end
+    join
+    drain();
+    $display("[%0d] walk: %0d core transactions killed on lines the walk held", cycle,
+             walk_kills - kills_before);
+  endtask
+
+  // Reads of lines that a flush walk holds for their BackInvalidates are killed, then refetch
+  task automatic test_walk_meets_read();
+    longint unsigned lines[4];
+    int unsigned reads_before[4];
+    int unsigned kills_before;
+    bit killed;
+    kills_before = walk_kills;
+    for (int index = 0; index < 4; index++) begin
+      lines[index] = bank_line(3, 50 + index);
+      read_line(index, lines[index]);
+    end
+    drain();
+    hold_requests = 1'b1;
+    fork
+      run_walk(MAINT_FLUSH, "flush meeting reads");
+      begin
+        repeat (200) @(posedge clk);
+        foreach (lines[index]) begin
+          probe((index + 1) % Agents, CMD_READ_SHARED, lines[index], killed);
+          checks++;
+          if (!killed) fail($sformatf("read of line 0x%0x held by the walk was not killed", lines[index]));
+        end
+        hold_requests = 1'b0;
+      end
+    join
+    checks++;
+    if (walk_kills < kills_before + 4) fail("reads did not meet lines held by the walk");
+    foreach (lines[index]) begin
+      reads_before[index] = axi_reads_of[lines[index]];
+      read_line((index + 1) % Agents, lines[index]);
+      expect_axi_reads(lines[index], reads_before[index] + 1, "read after the walk removed the line");
+    end
+    drain();
+  endtask
+
+  // A reset in mid-walk: no done pulse afterwards, and the next walk runs to its end
+  task automatic test_walk_reset();
+    walk_lines_t lines;
+    int unsigned dones_before;
+    for (int round = 0; round < 2; round++) begin
+      setup_walk_lines(150 + round * 4, lines);
+      dones_before = walk_dones;
+      @(negedge clk);
+      maint = '0;
+      maint.start = 1'b1;
+      maint.op = round[0] ? MAINT_INVALIDATE : MAINT_FLUSH;
+      @(negedge clk);
+      maint.start = 1'b0;
+      repeat (100 + $urandom_range(2000)) @(posedge clk);
+      $display("[%0d] walk: reset %0d in mid-walk", cycle, round);
+      do_reset();
+      wait_sweep();
+      foreach (memside[line]) if (own_line(line)) line_busy[line] = 1'b0;
+      repeat (5000) @(posedge clk);
+      checks++;
+      if (walk_dones != dones_before) fail("done pulse after a reset in mid-walk");
+      setup_walk_lines(151 + round * 4, lines);
+      run_walk(MAINT_CLEAN, "clean after a reset");
+    end
+  endtask
+
+  // A corrected error found by a cleaning read is written back, so a later hit logs nothing
+  task automatic test_clean_scrub();
+    for (int round = 0; round < 2; round++) begin
+      longint unsigned line;
+      int unsigned injections_before;
+      int tid;
+      line = bank_line(200 + round, 0);
+      read_line(0, line, 1'b1);
+      drain();
+      injections_before = inj_dones;
+      @(negedge clk);
+      inj.arm  = 1'b1;
+      inj.word = WordSelW'(2 + round);
+      inj.flip = CodeW'(1) << (5 + round);
+      issue(0, CMD_WRITE_BACK, line, tid);
+      while (inj_dones == injections_before) @(posedge clk);
+      @(negedge clk);
+      inj = '0;
+      drain();
+      if (round == 0) begin
+        issue(1, CMD_CLEAN_SHARED, line, tid);
+      end else begin
+        run_walk(MAINT_CLEAN, "clean of a line with a corrected word");
+      end
+      drain();
+      checks++;
+      if (axi_words[line] != memside[line])
+        fail($sformatf("cleaned line 0x%0x reached memory uncorrected", line));
+      read_line(2, line);
+      read_line(3, line);
+      drain();
+      checks++;
+      if (errors_of(ERR_ECC_CORR, line) != 1) begin
+        fail($sformatf(
+             "corrected word of line 0x%0x logged %0d times after a %s, expected once",
+             line,
+             errors_of(
+                 ERR_ECC_CORR, line
+             ),
+             round == 0 ? "cbo.clean" : "clean walk"
+             ));
+      end
+    end
+  endtask
+
   task automatic finish_phase(string name, int unsigned errors_before);
     if (errors == errors_before) begin
       passed++;
@@ -1204,6 +1601,8 @@ module tb_l2_bank;
 
   initial begin
     int unsigned errors_before;
+    maint = '0;
+    inj = '0;
     rst_n = 1'b1;
     #0.5 rst_n = 1'b0;
     in_reset = 1'b1;
@@ -1257,6 +1656,26 @@ module tb_l2_bank;
       test_reset_mid();
       finish_phase("reset", errors_before);
     end
+    if ((test_name == "all") || (test_name == "walk")) begin
+      errors_before = errors;
+      test_walk_ops();
+      finish_phase("walk_ops", errors_before);
+      errors_before = errors;
+      test_walk_miss();
+      finish_phase("walk_miss", errors_before);
+      errors_before = errors;
+      test_clean_scrub();
+      finish_phase("clean_scrub", errors_before);
+      errors_before = errors;
+      test_walk_meets_read();
+      finish_phase("walk_meets_read", errors_before);
+      errors_before = errors;
+      test_walk_traffic();
+      finish_phase("walk_traffic", errors_before);
+      errors_before = errors;
+      test_walk_reset();
+      finish_phase("walk_reset", errors_before);
+    end
     errors_before = errors;
     flush_all();
     finish_phase("memory", errors_before);
@@ -1293,6 +1712,7 @@ module tb_l2_bank;
     case (name)
       "directed", "random": return 50000;
       "reset": return 25000;
+      "walk": return 400000;
       default: return 120000;
     endcase
   endfunction
