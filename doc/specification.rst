@@ -628,7 +628,7 @@ The bank answers kill at T+3 when any of these holds at T+2:
 2. An MSHR holds the line as its line or as its victim (a line being filled, evicted, written
    or cleaned). The bank's own BackInvalidate is the exception.
 3. An older transaction in the bank's pipeline that may still allocate an MSHR chose the
-   line as its victim.
+   line as its victim, or an older maintenance walk pass took the line.
 4. The command needs an MSHR and every MSHR is in use or reserved by an older transaction in
    the pipeline. Reads and MakeUniques that miss, WriteBacks, and CleanShared and CleanInvalid
    that hit need one.
@@ -689,7 +689,10 @@ Errors and poison
 Every word read from the data array is checked. A correctable error is corrected in line and
 logged as ``ERR_ECC_CORR``. When a read hit that the bank did not kill found only correctable
 errors, the corrected line is written back to its way ahead of any MSHR write, unless an MSHR
-takes the line or its way first. A victim or cleaning read is not written back. An uncorrectable word is sent with its poison bit set and logged
+takes the line or its way first. A cleaning read (the MSHR that cleans a dirty line for a
+CleanShared, a CleanInvalid or a ``CLEAN`` walk) that found only correctable errors writes the
+corrected line back to its way before the MSHR is freed, because the line stays in the L2. A
+victim read, and the read of a line that ``FLUSH`` removes, is not written back. An uncorrectable word is sent with its poison bit set and logged
 as ``ERR_ECC_UNCORR``. A read that finds errors in several words gives one event for the
 lowest uncorrectable word, or else the lowest corrected one, with that word's address and
 syndrome. Bank ``b`` logs as source ``ErrSrcL2Base + b`` (9 to 12), with origin
@@ -847,6 +850,58 @@ dirty L1 data that this supplies is written to AXI by ``FLUSH`` and discarded by
 ``INVALIDATE``. ``CLEAN`` leaves L1 copies alone. ``SCOPE`` ALL therefore cleans or flushes
 the whole subsystem to memory.
 
+The walk unit of a bank (``tsd_l2_walk``) steps through the positions in set order and way
+order within a set. It offers a pass in every cycle in which no broadcast to the bank reads the
+tag array, and not during the sweep. The pass goes down the lookup pipeline beside the
+broadcasts but has no answer and no commit. It reads the tag row at T, names the line from the
+way's tag at T+1 and is decided at T+2 on the way's state as forwarded in that cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - state at T+2
+     - ``INVALIDATE``
+     - ``CLEAN``
+     - ``FLUSH``
+   * - invalid
+     - nothing
+     - nothing
+     - nothing
+   * - in-L1 clear, clean
+     - invalid at T+4
+     - nothing
+     - invalid at T+4
+   * - in-L1 clear, dirty
+     - invalid at T+4, data discarded
+     - MSHR cleans the line
+     - MSHR writes the line, then invalid
+   * - in-L1 set, clean
+     - MSHR: BackInvalidate, supplied data discarded, then invalid
+     - nothing
+     - MSHR: BackInvalidate, supplied data written, then invalid
+   * - in-L1 set, dirty
+     - as clean
+     - MSHR cleans the line
+     - MSHR: BackInvalidate, then the supplied data or else the array's line written, then
+       invalid
+
+The walk's MSHRs are the bank's own. A clean is the MSHR job that a CleanShared of a dirty
+line starts, which reads the array, writes the line over AXI and clears dirty after BRESP. A
+removal issues its BackInvalidate and takes supplied beats as for a miss's victim, writes over
+the same AXI write path and ID as an eviction, and writes the tag invalid once the write has its
+BRESP. Note that in the L2 build every valid line has in-L1 set in practice, because only a
+removal clears it, so ``FLUSH`` and ``INVALIDATE`` issue one BackInvalidate per valid line.
+
+A pass retries when at T+2 its way is held by an MSHR, is hit or chosen as a victim by an older
+transaction in the pipeline, or has its state written in that cycle, and when it needs an MSHR
+and none is free. The walk then goes back to that position and issues again from there, and
+the walk pass behind it is dropped, so positions are decided in order, each once. The share is
+done when the last position has been decided, no walk pass is left in the pipeline and every
+MSHR the walk took is free. An MSHR is freed only after the BRESP of its write, so every write
+the walk started has been acknowledged by then. An idle bank answers 4,103 cycles after the
+start (``make test``, ``l2_bank_walk_s1``).
+
 One line (``SCOPE`` LINE). The engine hands ``cbo.clean``, ``cbo.flush`` or ``cbo.inval`` of
 the line at ``MAINT_ADDR`` to the L1 of core ``TARGET``, which performs it exactly as a CBO from
 one of its threads, with its effect in every cache and in the L2. It enters S0 as a walk pass
@@ -876,6 +931,19 @@ Core traffic goes on during an operation. These rules state the outcome where th
   with origin ``COPY``.
 * A reset in mid-operation stops the walk. ``BUSY`` and ``DONE`` clear, no interrupt is raised
   and every line is I after the reset as usual.
+
+In the L2 the walk and core traffic meet through the bank's kill rules:
+
+* A pass that takes a line (an MSHR, or invalid at T+4) holds it from T+2 as a victim choice
+  does. A core transaction on the line is killed by rule 2 or 3 and retried, and its way is no
+  victim. The retry sees the line as the walk left it. After ``FLUSH`` or ``INVALIDATE`` it
+  misses and reads memory, and after ``CLEAN`` it hits the clean line.
+* A pass that reaches a way held by a miss's fill, a victim's write, a WriteBack or a CBO
+  retries until the MSHR is free, then acts on the line the way holds. A line that a miss
+  installs in a way the walk is waiting on is therefore removed by ``FLUSH`` and
+  ``INVALIDATE``.
+* Core traffic on positions that the walk is not deciding is ordered freely against the
+  walk, by the rules above for positions already passed and not yet reached.
 
 Ordering
 --------

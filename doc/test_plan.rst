@@ -484,6 +484,24 @@ kill bit without side effects.
        owner.
    * - ``l2_bank_reset``
      - Random traffic reset three times; after each sweep every read misses.
+   * - ``l2_bank_walk_s1``, ``l2_bank_walk_s2``
+     - Maintenance walks, each expected outcome taken from the bench's record and the
+       specification's walk table. One set holds a clean line an L1 holds, a clean line its L1
+       dropped silently, an L2-dirty line and a line an L1 owns dirty. ``CLEAN`` sends no
+       BackInvalidate and writes exactly the L2-dirty line, after which the clean lines hit.
+       ``FLUSH`` sends one BackInvalidate per line, writes the L2-dirty line and the owner's
+       data once each and no clean line, leaves every line of the bank's memory equal to the
+       record, and each line then misses. ``INVALIDATE`` sends one BackInvalidate per line and
+       makes no AXI write, and each line then reads the old memory. A flush of an empty bank
+       sends nothing. Each walk must give one done pulse, no sooner than 4,096 cycles, with no
+       AXI write open. Misses with their AXI reads held for 400 cycles: the walk must retry
+       on the ways they hold, then remove each filled line with one BackInvalidate. Reads of
+       lines a flush holds while their BackInvalidates are not granted must be killed, and
+       must read memory afterwards. A cbo.clean and a ``CLEAN`` walk of an L2-dirty line with
+       one injected flipped bit must log the corrected word once over that read and two later
+       hits, and memory must receive the corrected line. Flush and clean walks run under
+       random traffic. Two resets in mid-walk, after which no done pulse may come and a clean
+       walk runs to its end.
 
 Every test ends by writing back every dirty L1 line and cleaning every line out of the bank,
 after which AXI memory must equal the bench's record. A clean or flush from the L1 that holds
