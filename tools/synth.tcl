@@ -72,8 +72,13 @@ set stages [dict create \
   tsd_bus_fabric [dict create \
     A2 {u_arbiter.req_valid_a2_q* u_arbiter.req_body_a2_q* u_arbiter.pair_hit_a2_q* u_arbiter.window_hit_a2_q*}] \
   tsd_l2_bank [dict create \
+    T1 {u_lookup.stage_one_q* u_lookup.walk_one_q* u_lookup.walk_way_one_q* u_lookup.tag_wr_last_q*} \
     T2 {u_lookup.stage_two_q*} \
-    T4 {u_lookup.stage_four_q* code_four_q*}]]
+    T3 {u_lookup.stage_three_q* u_lookup.victim_ptr_q*} \
+    T4 {u_lookup.stage_four_q* code_four_q*} \
+    tag_write {tag_wr_q* tag_wr_ways_q*} \
+    sweep {u_tags.sweep_q*} \
+    walk {u_walk.*}]]
 if {[dict exists $stages $top]} {
   dict for {stage pattern} [dict get $stages $top] {
     report_checks -from $pattern -path_count 3 -format end > $outdir/stage_$stage.txt
