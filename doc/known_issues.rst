@@ -18,10 +18,6 @@ Features not yet built
 
    * - item
      - state
-   * - L2 maintenance walk
-     - The L2 banks take the maintenance request but never answer it, so an operation with L2
-       or ALL scope stays busy until reset (``top_maint_l2_c2``, ``top_maint_l2_c8``). The L1
-       walk, the one-line operations and the register side are built.
    * - Atomics merging into an MSHR
      - An AMO, LR or SC that meets an MSHR on its line does not become one of its targets. It
        waits for that MSHR's install and then runs on the installed line. Loads and stores
@@ -33,10 +29,6 @@ Features not yet built
        line check, so it was not kept. A walk pass also takes an MSHR only when no refused core
        pass waits for one, so a walk can wait behind a sustained miss stream. Its bound is not
        stated.
-   * - Corrected words after an L2 cleaning read
-     - An L2 bank writes a corrected line back after a read hit, but not after the read of a
-       cbo.clean or cbo.flush cleaning, although the cleaned line stays in the L2. A later hit
-       on the word corrects and logs it again.
 
 Targets not met
 ---------------
@@ -81,8 +73,6 @@ Failing tests
      - With 32 threads on four lines, two AMOs and a load respond after up to 4,037 cycles
        against the specification's bound of 3,342 (``make test``). The atomics wait for an MSHR
        on their line to install instead of merging, which the bound does not count.
-   * - ``top_maint_l2_c2``, ``top_maint_l2_c8``
-     - The L2 maintenance walk is not built (see above).
    * - ``top_copyback_snoop_l2_c2``, ``top_copyback_snoop_l2_c8``
      - In the L2 build the L2 acknowledges a WriteBack 8 cycles after its commit (27 in the
        bus-only build), so no round puts the other core's request on the ordered victim and
@@ -168,6 +158,17 @@ Weaknesses not yet mended
    * - Coverage points
      - Verilator counts procedural statements only, and the test plan's cover points are not
        yet written as cover properties or covergroups.
+   * - L2 walk progress under traffic
+     - Reading of the walk: a bank's walk issues only in cycles without a broadcast to that
+       bank, and a pass retries for as long as an MSHR or an older transaction holds its way.
+       A stream of broadcasts to one bank, or one line refetched without pause, can hold the
+       walk back. Its bound is not stated, and the operation's 50,000-cycle limit in
+       ``top_maint_l2_c2`` and ``top_maint_l2_c8`` is the only check. Each retry also drops the
+       walk pass behind it, so a way held for long costs a pass every three cycles.
+   * - L2 walk meeting random traffic
+     - ``l2_bank_walk_s1`` and ``l2_bank_walk_s2`` show reads killed on lines the walk holds in a
+       directed case. Under random traffic the count of such meetings is printed but not
+       required, because with some seeds the traffic and the walk never share a line.
 
 Checks not yet run
 ------------------
@@ -180,8 +181,8 @@ Checks not yet run
      - state
    * - Coverage and formal in CI
      - ``make coverage`` and ``make formal`` run by hand and were not run on this tree. They
-       join ``make ci`` once every unit runs at the top level, which waits for the L2
-       maintenance walk, and once the test plan's cover points are written.
+       join ``make ci`` once the test plan's cover points are written. The new L2 walk
+       checker (``tsd_l2_walk_chk``) has only run in simulation.
    * - Protocol models
      - ``make model`` and ``make model-cex`` were not run after the registered snoop write.
    * - Place and route, equivalence, gate-level simulation
