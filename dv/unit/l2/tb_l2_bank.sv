@@ -1274,6 +1274,15 @@ module tb_l2_bank;
     longint unsigned l1_dirty;
   } walk_lines_t;
 
+  // An L2-dirty line in the last set keeps an MSHR of the walk busy past its last position
+  task automatic dirty_last_set(int unsigned tag, output longint unsigned line);
+    int tid;
+    line = bank_line(L2Sets - 1, tag);
+    read_line(2, line, 1'b1);
+    issue(2, CMD_WRITE_BACK, line, tid);
+    drain();
+  endtask
+
   task automatic setup_walk_lines(int unsigned set, output walk_lines_t lines);
     int tid;
     lines.held = bank_line(set, 0);
@@ -1298,13 +1307,15 @@ module tb_l2_bank;
   task automatic test_walk_ops();
     walk_lines_t lines;
     longint unsigned all[$];
+    longint unsigned last;
     int unsigned binv_before;
     int unsigned writes_before;
-    int unsigned reads_before[4];
+    int unsigned reads_before[5];
     line_words_t l1_memory_before;
 
-    // CLEAN writes only the L2-dirty line, removes nothing and sends no BackInvalidate
+    // CLEAN writes only the L2-dirty lines, removes nothing and sends no BackInvalidate
     setup_walk_lines(130, lines);
+    dirty_last_set(30, last);
     all = '{lines.held, lines.dropped, lines.l2_dirty, lines.l1_dirty};
     binv_before = binv_count;
     writes_before = axi_writes;
@@ -1313,10 +1324,11 @@ module tb_l2_bank;
     checks++;
     if (binv_count != binv_before)
       fail($sformatf("clean walk sent %0d BackInvalidates", binv_count - binv_before));
-    if (axi_writes != writes_before + 1)
-      fail($sformatf("clean walk made %0d AXI writes, expected 1", axi_writes - writes_before));
+    if (axi_writes != writes_before + 2)
+      fail($sformatf("clean walk made %0d AXI writes, expected 2", axi_writes - writes_before));
     if (count_of(axi_writes_of, lines.l2_dirty) != 1)
       fail("clean walk did not write the L2-dirty line");
+    if (count_of(axi_writes_of, last) != 1) fail("clean walk did not write the last set's dirty line");
     if (axi_words[lines.l2_dirty] != memside[lines.l2_dirty])
       fail("clean walk left the L2-dirty line stale in memory");
     if (axi_words[lines.l1_dirty] != l1_memory_before) fail("clean walk wrote the line an L1 owns");
@@ -1333,7 +1345,8 @@ module tb_l2_bank;
 
     // FLUSH removes every line, writing dirty data from the L2 or from the L1 owner
     setup_walk_lines(134, lines);
-    all = '{lines.held, lines.dropped, lines.l2_dirty, lines.l1_dirty};
+    dirty_last_set(31, last);
+    all = '{lines.held, lines.dropped, lines.l2_dirty, lines.l1_dirty, last};
     foreach (all[index]) binv_of[all[index]] = 0;
     foreach (all[index]) axi_writes_of[all[index]] = 0;
     run_walk(MAINT_FLUSH, "flush");
@@ -1355,6 +1368,7 @@ module tb_l2_bank;
       fail("flush walk did not write the L2-dirty line once");
     if (count_of(axi_writes_of, lines.l1_dirty) != 1)
       fail("flush walk did not write the L1 owner's data once");
+    if (count_of(axi_writes_of, last) != 1) fail("flush walk did not write the last set's dirty line once");
     if (count_of(axi_writes_of, lines.held) + count_of(axi_writes_of, lines.dropped) != 0) begin
       fail("flush walk wrote a clean line");
     end
