@@ -507,6 +507,28 @@ Every test ends by writing back every dirty L1 line and cleaning every line out 
 after which AXI memory must equal the bench's record. A clean or flush from the L1 that holds
 the line dirty carries owner in its commit, as the interface's commit structure says.
 
+The walk checker (``rtl/checkers/tsd_l2_walk_chk.sv``, bound into every bank) asserts that the
+walk issues only into free tag-read slots and never during the sweep, that positions are
+decided in order and each once, and that the done pulse comes once, after all 4,096 positions,
+with no MSHR of the walk busy and no AXI write of one open. Each was seen to fire on a one-line
+fault applied to a copy of the RTL and run with ``l2_bank_walk_s1``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - fault
+     - what fired
+   * - the done pulse no longer waits for the walk's MSHRs
+     - ``a_walk_done_writes``, and the bench's write count and memory check
+   * - a retry no longer sends the walk back to its position
+     - ``a_walk_monotonic``
+   * - the walk issues also in slots a broadcast uses
+     - ``a_walk_slot``
+
+The first fault passed until the tests put an L2-dirty line in the last set, whose MSHR is still
+busy when the last position is decided.
+
 Registers
 ---------
 
