@@ -442,21 +442,19 @@ module tsd_l2_mshr_entry
   assign entry_file_data_wr_req_o = valid_q && awrite_todo_q &&
                                     (is_clean || (fill_ready && !fill_err_now && victim_out_q));
 
+  // Choose the buffer before the fill bypass, to keep the AXI read data one mux from the array.
+  // A clean never reads over AXI, so the bypass never applies to it.
   always_comb begin
     entry_file_data_wr_line_o = '0;
     for (int unsigned b = 0; b < BeatsPerLine; b++) begin
-      entry_file_data_wr_line_o.poison[b*BeatWords+:BeatWords] = fill_buf_q[b].poison;
-      entry_file_data_wr_line_o.data[b*BeatW+:BeatW]           = fill_buf_q[b].data;
+      entry_file_data_wr_line_o.poison[b*BeatWords+:BeatWords] = is_clean ?
+          victim_buf_q[b].poison : fill_buf_q[b].poison;
+      entry_file_data_wr_line_o.data[b*BeatW+:BeatW] = is_clean ?
+          victim_buf_q[b].data : fill_buf_q[b].data;
     end
     if (fill_last) begin
       entry_file_data_wr_line_o.poison[BeatWords+:BeatWords] = mem_entry_rd_i.poison;
       entry_file_data_wr_line_o.data[BeatW+:BeatW]           = mem_entry_rd_i.data;
-    end
-    if (is_clean) begin
-      for (int unsigned b = 0; b < BeatsPerLine; b++) begin
-        entry_file_data_wr_line_o.poison[b*BeatWords+:BeatWords] = victim_buf_q[b].poison;
-        entry_file_data_wr_line_o.data[b*BeatW+:BeatW]           = victim_buf_q[b].data;
-      end
     end
   end
 
