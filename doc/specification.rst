@@ -531,11 +531,11 @@ only when line-address bits 1 and 0 equal its bank number. The lookup runs in th
        set forwarded into the row. The line is compared with every MSHR's line and victim
        line, and the ways of the set held by MSHRs are found.
    * - T+2
-     - Kill decision, MSHR and hit-queue reservation, victim choice for a miss. The hit
+     - Kill decision, MSHR and hit-queue reservation, victim class for a miss. The hit
        way's three data macros are read.
    * - T+3
-     - Answer on the bus (kill, never shared or owner). Data out of the macros and way
-       selection.
+     - Answer on the bus (kill, never shared or owner). Victim way picked within the class.
+       Data out of the macros and way selection.
    * - T+4
      - Commit. SECDED syndrome and in-line correction of the eight words into the reserved
        hit-queue entry. State write registered for T+5, MSHR allocated.
@@ -628,7 +628,8 @@ The bank answers kill at T+3 when any of these holds at T+2:
 2. An MSHR holds the line as its line or as its victim (a line being filled, evicted, written
    or cleaned). The bank's own BackInvalidate is the exception.
 3. An older transaction in the bank's pipeline that may still allocate an MSHR chose the
-   line as its victim, or an older maintenance walk pass took the line.
+   line as its victim, or an older maintenance walk pass took the line. The transaction right
+   ahead picks its victim way only at T+3, so a line in any way it may pick counts.
 4. The command needs an MSHR and every MSHR is in use or reserved by an older transaction in
    the pipeline. Reads and MakeUniques that miss, WriteBacks, and CleanShared and CleanInvalid
    that hit need one.
@@ -651,10 +652,13 @@ read ID and AXI write ID ``8 * b + m``, so the 32 MSHRs use exactly the port's 3
 32 write IDs. The L2's reads and its own writebacks never wait for each other's IDs, and an
 MSHR never waits for an ID at all, so they cannot deadlock on them. A way held by an MSHR is never chosen as a victim.
 
-The victim is chosen at T+2 among the ways of the set that no MSHR holds, that no older
-transaction in the pipeline hits or chose, and whose state is not written in that cycle: an invalid way first, then a way without in-L1 that is
-clean, then one without in-L1 that is dirty, then any. Within a class the bank takes the first
-way at or after a rotating pointer, which moves on at every allocation.
+The victim class is chosen at T+2 among the ways of the set that no MSHR holds, that no older
+transaction in the pipeline hits, chose or took, and whose state is not written in that cycle:
+an invalid way first, then a way without in-L1 that is clean, then one without in-L1 that is
+dirty, then any. At T+3 the bank takes the first way of the class at or after a rotating
+pointer, which moves on at every allocation. It leaves out the way that the transaction right
+ahead picked in the same set, and when that empties the class it takes the first such way of
+all the ways left at T+2. The pick is registered apart from the class to meet the clock.
 
 A miss allocates at its commit. In the same cycle the MSHR queues its AXI read, and when the
 victim has in-L1 set it requests a BackInvalidate for the victim line, so the BackInvalidate
@@ -1175,10 +1179,10 @@ routed yet, so neither figure is a sign-off result.
      - +402 ps
      - +454 ps
    * - ``tsd_l2_bank`` (macros as black boxes)
-     - 69,465
-     - 14,975
-     - +32 ps
-     - -280 ps
+     - 75,322
+     - 15,062
+     - 0 ps
+     - -174 ps
 
 ``make synth`` also reports each named stage of the L1 separately, from the stage's registers
 or input ports to any endpoint. The table gives the worst path of each.
@@ -1220,22 +1224,35 @@ or input ports to any endpoint. The table gives the worst path of each.
    * - fabric outputs
      - beat valid of a source to the beat ready of every source
      - +454 ps
+   * - L2 bank AXI read input
+     - ``mem_bank_rd_i`` through the fill bypass and the MSHR write select to the array write
+       stage's check bits
+     - -174 ps
+   * - L2 bank T+1
+     - T+1 register through the tag compare to the T+2 registers
+     - +776 ps
    * - L2 bank T+2
-     - tag write register through the write's way mask and the victim choice to the T+3
-       victim way
-     - -280 ps
-   * - L2 bank T+2 (from the T+1 register)
-     - registered row through the classes and the rotating pick to the T+3 victim way
-     - -246 ps
+     - T+2 command through the hit read's way check and the array write select to the write
+       stage's check bits
+     - -67 ps
+   * - L2 bank T+3
+     - victim class through the rotating pick to the T+1 hold check of a younger transaction
+     - +28 ps
+   * - L2 bank T+4
+     - victim way ahead through the T+3 exclusion and pick to the same hold check
+     - +15 ps
+   * - L2 bank tag write
+     - tag write register to the tag macros' write mask
+     - +62 ps
    * - L2 bank sweep
      - sweep flag to the write mask of all 512 tag bits (fan-out before buffering)
-     - -99 ps
-   * - L2 bank T+4
-     - SECDED decode of the read line to the error event
-     - +88 ps
+     - -69 ps
+   * - L2 bank walk
+     - walk registers to the T+1 register
+     - +1,034 ps
    * - L2 bank, layout estimate
-     - latest path: an MSHR's fill count through the beat choice to the bank's beat output
-     - +32 ps
+     - latest path: ``mem_bank_rd_i`` through the fill bypass to the bank's beat output
+     - 0 ps
 
 The S2 stage and the two arbitration cycles, which the plan split to meet the clock, now
 have margin. Aging every passed-over requester (design review DF-1) costs the A2 stage about
@@ -1253,11 +1270,16 @@ atomics unit in, three paths still miss before repair, all into the store buffer
 macros: from the snoop pipeline's S1 register, from the snoop input, and from the core
 request. The L1 meets the clock by the layout estimate by 53 ps (see the known issues).
 
-The L2 bank closes by 32 ps by the layout estimate. Before repair its T+2 victim choice
-misses by up to 280 ps. The array write is registered after encoding, and the MSHR holds are
-found at T+1, to keep both off that stage. The victim choice must be split further before
-layout (see the known issues). The SRAM macros enter as black boxes with
-their library timing, and the 16-way data and check arrays hang on one write bus per bank.
+The L2 bank meets the clock by the layout estimate with no margin. The victim choice is split
+over two registers: the class at T+2 and the way at T+3, and it now has margin from every
+start point. The tightest victim path runs from the T+3 pick into the hold check of the
+transaction two behind, at T+1. Before repair three paths miss, all into the array write
+stage or the tag macros: the AXI read data through the fill bypass, the T+2 hit read through
+the array's way check, and the sweep flag to the tag write mask. The array write is registered
+after encoding, and the MSHR holds are found at T+1, to keep both off the T+2 stage. The SRAM
+macros enter as black boxes with their library timing, and the 16-way data and check arrays
+hang on one write bus per bank. The L2 rows above come from the L2 bank part of ``make synth``
+alone. The L1 and fabric rows were not measured again with the L2 changes.
 
 Protocol models
 ---------------
