@@ -572,8 +572,9 @@ module tsd_l2_lookup
             alloc_four.kind  = L2_MSHR_WB;
           end
           CMD_CLEAN_SHARED, CMD_CLEAN_INVALID: begin
-            alloc_four.valid = commit_owner;
-            alloc_four.kind  = L2_MSHR_CBO;
+            alloc_four.valid   = commit_owner;
+            alloc_four.kind    = L2_MSHR_CBO;
+            alloc_four.refresh = (info_four.cmd == CMD_CLEAN_SHARED);
           end
           default: begin
           end

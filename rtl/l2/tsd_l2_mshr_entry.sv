@@ -70,6 +70,7 @@ module tsd_l2_mshr_entry
   logic                          zero_q;
   logic                          walk_q;
   logic                          drop_q;
+  logic                          refresh_q;
   l2_tag_t                       entry_q;
 
   // Progress
@@ -105,6 +106,7 @@ module tsd_l2_mshr_entry
   logic                          is_miss;
   logic                          is_evict;
   logic                          is_clean;
+  logic                          from_victim;
   logic                          fill_full;
   logic                          own_bi_commit;
   logic                          capture_beat;
@@ -122,6 +124,7 @@ module tsd_l2_mshr_entry
   assign is_miss = (kind_q == L2_MSHR_MISS);
   assign is_evict = (kind_q == L2_MSHR_EVICT);
   assign is_clean = (kind_q == L2_MSHR_CLEAN);
+  assign from_victim = is_clean || (kind_q == L2_MSHR_CBO);
   assign fill_full = (fill_count_q == 2'd2);
   assign victim_line = l2_line_of(entry_q.tag, l2_set_of(line_q), BankId);
   assign own_bi_commit = valid_q && bi_wait_q && bus_entry_commit_i.valid &&
@@ -164,6 +167,7 @@ module tsd_l2_mshr_entry
       zero_q    <= file_entry_alloc_i.zero;
       walk_q    <= file_entry_alloc_i.walk;
       drop_q    <= file_entry_alloc_i.drop;
+      refresh_q <= file_entry_alloc_i.refresh;
       entry_q   <= file_entry_alloc_i.entry;
     end
   end
@@ -404,8 +408,9 @@ module tsd_l2_mshr_entry
   end
 
   // Write the line into the array once the victim has left it
-  // A cleaning read that corrected words writes the corrected line back, because the line
-  // stays in the L2. The tag write of a clean still waits for BRESP.
+  // A cleaning read that corrected words writes the corrected line back, and a CleanShared
+  // writes the owner's line, because the line stays in the L2. The tag write of a clean still
+  // waits for BRESP.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       awrite_todo_q <= 1'b0;
@@ -418,6 +423,9 @@ module tsd_l2_mshr_entry
       evict_tag_q   <= (file_entry_alloc_i.kind == L2_MSHR_EVICT);
     end else begin
       if (file_entry_data_rd_done_i && file_entry_data_rd_fixed_i && is_clean) begin
+        awrite_todo_q <= 1'b1;
+      end
+      if (capture_beat && capture_victim_q && bus_entry_beat_i.beat && refresh_q) begin
         awrite_todo_q <= 1'b1;
       end
       if (file_entry_data_wr_go_i) begin
@@ -440,16 +448,16 @@ module tsd_l2_mshr_entry
   end
 
   assign entry_file_data_wr_req_o = valid_q && awrite_todo_q &&
-                                    (is_clean || (fill_ready && !fill_err_now && victim_out_q));
+                                    (from_victim || (fill_ready && !fill_err_now && victim_out_q));
 
   // Choose the buffer before the fill bypass, to keep the AXI read data one mux from the array.
-  // A clean never reads over AXI, so the bypass never applies to it.
+  // A clean or a CBO never reads over AXI, so the bypass never applies to them.
   always_comb begin
     entry_file_data_wr_line_o = '0;
     for (int unsigned b = 0; b < BeatsPerLine; b++) begin
-      entry_file_data_wr_line_o.poison[b*BeatWords+:BeatWords] = is_clean ?
+      entry_file_data_wr_line_o.poison[b*BeatWords+:BeatWords] = from_victim ?
           victim_buf_q[b].poison : fill_buf_q[b].poison;
-      entry_file_data_wr_line_o.data[b*BeatW+:BeatW] = is_clean ?
+      entry_file_data_wr_line_o.data[b*BeatW+:BeatW] = from_victim ?
           victim_buf_q[b].data : fill_buf_q[b].data;
     end
     if (fill_last) begin

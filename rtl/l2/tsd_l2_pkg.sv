@@ -109,6 +109,7 @@ package tsd_l2_pkg;
     logic                 zero;
     logic                 walk;
     logic                 drop;
+    logic                 refresh;
     l2_tag_t              entry;
   } l2_alloc_t;
 
