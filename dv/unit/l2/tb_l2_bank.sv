@@ -1097,6 +1097,26 @@ module tb_l2_bank;
     drain();
   endtask
 
+  // An owner whose line waits as an unordered victim supplies a CleanShared and drops the line
+  // without a WriteBack, so the L2 copy must hold the supplied data afterwards
+  task automatic test_clean_victim();
+    for (int round = 0; round < 4; round++) begin
+      longint unsigned line;
+      int unsigned reads_before;
+      int tid;
+      line = bank_line(80 + round, 3);
+      read_line(round % Agents, line, 1'b1);
+      issue((round + 1) % Agents, CMD_CLEAN_SHARED, line, tid);
+      drain();
+      holders[line] = '0;
+      owner[line] = NoAgent;
+      reads_before = axi_reads_of[line];
+      read_line((round + 2) % Agents, line);
+      expect_axi_reads(line, reads_before, "read after a CleanShared cancelled the owner's victim");
+    end
+    drain();
+  endtask
+
   // Fill errors reach both beats and install nothing; poison is kept; a write error reaches the
   // completion
   task automatic test_errors();
@@ -1656,6 +1676,9 @@ module tb_l2_bank;
       errors_before = errors;
       test_cbo();
       finish_phase("cbo", errors_before);
+      errors_before = errors;
+      test_clean_victim();
+      finish_phase("clean_victim", errors_before);
       errors_before = errors;
       test_errors();
       finish_phase("errors", errors_before);
