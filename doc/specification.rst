@@ -531,11 +531,11 @@ only when line-address bits 1 and 0 equal its bank number. The lookup runs in th
        set forwarded into the row. The line is compared with every MSHR's line and victim
        line, and the ways of the set held by MSHRs are found.
    * - T+2
-     - Kill decision, MSHR and hit-queue reservation, victim class for a miss. The hit
+     - Kill decision, MSHR and hit-queue reservation, victim choice for a miss. The hit
        way's three data macros are read.
    * - T+3
-     - Answer on the bus (kill, never shared or owner). Victim way picked within the class.
-       Data out of the macros and way selection.
+     - Answer on the bus (kill, never shared or owner). Data out of the macros and way
+       selection.
    * - T+4
      - Commit. SECDED syndrome and in-line correction of the eight words into the reserved
        hit-queue entry. State write registered for T+5, MSHR allocated.
@@ -588,8 +588,9 @@ the L2's. What the bank does at the commit:
    * - CleanShared
      - hit, clean
      - Without an owner, nothing; the CBO completes at the commit. With an owner, an MSHR
-       takes both beats, writes them over AXI and sends the completion after BRESP. The L2
-       copy is left as it is, because the L1 owner keeps the line in O.
+       takes both beats, writes them over AXI and into the array, and sends the completion
+       after BRESP. The L2 copy must be brought up to date because the owner can be an
+       unordered victim, which the CleanShared cancels, so no WriteBack follows.
    * - CleanInvalid
      - hit, clean
      - The L2 copy is invalidated at the commit. With an owner, an MSHR takes both beats,
@@ -628,8 +629,7 @@ The bank answers kill at T+3 when any of these holds at T+2:
 2. An MSHR holds the line as its line or as its victim (a line being filled, evicted, written
    or cleaned). The bank's own BackInvalidate is the exception.
 3. An older transaction in the bank's pipeline that may still allocate an MSHR chose the
-   line as its victim, or an older maintenance walk pass took the line. The transaction right
-   ahead picks its victim way only at T+3, so a line in any way it may pick counts.
+   line as its victim, or an older maintenance walk pass took the line.
 4. The command needs an MSHR and every MSHR is in use or reserved by an older transaction in
    the pipeline. Reads and MakeUniques that miss, WriteBacks, and CleanShared and CleanInvalid
    that hit need one.
@@ -652,13 +652,11 @@ read ID and AXI write ID ``8 * b + m``, so the 32 MSHRs use exactly the port's 3
 32 write IDs. The L2's reads and its own writebacks never wait for each other's IDs, and an
 MSHR never waits for an ID at all, so they cannot deadlock on them. A way held by an MSHR is never chosen as a victim.
 
-The victim class is chosen at T+2 among the ways of the set that no MSHR holds, that no older
+The victim is chosen at T+2 among the ways of the set that no MSHR holds, that no older
 transaction in the pipeline hits, chose or took, and whose state is not written in that cycle:
 an invalid way first, then a way without in-L1 that is clean, then one without in-L1 that is
-dirty, then any. At T+3 the bank takes the first way of the class at or after a rotating
-pointer, which moves on at every allocation. It leaves out the way that the transaction right
-ahead picked in the same set, and when that empties the class it takes the first such way of
-all the ways left at T+2. The pick is registered apart from the class to meet the clock.
+dirty, then any. Within a class the bank takes the first way at or after a rotating pointer,
+which moves on at every allocation.
 
 A miss allocates at its commit. In the same cycle the MSHR queues its AXI read, and when the
 victim has in-L1 set it requests a BackInvalidate for the victim line, so the BackInvalidate
