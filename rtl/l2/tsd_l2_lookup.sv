@@ -75,6 +75,8 @@ module tsd_l2_lookup
     logic              hitq_res;
     logic              clean;
     logic              victim_sel;
+    logic [L2Ways-1:0] victim_class;
+    logic [L2Ways-1:0] victim_any;
     logic [L2WayW-1:0] victim_way;
     logic              walk;
     logic              walk_take;
@@ -125,8 +127,8 @@ module tsd_l2_lookup
   logic        [ L2Ways-1:0] class_outside;
   logic        [ L2Ways-1:0] class_any;
   logic        [ L2Ways-1:0] victim_class;
-  logic        [ L2WayW-1:0] victim_way_two;
   logic                      victim_sel_two;
+  logic                      victim_near_two;
   logic                      walk_valid_two;
   logic                      walk_dirty_two;
   logic                      walk_inl1_two;
@@ -136,6 +138,13 @@ module tsd_l2_lookup
   logic                      walk_take_two;
   logic                      walk_res_two;
   stage_late_t               stage_three_d;
+
+  // T+3
+  logic                      victim_older_three;
+  logic        [ L2Ways-1:0] victim_other_three;
+  logic        [ L2Ways-1:0] victim_mask_three;
+  logic        [ L2Ways-1:0] victim_spare_three;
+  logic        [ L2WayW-1:0] victim_way_three;
 
   // T+4
   l2_row_t                   row_four;
@@ -261,16 +270,15 @@ module tsd_l2_lookup
         if (older.mshr_res && (older.info.line == stage_one_q.line)) begin
           held_one = 1'b1;
         end
-        if (older.victim_sel && (older.row[older.victim_way].tag == l2_tag_of(
-                stage_one_q.line
-            ))) begin
+        if (older.victim_sel && (older.row[(s == 0) ? victim_way_three : older.victim_way].tag ==
+                                 l2_tag_of(stage_one_q.line))) begin
           held_one = 1'b1;
         end
         if (older.hit) begin
           busy_ways_one[older.way] = 1'b1;
         end
         if (older.victim_sel) begin
-          busy_ways_one[older.victim_way] = 1'b1;
+          busy_ways_one[(s == 0) ? victim_way_three : older.victim_way] = 1'b1;
         end
       end
       if (older.walk_take && (l2_set_of(older.info.line) == l2_set_of(stage_one_q.line))) begin
@@ -329,7 +337,7 @@ module tsd_l2_lookup
       stage_late_t older;
       older = stage_three_q;
       if (older.info.valid && older.info.own && (l2_set_of(older.info.line) == set_two)) begin
-        if (older.victim_sel && (older.row[older.victim_way].tag == l2_tag_of(info_two.line))) begin
+        if (older.victim_sel && stage_two_q.hit && older.victim_any[stage_two_q.way]) begin
           victim_taken_two = 1'b1;
         end
       end
@@ -357,9 +365,10 @@ module tsd_l2_lookup
   assign mshr_res_two   = (acts_two && needs_mshr_two && mshr_avail_two && !tags_lookup_sweep_i &&
                            !held_two && !victim_taken_two) || walk_res_two;
 
-  // Choose a victim way: invalid, then clean outside every L1, then outside every L1, then any
-  // A way whose state is written in this cycle is not chosen, so the classes can come from
-  // the registered row without the forwarding mux.
+  // Choose a victim class at T+2 and its way at T+3: invalid, then clean outside every L1, then
+  // outside every L1, then any. A way whose state is written in this cycle is not chosen, so the
+  // classes can come from the registered row without the forwarding mux. The way that the
+  // transaction right ahead picks is not known yet, so it is left out at T+3.
   always_comb begin
     busy_ways_two = stage_two_q.busy_ways;
     if (bank_lookup_tag_wr_i.valid && (bank_lookup_tag_wr_i.set == set_two)) begin
@@ -371,9 +380,6 @@ module tsd_l2_lookup
       if (older.info.valid && older.info.own && (l2_set_of(older.info.line) == set_two)) begin
         if (older.hit) begin
           busy_ways_two[older.way] = 1'b1;
-        end
-        if (older.victim_sel) begin
-          busy_ways_two[older.victim_way] = 1'b1;
         end
       end
       if (older.walk_take && (l2_set_of(older.info.line) == set_two)) begin
@@ -405,8 +411,13 @@ module tsd_l2_lookup
     end
   end
 
-  assign victim_way_two = first_from(victim_class, victim_ptr_q);
   assign victim_sel_two = mshr_res_two && !hit_two && (is_read_two || is_make_unique_two);
+
+  // A walk pass must not take a way that the miss right ahead may still pick
+  assign victim_near_two = stage_three_q.info.valid && stage_three_q.info.own &&
+                           stage_three_q.victim_sel &&
+                           (l2_set_of(stage_three_q.info.line) == set_two) &&
+                           stage_three_q.victim_any[stage_two_q.way];
 
   // Read the hit way's line for every read that hit at T+1. The read depends on registers
   // only, to keep the kill decision off the array's address path; a killed read's data is
@@ -447,7 +458,7 @@ module tsd_l2_lookup
   end
 
   assign walk_retry_two = stage_two_q.walk &&
-                          (tags_lookup_sweep_i || busy_ways_two[stage_two_q.way] ||
+                          (tags_lookup_sweep_i || busy_ways_two[stage_two_q.way] || victim_near_two ||
                            (walk_need_mshr_two && !mshr_avail_two));
   assign walk_take_two = stage_two_q.walk && !walk_retry_two && walk_want_two;
   assign walk_res_two = walk_take_two && walk_need_mshr_two;
@@ -460,19 +471,21 @@ module tsd_l2_lookup
   end
 
   always_comb begin
-    stage_three_d            = '0;
-    stage_three_d.info       = info_two;
-    stage_three_d.row        = row_two;
-    stage_three_d.hit        = hit_two;
-    stage_three_d.way        = stage_two_q.way;
-    stage_three_d.kill       = kill_two;
-    stage_three_d.mshr_res   = mshr_res_two;
-    stage_three_d.hitq_res   = lookup_hitq_reserve_o;
-    stage_three_d.clean      = mshr_res_two && clean_kill_two;
-    stage_three_d.victim_sel = victim_sel_two;
-    stage_three_d.victim_way = victim_way_two;
-    stage_three_d.walk       = stage_two_q.walk && !walk_retry_two;
-    stage_three_d.walk_take  = walk_take_two;
+    stage_three_d              = '0;
+    stage_three_d.info         = info_two;
+    stage_three_d.row          = row_two;
+    stage_three_d.hit          = hit_two;
+    stage_three_d.way          = stage_two_q.way;
+    stage_three_d.kill         = kill_two;
+    stage_three_d.mshr_res     = mshr_res_two;
+    stage_three_d.hitq_res     = lookup_hitq_reserve_o;
+    stage_three_d.clean        = mshr_res_two && clean_kill_two;
+    stage_three_d.victim_sel   = victim_sel_two;
+    stage_three_d.victim_class = victim_class;
+    stage_three_d.victim_any   = class_any;
+    stage_three_d.victim_way   = '0;
+    stage_three_d.walk         = stage_two_q.walk && !walk_retry_two;
+    stage_three_d.walk_take    = walk_take_two;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -493,11 +506,32 @@ module tsd_l2_lookup
     lookup_bus_sresp_o.kill  = stage_three_q.kill;
   end
 
+  // Pick the victim way, leaving out the way the transaction ahead picked in the same set. When
+  // that empties the class, any other free way is taken.
+  assign victim_older_three = stage_four_q.info.valid && stage_four_q.info.own &&
+                              stage_four_q.victim_sel &&
+                              (l2_set_of(stage_four_q.info.line) ==
+                               l2_set_of(stage_three_q.info.line));
+
+  always_comb begin
+    victim_other_three = '0;
+    if (victim_older_three) begin
+      victim_other_three[stage_four_q.victim_way] = 1'b1;
+    end
+  end
+
+  assign victim_mask_three  = stage_three_q.victim_class & ~victim_other_three;
+  assign victim_spare_three = stage_three_q.victim_any & ~victim_other_three;
+  assign victim_way_three   = (victim_mask_three != '0) ?
+                              first_from(victim_mask_three, victim_ptr_q) :
+                              first_from(victim_spare_three, victim_ptr_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_four_q <= '0;
     end else begin
       stage_four_q <= stage_three_q;
+      stage_four_q.victim_way <= victim_way_three;
       stage_four_q.row <= l2_forward(
           stage_three_q.row, l2_set_of(stage_three_q.info.line), bank_lookup_tag_wr_i
       );
