@@ -531,11 +531,11 @@ only when line-address bits 1 and 0 equal its bank number. The lookup runs in th
        set forwarded into the row. The line is compared with every MSHR's line and victim
        line, and the ways of the set held by MSHRs are found.
    * - T+2
-     - Kill decision, MSHR and hit-queue reservation, victim choice for a miss. The hit
+     - Kill decision, MSHR and hit-queue reservation, victim class for a miss. The hit
        way's three data macros are read.
    * - T+3
-     - Answer on the bus (kill, never shared or owner). Data out of the macros and way
-       selection.
+     - Answer on the bus (kill, never shared or owner). Victim way picked within the class.
+       Data out of the macros and way selection.
    * - T+4
      - Commit. SECDED syndrome and in-line correction of the eight words into the reserved
        hit-queue entry. State write registered for T+5, MSHR allocated.
@@ -629,7 +629,8 @@ The bank answers kill at T+3 when any of these holds at T+2:
 2. An MSHR holds the line as its line or as its victim (a line being filled, evicted, written
    or cleaned). The bank's own BackInvalidate is the exception.
 3. An older transaction in the bank's pipeline that may still allocate an MSHR chose the
-   line as its victim, or an older maintenance walk pass took the line.
+   line as its victim, or an older maintenance walk pass took the line. The transaction right
+   ahead picks its victim way only at T+3, so a line in any way it may pick counts.
 4. The command needs an MSHR and every MSHR is in use or reserved by an older transaction in
    the pipeline. Reads and MakeUniques that miss, WriteBacks, and CleanShared and CleanInvalid
    that hit need one.
@@ -652,11 +653,13 @@ read ID and AXI write ID ``8 * b + m``, so the 32 MSHRs use exactly the port's 3
 32 write IDs. The L2's reads and its own writebacks never wait for each other's IDs, and an
 MSHR never waits for an ID at all, so they cannot deadlock on them. A way held by an MSHR is never chosen as a victim.
 
-The victim is chosen at T+2 among the ways of the set that no MSHR holds, that no older
+The victim class is chosen at T+2 among the ways of the set that no MSHR holds, that no older
 transaction in the pipeline hits, chose or took, and whose state is not written in that cycle:
 an invalid way first, then a way without in-L1 that is clean, then one without in-L1 that is
-dirty, then any. Within a class the bank takes the first way at or after a rotating pointer,
-which moves on at every allocation.
+dirty, then any. At T+3 the bank takes the first way of the class at or after a rotating
+pointer, which moves on at every allocation. It leaves out the way that the transaction right
+ahead picked in the same set, and when that empties the class it takes the first such way of
+all the ways left at T+2. The pick is registered apart from the class to meet the clock.
 
 A miss allocates at its commit. In the same cycle the MSHR queues its AXI read, and when the
 victim has in-L1 set it requests a BackInvalidate for the victim line, so the BackInvalidate
@@ -896,8 +899,8 @@ BRESP. Note that in the L2 build every valid line has in-L1 set in practice, bec
 removal clears it, so ``FLUSH`` and ``INVALIDATE`` issue one BackInvalidate per valid line.
 
 A pass retries when at T+2 its way is held by an MSHR, is hit or chosen as a victim by an older
-transaction in the pipeline, or has its state written in that cycle, and when it needs an MSHR
-and none is free. The walk then goes back to that position and issues again from there, and
+transaction in the pipeline (for the miss right ahead, any way it may still pick), or has its
+state written in that cycle, and when it needs an MSHR and none is free. The walk then goes back to that position and issues again from there, and
 the walk pass behind it is dropped, so positions are decided in order, each once. The share is
 done when the last position has been decided, no walk pass is left in the pipeline and every
 MSHR the walk took is free. An MSHR is freed only after the BRESP of its write, so every write
