@@ -475,7 +475,9 @@ kill bit without side effects.
        line killed and written to memory first, CBOs with an owner completing only after BRESP
        with memory updated, MakeInvalid reading memory again, MakeUnique and Upgrade. Fill
        errors on both beats and not installed; RUSER poison kept; a write error flagged in the
-       completion. The bank logs no AXI error itself, because the AXI port logs them.
+       completion. The bank logs no AXI error itself, because the AXI port logs them. A
+       CleanShared with an owner, after which the owner drops the line without a WriteBack (a
+       cancelled victim): the next read must hit and return the supplied data.
    * - ``l2_bank_random_s1``, ``l2_bank_random_s2``
      - Four L1s issue 300 random transactions each on three crowded sets and a few lines of
        other banks, with 20 percent of BackInvalidates and 5 percent of reads killed by an L1.
