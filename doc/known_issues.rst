@@ -54,14 +54,11 @@ Targets not met
        repair the worst path misses by 157 ps (snoop S1 register to the store buffer), the
        snoop input by 146 ps and the core request input by 94 ps.
    * - L2 bank timing before repair
-     - ``make synth`` (L2 bank part) meets the clock for one L2 bank by the layout estimate with
-       0 ps to spare. With ideal clocks before repair the AXI read data misses by 174 ps
-       through the fill bypass into the array write stage, the T+2 hit read by 67 ps through
-       the array's way check into the same stage, and the sweep's write mask by 69 ps. The
-       victim choice now picks its way at T+3 and has 15 ps or more. The same script on the
-       tree before the walk gave -330 ps for the AXI read data and +48 ps for the victim
-       choice at T+2, so the earlier figure of -280 ps for the victim choice was not
-       reproduced with this synthesis version.
+     - ``make synth`` (L2 bank part) meets the clock for one L2 bank by 4 ps by the layout
+       estimate. With ideal clocks before repair the AXI read data misses by 169 ps through
+       the fill bypass into the array write stage, and the sweep's write mask by 77 ps. The
+       victim way is now picked at T+3 and its paths keep 106 ps or more. Runs of nearly the
+       same design differ by up to 200 ps on these paths, so the figures are not stable.
 
 Failing tests
 -------------

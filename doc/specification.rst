@@ -1180,10 +1180,10 @@ routed yet, so neither figure is a sign-off result.
      - +402 ps
      - +454 ps
    * - ``tsd_l2_bank`` (macros as black boxes)
-     - 75,322
-     - 15,062
-     - 0 ps
-     - -174 ps
+     - 75,802
+     - 15,070
+     - +4 ps
+     - -169 ps
 
 ``make synth`` also reports each named stage of the L1 separately, from the stage's registers
 or input ports to any endpoint. The table gives the worst path of each.
@@ -1227,33 +1227,32 @@ or input ports to any endpoint. The table gives the worst path of each.
      - +454 ps
    * - L2 bank AXI read input
      - ``mem_bank_rd_i`` through the fill bypass and the MSHR write select to the array write
-       stage's check bits
-     - -174 ps
+       stage
+     - -169 ps
    * - L2 bank T+1
      - T+1 register through the tag compare to the T+2 registers
-     - +776 ps
+     - +719 ps
    * - L2 bank T+2
-     - T+2 command through the hit read's way check and the array write select to the write
-       stage's check bits
-     - -67 ps
+     - T+2 walk pass through its retry decision to the walk's next tag read
+     - +52 ps
    * - L2 bank T+3
      - victim class through the rotating pick to the T+1 hold check of a younger transaction
-     - +28 ps
+     - +168 ps
    * - L2 bank T+4
      - victim way ahead through the T+3 exclusion and pick to the same hold check
-     - +15 ps
+     - +106 ps
    * - L2 bank tag write
-     - tag write register to the tag macros' write mask
-     - +62 ps
+     - tag write register through the T+2 way check and the walk's retry to the next tag read
+     - +44 ps
    * - L2 bank sweep
      - sweep flag to the write mask of all 512 tag bits (fan-out before buffering)
-     - -69 ps
+     - -77 ps
    * - L2 bank walk
      - walk registers to the T+1 register
-     - +1,034 ps
+     - +1,047 ps
    * - L2 bank, layout estimate
      - latest path: ``mem_bank_rd_i`` through the fill bypass to the bank's beat output
-     - 0 ps
+     - +4 ps
 
 The S2 stage and the two arbitration cycles, which the plan split to meet the clock, now
 have margin. Aging every passed-over requester (design review DF-1) costs the A2 stage about
@@ -1271,16 +1270,17 @@ atomics unit in, three paths still miss before repair, all into the store buffer
 macros: from the snoop pipeline's S1 register, from the snoop input, and from the core
 request. The L1 meets the clock by the layout estimate by 53 ps (see the known issues).
 
-The L2 bank meets the clock by the layout estimate with no margin. The victim choice is split
-over two registers: the class at T+2 and the way at T+3, and it now has margin from every
-start point. The tightest victim path runs from the T+3 pick into the hold check of the
-transaction two behind, at T+1. Before repair three paths miss, all into the array write
-stage or the tag macros: the AXI read data through the fill bypass, the T+2 hit read through
-the array's way check, and the sweep flag to the tag write mask. The array write is registered
-after encoding, and the MSHR holds are found at T+1, to keep both off the T+2 stage. The SRAM
-macros enter as black boxes with their library timing, and the 16-way data and check arrays
-hang on one write bus per bank. The L2 rows above come from the L2 bank part of ``make synth``
-alone. The L1 and fabric rows were not measured again with the L2 changes.
+The L2 bank meets the clock by the layout estimate by 4 ps. The victim choice is split over
+two registers, the class at T+2 and the way at T+3, and no longer appears among the failing
+paths. Its tightest path runs from the T+3 pick into the hold check of the transaction two
+behind, at T+1. Before repair two paths miss: the AXI read data through the fill bypass into
+the array write stage, and the sweep flag to the tag write mask. Note that synthesis moves
+the L2 paths by up to 200 ps between runs of nearly the same design. The victim choice made in
+one cycle at T+2 measured between -120 ps and +85 ps in four runs. The array write is
+registered after encoding, and the MSHR holds are found at T+1, to keep both off the T+2
+stage. The SRAM macros enter as black boxes with their library timing, and the 16-way data
+and check arrays hang on one write bus per bank. The L2 rows above come from the L2 bank part
+of ``make synth`` alone. The L1 and fabric rows were not measured again with the L2 changes.
 
 Protocol models
 ---------------
