@@ -1373,13 +1373,8 @@ module tb_l2_bank;
     foreach (all[index]) begin
       checks++;
       if (count_of(binv_of, all[index]) != 1) begin
-        fail($sformatf(
-             "flush walk sent %0d BackInvalidates of line 0x%0x, expected 1",
-             count_of(
-                 binv_of, all[index]
-             ),
-             all[index]
-             ));
+        fail($sformatf("flush walk sent %0d BackInvalidates of line 0x%0x, expected 1",
+                       count_of(binv_of, all[index]), all[index]));
       end
       if (holders[all[index]] != 0)
         fail($sformatf("line 0x%0x still in an L1 after a flush walk", all[index]));
@@ -1415,13 +1410,8 @@ module tb_l2_bank;
       fail($sformatf("invalidate walk made %0d AXI writes", axi_writes - writes_before));
     foreach (all[index]) begin
       if (count_of(binv_of, all[index]) != 1) begin
-        fail($sformatf(
-             "invalidate walk sent %0d BackInvalidates of line 0x%0x, expected 1",
-             count_of(
-                 binv_of, all[index]
-             ),
-             all[index]
-             ));
+        fail($sformatf("invalidate walk sent %0d BackInvalidates of line 0x%0x, expected 1",
+                       count_of(binv_of, all[index]), all[index]));
       end
     end
     foreach (memside[line]) begin
@@ -1481,13 +1471,8 @@ module tb_l2_bank;
     foreach (misses[index]) begin
       checks++;
       if (count_of(binv_of, misses[index]) != 1) begin
-        fail($sformatf(
-             "line 0x%0x filled before the walk reached it got %0d BackInvalidates",
-             misses[index],
-             count_of(
-                 binv_of, misses[index]
-             )
-             ));
+        fail($sformatf("line 0x%0x filled before the walk reached it got %0d BackInvalidates",
+                       misses[index], count_of(binv_of, misses[index])));
       end
       if (holders[misses[index]] != 0)
         fail($sformatf("line 0x%0x still in an L1 after the flush walk", misses[index]));
@@ -1611,14 +1596,9 @@ module tb_l2_bank;
       drain();
       checks++;
       if (errors_of(ERR_ECC_CORR, line) != 1) begin
-        fail($sformatf(
-             "corrected word of line 0x%0x logged %0d times after a %s, expected once",
-             line,
-             errors_of(
-                 ERR_ECC_CORR, line
-             ),
-             round == 0 ? "cbo.clean" : "clean walk"
-             ));
+        fail($sformatf("corrected word of line 0x%0x logged %0d times after a %s, expected once",
+                       line, errors_of(ERR_ECC_CORR, line),
+                       (round == 0) ? "cbo.clean" : "clean walk"));
       end
     end
   endtask
