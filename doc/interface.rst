@@ -654,8 +654,8 @@ its outcome where it meets core traffic, is in the specification's maintenance s
 Inside the subsystem the register block drives a ``maint_req_t`` (``start``, ``op``,
 ``one_line``, ``line``) into every L1 (``regs_l1_maint_i``) and every L2 bank. ``start`` is a
 one-cycle pulse to each share of the operation, and each share answers with a one-cycle done
-pulse (``l1_regs_maint_done_o`` for an L1) when it has finished. An L1 takes a new start only
-after its done pulse.
+pulse (``l1_regs_maint_done_o`` for an L1, ``bank_regs_maint_done_o`` for an L2 bank) when it
+has finished. An L1 or an L2 bank takes a new start only after its done pulse.
 
 Register timing
 ~~~~~~~~~~~~~~~
@@ -822,7 +822,8 @@ here so that a bank can be tested alone. Types are those of ``rtl/tsd_pkg.sv`` a
    * - ``regs_bank_maint_i``, ``bank_regs_maint_done_o``
      - in, out
      - ``maint_req_t``, 1
-     - maintenance start and done (the L2 walk is not built, see the known issues)
+     - maintenance start and done. The bank ignores ``one_line`` starts and answers a whole-L2
+       start when its walk and every write it started have finished.
    * - ``bank_top_sweep_o``
      - out
      - 1
