@@ -655,7 +655,8 @@ Inside the subsystem the register block drives a ``maint_req_t`` (``start``, ``o
 ``one_line``, ``line``) into every L1 (``regs_l1_maint_i``) and every L2 bank. ``start`` is a
 one-cycle pulse to each share of the operation, and each share answers with a one-cycle done
 pulse (``l1_regs_maint_done_o`` for an L1, ``bank_regs_maint_done_o`` for an L2 bank) when it
-has finished. An L1 or an L2 bank takes a new start only after its done pulse.
+has finished. An L1 takes a new start only after its done pulse, and the register block
+starts an L2 bank again only after its done pulse.
 
 Register timing
 ~~~~~~~~~~~~~~~
