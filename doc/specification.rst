@@ -902,10 +902,11 @@ A pass retries when at T+2 its way is held by an MSHR, is hit or chosen as a vic
 transaction in the pipeline (for the miss right ahead, any way it may still pick), or has its
 state written in that cycle, and when it needs an MSHR and none is free. The walk then goes
 back to that position and issues again from there, and the walk pass behind it is dropped, so
-positions are decided in order, each once. The share is done when the last position has been decided, no walk pass is left in the pipeline and every
-MSHR the walk took is free. An MSHR is freed only after the BRESP of its write, so every write
-the walk started has been acknowledged by then. An empty, idle bank answers 4,103 cycles after
-the start (``make test``, ``l2_bank_walk_s1``).
+positions are decided in order, each once. The share is done when the last position has been
+decided, no walk pass is left in the pipeline and every MSHR the walk took is free. An MSHR is
+freed only after the BRESP of its write, so every write the walk started has been acknowledged
+by then. An empty, idle bank answers 4,103 cycles after the start (``make test``,
+``l2_bank_walk_s1``).
 
 One line (``SCOPE`` LINE). The engine hands ``cbo.clean``, ``cbo.flush`` or ``cbo.inval`` of
 the line at ``MAINT_ADDR`` to the L1 of core ``TARGET``, which performs it exactly as a CBO from
