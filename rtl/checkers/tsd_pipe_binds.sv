@@ -22,7 +22,8 @@ bind tsd_tag_pipe tsd_tag_pipe_chk u_chk (
   .s1_states_i         (s1_states),
   .s1_tag_row_i        (s1_tag_row),
   .s2_valid_i          (s2_pass.valid),
-  .s2_drain_i          (s2_pass.kind != tsd_pipe_pkg::PASS_LOAD),
+  .s2_drain_i          ((s2_pass.kind != tsd_pipe_pkg::PASS_LOAD)
+                        && (s2_pass.kind != tsd_pipe_pkg::PASS_MAINT)),
   .s2_bank_i           (s2_pass.word[tsd_pkg::WordSelW-1]),
   .s2_set_i            (s2_set),
   .s2_line_i           (s2_line),

@@ -114,7 +114,8 @@ module tsd_tag_pipe_select
 
   // Keep candidates off rows with a write pending and off banks in use. Nothing follows an atomic
   // directly, because its write stage takes the row write port and the response port in the
-  // cycle the next pass would use them in S3, and the write stage's bank is taken too.
+  // cycle the next pass would use them in S3, and the write stage's bank is taken too. A
+  // maintenance pass in S2 writes no row, so the walk can issue one position a cycle.
   always_comb begin
     for (int unsigned c = 0; c <= MaintSource; c++) begin
       logic [IndexW-1:0] set;
@@ -126,7 +127,7 @@ module tsd_tag_pipe_select
                 && !(s1_q.valid && (s1_q.kind == PASS_DRAIN) && (set_of_word(s1_q.word) == set)
                      && (bank_of_word(s1_q.word) == bank))
                 && !(s2_pass_i.valid && (s2_pass_i.kind != PASS_LOAD)
-                     && (set_of_word(s2_pass_i.word) == set)
+                     && (s2_pass_i.kind != PASS_MAINT) && (set_of_word(s2_pass_i.word) == set)
                      && (bank_of_word(s2_pass_i.word) == bank))
                 && !(s1_q.valid && (s1_q.kind == PASS_ATOMIC))
                 && !(au_tp_pend_wr_i[StageA1].valid && (au_tp_pend_wr_i[StageA1].set == set)

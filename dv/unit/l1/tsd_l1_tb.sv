@@ -32,6 +32,9 @@ module tsd_l1_tb;
   err_event_t                       l1_regs_err;
   perf_event_t [     PerfSlots-1:0] l1_perf;
 
+  maint_req_t                       maint_req;
+  logic                             maint_done;
+
   string                            test_name;
   err_event_t                       error_events      [$];
   longint                           max_cycles;
@@ -67,8 +70,8 @@ module tsd_l1_tb;
       .l1_regs_err_o      (l1_regs_err),
       .regs_l1_inj_i      ('0),
       .l1_regs_inj_done_o (),
-      .regs_l1_maint_i    ('0),
-      .l1_regs_maint_done_o(),
+      .regs_l1_maint_i    (maint_req),
+      .l1_regs_maint_done_o(maint_done),
       .l1_perf_o          (l1_perf)
   );
 
@@ -238,6 +241,44 @@ module tsd_l1_tb;
     tick(cfg_install_grace / 4);
   endtask
 
+  // Count the walker's issues and the longest gap between two of them
+  int unsigned walk_issues = 0;
+  int unsigned walk_gap = 0;
+  int unsigned walk_longest_gap = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || maint_req.start) begin
+      walk_issues = 0;
+      walk_gap = 0;
+      walk_longest_gap = 0;
+    end else if (u_dut.u_maint.busy_q) begin
+      if (u_dut.tp_mt_issue) begin
+        walk_issues++;
+        walk_gap = 0;
+      end else if (u_dut.mt_tp_pass.valid) begin
+        walk_gap++;
+        if (walk_gap > walk_longest_gap) walk_longest_gap = walk_gap;
+      end
+    end
+  end
+
+  // Run one maintenance operation over the whole cache and return its length in cycles
+  task automatic maint_walk(input maint_op_e op, output int unsigned cycles, input int limit = 20000);
+    @(negedge clk);
+    maint_req = '0;
+    maint_req.start = 1'b1;
+    maint_req.op = op;
+    @(negedge clk);
+    maint_req = '0;
+    cycles = 1;
+    while (!maint_done && cycles < limit) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(cycles < limit, $sformatf("%s walk not done after %0d cycles", op.name(), limit));
+    @(negedge clk);
+  endtask
+
   `include "tsd_l1_tests.svh"
 
   // Pick and run the test
@@ -245,6 +286,7 @@ module tsd_l1_tb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = longint'(DefaultMaxCycles);
     trace = $test$plusargs("trace");
+    maint_req = '0;
     $display("[l1] test %s", test_name);
     rst_n = 1'b0;
     in_reset = 1'b1;

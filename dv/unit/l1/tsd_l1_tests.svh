@@ -736,6 +736,51 @@ task automatic test_victim_fill();
   cfg_mem_latency_max = 24;
 endtask
 
+// An idle cache walks one line position a cycle
+localparam int unsigned WalkPositions = Sets * Ways;
+localparam int unsigned WalkLatency = 4;
+
+task automatic check_walk_rate(input string what, input int unsigned cycles);
+  $display("[l1] walk rate: %s, %0d positions issued in %0d cycles, longest gap %0d", what,
+           walk_issues, cycles, walk_longest_gap);
+  check(walk_issues == WalkPositions, $sformatf("%s: %0d passes issued for %0d positions", what,
+                                                walk_issues, WalkPositions));
+  check(walk_longest_gap == 0, $sformatf("%s: the walk left a gap of %0d cycles on an idle cache",
+                                         what, walk_longest_gap));
+  check(cycles <= WalkPositions + WalkLatency, $sformatf(
+        "%s: %0d cycles for %0d positions, more than one a cycle plus %0d", what, cycles,
+        WalkPositions, WalkLatency));
+endtask
+
+task automatic test_walk_rate();
+  line_t       lines[$];
+  int unsigned cycles;
+  int unsigned commits_before;
+  $display("[l1] walk rate: clean of an empty cache");
+  maint_walk(MAINT_CLEAN, cycles);
+  check_walk_rate("clean, empty", cycles);
+
+  // Fill every way of 32 sets with clean lines, so that whole sets are walked back to back
+  for (int set = 0; set < 32; set++) begin
+    for (int way = 0; way < Ways; way++) lines.push_back(make_line(1600 + way, set * 4));
+  end
+  warm(lines);
+  $display("[l1] walk rate: clean, then invalidate, of %0d clean lines", lines.size());
+  maint_walk(MAINT_CLEAN, cycles);
+  check_walk_rate("clean, clean lines", cycles);
+  maint_walk(MAINT_INVALIDATE, cycles);
+  check_walk_rate("invalidate, clean lines", cycles);
+
+  // Every line is gone, so each load misses again
+  commits_before = stat_l1_commits;
+  foreach (lines[i]) load(i % ThreadsPerCore, addr_of(lines[i], 0));
+  wait_idle();
+  check(stat_l1_commits - commits_before >= lines.size(), $sformatf(
+        "%0d of %0d lines were read again after the invalidate", stat_l1_commits - commits_before,
+        lines.size()));
+  drain();
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke":                 test_smoke();
@@ -762,6 +807,7 @@ task automatic run_test(input string name);
     "random":                test_random();
     "random_merge":          test_random_merge();
     "reset":                 test_reset();
+    "walk_rate":             test_walk_rate();
     default:                 check(1'b0, $sformatf("unknown test %s", name));
   endcase
 endtask
