@@ -62,3 +62,12 @@ bind tsd_wb_buffer tsd_wb_buffer_chk #(
   .ent_q_i             (ent_q),
   .ent_d_i             (ent_d)
 );
+
+bind tsd_l1 tsd_l1_write_chk #(
+  .AgentId(AgentId)
+) u_write_chk (
+  .clk_i          (clk_i),
+  .rst_ni         (rst_ni),
+  .bus_l1_commit_i(bus_l1_commit_i),
+  .bus_l1_cmpl_i  (bus_l1_cmpl_i)
+);
