@@ -1,16 +1,21 @@
 // L1 maintenance walker checker binding
 
-bind tsd_l1_maint tsd_l1_maint_chk u_chk (
-    .clk_i                (clk_i),
-    .rst_ni               (rst_ni),
-    .regs_mt_req_i        (regs_mt_req_i),
-    .mt_regs_done_o       (mt_regs_done_o),
-    .mt_tp_pass_o         (mt_tp_pass_o),
-    .tp_mt_issue_i        (tp_mt_issue_i),
-    .tp_mt_result_valid_i (tp_mt_result_valid_i),
-    .tp_mt_result_target_i(tp_mt_result_target_i),
-    .mf_mt_done_i         (mf_mt_done_i),
-    .busy_q               (busy_q),
-    .flight_q             (flight_q),
-    .open_q               (open_q)
+bind tsd_l1 tsd_l1_maint_chk #(
+    .Waiters(QueueSlots + SbEntries + 1)
+) u_maint_chk (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .regs_mt_req_i(regs_l1_maint_i),
+    .mt_regs_done_o(l1_regs_maint_done_o),
+    .mt_tp_pass_o(mt_tp_pass),
+    .tp_mt_issue_i(tp_mt_issue),
+    .tp_mt_result_valid_i(tp_mt_result_valid),
+    .tp_mt_result_target_i(tp_mt_result_target),
+    .mf_mt_done_i(mf_mt_done),
+    .busy_q(u_maint.busy_q),
+    .flight_q(u_maint.flight_q),
+    .open_q(u_maint.open_q),
+    .stale_q(u_maint.stale_q),
+    .walk_waiting_i(u_mshr_waiters.waiting_q[QueueSlots+SbEntries]),
+    .tp_mf_alloc_s2_i(tp_mf_alloc_s2)
 );

@@ -2,8 +2,11 @@
 
 module tsd_l1_maint_chk
   import tsd_pkg::*;
+  import tsd_l1_pkg::*;
   import tsd_pipe_pkg::*;
-(
+#(
+    parameter int unsigned Waiters = 25
+) (
     input logic                 clk_i,
     input logic                 rst_ni,
     input maint_req_t           regs_mt_req_i,
@@ -15,8 +18,30 @@ module tsd_l1_maint_chk
     input logic                 mf_mt_done_i,
     input logic                 busy_q,
     input logic       [    1:0] flight_q,
-    input logic       [MshrW:0] open_q
+    input logic       [MshrW:0] open_q,
+    input logic       [    1:0] stale_q,
+    input logic                 walk_waiting_i,
+    input l1_alloc_t            tp_mf_alloc_s2_i
 );
+
+  localparam int unsigned CountW = $clog2(Waiters) + 1;
+
+  logic [CountW-1:0] overtaken_q;
+  logic              other_alloc;
+
+  assign other_alloc = tp_mf_alloc_s2_i.valid && !tp_mf_alloc_s2_i.merge
+                    && (tp_mf_alloc_s2_i.target.kind != TGT_MAINT);
+
+  // Count new MSHRs that other passes take while the walk waits in the waiter order
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      overtaken_q <= '0;
+    end else if (!walk_waiting_i) begin
+      overtaken_q <= '0;
+    end else if (other_alloc) begin
+      overtaken_q <= overtaken_q + 1'b1;
+    end
+  end
 
   // The sequencer starts a share only when the walker is idle
   a_start_idle :
@@ -51,6 +76,20 @@ module tsd_l1_maint_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (tp_mt_result_valid_i && tp_mt_result_target_i) |-> (open_q <= (MshrW + 1)'(Mshrs - 1)))
   else $error("tsd_l1_maint_chk: more CBOs open than MSHRs");
+
+  // Stale passes are among those in flight
+  a_stale_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stale_q <= flight_q)
+  else $error("tsd_l1_maint_chk: %0d stale passes with %0d in flight", stale_q, flight_q);
+
+  // Only the waiters recorded ahead of the walk can take a new MSHR before it
+  a_mshr_wait_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_waiting_i && other_alloc |-> (overtaken_q < CountW'(Waiters - 1)))
+  else
+    $error(
+        "tsd_l1_maint_chk: %0d other passes took an MSHR while the walk waited", overtaken_q + 1
+    );
 
   a_done_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -97,6 +97,7 @@ module tsd_l1
   logic                                               wt_alloc_open;
   logic           [    QueueSlots-1:0]                wt_cp_grant;
   logic           [     SbEntries-1:0]                wt_sb_grant;
+  logic                                               wt_mt_grant;
   l1_victim_t                                         tp_wb_victim_s2;
   logic                                               wb_tp_victim_ready;
   l1_tag_wr_t                                         tp_sp_tag_wr;
@@ -129,6 +130,10 @@ module tsd_l1
   logic                                               tp_mt_issue;
   logic                                               tp_mt_result_valid;
   logic                                               tp_mt_result_replay;
+  logic                                               tp_mt_result_mshr;
+  logic                                               mt_wt_result_valid;
+  logic                                               mt_wt_result_refused;
+  logic                                               mt_wt_result_finished;
   logic                                               tp_mt_result_target;
   logic           [   IndexW+WayW-1:0]                tp_mt_result_pos;
   logic                                               mf_mt_done;
@@ -303,6 +308,7 @@ module tsd_l1
       .wt_tp_alloc_open_i      (wt_alloc_open),
       .wt_tp_cp_grant_i        (wt_cp_grant),
       .wt_tp_sb_grant_i        (wt_sb_grant),
+      .wt_tp_mt_grant_i        (wt_mt_grant),
       .tp_wb_victim_s2_o       (tp_wb_victim_s2),
       .wb_tp_victim_ready_i    (wb_tp_victim_ready),
       .mf_tp_rsp_urgent_i      (mf_tp_rsp_urgent),
@@ -334,6 +340,7 @@ module tsd_l1
       .tp_mt_issue_o           (tp_mt_issue),
       .tp_mt_result_valid_o    (tp_mt_result_valid),
       .tp_mt_result_replay_o   (tp_mt_result_replay),
+      .tp_mt_result_mshr_o     (tp_mt_result_mshr),
       .tp_mt_result_target_o   (tp_mt_result_target),
       .tp_mt_result_pos_o      (tp_mt_result_pos)
   );
@@ -356,30 +363,38 @@ module tsd_l1
 
   // Order the requests waiting for a free MSHR
   tsd_mshr_waiters u_mshr_waiters (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .mf_wt_ready_i    (mf_tp_alloc_ready),
-      .tp_cp_result_s2_i(tp_cp_result_s2),
-      .tp_sb_result_s2_i(tp_sb_result_s2),
-      .wt_alloc_open_o  (wt_alloc_open),
-      .wt_cp_grant_o    (wt_cp_grant),
-      .wt_sb_grant_o    (wt_sb_grant)
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .mf_wt_ready_i          (mf_tp_alloc_ready),
+      .tp_cp_result_s2_i      (tp_cp_result_s2),
+      .tp_sb_result_s2_i      (tp_sb_result_s2),
+      .mt_wt_result_valid_i   (mt_wt_result_valid),
+      .mt_wt_result_refused_i (mt_wt_result_refused),
+      .mt_wt_result_finished_i(mt_wt_result_finished),
+      .wt_alloc_open_o        (wt_alloc_open),
+      .wt_cp_grant_o          (wt_cp_grant),
+      .wt_sb_grant_o          (wt_sb_grant),
+      .wt_mt_grant_o          (wt_mt_grant)
   );
 
   // Walk the cache for the maintenance engine
   tsd_l1_maint u_maint (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .regs_mt_req_i        (regs_l1_maint_i),
-      .mt_regs_done_o       (l1_regs_maint_done_o),
-      .mt_tp_pass_o         (mt_tp_pass),
-      .mt_tp_urgent_o       (mt_tp_urgent),
-      .tp_mt_issue_i        (tp_mt_issue),
-      .tp_mt_result_valid_i (tp_mt_result_valid),
-      .tp_mt_result_replay_i(tp_mt_result_replay),
-      .tp_mt_result_target_i(tp_mt_result_target),
-      .tp_mt_result_pos_i   (tp_mt_result_pos),
-      .mf_mt_done_i         (mf_mt_done)
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .regs_mt_req_i          (regs_l1_maint_i),
+      .mt_regs_done_o         (l1_regs_maint_done_o),
+      .mt_tp_pass_o           (mt_tp_pass),
+      .mt_tp_urgent_o         (mt_tp_urgent),
+      .tp_mt_issue_i          (tp_mt_issue),
+      .tp_mt_result_valid_i   (tp_mt_result_valid),
+      .tp_mt_result_replay_i  (tp_mt_result_replay),
+      .tp_mt_result_mshr_i    (tp_mt_result_mshr),
+      .tp_mt_result_target_i  (tp_mt_result_target),
+      .tp_mt_result_pos_i     (tp_mt_result_pos),
+      .mf_mt_done_i           (mf_mt_done),
+      .mt_wt_result_valid_o   (mt_wt_result_valid),
+      .mt_wt_result_refused_o (mt_wt_result_refused),
+      .mt_wt_result_finished_o(mt_wt_result_finished)
   );
 
   tsd_mshr_file #(

@@ -20,11 +20,17 @@ module tsd_l1_maint
     // S2 outcome of each maintenance pass
     input logic                   tp_mt_result_valid_i,
     input logic                   tp_mt_result_replay_i,
+    input logic                   tp_mt_result_mshr_i,
     input logic                   tp_mt_result_target_i,
     input logic [IndexW+WayW-1:0] tp_mt_result_pos_i,
 
     // End of a CBO that a maintenance pass handed to the MSHR file
-    input logic mf_mt_done_i
+    input logic mf_mt_done_i,
+
+    // Results that count in the MSHR waiter order
+    output logic mt_wt_result_valid_o,
+    output logic mt_wt_result_refused_o,
+    output logic mt_wt_result_finished_o
 );
 
   localparam int unsigned PosW = IndexW + WayW;
@@ -41,6 +47,8 @@ module tsd_l1_maint
   logic     [       PosW:0] pos_q;
   logic     [       PosW:0] pos_d;
   logic     [  FlightW-1:0] flight_q;
+  logic     [  FlightW-1:0] stale_q;
+  logic                     current;
   logic     [    OpenW-1:0] open_q;
   logic     [    WaitW-1:0] wait_q;
   logic                     issued_all;
@@ -59,9 +67,11 @@ module tsd_l1_maint
 
   assign issued_all = one_line_q ? (pos_q != '0) : (32'(pos_q) == Positions);
 
-  // Go back to a replayed position. Later passes in flight are issued again from there.
-  assign rewind = busy_q && tp_mt_result_valid_i && tp_mt_result_replay_i
-               && (one_line_q || ({1'b0, tp_mt_result_pos_i} < pos_q));
+  // Go back to a replayed position. Later passes in flight are issued again from there, so
+  // their own results are stale and ignored.
+  assign current = tp_mt_result_valid_i && (stale_q == '0);
+  assign rewind  = busy_q && current && tp_mt_result_replay_i
+                && (one_line_q || ({1'b0, tp_mt_result_pos_i} < pos_q));
 
   always_comb begin
     pos_d = pos_q;
@@ -104,6 +114,18 @@ module tsd_l1_maint
     end
   end
 
+  // Count passes that were in flight behind a rewind. The pass issued in the rewind cycle is one
+  // of them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q <= '0;
+    end else if (rewind) begin
+      stale_q <= flight_q - FlightW'(1) + FlightW'(tp_mt_issue_i);
+    end else if (tp_mt_result_valid_i && (stale_q != '0)) begin
+      stale_q <= stale_q - FlightW'(1);
+    end
+  end
+
   // Count CBOs in the MSHR file
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -143,5 +165,10 @@ module tsd_l1_maint
 
   assign mt_tp_urgent_o = wait_q == WaitW'(WaitLimit);
   assign mt_regs_done_o = finish;
+
+  // Report current results to the MSHR waiter order
+  assign mt_wt_result_valid_o    = busy_q && current;
+  assign mt_wt_result_refused_o  = tp_mt_result_replay_i && tp_mt_result_mshr_i;
+  assign mt_wt_result_finished_o = !tp_mt_result_replay_i;
 
 endmodule

@@ -15,13 +15,20 @@ module tsd_mshr_waiters
     input tp_cp_result_t tp_cp_result_s2_i,
     input tp_sb_result_t tp_sb_result_s2_i,
 
+    // Current results of the maintenance walk
+    input logic mt_wt_result_valid_i,
+    input logic mt_wt_result_refused_i,
+    input logic mt_wt_result_finished_i,
+
     // Allocation rights
     output logic                  wt_alloc_open_o,
     output logic [QueueSlots-1:0] wt_cp_grant_o,
-    output logic [ SbEntries-1:0] wt_sb_grant_o
+    output logic [ SbEntries-1:0] wt_sb_grant_o,
+    output logic                  wt_mt_grant_o
 );
 
-  localparam int unsigned Waiters = QueueSlots + SbEntries;
+  localparam int unsigned WalkSlot = QueueSlots + SbEntries;
+  localparam int unsigned Waiters = WalkSlot + 1;
   localparam int unsigned LapseW = $clog2(LapseLimit);
   localparam int unsigned SlotW = $clog2(Waiters);
 
@@ -36,6 +43,7 @@ module tsd_mshr_waiters
   logic                            lapse_end;
   logic                            result_valid;
   logic                            result_refused;
+  logic                            result_kept;
   logic [Waiters-1:0]              result_slot;
 
   // Name the slot of the pass leaving S2
@@ -43,6 +51,7 @@ module tsd_mshr_waiters
     result_slot    = '0;
     result_valid   = 1'b0;
     result_refused = 1'b0;
+    result_kept    = 1'b0;
     if (tp_cp_result_s2_i.valid) begin
       result_valid = 1'b1;
       result_refused = (tp_cp_result_s2_i.outcome == OUT_REPLAY)
@@ -53,16 +62,25 @@ module tsd_mshr_waiters
       result_refused = (tp_sb_result_s2_i.outcome == OUT_REPLAY)
                     && (tp_sb_result_s2_i.wait_on == WAIT_MSHR_FREE);
       result_slot[SlotW'(QueueSlots)+SlotW'(tp_sb_result_s2_i.idx)] = 1'b1;
+    end else if (mt_wt_result_valid_i) begin
+      // The walk keeps its place while its position replays for its line, and leaves once the
+      // position is done, so that a line in transition does not send it to the back
+      result_valid = 1'b1;
+      result_refused = mt_wt_result_refused_i;
+      result_kept = !mt_wt_result_refused_i && !mt_wt_result_finished_i;
+      result_slot[WalkSlot] = 1'b1;
     end
   end
 
   // Drop the oldest waiter when it has not come back while an MSHR stayed free, so that a
-  // waiter held behind an older request of its own thread cannot stop every allocation.
+  // waiter held behind an older request of its own thread cannot stop every allocation. A walk
+  // pass that replays for its line does not count as coming back.
   assign lapse_end = (lapse_q == LapseW'(LapseLimit - 1));
 
   always_comb begin
     lapse_d = lapse_q;
-    if (!mf_wt_ready_i || !(|waiting_q) || (result_valid && |(result_slot & oldest_q))) begin
+    if (!mf_wt_ready_i || !(|waiting_q)
+        || (result_valid && !result_kept && |(result_slot & oldest_q))) begin
       lapse_d = '0;
     end else if (!lapse_end) begin
       lapse_d = lapse_q + LapseW'(1);
@@ -85,7 +103,7 @@ module tsd_mshr_waiters
         end
       end
       waiting_d = waiting_d | result_slot;
-    end else if (result_valid && !result_refused) begin
+    end else if (result_valid && !result_refused && !result_kept) begin
       waiting_d = waiting_d & ~result_slot;
     end
   end
@@ -114,6 +132,7 @@ module tsd_mshr_waiters
   // Let the oldest waiter, or anyone when none waits, take the next free MSHR
   assign wt_alloc_open_o = !(|waiting_q);
   assign wt_cp_grant_o   = oldest_q[QueueSlots-1:0];
-  assign wt_sb_grant_o   = oldest_q[Waiters-1:QueueSlots];
+  assign wt_sb_grant_o   = oldest_q[WalkSlot-1:QueueSlots];
+  assign wt_mt_grant_o   = oldest_q[WalkSlot];
 
 endmodule

@@ -48,6 +48,7 @@ module tsd_tag_pipe
     input  logic                         wt_tp_alloc_open_i = 1'b1,
     input  logic        [QueueSlots-1:0] wt_tp_cp_grant_i = '0,
     input  logic        [ SbEntries-1:0] wt_tp_sb_grant_i = '0,
+    input  logic                         wt_tp_mt_grant_i = 1'b0,
     output l1_victim_t                   tp_wb_victim_s2_o,
     input  logic                         wb_tp_victim_ready_i,
     input  logic                         mf_tp_rsp_urgent_i,
@@ -87,6 +88,7 @@ module tsd_tag_pipe
     output logic                       tp_mt_issue_o,
     output logic                       tp_mt_result_valid_o,
     output logic                       tp_mt_result_replay_o,
+    output logic                       tp_mt_result_mshr_o,
     output logic                       tp_mt_result_target_o,
     output logic     [IndexW+WayW-1:0] tp_mt_result_pos_o
 );
@@ -230,6 +232,7 @@ module tsd_tag_pipe
       .wt_tp_alloc_open_i  (wt_tp_alloc_open_i),
       .wt_tp_cp_grant_i    (wt_tp_cp_grant_i),
       .wt_tp_sb_grant_i    (wt_tp_sb_grant_i),
+      .wt_tp_mt_grant_i    (wt_tp_mt_grant_i),
       .tp_wb_victim_s2_o   (tp_wb_victim_s2_o),
       .wb_tp_victim_ready_i(wb_tp_victim_ready_i),
       .tp_sp_tag_wr_o      (tp_sp_tag_wr_o),
@@ -243,6 +246,7 @@ module tsd_tag_pipe
       .s2_window_replay_o  (s2_window_replay),
       .tp_mt_result_valid_o (tp_mt_result_valid_o),
       .tp_mt_result_replay_o(tp_mt_result_replay_o),
+      .tp_mt_result_mshr_o  (tp_mt_result_mshr_o),
       .tp_mt_result_target_o(tp_mt_result_target_o),
       .tp_mt_result_pos_o   (tp_mt_result_pos_o),
       .s2_look_o           (s2_look),

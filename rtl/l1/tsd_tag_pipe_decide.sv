@@ -35,6 +35,7 @@ module tsd_tag_pipe_decide
     input  logic                           wt_tp_alloc_open_i,
     input  logic         [ QueueSlots-1:0] wt_tp_cp_grant_i,
     input  logic         [  SbEntries-1:0] wt_tp_sb_grant_i,
+    input  logic                           wt_tp_mt_grant_i,
     output l1_victim_t                     tp_wb_victim_s2_o,
     input  logic                           wb_tp_victim_ready_i,
     output l1_tag_wr_t                     tp_sp_tag_wr_o,
@@ -55,6 +56,7 @@ module tsd_tag_pipe_decide
     // Maintenance walker
     output logic                   tp_mt_result_valid_o,
     output logic                   tp_mt_result_replay_o,
+    output logic                   tp_mt_result_mshr_o,
     output logic                   tp_mt_result_target_o,
     output logic [IndexW+WayW-1:0] tp_mt_result_pos_o,
 
@@ -166,7 +168,8 @@ module tsd_tag_pipe_decide
   // Hold a free MSHR for the oldest pass it refused
   always_comb begin
     logic granted;
-    granted = (s2_pass_i.kind == PASS_DRAIN) ? wt_tp_sb_grant_i[s2_pass_i.sbidx]
+    granted = s2_maint ? wt_tp_mt_grant_i
+            : (s2_pass_i.kind == PASS_DRAIN) ? wt_tp_sb_grant_i[s2_pass_i.sbidx]
                                              : wt_tp_cp_grant_i[{s2_pass_i.thread, s2_pass_i.qidx}];
     s2_alloc_ok = mf_tp_alloc_ready_i && (wt_tp_alloc_open_i || granted);
   end
@@ -214,7 +217,7 @@ module tsd_tag_pipe_decide
         s2_maint_drop = s2_pass_i.op == OP_CBO_FLUSH;
       end else if (s2_look.wb_hit) begin
         s2_wait = WAIT_WB;
-      end else if (!(mf_tp_alloc_ready_i && wt_tp_alloc_open_i)) begin
+      end else if (!s2_alloc_ok) begin
         s2_wait = WAIT_MSHR_FREE;
       end else begin
         s2_outcome   = OUT_TARGET;
@@ -443,6 +446,7 @@ module tsd_tag_pipe_decide
     tp_sb_result_s2_o.wait_on = s2_wait;
     tp_mt_result_valid_o      = s2_pass_i.valid && s2_maint;
     tp_mt_result_replay_o     = s2_outcome == OUT_REPLAY;
+    tp_mt_result_mshr_o       = s2_wait == WAIT_MSHR_FREE;
     tp_mt_result_target_o     = s2_cbo_alloc;
     tp_mt_result_pos_o        = {s2_set, s2_pass_i.way};
   end
