@@ -284,7 +284,8 @@ module tsd_thread_bfm
   function automatic core_req_t stream_request();
     core_req_t       req;
     longint unsigned addr;
-    addr = StreamBase + ((longint'(Gid) << 20) + Gid * stream_skew + stream_next) * LineBytes;
+    addr = StreamBase + ((longint'(Gid) << 20) + Gid * stream_skew + stream_offset + stream_next) *
+        LineBytes;
     req  = make_req(OP_LOAD, addr, 8'hff, '0);
     stream_next++;
     return req;

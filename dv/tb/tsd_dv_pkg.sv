@@ -138,6 +138,13 @@ package tsd_dv_pkg;
   logic [1:0] axi_read_error_once[longint unsigned];
   logic [1:0] axi_write_error_once[longint unsigned];
 
+  // Maintenance walk waits in each L1's MSHR waiter order
+  int unsigned walk_waits[MaxCores];
+  longint walk_wait_longest[MaxCores];
+  int unsigned walk_overtaken_most[MaxCores];
+  longint walk_busy_cycles[MaxCores];
+  longint walk_crowded_cycles[MaxCores];
+
   // End-of-test handshake with the checker
   bit end_requested;
   bit end_done;
@@ -156,6 +163,7 @@ package tsd_dv_pkg;
   int unsigned hit_mix_misses = 0;
   int unsigned miss_target = 8;
   int unsigned stream_skew = 0;
+  int unsigned stream_offset = 0;
   int unsigned l2_sweep_cycles = 256;
   int unsigned misses_in_flight[MaxCores];
   bit drive_unready = 1'b0;

@@ -21,6 +21,16 @@ module tsd_tb_binds;
       .l1_perf_i      (l1_perf_o)
   );
 
+  bind tsd_l1 tsd_walk_mon u_walk_mon (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .agent_i         (AgentId),
+      .walk_busy_i     (u_maint.busy_q),
+      .walk_waiting_i  (u_mshr_waiters.waiting_q[QueueSlots+SbEntries]),
+      .waiters_i       (|u_mshr_waiters.waiting_q),
+      .tp_mf_alloc_s2_i(tp_mf_alloc_s2)
+  );
+
   bind tsd_bus_fabric tsd_fabric_mon u_fabric_mon (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

@@ -11,6 +11,7 @@ dv/bfm/tsd_apb_master.sv
 dv/model/tsd_ref_model.sv
 dv/tb/tsd_l1_perf_mon.sv
 dv/tb/tsd_fabric_mon.sv
+dv/tb/tsd_walk_mon.sv
 dv/tb/tsd_merge_mon.sv
 dv/tb/tsd_tb_binds.sv
 dv/tests/tsd_test_runner.sv

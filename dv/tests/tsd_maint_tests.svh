@@ -154,6 +154,82 @@
     clear_error_log();
   endtask
 
+  // Bound on one walk position's wait for an MSHR: every waiter ahead of the walk leaves within
+  // half the response bound plus the 64-cycle lapse, then the walk's own pass comes back
+  localparam int unsigned WalkWaitersAhead = 24;
+  localparam int unsigned WaiterLapse = 64;
+  localparam int unsigned WalkReturn = 11;
+
+  function automatic longint walk_wait_bound();
+    return (WalkWaitersAhead + 1) * (response_bound() / 2) + WalkWaitersAhead * WaiterLapse +
+        WalkReturn;
+  endfunction
+
+  // Clean dirty lines out of L1 0 while every thread of every core streams read misses. The
+  // dirty lines sit in two ways of the first 32 sets and the streams start at set 64, so the
+  // walk reaches the lines before a stream evicts them.
+  task automatic test_maint_stream();
+    localparam int unsigned DirtyLines = 64;
+    longint limit;
+    longint started;
+    longint length;
+    longint unsigned cleans_before;
+    longint unsigned writebacks_before;
+    for (int index = 0; index < DirtyLines; index++) begin
+      push_script(0, index % ThreadsPerCore, make_req(OP_STORE, line_addr(
+                  set_line(PrivateBase + 64'h0200_0000, index % 32, index / 32), index % WordsPerLine),
+                  8'hff, {$urandom, $urandom}));
+    end
+    quiesce("dirty lines in L1 0");
+    $display("[%0d] maint: %0d dirty lines in L1 0, streaming misses on %0d threads", cycle,
+             DirtyLines, Threads);
+    stream_offset = Sets / 2;
+    for (int gid = 0; gid < Threads; gid++) begin
+      gen_mode[gid] = GenStream;
+      random_left[gid] = 1_000_000;
+    end
+    wait_cycles(300);
+
+    // Walk under the stream
+    cleans_before = commits_of_cmd.exists(CMD_CLEAN_SHARED) ? commits_of_cmd[CMD_CLEAN_SHARED] : 0;
+    writebacks_before = commits_of_cmd.exists(CMD_WRITE_BACK) ? commits_of_cmd[CMD_WRITE_BACK] : 0;
+    for (int core = 0; core < NumCores; core++) begin
+      walk_busy_cycles[core] = 0;
+      walk_crowded_cycles[core] = 0;
+      walk_waits[core] = 0;
+      walk_wait_longest[core] = 0;
+      walk_overtaken_most[core] = 0;
+    end
+    limit = MaintWalkPositions * 9 + DirtyLines * (walk_wait_bound() + WalkReturn) +
+        response_bound() / 2;
+    started = cycle;
+    maint_start(header("TSD_MAINT_OP_CLEAN"), header("TSD_MAINT_SCOPE_L1"), 0);
+    maint_finish("clean of L1 0 under a miss stream", limit);
+    length = cycle - started;
+    $display("[%0d] maint: %0d CleanShared and %0d WriteBack commits during the walk, a pass waited for an MSHR in %0d of its %0d cycles",
+             cycle, commits_of_cmd[CMD_CLEAN_SHARED] - cleans_before,
+             commits_of_cmd[CMD_WRITE_BACK] - writebacks_before, walk_crowded_cycles[0],
+             walk_busy_cycles[0]);
+    $display("[%0d] maint: %0d MSHR waits of the walk, longest %0d cycles (bound %0d), at most %0d other MSHRs taken during one (bound %0d), walk of %0d cycles",
+             cycle, walk_waits[0], walk_wait_longest[0], walk_wait_bound(), walk_overtaken_most[0],
+             WalkWaitersAhead, length);
+    expect_true(walk_waits[0] > 0, "the walk never waited for an MSHR behind the miss stream");
+    expect_true(walk_overtaken_most[0] > 0,
+                "no other pass took an MSHR while the walk waited, so it never waited behind one");
+    expect_true(walk_overtaken_most[0] <= WalkWaitersAhead, $sformatf(
+                "%0d other passes took an MSHR during one wait of the walk, more than %0d",
+                walk_overtaken_most[0], WalkWaitersAhead));
+    expect_true(walk_wait_longest[0] <= walk_wait_bound(), $sformatf(
+                "the walk waited %0d cycles for an MSHR, more than the bound of %0d",
+                walk_wait_longest[0], walk_wait_bound()));
+
+    // Stop the stream; memory then holds every line that was dirty in L1 0
+    for (int gid = 0; gid < Threads; gid++) random_left[gid] = 0;
+    quiesce("stream after the clean");
+    checks++;
+    if (u_model.check_memory_image("clean of L1 0 under a miss stream") != 0) directed_fails++;
+  endtask
+
   // A reset in the middle of an operation stops it; the engine works again afterwards
   task automatic test_maint_reset();
     logic [ApbDataW-1:0] data;

@@ -443,6 +443,7 @@ module tsd_test_runner
       "err_saturate": test_err_saturate();
       "maint": test_maint();
       "maint_reset": test_maint_reset();
+      "maint_stream": test_maint_stream();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();

@@ -1,0 +1,52 @@
+// Maintenance walk wait monitor
+
+module tsd_walk_mon
+  import tsd_pkg::*;
+  import tsd_l1_pkg::*;
+  import tsd_dv_pkg::*;
+(
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic      [AgentW-1:0] agent_i,
+    input logic                   walk_busy_i,
+    input logic                   walk_waiting_i,
+    input logic                   waiters_i,
+    input l1_alloc_t              tp_mf_alloc_s2_i
+);
+
+  bit          waiting;
+  longint      started;
+  int unsigned overtaken;
+
+  // Count the walk's cycles, and those in which some pass waits for an MSHR
+  always @(posedge clk_i) begin
+    if (rst_ni && walk_busy_i) begin
+      walk_busy_cycles[agent_i]++;
+      if (waiters_i) walk_crowded_cycles[agent_i]++;
+    end
+  end
+
+  // Time each stay of the walk in the waiter order and count the MSHRs others take meanwhile
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      waiting = 1'b0;
+    end else if (walk_waiting_i) begin
+      if (!waiting) begin
+        started   = cycle;
+        overtaken = 0;
+      end
+      if (tp_mf_alloc_s2_i.valid && !tp_mf_alloc_s2_i.merge
+          && (tp_mf_alloc_s2_i.target.kind != TGT_MAINT)) begin
+        overtaken++;
+      end
+      waiting = 1'b1;
+    end else if (waiting) begin
+      walk_waits[agent_i]++;
+      if (cycle - started > walk_wait_longest[agent_i])
+        walk_wait_longest[agent_i] = cycle - started;
+      if (overtaken > walk_overtaken_most[agent_i]) walk_overtaken_most[agent_i] = overtaken;
+      waiting = 1'b0;
+    end
+  end
+
+endmodule
