@@ -26,13 +26,6 @@ Features not yet built
      - An AMO, LR or SC that meets an MSHR on its line does not become one of its targets. It
        waits for that MSHR's install and then runs on the installed line. Loads and stores
        merge as specified.
-   * - Maintenance walk rate
-     - An idle L1 walks two lines every three cycles, against the specification's one line a
-       cycle, because a walk pass two stages ahead in the same set holds the next one back. A
-       trial that released it made ``top_maint_reset_c2`` fail the memory port's one-write-per-
-       line check, so it was not kept. A walk pass also takes an MSHR only when no refused core
-       pass waits for one, so a walk can wait behind a sustained miss stream. Its bound is not
-       stated.
    * - Corrected words after an L2 cleaning read
      - An L2 bank writes a corrected line back after a read hit, but not after the read of a
        cbo.clean or cbo.flush cleaning, although the cleaned line stays in the L2. A later hit
@@ -123,15 +116,22 @@ Weaknesses not yet mended
      - A freed MSHR goes to the oldest pass refused for want of one (``tsd_mshr_waiters``),
        which keeps ``top_perf_stream_c8`` and ``top_contend_c8`` within the bound. A waiter
        that does not come back within 64 cycles is dropped and re-enters behind the others,
-       which the bound does not count.
+       which the bound does not count. The maintenance walker is one of the waiters, and its
+       bound ``P`` holds for one stay in the order. A walk whose line stays in transition for
+       64 cycles while it is the oldest waiter is dropped and waits again from the back. The
+       count of 24 is asserted in every simulation, but ``P`` in cycles is checked only by
+       ``top_maint_stream_c2`` and ``top_maint_stream_c8`` and is not proved.
    * - Two data transactions to one line at the memory side
      - Before the last fixes, ``top_random_atomics_c2`` and ``top_maint_c2`` saw a second AXI
        write burst to a line while the first was outstanding: an L1's own WriteBack of a line
        was ordered while its own CleanShared of that line, which had supplied the data, still
        waited for the memory acknowledgment. Two guards are now in: a way with a CBO in an
        MSHR is never a victim, and an ordered MSHR or WriteBack kills its own L1's later
-       requests to the line until it completes. Both tests pass. No formal property covers
-       the requester's own later requests yet.
+       requests to the line until it completes. Both tests pass. The walk's one-line-a-cycle
+       rate had made the same case appear in ``top_maint_reset_c2`` (seed 1, L1 1, line
+       0x405005, cycle 4,138) on the tree before the guards. The bound checker
+       ``tsd_l1_write_chk`` now catches a second write of a line from one L1 at its commit, in
+       simulation only. No formal property covers the requester's own later requests yet.
    * - Pipeline model and the registered snoop write
      - The snoop pipeline's state write is now registered, with a read bypass, to meet the
        clock at the commit input. The specification's hazard rules were restated for it, but

@@ -231,7 +231,8 @@ install's line wakeup. A merged target answers exactly as the first target does,
 entry snarfs another cache's data or its fill returns an error.
 
 A pass that needs a new MSHR while none is free replays with ``WAIT_MSHR_FREE``, and the L1
-records it in an age matrix of its waiters (the 16 queue slots and the 8 store-buffer entries).
+records it in an age matrix of its waiters (the 16 queue slots, the 8 store-buffer entries and
+the maintenance walker).
 While any waiter is recorded, only the oldest one may allocate: its wakeup and its S2 allocation
 are gated on being the oldest, and every other pass that needs a new MSHR is refused, also a
 pass that has never waited. A waiter leaves the matrix when its pass comes back to S2 with any
@@ -799,8 +800,10 @@ Whole L1 (``SCOPE`` L1, or every L1 at once for ``SCOPE`` ALL). The L1 walks its
 positions in set order and way order within a set. Each position is one maintenance pass,
 which enters S0 as a pass source behind the store-buffer drain, the thread heads and the
 bypass load. A maintenance pass that has waited 8 cycles takes the next slot ahead of them, so
-the walk advances by at least one line every 9 cycles under any traffic and by one line a
-cycle on an idle L1.
+the walk issues a pass at least once every 9 cycles under any traffic. On an idle L1 it issues
+one position a cycle, and a whole-L1 operation ends 515 cycles after its start. A maintenance
+pass writes no data row, so by rule 5 it does not hold back a pass to its set two stages behind
+it.
 The pass carries only the set and way. S1 reads the line address from the tag row and looks
 the line up in the MSHRs and the writeback buffer as for any pass, and the pass acts on the
 line that the position holds at that time:
@@ -833,10 +836,36 @@ line that the position holds at that time:
 A pass that needs a resource it cannot get (an MSHR or a writeback entry for a write-back)
 replays as a thread's CBO does. The walk issues one position a cycle without waiting for
 results. When a pass replays, the walk goes back to that position and issues again from there,
-so a position can be passed more than once, and the rules below refer to its last pass. A
+so a position can be passed more than once, and the rules below refer to its last pass. The
+passes already behind it in S0 and S1 still act on their lines, but the walker ignores their
+results, since their positions are issued again. A
 ``CLEAN`` or ``FLUSH`` of a dirty line takes an MSHR as the CBO would, and the MSHR answers
 the walker instead of a thread. The share is done when the pass at the last position has left
 S2, no earlier pass replays and every MSHR that the walk took has finished.
+
+A walk pass takes a new MSHR under the waiter order of the MSHR file, in which the walker is
+one more waiter. When its pass is refused for want of an MSHR, the walker is recorded behind
+every waiter already there. It keeps its place while the pass at its position replays for
+another reason, and it leaves the order when that position finishes. As the oldest waiter it
+is dropped, like any other, if an MSHR stays free for 64 cycles without the walk taking it,
+which can happen only while its line stays in transition. It then enters again behind the
+others at its next refusal.
+
+During one stay in the order, at most the 24 waiters ahead of the walk (16 queue slots and 8
+store-buffer entries) take a new MSHR before it does. Each of them leaves within ``B + 64``
+cycles of the one before, where ``B`` is the response-time bound below: an MSHR is freed once
+its targets have responded, which takes at most ``B`` cycles from its allocation, and the
+oldest waiter takes a free MSHR or is dropped within 64 cycles. The walk's own pass then
+reaches S2 within 11 cycles (the 8-cycle wait limit, the slot and two stages). A walk position
+therefore waits for an MSHR at most
+
+.. code-block:: text
+
+   P = 25 * B + 24 * 64 + 11
+
+cycles, which is 47,897 cycles with two L1s and 137,297 with eight L1s, for ``L = 200`` and
+the LR/SC window at its reset value. The walker's checker asserts the count of 24
+(``a_mshr_wait_bound``), and the testbench checks ``P`` with the ``B`` of its own AXI latency.
 
 Whole L2 (``SCOPE`` L2, or after every L1 for ``SCOPE`` ALL, L2 build). Each bank walks its
 256 sets and 16 ways, one way a cycle where its own pipeline leaves a slot. ``CLEAN`` writes a

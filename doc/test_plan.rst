@@ -561,6 +561,46 @@ model's, and after the flush each load of a sample of lines must read memory.
 ``top_maint_reset_c2`` resets the block three times during a flush, reads ``MAINT_STATUS``
 from the first cycle after the release (zero, no interrupt) and runs a clean to its end.
 
+``l1_walk_rate`` runs whole-L1 walks on an idle L1 bench: a clean of the empty cache, then a
+clean and an invalidate of 128 clean lines that fill every way of 32 sets. Each walk must
+issue its 512 positions without a gap and end within 516 cycles of the start, and every line
+must miss again after the invalidate. The test fails at the rate of two lines every three
+cycles (771 cycles) that the walk had before a maintenance pass stopped holding back the next
+pass of its set.
+
+``top_maint_stream_c2`` and ``top_maint_stream_c8`` dirty 64 lines in L1 0 (two ways of the
+first 32 sets), start a read-miss stream on every thread of every core, and clean L1 0 while
+it runs. The streams start at set 64, so the walk reaches the dirty lines before a stream
+evicts them. A monitor bound to each L1 (``tsd_walk_mon``) times every stay of the walker in
+the MSHR waiter order and counts the MSHRs that other passes take meanwhile. The test fails
+unless the walk waited in the order at least once, some other pass took an MSHR during a
+stay, no stay saw more than 24 such MSHRs, no stay lasted longer than the specification's
+bound ``P`` for the run's AXI latency, and memory equals the model after the stream stops.
+
+.. list-table:: Walk under a miss stream (seed of the test list)
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - test
+     - walk cycles
+     - MSHR waits
+     - longest wait
+     - most MSHRs taken by others in one wait
+   * - ``top_maint_stream_c2``
+     - 8,633
+     - 43
+     - 164
+     - 14
+   * - ``top_maint_stream_c8``
+     - 16,292
+     - 47
+     - 322
+     - 13
+
+Under the stream a pass of the walk waited for an MSHR in every cycle of the walk. The walk
+took about 17 and 32 cycles a position, more than the 9 cycles a pass because positions
+replay for an MSHR and for fills to their set.
+
 Reset
 -----
 
@@ -650,6 +690,13 @@ run with ``top_random_c2_s1``:
    * - response bound and watchdog
      - the bus port never presents an MSHR request
      - a load waits past the bound, then the watchdog ends the run
+
+``tsd_l1_write_chk``, bound to every L1, checks that an L1 orders no second WriteBack, or
+CleanShared or CleanInvalid that carries data, of a line until the memory side has
+acknowledged the first (``a_one_write_per_line``). It was seen to fire in
+``top_maint_reset_c2`` on a copy of an earlier tree that had neither guard against the case
+(see the known issues), at the commit of the second write, eight cycles before the AXI slave
+saw the second burst.
 
 The end-of-test check for requests that never got a response was not reached by any of these
 faults, because an earlier check or the watchdog ended the run first. One fault, removing the

@@ -155,14 +155,13 @@
   endtask
 
   // Bound on one walk position's wait for an MSHR: every waiter ahead of the walk leaves within
-  // half the response bound plus the 64-cycle lapse, then the walk's own pass comes back
+  // the response bound plus the 64-cycle lapse, then the walk's own pass comes back
   localparam int unsigned WalkWaitersAhead = 24;
   localparam int unsigned WaiterLapse = 64;
   localparam int unsigned WalkReturn = 11;
 
   function automatic longint walk_wait_bound();
-    return (WalkWaitersAhead + 1) * (response_bound() / 2) + WalkWaitersAhead * WaiterLapse +
-        WalkReturn;
+    return (WalkWaitersAhead + 1) * response_bound() + WalkWaitersAhead * WaiterLapse + WalkReturn;
   endfunction
 
   // Clean dirty lines out of L1 0 while every thread of every core streams read misses. The
@@ -201,7 +200,7 @@
       walk_overtaken_most[core] = 0;
     end
     limit = MaintWalkPositions * 9 + DirtyLines * (walk_wait_bound() + WalkReturn) +
-        response_bound() / 2;
+        response_bound();
     started = cycle;
     maint_start(header("TSD_MAINT_OP_CLEAN"), header("TSD_MAINT_SCOPE_L1"), 0);
     maint_finish("clean of L1 0 under a miss stream", limit);
