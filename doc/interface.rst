@@ -974,6 +974,9 @@ Where requests meet
    * - a maintenance pass and a core request on one line
      - order free; the request sees the line before the pass or as the pass leaves it
        (specification, maintenance section)
+   * - a maintenance walk pass and core passes that need a new MSHR when none is free
+     - the MSHR goes to the oldest refused one; the walk waits behind at most 24 others
+       (specification, maintenance section)
    * - an armed injection and the target's data-array writes
      - the first write that contains the chosen word takes the flip; an L1 bank takes at most
        one write a cycle, and an L2 bank flips the first write in its own pipeline order
