@@ -838,18 +838,17 @@ replays as a thread's CBO does. The walk issues one position a cycle without wai
 results. When a pass replays, the walk goes back to that position and issues again from there,
 so a position can be passed more than once, and the rules below refer to its last pass. The
 passes already behind it in S0 and S1 still act on their lines, but the walker ignores their
-results, since their positions are issued again. A
-``CLEAN`` or ``FLUSH`` of a dirty line takes an MSHR as the CBO would, and the MSHR answers
-the walker instead of a thread. The share is done when the pass at the last position has left
+results, since their positions are issued again. A ``CLEAN`` or ``FLUSH`` of a dirty line takes
+an MSHR as the CBO would, and the MSHR answers the walker instead of a thread. The share is done when the pass at the last position has left
 S2, no earlier pass replays and every MSHR that the walk took has finished.
 
 A walk pass takes a new MSHR under the waiter order of the MSHR file, in which the walker is
 one more waiter. When its pass is refused for want of an MSHR, the walker is recorded behind
 every waiter already there. It keeps its place while the pass at its position replays for
 another reason, and it leaves the order when that position finishes. As the oldest waiter it
-is dropped, like any other, if an MSHR stays free for 64 cycles without the walk taking it,
-which can happen only while its line stays in transition. It then enters again behind the
-others at its next refusal.
+is dropped, like any other, if an MSHR stays free for 64 cycles without the walk taking it.
+That happens only while its pass keeps replaying for its line or for state writes to its set.
+It then enters again behind the others at its next refusal.
 
 During one stay in the order, at most the 24 waiters ahead of the walk (16 queue slots and 8
 store-buffer entries) take a new MSHR before it does. Each of them leaves within ``B + 64``
