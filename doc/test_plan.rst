@@ -599,7 +599,10 @@ bound ``P`` for the run's AXI latency, and memory equals the model after the str
 
 Under the stream a pass of the walk waited for an MSHR in every cycle of the walk. The walk
 took about 17 and 32 cycles a position, more than the 9 cycles a pass because positions
-replay for an MSHR and for fills to their set.
+replay for an MSHR and for fills to their set. On a copy of the tree in which a walk pass took
+an MSHR only while no pass waited for one, ``top_maint_stream_c2`` failed: the walk took no
+MSHR at all, and it ended after 13,646 cycles only because the streams had evicted all 64
+dirty lines by then.
 
 Reset
 -----
