@@ -121,6 +121,14 @@ Weaknesses not yet mended
        64 cycles while it is the oldest waiter is dropped and waits again from the back. The
        count of 24 is asserted in every simulation, but ``P`` in cycles is checked only by
        ``top_maint_stream_c2`` and ``top_maint_stream_c8`` and is not proved.
+   * - Dirty lines that move during a clean of everything
+     - By design (specification, maintenance): under core traffic a dirty line that moves
+       from an L1 whose walk has not reached it into one whose walk has passed it is cleaned
+       by neither walk, so memory can be older than a store that performed before ``START``.
+       A verification run of ``CLEAN`` with ``SCOPE`` ALL under random traffic showed it (two
+       L1s, seed 1). Closing it needs either a mark on lines that were dirty at ``START``,
+       carried with the data on a transfer, or a supplier that writes the line to memory as
+       it hands it on, ordered before any later write of the line.
    * - Two data transactions to one line at the memory side
      - Before the last fixes, ``top_random_atomics_c2`` and ``top_maint_c2`` saw a second AXI
        write burst to a line while the first was outstanding: an L1's own WriteBack of a line

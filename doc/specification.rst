@@ -894,10 +894,16 @@ Core traffic goes on during an operation. These rules state the outcome where th
 * A line installed or written at a position that the walk has already passed is not affected.
   A line installed or written at a position that the walk has not yet reached is handled when
   the walk reaches it.
-* When ``DONE`` is set after ``CLEAN`` or ``FLUSH`` with ``SCOPE`` ALL, memory holds for every
-  byte a value at least as new as the last store to that byte that performed before
-  ``START``. With no core traffic during the operation, memory then equals the reference
-  model's memory, and after ``FLUSH`` every cache is empty.
+* When ``DONE`` is set after ``CLEAN`` or ``FLUSH`` with ``SCOPE`` ALL and no core traffic ran
+  during the operation, memory equals the reference model's memory, and after ``FLUSH`` every
+  cache is empty.
+* Under core traffic each L1 walks on its own. A dirty line can then move by a cache-to-cache
+  transfer from an L1 whose walk has not reached its position into an L1 whose walk has
+  already passed it, and neither walk cleans it. When ``DONE`` is set, memory holds a value at
+  least as new as the last store that performed before ``START`` for every byte of a line
+  whose dirty data stayed in one L1 during the operation. A line that moved may still be
+  older in memory until it is written back or cleaned again. If you need every dirty line in
+  memory, stop the cores' stores and let them perform before you write ``START``.
 * ``INVALIDATE`` loses the dirty data it discards. Loads after it may return older data from
   memory, and the testbench's reference model is told of the loss.
 * An error found by a maintenance read is corrected or poisoned as on a copy-out and logged
