@@ -144,6 +144,12 @@ package tsd_dv_pkg;
   int unsigned walk_overtaken_most[MaxCores];
   longint walk_busy_cycles[MaxCores];
   longint walk_crowded_cycles[MaxCores];
+  int unsigned walk_position[MaxCores];
+  bit walk_busy[MaxCores];
+  int unsigned walk_clean_way[longint unsigned];
+
+  // Misses allocated in the cycle after a walk pass of their set took an MSHR
+  int unsigned walk_miss_meets;
 
   // End-of-test handshake with the checker
   bit end_requested;

@@ -26,9 +26,11 @@ module tsd_tb_binds;
       .rst_ni          (rst_ni),
       .agent_i         (AgentId),
       .walk_busy_i     (u_maint.busy_q),
+      .walk_position_i (11'(u_maint.pos_q)),
       .walk_waiting_i  (u_mshr_waiters.waiting_q[QueueSlots+SbEntries]),
       .waiters_i       (|u_mshr_waiters.waiting_q),
-      .tp_mf_alloc_s2_i(tp_mf_alloc_s2)
+      .tp_mf_alloc_s2_i(tp_mf_alloc_s2),
+      .s1_same_set_i   (u_tag_pipe.s1_pass.valid && (u_tag_pipe.s1_set == u_tag_pipe.s2_set))
   );
 
   bind tsd_bus_fabric tsd_fabric_mon u_fabric_mon (

@@ -229,6 +229,65 @@
     if (u_model.check_memory_image("clean of L1 0 under a miss stream") != 0) directed_fails++;
   endtask
 
+  // A miss that reaches S1 while a walk pass of its set hands a dirty line to a new MSHR. Each
+  // round dirties a whole set and cleans it once to learn the way of every line, then touches
+  // the lines so that the last one is the pseudo-LRU victim. A second clean then runs with a miss
+  // to the set offered at one walk position of a sweep from half a set before the set to just
+  // past it.
+  task automatic test_maint_miss_behind();
+    localparam int unsigned Set = 4;
+    localparam int unsigned Rounds = 14;
+    int unsigned meets_before;
+    meets_before = walk_miss_meets;
+    for (int round = 0; round < Rounds; round++) begin
+      longint unsigned lines[Ways+1];
+      int unsigned way_of[Ways];
+      int unsigned victim_way;
+      int unsigned order[$];
+      int unsigned offer_at;
+      for (int index = 0; index <= Ways; index++) begin
+        lines[index] = set_line(PrivateBase + 64'h0300_0000, Set, (Ways + 1) * round + index);
+      end
+
+      // Dirty the set and learn where each line sits
+      for (int index = 0; index < Ways; index++) begin
+        push_script(0, 0, make_req(OP_STORE, line_addr(lines[index]), 8'hff, {$urandom, $urandom}));
+      end
+      push_script(0, 0, make_fence(4'b0011, 4'b0011));
+      wait_idle("dirty the set");
+      maint_start(header("TSD_MAINT_OP_CLEAN"), header("TSD_MAINT_SCOPE_L1"), 0);
+      maint_finish("clean that finds the ways");
+      for (int index = 0; index < Ways; index++) begin
+        way_of[index] = walk_clean_way[lines[index]];
+      end
+
+      // Touch the victim's sibling, then the other half, so that lines[Ways-1] is the victim
+      victim_way = way_of[Ways-1];
+      for (int index = 0; index < Ways - 1; index++) begin
+        if (way_of[index] == (victim_way ^ 1)) order.push_front(index);
+        else order.push_back(index);
+      end
+      foreach (order[index]) begin
+        push_script(0, 1, make_req(OP_LOAD, line_addr(lines[order[index]]), 8'hff, '0));
+        wait_idle("touch the set");
+      end
+
+      // Clean again with the miss offered as the walk comes near the set
+      offer_at = Set * Ways + round - 8;
+      maint_start(header("TSD_MAINT_OP_CLEAN"), header("TSD_MAINT_SCOPE_L1"), 0);
+      while (!walk_busy[0] || (walk_position[0] < offer_at)) @(posedge clk_i);
+      push_script(0, 2, make_req(OP_LOAD, line_addr(lines[Ways]), 8'hff, '0));
+      maint_finish($sformatf("clean with a miss offered at position %0d", offer_at));
+      wait_idle("miss behind the walk");
+    end
+    checks++;
+    if (u_model.check_memory_image("cleans with misses behind the walk") != 0) directed_fails++;
+    $display("[%0d] maint: %0d of %0d misses were in S1 while a walk pass of their set took an MSHR",
+             cycle, walk_miss_meets - meets_before, Rounds);
+    expect_true(walk_miss_meets > meets_before,
+                "no miss reached S1 while a walk pass of its set took an MSHR");
+  endtask
+
   // A reset in the middle of an operation stops it; the engine works again afterwards
   task automatic test_maint_reset();
     logic [ApbDataW-1:0] data;

@@ -444,6 +444,7 @@ module tsd_test_runner
       "maint": test_maint();
       "maint_reset": test_maint_reset();
       "maint_stream": test_maint_stream();
+      "maint_miss_behind": test_maint_miss_behind();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
