@@ -35,6 +35,7 @@ module tsd_tag_pipe_decide
     input  logic                           wt_tp_alloc_open_i,
     input  logic         [ QueueSlots-1:0] wt_tp_cp_grant_i,
     input  logic         [  SbEntries-1:0] wt_tp_sb_grant_i,
+    input  logic                           wt_tp_mt_grant_i,
     output l1_victim_t                     tp_wb_victim_s2_o,
     input  logic                           wb_tp_victim_ready_i,
     output l1_tag_wr_t                     tp_sp_tag_wr_o,
@@ -55,12 +56,15 @@ module tsd_tag_pipe_decide
     // Maintenance walker
     output logic                   tp_mt_result_valid_o,
     output logic                   tp_mt_result_replay_o,
+    output logic                   tp_mt_result_mshr_o,
     output logic                   tp_mt_result_target_o,
     output logic [IndexW+WayW-1:0] tp_mt_result_pos_o,
 
     // Decision
     output tp_look_t                   s2_look_o,
     output l1_state_wr_t               s2_state_intent_o,
+    output logic                       s2_cbo_hold_o,
+    output logic         [   WayW-1:0] s2_cbo_way_o,
     output logic                       s2_tag_intent_o,
     output l1_state_wr_t               s2_state_wr_o,
     output logic                       s2_alloc_o,
@@ -166,7 +170,8 @@ module tsd_tag_pipe_decide
   // Hold a free MSHR for the oldest pass it refused
   always_comb begin
     logic granted;
-    granted = (s2_pass_i.kind == PASS_DRAIN) ? wt_tp_sb_grant_i[s2_pass_i.sbidx]
+    granted = s2_maint ? wt_tp_mt_grant_i
+            : (s2_pass_i.kind == PASS_DRAIN) ? wt_tp_sb_grant_i[s2_pass_i.sbidx]
                                              : wt_tp_cp_grant_i[{s2_pass_i.thread, s2_pass_i.qidx}];
     s2_alloc_ok = mf_tp_alloc_ready_i && (wt_tp_alloc_open_i || granted);
   end
@@ -214,7 +219,7 @@ module tsd_tag_pipe_decide
         s2_maint_drop = s2_pass_i.op == OP_CBO_FLUSH;
       end else if (s2_look.wb_hit) begin
         s2_wait = WAIT_WB;
-      end else if (!(mf_tp_alloc_ready_i && wt_tp_alloc_open_i)) begin
+      end else if (!s2_alloc_ok) begin
         s2_wait = WAIT_MSHR_FREE;
       end else begin
         s2_outcome   = OUT_TARGET;
@@ -443,6 +448,7 @@ module tsd_tag_pipe_decide
     tp_sb_result_s2_o.wait_on = s2_wait;
     tp_mt_result_valid_o      = s2_pass_i.valid && s2_maint;
     tp_mt_result_replay_o     = s2_outcome == OUT_REPLAY;
+    tp_mt_result_mshr_o       = s2_wait == WAIT_MSHR_FREE;
     tp_mt_result_target_o     = s2_cbo_alloc;
     tp_mt_result_pos_o        = {s2_set, s2_pass_i.way};
   end
@@ -471,6 +477,13 @@ module tsd_tag_pipe_decide
 
   assign s2_look_o          = s2_look;
   assign s2_state_intent_o  = s2_state_intent;
+
+  // Name the way that a CBO in S2 may hand to a new MSHR, so that a miss in S1 does not choose
+  // it as a victim before the MSHR file shows the CBO's line
+  assign s2_cbo_hold_o = s2_pass_i.valid && s2_cbo && !s2_cbo_zero && s2_look.hit
+                      && (!s2_maint_walk || (s2_look.hit_state == LS_M)
+                          || (s2_look.hit_state == LS_O));
+  assign s2_cbo_way_o  = s2_look.hit_way;
   assign s2_tag_intent_o    = s2_tag_intent;
   assign s2_state_wr_o      = s2_state_wr;
   assign s2_alloc_o         = s2_alloc;
