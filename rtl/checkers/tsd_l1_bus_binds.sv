@@ -29,7 +29,8 @@ bind tsd_mshr_file tsd_mshr_file_chk #(
   .srv_step_i             (srv_step),
   .srv_merge_i            (srv_merge),
   .srv_idx_i              (srv_idx_q),
-  .srv_pos_i              (srv_pos_q)
+  .srv_pos_i              (srv_pos_q),
+  .mf_au_op_o             (mf_au_op_o)
 );
 
 bind tsd_snoop_pipe tsd_snoop_pipe_chk u_chk (

@@ -4,6 +4,7 @@ module tsd_mshr_file_chk
   import tsd_pkg::*;
   import tsd_l1_pkg::*;
   import tsd_l1_bus_pkg::*;
+  import tsd_atomics_pkg::*;
 #(
   parameter logic [AgentW-1:0] AgentId = '0
 ) (
@@ -35,7 +36,8 @@ module tsd_mshr_file_chk
   input logic                                        srv_step_i,
   input logic                                        srv_merge_i,
   input logic         [MshrW-1:0]                    srv_idx_i,
-  input logic         [$clog2(MshrTargets)-1:0]      srv_pos_i
+  input logic         [$clog2(MshrTargets)-1:0]      srv_pos_i,
+  input au_op_t                                      mf_au_op_o
   /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -47,10 +49,12 @@ module tsd_mshr_file_chk
   logic                               fill_over_copy;
   logic                               served_twice;
   logic                               left_unserved;
-  logic [Mshrs-1:0]                   store_held;
+  logic [Mshrs-1:0]                   unique_held;
   logic                               merge_now;
   logic [MshrW-1:0]                   merge_idx;
   logic                               merge_legal;
+  logic                               merge_atomic;
+  logic                               merge_turns;
 
   for (genvar i = 0; i < Mshrs; i++) begin : gen_committed
     assign committed[i] = entry_i[i].valid &&
@@ -113,13 +117,14 @@ module tsd_mshr_file_chk
     end
   end
 
-  // Find entries that hold a store target
+  // Find entries that hold a store or atomic target
   always_comb begin
     for (int i = 0; i < Mshrs; i++) begin
-      store_held[i] = 1'b0;
+      unique_held[i] = 1'b0;
       for (int t = 0; t < MshrTargets; t++) begin
-        if ((($clog2(MshrTargets) + 1)'(t) < count_i[i]) && (target_i[i][t].kind == TGT_STORE)) begin
-          store_held[i] = 1'b1;
+        if ((($clog2(MshrTargets) + 1)'(t) < count_i[i]) &&
+            (target_i[i][t].kind inside {TGT_STORE, TGT_AMO, TGT_LR, TGT_SC})) begin
+          unique_held[i] = 1'b1;
         end
       end
     end
@@ -128,6 +133,10 @@ module tsd_mshr_file_chk
   // Check a merge against the entry it names
   assign merge_now = tp_mf_alloc_s2_i.valid && tp_mf_alloc_s2_i.merge;
   assign merge_idx = tp_mf_alloc_s2_i.mshr_idx;
+  assign merge_atomic = merge_now &&
+                        (tp_mf_alloc_s2_i.target.kind inside {TGT_AMO, TGT_LR, TGT_SC});
+  assign merge_turns = merge_atomic && (entry_i[merge_idx].req == MREQ_SHARED) &&
+                       (entry_i[merge_idx].phase == MPH_WAIT) && !entry_i[merge_idx].snarf_pend;
 
   always_comb begin
     merge_legal = entry_i[merge_idx].valid &&
@@ -148,12 +157,23 @@ module tsd_mshr_file_chk
   a_merge_legal: assert property (@(posedge clk_i) disable iff (!rst_ni)
     merge_now |-> merge_legal);
 
-  // An entry that stops for an Upgrade installs UPG_S and stays live with its store target
-  a_rearm_upgrade: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (inst_valid_i && rearm_i[inst_idx_i]) |-> (inst_state_i == LS_UPG_S) && store_held[inst_idx_i]);
+  // Atomics merge only into read entries, and turn a ReadShared unique before its grant
+  a_atomic_merge_read: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    merge_atomic |-> (entry_i[merge_idx].req inside {MREQ_SHARED, MREQ_UNIQUE, MREQ_UPGRADE}));
 
-  a_no_store_in_s: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (inst_valid_i && (inst_state_i == LS_S)) |-> !store_held[inst_idx_i]);
+  a_atomic_merge_turns: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    merge_turns |=> (entry_i[$past(merge_idx)].req == MREQ_UNIQUE));
+
+  // An atomic target runs only on a line buffer that installs writable
+  a_atomic_writable: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mf_au_op_o.valid |-> !((entry_i[srv_idx_i].req == MREQ_SHARED) && entry_i[srv_idx_i].shared));
+
+  // An entry that stops for an Upgrade installs UPG_S and stays live with its store or atomic
+  a_rearm_upgrade: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (inst_valid_i && rearm_i[inst_idx_i]) |-> (inst_state_i == LS_UPG_S) && unique_held[inst_idx_i]);
+
+  a_no_write_in_s: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (inst_valid_i && (inst_state_i == LS_S)) |-> !unique_held[inst_idx_i]);
 
   a_rsp_when_ready: assert property (@(posedge clk_i) disable iff (!rst_ni)
     mf_cp_rsp_valid_o |-> cp_mf_rsp_ready_i);

@@ -49,6 +49,7 @@ module tsd_atomics
 
   typedef struct packed {
     logic                 from_mshr;
+    logic [MshrW-1:0]     mshr;
     au_kind_e             kind;
     logic [ThreadW-1:0]   thread;
     logic [QueueW-1:0]    qidx;
@@ -156,6 +157,7 @@ module tsd_atomics
   always_comb begin
     entry            = '0;
     entry.from_mshr  = entry_from_mshr;
+    entry.mshr       = entry_op.mshr;
     entry.kind       = entry_op.kind;
     entry.thread     = entry_op.thread;
     entry.qidx       = entry_op.qidx;
@@ -312,6 +314,8 @@ module tsd_atomics
     au_perf_a2_o.valid  = a2_fire && (a2_q.write || ((a2_q.kind == AU_LR) && !a2_q.old_poison));
     au_perf_a2_o.kind   = (a2_q.kind == AU_AMO) ? PERF_AMO
                         : (a2_q.kind == AU_LR) ? PERF_LR : PERF_SC;
+    au_perf_a2_o.src    = a2_q.from_mshr ? PERF_SRC_LBUF : PERF_SRC_ARRAY;
+    au_perf_a2_o.mshr   = a2_q.mshr;
     au_perf_a2_o.thread = a2_q.thread;
     au_perf_a2_o.tag    = a2_q.tag;
     au_perf_a2_o.addr   = a2_q.word;

@@ -24,6 +24,7 @@ package tsd_atomics_pkg;
     au_kind_e             kind;
     amo_fn_e              amo_fn;
     logic                 sc_fail;
+    logic [MshrW-1:0]     mshr;
     logic [ThreadW-1:0]   thread;
     logic [QueueW-1:0]    qidx;
     logic [ReqTagW-1:0]   tag;

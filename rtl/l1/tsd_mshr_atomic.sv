@@ -62,6 +62,7 @@ module tsd_mshr_atomic
       mf_au_op_o.kind       = (srv_target_i.kind == TGT_AMO) ? AU_AMO
                             : (srv_target_i.kind == TGT_LR) ? AU_LR : AU_SC;
       mf_au_op_o.amo_fn = srv_target_i.amo_fn;
+      mf_au_op_o.mshr = srv_idx_i;
       mf_au_op_o.thread = srv_target_i.thread;
       mf_au_op_o.tag = srv_target_i.tag;
       mf_au_op_o.word = {line, srv_target_i.word};

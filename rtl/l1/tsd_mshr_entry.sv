@@ -59,7 +59,7 @@ module tsd_mshr_entry
   logic        own_commit;
   logic        snarf_commit;
   logic        upgrade_lost;
-  logic        store_merge;
+  logic        unique_merge;
   logic        make_unique;
   logic        cbo_done;
 
@@ -80,10 +80,12 @@ module tsd_mshr_entry
   assign req_o.cmd   = want_cmd;
   assign req_o.line  = entry_q.line;
 
-  // A store merged before the grant turns a ReadShared into a ReadUnique. One merged later, or
-  // into a snarf, keeps the ReadShared and waits for the Upgrade that follows an S install.
-  assign store_merge = merge_i && (alloc_req_i.target.kind == TGT_STORE);
-  assign make_unique = store_merge && (entry_q.req == MREQ_SHARED) &&
+  // A store or atomic merged before the grant turns a ReadShared into a ReadUnique. One merged
+  // later, or into a snarf, keeps the ReadShared and waits for the Upgrade that follows an S
+  // install.
+  assign unique_merge = merge_i && (alloc_req_i.target.kind inside {TGT_STORE, TGT_AMO, TGT_LR,
+                                                                    TGT_SC});
+  assign make_unique = unique_merge && (entry_q.req == MREQ_SHARED) &&
                        (entry_q.phase == MPH_WAIT) && !entry_q.snarf_pend;
 
   // Answer the stage 1 broadcast
@@ -107,7 +109,7 @@ module tsd_mshr_entry
       kill_s1_o   = committed;
       shared_s1_o = !own_s1 && (sp_h4_snoop_s1_i.cmd == CMD_READ_SHARED) &&
                     (entry_q.phase == MPH_WAIT) && (entry_q.req == MREQ_SHARED) &&
-                    !entry_q.snarf_pend && all_loads_i && !store_merge;
+                    !entry_q.snarf_pend && all_loads_i && !unique_merge;
     end
   end
 

@@ -120,6 +120,8 @@ module tsd_mshr_file
   logic         [     WordW-1:0]                                srv_word;
   logic                                                         srv_poison;
   logic                                                         srv_store;
+  logic                                                         srv_unique;
+  logic                                                         srv_au_go;
   logic                                                         srv_maint;
   logic                                                         srv_atomic;
   logic                                                         srv_zero;
@@ -423,10 +425,14 @@ module tsd_mshr_file
   assign srv_merge = srv_step && srv_store && !srv_err;
   assign srv_load = !srv_valid_q || (srv_step && srv_last) || srv_chain;
 
-  // Stop at a store that a shared ReadShared fill cannot take; the line installs in UPG_S and
-  // the entry goes on as an Upgrade for the rest
-  assign srv_chain  = srv_valid_q && srv_store && !srv_err &&
+  // Stop at a store or atomic that a shared ReadShared fill cannot take; the line installs in
+  // UPG_S and the entry goes on as an Upgrade for the rest
+  assign srv_unique = srv_target.kind inside {TGT_STORE, TGT_AMO, TGT_LR, TGT_SC};
+  assign srv_chain  = srv_valid_q && srv_unique && !srv_err &&
                       (entry[srv_idx_q].req == MREQ_SHARED) && entry[srv_idx_q].shared;
+
+  // Keep a chained atomic away from the atomics unit until the Upgrade brings the line
+  assign srv_au_go = srv_atomic && !srv_chain;
 
   always_comb begin
     for (int k = 0; k < ByteEnW; k++) begin
@@ -465,7 +471,7 @@ module tsd_mshr_file
       .rst_ni       (rst_ni),
       .entry_i      (entry),
       .srv_valid_i  (srv_valid_q),
-      .srv_atomic_i (srv_atomic),
+      .srv_atomic_i (srv_au_go),
       .srv_step_i   (srv_step),
       .srv_merge_i  (srv_merge),
       .srv_target_i (srv_target),

@@ -94,6 +94,7 @@ module tsd_tag_pipe_decide
   logic         [  ByteEnW-1:0] s2_fwd_bytes;
   logic                         s2_replayed_intent_q;
   logic                         s2_atomic;
+  logic                         s2_amo_class;
   logic                         s2_sc_no_resv;
   logic                         s2_atomic_go;
   logic                         s2_sc_fail;
@@ -115,6 +116,7 @@ module tsd_tag_pipe_decide
 
   assign s2_atomic     = s2_pass_i.kind == PASS_ATOMIC;
   assign s2_sc_no_resv = s2_atomic && (s2_pass_i.op == OP_SC) && !au_tp_lookup_s2_i.resv;
+  assign s2_amo_class  = s2_atomic && (s2_pass_i.op inside {OP_AMO, OP_LR, OP_SC});
   assign s2_maint      = s2_pass_i.kind == PASS_MAINT;
   assign s2_maint_walk = s2_maint && s2_pass_i.walk;
 
@@ -239,7 +241,9 @@ module tsd_tag_pipe_decide
     end else if (s2_look.mshr_hit) begin
       if ((s2_pass_i.kind == PASS_LOAD) && s2_look.sb_pending) begin
         s2_wait = WAIT_SB;
-      end else if (s2_look.mshr_merge_ok && !s2_atomic && !s2_maint) begin
+      end else if (s2_look.mshr_merge_ok && s2_amo_class && au_tp_lookup_s2_i.other_window) begin
+        s2_window_replay = 1'b1;
+      end else if (s2_look.mshr_merge_ok && !s2_cbo && !s2_maint) begin
         s2_outcome = OUT_TARGET;
         s2_merge   = 1'b1;
       end else begin
