@@ -223,11 +223,12 @@ command), its bus phase, its transaction ID, a 64-byte line buffer with per-word
 to 4 targets in arrival order from any threads: loads, store-buffer entries, AMOs, LR, SC and
 CBOs. The line buffer always accepts both beats, so the bus never waits for an L1.
 
-A load or a store drain that finds a live MSHR for its line in S1 joins it as a target in S2,
-provided the MSHR has not reached ``MPH_SERVE`` and has a free target slot. Loads and stores
-merge into entries of every request kind. A pass that finds the MSHR full or already serving
-waits for that MSHR's install (``WAIT_INSTALL``) instead of replaying, and re-enters S0 on the
-install's line wakeup. A merged target answers exactly as the first target does, also when the
+A load, a store drain, an AMO, an LR or an SC that finds a live MSHR for its line in S1 joins
+it as a target in S2, provided the MSHR has not reached ``MPH_SERVE`` and has a free target
+slot. Any thread may join any entry with a ReadShared, ReadUnique or Upgrade request, and no
+pass joins a CBO's entry. A pass that finds the MSHR full or already serving waits for that
+MSHR's install (``WAIT_INSTALL``) instead of replaying, and re-enters S0 on the install's line
+wakeup. A merged target answers exactly as the first target does, also when the
 entry snarfs another cache's data or its fill returns an error.
 
 A pass that needs a new MSHR while none is free replays with ``WAIT_MSHR_FREE``, and the L1
@@ -239,25 +240,27 @@ other outcome. If an MSHR stays free for 64 cycles without the oldest waiter com
 be held behind an older request of its own thread), that waiter is dropped and re-enters behind
 the others on its next refusal, so that no allocation waits without bound.
 
-A request may change only before its grant: a store merging into a ReadShared that is still
-waiting turns it into a ReadUnique. A store that merges after the grant, or into a snarfing
-MSHR, keeps the ReadShared (design review DR-04). If the fill installs E, the store performs
-in the line buffer and the line installs M. If it installs S, the MSHR serves the targets ahead
-of the store, installs the line in ``LS_UPG_S`` and stays allocated as an Upgrade for the store
-and the targets behind it, which it serves after the Upgrade commits. From its commit, or the
-commit it snarfs, until its final state is installed, an MSHR kills every other request to its
-line (design review DR-01).
+Stores, AMOs, LR and SC need the line unique. A request may change only before its grant, so
+such a target merging into a ReadShared that is still waiting turns it into a ReadUnique. One
+that merges after the grant, or into a snarfing MSHR, keeps the ReadShared (design review
+DR-04). If the fill installs E, the target performs in the line buffer and the line installs
+M, or E when no target wrote it. If it installs S, the MSHR serves the targets ahead of the
+first such target, installs the line in ``LS_UPG_S`` and stays allocated as an Upgrade for
+that target and the ones behind it, which it serves after the Upgrade commits. From its
+commit, or the commit it snarfs, until its final state is installed, an MSHR kills every other
+request to its line (design review DR-01).
 
 Targets are served in arrival order from the line buffer, one a cycle. A load target needs a
 free response cycle and is counted by the response-port wait counter like any line-buffer
-response. A store target merges its bytes into the line buffer and performs there. Because a
+response. A store target merges its bytes into the line buffer and performs there. An atomic
+target runs in the atomics unit on the line buffer's word (see "Atomics unit"). Because a
 thread's loads to one line join in program order, and a load that matches its own thread's
 store-buffer bytes on a missing or pending line replays until those entries have merged into
 the MSHR, target order equals program order for each thread.
 
-A fill that returns an error answers every load target ``RSP_ERROR`` and finishes every store
-target with an error, installs ``LS_I`` in the allocated way and frees the MSHR, so the next
-access to the line misses and fetches it again.
+A fill that returns an error answers every load, AMO, LR and SC target ``RSP_ERROR`` and
+finishes every store target with an error. It installs ``LS_I`` in the allocated way and frees
+the MSHR, so the next access to the line misses and fetches it again.
 
 Snarf (reference section 2.2, read miss). When another cache's ReadShared commits while this
 cache has an MSHR that waits for the bus on the same line with only load targets, this cache
@@ -302,28 +305,43 @@ port and answers the core. An AMO or SC that hits E turns the line to M in S2. R
 whole row from the atomic's S0 until its A2 write, and S0 issues nothing in the cycle after an
 atomic, so that no S3 write or response meets the A2 write or response.
 
-An atomic that misses, or hits S or O, becomes an MSHR target, a ReadUnique or an Upgrade, and
-does not merge into an MSHR that is already there: it replays until that MSHR installs. When
-the data is in, the MSHR hands the target's word to A1 and waits for the result from A2 before
-it serves its next target, so a younger target of the same MSHR sees the new word. The AMO then
-answers from A2 and the line installs M. The pipeline leaves the response port free in the
+An atomic that misses, or hits S or O, becomes an MSHR target. Where an MSHR for the line is
+live it joins that entry under the merge rules of the MSHR file, as a store does, and otherwise
+it allocates a ReadUnique or an Upgrade. An LR takes the same path as an AMO or SC rather than
+merging like a load, because its window must open on a line held E or M (a window on an S line
+would leave the SC to win an Upgrade inside it). An atomic of another thread that would join
+an MSHR while a window protects the line replays instead, as it would on a hit.
+
+When the data is in, the MSHR serves its targets in arrival order. It hands an atomic target's
+word to A1 and waits for the result from A2 before it serves its next target, so a younger
+target of the same MSHR sees the new word. An atomic target skips rule 3, since the MSHR kills
+every snoop to its line from its commit to its install. The atomic answers from A2, and the
+line installs M when a target wrote it. The pipeline leaves the response port free in the
 cycle such an answer takes it.
+
+Merging keeps every ordering rule. The thread queue applies aq, rl and RCsc order when it issues
+an atomic, so a merged atomic performs at the same point of its thread's order as one that
+allocated. An atomic waits for its thread's older requests to its line and holds the younger
+ones until it answers, so it never shares an entry with another target of its own thread.
+Between threads, arrival order is the order of performance: a store, AMO or successful SC of
+another thread served ahead of an SC ends the SC's reservation, and the SC fails.
 
 A failed SC answers 1 and writes nothing; a successful SC answers 0. An SC without its
 reservation fails in S2 without a bus request, whatever the line's state. An AMO or LR that
 reads a poisoned word answers ``RSP_POISON`` and writes nothing, and such an LR sets no
 reservation.
 
-LR fetches the line unique and sets the thread's reservation. The reservation is cleared by
-the thread's SC, by another thread's store, AMO, SC or cbo.zero to the line, by a snoop that
-invalidates the line, and by eviction. After an LR responds, the line is protected by a forward-progress
-window of ``LRSC_WINDOW`` cycles (128 after reset). During the window every snoop to the line
-is killed, ReadShared included, other local threads' stores, AMOs and CBOs to it replay, and it
-cannot be evicted. An SC inside the window therefore always completes in the L1. The window
-closes at the thread's SC, at the thread's next request other than an SC or a fence, or at
-timeout. The count stops while the thread's SC is in S1 or S2, so an SC that reached the
-pipeline in time is never failed by the timeout. The window opens in A1, where the LR also
-replays if a snoop it does not kill is in the snoop window (rule 3).
+LR fetches the line unique and sets the thread's reservation. An LR served as an MSHR target
+sets it in A2 and opens its window in A1, exactly as an LR that hits. The reservation is cleared
+by the thread's SC, by another thread's store, AMO, SC or cbo.zero to the line, by a snoop that
+invalidates the line, and by eviction. After an LR responds, the line is protected by a
+forward-progress window of ``LRSC_WINDOW`` cycles (128 after reset). During the window every
+snoop to the line is killed, ReadShared included, other local threads' stores, AMOs and CBOs to
+it replay, and it cannot be evicted. An SC inside the window therefore always completes in the
+L1. The window closes at the thread's SC, at the thread's next request other than an SC or a
+fence, or at timeout. The count stops while the thread's SC is in S1 or S2, so an SC that
+reached the pipeline in time is never failed by the timeout. The window opens in A1, where the
+LR also replays if a snoop it does not kill is in the snoop window (rule 3).
 
 Once a window has killed a snoop or replayed a local write, no new window opens on that line,
 for any local thread, until the killed request has committed or the replayed write has
@@ -332,9 +350,10 @@ transaction of another agent to the line commits or the write performs. An LR in
 still sets the reservation, without a window.
 
 An SC that finds its reservation gone fails without bus traffic. An SC on a line that was
-downgraded to S or O issues an Upgrade; if the Upgrade loses the line before its commit, its
-requester kills it and the SC fails. The invalidation that took the line has already cleared
-the reservation, so the MSHR, which continues as a ReadUnique, serves the SC as a failure.
+downgraded to S or O issues an Upgrade, or joins the Upgrade another thread has issued. If the
+Upgrade loses the line before its commit, its requester kills it and the SC fails. The
+invalidation that took the line has already cleared the reservation, so the MSHR, which
+continues as a ReadUnique, serves the SC as a failure, whichever thread allocated it.
 
 Livelock bound. A window kills snoops and replays writes on its line for at most
 ``LRSC_WINDOW`` cycles. Before another window can open on that line, every request it killed
@@ -985,7 +1004,7 @@ from an address handshake to its last data or response beat:
 
 .. code-block:: text
 
-   B = 2 * ((NumCores + 1) * (G + 5 + D) + W + 40)
+   B = 2 * ((NumCores + 1) * (G + 5 + D) + W + 82)
        with  G = 7 + 5 * (NumCores - 1),  D = L + 36,  W = LRSC_WINDOW
 
 The walk for one request that needs the bus:
@@ -1021,13 +1040,18 @@ The walk for one request that needs the bus:
    * - line-buffer response
      - 14
      - starvation counter 8 plus 6
-   * - MSHR full, fence, older same-line request or a victim entry on the line
+   * - targets served ahead of a merged target
+     - 42
+     - at most three, each within a line-buffer response (an atomic target takes at most 5
+       cycles, a store target one)
+   * - MSHR full, fence, older same-line request, an MSHR on the line that is full or serving,
+       or a victim entry on the line
      - factor 2
      - the request first waits for one other request, which is bounded by the same walk
 
 With eight L1s, ``L = 200`` and the reset window of 128 cycles,
-``B = 2 * (9 * 283 + 128 + 40) = 5430`` cycles, and with two L1s ``G = 12`` and
-``B = 2 * (3 * 253 + 128 + 40) = 1854``. When you run the testbench with another AXI latency,
+``B = 2 * (9 * 283 + 128 + 82) = 5514`` cycles, and with two L1s ``G = 12`` and
+``B = 2 * (3 * 253 + 128 + 82) = 1938``. When you run the testbench with another AXI latency,
 use the formula with its ``L``. The function ``response_bound`` of
 ``tsd_bus_fabric_bound_pkg`` computes ``B`` from the number of L1s, ``L`` and ``W``. A load hit
 responds in exactly 3 cycles when its thread queue is empty, and a store that needs no older
@@ -1069,11 +1093,11 @@ Latency and throughput
 
 In the L2 build the response channel misses its target. ``make test-one
 TEST=top_perf_stream_l2_c8`` (cold L2, seed 1) measures it 84.9 percent busy, and its longest
-load takes 4,823 cycles against the response bound of 3,090 for that run's AXI latency. Every
+load takes 4,823 cycles against the response bound of 3,174 for that run's AXI latency. Every
 L2 MSHR is in use for the AXI latency and a few cycles more per line, and a killed request
 has no claim on the MSHR that frees next. With every victim held in an L1,
 ``make test-one TEST=top_perf_stream_binv_l2_c8`` measures 66.6 percent, and its longest load
-takes 44,175 cycles against 3,162.
+takes 44,175 cycles against 3,246.
 
 Timing
 ------

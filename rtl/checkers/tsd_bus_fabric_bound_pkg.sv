@@ -14,7 +14,7 @@ package tsd_bus_fabric_bound_pkg;
   // Response-time walk outside the fabric
   localparam int unsigned CommitCycles = 5;
   localparam int unsigned InstallCycles = 36;
-  localparam int unsigned CoreSideCycles = 40;
+  localparam int unsigned CoreSideCycles = 82;
 
   // Broadcast of a held L1 request, counted from its first cycle, with mem_grants memory-side
   // grants and stall_cycles cycles without a free ID while it waits
