@@ -46,9 +46,9 @@ First review
        with an owner that keeps O, and the MSHR installs M: two owners. A snarfing MSHR has the
        same hole.
      - critical
-     - The request changes only before the grant. A later store joins the MSHR as a target and
-       waits for the fill. If the fill installs S, the MSHR installs ``LS_UPG_S`` and goes on as
-       an Upgrade, which performs the store.
+     - The request changes only before the grant. A later store, AMO, LR or SC joins the MSHR
+       as a target and waits for the fill. If the fill installs S, the MSHR installs
+       ``LS_UPG_S`` and goes on as an Upgrade, which performs that target and the ones behind.
      - ``l1_merge``, ``top_store_after_grant_c2``, ``top_merge_store_granted_c2`` (failing, see
        the known issues), both models with ``FIX_DR04`` off
    * - DR-05

@@ -21,10 +21,6 @@ Features not yet built
      - The L2 banks take the maintenance request but never answer it, so an operation with L2
        or ALL scope stays busy until reset (``top_maint_l2_c2``, ``top_maint_l2_c8``). The L1
        walk, the one-line operations and the register side are built.
-   * - Atomics merging into an MSHR
-     - An AMO, LR or SC that meets an MSHR on its line does not become one of its targets. It
-       waits for that MSHR's install and then runs on the installed line. Loads and stores
-       merge as specified.
    * - Maintenance walk rate
      - An idle L1 walks two lines every three cycles, against the specification's one line a
        cycle, because a walk pass two stages ahead in the same set holds the next one back. A
@@ -76,10 +72,6 @@ Failing tests
 
    * - test
      - reason
-   * - ``top_random_atomics_contend_c8``
-     - With 32 threads on four lines, two AMOs and a load respond after up to 4,037 cycles
-       against the specification's bound of 3,342 (``make test``). The atomics wait for an MSHR
-       on their line to install instead of merging, which the bound does not count.
    * - ``top_maint_l2_c2``, ``top_maint_l2_c8``
      - The L2 maintenance walk is not built (see above).
    * - ``top_copyback_snoop_l2_c2``, ``top_copyback_snoop_l2_c8``

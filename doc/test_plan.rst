@@ -111,6 +111,17 @@ Requirement corner cases
        Upgrade never committed and the SC answered 1. The SC must leave no perform event and
        a later load must not see its data. At least one round must count; the test also
        reports how many of those Upgrades core 0 killed itself on the bus.
+   * - an AMO, an LR and an SC merged into another thread's pending MSHR
+     - ``top_atomics_merge_c2``, ``top_atomics_merge_l2_c2``
+     - Thread 2 of core 0 holds a reservation on a line that both cores share. Thread 0's LR
+       starts an Upgrade, and thread 2's SC, thread 1's ``amoadd.d`` and thread 3's LR of the
+       SC's word follow 1 to 12 cycles later over 24 rounds. Every round checks the answers
+       (the old words, SC success, and the SC's data for the second LR) and reads the AMO's
+       and SC's words back from core 1. A target counts as merged when its perform record
+       comes from the line buffer of the MSHR whose Upgrade committed. In a round where all
+       three merged, that Upgrade is core 0's only transaction on the line and the targets
+       perform after its commit in the order they were sent. Each kind must merge in at least
+       one round.
    * - a victim whose copyback is killed and reissued
      - ``top_victim_kill_c2``
      - The eviction rounds of ``top_copyback_snoop_c2``. Shown by the bus: a WriteBack of core

@@ -264,3 +264,102 @@
     lrsc_window = 128;
     log_events = 1'b0;
   endtask
+
+  // An LR of thread 0 upgrades a shared line that thread 2 holds reserved. An SC of thread 2,
+  // an AMO of thread 1 and an LR of thread 3 follow and join the same Upgrade as targets, which
+  // run in arrival order from the line buffer after one transaction.
+  task automatic test_atomics_merge();
+    int unsigned merged[3];
+    int unsigned all_rounds;
+    steady_memory();
+    atomics_built = 1'b1;
+    log_events = 1'b1;
+    merged = '{0, 0, 0};
+    all_rounds = 0;
+    for (int round = 0; round < 24; round++) begin
+      longint unsigned line;
+      logic [63:0] old_word[3];
+      logic [63:0] sc_data;
+      logic [63:0] addend;
+      logic [63:0] data;
+      rsp_status_e status;
+      longint upgrade_at;
+      int mshr;
+      log_rec_t sc_perf;
+      log_rec_t amo_perf;
+      log_rec_t lr_perf;
+      bit sc_merged;
+      bit amo_merged;
+      bit lr_merged;
+      line = (SharedBase >> OffsetW) + 2400 + round;
+      sc_data = 64'h5c00_0000_0000_0000 + round;
+      addend = 64'h0000_0100_0000_0001 * (round + 1);
+      for (int word = 0; word < 3; word++) begin
+        old_word[word] = memory_word(line * WordsPerLine + word);
+      end
+
+      // Reserve the line in thread 2, close its window and let core 1 share the line
+      push_op(0, 2, OP_LR, line, 2);
+      wait_idle("LR of thread 2");
+      push_op(0, 2, OP_LOAD, line + 64, 0);
+      push_op(1, 0, OP_LOAD, line, 5);
+      wait_idle("share the reserved line");
+      event_log.delete();
+
+      // Send the three atomics a few cycles behind the LR that starts the Upgrade, far enough
+      // apart that the SC reaches the pipeline ahead of the AMO that would end its reservation
+      push_op(0, 0, OP_LR, line, 0);
+      push_op(0, 2, OP_SC, line, 2, sc_data, 1 + round % 4);
+      push_script(0, 1, make_amo(AMO_ADD, line_addr(line, 1), 8'hff, addend), 6 + round % 4);
+      push_op(0, 3, OP_LR, line, 2, '0, 9 + round % 4);
+      wait_idle("four atomics on one shared line");
+      dump_log($sformatf("atomics merge round %0d", round));
+      dump_performs($sformatf("atomics merge round %0d", round));
+
+      // Check the answers, which hold whether or not the atomics merged
+      expect_response(0, OP_LR, line, old_word[0], RSP_OKAY, $sformatf("round %0d LR", round));
+      expect_response(2, OP_SC, line, 64'd0, RSP_OKAY, $sformatf("round %0d SC", round));
+      expect_response(1, OP_AMO, line, old_word[1], RSP_OKAY, $sformatf("round %0d AMO", round));
+      expect_response(3, OP_LR, line, sc_data, RSP_OKAY,
+                      $sformatf("round %0d LR after the SC", round));
+
+      // Find which atomics ran as targets of the LR's Upgrade
+      mshr = committed_mshr(line, 0, CMD_UPGRADE, upgrade_at);
+      sc_perf = perform_of_request(2, line, OP_SC);
+      amo_perf = perform_of_request(1, line, OP_AMO);
+      lr_perf = perform_of_request(3, line, OP_LR);
+      sc_merged = (mshr >= 0) && from_line_buffer(sc_perf) && (sc_perf.perf.mshr == MshrW'(mshr));
+      amo_merged = (mshr >= 0) && from_line_buffer(amo_perf) &&
+                   (amo_perf.perf.mshr == MshrW'(mshr));
+      lr_merged = (mshr >= 0) && from_line_buffer(lr_perf) && (lr_perf.perf.mshr == MshrW'(mshr));
+      merged[0] += sc_merged;
+      merged[1] += amo_merged;
+      merged[2] += lr_merged;
+      if (sc_merged && amo_merged && lr_merged) begin
+        all_rounds++;
+        expect_true(count_commits_cmd(line, 0, -1, 0) == 1, $sformatf(
+                    "round %0d: core 0 committed %0d transactions on line 0x%0x for one merged entry",
+                    round, count_commits_cmd(line, 0, -1, 0), line));
+        expect_true((sc_perf.cycle > upgrade_at) && (amo_perf.cycle > sc_perf.cycle) &&
+                    (lr_perf.cycle > amo_perf.cycle), $sformatf(
+                    "round %0d: targets performed at %0d, %0d and %0d after the commit at %0d",
+                    round, sc_perf.cycle, amo_perf.cycle, lr_perf.cycle, upgrade_at));
+      end
+
+      // Read the words back from the other core
+      event_log.delete();
+      push_op(1, 1, OP_LOAD, line, 1);
+      push_op(1, 2, OP_LOAD, line, 2);
+      wait_idle("read the atomics' words");
+      expect_response(ThreadsPerCore + 1, OP_LOAD, line, old_word[1] + addend, RSP_OKAY,
+                      $sformatf("round %0d word of the AMO", round));
+      expect_response(ThreadsPerCore + 2, OP_LOAD, line, sc_data, RSP_OKAY,
+                      $sformatf("round %0d word of the SC", round));
+    end
+    $display("corner: an SC merged in %0d, an AMO in %0d, an LR in %0d of 24 rounds, all three in %0d",
+             merged[0], merged[1], merged[2], all_rounds);
+    expect_true(merged[0] > 0, "no SC merged into another thread's MSHR");
+    expect_true(merged[1] > 0, "no AMO merged into another thread's MSHR");
+    expect_true(merged[2] > 0, "no LR merged into another thread's MSHR");
+    log_events = 1'b0;
+  endtask

@@ -408,6 +408,7 @@ module tsd_test_runner
       "copyback_snoop": test_copyback_snoop();
       "load_merge": test_load_merge();
       "sc_upgrade_loses": test_sc_upgrade_loses();
+      "atomics_merge": test_atomics_merge();
       "victim_kill": test_victim_kill();
       "transit_hit": test_transit_hit();
       "merge_full": test_merge_full();
