@@ -316,18 +316,18 @@
       dump_log($sformatf("atomics merge round %0d", round));
       dump_performs($sformatf("atomics merge round %0d", round));
 
-      // Check the answers, which hold whether or not the atomics merged
-      expect_response(0, OP_LR, line, old_word[0], RSP_OKAY, $sformatf("round %0d LR", round));
-      expect_response(2, OP_SC, line, 64'd0, RSP_OKAY, $sformatf("round %0d SC", round));
-      expect_response(1, OP_AMO, line, old_word[1], RSP_OKAY, $sformatf("round %0d AMO", round));
-      expect_response(3, OP_LR, line, sc_data, RSP_OKAY,
-                      $sformatf("round %0d LR after the SC", round));
-
-      // Find which atomics ran as targets of the LR's Upgrade
-      mshr = committed_mshr(line, 0, CMD_UPGRADE, upgrade_at);
+      // Check the answers. Thread 3's LR reads the SC's word if it performed after the SC.
       sc_perf = perform_of_request(2, line, OP_SC);
       amo_perf = perform_of_request(1, line, OP_AMO);
       lr_perf = perform_of_request(3, line, OP_LR);
+      expect_response(0, OP_LR, line, old_word[0], RSP_OKAY, $sformatf("round %0d LR", round));
+      expect_response(2, OP_SC, line, 64'd0, RSP_OKAY, $sformatf("round %0d SC", round));
+      expect_response(1, OP_AMO, line, old_word[1], RSP_OKAY, $sformatf("round %0d AMO", round));
+      expect_response(3, OP_LR, line, (lr_perf.cycle > sc_perf.cycle) ? sc_data : old_word[2],
+                      RSP_OKAY, $sformatf("round %0d LR of the SC's word", round));
+
+      // Find which atomics ran as targets of the LR's Upgrade
+      mshr = committed_mshr(line, 0, CMD_UPGRADE, upgrade_at);
       sc_merged = (mshr >= 0) && from_line_buffer(sc_perf) && (sc_perf.perf.mshr == MshrW'(mshr));
       amo_merged = (mshr >= 0) && from_line_buffer(amo_perf) &&
                    (amo_perf.perf.mshr == MshrW'(mshr));

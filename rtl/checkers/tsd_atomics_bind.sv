@@ -17,8 +17,5 @@ bind tsd_atomics tsd_atomics_chk u_chk (
   .pend_wr_i       (au_tp_pend_wr_o),
   .da_wr_i         (au_da_wr_a2_o),
   .entry_from_mshr_i(entry_from_mshr),
-  .a1_mshr_i       (a1_valid_q && a1_q.from_mshr),
-  .a2_mshr_i       (a2_valid_q && a2_q.from_mshr),
-  .mf_au_op_i      (mf_au_op_i),
-  .au_mf_ready_i   (au_mf_ready_o)
+  .a2_mshr_i       (au_mf_result_a2_o.valid)
 );

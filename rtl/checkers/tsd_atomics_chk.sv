@@ -23,10 +23,7 @@ module tsd_atomics_chk
   input  l1_pend_wr_t [AtomicStages-1:0]        pend_wr_i,
   input  da_wr_t                                da_wr_i,
   input  logic                                  entry_from_mshr_i,
-  input  logic                                  a1_mshr_i,
-  input  logic                                  a2_mshr_i,
-  input  au_op_t                                mf_au_op_i,
-  input  logic                                  au_mf_ready_i
+  input  logic                                  a2_mshr_i
   /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -76,13 +73,9 @@ module tsd_atomics_chk
                                     |-> (block_i[u].line == protect_i[u].line));
   end
 
-  // MSHR targets run one at a time, so merged atomics perform in arrival order, and each is
-  // taken only in a cycle the pipeline leaves free
-  a_mshr_one_at_a_time: assert property (entry_valid_i && entry_from_mshr_i
-                                         |-> !a1_mshr_i && !a2_mshr_i);
-
-  a_mshr_taken: assert property (entry_valid_i && entry_from_mshr_i
-                                 |-> mf_au_op_i.valid && au_mf_ready_i);
+  // An MSHR target is never dropped: it answers from A2 two cycles after it enters, which the
+  // MSHR waits for before it serves the next target
+  a_mshr_answers: assert property (entry_valid_i && entry_from_mshr_i |-> ##2 a2_mshr_i);
 
   // One window per thread, and at most one window on a line
   a_one_opening: assert property (!(opening_i[StageA1].valid && opening_i[StageA2].valid

@@ -30,7 +30,9 @@ bind tsd_mshr_file tsd_mshr_file_chk #(
   .srv_merge_i            (srv_merge),
   .srv_idx_i              (srv_idx_q),
   .srv_pos_i              (srv_pos_q),
-  .mf_au_op_o             (mf_au_op_o)
+  .mf_au_op_o             (mf_au_op_o),
+  .au_mf_ready_i          (au_mf_ready_i),
+  .au_mf_result_a2_i      (au_mf_result_a2_i)
 );
 
 bind tsd_snoop_pipe tsd_snoop_pipe_chk u_chk (

@@ -37,7 +37,9 @@ module tsd_mshr_file_chk
   input logic                                        srv_merge_i,
   input logic         [MshrW-1:0]                    srv_idx_i,
   input logic         [$clog2(MshrTargets)-1:0]      srv_pos_i,
-  input au_op_t                                      mf_au_op_o
+  input au_op_t                                      mf_au_op_o,
+  input logic                                        au_mf_ready_i,
+  input au_mf_result_t                               au_mf_result_a2_i
   /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -55,6 +57,7 @@ module tsd_mshr_file_chk
   logic                               merge_legal;
   logic                               merge_atomic;
   logic                               merge_turns;
+  logic                               au_busy_q;
 
   for (genvar i = 0; i < Mshrs; i++) begin : gen_committed
     assign committed[i] = entry_i[i].valid &&
@@ -146,6 +149,17 @@ module tsd_mshr_file_chk
                   !(srv_valid_i && (srv_idx_i == merge_idx));
   end
 
+  // Track the atomic target handed to the atomics unit until its result
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      au_busy_q <= 1'b0;
+    end else if (au_mf_result_a2_i.valid) begin
+      au_busy_q <= 1'b0;
+    end else if (mf_au_op_o.valid && au_mf_ready_i) begin
+      au_busy_q <= 1'b1;
+    end
+  end
+
   a_alloc_when_ready: assert property (@(posedge clk_i) disable iff (!rst_ni)
     (tp_mf_alloc_s2_i.valid && !tp_mf_alloc_s2_i.merge) |-> mf_tp_alloc_ready_o);
 
@@ -163,6 +177,13 @@ module tsd_mshr_file_chk
 
   a_atomic_merge_turns: assert property (@(posedge clk_i) disable iff (!rst_ni)
     merge_turns |=> (entry_i[$past(merge_idx)].req == MREQ_UNIQUE));
+
+  // Atomic targets run one at a time, so merged atomics perform in arrival order
+  a_one_atomic_target: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(mf_au_op_o.valid && au_mf_ready_i && au_busy_q));
+
+  a_result_expected: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    au_mf_result_a2_i.valid |-> au_busy_q);
 
   // An atomic target runs only on a line buffer that installs writable
   a_atomic_writable: assert property (@(posedge clk_i) disable iff (!rst_ni)
