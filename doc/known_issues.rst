@@ -75,6 +75,13 @@ Failing tests
      - reason
    * - ``top_maint_l2_c2``, ``top_maint_l2_c8``
      - The L2 maintenance walk is not built (see above).
+   * - ``top_random_atomics_l2_c2``
+     - Seed 6 stops at cycle 4,815 with a ReadUnique whose beats carry a byte that an L1
+       store had overwritten before the commit. An L1 held the line dirty when another L1's
+       cbo.clean committed. The owner supplied the right data and the L2 wrote it to memory,
+       but the L2, which hit on the CleanShared, kept its older copy of the line and answered
+       the later ReadUnique from it. This is data corruption and stands in the way of a
+       release.
    * - ``top_copyback_snoop_l2_c2``, ``top_copyback_snoop_l2_c8``
      - In the L2 build the L2 acknowledges a WriteBack 8 cycles after its commit (27 in the
        bus-only build), so no round puts the other core's request on the ordered victim and
