@@ -98,6 +98,11 @@ Weaknesses not yet mended
 
    * - weakness
      - found by, and state
+   * - Repeated waits for an install
+     - Found by reading the RTL. A pass that finds the MSHR of its line full or serving waits
+       for its install, and the response-time bound counts that wait once (factor 2). When the
+       pass comes back, other threads can have filled a new entry on the line again, so a pass
+       can wait more than once. No run has shown it, and nothing in the design ages such a pass.
    * - Fabric grant bound, proof depth
      - Every requester that A2 passes over ages, so each held request has the bound that the
        specification derives (design review DF-1). The formal proofs of the grant bounds are

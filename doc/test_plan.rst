@@ -379,6 +379,15 @@ memory holds. No request of a thread may be accepted while an
 older fence, aq or rl operation of the thread waits for its response, and an aq or rl operation
 performs only after the thread's older rl stores.
 
+The merges of atomics carry assertions in every simulation. In ``tsd_mshr_file_chk`` an atomic
+joins only a ReadShared, ReadUnique or Upgrade entry (``a_atomic_merge_read``), turns a waiting
+ReadShared into a ReadUnique (``a_atomic_merge_turns``), runs only on a line buffer that installs
+writable (``a_atomic_writable``), and runs one at a time (``a_one_atomic_target``,
+``a_result_expected``). An entry that stops for an Upgrade must hold a store or atomic target
+(``a_rearm_upgrade``), and an S install none (``a_no_write_in_s``). In ``tsd_atomics_chk`` an
+atomic target answers from A2 two cycles after it enters A1 (``a_mshr_answers``). These
+assertions have not yet been shown to fire on a fault applied to a copy of the RTL.
+
 The thread BFMs add to the random mix AMOs of all nine functions at 4 and 8 bytes with random
 aq and rl, LR and SC in random pairs, LR followed at once by its SC, each CBO, rl stores and aq
 loads. AMOs and LRs also go to failing lines, where they must answer ``RSP_ERROR``. With
