@@ -14,7 +14,7 @@ module tsd_mshr_file
     // Pipeline lookup and allocation
     input  logic                          tp_h4_lookup_valid_s1_i,
     input  logic         [ LineAddrW-1:0] tp_h4_lookup_line_s1_i,
-    // Loads and stores are offered the same merges, so the pass kind is not read
+    // Every pass kind is offered the same merges, so the pass kind is not read
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                          tp_h4_lookup_store_s1_i = 1'b0,
     /* verilator lint_on UNUSEDSIGNAL */
