@@ -188,6 +188,9 @@ Checks not yet run
        maintenance walk, and once the test plan's cover points are written.
    * - Protocol models
      - ``make model`` and ``make model-cex`` were not run after the registered snoop write.
+       The protocol model has rules for an LR or SC that joins a live read entry. One run of
+       it on a single thread was stopped by a 30-minute limit after 3.1 million states without
+       an error, so the model is not verified with those rules.
    * - Place and route, equivalence, gate-level simulation
      - ``make pnr`` is not written. No routed netlist exists, so no equivalence check and no
        netlist simulation from unknown state has been run.

@@ -573,9 +573,9 @@ begin
     if mshr[c][l].ld then
       assert mshr[c][l].lb "load target served stale data";
     endif;
-    if mshr[c][l].st | mshr[c][l].lr then
+    if mshr[c][l].st | mshr[c][l].lr | mshr[c][l].sc then
       if k = CMD_READ_SHARED & ls[c][l] = LS_S then
-        -- stores that came after the grant now need an Upgrade
+        -- stores and atomics that came after the grant now need an Upgrade
         mshr[c][l].cmd := CMD_UPGRADE;
         mshr[c][l].phase := MPH_WAIT;
         mshr[c][l].aged := false;
@@ -586,6 +586,16 @@ begin
         undefine mshr[c][l].err;
         ls[c][l] := LS_UPG_S;
         return;
+      endif;
+      if mshr[c][l].sc then
+        if resv[c][l] then
+          MakeLatest(c, l);
+          ls[c][l] := LS_M;
+          resv[c][l] := false;
+          fpw[c][l] := false;
+        else
+          assert !mshr[c][l].scwin "SC issued inside its window failed";
+        endif;
       endif;
       if mshr[c][l].st then
         MakeLatest(c, l);
@@ -731,6 +741,35 @@ ruleset c : Cache; l : Line do
       endif;
     endif;
     mshr[c][l].st := true;
+  end;
+
+  -- An LR or SC joins a live read entry as a store does, an SC only with the reservation
+  rule "lr merge"
+    mshr[c][l].valid & !mshr[c][l].lr & !fpw[c][l]
+    & (mshr[c][l].cmd = CMD_READ_SHARED | mshr[c][l].cmd = CMD_READ_UNIQUE
+       | mshr[c][l].cmd = CMD_UPGRADE)
+  ==>
+  begin
+    if mshr[c][l].cmd = CMD_READ_SHARED then
+      if mshr[c][l].phase = MPH_WAIT | !FIX_DR04 then
+        mshr[c][l].cmd := CMD_READ_UNIQUE;
+      endif;
+    endif;
+    mshr[c][l].lr := true;
+  end;
+
+  rule "sc merge"
+    resv[c][l] & mshr[c][l].valid & !mshr[c][l].sc & !fpw[c][l]
+    & (mshr[c][l].cmd = CMD_READ_SHARED | mshr[c][l].cmd = CMD_READ_UNIQUE
+       | mshr[c][l].cmd = CMD_UPGRADE)
+  ==>
+  begin
+    if mshr[c][l].cmd = CMD_READ_SHARED then
+      if mshr[c][l].phase = MPH_WAIT | !FIX_DR04 then
+        mshr[c][l].cmd := CMD_READ_UNIQUE;
+      endif;
+    endif;
+    mshr[c][l].sc := true;
   end;
 
   rule "write lands"
