@@ -410,7 +410,9 @@ compares each lock's counter with the number of acquisitions.
      - three resets under the mix with lock loops; lock words are cleared in memory at each
        reset and the counters are not checked after one
    * - ``top_random_atomics_contend_c8``
-     - 80 percent of requests on four shared lines, with lock loops
+     - 80 percent of requests on four shared lines, with lock loops. The longest response
+       takes 2,258 cycles against the bound of 3,426 for the run's AXI latency of 84
+       (``make test-one TEST=top_random_atomics_contend_c8``).
    * - ``top_amo_functions_c2``
      - each of the nine AMO functions on a doubleword and on each word half, with three
        operand pairs that differ in sign and unsigned order, on a line held M by the issuing
