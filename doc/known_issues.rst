@@ -18,10 +18,6 @@ Features not yet built
 
    * - item
      - state
-   * - Atomics merging into an MSHR
-     - An AMO, LR or SC that meets an MSHR on its line does not become one of its targets. It
-       waits for that MSHR's install and then runs on the installed line. Loads and stores
-       merge as specified.
 
 Targets not met
 ---------------
@@ -62,10 +58,6 @@ Failing tests
 
    * - test
      - reason
-   * - ``top_random_atomics_contend_c8``
-     - With 32 threads on four lines, two AMOs and a load respond after up to 4,037 cycles
-       against the specification's bound of 3,342 (``make test``). The atomics wait for an MSHR
-       on their line to install instead of merging, which the bound does not count.
    * - ``top_copyback_snoop_l2_c2``, ``top_copyback_snoop_l2_c8``
      - In the L2 build the L2 acknowledges a WriteBack 8 cycles after its commit (27 in the
        bus-only build), so no round puts the other core's request on the ordered victim and
@@ -82,6 +74,11 @@ Weaknesses not yet mended
 
    * - weakness
      - found by, and state
+   * - Repeated waits for an install
+     - Found by reading the RTL. A pass that finds the MSHR of its line full or serving waits
+       for its install, and the response-time bound counts that wait once (factor 2). When the
+       pass comes back, other threads can have filled a new entry on the line again, so a pass
+       can wait more than once. No run has shown it, and nothing in the design ages such a pass.
    * - Fabric grant bound, proof depth
      - Every requester that A2 passes over ages, so each held request has the bound that the
        specification derives (design review DF-1). The formal proofs of the grant bounds are
@@ -197,6 +194,9 @@ Checks not yet run
        checker (``tsd_l2_walk_chk``) has only run in simulation.
    * - Protocol models
      - ``make model`` and ``make model-cex`` were not run after the registered snoop write.
+       The protocol model has rules for an LR or SC that joins a live read entry. One run of
+       it on a single thread was stopped by a 30-minute limit after 3.1 million states without
+       an error, so the model is not verified with those rules.
    * - Place and route, equivalence, gate-level simulation
      - ``make pnr`` is not written. No routed netlist exists, so no equivalence check and no
        netlist simulation from unknown state has been run.

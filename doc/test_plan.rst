@@ -111,6 +111,17 @@ Requirement corner cases
        Upgrade never committed and the SC answered 1. The SC must leave no perform event and
        a later load must not see its data. At least one round must count; the test also
        reports how many of those Upgrades core 0 killed itself on the bus.
+   * - an AMO, an LR and an SC merged into another thread's pending MSHR
+     - ``top_atomics_merge_c2``, ``top_atomics_merge_l2_c2``
+     - Thread 2 of core 0 holds a reservation on a line that both cores share. Thread 0's LR
+       starts an Upgrade, and thread 2's SC, thread 1's ``amoadd.d`` and thread 3's LR of the
+       SC's word follow 1 to 12 cycles later over 24 rounds. Every round checks the answers
+       (the old words, SC success, and the SC's data for the second LR) and reads the AMO's
+       and SC's words back from core 1. A target counts as merged when its perform record
+       comes from the line buffer of the MSHR whose Upgrade committed. In a round where all
+       three merged, that Upgrade is core 0's only transaction on the line and the targets
+       perform after its commit in the order they were sent. Each kind must merge in at least
+       one round.
    * - a victim whose copyback is killed and reissued
      - ``top_victim_kill_c2``
      - The eviction rounds of ``top_copyback_snoop_c2``. Shown by the bus: a WriteBack of core
@@ -368,6 +379,15 @@ memory holds. No request of a thread may be accepted while an
 older fence, aq or rl operation of the thread waits for its response, and an aq or rl operation
 performs only after the thread's older rl stores.
 
+The merges of atomics carry assertions in every simulation. In ``tsd_mshr_file_chk`` an atomic
+joins only a ReadShared, ReadUnique or Upgrade entry (``a_atomic_merge_read``), turns a waiting
+ReadShared into a ReadUnique (``a_atomic_merge_turns``), runs only on a line buffer that installs
+writable (``a_atomic_writable``), and runs one at a time (``a_one_atomic_target``,
+``a_result_expected``). An entry that stops for an Upgrade must hold a store or atomic target
+(``a_rearm_upgrade``), and an S install none (``a_no_write_in_s``). In ``tsd_atomics_chk`` an
+atomic target answers from A2 two cycles after it enters A1 (``a_mshr_answers``). These
+assertions have not yet been shown to fire on a fault applied to a copy of the RTL.
+
 The thread BFMs add to the random mix AMOs of all nine functions at 4 and 8 bytes with random
 aq and rl, LR and SC in random pairs, LR followed at once by its SC, each CBO, rl stores and aq
 loads. AMOs and LRs also go to failing lines, where they must answer ``RSP_ERROR``. With
@@ -390,7 +410,9 @@ compares each lock's counter with the number of acquisitions.
      - three resets under the mix with lock loops; lock words are cleared in memory at each
        reset and the counters are not checked after one
    * - ``top_random_atomics_contend_c8``
-     - 80 percent of requests on four shared lines, with lock loops
+     - 80 percent of requests on four shared lines, with lock loops. The longest response
+       takes 2,258 cycles against the bound of 3,426 for the run's AXI latency of 84
+       (``make test-one TEST=top_random_atomics_contend_c8``).
    * - ``top_amo_functions_c2``
      - each of the nine AMO functions on a doubleword and on each word half, with three
        operand pairs that differ in sign and unsigned order, on a line held M by the issuing

@@ -21,7 +21,9 @@ module tsd_atomics_chk
   input  au_protect_t [ThreadsPerCore-1:0]      protect_i,
   input  au_line_t    [ThreadsPerCore-1:0]      block_i,
   input  l1_pend_wr_t [AtomicStages-1:0]        pend_wr_i,
-  input  da_wr_t                                da_wr_i
+  input  da_wr_t                                da_wr_i,
+  input  logic                                  entry_from_mshr_i,
+  input  logic                                  a2_mshr_i
   /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -70,6 +72,10 @@ module tsd_atomics_chk
     a_block_owner: assert property (block_i[u].valid && protect_i[u].valid
                                     |-> (block_i[u].line == protect_i[u].line));
   end
+
+  // An MSHR target is never dropped: it answers from A2 two cycles after it enters, which the
+  // MSHR waits for before it serves the next target
+  a_mshr_answers: assert property (entry_valid_i && entry_from_mshr_i |-> ##2 a2_mshr_i);
 
   // One window per thread, and at most one window on a line
   a_one_opening: assert property (!(opening_i[StageA1].valid && opening_i[StageA2].valid
