@@ -82,10 +82,6 @@ Failing tests
        on their line to install instead of merging, which the bound does not count.
    * - ``top_maint_l2_c2``, ``top_maint_l2_c8``
      - The L2 maintenance walk is not built (see above).
-   * - ``top_copyback_snoop_l2_c2``, ``top_copyback_snoop_l2_c8``
-     - In the L2 build the L2 acknowledges a WriteBack 8 cycles after its commit (27 in the
-       bus-only build), so no round puts the other core's request on the ordered victim and
-       the test cannot show its case. Its data checks pass.
    * - ``top_perf_accept_l2_c8``, ``top_perf_stream_binv_l2_c8``
      - Targets not met (see above).
 

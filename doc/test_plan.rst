@@ -86,8 +86,10 @@ Requirement corner cases
      - test
      - procedure and check
    * - a snoop that hits a line whose copyback is on the bus
-     - ``top_copyback_snoop_c2``, ``top_copyback_snoop_c8``
-     - Core 0 evicts a dirty line while core 1 reads or writes it at 32 delays. Shown by the
+     - ``top_copyback_snoop_c2``, ``top_copyback_snoop_c8`` and their L2-build twins
+     - Core 0 evicts a dirty line while core 1 reads or writes it at 32 delays (every second
+       cycle from 0 to 62). The L2 acknowledges a WriteBack 8 cycles after its commit, so the
+       L2 build runs 64 rounds instead, a load and a store at every delay from 0 to 31. Shown by the
        bus: core 1's transaction broadcast between the WriteBack's commit and its memory
        acknowledgment is killed and commits only after the acknowledgment. At eight cores,
        core 0 also writes X and core 1 reads it (core 0 goes to ``LS_COPY_O``, its copy-out

@@ -249,24 +249,32 @@
     end
   endtask
 
+  // The L2 acknowledges a WriteBack 8 cycles after its commit, so the L2 build sweeps every
+  // delay from 0 to 31 once with a load and once with a store; steps of 2 jump over the window.
   task automatic copyback_sweep(bit want_met, bit want_kill);
     int unsigned met_rounds;
     int unsigned kill_rounds;
+    int unsigned rounds;
     steady_memory();
     log_events = 1'b1;
     met_rounds = 0;
     kill_rounds = 0;
-    for (int round = 0; round < 32; round++) begin
+    rounds = build_l2 ? 64 : 32;
+    for (int round = 0; round < rounds; round++) begin
       bit met;
       bit killed;
-      copyback_round(8 + round, 2 * round, round[0], met, killed);
+      int unsigned delay;
+      delay = build_l2 ? round / 2 : 2 * round;
+      copyback_round(8 + round, delay, round[0], met, killed);
       met_rounds += met;
       kill_rounds += killed;
-      note($sformatf("round %0d delay %0d: copyback met %0d, WriteBack killed %0d", round,
-                     2 * round, met, killed));
+      note($sformatf("round %0d delay %0d: copyback met %0d, WriteBack killed %0d", round, delay,
+                     met, killed));
     end
-    $display("corner: core 1 met the copyback on the bus in %0d of 32 rounds", met_rounds);
-    $display("corner: the WriteBack was killed and reissued in %0d of 32 rounds", kill_rounds);
+    $display("corner: core 1 met the copyback on the bus in %0d of %0d rounds", met_rounds,
+             rounds);
+    $display("corner: the WriteBack was killed and reissued in %0d of %0d rounds", kill_rounds,
+             rounds);
     if (want_met) expect_true(met_rounds > 0, "no round put a snoop on a copyback in flight");
     if (want_kill) begin
       expect_true(kill_rounds > 0, "no round killed and reissued a victim's WriteBack");
