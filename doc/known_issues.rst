@@ -81,8 +81,10 @@ Failing tests
      - With 32 threads on four lines, two AMOs and a load respond after up to 4,037 cycles
        against the specification's bound of 3,342 (``make test``). The atomics wait for an MSHR
        on their line to install instead of merging, which the bound does not count.
-   * - ``top_maint_l2_c2``, ``top_maint_l2_c8``
-     - The L2 maintenance walk is not built (see above).
+   * - ``top_maint_l2_c2``, ``top_maint_l2_c8``, ``top_maint_ops_l2_c2``,
+       ``top_maint_ops_l2_c8``
+     - The L2 maintenance walk is not built (see above). ``top_maint_ops_l2_*`` check the L1
+       and line scopes first, and these pass.
    * - ``top_perf_accept_l2_c8``, ``top_perf_stream_binv_l2_c8``
      - Targets not met (see above).
 

@@ -358,7 +358,12 @@ directly follows its LR at the same address, was accepted within half the window
 LR's response, and no window block can have been in force (no other local thread's write to
 the line pending at the LR's perform, and no kill of another agent on the line that no commit
 of another agent followed). Every other SC may go either way, because evictions of clean lines
-are not visible at the ports. A failed SC answers 1 and leaves no perform event.
+are not visible at the ports. A failed SC answers 1 and leaves no perform event. An SC that
+must fail, or whose reservation was cleared before it was accepted, must also fail without a
+bus request: while no other request of its core on the line is outstanding, buffered or
+accepted, its core must commit or be killed on no ReadShared, ReadUnique, Upgrade or
+MakeUnique of the line between the SC's acceptance and its answer. The checker reports how
+many failed SCs it held to this.
 
 An AMO is one read and one write at its perform event: the read is checked against the latest
 store in witness order and the written word against the AMO function. A clean or flush must
@@ -516,7 +521,8 @@ header drops stops the build, so header and test cannot drift apart.
   ``MAINT_DONE`` class and the interrupt, cleared by one write.
 
 ``top_registers_c2`` and ``top_registers_c8`` check the error capture of fill errors, a dropped
-store and a write error through the summary registers.
+store and write errors through the summary registers. The DECERR on a write comes from a line
+of the DECERR region that cbo.zero takes without a read and an eviction writes back.
 
 ECC and error logs
 ------------------
@@ -542,7 +548,7 @@ Errors are injected only through ``INJ_CTRL``, never by reaching into a RAM mode
        line is evicted to memory (origin ``COPY``), and a double-bit flip reaching the core
        as poison and AXI as WUSER. The interrupt of each class is checked raised with its
        enable and cleared by the status write.
-   * - ``top_err_saturate_c2``, ``top_err_saturate_l2_c2``
+   * - ``top_err_saturate_c2``, ``top_err_saturate_c8`` and their L2-build twins
      - 65,596 loads of a word stored poisoned: ``LOG_COUNT.UNCORRECTABLE`` stops at 0xFFFF,
        ``OVERFLOW`` is set, the capture keeps the first error (syndrome 0xFF) and
        ``ERR_COUNT`` counts on. ``OVERFLOW`` clears alone, each count clears by a write with a
@@ -553,15 +559,26 @@ Maintenance
 -----------
 
 ``top_maint_c2`` and ``top_maint_c8`` (and the L2-build twins) start every operation of the
-build under random traffic: clean and flush of one L1, of one line, and in the L2 build of the
-L2 and of everything, then invalidate at each scope under load-only traffic, with the model
+build under random traffic: clean and flush of one L1, of one line, of everything, and in the
+L2 build of the L2, then invalidate at each scope under load-only traffic, with the model
 told before each start that every word not yet in memory may be lost. Each operation must end
 within 50,000 cycles with ``DONE``, the ``MAINT_DONE`` class and the interrupt. With the
 traffic stopped, a clean and then a flush of everything (every L1 in turn in the bus-only
 build, ``SCOPE`` ALL in the L2 build) must leave every word of AXI memory equal to the
 model's, and after the flush each load of a sample of lines must read memory.
-``top_maint_reset_c2`` resets the block three times during a flush, reads ``MAINT_STATUS``
-from the first cycle after the release (zero, no interrupt) and runs a clean to its end.
+``top_maint_reset_c2`` and ``top_maint_reset_c8`` (and the L2-build twins) reset the block
+three times during a flush, read ``MAINT_STATUS`` from the first cycle after the release (zero,
+no interrupt) and run a clean to its end.
+
+``top_maint_ops_c2`` and ``top_maint_ops_c8`` (and the L2-build twins) run clean, flush and
+invalidate at every scope of the build without traffic, the L1 and line scopes first. Before
+each operation two lines are made dirty in the target L1, two in another L1 and, in the L2
+build, two in the L2 alone. A line operation is sent through the other L1. Afterwards each
+line's memory is compared with the model or with its value before the stores, and the
+holder's next load must stay in its L1 (no bus transaction), hit the L2 (a bus transaction
+and no AXI read) or read memory, as the operation and scope require. After an invalidate
+that reached the line, the load must return the value memory held before the discarded
+stores.
 
 Reset
 -----
@@ -576,6 +593,81 @@ three times under random traffic and offer a load on every thread from the cycle
 reset is asserted. The readies must rise exactly in cycle 1 after the two-stage synchronizer
 (bus-only build) or in cycle 256 at the end of the L2 sweep, each core must take its first
 load in that cycle, and an APB read offered from the release must end no earlier.
+
+Requirement audit of the register, ECC, maintenance and reset tests
+-------------------------------------------------------------------
+
+Each top-level test below runs in both builds at two and eight cores unless the table names
+fewer. The last column says what the test checks against the specification and how it shows
+that the case took place, not only that the data came out right.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - requirement
+     - tests
+     - what is checked, and how the case is shown
+   * - single-bit error in an L1 array
+     - ``top_ecc_*``
+     - ``INJ_STATUS`` names the target and set, so the flip is shown. The next load is
+       corrected (model), logged with kind, origin ``PIPE``, word address and counts, and two
+       more loads log nothing, which shows the row written back. The line leaves the cache
+       equal to the model and without WUSER poison.
+   * - single-bit error in an L2 array
+     - ``top_ecc_l2_c2``, ``top_ecc_l2_c8``
+     - As for an L1 on an L2 hit (origin ``PIPE``), and on a flipped WriteBack corrected when
+       the L2 evicts it (origin ``COPY``), with memory equal to the model and no WUSER poison.
+   * - double-bit error, WUSER and RUSER poison
+     - ``top_ecc_*``, ``top_poison_*``
+     - The load answers ``RSP_POISON`` (model) and is logged, the write-back carries WUSER, a
+       reload from memory answers poison through RUSER, and a store of the whole word clears
+       it. ``top_poison_*`` reads words that memory returns with RUSER set. It does not read
+       the logs.
+   * - counter saturation and overflow
+     - ``top_err_saturate_*``
+     - ``LOG_COUNT.UNCORRECTABLE`` of L1 0 stops at 0xFFFF with ``OVERFLOW`` set and the first
+       capture kept, and each field clears alone. ``CORRECTED`` saturation, an L2 bank's log
+       and ``ERR_COUNT`` saturation are not tested (see the known issues).
+   * - interrupt asserted and cleared
+     - ``top_ecc_*``, ``top_registers_*``, ``top_register_map_*``, ``top_maint_*``
+     - ``irq_o`` is read at the port with each class enabled and disabled and after the
+       status write, for ``ECC_CORR``, ``ECC_UNCORR``, the four AXI classes, ``STORE_DROP``
+       and ``MAINT_DONE``. It is sampled two cycles after each change, so its one-cycle lag
+       is not checked exactly.
+   * - maintenance under random traffic
+     - ``top_maint_*``
+     - Clean and flush at every scope of the build under traffic, then invalidate under
+       loads, each ending with ``DONE``, the class and the interrupt. After a clean and a
+       flush of everything without traffic, every word of AXI memory equals the model and
+       each sampled line is read from memory again. Under traffic only the end of the
+       operation is checked, not its effect.
+   * - effect of each maintenance operation
+     - ``top_maint_ops_*``
+     - Clean, flush and invalidate at every scope, each on lines dirty in the target L1, in
+       another L1 and (L2 build) in the L2 alone. Memory is compared per line, and the
+       holder's next load shows on the bus and at AXI whether the line stayed in its L1,
+       stayed in the L2 or was dropped. After an invalidate it must read the value memory
+       held before the discarded stores.
+   * - reset in mid-operation
+     - ``top_reset_mid_*``, ``top_reset_sweep_*``, ``top_maint_reset_*``
+     - Three resets under traffic or during a flush. The bench checks every cycle of reset
+       that no core is ready or answers, the AXI master drives no valid and is not ready,
+       and the APB is not ready. ``MAINT_STATUS``, ``ERR_STATUS`` and ``irq_o`` are zero
+       after a reset during a flush, and a clean then runs to its end.
+   * - access in the first cycle after reset
+     - ``top_reset_sweep_*``, ``top_reset_mid_*``
+     - Loads are offered on every thread through the reset. The readies must rise in the
+       cycle the specification gives (cycle 1, or 256 after the L2 sweep) and each core must
+       take its first load in that cycle. An APB read of ``ID`` offered from the release ends
+       no earlier, and reads ``ID``.
+   * - register reset values, access types and ``PSLVERR``
+     - ``top_register_map_*``, ``top_registers_*``
+     - Offsets, fields, reset values and access masks come from ``sw/tsd_regs.h`` through
+       DPI-C. Every other byte offset of the window answers ``PSLVERR`` with zero data, each
+       register is written with four patterns and six strobe patterns, and every
+       ``PSLVERR`` case of ``INJ_CTRL`` and ``MAINT_CTRL`` is tried, with writes of
+       ``MAINT_CTRL`` and both ``MAINT_ADDR`` registers while ``BUSY``.
 
 Hazard-rule assertions
 ----------------------

@@ -19,6 +19,7 @@
     longint          rsp_cycle;
     bit              broken;
     string           broken_why;
+    longint          broken_cycle;
     bit              maybe_lost;
     bit              maybe_blocked;
   } lr_rec_t;
@@ -31,6 +32,7 @@
     string       why;
     bit          adjacent;
     longint      accept_cycle;
+    bit          quiet;
   } sc_rec_t;
 
   // Memory image of a line at the commit of this core's clean or flush
@@ -58,6 +60,8 @@
   int unsigned memory_generation[longint unsigned];
   bit kill_open[MaxCores][longint unsigned];
   longint kill_cycles[MaxCores][longint unsigned][$];
+  longint last_local_seq[MaxCores][longint unsigned];
+  longint own_fetch_cycle[MaxCores][longint unsigned];
 
   function automatic bit is_write_op(core_op_e op);
     return (op == OP_STORE) || (op == OP_AMO) || (op == OP_SC) || (op == OP_CBO_CLEAN) ||
@@ -83,6 +87,8 @@
       cbo_order[core].delete();
       kill_open[core].delete();
       kill_cycles[core].delete();
+      last_local_seq[core].delete();
+      own_fetch_cycle[core].delete();
     end
     memory_generation.delete();
   endfunction
@@ -111,6 +117,7 @@
       record.rsp_cycle = -1;
       record.broken = 1'b0;
       record.broken_why = "";
+      record.broken_cycle = -1;
       record.maybe_lost = 1'b0;
       record.maybe_blocked = 1'b0;
       lr_log[gid].push_back(record);
@@ -125,6 +132,7 @@
       sc.why = "";
       sc.accept_cycle = item.accept_cycle;
       sc.adjacent = 1'b0;
+      sc.quiet = 1'b0;
       if (lr_log[gid].size() == 0) begin
         sc.verdict = ScMustFail;
         sc.why = "no LR of its thread before it";
@@ -148,6 +156,9 @@
           sc.verdict = ScMustSucceed;
         end
       end
+      sc.quiet = !core_busy_on_line(gid / ThreadsPerCore, line, item.seq) &&
+          ((sc.verdict == ScMustFail) ||
+           ((sc.lr_seq >= 0) && lr_log[gid][$].broken && (lr_log[gid][$].broken_cycle < item.accept_cycle)));
       sc_info[item.seq] = sc;
       if (lr_log[gid].size() > 0) begin
         if (line == lr_log[gid][$].line) sc_after_lr[gid][line] = 1'b1;
@@ -157,7 +168,25 @@
     if (!is_malformed(item.req)) begin
       last_seq[gid] = item.seq;
       last_op[gid]  = item.req.op;
+      last_local_seq[gid/ThreadsPerCore][line] = item.seq;
     end
+  endfunction
+
+  // Another request of the core on the line, outstanding or buffered, that may use the bus
+  function automatic bit core_busy_on_line(int unsigned core, longint unsigned line,
+                                           longint except_seq);
+    for (int gid = core * ThreadsPerCore; gid < (core + 1) * ThreadsPerCore; gid++) begin
+      foreach (pending_stores[gid][index]) begin
+        if (line_of_word(pending_stores[gid][index].word) == line) return 1'b1;
+      end
+      foreach (outstanding[gid][index]) begin
+        if ((outstanding[gid][index].seq != except_seq) &&
+            (line_of_req(outstanding[gid][index].req) == line)) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
   endfunction
 
   // Writes of other threads and a possibly blocked window at the LR's perform
@@ -214,6 +243,7 @@
         if (lr_log[gid][index].performed && !lr_log[gid][index].broken &&
             (lr_log[gid][index].line == line)) begin
           lr_log[gid][index].broken = 1'b1;
+          lr_log[gid][index].broken_cycle = cycle;
           lr_log[gid][index].broken_why = $sformatf("%s by %s in cycle %0d", what, who(writer_gid
                                                     ), cycle);
         end
@@ -236,6 +266,11 @@
         kill_open[core].delete(line);
       end
     end
+    if ((commit_event.src < MaxCores) &&
+        ((commit_event.cmd == CMD_READ_SHARED) || (commit_event.cmd == CMD_READ_UNIQUE) ||
+         (commit_event.cmd == CMD_UPGRADE) || (commit_event.cmd == CMD_MAKE_UNIQUE))) begin
+      own_fetch_cycle[commit_event.src][line] = cycle;
+    end
     if (commit_event.killed) return;
     for (int gid = 0; gid < MaxThreads; gid++) begin
       bit own;
@@ -244,6 +279,7 @@
         if (!lr_log[gid][index].performed || (lr_log[gid][index].line != line)) continue;
         if (!own && is_invalidating(commit_event.cmd) && !lr_log[gid][index].broken) begin
           lr_log[gid][index].broken = 1'b1;
+          lr_log[gid][index].broken_cycle = cycle;
           lr_log[gid][index].broken_why = $sformatf(
               "%s of agent %0d committed in cycle %0d", commit_event.cmd.name(), commit_event.src,
               cycle);
@@ -359,6 +395,21 @@
     end
     if (data != 64'd0) sc_fail_count++;
     if ((data != 64'd0) && (sc.verdict == ScMustFail)) sc_must_fail_count++;
+
+    // An SC that found its reservation gone fails in S2 without a bus request. Checked only
+    // while no other request of its core on the line was outstanding, buffered or accepted.
+    if ((data != 64'd0) && sc.quiet &&
+        (last_local_seq[gid/ThreadsPerCore][line_of_req(item.req)] == item.seq)) begin
+      longint unsigned line;
+      line = line_of_req(item.req);
+      sc_quiet_checks++;
+      if (own_fetch_cycle[gid/ThreadsPerCore].exists(line) &&
+          (own_fetch_cycle[gid/ThreadsPerCore][line] > sc.accept_cycle)) begin
+        fail($sformatf(
+             "SC by %s tag %0d at 0x%0x had no reservation, but its core put a read or upgrade of the line on the bus in cycle %0d",
+             who(gid), item.req.tag, item.req.addr, own_fetch_cycle[gid/ThreadsPerCore][line]));
+      end
+    end
     if ((sc.verdict != ScMustSucceed) || !sc.adjacent) return;
 
     // A younger request of the thread may overtake the SC on another line and close the window,

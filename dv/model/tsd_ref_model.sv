@@ -1015,9 +1015,10 @@ module tsd_ref_model
              stat_max_latency, response_bound(), axi_max_latency);
     check_lock_counters();
     $display("%s", $sformatf({"checker: %0d SCs succeeded, %0d failed (%0d without a ",
-                              "reservation), %0d held to their window; %0d cleans and flushes ",
-                              "matched memory, %0d superseded"}, sc_success_count, sc_fail_count,
-                               sc_must_fail_count, sc_window_checks, cbo_memory_checks,
+                              "reservation, %0d of them checked for no bus request), %0d held ",
+                              "to their window; %0d cleans and flushes matched memory, %0d ",
+                              "superseded"}, sc_success_count, sc_fail_count, sc_must_fail_count,
+                               sc_quiet_checks, sc_window_checks, cbo_memory_checks,
                                cbo_memory_skipped));
   endfunction
 

@@ -186,6 +186,7 @@ package tsd_dv_pkg;
   int unsigned sc_must_fail_count;
   int unsigned sc_window_fail_count;
   int unsigned sc_window_checks;
+  int unsigned sc_quiet_checks;
   int unsigned cbo_memory_checks;
   int unsigned cbo_memory_skipped;
 

@@ -224,6 +224,8 @@
     wait_cycles(200);
     expect_log(source, header("TSD_ERR_ECC_CORR"), header("TSD_ORIGIN_COPY"), index, 1, 0);
     check_memory_line(line, "L2 victim with a corrected word");
+    expect_true(!axi_poison.exists(index) || !axi_poison[index], $sformatf(
+                "word 0x%0x left the L2 poisoned after a single-bit error", index));
   endtask
 
   // Double-bit error in an L2 bank: poison to the core, logged, WUSER on the way out

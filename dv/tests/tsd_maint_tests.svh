@@ -90,10 +90,8 @@
     // Clean and flush under traffic, each scope of the build
     foreach (ops_list[choice]) begin
       scopes = '{header("TSD_MAINT_SCOPE_L1"), header("TSD_MAINT_SCOPE_LINE")};
-      if (build_l2) begin
-        scopes.push_back(header("TSD_MAINT_SCOPE_L2"));
-        scopes.push_back(header("TSD_MAINT_SCOPE_ALL"));
-      end
+      if (build_l2) scopes.push_back(header("TSD_MAINT_SCOPE_L2"));
+      scopes.push_back(header("TSD_MAINT_SCOPE_ALL"));
       foreach (scopes[index]) begin
         int unsigned target;
         target = $urandom_range(NumCores - 1);
@@ -113,10 +111,8 @@
     atomics_were_built = atomics_built;
     atomics_built = 1'b0;
     scopes = '{header("TSD_MAINT_SCOPE_L1"), header("TSD_MAINT_SCOPE_LINE")};
-    if (build_l2) begin
-      scopes.push_back(header("TSD_MAINT_SCOPE_L2"));
-      scopes.push_back(header("TSD_MAINT_SCOPE_ALL"));
-    end
+    if (build_l2) scopes.push_back(header("TSD_MAINT_SCOPE_L2"));
+    scopes.push_back(header("TSD_MAINT_SCOPE_ALL"));
     foreach (scopes[index]) begin
       int unsigned target;
       target = $urandom_range(NumCores - 1);
@@ -183,4 +179,192 @@
       maint_finish($sformatf("clean of L1 %0d after reset %0d", NumCores - 1, round));
       clear_error_log();
     end
+  endtask
+
+  // Lines of the directed operation checks, away from every other test's lines
+  localparam longint unsigned MaintBase = PrivateBase + 64'h0300_0000;
+
+  // Load one word after clearing the event log, and say whether the core went to the bus
+  // and whether AXI memory was read for it
+  task automatic probe_load(int unsigned core, longint unsigned line, int unsigned word,
+                            output logic [63:0] data, output bit on_bus, output bit from_memory);
+    int unsigned reads_before;
+    rsp_status_e status;
+    reads_before = reads_of(line);
+    event_log.delete();
+    push_script(core, 3, make_req(OP_LOAD, line_addr(line, word), 8'hff, '0));
+    wait_idle("probe load");
+    data = '0;
+    if (!find_response(core * ThreadsPerCore + 3, OP_LOAD, line, data, status)) begin
+      expect_true(1'b0, $sformatf("the probe load of line 0x%0x got no response", line));
+    end
+    on_bus = count_commits_cmd(line, core, -1, 0) > 0;
+    from_memory = reads_of(line) > reads_before;
+  endtask
+
+  // Where the holder's next load finds a line after an operation
+  typedef enum int unsigned {
+    ResidentL1,
+    ResidentL2,
+    ResidentMemory,
+    ResidentAny
+  } maint_resident_e;
+
+  // Check one line after an operation: memory written or not, where the next load finds it, and
+  // what it reads. old_word is word 1 as memory held it before the stores.
+  task automatic check_maint_effect(string what, longint unsigned line, int unsigned holder,
+                                    logic [63:0] old_word, bit written, bit discarded,
+                                    maint_resident_e resident);
+    logic [63:0] data;
+    logic [63:0] expected;
+    bit on_bus;
+    bit from_memory;
+    if (written) begin
+      check_memory_line(line, what);
+    end else begin
+      expect_true(memory_word(line * WordsPerLine + 1) == old_word, $sformatf(
+                  "%s: memory word 1 of line 0x%0x was written (0x%016x, was 0x%016x)", what,
+                  line, memory_word(line * WordsPerLine + 1), old_word));
+    end
+    probe_load(holder, line, 1, data, on_bus, from_memory);
+    case (resident)
+      ResidentL1:
+      expect_true(!on_bus, $sformatf("%s: line 0x%0x left L1 %0d", what, line, holder));
+      ResidentL2:
+      expect_true(on_bus && !from_memory, $sformatf(
+                  "%s: the load of line 0x%0x by core %0d went to the bus %0d, read memory %0d, expected an L2 hit",
+                  what, line, holder, on_bus, from_memory));
+      ResidentMemory:
+      expect_true(on_bus && from_memory, $sformatf(
+                  "%s: the load of line 0x%0x by core %0d went to the bus %0d, read memory %0d, expected a memory read",
+                  what, line, holder, on_bus, from_memory));
+      default: ;
+    endcase
+    expected = discarded ? old_word : u_model.shadow_word(line * WordsPerLine + 1);
+    expect_true(data == expected, $sformatf("%s: line 0x%0x word 1 reads 0x%016x, expected 0x%016x%s",
+                                            what, line, data, expected,
+                                            discarded ? " from before the discarded stores" : ""));
+  endtask
+
+  // One operation on lines dirty in the target L1, in another L1 and (L2 build) in the L2 only
+  task automatic maint_ops_round(int unsigned round, int unsigned op, int unsigned scope);
+    longint unsigned base;
+    longint unsigned target_lines[2];
+    longint unsigned other_lines[2];
+    longint unsigned l2_lines[2];
+    logic [63:0] old_target[2];
+    logic [63:0] old_other[2];
+    logic [63:0] old_l2[2];
+    int unsigned target;
+    int unsigned other;
+    bit clean;
+    bit inval;
+    bit scope_l1;
+    bit scope_line;
+    bit scope_all;
+    bit scope_l2;
+    string what;
+    target = round % NumCores;
+    other = (round + 1) % NumCores;
+    base = (MaintBase >> OffsetW) + 64 * round;
+    clean = op == header("TSD_MAINT_OP_CLEAN");
+    inval = op == header("TSD_MAINT_OP_INVALIDATE");
+    scope_l1 = scope == header("TSD_MAINT_SCOPE_L1");
+    scope_line = scope == header("TSD_MAINT_SCOPE_LINE");
+    scope_all = scope == header("TSD_MAINT_SCOPE_ALL");
+    scope_l2 = scope == header("TSD_MAINT_SCOPE_L2");
+    what = $sformatf("op %0d scope %0d target %0d", op, scope, scope_line ? other : target);
+
+    // Dirty two lines in each of two L1s, and in the L2 build two lines held by the L2 alone
+    foreach (target_lines[index]) begin
+      target_lines[index] = base + index;
+      other_lines[index] = base + 8 + index;
+      l2_lines[index] = base + 16 + index;
+      old_target[index] = memory_word(target_lines[index] * WordsPerLine + 1);
+      old_other[index] = memory_word(other_lines[index] * WordsPerLine + 1);
+      old_l2[index] = memory_word(l2_lines[index] * WordsPerLine + 1);
+      for (int word = 0; word < WordsPerLine; word += 3) begin
+        push_script(target, 0, make_req(OP_STORE, line_addr(target_lines[index], word), 8'hff,
+                                        {$urandom, $urandom}));
+        push_script(other, 0, make_req(OP_STORE, line_addr(other_lines[index], word), 8'hff,
+                                       {$urandom, $urandom}));
+        if (build_l2) begin
+          push_script(target, 1, make_req(OP_STORE, line_addr(l2_lines[index], word), 8'hff,
+                                          {$urandom, $urandom}));
+        end
+      end
+    end
+    quiesce("dirty the lines of a maintenance round");
+    if (build_l2) begin
+      foreach (l2_lines[index]) evict_from_l1(target, 1, l2_lines[index]);
+    end
+    wait_cycles(100);
+
+    // Run the operation; the model is told of the loss before an invalidate
+    if (inval) u_model.forget_unwritten();
+    maint_start(op, scope, scope_line ? other : target, target_lines[0]);
+    maint_finish(what);
+    wait_cycles(50);
+
+    // Lines dirty in the target L1. A line operation from another core leaves the holder's
+    // copy after a clean unspecified. An L2 clean leaves L1 copies alone.
+    foreach (target_lines[index]) begin
+      bit reached;
+      maint_resident_e resident;
+      reached = scope_l1 || scope_all || (scope_line && (index == 0)) || (scope_l2 && !clean);
+      if (!reached) resident = ResidentL1;
+      else if (clean) resident = scope_line ? ResidentAny : ResidentL1;
+      else if (inval && scope_l1 && build_l2) resident = ResidentL2;
+      else resident = ResidentMemory;
+      check_maint_effect($sformatf("%s, line dirty in the target L1", what), target_lines[index],
+                         target, old_target[index], reached && !inval, reached && inval, resident);
+    end
+
+    // Lines dirty in another L1, which only the whole-cache scopes reach
+    foreach (other_lines[index]) begin
+      bit reached;
+      maint_resident_e resident;
+      reached = scope_all || (scope_l2 && !clean);
+      if (!reached || clean) resident = ResidentL1;
+      else resident = ResidentMemory;
+      check_maint_effect($sformatf("%s, line dirty in another L1", what), other_lines[index],
+                         other, old_other[index], reached && !inval, reached && inval, resident);
+    end
+
+    // Lines dirty in the L2 alone, which only the L2 walk reaches
+    if (build_l2) begin
+      foreach (l2_lines[index]) begin
+        bit reached;
+        maint_resident_e resident;
+        reached = scope_all || scope_l2;
+        if (!reached || clean) resident = ResidentL2;
+        else resident = ResidentMemory;
+        check_maint_effect($sformatf("%s, line dirty in the L2", what), l2_lines[index], target,
+                           old_l2[index], reached && !inval, reached && inval, resident);
+      end
+    end
+    $display("[%0d] maint: %s, memory and every line's next load checked", cycle, what);
+  endtask
+
+  // Every operation at every scope of the build, each on freshly dirtied lines with no traffic
+  task automatic test_maint_ops();
+    int unsigned ops_list[3];
+    int unsigned scopes[$];
+    int unsigned round;
+    log_events = 1'b1;
+    ops_list = '{header("TSD_MAINT_OP_CLEAN"), header("TSD_MAINT_OP_FLUSH"),
+                 header("TSD_MAINT_OP_INVALIDATE")};
+
+    // The L1 and line scopes come first, so the L2 build checks them before any L2 walk
+    scopes = '{header("TSD_MAINT_SCOPE_L1"), header("TSD_MAINT_SCOPE_LINE"),
+               header("TSD_MAINT_SCOPE_ALL")};
+    if (build_l2) scopes = '{scopes[0], scopes[1], header("TSD_MAINT_SCOPE_L2"), scopes[2]};
+    round = 0;
+    foreach (scopes[index]) begin
+      foreach (ops_list[choice]) begin
+        maint_ops_round(round, ops_list[choice], scopes[index]);
+        round++;
+      end
+    end
+    log_events = 1'b0;
   endtask

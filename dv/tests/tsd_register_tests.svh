@@ -260,8 +260,10 @@
                                                     header("TSD_MAINT_SCOPE_L1"), 0));
     read_expect(RegMaintStatus, header("TSD_MAINT_STATUS_BUSY_MASK"));
     write_expect(RegMaintAddrLo, 32'h0000_1000, 1'b1);
+    write_expect(RegMaintAddrHi, 32'h0000_0001, 1'b1);
     write_expect(RegMaintCtrl, maint_fields(header("TSD_MAINT_OP_FLUSH"), 0, 0), 1'b1);
     read_expect(RegMaintAddrLo, '0);
+    read_expect(RegMaintAddrHi, '0);
     waited = 0;
     do begin
       u_apb.read_reg(RegMaintStatus, data, slverr);
@@ -289,6 +291,7 @@
 
   task automatic test_registers();
     longint unsigned line;
+    bit atomics_were_built;
 
     write_expect(RegErrIrqEn, header("TSD_ERR_KIND_ALL"));
     read_expect(RegErrIrqEn, header("TSD_ERR_KIND_ALL"));
@@ -324,5 +327,22 @@
     if (build_l2) evict_from_l2(line);
     wait_cycles(200);
     expect_logged(header("TSD_ERR_AXI_WR_SLVERR"), line_addr(line));
+
+    // A DECERR on a write. The region also fails reads, so cbo.zero takes the line without
+    // reading it and the eviction writes it.
+    atomics_were_built = atomics_built;
+    atomics_built = 1'b1;
+    line = set_line(DecErrBase, 22, 0);
+    push_script(0, 2, make_req(OP_CBO_ZERO, line_addr(line), 8'hff, '0));
+    push_script(0, 2, make_fence(4'b0011, 4'b0011));
+    wait_idle("zero a line in a DECERR region");
+    for (int way = 1; way <= Ways; way++) begin
+      push_script(0, 2, make_req(OP_LOAD, line_addr(set_line(SetBase, 22, way)), 8'hff, '0));
+    end
+    wait_idle("evict it");
+    if (build_l2) evict_from_l2(line);
+    wait_cycles(200);
+    expect_logged(header("TSD_ERR_AXI_WR_DECERR"), line_addr(line));
+    atomics_built = atomics_were_built;
     write_expect(RegErrIrqEn, '0);
   endtask

@@ -273,6 +273,9 @@ module tsd_test_runner
       join
       wait_cycles(40 + (build_l2 ? l2_sweep_cycles : 0));
       drive_unready = 1'b0;
+      expect_true(!slverr && (data == header("TSD_ID_VALUE")), $sformatf(
+                  "an APB read of ID offered in reset %0d answered 0x%08x slverr %0d", round, data,
+                  slverr));
       for (int gid = 0; gid < Threads; gid++) begin
         expect_true(first_accept[gid] >= reset_release_cycle, $sformatf(
                     "thread %0d took no request within the wait after the reset", gid));
@@ -442,6 +445,7 @@ module tsd_test_runner
       "ecc": test_ecc();
       "err_saturate": test_err_saturate();
       "maint": test_maint();
+      "maint_ops": test_maint_ops();
       "maint_reset": test_maint_reset();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
