@@ -151,9 +151,23 @@ Weaknesses not yet mended
        thread was accepted before it answered, no other local thread had a window on the line
        and no window block can be in force. A spurious SC failure outside that case is not
        caught, and in the lock loops of ``top_lrsc_window_c8`` only a few SCs are held to
-       their window. The specification does not say whether a thread's own cbo.flush or
+       their window. A failed SC whose reservation was gone at its acceptance is checked for
+       no bus request only while no other request of its core on the line is in flight (107
+       of 375 failed SCs in ``top_random_amo_lrsc_c8``). The specification does not say whether a thread's own cbo.flush or
        cbo.inval clears its reservation, whether a core's own line stays dirty after its
        cbo.clean, or whether an rl store that answers with the sticky error still writes.
+   * - Error-log saturation
+     - ``top_err_saturate_*`` saturate only ``LOG_COUNT.UNCORRECTABLE`` of L1 0. The
+       ``CORRECTED`` count needs 65,536 corrected reads, and a corrected row is written back,
+       so each would need its own injection. No L2 bank's log is saturated, and ``ERR_COUNT``
+       cannot reach 2^32 errors in simulation.
+   * - Interrupt timing
+     - The tests read ``irq_o`` two cycles after each change of ``ERR_STATUS`` or
+       ``ERR_IRQ_EN``, so the specified one-cycle lag is not checked exactly.
+   * - Maintenance effect under traffic
+     - ``top_maint_*`` check only the end of each operation under traffic, and memory after a
+       clean and a flush of everything without traffic. The effect of each operation on given
+       lines is checked only without traffic (``top_maint_ops_*``).
    * - Full MSHR entry at the ports
      - A pass that meets an entry with four targets waits for that MSHR's install rather than
        replaying. At the ports waiting and replaying look the same, so ``top_merge_full_c2``

@@ -377,6 +377,9 @@
     end else if (lr_log[gid][index].broken) begin
       fail($sformatf("SC by %s tag %0d at 0x%0x performed, but its reservation was cleared: %s",
                      who(gid), item.req.tag, item.req.addr, lr_log[gid][index].broken_why));
+    end else if (lr_log[gid][index].responded && (lr_log[gid][index].status != RSP_OKAY)) begin
+      fail($sformatf("SC by %s tag %0d at 0x%0x performed, but its LR answered %s and set no reservation",
+                     who(gid), item.req.tag, item.req.addr, lr_log[gid][index].status.name()));
     end
     sc_success_count++;
   endfunction

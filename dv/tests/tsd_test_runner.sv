@@ -235,6 +235,29 @@ module tsd_test_runner
       push_script(0, 2, make_req(OP_LOAD, line_addr(line, 2), 8'hff, '0));
       wait_idle("reload the poisoned line");
     end
+
+    // An LR that reads a poisoned word sets no reservation, so the SC right behind it fails
+    atomics_built = 1'b1;
+    log_events = 1'b1;
+    for (int core = 0; core < NumCores; core++) begin
+      longint unsigned line;
+      logic [63:0] data;
+      rsp_status_e status;
+      line = (PoisonBase >> OffsetW) + 64 + core;
+      event_log.delete();
+      push_script(core, 1, make_req(OP_LR, line_addr(line, 1), 8'hff, '0));
+      push_script(core, 1, make_req(OP_SC, line_addr(line, 1), 8'hff, {$urandom, $urandom}));
+      wait_idle("LR and SC on a poisoned word");
+      expect_true(find_response(core * ThreadsPerCore + 1, OP_LR, line, data, status) &&
+                  (status == RSP_POISON), $sformatf(
+                  "the LR of core %0d on a poisoned word answered %s", core, status.name()));
+      expect_true(find_response(core * ThreadsPerCore + 1, OP_SC, line, data, status) &&
+                  (status == RSP_OKAY) && (data == 64'd1), $sformatf(
+                  "the SC of core %0d behind an LR of a poisoned word answered 0x%0x %s", core,
+                  data, status.name()));
+    end
+    log_events = 1'b0;
+    atomics_built = 1'b0;
   endtask
 
   // Reset in the middle of traffic, then an access in the first cycle after it
