@@ -281,7 +281,9 @@ known-issues list until it passes.
        Upgrade commits (M).
    * - ``top_poison_c2``, ``top_poison_c8``
      - DR-10
-     - Poisoned words written back and read again answer ``RSP_POISON``.
+     - Poisoned words written back and read again answer ``RSP_POISON``. An LR of a poisoned
+       word answers ``RSP_POISON`` and sets no reservation, so the SC right behind it must
+       answer 1.
    * - ``l1_accept_rate``, ``top_perf_accept_c2``, ``top_perf_accept_c8``
      - DR-11
      - Four threads, hit-dominated mix with 8 misses outstanding: 0.9 accepted per cycle or
