@@ -237,7 +237,8 @@ module tsd_tb_top
       if (l1_core_req_ready !== '0) fail("a core port is ready while in reset");
       if (l1_core_rsp_valid !== '0) fail("a core port responds while in reset");
       if ({axi_rready, axi_bready} !== '0) fail("the AXI master is ready for R or B in reset");
-      if ({axi_arvalid, axi_awvalid, axi_wvalid} !== '0) fail("the AXI master drives a valid in reset");
+      if ({axi_arvalid, axi_awvalid, axi_wvalid} !== '0)
+        fail("the AXI master drives a valid in reset");
       if (apb_pready !== 1'b0) fail("the APB port is ready while in reset");
     end
   end

@@ -243,18 +243,19 @@ module tsd_test_runner
       longint unsigned line;
       logic [63:0] data;
       rsp_status_e status;
+      bit found;
       line = (PoisonBase >> OffsetW) + 64 + core;
       event_log.delete();
       push_script(core, 1, make_req(OP_LR, line_addr(line, 1), 8'hff, '0));
       push_script(core, 1, make_req(OP_SC, line_addr(line, 1), 8'hff, {$urandom, $urandom}));
       wait_idle("LR and SC on a poisoned word");
-      expect_true(find_response(core * ThreadsPerCore + 1, OP_LR, line, data, status) &&
-                  (status == RSP_POISON), $sformatf(
+      found = find_response(core * ThreadsPerCore + 1, OP_LR, line, data, status);
+      expect_true(found && (status == RSP_POISON), $sformatf(
                   "the LR of core %0d on a poisoned word answered %s", core, status.name()));
-      expect_true(find_response(core * ThreadsPerCore + 1, OP_SC, line, data, status) &&
-                  (status == RSP_OKAY) && (data == 64'd1), $sformatf(
-                  "the SC of core %0d behind an LR of a poisoned word answered 0x%0x %s", core,
-                  data, status.name()));
+      found = find_response(core * ThreadsPerCore + 1, OP_SC, line, data, status);
+      expect_true(
+          found && (status == RSP_OKAY) && (data == 64'd1), $sformatf(
+          "the SC of core %0d behind a poisoned LR answered 0x%0x %s", core, data, status.name()));
     end
     log_events = 1'b0;
     atomics_built = 1'b0;
@@ -296,9 +297,10 @@ module tsd_test_runner
       join
       wait_cycles(40 + (build_l2 ? l2_sweep_cycles : 0));
       drive_unready = 1'b0;
-      expect_true(!slverr && (data == header("TSD_ID_VALUE")), $sformatf(
-                  "an APB read of ID offered in reset %0d answered 0x%08x slverr %0d", round, data,
-                  slverr));
+      expect_true(
+          !slverr && (data == header("TSD_ID_VALUE")), $sformatf(
+          "the APB read of ID offered in reset %0d answered 0x%08x slverr %0d", round, data, slverr
+          ));
       for (int gid = 0; gid < Threads; gid++) begin
         expect_true(first_accept[gid] >= reset_release_cycle, $sformatf(
                     "thread %0d took no request within the wait after the reset", gid));
