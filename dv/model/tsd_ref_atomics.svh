@@ -176,10 +176,10 @@
   function automatic bit core_busy_on_line(int unsigned core, longint unsigned line,
                                            longint except_seq);
     for (int gid = core * ThreadsPerCore; gid < (core + 1) * ThreadsPerCore; gid++) begin
-      foreach (pending_stores[gid][index]) begin
+      for (int index = 0; index < pending_stores[gid].size(); index++) begin
         if (line_of_word(pending_stores[gid][index].word) == line) return 1'b1;
       end
-      foreach (outstanding[gid][index]) begin
+      for (int index = 0; index < outstanding[gid].size(); index++) begin
         if ((outstanding[gid][index].seq != except_seq) &&
             (line_of_req(outstanding[gid][index].req) == line)) begin
           return 1'b1;

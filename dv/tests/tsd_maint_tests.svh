@@ -52,6 +52,71 @@
     $display("[%0d] maint: %s done in %0d cycles", cycle, what, cycle - started);
   endtask
 
+  // Every value each word of the model took from the start of an operation on
+  logic [63:0] start_image[longint unsigned];
+  logic [63:0] later_values[longint unsigned][$];
+  bit watching_stores = 1'b0;
+
+  task automatic watch_stores();
+    start_image = u_model.shadow;
+    later_values.delete();
+    watching_stores = 1'b1;
+    fork
+      while (watching_stores) begin
+        @(posedge clk_i);
+        foreach (u_model.shadow[word]) begin
+          bit changed;
+          if (later_values.exists(word)) changed = u_model.shadow[word] !== later_values[word][$];
+          else if (start_image.exists(word)) changed = u_model.shadow[word] !== start_image[word];
+          else changed = 1'b1;
+          if (changed) later_values[word].push_back(u_model.shadow[word]);
+        end
+      end
+    join_none
+  endtask
+
+  // After a clean or flush of everything, every byte of memory holds its value at the start
+  // or one that a store wrote after it
+  task automatic check_memory_not_older(string what);
+    int unsigned mismatches;
+    int unsigned words;
+    watching_stores = 1'b0;
+    mismatches = 0;
+    words = 0;
+    foreach (u_model.shadow[word]) begin
+      logic [63:0] seen;
+      logic [63:0] start_value;
+      logic [7:0] lost;
+      if (shadow_poison.exists(word) && shadow_poison[word]) continue;
+      seen = memory_word(word);
+      start_value = start_image.exists(word) ? start_image[word] : initial_word(word);
+      lost = u_model.unknown_bytes(word);
+      words++;
+      for (int byte_index = 0; byte_index < 8; byte_index++) begin
+        bit matched;
+        if (lost[byte_index]) continue;
+        matched = seen[byte_index*8+:8] == start_value[byte_index*8+:8];
+        if (later_values.exists(word)) begin
+          for (int index = 0; index < later_values[word].size(); index++) begin
+            if (seen[byte_index*8+:8] == later_values[word][index][byte_index*8+:8]) matched = 1'b1;
+          end
+        end
+        if (!matched) begin
+          mismatches++;
+          if (mismatches <= 8) begin
+            expect_true(1'b0, $sformatf(
+                        "%s: memory word 0x%0x byte %0d holds 0x%02x, older than its value 0x%02x at the start",
+                        what, word, byte_index, seen[byte_index*8+:8],
+                        start_value[byte_index*8+:8]));
+          end
+        end
+      end
+    end
+    checks++;
+    $display("[%0d] maint: %s, %0d words of memory at least as new as at the start", cycle, what,
+             words);
+  endtask
+
   // Quiet every thread and let every buffered store perform
   task automatic quiesce(string what);
     wait_idle(what);
@@ -97,11 +162,16 @@
         target = $urandom_range(NumCores - 1);
         start_random(ops / 4);
         wait_cycles(200 + $urandom_range(200));
+        if (scopes[index] == header("TSD_MAINT_SCOPE_ALL")) watch_stores();
         maint_start(ops_list[choice], scopes[index], target,
                     (SharedBase >> OffsetW) + $urandom_range(shared_lines - 1));
         expect_true(irq_i == 1'b0, "interrupt raised before a maintenance operation ended");
         maint_finish($sformatf("op %0d scope %0d target %0d under traffic", ops_list[choice],
                                scopes[index], target), 50000, 1'b1);
+        if (scopes[index] == header("TSD_MAINT_SCOPE_ALL")) begin
+          check_memory_not_older($sformatf("op %0d of everything under traffic",
+                                           ops_list[choice]));
+        end
       end
     end
 
