@@ -85,6 +85,14 @@ Failing tests
        ``top_maint_ops_l2_c8``
      - The L2 maintenance walk is not built (see above). ``top_maint_ops_l2_*`` check the L1
        and line scopes first, and these pass.
+   * - ``top_maint_traffic_c2``
+     - After a clean of everything under traffic, memory word 0x20009 still holds a value
+       older than the one it had at ``START``. The line was M in core 1 at ``START``, moved
+       between the L1s by ReadUnique and ReadShared during the walk, and was never cleaned,
+       so the specification's rule for memory at ``DONE`` is not met while dirty lines migrate.
+       ``top_maint_traffic_c8`` passes.
+   * - ``top_maint_traffic_l2_c2``, ``top_maint_traffic_l2_c8``
+     - The L2 maintenance walk is not built (see above).
    * - ``top_perf_accept_l2_c8``, ``top_perf_stream_binv_l2_c8``
      - Targets not met (see above).
 
@@ -165,9 +173,9 @@ Weaknesses not yet mended
      - The tests read ``irq_o`` two cycles after each change of ``ERR_STATUS`` or
        ``ERR_IRQ_EN``, so the specified one-cycle lag is not checked exactly.
    * - Maintenance effect under traffic
-     - ``top_maint_*`` check only the end of each operation under traffic, and memory after a
-       clean and a flush of everything without traffic. The effect of each operation on given
-       lines is checked only without traffic (``top_maint_ops_*``).
+     - Under traffic only the clean and flush of everything are checked for their effect on
+       memory (``top_maint_traffic_*``). The one-L1 and one-line operations are checked for
+       their effect only without traffic (``top_maint_ops_*``).
    * - Full MSHR entry at the ports
      - A pass that meets an entry with four targets waits for that MSHR's install rather than
        replaying. At the ports waiting and replaying look the same, so ``top_merge_full_c2``

@@ -568,6 +568,11 @@ within 50,000 cycles with ``DONE``, the ``MAINT_DONE`` class and the interrupt. 
 traffic stopped, a clean and then a flush of everything (every L1 in turn in the bus-only
 build, ``SCOPE`` ALL in the L2 build) must leave every word of AXI memory equal to the
 model's, and after the flush each load of a sample of lines must read memory.
+``top_maint_traffic_c2`` and ``top_maint_traffic_c8`` (and the L2-build twins) run the same
+sequence and also check memory after the clean and the flush of everything under traffic.
+From the start of the operation the bench records every value the model gives each word, and
+at ``DONE`` every byte of AXI memory must hold its value at the start or a later one.
+
 ``top_maint_reset_c2`` and ``top_maint_reset_c8`` (and the L2-build twins) reset the block
 three times during a flush, read ``MAINT_STATUS`` from the first cycle after the release (zero,
 no interrupt) and run a clean to its end.
@@ -638,12 +643,14 @@ that the case took place, not only that the data came out right.
        and ``MAINT_DONE``. It is sampled two cycles after each change, so its one-cycle lag
        is not checked exactly.
    * - maintenance under random traffic
-     - ``top_maint_*``
+     - ``top_maint_*``, ``top_maint_traffic_*``
      - Clean and flush at every scope of the build under traffic, then invalidate under
        loads, each ending with ``DONE``, the class and the interrupt. After a clean and a
        flush of everything without traffic, every word of AXI memory equals the model and
-       each sampled line is read from memory again. Under traffic only the end of the
-       operation is checked, not its effect.
+       each sampled line is read from memory again. ``top_maint_traffic_*`` also check that
+       at ``DONE`` of a clean or flush of everything under traffic no byte of memory is
+       older than at the start. The one-L1 and one-line operations under traffic are checked
+       only for their end.
    * - effect of each maintenance operation
      - ``top_maint_ops_*``
      - Clean, flush and invalidate at every scope, each on lines dirty in the target L1, in

@@ -105,6 +105,16 @@
     wait_idle("evict a line from the L2");
   endtask
 
+  // Push a line out of the L2 with lines of its L2 set taken from another region, for a line
+  // whose own region fails reads
+  task automatic evict_from_l2_outside(longint unsigned line, longint unsigned base);
+    for (int way = 1; way <= 2 * L2Ways; way++) begin
+      push_script(1, 3, make_req(OP_LOAD, line_addr(base + line % L2Slices + way * L2Slices),
+                                 8'hff, '0));
+    end
+    wait_idle("evict a line from the L2");
+  endtask
+
   // Push a dirty line out to AXI memory in either build
   task automatic write_back_line(int unsigned core, longint unsigned line);
     evict_from_l1(core, 0, line);

@@ -143,8 +143,9 @@
     if (u_model.check_memory_image({what, " of everything"}) != 0) directed_fails++;
   endtask
 
-  // Every operation under random traffic, then whole-memory checks
-  task automatic test_maint();
+  // Every operation under random traffic, then whole-memory checks. With memory_under_traffic
+  // the clean and flush of everything under traffic also check memory.
+  task automatic test_maint(bit memory_under_traffic = 1'b0);
     bit atomics_were_built;
     int unsigned ops_list[2];
     int unsigned scopes[$];
@@ -162,13 +163,15 @@
         target = $urandom_range(NumCores - 1);
         start_random(ops / 4);
         wait_cycles(200 + $urandom_range(200));
-        if (scopes[index] == header("TSD_MAINT_SCOPE_ALL")) watch_stores();
+        if (memory_under_traffic && (scopes[index] == header("TSD_MAINT_SCOPE_ALL"))) begin
+          watch_stores();
+        end
         maint_start(ops_list[choice], scopes[index], target,
                     (SharedBase >> OffsetW) + $urandom_range(shared_lines - 1));
         expect_true(irq_i == 1'b0, "interrupt raised before a maintenance operation ended");
         maint_finish($sformatf("op %0d scope %0d target %0d under traffic", ops_list[choice],
                                scopes[index], target), 50000, 1'b1);
-        if (scopes[index] == header("TSD_MAINT_SCOPE_ALL")) begin
+        if (memory_under_traffic && (scopes[index] == header("TSD_MAINT_SCOPE_ALL"))) begin
           check_memory_not_older($sformatf("op %0d of everything under traffic",
                                            ops_list[choice]));
         end

@@ -341,15 +341,7 @@
     end
     wait_idle("evict it");
 
-    // Evict it from the L2 with lines of its L2 set outside the region, which fail no read
-    if (build_l2) begin
-      for (int way = 1; way <= 2 * L2Ways; way++) begin
-        push_script(1, 3, make_req(OP_LOAD, line_addr((PrivateBase >> OffsetW) + 64'h10_0000 +
-                                                      line % L2Slices + way * L2Slices), 8'hff,
-                                   '0));
-      end
-      wait_idle("evict it from the L2");
-    end
+    if (build_l2) evict_from_l2_outside(line, (PrivateBase >> OffsetW) + 64'h10_0000);
     wait_cycles(200);
     expect_logged(header("TSD_ERR_AXI_WR_DECERR"), line_addr(line));
     atomics_built = atomics_were_built;

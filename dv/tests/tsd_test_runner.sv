@@ -470,6 +470,7 @@ module tsd_test_runner
       "ecc": test_ecc();
       "err_saturate": test_err_saturate();
       "maint": test_maint();
+      "maint_traffic": test_maint(1'b1);
       "maint_ops": test_maint_ops();
       "maint_reset": test_maint_reset();
       default: $fatal(1, "unknown test %s", test_name);
