@@ -160,10 +160,11 @@ Weaknesses not yet mended
        and no window block can be in force. A spurious SC failure outside that case is not
        caught, and in the lock loops of ``top_lrsc_window_c8`` only a few SCs are held to
        their window. A failed SC whose reservation was gone at its acceptance is checked for
-       no bus request only while no other request of its core on the line is in flight (107
-       of 375 failed SCs in ``top_random_amo_lrsc_c8``). The specification does not say whether a thread's own cbo.flush or
-       cbo.inval clears its reservation, whether a core's own line stays dirty after its
-       cbo.clean, or whether an rl store that answers with the sticky error still writes.
+       no bus request only while no other request of its core on the line is in flight, which
+       holds 107 of 375 failed SCs (``make test``, ``top_random_amo_lrsc_c8``). The
+       specification does not say whether a thread's own cbo.flush or cbo.inval clears its
+       reservation, whether a core's own line stays dirty after its cbo.clean, or whether an
+       rl store that answers with the sticky error still writes.
    * - Error-log saturation
      - ``top_err_saturate_*`` saturate only ``LOG_COUNT.UNCORRECTABLE`` of L1 0. The
        ``CORRECTED`` count needs 65,536 corrected reads, and a corrected row is written back,
