@@ -117,6 +117,39 @@
              words);
   endtask
 
+  // A line clean or flush acts as the CBO of its target L1: that L1 committed CleanShared or
+  // CleanInvalid after the start, and memory holds the line as it stood at that commit unless
+  // a later write-back of the line superseded it
+  task automatic check_line_cleaned(int unsigned core, longint unsigned line, longint started,
+                                    string what);
+    int unsigned mismatches;
+    if (!u_model.cbo_commit[core].exists(line) ||
+        (u_model.cbo_commit[core][line].cycle < started)) begin
+      expect_true(1'b0, $sformatf("%s: L1 %0d committed no clean of the line", what, core));
+      return;
+    end
+    if (u_model.cbo_commit[core][line].generation != u_model.memory_generation[line]) begin
+      $display("[%0d] maint: %s, memory superseded after the commit", cycle, what);
+      return;
+    end
+    mismatches = 0;
+    for (int word = 0; word < WordsPerLine; word++) begin
+      logic [63:0] mask;
+      for (int byte_index = 0; byte_index < 8; byte_index++) begin
+        mask[byte_index*8+:8] = u_model.cbo_commit[core][line].unknown[word][byte_index] ? 8'h00 :
+            8'hff;
+      end
+      if (((memory_word(line * WordsPerLine + word) ^ u_model.cbo_commit[core][line].words[word]) &
+           mask) != 0) begin
+        mismatches++;
+      end
+    end
+    expect_true(mismatches == 0, $sformatf(
+                "%s: %0d words of memory differ from the line at its commit in cycle %0d", what,
+                mismatches, u_model.cbo_commit[core][line].cycle));
+    $display("[%0d] maint: %s, memory holds the line as at its commit", cycle, what);
+  endtask
+
   // Quiet every thread and let every buffered store perform
   task automatic quiesce(string what);
     wait_idle(what);
@@ -160,20 +193,27 @@
       scopes.push_back(header("TSD_MAINT_SCOPE_ALL"));
       foreach (scopes[index]) begin
         int unsigned target;
+        longint unsigned line;
+        longint started;
         target = $urandom_range(NumCores - 1);
         start_random(ops / 4);
         wait_cycles(200 + $urandom_range(200));
         if (memory_under_traffic && (scopes[index] == header("TSD_MAINT_SCOPE_ALL"))) begin
           watch_stores();
         end
-        maint_start(ops_list[choice], scopes[index], target,
-                    (SharedBase >> OffsetW) + $urandom_range(shared_lines - 1));
+        line = (SharedBase >> OffsetW) + $urandom_range(shared_lines - 1);
+        started = cycle;
+        maint_start(ops_list[choice], scopes[index], target, line);
         expect_true(irq_i == 1'b0, "interrupt raised before a maintenance operation ended");
         maint_finish($sformatf("op %0d scope %0d target %0d under traffic", ops_list[choice],
                                scopes[index], target), 50000, 1'b1);
         if (memory_under_traffic && (scopes[index] == header("TSD_MAINT_SCOPE_ALL"))) begin
           check_memory_not_older($sformatf("op %0d of everything under traffic",
                                            ops_list[choice]));
+        end
+        if (memory_under_traffic && (scopes[index] == header("TSD_MAINT_SCOPE_LINE"))) begin
+          check_line_cleaned(target, line, started, $sformatf("op %0d of line 0x%0x under traffic",
+                                                             ops_list[choice], line));
         end
       end
     end
