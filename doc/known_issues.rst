@@ -174,8 +174,8 @@ Weaknesses not yet mended
      - The tests read ``irq_o`` two cycles after each change of ``ERR_STATUS`` or
        ``ERR_IRQ_EN``, so the specified one-cycle lag is not checked exactly.
    * - Maintenance effect under traffic
-     - Under traffic only the clean and flush of everything are checked for their effect on
-       memory (``top_maint_traffic_*``). The one-L1 and one-line operations are checked for
+     - Under traffic only the clean and flush of everything and of one line are checked for
+       their effect on memory (``top_maint_traffic_*``). The one-L1 operations are checked for
        their effect only without traffic (``top_maint_ops_*``).
    * - Full MSHR entry at the ports
      - A pass that meets an entry with four targets waits for that MSHR's install rather than

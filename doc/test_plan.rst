@@ -571,7 +571,10 @@ model's, and after the flush each load of a sample of lines must read memory.
 ``top_maint_traffic_c2`` and ``top_maint_traffic_c8`` (and the L2-build twins) run the same
 sequence and also check memory after the clean and the flush of everything under traffic.
 From the start of the operation the bench records every value the model gives each word, and
-at ``DONE`` every byte of AXI memory must hold its value at the start or a later one.
+at ``DONE`` every byte of AXI memory must hold its value at the start or a later one. A line
+clean or flush under traffic must have committed CleanShared or CleanInvalid from its target
+L1 after the start, and memory must hold the line as it stood at that commit unless a later
+write-back superseded it, as for a thread's CBO.
 
 ``top_maint_reset_c2`` and ``top_maint_reset_c8`` (and the L2-build twins) reset the block
 three times during a flush, read ``MAINT_STATUS`` from the first cycle after the release (zero,
@@ -649,8 +652,8 @@ that the case took place, not only that the data came out right.
        flush of everything without traffic, every word of AXI memory equals the model and
        each sampled line is read from memory again. ``top_maint_traffic_*`` also check that
        at ``DONE`` of a clean or flush of everything under traffic no byte of memory is
-       older than at the start. The one-L1 and one-line operations under traffic are checked
-       only for their end.
+       older than at the start, and that a line clean or flush left memory as the line stood at
+       its commit. The one-L1 operations under traffic are checked only for their end.
    * - effect of each maintenance operation
      - ``top_maint_ops_*``
      - Clean, flush and invalidate at every scope, each on lines dirty in the target L1, in
