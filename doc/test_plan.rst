@@ -642,10 +642,10 @@ that the case took place, not only that the data came out right.
    * - interrupt asserted and cleared
      - ``top_ecc_*``, ``top_registers_*``, ``top_register_map_*``, ``top_maint_*``
      - ``irq_o`` is read at the port while a class is pending with its enable set and after
-       the status write clears it, for ``ECC_CORR``, ``ECC_UNCORR``, the four AXI classes and
-       ``MAINT_DONE``. The two ECC classes are also checked pending with the enable clear.
-       ``STORE_DROP`` is checked in ``ERR_STATUS`` only. The port is sampled two cycles after
-       each change, so its one-cycle lag is not checked exactly.
+       the status write clears it, for ``ECC_CORR``, ``ECC_UNCORR``, the four AXI classes,
+       ``STORE_DROP`` and ``MAINT_DONE``. The two ECC classes are also checked pending with
+       the enable clear. The port is sampled two cycles after each change, so its one-cycle
+       lag is not checked exactly.
    * - maintenance under random traffic
      - ``top_maint_*``, ``top_maint_traffic_*``
      - Clean and flush at every scope of the build under traffic, then invalidate under

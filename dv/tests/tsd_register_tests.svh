@@ -313,7 +313,10 @@
     wait_idle("store to a SLVERR region");
     read_expect(RegErrStatus, 32'(1) << header("TSD_ERR_STORE_DROP"),
                 32'(1) << header("TSD_ERR_STORE_DROP"));
+    expect_true(irq_i == 1'b1, "interrupt not raised for a dropped store");
     clear_error_log();
+    wait_cycles(2);
+    expect_true(irq_i == 1'b0, "interrupt still raised after the dropped store was cleared");
 
     // A write error on a victim's WriteBack
     line = set_line(WrErrBase, 21, 0);
