@@ -171,8 +171,8 @@ Weaknesses not yet mended
        so each would need its own injection. No L2 bank's log is saturated, and ``ERR_COUNT``
        cannot reach 2^32 errors in simulation.
    * - Interrupt timing
-     - The tests read ``irq_o`` two cycles after each change of ``ERR_STATUS`` or
-       ``ERR_IRQ_EN``, so the specified one-cycle lag is not checked exactly.
+     - The one-cycle lag of ``irq_o`` is checked exactly only for the two ECC classes after a
+       write of ``ERR_IRQ_EN`` or ``ERR_STATUS``. The lag after an error event is not checked.
    * - Maintenance effect under traffic
      - Under traffic only the clean and flush of everything and of one line are checked for
        their effect on memory (``top_maint_traffic_*``). The one-L1 operations are checked for

@@ -643,9 +643,9 @@ that the case took place, not only that the data came out right.
      - ``top_ecc_*``, ``top_registers_*``, ``top_register_map_*``, ``top_maint_*``
      - ``irq_o`` is read at the port while a class is pending with its enable set and after
        the status write clears it, for ``ECC_CORR``, ``ECC_UNCORR``, the four AXI classes,
-       ``STORE_DROP`` and ``MAINT_DONE``. The two ECC classes are also checked pending with
-       the enable clear. The port is sampled two cycles after each change, so its one-cycle
-       lag is not checked exactly.
+       ``STORE_DROP`` and ``MAINT_DONE``. For the two ECC classes, checked also pending with
+       the enable clear, ``irq_o`` must change exactly one cycle after the edge that takes the
+       enable or clear write. The other classes are sampled two cycles after each change.
    * - maintenance under random traffic
      - ``top_maint_*``, ``top_maint_traffic_*``
      - Clean and flush at every scope of the build under traffic, then invalidate under

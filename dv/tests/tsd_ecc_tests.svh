@@ -262,20 +262,25 @@
     load_word(0, 2, index);
   endtask
 
-  // Interrupt of one class: raised with its enable, cleared by the status write
+  // Interrupt of one class: raised with its enable, cleared by the status write. A write
+  // returns at the falling edge after the edge that took it, and irq_o follows one cycle later.
   task automatic check_irq_class(int unsigned class_bit);
     write_expect(RegErrIrqEn, '0);
     wait_cycles(2);
     expect_true(irq_i == 1'b0, $sformatf("interrupt raised with class %0d pending and disabled",
                                          class_bit));
     write_expect(RegErrIrqEn, 32'(1) << class_bit);
-    wait_cycles(2);
-    expect_true(irq_i == 1'b1, $sformatf("no interrupt with class %0d pending and enabled",
-                                         class_bit));
+    expect_true(irq_i == 1'b0, $sformatf(
+                "interrupt raised in the cycle that took the enable of class %0d", class_bit));
+    @(negedge clk_i);
+    expect_true(irq_i == 1'b1, $sformatf(
+                "no interrupt one cycle after the enable of pending class %0d", class_bit));
     write_expect(RegErrStatus, 32'(1) << class_bit);
-    wait_cycles(2);
-    expect_true(irq_i == 1'b0, $sformatf("interrupt still raised after class %0d was cleared",
-                                         class_bit));
+    expect_true(irq_i == 1'b1, $sformatf(
+                "interrupt fell in the cycle that took the clear of class %0d", class_bit));
+    @(negedge clk_i);
+    expect_true(irq_i == 1'b0, $sformatf(
+                "interrupt still raised one cycle after class %0d was cleared", class_bit));
     write_expect(RegErrIrqEn, '0);
   endtask
 
