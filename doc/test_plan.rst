@@ -602,7 +602,9 @@ test runs from random initial register state (``-initreg random``).
 three times under random traffic and offer a load on every thread from the cycle after the
 reset is asserted. The readies must rise exactly in cycle 1 after the two-stage synchronizer
 (bus-only build) or in cycle 256 at the end of the L2 sweep, each core must take its first
-load in that cycle, and an APB read offered from the release must end no earlier.
+load in that cycle, and an APB read offered from the release must end no earlier. Because every
+line is I after a reset, the perform record must show each thread's first load served from an
+MSHR line buffer.
 
 Requirement audit of the register, ECC, maintenance and reset tests
 -------------------------------------------------------------------
@@ -672,8 +674,9 @@ that the case took place, not only that the data came out right.
      - ``top_reset_sweep_*``, ``top_reset_mid_*``
      - Loads are offered on every thread through the reset. The readies must rise in the
        cycle the specification gives (cycle 1, or 256 after the L2 sweep) and each core must
-       take its first load in that cycle. An APB read of ``ID`` offered from the release ends
-       no earlier, and reads ``ID``.
+       take its first load in that cycle, served from an MSHR line buffer because every line
+       is I. An APB read of ``ID`` offered from the release ends no earlier, and reads
+       ``ID``.
    * - register reset values, access types and ``PSLVERR``
      - ``top_register_map_*``, ``top_registers_*``
      - Offsets, fields, reset values and access masks come from ``sw/tsd_regs.h`` through

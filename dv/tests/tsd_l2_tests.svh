@@ -216,6 +216,8 @@
       $display("[%0d] reset %0d asserted with %0d requests outstanding", cycle, round,
                thread_outstanding.sum());
       apb_done = -1;
+      event_log.delete();
+      log_events = 1'b1;
       fork
         reset_block(4 + $urandom_range(10));
         begin
@@ -268,6 +270,26 @@
                     "core %0d offered loads from the release, took the first at %0d, ready rose at %0d",
                     core, first, ready_seen));
       end
+      // Every line is I after the reset, so the first load of each thread is served by an MSHR
+      wait_cycles(400);
+      for (int gid = 0; gid < Threads; gid++) begin
+        longint unsigned line;
+        log_rec_t performed;
+        performed.cycle = -1;
+        line = (SharedBase >> OffsetW) + gid % 4;
+        foreach (event_log[index]) begin
+          if ((event_log[index].kind == LogAccept) && (event_log[index].gid == gid) &&
+              (event_log[index].line == line) && (event_log[index].cycle >= reset_release_cycle)) begin
+            performed = perform_of(gid, event_log[index].tag, line);
+            break;
+          end
+        end
+        expect_true(from_line_buffer(performed), $sformatf(
+                    "thread %0d's first load of line 0x%0x after the reset performed at %0d from %s",
+                    gid, line, performed.cycle, (performed.cycle < 0) ? "nowhere" :
+                    performed.perf.src.name()));
+      end
+      log_events = 1'b0;
       wait (apb_done >= 0);
       expect_true((apb_done >= ready_seen) && (data == header("TSD_ID_VALUE")) && !slverr,
                   $sformatf("an APB read from the release ended at %0d with 0x%08x, the cores were ready at %0d",
