@@ -58,10 +58,6 @@ Failing tests
 
    * - test
      - reason
-   * - ``top_copyback_snoop_l2_c2``, ``top_copyback_snoop_l2_c8``
-     - In the L2 build the L2 acknowledges a WriteBack 8 cycles after its commit (27 in the
-       bus-only build), so no round puts the other core's request on the ordered victim and
-       the test cannot show its case. Its data checks pass.
    * - ``top_perf_accept_l2_c8``, ``top_perf_stream_binv_l2_c8``
      - Targets not met (see above).
 
@@ -152,9 +148,24 @@ Weaknesses not yet mended
        thread was accepted before it answered, no other local thread had a window on the line
        and no window block can be in force. A spurious SC failure outside that case is not
        caught, and in the lock loops of ``top_lrsc_window_c8`` only a few SCs are held to
-       their window. The specification does not say whether a thread's own cbo.flush or
-       cbo.inval clears its reservation, whether a core's own line stays dirty after its
-       cbo.clean, or whether an rl store that answers with the sticky error still writes.
+       their window. A failed SC whose reservation was gone at its acceptance is checked for
+       no bus request only while no other request of its core on the line is in flight, which
+       holds 107 of 375 failed SCs (``make test``, ``top_random_amo_lrsc_c8``). The
+       specification does not say whether a thread's own cbo.flush or cbo.inval clears its
+       reservation, whether a core's own line stays dirty after its cbo.clean, or whether an
+       rl store that answers with the sticky error still writes.
+   * - Error-log saturation
+     - ``top_err_saturate_*`` saturate only ``LOG_COUNT.UNCORRECTABLE`` of L1 0. The
+       ``CORRECTED`` count needs 65,536 corrected reads, and a corrected row is written back,
+       so each would need its own injection. No L2 bank's log is saturated, and ``ERR_COUNT``
+       cannot reach 2^32 errors in simulation.
+   * - Interrupt timing
+     - The one-cycle lag of ``irq_o`` is checked exactly only for the two ECC classes after a
+       write of ``ERR_IRQ_EN`` or ``ERR_STATUS``. The lag after an error event is not checked.
+   * - Maintenance effect under traffic
+     - Under traffic only the clean and flush of everything and of one line are checked for
+       their effect on memory (``top_maint_traffic_*``). The one-L1 operations are checked for
+       their effect only without traffic (``top_maint_ops_*``).
    * - Full MSHR entry at the ports
      - A pass that meets an entry with four targets waits for that MSHR's install rather than
        replaying. At the ports waiting and replaying look the same, so ``top_merge_full_c2``

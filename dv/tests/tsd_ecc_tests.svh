@@ -105,6 +105,16 @@
     wait_idle("evict a line from the L2");
   endtask
 
+  // Push a line out of the L2 with lines of its L2 set taken from another region, for a line
+  // whose own region fails reads
+  task automatic evict_from_l2_outside(longint unsigned line, longint unsigned base);
+    for (int way = 1; way <= 2 * L2Ways; way++) begin
+      push_script(1, 3, make_req(OP_LOAD, line_addr(base + line % L2Slices + way * L2Slices),
+                                 8'hff, '0));
+    end
+    wait_idle("evict a line from the L2");
+  endtask
+
   // Push a dirty line out to AXI memory in either build
   task automatic write_back_line(int unsigned core, longint unsigned line);
     evict_from_l1(core, 0, line);
@@ -224,6 +234,8 @@
     wait_cycles(200);
     expect_log(source, header("TSD_ERR_ECC_CORR"), header("TSD_ORIGIN_COPY"), index, 1, 0);
     check_memory_line(line, "L2 victim with a corrected word");
+    expect_true(!axi_poison.exists(index) || !axi_poison[index], $sformatf(
+                "word 0x%0x left the L2 poisoned after a single-bit error", index));
   endtask
 
   // Double-bit error in an L2 bank: poison to the core, logged, WUSER on the way out
@@ -250,20 +262,25 @@
     load_word(0, 2, index);
   endtask
 
-  // Interrupt of one class: raised with its enable, cleared by the status write
+  // Interrupt of one class: raised with its enable, cleared by the status write. A write
+  // returns at the falling edge after the edge that took it, and irq_o follows one cycle later.
   task automatic check_irq_class(int unsigned class_bit);
     write_expect(RegErrIrqEn, '0);
     wait_cycles(2);
     expect_true(irq_i == 1'b0, $sformatf("interrupt raised with class %0d pending and disabled",
                                          class_bit));
     write_expect(RegErrIrqEn, 32'(1) << class_bit);
-    wait_cycles(2);
-    expect_true(irq_i == 1'b1, $sformatf("no interrupt with class %0d pending and enabled",
-                                         class_bit));
+    expect_true(irq_i == 1'b0, $sformatf(
+                "interrupt raised in the cycle that took the enable of class %0d", class_bit));
+    @(negedge clk_i);
+    expect_true(irq_i == 1'b1, $sformatf(
+                "no interrupt one cycle after the enable of pending class %0d", class_bit));
     write_expect(RegErrStatus, 32'(1) << class_bit);
-    wait_cycles(2);
-    expect_true(irq_i == 1'b0, $sformatf("interrupt still raised after class %0d was cleared",
-                                         class_bit));
+    expect_true(irq_i == 1'b1, $sformatf(
+                "interrupt fell in the cycle that took the clear of class %0d", class_bit));
+    @(negedge clk_i);
+    expect_true(irq_i == 1'b0, $sformatf(
+                "interrupt still raised one cycle after class %0d was cleared", class_bit));
     write_expect(RegErrIrqEn, '0);
   endtask
 

@@ -52,6 +52,104 @@
     $display("[%0d] maint: %s done in %0d cycles", cycle, what, cycle - started);
   endtask
 
+  // Every value each word of the model took from the start of an operation on
+  logic [63:0] start_image[longint unsigned];
+  logic [63:0] later_values[longint unsigned][$];
+  bit watching_stores = 1'b0;
+
+  task automatic watch_stores();
+    start_image = u_model.shadow;
+    later_values.delete();
+    watching_stores = 1'b1;
+    fork
+      while (watching_stores) begin
+        @(posedge clk_i);
+        foreach (u_model.shadow[word]) begin
+          bit changed;
+          if (later_values.exists(word)) changed = u_model.shadow[word] !== later_values[word][$];
+          else if (start_image.exists(word)) changed = u_model.shadow[word] !== start_image[word];
+          else changed = 1'b1;
+          if (changed) later_values[word].push_back(u_model.shadow[word]);
+        end
+      end
+    join_none
+  endtask
+
+  // After a clean or flush of everything, every byte of memory holds its value at the start
+  // or one that a store wrote after it
+  task automatic check_memory_not_older(string what);
+    int unsigned mismatches;
+    int unsigned words;
+    watching_stores = 1'b0;
+    mismatches = 0;
+    words = 0;
+    foreach (u_model.shadow[word]) begin
+      logic [63:0] seen;
+      logic [63:0] start_value;
+      logic [7:0] lost;
+      if (shadow_poison.exists(word) && shadow_poison[word]) continue;
+      seen = memory_word(word);
+      start_value = start_image.exists(word) ? start_image[word] : initial_word(word);
+      lost = u_model.unknown_bytes(word);
+      words++;
+      for (int byte_index = 0; byte_index < 8; byte_index++) begin
+        bit matched;
+        if (lost[byte_index]) continue;
+        matched = seen[byte_index*8+:8] == start_value[byte_index*8+:8];
+        if (later_values.exists(word)) begin
+          for (int index = 0; index < later_values[word].size(); index++) begin
+            if (seen[byte_index*8+:8] == later_values[word][index][byte_index*8+:8]) matched = 1'b1;
+          end
+        end
+        if (!matched) begin
+          mismatches++;
+          if (mismatches <= 8) begin
+            expect_true(1'b0, $sformatf(
+                        "%s: memory word 0x%0x byte %0d holds 0x%02x, older than its value 0x%02x at the start",
+                        what, word, byte_index, seen[byte_index*8+:8],
+                        start_value[byte_index*8+:8]));
+          end
+        end
+      end
+    end
+    checks++;
+    $display("[%0d] maint: %s, %0d words of memory at least as new as at the start", cycle, what,
+             words);
+  endtask
+
+  // A line clean or flush acts as the CBO of its target L1: that L1 committed CleanShared or
+  // CleanInvalid after the start, and memory holds the line as it stood at that commit unless
+  // a later write-back of the line superseded it
+  task automatic check_line_cleaned(int unsigned core, longint unsigned line, longint started,
+                                    string what);
+    int unsigned mismatches;
+    if (!u_model.cbo_commit[core].exists(line) ||
+        (u_model.cbo_commit[core][line].cycle < started)) begin
+      expect_true(1'b0, $sformatf("%s: L1 %0d committed no clean of the line", what, core));
+      return;
+    end
+    if (u_model.cbo_commit[core][line].generation != u_model.memory_generation[line]) begin
+      $display("[%0d] maint: %s, memory superseded after the commit", cycle, what);
+      return;
+    end
+    mismatches = 0;
+    for (int word = 0; word < WordsPerLine; word++) begin
+      logic [63:0] mask;
+      for (int byte_index = 0; byte_index < 8; byte_index++) begin
+        mask[byte_index*8+:8] = u_model.cbo_commit[core][line].unknown[word][byte_index] ? 8'h00 :
+            8'hff;
+      end
+      if (((memory_word(line * WordsPerLine + word) ^ u_model.cbo_commit[core][line].words[word]) &
+           mask) != 0) begin
+        mismatches++;
+      end
+    end
+    expect_true(mismatches == 0, $sformatf(
+                "%s: %0d words of memory differ from the line at its commit in cycle %0d", what,
+                mismatches, u_model.cbo_commit[core][line].cycle));
+    $display("[%0d] maint: %s, memory holds the line as at its commit", cycle, what);
+  endtask
+
   // Quiet every thread and let every buffered store perform
   task automatic quiesce(string what);
     wait_idle(what);
@@ -78,8 +176,9 @@
     if (u_model.check_memory_image({what, " of everything"}) != 0) directed_fails++;
   endtask
 
-  // Every operation under random traffic, then whole-memory checks
-  task automatic test_maint();
+  // Every operation under random traffic, then whole-memory checks. With memory_under_traffic
+  // the clean and flush of everything under traffic also check memory.
+  task automatic test_maint(bit memory_under_traffic = 1'b0);
     bit atomics_were_built;
     int unsigned ops_list[2];
     int unsigned scopes[$];
@@ -90,20 +189,32 @@
     // Clean and flush under traffic, each scope of the build
     foreach (ops_list[choice]) begin
       scopes = '{header("TSD_MAINT_SCOPE_L1"), header("TSD_MAINT_SCOPE_LINE")};
-      if (build_l2) begin
-        scopes.push_back(header("TSD_MAINT_SCOPE_L2"));
-        scopes.push_back(header("TSD_MAINT_SCOPE_ALL"));
-      end
+      if (build_l2) scopes.push_back(header("TSD_MAINT_SCOPE_L2"));
+      scopes.push_back(header("TSD_MAINT_SCOPE_ALL"));
       foreach (scopes[index]) begin
         int unsigned target;
+        longint unsigned line;
+        longint started;
         target = $urandom_range(NumCores - 1);
         start_random(ops / 4);
         wait_cycles(200 + $urandom_range(200));
-        maint_start(ops_list[choice], scopes[index], target,
-                    (SharedBase >> OffsetW) + $urandom_range(shared_lines - 1));
+        if (memory_under_traffic && (scopes[index] == header("TSD_MAINT_SCOPE_ALL"))) begin
+          watch_stores();
+        end
+        line = (SharedBase >> OffsetW) + $urandom_range(shared_lines - 1);
+        started = cycle;
+        maint_start(ops_list[choice], scopes[index], target, line);
         expect_true(irq_i == 1'b0, "interrupt raised before a maintenance operation ended");
         maint_finish($sformatf("op %0d scope %0d target %0d under traffic", ops_list[choice],
                                scopes[index], target), 50000, 1'b1);
+        if (memory_under_traffic && (scopes[index] == header("TSD_MAINT_SCOPE_ALL"))) begin
+          check_memory_not_older($sformatf("op %0d of everything under traffic",
+                                           ops_list[choice]));
+        end
+        if (memory_under_traffic && (scopes[index] == header("TSD_MAINT_SCOPE_LINE"))) begin
+          check_line_cleaned(target, line, started, $sformatf("op %0d of line 0x%0x under traffic",
+                                                             ops_list[choice], line));
+        end
       end
     end
 
@@ -113,10 +224,8 @@
     atomics_were_built = atomics_built;
     atomics_built = 1'b0;
     scopes = '{header("TSD_MAINT_SCOPE_L1"), header("TSD_MAINT_SCOPE_LINE")};
-    if (build_l2) begin
-      scopes.push_back(header("TSD_MAINT_SCOPE_L2"));
-      scopes.push_back(header("TSD_MAINT_SCOPE_ALL"));
-    end
+    if (build_l2) scopes.push_back(header("TSD_MAINT_SCOPE_L2"));
+    scopes.push_back(header("TSD_MAINT_SCOPE_ALL"));
     foreach (scopes[index]) begin
       int unsigned target;
       target = $urandom_range(NumCores - 1);
@@ -317,4 +426,192 @@
       maint_finish($sformatf("clean of L1 %0d after reset %0d", NumCores - 1, round));
       clear_error_log();
     end
+  endtask
+
+  // Lines of the directed operation checks, away from every other test's lines
+  localparam longint unsigned MaintBase = PrivateBase + 64'h0300_0000;
+
+  // Load one word after clearing the event log, and say whether the core went to the bus
+  // and whether AXI memory was read for it
+  task automatic probe_load(int unsigned core, longint unsigned line, int unsigned word,
+                            output logic [63:0] data, output bit on_bus, output bit from_memory);
+    int unsigned reads_before;
+    rsp_status_e status;
+    reads_before = reads_of(line);
+    event_log.delete();
+    push_script(core, 3, make_req(OP_LOAD, line_addr(line, word), 8'hff, '0));
+    wait_idle("probe load");
+    data = '0;
+    if (!find_response(core * ThreadsPerCore + 3, OP_LOAD, line, data, status)) begin
+      expect_true(1'b0, $sformatf("the probe load of line 0x%0x got no response", line));
+    end
+    on_bus = count_commits_cmd(line, core, -1, 0) > 0;
+    from_memory = reads_of(line) > reads_before;
+  endtask
+
+  // Where the holder's next load finds a line after an operation
+  typedef enum int unsigned {
+    ResidentL1,
+    ResidentL2,
+    ResidentMemory,
+    ResidentAny
+  } maint_resident_e;
+
+  // Check one line after an operation: memory written or not, where the next load finds it, and
+  // what it reads. old_word is word 1 as memory held it before the stores.
+  task automatic check_maint_effect(string what, longint unsigned line, int unsigned holder,
+                                    logic [63:0] old_word, bit written, bit discarded,
+                                    maint_resident_e resident);
+    logic [63:0] data;
+    logic [63:0] expected;
+    bit on_bus;
+    bit from_memory;
+    if (written) begin
+      check_memory_line(line, what);
+    end else begin
+      expect_true(memory_word(line * WordsPerLine + 1) == old_word, $sformatf(
+                  "%s: memory word 1 of line 0x%0x was written (0x%016x, was 0x%016x)", what,
+                  line, memory_word(line * WordsPerLine + 1), old_word));
+    end
+    probe_load(holder, line, 1, data, on_bus, from_memory);
+    case (resident)
+      ResidentL1:
+      expect_true(!on_bus, $sformatf("%s: line 0x%0x left L1 %0d", what, line, holder));
+      ResidentL2:
+      expect_true(on_bus && !from_memory, $sformatf(
+                  "%s: the load of line 0x%0x by core %0d went to the bus %0d, read memory %0d, expected an L2 hit",
+                  what, line, holder, on_bus, from_memory));
+      ResidentMemory:
+      expect_true(on_bus && from_memory, $sformatf(
+                  "%s: the load of line 0x%0x by core %0d went to the bus %0d, read memory %0d, expected a memory read",
+                  what, line, holder, on_bus, from_memory));
+      default: ;
+    endcase
+    expected = discarded ? old_word : u_model.shadow_word(line * WordsPerLine + 1);
+    expect_true(data == expected, $sformatf("%s: line 0x%0x word 1 reads 0x%016x, expected 0x%016x%s",
+                                            what, line, data, expected,
+                                            discarded ? " from before the discarded stores" : ""));
+  endtask
+
+  // One operation on lines dirty in the target L1, in another L1 and (L2 build) in the L2 only
+  task automatic maint_ops_round(int unsigned round, int unsigned op, int unsigned scope);
+    longint unsigned base;
+    longint unsigned target_lines[2];
+    longint unsigned other_lines[2];
+    longint unsigned l2_lines[2];
+    logic [63:0] old_target[2];
+    logic [63:0] old_other[2];
+    logic [63:0] old_l2[2];
+    int unsigned target;
+    int unsigned other;
+    bit clean;
+    bit inval;
+    bit scope_l1;
+    bit scope_line;
+    bit scope_all;
+    bit scope_l2;
+    string what;
+    target = round % NumCores;
+    other = (round + 1) % NumCores;
+    base = (MaintBase >> OffsetW) + 64 * round;
+    clean = op == header("TSD_MAINT_OP_CLEAN");
+    inval = op == header("TSD_MAINT_OP_INVALIDATE");
+    scope_l1 = scope == header("TSD_MAINT_SCOPE_L1");
+    scope_line = scope == header("TSD_MAINT_SCOPE_LINE");
+    scope_all = scope == header("TSD_MAINT_SCOPE_ALL");
+    scope_l2 = scope == header("TSD_MAINT_SCOPE_L2");
+    what = $sformatf("op %0d scope %0d target %0d", op, scope, scope_line ? other : target);
+
+    // Dirty two lines in each of two L1s, and in the L2 build two lines held by the L2 alone
+    foreach (target_lines[index]) begin
+      target_lines[index] = base + index;
+      other_lines[index] = base + 8 + index;
+      l2_lines[index] = base + 16 + index;
+      old_target[index] = memory_word(target_lines[index] * WordsPerLine + 1);
+      old_other[index] = memory_word(other_lines[index] * WordsPerLine + 1);
+      old_l2[index] = memory_word(l2_lines[index] * WordsPerLine + 1);
+      for (int word = 0; word < WordsPerLine; word += 3) begin
+        push_script(target, 0, make_req(OP_STORE, line_addr(target_lines[index], word), 8'hff,
+                                        {$urandom, $urandom}));
+        push_script(other, 0, make_req(OP_STORE, line_addr(other_lines[index], word), 8'hff,
+                                       {$urandom, $urandom}));
+        if (build_l2) begin
+          push_script(target, 1, make_req(OP_STORE, line_addr(l2_lines[index], word), 8'hff,
+                                          {$urandom, $urandom}));
+        end
+      end
+    end
+    quiesce("dirty the lines of a maintenance round");
+    if (build_l2) begin
+      foreach (l2_lines[index]) evict_from_l1(target, 1, l2_lines[index]);
+    end
+    wait_cycles(100);
+
+    // Run the operation; the model is told of the loss before an invalidate
+    if (inval) u_model.forget_unwritten();
+    maint_start(op, scope, scope_line ? other : target, target_lines[0]);
+    maint_finish(what);
+    wait_cycles(50);
+
+    // Lines dirty in the target L1. A line operation from another core leaves the holder's
+    // copy after a clean unspecified. An L2 clean leaves L1 copies alone.
+    foreach (target_lines[index]) begin
+      bit reached;
+      maint_resident_e resident;
+      reached = scope_l1 || scope_all || (scope_line && (index == 0)) || (scope_l2 && !clean);
+      if (!reached) resident = ResidentL1;
+      else if (clean) resident = scope_line ? ResidentAny : ResidentL1;
+      else if (inval && scope_l1 && build_l2) resident = ResidentL2;
+      else resident = ResidentMemory;
+      check_maint_effect($sformatf("%s, line dirty in the target L1", what), target_lines[index],
+                         target, old_target[index], reached && !inval, reached && inval, resident);
+    end
+
+    // Lines dirty in another L1, which only the whole-cache scopes reach
+    foreach (other_lines[index]) begin
+      bit reached;
+      maint_resident_e resident;
+      reached = scope_all || (scope_l2 && !clean);
+      if (!reached || clean) resident = ResidentL1;
+      else resident = ResidentMemory;
+      check_maint_effect($sformatf("%s, line dirty in another L1", what), other_lines[index],
+                         other, old_other[index], reached && !inval, reached && inval, resident);
+    end
+
+    // Lines dirty in the L2 alone, which only the L2 walk reaches
+    if (build_l2) begin
+      foreach (l2_lines[index]) begin
+        bit reached;
+        maint_resident_e resident;
+        reached = scope_all || scope_l2;
+        if (!reached || clean) resident = ResidentL2;
+        else resident = ResidentMemory;
+        check_maint_effect($sformatf("%s, line dirty in the L2", what), l2_lines[index], target,
+                           old_l2[index], reached && !inval, reached && inval, resident);
+      end
+    end
+    $display("[%0d] maint: %s, memory and every line's next load checked", cycle, what);
+  endtask
+
+  // Every operation at every scope of the build, each on freshly dirtied lines with no traffic
+  task automatic test_maint_ops();
+    int unsigned ops_list[3];
+    int unsigned scopes[$];
+    int unsigned round;
+    log_events = 1'b1;
+    ops_list = '{header("TSD_MAINT_OP_CLEAN"), header("TSD_MAINT_OP_FLUSH"),
+                 header("TSD_MAINT_OP_INVALIDATE")};
+
+    // The L1 and line scopes come first, so the L2 build checks them before any L2 walk
+    scopes = '{header("TSD_MAINT_SCOPE_L1"), header("TSD_MAINT_SCOPE_LINE"),
+               header("TSD_MAINT_SCOPE_ALL")};
+    if (build_l2) scopes = '{scopes[0], scopes[1], header("TSD_MAINT_SCOPE_L2"), scopes[2]};
+    round = 0;
+    foreach (scopes[index]) begin
+      foreach (ops_list[choice]) begin
+        maint_ops_round(round, ops_list[choice], scopes[index]);
+        round++;
+      end
+    end
+    log_events = 1'b0;
   endtask
