@@ -116,8 +116,6 @@ module tsd_tag_pipe
   logic         [LineAddrW-1:0] s2_line;
   logic         [   IndexW-1:0] s2_set;
   l1_state_wr_t                 s2_state_intent;
-  logic                         s2_cbo_hold;
-  logic         [     WayW-1:0] s2_cbo_way;
   logic                         s2_tag_intent;
   l1_state_wr_t                 s2_state_wr;
   logic                         s2_alloc;
@@ -194,8 +192,6 @@ module tsd_tag_pipe
       .s2_tag_intent_i        (s2_tag_intent),
       .s2_new_tag_row_i       (s2_look.new_tag_row),
       .s2_state_intent_i      (s2_state_intent),
-      .s2_cbo_hold_i          (s2_cbo_hold),
-      .s2_cbo_way_i           (s2_cbo_way),
       .tp_h4_lookup_valid_s1_o(tp_h4_lookup_valid_s1_o),
       .tp_h4_lookup_line_s1_o (tp_h4_lookup_line_s1_o),
       .mf_tp_lookup_s1_i      (mf_tp_lookup_s1_i),
@@ -255,8 +251,6 @@ module tsd_tag_pipe
       .tp_mt_result_pos_o   (tp_mt_result_pos_o),
       .s2_look_o           (s2_look),
       .s2_state_intent_o   (s2_state_intent),
-      .s2_cbo_hold_o       (s2_cbo_hold),
-      .s2_cbo_way_o        (s2_cbo_way),
       .s2_tag_intent_o     (s2_tag_intent),
       .s2_state_wr_o       (s2_state_wr),
       .s2_alloc_o          (s2_alloc),

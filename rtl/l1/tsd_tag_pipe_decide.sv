@@ -63,8 +63,6 @@ module tsd_tag_pipe_decide
     // Decision
     output tp_look_t                   s2_look_o,
     output l1_state_wr_t               s2_state_intent_o,
-    output logic                       s2_cbo_hold_o,
-    output logic         [   WayW-1:0] s2_cbo_way_o,
     output logic                       s2_tag_intent_o,
     output l1_state_wr_t               s2_state_wr_o,
     output logic                       s2_alloc_o,
@@ -477,13 +475,6 @@ module tsd_tag_pipe_decide
 
   assign s2_look_o          = s2_look;
   assign s2_state_intent_o  = s2_state_intent;
-
-  // Name the way that a CBO in S2 may hand to a new MSHR, so that a miss in S1 does not choose
-  // it as a victim before the MSHR file shows the CBO's line
-  assign s2_cbo_hold_o = s2_pass_i.valid && s2_cbo && !s2_cbo_zero && s2_look.hit
-                      && (!s2_maint_walk || (s2_look.hit_state == LS_M)
-                          || (s2_look.hit_state == LS_O));
-  assign s2_cbo_way_o  = s2_look.hit_way;
   assign s2_tag_intent_o    = s2_tag_intent;
   assign s2_state_wr_o      = s2_state_wr;
   assign s2_alloc_o         = s2_alloc;

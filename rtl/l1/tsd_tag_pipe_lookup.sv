@@ -30,8 +30,6 @@ module tsd_tag_pipe_lookup
   /* verilator lint_off UNUSEDSIGNAL */
   input  l1_state_wr_t                                   s2_state_intent_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                                           s2_cbo_hold_i,
-  input  logic         [WayW-1:0]                        s2_cbo_way_i,
 
   // MSHR file, writeback buffer, snoop and fill writes, store buffer
   output logic                                           tp_h4_lookup_valid_s1_o,
@@ -152,8 +150,7 @@ module tsd_tag_pipe_lookup
   assign s1_line = line_of_word(s1_pass.word);
 
   // Find the ways that a forward-progress window or a CBO keeps from eviction. A CBO leaves its
-  // line stable, so its way is found by tag and not through a transient state, and the way of a
-  // CBO that S2 may allocate comes through the bypass.
+  // line stable, so its way is found by tag and not through a transient state.
   always_comb begin
     s1_held = '0;
     for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
@@ -169,9 +166,6 @@ module tsd_tag_pipe_lookup
           s1_held[w] = 1'b1;
         end
       end
-    end
-    if (s2_valid_i && (s2_set_i == s1_set) && s2_cbo_hold_i) begin
-      s1_held[s2_cbo_way_i] = 1'b1;
     end
   end
 
