@@ -135,11 +135,7 @@ Weaknesses not yet mended
        was ordered while its own CleanShared of that line, which had supplied the data, still
        waited for the memory acknowledgment. Two guards are now in: a way with a CBO in an
        MSHR is never a victim, and an ordered MSHR or WriteBack kills its own L1's later
-       requests to the line until it completes. A third guard keeps a miss in S1 off the way
-       of a CBO that S2 may allocate in the same cycle, found by reading the RTL. Only a walk
-       pass can have a miss right behind it, since nothing follows a thread's CBO directly.
-       ``top_maint_miss_behind_c2`` puts misses there, but not yet behind the pass of the line
-       that the miss would evict, so no test shows the bypass at work. Both tests pass. The walk's one-line-a-cycle
+       requests to the line until it completes. Both tests pass. The walk's one-line-a-cycle
        rate had made the same case appear in ``top_maint_reset_c2`` (seed 1, L1 1, line
        0x405005, cycle 4,138) on the tree before the guards. The bound checker
        ``tsd_l1_write_chk`` now catches a second write of a line from one L1 at its commit, in

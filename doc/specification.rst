@@ -133,10 +133,7 @@ taken. Line states are flops, one per line, written by the snoop pipeline, the p
 and the fill port with fixed priority: a snoop's change first, then the processor pass, then
 the fill. Replacement is pseudo-LRU per set. A way in a transient state, with an MSHR, or held
 by an LR/SC window is never a victim. A CBO leaves its line stable, so its way is found by tag
-in the MSHR file. A miss in S1 also keeps off the way of a CBO in S2 that may take an MSHR in
-that cycle (a thread's CBO, or a walk pass on an M or O line), because the MSHR file shows the
-CBO's line only from the next cycle. Otherwise the miss could evict the line into the
-writeback buffer while the CBO goes to the bus without its data.
+among the MSHR file's CBO lines, which include the CBO that S2 allocates in the same cycle.
 
 A load hits in S2 when its line is readable: stable, waiting for an Upgrade (``LS_UPG_S``,
 ``LS_UPG_O``) or being copied out for a supply (``LS_COPY_O``, ``LS_COPY_I``). It responds in

@@ -695,15 +695,17 @@ run with ``top_random_c2_s1``:
      - a load waits past the bound, then the watchdog ends the run
 
 ``top_maint_miss_behind_c2`` aims a core miss at the cycle in which a walk pass of its set
-takes an MSHR for a dirty line. Each of 14 rounds dirties the four ways of set 4, cleans L1 0
-once to learn each line's way from the walk monitor, touches the lines so that the last one is
-the pseudo-LRU victim, and cleans again with a miss to the set offered at one walk position of
-a sweep. The test fails unless a miss allocated in the cycle after a walk pass of its set took
-an MSHR. In seed 1 this happened in 3 rounds, but each time behind an earlier way of the set,
-so the victim was never the line of the walk pass ahead of it. The same run on a copy without
-the S2 bypass of the CBO's way also passed, so no test yet shows the bypass at work. The
-tag-pipeline checker asserts the outcome in every run (``a_cbo_line_kept``: a miss never evicts
-the line of a CBO that took an MSHR in the cycle before).
+takes an MSHR for a dirty line. Only a walk pass can have a pass right behind it in S1, since
+nothing follows a thread's CBO directly. Each of 14 rounds dirties the four ways of set 4,
+cleans L1 0 once to learn each line's way from the walk monitor, touches the lines so that the
+last one is the pseudo-LRU victim, and cleans again with a miss to the set offered at one walk
+position of a sweep. The test fails unless a core pass was in S1 while a walk pass of its set
+took an MSHR. In seed 1 that happened 4 times. In round 10 the miss was behind the walk pass
+of the victim line itself, and it found every way of the set held by a CBO, because the MSHR
+file shows the CBO that S2 allocates to the S1 lookup in the same cycle, so it waited (seen in
+a trace of that round). The tag-pipeline checker asserts the outcome in every run
+(``a_cbo_line_kept``: a miss never evicts the line of a CBO that took an MSHR in the cycle
+before).
 
 ``tsd_l1_write_chk``, bound to every L1, checks that an L1 orders no second WriteBack, or
 CleanShared or CleanInvalid that carries data, of a line until the memory side has

@@ -148,7 +148,7 @@ package tsd_dv_pkg;
   bit walk_busy[MaxCores];
   int unsigned walk_clean_way[longint unsigned];
 
-  // Misses allocated in the cycle after a walk pass of their set took an MSHR
+  // Core passes in S1 while a walk pass of their set took an MSHR in S2
   int unsigned walk_miss_meets;
 
   // End-of-test handshake with the checker

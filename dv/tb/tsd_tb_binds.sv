@@ -30,7 +30,8 @@ module tsd_tb_binds;
       .walk_waiting_i  (u_mshr_waiters.waiting_q[QueueSlots+SbEntries]),
       .waiters_i       (|u_mshr_waiters.waiting_q),
       .tp_mf_alloc_s2_i(tp_mf_alloc_s2),
-      .s1_same_set_i   (u_tag_pipe.s1_pass.valid && (u_tag_pipe.s1_set == u_tag_pipe.s2_set))
+      .s1_same_set_i   (u_tag_pipe.s1_pass.valid && (u_tag_pipe.s1_pass.kind != PASS_MAINT)
+                        && (u_tag_pipe.s1_set == u_tag_pipe.s2_set))
   );
 
   bind tsd_bus_fabric tsd_fabric_mon u_fabric_mon (

@@ -17,7 +17,6 @@ module tsd_walk_mon
 );
 
   bit          waiting;
-  bit          walk_ahead;
   longint      started;
   int unsigned overtaken;
 
@@ -29,23 +28,16 @@ module tsd_walk_mon
     end
   end
 
-  // Publish the walk position, and count a miss that allocates in the cycle after a walk pass of
-  // its set took an MSHR, so that it was in S1 while the walk pass was in S2
+  // Publish the walk position and the way of every line the walk cleans, and count a core pass
+  // that is in S1 while a walk pass of its set takes an MSHR in S2
   always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      walk_ahead = 1'b0;
-    end else begin
+    if (rst_ni) begin
       walk_position[agent_i] = walk_position_i;
       walk_busy[agent_i] = walk_busy_i;
-      if (walk_ahead && tp_mf_alloc_s2_i.valid && !tp_mf_alloc_s2_i.merge
-          && (tp_mf_alloc_s2_i.req inside {MREQ_SHARED, MREQ_UNIQUE})) begin
-        walk_miss_meets++;
-      end
       if (tp_mf_alloc_s2_i.valid && (tp_mf_alloc_s2_i.target.kind == TGT_MAINT)) begin
         walk_clean_way[(longint'(agent_i)<<LineAddrW)|tp_mf_alloc_s2_i.line] = tp_mf_alloc_s2_i.way;
+        if (s1_same_set_i) walk_miss_meets++;
       end
-      walk_ahead = tp_mf_alloc_s2_i.valid && (tp_mf_alloc_s2_i.target.kind == TGT_MAINT)
-                && s1_same_set_i;
     end
   end
 

@@ -282,10 +282,10 @@
     end
     checks++;
     if (u_model.check_memory_image("cleans with misses behind the walk") != 0) directed_fails++;
-    $display("[%0d] maint: %0d of %0d misses were in S1 while a walk pass of their set took an MSHR",
+    $display("[%0d] maint: a core pass was in S1 while a walk pass of its set took an MSHR %0d times in %0d rounds",
              cycle, walk_miss_meets - meets_before, Rounds);
     expect_true(walk_miss_meets > meets_before,
-                "no miss reached S1 while a walk pass of its set took an MSHR");
+                "no core pass was in S1 while a walk pass of its set took an MSHR");
   endtask
 
   // A reset in the middle of an operation stops it; the engine works again afterwards
