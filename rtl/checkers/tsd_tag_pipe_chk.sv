@@ -84,8 +84,8 @@ module tsd_tag_pipe_chk
       && !$past(mf_tp_state_wr_i.valid && (mf_tp_state_wr_i.set == s1_set_i) && s1_valid_i)
   );
 
-  // A miss never evicts the line of a CBO that took an MSHR in the cycle before, which the MSHR
-  // file could not yet show to the miss's S1 lookup
+  // A miss never evicts the line of a CBO that took an MSHR in the cycle before, while the miss
+  // was in S1
   a_cbo_line_kept: assert property (
     s2_alloc_i && (s2_victim_state_i != LS_I) |->
       !($past(tp_mf_alloc_s2_i.valid && !tp_mf_alloc_s2_i.merge && req_is_cbo(tp_mf_alloc_s2_i.req))
