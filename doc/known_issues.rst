@@ -117,10 +117,16 @@ Weaknesses not yet mended
        which keeps ``top_perf_stream_c8`` and ``top_contend_c8`` within the bound. A waiter
        that does not come back within 64 cycles is dropped and re-enters behind the others,
        which the bound does not count. The maintenance walker is one of the waiters, and its
-       bound ``P`` holds for one stay in the order. A walk whose line stays in transition for
-       64 cycles while it is the oldest waiter is dropped and waits again from the back. The
+       bound ``P`` holds for one stay in the order. A walk whose pass keeps replaying for its
+       line or set for 64 cycles while it is the oldest waiter is dropped and waits again from
+       the back. The
        count of 24 is asserted in every simulation, but ``P`` in cycles is checked only by
        ``top_maint_stream_c2`` and ``top_maint_stream_c8`` and is not proved.
+   * - Repeated cleans of one line by a walk
+     - A line stays O after this L1's own CleanShared has written it to memory, so a walk that
+       goes back to an earlier position after a replay cleans such a line again. A trace of
+       ``top_maint_miss_behind_c2`` showed up to three CleanShared transactions for one line
+       in one walk. The data is correct, but the walk takes longer and uses more bus cycles.
    * - Dirty lines that move during a clean of everything
      - By design (specification, maintenance): under core traffic a dirty line that moves
        from an L1 whose walk has not reached it into one whose walk has passed it is cleaned
