@@ -125,7 +125,7 @@ Weaknesses not yet mended
    * - Repeated cleans of one line by a walk
      - A line stays O after this L1's own CleanShared has written it to memory, so a walk that
        goes back to an earlier position after a replay cleans such a line again. A trace of
-       ``top_maint_miss_behind_c2`` showed up to three CleanShared transactions for one line
+       ``top_maint_miss_behind_c2`` showed up to three walk MSHRs allocated for one line
        in one walk. The data is correct, but the walk takes longer and uses more bus cycles.
    * - Dirty lines that move during a clean of everything
      - By design (specification, maintenance): under core traffic a dirty line that moves
