@@ -100,10 +100,16 @@ Weaknesses not yet mended
        which keeps ``top_perf_stream_c8`` and ``top_contend_c8`` within the bound. A waiter
        that does not come back within 64 cycles is dropped and re-enters behind the others,
        which the bound does not count. The maintenance walker is one of the waiters, and its
-       bound ``P`` holds for one stay in the order. A walk whose line stays in transition for
-       64 cycles while it is the oldest waiter is dropped and waits again from the back. The
+       bound ``P`` holds for one stay in the order. A walk whose pass keeps replaying for its
+       line or set for 64 cycles while it is the oldest waiter is dropped and waits again from
+       the back. The
        count of 24 is asserted in every simulation, but ``P`` in cycles is checked only by
        ``top_maint_stream_c2`` and ``top_maint_stream_c8`` and is not proved.
+   * - Repeated cleans of one line by a walk
+     - A line stays O after this L1's own CleanShared has written it to memory, so a walk that
+       goes back to an earlier position after a replay cleans such a line again. A trace of
+       ``top_maint_miss_behind_c2`` showed up to three walk MSHRs allocated for one line
+       in one walk. The data is correct, but the walk takes longer and uses more bus cycles.
    * - Dirty lines that move during a clean of everything
      - By design (specification, maintenance): under core traffic a dirty line that moves
        from an L1 whose walk has not reached it into one whose walk has passed it is cleaned
@@ -118,11 +124,7 @@ Weaknesses not yet mended
        was ordered while its own CleanShared of that line, which had supplied the data, still
        waited for the memory acknowledgment. Two guards are now in: a way with a CBO in an
        MSHR is never a victim, and an ordered MSHR or WriteBack kills its own L1's later
-       requests to the line until it completes. A third guard keeps a miss in S1 off the way
-       of a CBO that S2 may allocate in the same cycle, found by reading the RTL. Only a walk
-       pass can have a miss right behind it, since nothing follows a thread's CBO directly.
-       ``top_maint_miss_behind_c2`` puts misses there, but not yet behind the pass of the line
-       that the miss would evict, so no test shows the bypass at work. Both tests pass. The walk's one-line-a-cycle
+       requests to the line until it completes. Both tests pass. The walk's one-line-a-cycle
        rate had made the same case appear in ``top_maint_reset_c2`` (seed 1, L1 1, line
        0x405005, cycle 4,138) on the tree before the guards. The bound checker
        ``tsd_l1_write_chk`` now catches a second write of a line from one L1 at its commit, in
