@@ -385,8 +385,11 @@ ReadShared into a ReadUnique (``a_atomic_merge_turns``), runs only on a line buf
 writable (``a_atomic_writable``), and runs one at a time (``a_one_atomic_target``,
 ``a_result_expected``). An entry that stops for an Upgrade must hold a store or atomic target
 (``a_rearm_upgrade``), and an S install none (``a_no_write_in_s``). In ``tsd_atomics_chk`` an
-atomic target answers from A2 two cycles after it enters A1 (``a_mshr_answers``). These
-assertions have not yet been shown to fire on a fault applied to a copy of the RTL.
+atomic target answers from A2 two cycles after it enters A1 (``a_mshr_answers``). Two were seen
+to fire in ``top_random_atomics_contend_c8`` on a one-line fault applied to a copy of the RTL:
+``a_atomic_writable`` when a chained atomic is handed to the atomics unit, and
+``a_atomic_merge_turns`` when only a store turns a waiting ReadShared unique. The others have not
+yet been shown to fire on a fault.
 
 The thread BFMs add to the random mix AMOs of all nine functions at 4 and 8 bytes with random
 aq and rl, LR and SC in random pairs, LR followed at once by its SC, each CBO, rl stores and aq
