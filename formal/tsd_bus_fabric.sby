@@ -1,6 +1,7 @@
 [tasks]
 reach
 safety
+one_line
 retry
 retry_three
 progress_two
@@ -12,6 +13,8 @@ reach: mode cover
 reach: depth 14
 safety: mode prove
 safety: depth 8
+one_line: mode prove
+one_line: depth 8
 retry: mode bmc
 retry: depth 30
 retry_three: mode bmc
@@ -27,6 +30,7 @@ multiclock off
 [engines]
 reach: smtbmc bitwuzla
 safety: smtbmc bitwuzla
+one_line: smtbmc bitwuzla
 retry: abc bmc3
 retry_three: abc bmc3
 progress_two: abc bmc3
@@ -36,6 +40,7 @@ progress_three_mem: abc bmc3
 [script]
 reach: read_slang -f files.f --top tsd_bus_fabric_formal
 safety: read_slang -f files.f --top tsd_bus_fabric_formal
+one_line: read_slang -G OneLine=1 -f files.f --top tsd_bus_fabric_formal
 retry: read_slang -G Retry=1 -f files.f --top tsd_bus_fabric_formal
 retry_three: read_slang -G NumCores=3 -G Retry=1 -G LineBits=2 -G DataBits=1 -f files.f --top tsd_bus_fabric_formal
 progress_two: read_slang -G Progress=1 -G MemRequests=0 -f files.f --top tsd_bus_fabric_formal

@@ -10,7 +10,8 @@ module tsd_bus_fabric_formal
   parameter bit          Progress    = 1'b0,
   parameter int unsigned ProgressMax = tsd_bus_fabric_bound_pkg::held_wait(NumCores, 0, 0),
   parameter bit          Retry       = 1'b0,
-  parameter int unsigned RetryStep   = tsd_bus_fabric_bound_pkg::WinnerCost
+  parameter int unsigned RetryStep   = tsd_bus_fabric_bound_pkg::WinnerCost,
+  parameter bit          OneLine     = 1'b0
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -30,6 +31,9 @@ module tsd_bus_fabric_formal
   localparam int unsigned History = SnoopWindow - 1;
   localparam int unsigned WaitW = 6;
   localparam int unsigned RetryW = 8;
+  localparam int unsigned IndexW = $clog2(NumReq);
+  localparam int unsigned NumWriters = NumReq << SrcTagW;
+  localparam int unsigned WriterW = $clog2(NumWriters);
 
   // Fabric ports
   logic        [NumCores-1:0] bus_l1_grant;
@@ -86,6 +90,18 @@ module tsd_bus_fabric_formal
   bus_beat_t                  taken_beat_q;
   logic                       any_taken_q;
   bus_cmpl_t                  cmpl_prev_q;
+
+  // Data transactions in progress, by ID until the last beat and by writer until the
+  // acknowledgment
+  logic                                       commit_writes;
+  logic        [  WriterW-1:0]                commit_writer;
+  logic        [  WriterW-1:0]                cmpl_writer;
+  logic        [   TxnIds-1:0][LineBits-1:0]  id_line_q;
+  logic        [   TxnIds-1:0][  IndexW-1:0]  id_src_q;
+  logic        [NumWriters-1:0]               writer_busy_q;
+  logic        [NumWriters-1:0][LineBits-1:0] writer_line_q;
+  logic        [   NumReq-1:0]                agent_holds_answered;
+  logic                                       line_in_progress;
 
   // Progress
   logic        [   WaitW-1:0] wait_q;
@@ -268,6 +284,57 @@ module tsd_bus_fabric_formal
     end
   end
 
+  // Follow every data transaction from its commit to its completion
+  assign commit_writes = commit_data && (index_of(bus_commit.src) != MemIdx)
+                      && ((bus_commit.cmd == CMD_WRITE_BACK) || (bus_commit.cmd == CMD_CLEAN_SHARED)
+                          || (bus_commit.cmd == CMD_CLEAN_INVALID));
+  assign commit_writer = WriterW'({index_of(bus_commit.src), bus_commit.src_tag});
+  assign cmpl_writer   = WriterW'({index_of(bus_cmpl.dst), bus_cmpl.src_tag});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      writer_busy_q <= '0;
+      id_line_q     <= '0;
+      id_src_q      <= '0;
+      writer_line_q <= '0;
+    end else begin
+      if (bus_cmpl.valid) begin
+        writer_busy_q[cmpl_writer] <= 1'b0;
+      end
+      if (commit_writes) begin
+        writer_busy_q[commit_writer] <= 1'b1;
+        writer_line_q[commit_writer] <= bus_commit.line[LineBits-1:0];
+      end
+      if (commit_data) begin
+        id_line_q[bus_commit.tid] <= bus_commit.line[LineBits-1:0];
+        id_src_q[bus_commit.tid]  <= IndexW'(index_of(bus_commit.src));
+      end
+    end
+  end
+
+  // Find the agents with a data transaction in progress on the line answered at T+3, and any
+  // on the line committed now
+  always_comb begin
+    agent_holds_answered = '0;
+    line_in_progress     = 1'b0;
+    for (int unsigned i = 0; i < TxnIds; i++) begin
+      if (id_data_q[i] && (id_line_q[i] == history_q[2].line[LineBits-1:0])) begin
+        agent_holds_answered[id_src_q[i]] = 1'b1;
+      end
+      if (id_data_q[i] && (id_line_q[i] == bus_commit.line[LineBits-1:0])) begin
+        line_in_progress = 1'b1;
+      end
+    end
+    for (int unsigned w = 0; w < NumWriters; w++) begin
+      if (writer_busy_q[w] && (writer_line_q[w] == history_q[2].line[LineBits-1:0])) begin
+        agent_holds_answered[w>>SrcTagW] = 1'b1;
+      end
+      if (writer_busy_q[w] && (writer_line_q[w] == bus_commit.line[LineBits-1:0])) begin
+        line_in_progress = 1'b1;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------------------------
   // Agent behaviour
 
@@ -285,6 +352,18 @@ module tsd_bus_fabric_formal
       assume (!agent_sresp_i[a].valid || agent_sresp_i[a].tid == history_q[2].tid);
     end
     assume (one_or_none(agent_owner));
+  end
+
+  // Kill every broadcast to a line while this agent's own data transaction on it is in progress,
+  // its own later requests included, as an ordered MSHR or WriteBack does
+  always_comb begin
+    if (OneLine && history_q[2].valid) begin
+      for (int unsigned a = 0; a < NumReq; a++) begin
+        if (agent_holds_answered[a]) begin
+          assume (agent_sresp_i[a].kill);
+        end
+      end
+    end
   end
 
   // Send a committed line once, beat 0 then beat 1, holding each until taken
@@ -341,6 +420,18 @@ module tsd_bus_fabric_formal
     if (check_all && bus_snoop.valid) begin
       for (int unsigned k = 0; k < History; k++) begin
         assert (!(history_q[k].valid && history_q[k].line == bus_snoop.line));
+      end
+    end
+  end
+
+  // Commit no data transaction to a line with one in progress, whoever requests it
+  always_comb begin
+    if (check_all && OneLine && commit_data) begin
+      assert (!line_in_progress);
+    end
+    if (check_all && OneLine) begin
+      for (int unsigned i = 0; i < TxnIds; i++) begin
+        assert (!id_data_q[i] || (id_src_q[i] < IndexW'(NumReq)));
       end
     end
   end

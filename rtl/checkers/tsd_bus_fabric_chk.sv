@@ -34,6 +34,8 @@ module tsd_bus_fabric_chk
 
   localparam int unsigned History = SnoopWindow - 1;
   localparam int unsigned CountW = 16;
+  localparam int unsigned NumWriters = NumReq << SrcTagW;
+  localparam int unsigned WriterW = $clog2(NumWriters);
 
   bus_req_t   [ NumReq-1:0] agent_req;
   bus_sresp_t [ NumReq-1:0] agent_sresp;
@@ -58,6 +60,17 @@ module tsd_bus_fabric_chk
   logic                     beat_frees;
   logic                     first_taken_q;
   bus_cmpl_t                cmpl_prev_q;
+
+  // Data transactions in progress, by ID until the last beat and by writer until the
+  // memory-side acknowledgment
+  logic                     commit_data;
+  logic                     commit_writes;
+  logic                     line_in_progress;
+  logic [LineAddrW-1:0]     id_line_q   [TxnIds];
+  logic [  NumWriters-1:0]  writer_busy_q;
+  logic [LineAddrW-1:0]     writer_line_q[NumWriters];
+  logic [ WriterW-1:0]      commit_writer;
+  logic [ WriterW-1:0]      cmpl_writer;
 
   // Grant bounds, per requester
   logic       [ NumReq-1:0] agent_killed;
@@ -151,6 +164,50 @@ module tsd_bus_fabric_chk
         id_busy_q[bus_beat_o.tid] <= 1'b0;
         id_data_q[bus_beat_o.tid] <= 1'b0;
       end
+    end
+  end
+
+  // Follow every data transaction from its commit to its completion. WriteBack and a CBO that
+  // moves data end at the acknowledgment to their requester, every other one at its last beat.
+  assign commit_data   = bus_commit_o.valid && !commit_frees;
+  assign commit_writes = commit_data && (index_of(bus_commit_o.src) != NumCores)
+                      && (bus_commit_o.cmd inside {CMD_WRITE_BACK, CMD_CLEAN_SHARED, CMD_CLEAN_INVALID});
+  assign commit_writer = WriterW'({index_of(bus_commit_o.src), bus_commit_o.src_tag});
+  assign cmpl_writer   = WriterW'({index_of(bus_cmpl_o.dst), bus_cmpl_o.src_tag});
+
+  always_comb begin
+    line_in_progress = 1'b0;
+    for (int unsigned i = 0; i < TxnIds; i++) begin
+      if (id_data_q[i] && (id_line_q[i] == bus_commit_o.line)) begin
+        line_in_progress = 1'b1;
+      end
+    end
+    for (int unsigned w = 0; w < NumWriters; w++) begin
+      if (writer_busy_q[w] && (writer_line_q[w] == bus_commit_o.line)) begin
+        line_in_progress = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      writer_busy_q <= '0;
+    end else begin
+      if (bus_cmpl_o.valid) begin
+        writer_busy_q[cmpl_writer] <= 1'b0;
+      end
+      if (commit_writes) begin
+        writer_busy_q[commit_writer] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (commit_data) begin
+      id_line_q[bus_commit_o.tid] <= bus_commit_o.line;
+    end
+    if (commit_writes) begin
+      writer_line_q[commit_writer] <= bus_commit_o.line;
     end
   end
 
@@ -265,6 +322,11 @@ module tsd_bus_fabric_chk
     assert property (
       bus_snoop_o.valid |-> !(history_q[k].valid && history_q[k].line == bus_snoop_o.line));
   end
+
+  // No data transaction to a line whose earlier data transaction is still in progress, whoever
+  // requests it
+  a_one_data_txn_per_line :
+  assert property (commit_data |-> !line_in_progress);
 
   // Commits at T+4 in broadcast order
   a_commit_in_order :
