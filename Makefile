@@ -17,12 +17,12 @@ SLANG        ?= slang
 RUMUR        ?= rumur
 MODEL_CC     ?= cc -O2 -mcx16
 
-.PHONY: all ci lint lint-verilator lint-slang test test-one elab model model-cex coverage formal mutants synth clean
+.PHONY: all ci lint lint-verilator lint-slang test test-one elab model model-drain model-cex coverage formal formal-full mutants synth clean
 
 all: ci
 
 # Checks run by continuous integration
-ci: lint test elab mutants
+ci: lint test elab mutants formal
 
 # Lint every shipped build at two sizes
 lint: lint-verilator lint-slang
@@ -75,6 +75,18 @@ $(BUILD_DIR)/model/%: model/%.m
 	$(RUMUR) $< --output $@.c
 	$(MODEL_CC) $@.c -o $@ -lpthread
 
+# The pipeline model with its drain check on, which runs far past the five minutes of make model
+model-drain:
+	@mkdir -p $(BUILD_DIR)/model/drain
+	@sed -e 's/^  CHECK_DRAIN : false;/  CHECK_DRAIN : true;/' model/tsd_pipeline.m \
+	  > $(BUILD_DIR)/model/drain/tsd_pipeline.m
+	@grep -q "^  CHECK_DRAIN : true;" $(BUILD_DIR)/model/drain/tsd_pipeline.m \
+	  || { echo "model-drain: CHECK_DRAIN not found"; exit 1; }
+	$(RUMUR) $(BUILD_DIR)/model/drain/tsd_pipeline.m --output $(BUILD_DIR)/model/drain/tsd_pipeline.c
+	$(MODEL_CC) $(BUILD_DIR)/model/drain/tsd_pipeline.c -o $(BUILD_DIR)/model/drain/tsd_pipeline -lpthread
+	@echo "model-drain: tsd_pipeline"
+	@/usr/bin/time -f "model-drain: took %e s" $(BUILD_DIR)/model/drain/tsd_pipeline
+
 # Each review fix switched off must give its counterexample
 PROTOCOL_CEX := DR01 DR04 DR05 DR07 DR09
 PIPELINE_CEX := DR01 DR04 DR05 DR07 AMO_ROW
@@ -99,19 +111,13 @@ model-cex:
 coverage:
 	@dv/coverage.sh
 
-# Formal proofs of the bus fabric and the memory port with SymbiYosys
+# Formal proofs of the bus fabric and the memory port with SymbiYosys, the tasks that fit CI
 formal:
-	@mkdir -p $(BUILD_DIR)/formal
-	@status=0; \
-	for job in tsd_bus_fabric tsd_mem_port; do \
-	  case $$job in \
-	    tsd_bus_fabric) tasks="reach safety retry retry_three progress_two progress_two_mem progress_three_mem" ;; \
-	    tsd_mem_port) tasks="reach safety bmc" ;; \
-	  esac; \
-	  echo "formal: $$job: $$tasks"; \
-	  sby -f --prefix $(BUILD_DIR)/formal/$$job formal/$$job.sby $$tasks || status=1; \
-	done; \
-	exit $$status
+	@FORMAL_DIR=$(BUILD_DIR)/formal formal/run.sh ci
+
+# The deepest bounded tasks, outside continuous integration
+formal-full:
+	@FORMAL_DIR=$(BUILD_DIR)/formal formal/run.sh full
 
 # One-line faults of dv/mutants, each run against its test
 mutants:

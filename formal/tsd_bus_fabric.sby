@@ -3,10 +3,13 @@ reach
 safety
 one_line
 retry
-retry_three
+retry_three three_retry
+retry_three_ci three_retry
 progress_two
-progress_two_mem
-progress_three_mem
+progress_two_mem two_mem
+progress_two_mem_ci two_mem
+progress_three_mem three_mem
+progress_three_mem_ci three_mem
 
 [options]
 reach: mode cover
@@ -19,12 +22,18 @@ retry: mode bmc
 retry: depth 30
 retry_three: mode bmc
 retry_three: depth 30
+retry_three_ci: mode bmc
+retry_three_ci: depth 27
 progress_two: mode bmc
 progress_two: depth 30
 progress_two_mem: mode bmc
 progress_two_mem: depth 30
+progress_two_mem_ci: mode bmc
+progress_two_mem_ci: depth 20
 progress_three_mem: mode bmc
 progress_three_mem: depth 29
+progress_three_mem_ci: mode bmc
+progress_three_mem_ci: depth 20
 multiclock off
 
 [engines]
@@ -33,19 +42,22 @@ safety: smtbmc bitwuzla
 one_line: smtbmc bitwuzla
 retry: abc bmc3
 retry_three: abc bmc3
+retry_three_ci: abc bmc3
 progress_two: abc bmc3
 progress_two_mem: abc bmc3
+progress_two_mem_ci: abc bmc3
 progress_three_mem: abc bmc3
+progress_three_mem_ci: abc bmc3
 
 [script]
 reach: read_slang -f files.f --top tsd_bus_fabric_formal
 safety: read_slang -f files.f --top tsd_bus_fabric_formal
 one_line: read_slang -G OneLine=1 -f files.f --top tsd_bus_fabric_formal
 retry: read_slang -G Retry=1 -f files.f --top tsd_bus_fabric_formal
-retry_three: read_slang -G NumCores=3 -G Retry=1 -G LineBits=2 -G DataBits=1 -f files.f --top tsd_bus_fabric_formal
+three_retry: read_slang -G NumCores=3 -G Retry=1 -G LineBits=2 -G DataBits=1 -f files.f --top tsd_bus_fabric_formal
 progress_two: read_slang -G Progress=1 -G MemRequests=0 -f files.f --top tsd_bus_fabric_formal
-progress_two_mem: read_slang -G Progress=1 -f files.f --top tsd_bus_fabric_formal
-progress_three_mem: read_slang -G NumCores=3 -G Progress=1 -G LineBits=2 -G DataBits=1 -f files.f --top tsd_bus_fabric_formal
+two_mem: read_slang -G Progress=1 -f files.f --top tsd_bus_fabric_formal
+three_mem: read_slang -G NumCores=3 -G Progress=1 -G LineBits=2 -G DataBits=1 -f files.f --top tsd_bus_fabric_formal
 prep -top tsd_bus_fabric_formal
 
 [file files.f]
