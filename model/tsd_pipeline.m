@@ -12,6 +12,10 @@ const
                       -- copy-out waits for writes pending to its line
   FIX_AMO_ROW : true; -- rule 5 covers the AMO stages (second review, case 4)
 
+  -- The drain check takes far longer than the rest of the run, so make model
+  -- leaves it off and make model-drain turns it on.
+  CHECK_DRAIN : false;
+
 type
   Word : 0..NWORD-1;
   Age : 0..4;
@@ -62,8 +66,14 @@ type
     data   : Row;
   end;
 
+  StateWrite : record
+    valid : boolean;
+    st    : LState;
+  end;
+
 var
-  st    : LState;
+  st    : LState;        -- as reads see it, through the snoop write bypass
+  spw   : StateWrite;    -- snoop pipeline write decided last cycle, landing now
   arr   : Row;           -- ghost: each word of the array holds the latest write
   s1    : Pass;
   s2    : Pass;
@@ -102,6 +112,20 @@ begin
   return snp.valid & !snp.own & (isundefined(snp.kl) | !snp.kl);
 end;
 
+-- Rule 3 for a load hit: a snoop in the last two window cycles (T+3, T+4)
+
+function LoadWindowBlocks() : boolean;
+begin
+  return WindowBlocks() & snp.age >= 3;
+end;
+
+-- The state with the snoop write decided in this cycle taken in
+
+function Decided() : LState;
+begin
+  if spw.valid then return spw.st; else return st; endif;
+end;
+
 -- Rule 5: data writes pending in S1 to S3, and in the AMO stage
 
 function WritePending() : boolean;
@@ -119,7 +143,7 @@ end;
 function Quiet() : boolean;
 begin
   return !s1.valid & !s2.valid & !s3.valid & !s4.valid & !snp.valid
-       & !mshr.valid & !vic.valid & !sup.valid;
+       & !mshr.valid & !vic.valid & !sup.valid & !spw.valid;
 end;
 
 procedure Drop(var p : Pass);
@@ -132,6 +156,18 @@ procedure SetState(s : LState);
 begin
   st := s;
   if !Readable(s) then undefine arr; endif;
+end;
+
+-- The snoop pipeline's state write is registered and lands one cycle after
+-- it is decided. Reads in the landing cycle see it through the bypass.
+
+procedure SnoopWrite(s : LState);
+begin
+  assert !spw.valid "two snoop state writes in one cycle";
+  if s != st then
+    spw.valid := true;
+    spw.st := s;
+  endif;
 end;
 
 procedure FreeMshr();
@@ -231,12 +267,22 @@ var
   kind : Cmd;
   ownc : boolean;
   sw : boolean;        -- S2 writes the line state this cycle
+  landing : boolean;   -- last cycle's snoop write lands this cycle
+  retire : boolean;    -- the snoop leaves the window after this cycle
   fillw : boolean;
   k : boolean;
   s : LState;
   arr0 : Row;
   wrote : Row;
 begin
+  -- the registered snoop write lands, and every read of this cycle sees it
+  landing := spw.valid;
+  if spw.valid then
+    SetState(spw.st);
+    undefine spw;
+    spw.valid := false;
+  endif;
+
   arr0 := arr;
   for x : Word do wrote[x] := false; endfor;
   undefine n1; n1.valid := false;
@@ -245,6 +291,7 @@ begin
   undefine n4; n4.valid := false;
   commit := false;
   sw := false;
+  retire := false;
 
   -- Snoop pipeline: latch at T+1, respond at T+3, commit at T+4
 
@@ -284,8 +331,8 @@ begin
       else
         commit := true;
       endif;
-      undefine snp;
-      snp.valid := false;
+      -- the snoop stays in the window for rule 3 until the end of its commit cycle
+      retire := true;
     else
       snp.age := snp.age + 1;
     endif;
@@ -319,9 +366,9 @@ begin
         case LS_M, LS_O, LS_UPG_O:
           assert !sup.valid "supply entry busy at commit";
           sup.valid := true; sup.copied := false; undefine sup.data;
-          st := LS_COPY_O;
+          SnoopWrite(LS_COPY_O);
         case LS_E:
-          st := LS_S;
+          SnoopWrite(LS_S);
         case LS_COPY_O, LS_COPY_I:
           error "ReadShared ordered on a line in copyback";
         else
@@ -329,18 +376,18 @@ begin
         if vic.valid then
           assert vic.copied & RowLatest(vic.data) "victim supplied stale data";
         endif;
-        envx := !Readable(st) & !vic.valid;
+        envx := !Readable(Decided()) & !vic.valid;
         envc := true;
       case CMD_READ_UNIQUE:
         switch st
         case LS_M, LS_O, LS_UPG_O:
           assert !sup.valid "supply entry busy at commit";
           sup.valid := true; sup.copied := false; undefine sup.data;
-          st := LS_COPY_I;
+          SnoopWrite(LS_COPY_I);
         case LS_E, LS_S:
-          SetState(LS_I);
+          SnoopWrite(LS_I);
         case LS_UPG_S:
-          SetState(LS_FILL);
+          SnoopWrite(LS_FILL);
         case LS_COPY_O, LS_COPY_I:
           error "ReadUnique ordered on a line in copyback";
         else
@@ -368,15 +415,20 @@ begin
       if !Writable(st) then error "AMO write landed in a line no longer held"; endif;
       WriteRow(s4);
       wrote[s4.word] := true;
-      st := LS_M;
+      if st != LS_M then
+        assert !landing "rule 1: an AMO state write met a snoop write";
+        st := LS_M;
+      endif;
       resv := false;
     endif;
   endif;
 
-  -- S3: store and SC writes land, AMO goes to its ALU stage
+  -- S3: load response, store and SC writes land, AMO goes to its ALU stage
 
   if s3.valid then
-    if s3.wr & FIX_DR07 & WindowBlocks() then
+    if s3.op = OP_LOAD then
+      assert s3.snap[s3.word] "load answered a stale word";
+    elsif s3.wr & FIX_DR07 & WindowBlocks() then
       -- replays
     elsif s3.op = OP_AMO then
       n4 := s3;
@@ -384,7 +436,10 @@ begin
       if !Writable(st) then error "store write landed in a line no longer held"; endif;
       WriteRow(s3);
       wrote[s3.word] := true;
-      st := LS_M;
+      if st != LS_M then
+        assert !landing "rule 1: a store state write met a snoop write";
+        st := LS_M;
+      endif;
       if s3.op = OP_SC then
         resv := false;
         fpw := false;
@@ -401,10 +456,16 @@ begin
     k := false;    -- replay
     -- rule 2: the state changed since the S1 read
     if st != s then k := true; endif;
-    -- rule 1 is covered: a commit this cycle changed st above
+    -- rule 1: a snoop write landing now was decided in this pass's S1 cycle,
+    -- after its read, so rule 2 replays the pass; checked below
     switch s2.op
     case OP_LOAD:
-      if !Readable(s) & !k then
+      if Readable(s) then
+        -- rule 3: a load hit replays at T+3 and T+4 of a snoop to its line
+        if !k & !LoadWindowBlocks() then
+          n3 := s2;
+        endif;
+      elsif !k then
         if s = LS_I then
           if mshr.valid | vic.valid | WindowBlocks() then
             k := true;
@@ -496,6 +557,10 @@ begin
     endswitch;
   endif;
 
+  if sw then
+    assert !landing "rule 1: a pass state write met a snoop write";
+  endif;
+
   -- S1: tag and state read with the S2 bypass (rule 4), row read
 
   if s1.valid then
@@ -526,7 +591,7 @@ begin
   -- Fill port: install when no processor pass writes the state this cycle
 
   fillw := false;
-  if mshr.valid & mshr.phase = MPH_SERVE & !sw & !commit & op = OP_NONE then
+  if mshr.valid & mshr.phase = MPH_SERVE & !sw & !landing & op = OP_NONE then
     fillw := true;
     if mshr.cmd = CMD_UPGRADE then
       if !(st = LS_UPG_S | st = LS_UPG_O) then
@@ -566,29 +631,34 @@ begin
     sup.data := arr;
     assert RowLatest(arr) "supply read a stale row";
     if st = LS_COPY_O then
-      if mshr.valid then st := LS_UPG_O; else st := LS_O; endif;
+      if mshr.valid then SnoopWrite(LS_UPG_O); else SnoopWrite(LS_O); endif;
     else
-      if mshr.valid then SetState(LS_FILL); else SetState(LS_I); endif;
+      if mshr.valid then SnoopWrite(LS_FILL); else SnoopWrite(LS_I); endif;
     endif;
   elsif vic.valid & !vic.copied & st = LS_COPY_I & !sup.valid
         & (!FIX_DR07 | !AnyWritePending()) then
     vic.copied := true;
     vic.data := arr;
     assert RowLatest(arr) "copy-out read a stale row";
-    SetState(LS_I);
+    SnoopWrite(LS_I);
   endif;
 
   -- the supply data leaves on its beats one cycle later
   if sup.valid & sup.copied & !fillw then
     assert RowLatest(sup.data) "supply carried stale data";
     FreeEntry(sup);
-    if !Readable(st) then envx := true; endif;
+    if !Readable(Decided()) then envx := true; endif;
   endif;
 
   -- victim WriteBack done
   if vd & vic.valid then
     assert RowLatest(vic.data) "writeback carried stale data";
     FreeEntry(vic);
+  endif;
+
+  if retire then
+    undefine snp;
+    snp.valid := false;
   endif;
 
   -- Bus inputs
@@ -649,6 +719,8 @@ end;
 startstate
 begin
   st := LS_I;
+  undefine spw;
+  spw.valid := false;
   undefine arr;
   undefine s1; s1.valid := false;
   undefine s2; s2.valid := false;
@@ -665,16 +737,25 @@ begin
 end;
 
 invariant "at most one writable copy"
-  Writable(st) -> !envc;
+  Writable(Decided()) -> !envc;
 
 invariant "the other agent writes only while this cache holds no copy"
-  envx -> !(Readable(st) & st != LS_COPY_O & st != LS_COPY_I);
+  envx -> !(Readable(Decided()) & Decided() != LS_COPY_O & Decided() != LS_COPY_I);
 
 invariant "every readable word holds the latest write"
   Readable(st) -> RowLatest(arr);
 
 invariant "a window holds write permission"
-  fpw -> (resv & Writable(st));
+  fpw -> (resv & Writable(Decided()));
+
+cover "a pass reads the state in the cycle a snoop write is decided"
+  spw.valid & s2.valid;
+
+cover "a load reads the state in the cycle a snoop write is decided"
+  spw.valid & s2.valid & s2.op = OP_LOAD;
+
+cover "a pass reads the state in the cycle a copyback ends"
+  spw.valid & (st = LS_COPY_O | st = LS_COPY_I) & s2.valid;
 
 liveness "the pipeline and every entry drain"
-  Quiet();
+  !CHECK_DRAIN | Quiet();
