@@ -31,6 +31,16 @@ module tb_fabric;
     logic               needs_cmpl;
   } tid_info_t;
 
+  // A data transaction in progress, held by its requester until the last beat or the
+  // acknowledgment
+  typedef struct {
+    logic [LineAddrW-1:0] line;
+    logic [AgentW-1:0]    src;
+    logic [SrcTagW-1:0]   src_tag;
+    logic [TxnIdW-1:0]    tid;
+    logic                 needs_cmpl;
+  } held_t;
+
   logic                           clk;
   logic                           rst_n;
 
@@ -90,6 +100,7 @@ module tb_fabric;
   bus_cmpl_t                      cmpl_prev;
   bus_cmpl_t                      cmpl_drive;
   bus_cmpl_t                      cmpl_q             [       $];
+  held_t                          held_q             [       $];
   int unsigned                    broadcasts;
   int unsigned                    commits;
   int unsigned                    kills;
@@ -236,6 +247,13 @@ module tb_fabric;
         d.kill[$urandom_range(0, NumReq-1)] = 1'b1;
       end
     end
+    // Kill every broadcast to a line while the requester of a data transaction on it waits
+    // for its completion, its own later requests included, as an ordered MSHR or WriteBack does
+    foreach (held_q[h]) begin
+      if (held_q[h].line == snoop.line) begin
+        d.kill[index_of(held_q[h].src)] = 1'b1;
+      end
+    end
     for (int unsigned a = 0; a < NumCores; a++) begin
       d.shared[a] = ($urandom_range(0, 999) < shared_rate);
     end
@@ -329,6 +347,8 @@ module tb_fabric;
         src_tag: bus_commit.src_tag,
         needs_cmpl: !(bus_commit.cmd == CMD_READ_SHARED || bus_commit.cmd == CMD_READ_UNIQUE)
       };
+      held_q.push_back('{line: bus_commit.line, src: bus_commit.src, src_tag: bus_commit.src_tag,
+                         tid: bus_commit.tid, needs_cmpl: id_info[bus_commit.tid].needs_cmpl});
       if (bus_commit.cmd == CMD_WRITE_BACK) begin
         supplier = d.src;
       end else if (d.owner_agent >= 0) begin
@@ -342,6 +362,26 @@ module tb_fabric;
       supply_tid            <= bus_commit.tid;
     end
   endtask
+
+  // End a data transaction at its last beat, or at its acknowledgment if it needs one
+  function automatic void release_held_tid(input logic [TxnIdW-1:0] tid);
+    foreach (held_q[h]) begin
+      if (held_q[h].tid == tid && !held_q[h].needs_cmpl) begin
+        held_q.delete(h);
+        return;
+      end
+    end
+  endfunction
+
+  function automatic void release_held_cmpl(input bus_cmpl_t cmpl);
+    foreach (held_q[h]) begin
+      if (held_q[h].needs_cmpl && held_q[h].src == cmpl.dst && held_q[h].src_tag == cmpl.src_tag)
+      begin
+        held_q.delete(h);
+        return;
+      end
+    end
+  endfunction
 
   task automatic free_id(input logic [TxnIdW-1:0] tid);
     if (!id_busy[tid]) begin
@@ -417,6 +457,7 @@ module tb_fabric;
     recent_q     = {};
     order_q      = {};
     cmpl_q       = {};
+    held_q       = {};
     busy_count   = 0;
     full_history = 0;
     expect_beat  = '0;
@@ -499,6 +540,7 @@ module tb_fabric;
         end else if (bus_beat.beat != id_second[bus_beat.tid]) begin
           fail($sformatf("beat %0d of tid %0d out of order", bus_beat.beat, bus_beat.tid));
         end else if (bus_beat.beat) begin
+          release_held_tid(bus_beat.tid);
           if (id_info[bus_beat.tid].needs_cmpl) begin
             cmpl_q.push_back('{valid: 1'b1, dst: id_info[bus_beat.tid].src,
                              src_tag: id_info[bus_beat.tid].src_tag, err: 1'b0});
@@ -632,6 +674,7 @@ module tb_fabric;
       end
       cmpl_prev = mem_bus_cmpl;
       if (cmpl_q.size() > 0 && $urandom_range(0, 1) == 1) begin
+        release_held_cmpl(cmpl_q[0]);
         cmpl_drive <= cmpl_q.pop_front();
       end else begin
         cmpl_drive <= '0;
