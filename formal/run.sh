@@ -49,7 +49,7 @@ task_option() {
 check_task() {
   local job=$1 task=$2
   local log=$out/${job}_$task/logfile.txt
-  local mode depth
+  local mode depth verdict
   mode=$(task_option "$job" "$task" mode)
   depth=$(task_option "$job" "$task" depth)
   if [ ! -f "$log" ]; then
@@ -57,7 +57,8 @@ check_task() {
     return 1
   fi
   if ! grep -q "DONE (PASS, rc=0)" "$log"; then
-    echo "FAIL $job $task: $(grep -o 'DONE (.*' "$log" | tail -n 1)"
+    verdict=$(grep -o 'DONE (.*' "$log" | tail -n 1)
+    echo "FAIL $job $task: ${verdict:-no verdict, stopped before the end}"
     return 1
   fi
   case $mode in
