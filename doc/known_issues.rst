@@ -102,9 +102,13 @@ Weaknesses not yet mended
    * - Fabric grant bound, proof depth
      - Every requester that A2 passes over ages, so each held request has the bound that the
        specification derives (design review DF-1). The formal proofs of the grant bounds are
-       bounded: 30 cycles from reset with two L1s and the memory side, 29 cycles (held
-       request) and 30 cycles (retry) with three L1s and the memory side. Eight L1s are
-       checked only in simulation (``fabric_fairness`` and the fabric checker in every test).
+       bounded. ``make formal`` checks them to 20 cycles from reset with two L1s and the memory
+       side and with three L1s and the memory side, and the retry bound to 27 cycles with three
+       L1s, so with three L1s only requests that start in the first 2 cycles, and no
+       memory-side request, are covered in CI. ``make formal-full`` goes to 30 cycles (two L1s
+       and the memory side, and the retry bound with three L1s) and 29 cycles (held request,
+       three L1s and the memory side) and runs outside CI. Eight L1s are checked only in
+       simulation (``fabric_fairness`` and the fabric checker in every test).
    * - Transaction IDs in the response-time bound
      - Reading of the bound: the walk takes a free ID in every cycle. WriteBacks and the 64
        MSHRs together can use more than the 64 IDs, and the cycles a request then waits for an
@@ -124,20 +128,14 @@ Weaknesses not yet mended
        which keeps ``top_perf_stream_c8`` and ``top_contend_c8`` within the bound. A waiter
        that does not come back within 64 cycles is dropped and re-enters behind the others,
        which the bound does not count.
-   * - Two data transactions to one line at the memory side
-     - Before the last fixes, ``top_random_atomics_c2`` and ``top_maint_c2`` saw a second AXI
-       write burst to a line while the first was outstanding: an L1's own WriteBack of a line
-       was ordered while its own CleanShared of that line, which had supplied the data, still
-       waited for the memory acknowledgment. Two guards are now in: a way with a CBO in an
-       MSHR is never a victim, and an ordered MSHR or WriteBack kills its own L1's later
-       requests to the line until it completes. Both tests pass. No formal property covers
-       the requester's own later requests yet.
-   * - Pipeline model and the registered snoop write
-     - The snoop pipeline's state write is now registered, with a read bypass, to meet the
-       clock at the commit input. The specification's hazard rules were restated for it, but
-       the pipeline model (``model/tsd_pipeline.m``) still lands the snoop write in its commit
-       cycle and ``make model`` was not run after the change. The test plan's fault runs of
-       hazard rules 1 and 2 were made with the earlier snoop model and were not repeated.
+   * - Own later requests to a line in progress
+     - An ordered MSHR or WriteBack kills its own L1's later requests to the line until it
+       completes. ``a_one_data_txn_per_line`` checks the result at the fabric in every test,
+       and the fabric's part is proved (``make formal``, ``one_line``). The L1's part has no
+       test that reaches it: with the own-request kill taken out of the MSHR entry, or out of
+       the writeback buffer (each applied to a copy), ``top_maint_c2`` and
+       ``top_random_atomics_c2`` still pass, because a way with a CBO in an MSHR is never a
+       victim and the case no longer arises on their seeds.
    * - Acceptance-cycle bypass of a load
      - A fault that removes the same-line condition from the bypass passed
        ``top_random_c2_s1`` and ``top_sets_c8``. Either the other conditions cover it or no
@@ -147,7 +145,14 @@ Weaknesses not yet mended
        positions, so its poison is lost. No (72,64) code avoids this at every position.
    * - Memory-port formal depth
      - The memory port's end-to-end properties are proved only to 15 cycles, and its progress
-       property was not decided.
+       property was not decided and is not run.
+   * - Line-state write order
+     - Found by reading the RTL: the line-state unit applies the pass and fill state writes
+       after the registered snoop write, so on one way they would win, while the
+       specification gives the snoop write priority (tag and state pipeline). Rules 2 and 3
+       keep a pass write from meeting a snoop write, which ``a_rule1_snoop_wins`` checks in
+       every test with an L1, and the pipeline model blocks the fill in the landing cycle as specified.
+       A fill meeting a landing snoop write on one way is checked by no assertion.
    * - SC checks of the reference model
      - An SC must succeed only where it directly follows its LR, no younger request of its
        thread was accepted before it answered, no other local thread had a window on the line
@@ -178,12 +183,10 @@ Checks not yet run
 
    * - check
      - state
-   * - Coverage and formal in CI
-     - ``make coverage`` and ``make formal`` run by hand and were not run on this tree. They
-       join ``make ci`` once every unit runs at the top level, which waits for the L2
-       maintenance walk, and once the test plan's cover points are written.
-   * - Protocol models
-     - ``make model`` and ``make model-cex`` were not run after the registered snoop write.
+   * - Coverage in CI
+     - ``make coverage`` runs by hand and was not run on this tree. It joins ``make ci`` once
+       every unit runs at the top level, which waits for the L2 maintenance walk, and once the
+       test plan's cover points are written.
    * - Place and route, equivalence, gate-level simulation
      - ``make pnr`` is not written. No routed netlist exists, so no equivalence check and no
        netlist simulation from unknown state has been run.

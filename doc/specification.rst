@@ -391,10 +391,12 @@ requester then supplies its own dirty line to the memory side and the transactio
 
 No two transactions to one line are ever in the window together, and an ordered transaction
 kills later ones to its line until it completes, so each line has at most one ordered
-transaction in progress. The requester's own later requests are killed as well. An L1's
-WriteBack is killed while its CleanShared or CleanInvalid with data waits for the memory-side
-acknowledgment, and its MSHR requests are killed while its WriteBack of the line does. A
-killed transaction frees its ID and gets no data.
+transaction in progress. A transaction that moves data is in progress from its commit until
+its last beat, and a WriteBack, or a CleanShared or CleanInvalid with an owner, until the
+memory side's acknowledgment reaches its requester. The requester's own later requests are
+killed as well. An L1's WriteBack is killed while its CleanShared or CleanInvalid with data
+waits for the memory-side acknowledgment, and its MSHR requests are killed while its WriteBack
+of the line does. A killed transaction frees its ID and gets no data.
 
 A requester ages when its transaction is killed, and whenever it holds a request that A2
 does not grant, whether its line was blocked, another requester won or no ID was free. It
@@ -1230,15 +1232,27 @@ completion step is enabled). A message that a state does not expect stops the ru
 error.
 
 ``tsd_pipeline.m`` is the cycle-level model of one L1 on one line with a two-word row: S0 to
-S3 and the AMO stages, the snoop pipeline (T, T+1 latch, T+3 answer, T+4 commit), one MSHR,
-one victim entry, the supply entry and the fill port, against one abstract other agent that
-sends ReadShared and ReadUnique, kills, and writes while it holds the line. It has the five
-hazard rules and no other stall or bypass (the fill waits for an idle bank and yields to a
-processor state write, as stated above). It checks one writable copy, the latest data in every
-readable word, every load and supply, writes landing only in a writable line, the window, and
-that the pipeline and every entry can drain (rumur liveness).
+S3 and the AMO stages, the snoop pipeline (T, T+1 latch, T+3 answer, T+4 commit, and the
+registered state write), one MSHR, one victim entry, the supply entry and the fill port,
+against one abstract other agent that sends ReadShared and ReadUnique, kills, and writes while
+it holds the line. It has the five hazard rules and no other stall or bypass (the fill waits
+for an idle bank and yields to a processor state write, as stated above). It checks one
+writable copy, the latest data in every readable word, every load when it reads and when it
+answers, every supply, writes landing only in a writable line, and the window. ``make
+model-drain`` also checks that the pipeline and every entry can drain (rumur liveness).
 
-.. list-table:: Model runs (8-core machine, load average 60 to 130 from other jobs)
+The registered snoop state write is modelled as the hazard rules state it. A commit, or the
+end of a copyback, decides the new state in its cycle, and the write lands in the next cycle,
+in which every read sees it through the bypass. A write that leaves the state as it was is no
+write. The snoop stays in the window until the end of its commit cycle, so rule 3 replays a
+pass whose S2 falls there, and a pass whose S1 read falls there replays by rule 2 in the
+landing cycle, a load hit included. The fill port yields to the landing write and may write
+in the commit cycle. Rule 1 is written as a check that no processor state write meets a
+landing snoop write, and it never fires, because rules 2 and 3 replay every such pass first.
+Cover properties show a pass and a load reading the state in the cycle a snoop write is
+decided, and a pass reading it in the cycle a copyback ends.
+
+.. list-table:: Model runs (``make model``, 8-core machine shared with other jobs)
    :header-rows: 1
    :widths: 18 24 14 14 16 14
 
@@ -1253,7 +1267,7 @@ that the pipeline and every entry can drain (rumur liveness).
      - 1084, 282
      - 2,370,423
      - 12,184,447
-     - 266 s
+     - 605 s
    * - tsd_protocol
      - ``NID`` 1 (DR-09 size)
      - 1084, 252
@@ -1262,10 +1276,18 @@ that the pipeline and every entry can drain (rumur liveness).
      - 243 s
    * - tsd_pipeline
      - default
-     - 680, 136
-     - 103,628
-     - 1,121,690
-     - 131 s
+     - 761, 142
+     - 136,436
+     - 1,412,488
+     - 192 s
+
+The default rows come from one run of ``make model`` on the tree with the registered snoop
+write, at a load average of 45 to 65 from other jobs. Under that load the protocol model ran
+past five minutes, with the same state count that an earlier run finished in 266 s. The
+``NID`` 1 row is from that earlier run, and the protocol model has not changed since. ``make
+model-drain`` ran the pipeline model with its drain check in 576 s over the same 136,436
+states and found no error. Its final liveness pass, which proves the states one by one after
+the search, takes most of that time, so ``make model`` leaves the check off.
 
 .. list-table:: Counterexamples with a fix disabled
    :header-rows: 1
@@ -1280,8 +1302,9 @@ that the pipeline and every entry can drain (rumur liveness).
        installed: two ordered transactions on one line.
    * - DR-01
      - pipeline
-     - A ReadUnique of the other agent commits while this cache's fill is in ``MPH_SERVE``;
-       the fill installs M beside the other agent's copy.
+     - A ReadShared of the other agent reaches T+1 while this cache's fill is in
+       ``MPH_SERVE`` and is not killed. The fill installs M and opens an LR window, and the
+       commit then takes the windowed line to O.
    * - DR-04
      - protocol
      - A store merges into a granted ReadShared and turns it unique; the other cache snarfs,
@@ -1340,7 +1363,11 @@ What the models leave out, and why:
 * Aging (``AGING``) is off by default: the arbiter then grants in any order, which includes
   the aged order, so every safety check and the deadlock check still cover it. Starvation
   itself is bounded by the walk above, not by the models.
+* The pipeline model's drain check (rumur liveness) is off in ``make model`` and runs in
+  ``make model-drain``, which takes about ten minutes. Without it, ``make model`` checks
+  every safety property of the pipeline model but not that the pipeline and its entries can
+  always drain.
 * Deadlock is checked as a one-step property in the protocol model, because rumur's liveness
   pass over an earlier configuration of 3.8 million states did not finish within the budget. A livelock of kill and retry is
-  not checked there. The pipeline model checks full liveness.
+  not checked there. The pipeline model checks full liveness in ``make model-drain``.
 * BackInvalidate and the L2 build, ECC and poison, and the maintenance engine.

@@ -591,11 +591,12 @@ its rule, applied to a copy of the tree:
      - test
      - what fired
    * - 1
-     - a same-cycle snoop state write no longer replays the pass
+     - a pass whose S1 read falls in the cycle a snoop state write is decided no longer
+       replays, so it writes in the cycle that write lands
      - ``pipe_random_s1``
-     - ``a_rule1_snoop_wins``
+     - ``a_rule2_changed``, then ``a_rule1_snoop_wins``
    * - 2
-     - a state change between S1 and S2 no longer replays the pass
+     - a fill state write in a pass's S1 cycle no longer replays the pass
      - ``pipe_random_s1``
      - ``a_rule2_changed``
    * - 3
@@ -611,16 +612,16 @@ its rule, applied to a copy of the tree:
      - ``pipe_hot_s1``
      - ``a_rule5_pending_row`` and the data checks
 
-The rule 1 and rule 2 rows were measured with the pipeline bench's earlier snoop model, which
-wrote the states of lines outside its snoop window. The model now keeps a copy of the tag rows
-from the pipeline's tag writes and changes the state of a clean line only in the last window
-cycle of a snoop that found it at T, as the snoop pipeline does. The two faults have not been
-applied again with this model. A ``pipe_*`` run reports how many snoop commits changed a line
-state, and the random, hot and reset runs fail if none did.
+The rule 1 and rule 2 rows were measured on the tree with the registered snoop state write.
+Because that write lands one cycle after it is decided, rule 1 rests on the replay of a pass
+whose S1 read falls in the decision cycle, and the rule 1 fault takes the snoop write out of
+that check. In both runs the bench's own data checks passed, and only the assertions failed.
 
-A second rule 1 fault, which gave the pass write priority over the snoop write in the state
-flops, was caught by nothing, because the replay of rule 1 keeps the two writes from ever
-meeting. The copy-out half of rule 5 was not faulted.
+The line-state unit applies the pass and fill writes after the registered snoop write, so a
+pass would win over a snoop on the same way, against the priority that the specification
+gives. A fault of that kind was caught by nothing before the snoop write was registered,
+because rules 2 and 3 keep the two writes from ever meeting, and ``a_rule1_snoop_wins`` checks
+in every run that they never meet. The copy-out half of rule 5 was not faulted.
 
 Top-level checkers against RTL faults
 -------------------------------------
@@ -697,72 +698,143 @@ reasons coverage is not yet part of ``make ci``.
 Formal verification
 -------------------
 
-``make formal`` runs SymbiYosys on the bus fabric and the memory port. Each design is wrapped
-in a harness under ``formal/`` that drives its inputs freely within the bus rules and the AXI4
-slave rules, and checks immediate assertions. The fabric runs with two L1s and the memory
-side, narrowed to 3-bit line addresses and 8-bit data, and its grant bounds also with three
-L1s and the memory side, narrowed to 2-bit lines and 1-bit data. A grant-bound task watches one
+SymbiYosys proves properties of the bus fabric and the memory port. Each design is wrapped in a
+harness under ``formal/`` that drives its inputs freely within the bus rules and the AXI4 slave
+rules, and checks immediate assertions. The fabric runs with two L1s and the memory side,
+narrowed to 3-bit line addresses and 8-bit data, and its grant bounds also with three L1s and
+the memory side, narrowed to 2-bit lines and 1-bit data. A grant-bound task watches one
 requester, chosen freely at reset, holds its request until the grant and lets every other
 agent request, answer and kill freely. It checks only the bound, and leaves the other
 assertions to the safety task, so that it reaches a useful depth. The memory port runs with at
 most eight transactions in flight. Reset is applied in the first cycle only. Every property
 also exists as a concurrent assertion in the design's bound checker, which runs in every
-simulation (the grant bounds as ``a_held_bound`` and ``a_retry_bound`` in the fabric checker).
+simulation (the grant bounds as ``a_held_bound`` and ``a_retry_bound``, and the one-line
+property as ``a_one_data_txn_per_line``, in the fabric checker).
 
-.. list-table::
+``make formal`` is part of ``make ci``. It runs the tasks of the first table below,
+the tasks of each design in parallel (``FORMAL_JOBS``, 4 by default), and ``make formal-full``
+runs the tasks of the second table outside CI. Both use ``formal/run.sh``, which judges each
+task from its own log: a proof passes only on a k-induction proof, a bounded task only when
+the log shows its stated depth reached without a failure, and a cover task only when every
+cover is reached. A failed or undecided proof, a missing solver, a task error, a missing log
+and a task still running after ``FORMAL_TIMEOUT`` (900 seconds by default) fail the run.
+
+.. list-table:: ``make formal``
    :header-rows: 1
-   :widths: 55 15 30
+   :widths: 46 12 20 22
 
    * - property
      - design
+     - task
      - result
    * - commits four cycles after their broadcast, in broadcast order
      - fabric
+     - ``safety``
      - proved (k-induction)
    * - no two transactions to one line in the window T to T+4
      - fabric
+     - ``safety``
      - proved (k-induction)
    * - at most one grant a cycle, only to a requester that asked, with its request
      - fabric
+     - ``safety``
      - proved (k-induction)
    * - a transaction ID granted only while free and freed exactly once
      - fabric
+     - ``safety``
      - proved (k-induction)
    * - a line's two beats back to back from one source
      - fabric
+     - ``safety``
+     - proved (k-induction)
+   * - no data transaction commits to a line while another one on that line is in progress,
+       whoever requests it
+     - fabric
+     - ``one_line``
      - proved (k-induction)
    * - a killed requester is broadcast within K + 7 + 5 (NumCores - 1 + B) + F
      - fabric
-     - bounded: 30 cycles with two L1s (``retry``) and with three L1s (``retry_three``)
+     - ``retry``, ``retry_three_ci``
+     - bounded: 30 cycles with two L1s, 27 with three
    * - a held request is broadcast within P + 6 + 5 (NumCores - 1 + B) + F, and a memory-side
        request within P + 6 + 5 NumCores + F
      - fabric
-     - bounded: 30 cycles with two L1s, without and with memory-side requests
-       (``progress_two``, ``progress_two_mem``), 29 cycles with three L1s and the memory
-       side (``progress_three_mem``)
+     - ``progress_two``, ``progress_two_mem_ci``, ``progress_three_mem_ci``
+     - bounded: 30 cycles with two L1s and no memory-side requests, 20 with two L1s and the
+       memory side, 20 with three L1s and the memory side
+   * - reach a commit, a killed retry, both beats of a line and an aged grant
+     - fabric
+     - ``reach``
+     - reached within 14 cycles
    * - AXI requests and write data held until ready with a stable payload, burst shape
      - memory port
+     - ``safety``
      - proved (k-induction)
    * - snoop answers at T+3, never shared or owner
      - memory port
+     - ``safety``
      - proved (k-induction)
    * - no AXI ID in use twice, two beats per accepted read, one completion per write
      - memory port
+     - ``bmc``
      - bounded, 15 cycles
-   * - every accepted read and write completes within a bound
+   * - reach a whole read, a whole write and its acknowledgment
      - memory port
-     - undecided, not run
+     - ``reach``
+     - reached within 18 cycles
 
-A bounded result holds only for traces of that many cycles from reset. With three L1s the
-held bound is 16 cycles for an L1 and 21 for the memory side, so a 29-cycle trace holds a
-whole violating wait only if the watched request starts within the first 11 cycles after
-reset (the first 6 for the memory side). That task took 31 minutes on a shared machine, the
-last cycle of depth 11 of them. The task catches the fault it was written for: with the
-arbiter from before design review DF-1, which took retries after a kill first and aged only
-blocked requesters, ``progress_three_mem`` fails at step 18.
+.. list-table:: ``make formal-full``
+   :header-rows: 1
+   :widths: 46 12 20 22
+
+   * - property
+     - design
+     - task
+     - result
+   * - a killed requester is broadcast within its bound, three L1s
+     - fabric
+     - ``retry_three``
+     - bounded, 30 cycles
+   * - a held request is broadcast within its bound, two L1s and the memory side
+     - fabric
+     - ``progress_two_mem``
+     - bounded, 30 cycles
+   * - a held request is broadcast within its bound, three L1s and the memory side
+     - fabric
+     - ``progress_three_mem``
+     - bounded, 29 cycles
+
+The memory port's end-to-end progress property (every accepted read and write completes within
+a bound) was not decided and is not run.
+
+A bounded result holds only for traces of that many cycles from reset, so a trace of D cycles
+holds a whole violating wait only if the watched request starts within the first D - W - 2
+cycles, where W is its bound. With two L1s the held bound is 11 cycles for an L1 and 16 for the
+memory side, and with three L1s 16 and 21. The CI depths therefore cover L1 requests that start
+within the first 7 cycles with two L1s and within the first 2 cycles with three, and
+memory-side requests that start within the first 2 cycles with two L1s. The memory side with
+three L1s is checked only by ``make formal-full``, whose depths cover requests that start in
+the first 11 cycles for an L1 and the first 6 for the memory side. The retry bound with three
+L1s is 17 cycles from the kill, and the first kill comes at cycle 7, so ``retry_three_ci``
+covers only the kills of cycles 7 and 8, and ``retry_three`` those up to cycle 11. The deep
+tasks take most of their time in the last few cycles of depth: ``progress_three_mem`` took 31
+minutes on a shared machine, the last cycle of depth 11 of them. The task catches the fault it
+was written for: with the arbiter from before design review DF-1, which took retries after a
+kill first and aged only blocked requesters, ``progress_three_mem`` fails at step 18.
+
+The one-line task adds one rule for the agents to the harness: while an agent's own data
+transaction on a line is in progress, it answers kill to every broadcast of that line, its own
+later requests included, as an ordered MSHR or WriteBack must. A transaction is in progress
+from its commit to its last beat, or for a WriteBack and a CleanShared or CleanInvalid with an
+owner, to the acknowledgment that reaches its requester. The task then proves that the fabric
+turns those answers and its window into the property for every requester, the agent that holds
+the line included. Whether the L1s keep the rule is checked only by the concurrent assertion in
+simulation. The agents of the fabric bench keep the same rule, so the assertion holds in the
+``fabric`` tests as well. With the fault that drops the requester's own kill answer from the
+commit (applied to a copy), a bounded run of the task at 14 cycles fails at step 12.
 
 At the memory port, 15 cycles reach one complete read and one write acknowledgment, so its
-end-to-end properties rest on simulation. Formal is not yet part of ``make ci``.
+end-to-end properties rest on simulation.
 
 Mutation testing
 ----------------
