@@ -285,11 +285,12 @@ module tsd_bus_fabric_formal
   end
 
   // Follow every data transaction from its commit to its completion
-  assign commit_writes = commit_data && (index_of(bus_commit.src) != MemIdx)
-                      && ((bus_commit.cmd == CMD_WRITE_BACK) || (bus_commit.cmd == CMD_CLEAN_SHARED)
-                          || (bus_commit.cmd == CMD_CLEAN_INVALID));
+  assign commit_writes = commit_data && (index_of(
+      bus_commit.src
+  ) != MemIdx) && ((bus_commit.cmd == CMD_WRITE_BACK) || (bus_commit.cmd == CMD_CLEAN_SHARED) ||
+                   (bus_commit.cmd == CMD_CLEAN_INVALID));
   assign commit_writer = WriterW'({index_of(bus_commit.src), bus_commit.src_tag});
-  assign cmpl_writer   = WriterW'({index_of(bus_cmpl.dst), bus_cmpl.src_tag});
+  assign cmpl_writer = WriterW'({index_of(bus_cmpl.dst), bus_cmpl.src_tag});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -169,11 +169,12 @@ module tsd_bus_fabric_chk
 
   // Follow every data transaction from its commit to its completion. WriteBack and a CBO that
   // moves data end at the acknowledgment to their requester, every other one at its last beat.
-  assign commit_data   = bus_commit_o.valid && !commit_frees;
-  assign commit_writes = commit_data && (index_of(bus_commit_o.src) != NumCores)
-                      && (bus_commit_o.cmd inside {CMD_WRITE_BACK, CMD_CLEAN_SHARED, CMD_CLEAN_INVALID});
+  assign commit_data = bus_commit_o.valid && !commit_frees;
+  assign commit_writes = commit_data && (index_of(
+      bus_commit_o.src
+  ) != NumCores) && (bus_commit_o.cmd inside {CMD_WRITE_BACK, CMD_CLEAN_SHARED, CMD_CLEAN_INVALID});
   assign commit_writer = WriterW'({index_of(bus_commit_o.src), bus_commit_o.src_tag});
-  assign cmpl_writer   = WriterW'({index_of(bus_cmpl_o.dst), bus_cmpl_o.src_tag});
+  assign cmpl_writer = WriterW'({index_of(bus_cmpl_o.dst), bus_cmpl_o.src_tag});
 
   always_comb begin
     line_in_progress = 1'b0;
