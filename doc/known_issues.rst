@@ -135,7 +135,8 @@ Weaknesses not yet mended
        test that reaches it: with the own-request kill taken out of the MSHR entry, or out of
        the writeback buffer (each applied to a copy), ``top_maint_c2`` and
        ``top_random_atomics_c2`` still pass, because a way with a CBO in an MSHR is never a
-       victim and the case no longer arises on their seeds.
+       victim and the case no longer arises on their seeds. With that guard also taken out,
+       both tests fail on ``a_one_data_txn_per_line``.
    * - Acceptance-cycle bypass of a load
      - A fault that removes the same-line condition from the bypass passed
        ``top_random_c2_s1`` and ``top_sets_c8``. Either the other conditions cover it or no

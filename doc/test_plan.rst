@@ -831,7 +831,12 @@ turns those answers and its window into the property for every requester, the ag
 the line included. Whether the L1s keep the rule is checked only by the concurrent assertion in
 simulation. The agents of the fabric bench keep the same rule, so the assertion holds in the
 ``fabric`` tests as well. With the fault that drops the requester's own kill answer from the
-commit (applied to a copy), a bounded run of the task at 14 cycles fails at step 12.
+commit (applied to a copy), a bounded run of the task at 14 cycles fails at step 12. With an
+MSHR's own-request kill and the rule that keeps a way with a CBO in an MSHR from eviction both
+taken out of a copy of the L1, ``top_maint_c2`` and ``top_random_atomics_c2`` fail on the
+assertion, in the same cycle as the memory port's ``a_one_per_line``. With only one of the L1's
+own-request kills taken out (the MSHR's or the writeback buffer's), both tests pass (see
+:doc:`known_issues`).
 
 At the memory port, 15 cycles reach one complete read and one write acknowledgment, so its
 end-to-end properties rest on simulation.
