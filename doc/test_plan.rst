@@ -805,7 +805,9 @@ and a task still running after ``FORMAL_TIMEOUT`` (900 seconds by default) fail 
      - bounded, 29 cycles
 
 The memory port's end-to-end progress property (every accepted read and write completes within
-a bound) was not decided and is not run.
+a bound) was not decided and is not run. ``make formal-full`` was not run to its end on the
+tree with the one-line property. Its tasks were last completed before it, and the results
+above are from that run.
 
 A bounded result holds only for traces of that many cycles from reset, so a trace of D cycles
 holds a whole violating wait only if the watched request starts within the first D - W - 2
