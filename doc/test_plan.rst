@@ -719,6 +719,13 @@ the log shows its stated depth reached without a failure, and a cover task only 
 cover is reached. A failed or undecided proof, a missing solver, a task error, a missing log
 and a task still running after ``FORMAL_TIMEOUT`` (900 seconds by default) fail the run.
 
+CI aims at about 8 minutes for ``make formal`` on 8 cores shared with coverage. On this tree
+``make formal`` passed all 11 tasks in 759 s on an 8-core machine at a load average of 50 to
+90 from other jobs, the memory port's ``bmc`` task the longest. At a load average under 20 the
+same tasks took 11 to 193 s each when run one at a time, ``bmc`` again the longest. An earlier
+run at a load average near 60 with the same tasks stopped two of them at the time limit, so on
+a machine loaded that heavily ``make formal`` can fail on time alone.
+
 .. list-table:: ``make formal``
    :header-rows: 1
    :widths: 46 12 20 22
