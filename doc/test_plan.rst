@@ -721,8 +721,9 @@ and a task still running after ``FORMAL_TIMEOUT`` (900 seconds by default) fail 
 
 CI aims at about 8 minutes for ``make formal`` on 8 cores shared with coverage. On this tree
 ``make formal`` passed all 11 tasks in 759 s on an 8-core machine at a load average of 50 to
-90 from other jobs, the memory port's ``bmc`` task the longest. At a load average under 20 the
-same tasks took 11 to 193 s each when run one at a time, ``bmc`` again the longest. An earlier
+90 from other jobs, the memory port's ``bmc`` task the longest. Run one at a time at a load
+average of 6 to 76, the fabric's ``reach``, ``safety``, ``one_line``, ``retry`` and
+``progress_two`` took 11 to 47 s each and the memory port's tasks 19 to 193 s. An earlier
 run at a load average near 60 with the same tasks stopped two of them at the time limit, so on
 a machine loaded that heavily ``make formal`` can fail on time alone.
 
