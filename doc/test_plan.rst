@@ -717,7 +717,8 @@ runs the tasks of the second table outside CI. Both use ``formal/run.sh``, which
 task from its own log: a proof passes only on a k-induction proof, a bounded task only when
 the log shows its stated depth reached without a failure, and a cover task only when every
 cover is reached. A failed or undecided proof, a missing solver, a task error, a missing log
-and a task still running after ``FORMAL_TIMEOUT`` (900 seconds by default) fail the run.
+and a task still running after ``FORMAL_TIMEOUT`` (900 seconds by default, 5,400 for
+``make formal-full``) fail the run.
 
 CI aims at about 8 minutes for ``make formal`` on 8 cores shared with coverage. On this tree
 ``make formal`` passed all 11 tasks in 759 s on an 8-core machine at a load average of 50 to

@@ -6,17 +6,18 @@ set -uo pipefail
 set_name=${1:-}
 out=${FORMAL_DIR:-build/formal}
 jobs=${FORMAL_JOBS:-4}
-limit=${FORMAL_TIMEOUT:-900}
 
 # Pick the tasks of each job
 case $set_name in
   ci)
     fabric_tasks="reach safety one_line retry progress_two progress_two_mem_ci retry_three_ci progress_three_mem_ci"
     mem_tasks="reach safety bmc"
+    limit=${FORMAL_TIMEOUT:-900}
     ;;
   full)
     fabric_tasks="progress_two_mem retry_three progress_three_mem"
     mem_tasks=""
+    limit=${FORMAL_TIMEOUT:-5400}
     ;;
   *)
     echo "usage: formal/run.sh ci|full"
