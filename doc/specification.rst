@@ -1287,7 +1287,8 @@ past five minutes, with the same state count that an earlier run finished in 266
 ``NID`` 1 row is from that earlier run, and the protocol model has not changed since. ``make
 model-drain`` ran the pipeline model with its drain check in 576 s over the same 136,436
 states and found no error. Its final liveness pass, which proves the states one by one after
-the search, takes most of that time, so ``make model`` leaves the check off.
+the search, takes most of that time, so ``make model`` leaves the check off. ``make
+model-cex`` gave each counterexample of the next table on the same tree.
 
 .. list-table:: Counterexamples with a fix disabled
    :header-rows: 1
