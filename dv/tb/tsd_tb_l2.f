@@ -2,6 +2,7 @@
 -f rtl/tsd_l2.f
 -f rtl/checkers.f
 -f rtl/checkers_l2.f
+-f dv/coverage/cover.f
 -f dv/tb/tsd_tb_files.f
 dv/tb/tsd_tb_l2_c2.sv
 dv/tb/tsd_tb_l2_c8.sv
