@@ -4,8 +4,9 @@ set -u
 cd "$(dirname "$0")/.."
 
 usage() {
-  echo "usage: dv/coverage.sh [--report-only] [--reuse] [--init random|ones|zeros] [pattern]"
+  echo "usage: dv/coverage.sh [--report-only] [--reuse] [--init random|ones|zeros] [--skip FILE] [pattern]"
   echo "  pattern        run only the tests of dv/tests.list whose name matches it"
+  echo "  --skip FILE    leave out the tests that FILE names, one a line with its reason"
   echo "  --report-only  print the figures but exit 0 whatever they are"
   echo "  --init         initial value of every variable (random by default)"
   echo "  --reuse        run the models already built in build/cov instead of building"
@@ -15,6 +16,7 @@ report_only=0
 reuse=0
 init=random
 pattern=.
+skip_list=
 while [ $# -gt 0 ]; do
   case $1 in
     --report-only) report_only=1 ;;
@@ -22,6 +24,11 @@ while [ $# -gt 0 ]; do
     --init)
       shift
       init=${1:-}
+      ;;
+    --skip)
+      shift
+      skip_list=${1:-}
+      [ -f "$skip_list" ] || { echo "coverage: no skip list '$skip_list'"; exit 2; }
       ;;
     -h | --help) usage; exit 0 ;;
     -*) usage; exit 2 ;;
@@ -69,6 +76,27 @@ if [ ${#tests[@]} -eq 0 ]; then
   exit 1
 fi
 
+# Leave out the tests of the skip list, each with its reason in the report
+if [ -n "$skip_list" ]; then
+  kept=()
+  for line in "${tests[@]}"; do
+    read -r name _ <<< "$line"
+    reason=$(grep -E "^$name(\s|$)" "$skip_list" | head -n 1 | cut -s -d ' ' -f 2-)
+    if grep -q -E "^$name(\s|$)" "$skip_list"; then
+      echo "coverage: $name left out: ${reason:-no reason given}"
+      [ -n "$reason" ] || { echo "coverage: $skip_list gives no reason for $name"; exit 1; }
+    else
+      kept+=("$line")
+    fi
+  done
+  while read -r name _; do
+    [ -n "$name" ] || continue
+    printf '%s\n' "${tests[@]}" | grep -q -E "^$name\s" ||
+      { echo "coverage: $skip_list names $name, which $list does not hold"; exit 1; }
+  done < <(grep -v -E '^\s*(#|$)' "$skip_list")
+  tests=("${kept[@]}")
+fi
+
 # Name one build per file list and top
 bench_of() {
   echo "$2_$(printf '%s' "$1" | cksum | cut -d ' ' -f 1)"
@@ -80,8 +108,9 @@ for line in "${tests[@]}"; do
 done
 echo "coverage: ${#tests[@]} tests on ${#benches[@]} benches, $init initial state, $jobs jobs"
 
-# Verilate every bench, and the census of the shipped build
-builds=("census rtl/tsd_bus_only.f tsd_top")
+# Verilate every bench, and a census of each shipped build
+censuses=(census census_l2)
+builds=("census rtl/tsd_bus_only.f tsd_top" "census_l2 rtl/tsd_l2.f tsd_top")
 for bench in "${!benches[@]}"; do builds+=("$bench ${benches[$bench]}"); done
 
 verilate_one() {
@@ -91,11 +120,12 @@ verilate_one() {
   local flags=() flag
   rm -f "$dir/sim" "$dir/verilated.ok"
 
-  # Give the census its own main, which never clocks the model
+  # Give a census its own main, which never clocks the model
   for flag in "${vflags[@]}"; do
-    [ "$bench" = census ] && [ "$flag" = --main ] || flags+=("$flag")
+    [[ $bench == census* ]] && [ "$flag" = --main ] || flags+=("$flag")
   done
-  [ "$bench" = census ] && flags+=(-f rtl/macros.f -GNumCores=2 "$PWD/dv/coverage/census.cpp")
+  [[ $bench == census* ]] && flags+=(-f rtl/macros.f -GNumCores=2 "$PWD/dv/coverage/census.cpp")
+  [ "$bench" = census_l2 ] && flags+=(-GBuild=1)
 
   if "$verilator" "${flags[@]}" -f "$filelist" --top-module "$top" -Mdir "$dir" -o sim > "$log" 2>&1; then
     touch "$dir/verilated.ok"
@@ -112,7 +142,9 @@ verilate_failed=0
 compile_failed=0
 if [ $reuse -eq 0 ]; then
   echo "coverage: verilating ${#builds[@]} models"
-  printf '%s\n' "${builds[@]}" | xargs -P "$jobs" -L 1 bash -c 'vflags=($VFLAGS); verilate_one "$@"' _
+  printf '%s\n' "${builds[@]}" |
+    /usr/bin/time -o "$out/log/verilate.time" -f '%e %U %S' \
+      xargs -P "$jobs" -L 1 bash -c 'vflags=($VFLAGS); verilate_one "$@"' _
   verilate_failed=$?
 
   # Compile every model under one job server
@@ -129,7 +161,7 @@ if [ $reuse -eq 0 ]; then
     done
   } > "$out/obj/Makefile"
   echo "coverage: compiling"
-  make -s -k -C "$out/obj" -j "$jobs"
+  /usr/bin/time -o "$out/log/compile.time" -f '%e %U %S' make -s -k -C "$out/obj" -j "$jobs"
   compile_failed=$?
 fi
 echo "coverage: builds done after $((SECONDS - start)) s"
@@ -162,10 +194,13 @@ export -f run_one bench_of
 export timeout reset_mode
 
 echo "coverage: running"
-results=$(printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _)
+results=$(printf '%s\n' "${tests[@]}" |
+  /usr/bin/time -o "$out/log/run.time" -f '%e %U %S' xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _)
 echo "$results" | sort -k2
-"$out/obj/census/sim" +verilator+coverage+file+"$out/run/census.dat" > "$out/log/census.log" 2>&1 ||
-  echo "coverage: census failed, log $out/log/census.log"
+for census in "${censuses[@]}"; do
+  "$out/obj/$census/sim" +verilator+coverage+file+"$out/run/$census.dat" > "$out/log/$census.log" 2>&1 ||
+    echo "coverage: $census failed, log $out/log/$census.log"
+done
 
 # Count failures; a known failure is reported but its coverage is left out
 failed=0
@@ -196,11 +231,24 @@ report_failed=$?
 
 echo
 echo "coverage: took $((SECONDS - start)) s"
+
+# Give the processor time of each step, which sets the time on another machine
+for step in verilate compile run; do
+  [ -f "$out/log/$step.time" ] || continue
+  read -r wall user system < "$out/log/$step.time"
+  printf 'coverage: %-8s %6.0f s wall, %7.0f s of processor time\n' "$step" "$wall" \
+    "$(echo "$user + $system" | bc)"
+done
 problems=()
 [ $verilate_failed -eq 0 ] && [ $compile_failed -eq 0 ] || problems+=("a bench did not build")
-[ -f "$out/run/census.dat" ] || problems+=("the census did not run")
+for census in "${censuses[@]}"; do
+  [ -f "$out/run/$census.dat" ] || problems+=("$census did not run")
+done
 [ $failed -eq 0 ] || problems+=("$failed tests failed")
-[ $report_failed -eq 0 ] || problems+=("the figures miss the target")
+[ $report_failed -eq 0 ] || problems+=("the report failed, see coverage: FAIL above")
+for section in files units exclusions "cover points"; do
+  grep -q "^coverage: $section" "$out/report.txt" || problems+=("the report has no $section section")
+done
 if [ ${#problems[@]} -eq 0 ]; then
   echo "coverage: passed"
   exit 0

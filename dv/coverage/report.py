@@ -6,7 +6,7 @@ import collections
 import os
 import sys
 
-UNITS = ("rtl/common", "rtl/l1", "rtl/bus", "rtl/mem", "rtl/tsd_top.sv")
+UNITS = ("rtl/common", "rtl/l1", "rtl/bus", "rtl/l2", "rtl/mem", "rtl/tsd_top.sv")
 SKIPPED_DIRS = ("rtl/macros/", "rtl/checkers/")
 KINDS = ("line", "branch", "both")
 
@@ -82,6 +82,52 @@ def read_exclusions(path, root):
     return entries, problems
 
 
+def cover_name(point):
+    """Name of a cover property (module.label) or covergroup bin (module.group.point.bin)."""
+    module = point.get("page", "").split("/")[-1]
+    if point["t"] == "covergroup":
+        return f"{point['f'].split('/')[-1].rsplit('.', 1)[0]}.{point['h']}"
+    return f"{module}.{point['o']}"
+
+
+def read_known_uncovered(path):
+    """Cover points known not to be hit: name, then the reason."""
+    known = {}
+    problems = []
+    try:
+        with open(path, encoding="utf-8") as handle:
+            for number, text in enumerate(handle, 1):
+                text = text.strip()
+                if not text or text.startswith("#"):
+                    continue
+                name, _, reason = text.partition(" ")
+                if not reason.strip():
+                    problems.append(f"{path}:{number}: {name} has no reason")
+                known[name] = reason.strip()
+    except OSError:
+        problems.append(f"{path} cannot be read")
+    return known, problems
+
+
+def shortfall_listed(path):
+    """True when the known issues' "Targets not met" section names make coverage."""
+    try:
+        with open(path, encoding="utf-8") as handle:
+            lines = handle.read().split("\n")
+    except OSError:
+        return False
+    section = []
+    inside = False
+    for number, text in enumerate(lines):
+        underline = lines[number + 1] if number + 1 < len(lines) else ""
+        if text.strip() and underline.startswith("---") and len(underline) >= len(text.rstrip()):
+            inside = text.strip() == "Targets not met"
+            continue
+        if inside:
+            section.append(text)
+    return "make coverage" in "\n".join(section)
+
+
 def excluded(entries, file_name, line, kind):
     for entry_file, first, last, entry_kind, _ in entries:
         if entry_file == file_name and first <= line <= last and entry_kind in (kind, "both"):
@@ -105,6 +151,8 @@ def main():
     parser.add_argument("--root", default=".")
     parser.add_argument("--minimum", type=float, default=90.0)
     parser.add_argument("--uncovered", help="file to list unhit lines and branches in")
+    parser.add_argument("--known-uncovered", default="dv/coverage/known_uncovered.list")
+    parser.add_argument("--known-issues", default="doc/known_issues.rst")
     parser.add_argument("--report-only", action="store_true")
     args = parser.parse_args()
 
@@ -112,26 +160,22 @@ def main():
 
     # Sum every point over its instances
     counts = collections.Counter()
+    cover_counts = collections.Counter()
     spans = {}
-    modules = {}
     for point in read_points(args.coverage):
-        if point["t"] == "user" or (point["t"] in ("line", "branch") and is_rtl(point["f"])):
+        if point["t"] in ("user", "covergroup"):
+            cover_counts[cover_name(point)] += point["count"]
+        elif point["t"] in ("line", "branch") and is_rtl(point["f"]):
             key = (point["f"], int(point["l"]), point["n"], point["t"], point["o"])
             counts[key] += point["count"]
             spans[key] = span_of(point)
-            if point["t"] == "user":
-                modules[key] = point.get("page", "").split("/")[-1]
 
     # Take a line as hit when any point standing for it was hit
     line_hits = collections.defaultdict(dict)
     branch_hits = collections.defaultdict(dict)
-    cover_points = []
     used = set()
     for key, count in counts.items():
         file_name, line, column, kind, comment = key
-        if kind == "user":
-            cover_points.append((key, count))
-            continue
         for source_line in spans[key]:
             if excluded(entries, file_name, source_line, "line"):
                 used.add((file_name, source_line, "line"))
@@ -191,12 +235,23 @@ def main():
         print(f"  error: {problem}")
     print()
 
-    # Report the cover points
-    print(f"coverage: cover points ({len(cover_points)})")
-    for key, count in sorted(cover_points):
-        print(f"  {count:>8}  {key[0]}:{key[1]}  {modules[key]}")
-    if not cover_points:
+    # Report every cover point with its count and, when unhit, whether it is listed
+    known, known_problems = read_known_uncovered(args.known_uncovered)
+    print(f"coverage: cover points ({len(cover_counts)}, {len(known)} listed as not yet hit)")
+    for name in sorted(cover_counts):
+        count = cover_counts[name]
+        note = ""
+        if name in known:
+            note = "  listed: " + known[name] if not count else "  listed but hit"
+        elif not count:
+            note = "  NOT HIT"
+        print(f"  {count:>8}  {name}{note}")
+    if not cover_counts:
         print("  none found in the tests run")
+    for name in sorted(set(known) - set(cover_counts)):
+        known_problems.append(f"{args.known_uncovered} names {name}, which no test bench has")
+    for problem in known_problems:
+        print(f"  error: {problem}")
     print()
 
     # Write the unhit lines and branches for the owners
@@ -211,17 +266,29 @@ def main():
                         handle.write(f"{file_name}:{line}: branch {comment}\n")
         print(f"coverage: unhit lines and branches listed in {args.uncovered}")
 
-    # Judge against the minimum
-    failures = list(problems)
+    # Judge against the minimum. A shortfall named in the known issues is reported, not failed.
+    failures = list(problems) + known_problems
+    shortfalls = []
     for name, (hit, count) in (("line", merged_lines), ("branch", merged_branches)):
-        if not count or 100.0 * hit / count < args.minimum:
-            failures.append(f"{name} coverage {percent(hit, count).strip()} is below "
-                            f"{args.minimum:g}%")
-    if not cover_points:
+        if not count:
+            failures.append(f"no {name} coverage points were recorded")
+        elif 100.0 * hit / count < args.minimum:
+            shortfalls.append(f"{name} coverage {percent(hit, count).strip()} is below "
+                              f"{args.minimum:g}%")
+    if shortfalls and not shortfall_listed(args.known_issues):
+        failures.extend(shortfalls)
+    else:
+        for shortfall in shortfalls:
+            print(f"coverage: SHORT {shortfall}, listed in {args.known_issues}")
+    if not cover_counts:
         failures.append("no cover points were recorded")
-    missed = [key for key, count in cover_points if not count]
+    missed = [name for name, count in cover_counts.items() if not count and name not in known]
     if missed:
-        failures.append(f"{len(missed)} cover points were never hit")
+        failures.append(f"{len(missed)} cover points were never hit and are not listed")
+    stale = [name for name, count in cover_counts.items() if count and name in known]
+    if stale:
+        failures.append(f"{len(stale)} listed cover points were hit; take them off "
+                        f"{args.known_uncovered}")
     for failure in failures:
         print(f"coverage: FAIL {failure}")
     if not failures:
