@@ -8,13 +8,14 @@ usage() {
   echo "  pattern        run only the tests of dv/tests.list whose name matches it"
   echo "  --skip FILE    leave out the tests that FILE names, one a line with its reason"
   echo "  --report-only  print the figures but exit 0 whatever they are"
-  echo "  --init         initial value of every variable (random by default)"
-  echo "  --reuse        run the models already built in build/cov instead of building"
+  echo "  --init         initial value of every variable (zeros by default)"
+  echo "  --reuse        keep the models already verilated in build/cov, and only bring the"
+  echo "                 compiled models up to date"
 }
 
 report_only=0
 reuse=0
-init=random
+init=zeros
 pattern=.
 skip_list=
 while [ $# -gt 0 ]; do
@@ -37,6 +38,9 @@ while [ $# -gt 0 ]; do
   shift
 done
 
+# Start from zeros by default. With random two-state values a reset synchronizer can start low
+# and give no falling edge, so flops with an asynchronous reset keep their random value until
+# the first clock edge, and the register block's reset check fails in that cycle.
 case $init in
   zeros) reset_mode=0 ;;
   ones) reset_mode=1 ;;
@@ -140,30 +144,35 @@ export VFLAGS="${vflags[*]}"
 
 verilate_failed=0
 compile_failed=0
-if [ $reuse -eq 0 ]; then
-  echo "coverage: verilating ${#builds[@]} models"
-  printf '%s\n' "${builds[@]}" |
+to_verilate=()
+for line in "${builds[@]}"; do
+  read -r bench _ <<< "$line"
+  [ $reuse -eq 1 ] && [ -f "$out/obj/$bench/verilated.ok" ] || to_verilate+=("$line")
+done
+echo "coverage: verilating ${#to_verilate[@]} of ${#builds[@]} models"
+if [ ${#to_verilate[@]} -gt 0 ]; then
+  printf '%s\n' "${to_verilate[@]}" |
     /usr/bin/time -o "$out/log/verilate.time" -f '%e %U %S' \
       xargs -P "$jobs" -L 1 bash -c 'vflags=($VFLAGS); verilate_one "$@"' _
   verilate_failed=$?
-
-  # Compile every model under one job server
-  {
-    echo "all:"
-    for line in "${builds[@]}"; do
-      read -r bench _ top <<< "$line"
-      [ -f "$out/obj/$bench/verilated.ok" ] || continue
-      echo "all: $bench"
-      echo ".PHONY: $bench"
-      echo "$bench:"
-      printf '\t@$(MAKE) -s -C %s -f V%s.mk %s > ../log/%s.make.log 2>&1 || { echo "coverage: compiling %s failed, log %s"; exit 1; }\n' \
-        "$bench" "$top" "$opt" "$bench" "$bench" "$out/log/$bench.make.log"
-    done
-  } > "$out/obj/Makefile"
-  echo "coverage: compiling"
-  /usr/bin/time -o "$out/log/compile.time" -f '%e %U %S' make -s -k -C "$out/obj" -j "$jobs"
-  compile_failed=$?
 fi
+
+# Compile every model under one job server
+{
+  echo "all:"
+  for line in "${builds[@]}"; do
+    read -r bench _ top <<< "$line"
+    [ -f "$out/obj/$bench/verilated.ok" ] || continue
+    echo "all: $bench"
+    echo ".PHONY: $bench"
+    echo "$bench:"
+    printf '\t@$(MAKE) -s -C %s -f V%s.mk %s > ../log/%s.make.log 2>&1 || { echo "coverage: compiling %s failed, log %s"; exit 1; }\n' \
+      "$bench" "$top" "$opt" "$bench" "$bench" "$out/log/$bench.make.log"
+  done
+} > "$out/obj/Makefile"
+echo "coverage: compiling"
+/usr/bin/time -o "$out/log/compile.time" -f '%e %U %S' make -s -k -C "$out/obj" -j "$jobs"
+compile_failed=$?
 echo "coverage: builds done after $((SECONDS - start)) s"
 
 # Run one test from the repository root, writing its own coverage file
@@ -237,7 +246,7 @@ for step in verilate compile run; do
   [ -f "$out/log/$step.time" ] || continue
   read -r wall user system < "$out/log/$step.time"
   printf 'coverage: %-8s %6.0f s wall, %7.0f s of processor time\n' "$step" "$wall" \
-    "$(echo "$user + $system" | bc)"
+    "$(awk -v u="$user" -v s="$system" 'BEGIN { print u + s }')"
 done
 problems=()
 [ $verilate_failed -eq 0 ] && [ $compile_failed -eq 0 ] || problems+=("a bench did not build")
