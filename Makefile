@@ -17,12 +17,12 @@ SLANG        ?= slang
 RUMUR        ?= rumur
 MODEL_CC     ?= cc -O2 -mcx16
 
-.PHONY: all ci lint lint-verilator lint-slang test test-one elab model model-cex coverage formal mutants synth clean
+.PHONY: all ci lint lint-verilator lint-slang test test-one elab model model-cex coverage coverage-ci formal mutants synth clean
 
 all: ci
 
 # Checks run by continuous integration
-ci: lint test elab mutants
+ci: lint test elab mutants coverage-ci
 
 # Lint every shipped build at two sizes
 lint: lint-verilator lint-slang
@@ -95,9 +95,13 @@ model-cex:
 	  echo "model-cex: $$m with FIX_$$fix off fails as expected:$$(sed -n '/error trace for the error/{n;n;p;q}' $$out.log)"; \
 	done
 
-# Line and branch coverage of the RTL over every test, measured with Verilator
+# Line and branch coverage of the RTL and the test plan's cover points over every test
 coverage:
-	@dv/coverage.sh
+	@COV_JOBS=$(JOBS) dv/coverage.sh
+
+# The same over the tests that fit the time of continuous integration
+coverage-ci:
+	@COV_JOBS=$(JOBS) dv/coverage.sh --skip dv/coverage/ci_skip.list
 
 # Formal proofs of the bus fabric and the memory port with SymbiYosys
 formal:
