@@ -167,9 +167,31 @@ Weaknesses not yet mended
    * - Known failures in CI
      - A test listed in ``dv/known_failures.list`` passes CI whatever its failure is, so a new
        fault in a listed test goes unnoticed until the listed one is mended.
-   * - Coverage points
-     - Verilator counts procedural statements only, and the test plan's cover points are not
-       yet written as cover properties or covergroups.
+   * - Line coverage of assignments
+     - Verilator counts procedural statements only, so continuous assignments are not in the
+       line figures of ``make coverage``.
+   * - Coverage runs from zeros
+     - ``make coverage`` starts every variable at zero. From Verilator's random two-state start,
+       a reset synchronizer output that starts low gives no falling edge, so flops with an
+       asynchronous reset keep their random value until the first clock edge and the register
+       block checker's ``a_reset_ready`` fails in that cycle (``top_smoke_c2``, seed 1). The
+       tests of ``make test`` start from random state in the simulator, where they pass.
+   * - Coherence unit bench under Verilator
+     - The Verilator build of ``tb_coh`` had not finished after more than 20 minutes of
+       processor time and was stopped, so ``coh_unit``, ``coh_random_s1`` and
+       ``coh_random_s2`` have not been run under coverage. ``make coverage-ci`` leaves them
+       out (``dv/coverage/ci_skip.list``).
+   * - Cover points not yet written
+     - Six points of the test plan have no cover property yet: a latched kill whose condition
+       ends inside the window, rule 3 ignoring a latched kill, rule 3 not ignoring a
+       supply-busy kill, the window kill of each command (only a window kill alone is
+       written), forwarding from older and not younger store-buffer entries, and reset with
+       beats in flight. SLVERR and DECERR are told apart only at the AXI port, so an errored
+       fill with 1 to 4 targets is counted without its kind.
+   * - Cover points sampled at two cores
+     - ``tsd_bus_fabric_cover.every_source_offers_beat`` asks for a beat from every L1 and the
+       memory side in one cycle, which is 3 sources in a two-core bench and 9 in an
+       eight-core one. The count does not say which.
 
 Checks not yet run
 ------------------
@@ -180,10 +202,13 @@ Checks not yet run
 
    * - check
      - state
-   * - Coverage and formal in CI
-     - ``make coverage`` and ``make formal`` run by hand and were not run on this tree. They
-       join ``make ci`` once every unit runs at the top level, which waits for the L2
-       maintenance walk, and once the test plan's cover points are written.
+   * - Formal in CI
+     - ``make formal`` runs by hand and was not run on this tree. It joins ``make ci`` once
+       every unit runs at the top level, which waits for the L2 maintenance walk.
+   * - Coverage in CI on a CI machine
+     - ``make ci`` runs ``make coverage-ci``. Its time on an eight-core CI machine is estimated
+       from the processor time measured on a shared machine (test plan, Coverage), not
+       measured.
    * - Protocol models
      - ``make model`` and ``make model-cex`` were not run after the registered snoop write.
    * - Place and route, equivalence, gate-level simulation

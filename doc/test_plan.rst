@@ -25,7 +25,15 @@ Cover points
 ------------
 
 Each cover point is collected in the top-level and L1 benches and must be hit by the test
-suite. The coverage run reports them beside line and branch coverage.
+suite. The points are cover properties and covergroups in ``dv/coverage/``, bound into the RTL
+by ``dv/coverage/tsd_cover_binds.sv``, and the file lists of the top-level and L1 benches
+include them through ``dv/coverage/cover.f``. The simulator compiles and runs them with the
+rest of the bench, and ``make coverage`` counts them with Verilator's ``--coverage-user``.
+The coverage report lists every point with its hit count, under the name
+``module.label`` for a cover property (``tsd_mshr_file_cover.all_mshrs_busy``) and
+``file.group.point.bin`` for a covergroup bin
+(``tsd_tag_pipe_cover.cg_processor_event.state_x_event.ls_s_x_store``). Counts are summed over
+every instance and every run.
 
 .. list-table::
    :header-rows: 1
@@ -74,6 +82,66 @@ suite. The coverage run reports them beside line and branch coverage.
        in the first cycle after reset
    * - starvation
      - each wait counter reaching its limit of 8
+
+The groups are written in these modules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 32 40
+
+   * - group
+     - module, bound into
+     - what is sampled
+   * - line state x processor event
+     - ``tsd_tag_pipe_cover``, ``tsd_tag_pipe_decide``
+     - the state and event of every S2 pass that is not replayed by rule 2 or held by its
+       queue, crossed (90 cells), and the victim state of every allocation
+   * - line state x snoop command
+     - ``tsd_snoop_pipe_cover``, ``tsd_snoop_pipe``
+     - the stage 1 state of another agent's broadcast crossed with its command (70 cells), and
+       the state at an unkilled commit crossed with its command (42 cells)
+   * - kill reasons
+     - ``tsd_snoop_pipe_cover``, ``tsd_bus_fabric_cover``
+     - each stage 1 kill condition alone, the supply-busy kill alone, two conditions in one
+       answer, a memory-side kill and a killed commit
+   * - MSHR
+     - ``tsd_mshr_file_cover``, ``tsd_mshr_file``
+     - each phase, the request change in ``MPH_WAIT``, the Upgrade after an S fill, all 8
+       busy, four targets from four threads, each target kind at allocation and at merge, snarf
+       with and without a later store, an errored snarf
+   * - writeback buffer
+     - ``tsd_wb_buffer_cover``, ``tsd_wb_buffer``
+     - all victims busy, each of seven commands committed on a victim in ``VPH_WAIT``, an own
+       WriteBack killed, an ordered victim killing another agent's and its own request
+   * - pipeline hazards
+     - ``tsd_tag_pipe_cover``, ``tsd_l1_cover``
+     - rules 1 to 5 firing, rule 5 on the AMO stages, a fill and a pass writing one set
+   * - atomics
+     - ``tsd_core_port_cover``, ``tsd_atomics_cover``
+     - every AMO function at 4 and 8 bytes, LR, SC success, failure and through an Upgrade,
+       window opened, timed out, closed by SC and by another request, window block after a
+       kill, a reservation lost
+   * - ordering
+     - ``tsd_core_port_cover``
+     - fence, aq, rl, aq while a release is pending, a store held by an older same-line
+       request, an AMO after a buffered store
+   * - bus
+     - ``tsd_bus_fabric_cover``, ``tsd_bus_fabric``
+     - all IDs busy, an aged winner, a BackInvalidate winner, a beat from every source in one
+       cycle, completions in three cycles running
+   * - errors
+     - ``tsd_mshr_file_cover``, ``tsd_axi_cover``, ``tsd_core_port_cover``, ``tsd_l1_cover``
+     - an errored fill with 1 to 4 targets, SLVERR and DECERR reads, a write error, poison read
+       and written on AXI, sticky errors, corrected and uncorrectable load hits, a malformed
+       request of each kind
+   * - reset
+     - ``tsd_mshr_file_cover``, ``tsd_axi_cover``, ``tsd_core_port_cover``
+     - reset in every MSHR phase, an APB access during reset, a request accepted in the first
+       cycle after reset
+   * - starvation
+     - ``tsd_l1_cover``
+     - each bank wait counter, the line-buffer response counter and the maintenance counter
+       at 8
 
 Requirement corner cases
 ------------------------
