@@ -191,9 +191,6 @@ Weaknesses not yet mended
        when more than two side reads of one bank find errors while its higher-priority events
        hold the log port. The log then shows ``OVERFLOW``, but the counts miss the dropped
        errors.
-   * - Coverage points
-     - Verilator counts procedural statements only, and the test plan's cover points are not
-       yet written as cover properties or covergroups.
    * - L2 walk progress under traffic
      - Reading of the walk: a bank's walk issues only in cycles without a broadcast to that
        bank, and a pass retries for as long as an MSHR or an older transaction holds its way.
@@ -205,6 +202,31 @@ Weaknesses not yet mended
      - ``l2_bank_walk_s1`` and ``l2_bank_walk_s2`` show reads killed on lines the walk holds in a
        directed case. Under random traffic the count of such meetings is printed but not
        required, because with some seeds the traffic and the walk never share a line.
+   * - Line coverage of assignments
+     - Verilator counts procedural statements only, so continuous assignments are not in the
+       line figures of ``make coverage``.
+   * - Coverage runs from zeros
+     - ``make coverage`` starts every variable at zero. From Verilator's random two-state start,
+       a reset synchronizer output that starts low gives no falling edge, so flops with an
+       asynchronous reset keep their random value until the first clock edge and the register
+       block checker's ``a_reset_ready`` fails in that cycle (``top_smoke_c2``, seed 1). The
+       tests of ``make test`` start from random state in the simulator, where they pass.
+   * - Coherence unit bench under Verilator
+     - The Verilator build of ``tb_coh`` had not finished after more than 20 minutes of
+       processor time and was stopped, so ``coh_unit``, ``coh_random_s1`` and
+       ``coh_random_s2`` have not been run under coverage. ``make coverage-ci`` leaves them
+       out (``dv/coverage/ci_skip.list``).
+   * - Cover points not yet written
+     - Six points of the test plan have no cover property yet: a latched kill whose condition
+       ends inside the window, rule 3 ignoring a latched kill, rule 3 not ignoring a
+       supply-busy kill, the window kill of each command (only a window kill alone is
+       written), forwarding from older and not younger store-buffer entries, and reset with
+       beats in flight. SLVERR and DECERR are told apart only at the AXI port, so an errored
+       fill with 1 to 4 targets is counted without its kind.
+   * - Cover points sampled at two cores
+     - ``tsd_bus_fabric_cover.every_source_offers_beat`` asks for a beat from every L1 and the
+       memory side in one cycle, which is 3 sources in a two-core bench and 9 in an
+       eight-core one. The count does not say which.
 
 Checks not yet run
 ------------------
@@ -215,9 +237,10 @@ Checks not yet run
 
    * - check
      - state
-   * - Coverage in CI
-     - ``make coverage`` runs by hand and was not run on this tree. It joins ``make ci`` once
-       the test plan's cover points are written.
+   * - Coverage in CI on a CI machine
+     - ``make ci`` runs ``make coverage-ci``. Its time on an eight-core CI machine is estimated
+       from the processor time measured on a shared machine (test plan, Coverage), not
+       measured.
    * - Protocol model with merged LR and SC
      - The protocol model has rules for an LR or SC that joins a live read entry. One run of
        it on a single thread was stopped by a 30-minute limit after 3.1 million states without
