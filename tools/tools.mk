@@ -16,3 +16,18 @@ ELAB_CMD    = $(SYN) lint --top $(1) --rules chip --no-latches --portable $(fore
 
 # Synthesis of one block: $(1) top, $(2) file list, $(3) output folder
 SYNTH_CMD   = $(SYN) tools/synth.tcl $(1) $(2) $(3)
+
+# Layout of one block under OpenROAD-flow-scripts: $(1) block; laypnr stands in for openroad
+PNR_CORES   ?= 2
+PNR_CMD      = tools/pnr.sh $(1) $(PNR_CORES)
+PNR_SUMMARY  = tools/pnr_summary.sh
+
+# Equivalence of the routed netlist of a block with its RTL: $(1) block
+EQUIV_CMD    = tools/equiv.sh $(1)
+
+# Gate-level simulation of a netlist from unknown state with the ASAP7 cell models: $(1) file
+# list, $(2) netlist, $(3) top, $(4) seed
+GATE_CELLS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_SIM_CMD = $(SIM) sim -f $(1) $(2) $(GATE_CELLS) -nospecify --timescale 1ns/1ps \
+               -D TSD_NETLIST --top $(3) --seed $(4)
