@@ -1,6 +1,7 @@
 # Tsodilo-L1D flow configuration for ASAP7
 
-# Pick the block with DESIGN_NAME: tsd_l1 (default) or tsd_bus_fabric
+# Pick the block with DESIGN_NAME: tsd_l1 (default), tsd_bus_fabric, tsd_l2_bank,
+# tsd_mem_port, tsd_apb_regs, or one unit of the L1 or the L2 bank
 export DESIGN_NAME     ?= tsd_l1
 export DESIGN_NICKNAME  = $(DESIGN_NAME)
 export PLATFORM         = asap7
@@ -8,21 +9,34 @@ export PLATFORM         = asap7
 TSD_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
 
 # Expand a file list, nested lists included, to paths under the repository
-tsd_expand = $(foreach entry,$(shell grep -v -E '^\s*(\#|$$)' $(TSD_ROOT)/$(1) | tr ' ' '@'),\
+tsd_expand = $(if $(1),$(foreach entry,$(shell grep -v -E '^\s*(\#|$$)' $(TSD_ROOT)/$(1) | tr ' ' '@'),\
   $(if $(filter -f@%,$(entry)),$(call tsd_expand,$(patsubst -f@%,%,$(entry))),\
-  $(TSD_ROOT)/$(entry)))
+  $(TSD_ROOT)/$(entry))))
 
 TSD_FILES_tsd_l1         = $(call tsd_expand,rtl/tsd_l1.f)
 TSD_FILES_tsd_bus_fabric = $(TSD_ROOT)/rtl/tsd_pkg.sv $(wildcard $(TSD_ROOT)/rtl/bus/*.sv)
+TSD_FILES_tsd_l2_bank    = $(call tsd_expand,rtl/tsd_l2_bank.f)
+TSD_FILES_tsd_mem_port   = $(addprefix $(TSD_ROOT)/rtl/,tsd_pkg.sv common/tsd_fifo.sv \
+  common/tsd_ram_1r1w.sv mem/tsd_axi_read.sv mem/tsd_axi_write.sv mem/tsd_mem_port.sv)
+TSD_FILES_tsd_apb_regs   = $(addprefix $(TSD_ROOT)/rtl/,tsd_pkg.sv mem/tsd_err_log.sv \
+  mem/tsd_maint.sv mem/tsd_apb_regs.sv)
+
+# Units of the two blocks that are laid out unit by unit, each read with its block's files
+TSD_L1_UNITS = tsd_core_port tsd_tag_pipe tsd_data_array tsd_mshr_file tsd_mshr_waiters \
+               tsd_store_buffer tsd_snoop_pipe tsd_wb_buffer tsd_l1_bus_port tsd_atomics \
+               tsd_l1_maint
+TSD_L2_UNITS = tsd_l2_tags tsd_l2_data tsd_l2_lookup tsd_l2_hitq tsd_l2_mshr
+$(foreach unit,$(TSD_L1_UNITS),$(eval TSD_FILES_$(unit) = $$(TSD_FILES_tsd_l1)))
+$(foreach unit,$(TSD_L2_UNITS),$(eval TSD_FILES_$(unit) = $$(TSD_FILES_tsd_l2_bank)))
 
 export VERILOG_FILES = $(TSD_FILES_$(DESIGN_NAME))
 export SDC_FILE      = $(TSD_ROOT)/syn/constraints.sdc
 
 # Macros behind the RAM wrappers
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_128x64.lef \
-                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib \
-                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+TSD_MACROS = fakeram7_128x64 fakeram7_64x256 fakeram7_256x256 fakeram_256x64 \
+             fakeregfile_128x64 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach m,$(TSD_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(TSD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
 # Slow corner for synthesis, both corners for sign-off
@@ -35,7 +49,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# Put pins on every track, because the fabric and the register block have more pins than
+# half the tracks of a die sized by their logic
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export TNS_END_PERCENT  = 100
 
 # Time the reset after it is buffered
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(TSD_ROOT)/syn/reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(TSD_ROOT)/syn/signoff_report.tcl

@@ -1,0 +1,41 @@
+# Sign-off figures of a routed block
+
+set signoff_file $::env(REPORTS_DIR)/6_signoff.txt
+set handle [open $signoff_file w]
+
+# Count signal nets with more than one pin and no wire
+set unrouted 0
+set routed 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] ne "SIGNAL"} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  } else {
+    incr routed
+  }
+}
+puts $handle "routed_nets $routed"
+puts $handle "unrouted_nets $unrouted"
+
+# Report worst setup and hold slack at each corner
+proc worst_slack {corner delay} {
+  sta::redirect_string_begin
+  report_checks -path_delay $delay -corner $corner -group_path_count 1
+  set text [sta::redirect_string_end]
+  if {![regexp {(-?[0-9.]+)\s+slack} $text -> slack]} {
+    error "signoff_report: no $delay path at corner $corner"
+  }
+  return $slack
+}
+foreach corner [sta::corners] {
+  set name [$corner name]
+  puts $handle "setup_slack_$name [worst_slack $name max]"
+  puts $handle "hold_slack_$name [worst_slack $name min]"
+}
+close $handle
+puts "signoff_report: wrote $signoff_file"
