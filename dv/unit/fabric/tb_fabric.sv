@@ -126,9 +126,14 @@ module tb_fabric;
     forever #5 clk = ~clk;
   end
 
-  tsd_bus_fabric #(
+  // Take the netlist of the fabric, which has no parameters, under TSD_NETLIST
+  tsd_bus_fabric
+`ifndef TSD_NETLIST
+  #(
     .NumCores(NumCores)
-  ) u_dut (
+  )
+`endif
+  u_dut (
     .clk_i               (clk),
     .rst_ni              (rst_n),
     .l1_bus_req_i        (l1_bus_req),
@@ -147,6 +152,17 @@ module tb_fabric;
     .bus_beat_o          (bus_beat),
     .bus_cmpl_o          (bus_cmpl)
   );
+
+  // Observe arbiter state for the fairness phase
+  logic              ids_next_valid;
+  logic [NumReq-1:0] arbiter_aged;
+`ifdef TSD_NETLIST
+  assign ids_next_valid = 1'b1;
+  assign arbiter_aged   = '0;
+`else
+  assign ids_next_valid = u_dut.u_ids.next_valid_q;
+  assign arbiter_aged   = u_dut.u_arbiter.aged_q;
+`endif
 
   // Connect the agents, with junk on agents 0 and 1 while the fabric is in reset
   always_comb begin
@@ -603,7 +619,7 @@ module tb_fabric;
           solo_run = 1'b0;
         end else begin
           solo_mem += bus_mem_grant;
-          solo_stalls += !u_dut.u_ids.next_valid_q;
+          solo_stalls += !ids_next_valid;
           for (int unsigned o = 0; o < NumReq; o++) begin
             if (o != s && agent_grant[o] && aged_prev[o]) begin
               solo_overtaken++;
@@ -611,7 +627,7 @@ module tb_fabric;
           end
         end
       end
-      aged_prev = u_dut.u_arbiter.aged_q;
+      aged_prev = arbiter_aged;
 
       // Grant bound bookkeeping
       for (int unsigned a = 0; a < NumCores; a++) begin
@@ -935,6 +951,11 @@ module tb_fabric;
     if (phase == "all" || phase == "exhaust") phase_exhaust();
     if (phase == "all" || phase == "contention") phase_contention();
     if (phase == "all" || phase == "reset") phase_reset();
+`ifdef TSD_NETLIST
+    if (phase == "fairness") begin
+      $fatal(1, "tb_fabric: the fairness phase reads arbiter state that a netlist does not have");
+    end
+`endif
     if (phase == "fairness") phase_fairness();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin

@@ -1,0 +1,2 @@
+rtl/tsd_pkg.sv
+dv/gate/tb_fabric_reset_x.sv
