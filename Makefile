@@ -17,7 +17,7 @@ SLANG        ?= slang
 RUMUR        ?= rumur
 MODEL_CC     ?= cc -O2 -mcx16
 
-.PHONY: all ci lint lint-verilator lint-slang test test-one elab model model-cex coverage formal mutants synth clean
+.PHONY: all ci lint lint-verilator lint-slang test test-one elab model model-cex coverage formal mutants synth pnr equiv gate-sim clean
 
 all: ci
 
@@ -123,6 +123,51 @@ synth:
 	$(call SYNTH_CMD,tsd_l1,rtl/tsd_l1.f,$(BUILD_DIR)/synth/tsd_l1)
 	$(call SYNTH_CMD,tsd_bus_fabric,$(BUS_ONLY_F),$(BUILD_DIR)/synth/tsd_bus_fabric)
 	$(call SYNTH_CMD,tsd_l2_bank,rtl/tsd_l2_bank.f,$(BUILD_DIR)/synth/tsd_l2_bank)
+
+# Layout of each block, smallest first, outside continuous integration. The L1 and the L2 bank
+# are past 40,000 cells and are laid out unit by unit.
+PNR_L2_UNITS := tsd_l2_hitq tsd_l2_lookup tsd_l2_mshr tsd_l2_tags tsd_l2_data
+PNR_L1_UNITS := tsd_l1_maint tsd_mshr_waiters tsd_core_port tsd_l1_bus_port tsd_store_buffer \
+                tsd_atomics tsd_wb_buffer tsd_snoop_pipe tsd_mshr_file tsd_data_array tsd_tag_pipe
+PNR_BLOCKS   ?= tsd_apb_regs tsd_bus_fabric tsd_mem_port $(PNR_L2_UNITS) $(PNR_L1_UNITS)
+
+pnr:
+	@status=0; \
+	for block in $(PNR_BLOCKS); do \
+	  $(call PNR_CMD,$$block) || status=1; \
+	done; \
+	echo "pnr: sign-off figures"; \
+	$(PNR_SUMMARY) $(PNR_BLOCKS) || status=1; \
+	exit $$status
+
+# Equivalence of each routed netlist with its RTL, after make pnr
+equiv:
+	@status=0; \
+	for block in $(PNR_BLOCKS); do \
+	  $(call EQUIV_CMD,$$block) || status=1; \
+	done; \
+	exit $$status
+
+# Gate-level simulation of the fabric netlist from make pnr: the fabric unit test, and the
+# control outputs after a reset from unknown state
+GATE_NETLIST := $(BUILD_DIR)/pnr/tsd_bus_fabric/results/asap7/tsd_bus_fabric/base/1_2_yosys.v
+
+gate-sim:
+	@test -f $(GATE_NETLIST) || { echo "gate-sim: no fabric netlist, run make pnr first"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/gate
+	@status=0; \
+	for spec in tb_fabric_netlist:tb_fabric tb_fabric_reset_x:tb_fabric_reset_x; do \
+	  list=$${spec%%:*}; top=$${spec##*:}; log=$(BUILD_DIR)/gate/$$top.log; \
+	  echo "gate-sim: $$top on the synthesized fabric netlist"; \
+	  $(call GATE_SIM_CMD,dv/gate/$$list.f,$(GATE_NETLIST),$$top,1) > $$log 2>&1; code=$$?; \
+	  summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1); \
+	  if [ $$code -eq 0 ] && [[ "$$summary" =~ ' 0 failed' ]]; then \
+	    echo "gate-sim: $$top passed: $$summary"; \
+	  else \
+	    echo "gate-sim: $$top FAILED (exit $$code, $${summary:-no summary line}), see $$log"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD_DIR)
