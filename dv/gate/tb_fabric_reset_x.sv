@@ -7,8 +7,8 @@ module tb_fabric_reset_x;
   localparam int unsigned ResetCycles = 4;
   localparam int unsigned WatchCycles = 64;
 
-  logic                          clk;
-  logic                          rst_n;
+  logic                       clk;
+  logic                       rst_n;
 
   bus_req_t    [NumCores-1:0] l1_bus_req;
   logic        [NumCores-1:0] bus_l1_grant;
@@ -34,31 +34,25 @@ module tb_fabric_reset_x;
     forever #5 clk = ~clk;
   end
 
-  // Take the netlist of the fabric, which has no parameters, under TSD_NETLIST
-  tsd_bus_fabric
-`ifndef TSD_NETLIST
-  #(
-    .NumCores(NumCores)
-  )
-`endif
-  u_dut (
-    .clk_i               (clk),
-    .rst_ni              (rst_n),
-    .l1_bus_req_i        (l1_bus_req),
-    .bus_l1_grant_o      (bus_l1_grant),
-    .l1_bus_sresp_i      (l1_bus_sresp),
-    .l1_bus_beat_i       (l1_bus_beat),
-    .bus_l1_beat_ready_o (bus_l1_beat_ready),
-    .mem_bus_req_i       (mem_bus_req),
-    .bus_mem_grant_o     (bus_mem_grant),
-    .mem_bus_sresp_i     (mem_bus_sresp),
-    .mem_bus_beat_i      (mem_bus_beat),
-    .bus_mem_beat_ready_o(bus_mem_beat_ready),
-    .mem_bus_cmpl_i      (mem_bus_cmpl),
-    .bus_snoop_o         (bus_snoop),
-    .bus_commit_o        (bus_commit),
-    .bus_beat_o          (bus_beat),
-    .bus_cmpl_o          (bus_cmpl)
+  // Keep the default size, so the same instance takes the RTL or the netlist
+  tsd_bus_fabric u_dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .l1_bus_req_i        (l1_bus_req),
+      .bus_l1_grant_o      (bus_l1_grant),
+      .l1_bus_sresp_i      (l1_bus_sresp),
+      .l1_bus_beat_i       (l1_bus_beat),
+      .bus_l1_beat_ready_o (bus_l1_beat_ready),
+      .mem_bus_req_i       (mem_bus_req),
+      .bus_mem_grant_o     (bus_mem_grant),
+      .mem_bus_sresp_i     (mem_bus_sresp),
+      .mem_bus_beat_i      (mem_bus_beat),
+      .bus_mem_beat_ready_o(bus_mem_beat_ready),
+      .mem_bus_cmpl_i      (mem_bus_cmpl),
+      .bus_snoop_o         (bus_snoop),
+      .bus_commit_o        (bus_commit),
+      .bus_beat_o          (bus_beat),
+      .bus_cmpl_o          (bus_cmpl)
   );
 
   // Gather the control outputs. The kill flag counts only with its valid, because the RTL leaves
@@ -92,10 +86,10 @@ module tb_fabric_reset_x;
     failed = 0;
 
     // Hold every valid low and leave the payloads unknown
-    l1_bus_req   = 'x;
+    l1_bus_req = 'x;
     l1_bus_sresp = 'x;
-    l1_bus_beat  = 'x;
-    mem_bus_req  = 'x;
+    l1_bus_beat = 'x;
+    mem_bus_req = 'x;
     mem_bus_sresp = 'x;
     mem_bus_beat = 'x;
     mem_bus_cmpl = 'x;
@@ -104,10 +98,10 @@ module tb_fabric_reset_x;
       l1_bus_sresp[a].valid = 1'b0;
       l1_bus_beat[a].valid  = 1'b0;
     end
-    mem_bus_req.valid   = 1'b0;
+    mem_bus_req.valid = 1'b0;
     mem_bus_sresp.valid = 1'b0;
-    mem_bus_beat.valid  = 1'b0;
-    mem_bus_cmpl.valid  = 1'b0;
+    mem_bus_beat.valid = 1'b0;
+    mem_bus_cmpl.valid = 1'b0;
 
     // Start with the reset unknown, then assert it
     rst_n = 1'bx;
@@ -126,8 +120,9 @@ module tb_fabric_reset_x;
     for (int unsigned c = 0; c < WatchCycles; c++) begin
       @(negedge clk);
       if ($isunknown(control_outputs())) begin
-        check($sformatf("a control output is unknown %0d cycles after reset: %b", c + 1,
-                        control_outputs()), 1'b0);
+        check($sformatf(
+              "a control output is unknown %0d cycles after reset: %b", c + 1, control_outputs()),
+              1'b0);
       end else if (c == WatchCycles - 1) begin
         check("control outputs known after reset", 1'b1);
       end
