@@ -148,24 +148,28 @@ equiv:
 	done; \
 	exit $$status
 
-# Gate-level simulation of the fabric netlist from make pnr: the fabric unit test, and the
-# control outputs after a reset from unknown state
-GATE_NETLIST := $(BUILD_DIR)/pnr/tsd_bus_fabric/results/asap7/tsd_bus_fabric/base/1_2_yosys.v
+# Gate-level simulation of the fabric netlists from make pnr, synthesized and routed: the fabric
+# unit test, and the control outputs after a reset from unknown state
+GATE_RESULTS := $(BUILD_DIR)/pnr/tsd_bus_fabric/results/asap7/tsd_bus_fabric/base
 
 gate-sim:
-	@test -f $(GATE_NETLIST) || { echo "gate-sim: no fabric netlist, run make pnr first"; exit 1; }
 	@mkdir -p $(BUILD_DIR)/gate
 	@status=0; \
-	for spec in tb_fabric_netlist:tb_fabric tb_fabric_reset_x:tb_fabric_reset_x; do \
-	  list=$${spec%%:*}; top=$${spec##*:}; log=$(BUILD_DIR)/gate/$$top.log; \
-	  echo "gate-sim: $$top on the synthesized fabric netlist"; \
-	  $(call GATE_SIM_CMD,dv/gate/$$list.f,$(GATE_NETLIST),$$top,1) > $$log 2>&1; code=$$?; \
-	  summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1); \
-	  if [ $$code -eq 0 ] && [[ "$$summary" =~ ' 0 failed' ]]; then \
-	    echo "gate-sim: $$top passed: $$summary"; \
-	  else \
-	    echo "gate-sim: $$top FAILED (exit $$code, $${summary:-no summary line}), see $$log"; status=1; \
-	  fi; \
+	for netlist in 1_2_yosys 6_final; do \
+	  file=$(GATE_RESULTS)/$$netlist.v; \
+	  if [ ! -f $$file ]; then echo "gate-sim: no $$file, run make pnr first"; status=1; continue; fi; \
+	  for spec in tb_fabric_netlist:tb_fabric tb_fabric_reset_x:tb_fabric_reset_x; do \
+	    list=$${spec%%:*}; top=$${spec##*:}; log=$(BUILD_DIR)/gate/$${top}_$$netlist.log; \
+	    echo "gate-sim: $$top on $$netlist.v of the fabric"; \
+	    $(call GATE_SIM_CMD,dv/gate/$$list.f,$$file,$$top,1) > $$log 2>&1; code=$$?; \
+	    summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1); \
+	    if [ $$code -eq 0 ] && [[ "$$summary" =~ ' 0 failed' ]]; then \
+	      echo "gate-sim: $$top passed: $$summary"; \
+	    else \
+	      echo "gate-sim: $$top FAILED (exit $$code, $${summary:-no summary line}), see $$log"; \
+	      status=1; \
+	    fi; \
+	  done; \
 	done; \
 	exit $$status
 
