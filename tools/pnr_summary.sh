@@ -3,13 +3,15 @@
 #
 # Usage: tools/pnr_summary.sh BLOCK... Reads the synthesis, router and sign-off reports of
 # each block under build/pnr and prints one row per block. Exits 1 if any block is missing a
-# report, has an unrouted net or a router DRC violation, or has negative slack.
+# report, has an unrouted net or a router DRC violation, or has negative slack. The reset
+# columns are the recovery slack at WC and the removal slack at BC from the reset port.
 
 set -uo pipefail
 
 status=0
-printf '%-18s %8s %8s %6s %6s %10s %10s %10s %10s %s\n' block cells placed open drc \
-  setup_WC hold_WC setup_BC hold_BC verdict
+format='%-18s %7s %7s %5s %5s %9s %9s %9s %9s %9s %9s %s\n'
+printf "$format" block cells placed open drc setup_WC hold_WC setup_BC hold_BC reset_WC \
+  reset_BC verdict
 for block in "$@"; do
   base=build/pnr/$block
   reports=$base/reports/asap7/$block/base
@@ -27,22 +29,25 @@ for block in "$@"; do
   hold_wc=$(value hold_slack_WC)
   setup_bc=$(value setup_slack_BC)
   hold_bc=$(value hold_slack_BC)
+  reset_wc=$(value reset_recovery_slack_WC)
+  reset_bc=$(value reset_removal_slack_BC)
 
   # Judge the block
   verdict=pass
-  for figure in "$cells" "$placed" "$drc" "$open" "$setup_wc" "$hold_wc" "$setup_bc" "$hold_bc"; do
+  slacks=("$setup_wc" "$hold_wc" "$setup_bc" "$hold_bc" "$reset_wc" "$reset_bc")
+  for figure in "$cells" "$placed" "$drc" "$open" "${slacks[@]}"; do
     [ -n "$figure" ] || verdict="FAIL (report missing)"
   done
   if [ "$verdict" = pass ]; then
     [ "$open" -eq 0 ] || verdict="FAIL (unrouted nets)"
     [ "$drc" -eq 0 ] || verdict="FAIL (DRC)"
-    for slack in "$setup_wc" "$hold_wc" "$setup_bc" "$hold_bc"; do
+    for slack in "${slacks[@]}"; do
       awk -v s="$slack" 'BEGIN {exit !(s < 0)}' && verdict="FAIL (negative slack)"
     done
   fi
   [ "$verdict" = pass ] || status=1
-  printf '%-18s %8s %8s %6s %6s %10s %10s %10s %10s %s\n' "$block" "${cells:--}" \
-    "${placed:--}" "${open:--}" "${drc:--}" "${setup_wc:--}" "${hold_wc:--}" "${setup_bc:--}" \
-    "${hold_bc:--}" "$verdict"
+  printf "$format" "$block" "${cells:--}" "${placed:--}" "${open:--}" "${drc:--}" \
+    "${setup_wc:--}" "${hold_wc:--}" "${setup_bc:--}" "${hold_bc:--}" "${reset_wc:--}" \
+    "${reset_bc:--}" "$verdict"
 done
 exit $status
