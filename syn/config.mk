@@ -49,12 +49,15 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2
+export TNS_END_PERCENT  = 100
 
 # Put pins on every track, because the fabric and the register block have more pins than
 # half the tracks of a die sized by their logic
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-export TNS_END_PERCENT  = 100
 
-# Time the reset after it is buffered
-export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(TSD_ROOT)/syn/reset_timing.tcl
+# Time the reset once placement has buffered it. The hook sits before clock tree synthesis,
+# because the flow's default run leaves out its post-placement repair step.
+export PRE_CTS_TCL = $(TSD_ROOT)/syn/reset_timing.tcl
+
+# Write the sign-off figures after the final report
 export POST_FINAL_REPORT_TCL = $(TSD_ROOT)/syn/signoff_report.tcl

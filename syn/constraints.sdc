@@ -36,6 +36,6 @@ set_load 2.0 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 
 # The reset reaches every flop as one unbuffered net until placement, so its timing means
-# nothing before then. It is cut here and timed again after placement by the hook in
-# reset_timing.tcl, because its release comes from a synchronizer flop of this clock.
+# nothing before then. It is cut here and timed again from clock tree synthesis on by the hook
+# in reset_timing.tcl, because its release comes from a synchronizer flop of this clock.
 set_false_path -from $reset_object

@@ -23,9 +23,9 @@ puts $handle "routed_nets $routed"
 puts $handle "unrouted_nets $unrouted"
 
 # Report worst setup and hold slack at each corner
-proc worst_slack {corner delay} {
+proc worst_slack {corner delay args} {
   sta::redirect_string_begin
-  report_checks -path_delay $delay -corner $corner -group_path_count 1
+  report_checks -path_delay $delay -corner $corner -group_path_count 1 {*}$args
   set text [sta::redirect_string_end]
   if {![regexp {(-?[0-9.]+)\s+slack} $text -> slack]} {
     error "signoff_report: no $delay path at corner $corner"
@@ -37,5 +37,11 @@ foreach corner [sta::corners] {
   puts $handle "setup_slack_$name [worst_slack $name max]"
   puts $handle "hold_slack_$name [worst_slack $name min]"
 }
+
+# Show that the reset release is timed, as recovery and removal from the reset port
+set reset_port [get_ports rst_ni]
+puts $handle "reset_recovery_slack_WC [worst_slack WC max -from $reset_port]"
+puts $handle "reset_removal_slack_BC [worst_slack BC min -from $reset_port]"
+
 close $handle
 puts "signoff_report: wrote $signoff_file"
