@@ -27,10 +27,19 @@ proc worst_slack {corner delay args} {
   sta::redirect_string_begin
   report_checks -path_delay $delay -corner $corner -group_path_count 1 {*}$args
   set text [sta::redirect_string_end]
-  if {![regexp {(-?[0-9.]+)\s+slack} $text -> slack]} {
+  set slacks [regexp -all -inline {(-?[0-9.]+)\s+slack} $text]
+  if {$slacks eq ""} {
     error "signoff_report: no $delay path at corner $corner"
   }
-  return $slack
+
+  # Take the worst over the path groups, which are reported one path each
+  set worst ""
+  foreach {match slack} $slacks {
+    if {$worst eq "" || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  return $worst
 }
 foreach corner [sta::corners] {
   set name [$corner name]
