@@ -62,7 +62,7 @@ gatesyn ref --top "$block" $(printf -- '--lib %s ' "${libs[@]}") -o in/ref.v \
   echo "report_json: 'report.json'"
   echo "log_file: 'eqcheck.log'"
   echo "budget_wall_s: 1800"
-  echo "threads: 2"
+  echo "threads: 1"
 } > job.yaml
 echo "equiv: $block: proving the routed netlist"
 eqcheck --config job.yaml > run.log 2>&1
