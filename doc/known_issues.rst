@@ -184,6 +184,29 @@ Checks not yet run
        maintenance walk, and once the test plan's cover points are written.
    * - Protocol models
      - ``make model`` and ``make model-cex`` were not run after the registered snoop write.
-   * - Place and route, equivalence, gate-level simulation
-     - ``make pnr`` is not written. No routed netlist exists, so no equivalence check and no
-       netlist simulation from unknown state has been run.
+   * - Layout of the L1 and the L2 bank as wholes
+     - Both are past 40,000 cells, so ``make pnr`` lays them out unit by unit. The logic that
+       each holds outside its units is not laid out (in the L1 the error-event queue and the
+       wiring between units, in the bank the beat picker, the read-data SECDED decoder and the
+       wiring between units). A unit's ports are timed against the block budgets of 30% of the
+       period, not against the paths of the units beside it, so paths between units are not
+       signed off.
+   * - Gate-level simulation
+     - ``make gate-sim`` runs only the fabric netlists, and without delays (no SDF). The
+       fabric test's fairness phase reads arbiter state that a netlist does not have, so it is
+       run on the RTL only. No netlist of the L1, the L2 or the memory port has been simulated.
+   * - Equivalence
+     - ``make equiv`` proves each routed netlist in the checker's mode ``replace`` with the
+       registers free: every power-up state of the netlist behaves as some power-up state of
+       the RTL. Registers are not paired one to one, and there is no clock-crossing sign-off
+       (every block has one clock).
+   * - Physical verification
+     - The flow merges the GDS, but no DRC or LVS of the GDS with KLayout has been run. The
+       router's own DRC is the only one checked.
+   * - Timing arc at the fast corner
+     - The platform's fast library gives ``XOR2x2_ASAP7_75t_R`` a non-unate arc from A to Y
+       beside its two unate arcs, and the slow library has no such arc. The timer drops that
+       arc at BC and times the two unate arcs there, as at WC.
+   * - Full-size synthesis
+     - ``make synth`` was not run again with the layout flow. Its figures in the README are
+       from the earlier run.
