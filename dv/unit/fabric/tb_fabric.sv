@@ -153,7 +153,7 @@ module tb_fabric;
     .bus_cmpl_o          (bus_cmpl)
   );
 
-  // Observe arbiter state for the fairness phase
+  // Observe arbiter state for the fairness phase, which is not run on a netlist
   logic              ids_next_valid;
   logic [NumReq-1:0] arbiter_aged;
 `ifdef TSD_NETLIST
