@@ -46,7 +46,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION = $(or $(TSD_UTILIZATION_$(DESIGN_NAME)),40)
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2
 export TNS_END_PERCENT  = 100
@@ -54,6 +54,10 @@ export TNS_END_PERCENT  = 100
 # Put pins on every track, because the fabric and the register block have more pins than
 # half the tracks of a die sized by their logic
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Spread the L1 bus port, whose 2,903 pins need a longer edge than its logic gives even on
+# every track
+TSD_UTILIZATION_tsd_l1_bus_port = 12
 
 # Time the reset once placement has buffered it. The hook sits before clock tree synthesis,
 # because the flow's default run leaves out its post-placement repair step.
