@@ -25,7 +25,8 @@ echo "pnr: $block: synthesis"
 mkdir -p "$work"
 "${flow[@]}" -f "$root/tools/orfs_synth.mk" tsd-synth > "$work/synth.log" 2>&1 ||
   { echo "pnr: $block: synthesis failed, see $work/synth.log"; exit 1; }
-grep -m1 -i "cells" "$reports/synth_stat.txt" | sed "s/^/pnr: $block: /" || true
+awk -v block="$block" '/ cells$/ {printf "pnr: %s: %d cells, %s um^2\n", block, $1, $2; exit}' \
+  "$reports/synth_stat.txt"
 
 # Lay out, keeping the netlist just written
 echo "pnr: $block: floorplan to final report on $cores cores"
