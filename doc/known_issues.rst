@@ -68,6 +68,23 @@ Targets not met
        (an MSHR finishing in a cycle counted free at T+2, the fill bypass into the array) add
        depth to these paths and have not been through synthesis.
 
+Layout sign-off
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - block or unit
+     - state (``make pnr``)
+   * - ``tsd_l2_tags``
+     - Every net is routed, but the router ends with 1,855 DRC violations (spacing, end-of-line
+       and 96 shorts on M4), all where signal wires reach the pins of the 16
+       ``fakeregfile_128x64`` macros. The macro's VDD and VSS rails on M4 run to within 48 nm
+       of its pin edge, so a wire that reaches a pin breaks spacing to the rail. Extraction then
+       refuses the layout, so no slack is reported. The L2 tag arrays need another macro shape
+       or a pin-access fix in the layout settings.
+
 Failing tests
 -------------
 
