@@ -77,13 +77,15 @@ Layout sign-off
 
    * - block or unit
      - state (``make pnr``)
-   * - ``tsd_l2_tags``
-     - Detailed routing finishes with 1,855 DRC violations (spacing, end-of-line and 96
-       shorts, nearly all on M4) at the pin edges of the 16 ``fakeregfile_128x64`` macros,
-       1,411 of them against VDD or VSS. The macro's VDD and VSS rails on M4 end 48 nm from its
-       pin edge, so a wire that reaches a pin breaks spacing to the rail. Extraction then
-       refuses the layout, so neither the unrouted-net count nor any slack is reported. The L2
-       tag arrays need another macro shape or a pin-access fix in the layout settings.
+   * - ``tsd_l2_tags``, ``tsd_snoop_pipe``
+     - Detailed routing finishes with DRC violations at the pin edges of the
+       ``fakeregfile_128x64`` macros: 1,855 in the L2 tags (16 macros, 1,411 of them against
+       VDD or VSS, 96 shorts) and 457 in the snoop pipeline's duplicate tags (2 macros, 193
+       against VDD or VSS, 102 shorts), nearly all on M4. The macro's VDD and VSS rails on M4
+       end 48 nm from its pin edge, so a wire that reaches a pin breaks spacing to the rail.
+       Extraction then refuses the layout, so neither the unrouted-net count nor any slack is
+       reported. These arrays need another macro shape or a pin-access fix in the layout
+       settings.
 
 Failing tests
 -------------
