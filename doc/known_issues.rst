@@ -203,6 +203,12 @@ Checks not yet run
        maintenance walk, and once the test plan's cover points are written.
    * - Protocol models
      - ``make model`` and ``make model-cex`` were not run after the registered snoop write.
+   * - Units not yet laid out
+     - ``tsd_data_array`` and ``tsd_tag_pipe`` (L1), the two largest units, have not been
+       through ``make pnr``. ``tsd_mshr_file`` (L1, 42,515 cells) and ``tsd_l2_data`` (48 RAM
+       macros) were started but had not finished. The blocks and units in the README's table
+       were laid out by ``make pnr`` in three groups of blocks (``PNR_BLOCKS``), two groups at
+       a time on one core each, not in one call.
    * - Layout of the L1 and the L2 bank as wholes
      - Both are past 40,000 cells, so ``make pnr`` lays them out unit by unit. The logic that
        each holds outside its units is not laid out (in the L1 the error-event queue and the
