@@ -207,8 +207,9 @@ Checks not yet run
      - ``tsd_data_array`` and ``tsd_tag_pipe`` (L1), the two largest units, have not been
        through ``make pnr``. ``tsd_mshr_file`` (L1, 42,515 cells) and ``tsd_l2_data`` (48 RAM
        macros) were started but had not finished. The blocks and units in the README's table
-       were laid out by ``make pnr`` in three groups of blocks (``PNR_BLOCKS``), two groups at
-       a time on one core each, not in one call.
+       were laid out by four calls of ``make pnr``, each on a part of the list
+       (``PNR_BLOCKS``), at most two at a time on one core each, so no single call has run the
+       whole list.
    * - Layout of the L1 and the L2 bank as wholes
      - Both are past 40,000 cells, so ``make pnr`` lays them out unit by unit. The logic that
        each holds outside its units is not laid out (in the L1 the error-event queue and the
