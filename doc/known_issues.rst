@@ -49,6 +49,25 @@ Targets not met
        victim way is now picked at T+3 and its paths keep 106 ps or more. Runs of nearly the
        same design differ by up to 200 ps on these paths, so the figures are not stable.
 
+Layout sign-off
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - block or unit
+     - state (``make pnr``)
+   * - ``tsd_l2_tags``, ``tsd_snoop_pipe``
+     - Detailed routing finishes with DRC violations at the pin edges of the
+       ``fakeregfile_128x64`` macros: 1,855 in the L2 tags (16 macros, 1,411 of them against
+       VDD or VSS, 96 shorts) and 457 in the snoop pipeline's duplicate tags (2 macros, 193
+       against VDD or VSS, 102 shorts), nearly all on M4. The macro's VDD and VSS rails on M4
+       end 48 nm from its pin edge, so a wire that reaches a pin breaks spacing to the rail.
+       Extraction then refuses the layout, so neither the unrouted-net count nor any slack is
+       reported. These arrays need another macro shape or a pin-access fix in the layout
+       settings.
+
 Failing tests
 -------------
 
@@ -245,6 +264,36 @@ Checks not yet run
      - The protocol model has rules for an LR or SC that joins a live read entry. One run of
        it on a single thread was stopped by a 30-minute limit after 3.1 million states without
        an error, so the model is not verified with those rules.
-   * - Place and route, equivalence, gate-level simulation
-     - ``make pnr`` is not written. No routed netlist exists, so no equivalence check and no
-       netlist simulation from unknown state has been run.
+   * - Units not yet laid out
+     - ``tsd_data_array`` and ``tsd_tag_pipe`` (L1), the two largest units, have not been
+       through ``make pnr``. ``tsd_mshr_file`` (L1, 42,515 cells) and ``tsd_l2_data`` (48 RAM
+       macros) were started but had not finished. The blocks and units in the README's table
+       were laid out by four calls of ``make pnr``, each on a part of the list
+       (``PNR_BLOCKS``), at most two at a time on one core each, so no single call has run the
+       whole list.
+   * - Layout of the L1 and the L2 bank as wholes
+     - Both are past 40,000 cells, so ``make pnr`` lays them out unit by unit. The logic that
+       each holds outside its units is not laid out (in the L1 the error-event queue and the
+       wiring between units, in the bank the beat picker, the read-data SECDED decoder and the
+       wiring between units). A unit's ports are timed against the block budgets of 30% of the
+       period, not against the paths of the units beside it, so paths between units are not
+       signed off.
+   * - Gate-level simulation
+     - ``make gate-sim`` runs only the fabric netlists, and without delays (no SDF). The
+       fabric test's fairness phase reads arbiter state that a netlist does not have, so it is
+       run on the RTL only. No netlist of the L1, the L2 or the memory port has been simulated.
+   * - Equivalence
+     - ``make equiv`` proves each routed netlist in the checker's mode ``replace`` with the
+       registers free: every power-up state of the netlist behaves as some power-up state of
+       the RTL. Registers are not paired one to one, and there is no clock-crossing sign-off
+       (every block has one clock).
+   * - Physical verification
+     - The flow merges the GDS, but no DRC or LVS of the GDS with KLayout has been run. The
+       router's own DRC is the only one checked.
+   * - Timing arc at the fast corner
+     - The platform's fast library gives ``XOR2x2_ASAP7_75t_R`` a non-unate arc from A to Y
+       beside its two unate arcs, and the slow library has no such arc. The timer drops that
+       arc at BC and times the two unate arcs there, as at WC.
+   * - Full-size synthesis
+     - ``make synth`` was not run again with the layout flow. Its figures in the README are
+       from the earlier run.
