@@ -337,7 +337,7 @@ module tsd_l2_lookup
       stage_late_t older;
       older = stage_three_q;
       if (older.info.valid && older.info.own && (l2_set_of(older.info.line) == set_two)) begin
-        if (older.victim_sel && stage_two_q.hit && older.victim_any[stage_two_q.way]) begin
+        if (older.victim_sel && stage_two_q.hit && (stage_two_q.way == victim_way_three)) begin
           victim_taken_two = 1'b1;
         end
       end
@@ -413,7 +413,8 @@ module tsd_l2_lookup
 
   assign victim_sel_two = mshr_res_two && !hit_two && (is_read_two || is_make_unique_two);
 
-  // A walk pass must not take a way that the miss right ahead may still pick
+  // A walk pass must not take a way that the miss right ahead may pick. Any candidate counts,
+  // to keep the T+3 pick off the walk's next tag read.
   assign victim_near_two = stage_three_q.info.valid && stage_three_q.info.own &&
                            stage_three_q.victim_sel &&
                            (l2_set_of(stage_three_q.info.line) == set_two) &&
