@@ -47,18 +47,24 @@ Targets not met
        from 50.0%. A queue of memory-side requests in the fabric is the next step. With a
        cold L2 the target is met (86.2%, ``top_perf_stream_l2_c8``).
    * - L1 accept rate, L2 build, eight cores
-     - 0.81 to 0.90 requests per cycle (the lowest L1 at 0.81) against 0.9 (``make test``, ``top_perf_accept_l2_c8``).
+     - 0.77 to 0.86 requests per cycle (the lowest L1 at 0.772) against 0.9 (``make test``,
+       ``top_perf_accept_l2_c8``). The tree before the T+3 victim pick gave 0.81 to 0.90 with
+       the same seed. With seed 2 the order reverses (lowest 0.786 with the T+3 pick, 0.748
+       with the victim at T+2), so the figure moves with the victim choices rather than with
+       the stage itself.
        Two cores and the bus-only build meet the target.
    * - L1 timing before repair
      - ``make synth`` closes the L1 by 53 ps by the layout estimate. With ideal clocks before
        repair the worst path misses by 157 ps (snoop S1 register to the store buffer), the
        snoop input by 146 ps and the core request input by 94 ps.
    * - L2 bank timing before repair
-     - ``make synth`` (L2 bank part) meets the clock for one L2 bank by 4 ps by the layout
-       estimate. With ideal clocks before repair the AXI read data misses by 169 ps through
-       the fill bypass into the array write stage, and the sweep's write mask by 77 ps. The
-       victim way is now picked at T+3 and its paths keep 106 ps or more. Runs of nearly the
-       same design differ by up to 200 ps on these paths, so the figures are not stable.
+     - ``make synth`` (L2 bank part) meets the clock for one L2 bank by 17 ps by the layout
+       estimate. With ideal clocks before repair the AXI read data misses by 158 ps through
+       the fill bypass into the array write stage, and the sweep's write mask by 79 ps. The
+       victim way is now picked at T+3 and its paths keep 59 ps or more. Runs of nearly the
+       same design differ by up to 200 ps on these paths, so the figures are not stable. A
+       trial that also took the exact T+3 pick into the walk's retry missed by 493 ps, so a
+       walk pass retries on every way the miss ahead may pick.
 
 Failing tests
 -------------

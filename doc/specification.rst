@@ -630,7 +630,7 @@ The bank answers kill at T+3 when any of these holds at T+2:
    or cleaned). The bank's own BackInvalidate is the exception.
 3. An older transaction in the bank's pipeline that may still allocate an MSHR chose the
    line as its victim, or an older maintenance walk pass took the line. The transaction right
-   ahead picks its victim way only at T+3, so a line in any way it may pick counts.
+   ahead picks its victim way at T+3, in the same cycle as this decision.
 4. The command needs an MSHR and every MSHR is in use or reserved by an older transaction in
    the pipeline. Reads and MakeUniques that miss, WriteBacks, and CleanShared and CleanInvalid
    that hit need one.
@@ -899,7 +899,7 @@ BRESP. Note that in the L2 build every valid line has in-L1 set in practice, bec
 removal clears it, so ``FLUSH`` and ``INVALIDATE`` issue one BackInvalidate per valid line.
 
 A pass retries when at T+2 its way is held by an MSHR, is hit or chosen as a victim by an older
-transaction in the pipeline (for the miss right ahead, any way it may still pick), or has its
+transaction in the pipeline (for the miss right ahead, any way it may pick), or has its
 state written in that cycle, and when it needs an MSHR and none is free. The walk then goes
 back to that position and issues again from there, and the walk pass behind it is dropped, so
 positions are decided in order, each once. The share is done when the last position has been
@@ -1181,10 +1181,10 @@ routed yet, so neither figure is a sign-off result.
      - +402 ps
      - +454 ps
    * - ``tsd_l2_bank`` (macros as black boxes)
-     - 75,802
+     - 75,865
      - 15,070
-     - +4 ps
-     - -169 ps
+     - +17 ps
+     - -158 ps
 
 ``make synth`` also reports each named stage of the L1 separately, from the stage's registers
 or input ports to any endpoint. The table gives the worst path of each.
@@ -1229,31 +1229,31 @@ or input ports to any endpoint. The table gives the worst path of each.
    * - L2 bank AXI read input
      - ``mem_bank_rd_i`` through the fill bypass and the MSHR write select to the array write
        stage
-     - -169 ps
+     - -158 ps
    * - L2 bank T+1
      - T+1 register through the tag compare to the T+2 registers
      - +719 ps
    * - L2 bank T+2
      - T+2 walk pass through its retry decision to the walk's next tag read
-     - +52 ps
+     - +104 ps
    * - L2 bank T+3
      - victim class through the rotating pick to the T+1 hold check of a younger transaction
-     - +168 ps
+     - +114 ps
    * - L2 bank T+4
      - victim way ahead through the T+3 exclusion and pick to the same hold check
-     - +106 ps
+     - +59 ps
    * - L2 bank tag write
-     - tag write register through the T+2 way check and the walk's retry to the next tag read
-     - +44 ps
+     - tag write register to the tag macros' write mask
+     - +62 ps
    * - L2 bank sweep
      - sweep flag to the write mask of all 512 tag bits (fan-out before buffering)
-     - -77 ps
+     - -79 ps
    * - L2 bank walk
      - walk registers to the T+1 register
-     - +1,047 ps
+     - +993 ps
    * - L2 bank, layout estimate
-     - latest path: ``mem_bank_rd_i`` through the fill bypass to the bank's beat output
-     - +4 ps
+     - latest path: an MSHR's valid flag through the array write select to the write stage
+     - +17 ps
 
 The S2 stage and the two arbitration cycles, which the plan split to meet the clock, now
 have margin. Aging every passed-over requester (design review DF-1) costs the A2 stage about
@@ -1271,7 +1271,7 @@ atomics unit in, three paths still miss before repair, all into the store buffer
 macros: from the snoop pipeline's S1 register, from the snoop input, and from the core
 request. The L1 meets the clock by the layout estimate by 53 ps (see the known issues).
 
-The L2 bank meets the clock by the layout estimate by 4 ps. The victim choice is split over
+The L2 bank meets the clock by the layout estimate by 17 ps. The victim choice is split over
 two registers, the class at T+2 and the way at T+3, and no longer appears among the failing
 paths. Its tightest path runs from the T+3 pick into the hold check of the transaction two
 behind, at T+1. Before repair two paths miss: the AXI read data through the fill bypass into
