@@ -234,15 +234,12 @@ module tsd_mshr_file
     end
   end
 
-  // Report the lines of CBOs, with the allocation of this cycle
+  // Report the lines of CBOs. The pipeline holds the line of a CBO in S2 itself, to keep this
+  // cycle's allocation off its victim choice.
   always_comb begin
     for (int i = 0; i < Mshrs; i++) begin
       mf_tp_cbo_line_o[i].valid = entry[i].valid && req_is_cbo(entry[i].req);
       mf_tp_cbo_line_o[i].line  = entry[i].line;
-      if (alloc[i]) begin
-        mf_tp_cbo_line_o[i].valid = req_is_cbo(tp_mf_alloc_s2_i.req);
-        mf_tp_cbo_line_o[i].line  = tp_mf_alloc_s2_i.line;
-      end
     end
   end
 

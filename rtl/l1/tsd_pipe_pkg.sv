@@ -116,9 +116,11 @@ package tsd_pipe_pkg;
     logic [WordW-1:0]   data;
   } cp_cand_t;
 
-  // Load offered to S0 in its acceptance cycle
+  // Load offered to S0 in its acceptance cycle. Arriving marks any load at the port, before
+  // the checks that decide whether it may bypass, and is used only to read the arrays early.
   typedef struct packed {
     logic               valid;
+    logic               arriving;
     logic [ThreadW-1:0] thread;
     logic [QueueW-1:0]  idx;
     logic [ReqTagW-1:0] tag;

@@ -93,7 +93,6 @@ module tsd_tag_pipe
 
   // Some stage signals are read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  tp_pass_t                     s0_pass;
   tp_pass_t                     s1_pass;
   tp_pass_t                     s2_pass;
   tp_look_t                     s2_look_q;
@@ -155,7 +154,6 @@ module tsd_tag_pipe
       .s3_word_i           (s3.word),
       .au_tp_pend_wr_i     (au_tp_pend_wr_i),
       .tp_da_rd_s0_o       (tp_da_rd_s0_o),
-      .s0_pass_o           (s0_pass),
       .s1_pass_o           (s1_pass)
   );
 
@@ -180,7 +178,7 @@ module tsd_tag_pipe
   tsd_tag_pipe_lookup u_lookup (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
-      .s0_pass_i              (s0_pass),
+      .s0_read_i              (tp_da_rd_s0_o),
       .s1_pass_i              (s1_pass),
       .tag_wr_i               (tp_sp_tag_wr_o),
       .ls_row_i               (ls_row),

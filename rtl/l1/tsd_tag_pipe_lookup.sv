@@ -9,10 +9,10 @@ module tsd_tag_pipe_lookup
   input  logic                                           clk_i,
   input  logic                                           rst_ni,
 
-  // Pass in S0 and S1
-  // Only the valid flag and the set of S0 are read
+  // Array read in S0 and the pass in S1
+  // The bank of the S0 read is not needed by the tag RAM
   /* verilator lint_off UNUSEDSIGNAL */
-  input  tp_pass_t                                       s0_pass_i,
+  input  da_rd_t                                         s0_read_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input  tp_pass_t                                       s1_pass_i,
 
@@ -82,7 +82,11 @@ module tsd_tag_pipe_lookup
   tp_pass_t                s1_pass;
   logic [LineAddrW-1:0]    s1_line;
   logic [IndexW-1:0]       s1_set;
+  logic [Ways-1:0]         s1_protected;
+  logic [Ways-1:0]         s1_cbo_tag;
+  logic                    s2_cbo;
   logic [Ways-1:0]         s1_held;
+  logic [Ways-1:0]         s1_held_plain;
 
   // Processor tag copy
   tsd_ram_1r1w #(
@@ -90,8 +94,8 @@ module tsd_tag_pipe_lookup
     .Width(TagRowW)
   ) u_tag_ram (
     .clk_i    (clk_i),
-    .rd_en_i  (s0_pass_i.valid),
-    .rd_addr_i(set_of_word(s0_pass_i.word)),
+    .rd_en_i  (s0_read_i.valid),
+    .rd_addr_i(s0_read_i.set),
     .rd_data_o(ram_tag_row),
     .wr_en_i  (tag_wr_i.valid),
     .wr_addr_i(tag_wr_i.set),
@@ -103,7 +107,7 @@ module tsd_tag_pipe_lookup
     if (!rst_ni) begin
       tag_wr_to_s1_q <= 1'b0;
     end else begin
-      tag_wr_to_s1_q <= tag_wr_i.valid && (tag_wr_i.set == set_of_word(s0_pass_i.word));
+      tag_wr_to_s1_q <= tag_wr_i.valid && (tag_wr_i.set == s0_read_i.set);
     end
   end
 
@@ -152,20 +156,40 @@ module tsd_tag_pipe_lookup
   // Find the ways that a forward-progress window or a CBO keeps from eviction. A CBO leaves its
   // line stable, so its way is found by tag and not through a transient state.
   always_comb begin
-    s1_held = '0;
+    s1_protected = '0;
     for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
       if (au_tp_protect_i[t].valid && (set_of_line(au_tp_protect_i[t].line) == s1_set)) begin
-        s1_held[au_tp_protect_i[t].way] = 1'b1;
+        s1_protected[au_tp_protect_i[t].way] = 1'b1;
       end
     end
-    for (int unsigned m = 0; m < Mshrs; m++) begin
-      for (int unsigned w = 0; w < Ways; w++) begin
+  end
+
+  // Count the CBO in S2 as if it had allocated, because its outcome comes too late in the cycle.
+  // The only way S2 retags is one it fills, which is transient and never a victim, so the
+  // tags compare on the row as read.
+  assign s2_cbo = s2_q.valid && ((s2_q.kind == PASS_ATOMIC) || (s2_q.kind == PASS_MAINT))
+               && (s2_q.op inside {OP_CBO_CLEAN, OP_CBO_FLUSH, OP_CBO_INVAL});
+
+  always_comb begin
+    s1_cbo_tag = '0;
+    for (int unsigned w = 0; w < Ways; w++) begin
+      for (int unsigned m = 0; m < Mshrs; m++) begin
         if (mf_tp_cbo_line_i[m].valid && (set_of_line(mf_tp_cbo_line_i[m].line) == s1_set)
-            && (s1_tag_row[w*TagW+:TagW] == tag_of_line(mf_tp_cbo_line_i[m].line))
-            && (s1_states[w] != LS_I)) begin
-          s1_held[w] = 1'b1;
+            && (s1_tag_row_plain[w*TagW+:TagW] == tag_of_line(mf_tp_cbo_line_i[m].line))) begin
+          s1_cbo_tag[w] = 1'b1;
         end
       end
+      if (s2_cbo && (set_of_word(s2_q.word) == s1_set)
+          && (s1_tag_row_plain[w*TagW+:TagW] == tag_of_line(line_of_word(s2_q.word)))) begin
+        s1_cbo_tag[w] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned w = 0; w < Ways; w++) begin
+      s1_held[w]       = s1_protected[w] || (s1_cbo_tag[w] && (s1_states[w] != LS_I));
+      s1_held_plain[w] = s1_protected[w] || (s1_cbo_tag[w] && (ls_row_i[w] != LS_I));
     end
   end
 
@@ -218,7 +242,7 @@ module tsd_tag_pipe_lookup
   // Look up the row as S2 intends to leave it, and as it is in case the S2 pass replays
   always_comb begin
     s1_look       = lookup_row(s1_states, s1_tag_row, ls_plru_i, s1_held, s1_line);
-    s1_look_plain = lookup_row(ls_row_i, s1_tag_row_plain, ls_plru_i, s1_held, s1_line);
+    s1_look_plain = lookup_row(ls_row_i, s1_tag_row_plain, ls_plru_i, s1_held_plain, s1_line);
 
     s1_look.mshr_hit      = mf_tp_lookup_s1_i.mshr_hit;
     s1_look.mshr_idx      = mf_tp_lookup_s1_i.mshr_idx;

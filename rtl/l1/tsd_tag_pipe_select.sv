@@ -39,7 +39,6 @@ module tsd_tag_pipe_select
 
   // Selected pass
   output da_rd_t                              tp_da_rd_s0_o,
-  output tp_pass_t                            s0_pass_o,
   output tp_pass_t                            s1_pass_o
 );
 
@@ -53,17 +52,19 @@ module tsd_tag_pipe_select
   logic [SourceW-1:0] rr_q;
 
   tp_pass_t [MaintSource:0] cand;
+  logic  [MaintSource:0] row_ok;
   logic  [MaintSource:0] cand_ok;
   logic                 rsp_bubble;
   logic  [Sources-1:0]  queued_grant;
   logic                 queued_pick;
   tp_pass_t             queued_pass;
   logic  [SourceW-1:0]  queued_src;
-  logic  [ThreadsPerCore-1:0] thread_passed;
-  logic                 bypass_win;
+  logic  [Banks-1:0]    bank_open;
   logic                 maint_win;
   logic                 bypass_take;
   logic                 queued_take;
+  logic                 early_take;
+  tp_pass_t             early_pass;
   logic                 s0_pick;
   logic [SourceW-1:0]   s0_src;
   tp_pass_t             s0_pass;
@@ -112,27 +113,35 @@ module tsd_tag_pipe_select
                    && (s1_q.valid && (s1_q.kind == PASS_LOAD))
                    && (s2_pass_i.valid && (s2_pass_i.kind == PASS_LOAD));
 
-  // Keep candidates off rows with a write pending and off banks in use. Nothing follows an atomic
-  // directly, because its write stage takes the row write port and the response port in the
-  // cycle the next pass would use them in S3, and the write stage's bank is taken too.
+  // Find the banks S0 may read. Nothing follows an atomic directly, because its write stage
+  // takes the row write port and the response port in the cycle the next pass would use them in
+  // S3, and the write stage's bank is taken too.
+  always_comb begin
+    for (int unsigned b = 0; b < Banks; b++) begin
+      bank_open[b] = !h4_tp_bank_urgent_i[b] && !l1_tp_err_busy_i
+                  && !(s3_wr_valid_i && (bank_of_word(s3_word_i) == b[0]))
+                  && !(s1_q.valid && (s1_q.kind == PASS_ATOMIC))
+                  && !(au_tp_pend_wr_i[StageA2].valid && (au_tp_pend_wr_i[StageA2].bank == b[0]));
+    end
+  end
+
+  // Keep candidates off closed banks and off rows with a write pending
   always_comb begin
     for (int unsigned c = 0; c <= MaintSource; c++) begin
       logic [IndexW-1:0] set;
       logic              bank;
       set  = set_of_word(cand[c].word);
       bank = bank_of_word(cand[c].word);
-      cand_ok[c] = cand[c].valid && !h4_tp_bank_urgent_i[bank] && !l1_tp_err_busy_i
-                && !(s3_wr_valid_i && (bank_of_word(s3_word_i) == bank))
+      row_ok[c] = bank_open[bank]
                 && !(s1_q.valid && (s1_q.kind == PASS_DRAIN) && (set_of_word(s1_q.word) == set)
                      && (bank_of_word(s1_q.word) == bank))
                 && !(s2_pass_i.valid && (s2_pass_i.kind != PASS_LOAD)
                      && (set_of_word(s2_pass_i.word) == set)
                      && (bank_of_word(s2_pass_i.word) == bank))
-                && !(s1_q.valid && (s1_q.kind == PASS_ATOMIC))
                 && !(au_tp_pend_wr_i[StageA1].valid && (au_tp_pend_wr_i[StageA1].set == set)
                      && (au_tp_pend_wr_i[StageA1].bank == bank))
-                && !(au_tp_pend_wr_i[StageA2].valid && (au_tp_pend_wr_i[StageA2].bank == bank))
                 && !((cand[c].kind == PASS_LOAD) && rsp_bubble);
+      cand_ok[c] = cand[c].valid && row_ok[c];
     end
   end
 
@@ -163,26 +172,14 @@ module tsd_tag_pipe_select
     queued_pick = |queued_grant;
   end
 
-  // Find the threads that some queued candidate comes before in this cycle's order. The load on
-  // the bypass loses only to those, so its late valid reaches the RAM address through one mux.
-  always_comb begin
-    for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
-      thread_passed[t] = cand_ok[DrainSource] && sb_tp_drain_urgent_i;
-      for (int unsigned c = 0; c < Sources; c++) begin
-        if (cand_ok[c] && (position[c] < position[t])) begin
-          thread_passed[t] = 1'b1;
-        end
-      end
-    end
-  end
-
-  assign bypass_win = cand_ok[BypassSource] && !thread_passed[cp_tp_bypass_i.thread];
-
-  // Take a maintenance pass in a slot no other source wants, or at once after its wait limit
+  // Take a maintenance pass in a slot no other source wants, or at once after its wait limit.
+  // The load on the bypass goes only into a slot that no queued or maintenance pass takes, so
+  // its late valid never decides which row the arrays read.
   assign maint_win   = cand_ok[MaintSource]
-                    && (mt_tp_urgent_i || (!queued_pick && !cand_ok[BypassSource]));
-  assign bypass_take = bypass_win && !maint_win;
+                    && (mt_tp_urgent_i || (!queued_pick && !cp_tp_bypass_i.arriving));
   assign queued_take = queued_pick && !maint_win;
+  assign early_take  = queued_take || maint_win;
+  assign bypass_take = cand_ok[BypassSource] && !early_take;
 
   // Select the queued pass with an AND-OR mux
   always_comb begin
@@ -195,9 +192,10 @@ module tsd_tag_pipe_select
   end
 
   always_comb begin
-    s0_pick = bypass_take || queued_take || maint_win;
-    s0_src  = bypass_take ? SourceW'(cp_tp_bypass_i.thread) : queued_src;
-    s0_pass = maint_win ? cand[MaintSource] : bypass_take ? cand[BypassSource] : queued_pass;
+    early_pass    = maint_win ? cand[MaintSource] : queued_pass;
+    s0_pick       = early_take || bypass_take;
+    s0_src        = bypass_take ? SourceW'(cp_tp_bypass_i.thread) : queued_src;
+    s0_pass       = early_take ? early_pass : cand[BypassSource];
     s0_pass.valid = s0_pick;
   end
 
@@ -214,11 +212,19 @@ module tsd_tag_pipe_select
     tp_sb_queued_pick_o  = queued_grant[DrainSource] && !maint_win;
   end
 
-  // Read the data row of every way
+  // Read the tag row and the data row of every way. Any arriving load reads its row in a slot
+  // left free, since whether it may bypass is known too late for the macro enables. A read
+  // that no pass follows is dropped.
   always_comb begin
-    tp_da_rd_s0_o.valid = s0_pick;
-    tp_da_rd_s0_o.bank  = bank_of_word(s0_pass.word);
-    tp_da_rd_s0_o.set   = set_of_word(s0_pass.word);
+    if (early_take) begin
+      tp_da_rd_s0_o.valid = 1'b1;
+      tp_da_rd_s0_o.bank  = bank_of_word(early_pass.word);
+      tp_da_rd_s0_o.set   = set_of_word(early_pass.word);
+    end else begin
+      tp_da_rd_s0_o.valid = cp_tp_bypass_i.arriving && row_ok[BypassSource];
+      tp_da_rd_s0_o.bank  = bank_of_word(cand[BypassSource].word);
+      tp_da_rd_s0_o.set   = set_of_word(cand[BypassSource].word);
+    end
   end
 
   // Register S0 into S1
@@ -232,7 +238,6 @@ module tsd_tag_pipe_select
     end
   end
 
-  assign s0_pass_o = s0_pass;
   assign s1_pass_o = s1_q;
 
 endmodule
