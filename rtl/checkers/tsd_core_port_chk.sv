@@ -78,8 +78,9 @@ module tsd_core_port_chk
   // Issue, outcomes and responses name live entries
   a_issue_live: assert property (
     disable iff (!rst_ni)
-    tp_cp_issue_i.valid && !bypass_i |-> valid_i[tp_cp_issue_i.thread][tp_cp_issue_i.idx]
+    tp_cp_issue_i.valid |-> valid_i[tp_cp_issue_i.thread][tp_cp_issue_i.idx]
   );
+  a_issue_one: assert property (disable iff (!rst_ni) !(tp_cp_issue_i.valid && bypass_i));
   a_result_in_pipe: assert property (
     disable iff (!rst_ni)
     tp_cp_result_s2_i.valid |-> in_pipe_i[tp_cp_result_s2_i.thread][tp_cp_result_s2_i.idx]

@@ -11,6 +11,7 @@ module tsd_mshr_waiters_chk #(
 );
 
   logic [Waiters-1:0] self_older;
+  logic [Waiters-1:0] oldest_expected;
 
   // Collect the diagonal of the age matrix
   always_comb begin
@@ -18,6 +19,16 @@ module tsd_mshr_waiters_chk #(
       self_older[i] = older_i[i][i];
     end
   end
+
+  // Work out the oldest waiter from the registered order
+  always_comb begin
+    for (int unsigned i = 0; i < Waiters; i++) begin
+      oldest_expected[i] = waiting_i[i] && !(|(older_i[i] & waiting_i));
+    end
+  end
+
+  a_oldest_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) oldest_i == oldest_expected);
 
   // Check the order names exactly one oldest waiter
   a_oldest_onehot :

@@ -55,8 +55,7 @@ bind tsd_core_port tsd_core_port_chk u_chk (
   .q_i                (q_q),
   .tp_cp_issue_i      (tp_cp_issue_i),
   .tp_cp_result_s2_i  (tp_cp_result_s2_i),
-  .bypass_i           (req_bypass && (tp_cp_issue_i.thread == req_thread)
-                       && (tp_cp_issue_i.idx == alloc_idx[req_thread]))
+  .bypass_i           (tp_cp_issue_i.bypass)
 );
 
 bind tsd_store_buffer tsd_store_buffer_chk u_chk (

@@ -68,6 +68,7 @@ module tsd_atomics
   // Stage registers
   logic                 a1_valid_q;
   stage_t               a1_q;
+  logic [WordW-1:0]     a1_memory_q;
   logic [WordW-1:0]     a1_operand_q;
   amo_fn_e              a1_amo_fn_q;
   logic                 a2_valid_q;
@@ -76,6 +77,8 @@ module tsd_atomics
 
   // Entry into A1
   au_op_t               entry_op;
+  amo_fn_e              entry_amo_fn;
+  logic                 entry_signed;
   logic                 entry_valid;
   logic                 entry_from_mshr;
   logic [LineAddrW-1:0] entry_line;
@@ -124,6 +127,18 @@ module tsd_atomics
       hit = hit || line_hits(losses[k], line);
     end
     return hit;
+  endfunction
+
+  // Take a word operation's ALU operand from its half and extend it to 64 bits
+  function automatic logic [WordW-1:0] alu_operand(input logic [WordW-1:0] word,
+                                                   input logic [ByteEnW-1:0] be,
+                                                   input logic is_signed);
+    logic [HalfW-1:0] half;
+    half = be[4] ? word[WordW-1:HalfW] : word[HalfW-1:0];
+    if (be == 8'hff) begin
+      return word;
+    end
+    return {{HalfW{is_signed && half[HalfW-1]}}, half};
   endfunction
 
   // Find whether a snoop that this cache does not kill is in the window on the line
@@ -182,15 +197,22 @@ module tsd_atomics
     end
   end
 
+  // Take the ALU operands from their half and extend them on the way into A1, which has time
+  // to spare, so that A1 holds only the add, the compare and the result select
+  assign entry_amo_fn = (entry_op.kind == AU_SC) ? AMO_SWAP : entry_op.amo_fn;
+  assign entry_signed = (entry_amo_fn == AMO_MIN) || (entry_amo_fn == AMO_MAX);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       a1_q         <= '0;
+      a1_memory_q  <= '0;
       a1_operand_q <= '0;
       a1_amo_fn_q  <= AMO_SWAP;
     end else if (tp_au_claim_s2_i || mf_au_op_i.valid) begin
       a1_q         <= entry;
-      a1_operand_q <= entry_op.operand;
-      a1_amo_fn_q  <= (entry_op.kind == AU_SC) ? AMO_SWAP : entry_op.amo_fn;
+      a1_memory_q  <= alu_operand(entry_op.old_word, entry_op.be, entry_signed);
+      a1_operand_q <= alu_operand(entry_op.operand, entry_op.be, entry_signed);
+      a1_amo_fn_q  <= entry_amo_fn;
     end
   end
 
@@ -214,7 +236,7 @@ module tsd_atomics
   tsd_atomics_alu u_alu (
     .amo_fn_i (a1_amo_fn_q),
     .be_i     (a1_q.be),
-    .memory_i (a1_q.old_word),
+    .memory_i (a1_memory_q),
     .operand_i(a1_operand_q),
     .result_o (a1_result)
   );

@@ -101,6 +101,8 @@ module tsd_core_port
   logic                                            req_bypass;
   logic       [ThreadsPerCore-1:0]                 bypass_ready;
   logic       [ThreadsPerCore-1:0][QueueDepth-1:0] same_line;
+  logic       [ThreadsPerCore-1:0][QueueDepth-1:0] live_vec;
+  logic       [ThreadsPerCore-1:0][QueueDepth-1:0] line_dep_vec;
 
   // Per-thread queue status
   logic       [ThreadsPerCore-1:0][QueueDepth-1:0] valid_vec;
@@ -211,20 +213,18 @@ module tsd_core_port
     end
   end
 
-  // Find older entries of the thread, and those on the same line
+  // Find older entries of the thread, and those on the same line. Every slot is compared before
+  // the thread select, because the thread comes late from the core.
   always_comb begin
-    req_older    = '0;
-    req_line_dep = '0;
-    for (int unsigned i = 0; i < QueueDepth; i++) begin
-      if (q_q[req_thread][i].valid && !freed[req_thread][i]) begin
-        req_older[i] = 1'b1;
-        if ((q_q[req_thread][i].kind != Q_FENCE) && (line_of(
-                q_q[req_thread][i].addr
-            ) == req_line)) begin
-          req_line_dep[i] = 1'b1;
-        end
+    for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
+      for (int unsigned i = 0; i < QueueDepth; i++) begin
+        live_vec[t][i]     = q_q[t][i].valid && !freed[t][i];
+        line_dep_vec[t][i] = live_vec[t][i] && (q_q[t][i].kind != Q_FENCE)
+                          && (line_of(q_q[t][i].addr) == req_line);
       end
     end
+    req_older    = live_vec[req_thread];
+    req_line_dep = line_dep_vec[req_thread];
   end
 
   // Let a load go straight to S0 when nothing of its thread would issue ahead of it or hold it.
@@ -579,7 +579,7 @@ module tsd_core_port
       end
     end
 
-    // Move an issued entry into the pipeline
+    // Move an issued entry into the pipeline. A load on the bypass enters as a new entry below.
     if (tp_cp_issue_i.valid) begin
       q_d[tp_cp_issue_i.thread][tp_cp_issue_i.idx].state   = Q_PIPE;
       q_d[tp_cp_issue_i.thread][tp_cp_issue_i.idx].woken   = 1'b0;
@@ -649,8 +649,7 @@ module tsd_core_port
       entry.line_dep = req_line_dep;
       entry.sb_older = sb_cp_thread_mask_i[req_thread] & ~sb_cp_freed_i;
       entry.sb_idx = sb_cp_write_idx_i;
-      if (req_bypass && tp_cp_issue_i.valid && (tp_cp_issue_i.thread == req_thread)
-          && (tp_cp_issue_i.idx == alloc_idx[req_thread])) begin
+      if (tp_cp_issue_i.bypass) begin
         entry.state = Q_PIPE;
       end
       q_d[req_thread][alloc_idx[req_thread]] = entry;

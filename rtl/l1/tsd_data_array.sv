@@ -166,15 +166,15 @@ module tsd_data_array
         way_we[b][w]       = way_write_s3[b][w] || (way_side[b][w] && h4_da_side_req_i[b].write);
 
         if (way_write_s3[b][w]) begin
-          way_addr[b][w]  = tp_da_wr_s3_i.set;
-          way_wdata[b][w] = tp_da_wr_s3_i.row ^ inj_row_flip[b];
+          way_addr[b][w] = tp_da_wr_s3_i.set;
         end else if (bank_read_s0[b]) begin
-          way_addr[b][w]  = tp_da_rd_s0_i.set;
-          way_wdata[b][w] = side_row[b];
+          way_addr[b][w] = tp_da_rd_s0_i.set;
         end else begin
-          way_addr[b][w]  = h4_da_side_req_i[b].set;
-          way_wdata[b][w] = side_row[b] ^ inj_row_flip[b];
+          way_addr[b][w] = h4_da_side_req_i[b].set;
         end
+
+        // Leave the S0 read out of the write data, which a read ignores, to keep its fan-out low
+        way_wdata[b][w] = (way_write_s3[b][w] ? tp_da_wr_s3_i.row : side_row[b]) ^ inj_row_flip[b];
       end
     end
   end

@@ -194,6 +194,8 @@ module tsd_l1
   err_event_t da_l1_err;
   logic       l1_da_err_ready;
 
+  bus_cmpl_t  bus_l1_cmpl_q;
+
   tsd_core_port u_core_port (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -382,6 +384,16 @@ module tsd_l1
       .mf_mt_done_i         (mf_mt_done)
   );
 
+  // Register the completion broadcast before it frees MSHRs and victim entries. Freeing a cycle
+  // later only holds the line's kill a cycle longer, and it keeps the port off the wakeups.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bus_l1_cmpl_q <= '0;
+    end else begin
+      bus_l1_cmpl_q <= bus_l1_cmpl_i;
+    end
+  end
+
   tsd_mshr_file #(
       .AgentId(AgentId)
   ) u_mshr_file (
@@ -412,7 +424,7 @@ module tsd_l1
       .bus_l1_snoop_i         (bus_l1_snoop_i),
       .bus_l1_commit_i        (bus_l1_commit_i),
       .bus_l1_beat_i          (bus_l1_beat_i),
-      .bus_l1_cmpl_i          (bus_l1_cmpl_i),
+      .bus_l1_cmpl_i          (bus_l1_cmpl_q),
       .sp_h4_snoop_s1_i       (sp_h4_snoop_s1),
       .mf_sp_match_s1_o       (mf_sp_match_s1),
       .mf_h4_req_o            (mf_h4_req),
@@ -462,7 +474,7 @@ module tsd_l1
       .bus_l1_grant_i         (bus_l1_grant_i),
       .bus_l1_snoop_i         (bus_l1_snoop_i),
       .bus_l1_commit_i        (bus_l1_commit_i),
-      .bus_l1_cmpl_i          (bus_l1_cmpl_i),
+      .bus_l1_cmpl_i          (bus_l1_cmpl_q),
       .sp_h4_snoop_s1_i       (sp_h4_snoop_s1),
       .wb_sp_match_s1_o       (wb_sp_match_s1),
       .sp_wb_supply_i         (sp_wb_supply),

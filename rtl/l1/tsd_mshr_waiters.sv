@@ -31,6 +31,9 @@ module tsd_mshr_waiters
   logic [Waiters-1:0][Waiters-1:0] older_d;
   logic [Waiters-1:0]              oldest_q;
   logic [Waiters-1:0]              oldest_d;
+  logic [Waiters-1:0]              oldest_stay;
+  logic [Waiters-1:0]              oldest_gone;
+  logic [Waiters-1:0]              waiting_kept;
   logic [ LapseW-1:0]              lapse_q;
   logic [ LapseW-1:0]              lapse_d;
   logic                            lapse_end;
@@ -90,10 +93,22 @@ module tsd_mshr_waiters
     end
   end
 
-  // Find the oldest waiter for the next cycle
+  // Find the oldest waiter for the next cycle. Both orders the S2 outcome can leave are worked
+  // out from the registered matrix and picked at the end, because the outcome comes late.
+  assign waiting_kept = lapse_end ? (waiting_q & ~oldest_q) : waiting_q;
+
   always_comb begin
     for (int unsigned i = 0; i < Waiters; i++) begin
-      oldest_d[i] = waiting_d[i] && !(|(older_d[i] & waiting_d));
+      oldest_stay[i] = waiting_kept[i] && !(|(older_q[i] & waiting_kept));
+      oldest_gone[i] = waiting_kept[i] && !result_slot[i]
+                    && !(|(older_q[i] & waiting_kept & ~result_slot));
+    end
+    if (result_valid && result_refused && !(|(result_slot & waiting_q))) begin
+      oldest_d = oldest_stay | (result_slot & {Waiters{!(|waiting_kept)}});
+    end else if (result_valid && !result_refused) begin
+      oldest_d = oldest_gone;
+    end else begin
+      oldest_d = oldest_stay;
     end
   end
 

@@ -128,9 +128,11 @@ package tsd_pipe_pkg;
     logic [ByteEnW-1:0] be;
   } cp_bypass_t;
 
-  // Queue entry taken by S0
+  // Queue entry taken by S0. Bypass marks the load on the bypass, which is issued apart from
+  // valid, thread and index because it comes late in the cycle.
   typedef struct packed {
     logic               valid;
+    logic               bypass;
     logic [ThreadW-1:0] thread;
     logic [QueueW-1:0]  idx;
   } tp_issue_t;

@@ -93,6 +93,7 @@ module tsd_tag_pipe_decide
   logic         [    WordW-1:0] s2_load_data;
   logic         [  ByteEnW-1:0] s2_fwd_bytes;
   logic                         s2_replayed_intent_q;
+  logic                         s2_intent_dropped;
   logic                         s2_atomic;
   logic                         s2_sc_no_resv;
   logic                         s2_atomic_go;
@@ -345,7 +346,7 @@ module tsd_tag_pipe_decide
         s2_state_intent.way   = s2_look.victim_way;
         s2_state_intent.state = LS_FILL;
         s2_tag_intent         = 1'b1;
-      end else if (s2_look.hit && ((s2_pass_i.kind == PASS_DRAIN) || (s2_atomic && !s2_sc_no_resv
+      end else if (s2_look.hit && ((s2_pass_i.kind == PASS_DRAIN) || (s2_atomic
                                    && !((s2_pass_i.op == OP_LR) && is_writable(
               s2_look.hit_state
           ))))) begin
@@ -377,12 +378,16 @@ module tsd_tag_pipe_decide
                          || s2_maint_drop);
   end
 
-  // Catch a younger pass that saw a write which then did not happen
+  // Catch a younger pass that saw a write which then did not happen. The intent of an SC does
+  // not wait for the reservation lookup, which comes late, so a failed SC drops its intent.
+  assign s2_intent_dropped = (s2_state_intent.valid && !s2_state_wr.valid)
+                          || (s2_tag_intent && !s2_alloc);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_replayed_intent_q <= 1'b0;
     end else begin
-      s2_replayed_intent_q <= s1_valid_i && s1_bypassed_i && (s2_outcome == OUT_REPLAY);
+      s2_replayed_intent_q <= s1_valid_i && s1_bypassed_i && s2_intent_dropped;
     end
   end
 

@@ -204,10 +204,11 @@ module tsd_tag_pipe_select
 
   // Tell the sources which one was taken
   always_comb begin
-    tp_cp_issue_o.valid  = bypass_take || (queued_take && (s0_pass.kind != PASS_DRAIN));
-    tp_cp_issue_o.thread = s0_pass.thread;
-    tp_cp_issue_o.idx    = s0_pass.qidx;
-    tp_sb_issue_o        = queued_take && (s0_pass.kind == PASS_DRAIN);
+    tp_cp_issue_o.valid  = queued_take && (queued_pass.kind != PASS_DRAIN);
+    tp_cp_issue_o.bypass = bypass_take;
+    tp_cp_issue_o.thread = queued_pass.thread;
+    tp_cp_issue_o.idx    = queued_pass.qidx;
+    tp_sb_issue_o        = queued_take && (queued_pass.kind == PASS_DRAIN);
     tp_mt_issue_o        = maint_win;
     tp_sb_queued_pick_o  = queued_grant[DrainSource] && !maint_win;
   end
