@@ -68,6 +68,8 @@ set stages [dict create \
     S1 {u_tag_pipe.u_select.s1_q*} \
     S2 {u_tag_pipe.u_lookup.s2_q* u_tag_pipe.u_lookup.s2_look* u_data_array.out_row_s2_q* u_data_array.out_word_s2_q*} \
     S3 {u_tag_pipe.u_respond.s3_q*} \
+    snoop_S1 {u_snoop_pipe.snoop_s1_q*} \
+    A1 {u_atomics.a1_q* u_atomics.a1_memory_q* u_atomics.a1_operand_q* u_atomics.a1_amo_fn_q*} \
     snoop_write {u_tag_pipe.u_line_state.snoop_wr_q*}] \
   tsd_bus_fabric [dict create \
     A2 {u_arbiter.req_valid_a2_q* u_arbiter.req_body_a2_q* u_arbiter.pair_hit_a2_q* u_arbiter.window_hit_a2_q*}] \
