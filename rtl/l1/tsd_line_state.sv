@@ -30,6 +30,9 @@ module tsd_line_state
   line_state_e [Sets-1:0][Ways-1:0] state_q;
   logic        [Sets-1:0][Ways-2:0] plru_q;
   l1_state_wr_t                     snoop_wr_q;
+  logic                             touch_valid_q;
+  logic        [IndexW-1:0]         touch_set_q;
+  logic        [WayW-1:0]           touch_way_q;
 
   // Show a read the snoop write still waiting in its register
   function automatic line_state_e [Ways-1:0] read_row(input line_state_e [Ways-1:0] row,
@@ -81,16 +84,30 @@ module tsd_line_state
     end
   end
 
+  // Register the touch, which comes from the S2 outcome late in the cycle. Replacement sees it
+  // a cycle later, which can only change which way becomes the victim.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      touch_valid_q <= 1'b0;
+      touch_set_q   <= '0;
+      touch_way_q   <= '0;
+    end else begin
+      touch_valid_q <= tp_ls_touch_valid_i;
+      touch_set_q   <= tp_ls_touch_set_i;
+      touch_way_q   <= tp_ls_touch_way_i;
+    end
+  end
+
   // Point the tree away from the touched way
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       plru_q <= '0;
-    end else if (tp_ls_touch_valid_i) begin
-      plru_q[tp_ls_touch_set_i][0] <= !tp_ls_touch_way_i[1];
-      if (tp_ls_touch_way_i[1]) begin
-        plru_q[tp_ls_touch_set_i][2] <= !tp_ls_touch_way_i[0];
+    end else if (touch_valid_q) begin
+      plru_q[touch_set_q][0] <= !touch_way_q[1];
+      if (touch_way_q[1]) begin
+        plru_q[touch_set_q][2] <= !touch_way_q[0];
       end else begin
-        plru_q[tp_ls_touch_set_i][1] <= !tp_ls_touch_way_i[0];
+        plru_q[touch_set_q][1] <= !touch_way_q[0];
       end
     end
   end

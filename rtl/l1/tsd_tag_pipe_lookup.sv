@@ -289,11 +289,18 @@ module tsd_tag_pipe_lookup
   // Select with the plain lookup. A readable hit in the intended lookup is a readable hit on the
   // same way in the plain one, because S2 only ever turns S or O into UPG_S or UPG_O, E into M,
   // or a missed way into FILL, so the select serves whichever lookup S2 takes.
+  // A walk pass reads no data, so the select compares the line the pass brought and leaves out
+  // the walk's line, which S2's tag write can change late in the cycle.
   always_comb begin
-    tp_da_sel_s1_o.valid = s1_pass_i.valid && s1_look_plain.hit
-                        && is_readable(s1_look_plain.hit_state);
-    tp_da_sel_s1_o.way   = s1_look_plain.hit_way;
-    tp_da_sel_s1_o.word  = s1_pass_i.word[RowSelW-1:0];
+    tp_da_sel_s1_o = '0;
+    for (int w = Ways - 1; w >= 0; w--) begin
+      if (is_readable(ls_row_i[w])
+          && (s1_tag_row_plain[w*TagW+:TagW] == tag_of_line(line_of_word(s1_pass_i.word)))) begin
+        tp_da_sel_s1_o.valid = s1_pass_i.valid && !s1_pass_i.walk;
+        tp_da_sel_s1_o.way   = WayW'(w);
+      end
+    end
+    tp_da_sel_s1_o.word = s1_pass_i.word[RowSelW-1:0];
   end
 
   // Register S1 into S2
