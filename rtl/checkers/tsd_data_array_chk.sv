@@ -61,14 +61,8 @@ module tsd_data_array_chk
   for (genvar b = 0; b < Banks; b++) begin : gen_bank
     logic bank_busy;
 
-    assign bank_busy = tp_da_rd_s0_i.claim[b]
+    assign bank_busy = (tp_da_rd_s0_i.valid && (tp_da_rd_s0_i.bank == b[0]))
                     || (tp_da_wr_s3_i.valid && (tp_da_wr_s3_i.bank == b[0]));
-
-    // A read claims its bank
-    a_read_claimed : assert property (
-      @(posedge clk_i) disable iff (!rst_ni)
-      tp_da_rd_s0_i.valid && (tp_da_rd_s0_i.bank == b[0]) |-> tp_da_rd_s0_i.claim[b]
-    ) else $error("tsd_data_array_chk: bank %0d read without its claim", b);
 
     // Grant only a request to a free bank
     a_side_gnt_free : assert property (

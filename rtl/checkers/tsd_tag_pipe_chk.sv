@@ -51,7 +51,7 @@ module tsd_tag_pipe_chk
   always_comb begin
     window_line   = 1'b0;
     window_victim = 1'b0;
-    for (int unsigned k = 1; k < SnoopWindow; k++) begin
+    for (int unsigned k = 0; k < SnoopWindow; k++) begin
       if (sp_tp_window_i[k].valid && (sp_tp_window_i[k].line == s2_line_i)) begin
         window_line = 1'b1;
       end
@@ -84,7 +84,7 @@ module tsd_tag_pipe_chk
       && !$past(mf_tp_state_wr_i.valid && (mf_tp_state_wr_i.set == s1_set_i) && s1_valid_i)
   );
 
-  // Rule 3: no pass changes a line, or evicts one, that is in the snoop window from T+1 on
+  // Rule 3: no pass changes a line, or evicts one, that is in the snoop window
   a_rule3_window: assert property (
     s2_valid_i && pass_changes |-> !window_line && !window_victim
   );

@@ -29,6 +29,7 @@ module tsd_data_array
 
   localparam int unsigned ErrQueueDepth = 2;
 
+  logic [Banks-1:0]                     bank_read_s0;
   logic [Banks-1:0]                     bank_write_s3;
   logic [Banks-1:0]                     side_valid;
   logic [Banks-1:0]                     side_gnt;
@@ -75,6 +76,7 @@ module tsd_data_array
   // Find the banks the pipeline uses this cycle
   always_comb begin
     for (int unsigned b = 0; b < Banks; b++) begin
+      bank_read_s0[b]  = tp_da_rd_s0_i.valid && (tp_da_rd_s0_i.bank == b[0]);
       bank_write_s3[b] = tp_da_wr_s3_i.valid && (tp_da_wr_s3_i.bank == b[0]);
       side_valid[b]    = h4_da_side_req_i[b].valid;
     end
@@ -89,10 +91,9 @@ module tsd_data_array
     end
   end
 
-  // Grant each side port a bank the pipeline leaves free. A bank that S0 only claims counts as
-  // taken, so the grant and the macro controls wait for no pass decision.
+  // Grant each side port a bank the pipeline leaves free
   assign side_gnt = {Banks{side_enable_q}}
-                  & ~tp_da_rd_s0_i.claim
+                  & ~bank_read_s0
                   & ~bank_write_s3
                   & side_valid;
   assign da_h4_side_gnt_o = side_gnt;
@@ -161,12 +162,12 @@ module tsd_data_array
       for (int unsigned w = 0; w < Ways; w++) begin
         way_write_s3[b][w] = bank_write_s3[b] && (tp_da_wr_s3_i.way == WayW'(w));
         way_side[b][w]     = side_gnt[b] && (h4_da_side_req_i[b].way == WayW'(w));
-        way_req[b][w]      = tp_da_rd_s0_i.claim[b] || way_write_s3[b][w] || way_side[b][w];
+        way_req[b][w]      = bank_read_s0[b] || way_write_s3[b][w] || way_side[b][w];
         way_we[b][w]       = way_write_s3[b][w] || (way_side[b][w] && h4_da_side_req_i[b].write);
 
         if (way_write_s3[b][w]) begin
           way_addr[b][w] = tp_da_wr_s3_i.set;
-        end else if (tp_da_rd_s0_i.claim[b]) begin
+        end else if (bank_read_s0[b]) begin
           way_addr[b][w] = tp_da_rd_s0_i.set;
         end else begin
           way_addr[b][w] = h4_da_side_req_i[b].set;

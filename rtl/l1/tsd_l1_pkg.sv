@@ -56,13 +56,11 @@ package tsd_l1_pkg;
     logic [SbW-1:0]       sb_idx;
   } mshr_target_t;
 
-  // Data array pipeline port: read in S0, way select in S1, row out in S2, write in S3. Claim
-  // marks every bank that S0 may read in the cycle, which always covers the read's bank.
+  // Data array pipeline port: read in S0, way select in S1, row out in S2, write in S3
   typedef struct packed {
     logic              valid;
     logic              bank;
     logic [IndexW-1:0] set;
-    logic [Banks-1:0]  claim;
   } da_rd_t;
 
   typedef struct packed {

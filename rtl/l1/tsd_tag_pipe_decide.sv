@@ -135,14 +135,13 @@ module tsd_tag_pipe_decide
   // Check this cycle's fill write and the snoop window. A snoop write of this cycle lands a cycle
   // late, after the pass's own write, and its line is still in the window (the commit comes in
   // the window's last cycle), so the window check stands in for it and keeps the commit input
-  // off this decision. A snoop at T is left out. It looks up tags, states, MSHRs and victims at
-  // T+1 and sees every write of this pass, and its line comes straight from the bus input.
+  // off this decision.
   always_comb begin
     s2_changed_now   = mf_tp_state_wr_i.valid && (mf_tp_state_wr_i.set == s2_set);
     s2_window_line   = 1'b0;
     s2_window_commit = 1'b0;
     s2_window_victim = 1'b0;
-    for (int unsigned k = 1; k < SnoopWindow; k++) begin
+    for (int unsigned k = 0; k < SnoopWindow; k++) begin
       if (sp_tp_window_i[k].valid && (sp_tp_window_i[k].line == s2_line)) begin
         s2_window_line = 1'b1;
         if (k >= SnoopWindow - 2) begin

@@ -217,16 +217,6 @@ module tsd_tag_pipe_select
   // left free, since whether it may bypass is known too late for the macro enables. A read
   // that no pass follows is dropped.
   always_comb begin
-    for (int unsigned b = 0; b < Banks; b++) begin
-      tp_da_rd_s0_o.claim[b] = bank_open[b] && cp_tp_bypass_i.arriving
-                            && (bank_of_word(cand[BypassSource].word) == b[0]);
-      for (int unsigned c = 0; c <= MaintSource; c++) begin
-        if ((c != BypassSource) && cand[c].valid && bank_open[b]
-            && (bank_of_word(cand[c].word) == b[0])) begin
-          tp_da_rd_s0_o.claim[b] = 1'b1;
-        end
-      end
-    end
     if (early_take) begin
       tp_da_rd_s0_o.valid = 1'b1;
       tp_da_rd_s0_o.bank  = bank_of_word(early_pass.word);

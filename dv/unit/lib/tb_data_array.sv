@@ -304,7 +304,6 @@ module tb_data_array;
       rd.valid = 1'b1;
       rd.bank  = 1'($urandom());
       rd.set   = test_set[$urandom_range(TestSets - 1)];
-      rd.claim = Banks'(1) << rd.bank;
     end
 
     // S3 write, never to the bank S0 reads
@@ -421,7 +420,6 @@ module tb_data_array;
       rd.valid = 1'b1;
       rd.bank  = 1'($urandom());
       rd.set   = test_set[$urandom_range(TestSets - 1)];
-      rd.claim = Banks'(1) << rd.bank;
       for (int unsigned b = 0; b < Banks; b++) begin
         side_pending[b].valid = 1'b1;
         side_pending[b].write = 1'b0;
