@@ -58,15 +58,23 @@ Targets not met
      - 0.81 to 0.90 requests per cycle (the lowest L1 at 0.81) against 0.9 (``make test``, ``top_perf_accept_l2_c8``).
        Two cores and the bus-only build meet the target.
    * - L1 timing before repair
-     - ``make synth`` closes the L1 by 53 ps by the layout estimate. With ideal clocks before
-       repair the worst path misses by 157 ps (snoop S1 register to the store buffer), the
-       snoop input by 146 ps and the core request input by 94 ps.
+     - ``make synth`` closes the L1 by 69 ps by the layout estimate. With ideal clocks before
+       repair five groups of paths still miss, with a total negative slack of 14,788 ps: a
+       thread queue register to the data macro enables (-132 ps), the snoop S1 register to a
+       store-buffer entry (-108 ps), ``bus_l1_snoop_i`` to a store-buffer entry (-77 ps), the
+       registered snoop write to a store-buffer entry (-57 ps) and ``core_l1_req_i`` to a
+       store-buffer entry (-53 ps). The S0 pick from the thread queues needs its candidates
+       registered a cycle ahead. Two further changes met these paths in single builds but were
+       taken out: a bank claim from S0 that let the side port and the macro enables wait for
+       no pass decision (the eight-core accept rate fell to 0.892 against 0.9), and an S2
+       window check from T+1 instead of T, which changes hazard rule 3 and fails the unit
+       testbench's store-against-snoop check.
    * - L2 bank timing before repair
-     - ``make synth`` closes one L2 bank by 32 ps by the layout estimate. With ideal clocks
-       before repair the T+2 victim choice misses by up to 280 ps and the sweep's write mask
-       by 99 ps. The victim choice needs another register stage. The last streaming changes
-       (an MSHR finishing in a cycle counted free at T+2, the fill bypass into the array) add
-       depth to these paths and have not been through synthesis.
+     - ``make synth`` closes one L2 bank by 22 ps by the layout estimate. With ideal clocks
+       before repair the worst path misses by 330 ps, from the macro read data
+       (``mem_bank_rd_i``) to the check-bit register. These figures include the last
+       streaming changes (an MSHR finishing in a cycle counted free at T+2, the fill bypass
+       into the array).
 
 Failing tests
 -------------
@@ -138,6 +146,16 @@ Weaknesses not yet mended
        the pipeline model (``model/tsd_pipeline.m``) still lands the snoop write in its commit
        cycle and ``make model`` was not run after the change. The test plan's fault runs of
        hazard rules 1 and 2 were made with the earlier snoop model and were not repeated.
+   * - Pipeline model and the timing changes
+     - To meet the clock the pipeline now drops an SC's intended state when the SC fails
+       (rule 4), holds the way of a CBO in S2 before it allocates, frees victim entries and CBO
+       MSHRs a cycle after the completion, updates replacement a cycle after the pass, and
+       gives the acceptance-cycle load only a slot that no queued or maintenance pass takes.
+       The pipeline model (``model/tsd_pipeline.m``) does not have these changes, and
+       ``make model`` was not run after them.
+   * - Response-time bound and the registered completion
+     - A WriteBack's or CBO's kills now last one cycle longer, because the L1 registers the
+       completion. The bound's kill rounds were not recomputed for it.
    * - Acceptance-cycle bypass of a load
      - A fault that removes the same-line condition from the bypass passed
        ``top_random_c2_s1`` and ``top_sets_c8``. Either the other conditions cover it or no

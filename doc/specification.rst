@@ -88,8 +88,10 @@ Each core has one request channel and one response channel. A request carries th
 function, the aq and rl bits, the fence predecessor and successor sets, the physical address,
 eight byte enables and 64 bits of store data (``core_req_t``). The L1 drives one ready bit per
 thread, so a full or blocked thread never holds back another. Behind the port each thread has
-a small in-order request queue. A request to an empty thread queue enters S0 in the cycle it
-is accepted.
+a small in-order request queue. A load to an empty thread queue enters S0 in the cycle it is
+accepted, provided no queued request or maintenance pass takes that slot. Whether the load may
+go ahead is known too late in the cycle for the array enables, so every load that arrives reads
+its tag and data rows in a slot left free, and the rows are dropped if no pass follows.
 
 A response carries the thread, the tag, the aligned 64-bit memory word and a status of
 ``RSP_OKAY``, ``RSP_ERROR`` or ``RSP_POISON`` (``core_rsp_t``). The channel carries one
@@ -112,8 +114,8 @@ Tag and state pipeline
    * - stage
      - work
    * - S0
-     - Pick one pass: store-buffer drain, a thread queue head (round robin), or maintenance.
-       Drive the tag and data row addresses.
+     - Pick one pass: store-buffer drain, a thread queue head (round robin), or maintenance,
+       else a load accepted in this cycle. Drive the tag and data row addresses.
    * - S1
      - Tag row and data rows out, line state read, tag compare, way select of the row and
        word, MSHR, store-buffer and writeback-buffer match, hit or miss.
@@ -132,7 +134,8 @@ a way is allocated, and the same row goes to both copies, so the snoop read port
 taken. Line states are flops, one per line, written by the snoop pipeline, the processor pass
 and the fill port with fixed priority: a snoop's change first, then the processor pass, then
 the fill. Replacement is pseudo-LRU per set. A way in a transient state, with an MSHR, or held
-by an LR/SC window is never a victim.
+by an LR/SC window is never a victim. A CBO in S2 keeps its line's way from the pass behind it
+whether or not it allocates, because its outcome comes too late for that pass's victim choice.
 
 A load hits in S2 when its line is readable: stable, waiting for an Upgrade (``LS_UPG_S``,
 ``LS_UPG_O``) or being copied out for a supply (``LS_COPY_O``, ``LS_COPY_I``). It responds in
@@ -171,7 +174,8 @@ The pipeline has exactly five hazard rules:
    (conditions 1 to 4 of :doc:`protocol`) is ignored. A snoop killed only because the supply
    entry is busy is not ignored.
 4. Back-to-back passes to the same set see each other's tag and state writes through a bypass
-   from S2 to S1.
+   from S2 to S1. If the pass in S2 then does not write (it replays, or it is an SC that fails
+   on its reservation), the pass behind it decides on the row as it was read.
 5. S0 issues no pass to a data row that has a write pending in S1 to S3 or in the AMO stages,
    whatever word the pass wants. A copy-out or supply read waits for writes pending to its
    line.
@@ -285,7 +289,9 @@ requests a WriteBack. Until its WriteBack commits the entry is the owner of its 
 answers owner (and shared for ReadShared) and supplies data. A ReadUnique, CleanShared or
 CleanInvalid takes its data and cancels the WriteBack; an Upgrade, MakeUnique or MakeInvalid
 cancels it without data. Once ordered, the entry kills every request to its line until the
-memory side acknowledges the write (reference section 2.2, update acknowledgment).
+memory side acknowledges the write (reference section 2.2, update acknowledgment). The L1
+registers the completion broadcast, so a victim entry or a CBO's MSHR is freed, and stops
+killing, one cycle after the acknowledgment.
 
 The supply entry takes the row pair of an O or M line that must supply at a commit, including
 a line of this cache's own CBO. It is never used by victims, so a supplier never waits for a
@@ -797,8 +803,8 @@ is high from the cycle after the start until the cycle in which the last share i
 
 Whole L1 (``SCOPE`` L1, or every L1 at once for ``SCOPE`` ALL). The L1 walks its 512 line
 positions in set order and way order within a set. Each position is one maintenance pass,
-which enters S0 as a pass source behind the store-buffer drain, the thread heads and the
-bypass load. A maintenance pass that has waited 8 cycles takes the next slot ahead of them, so
+which enters S0 as a pass source behind the store-buffer drain, the thread heads and any load
+that arrives at the port. A maintenance pass that has waited 8 cycles takes the next slot ahead of them, so
 the walk advances by at least one line every 9 cycles under any traffic and by one line a
 cycle on an idle L1.
 The pass carries only the set and way. S1 reads the line address from the tag row and looks
@@ -1079,13 +1085,20 @@ Timing
 ------
 
 ``make synth`` synthesizes one L1 (``tsd_l1``), the bus fabric (``tsd_bus_fabric``) and one L2
-bank (``tsd_l2_bank``) at the slow corner of ASAP7 (RVT cells, SS libraries) against ``syn/constraints.sdc``: a 2,500 ps
-clock with 50 ps of setup uncertainty, and 30 percent of the period as the maximum delay on
-every input and output. Two figures are given for each block. The layout estimate counts
-wires, the clock tree and port buffers, and is the figure synthesis closes on. The
-ideal-clock report takes wires by fan-out alone and comes before any repair, so it is the
-harder measure of how much margin the logic itself leaves. No block has been placed and
-routed yet, so neither figure is a sign-off result.
+bank (``tsd_l2_bank``) at the slow corner of ASAP7 (RVT cells, SS libraries) against
+``syn/constraints.sdc``: a 2,500 ps clock with 50 ps of setup uncertainty, and 30 percent of the
+period as the maximum delay on every input and output. Every data port also has a minimum
+delay of 2 percent of the period (inputs) or minus 2 percent (outputs) for the hold checks of a
+layout. The reset has both delays as well and is cut from timing until placement, because it
+reaches every flop as one unbuffered net before then.
+
+Two figures are given for each block. The layout estimate counts wires, the clock tree and
+port buffers, and is the figure synthesis closes on. The ideal-clock report takes wires by
+fan-out alone and comes before any repair, so it is the harder measure of how much margin the
+logic itself leaves. No block has been placed and routed yet, so neither figure is a sign-off
+result. Note that the ideal-clock figure of the L1 moved by up to about 150 ps between builds
+with small changes to the RTL, because synthesis trades spare time for area by its layout
+estimate and picks slower adders and muxes where that estimate shows margin.
 
 .. list-table:: Synthesis results (``make synth``)
    :header-rows: 1
@@ -1097,23 +1110,23 @@ routed yet, so neither figure is a sign-off result.
      - slack, layout estimate
      - slack, ideal clocks before repair
    * - ``tsd_l1``
-     - 119,825
-     - 20,426
-     - +53 ps
-     - -157 ps
+     - 126,288
+     - 21,210
+     - +69 ps
+     - -132 ps
    * - ``tsd_bus_fabric`` (8 cores)
-     - 10,056
+     - 10,061
      - 1,241
-     - +402 ps
-     - +454 ps
+     - +401 ps
+     - +450 ps
    * - ``tsd_l2_bank`` (macros as black boxes)
-     - 69,465
+     - 70,903
      - 14,975
-     - +32 ps
-     - -280 ps
+     - +22 ps
+     - -330 ps
 
-``make synth`` also reports each named stage of the L1 separately, from the stage's registers
-or input ports to any endpoint. The table gives the worst path of each.
+``make synth`` also reports each named stage separately, from the stage's registers or input
+ports to any endpoint. The table gives the worst path of each, with ideal clocks before repair.
 
 .. list-table:: Worst paths by stage (``make synth``, ideal clocks, before repair)
    :header-rows: 1
@@ -1122,74 +1135,70 @@ or input ports to any endpoint. The table gives the worst path of each.
    * - stage
      - worst path
      - slack
-   * - L1 snoop pipeline
-     - snoop S1 register through the window and kill logic to the store-buffer entry
-     - -157 ps
-   * - L1 bus inputs
-     - ``bus_l1_snoop_i`` to the store-buffer entry
-     - -146 ps
-   * - L1 core request input
-     - ``core_l1_req_i`` through the S0 pick of the load bypass to the data macro enable
-     - -94 ps
-   * - L1 commit input
-     - ``bus_l1_commit_i`` to the atomics unit's window registers
-     - +615 ps
    * - L1 S1
      - S1 register through the lookup to the S2 lookup registers
-     - +552 ps
+     - +405 ps
    * - L1 S2 (DR-12)
-     - S2 register through the decision to the S2 lookup registers of the next pass
-     - +222 ps
+     - S2 register through the decision to the data macro write data
+     - +197 ps
    * - L1 S3
-     - S3 register through the store perform to the store-buffer entry
-     - +407 ps
+     - S3 register to the data macro enable
+     - +626 ps
+   * - L1 A1
+     - AMO operand register through the ALU to the A2 result
+     - +113 ps
+   * - L1 commit input
+     - ``bus_l1_commit_i`` to the atomics unit's window registers
+     - +484 ps
+   * - L1 core request input
+     - ``core_l1_req_i`` to a store-buffer entry
+     - -53 ps
+   * - L1 bus inputs
+     - ``bus_l1_snoop_i`` to a store-buffer entry
+     - -77 ps
+   * - L1 snoop S1
+     - snoop S1 register to a store-buffer entry
+     - -108 ps
    * - L1 snoop state write
-     - registered snoop write through the line-state bypass to the store-buffer entry
-     - +132 ps
+     - registered snoop write to a store-buffer entry
+     - -57 ps
+   * - L1, no named stage
+     - thread queue register to the data macro enable
+     - -132 ps
    * - fabric A2 (DR-13)
      - A2 match matrix through aged round robin to the age registers
-     - +896 ps
+     - +985 ps
    * - fabric outputs
      - beat valid of a source to the beat ready of every source
-     - +454 ps
+     - +450 ps
    * - L2 bank T+2
-     - tag write register through the write's way mask and the victim choice to the T+3
-       victim way
-     - -280 ps
-   * - L2 bank T+2 (from the T+1 register)
-     - registered row through the classes and the rotating pick to the T+3 victim way
-     - -246 ps
-   * - L2 bank sweep
-     - sweep flag to the write mask of all 512 tag bits (fan-out before buffering)
-     - -99 ps
+     - T+2 register to the T+3 register
+     - +73 ps
    * - L2 bank T+4
      - SECDED decode of the read line to the error event
-     - +88 ps
-   * - L2 bank, layout estimate
-     - latest path: an MSHR's fill count through the beat choice to the bank's beat output
-     - +32 ps
+     - +235 ps
+   * - L2 bank, no named stage
+     - macro read data (``mem_bank_rd_i``) to the check-bit register
+     - -330 ps
 
-The S2 stage and the two arbitration cycles, which the plan split to meet the clock, now
-have margin. Aging every passed-over requester (design review DF-1) costs the A2 stage about
-350 ps of its margin, because every requester can now join the age order in one cycle. The
-longest path into the age registers starts at the previous grant (+778 ps).
+The L1 paths that still miss end in the data macro enables or in a store-buffer entry (see the
+known issues). The rest of the L1 keeps late signals out of wide logic:
 
-The commit input is registered before the line-state flops: the snoop pipeline's state write
-lands a cycle after its commit (see the hazard rules), which moved the commit path from
--374 ps to +615 ps. The S1 side-port write path (S1 lookup through the pending-write check to
-the data macro write data, -107 ps before) no longer appears, because the MSHR file and the
-writeback buffer take the pending row writes a cycle late, and the worst S1 path now ends at the
-data array's row register. The MSHR file holds the target in
-service in a register, which keeps its target select off the store-buffer update. With the
-atomics unit in, three paths still miss before repair, all into the store buffer or the data
-macros: from the snoop pipeline's S1 register, from the snoop input, and from the core
-request. The L1 meets the clock by the layout estimate by 53 ps (see the known issues).
+* The load on the acceptance-cycle bypass takes only a slot that no queued or maintenance pass
+  takes, and every load that arrives reads its rows early, so its late valid reaches only the
+  S1 register and the core port's queue state. The core port compares every queue slot's line
+  before the thread select.
+* The completion broadcast is registered before it frees MSHRs and victim entries.
+* S1 holds the way of a CBO in S2 before the CBO allocates, and an SC's intended state no
+  longer waits for the reservation lookup (hazard rule 4). The replacement touch is registered.
+* The MSHR waiter order works out the oldest waiter for both possible S2 outcomes and picks one
+  at the end.
+* The AMO operands are taken from their half and extended before A1, and the ALU adds and
+  compares by halves with the high half ready for both carries.
 
-The L2 bank closes by 32 ps by the layout estimate. Before repair its T+2 victim choice
-misses by up to 280 ps. The array write is registered after encoding, and the MSHR holds are
-found at T+1, to keep both off that stage. The victim choice must be split further before
-layout (see the known issues). The SRAM macros enter as black boxes with
-their library timing, and the 16-way data and check arrays hang on one write bus per bank.
+The fabric needs no change: its worst path is the combinational beat ready, which meets with
+450 ps at the port budgets above. The L2 bank closes by 22 ps by the layout estimate and
+misses by 330 ps with ideal clocks.
 
 Protocol models
 ---------------
