@@ -218,9 +218,9 @@ module tsd_core_port
   always_comb begin
     for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
       for (int unsigned i = 0; i < QueueDepth; i++) begin
-        live_vec[t][i]     = q_q[t][i].valid && !freed[t][i];
-        line_dep_vec[t][i] = live_vec[t][i] && (q_q[t][i].kind != Q_FENCE)
-                          && (line_of(q_q[t][i].addr) == req_line);
+        live_vec[t][i] = q_q[t][i].valid && !freed[t][i];
+        line_dep_vec[t][i] = live_vec[t][i] && (q_q[t][i].kind != Q_FENCE) &&
+            (line_of(q_q[t][i].addr) == req_line);
       end
     end
     req_older    = live_vec[req_thread];
