@@ -148,14 +148,14 @@ Weaknesses not yet mended
        hazard rules 1 and 2 were made with the earlier snoop model and were not repeated.
    * - Pipeline model and the timing changes
      - To meet the clock the pipeline now drops an SC's intended state when the SC fails
-       (rule 4), holds the way of a CBO in S2 before it allocates, frees victim entries and CBO
-       MSHRs a cycle after the completion, updates replacement a cycle after the pass, and
-       gives the acceptance-cycle load only a slot that no queued or maintenance pass takes.
+       (rule 4), holds the way of a CBO in S2 before it allocates, frees victim entries a cycle
+       after the completion, updates replacement a cycle after the pass, and leaves the slot
+       of an acceptance-cycle load empty when the load turns out unable to bypass.
        The pipeline model (``model/tsd_pipeline.m``) does not have these changes, and
        ``make model`` was not run after them.
    * - Response-time bound and the registered completion
-     - A WriteBack's or CBO's kills now last one cycle longer, because the L1 registers the
-       completion. The bound's kill rounds were not recomputed for it.
+     - A WriteBack's kills now last one cycle longer, because the writeback buffer registers
+       the completion. The bound's kill rounds were not recomputed for it.
    * - Acceptance-cycle bypass of a load
      - A fault that removes the same-line condition from the bypass passed
        ``top_random_c2_s1`` and ``top_sets_c8``. Either the other conditions cover it or no

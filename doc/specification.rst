@@ -89,9 +89,10 @@ function, the aq and rl bits, the fence predecessor and successor sets, the phys
 eight byte enables and 64 bits of store data (``core_req_t``). The L1 drives one ready bit per
 thread, so a full or blocked thread never holds back another. Behind the port each thread has
 a small in-order request queue. A load to an empty thread queue enters S0 in the cycle it is
-accepted, provided no queued request or maintenance pass takes that slot. Whether the load may
-go ahead is known too late in the cycle for the array enables, so every load that arrives reads
-its tag and data rows in a slot left free, and the rows are dropped if no pass follows.
+accepted, ahead of the queued requests of the threads that come after its own in the round
+robin. Whether the load may go ahead (its byte enables, rl and older requests to its line) is
+known too late in the cycle to choose the row that the arrays read, so the load's rows are read
+in the slot it is given, and the slot stays empty if it may not go ahead.
 
 A response carries the thread, the tag, the aligned 64-bit memory word and a status of
 ``RSP_OKAY``, ``RSP_ERROR`` or ``RSP_POISON`` (``core_rsp_t``). The channel carries one
@@ -114,8 +115,8 @@ Tag and state pipeline
    * - stage
      - work
    * - S0
-     - Pick one pass: store-buffer drain, a thread queue head (round robin), or maintenance,
-       else a load accepted in this cycle. Drive the tag and data row addresses.
+     - Pick one pass: store-buffer drain, a thread queue head or a load accepted in this cycle
+       (round robin), or maintenance. Drive the tag and data row addresses.
    * - S1
      - Tag row and data rows out, line state read, tag compare, way select of the row and
        word, MSHR, store-buffer and writeback-buffer match, hit or miss.
@@ -289,9 +290,10 @@ requests a WriteBack. Until its WriteBack commits the entry is the owner of its 
 answers owner (and shared for ReadShared) and supplies data. A ReadUnique, CleanShared or
 CleanInvalid takes its data and cancels the WriteBack; an Upgrade, MakeUnique or MakeInvalid
 cancels it without data. Once ordered, the entry kills every request to its line until the
-memory side acknowledges the write (reference section 2.2, update acknowledgment). The L1
-registers the completion broadcast, so a victim entry or a CBO's MSHR is freed, and stops
-killing, one cycle after the acknowledgment.
+memory side acknowledges the write (reference section 2.2, update acknowledgment). The
+writeback buffer takes the completion broadcast through a register, so a victim entry is freed,
+and stops killing, one cycle after the acknowledgment. A CBO's MSHR completes in the cycle of
+its acknowledgment.
 
 The supply entry takes the row pair of an O or M line that must supply at a commit, including
 a line of this cache's own CBO. It is never used by victims, so a supplier never waits for a
@@ -1184,11 +1186,10 @@ ports to any endpoint. The table gives the worst path of each, with ideal clocks
 The L1 paths that still miss end in the data macro enables or in a store-buffer entry (see the
 known issues). The rest of the L1 keeps late signals out of wide logic:
 
-* The load on the acceptance-cycle bypass takes only a slot that no queued or maintenance pass
-  takes, and every load that arrives reads its rows early, so its late valid reaches only the
-  S1 register and the core port's queue state. The core port compares every queue slot's line
-  before the thread select.
-* The completion broadcast is registered before it frees MSHRs and victim entries.
+* The slot of a load on the acceptance-cycle bypass is chosen before its own checks are known,
+  so its late valid reaches only the S1 register and the core port's queue state. The core port
+  compares every queue slot's line before the thread select.
+* The completion broadcast is registered before it frees victim entries.
 * S1 holds the way of a CBO in S2 before the CBO allocates, and an SC's intended state no
   longer waits for the reservation lookup (hazard rule 4). The replacement touch is registered.
 * The MSHR waiter order works out the oldest waiter for both possible S2 outcomes and picks one

@@ -345,7 +345,8 @@ module tsd_core_port
   // Offer the new load on the bypass; its thread then has no queued candidate
   always_comb begin
     cp_tp_bypass_o.valid    = req_bypass;
-    cp_tp_bypass_o.arriving = core_l1_req_valid_i && (core_l1_req_i.op == OP_LOAD);
+    cp_tp_bypass_o.arriving = core_l1_req_valid_i && (core_l1_req_i.op == OP_LOAD)
+                           && bypass_ready[req_thread];
     cp_tp_bypass_o.thread   = req_thread;
     cp_tp_bypass_o.idx      = alloc_idx[req_thread];
     cp_tp_bypass_o.tag      = core_l1_req_i.tag;

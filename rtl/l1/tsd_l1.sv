@@ -384,8 +384,9 @@ module tsd_l1
       .mf_mt_done_i         (mf_mt_done)
   );
 
-  // Register the completion broadcast before it frees MSHRs and victim entries. Freeing a cycle
-  // later only holds the line's kill a cycle longer, and it keeps the port off the wakeups.
+  // Register the completion broadcast before it frees victim entries. Freeing a cycle later only
+  // holds the line's kill a cycle longer, and it keeps the port off the wakeups. A CBO's MSHR
+  // takes the completion at once.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bus_l1_cmpl_q <= '0;
@@ -424,7 +425,7 @@ module tsd_l1
       .bus_l1_snoop_i         (bus_l1_snoop_i),
       .bus_l1_commit_i        (bus_l1_commit_i),
       .bus_l1_beat_i          (bus_l1_beat_i),
-      .bus_l1_cmpl_i          (bus_l1_cmpl_q),
+      .bus_l1_cmpl_i          (bus_l1_cmpl_i),
       .sp_h4_snoop_s1_i       (sp_h4_snoop_s1),
       .mf_sp_match_s1_o       (mf_sp_match_s1),
       .mf_h4_req_o            (mf_h4_req),

@@ -116,8 +116,8 @@ package tsd_pipe_pkg;
     logic [WordW-1:0]   data;
   } cp_cand_t;
 
-  // Load offered to S0 in its acceptance cycle. Arriving marks any load at the port, before
-  // the checks that decide whether it may bypass, and is used only to read the arrays early.
+  // Load offered to S0 in its acceptance cycle. Arriving marks a load at the port of a thread
+  // that could take it, before the checks of its bytes and line, and is used to read early.
   typedef struct packed {
     logic               valid;
     logic               arriving;

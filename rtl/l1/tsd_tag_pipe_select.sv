@@ -60,6 +60,8 @@ module tsd_tag_pipe_select
   tp_pass_t             queued_pass;
   logic  [SourceW-1:0]  queued_src;
   logic  [Banks-1:0]    bank_open;
+  logic  [ThreadsPerCore-1:0] thread_passed;
+  logic                 bypass_first;
   logic                 maint_win;
   logic                 bypass_take;
   logic                 queued_take;
@@ -172,14 +174,29 @@ module tsd_tag_pipe_select
     queued_pick = |queued_grant;
   end
 
+  // Find the threads that some queued candidate comes before in this cycle's order
+  always_comb begin
+    for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
+      thread_passed[t] = cand_ok[DrainSource] && sb_tp_drain_urgent_i;
+      for (int unsigned c = 0; c < Sources; c++) begin
+        if (cand_ok[c] && (position[c] < position[t])) begin
+          thread_passed[t] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Take a maintenance pass in a slot no other source wants, or at once after its wait limit.
-  // The load on the bypass goes only into a slot that no queued or maintenance pass takes, so
-  // its late valid never decides which row the arrays read.
-  assign maint_win   = cand_ok[MaintSource]
-                    && (mt_tp_urgent_i || (!queued_pick && !cp_tp_bypass_i.arriving));
-  assign queued_take = queued_pick && !maint_win;
-  assign early_take  = queued_take || maint_win;
-  assign bypass_take = cand_ok[BypassSource] && !early_take;
+  // An arriving load comes before the queued passes that its thread comes before. Whether it may
+  // bypass is known too late to choose the row the arrays read, so the slot it is given stays
+  // empty if it may not.
+  assign maint_win    = cand_ok[MaintSource]
+                     && (mt_tp_urgent_i || (!queued_pick && !cp_tp_bypass_i.arriving));
+  assign bypass_first = cp_tp_bypass_i.arriving && row_ok[BypassSource]
+                     && !thread_passed[cp_tp_bypass_i.thread] && !maint_win;
+  assign queued_take  = queued_pick && !maint_win && !bypass_first;
+  assign early_take   = queued_take || maint_win;
+  assign bypass_take  = cand_ok[BypassSource] && !early_take;
 
   // Select the queued pass with an AND-OR mux
   always_comb begin
