@@ -58,17 +58,17 @@ Targets not met
      - 0.81 to 0.90 requests per cycle (the lowest L1 at 0.81) against 0.9 (``make test``, ``top_perf_accept_l2_c8``).
        Two cores and the bus-only build meet the target.
    * - L1 timing before repair
-     - ``make synth`` closes the L1 by 69 ps by the layout estimate. With ideal clocks before
-       repair five groups of paths still miss, with a total negative slack of 14,788 ps: a
-       thread queue register to the data macro enables (-132 ps), the snoop S1 register to a
-       store-buffer entry (-108 ps), ``bus_l1_snoop_i`` to a store-buffer entry (-77 ps), the
-       registered snoop write to a store-buffer entry (-57 ps) and ``core_l1_req_i`` to a
-       store-buffer entry (-53 ps). The S0 pick from the thread queues needs its candidates
-       registered a cycle ahead. Two further changes met these paths in single builds but were
-       taken out: a bank claim from S0 that let the side port and the macro enables wait for
-       no pass decision (the eight-core accept rate fell to 0.892 against 0.9), and an S2
-       window check from T+1 instead of T, which changes hazard rule 3 and fails the unit
-       testbench's store-against-snoop check.
+     - ``make synth`` closes the L1 by 19 ps by the layout estimate. With ideal clocks before
+       repair three groups of paths still miss, with a total negative slack of 3,822 ps: a
+       thread queue register to the data macro write enables (-60 ps), ``bus_l1_snoop_i`` to a
+       store-buffer entry (-59 ps) and ``core_l1_req_i`` to the data macro write enables
+       (-59 ps). Timing the written netlist again with the same libraries also shows an MSHR
+       entry to the oldest MSHR waiter at -121 ps, which the run's own reports do not list.
+       The S0 pick from the thread queues needs its candidates registered a cycle ahead. Two
+       further changes were taken out again: a bank claim from S0 that let the side port and
+       the macro enables wait for no pass decision (the eight-core accept rate fell to 0.892
+       against 0.9), and an S2 window check from T+1 instead of T, which changes hazard rule 3
+       and fails the unit testbench's store-against-snoop check.
    * - L2 bank timing before repair
      - ``make synth`` closes one L2 bank by 22 ps by the layout estimate. With ideal clocks
        before repair the worst path misses by 330 ps, from the macro read data

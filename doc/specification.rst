@@ -1112,10 +1112,10 @@ estimate and picks slower adders and muxes where that estimate shows margin.
      - slack, layout estimate
      - slack, ideal clocks before repair
    * - ``tsd_l1``
-     - 126,288
-     - 21,210
-     - +69 ps
-     - -132 ps
+     - 126,133
+     - 21,207
+     - +19 ps
+     - -60 ps
    * - ``tsd_bus_fabric`` (8 cores)
      - 10,061
      - 1,241
@@ -1139,34 +1139,34 @@ ports to any endpoint. The table gives the worst path of each, with ideal clocks
      - slack
    * - L1 S1
      - S1 register through the lookup to the S2 lookup registers
-     - +405 ps
+     - +201 ps
    * - L1 S2 (DR-12)
-     - S2 register through the decision to the data macro write data
-     - +197 ps
+     - S2 register through the S1 bypass to the S2 lookup registers of the next pass
+     - +117 ps
    * - L1 S3
-     - S3 register to the data macro enable
-     - +626 ps
+     - S3 register to the data macro write enable
+     - +633 ps
    * - L1 A1
      - AMO operand register through the ALU to the A2 result
-     - +113 ps
+     - +53 ps
    * - L1 commit input
      - ``bus_l1_commit_i`` to the atomics unit's window registers
-     - +484 ps
+     - +402 ps
    * - L1 core request input
-     - ``core_l1_req_i`` to a store-buffer entry
-     - -53 ps
+     - ``core_l1_req_i`` to the data macro write enable
+     - -59 ps
    * - L1 bus inputs
      - ``bus_l1_snoop_i`` to a store-buffer entry
-     - -77 ps
+     - -59 ps
    * - L1 snoop S1
      - snoop S1 register to a store-buffer entry
-     - -108 ps
+     - +24 ps
    * - L1 snoop state write
      - registered snoop write to a store-buffer entry
-     - -57 ps
+     - +227 ps
    * - L1, no named stage
-     - thread queue register to the data macro enable
-     - -132 ps
+     - thread queue register to the data macro write enable
+     - -60 ps
    * - fabric A2 (DR-13)
      - A2 match matrix through aged round robin to the age registers
      - +985 ps
@@ -1183,8 +1183,8 @@ ports to any endpoint. The table gives the worst path of each, with ideal clocks
      - macro read data (``mem_bank_rd_i``) to the check-bit register
      - -330 ps
 
-The L1 paths that still miss end in the data macro enables or in a store-buffer entry (see the
-known issues). The rest of the L1 keeps late signals out of wide logic:
+The L1 paths that still miss end in the data macro write enables or in a store-buffer entry
+(see the known issues). The rest of the L1 keeps late signals out of wide logic:
 
 * The slot of a load on the acceptance-cycle bypass is chosen before its own checks are known,
   so its late valid reaches only the S1 register and the core port's queue state. The core port
