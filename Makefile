@@ -17,12 +17,12 @@ SLANG        ?= slang
 RUMUR        ?= rumur
 MODEL_CC     ?= cc -O2 -mcx16
 
-.PHONY: all ci lint lint-verilator lint-slang test test-one elab model model-cex coverage formal mutants synth clean
+.PHONY: all ci lint lint-verilator lint-slang test test-one elab model model-drain model-cex coverage coverage-ci formal formal-full mutants synth pnr equiv gate-sim clean
 
 all: ci
 
 # Checks run by continuous integration
-ci: lint test elab mutants
+ci: lint test elab mutants formal coverage-ci
 
 # Lint every shipped build at two sizes
 lint: lint-verilator lint-slang
@@ -75,6 +75,18 @@ $(BUILD_DIR)/model/%: model/%.m
 	$(RUMUR) $< --output $@.c
 	$(MODEL_CC) $@.c -o $@ -lpthread
 
+# The pipeline model with its drain check on, which runs far past the five minutes of make model
+model-drain:
+	@mkdir -p $(BUILD_DIR)/model/drain
+	@sed -e 's/^  CHECK_DRAIN : false;/  CHECK_DRAIN : true;/' model/tsd_pipeline.m \
+	  > $(BUILD_DIR)/model/drain/tsd_pipeline.m
+	@grep -q "^  CHECK_DRAIN : true;" $(BUILD_DIR)/model/drain/tsd_pipeline.m \
+	  || { echo "model-drain: CHECK_DRAIN not found"; exit 1; }
+	$(RUMUR) $(BUILD_DIR)/model/drain/tsd_pipeline.m --output $(BUILD_DIR)/model/drain/tsd_pipeline.c
+	$(MODEL_CC) $(BUILD_DIR)/model/drain/tsd_pipeline.c -o $(BUILD_DIR)/model/drain/tsd_pipeline -lpthread
+	@echo "model-drain: tsd_pipeline"
+	@/usr/bin/time -f "model-drain: took %e s" $(BUILD_DIR)/model/drain/tsd_pipeline
+
 # Each review fix switched off must give its counterexample
 PROTOCOL_CEX := DR01 DR04 DR05 DR07 DR09
 PIPELINE_CEX := DR01 DR04 DR05 DR07 AMO_ROW
@@ -95,23 +107,21 @@ model-cex:
 	  echo "model-cex: $$m with FIX_$$fix off fails as expected:$$(sed -n '/error trace for the error/{n;n;p;q}' $$out.log)"; \
 	done
 
-# Line and branch coverage of the RTL over every test, measured with Verilator
+# Line and branch coverage of the RTL and the test plan's cover points over every test
 coverage:
-	@dv/coverage.sh
+	@COV_JOBS=$(JOBS) dv/coverage.sh
 
-# Formal proofs of the bus fabric and the memory port with SymbiYosys
+# The same over the tests that fit the time of continuous integration
+coverage-ci:
+	@COV_JOBS=$(JOBS) dv/coverage.sh --skip dv/coverage/ci_skip.list
+
+# Formal proofs of the bus fabric and the memory port with SymbiYosys, the tasks that fit CI
 formal:
-	@mkdir -p $(BUILD_DIR)/formal
-	@status=0; \
-	for job in tsd_bus_fabric tsd_mem_port; do \
-	  case $$job in \
-	    tsd_bus_fabric) tasks="reach safety retry retry_three progress_two progress_two_mem progress_three_mem" ;; \
-	    tsd_mem_port) tasks="reach safety bmc" ;; \
-	  esac; \
-	  echo "formal: $$job: $$tasks"; \
-	  sby -f --prefix $(BUILD_DIR)/formal/$$job formal/$$job.sby $$tasks || status=1; \
-	done; \
-	exit $$status
+	@FORMAL_DIR=$(BUILD_DIR)/formal formal/run.sh ci
+
+# The deepest bounded tasks, outside continuous integration
+formal-full:
+	@FORMAL_DIR=$(BUILD_DIR)/formal formal/run.sh full
 
 # One-line faults of dv/mutants, each run against its test
 mutants:
@@ -123,6 +133,55 @@ synth:
 	$(call SYNTH_CMD,tsd_l1,rtl/tsd_l1.f,$(BUILD_DIR)/synth/tsd_l1)
 	$(call SYNTH_CMD,tsd_bus_fabric,$(BUS_ONLY_F),$(BUILD_DIR)/synth/tsd_bus_fabric)
 	$(call SYNTH_CMD,tsd_l2_bank,rtl/tsd_l2_bank.f,$(BUILD_DIR)/synth/tsd_l2_bank)
+
+# Layout of each block, smallest first, outside continuous integration. The L1 and the L2 bank
+# are past 40,000 cells and are laid out unit by unit.
+PNR_L2_UNITS := tsd_l2_hitq tsd_l2_lookup tsd_l2_mshr tsd_l2_tags tsd_l2_data
+PNR_L1_UNITS := tsd_l1_maint tsd_mshr_waiters tsd_core_port tsd_l1_bus_port tsd_store_buffer \
+                tsd_atomics tsd_wb_buffer tsd_snoop_pipe tsd_mshr_file tsd_data_array tsd_tag_pipe
+PNR_BLOCKS   ?= tsd_apb_regs tsd_bus_fabric tsd_mem_port $(PNR_L2_UNITS) $(PNR_L1_UNITS)
+
+pnr:
+	@status=0; \
+	for block in $(PNR_BLOCKS); do \
+	  $(call PNR_CMD,$$block) || status=1; \
+	done; \
+	echo "pnr: sign-off figures"; \
+	$(PNR_SUMMARY) $(PNR_BLOCKS) || status=1; \
+	exit $$status
+
+# Equivalence of each routed netlist with its RTL, after make pnr
+equiv:
+	@status=0; \
+	for block in $(PNR_BLOCKS); do \
+	  $(call EQUIV_CMD,$$block) || status=1; \
+	done; \
+	exit $$status
+
+# Gate-level simulation of the fabric netlists from make pnr, synthesized and routed: the fabric
+# unit test, and the control outputs after a reset from unknown state
+GATE_RESULTS := $(BUILD_DIR)/pnr/tsd_bus_fabric/results/asap7/tsd_bus_fabric/base
+
+gate-sim:
+	@mkdir -p $(BUILD_DIR)/gate
+	@status=0; \
+	for netlist in 1_2_yosys 6_final; do \
+	  file=$(GATE_RESULTS)/$$netlist.v; \
+	  if [ ! -f $$file ]; then echo "gate-sim: no $$file, run make pnr first"; status=1; continue; fi; \
+	  for spec in tb_fabric_netlist:tb_fabric tb_fabric_reset_x:tb_fabric_reset_x; do \
+	    list=$${spec%%:*}; top=$${spec##*:}; log=$(BUILD_DIR)/gate/$${top}_$$netlist.log; \
+	    echo "gate-sim: $$top on $$netlist.v of the fabric"; \
+	    $(call GATE_SIM_CMD,dv/gate/$$list.f,$$file,$$top,1) > $$log 2>&1; code=$$?; \
+	    summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1); \
+	    if [ $$code -eq 0 ] && [[ "$$summary" =~ ' 0 failed' ]]; then \
+	      echo "gate-sim: $$top passed: $$summary"; \
+	    else \
+	      echo "gate-sim: $$top FAILED (exit $$code, $${summary:-no summary line}), see $$log"; \
+	      status=1; \
+	    fi; \
+	  done; \
+	done; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD_DIR)

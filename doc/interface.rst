@@ -654,8 +654,9 @@ its outcome where it meets core traffic, is in the specification's maintenance s
 Inside the subsystem the register block drives a ``maint_req_t`` (``start``, ``op``,
 ``one_line``, ``line``) into every L1 (``regs_l1_maint_i``) and every L2 bank. ``start`` is a
 one-cycle pulse to each share of the operation, and each share answers with a one-cycle done
-pulse (``l1_regs_maint_done_o`` for an L1) when it has finished. An L1 takes a new start only
-after its done pulse.
+pulse (``l1_regs_maint_done_o`` for an L1, ``bank_regs_maint_done_o`` for an L2 bank) when it
+has finished. An L1 takes a new start only after its done pulse, and the register block
+starts an L2 bank again only after its done pulse.
 
 Register timing
 ~~~~~~~~~~~~~~~
@@ -822,7 +823,8 @@ here so that a bank can be tested alone. Types are those of ``rtl/tsd_pkg.sv`` a
    * - ``regs_bank_maint_i``, ``bank_regs_maint_done_o``
      - in, out
      - ``maint_req_t``, 1
-     - maintenance start and done (the L2 walk is not built, see the known issues)
+     - maintenance start and done. The bank ignores ``one_line`` starts and answers a whole-L2
+       start when its walk and every write it started have finished.
    * - ``bank_top_sweep_o``
      - out
      - 1
@@ -973,6 +975,9 @@ Where requests meet
      - counted, not captured, and ``OVERFLOW`` is set
    * - a maintenance pass and a core request on one line
      - order free; the request sees the line before the pass or as the pass leaves it
+       (specification, maintenance section)
+   * - a maintenance walk pass and core passes that need a new MSHR when none is free
+     - the MSHR goes to the oldest refused one; the walk waits behind at most 24 others
        (specification, maintenance section)
    * - an armed injection and the target's data-array writes
      - the first write that contains the chosen word takes the flip; an L1 bank takes at most

@@ -18,25 +18,6 @@ Features not yet built
 
    * - item
      - state
-   * - L2 maintenance walk
-     - The L2 banks take the maintenance request but never answer it, so an operation with L2
-       or ALL scope stays busy until reset (``top_maint_l2_c2``, ``top_maint_l2_c8``). The L1
-       walk, the one-line operations and the register side are built.
-   * - Atomics merging into an MSHR
-     - An AMO, LR or SC that meets an MSHR on its line does not become one of its targets. It
-       waits for that MSHR's install and then runs on the installed line. Loads and stores
-       merge as specified.
-   * - Maintenance walk rate
-     - An idle L1 walks two lines every three cycles, against the specification's one line a
-       cycle, because a walk pass two stages ahead in the same set holds the next one back. A
-       trial that released it made ``top_maint_reset_c2`` fail the memory port's one-write-per-
-       line check, so it was not kept. A walk pass also takes an MSHR only when no refused core
-       pass waits for one, so a walk can wait behind a sustained miss stream. Its bound is not
-       stated.
-   * - Corrected words after an L2 cleaning read
-     - An L2 bank writes a corrected line back after a read hit, but not after the read of a
-       cbo.clean or cbo.flush cleaning, although the cleaned line stays in the L2. A later hit
-       on the word corrects and logs it again.
 
 Targets not met
 ---------------
@@ -70,11 +51,30 @@ Targets not met
        against 0.9), and an S2 window check from T+1 instead of T, which changes hazard rule 3
        and fails the unit testbench's store-against-snoop check.
    * - L2 bank timing before repair
-     - ``make synth`` closes one L2 bank by 22 ps by the layout estimate. With ideal clocks
-       before repair the worst path misses by 330 ps, from the macro read data
-       (``mem_bank_rd_i``) to the check-bit register. These figures include the last
-       streaming changes (an MSHR finishing in a cycle counted free at T+2, the fill bypass
-       into the array).
+     - ``make synth`` (L2 bank part) meets the clock for one L2 bank by 4 ps by the layout
+       estimate. With ideal clocks before repair the AXI read data misses by 169 ps through
+       the fill bypass into the array write stage, and the sweep's write mask by 77 ps. The
+       victim way is now picked at T+3 and its paths keep 106 ps or more. Runs of nearly the
+       same design differ by up to 200 ps on these paths, so the figures are not stable.
+
+Layout sign-off
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - block or unit
+     - state (``make pnr``)
+   * - ``tsd_l2_tags``, ``tsd_snoop_pipe``
+     - Detailed routing finishes with DRC violations at the pin edges of the
+       ``fakeregfile_128x64`` macros: 1,855 in the L2 tags (16 macros, 1,411 of them against
+       VDD or VSS, 96 shorts) and 457 in the snoop pipeline's duplicate tags (2 macros, 193
+       against VDD or VSS, 102 shorts), nearly all on M4. The macro's VDD and VSS rails on M4
+       end 48 nm from its pin edge, so a wire that reaches a pin breaks spacing to the rail.
+       Extraction then refuses the layout, so neither the unrouted-net count nor any slack is
+       reported. These arrays need another macro shape or a pin-access fix in the layout
+       settings.
 
 Failing tests
 -------------
@@ -85,16 +85,6 @@ Failing tests
 
    * - test
      - reason
-   * - ``top_random_atomics_contend_c8``
-     - With 32 threads on four lines, two AMOs and a load respond after up to 4,037 cycles
-       against the specification's bound of 3,342 (``make test``). The atomics wait for an MSHR
-       on their line to install instead of merging, which the bound does not count.
-   * - ``top_maint_l2_c2``, ``top_maint_l2_c8``
-     - The L2 maintenance walk is not built (see above).
-   * - ``top_copyback_snoop_l2_c2``, ``top_copyback_snoop_l2_c8``
-     - In the L2 build the L2 acknowledges a WriteBack 8 cycles after its commit (27 in the
-       bus-only build), so no round puts the other core's request on the ordered victim and
-       the test cannot show its case. Its data checks pass.
    * - ``top_perf_accept_l2_c8``, ``top_perf_stream_binv_l2_c8``
      - Targets not met (see above).
 
@@ -107,12 +97,21 @@ Weaknesses not yet mended
 
    * - weakness
      - found by, and state
+   * - Repeated waits for an install
+     - Found by reading the RTL. A pass that finds the MSHR of its line full or serving waits
+       for its install, and the response-time bound counts that wait once (factor 2). When the
+       pass comes back, other threads can have filled a new entry on the line again, so a pass
+       can wait more than once. No run has shown it, and nothing in the design ages such a pass.
    * - Fabric grant bound, proof depth
      - Every requester that A2 passes over ages, so each held request has the bound that the
        specification derives (design review DF-1). The formal proofs of the grant bounds are
-       bounded: 30 cycles from reset with two L1s and the memory side, 29 cycles (held
-       request) and 30 cycles (retry) with three L1s and the memory side. Eight L1s are
-       checked only in simulation (``fabric_fairness`` and the fabric checker in every test).
+       bounded. ``make formal`` checks them to 20 cycles from reset with two L1s and the memory
+       side and with three L1s and the memory side, and the retry bound to 27 cycles with three
+       L1s, so with three L1s only requests that start in the first 2 cycles, and no
+       memory-side request, are covered in CI. ``make formal-full`` goes to 30 cycles (two L1s
+       and the memory side, and the retry bound with three L1s) and 29 cycles (held request,
+       three L1s and the memory side) and runs outside CI. Eight L1s are checked only in
+       simulation (``fabric_fairness`` and the fabric checker in every test).
    * - Transaction IDs in the response-time bound
      - Reading of the bound: the walk takes a free ID in every cycle. WriteBacks and the 64
        MSHRs together can use more than the 64 IDs, and the cycles a request then waits for an
@@ -131,21 +130,45 @@ Weaknesses not yet mended
      - A freed MSHR goes to the oldest pass refused for want of one (``tsd_mshr_waiters``),
        which keeps ``top_perf_stream_c8`` and ``top_contend_c8`` within the bound. A waiter
        that does not come back within 64 cycles is dropped and re-enters behind the others,
-       which the bound does not count.
+       which the bound does not count. The maintenance walker is one of the waiters, and its
+       bound ``P`` holds for one stay in the order. A walk whose pass keeps replaying for its
+       line or set for 64 cycles while it is the oldest waiter is dropped and waits again from
+       the back. The
+       count of 24 is asserted in every simulation, but ``P`` in cycles is checked only by
+       ``top_maint_stream_c2`` and ``top_maint_stream_c8`` and is not proved.
+   * - Repeated cleans of one line by a walk
+     - A line stays O after this L1's own CleanShared has written it to memory, so a walk that
+       goes back to an earlier position after a replay cleans such a line again. A trace of
+       ``top_maint_miss_behind_c2`` showed up to three walk MSHRs allocated for one line
+       in one walk. The data is correct, but the walk takes longer and uses more bus cycles.
+   * - Dirty lines that move during a clean of everything
+     - By design (specification, maintenance): under core traffic a dirty line that moves
+       from an L1 whose walk has not reached it into one whose walk has passed it is cleaned
+       by neither walk, so memory can be older than a store that performed before ``START``.
+       A verification run of ``CLEAN`` with ``SCOPE`` ALL under random traffic showed it (two
+       L1s, seed 1). Closing it needs either a mark on lines that were dirty at ``START``,
+       carried with the data on a transfer, or a supplier that writes the line to memory as
+       it hands it on, ordered before any later write of the line.
    * - Two data transactions to one line at the memory side
      - Before the last fixes, ``top_random_atomics_c2`` and ``top_maint_c2`` saw a second AXI
        write burst to a line while the first was outstanding: an L1's own WriteBack of a line
        was ordered while its own CleanShared of that line, which had supplied the data, still
        waited for the memory acknowledgment. Two guards are now in: a way with a CBO in an
        MSHR is never a victim, and an ordered MSHR or WriteBack kills its own L1's later
-       requests to the line until it completes. Both tests pass. No formal property covers
-       the requester's own later requests yet.
-   * - Pipeline model and the registered snoop write
-     - The snoop pipeline's state write is now registered, with a read bypass, to meet the
-       clock at the commit input. The specification's hazard rules were restated for it, but
-       the pipeline model (``model/tsd_pipeline.m``) still lands the snoop write in its commit
-       cycle and ``make model`` was not run after the change. The test plan's fault runs of
-       hazard rules 1 and 2 were made with the earlier snoop model and were not repeated.
+       requests to the line until it completes. Both tests pass. The walk's one-line-a-cycle
+       rate had made the same case appear in ``top_maint_reset_c2`` (seed 1, L1 1, line
+       0x405005, cycle 4,138) on the tree before the guards. The bound checker
+       ``tsd_l1_write_chk`` now catches a second write of a line from one L1 at its commit, in
+       simulation only.
+   * - Own later requests to a line in progress
+     - An ordered MSHR or WriteBack kills its own L1's later requests to the line until it
+       completes. ``a_one_data_txn_per_line`` checks the result at the fabric in every test,
+       and the fabric's part is proved (``make formal``, ``one_line``). The L1's part has no
+       test that reaches it: with the own-request kill taken out of the MSHR entry, or out of
+       the writeback buffer (each applied to a copy), ``top_maint_c2`` and
+       ``top_random_atomics_c2`` still pass, because a way with a CBO in an MSHR is never a
+       victim and the case no longer arises on their seeds. With that guard also taken out,
+       both tests fail on ``a_one_data_txn_per_line``.
    * - Pipeline model and the timing changes
      - To meet the clock the pipeline now drops an SC's intended state when the SC fails
        (rule 4), holds the way of a CBO in S2 before it allocates, frees victim entries a cycle
@@ -165,15 +188,37 @@ Weaknesses not yet mended
        positions, so its poison is lost. No (72,64) code avoids this at every position.
    * - Memory-port formal depth
      - The memory port's end-to-end properties are proved only to 15 cycles, and its progress
-       property was not decided.
+       property was not decided and is not run.
+   * - Line-state write order
+     - Found by reading the RTL: the line-state unit applies the pass and fill state writes
+       after the registered snoop write, so on one way they would win, while the
+       specification gives the snoop write priority (tag and state pipeline). Rules 2 and 3
+       keep a pass write from meeting a snoop write, which ``a_rule1_snoop_wins`` checks in
+       every test with an L1, and the pipeline model blocks the fill in the landing cycle as specified.
+       A fill meeting a landing snoop write on one way is checked by no assertion.
    * - SC checks of the reference model
      - An SC must succeed only where it directly follows its LR, no younger request of its
        thread was accepted before it answered, no other local thread had a window on the line
        and no window block can be in force. A spurious SC failure outside that case is not
        caught, and in the lock loops of ``top_lrsc_window_c8`` only a few SCs are held to
-       their window. The specification does not say whether a thread's own cbo.flush or
-       cbo.inval clears its reservation, whether a core's own line stays dirty after its
-       cbo.clean, or whether an rl store that answers with the sticky error still writes.
+       their window. A failed SC whose reservation was gone at its acceptance is checked for
+       no bus request only while no other request of its core on the line is in flight, which
+       holds 107 of 375 failed SCs (``make test``, ``top_random_amo_lrsc_c8``). The
+       specification does not say whether a thread's own cbo.flush or cbo.inval clears its
+       reservation, whether a core's own line stays dirty after its cbo.clean, or whether an
+       rl store that answers with the sticky error still writes.
+   * - Error-log saturation
+     - ``top_err_saturate_*`` saturate only ``LOG_COUNT.UNCORRECTABLE`` of L1 0. The
+       ``CORRECTED`` count needs 65,536 corrected reads, and a corrected row is written back,
+       so each would need its own injection. No L2 bank's log is saturated, and ``ERR_COUNT``
+       cannot reach 2^32 errors in simulation.
+   * - Interrupt timing
+     - The one-cycle lag of ``irq_o`` is checked exactly only for the two ECC classes after a
+       write of ``ERR_IRQ_EN`` or ``ERR_STATUS``. The lag after an error event is not checked.
+   * - Maintenance effect under traffic
+     - Under traffic only the clean and flush of everything and of one line are checked for
+       their effect on memory (``top_maint_traffic_*``). The one-L1 operations are checked for
+       their effect only without traffic (``top_maint_ops_*``).
    * - Full MSHR entry at the ports
      - A pass that meets an entry with four targets waits for that MSHR's install rather than
        replaying. At the ports waiting and replaying look the same, so ``top_merge_full_c2``
@@ -183,9 +228,42 @@ Weaknesses not yet mended
        when more than two side reads of one bank find errors while its higher-priority events
        hold the log port. The log then shows ``OVERFLOW``, but the counts miss the dropped
        errors.
-   * - Coverage points
-     - Verilator counts procedural statements only, and the test plan's cover points are not
-       yet written as cover properties or covergroups.
+   * - L2 walk progress under traffic
+     - Reading of the walk: a bank's walk issues only in cycles without a broadcast to that
+       bank, and a pass retries for as long as an MSHR or an older transaction holds its way.
+       A stream of broadcasts to one bank, or one line refetched without pause, can hold the
+       walk back. Its bound is not stated, and the operation's 50,000-cycle limit in
+       ``top_maint_l2_c2`` and ``top_maint_l2_c8`` is the only check. Each retry also drops the
+       walk pass behind it, so a way held for long costs a pass every three cycles.
+   * - L2 walk meeting random traffic
+     - ``l2_bank_walk_s1`` and ``l2_bank_walk_s2`` show reads killed on lines the walk holds in a
+       directed case. Under random traffic the count of such meetings is printed but not
+       required, because with some seeds the traffic and the walk never share a line.
+   * - Line coverage of assignments
+     - Verilator counts procedural statements only, so continuous assignments are not in the
+       line figures of ``make coverage``.
+   * - Coverage runs from zeros
+     - ``make coverage`` starts every variable at zero. From Verilator's random two-state start,
+       a reset synchronizer output that starts low gives no falling edge, so flops with an
+       asynchronous reset keep their random value until the first clock edge and the register
+       block checker's ``a_reset_ready`` fails in that cycle (``top_smoke_c2``, seed 1). The
+       tests of ``make test`` start from random state in the simulator, where they pass.
+   * - Coherence unit bench under Verilator
+     - The Verilator build of ``tb_coh`` had not finished after more than 20 minutes of
+       processor time and was stopped, so ``coh_unit``, ``coh_random_s1`` and
+       ``coh_random_s2`` have not been run under coverage. ``make coverage-ci`` leaves them
+       out (``dv/coverage/ci_skip.list``).
+   * - Cover points not yet written
+     - Six points of the test plan have no cover property yet: a latched kill whose condition
+       ends inside the window, rule 3 ignoring a latched kill, rule 3 not ignoring a
+       supply-busy kill, the window kill of each command (only a window kill alone is
+       written), forwarding from older and not younger store-buffer entries, and reset with
+       beats in flight. SLVERR and DECERR are told apart only at the AXI port, so an errored
+       fill with 1 to 4 targets is counted without its kind.
+   * - Cover points sampled at two cores
+     - ``tsd_bus_fabric_cover.every_source_offers_beat`` asks for a beat from every L1 and the
+       memory side in one cycle, which is 3 sources in a two-core bench and 9 in an
+       eight-core one. The count does not say which.
 
 Checks not yet run
 ------------------
@@ -196,12 +274,44 @@ Checks not yet run
 
    * - check
      - state
-   * - Coverage and formal in CI
-     - ``make coverage`` and ``make formal`` run by hand and were not run on this tree. They
-       join ``make ci`` once every unit runs at the top level, which waits for the L2
-       maintenance walk, and once the test plan's cover points are written.
-   * - Protocol models
-     - ``make model`` and ``make model-cex`` were not run after the registered snoop write.
-   * - Place and route, equivalence, gate-level simulation
-     - ``make pnr`` is not written. No routed netlist exists, so no equivalence check and no
-       netlist simulation from unknown state has been run.
+   * - Coverage in CI on a CI machine
+     - ``make ci`` runs ``make coverage-ci``. Its time on an eight-core CI machine is estimated
+       from the processor time measured on a shared machine (test plan, Coverage), not
+       measured.
+   * - Protocol model with merged LR and SC
+     - The protocol model has rules for an LR or SC that joins a live read entry. One run of
+       it on a single thread was stopped by a 30-minute limit after 3.1 million states without
+       an error, so the model is not verified with those rules.
+   * - Units not yet laid out
+     - ``tsd_data_array`` and ``tsd_tag_pipe`` (L1), the two largest units, have not been
+       through ``make pnr``. ``tsd_mshr_file`` (L1, 42,515 cells) and ``tsd_l2_data`` (48 RAM
+       macros) were started but had not finished. The blocks and units in the README's table
+       were laid out by four calls of ``make pnr``, each on a part of the list
+       (``PNR_BLOCKS``), at most two at a time on one core each, so no single call has run the
+       whole list.
+   * - Layout of the L1 and the L2 bank as wholes
+     - Both are past 40,000 cells, so ``make pnr`` lays them out unit by unit. The logic that
+       each holds outside its units is not laid out (in the L1 the error-event queue and the
+       wiring between units, in the bank the beat picker, the read-data SECDED decoder and the
+       wiring between units). A unit's ports are timed against the block budgets of 30% of the
+       period, not against the paths of the units beside it, so paths between units are not
+       signed off.
+   * - Gate-level simulation
+     - ``make gate-sim`` runs only the fabric netlists, and without delays (no SDF). The
+       fabric test's fairness phase reads arbiter state that a netlist does not have, so it is
+       run on the RTL only. No netlist of the L1, the L2 or the memory port has been simulated.
+   * - Equivalence
+     - ``make equiv`` proves each routed netlist in the checker's mode ``replace`` with the
+       registers free: every power-up state of the netlist behaves as some power-up state of
+       the RTL. Registers are not paired one to one, and there is no clock-crossing sign-off
+       (every block has one clock).
+   * - Physical verification
+     - The flow merges the GDS, but no DRC or LVS of the GDS with KLayout has been run. The
+       router's own DRC is the only one checked.
+   * - Timing arc at the fast corner
+     - The platform's fast library gives ``XOR2x2_ASAP7_75t_R`` a non-unate arc from A to Y
+       beside its two unate arcs, and the slow library has no such arc. The timer drops that
+       arc at BC and times the two unate arcs there, as at WC.
+   * - Full-size synthesis
+     - ``make synth`` was not run again with the layout flow. Its figures in the README are
+       from the earlier run.

@@ -135,7 +135,8 @@ a way is allocated, and the same row goes to both copies, so the snoop read port
 taken. Line states are flops, one per line, written by the snoop pipeline, the processor pass
 and the fill port with fixed priority: a snoop's change first, then the processor pass, then
 the fill. Replacement is pseudo-LRU per set. A way in a transient state, with an MSHR, or held
-by an LR/SC window is never a victim. A CBO in S2 keeps its line's way from the pass behind it
+by an LR/SC window is never a victim. A CBO leaves its line stable, so its way is found by tag
+among the MSHR file's CBO lines. A CBO in S2 keeps its line's way from the pass behind it
 whether or not it allocates, because its outcome comes too late for that pass's victim choice.
 
 A load hits in S2 when its line is readable: stable, waiting for an Upgrade (``LS_UPG_S``,
@@ -228,15 +229,17 @@ command), its bus phase, its transaction ID, a 64-byte line buffer with per-word
 to 4 targets in arrival order from any threads: loads, store-buffer entries, AMOs, LR, SC and
 CBOs. The line buffer always accepts both beats, so the bus never waits for an L1.
 
-A load or a store drain that finds a live MSHR for its line in S1 joins it as a target in S2,
-provided the MSHR has not reached ``MPH_SERVE`` and has a free target slot. Loads and stores
-merge into entries of every request kind. A pass that finds the MSHR full or already serving
-waits for that MSHR's install (``WAIT_INSTALL``) instead of replaying, and re-enters S0 on the
-install's line wakeup. A merged target answers exactly as the first target does, also when the
+A load, a store drain, an AMO, an LR or an SC that finds a live MSHR for its line in S1 joins
+it as a target in S2, provided the MSHR has not reached ``MPH_SERVE`` and has a free target
+slot. Any thread may join any entry with a ReadShared, ReadUnique or Upgrade request, and no
+pass joins a CBO's entry. A pass that finds the MSHR full or already serving waits for that
+MSHR's install (``WAIT_INSTALL``) instead of replaying, and re-enters S0 on the install's line
+wakeup. A merged target answers exactly as the first target does, also when the
 entry snarfs another cache's data or its fill returns an error.
 
 A pass that needs a new MSHR while none is free replays with ``WAIT_MSHR_FREE``, and the L1
-records it in an age matrix of its waiters (the 16 queue slots and the 8 store-buffer entries).
+records it in an age matrix of its waiters (the 16 queue slots, the 8 store-buffer entries and
+the maintenance walker).
 While any waiter is recorded, only the oldest one may allocate: its wakeup and its S2 allocation
 are gated on being the oldest, and every other pass that needs a new MSHR is refused, also a
 pass that has never waited. A waiter leaves the matrix when its pass comes back to S2 with any
@@ -244,25 +247,27 @@ other outcome. If an MSHR stays free for 64 cycles without the oldest waiter com
 be held behind an older request of its own thread), that waiter is dropped and re-enters behind
 the others on its next refusal, so that no allocation waits without bound.
 
-A request may change only before its grant: a store merging into a ReadShared that is still
-waiting turns it into a ReadUnique. A store that merges after the grant, or into a snarfing
-MSHR, keeps the ReadShared (design review DR-04). If the fill installs E, the store performs
-in the line buffer and the line installs M. If it installs S, the MSHR serves the targets ahead
-of the store, installs the line in ``LS_UPG_S`` and stays allocated as an Upgrade for the store
-and the targets behind it, which it serves after the Upgrade commits. From its commit, or the
-commit it snarfs, until its final state is installed, an MSHR kills every other request to its
-line (design review DR-01).
+Stores, AMOs, LR and SC need the line unique. A request may change only before its grant, so
+such a target merging into a ReadShared that is still waiting turns it into a ReadUnique. One
+that merges after the grant, or into a snarfing MSHR, keeps the ReadShared (design review
+DR-04). If the fill installs E, the target performs in the line buffer and the line installs
+M, or E when no target wrote it. If it installs S, the MSHR serves the targets ahead of the
+first such target, installs the line in ``LS_UPG_S`` and stays allocated as an Upgrade for
+that target and the ones behind it, which it serves after the Upgrade commits. From its
+commit, or the commit it snarfs, until its final state is installed, an MSHR kills every other
+request to its line (design review DR-01).
 
 Targets are served in arrival order from the line buffer, one a cycle. A load target needs a
 free response cycle and is counted by the response-port wait counter like any line-buffer
-response. A store target merges its bytes into the line buffer and performs there. Because a
+response. A store target merges its bytes into the line buffer and performs there. An atomic
+target runs in the atomics unit on the line buffer's word (see "Atomics unit"). Because a
 thread's loads to one line join in program order, and a load that matches its own thread's
 store-buffer bytes on a missing or pending line replays until those entries have merged into
 the MSHR, target order equals program order for each thread.
 
-A fill that returns an error answers every load target ``RSP_ERROR`` and finishes every store
-target with an error, installs ``LS_I`` in the allocated way and frees the MSHR, so the next
-access to the line misses and fetches it again.
+A fill that returns an error answers every load, AMO, LR and SC target ``RSP_ERROR`` and
+finishes every store target with an error. It installs ``LS_I`` in the allocated way and frees
+the MSHR, so the next access to the line misses and fetches it again.
 
 Snarf (reference section 2.2, read miss). When another cache's ReadShared commits while this
 cache has an MSHR that waits for the bus on the same line with only load targets, this cache
@@ -310,28 +315,43 @@ port and answers the core. An AMO or SC that hits E turns the line to M in S2. R
 whole row from the atomic's S0 until its A2 write, and S0 issues nothing in the cycle after an
 atomic, so that no S3 write or response meets the A2 write or response.
 
-An atomic that misses, or hits S or O, becomes an MSHR target, a ReadUnique or an Upgrade, and
-does not merge into an MSHR that is already there: it replays until that MSHR installs. When
-the data is in, the MSHR hands the target's word to A1 and waits for the result from A2 before
-it serves its next target, so a younger target of the same MSHR sees the new word. The AMO then
-answers from A2 and the line installs M. The pipeline leaves the response port free in the
+An atomic that misses, or hits S or O, becomes an MSHR target. Where an MSHR for the line is
+live it joins that entry under the merge rules of the MSHR file, as a store does, and otherwise
+it allocates a ReadUnique or an Upgrade. An LR takes the same path as an AMO or SC rather than
+merging like a load, because its window must open on a line held E or M (a window on an S line
+would leave the SC to win an Upgrade inside it). An atomic of another thread that would join
+an MSHR while a window protects the line replays instead, as it would on a hit.
+
+When the data is in, the MSHR serves its targets in arrival order. It hands an atomic target's
+word to A1 and waits for the result from A2 before it serves its next target, so a younger
+target of the same MSHR sees the new word. An atomic target skips rule 3, since the MSHR kills
+every snoop to its line from its commit to its install. The atomic answers from A2, and the
+line installs M when a target wrote it. The pipeline leaves the response port free in the
 cycle such an answer takes it.
+
+Merging keeps every ordering rule. The thread queue applies aq, rl and RCsc order when it issues
+an atomic, so a merged atomic performs at the same point of its thread's order as one that
+allocated. An atomic waits for its thread's older requests to its line and holds the younger
+ones until it answers, so it never shares an entry with another target of its own thread.
+Between threads, arrival order is the order of performance: a store, AMO or successful SC of
+another thread served ahead of an SC ends the SC's reservation, and the SC fails.
 
 A failed SC answers 1 and writes nothing; a successful SC answers 0. An SC without its
 reservation fails in S2 without a bus request, whatever the line's state. An AMO or LR that
 reads a poisoned word answers ``RSP_POISON`` and writes nothing, and such an LR sets no
 reservation.
 
-LR fetches the line unique and sets the thread's reservation. The reservation is cleared by
-the thread's SC, by another thread's store, AMO, SC or cbo.zero to the line, by a snoop that
-invalidates the line, and by eviction. After an LR responds, the line is protected by a forward-progress
-window of ``LRSC_WINDOW`` cycles (128 after reset). During the window every snoop to the line
-is killed, ReadShared included, other local threads' stores, AMOs and CBOs to it replay, and it
-cannot be evicted. An SC inside the window therefore always completes in the L1. The window
-closes at the thread's SC, at the thread's next request other than an SC or a fence, or at
-timeout. The count stops while the thread's SC is in S1 or S2, so an SC that reached the
-pipeline in time is never failed by the timeout. The window opens in A1, where the LR also
-replays if a snoop it does not kill is in the snoop window (rule 3).
+LR fetches the line unique and sets the thread's reservation. An LR served as an MSHR target
+sets it in A2 and opens its window in A1, exactly as an LR that hits. The reservation is cleared
+by the thread's SC, by another thread's store, AMO, SC or cbo.zero to the line, by a snoop that
+invalidates the line, and by eviction. After an LR responds, the line is protected by a
+forward-progress window of ``LRSC_WINDOW`` cycles (128 after reset). During the window every
+snoop to the line is killed, ReadShared included, other local threads' stores, AMOs and CBOs to
+it replay, and it cannot be evicted. An SC inside the window therefore always completes in the
+L1. The window closes at the thread's SC, at the thread's next request other than an SC or a
+fence, or at timeout. The count stops while the thread's SC is in S1 or S2, so an SC that
+reached the pipeline in time is never failed by the timeout. The window opens in A1, where the
+LR also replays if a snoop it does not kill is in the snoop window (rule 3).
 
 Once a window has killed a snoop or replayed a local write, no new window opens on that line,
 for any local thread, until the killed request has committed or the replayed write has
@@ -340,9 +360,10 @@ transaction of another agent to the line commits or the write performs. An LR in
 still sets the reservation, without a window.
 
 An SC that finds its reservation gone fails without bus traffic. An SC on a line that was
-downgraded to S or O issues an Upgrade; if the Upgrade loses the line before its commit, its
-requester kills it and the SC fails. The invalidation that took the line has already cleared
-the reservation, so the MSHR, which continues as a ReadUnique, serves the SC as a failure.
+downgraded to S or O issues an Upgrade, or joins the Upgrade another thread has issued. If the
+Upgrade loses the line before its commit, its requester kills it and the SC fails. The
+invalidation that took the line has already cleared the reservation, so the MSHR, which
+continues as a ReadUnique, serves the SC as a failure, whichever thread allocated it.
 
 Livelock bound. A window kills snoops and replays writes on its line for at most
 ``LRSC_WINDOW`` cycles. Before another window can open on that line, every request it killed
@@ -399,10 +420,12 @@ requester then supplies its own dirty line to the memory side and the transactio
 
 No two transactions to one line are ever in the window together, and an ordered transaction
 kills later ones to its line until it completes, so each line has at most one ordered
-transaction in progress. The requester's own later requests are killed as well. An L1's
-WriteBack is killed while its CleanShared or CleanInvalid with data waits for the memory-side
-acknowledgment, and its MSHR requests are killed while its WriteBack of the line does. A
-killed transaction frees its ID and gets no data.
+transaction in progress. A transaction that moves data is in progress from its commit until
+its last beat, and a WriteBack, or a CleanShared or CleanInvalid with an owner, until the
+memory side's acknowledgment reaches its requester. The requester's own later requests are
+killed as well. An L1's WriteBack is killed while its CleanShared or CleanInvalid with data
+waits for the memory-side acknowledgment, and its MSHR requests are killed while its WriteBack
+of the line does. A killed transaction frees its ID and gets no data.
 
 A requester ages when its transaction is killed, and whenever it holds a request that A2
 does not grant, whether its line was blocked, another requester won or no ID was free. It
@@ -539,11 +562,11 @@ only when line-address bits 1 and 0 equal its bank number. The lookup runs in th
        set forwarded into the row. The line is compared with every MSHR's line and victim
        line, and the ways of the set held by MSHRs are found.
    * - T+2
-     - Kill decision, MSHR and hit-queue reservation, victim choice for a miss. The hit
+     - Kill decision, MSHR and hit-queue reservation, victim class for a miss. The hit
        way's three data macros are read.
    * - T+3
-     - Answer on the bus (kill, never shared or owner). Data out of the macros and way
-       selection.
+     - Answer on the bus (kill, never shared or owner). Victim way picked within the class.
+       Data out of the macros and way selection.
    * - T+4
      - Commit. SECDED syndrome and in-line correction of the eight words into the reserved
        hit-queue entry. State write registered for T+5, MSHR allocated.
@@ -596,8 +619,9 @@ the L2's. What the bank does at the commit:
    * - CleanShared
      - hit, clean
      - Without an owner, nothing; the CBO completes at the commit. With an owner, an MSHR
-       takes both beats, writes them over AXI and sends the completion after BRESP. The L2
-       copy is left as it is, because the L1 owner keeps the line in O.
+       takes both beats, writes them over AXI and into the array, and sends the completion
+       after BRESP. The L2 copy must be brought up to date because the owner can be an
+       unordered victim, which the CleanShared cancels, so no WriteBack follows.
    * - CleanInvalid
      - hit, clean
      - The L2 copy is invalidated at the commit. With an owner, an MSHR takes both beats,
@@ -636,7 +660,8 @@ The bank answers kill at T+3 when any of these holds at T+2:
 2. An MSHR holds the line as its line or as its victim (a line being filled, evicted, written
    or cleaned). The bank's own BackInvalidate is the exception.
 3. An older transaction in the bank's pipeline that may still allocate an MSHR chose the
-   line as its victim.
+   line as its victim, or an older maintenance walk pass took the line. The transaction right
+   ahead picks its victim way only at T+3, so a line in any way it may pick counts.
 4. The command needs an MSHR and every MSHR is in use or reserved by an older transaction in
    the pipeline. Reads and MakeUniques that miss, WriteBacks, and CleanShared and CleanInvalid
    that hit need one.
@@ -659,10 +684,13 @@ read ID and AXI write ID ``8 * b + m``, so the 32 MSHRs use exactly the port's 3
 32 write IDs. The L2's reads and its own writebacks never wait for each other's IDs, and an
 MSHR never waits for an ID at all, so they cannot deadlock on them. A way held by an MSHR is never chosen as a victim.
 
-The victim is chosen at T+2 among the ways of the set that no MSHR holds, that no older
-transaction in the pipeline hits or chose, and whose state is not written in that cycle: an invalid way first, then a way without in-L1 that is
-clean, then one without in-L1 that is dirty, then any. Within a class the bank takes the first
-way at or after a rotating pointer, which moves on at every allocation.
+The victim class is chosen at T+2 among the ways of the set that no MSHR holds, that no older
+transaction in the pipeline hits, chose or took, and whose state is not written in that cycle:
+an invalid way first, then a way without in-L1 that is clean, then one without in-L1 that is
+dirty, then any. At T+3 the bank takes the first way of the class at or after a rotating
+pointer, which moves on at every allocation. It leaves out the way that the transaction right
+ahead picked in the same set, and when that empties the class it takes the first such way of
+all the ways left at T+2. The pick is registered apart from the class to meet the clock.
 
 A miss allocates at its commit. In the same cycle the MSHR queues its AXI read, and when the
 victim has in-L1 set it requests a BackInvalidate for the victim line, so the BackInvalidate
@@ -697,7 +725,10 @@ Errors and poison
 Every word read from the data array is checked. A correctable error is corrected in line and
 logged as ``ERR_ECC_CORR``. When a read hit that the bank did not kill found only correctable
 errors, the corrected line is written back to its way ahead of any MSHR write, unless an MSHR
-takes the line or its way first. A victim or cleaning read is not written back. An uncorrectable word is sent with its poison bit set and logged
+takes the line or its way first. A cleaning read (the MSHR that cleans a dirty line for a
+CleanShared, a CleanInvalid or a ``CLEAN`` walk) that found only correctable errors writes the
+corrected line back to its way before the MSHR is freed, because the line stays in the L2. A
+victim read, and the read of a line that ``FLUSH`` removes, is not written back. An uncorrectable word is sent with its poison bit set and logged
 as ``ERR_ECC_UNCORR``. A read that finds errors in several words gives one event for the
 lowest uncorrectable word, or else the lowest corrected one, with that word's address and
 syndrome. Bank ``b`` logs as source ``ErrSrcL2Base + b`` (9 to 12), with origin
@@ -806,9 +837,11 @@ is high from the cycle after the start until the cycle in which the last share i
 Whole L1 (``SCOPE`` L1, or every L1 at once for ``SCOPE`` ALL). The L1 walks its 512 line
 positions in set order and way order within a set. Each position is one maintenance pass,
 which enters S0 as a pass source behind the store-buffer drain, the thread heads and any load
-that arrives at the port. A maintenance pass that has waited 8 cycles takes the next slot ahead of them, so
-the walk advances by at least one line every 9 cycles under any traffic and by one line a
-cycle on an idle L1.
+that arrives at the port. A maintenance pass that has waited 8 cycles takes the next slot ahead
+of them, so the walk issues a pass at least once every 9 cycles under any traffic. On an idle L1
+it issues one position a cycle, and a whole-L1 operation ends 515 cycles after its start. A
+maintenance pass writes no data row, so by rule 5 it does not hold back a pass to its set two
+stages behind it.
 The pass carries only the set and way. S1 reads the line address from the tag row and looks
 the line up in the MSHRs and the writeback buffer as for any pass, and the pass acts on the
 line that the position holds at that time:
@@ -841,10 +874,35 @@ line that the position holds at that time:
 A pass that needs a resource it cannot get (an MSHR or a writeback entry for a write-back)
 replays as a thread's CBO does. The walk issues one position a cycle without waiting for
 results. When a pass replays, the walk goes back to that position and issues again from there,
-so a position can be passed more than once, and the rules below refer to its last pass. A
-``CLEAN`` or ``FLUSH`` of a dirty line takes an MSHR as the CBO would, and the MSHR answers
-the walker instead of a thread. The share is done when the pass at the last position has left
+so a position can be passed more than once, and the rules below refer to its last pass. The
+passes already behind it in S0 and S1 still act on their lines, but the walker ignores their
+results, since their positions are issued again. A ``CLEAN`` or ``FLUSH`` of a dirty line takes
+an MSHR as the CBO would, and the MSHR answers the walker instead of a thread. The share is done when the pass at the last position has left
 S2, no earlier pass replays and every MSHR that the walk took has finished.
+
+A walk pass takes a new MSHR under the waiter order of the MSHR file, in which the walker is
+one more waiter. When its pass is refused for want of an MSHR, the walker is recorded behind
+every waiter already there. It keeps its place while the pass at its position replays for
+another reason, and it leaves the order when that position finishes. As the oldest waiter it
+is dropped, like any other, if an MSHR stays free for 64 cycles without the walk taking it.
+That happens only while its pass keeps replaying for its line or for state writes to its set.
+It then enters again behind the others at its next refusal.
+
+During one stay in the order, at most the 24 waiters ahead of the walk (16 queue slots and 8
+store-buffer entries) take a new MSHR before it does. Each of them leaves within ``B + 64``
+cycles of the one before, where ``B`` is the response-time bound below: an MSHR is freed once
+its targets have responded, which takes at most ``B`` cycles from its allocation, and the
+oldest waiter takes a free MSHR or is dropped within 64 cycles. The walk's own pass then
+reaches S2 within 11 cycles (the 8-cycle wait limit, the slot and two stages). A walk position
+therefore waits for an MSHR at most
+
+.. code-block:: text
+
+   P = 25 * B + 24 * 64 + 11
+
+cycles, which is 47,897 cycles with two L1s and 137,297 with eight L1s, for ``L = 200`` and
+the LR/SC window at its reset value. The walker's checker asserts the count of 24
+(``a_mshr_wait_bound``), and the testbench checks ``P`` with the ``B`` of its own AXI latency.
 
 Whole L2 (``SCOPE`` L2, or after every L1 for ``SCOPE`` ALL, L2 build). Each bank walks its
 256 sets and 16 ways, one way a cycle where its own pipeline leaves a slot. ``CLEAN`` writes a
@@ -854,6 +912,59 @@ removed from every L1 by a BackInvalidate before ``FLUSH`` or ``INVALIDATE`` rem
 dirty L1 data that this supplies is written to AXI by ``FLUSH`` and discarded by
 ``INVALIDATE``. ``CLEAN`` leaves L1 copies alone. ``SCOPE`` ALL therefore cleans or flushes
 the whole subsystem to memory.
+
+The walk unit of a bank (``tsd_l2_walk``) steps through the positions in set order and way
+order within a set. It offers a pass in every cycle in which no broadcast to the bank reads the
+tag array, and not during the sweep. The pass goes down the lookup pipeline beside the
+broadcasts but has no answer and no commit. It reads the tag row at T, names the line from the
+way's tag at T+1 and is decided at T+2 on the way's state as forwarded in that cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - state at T+2
+     - ``INVALIDATE``
+     - ``CLEAN``
+     - ``FLUSH``
+   * - invalid
+     - nothing
+     - nothing
+     - nothing
+   * - in-L1 clear, clean
+     - invalid at T+4
+     - nothing
+     - invalid at T+4
+   * - in-L1 clear, dirty
+     - invalid at T+4, data discarded
+     - MSHR cleans the line
+     - MSHR writes the line, then invalid
+   * - in-L1 set, clean
+     - MSHR: BackInvalidate, supplied data discarded, then invalid
+     - nothing
+     - MSHR: BackInvalidate, supplied data written, then invalid
+   * - in-L1 set, dirty
+     - as clean
+     - MSHR cleans the line
+     - MSHR: BackInvalidate, then the supplied data or else the array's line written, then
+       invalid
+
+The walk's MSHRs are the bank's own. A clean is the MSHR job that a CleanShared of a dirty
+line starts, which reads the array, writes the line over AXI and clears dirty after BRESP. A
+removal issues its BackInvalidate and takes supplied beats as for a miss's victim, writes over
+the same AXI write path and ID as an eviction, and writes the tag invalid once the write has its
+BRESP. Note that in the L2 build every valid line has in-L1 set in practice, because only a
+removal clears it, so ``FLUSH`` and ``INVALIDATE`` issue one BackInvalidate per valid line.
+
+A pass retries when at T+2 its way is held by an MSHR, is hit or chosen as a victim by an older
+transaction in the pipeline (for the miss right ahead, any way it may still pick), or has its
+state written in that cycle, and when it needs an MSHR and none is free. The walk then goes
+back to that position and issues again from there, and the walk pass behind it is dropped, so
+positions are decided in order, each once. The share is done when the last position has been
+decided, no walk pass is left in the pipeline and every MSHR the walk took is free. An MSHR is
+freed only after the BRESP of its write, so every write the walk started has been acknowledged
+by then. An empty, idle bank answers 4,103 cycles after the start (``make test``,
+``l2_bank_walk_s1``).
 
 One line (``SCOPE`` LINE). The engine hands ``cbo.clean``, ``cbo.flush`` or ``cbo.inval`` of
 the line at ``MAINT_ADDR`` to the L1 of core ``TARGET``, which performs it exactly as a CBO from
@@ -874,16 +985,35 @@ Core traffic goes on during an operation. These rules state the outcome where th
 * A line installed or written at a position that the walk has already passed is not affected.
   A line installed or written at a position that the walk has not yet reached is handled when
   the walk reaches it.
-* When ``DONE`` is set after ``CLEAN`` or ``FLUSH`` with ``SCOPE`` ALL, memory holds for every
-  byte a value at least as new as the last store to that byte that performed before
-  ``START``. With no core traffic during the operation, memory then equals the reference
-  model's memory, and after ``FLUSH`` every cache is empty.
+* When ``DONE`` is set after ``CLEAN`` or ``FLUSH`` with ``SCOPE`` ALL and no core traffic ran
+  during the operation, memory equals the reference model's memory, and after ``FLUSH`` every
+  cache is empty.
+* Under core traffic each L1 walks on its own. A dirty line can then move by a cache-to-cache
+  transfer from an L1 whose walk has not reached its position into an L1 whose walk has
+  already passed it, and neither walk cleans it. When ``DONE`` is set, memory holds a value at
+  least as new as the last store that performed before ``START`` for every byte of a line
+  whose dirty data stayed in one L1 during the operation. A line that moved may still be
+  older in memory until it is written back or cleaned again. If you need every dirty line in
+  memory, stop the cores' stores and let them perform before you write ``START``.
 * ``INVALIDATE`` loses the dirty data it discards. Loads after it may return older data from
   memory, and the testbench's reference model is told of the loss.
 * An error found by a maintenance read is corrected or poisoned as on a copy-out and logged
   with origin ``COPY``.
 * A reset in mid-operation stops the walk. ``BUSY`` and ``DONE`` clear, no interrupt is raised
   and every line is I after the reset as usual.
+
+In the L2 the walk and core traffic meet through the bank's kill rules:
+
+* A pass that takes a line (an MSHR, or invalid at T+4) holds it from T+2 as a victim choice
+  does. A core transaction on the line is killed by rule 2 or 3 and retried, and its way is no
+  victim. The retry sees the line as the walk left it. After ``FLUSH`` or ``INVALIDATE`` it
+  misses and reads memory, and after ``CLEAN`` it hits the clean line.
+* A pass that reaches a way held by a miss's fill, a victim's write, a WriteBack or a CBO
+  retries until the MSHR is free, then acts on the line the way holds. A line that a miss
+  installs in a way the walk is waiting on is therefore removed by ``FLUSH`` and
+  ``INVALIDATE``.
+* Core traffic on positions that the walk is not deciding is ordered freely against the
+  walk, by the rules above for positions already passed and not yet reached.
 
 Ordering
 --------
@@ -993,7 +1123,7 @@ from an address handshake to its last data or response beat:
 
 .. code-block:: text
 
-   B = 2 * ((NumCores + 1) * (G + 5 + D) + W + 40)
+   B = 2 * ((NumCores + 1) * (G + 5 + D) + W + 82)
        with  G = 7 + 5 * (NumCores - 1),  D = L + 36,  W = LRSC_WINDOW
 
 The walk for one request that needs the bus:
@@ -1029,13 +1159,18 @@ The walk for one request that needs the bus:
    * - line-buffer response
      - 14
      - starvation counter 8 plus 6
-   * - MSHR full, fence, older same-line request or a victim entry on the line
+   * - targets served ahead of a merged target
+     - 42
+     - at most three, each within a line-buffer response (an atomic target takes at most 5
+       cycles, a store target one)
+   * - MSHR full, fence, older same-line request, an MSHR on the line that is full or serving,
+       or a victim entry on the line
      - factor 2
      - the request first waits for one other request, which is bounded by the same walk
 
 With eight L1s, ``L = 200`` and the reset window of 128 cycles,
-``B = 2 * (9 * 283 + 128 + 40) = 5430`` cycles, and with two L1s ``G = 12`` and
-``B = 2 * (3 * 253 + 128 + 40) = 1854``. When you run the testbench with another AXI latency,
+``B = 2 * (9 * 283 + 128 + 82) = 5514`` cycles, and with two L1s ``G = 12`` and
+``B = 2 * (3 * 253 + 128 + 82) = 1938``. When you run the testbench with another AXI latency,
 use the formula with its ``L``. The function ``response_bound`` of
 ``tsd_bus_fabric_bound_pkg`` computes ``B`` from the number of L1s, ``L`` and ``W``. A load hit
 responds in exactly 3 cycles when its thread queue is empty, and a store that needs no older
@@ -1077,11 +1212,11 @@ Latency and throughput
 
 In the L2 build the response channel misses its target. ``make test-one
 TEST=top_perf_stream_l2_c8`` (cold L2, seed 1) measures it 84.9 percent busy, and its longest
-load takes 4,823 cycles against the response bound of 3,090 for that run's AXI latency. Every
+load takes 4,823 cycles against the response bound of 3,174 for that run's AXI latency. Every
 L2 MSHR is in use for the AXI latency and a few cycles more per line, and a killed request
 has no claim on the MSHR that frees next. With every victim held in an L1,
 ``make test-one TEST=top_perf_stream_binv_l2_c8`` measures 66.6 percent, and its longest load
-takes 44,175 cycles against 3,162.
+takes 44,175 cycles against 3,246.
 
 Timing
 ------
@@ -1122,10 +1257,10 @@ estimate and picks slower adders and muxes where that estimate shows margin.
      - +401 ps
      - +450 ps
    * - ``tsd_l2_bank`` (macros as black boxes)
-     - 70,903
-     - 14,975
-     - +22 ps
-     - -330 ps
+     - 75,802
+     - 15,070
+     - +4 ps
+     - -169 ps
 
 ``make synth`` also reports each named stage separately, from the stage's registers or input
 ports to any endpoint. The table gives the worst path of each, with ideal clocks before repair.
@@ -1173,15 +1308,34 @@ ports to any endpoint. The table gives the worst path of each, with ideal clocks
    * - fabric outputs
      - beat valid of a source to the beat ready of every source
      - +450 ps
+   * - L2 bank AXI read input
+     - ``mem_bank_rd_i`` through the fill bypass and the MSHR write select to the array write
+       stage
+     - -169 ps
+   * - L2 bank T+1
+     - T+1 register through the tag compare to the T+2 registers
+     - +719 ps
    * - L2 bank T+2
-     - T+2 register to the T+3 register
-     - +73 ps
+     - T+2 walk pass through its retry decision to the walk's next tag read
+     - +52 ps
+   * - L2 bank T+3
+     - victim class through the rotating pick to the T+1 hold check of a younger transaction
+     - +168 ps
    * - L2 bank T+4
-     - SECDED decode of the read line to the error event
-     - +235 ps
-   * - L2 bank, no named stage
-     - macro read data (``mem_bank_rd_i``) to the check-bit register
-     - -330 ps
+     - victim way ahead through the T+3 exclusion and pick to the same hold check
+     - +106 ps
+   * - L2 bank tag write
+     - tag write register through the T+2 way check and the walk's retry to the next tag read
+     - +44 ps
+   * - L2 bank sweep
+     - sweep flag to the write mask of all 512 tag bits (fan-out before buffering)
+     - -77 ps
+   * - L2 bank walk
+     - walk registers to the T+1 register
+     - +1,047 ps
+   * - L2 bank, layout estimate
+     - latest path: ``mem_bank_rd_i`` through the fill bypass to the bank's beat output
+     - +4 ps
 
 The L1 paths that still miss end in the data macro write enables or in a store-buffer entry
 (see the known issues). The rest of the L1 keeps late signals out of wide logic:
@@ -1198,8 +1352,20 @@ The L1 paths that still miss end in the data macro write enables or in a store-b
   compares by halves with the high half ready for both carries.
 
 The fabric needs no change: its worst path is the combinational beat ready, which meets with
-450 ps at the port budgets above. The L2 bank closes by 22 ps by the layout estimate and
-misses by 330 ps with ideal clocks.
+450 ps at the port budgets above.
+
+The L2 bank meets the clock by the layout estimate by 4 ps. The victim choice is split over
+two registers, the class at T+2 and the way at T+3, and no longer appears among the failing
+paths. Its tightest path runs from the T+3 pick into the hold check of the transaction two
+behind, at T+1. Before repair two paths miss: the AXI read data through the fill bypass into
+the array write stage, and the sweep flag to the tag write mask. Note that synthesis moves
+the L2 paths by up to 200 ps between runs of nearly the same design. The victim choice made in
+one cycle at T+2 measured between -120 ps and +85 ps in four runs. The array write is
+registered after encoding, and the MSHR holds are found at T+1, to keep both off the T+2
+stage. The SRAM macros enter as black boxes with their library timing, and the 16-way data
+and check arrays hang on one write bus per bank. The L2 rows above come from the L2 bank part
+of ``make synth`` alone. The L1 and fabric rows come from a whole ``make synth`` run before the
+L2 changes were merged.
 
 Protocol models
 ---------------
@@ -1240,15 +1406,27 @@ completion step is enabled). A message that a state does not expect stops the ru
 error.
 
 ``tsd_pipeline.m`` is the cycle-level model of one L1 on one line with a two-word row: S0 to
-S3 and the AMO stages, the snoop pipeline (T, T+1 latch, T+3 answer, T+4 commit), one MSHR,
-one victim entry, the supply entry and the fill port, against one abstract other agent that
-sends ReadShared and ReadUnique, kills, and writes while it holds the line. It has the five
-hazard rules and no other stall or bypass (the fill waits for an idle bank and yields to a
-processor state write, as stated above). It checks one writable copy, the latest data in every
-readable word, every load and supply, writes landing only in a writable line, the window, and
-that the pipeline and every entry can drain (rumur liveness).
+S3 and the AMO stages, the snoop pipeline (T, T+1 latch, T+3 answer, T+4 commit, and the
+registered state write), one MSHR, one victim entry, the supply entry and the fill port,
+against one abstract other agent that sends ReadShared and ReadUnique, kills, and writes while
+it holds the line. It has the five hazard rules and no other stall or bypass (the fill waits
+for an idle bank and yields to a processor state write, as stated above). It checks one
+writable copy, the latest data in every readable word, every load when it reads and when it
+answers, every supply, writes landing only in a writable line, and the window. ``make
+model-drain`` also checks that the pipeline and every entry can drain (rumur liveness).
 
-.. list-table:: Model runs (8-core machine, load average 60 to 130 from other jobs)
+The registered snoop state write is modelled as the hazard rules state it. A commit, or the
+end of a copyback, decides the new state in its cycle, and the write lands in the next cycle,
+in which every read sees it through the bypass. A write that leaves the state as it was is no
+write. The snoop stays in the window until the end of its commit cycle, so rule 3 replays a
+pass whose S2 falls there, and a pass whose S1 read falls there replays by rule 2 in the
+landing cycle, a load hit included. The fill port yields to the landing write and may write
+in the commit cycle. Rule 1 is written as a check that no processor state write meets a
+landing snoop write, and it never fires, because rules 2 and 3 replay every such pass first.
+Cover properties show a pass and a load reading the state in the cycle a snoop write is
+decided, and a pass reading it in the cycle a copyback ends.
+
+.. list-table:: Model runs (``make model``, 8-core machine shared with other jobs)
    :header-rows: 1
    :widths: 18 24 14 14 16 14
 
@@ -1263,7 +1441,7 @@ that the pipeline and every entry can drain (rumur liveness).
      - 1084, 282
      - 2,370,423
      - 12,184,447
-     - 266 s
+     - 605 s
    * - tsd_protocol
      - ``NID`` 1 (DR-09 size)
      - 1084, 252
@@ -1272,10 +1450,19 @@ that the pipeline and every entry can drain (rumur liveness).
      - 243 s
    * - tsd_pipeline
      - default
-     - 680, 136
-     - 103,628
-     - 1,121,690
-     - 131 s
+     - 761, 142
+     - 136,436
+     - 1,412,488
+     - 192 s
+
+The default rows come from one run of ``make model`` on the tree with the registered snoop
+write, at a load average of 45 to 65 from other jobs. Under that load the protocol model ran
+past five minutes, with the same state count that an earlier run finished in 266 s. The
+``NID`` 1 row is from that earlier run, and the protocol model has not changed since. ``make
+model-drain`` ran the pipeline model with its drain check in 576 s over the same 136,436
+states and found no error. Its final liveness pass, which proves the states one by one after
+the search, takes most of that time, so ``make model`` leaves the check off. ``make
+model-cex`` gave each counterexample of the next table on the same tree.
 
 .. list-table:: Counterexamples with a fix disabled
    :header-rows: 1
@@ -1290,8 +1477,9 @@ that the pipeline and every entry can drain (rumur liveness).
        installed: two ordered transactions on one line.
    * - DR-01
      - pipeline
-     - A ReadUnique of the other agent commits while this cache's fill is in ``MPH_SERVE``;
-       the fill installs M beside the other agent's copy.
+     - A ReadShared of the other agent reaches T+1 while this cache's fill is in
+       ``MPH_SERVE`` and is not killed. The fill installs M and opens an LR window, and the
+       commit then takes the windowed line to O.
    * - DR-04
      - protocol
      - A store merges into a granted ReadShared and turns it unique; the other cache snarfs,
@@ -1350,7 +1538,11 @@ What the models leave out, and why:
 * Aging (``AGING``) is off by default: the arbiter then grants in any order, which includes
   the aged order, so every safety check and the deadlock check still cover it. Starvation
   itself is bounded by the walk above, not by the models.
+* The pipeline model's drain check (rumur liveness) is off in ``make model`` and runs in
+  ``make model-drain``, which takes about ten minutes. Without it, ``make model`` checks
+  every safety property of the pipeline model but not that the pipeline and its entries can
+  always drain.
 * Deadlock is checked as a one-step property in the protocol model, because rumur's liveness
   pass over an earlier configuration of 3.8 million states did not finish within the budget. A livelock of kill and retry is
-  not checked there. The pipeline model checks full liveness.
+  not checked there. The pipeline model checks full liveness in ``make model-drain``.
 * BackInvalidate and the L2 build, ECC and poison, and the maintenance engine.

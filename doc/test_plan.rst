@@ -25,7 +25,15 @@ Cover points
 ------------
 
 Each cover point is collected in the top-level and L1 benches and must be hit by the test
-suite. The coverage run reports them beside line and branch coverage.
+suite. The points are cover properties and covergroups in ``dv/coverage/``, bound into the RTL
+by ``dv/coverage/tsd_cover_binds.sv``, and the file lists of the top-level and L1 benches
+include them through ``dv/coverage/cover.f``. The simulator compiles and runs them with the
+rest of the bench, and ``make coverage`` counts them with Verilator's ``--coverage-user``.
+The coverage report lists every point with its hit count, under the name
+``module.label`` for a cover property (``tsd_mshr_file_cover.all_mshrs_busy``) and
+``file.group.point.bin`` for a covergroup bin
+(``tsd_tag_pipe_cover.cg_processor_event.state_x_event.ls_s_x_store``). Counts are summed over
+every instance and every run.
 
 .. list-table::
    :header-rows: 1
@@ -75,6 +83,66 @@ suite. The coverage run reports them beside line and branch coverage.
    * - starvation
      - each wait counter reaching its limit of 8
 
+The groups are written in these modules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 32 40
+
+   * - group
+     - module, bound into
+     - what is sampled
+   * - line state x processor event
+     - ``tsd_tag_pipe_cover``, ``tsd_tag_pipe_decide``
+     - the state and event of every S2 pass that is not replayed by rule 2 or held by its
+       queue, crossed (90 cells), and the victim state of every allocation
+   * - line state x snoop command
+     - ``tsd_snoop_pipe_cover``, ``tsd_snoop_pipe``
+     - the stage 1 state of another agent's broadcast crossed with its command (70 cells), and
+       the state at an unkilled commit crossed with its command (42 cells)
+   * - kill reasons
+     - ``tsd_snoop_pipe_cover``, ``tsd_bus_fabric_cover``
+     - each stage 1 kill condition alone, the supply-busy kill alone, two conditions in one
+       answer, a memory-side kill and a killed commit
+   * - MSHR
+     - ``tsd_mshr_file_cover``, ``tsd_mshr_file``
+     - each phase, the request change in ``MPH_WAIT``, the Upgrade after an S fill, all 8
+       busy, four targets from four threads, each target kind at allocation and at merge, snarf
+       with and without a later store, an errored snarf
+   * - writeback buffer
+     - ``tsd_wb_buffer_cover``, ``tsd_wb_buffer``
+     - all victims busy, each of seven commands committed on a victim in ``VPH_WAIT``, an own
+       WriteBack killed, an ordered victim killing another agent's and its own request
+   * - pipeline hazards
+     - ``tsd_tag_pipe_cover``, ``tsd_l1_cover``
+     - rules 1 to 5 firing, rule 5 on the AMO stages, a fill and a pass writing one set
+   * - atomics
+     - ``tsd_core_port_cover``, ``tsd_atomics_cover``
+     - every AMO function at 4 and 8 bytes, LR, SC success, failure and through an Upgrade,
+       window opened, timed out, closed by SC and by another request, window block after a
+       kill, a reservation lost
+   * - ordering
+     - ``tsd_core_port_cover``
+     - fence, aq, rl, aq while a release is pending, a store held by an older same-line
+       request, an AMO after a buffered store
+   * - bus
+     - ``tsd_bus_fabric_cover``, ``tsd_bus_fabric``
+     - all IDs busy, an aged winner, a BackInvalidate winner, a beat from every source in one
+       cycle, completions in three cycles running
+   * - errors
+     - ``tsd_mshr_file_cover``, ``tsd_axi_cover``, ``tsd_core_port_cover``, ``tsd_l1_cover``
+     - an errored fill with 1 to 4 targets, SLVERR and DECERR reads, a write error, poison read
+       and written on AXI, sticky errors, corrected and uncorrectable load hits, a malformed
+       request of each kind
+   * - reset
+     - ``tsd_mshr_file_cover``, ``tsd_axi_cover``, ``tsd_core_port_cover``
+     - reset in every MSHR phase, an APB access during reset, a request accepted in the first
+       cycle after reset
+   * - starvation
+     - ``tsd_l1_cover``
+     - each bank wait counter, the line-buffer response counter and the maintenance counter
+       at 8
+
 Requirement corner cases
 ------------------------
 
@@ -86,8 +154,10 @@ Requirement corner cases
      - test
      - procedure and check
    * - a snoop that hits a line whose copyback is on the bus
-     - ``top_copyback_snoop_c2``, ``top_copyback_snoop_c8``
-     - Core 0 evicts a dirty line while core 1 reads or writes it at 32 delays. Shown by the
+     - ``top_copyback_snoop_c2``, ``top_copyback_snoop_c8`` and their L2-build twins
+     - Core 0 evicts a dirty line while core 1 reads or writes it at 32 delays (every second
+       cycle from 0 to 62). The L2 acknowledges a WriteBack 8 cycles after its commit, so the
+       L2 build runs 64 rounds instead, a load and a store at every delay from 0 to 31. Shown by the
        bus: core 1's transaction broadcast between the WriteBack's commit and its memory
        acknowledgment is killed and commits only after the acknowledgment. At eight cores,
        core 0 also writes X and core 1 reads it (core 0 goes to ``LS_COPY_O``, its copy-out
@@ -111,6 +181,17 @@ Requirement corner cases
        Upgrade never committed and the SC answered 1. The SC must leave no perform event and
        a later load must not see its data. At least one round must count; the test also
        reports how many of those Upgrades core 0 killed itself on the bus.
+   * - an AMO, an LR and an SC merged into another thread's pending MSHR
+     - ``top_atomics_merge_c2``, ``top_atomics_merge_l2_c2``
+     - Thread 2 of core 0 holds a reservation on a line that both cores share. Thread 0's LR
+       starts an Upgrade, and thread 2's SC, thread 1's ``amoadd.d`` and thread 3's LR of the
+       SC's word follow 1 to 12 cycles later over 24 rounds. Every round checks the answers
+       (the old words, SC success, and the SC's data for the second LR) and reads the AMO's
+       and SC's words back from core 1. A target counts as merged when its perform record
+       comes from the line buffer of the MSHR whose Upgrade committed. In a round where all
+       three merged, that Upgrade is core 0's only transaction on the line and the targets
+       perform after its commit in the order they were sent. Each kind must merge in at least
+       one round.
    * - a victim whose copyback is killed and reissued
      - ``top_victim_kill_c2``
      - The eviction rounds of ``top_copyback_snoop_c2``. Shown by the bus: a WriteBack of core
@@ -279,7 +360,9 @@ known-issues list until it passes.
        Upgrade commits (M).
    * - ``top_poison_c2``, ``top_poison_c8``
      - DR-10
-     - Poisoned words written back and read again answer ``RSP_POISON``.
+     - Poisoned words written back and read again answer ``RSP_POISON``. An LR of a poisoned
+       word answers ``RSP_POISON`` and sets no reservation, so the SC right behind it must
+       answer 1.
    * - ``l1_accept_rate``, ``top_perf_accept_c2``, ``top_perf_accept_c8``
      - DR-11
      - Four threads, hit-dominated mix with 8 misses outstanding: 0.9 accepted per cycle or
@@ -356,7 +439,12 @@ directly follows its LR at the same address, was accepted within half the window
 LR's response, and no window block can have been in force (no other local thread's write to
 the line pending at the LR's perform, and no kill of another agent on the line that no commit
 of another agent followed). Every other SC may go either way, because evictions of clean lines
-are not visible at the ports. A failed SC answers 1 and leaves no perform event.
+are not visible at the ports. A failed SC answers 1 and leaves no perform event. An SC that
+must fail, or whose reservation was cleared before it was accepted, must also fail without a
+bus request: while no other request of its core on the line is outstanding, buffered or
+accepted, its core must commit or be killed on no ReadShared, ReadUnique, Upgrade or
+MakeUnique of the line between the SC's acceptance and its answer. The checker reports how
+many failed SCs it held to this.
 
 An AMO is one read and one write at its perform event: the read is checked against the latest
 store in witness order and the written word against the AMO function. A clean or flush must
@@ -367,6 +455,18 @@ buffered, and a cbo.zero must not perform before one. After a MakeInvalid the li
 memory holds. No request of a thread may be accepted while an
 older fence, aq or rl operation of the thread waits for its response, and an aq or rl operation
 performs only after the thread's older rl stores.
+
+The merges of atomics carry assertions in every simulation. In ``tsd_mshr_file_chk`` an atomic
+joins only a ReadShared, ReadUnique or Upgrade entry (``a_atomic_merge_read``), turns a waiting
+ReadShared into a ReadUnique (``a_atomic_merge_turns``), runs only on a line buffer that installs
+writable (``a_atomic_writable``), and runs one at a time (``a_one_atomic_target``,
+``a_result_expected``). An entry that stops for an Upgrade must hold a store or atomic target
+(``a_rearm_upgrade``), and an S install none (``a_no_write_in_s``). In ``tsd_atomics_chk`` an
+atomic target answers from A2 two cycles after it enters A1 (``a_mshr_answers``). Two were seen
+to fire in ``top_random_atomics_contend_c8`` on a one-line fault applied to a copy of the RTL:
+``a_atomic_writable`` when a chained atomic is handed to the atomics unit, and
+``a_atomic_merge_turns`` when only a store turns a waiting ReadShared unique. The others have not
+yet been shown to fire on a fault.
 
 The thread BFMs add to the random mix AMOs of all nine functions at 4 and 8 bytes with random
 aq and rl, LR and SC in random pairs, LR followed at once by its SC, each CBO, rl stores and aq
@@ -390,7 +490,9 @@ compares each lock's counter with the number of acquisitions.
      - three resets under the mix with lock loops; lock words are cleared in memory at each
        reset and the counters are not checked after one
    * - ``top_random_atomics_contend_c8``
-     - 80 percent of requests on four shared lines, with lock loops
+     - 80 percent of requests on four shared lines, with lock loops. The longest response
+       takes 2,258 cycles against the bound of 3,426 for the run's AXI latency of 84
+       (``make test-one TEST=top_random_atomics_contend_c8``).
    * - ``top_amo_functions_c2``
      - each of the nine AMO functions on a doubleword and on each word half, with three
        operand pairs that differ in sign and unsigned order, on a line held M by the issuing
@@ -475,7 +577,9 @@ kill bit without side effects.
        line killed and written to memory first, CBOs with an owner completing only after BRESP
        with memory updated, MakeInvalid reading memory again, MakeUnique and Upgrade. Fill
        errors on both beats and not installed; RUSER poison kept; a write error flagged in the
-       completion. The bank logs no AXI error itself, because the AXI port logs them.
+       completion. The bank logs no AXI error itself, because the AXI port logs them. A
+       CleanShared with an owner, after which the owner drops the line without a WriteBack (a
+       cancelled victim): the next read must hit and return the supplied data.
    * - ``l2_bank_random_s1``, ``l2_bank_random_s2``
      - Four L1s issue 300 random transactions each on three crowded sets and a few lines of
        other banks, with 20 percent of BackInvalidates and 5 percent of reads killed by an L1.
@@ -484,10 +588,50 @@ kill bit without side effects.
        owner.
    * - ``l2_bank_reset``
      - Random traffic reset three times; after each sweep every read misses.
+   * - ``l2_bank_walk_s1``, ``l2_bank_walk_s2``
+     - Maintenance walks, each expected outcome taken from the bench's record and the
+       specification's walk table. One set holds a clean line an L1 holds, a clean line its L1
+       dropped silently, an L2-dirty line and a line an L1 owns dirty. ``CLEAN`` sends no
+       BackInvalidate and writes exactly the L2-dirty line, after which the clean lines hit.
+       ``FLUSH`` sends one BackInvalidate per line, writes the L2-dirty line and the owner's
+       data once each and no clean line, leaves every line of the bank's memory equal to the
+       record, and each line then misses. ``INVALIDATE`` sends one BackInvalidate per line and
+       makes no AXI write, and each line then reads the old memory. A flush of an empty bank
+       sends nothing. Each walk must give one done pulse, no sooner than 4,096 cycles, with no
+       AXI write open. Misses with their AXI reads held for 400 cycles: the walk must retry
+       on the ways they hold, then remove each filled line with one BackInvalidate. Reads of
+       lines a flush holds while their BackInvalidates are not granted must be killed, and
+       must read memory afterwards. A cbo.clean and a ``CLEAN`` walk of an L2-dirty line with
+       one injected flipped bit must log the corrected word once over that read and two later
+       hits, and memory must receive the corrected line. Flush and clean walks run under
+       random traffic. Two resets in mid-walk, after which no done pulse may come and a clean
+       walk runs to its end.
 
 Every test ends by writing back every dirty L1 line and cleaning every line out of the bank,
 after which AXI memory must equal the bench's record. A clean or flush from the L1 that holds
 the line dirty carries owner in its commit, as the interface's commit structure says.
+
+The walk checker (``rtl/checkers/tsd_l2_walk_chk.sv``, bound into every bank) asserts that the
+walk issues only into free tag-read slots and never during the sweep, that positions are
+decided in order and each once, and that the done pulse comes once, after all 4,096 positions,
+with no MSHR of the walk busy and no AXI write of one open. Each was seen to fire on a one-line
+fault applied to a copy of the RTL and run with ``l2_bank_walk_s1``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - fault
+     - what fired
+   * - the done pulse no longer waits for the walk's MSHRs
+     - ``a_walk_done_writes``, and the bench's write count and memory check
+   * - a retry no longer sends the walk back to its position
+     - ``a_walk_monotonic``
+   * - the walk issues also in slots a broadcast uses
+     - ``a_walk_slot``
+
+The first fault passed until the tests put an L2-dirty line in the last set, whose MSHR is still
+busy when the last position is decided.
 
 Registers
 ---------
@@ -514,7 +658,8 @@ header drops stops the build, so header and test cannot drift apart.
   ``MAINT_DONE`` class and the interrupt, cleared by one write.
 
 ``top_registers_c2`` and ``top_registers_c8`` check the error capture of fill errors, a dropped
-store and a write error through the summary registers.
+store and write errors through the summary registers. The DECERR on a write comes from a line
+of the DECERR region that cbo.zero takes without a read and an eviction writes back.
 
 ECC and error logs
 ------------------
@@ -540,7 +685,7 @@ Errors are injected only through ``INJ_CTRL``, never by reaching into a RAM mode
        line is evicted to memory (origin ``COPY``), and a double-bit flip reaching the core
        as poison and AXI as WUSER. The interrupt of each class is checked raised with its
        enable and cleared by the status write.
-   * - ``top_err_saturate_c2``, ``top_err_saturate_l2_c2``
+   * - ``top_err_saturate_c2``, ``top_err_saturate_c8`` and their L2-build twins
      - 65,596 loads of a word stored poisoned: ``LOG_COUNT.UNCORRECTABLE`` stops at 0xFFFF,
        ``OVERFLOW`` is set, the capture keeps the first error (syndrome 0xFF) and
        ``ERR_COUNT`` counts on. ``OVERFLOW`` clears alone, each count clears by a write with a
@@ -551,15 +696,77 @@ Maintenance
 -----------
 
 ``top_maint_c2`` and ``top_maint_c8`` (and the L2-build twins) start every operation of the
-build under random traffic: clean and flush of one L1, of one line, and in the L2 build of the
-L2 and of everything, then invalidate at each scope under load-only traffic, with the model
+build under random traffic: clean and flush of one L1, of one line, of everything, and in the
+L2 build of the L2, then invalidate at each scope under load-only traffic, with the model
 told before each start that every word not yet in memory may be lost. Each operation must end
 within 50,000 cycles with ``DONE``, the ``MAINT_DONE`` class and the interrupt. With the
 traffic stopped, a clean and then a flush of everything (every L1 in turn in the bus-only
 build, ``SCOPE`` ALL in the L2 build) must leave every word of AXI memory equal to the
 model's, and after the flush each load of a sample of lines must read memory.
-``top_maint_reset_c2`` resets the block three times during a flush, reads ``MAINT_STATUS``
-from the first cycle after the release (zero, no interrupt) and runs a clean to its end.
+``top_maint_traffic_c2`` and ``top_maint_traffic_c8`` (and the L2-build twins) run the same
+sequence and also check memory after the clean and the flush of everything under traffic.
+From the start of the operation the bench records every value the model gives each word, and
+at ``DONE`` every byte of AXI memory must hold its value at the start or a later one. A line
+clean or flush under traffic must have committed CleanShared or CleanInvalid from its target
+L1 after the start, and memory must hold the line as it stood at that commit unless a later
+write-back superseded it, as for a thread's CBO.
+
+``top_maint_reset_c2`` and ``top_maint_reset_c8`` (and the L2-build twins) reset the block
+three times during a flush, read ``MAINT_STATUS`` from the first cycle after the release (zero,
+no interrupt) and run a clean to its end.
+
+``top_maint_ops_c2`` and ``top_maint_ops_c8`` (and the L2-build twins) run clean, flush and
+invalidate at every scope of the build without traffic, the L1 and line scopes first. Before
+each operation two lines are made dirty in the target L1, two in another L1 and, in the L2
+build, two in the L2 alone. A line operation is sent through the other L1. Afterwards each
+line's memory is compared with the model or with its value before the stores, and the
+holder's next load must stay in its L1 (no bus transaction), hit the L2 (a bus transaction
+and no AXI read) or read memory, as the operation and scope require. After an invalidate
+that reached the line, the load must return the value memory held before the discarded
+stores.
+
+``l1_walk_rate`` runs whole-L1 walks on an idle L1 bench: a clean of the empty cache, then a
+clean and an invalidate of 128 clean lines that fill every way of 32 sets. Each walk must
+issue its 512 positions without a gap and end within 516 cycles of the start, and every line
+must miss again after the invalidate. The test fails at the rate of two lines every three
+cycles (771 cycles) that the walk had before a maintenance pass stopped holding back the next
+pass of its set.
+
+``top_maint_stream_c2`` and ``top_maint_stream_c8`` dirty 64 lines in L1 0 (two ways of the
+first 32 sets), start a read-miss stream on every thread of every core, and clean L1 0 while
+it runs. The streams start at set 64, so the walk reaches the dirty lines before a stream
+evicts them. A monitor bound to each L1 (``tsd_walk_mon``) times every stay of the walker in
+the MSHR waiter order and counts the MSHRs that other passes take meanwhile. The test fails
+unless the walk waited in the order at least once, some other pass took an MSHR during a
+stay, no stay saw more than 24 such MSHRs, no stay lasted longer than the specification's
+bound ``P`` for the run's AXI latency, and memory equals the model after the stream stops.
+
+.. list-table:: Walk under a miss stream (seed of the test list)
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - test
+     - walk cycles
+     - MSHR waits
+     - longest wait
+     - most MSHRs taken by others in one wait
+   * - ``top_maint_stream_c2``
+     - 8,633
+     - 43
+     - 164
+     - 14
+   * - ``top_maint_stream_c8``
+     - 16,292
+     - 47
+     - 322
+     - 13
+
+Under the stream a pass of the walk waited for an MSHR in every cycle of the walk. The walk
+took about 17 and 32 cycles a position, more than the 9 cycles a pass because positions
+replay for an MSHR and for fills to their set. On a copy of the tree in which a walk pass took
+an MSHR only while no pass waited for one, ``top_maint_stream_c2`` failed: the walk took no
+MSHR at all, and it ended after 13,646 cycles only because the streams had evicted all 64
+dirty lines by then.
 
 Reset
 -----
@@ -573,7 +780,88 @@ test runs from random initial register state (``-initreg random``).
 three times under random traffic and offer a load on every thread from the cycle after the
 reset is asserted. The readies must rise exactly in cycle 1 after the two-stage synchronizer
 (bus-only build) or in cycle 256 at the end of the L2 sweep, each core must take its first
-load in that cycle, and an APB read offered from the release must end no earlier.
+load in that cycle, and an APB read offered from the release must end no earlier. Because every
+line is I after a reset, the perform record must show each thread's first load served from an
+MSHR line buffer.
+
+Requirement audit of the register, ECC, maintenance and reset tests
+-------------------------------------------------------------------
+
+Each top-level test below runs in both builds at two and eight cores unless the table names
+fewer. The last column says what the test checks against the specification and how it shows
+that the case took place, not only that the data came out right.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - requirement
+     - tests
+     - what is checked, and how the case is shown
+   * - single-bit error in an L1 array
+     - ``top_ecc_*``
+     - ``INJ_STATUS`` names the target and set, so the flip is shown. The next load is
+       corrected (model), logged with kind, origin ``PIPE``, word address and counts, and two
+       more loads log nothing, which shows the row written back. The line leaves the cache
+       equal to the model and without WUSER poison.
+   * - single-bit error in an L2 array
+     - ``top_ecc_l2_c2``, ``top_ecc_l2_c8``
+     - As for an L1 on an L2 hit (origin ``PIPE``), and on a flipped WriteBack corrected when
+       the L2 evicts it (origin ``COPY``), with memory equal to the model and no WUSER poison.
+   * - double-bit error, WUSER and RUSER poison
+     - ``top_ecc_*``, ``top_poison_*``
+     - The load answers ``RSP_POISON`` (model) and is logged, the write-back carries WUSER, a
+       reload from memory answers poison through RUSER, and a store of the whole word clears
+       it. ``top_poison_*`` reads words that memory returns with RUSER set. It does not read
+       the logs.
+   * - counter saturation and overflow
+     - ``top_err_saturate_*``
+     - ``LOG_COUNT.UNCORRECTABLE`` of L1 0 stops at 0xFFFF with ``OVERFLOW`` set and the first
+       capture kept, and each field clears alone. ``CORRECTED`` saturation, an L2 bank's log
+       and ``ERR_COUNT`` saturation are not tested (see the known issues).
+   * - interrupt asserted and cleared
+     - ``top_ecc_*``, ``top_registers_*``, ``top_register_map_*``, ``top_maint_*``
+     - ``irq_o`` is read at the port while a class is pending with its enable set and after
+       the status write clears it, for ``ECC_CORR``, ``ECC_UNCORR``, the four AXI classes,
+       ``STORE_DROP`` and ``MAINT_DONE``. For the two ECC classes, checked also pending with
+       the enable clear, ``irq_o`` must change exactly one cycle after the edge that takes the
+       enable or clear write. The other classes are sampled two cycles after each change.
+   * - maintenance under random traffic
+     - ``top_maint_*``, ``top_maint_traffic_*``
+     - Clean and flush at every scope of the build under traffic, then invalidate under
+       loads, each ending with ``DONE``, the class and the interrupt. After a clean and a
+       flush of everything without traffic, every word of AXI memory equals the model and
+       each sampled line is read from memory again. ``top_maint_traffic_*`` also check that
+       at ``DONE`` of a clean or flush of everything under traffic no byte of memory is
+       older than at the start, and that a line clean or flush left memory as the line stood at
+       its commit. The one-L1 operations under traffic are checked only for their end.
+   * - effect of each maintenance operation
+     - ``top_maint_ops_*``
+     - Clean, flush and invalidate at every scope, each on lines dirty in the target L1, in
+       another L1 and (L2 build) in the L2 alone. Memory is compared per line, and the
+       holder's next load shows on the bus and at AXI whether the line stayed in its L1,
+       stayed in the L2 or was dropped. After an invalidate it must read the value memory
+       held before the discarded stores.
+   * - reset in mid-operation
+     - ``top_reset_mid_*``, ``top_reset_sweep_*``, ``top_maint_reset_*``
+     - Three resets under traffic or during a flush. The bench checks every cycle of reset
+       that no core is ready or answers, the AXI master drives no valid and is not ready,
+       and the APB is not ready. ``MAINT_STATUS``, ``ERR_STATUS`` and ``irq_o`` are zero
+       after a reset during a flush, and a clean then runs to its end.
+   * - access in the first cycle after reset
+     - ``top_reset_sweep_*``, ``top_reset_mid_*``
+     - Loads are offered on every thread through the reset. The readies must rise in the
+       cycle the specification gives (cycle 1, or 256 after the L2 sweep) and each core must
+       take its first load in that cycle, served from an MSHR line buffer because every line
+       is I. An APB read of ``ID`` offered from the release ends no earlier, and reads
+       ``ID``.
+   * - register reset values, access types and ``PSLVERR``
+     - ``top_register_map_*``, ``top_registers_*``
+     - Offsets, fields, reset values and access masks come from ``sw/tsd_regs.h`` through
+       DPI-C. Every other byte offset of the window answers ``PSLVERR`` with zero data, each
+       register is written with four patterns and six strobe patterns, and every
+       ``PSLVERR`` case of ``INJ_CTRL`` and ``MAINT_CTRL`` is tried, with writes of
+       ``MAINT_CTRL`` and both ``MAINT_ADDR`` registers while ``BUSY``.
 
 Hazard-rule assertions
 ----------------------
@@ -591,11 +879,12 @@ its rule, applied to a copy of the tree:
      - test
      - what fired
    * - 1
-     - a same-cycle snoop state write no longer replays the pass
+     - a pass whose S1 read falls in the cycle a snoop state write is decided no longer
+       replays, so it writes in the cycle that write lands
      - ``pipe_random_s1``
-     - ``a_rule1_snoop_wins``
+     - ``a_rule2_changed``, then ``a_rule1_snoop_wins``
    * - 2
-     - a state change between S1 and S2 no longer replays the pass
+     - a fill state write in a pass's S1 cycle no longer replays the pass
      - ``pipe_random_s1``
      - ``a_rule2_changed``
    * - 3
@@ -611,16 +900,16 @@ its rule, applied to a copy of the tree:
      - ``pipe_hot_s1``
      - ``a_rule5_pending_row`` and the data checks
 
-The rule 1 and rule 2 rows were measured with the pipeline bench's earlier snoop model, which
-wrote the states of lines outside its snoop window. The model now keeps a copy of the tag rows
-from the pipeline's tag writes and changes the state of a clean line only in the last window
-cycle of a snoop that found it at T, as the snoop pipeline does. The two faults have not been
-applied again with this model. A ``pipe_*`` run reports how many snoop commits changed a line
-state, and the random, hot and reset runs fail if none did.
+The rule 1 and rule 2 rows were measured on the tree with the registered snoop state write.
+Because that write lands one cycle after it is decided, rule 1 rests on the replay of a pass
+whose S1 read falls in the decision cycle, and the rule 1 fault takes the snoop write out of
+that check. In both runs the bench's own data checks passed, and only the assertions failed.
 
-A second rule 1 fault, which gave the pass write priority over the snoop write in the state
-flops, was caught by nothing, because the replay of rule 1 keeps the two writes from ever
-meeting. The copy-out half of rule 5 was not faulted.
+The line-state unit applies the pass and fill writes after the registered snoop write, so a
+pass would win over a snoop on the same way, against the priority that the specification
+gives. A fault of that kind was caught by nothing before the snoop write was registered,
+because rules 2 and 3 keep the two writes from ever meeting, and ``a_rule1_snoop_wins`` checks
+in every run that they never meet. The copy-out half of rule 5 was not faulted.
 
 Top-level checkers against RTL faults
 -------------------------------------
@@ -650,6 +939,26 @@ run with ``top_random_c2_s1``:
    * - response bound and watchdog
      - the bus port never presents an MSHR request
      - a load waits past the bound, then the watchdog ends the run
+
+``top_maint_miss_behind_c2`` aims a core miss at the cycle in which a walk pass of its set
+takes an MSHR for a dirty line. Only a walk pass can have a pass right behind it in S1, since
+nothing follows a thread's CBO directly. Each of 14 rounds dirties the four ways of set 4,
+cleans L1 0 once to learn each line's way from the walk monitor, touches the lines so that the
+last one is the pseudo-LRU victim, and cleans again with a miss to the set offered at one walk
+position of a sweep. The test fails unless a core pass was in S1 while a walk pass of its set
+took an MSHR. In seed 1 that happened 4 times. In round 10 the miss was behind the walk pass
+of the victim line itself, and it found every way of the set held by a CBO, because the MSHR
+file shows the CBO that S2 allocates to the S1 lookup in the same cycle, so it waited (seen in
+a trace of that round). The tag-pipeline checker asserts the outcome in every run
+(``a_cbo_line_kept``: a miss never evicts the line of a CBO that took an MSHR in the cycle
+before).
+
+``tsd_l1_write_chk``, bound to every L1, checks that an L1 orders no second WriteBack, or
+CleanShared or CleanInvalid that carries data, of a line until the memory side has
+acknowledged the first (``a_one_write_per_line``). It was seen to fire in
+``top_maint_reset_c2`` on a copy of an earlier tree that had neither guard against the case
+(see the known issues), at the commit of the second write, eight cycles before the AXI slave
+saw the second burst.
 
 The end-of-test check for requests that never got a response was not reached by any of these
 faults, because an earlier check or the watchdog ended the run first. One fault, removing the
@@ -697,72 +1006,159 @@ reasons coverage is not yet part of ``make ci``.
 Formal verification
 -------------------
 
-``make formal`` runs SymbiYosys on the bus fabric and the memory port. Each design is wrapped
-in a harness under ``formal/`` that drives its inputs freely within the bus rules and the AXI4
-slave rules, and checks immediate assertions. The fabric runs with two L1s and the memory
-side, narrowed to 3-bit line addresses and 8-bit data, and its grant bounds also with three
-L1s and the memory side, narrowed to 2-bit lines and 1-bit data. A grant-bound task watches one
+SymbiYosys proves properties of the bus fabric and the memory port. Each design is wrapped in a
+harness under ``formal/`` that drives its inputs freely within the bus rules and the AXI4 slave
+rules, and checks immediate assertions. The fabric runs with two L1s and the memory side,
+narrowed to 3-bit line addresses and 8-bit data, and its grant bounds also with three L1s and
+the memory side, narrowed to 2-bit lines and 1-bit data. A grant-bound task watches one
 requester, chosen freely at reset, holds its request until the grant and lets every other
 agent request, answer and kill freely. It checks only the bound, and leaves the other
 assertions to the safety task, so that it reaches a useful depth. The memory port runs with at
 most eight transactions in flight. Reset is applied in the first cycle only. Every property
 also exists as a concurrent assertion in the design's bound checker, which runs in every
-simulation (the grant bounds as ``a_held_bound`` and ``a_retry_bound`` in the fabric checker).
+simulation (the grant bounds as ``a_held_bound`` and ``a_retry_bound``, and the one-line
+property as ``a_one_data_txn_per_line``, in the fabric checker).
 
-.. list-table::
+``make formal`` is part of ``make ci``. It runs the tasks of the first table below,
+the tasks of each design in parallel (``FORMAL_JOBS``, 4 by default), and ``make formal-full``
+runs the tasks of the second table outside CI. Both use ``formal/run.sh``, which judges each
+task from its own log: a proof passes only on a k-induction proof, a bounded task only when
+the log shows its stated depth reached without a failure, and a cover task only when every
+cover is reached. A failed or undecided proof, a missing solver, a task error, a missing log
+and a task still running after ``FORMAL_TIMEOUT`` (900 seconds by default, 5,400 for
+``make formal-full``) fail the run.
+
+CI aims at about 8 minutes for ``make formal`` on 8 cores shared with coverage. On this tree
+``make formal`` passed all 11 tasks in 759 s on an 8-core machine at a load average of 50 to
+90 from other jobs, the memory port's ``bmc`` task the longest. Run one at a time at a load
+average of 6 to 76, the fabric's ``reach``, ``safety``, ``one_line``, ``retry`` and
+``progress_two`` took 11 to 47 s each and the memory port's tasks 19 to 193 s. An earlier
+run at a load average near 60 with the same tasks stopped two of them at the time limit, so on
+a machine loaded that heavily ``make formal`` can fail on time alone.
+
+.. list-table:: ``make formal``
    :header-rows: 1
-   :widths: 55 15 30
+   :widths: 46 12 20 22
 
    * - property
      - design
+     - task
      - result
    * - commits four cycles after their broadcast, in broadcast order
      - fabric
+     - ``safety``
      - proved (k-induction)
    * - no two transactions to one line in the window T to T+4
      - fabric
+     - ``safety``
      - proved (k-induction)
    * - at most one grant a cycle, only to a requester that asked, with its request
      - fabric
+     - ``safety``
      - proved (k-induction)
    * - a transaction ID granted only while free and freed exactly once
      - fabric
+     - ``safety``
      - proved (k-induction)
    * - a line's two beats back to back from one source
      - fabric
+     - ``safety``
+     - proved (k-induction)
+   * - no data transaction commits to a line while another one on that line is in progress,
+       whoever requests it
+     - fabric
+     - ``one_line``
      - proved (k-induction)
    * - a killed requester is broadcast within K + 7 + 5 (NumCores - 1 + B) + F
      - fabric
-     - bounded: 30 cycles with two L1s (``retry``) and with three L1s (``retry_three``)
+     - ``retry``, ``retry_three_ci``
+     - bounded: 30 cycles with two L1s, 27 with three
    * - a held request is broadcast within P + 6 + 5 (NumCores - 1 + B) + F, and a memory-side
        request within P + 6 + 5 NumCores + F
      - fabric
-     - bounded: 30 cycles with two L1s, without and with memory-side requests
-       (``progress_two``, ``progress_two_mem``), 29 cycles with three L1s and the memory
-       side (``progress_three_mem``)
+     - ``progress_two``, ``progress_two_mem_ci``, ``progress_three_mem_ci``
+     - bounded: 30 cycles with two L1s and no memory-side requests, 20 with two L1s and the
+       memory side, 20 with three L1s and the memory side
+   * - reach a commit, a killed retry, both beats of a line and an aged grant
+     - fabric
+     - ``reach``
+     - reached within 14 cycles
    * - AXI requests and write data held until ready with a stable payload, burst shape
      - memory port
+     - ``safety``
      - proved (k-induction)
    * - snoop answers at T+3, never shared or owner
      - memory port
+     - ``safety``
      - proved (k-induction)
    * - no AXI ID in use twice, two beats per accepted read, one completion per write
      - memory port
+     - ``bmc``
      - bounded, 15 cycles
-   * - every accepted read and write completes within a bound
+   * - reach a whole read, a whole write and its acknowledgment
      - memory port
-     - undecided, not run
+     - ``reach``
+     - reached within 18 cycles
 
-A bounded result holds only for traces of that many cycles from reset. With three L1s the
-held bound is 16 cycles for an L1 and 21 for the memory side, so a 29-cycle trace holds a
-whole violating wait only if the watched request starts within the first 11 cycles after
-reset (the first 6 for the memory side). That task took 31 minutes on a shared machine, the
-last cycle of depth 11 of them. The task catches the fault it was written for: with the
-arbiter from before design review DF-1, which took retries after a kill first and aged only
-blocked requesters, ``progress_three_mem`` fails at step 18.
+.. list-table:: ``make formal-full``
+   :header-rows: 1
+   :widths: 46 12 20 22
+
+   * - property
+     - design
+     - task
+     - result
+   * - a killed requester is broadcast within its bound, three L1s
+     - fabric
+     - ``retry_three``
+     - bounded, 30 cycles
+   * - a held request is broadcast within its bound, two L1s and the memory side
+     - fabric
+     - ``progress_two_mem``
+     - bounded, 30 cycles
+   * - a held request is broadcast within its bound, three L1s and the memory side
+     - fabric
+     - ``progress_three_mem``
+     - bounded, 29 cycles
+
+The memory port's end-to-end progress property (every accepted read and write completes within
+a bound) was not decided and is not run. ``make formal-full`` was not run to its end on the
+tree with the one-line property. Its tasks were last completed before it, and the results
+above are from that run.
+
+A bounded result holds only for traces of that many cycles from reset, so a trace of D cycles
+holds a whole violating wait only if the watched request starts within the first D - W - 2
+cycles, where W is its bound. With two L1s the held bound is 11 cycles for an L1 and 16 for the
+memory side, and with three L1s 16 and 21. The CI depths therefore cover L1 requests that start
+within the first 7 cycles with two L1s and within the first 2 cycles with three, and
+memory-side requests that start within the first 2 cycles with two L1s. The memory side with
+three L1s is checked only by ``make formal-full``, whose depths cover requests that start in
+the first 11 cycles for an L1 and the first 6 for the memory side. The retry bound with three
+L1s is 17 cycles from the kill, and the first kill comes at cycle 7, so ``retry_three_ci``
+covers only the kills of cycles 7 and 8, and ``retry_three`` those up to cycle 11. The deep
+tasks take most of their time in the last few cycles of depth: ``progress_three_mem`` took 31
+minutes on a shared machine, the last cycle of depth 11 of them. The task catches the fault it
+was written for: with the arbiter from before design review DF-1, which took retries after a
+kill first and aged only blocked requesters, ``progress_three_mem`` fails at step 18.
+
+The one-line task adds one rule for the agents to the harness: while an agent's own data
+transaction on a line is in progress, it answers kill to every broadcast of that line, its own
+later requests included, as an ordered MSHR or WriteBack must. A transaction is in progress
+from its commit to its last beat, or for a WriteBack and a CleanShared or CleanInvalid with an
+owner, to the acknowledgment that reaches its requester. The task then proves that the fabric
+turns those answers and its window into the property for every requester, the agent that holds
+the line included. Whether the L1s keep the rule is checked only by the concurrent assertion in
+simulation. The agents of the fabric bench keep the same rule, so the assertion holds in the
+``fabric`` tests as well. With the fault that drops the requester's own kill answer from the
+commit (applied to a copy), a bounded run of the task at 14 cycles fails at step 12. With an
+MSHR's own-request kill and the rule that keeps a way with a CBO in an MSHR from eviction both
+taken out of a copy of the L1, ``top_maint_c2`` and ``top_random_atomics_c2`` fail on the
+assertion, in the same cycle as the memory port's ``a_one_per_line``. With only one of the L1's
+own-request kills taken out (the MSHR's or the writeback buffer's), both tests pass (see
+:doc:`known_issues`).
 
 At the memory port, 15 cycles reach one complete read and one write acknowledgment, so its
-end-to-end properties rest on simulation. Formal is not yet part of ``make ci``.
+end-to-end properties rest on simulation.
 
 Mutation testing
 ----------------

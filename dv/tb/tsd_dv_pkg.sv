@@ -138,6 +138,19 @@ package tsd_dv_pkg;
   logic [1:0] axi_read_error_once[longint unsigned];
   logic [1:0] axi_write_error_once[longint unsigned];
 
+  // Maintenance walk waits in each L1's MSHR waiter order
+  int unsigned walk_waits[MaxCores];
+  longint walk_wait_longest[MaxCores];
+  int unsigned walk_overtaken_most[MaxCores];
+  longint walk_busy_cycles[MaxCores];
+  longint walk_crowded_cycles[MaxCores];
+  int unsigned walk_position[MaxCores];
+  bit walk_busy[MaxCores];
+  int unsigned walk_clean_way[longint unsigned];
+
+  // Core passes in S1 while a walk pass of their set took an MSHR in S2
+  int unsigned walk_miss_meets;
+
   // End-of-test handshake with the checker
   bit end_requested;
   bit end_done;
@@ -156,6 +169,7 @@ package tsd_dv_pkg;
   int unsigned hit_mix_misses = 0;
   int unsigned miss_target = 8;
   int unsigned stream_skew = 0;
+  int unsigned stream_offset = 0;
   int unsigned l2_sweep_cycles = 256;
   int unsigned misses_in_flight[MaxCores];
   bit drive_unready = 1'b0;
@@ -186,6 +200,7 @@ package tsd_dv_pkg;
   int unsigned sc_must_fail_count;
   int unsigned sc_window_fail_count;
   int unsigned sc_window_checks;
+  int unsigned sc_quiet_checks;
   int unsigned cbo_memory_checks;
   int unsigned cbo_memory_skipped;
 

@@ -235,6 +235,30 @@ module tsd_test_runner
       push_script(0, 2, make_req(OP_LOAD, line_addr(line, 2), 8'hff, '0));
       wait_idle("reload the poisoned line");
     end
+
+    // An LR that reads a poisoned word sets no reservation, so the SC right behind it fails
+    atomics_built = 1'b1;
+    log_events = 1'b1;
+    for (int core = 0; core < NumCores; core++) begin
+      longint unsigned line;
+      logic [63:0] data;
+      rsp_status_e status;
+      bit found;
+      line = (PoisonBase >> OffsetW) + 64 + core;
+      event_log.delete();
+      push_script(core, 1, make_req(OP_LR, line_addr(line, 1), 8'hff, '0));
+      push_script(core, 1, make_req(OP_SC, line_addr(line, 1), 8'hff, {$urandom, $urandom}));
+      wait_idle("LR and SC on a poisoned word");
+      found = find_response(core * ThreadsPerCore + 1, OP_LR, line, data, status);
+      expect_true(found && (status == RSP_POISON), $sformatf(
+                  "the LR of core %0d on a poisoned word answered %s", core, status.name()));
+      found = find_response(core * ThreadsPerCore + 1, OP_SC, line, data, status);
+      expect_true(
+          found && (status == RSP_OKAY) && (data == 64'd1), $sformatf(
+          "the SC of core %0d behind a poisoned LR answered 0x%0x %s", core, data, status.name()));
+    end
+    log_events = 1'b0;
+    atomics_built = 1'b0;
   endtask
 
   // Reset in the middle of traffic, then an access in the first cycle after it
@@ -273,6 +297,10 @@ module tsd_test_runner
       join
       wait_cycles(40 + (build_l2 ? l2_sweep_cycles : 0));
       drive_unready = 1'b0;
+      expect_true(
+          !slverr && (data == header("TSD_ID_VALUE")), $sformatf(
+          "the APB read of ID offered in reset %0d answered 0x%08x slverr %0d", round, data, slverr
+          ));
       for (int gid = 0; gid < Threads; gid++) begin
         expect_true(first_accept[gid] >= reset_release_cycle, $sformatf(
                     "thread %0d took no request within the wait after the reset", gid));
@@ -408,6 +436,7 @@ module tsd_test_runner
       "copyback_snoop": test_copyback_snoop();
       "load_merge": test_load_merge();
       "sc_upgrade_loses": test_sc_upgrade_loses();
+      "atomics_merge": test_atomics_merge();
       "victim_kill": test_victim_kill();
       "transit_hit": test_transit_hit();
       "merge_full": test_merge_full();
@@ -442,7 +471,11 @@ module tsd_test_runner
       "ecc": test_ecc();
       "err_saturate": test_err_saturate();
       "maint": test_maint();
+      "maint_traffic": test_maint(1'b1);
+      "maint_ops": test_maint_ops();
       "maint_reset": test_maint_reset();
+      "maint_stream": test_maint_stream();
+      "maint_miss_behind": test_maint_miss_behind();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();

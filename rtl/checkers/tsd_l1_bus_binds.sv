@@ -29,7 +29,10 @@ bind tsd_mshr_file tsd_mshr_file_chk #(
   .srv_step_i             (srv_step),
   .srv_merge_i            (srv_merge),
   .srv_idx_i              (srv_idx_q),
-  .srv_pos_i              (srv_pos_q)
+  .srv_pos_i              (srv_pos_q),
+  .mf_au_op_o             (mf_au_op_o),
+  .au_mf_ready_i          (au_mf_ready_i),
+  .au_mf_result_a2_i      (au_mf_result_a2_i)
 );
 
 bind tsd_snoop_pipe tsd_snoop_pipe_chk u_chk (
@@ -61,4 +64,13 @@ bind tsd_wb_buffer tsd_wb_buffer_chk #(
   .h4_wb_beat_ready_i  (h4_wb_beat_ready_i),
   .ent_q_i             (ent_q),
   .ent_d_i             (ent_d)
+);
+
+bind tsd_l1 tsd_l1_write_chk #(
+  .AgentId(AgentId)
+) u_write_chk (
+  .clk_i          (clk_i),
+  .rst_ni         (rst_ni),
+  .bus_l1_commit_i(bus_l1_commit_i),
+  .bus_l1_cmpl_i  (bus_l1_cmpl_i)
 );

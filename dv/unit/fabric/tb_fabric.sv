@@ -31,6 +31,16 @@ module tb_fabric;
     logic               needs_cmpl;
   } tid_info_t;
 
+  // A data transaction in progress, held by its requester until the last beat or the
+  // acknowledgment
+  typedef struct {
+    logic [LineAddrW-1:0] line;
+    logic [AgentW-1:0]    src;
+    logic [SrcTagW-1:0]   src_tag;
+    logic [TxnIdW-1:0]    tid;
+    logic                 needs_cmpl;
+  } held_t;
+
   logic                           clk;
   logic                           rst_n;
 
@@ -90,6 +100,7 @@ module tb_fabric;
   bus_cmpl_t                      cmpl_prev;
   bus_cmpl_t                      cmpl_drive;
   bus_cmpl_t                      cmpl_q             [       $];
+  held_t                          held_q             [       $];
   int unsigned                    broadcasts;
   int unsigned                    commits;
   int unsigned                    kills;
@@ -126,9 +137,14 @@ module tb_fabric;
     forever #5 clk = ~clk;
   end
 
-  tsd_bus_fabric #(
+  // Take the netlist of the fabric, which has no parameters, under TSD_NETLIST
+  tsd_bus_fabric
+`ifndef TSD_NETLIST
+  #(
     .NumCores(NumCores)
-  ) u_dut (
+  )
+`endif
+  u_dut (
     .clk_i               (clk),
     .rst_ni              (rst_n),
     .l1_bus_req_i        (l1_bus_req),
@@ -147,6 +163,17 @@ module tb_fabric;
     .bus_beat_o          (bus_beat),
     .bus_cmpl_o          (bus_cmpl)
   );
+
+  // Observe arbiter state for the fairness phase, which is not run on a netlist
+  logic              ids_next_valid;
+  logic [NumReq-1:0] arbiter_aged;
+`ifdef TSD_NETLIST
+  assign ids_next_valid = 1'b1;
+  assign arbiter_aged   = '0;
+`else
+  assign ids_next_valid = u_dut.u_ids.next_valid_q;
+  assign arbiter_aged   = u_dut.u_arbiter.aged_q;
+`endif
 
   // Connect the agents, with junk on agents 0 and 1 while the fabric is in reset
   always_comb begin
@@ -234,6 +261,13 @@ module tb_fabric;
     if ($urandom_range(0, 999) < kill_rate) begin
       if (!(knobs.solo && d.src == knobs.solo_agent)) begin
         d.kill[$urandom_range(0, NumReq-1)] = 1'b1;
+      end
+    end
+    // Kill every broadcast to a line while the requester of a data transaction on it waits
+    // for its completion, its own later requests included, as an ordered MSHR or WriteBack does
+    foreach (held_q[h]) begin
+      if (held_q[h].line == snoop.line) begin
+        d.kill[index_of(held_q[h].src)] = 1'b1;
       end
     end
     for (int unsigned a = 0; a < NumCores; a++) begin
@@ -329,6 +363,8 @@ module tb_fabric;
         src_tag: bus_commit.src_tag,
         needs_cmpl: !(bus_commit.cmd == CMD_READ_SHARED || bus_commit.cmd == CMD_READ_UNIQUE)
       };
+      held_q.push_back('{line: bus_commit.line, src: bus_commit.src, src_tag: bus_commit.src_tag,
+                         tid: bus_commit.tid, needs_cmpl: id_info[bus_commit.tid].needs_cmpl});
       if (bus_commit.cmd == CMD_WRITE_BACK) begin
         supplier = d.src;
       end else if (d.owner_agent >= 0) begin
@@ -342,6 +378,26 @@ module tb_fabric;
       supply_tid            <= bus_commit.tid;
     end
   endtask
+
+  // End a data transaction at its last beat, or at its acknowledgment if it needs one
+  function automatic void release_held_tid(input logic [TxnIdW-1:0] tid);
+    foreach (held_q[h]) begin
+      if (held_q[h].tid == tid && !held_q[h].needs_cmpl) begin
+        held_q.delete(h);
+        return;
+      end
+    end
+  endfunction
+
+  function automatic void release_held_cmpl(input bus_cmpl_t cmpl);
+    foreach (held_q[h]) begin
+      if (held_q[h].needs_cmpl && held_q[h].src == cmpl.dst && held_q[h].src_tag == cmpl.src_tag)
+      begin
+        held_q.delete(h);
+        return;
+      end
+    end
+  endfunction
 
   task automatic free_id(input logic [TxnIdW-1:0] tid);
     if (!id_busy[tid]) begin
@@ -417,6 +473,7 @@ module tb_fabric;
     recent_q     = {};
     order_q      = {};
     cmpl_q       = {};
+    held_q       = {};
     busy_count   = 0;
     full_history = 0;
     expect_beat  = '0;
@@ -499,6 +556,7 @@ module tb_fabric;
         end else if (bus_beat.beat != id_second[bus_beat.tid]) begin
           fail($sformatf("beat %0d of tid %0d out of order", bus_beat.beat, bus_beat.tid));
         end else if (bus_beat.beat) begin
+          release_held_tid(bus_beat.tid);
           if (id_info[bus_beat.tid].needs_cmpl) begin
             cmpl_q.push_back('{valid: 1'b1, dst: id_info[bus_beat.tid].src,
                              src_tag: id_info[bus_beat.tid].src_tag, err: 1'b0});
@@ -603,7 +661,7 @@ module tb_fabric;
           solo_run = 1'b0;
         end else begin
           solo_mem += bus_mem_grant;
-          solo_stalls += !u_dut.u_ids.next_valid_q;
+          solo_stalls += !ids_next_valid;
           for (int unsigned o = 0; o < NumReq; o++) begin
             if (o != s && agent_grant[o] && aged_prev[o]) begin
               solo_overtaken++;
@@ -611,7 +669,7 @@ module tb_fabric;
           end
         end
       end
-      aged_prev = u_dut.u_arbiter.aged_q;
+      aged_prev = arbiter_aged;
 
       // Grant bound bookkeeping
       for (int unsigned a = 0; a < NumCores; a++) begin
@@ -632,6 +690,7 @@ module tb_fabric;
       end
       cmpl_prev = mem_bus_cmpl;
       if (cmpl_q.size() > 0 && $urandom_range(0, 1) == 1) begin
+        release_held_cmpl(cmpl_q[0]);
         cmpl_drive <= cmpl_q.pop_front();
       end else begin
         cmpl_drive <= '0;
@@ -935,6 +994,11 @@ module tb_fabric;
     if (phase == "all" || phase == "exhaust") phase_exhaust();
     if (phase == "all" || phase == "contention") phase_contention();
     if (phase == "all" || phase == "reset") phase_reset();
+`ifdef TSD_NETLIST
+    if (phase == "fairness") begin
+      $fatal(1, "tb_fabric: the fairness phase reads arbiter state that a netlist does not have");
+    end
+`endif
     if (phase == "fairness") phase_fairness();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
