@@ -123,7 +123,7 @@ module tsd_mshr_waiters
     end
     if (result_valid && result_refused && !(|(result_slot & waiting_q))) begin
       oldest_d = oldest_stay | (result_slot & {Waiters{!(|waiting_kept)}});
-    end else if (result_valid && !result_refused) begin
+    end else if (result_valid && !result_refused && !result_kept) begin
       oldest_d = oldest_gone;
     end else begin
       oldest_d = oldest_stay;
