@@ -43,9 +43,17 @@ Targets not met
        the stage itself.
        Two cores and the bus-only build meet the target.
    * - L1 timing before repair
-     - ``make synth`` closes the L1 by 53 ps by the layout estimate. With ideal clocks before
-       repair the worst path misses by 157 ps (snoop S1 register to the store buffer), the
-       snoop input by 146 ps and the core request input by 94 ps.
+     - ``make synth`` closes the L1 by 19 ps by the layout estimate. With ideal clocks before
+       repair three groups of paths still miss, with a total negative slack of 3,822 ps: a
+       thread queue register to the data macro write enables (-60 ps), ``bus_l1_snoop_i`` to a
+       store-buffer entry (-59 ps) and ``core_l1_req_i`` to the data macro write enables
+       (-59 ps). Timing the written netlist again with the same libraries also shows an MSHR
+       entry to the oldest MSHR waiter at -121 ps, which the run's own reports do not list.
+       The S0 pick from the thread queues needs its candidates registered a cycle ahead. Two
+       further changes were taken out again: a bank claim from S0 that let the side port and
+       the macro enables wait for no pass decision (the eight-core accept rate fell to 0.892
+       against 0.9), and an S2 window check from T+1 instead of T, which changes hazard rule 3
+       and fails the unit testbench's store-against-snoop check.
    * - L2 bank timing before repair
      - ``make synth`` (L2 bank part) meets the clock for one L2 bank by 17 ps by the layout
        estimate. With ideal clocks before repair the AXI read data misses by 158 ps through
@@ -167,6 +175,16 @@ Weaknesses not yet mended
        ``top_random_atomics_c2`` still pass, because a way with a CBO in an MSHR is never a
        victim and the case no longer arises on their seeds. With that guard also taken out,
        both tests fail on ``a_one_data_txn_per_line``.
+   * - Pipeline model and the timing changes
+     - To meet the clock the pipeline now drops an SC's intended state when the SC fails
+       (rule 4), holds the way of a CBO in S2 before it allocates, frees victim entries a cycle
+       after the completion, updates replacement a cycle after the pass, and leaves the slot
+       of an acceptance-cycle load empty when the load turns out unable to bypass.
+       The pipeline model (``model/tsd_pipeline.m``) does not have these changes, and
+       ``make model`` was not run after them.
+   * - Response-time bound and the registered completion
+     - A WriteBack's kills now last one cycle longer, because the writeback buffer registers
+       the completion. The bound's kill rounds were not recomputed for it.
    * - Acceptance-cycle bypass of a load
      - A fault that removes the same-line condition from the bypass passed
        ``top_random_c2_s1`` and ``top_sets_c8``. Either the other conditions cover it or no

@@ -12,53 +12,49 @@ module tsd_atomics_alu
 
   localparam int unsigned HalfW = WordW / 2;
 
-  logic                  wide;
-  logic                  high;
-  logic                  is_signed;
-  logic [HalfW-1:0]      memory_half;
-  logic [HalfW-1:0]      operand_half;
-  logic [WordW-1:0]      a;
-  logic [WordW-1:0]      b;
-  logic [WordW-1:0]      sum;
-  logic [WordW:0]        difference;
-  logic                  a_less;
-  logic [WordW-1:0]      value;
+  logic             wide;
+  logic             is_signed;
+  logic [HalfW:0]   low_sum;
+  logic [HalfW-1:0] high_sum;
+  logic [HalfW-1:0] high_sum_carry;
+  logic [WordW-1:0] sum;
+  logic             high_less;
+  logic             high_equal;
+  logic             low_less;
+  logic             a_less;
+  logic [WordW-1:0] value;
 
   assign wide      = (be_i == 8'hff);
-  assign high      = be_i[4];
   assign is_signed = (amo_fn_i == AMO_MIN) || (amo_fn_i == AMO_MAX);
 
-  // Take a word operation's operands from its half and extend them to 64 bits
-  assign memory_half  = high ? memory_i[WordW-1:HalfW] : memory_i[HalfW-1:0];
-  assign operand_half = high ? operand_i[WordW-1:HalfW] : operand_i[HalfW-1:0];
+  // Add and compare the operands by halves, the high half for both carries, since a 64-bit
+  // carry chain does not fit the stage at the slow corner. The operands come in already taken
+  // from their half and extended.
+  assign low_sum        = {1'b0, memory_i[HalfW-1:0]} + {1'b0, operand_i[HalfW-1:0]};
+  assign high_sum       = memory_i[WordW-1:HalfW] + operand_i[WordW-1:HalfW];
+  assign high_sum_carry = HalfW'(({memory_i[WordW-1:HalfW], 1'b1}
+                                  + {operand_i[WordW-1:HalfW], 1'b1}) >> 1);
+  assign sum            = {low_sum[HalfW] ? high_sum_carry : high_sum, low_sum[HalfW-1:0]};
 
-  always_comb begin
-    if (wide) begin
-      a = memory_i;
-      b = operand_i;
-    end else begin
-      a = {{HalfW{is_signed && memory_half[HalfW-1]}}, memory_half};
-      b = {{HalfW{is_signed && operand_half[HalfW-1]}}, operand_half};
-    end
-  end
-
-  // Compare through one 65-bit subtract, sign bits extended only for min and max
-  assign sum        = a + b;
-  assign difference = {is_signed && a[WordW-1], a} - {is_signed && b[WordW-1], b};
-  assign a_less     = difference[WordW];
+  assign high_less  = is_signed
+                    ? ($signed(memory_i[WordW-1:HalfW]) < $signed(operand_i[WordW-1:HalfW]))
+                    : (memory_i[WordW-1:HalfW] < operand_i[WordW-1:HalfW]);
+  assign high_equal = memory_i[WordW-1:HalfW] == operand_i[WordW-1:HalfW];
+  assign low_less   = memory_i[HalfW-1:0] < operand_i[HalfW-1:0];
+  assign a_less     = high_less || (high_equal && low_less);
 
   always_comb begin
     unique case (amo_fn_i)
-      AMO_SWAP: value = b;
+      AMO_SWAP: value = operand_i;
       AMO_ADD:  value = sum;
-      AMO_XOR:  value = a ^ b;
-      AMO_AND:  value = a & b;
-      AMO_OR:   value = a | b;
+      AMO_XOR:  value = memory_i ^ operand_i;
+      AMO_AND:  value = memory_i & operand_i;
+      AMO_OR:   value = memory_i | operand_i;
       AMO_MIN,
-      AMO_MINU: value = a_less ? a : b;
+      AMO_MINU: value = a_less ? memory_i : operand_i;
       AMO_MAX,
-      AMO_MAXU: value = a_less ? b : a;
-      default:  value = b;
+      AMO_MAXU: value = a_less ? operand_i : memory_i;
+      default:  value = operand_i;
     endcase
   end
 

@@ -116,9 +116,11 @@ package tsd_pipe_pkg;
     logic [WordW-1:0]   data;
   } cp_cand_t;
 
-  // Load offered to S0 in its acceptance cycle
+  // Load offered to S0 in its acceptance cycle. Arriving marks a load at the port of a thread
+  // that could take it, before the checks of its bytes and line, and is used to read early.
   typedef struct packed {
     logic               valid;
+    logic               arriving;
     logic [ThreadW-1:0] thread;
     logic [QueueW-1:0]  idx;
     logic [ReqTagW-1:0] tag;
@@ -126,9 +128,11 @@ package tsd_pipe_pkg;
     logic [ByteEnW-1:0] be;
   } cp_bypass_t;
 
-  // Queue entry taken by S0
+  // Queue entry taken by S0. Bypass marks the load on the bypass, which is issued apart from
+  // valid, thread and index because it comes late in the cycle.
   typedef struct packed {
     logic               valid;
+    logic               bypass;
     logic [ThreadW-1:0] thread;
     logic [QueueW-1:0]  idx;
   } tp_issue_t;
