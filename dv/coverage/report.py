@@ -84,7 +84,8 @@ def read_exclusions(path, root):
 
 def cover_name(point):
     """Name of a cover property (module.label) or covergroup bin (module.group.point.bin)."""
-    module = point.get("page", "").split("/")[-1]
+    # Drop the suffix that Verilator gives each parameter set of a module (tsd_l1__Az2)
+    module = point.get("page", "").split("/")[-1].split("__")[0]
     if point["t"] == "covergroup":
         return f"{point['f'].split('/')[-1].rsplit('.', 1)[0]}.{point['h']}"
     return f"{module}.{point['o']}"
