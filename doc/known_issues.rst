@@ -174,6 +174,18 @@ Weaknesses not yet mended
        asynchronous reset keep their random value until the first clock edge and the register
        block checker's ``a_reset_ready`` fails in that cycle (``top_smoke_c2``, seed 1). The
        tests of ``make test`` start from random state in the simulator, where they pass.
+   * - Bus data differs from the line under Verilator
+     - In ``make coverage``, ``top_random_atomics_l2_c2`` (seed 6) fails at cycle 1716: the
+       data of a ReadShared of line 0x10105 on the bus is 0x3d4a27ecc2baa61d in word 0, where
+       the line held 0x3d4a27ecc2baa185 at its commit. The same test passes in the simulator
+       from random state. It was not investigated, so a data corruption in the L2 build is not
+       ruled out. ``make coverage`` fails on it and ``make coverage-ci`` leaves it out.
+   * - Reset sweep under Verilator
+     - In ``make coverage`` the four ``top_reset_sweep`` tests fail at the first reset under
+       traffic (cycle 504 at two cores, 375 at eight): a core port is ready or responds, the
+       AXI master is ready for R or B, or the APB port is ready while in reset. They pass in the
+       simulator. The cause, Verilator's model of the asynchronous reset or the RTL, was not
+       found. ``make coverage`` fails on them and ``make coverage-ci`` leaves them out.
    * - Coherence unit bench under Verilator
      - The Verilator build of ``tb_coh`` had not finished after more than 20 minutes of
        processor time and was stopped, so ``coh_unit``, ``coh_random_s1`` and
