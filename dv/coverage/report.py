@@ -152,7 +152,8 @@ def main():
     parser.add_argument("--root", default=".")
     parser.add_argument("--minimum", type=float, default=90.0)
     parser.add_argument("--uncovered", help="file to list unhit lines and branches in")
-    parser.add_argument("--known-uncovered", default="dv/coverage/known_uncovered.list")
+    parser.add_argument("--known-uncovered", action="append",
+                        help="list of cover points known not to be hit, may be given again")
     parser.add_argument("--known-issues", default="doc/known_issues.rst")
     parser.add_argument("--report-only", action="store_true")
     args = parser.parse_args()
@@ -237,7 +238,13 @@ def main():
     print()
 
     # Report every cover point with its count and, when unhit, whether it is listed
-    known, known_problems = read_known_uncovered(args.known_uncovered)
+    known = {}
+    known_problems = []
+    for path in args.known_uncovered or ["dv/coverage/known_uncovered.list"]:
+        entries, entry_problems = read_known_uncovered(path)
+        known.update(entries)
+        known_problems.extend(entry_problems)
+    lists = " and ".join(args.known_uncovered or ["dv/coverage/known_uncovered.list"])
     print(f"coverage: cover points ({len(cover_counts)}, {len(known)} listed as not yet hit)")
     for name in sorted(cover_counts):
         count = cover_counts[name]
@@ -250,7 +257,7 @@ def main():
     if not cover_counts:
         print("  none found in the tests run")
     for name in sorted(set(known) - set(cover_counts)):
-        known_problems.append(f"{args.known_uncovered} names {name}, which no test bench has")
+        known_problems.append(f"{lists} name {name}, which no test bench has")
     for problem in known_problems:
         print(f"  error: {problem}")
     print()
@@ -288,8 +295,7 @@ def main():
         failures.append(f"{len(missed)} cover points were never hit and are not listed")
     stale = [name for name, count in cover_counts.items() if count and name in known]
     if stale:
-        failures.append(f"{len(stale)} listed cover points were hit; take them off "
-                        f"{args.known_uncovered}")
+        failures.append(f"{len(stale)} listed cover points were hit; take them off {lists}")
     for failure in failures:
         print(f"coverage: FAIL {failure}")
     if not failures:
