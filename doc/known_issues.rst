@@ -90,6 +90,41 @@ Failing tests
    * - ``top_perf_accept_l2_c8``, ``top_perf_stream_binv_l2_c8``
      - Targets not met (see above).
 
+Cover points not hit
+--------------------
+
+These cover points of the test plan were not hit by the tests that ran in ``make coverage``.
+Each is named, with its reason, in ``dv/coverage/known_uncovered.list``, so the run reports it
+without failing. None was shown to be unreachable, so each wants a directed test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - group
+     - points not hit
+   * - line state x processor event
+     - cbo.zero in ``LS_COPY_I``, and cbo.clean, cbo.inval and cbo.zero in ``LS_UPG_O``
+   * - line state x snoop command
+     - another agent's command meeting this cache's line: CleanInvalid in ``LS_COPY_I``,
+       CleanShared, MakeInvalid and MakeUnique in ``LS_COPY_O``, MakeInvalid in ``LS_E``
+       (answer and commit), MakeInvalid committing on ``LS_UPG_O``, MakeUnique in
+       ``LS_UPG_S``, and an Upgrade granted after its requester lost the line meeting the new
+       holder in ``LS_E`` or ``LS_M``
+   * - kill reasons
+     - the own-Upgrade kill alone
+   * - MSHR and errors
+     - an errored fill with exactly three targets, a reset while an MSHR snarfs
+   * - writeback buffer
+     - an own request killed by this cache's ordered WriteBack
+   * - pipeline hazards
+     - rule 1 (a commit and a pass writing one line's state in one cycle), a fill and a pass
+       writing state in one set in one cycle
+   * - ordering
+     - an aq request while a release of its thread is pending
+   * - bus
+     - all 64 transaction IDs busy
+
 Weaknesses not yet mended
 -------------------------
 
@@ -216,9 +251,10 @@ Checks not yet run
      - ``make formal`` runs by hand and was not run on this tree. It joins ``make ci`` once
        every unit runs at the top level, which waits for the L2 maintenance walk.
    * - Coverage in CI on a CI machine
-     - ``make ci`` runs ``make coverage-ci``. Its time on an eight-core CI machine is estimated
-       from the processor time measured on a shared machine (test plan, Coverage), not
-       measured.
+     - ``make ci`` runs ``make coverage-ci``, which leaves out the eight-core L2 bench, the
+       coherence unit bench and the tests that fail under Verilator. Its time on an eight-core
+       CI machine (about 13 minutes) is estimated from the processor time measured on a shared
+       machine (test plan, Coverage), not measured.
    * - Protocol models
      - ``make model`` and ``make model-cex`` were not run after the registered snoop write.
    * - Place and route, equivalence, gate-level simulation

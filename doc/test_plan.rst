@@ -200,8 +200,10 @@ MSHR merging and loads in transition
 ------------------------------------
 
 These tests show each merge case through the perform record (an event whose ``src`` is
-``PERF_SRC_LBUF`` is an MSHR target), the L1's bus request and answer (``tsd_merge_mon``, bound to every L1)
-and the bus commits. An MSHR is named by its line and by the source tag of its transaction. Each sweeps the arrival time of the second request and must see its case
+``PERF_SRC_LBUF`` is an MSHR target), the L1's bus request and answer (``tsd_merge_mon``,
+bound to every L1)
+and the bus commits. An MSHR is named by its line and by the source tag of its transaction.
+Each sweeps the arrival time of the second request and must see its case
 in at least one round.
 
 .. list-table::
@@ -727,11 +729,41 @@ Coverage
 --------
 
 ``make coverage`` builds every bench of ``dv/tests.list`` under Verilator with line and branch
-coverage of ``rtl/`` (the macro models and the checkers are left out), runs each with its
-seed from a random initial state, merges the passing runs and reports per file. A bench that
-fails to build or run, a missing report section or a figure under 90 percent fails the run.
-No line is excluded. The last full run, on the tree with atomics, CBOs and target merging not
-yet wired in, measured:
+coverage of ``rtl/`` (the macro models and the checkers are left out) and with the cover
+points, runs each test with its seed, and merges the passing runs with a census of each build.
+A census is ``tsd_top`` built once per build and never clocked, so code that no test reaches
+still counts against the figures. Every variable starts at zero (see :doc:`known_issues`). A
+known failure of ``dv/known_failures.list`` that fails is named in the log and left out of the
+merge. The report, ``build/cov/report.txt``, gives lines and branches per file, per directory
+and in total, the exclusions of ``dv/coverage_exclusions.txt`` with their reasons, and every
+cover point with its hit count. The unhit lines and branches are listed in
+``build/cov/uncovered.txt``.
+
+The run fails on any of these:
+
+* a bench that does not build, a census that does not run, or a test that fails and is not a
+  known failure,
+* a report without its files, units, exclusions or cover points section, or an exclusion
+  whose text is no longer on its line,
+* a cover point never hit that ``dv/coverage/known_uncovered.list`` does not name, or a named
+  point that was hit,
+* line or branch coverage under 90 percent. While the "Targets not met" section of
+  :doc:`known_issues` names ``make coverage``, such a shortfall is printed and the run goes
+  on, so the other checks still fail the run.
+
+``make ci`` runs ``make coverage-ci``, which is the same run without the tests of
+``dv/coverage/ci_skip.list``. No line is excluded.
+
+The figures below come from one ``make coverage`` run on this tree with 4 jobs, reused across
+two attempts on a shared machine. Of the 204 tests of ``dv/tests.list``, 186 passed and are
+merged. Nine failed and are left out: the four known failures ``top_copyback_snoop_l2_c2``,
+``top_copyback_snoop_l2_c8``, ``top_perf_accept_l2_c8`` and ``top_perf_stream_binv_l2_c8``,
+and five tests that fail only under Verilator (``top_random_atomics_l2_c2`` and the four
+``top_reset_sweep`` tests, see :doc:`known_issues`). Three were not built (``coh_unit``,
+``coh_random_s1``, ``coh_random_s2``), and six had not finished when the run was stopped
+(``mem_port_s1``, ``mem_port_s7``, ``pipe_transit``, ``top_random_merge_l2_c8`` and the known
+failures ``top_maint_l2_c2`` and ``top_maint_l2_c8``). No line is excluded. ``make
+coverage-ci`` gives the same figures from the same runs without its skipped tests.
 
 .. list-table::
    :header-rows: 1
@@ -741,26 +773,43 @@ yet wired in, measured:
      - lines
      - branches
    * - ``rtl/common``
-     - 65 of 65 (100.0%)
-     - 39 of 39 (100.0%)
+     - 75 of 75 (100.0%)
+     - 41 of 41 (100.0%)
    * - ``rtl/l1``
-     - 1,632 of 1,635 (99.8%)
-     - 596 of 599 (99.5%)
+     - 2,532 of 2,547 (99.4%)
+     - 905 of 916 (98.8%)
    * - ``rtl/bus``
-     - 206 of 206 (100.0%)
-     - 61 of 61 (100.0%)
+     - 215 of 215 (100.0%)
+     - 62 of 62 (100.0%)
+   * - ``rtl/l2``
+     - 800 of 806 (99.3%)
+     - 317 of 324 (97.8%)
    * - ``rtl/mem``
-     - 263 of 263 (100.0%)
-     - 140 of 141 (99.3%)
-   * - all
-     - 2,166 of 2,169 (99.9%)
-     - 836 of 840 (99.5%)
+     - 502 of 515 (97.5%)
+     - 235 of 246 (95.5%)
+   * - ``all``
+     - 4,124 of 4,158 (99.2%)
+     - 1,560 of 1,589 (98.2%)
+
+The run counts 406 cover points, which include the cover statements of the bound checkers. 384
+were hit. The 22 that were not are listed in ``dv/coverage/known_uncovered.list`` and in
+:doc:`known_issues`.
+
+The time of CI is estimated from processor time, because the machine the run was measured on
+was shared and loaded (load average 50 to 160). Verilating the 16 benches and the two censuses
+took 1,137 s of processor time, the longest single model 317 s (``tsd_tb_l2_c8``). Compiling
+them took at least 2,966 s, and the test runs that finished took 2,932 s. On eight cores the
+full list would take about 18 minutes (longest model, then compiling and running spread over
+eight cores), which with the 16 minutes of the other ``make ci`` targets exceeds half an hour.
+``make coverage-ci`` therefore leaves out the eight-core L2 bench, the coherence unit bench
+and the tests that fail under Verilator (``dv/coverage/ci_skip.list`` gives each reason). Its
+runs take 1,866 s of processor time and its longest model 292 s. Taking the compile time as
+proportional to the Verilator time, it is estimated at about 13 minutes, so ``make ci`` should
+take about 29 minutes. This estimate has not been checked on a CI machine.
 
 Verilator places coverage points only on procedural statements and on the arms of ``if``,
 ``case`` and ``?:``, so continuous assignments are not counted and the figures cover about
-2,200 of the 9,200 lines of RTL. The test plan's cover points are not yet written as
-covergroups or cover properties, so the run reports none and exits with a failure. For both
-reasons coverage is not yet part of ``make ci``.
+4,200 of the 13,800 lines of RTL.
 
 Formal verification
 -------------------
