@@ -95,7 +95,7 @@ if [ -n "$skip_list" ]; then
   done
   while read -r name _; do
     [ -n "$name" ] || continue
-    printf '%s\n' "${tests[@]}" | grep -q -E "^$name\s" ||
+    grep -q -E "^$name\s" "$list" ||
       { echo "coverage: $skip_list names $name, which $list does not hold"; exit 1; }
   done < <(grep -v -E '^\s*(#|$)' "$skip_list")
   tests=("${kept[@]}")
