@@ -94,6 +94,41 @@ Failing tests
    * - ``top_perf_accept_l2_c8``, ``top_perf_stream_binv_l2_c8``
      - Targets not met (see above).
 
+Cover points not hit
+--------------------
+
+These cover points of the test plan were not hit by the tests that ran in ``make coverage``.
+Each is named, with its reason, in ``dv/coverage/known_uncovered.list``, so the run reports it
+without failing. None was shown to be unreachable, so each wants a directed test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - group
+     - points not hit
+   * - line state x processor event
+     - cbo.zero in ``LS_COPY_I``, and cbo.clean, cbo.inval and cbo.zero in ``LS_UPG_O``
+   * - line state x snoop command
+     - another agent's command meeting this cache's line: CleanInvalid in ``LS_COPY_I``,
+       CleanShared, MakeInvalid and MakeUnique in ``LS_COPY_O``, MakeInvalid in ``LS_E``
+       (answer and commit), MakeInvalid committing on ``LS_UPG_O``, MakeUnique in
+       ``LS_UPG_S``, and an Upgrade granted after its requester lost the line meeting the new
+       holder in ``LS_E`` or ``LS_M``
+   * - kill reasons
+     - the own-Upgrade kill alone
+   * - MSHR and errors
+     - an errored fill with exactly three targets, a reset while an MSHR snarfs
+   * - writeback buffer
+     - an own request killed by this cache's ordered WriteBack
+   * - pipeline hazards
+     - rule 1 (a commit and a pass writing one line's state in one cycle), a fill and a pass
+       writing state in one set in one cycle
+   * - ordering
+     - an aq request while a release of its thread is pending
+   * - bus
+     - all 64 transaction IDs busy
+
 Weaknesses not yet mended
 -------------------------
 
@@ -254,6 +289,18 @@ Weaknesses not yet mended
        asynchronous reset keep their random value until the first clock edge and the register
        block checker's ``a_reset_ready`` fails in that cycle (``top_smoke_c2``, seed 1). The
        tests of ``make test`` start from random state in the simulator, where they pass.
+   * - Bus data differs from the line under Verilator
+     - In ``make coverage``, ``top_random_atomics_l2_c2`` (seed 6) fails at cycle 1716: the
+       data of a ReadShared of line 0x10105 on the bus is 0x3d4a27ecc2baa61d in word 0, where
+       the line held 0x3d4a27ecc2baa185 at its commit. The same test passes in the simulator
+       from random state. It was not investigated, so a data corruption in the L2 build is not
+       ruled out. ``make coverage`` fails on it and ``make coverage-ci`` leaves it out.
+   * - Reset sweep under Verilator
+     - In ``make coverage`` the four ``top_reset_sweep`` tests fail at the first reset under
+       traffic (cycle 504 at two cores, 375 at eight): a core port is ready or responds, the
+       AXI master is ready for R or B, or the APB port is ready while in reset. They pass in the
+       simulator. The cause, Verilator's model of the asynchronous reset or the RTL, was not
+       found. ``make coverage`` fails on them and ``make coverage-ci`` leaves them out.
    * - Coherence unit bench under Verilator
      - The Verilator build of ``tb_coh`` had not finished after more than 20 minutes of
        processor time and was stopped, so ``coh_unit``, ``coh_random_s1`` and
@@ -281,9 +328,10 @@ Checks not yet run
    * - check
      - state
    * - Coverage in CI on a CI machine
-     - ``make ci`` runs ``make coverage-ci``. Its time on an eight-core CI machine is estimated
-       from the processor time measured on a shared machine (test plan, Coverage), not
-       measured.
+     - ``make ci`` runs ``make coverage-ci``, which leaves out the eight-core L2 bench, the
+       coherence unit bench and the tests that fail under Verilator. Its time on an eight-core
+       CI machine (about 13 minutes) is estimated from the processor time measured on a shared
+       machine (test plan, Coverage), not measured.
    * - Protocol model with merged LR and SC
      - The protocol model has rules for an LR or SC that joins a live read entry. One run of
        it on a single thread was stopped by a 30-minute limit after 3.1 million states without
