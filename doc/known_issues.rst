@@ -77,6 +77,15 @@ Layout sign-off
 
    * - block or unit
      - state (``make pnr``)
+   * - ``tsd_data_array``
+     - Routed with no DRC violation and setup met (+106.70 ps at WC), but hold fails at both
+       corners: -36.54 ps at BC and -20.97 ps at WC, on at least eight pins of each corner.
+       The worst runs from the input ``h4_da_side_req_i[204]`` through the write-data SECDED
+       encoder (XOR2x2) and the write-data select (AO32x1) to ``wd_in[32]`` of a
+       ``fakeram7_128x64`` macro, and at WC also to ``addr_in[5]``. The macros' clock pins sit
+       138 ps into the clock tree at BC, while the input's 50 ps minimum delay counts from the
+       ideal clock edge, so the repair would have to pad these inputs by that much. The fix is
+       left to the RTL (a register between the side port and the macro inputs).
    * - ``tsd_l2_tags``, ``tsd_snoop_pipe``
      - Detailed routing finishes with DRC violations at the pin edges of the
        ``fakeregfile_128x64`` macros: 1,855 in the L2 tags (16 macros, 1,411 of them against
@@ -205,8 +214,7 @@ Checks not yet run
      - ``make model`` and ``make model-cex`` were not run after the registered snoop write.
    * - Units not yet laid out
      - ``tsd_tag_pipe`` (L1), the largest unit, has not been through ``make pnr``.
-       ``tsd_data_array`` (L1) and ``tsd_l2_data`` (48 RAM macros) were started but had not
-       finished. ``tsd_mshr_file`` passes but is itself 42,515 cells, past the 40,000 at which
+       ``tsd_l2_data`` (48 RAM macros) was started but had not finished. ``tsd_mshr_file`` passes but is itself 42,515 cells, past the 40,000 at which
        a unit would be split further. The blocks and units in the README's table
        were laid out by four calls of ``make pnr``, each on a part of the list
        (``PNR_BLOCKS``), at most two at a time on one core each, so no single call has run the
