@@ -214,9 +214,9 @@ Checks not yet run
      - ``make model`` and ``make model-cex`` were not run after the registered snoop write.
    * - Units not yet laid out
      - ``tsd_tag_pipe`` (L1), the largest unit, has not been through ``make pnr``.
-       ``tsd_l2_data`` (48 RAM macros) was started but had not finished. ``tsd_mshr_file`` passes but is itself 42,515 cells, past the 40,000 at which
+       ``tsd_mshr_file`` passes but is itself 42,515 cells, past the 40,000 at which
        a unit would be split further. The blocks and units in the README's table
-       were laid out by four calls of ``make pnr``, each on a part of the list
+       were laid out by five calls of ``make pnr``, each on a part of the list
        (``PNR_BLOCKS``), at most two at a time on one core each, so no single call has run the
        whole list.
    * - Layout of the L1 and the L2 bank as wholes
