@@ -213,7 +213,7 @@ Checks not yet run
    * - Protocol models
      - ``make model`` and ``make model-cex`` were not run after the registered snoop write.
    * - Units not yet laid out
-     - ``tsd_tag_pipe`` (L1), the largest unit, has not been through ``make pnr``.
+     - ``tsd_tag_pipe`` (L1) has not been through ``make pnr``.
        ``tsd_mshr_file`` passes but is itself 42,515 cells, past the 40,000 at which
        a unit would be split further. The blocks and units in the README's table
        were laid out by five calls of ``make pnr``, each on a part of the list
