@@ -3,7 +3,7 @@
 #
 # Usage: tools/pnr.sh BLOCK [CORES]. Synthesizes BLOCK with gatesyn from syn/config.mk and
 # takes it through laypnr under OpenROAD-flow-scripts to a routed, filled layout in
-# build/pnr/BLOCK. The figures go to build/pnr/BLOCK/summary.txt.
+# build/pnr/BLOCK. pnr_summary.sh reads the sign-off figures from its reports.
 
 set -euo pipefail
 
