@@ -212,13 +212,11 @@ Checks not yet run
        maintenance walk, and once the test plan's cover points are written.
    * - Protocol models
      - ``make model`` and ``make model-cex`` were not run after the registered snoop write.
-   * - Units not yet laid out
-     - ``tsd_tag_pipe`` (L1) has not been through ``make pnr``.
-       ``tsd_mshr_file`` passes but is itself 42,515 cells, past the 40,000 at which
-       a unit would be split further. The blocks and units in the README's table
-       were laid out by five calls of ``make pnr``, each on a part of the list
-       (``PNR_BLOCKS``), at most two at a time on one core each, so no single call has run the
-       whole list.
+   * - One call of ``make pnr``
+     - The blocks and units in the README's table were laid out by six calls of ``make pnr``,
+       each on a part of the list (``PNR_BLOCKS``), at most two at a time, so no single call
+       has run the whole list. ``tsd_mshr_file`` passes but is itself 42,515 cells, past the
+       40,000 at which a unit would be split further.
    * - Layout of the L1 and the L2 bank as wholes
      - Both are past 40,000 cells, so ``make pnr`` lays them out unit by unit. The logic that
        each holds outside its units is not laid out (in the L1 the error-event queue and the
