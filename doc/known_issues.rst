@@ -190,7 +190,7 @@ Checks not yet run
        test plan's cover points are written.
    * - Deepest fabric grant bound
      - ``make formal-full`` was stopped with ``progress_three_mem`` at 26 of its 29 cycles on
-       this tree, which a run takes more than half an hour to finish on a shared machine.
+       this tree. An earlier run of that task took 31 minutes on a shared machine.
    * - Place and route, equivalence, gate-level simulation
      - ``make pnr`` is not written. No routed netlist exists, so no equivalence check and no
        netlist simulation from unknown state has been run.
