@@ -189,7 +189,7 @@ Checks not yet run
        every unit runs at the top level, which waits for the L2 maintenance walk, and once the
        test plan's cover points are written.
    * - Deepest fabric grant bound
-     - ``make formal-full`` was stopped with ``progress_three_mem`` at 26 of its 29 cycles on
+     - ``make formal-full`` was stopped with ``progress_three_mem`` at 27 of its 29 cycles on
        this tree. An earlier run of that task took 31 minutes on a shared machine.
    * - Place and route, equivalence, gate-level simulation
      - ``make pnr`` is not written. No routed netlist exists, so no equivalence check and no

@@ -816,7 +816,7 @@ a machine loaded that heavily ``make formal`` can fail on time alone.
 The memory port's end-to-end progress property (every accepted read and write completes within
 a bound) was not decided and is not run. On the tree with the one-line property, ``make
 formal-full`` passed ``progress_two_mem`` and ``retry_three`` at 30 cycles, at a load average of
-50 to 90. ``progress_three_mem`` had reached 26 cycles without a failure when that run was
+50 to 90. ``progress_three_mem`` had checked 27 cycles without a failure when that run was
 stopped, so its 29-cycle result is from the run before.
 
 A bounded result holds only for traces of that many cycles from reset, so a trace of D cycles
