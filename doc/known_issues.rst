@@ -376,3 +376,6 @@ Checks not yet run
    * - Full-size synthesis
      - ``make synth`` was not run again with the layout flow. Its figures in the README are
        from the earlier run.
+   * - Deepest fabric grant bound
+     - ``make formal-full`` was stopped with ``progress_three_mem`` at 27 of its 29 cycles on
+       this tree. An earlier run of that task took 31 minutes on a shared machine.
