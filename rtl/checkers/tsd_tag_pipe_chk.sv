@@ -75,6 +75,16 @@ module tsd_tag_pipe_chk
            && ($past(sp_tp_state_wr_i.way) == pass_state_wr_i.way))
   );
 
+  // A fill write never meets a snoop write to its way. The fill write would win in the state
+  // flops, so the snoop's change would be lost.
+  a_fill_apart_from_snoop: assert property (
+    mf_tp_state_wr_i.valid |->
+      !(sp_tp_state_wr_i.valid && (sp_tp_state_wr_i.set == mf_tp_state_wr_i.set)
+        && (sp_tp_state_wr_i.way == mf_tp_state_wr_i.way))
+      && !($past(sp_tp_state_wr_i.valid) && ($past(sp_tp_state_wr_i.set) == mf_tp_state_wr_i.set)
+           && ($past(sp_tp_state_wr_i.way) == mf_tp_state_wr_i.way))
+  );
+
   // Rule 2: no pass writes a set that a fill wrote since its S1 read, or that a snoop wrote in
   // its S1 cycle. A snoop write in its S2 cycle is to another line (rule 1).
   a_rule2_changed: assert property (
