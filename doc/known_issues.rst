@@ -5,19 +5,14 @@ This list holds every feature not yet built, every target not yet met, every tes
 and every weakness found by a test, a model, a proof or a reading of the RTL that is not yet
 mended. A failing test named here is also listed in ``dv/known_failures.list`` with the text
 of the first check it is expected to fail on. ``make test`` reports such a test without
-failing, but fails when it passes or fails on another check. A release has none of the first three kinds and no
-known data corruption or hang, so this list also says which entries stand in the way of a
-release.
+failing, but fails when it passes or fails on another check. A release has none of the first
+three kinds and no known data corruption or hang, so this list also says which entries stand
+in the way of a release.
 
 Features not yet built
 ----------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - item
-     - state
+None. Every unit runs at the top level in its build.
 
 Targets not met
 ---------------
@@ -244,8 +239,10 @@ Weaknesses not yet mended
        after the registered snoop write, so on one way they would win, while the
        specification gives the snoop write priority (tag and state pipeline). Rules 2 and 3
        keep a pass write from meeting a snoop write, which ``a_rule1_snoop_wins`` checks in
-       every test with an L1, and the pipeline model blocks the fill in the landing cycle as specified.
-       A fill meeting a landing snoop write on one way is checked by no assertion.
+       every test with an L1, and the pipeline model blocks the fill in the landing cycle as
+       specified. ``a_fill_apart_from_snoop`` checks in every test with an L1 that a fill
+       write never meets a snoop write to its way, in the cycle the snoop write is decided or
+       in the cycle it lands.
    * - SC checks of the reference model
      - An SC must succeed only where it directly follows its LR, no younger request of its
        thread was accepted before it answered, no other local thread had a window on the line
@@ -373,9 +370,10 @@ Checks not yet run
      - The platform's fast library gives ``XOR2x2_ASAP7_75t_R`` a non-unate arc from A to Y
        beside its two unate arcs, and the slow library has no such arc. The timer drops that
        arc at BC and times the two unate arcs there, as at WC.
-   * - Full-size synthesis
-     - ``make synth`` was not run again with the layout flow. Its figures in the README are
-       from the earlier run.
+   * - Synthesis of the final tree
+     - The figures of ``make synth`` in this list and the README come from the L1 before the
+       last merges and from the L2 bank alone. ``make synth`` was not run on the final merged
+       tree.
    * - Deepest fabric grant bound
      - ``make formal-full`` was stopped with ``progress_three_mem`` at 27 of its 29 cycles on
        this tree. An earlier run of that task took 31 minutes on a shared machine.

@@ -307,11 +307,13 @@
       event_log.delete();
 
       // Send the three atomics a few cycles behind the LR that starts the Upgrade, far enough
-      // apart that the SC reaches the pipeline ahead of the AMO that would end its reservation
+      // apart that the SC reaches the pipeline ahead of the AMO that would end its reservation.
+      // The last LR follows the AMO by one to three cycles, since it must reach S2 before the
+      // Upgrade commits to merge.
       push_op(0, 0, OP_LR, line, 0);
       push_op(0, 2, OP_SC, line, 2, sc_data, 1 + round % 4);
       push_script(0, 1, make_amo(AMO_ADD, line_addr(line, 1), 8'hff, addend), 6 + round % 4);
-      push_op(0, 3, OP_LR, line, 2, '0, 9 + round % 4);
+      push_op(0, 3, OP_LR, line, 2, '0, 7 + round % 4 + round / 8);
       wait_idle("four atomics on one shared line");
       dump_log($sformatf("atomics merge round %0d", round));
       dump_performs($sformatf("atomics merge round %0d", round));
