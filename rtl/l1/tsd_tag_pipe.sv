@@ -285,14 +285,18 @@ module tsd_tag_pipe
       .tp_regs_err_o           (tp_regs_err_o)
   );
 
-  // Publish row writes pending in S1 to S3 and in the atomic stages
+  // Publish row writes pending in S1 to S3 and in the atomic stages. A maintenance pass writes
+  // no row and is left out: a walk that replays on a line being copied out passes it every few
+  // cycles and would otherwise hold off the copy-out's row read for good.
   always_comb begin
     tp_h4_pend_wr_o          = '0;
-    tp_h4_pend_wr_o[0].valid = s1_pass.valid && (s1_pass.kind != PASS_LOAD) && s1_look_plain.hit;
+    tp_h4_pend_wr_o[0].valid = s1_pass.valid && (s1_pass.kind != PASS_LOAD)
+                            && (s1_pass.kind != PASS_MAINT) && s1_look_plain.hit;
     tp_h4_pend_wr_o[0].bank  = bank_of_word(s1_pass.word);
     tp_h4_pend_wr_o[0].set   = s1_set;
     tp_h4_pend_wr_o[0].way   = s1_look_plain.hit_way;
-    tp_h4_pend_wr_o[1].valid = s2_pass.valid && (s2_pass.kind != PASS_LOAD) && s2_look.hit;
+    tp_h4_pend_wr_o[1].valid = s2_pass.valid && (s2_pass.kind != PASS_LOAD)
+                            && (s2_pass.kind != PASS_MAINT) && s2_look.hit;
     tp_h4_pend_wr_o[1].bank  = bank_of_word(s2_pass.word);
     tp_h4_pend_wr_o[1].set   = s2_set;
     tp_h4_pend_wr_o[1].way   = s2_look.hit_way;
