@@ -220,6 +220,17 @@ module tsd_tag_pipe_lookup
     s1_look       = lookup_row(s1_states, s1_tag_row, ls_plru_i, s1_held, s1_line);
     s1_look_plain = lookup_row(ls_row_i, s1_tag_row_plain, ls_plru_i, s1_held, s1_line);
 
+    // Keep a walk pass on its own way. An invalid way can still hold the tag of a line that was
+    // later filled into another way, and the pass must leave that line to its own position.
+    if ((s1_pass_i.kind == PASS_MAINT) && s1_pass_i.walk) begin
+      if (s1_look.hit_way != s1_pass_i.way) begin
+        s1_look.hit = 1'b0;
+      end
+      if (s1_look_plain.hit_way != s1_pass_i.way) begin
+        s1_look_plain.hit = 1'b0;
+      end
+    end
+
     s1_look.mshr_hit      = mf_tp_lookup_s1_i.mshr_hit;
     s1_look.mshr_idx      = mf_tp_lookup_s1_i.mshr_idx;
     s1_look.mshr_merge_ok = mf_tp_lookup_s1_i.mshr_merge_ok;
