@@ -10,6 +10,7 @@ bind tsd_l1 tsd_l1_maint_chk #(
     .mt_tp_pass_o(mt_tp_pass),
     .tp_mt_issue_i(tp_mt_issue),
     .tp_mt_result_valid_i(tp_mt_result_valid),
+    .tp_mt_result_replay_i(tp_mt_result_replay),
     .tp_mt_result_target_i(tp_mt_result_target),
     .mf_mt_done_i(mf_mt_done),
     .busy_q(u_maint.busy_q),
@@ -17,5 +18,8 @@ bind tsd_l1 tsd_l1_maint_chk #(
     .open_q(u_maint.open_q),
     .stale_q(u_maint.stale_q),
     .walk_waiting_i(u_mshr_waiters.waiting_q[QueueSlots+SbEntries]),
-    .tp_mf_alloc_s2_i(tp_mf_alloc_s2)
+    .tp_mf_alloc_s2_i(tp_mf_alloc_s2),
+    .cp_tp_cand_i(cp_tp_cand),
+    .cp_tp_bypass_i(cp_tp_bypass),
+    .sb_tp_drain_i(sb_tp_drain)
 );

@@ -5,29 +5,38 @@ module tsd_l1_maint_chk
   import tsd_l1_pkg::*;
   import tsd_pipe_pkg::*;
 #(
-    parameter int unsigned Waiters = 25
+    parameter int unsigned Waiters    = 25,
+    parameter int unsigned StallLimit = 8192
 ) (
-    input logic                 clk_i,
-    input logic                 rst_ni,
-    input maint_req_t           regs_mt_req_i,
-    input logic                 mt_regs_done_o,
-    input tp_pass_t             mt_tp_pass_o,
-    input logic                 tp_mt_issue_i,
-    input logic                 tp_mt_result_valid_i,
-    input logic                 tp_mt_result_target_i,
-    input logic                 mf_mt_done_i,
-    input logic                 busy_q,
-    input logic       [    1:0] flight_q,
-    input logic       [MshrW:0] open_q,
-    input logic       [    1:0] stale_q,
-    input logic                 walk_waiting_i,
-    input l1_alloc_t            tp_mf_alloc_s2_i
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input maint_req_t                      regs_mt_req_i,
+    input logic                            mt_regs_done_o,
+    input tp_pass_t                        mt_tp_pass_o,
+    input logic                            tp_mt_issue_i,
+    input logic                            tp_mt_result_valid_i,
+    input logic                            tp_mt_result_replay_i,
+    input logic                            tp_mt_result_target_i,
+    input logic                            mf_mt_done_i,
+    input logic                            busy_q,
+    input logic       [               1:0] flight_q,
+    input logic       [           MshrW:0] open_q,
+    input logic       [               1:0] stale_q,
+    input logic                            walk_waiting_i,
+    input l1_alloc_t                       tp_mf_alloc_s2_i,
+    input cp_cand_t   [ThreadsPerCore-1:0] cp_tp_cand_i,
+    input cp_bypass_t                      cp_tp_bypass_i,
+    input sb_drain_t                       sb_tp_drain_i
 );
 
   localparam int unsigned CountW = $clog2(Waiters) + 1;
+  localparam int unsigned StallW = $clog2(StallLimit) + 1;
 
   logic [CountW-1:0] overtaken_q;
   logic              other_alloc;
+  logic [StallW-1:0] stall_q;
+  logic              core_offer;
+  logic              progress;
 
   assign other_alloc = tp_mf_alloc_s2_i.valid && !tp_mf_alloc_s2_i.merge
                     && (tp_mf_alloc_s2_i.target.kind != TGT_MAINT);
@@ -40,6 +49,28 @@ module tsd_l1_maint_chk
       overtaken_q <= '0;
     end else if (other_alloc) begin
       overtaken_q <= overtaken_q + 1'b1;
+    end
+  end
+
+  // Count cycles without progress in which no core pass is offered at S0. Progress is a position
+  // that finishes or a CBO of the walk that ends.
+  always_comb begin
+    core_offer = cp_tp_bypass_i.valid || sb_tp_drain_i.valid;
+    for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
+      core_offer = core_offer || cp_tp_cand_i[t].valid;
+    end
+  end
+
+  assign progress = (tp_mt_result_valid_i && (stale_q == '0) && !tp_mt_result_replay_i)
+                 || mf_mt_done_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_q <= '0;
+    end else if (!busy_q || progress || core_offer) begin
+      stall_q <= '0;
+    end else if (stall_q != StallW'(StallLimit)) begin
+      stall_q <= stall_q + 1'b1;
     end
   end
 
@@ -90,6 +121,12 @@ module tsd_l1_maint_chk
     $error(
         "tsd_l1_maint_chk: %0d other passes took an MSHR while the walk waited", overtaken_q + 1
     );
+
+  // A walk on an L1 with no core traffic finishes a position or a CBO within the limit
+  a_walk_progress :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (stall_q == StallW'(StallLimit - 1)) |=> (stall_q != StallW'(StallLimit)))
+  else $error("tsd_l1_maint_chk: walk made no progress in %0d cycles on an idle L1", StallLimit);
 
   a_done_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

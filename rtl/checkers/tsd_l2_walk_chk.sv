@@ -3,7 +3,9 @@
 module tsd_l2_walk_chk
   import tsd_pkg::*;
   import tsd_l2_pkg::*;
-(
+#(
+    parameter int unsigned StallLimit = 8192
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -29,11 +31,13 @@ module tsd_l2_walk_chk
 );
 
   localparam int unsigned Ids = L2Mshrs;
+  localparam int unsigned StallW = $clog2(StallLimit) + 1;
 
   logic                start;
   logic [L2WalkPosW:0] acted_q;
   logic [     Ids-1:0] walk_write_open_q;
   logic [     Ids-1:0] walk_id_busy;
+  logic [  StallW-1:0] stall_q;
 
   assign start = regs_bank_maint_i.start && !regs_bank_maint_i.one_line;
 
@@ -71,6 +75,17 @@ module tsd_l2_walk_chk
     end
   end
 
+  // Count cycles without a decided position in which no broadcast takes the tag-read slot
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_q <= '0;
+    end else if (!walk_active || walk_decide || walk_slot_busy || sweep) begin
+      stall_q <= '0;
+    end else if (stall_q != StallW'(StallLimit)) begin
+      stall_q <= stall_q + 1'b1;
+    end
+  end
+
   // Issue only into free tag-read slots, never during the sweep, only while walking
   a_walk_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) walk_pass.valid |-> !walk_slot_busy);
@@ -99,6 +114,12 @@ module tsd_l2_walk_chk
   a_walk_done_writes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     bank_regs_maint_done_o |-> (walk_write_open_q == '0) && (walk_id_busy == '0));
+
+  // A walk in a bank with no broadcasts decides a position within the limit
+  a_walk_progress :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (stall_q == StallW'(StallLimit - 1)) |=> (stall_q != StallW'(StallLimit)))
+  else $error("tsd_l2_walk_chk: walk decided no position in %0d idle cycles", StallLimit);
 
   a_walk_done_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
