@@ -833,10 +833,12 @@ bypass load. A maintenance pass that has waited 8 cycles takes the next slot ahe
 the walk issues a pass at least once every 9 cycles under any traffic. On an idle L1 it issues
 one position a cycle, and a whole-L1 operation ends 515 cycles after its start. A maintenance
 pass writes no data row, so by rule 5 it does not hold back a pass to its set two stages behind
-it.
+it. For the same reason it is not published as a pending row write, and the row reads of a
+copy-out or an MSHR never wait for it.
 The pass carries only the set and way. S1 reads the line address from the tag row and looks
 the line up in the MSHRs and the writeback buffer as for any pass, and the pass acts on the
-line that the position holds at that time:
+line that the position holds at that time. An invalid way counts as I even when its old tag
+names a line that another way of the set now holds:
 
 .. list-table::
    :header-rows: 1
@@ -896,6 +898,11 @@ cycles, which is 47,897 cycles with two L1s and 137,297 with eight L1s, for ``L 
 the LR/SC window at its reset value. The walker's checker asserts the count of 24
 (``a_mshr_wait_bound``), and the testbench checks ``P`` with the ``B`` of its own AXI latency.
 
+While no thread head, bypass load or store-buffer drain is offered at S0, a walk must finish a
+position or see one of its CBOs end at least once every 8,192 cycles (``a_walk_progress`` in the
+walker's checker). The limit lies above ``B`` with eight L1s, so a walk that replays on a line
+for longer is caught long before the operation's own time-out.
+
 Whole L2 (``SCOPE`` L2, or after every L1 for ``SCOPE`` ALL, L2 build). Each bank walks its
 256 sets and 16 ways, one way a cycle where its own pipeline leaves a slot. ``CLEAN`` writes a
 dirty L2 line to AXI and keeps it. ``FLUSH`` writes a dirty L2 line to AXI and removes it.
@@ -952,8 +959,10 @@ A pass retries when at T+2 its way is held by an MSHR, is hit or chosen as a vic
 transaction in the pipeline (for the miss right ahead, any way it may pick), or has its
 state written in that cycle, and when it needs an MSHR and none is free. The walk then goes
 back to that position and issues again from there, and the walk pass behind it is dropped, so
-positions are decided in order, each once. The share is done when the last position has been
-decided, no walk pass is left in the pipeline and every MSHR the walk took is free. An MSHR is
+positions are decided in order, each once. In every run of 8,192 cycles in which no broadcast
+takes the tag-read slot, the walk decides at least one position (``a_walk_progress`` in the walk
+checker). The share is done when the last position has been decided, no walk pass is left in
+the pipeline and every MSHR the walk took is free. An MSHR is
 freed only after the BRESP of its write, so every write the walk started has been acknowledged
 by then. An empty, idle bank answers 4,103 cycles after the start (``make test``,
 ``l2_bank_walk_s1``).
