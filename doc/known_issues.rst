@@ -220,9 +220,16 @@ Weaknesses not yet mended
      - Reading of the walk: a bank's walk issues only in cycles without a broadcast to that
        bank, and a pass retries for as long as an MSHR or an older transaction holds its way.
        A stream of broadcasts to one bank, or one line refetched without pause, can hold the
-       walk back. Its bound is not stated, and the operation's 50,000-cycle limit in
-       ``top_maint_l2_c2`` and ``top_maint_l2_c8`` is the only check. Each retry also drops the
-       walk pass behind it, so a way held for long costs a pass every three cycles.
+       walk back. Its bound is not stated. The walk checker's ``a_walk_progress`` counts only
+       unbroken runs of cycles with a free tag-read slot, so under broadcasts the operation's
+       50,000-cycle limit in ``top_maint_l2_c2`` and ``top_maint_l2_c8`` is the only check.
+       Each retry also drops the walk pass behind it, so a way held for long costs a pass every
+       three cycles.
+   * - L1 walk progress under core traffic
+     - The walker checker's ``a_walk_progress`` counts only cycles in which no core pass is
+       offered at S0, and any such offer starts the count again. A walk that keeps replaying
+       while its own threads stay busy is caught only by the 50,000-cycle limit of the
+       maintenance tests, or by ``a_mshr_wait_bound`` when it waits for an MSHR.
    * - L2 walk meeting random traffic
      - ``l2_bank_walk_s1`` and ``l2_bank_walk_s2`` show reads killed on lines the walk holds in a
        directed case. Under random traffic the count of such meetings is printed but not
