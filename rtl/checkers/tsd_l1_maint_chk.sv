@@ -17,8 +17,12 @@ module tsd_l1_maint_chk
     input logic                            tp_mt_result_valid_i,
     input logic                            tp_mt_result_replay_i,
     input logic                            tp_mt_result_target_i,
+    input logic       [   IndexW+WayW-1:0] tp_mt_result_pos_i,
+    input logic                            s2_hit_i,
+    input logic       [          WayW-1:0] s2_hit_way_i,
     input logic                            mf_mt_done_i,
     input logic                            busy_q,
+    input logic                            one_line_q,
     input logic       [               1:0] flight_q,
     input logic       [           MshrW:0] open_q,
     input logic       [               1:0] stale_q,
@@ -120,6 +124,18 @@ module tsd_l1_maint_chk
   else
     $error(
         "tsd_l1_maint_chk: %0d other passes took an MSHR while the walk waited", overtaken_q + 1
+    );
+
+  // A walk hands on only the line its own way holds
+  a_walk_own_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tp_mt_result_valid_i && tp_mt_result_target_i && !one_line_q
+    |-> s2_hit_i && (s2_hit_way_i == tp_mt_result_pos_i[WayW-1:0]))
+  else
+    $error(
+        "tsd_l1_maint_chk: walk position %0d handed on the line of way %0d",
+        tp_mt_result_pos_i,
+        s2_hit_way_i
     );
 
   // A walk on an L1 with no core traffic finishes a position or a CBO within the limit
