@@ -131,12 +131,7 @@ module tsd_l1_maint_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     tp_mt_result_valid_i && tp_mt_result_target_i && !one_line_q
     |-> s2_hit_i && (s2_hit_way_i == tp_mt_result_pos_i[WayW-1:0]))
-  else
-    $error(
-        "tsd_l1_maint_chk: walk position %0d handed on the line of way %0d",
-        tp_mt_result_pos_i,
-        s2_hit_way_i
-    );
+  else $error("tsd_l1_maint_chk: a walk pass handed on a line outside its own way");
 
   // A walk on an L1 with no core traffic finishes a position or a CBO within the limit
   a_walk_progress :
