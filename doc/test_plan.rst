@@ -613,9 +613,10 @@ the line dirty carries owner in its commit, as the interface's commit structure 
 
 The walk checker (``rtl/checkers/tsd_l2_walk_chk.sv``, bound into every bank) asserts that the
 walk issues only into free tag-read slots and never during the sweep, that positions are
-decided in order and each once, and that the done pulse comes once, after all 4,096 positions,
-with no MSHR of the walk busy and no AXI write of one open. Each was seen to fire on a one-line
-fault applied to a copy of the RTL and run with ``l2_bank_walk_s1``:
+decided in order and each once, that a position is decided in every 8,192 cycles with a free
+tag-read slot, and that the done pulse comes once, after all 4,096 positions, with no MSHR of
+the walk busy and no AXI write of one open. Each was seen to fire on a one-line fault applied
+to a copy of the RTL and run with ``l2_bank_walk_s1``:
 
 .. list-table::
    :header-rows: 1
@@ -629,6 +630,9 @@ fault applied to a copy of the RTL and run with ``l2_bank_walk_s1``:
      - ``a_walk_monotonic``
    * - the walk issues also in slots a broadcast uses
      - ``a_walk_slot``
+   * - the pass at set 200, way 7 always retries
+     - ``a_walk_progress`` at cycle 13,214, where the bench's own time-out for the done pulse
+       came at 61,812
 
 The first fault passed until the tests put an L2-dirty line in the last set, whose MSHR is still
 busy when the last position is decided.
@@ -767,6 +771,28 @@ replay for an MSHR and for fills to their set. On a copy of the tree in which a 
 an MSHR only while no pass waited for one, ``top_maint_stream_c2`` failed: the walk took no
 MSHR at all, and it ended after 13,646 cycles only because the streams had evicted all 64
 dirty lines by then.
+
+The walker checker (``rtl/checkers/tsd_l1_maint_chk.sv``) also asserts that a walk pass hands
+on only the line of its own way (``a_walk_own_way``), and that with no core pass offered at
+S0 the walk finishes a position or sees one of its CBOs end within 8,192 cycles
+(``a_walk_progress``). Both were seen to fire in ``top_maint_l2_c8`` on faults applied to a
+copy of the RTL:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - fault
+     - what fired
+   * - walk passes are published as pending row writes again
+     - ``a_walk_progress`` in L1 2 at cycle 20,219. The test's own time-out came at 59,127
+       in the clean of everything under traffic.
+   * - a walk pass hits any way of its set that holds its tag
+     - ``a_walk_own_way`` 22 times, first in L1 4 at cycle 9,161. The test itself passes.
+
+In the first case the walk replayed on a line its own CleanShared was copying out, and the
+walk passes to that row, at its own position and at an invalid way whose old tag named the
+same line, held off the copy-out's row read in every cycle.
 
 Reset
 -----
