@@ -285,9 +285,9 @@ module tsd_tag_pipe
       .tp_regs_err_o           (tp_regs_err_o)
   );
 
-  // Publish row writes pending in S1 to S3 and in the atomic stages. A maintenance pass writes
-  // no row and is left out: a walk that replays on a line being copied out passes it every few
-  // cycles and would otherwise hold off the copy-out's row read for good.
+  // Publish row writes pending in S1 to S3 and in the atomic stages. Maintenance passes write no
+  // row and are left out, because a walk replaying on a line that is being copied out would
+  // otherwise hold off the copy-out's row read for good.
   always_comb begin
     tp_h4_pend_wr_o          = '0;
     tp_h4_pend_wr_o[0].valid = s1_pass.valid && (s1_pass.kind != PASS_LOAD)
