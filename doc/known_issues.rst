@@ -225,6 +225,11 @@ Weaknesses not yet mended
        50,000-cycle limit in ``top_maint_l2_c2`` and ``top_maint_l2_c8`` is the only check.
        Each retry also drops the walk pass behind it, so a way held for long costs a pass every
        three cycles.
+   * - Walk passes and pending row writes
+     - A walk pass is not published as a pending row write, so a walk replaying on a line
+       that is being copied out cannot hold off the copy-out's row read. No test fails
+       without this alone: ``top_maint_l2_c8`` hung only when an invalid way's old tag also
+       sent a second walk position to the same row, which the own-way rule now prevents.
    * - L1 walk progress under core traffic
      - The walker checker's ``a_walk_progress`` counts only cycles in which no core pass is
        offered at S0, and any such offer starts the count again. A walk that keeps replaying

@@ -784,15 +784,19 @@ copy of the RTL:
 
    * - fault
      - what fired
-   * - walk passes are published as pending row writes again
-     - ``a_walk_progress`` in L1 2 at cycle 20,219. The test's own time-out came at 59,127
+   * - walk passes are published as pending row writes and hit any way of their set that
+       holds their tag (both faults together)
+     - ``a_walk_progress`` in L1 2 at cycle 20,219. The test's own time-out came at 59,127,
        in the clean of everything under traffic.
-   * - a walk pass hits any way of its set that holds its tag
+   * - walk passes hit any way of their set that holds their tag
      - ``a_walk_own_way`` 22 times, first in L1 4 at cycle 9,161. The test itself passes.
+   * - walk passes are published as pending row writes
+     - nothing, and the test passes
 
-In the first case the walk replayed on a line its own CleanShared was copying out, and the
+With both faults the walk replayed on a line that its own CleanShared was copying out. The
 walk passes to that row, at its own position and at an invalid way whose old tag named the
-same line, held off the copy-out's row read in every cycle.
+same line, held off the copy-out's row read in every cycle. With only the first fault, one
+position in three reads the row, and the copy-out finds a free cycle.
 
 Reset
 -----
