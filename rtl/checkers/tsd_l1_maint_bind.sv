@@ -10,12 +10,20 @@ bind tsd_l1 tsd_l1_maint_chk #(
     .mt_tp_pass_o(mt_tp_pass),
     .tp_mt_issue_i(tp_mt_issue),
     .tp_mt_result_valid_i(tp_mt_result_valid),
+    .tp_mt_result_replay_i(tp_mt_result_replay),
     .tp_mt_result_target_i(tp_mt_result_target),
+    .tp_mt_result_pos_i(tp_mt_result_pos),
+    .s2_hit_i(u_tag_pipe.s2_look.hit),
+    .s2_hit_way_i(u_tag_pipe.s2_look.hit_way),
     .mf_mt_done_i(mf_mt_done),
     .busy_q(u_maint.busy_q),
+    .one_line_q(u_maint.one_line_q),
     .flight_q(u_maint.flight_q),
     .open_q(u_maint.open_q),
     .stale_q(u_maint.stale_q),
     .walk_waiting_i(u_mshr_waiters.waiting_q[QueueSlots+SbEntries]),
-    .tp_mf_alloc_s2_i(tp_mf_alloc_s2)
+    .tp_mf_alloc_s2_i(tp_mf_alloc_s2),
+    .cp_tp_cand_i(cp_tp_cand),
+    .cp_tp_bypass_i(cp_tp_bypass),
+    .sb_tp_drain_i(sb_tp_drain)
 );
