@@ -97,14 +97,6 @@ Failing tests
      - reason
    * - ``top_perf_accept_l2_c8``, ``top_perf_stream_binv_l2_c8``
      - Targets not met (see above).
-   * - ``top_maint_traffic_c2``
-     - Dirty lines that move during a clean of everything (see below). In the flush of
-       everything under traffic (seed 1, start at about cycle 9,333), line 0x4001 passes
-       between L1 0 and L1 1 by ReadUnique with owner while both walks cross set 1. L1 0 takes
-       it at cycle 9,470, after its walk decided set 1 at 9,428, and no CleanInvalid of the
-       line commits before ``DONE`` at 11,402, so memory word 0x20008 is older than at the
-       start. The test passed before walk passes stopped being published as pending row writes
-       and stopped acting on other ways, which changed the walk timing. It blocks a release.
 
 Cover points not hit
 --------------------
