@@ -31,7 +31,7 @@ Targets not met
        from 50.0%. A queue of memory-side requests in the fabric is the next step. With a
        cold L2 the target is met (86.2%, ``top_perf_stream_l2_c8``).
    * - L1 accept rate, L2 build, eight cores
-     - 0.77 to 0.86 requests per cycle (the lowest L1 at 0.772) against 0.9 (``make test``,
+     - 0.79 to 0.89 requests per cycle (the lowest L1 at 0.794) against 0.9 (``make test``,
        ``top_perf_accept_l2_c8``). The tree before the T+3 victim pick gave 0.81 to 0.90 with
        the same seed. With seed 2 the order reverses (lowest 0.786 with the T+3 pick, 0.748
        with the victim at T+2), so the figure moves with the victim choices rather than with
