@@ -307,12 +307,23 @@ Weaknesses not yet mended
        asynchronous reset keep their random value until the first clock edge and the register
        block checker's ``a_reset_ready`` fails in that cycle (``top_smoke_c2``, seed 1). The
        tests of ``make test`` start from random state in the simulator, where they pass.
-   * - Bus data differs from the line under Verilator
-     - In ``make coverage``, ``top_random_atomics_l2_c2`` (seed 6) fails at cycle 1716: the
-       data of a ReadShared of line 0x10105 on the bus is 0x3d4a27ecc2baa61d in word 0, where
-       the line held 0x3d4a27ecc2baa185 at its commit. The same test passes in the simulator
-       from random state. It was not investigated, so a data corruption in the L2 build is not
-       ruled out. ``make coverage`` fails on it and ``make coverage-ci`` leaves it out.
+   * - ``top_random_atomics_l2_c2`` left out of ``make coverage-ci``
+     - Under Verilator this test once failed at cycle 1716 with a ReadShared whose data
+       differed from the line at its commit. That was the L2 keeping its stale copy after a
+       CleanShared with an L1 owner, since mended. On the final tree it passes under Verilator
+       in a run of ``dv/coverage.sh`` on that test alone, but ``dv/coverage/ci_skip.list``
+       still leaves it out of ``make coverage-ci``.
+   * - Failures under Verilator
+     - In the clean-clone run of ``make coverage-ci`` (every variable starting at zero), five
+       tests that pass in the simulator failed under Verilator and were not investigated.
+       ``top_maint_traffic_l2_c8``: the clean of everything under traffic did not end within
+       50,000 cycles (started at about 55,500), the symptom of the walk hang mended in the
+       L1 walker, so a hang in the L2 build is not ruled out. ``top_random_merge_l2_c2_s1``: at
+       cycle 2,704 a store performed by core 0 thread 3 (word 0x20019, byte enables 04) matched
+       no run of its buffered stores, so a data error in the L2 build is not ruled out.
+       ``mem_port_s1`` and ``mem_port_s7``: the bench saw AXI bursts "not one line" at cycle
+       274. ``pipe_transit``: the bench's global time-out. Until each is explained these stand
+       in the way of a release.
    * - Reset sweep under Verilator
      - In ``make coverage`` the four ``top_reset_sweep`` tests fail at the first reset under
        traffic (cycle 504 at two cores, 375 at eight): a core port is ready or responds, the
@@ -345,11 +356,15 @@ Checks not yet run
 
    * - check
      - state
-   * - Coverage in CI on a CI machine
-     - ``make ci`` runs ``make coverage-ci``, which leaves out the eight-core L2 bench, the
-       coherence unit bench and the tests that fail under Verilator. Its time on an eight-core
-       CI machine (about 13 minutes) is estimated from the processor time measured on a shared
-       machine (test plan, Coverage), not measured.
+   * - Coverage in CI
+     - ``make coverage-ci`` is not part of ``make ci`` because it fails on the final tree. A
+       run in a clean clone (about 25 minutes on eight cores, 1,518 s for the coverage step)
+       measured 4,315 of 4,344 lines (99.3%) and 1,646 of 1,668 branches (98.7%), but five
+       tests failed under Verilator, six cover points were never hit and are not listed
+       (``ls_copy_i`` and ``ls_upg_o`` meeting a snoop MakeInvalid or MakeUnique, cbo.inval
+       in ``LS_COPY_I`` and ``LS_COPY_O``, cbo.clean in ``LS_E``, cbo.zero in ``LS_UPG_S``),
+       and nine listed points were hit, so ``dv/coverage/known_uncovered.list`` no longer
+       matches. The five failures are listed under "Failures under Verilator".
    * - Protocol model with merged LR and SC
      - The protocol model has rules for an LR or SC that joins a live read entry. One run of
        it on a single thread was stopped by a 30-minute limit after 3.1 million states without

@@ -1022,8 +1022,16 @@ The run fails on any of these:
   :doc:`known_issues` names ``make coverage``, such a shortfall is printed and the run goes
   on, so the other checks still fail the run.
 
-``make ci`` runs ``make coverage-ci``, which is the same run without the tests of
-``dv/coverage/ci_skip.list``. No line is excluded.
+``make coverage-ci`` is the same run without the tests of ``dv/coverage/ci_skip.list``. It is
+not yet part of ``make ci``, because it fails on the final tree (see below). No line is
+excluded.
+
+A run of ``make coverage-ci`` in a clean clone of the final tree, on eight cores, measured
+4,315 of 4,344 lines (99.3%) and 1,646 of 1,668 branches (98.7%), with 408 cover points. It
+failed: five tests failed under Verilator (``top_maint_traffic_l2_c8``,
+``top_random_merge_l2_c2_s1``, ``mem_port_s1``, ``mem_port_s7`` and ``pipe_transit``), six
+cover points were never hit and are not listed, and nine listed points were hit.
+:doc:`known_issues` gives the details. The figures below are from an earlier run.
 
 The figures below come from one ``make coverage`` run on this tree with 4 jobs, reused across
 two attempts on a shared machine. Of the 204 tests of ``dv/tests.list``, 186 passed and are
