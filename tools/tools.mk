@@ -7,8 +7,9 @@ SIM        ?= poppy
 SYN        ?= gatesyn
 
 # Simulation for the test runner, which substitutes FILELIST, TOP, SEED and ARGS; registers
-# start random
-SIM_TEMPLATE = $(SIM) sim -f FILELIST --top TOP --seed SEED -initreg random:SEED ARGS
+# start random, and any work the simulator keeps goes under the build folder
+SIM_CACHE    = $(BUILD_DIR)/sim
+SIM_TEMPLATE = $(SIM) sim --cache $(SIM_CACHE) -f FILELIST --top TOP --seed SEED -initreg random:SEED ARGS
 
 # Elaboration checks: no latch, no combinational loop, no undriven or multiply driven net;
 # $(4) lists top parameters as name=value
@@ -29,5 +30,5 @@ EQUIV_CMD    = tools/equiv.sh $(1)
 # list, $(2) netlist, $(3) top, $(4) seed
 GATE_CELLS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GATE_SIM_CMD = $(SIM) sim -f $(1) $(2) $(GATE_CELLS) -nospecify --timescale 1ns/1ps \
+GATE_SIM_CMD = $(SIM) sim --cache $(SIM_CACHE) -f $(1) $(2) $(GATE_CELLS) -nospecify --timescale 1ns/1ps \
                -D TSD_NETLIST --top $(3) --seed $(4)
