@@ -234,15 +234,6 @@ Weaknesses not yet mended
    * - Memory-port formal depth
      - The memory port's end-to-end properties are proved only to 15 cycles, and its progress
        property was not decided and is not run.
-   * - Line-state write order
-     - Found by reading the RTL: the line-state unit applies the pass and fill state writes
-       after the registered snoop write, so on one way they would win, while the
-       specification gives the snoop write priority (tag and state pipeline). Rules 2 and 3
-       keep a pass write from meeting a snoop write, which ``a_rule1_snoop_wins`` checks in
-       every test with an L1, and the pipeline model blocks the fill in the landing cycle as
-       specified. ``a_fill_apart_from_snoop`` checks in every test with an L1 that a fill
-       write never meets a snoop write to its way, in the cycle the snoop write is decided or
-       in the cycle it lands.
    * - SC checks of the reference model
      - An SC must succeed only where it directly follows its LR, no younger request of its
        thread was accepted before it answered, no other local thread had a window on the line

@@ -62,8 +62,8 @@ module tsd_line_state
     end
   end
 
-  // Write the registered snoop write first, then this cycle's fill, then the pass. The fill and
-  // the pass are decided after the snoop write, so they win on the same way.
+  // Apply the writes by priority, the last one winning on a shared way: the fill, then the
+  // pass, then the registered snoop write
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned s = 0; s < Sets; s++) begin
@@ -72,14 +72,14 @@ module tsd_line_state
         end
       end
     end else begin
-      if (snoop_wr_q.valid) begin
-        state_q[snoop_wr_q.set][snoop_wr_q.way] <= snoop_wr_q.state;
-      end
       if (mf_tp_state_wr_i.valid) begin
         state_q[mf_tp_state_wr_i.set][mf_tp_state_wr_i.way] <= mf_tp_state_wr_i.state;
       end
       if (tp_ls_state_wr_i.valid) begin
         state_q[tp_ls_state_wr_i.set][tp_ls_state_wr_i.way] <= tp_ls_state_wr_i.state;
+      end
+      if (snoop_wr_q.valid) begin
+        state_q[snoop_wr_q.set][snoop_wr_q.way] <= snoop_wr_q.state;
       end
     end
   end
