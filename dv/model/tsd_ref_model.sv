@@ -15,6 +15,7 @@ module tsd_ref_model
     logic [63:0]     data;
     bit              will_drop;
     bit              is_release;
+    bit              maybe_performed;
   } store_t;
 
   typedef struct {
@@ -52,6 +53,8 @@ module tsd_ref_model
   int unsigned stat_beats;
   int unsigned stat_responses;
   int unsigned stat_forwarded;
+  int unsigned stat_open_runs;
+  int unsigned stat_skipped_stores;
   longint stat_max_latency;
 
   function automatic logic [63:0] shadow_word(longint unsigned word);
@@ -151,6 +154,7 @@ module tsd_ref_model
       store.data = item.req.data;
       store.will_drop = read_resp_of(item.req.addr) != AxiOkay;
       store.is_release = item.req.rl;
+      store.maybe_performed = 1'b0;
       pending_stores[gid].push_back(store);
     end
     outstanding[gid].push_back(item);
@@ -285,7 +289,9 @@ module tsd_ref_model
       store = pending_stores[gid][index];
       if ((store.seq < seq) && (store.word == word)) begin
         for (int byte_index = 0; byte_index < 8; byte_index++) begin
-          if (store.be[byte_index]) begin
+          if (store.be[byte_index] && store.maybe_performed) begin
+            if (value[byte_index*8+:8] != store.data[byte_index*8+:8]) skip[byte_index] = 1'b1;
+          end else if (store.be[byte_index]) begin
             value[byte_index*8+:8] = store.data[byte_index*8+:8];
             skip[byte_index] = 1'b0;
             forwarded = 1'b1;
@@ -397,7 +403,8 @@ module tsd_ref_model
     if (!item.req.aq && !item.req.rl) return;
     for (int index = 0; index < pending_stores[gid].size(); index++) begin
       if ((pending_stores[gid][index].seq < item.seq) &&
-          pending_stores[gid][index].is_release) begin
+          pending_stores[gid][index].is_release &&
+          !pending_stores[gid][index].maybe_performed) begin
         fail($sformatf(
              "%s %s tag %0d performs before its older release store to word 0x%0x",
              who(
@@ -418,7 +425,7 @@ module tsd_ref_model
               pending_stores[gid][index].word
           ) == line_of_req(
               item.req
-          ))) begin
+          )) && !pending_stores[gid][index].maybe_performed) begin
         fail($sformatf(
              "%s %s tag %0d performs before its older store to word 0x%0x",
              who(
@@ -537,29 +544,49 @@ module tsd_ref_model
       PERF_STORE: begin
         logic [63:0] merged;
         logic [7:0] merged_be;
-        int covered;
+        int leading;
+        int skipped;
+        int shortest;
+        int longest;
+        int count;
         check_writer(record, word);
         if (read_resp_of(word << 3) != AxiOkay) begin
           fail($sformatf("store performs on word 0x%0x, whose fill cannot succeed", word));
         end
 
-        // Take the longest run of this thread's oldest stores to the word that the entry holds
-        covered = 0;
-        merged = shadow_word(word);
-        merged_be = '0;
-        index = 0;
+        // Count the word's oldest stores that an earlier perform may already have taken
+        leading = 0;
         for (int position = 0; position < pending_stores[gid].size(); position++) begin
-          if (pending_stores[gid][position].word == word) begin
+          if (pending_stores[gid][position].word != word) continue;
+          if (!pending_stores[gid][position].maybe_performed) break;
+          leading++;
+        end
+
+        // Find the runs of this thread's oldest stores to the word that give the entry, first
+        // with those stores in the run and then without them. A younger store that rewrites
+        // bytes with the values they already hold can make several runs match.
+        shortest = 0;
+        longest  = 0;
+        skipped  = 0;
+        for (int skip = 0; (skip <= leading) && (shortest == 0); skip++) begin
+          merged = shadow_word(word);
+          merged_be = '0;
+          count = 0;
+          skipped = skip;
+          for (int position = 0; position < pending_stores[gid].size(); position++) begin
+            if (pending_stores[gid][position].word != word) continue;
+            count++;
+            if (count <= skip) continue;
             merged = merge_bytes(merged, pending_stores[gid][position].data,
                                  pending_stores[gid][position].be);
             merged_be |= pending_stores[gid][position].be;
-            index++;
             if ((merged_be == perf.be) && !bytes_differ(merged, perf.wdata, perf.be)) begin
-              covered = index;
+              if (shortest == 0) shortest = count - skip;
+              longest = count - skip;
             end
           end
         end
-        if (covered == 0) begin
+        if (shortest == 0) begin
           fail($sformatf(
                {
                  "store performed by %s at word 0x%0x be %02x data 0x%016x ",
@@ -573,13 +600,24 @@ module tsd_ref_model
                perf.wdata
                ));
         end
-        for (int position = 0; (position < pending_stores[gid].size()) && (covered > 0);) begin
-          if (pending_stores[gid][position].word == word) begin
-            pending_stores[gid].delete(position);
-            covered--;
-          end else begin
+        if (longest > shortest) stat_open_runs++;
+        if ((shortest > 0) && (skipped > 0)) stat_skipped_stores += skipped;
+
+        // Retire the shortest run and the stores skipped ahead of it. The stores that only a
+        // longer run takes stay pending, marked as possibly performed.
+        count = 0;
+        for (int position = 0; (position < pending_stores[gid].size()) && (shortest > 0);) begin
+          if (pending_stores[gid][position].word != word) begin
             position++;
+            continue;
           end
+          count++;
+          if (count <= skipped + shortest) begin
+            pending_stores[gid].delete(position);
+            continue;
+          end
+          if (count <= skipped + longest) pending_stores[gid][position].maybe_performed = 1'b1;
+          position++;
         end
         write_shadow(word, perf.wdata, perf.be);
         break_reservations_by_write(gid, line_of_word(word), "store");
@@ -719,7 +757,7 @@ module tsd_ref_model
         if (pending_stores[gid][position].seq < item.seq) begin
           if (pending_stores[gid][position].will_drop) begin
             sticky_error[gid] = 1'b1;
-          end else begin
+          end else if (!pending_stores[gid][position].maybe_performed) begin
             fail($sformatf(
                  "%s %s tag %0d responds before older store to word 0x%0x performed",
                  who(
@@ -997,7 +1035,8 @@ module tsd_ref_model
     end
     for (int gid = 0; gid < MaxThreads; gid++) begin
       for (int index = 0; index < pending_stores[gid].size(); index++) begin
-        if (!pending_stores[gid][index].will_drop) begin
+        if (!pending_stores[gid][index].will_drop &&
+            !pending_stores[gid][index].maybe_performed) begin
           fail(
               $sformatf(
               "store by %s to word 0x%0x never performed", who(gid), pending_stores[gid][index].word
@@ -1011,6 +1050,8 @@ module tsd_ref_model
             {"checker: %0d responses, %0d loads checked (%0d forwarded), %0d stores performed, ",
              "%0d commits, %0d kills, %0d beats"}, stat_responses, stat_loads, stat_forwarded,
               stat_stores, stat_commits, stat_kills, stat_beats));
+    $display("checker: %0d store performs matched runs of more than one length, %0d %s",
+             stat_open_runs, stat_skipped_stores, "stores left to an earlier perform");
     $display("checker: longest response time %0d cycles, bound %0d with AXI latency %0d",
              stat_max_latency, response_bound(), axi_max_latency);
     check_lock_counters();
