@@ -985,6 +985,16 @@ a trace of that round). The tag-pipeline checker asserts the outcome in every ru
 (``a_cbo_line_kept``: a miss never evicts the line of a CBO that took an MSHR in the cycle
 before).
 
+``top_maint_stale_tag_c2`` and ``top_maint_stale_tag_l2_c2`` clean L1 0 while a line sits in
+way 1 of set 1 and way 3 of the same set is invalid but still holds that line's tag. Core 0
+fills the four ways in order, core 1's stores invalidate ways 1 and 3, and core 0 loads the
+line of way 3 again, which lands in way 1. An LR with a 1,000-cycle window on that line holds
+the walk at way 1 from the start, so every rewind brings the pass of way 3 into S2 as the pass
+of way 1 enters S1. The walk monitor counts those meetings and the test fails without one
+(330 in seed 1 in both builds). Before the tag pipeline ignored a walk pass that missed its
+own way, the S2 pass of way 3 held way 1 once the window had closed, and the clean did not end
+within its limit of 4,000 cycles.
+
 ``tsd_l1_write_chk``, bound to every L1, checks that an L1 orders no second WriteBack, or
 CleanShared or CleanInvalid that carries data, of a line until the memory side has
 acknowledged the first (``a_one_write_per_line``). It was seen to fire in

@@ -151,6 +151,9 @@ package tsd_dv_pkg;
   // Core passes in S1 while a walk pass of their set took an MSHR in S2
   int unsigned walk_miss_meets;
 
+  // Walk passes in S1 behind a walk pass of the same line that missed its own way
+  int unsigned walk_stale_meets;
+
   // End-of-test handshake with the checker
   bit end_requested;
   bit end_done;

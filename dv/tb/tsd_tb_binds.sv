@@ -31,7 +31,10 @@ module tsd_tb_binds;
       .waiters_i       (|u_mshr_waiters.waiting_q),
       .tp_mf_alloc_s2_i(tp_mf_alloc_s2),
       .s1_same_set_i   (u_tag_pipe.s1_pass.valid && (u_tag_pipe.s1_pass.kind != PASS_MAINT)
-                        && (u_tag_pipe.s1_set == u_tag_pipe.s2_set))
+                        && (u_tag_pipe.s1_set == u_tag_pipe.s2_set)),
+      .s1_pass_i       (u_tag_pipe.u_lookup.s1_pass),
+      .s2_pass_i       (u_tag_pipe.u_lookup.s2_q),
+      .s2_hit_i        (u_tag_pipe.u_lookup.s2_look_q.hit)
   );
 
   bind tsd_bus_fabric tsd_fabric_mon u_fabric_mon (

@@ -3,6 +3,7 @@
 module tsd_walk_mon
   import tsd_pkg::*;
   import tsd_l1_pkg::*;
+  import tsd_pipe_pkg::*;
   import tsd_dv_pkg::*;
 (
     input logic                   clk_i,
@@ -13,12 +14,23 @@ module tsd_walk_mon
     input logic                   walk_waiting_i,
     input logic                   waiters_i,
     input l1_alloc_t              tp_mf_alloc_s2_i,
-    input logic                   s1_same_set_i
+    input logic                   s1_same_set_i,
+    input tp_pass_t               s1_pass_i,
+    input tp_pass_t               s2_pass_i,
+    input logic                   s2_hit_i
 );
 
-  bit          waiting;
-  longint      started;
-  int unsigned overtaken;
+  bit                          waiting;
+  longint                      started;
+  int unsigned                 overtaken;
+  logic        [LineAddrW-1:0] s1_line;
+  logic        [LineAddrW-1:0] s2_line;
+  logic                        stale_meet;
+
+  assign s1_line = line_of_word(s1_pass_i.word);
+  assign s2_line = line_of_word(s2_pass_i.word);
+  assign stale_meet = s1_pass_i.valid && s1_pass_i.walk && s2_pass_i.valid && s2_pass_i.walk &&
+      !s2_hit_i && (s1_line == s2_line);
 
   // Count the walk's cycles, and those in which some pass waits for an MSHR
   always @(posedge clk_i) begin
@@ -28,8 +40,9 @@ module tsd_walk_mon
     end
   end
 
-  // Publish the walk position and the way of every line the walk cleans, and count a core pass
-  // that is in S1 while a walk pass of its set takes an MSHR in S2
+  // Publish the walk position and the way of every line the walk cleans. Count a core pass that
+  // is in S1 while a walk pass of its set takes an MSHR in S2, and a walk pass in S1 whose line
+  // is the stale tag of the way that the walk pass in S2 missed.
   always @(posedge clk_i) begin
     if (rst_ni) begin
       walk_position[agent_i] = walk_position_i;
@@ -38,6 +51,7 @@ module tsd_walk_mon
         walk_clean_way[(longint'(agent_i)<<LineAddrW)|tp_mf_alloc_s2_i.line] = tp_mf_alloc_s2_i.way;
         if (s1_same_set_i) walk_miss_meets++;
       end
+      if (stale_meet) walk_stale_meets++;
     end
   end
 

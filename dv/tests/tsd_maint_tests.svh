@@ -397,6 +397,51 @@
                 "no core pass was in S1 while a walk pass of its set took an MSHR");
   endtask
 
+  // A walk position whose line has a stale copy of its tag two ways higher in the set. Core 0
+  // fills the four ways of a set in order, core 1's stores leave ways 1 and 3 invalid with their
+  // tags, and the line of way 3 comes back into way 1. An LR window on it holds that position
+  // at the start of the walk, so each rewind puts the pass of way 3 in S2 as the pass of way 1
+  // enters S1.
+  task automatic test_maint_stale_tag();
+    localparam int unsigned Set = 1;
+    localparam int unsigned Window = 1000;
+    localparam longint unsigned StaleBase = PrivateBase + 64'h0340_0000;
+    longint unsigned lines[Ways];
+    int unsigned meets_before;
+    atomics_built = 1'b1;
+    meets_before = walk_stale_meets;
+    for (int way = 0; way < Ways; way++) lines[way] = set_line(StaleBase, Set, way);
+
+    // Fill the set in way order
+    foreach (lines[way]) begin
+      push_op(0, 0, OP_LOAD, lines[way], 0);
+      wait_idle("fill the set");
+    end
+
+    // Invalidate ways 1 and 3, then bring the line of way 3 back into way 1
+    push_op(1, 0, OP_STORE, lines[1], 0, {$urandom, $urandom});
+    push_op(1, 0, OP_STORE, lines[3], 0, {$urandom, $urandom});
+    push_script(1, 0, make_fence(4'b0011, 4'b0011));
+    wait_idle("invalidate two ways");
+    push_op(0, 0, OP_LOAD, lines[3], 0);
+    wait_idle("refill into way 1");
+
+    // Hold the line with an LR window while the walk starts
+    write_expect(RegLrscWindow, Window);
+    lrsc_window = Window;
+    push_op(0, 0, OP_LR, lines[3], 0);
+    wait_idle("LR");
+    maint_start(header("TSD_MAINT_OP_CLEAN"), header("TSD_MAINT_SCOPE_L1"), 0);
+    maint_finish("clean with a stale tag two ways above a held line", 4 * Window);
+    write_expect(RegLrscWindow, 32'd128);
+    lrsc_window = 128;
+
+    $display("[%0d] maint: a walk pass met the stale tag of its line in S2 %0d times", cycle,
+             walk_stale_meets - meets_before);
+    expect_true(walk_stale_meets > meets_before,
+                "no walk pass met the stale tag of its line in S2");
+  endtask
+
   // A reset in the middle of an operation stops it; the engine works again afterwards
   task automatic test_maint_reset();
     logic [ApbDataW-1:0] data;

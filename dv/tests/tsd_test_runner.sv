@@ -476,6 +476,7 @@ module tsd_test_runner
       "maint_reset": test_maint_reset();
       "maint_stream": test_maint_stream();
       "maint_miss_behind": test_maint_miss_behind();
+      "maint_stale_tag": test_maint_stale_tag();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();

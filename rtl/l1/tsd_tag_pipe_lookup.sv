@@ -166,9 +166,12 @@ module tsd_tag_pipe_lookup
 
   // Count the CBO in S2 as if it had allocated, because its outcome comes too late in the cycle.
   // The only way S2 retags is one it fills, which is transient and never a victim, so the
-  // tags compare on the row as read.
+  // tags compare on the row as read. A walk pass that missed its own way is left out. Its line
+  // is the stale tag of an invalid way, and after a rewind it sits in S2 each time the walk
+  // brings the valid copy of that line to S1, which would hold that position for ever.
   assign s2_cbo = s2_q.valid && ((s2_q.kind == PASS_ATOMIC) || (s2_q.kind == PASS_MAINT))
-               && (s2_q.op inside {OP_CBO_CLEAN, OP_CBO_FLUSH, OP_CBO_INVAL});
+               && (s2_q.op inside {OP_CBO_CLEAN, OP_CBO_FLUSH, OP_CBO_INVAL})
+               && (!s2_q.walk || s2_look_q.hit || s2_look_plain_q.hit);
 
   always_comb begin
     s1_cbo_tag = '0;
