@@ -298,6 +298,17 @@ Weaknesses not yet mended
      - ``l2_bank_walk_s1`` and ``l2_bank_walk_s2`` show reads killed on lines the walk holds in a
        directed case. Under random traffic the count of such meetings is printed but not
        required, because with some seeds the traffic and the walk never share a line.
+   * - Store runs with repeated bytes
+     - A store perform gives the merged word but not the stores it took. When a younger
+       buffered store of the thread writes bytes with the values the entry already holds, runs
+       of more than one length match. The reference model then retires the shortest run and
+       marks the other stores as possibly performed. Those stores are left out of the ordering
+       checks of fences, releases and atomics and of the final check, and a load of their
+       bytes may read either their data or memory. Each test prints the count of such
+       performs in its ``checker:`` lines. The L1 unit testbench (``tsd_l1_core_bfm``) also
+       takes the shortest run but keeps the other stores pending, so a store that an entry did
+       merge in such a run would stay pending there and make a later perform of its word match
+       no run.
    * - Line coverage of assignments
      - Verilator counts procedural statements only, so continuous assignments are not in the
        line figures of ``make coverage``.
@@ -314,13 +325,8 @@ Weaknesses not yet mended
        in a run of ``dv/coverage.sh`` on that test alone, but ``dv/coverage/ci_skip.list``
        still leaves it out of ``make coverage-ci``.
    * - Failures under Verilator
-     - In the clean-clone run of ``make coverage-ci`` (every variable starting at zero), five
+     - In the clean-clone run of ``make coverage-ci`` (every variable starting at zero), three
        tests that pass in the simulator failed under Verilator and were not investigated.
-       ``top_maint_traffic_l2_c8``: the clean of everything under traffic did not end within
-       50,000 cycles (started at about 55,500), the symptom of the walk hang mended in the
-       L1 walker, so a hang in the L2 build is not ruled out. ``top_random_merge_l2_c2_s1``: at
-       cycle 2,704 a store performed by core 0 thread 3 (word 0x20019, byte enables 04) matched
-       no run of its buffered stores, so a data error in the L2 build is not ruled out.
        ``mem_port_s1`` and ``mem_port_s7``: the bench saw AXI bursts "not one line" at cycle
        274. ``pipe_transit``: the bench's global time-out. Until each is explained these stand
        in the way of a release.
@@ -364,7 +370,7 @@ Checks not yet run
        (``ls_copy_i`` and ``ls_upg_o`` meeting a snoop MakeInvalid or MakeUnique, cbo.inval
        in ``LS_COPY_I`` and ``LS_COPY_O``, cbo.clean in ``LS_E``, cbo.zero in ``LS_UPG_S``),
        and nine listed points were hit, so ``dv/coverage/known_uncovered.list`` no longer
-       matches. The five failures are listed under "Failures under Verilator".
+       matches. The failures still open are listed under "Failures under Verilator".
    * - Protocol model with merged LR and SC
      - The protocol model has rules for an LR or SC that joins a live read entry. One run of
        it on a single thread was stopped by a 30-minute limit after 3.1 million states without
