@@ -29,19 +29,110 @@ package tsd_bus_fabric_bound_pkg;
     return RetryBase + WinnerCost * (num_cores - 1 + mem_grants) + stall_cycles;
   endfunction
 
-  // Grant wait G of the response-time bound, bus-only build: no memory-side grants
+  // Memory-side reservations: the hold starts this many cycles after the reservation is made,
+  // and a reservation whose requester has not broadcast for RsvLimit cycles is dropped
+  localparam int unsigned MemRsvHold = 32;
+  localparam int unsigned L2RsvHold = 128;
+  localparam int unsigned RsvLimit = 255;
+
+  // Memory port slot from its broadcast to its release: commit, AXI address, the slowest AXI
+  // answer, the beat-0 wait and two beats
+  localparam int unsigned SlotOverhead = 26;
+
+  // L2 MSHR from its commit to its release: AXI read and victim write in turn, fill and tag
+  // writes
+  localparam int unsigned L2MshrOverhead = 60;
+
+  // Transaction ID held by a WriteBack or a BackInvalidate: broadcast, commit, and two beats
+  // behind one line of every other agent
+  localparam int unsigned IdHoldBase = 9;
+
+  // Requests per L1, and L2 MSHRs that can win a memory-side grant during one wait
+  localparam int unsigned MshrsPerCore = 8;
+  localparam int unsigned L2MshrsAll = 32;
+
+  function automatic int unsigned max_of(input int unsigned a, input int unsigned b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // Memory-side grants that can pass one L1 request, by build
+  function automatic int unsigned mem_grants(input bit l2_build);
+    return l2_build ? L2MshrsAll : 0;
+  endfunction
+
+  // ID term: cycles of one grant wait without a free transaction ID. With every ID in use and
+  // an MSHR request waiting, at least one ID belongs to a WriteBack or BackInvalidate, which
+  // frees it within id_hold. Each stretch ends in a grant, and at most num_cores - 1 + grants
+  // requesters are granted ahead.
+  function automatic int unsigned id_hold(input int unsigned num_cores);
+    return IdHoldBase + 2 * num_cores;
+  endfunction
+
+  function automatic int unsigned id_wait(input int unsigned num_cores, input int unsigned grants);
+    return (num_cores + grants) * (id_hold(num_cores) + 1);
+  endfunction
+
+  // Grant wait G, counting memory-side grants and ID stalls
+  function automatic int unsigned grant_wait_build(input int unsigned num_cores,
+                                                   input bit l2_build);
+    int unsigned grants;
+    int unsigned stall;
+    grants = mem_grants(l2_build);
+    stall  = id_wait(num_cores, grants);
+    return max_of(held_wait(num_cores, grants, stall), retry_wait(num_cores, grants, stall));
+  endfunction
+
+  // Grant wait G of the bus-only build with a free ID in every cycle, as the fabric proofs use it
   function automatic int unsigned grant_wait(input int unsigned num_cores);
-    return (held_wait(num_cores, 0, 0) > retry_wait(num_cores, 0, 0)) ? held_wait(num_cores, 0, 0) :
-      retry_wait(num_cores, 0, 0);
+    return max_of(held_wait(num_cores, 0, 0), retry_wait(num_cores, 0, 0));
+  endfunction
+
+  // Slot turnover of the memory port and of an L2 MSHR
+  function automatic longint unsigned slot_turnover(input longint unsigned axi_latency);
+    return axi_latency + SlotOverhead;
+  endfunction
+
+  function automatic longint unsigned l2_mshr_turnover(input longint unsigned axi_latency,
+                                                       input int unsigned grant);
+    return grant + 2 * axi_latency + L2MshrOverhead;
+  endfunction
+
+  // Reservation wait: from the first kill for want of a slot to the take, with retry_gap the
+  // longest time between two broadcasts of the killed request
+  function automatic longint unsigned mem_rsv_wait(input longint unsigned axi_latency,
+                                                   input int unsigned retry_gap = 0);
+    return MemRsvHold + 1 + slot_turnover(axi_latency) + retry_gap;
+  endfunction
+
+  function automatic longint unsigned l2_rsv_wait(input longint unsigned axi_latency,
+                                                  input int unsigned grant,
+                                                  input int unsigned retry_gap = 0);
+    return L2RsvHold + 1 + l2_mshr_turnover(axi_latency, grant) + retry_gap;
+  endfunction
+
+  // Memory-side term K: reservations served ahead of a request, one reservation wait each, and
+  // its own. Every other MSHR of the system is counted once.
+  function automatic longint unsigned mem_kill_wait(input int unsigned num_cores,
+                                                    input longint unsigned axi_latency,
+                                                    input bit l2_build);
+    int unsigned grant;
+    longint unsigned each;
+    grant = grant_wait_build(num_cores, l2_build);
+    each  = l2_build ? l2_rsv_wait(axi_latency, grant, CommitCycles + grant) :
+                       mem_rsv_wait(axi_latency, CommitCycles + grant);
+    return longint'(num_cores * MshrsPerCore) * each;
   endfunction
 
   // Response-time bound B, for the slowest AXI answer axi_latency and the LR/SC window length
   function automatic longint unsigned response_bound(input int unsigned num_cores,
                                                      input longint unsigned axi_latency,
-                                                     input int unsigned lrsc_window);
+                                                     input int unsigned lrsc_window,
+                                                     input bit l2_build = 1'b0);
     longint unsigned round;
-    round = longint'(grant_wait(num_cores)) + CommitCycles + axi_latency + InstallCycles;
-    return 2 * ((num_cores + 1) * round + lrsc_window + CoreSideCycles);
+    round = longint'(grant_wait_build(num_cores, l2_build)) + CommitCycles + axi_latency +
+            InstallCycles;
+    return 2 * ((num_cores + 1) * round + lrsc_window + CoreSideCycles +
+                mem_kill_wait(num_cores, axi_latency, l2_build));
   endfunction
 
 endpackage

@@ -56,6 +56,19 @@ module tsd_l2_lookup
   } info_t;
 
   typedef struct packed {
+    logic                 valid;
+    logic [AgentW-1:0]    src;
+    logic [SrcTagW-1:0]   src_tag;
+    logic [LineAddrW-1:0] line;
+  } mshr_rsv_t;
+
+  // Cycles a reservation waits for its requester's next attempt before it is dropped, and
+  // cycles before it holds an MSHR back from other requesters
+  localparam int unsigned RsvTimerW = 8;
+  localparam logic [RsvTimerW-1:0] RsvLimit = '1;
+  localparam logic [RsvTimerW-1:0] RsvHold = RsvTimerW'(128);
+
+  typedef struct packed {
     info_t             info;
     l2_row_t           row;
     logic              hit;
@@ -116,6 +129,19 @@ module tsd_l2_lookup
   logic                      needs_mshr_two;
   logic                      needs_hitq_two;
   logic                      mshr_avail_two;
+  logic                      mshr_spare_two;
+  logic                      mshr_ok_two;
+  logic                      mshr_want_two;
+  logic                      rsv_match_two;
+  logic                      rsv_set_two;
+  logic                      rsv_expire;
+  logic                      rsv_done_four;
+  logic                      rsv_three_q;
+  logic                      rsv_four_q;
+  mshr_rsv_t                 rsv_q;
+  logic        [RsvTimerW-1:0] rsv_timer_q;
+  logic        [RsvTimerW-1:0] rsv_age_q;
+  logic                      rsv_hold;
   logic                      hitq_avail_two;
   logic                      clean_kill_two;
   logic                      kill_two;
@@ -351,6 +377,17 @@ module tsd_l2_lookup
   assign mshr_res_count = (L2MshrW + 2)'(stage_three_q.mshr_res) +
                           (L2MshrW + 2)'(stage_four_q.mshr_res);
   assign mshr_avail_two = (L2MshrW + 2)'(mshr_lookup_free_i) > mshr_res_count;
+  assign mshr_spare_two = (L2MshrW + 2)'(mshr_lookup_free_i) > (mshr_res_count + 1'b1);
+
+  // Keep one free MSHR for a reserved requester that has waited RsvHold cycles. Others then
+  // allocate only while a second one is free, so the MSHR that frees next waits for the
+  // reserved requester's retry. The hold starts late because an MSHR kept idle for every kill
+  // costs about a tenth of the stream bandwidth.
+  assign rsv_match_two = rsv_q.valid && acts_two && (info_two.src == rsv_q.src) &&
+                         (info_two.src_tag == rsv_q.src_tag) && (info_two.line == rsv_q.line);
+  assign rsv_hold      = rsv_q.valid && (rsv_age_q == RsvHold);
+  assign mshr_ok_two   = rsv_hold && !rsv_match_two ? mshr_spare_two : mshr_avail_two;
+  assign mshr_want_two = acts_two && needs_mshr_two && !mshr_ok_two;
   assign hitq_avail_two = hitq_lookup_count_i < (L2HitW + 1)'(L2HitLines);
 
   // Decide what the transaction needs and whether to kill it
@@ -360,9 +397,9 @@ module tsd_l2_lookup
   assign clean_kill_two = is_clean_two && hit_two && row_two[stage_two_q.way].dirty;
   assign kill_two       = acts_two &&
                           (tags_lookup_sweep_i || held_two || victim_taken_two ||
-                           (needs_mshr_two && !mshr_avail_two) ||
+                           mshr_want_two ||
                            (needs_hitq_two && !hitq_avail_two) || clean_kill_two);
-  assign mshr_res_two   = (acts_two && needs_mshr_two && mshr_avail_two && !tags_lookup_sweep_i &&
+  assign mshr_res_two   = (acts_two && needs_mshr_two && mshr_ok_two && !tags_lookup_sweep_i &&
                            !held_two && !victim_taken_two) || walk_res_two;
 
   // Choose a victim class at T+2 and its way at T+3: invalid, then clean outside every L1, then
@@ -460,7 +497,7 @@ module tsd_l2_lookup
 
   assign walk_retry_two = stage_two_q.walk &&
                           (tags_lookup_sweep_i || busy_ways_two[stage_two_q.way] || victim_near_two ||
-                           (walk_need_mshr_two && !mshr_avail_two));
+                           (walk_need_mshr_two && !(rsv_hold ? mshr_spare_two : mshr_avail_two)));
   assign walk_take_two = stage_two_q.walk && !walk_retry_two && walk_want_two;
   assign walk_res_two = walk_take_two && walk_need_mshr_two;
 
@@ -549,6 +586,56 @@ module tsd_l2_lookup
   assign commit_ok = bus_lookup_commit_i.valid && !bus_lookup_commit_i.killed;
   assign commit_owner = bus_lookup_commit_i.owner;
   assign walk_take_four = stage_four_q.walk && stage_four_q.walk_take;
+
+  // ---------------------------------------------------------------------------------------------
+  // Reservation of the next free MSHR
+
+  // Record the first requester killed for want of an MSHR, and release the reservation once
+  // its transaction commits with an MSHR. A transaction killed by another agent keeps it.
+  assign rsv_set_two   = mshr_want_two && !rsv_q.valid;
+  assign rsv_done_four = rsv_four_q && commit_ok;
+  assign rsv_expire    = rsv_q.valid && (rsv_timer_q == RsvLimit);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsv_three_q <= 1'b0;
+      rsv_four_q  <= 1'b0;
+    end else begin
+      rsv_three_q <= rsv_match_two && mshr_res_two;
+      rsv_four_q  <= rsv_three_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsv_q <= '0;
+    end else if (rsv_set_two || rsv_done_four || rsv_expire) begin
+      rsv_q.valid <= rsv_set_two;
+      if (rsv_set_two) begin
+        rsv_q.src     <= info_two.src;
+        rsv_q.src_tag <= info_two.src_tag;
+        rsv_q.line    <= info_two.line;
+      end
+    end
+  end
+
+  // Count the cycles since the reserved requester was last seen
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsv_timer_q <= '0;
+    end else if (rsv_q.valid || rsv_set_two) begin
+      rsv_timer_q <= (rsv_set_two || rsv_match_two || rsv_expire) ? '0 : rsv_timer_q + 1'b1;
+    end
+  end
+
+  // Count the cycles since the reservation was made, up to the hold
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsv_age_q <= '0;
+    end else if (rsv_set_two || (rsv_q.valid && !rsv_hold) || rsv_expire) begin
+      rsv_age_q <= (rsv_set_two || rsv_expire) ? '0 : rsv_age_q + 1'b1;
+    end
+  end
 
   // Write the line's state
   always_comb begin

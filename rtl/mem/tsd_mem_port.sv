@@ -70,6 +70,12 @@ module tsd_mem_port
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountW = 3;
 
+  // Cycles a reservation waits for its requester's next attempt before it is dropped, and
+  // cycles before it holds a slot back from other requesters
+  localparam int unsigned RsvTimerW = 8;
+  localparam logic [RsvTimerW-1:0] RsvLimit = '1;
+  localparam logic [RsvTimerW-1:0] RsvHold = RsvTimerW'(32);
+
   // AXI error responses, logged as the syndrome
   localparam logic [1:0] AxiRespSlverr = 2'b10;
   localparam logic [1:0] AxiRespDecerr = 2'b11;
@@ -81,8 +87,16 @@ module tsd_mem_port
     logic              rd;
     logic              wr;
     logic              cbo;
+    logic              rsv;
     logic [SlotW-1:0]  slot;
   } snoop_stage_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [AgentW-1:0]    src;
+    logic [SrcTagW-1:0]   src_tag;
+    logic [LineAddrW-1:0] line;
+  } slot_rsv_t;
 
   typedef struct packed {
     logic              valid;
@@ -110,6 +124,11 @@ module tsd_mem_port
   logic         [         SlotW-1:0] wr_pick_t;
   logic                              rd_take_t;
   logic                              wr_take_t;
+  logic                              rd_spare_t;
+  logic                              wr_spare_t;
+  logic                              rsv_match_t;
+  logic                              rd_want_t;
+  logic                              wr_want_t;
   snoop_stage_t                      stage_t;
   snoop_stage_t                      stage_q          [StageNum];
   snoop_stage_t                      stage_c;
@@ -118,6 +137,24 @@ module tsd_mem_port
   logic                              rd_drop_c;
   logic                              wr_go_c;
   logic                              wr_drop_c;
+  logic                              rd_rsv_done_c;
+  logic                              wr_rsv_done_c;
+
+  // Reservations of the next free slot
+  slot_rsv_t                         rd_rsv_q;
+  slot_rsv_t                         wr_rsv_q;
+  logic         [     RsvTimerW-1:0] rd_rsv_timer_q;
+  logic         [     RsvTimerW-1:0] wr_rsv_timer_q;
+  logic         [     RsvTimerW-1:0] rd_rsv_age_q;
+  logic         [     RsvTimerW-1:0] wr_rsv_age_q;
+  logic                              rd_rsv_hold;
+  logic                              wr_rsv_hold;
+  logic                              rd_rsv_seen_t;
+  logic                              wr_rsv_seen_t;
+  logic                              rd_rsv_set_t;
+  logic                              wr_rsv_set_t;
+  logic                              rd_rsv_expire;
+  logic                              wr_rsv_expire;
 
   // Slot state
   logic         [         Slots-1:0] rd_free_q;
@@ -198,17 +235,35 @@ module tsd_mem_port
   // Pick free slots
   assign rd_pick_t = first_free(rd_free_q);
   assign wr_pick_t = first_free(wr_free_q);
-  assign rd_take_t = snoop_rd_t && (rd_free_q != '0);
-  assign wr_take_t = snoop_wr_t && (wr_free_q != '0);
+
+  // Keep one free slot for a reserved requester that has waited RsvHold cycles. Others then take
+  // a slot only while a second one is free, so the slot that frees next waits for the reserved
+  // requester's retry. The hold starts late because a slot kept idle for every kill costs a few
+  // percent of the stream bandwidth.
+  assign rd_spare_t = (rd_free_q & (rd_free_q - 1'b1)) != '0;
+  assign wr_spare_t = (wr_free_q & (wr_free_q - 1'b1)) != '0;
+  assign rsv_match_t = (snoop_rd_t ? rd_rsv_q.valid : wr_rsv_q.valid) &&
+                       (bus_mem_snoop_i.src == (snoop_rd_t ? rd_rsv_q.src : wr_rsv_q.src)) &&
+                       (bus_mem_snoop_i.src_tag ==
+                        (snoop_rd_t ? rd_rsv_q.src_tag : wr_rsv_q.src_tag)) &&
+                       (bus_mem_snoop_i.line == (snoop_rd_t ? rd_rsv_q.line : wr_rsv_q.line));
+
+  assign rd_take_t = snoop_rd_t && (rd_free_q != '0) &&
+                     (!rd_rsv_hold || rsv_match_t || rd_spare_t);
+  assign wr_take_t = snoop_wr_t && (wr_free_q != '0) &&
+                     (!wr_rsv_hold || rsv_match_t || wr_spare_t);
+  assign rd_want_t = snoop_rd_t && !rd_take_t;
+  assign wr_want_t = snoop_wr_t && !wr_take_t;
 
   always_comb begin
     stage_t       = '0;
     stage_t.valid = bus_mem_snoop_i.valid;
     stage_t.tid   = bus_mem_snoop_i.tid;
-    stage_t.kill  = (snoop_rd_t && !rd_take_t) || (snoop_wr_t && !wr_take_t);
+    stage_t.kill  = rd_want_t || wr_want_t;
     stage_t.rd    = rd_take_t;
     stage_t.wr    = wr_take_t;
     stage_t.cbo   = snoop_cbo_t;
+    stage_t.rsv   = rsv_match_t && (rd_take_t || wr_take_t);
     stage_t.slot  = snoop_rd_t ? rd_pick_t : wr_pick_t;
   end
 
@@ -241,6 +296,88 @@ module tsd_mem_port
   assign rd_drop_c   = stage_c.rd && !rd_go_c;
   assign wr_go_c     = stage_c.wr && commit_ok_c && (!stage_c.cbo || bus_mem_commit_i.owner);
   assign wr_drop_c   = stage_c.wr && !wr_go_c;
+
+  // Release a reservation once its requester's transaction commits. A transaction killed by
+  // another agent keeps the reservation for its retry.
+  assign rd_rsv_done_c = stage_c.rd && stage_c.rsv && commit_ok_c;
+  assign wr_rsv_done_c = stage_c.wr && stage_c.rsv && commit_ok_c;
+
+  // ---------------------------------------------------------------------------------------------
+  // Reservation of the next free slot
+
+  // Record the first requester killed for want of a slot
+  assign rd_rsv_set_t  = rd_want_t && !rd_rsv_q.valid;
+  assign wr_rsv_set_t  = wr_want_t && !wr_rsv_q.valid;
+  assign rd_rsv_seen_t = snoop_rd_t && rsv_match_t;
+  assign wr_rsv_seen_t = snoop_wr_t && rsv_match_t;
+
+  // Drop a reservation whose requester has not come back within the limit
+  assign rd_rsv_expire = rd_rsv_q.valid && (rd_rsv_timer_q == RsvLimit);
+  assign wr_rsv_expire = wr_rsv_q.valid && (wr_rsv_timer_q == RsvLimit);
+  assign rd_rsv_hold   = rd_rsv_q.valid && (rd_rsv_age_q == RsvHold);
+  assign wr_rsv_hold   = wr_rsv_q.valid && (wr_rsv_age_q == RsvHold);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_rsv_q <= '0;
+    end else if (rd_rsv_set_t || rd_rsv_done_c || rd_rsv_expire) begin
+      rd_rsv_q.valid <= rd_rsv_set_t;
+      if (rd_rsv_set_t) begin
+        rd_rsv_q.src     <= bus_mem_snoop_i.src;
+        rd_rsv_q.src_tag <= bus_mem_snoop_i.src_tag;
+        rd_rsv_q.line    <= bus_mem_snoop_i.line;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_rsv_q <= '0;
+    end else if (wr_rsv_set_t || wr_rsv_done_c || wr_rsv_expire) begin
+      wr_rsv_q.valid <= wr_rsv_set_t;
+      if (wr_rsv_set_t) begin
+        wr_rsv_q.src     <= bus_mem_snoop_i.src;
+        wr_rsv_q.src_tag <= bus_mem_snoop_i.src_tag;
+        wr_rsv_q.line    <= bus_mem_snoop_i.line;
+      end
+    end
+  end
+
+  // Count the cycles since the reserved requester was last seen
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_rsv_timer_q <= '0;
+    end else if (rd_rsv_q.valid || rd_rsv_set_t) begin
+      rd_rsv_timer_q <= (rd_rsv_set_t || rd_rsv_seen_t || rd_rsv_expire) ? '0 :
+                        rd_rsv_timer_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_rsv_timer_q <= '0;
+    end else if (wr_rsv_q.valid || wr_rsv_set_t) begin
+      wr_rsv_timer_q <= (wr_rsv_set_t || wr_rsv_seen_t || wr_rsv_expire) ? '0 :
+                        wr_rsv_timer_q + 1'b1;
+    end
+  end
+
+  // Count the cycles since the reservation was made, up to the hold
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_rsv_age_q <= '0;
+    end else if (rd_rsv_set_t || (rd_rsv_q.valid && !rd_rsv_hold) || rd_rsv_expire) begin
+      rd_rsv_age_q <= (rd_rsv_set_t || rd_rsv_expire) ? '0 : rd_rsv_age_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_rsv_age_q <= '0;
+    end else if (wr_rsv_set_t || (wr_rsv_q.valid && !wr_rsv_hold) || wr_rsv_expire) begin
+      wr_rsv_age_q <= (wr_rsv_set_t || wr_rsv_expire) ? '0 : wr_rsv_age_q + 1'b1;
+    end
+  end
 
   // Track free read slots
   always_ff @(posedge clk_i or negedge rst_ni) begin

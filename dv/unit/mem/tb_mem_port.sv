@@ -9,6 +9,7 @@ module tb_mem_port;
   localparam int unsigned WatchLimit  = 200000;
   localparam int unsigned ReadSlots   = 32;
 
+
   // One transaction as the bus model sees it
   typedef struct {
     bit                   active;
@@ -101,6 +102,9 @@ module tb_mem_port;
   int                   bcast_tid[8];
   bit                   bcast_valid[8];
   int unsigned          rsv_at_bcast[8];
+  bit                   hold_seen[TxnIds];
+  int                   retry_queue[$];
+  longint               first_kill[TxnIds];
   supply_t              supply_queue[$];
   write_exp_t           write_exp[TxnIds];
   bit                   write_wait[TxnIds];
@@ -115,6 +119,7 @@ module tb_mem_port;
   int unsigned          issue_pct;
   int unsigned          owner_pct;
   int unsigned          kill_pct;
+  bit                   retry_kills;
   int unsigned          error_line_pct;
   int unsigned          beat_ready_pct;
 
@@ -122,6 +127,10 @@ module tb_mem_port;
   int unsigned          reads_done;
   int unsigned          writes_done;
   int unsigned          dut_kills;
+  int unsigned          hold_kills;
+  int unsigned          rsv_made_count;
+  int unsigned          rsv_taken;
+  longint               rsv_wait_max;
   int unsigned          read_rsv;
   int unsigned          log_rd_expected;
   int unsigned          log_wr_expected;
@@ -269,11 +278,28 @@ module tb_mem_port;
   endfunction
 
   // Release a transaction and its line
+  // Keep what the broadcast saw. A read may be killed with one slot free only while that slot
+  // is held for a reservation of another requester, which the bound checker holds to its rules.
+  function automatic void note_broadcast(int slot, int tid);
+    bcast_valid[slot]   = 1'b1;
+    bcast_tid[slot]     = tid;
+    rsv_at_bcast[slot]  = read_rsv;
+  endfunction
+
   function automatic void retire(int tid);
     line_busy[txn[tid].pool_index] = 1'b0;
     tid_busy[tid]                  = 1'b0;
     txn[tid].active                = 1'b0;
   endfunction
+
+  // Note whether a broadcast found a slot held for another requester
+  always @(posedge clk) begin
+    if (rst_n && bus_snoop.valid) begin
+      hold_seen[bus_snoop.tid] <= u_dut.rd_rsv_hold && !u_dut.rsv_match_t;
+      if (u_dut.rd_rsv_set_t) rsv_made_count++;
+      if (u_dut.rd_want_t && (u_dut.rd_free_q != '0)) hold_kills++;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Bus model: broadcast, snoop answers, commit, response channel and completions
@@ -288,11 +314,13 @@ module tb_mem_port;
       mem_second         = 1'b0;
       supply_queue.delete();
       read_rsv           = 0;
+      retry_queue.delete();
       for (int t = 0; t < TxnIds; t++) begin
         tid_busy[t]       = 1'b0;
         txn[t].active     = 1'b0;
         write_wait[t]     = 1'b0;
         read_wait[t]      = 1'b0;
+        first_kill[t]     = -1;
         mem_beat0_seen[t] = 1'b0;
       end
       for (int l = 0; l < LinePool; l++) begin
@@ -325,11 +353,23 @@ module tb_mem_port;
           if (!is_read(txn[tid].cmd) && !moves_to_memory(txn[tid].cmd, 1'b1)) begin
             fail($sformatf("kill of dataless tid %0d", tid));
           end
-          if (is_read(txn[tid].cmd) && (rsv_at_bcast[slot_answer] < ReadSlots)) begin
+          if (is_read(txn[tid].cmd) && (rsv_at_bcast[slot_answer] < ReadSlots) &&
+              !(hold_seen[tid] && (rsv_at_bcast[slot_answer] == ReadSlots - 1))) begin
             fail($sformatf("kill of read tid %0d with %0d reads reserved", tid,
                            rsv_at_bcast[slot_answer]));
           end
-          txn[tid].other_kill = 1'b1;
+          if (retry_kills && is_read(txn[tid].cmd) && !txn[tid].other_kill) begin
+            if (first_kill[tid] < 0) first_kill[tid] = cycle - 4;
+            txn[tid].other_kill = 1'b1;
+            retry_queue.push_back(tid);
+          end else begin
+            txn[tid].other_kill = 1'b1;
+          end
+        end else if (is_read(txn[tid].cmd) && u_dut.stage_q[2].rsv) begin
+          rsv_taken++;
+          if (first_kill[tid] >= 0 && (cycle - 4 - first_kill[tid] > rsv_wait_max)) begin
+            rsv_wait_max = cycle - 4 - first_kill[tid];
+          end
         end
       end
 
@@ -351,7 +391,10 @@ module tb_mem_port;
         if (is_read(txn[tid].cmd) && (commit.killed || commit.owner)) begin
           read_rsv--;
         end
-        if (commit.killed) begin
+        if (commit.killed && retry_kills && (retry_queue.size() > 0) &&
+            (tid inside {retry_queue})) begin
+          txn[tid].active = 1'b0;
+        end else if (commit.killed) begin
           retire(tid);
         end else if (is_read(txn[tid].cmd) && !txn[tid].owner) begin
           read_wait[tid] = 1'b1;
@@ -484,25 +527,47 @@ module tb_mem_port;
       // Broadcast a new transaction on a free line and ID
       snoop                = '0;
       bcast_valid[slot_now] = 1'b0;
-      if (traffic_on && chance(issue_pct)) begin
+      if ((traffic_on || (retry_queue.size() > 0)) && chance(issue_pct)) begin
         int tid;
         int pool;
-        tid  = -1;
-        pool = -1;
-        for (int tries = 0; tries < 4; tries++) begin
+        bit retry;
+        tid   = -1;
+        pool  = -1;
+        retry = 1'b0;
+
+        // Retry a killed read first, with its requester and line
+        if ((retry_queue.size() > 0) && !txn[retry_queue[0]].active) begin
+          tid   = retry_queue.pop_front();
+          pool  = int'(txn[tid].pool_index);
+          retry = 1'b1;
+        end
+        for (int tries = 0; traffic_on && (tid < 0) && (tries < 4); tries++) begin
           int pick;
           pick = int'($urandom_range(TxnIds - 1));
           if (!tid_busy[pick]) tid = pick;
         end
-        for (int tries = 0; tries < 4; tries++) begin
+        for (int tries = 0; !retry && (tries < 4); tries++) begin
           int pick;
           pick = int'($urandom_range(LinePool - 1));
           if (!line_busy[pick]) pool = pick;
         end
-        if ((tid >= 0) && (pool >= 0)) begin
+        if (retry) begin
+          txn[tid].active     = 1'b1;
+          txn[tid].other_kill = 1'b0;
+          txn[tid].owner      = 1'b0;
+          snoop.valid         = 1'b1;
+          snoop.tid           = TxnIdW'(tid);
+          snoop.src           = txn[tid].src;
+          snoop.src_tag       = txn[tid].src_tag;
+          snoop.cmd           = txn[tid].cmd;
+          snoop.line          = txn[tid].line;
+          note_broadcast(slot_now, tid);
+          read_rsv++;
+        end else if ((tid >= 0) && (pool >= 0)) begin
           int unsigned kind;
           bus_cmd_e cmd;
           kind = $urandom_range(99);
+          if (retry_kills) kind = kind % 35;
           if (kind < 35) cmd = CMD_READ_SHARED;
           else if (kind < 50) cmd = CMD_READ_UNIQUE;
           else if (kind < 75) cmd = CMD_WRITE_BACK;
@@ -522,15 +587,14 @@ module tb_mem_port;
           txn[tid].other_kill   = chance(kill_pct);
           txn[tid].owner        = (cmd != CMD_WRITE_BACK) && chance(owner_pct);
           txn[tid].issued       = cycle;
+          first_kill[tid]       = -1;
           snoop.valid           = 1'b1;
           snoop.tid             = TxnIdW'(tid);
           snoop.src             = txn[tid].src;
           snoop.src_tag         = txn[tid].src_tag;
           snoop.cmd             = cmd;
           snoop.line            = txn[tid].line;
-          bcast_valid[slot_now] = 1'b1;
-          bcast_tid[slot_now]   = tid;
-          rsv_at_bcast[slot_now] = read_rsv;
+          note_broadcast(slot_now, tid);
           if (is_read(cmd)) begin
             read_rsv++;
           end
@@ -633,6 +697,7 @@ module tb_mem_port;
     failed         = 0;
     traffic_on     = 1'b0;
     issue_pct      = 60;
+    retry_kills    = 1'b0;
     owner_pct      = 15;
     kill_pct       = 10;
     beat_ready_pct = 70;
@@ -654,6 +719,26 @@ module tb_mem_port;
     run_traffic("slots_full", 1500, 300, 400);
     if (dut_kills == 0) fail("no broadcast was killed with every slot busy");
     finish_phase("kills_seen", errors_before);
+
+    // Slow memory with every killed read retried by its requester on its line
+    errors_before  = errors;
+    retry_kills    = 1'b1;
+    hold_kills     = 0;
+    rsv_made_count = 0;
+    rsv_taken      = 0;
+    rsv_wait_max   = 0;
+    run_traffic("slot_reservation", 1500, 150, 250);
+    retry_kills = 1'b0;
+    $display("[%0d] slot_reservation: %0d reservations, %0d taken, %0d kills to hold a slot, ",
+             cycle, rsv_made_count, rsv_taken, hold_kills,
+             "longest wait of a reserved read %0d cycles, bound %0d", rsv_wait_max,
+             tsd_bus_fabric_bound_pkg::mem_rsv_wait(250));
+    if (rsv_taken == 0) fail("no reserved read took its slot");
+    if (hold_kills == 0) fail("no read was killed to hold a slot");
+    if (rsv_wait_max > tsd_bus_fabric_bound_pkg::mem_rsv_wait(250)) begin
+      fail("a reserved read waited past the bound");
+    end
+    finish_phase("reservation_seen", errors_before);
 
     // Fast memory with no backpressure
     issue_pct      = 80;
