@@ -290,7 +290,7 @@ package tsd_dv_pkg;
   function automatic longint response_bound();
     if (rsp_bound > 0) return rsp_bound;
     return longint'(tsd_bus_fabric_bound_pkg::response_bound(num_cores, axi_max_latency,
-                                                             lrsc_window));
+                                                             lrsc_window, build_l2));
   endfunction
 
   function automatic bit read_poisoned(longint unsigned word);

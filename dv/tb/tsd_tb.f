@@ -3,5 +3,6 @@
 -f rtl/checkers.f
 -f dv/coverage/cover.f
 -f dv/tb/tsd_tb_files.f
+dv/tb/tsd_rsv_bind.sv
 dv/tb/tsd_tb_c2.sv
 dv/tb/tsd_tb_c8.sv

@@ -13,6 +13,7 @@ dv/tb/tsd_l1_perf_mon.sv
 dv/tb/tsd_fabric_mon.sv
 dv/tb/tsd_walk_mon.sv
 dv/tb/tsd_merge_mon.sv
+dv/tb/tsd_wait_mon.sv
 dv/tb/tsd_tb_binds.sv
 dv/tests/tsd_test_runner.sv
 dv/tb/tsd_tb_top.sv

@@ -4,5 +4,6 @@
 -f rtl/checkers_l2.f
 -f dv/coverage/cover.f
 -f dv/tb/tsd_tb_files.f
+dv/tb/tsd_rsv_bind_l2.sv
 dv/tb/tsd_tb_l2_c2.sv
 dv/tb/tsd_tb_l2_c8.sv

@@ -390,6 +390,7 @@ module tsd_test_runner
   `include "tsd_l2_tests.svh"
   `include "tsd_ecc_tests.svh"
   `include "tsd_maint_tests.svh"
+  `include "tsd_wait_tests.svh"
 
   // Test selection
   initial begin
@@ -476,6 +477,7 @@ module tsd_test_runner
       "maint_reset": test_maint_reset();
       "maint_stream": test_maint_stream();
       "maint_miss_behind": test_maint_miss_behind();
+      "mem_wait": test_mem_wait();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();

@@ -1,0 +1,23 @@
+// Wait monitor binds, L2 build
+
+bind tsd_l2_lookup tsd_rsv_mon #(
+    .Source(tsd_wait_pkg::RsvL2Base + BankId)
+) u_rsv_mon (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .want_i     (mshr_want_two),
+    .hold_kill_i(mshr_want_two && mshr_avail_two),
+    .set_i      (rsv_set_two),
+    .done_i     (rsv_done_four),
+    .expire_i   (rsv_expire)
+);
+
+bind tsd_bus_fabric tsd_id_mon #(
+    .NumReq(NumReq)
+) u_id_mon (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .waiting_i  (u_arbiter.req_valid_a2_q & ~u_arbiter.grant_t_q),
+    .granted_i  (u_arbiter.granted_a2),
+    .ids_avail_i(ids_avail)
+);

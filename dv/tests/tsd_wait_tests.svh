@@ -1,0 +1,58 @@
+  // Print the memory-side and ID waits of the run so far
+  task automatic report_waits();
+    for (int source = 0; source < tsd_wait_pkg::RsvSources; source++) begin
+      if (tsd_wait_pkg::want_kills[source] == 0 && tsd_wait_pkg::rsv_made[source] == 0) continue;
+      $display("%s", $sformatf({"waits: %s: %0d kills for want of one (%0d to hold it for a ",
+                                "reservation), %0d reservations, %0d taken, %0d dropped, ",
+                                "longest %0d cycles"}, tsd_wait_pkg::source_name(source),
+                                tsd_wait_pkg::want_kills[source], tsd_wait_pkg::hold_kills[source],
+                                tsd_wait_pkg::rsv_made[source], tsd_wait_pkg::rsv_taken[source],
+                                tsd_wait_pkg::rsv_expired[source],
+                                tsd_wait_pkg::rsv_longest[source]));
+    end
+    $display("%s", $sformatf({"waits: %0d cycles without a free ID while a request waited, ",
+                              "longest stretch %0d, most inside one wait %0d (bound %0d)"},
+                              tsd_wait_pkg::id_stall_cycles, tsd_wait_pkg::id_stall_longest,
+                              tsd_wait_pkg::id_stall_in_wait,
+                              tsd_bus_fabric_bound_pkg::id_wait(
+                                  NumCores, tsd_bus_fabric_bound_pkg::mem_grants(build_l2))));
+  endtask
+
+  // Every core streams read misses against a slow memory, so the memory port's read slots or
+  // the L2 MSHRs run out and killed requests take reservations
+  task automatic test_mem_wait();
+    int unsigned window;
+    int unsigned first;
+    int unsigned last;
+    int unsigned want;
+    int unsigned holds;
+    int unsigned taken;
+    axi_fixed = 1'b1;
+    axi_fixed_latency = 300;
+    window = 6000;
+    if (build_l2) stream_skew = 1024 / Threads;
+    tsd_wait_pkg::clear_counts();
+    for (int gid = 0; gid < Threads; gid++) begin
+      gen_mode[gid] = GenStream;
+      random_left[gid] = 1_000_000;
+    end
+    wait_cycles(window);
+    for (int gid = 0; gid < Threads; gid++) random_left[gid] = 0;
+    wait_idle("stream against a slow memory");
+    report_waits();
+
+    // Require kills, holds and taken reservations where this build reserves
+    first = build_l2 ? tsd_wait_pkg::RsvL2Base : tsd_wait_pkg::RsvMemRead;
+    last  = build_l2 ? tsd_wait_pkg::RsvSources - 1 : tsd_wait_pkg::RsvMemRead;
+    want  = 0;
+    holds = 0;
+    taken = 0;
+    for (int source = first; source <= last; source++) begin
+      want += tsd_wait_pkg::want_kills[source];
+      holds += tsd_wait_pkg::hold_kills[source];
+      taken += tsd_wait_pkg::rsv_taken[source];
+    end
+    expect_true(want > 0, "no request was killed for want of a slot");
+    expect_true(holds > 0, "no request was killed to hold a slot for a reservation");
+    expect_true(taken > 0, "no reservation was taken by its requester");
+  endtask
