@@ -31,6 +31,7 @@ tsd_ram_1r1w.sv
 fakeregfile_64x64.sv
 tsd_axi_read.sv
 tsd_axi_write.sv
+tsd_slot_rsv.sv
 tsd_mem_port.sv
 tsd_mem_port_formal.sv
 
@@ -41,5 +42,6 @@ rtl/common/tsd_ram_1r1w.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/mem/tsd_axi_read.sv
 rtl/mem/tsd_axi_write.sv
+rtl/mem/tsd_slot_rsv.sv
 rtl/mem/tsd_mem_port.sv
 formal/tsd_mem_port_formal.sv

@@ -8,8 +8,10 @@ bind tsd_mem_port tsd_rsv_mon #(
     .want_i     (rd_want_t),
     .hold_kill_i(rd_want_t && (rd_free_q != '0)),
     .set_i      (rd_rsv_set_t),
+    .set_agent_i(bus_mem_snoop_i.src),
     .done_i     (rd_rsv_done_c),
-    .expire_i   (rd_rsv_expire)
+    .done_agent_i(bus_mem_commit_i.src),
+    .expire_i   (4'($countones(rd_rsv_expire)))
 );
 
 bind tsd_mem_port tsd_rsv_mon #(
@@ -20,8 +22,10 @@ bind tsd_mem_port tsd_rsv_mon #(
     .want_i     (wr_want_t),
     .hold_kill_i(wr_want_t && (wr_free_q != '0)),
     .set_i      (wr_rsv_set_t),
+    .set_agent_i(bus_mem_snoop_i.src),
     .done_i     (wr_rsv_done_c),
-    .expire_i   (wr_rsv_expire)
+    .done_agent_i(bus_mem_commit_i.src),
+    .expire_i   (4'($countones(wr_rsv_expire)))
 );
 
 bind tsd_bus_fabric tsd_id_mon #(

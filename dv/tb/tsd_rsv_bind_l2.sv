@@ -8,8 +8,10 @@ bind tsd_l2_lookup tsd_rsv_mon #(
     .want_i     (mshr_want_two),
     .hold_kill_i(mshr_want_two && mshr_avail_two),
     .set_i      (rsv_set_two),
+    .set_agent_i(info_two.src),
     .done_i     (rsv_done_four),
-    .expire_i   (rsv_expire)
+    .done_agent_i(info_four.src),
+    .expire_i   (4'($countones(rsv_expire)))
 );
 
 bind tsd_bus_fabric tsd_id_mon #(

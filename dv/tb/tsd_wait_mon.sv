@@ -43,8 +43,9 @@ package tsd_wait_pkg;
 
 endpackage
 
-// One reservation: the kills for want of a slot, the reservation's life and its wait
+// Reservations of one source: the kills for want of a slot, each reservation's life and wait
 module tsd_rsv_mon
+  import tsd_pkg::*;
   import tsd_dv_pkg::*;
   import tsd_wait_pkg::*;
 #(
@@ -55,11 +56,13 @@ module tsd_rsv_mon
     input logic want_i,
     input logic hold_kill_i,
     input logic set_i,
+    input logic [AgentW-1:0] set_agent_i,
     input logic done_i,
-    input logic expire_i
+    input logic [AgentW-1:0] done_agent_i,
+    input logic [3:0] expire_i
 );
 
-  longint made_cycle;
+  longint made_cycle[1 << AgentW];
 
   // Check each reservation's wait against the bound with the slowest AXI answer so far
   function automatic longint wait_bound();
@@ -79,18 +82,20 @@ module tsd_rsv_mon
     if (rst_ni) begin
       if (want_i) want_kills[Source]++;
       if (hold_kill_i) hold_kills[Source]++;
-      if (expire_i) rsv_expired[Source]++;
+      rsv_expired[Source] += expire_i;
       if (done_i) begin
+        longint waited;
+        waited = cycle - made_cycle[done_agent_i];
         rsv_taken[Source]++;
-        if (cycle - made_cycle > rsv_longest[Source]) rsv_longest[Source] = cycle - made_cycle;
-        if (cycle - made_cycle > wait_bound()) begin
-          fail($sformatf("%s: reservation taken %0d cycles after it was made, bound %0d",
-                         source_name(Source), cycle - made_cycle, wait_bound()));
+        if (waited > rsv_longest[Source]) rsv_longest[Source] = waited;
+        if (waited > wait_bound()) begin
+          fail($sformatf("%s: reservation of agent %0d taken %0d cycles after it was made, bound %0d",
+                         source_name(Source), done_agent_i, waited, wait_bound()));
         end
       end
       if (set_i) begin
         rsv_made[Source]++;
-        made_cycle = cycle;
+        made_cycle[set_agent_i] = cycle;
       end
     end
   end

@@ -29,10 +29,11 @@ package tsd_bus_fabric_bound_pkg;
     return RetryBase + WinnerCost * (num_cores - 1 + mem_grants) + stall_cycles;
   endfunction
 
-  // Memory-side reservations: the hold starts this many cycles after the reservation is made,
-  // and a reservation whose requester has not broadcast for RsvLimit cycles is dropped
-  localparam int unsigned MemRsvHold = 32;
-  localparam int unsigned L2RsvHold = 128;
+  // Memory-side reservations, one per L1: the hold starts this many cycles after the
+  // reservation is made, and a reservation whose requester has not broadcast for RsvLimit
+  // cycles is dropped
+  localparam int unsigned MemRsvHold = 96;
+  localparam int unsigned L2RsvHold = 224;
   localparam int unsigned RsvLimit = 255;
 
   // Memory port slot from its broadcast to its release: commit, AXI address, the slowest AXI
@@ -110,8 +111,8 @@ package tsd_bus_fabric_bound_pkg;
     return L2RsvHold + 1 + l2_mshr_turnover(axi_latency, grant) + retry_gap;
   endfunction
 
-  // Memory-side term K: reservations served ahead of a request, one reservation wait each, and
-  // its own. Every other MSHR of the system is counted once.
+  // Memory-side term K: the reservations of the request's own L1 served ahead of it, one
+  // reservation wait each, and its own. Reservations of other L1s hold slots of their own.
   function automatic longint unsigned mem_kill_wait(input int unsigned num_cores,
                                                     input longint unsigned axi_latency,
                                                     input bit l2_build);
@@ -120,7 +121,7 @@ package tsd_bus_fabric_bound_pkg;
     grant = grant_wait_build(num_cores, l2_build);
     each  = l2_build ? l2_rsv_wait(axi_latency, grant, CommitCycles + grant) :
                        mem_rsv_wait(axi_latency, CommitCycles + grant);
-    return longint'(num_cores * MshrsPerCore) * each;
+    return longint'(MshrsPerCore) * each;
   endfunction
 
   // Response-time bound B, for the slowest AXI answer axi_latency and the LR/SC window length

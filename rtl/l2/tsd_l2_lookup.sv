@@ -55,18 +55,10 @@ module tsd_l2_lookup
     logic [LineAddrW-1:0] line;
   } info_t;
 
-  typedef struct packed {
-    logic                 valid;
-    logic [AgentW-1:0]    src;
-    logic [SrcTagW-1:0]   src_tag;
-    logic [LineAddrW-1:0] line;
-  } mshr_rsv_t;
-
-  // Cycles a reservation waits for its requester's next attempt before it is dropped, and
-  // cycles before it holds an MSHR back from other requesters
-  localparam int unsigned RsvTimerW = 8;
-  localparam logic [RsvTimerW-1:0] RsvLimit = '1;
-  localparam logic [RsvTimerW-1:0] RsvHold = RsvTimerW'(128);
+  // MSHR reservations, one per L1, hold an MSHR from this many cycles after the kill
+  localparam int unsigned RsvAgents = MaxCores;
+  localparam int unsigned RsvHoldCycles = 224;
+  localparam int unsigned HoldsW = $clog2(RsvAgents + 1);
 
   typedef struct packed {
     info_t             info;
@@ -129,19 +121,18 @@ module tsd_l2_lookup
   logic                      needs_mshr_two;
   logic                      needs_hitq_two;
   logic                      mshr_avail_two;
-  logic                      mshr_spare_two;
   logic                      mshr_ok_two;
   logic                      mshr_want_two;
   logic                      rsv_match_two;
+  logic                      rsv_own_two;
+  logic        [ HoldsW-1:0] rsv_holds;
   logic                      rsv_set_two;
-  logic                      rsv_expire;
+  logic        [RsvAgents-1:0] rsv_expire;
   logic                      rsv_done_four;
   logic                      rsv_three_q;
   logic                      rsv_four_q;
-  mshr_rsv_t                 rsv_q;
-  logic        [RsvTimerW-1:0] rsv_timer_q;
-  logic        [RsvTimerW-1:0] rsv_age_q;
-  logic                      rsv_hold;
+  logic        [L2MshrW+1:0] mshr_held_count;
+  logic                      mshr_spare_two;
   logic                      hitq_avail_two;
   logic                      clean_kill_two;
   logic                      kill_two;
@@ -377,16 +368,14 @@ module tsd_l2_lookup
   assign mshr_res_count = (L2MshrW + 2)'(stage_three_q.mshr_res) +
                           (L2MshrW + 2)'(stage_four_q.mshr_res);
   assign mshr_avail_two = (L2MshrW + 2)'(mshr_lookup_free_i) > mshr_res_count;
-  assign mshr_spare_two = (L2MshrW + 2)'(mshr_lookup_free_i) > (mshr_res_count + 1'b1);
+  assign mshr_held_count = mshr_res_count + (L2MshrW + 2)'(rsv_holds);
+  assign mshr_spare_two  = (L2MshrW + 2)'(mshr_lookup_free_i) > mshr_held_count;
 
-  // Keep one free MSHR for a reserved requester that has waited RsvHold cycles. Others then
-  // allocate only while a second one is free, so the MSHR that frees next waits for the
-  // reserved requester's retry. The hold starts late because an MSHR kept idle for every kill
+  // Keep a free MSHR for each reservation that has waited RsvHoldCycles. A request without one
+  // allocates only while more are free than are held, so the MSHRs that free next wait for the
+  // reserved requesters' retries. The hold starts late because an MSHR kept idle for every kill
   // costs about a tenth of the stream bandwidth.
-  assign rsv_match_two = rsv_q.valid && acts_two && (info_two.src == rsv_q.src) &&
-                         (info_two.src_tag == rsv_q.src_tag) && (info_two.line == rsv_q.line);
-  assign rsv_hold      = rsv_q.valid && (rsv_age_q == RsvHold);
-  assign mshr_ok_two   = rsv_hold && !rsv_match_two ? mshr_spare_two : mshr_avail_two;
+  assign mshr_ok_two   = rsv_own_two ? mshr_avail_two : mshr_spare_two;
   assign mshr_want_two = acts_two && needs_mshr_two && !mshr_ok_two;
   assign hitq_avail_two = hitq_lookup_count_i < (L2HitW + 1)'(L2HitLines);
 
@@ -497,7 +486,7 @@ module tsd_l2_lookup
 
   assign walk_retry_two = stage_two_q.walk &&
                           (tags_lookup_sweep_i || busy_ways_two[stage_two_q.way] || victim_near_two ||
-                           (walk_need_mshr_two && !(rsv_hold ? mshr_spare_two : mshr_avail_two)));
+                           (walk_need_mshr_two && !mshr_spare_two));
   assign walk_take_two = stage_two_q.walk && !walk_retry_two && walk_want_two;
   assign walk_res_two = walk_take_two && walk_need_mshr_two;
 
@@ -590,11 +579,9 @@ module tsd_l2_lookup
   // ---------------------------------------------------------------------------------------------
   // Reservation of the next free MSHR
 
-  // Record the first requester killed for want of an MSHR, and release the reservation once
-  // its transaction commits with an MSHR. A transaction killed by another agent keeps it.
-  assign rsv_set_two   = mshr_want_two && !rsv_q.valid;
+  // Release a reservation once its transaction commits with an MSHR. A transaction killed by
+  // another agent keeps it.
   assign rsv_done_four = rsv_four_q && commit_ok;
-  assign rsv_expire    = rsv_q.valid && (rsv_timer_q == RsvLimit);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -606,36 +593,29 @@ module tsd_l2_lookup
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsv_q <= '0;
-    end else if (rsv_set_two || rsv_done_four || rsv_expire) begin
-      rsv_q.valid <= rsv_set_two;
-      if (rsv_set_two) begin
-        rsv_q.src     <= info_two.src;
-        rsv_q.src_tag <= info_two.src_tag;
-        rsv_q.line    <= info_two.line;
-      end
-    end
-  end
+  tsd_slot_rsv #(
+      .Agents    (RsvAgents),
+      .HoldCycles(RsvHoldCycles)
+  ) u_rsv (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .client_rsv_valid_i   (acts_two && needs_mshr_two),
+      .client_rsv_src_i     (info_two.src),
+      .client_rsv_src_tag_i (info_two.src_tag),
+      .client_rsv_line_i    (info_two.line),
+      .client_rsv_want_i    (mshr_want_two),
+      .client_rsv_done_i    (rsv_done_four),
+      .client_rsv_done_src_i(info_four.src),
+      .rsv_client_match_o   (rsv_match_two),
+      .rsv_client_hold_o    (rsv_own_two),
+      .rsv_client_holds_o   (rsv_holds),
+      .rsv_client_set_o     (rsv_set_two),
+      .rsv_client_expire_o  (rsv_expire)
+  );
 
-  // Count the cycles since the reserved requester was last seen
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsv_timer_q <= '0;
-    end else if (rsv_q.valid || rsv_set_two) begin
-      rsv_timer_q <= (rsv_set_two || rsv_match_two || rsv_expire) ? '0 : rsv_timer_q + 1'b1;
-    end
-  end
-
-  // Count the cycles since the reservation was made, up to the hold
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsv_age_q <= '0;
-    end else if (rsv_set_two || (rsv_q.valid && !rsv_hold) || rsv_expire) begin
-      rsv_age_q <= (rsv_set_two || rsv_expire) ? '0 : rsv_age_q + 1'b1;
-    end
-  end
+  // Leave the reservation events to the monitors
+  logic unused_rsv;
+  assign unused_rsv = ^{rsv_set_two, rsv_expire};
 
   // Write the line's state
   always_comb begin

@@ -70,11 +70,11 @@ module tsd_mem_port
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountW = 3;
 
-  // Cycles a reservation waits for its requester's next attempt before it is dropped, and
-  // cycles before it holds a slot back from other requesters
-  localparam int unsigned RsvTimerW = 8;
-  localparam logic [RsvTimerW-1:0] RsvLimit = '1;
-  localparam logic [RsvTimerW-1:0] RsvHold = RsvTimerW'(32);
+  // Slot reservations, one per L1 and direction, hold a slot from this many cycles after the kill
+  localparam int unsigned RsvAgents = MaxCores;
+  localparam int unsigned RsvHoldCycles = 96;
+  localparam int unsigned HoldsW = $clog2(RsvAgents + 1);
+  localparam int unsigned FreeW = $clog2(Slots + 1);
 
   // AXI error responses, logged as the syndrome
   localparam logic [1:0] AxiRespSlverr = 2'b10;
@@ -90,13 +90,6 @@ module tsd_mem_port
     logic              rsv;
     logic [SlotW-1:0]  slot;
   } snoop_stage_t;
-
-  typedef struct packed {
-    logic                 valid;
-    logic [AgentW-1:0]    src;
-    logic [SrcTagW-1:0]   src_tag;
-    logic [LineAddrW-1:0] line;
-  } slot_rsv_t;
 
   typedef struct packed {
     logic              valid;
@@ -124,9 +117,8 @@ module tsd_mem_port
   logic         [         SlotW-1:0] wr_pick_t;
   logic                              rd_take_t;
   logic                              wr_take_t;
-  logic                              rd_spare_t;
-  logic                              wr_spare_t;
-  logic                              rsv_match_t;
+  logic         [         FreeW-1:0] rd_free_count;
+  logic         [         FreeW-1:0] wr_free_count;
   logic                              rd_want_t;
   logic                              wr_want_t;
   snoop_stage_t                      stage_t;
@@ -141,20 +133,16 @@ module tsd_mem_port
   logic                              wr_rsv_done_c;
 
   // Reservations of the next free slot
-  slot_rsv_t                         rd_rsv_q;
-  slot_rsv_t                         wr_rsv_q;
-  logic         [     RsvTimerW-1:0] rd_rsv_timer_q;
-  logic         [     RsvTimerW-1:0] wr_rsv_timer_q;
-  logic         [     RsvTimerW-1:0] rd_rsv_age_q;
-  logic         [     RsvTimerW-1:0] wr_rsv_age_q;
-  logic                              rd_rsv_hold;
-  logic                              wr_rsv_hold;
-  logic                              rd_rsv_seen_t;
-  logic                              wr_rsv_seen_t;
+  logic                              rd_rsv_match_t;
+  logic                              wr_rsv_match_t;
+  logic                              rd_rsv_own_t;
+  logic                              wr_rsv_own_t;
+  logic         [        HoldsW-1:0] rd_rsv_holds;
+  logic         [        HoldsW-1:0] wr_rsv_holds;
   logic                              rd_rsv_set_t;
   logic                              wr_rsv_set_t;
-  logic                              rd_rsv_expire;
-  logic                              wr_rsv_expire;
+  logic         [     RsvAgents-1:0] rd_rsv_expire;
+  logic         [     RsvAgents-1:0] wr_rsv_expire;
 
   // Slot state
   logic         [         Slots-1:0] rd_free_q;
@@ -236,22 +224,24 @@ module tsd_mem_port
   assign rd_pick_t = first_free(rd_free_q);
   assign wr_pick_t = first_free(wr_free_q);
 
-  // Keep one free slot for a reserved requester that has waited RsvHold cycles. Others then take
-  // a slot only while a second one is free, so the slot that frees next waits for the reserved
-  // requester's retry. The hold starts late because a slot kept idle for every kill costs a few
-  // percent of the stream bandwidth.
-  assign rd_spare_t = (rd_free_q & (rd_free_q - 1'b1)) != '0;
-  assign wr_spare_t = (wr_free_q & (wr_free_q - 1'b1)) != '0;
-  assign rsv_match_t = (snoop_rd_t ? rd_rsv_q.valid : wr_rsv_q.valid) &&
-                       (bus_mem_snoop_i.src == (snoop_rd_t ? rd_rsv_q.src : wr_rsv_q.src)) &&
-                       (bus_mem_snoop_i.src_tag ==
-                        (snoop_rd_t ? rd_rsv_q.src_tag : wr_rsv_q.src_tag)) &&
-                       (bus_mem_snoop_i.line == (snoop_rd_t ? rd_rsv_q.line : wr_rsv_q.line));
+  // Count free slots
+  always_comb begin
+    rd_free_count = '0;
+    wr_free_count = '0;
+    for (int unsigned i = 0; i < Slots; i++) begin
+      rd_free_count += FreeW'(rd_free_q[i]);
+      wr_free_count += FreeW'(wr_free_q[i]);
+    end
+  end
 
-  assign rd_take_t = snoop_rd_t && (rd_free_q != '0) &&
-                     (!rd_rsv_hold || rsv_match_t || rd_spare_t);
-  assign wr_take_t = snoop_wr_t && (wr_free_q != '0) &&
-                     (!wr_rsv_hold || rsv_match_t || wr_spare_t);
+  // Keep a free slot for each reservation that has waited RsvHoldCycles. A request without one
+  // takes a slot only while more are free than are held, so the slots that free next wait for
+  // the reserved requesters' retries. The hold starts late because a slot kept idle for every
+  // kill costs a few percent of the stream bandwidth.
+  assign rd_take_t = snoop_rd_t && (rd_free_count != '0) &&
+                     (rd_rsv_own_t || (rd_free_count > FreeW'(rd_rsv_holds)));
+  assign wr_take_t = snoop_wr_t && (wr_free_count != '0) &&
+                     (wr_rsv_own_t || (wr_free_count > FreeW'(wr_rsv_holds)));
   assign rd_want_t = snoop_rd_t && !rd_take_t;
   assign wr_want_t = snoop_wr_t && !wr_take_t;
 
@@ -263,7 +253,7 @@ module tsd_mem_port
     stage_t.rd    = rd_take_t;
     stage_t.wr    = wr_take_t;
     stage_t.cbo   = snoop_cbo_t;
-    stage_t.rsv   = rsv_match_t && (rd_take_t || wr_take_t);
+    stage_t.rsv   = (rd_rsv_match_t && rd_take_t) || (wr_rsv_match_t && wr_take_t);
     stage_t.slot  = snoop_rd_t ? rd_pick_t : wr_pick_t;
   end
 
@@ -305,79 +295,45 @@ module tsd_mem_port
   // ---------------------------------------------------------------------------------------------
   // Reservation of the next free slot
 
-  // Record the first requester killed for want of a slot
-  assign rd_rsv_set_t  = rd_want_t && !rd_rsv_q.valid;
-  assign wr_rsv_set_t  = wr_want_t && !wr_rsv_q.valid;
-  assign rd_rsv_seen_t = snoop_rd_t && rsv_match_t;
-  assign wr_rsv_seen_t = snoop_wr_t && rsv_match_t;
+  tsd_slot_rsv #(
+    .Agents    (RsvAgents),
+    .HoldCycles(RsvHoldCycles)
+  ) u_rd_rsv (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .client_rsv_valid_i   (snoop_rd_t),
+    .client_rsv_src_i     (bus_mem_snoop_i.src),
+    .client_rsv_src_tag_i (bus_mem_snoop_i.src_tag),
+    .client_rsv_line_i    (bus_mem_snoop_i.line),
+    .client_rsv_want_i    (rd_want_t),
+    .client_rsv_done_i    (rd_rsv_done_c),
+    .client_rsv_done_src_i(bus_mem_commit_i.src),
+    .rsv_client_match_o   (rd_rsv_match_t),
+    .rsv_client_hold_o    (rd_rsv_own_t),
+    .rsv_client_holds_o   (rd_rsv_holds),
+    .rsv_client_set_o     (rd_rsv_set_t),
+    .rsv_client_expire_o  (rd_rsv_expire)
+  );
 
-  // Drop a reservation whose requester has not come back within the limit
-  assign rd_rsv_expire = rd_rsv_q.valid && (rd_rsv_timer_q == RsvLimit);
-  assign wr_rsv_expire = wr_rsv_q.valid && (wr_rsv_timer_q == RsvLimit);
-  assign rd_rsv_hold   = rd_rsv_q.valid && (rd_rsv_age_q == RsvHold);
-  assign wr_rsv_hold   = wr_rsv_q.valid && (wr_rsv_age_q == RsvHold);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_rsv_q <= '0;
-    end else if (rd_rsv_set_t || rd_rsv_done_c || rd_rsv_expire) begin
-      rd_rsv_q.valid <= rd_rsv_set_t;
-      if (rd_rsv_set_t) begin
-        rd_rsv_q.src     <= bus_mem_snoop_i.src;
-        rd_rsv_q.src_tag <= bus_mem_snoop_i.src_tag;
-        rd_rsv_q.line    <= bus_mem_snoop_i.line;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_rsv_q <= '0;
-    end else if (wr_rsv_set_t || wr_rsv_done_c || wr_rsv_expire) begin
-      wr_rsv_q.valid <= wr_rsv_set_t;
-      if (wr_rsv_set_t) begin
-        wr_rsv_q.src     <= bus_mem_snoop_i.src;
-        wr_rsv_q.src_tag <= bus_mem_snoop_i.src_tag;
-        wr_rsv_q.line    <= bus_mem_snoop_i.line;
-      end
-    end
-  end
-
-  // Count the cycles since the reserved requester was last seen
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_rsv_timer_q <= '0;
-    end else if (rd_rsv_q.valid || rd_rsv_set_t) begin
-      rd_rsv_timer_q <= (rd_rsv_set_t || rd_rsv_seen_t || rd_rsv_expire) ? '0 :
-                        rd_rsv_timer_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_rsv_timer_q <= '0;
-    end else if (wr_rsv_q.valid || wr_rsv_set_t) begin
-      wr_rsv_timer_q <= (wr_rsv_set_t || wr_rsv_seen_t || wr_rsv_expire) ? '0 :
-                        wr_rsv_timer_q + 1'b1;
-    end
-  end
-
-  // Count the cycles since the reservation was made, up to the hold
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_rsv_age_q <= '0;
-    end else if (rd_rsv_set_t || (rd_rsv_q.valid && !rd_rsv_hold) || rd_rsv_expire) begin
-      rd_rsv_age_q <= (rd_rsv_set_t || rd_rsv_expire) ? '0 : rd_rsv_age_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_rsv_age_q <= '0;
-    end else if (wr_rsv_set_t || (wr_rsv_q.valid && !wr_rsv_hold) || wr_rsv_expire) begin
-      wr_rsv_age_q <= (wr_rsv_set_t || wr_rsv_expire) ? '0 : wr_rsv_age_q + 1'b1;
-    end
-  end
+  tsd_slot_rsv #(
+    .Agents    (RsvAgents),
+    .HoldCycles(RsvHoldCycles)
+  ) u_wr_rsv (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .client_rsv_valid_i   (snoop_wr_t),
+    .client_rsv_src_i     (bus_mem_snoop_i.src),
+    .client_rsv_src_tag_i (bus_mem_snoop_i.src_tag),
+    .client_rsv_line_i    (bus_mem_snoop_i.line),
+    .client_rsv_want_i    (wr_want_t),
+    .client_rsv_done_i    (wr_rsv_done_c),
+    .client_rsv_done_src_i(bus_mem_commit_i.src),
+    .rsv_client_match_o   (wr_rsv_match_t),
+    .rsv_client_hold_o    (wr_rsv_own_t),
+    .rsv_client_holds_o   (wr_rsv_holds),
+    .rsv_client_set_o     (wr_rsv_set_t),
+    .rsv_client_expire_o  (wr_rsv_expire)
+  );
 
   // Track free read slots
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -715,13 +671,13 @@ module tsd_mem_port
 
   assign mem_regs_err_o = err_out_q;
 
-  // Tie off what only the bound checker reads. The grant never comes because no request is
-  // made, write data from the bus carries no error, and the queues are sized for every slot
-  // so they are never full.
+  // Tie off what only the bound checker and monitors read. The grant never comes because no
+  // request is made, write data from the bus carries no error, and the queues are sized for
+  // every slot so they are never full.
   logic unused_inputs;
-  assign unused_inputs = ^{bus_mem_grant_i, bin_q.valid, bin_q.err, bus_mem_commit_i.src,
-                           bus_mem_commit_i.src_tag, bus_mem_commit_i.cmd, bus_mem_commit_i.line,
-                           bus_mem_commit_i.shared, stage_c.valid, stage_c.tid, stage_c.kill,
-                           ar_queue_ready, send_queue_ready, out_ready, wq_ready};
+  assign unused_inputs = ^{bus_mem_grant_i, bin_q.valid, bin_q.err, bus_mem_commit_i.src_tag,
+                           bus_mem_commit_i.cmd, bus_mem_commit_i.line, bus_mem_commit_i.shared, stage_c.valid, stage_c.tid, stage_c.kill,
+                           ar_queue_ready, send_queue_ready, out_ready, wq_ready, rd_rsv_set_t,
+                           wr_rsv_set_t, rd_rsv_expire, wr_rsv_expire};
 
 endmodule

@@ -102,7 +102,7 @@ module tb_mem_port;
   int                   bcast_tid[8];
   bit                   bcast_valid[8];
   int unsigned          rsv_at_bcast[8];
-  bit                   hold_seen[TxnIds];
+  int unsigned          held_seen[TxnIds];
   int                   retry_queue[$];
   longint               first_kill[TxnIds];
   supply_t              supply_queue[$];
@@ -278,8 +278,8 @@ module tb_mem_port;
   endfunction
 
   // Release a transaction and its line
-  // Keep what the broadcast saw. A read may be killed with one slot free only while that slot
-  // is held for a reservation of another requester, which the bound checker holds to its rules.
+  // Keep what the broadcast saw. A read may be killed with a slot free only while the free slots
+  // are held for reservations of other requesters, which the bound checker holds to its rules.
   function automatic void note_broadcast(int slot, int tid);
     bcast_valid[slot]   = 1'b1;
     bcast_tid[slot]     = tid;
@@ -292,10 +292,10 @@ module tb_mem_port;
     txn[tid].active                = 1'b0;
   endfunction
 
-  // Note whether a broadcast found a slot held for another requester
+  // Note how many slots a broadcast found held for other requesters' reservations
   always @(posedge clk) begin
     if (rst_n && bus_snoop.valid) begin
-      hold_seen[bus_snoop.tid] <= u_dut.rd_rsv_hold && !u_dut.rsv_match_t;
+      held_seen[bus_snoop.tid] <= u_dut.rd_rsv_own_t ? 0 : int'(u_dut.rd_rsv_holds);
       if (u_dut.rd_rsv_set_t) rsv_made_count++;
       if (u_dut.rd_want_t && (u_dut.rd_free_q != '0)) hold_kills++;
     end
@@ -354,7 +354,7 @@ module tb_mem_port;
             fail($sformatf("kill of dataless tid %0d", tid));
           end
           if (is_read(txn[tid].cmd) && (rsv_at_bcast[slot_answer] < ReadSlots) &&
-              !(hold_seen[tid] && (rsv_at_bcast[slot_answer] == ReadSlots - 1))) begin
+              (rsv_at_bcast[slot_answer] + held_seen[tid] < ReadSlots)) begin
             fail($sformatf("kill of read tid %0d with %0d reads reserved", tid,
                            rsv_at_bcast[slot_answer]));
           end
