@@ -11,7 +11,7 @@ jobs=${FORMAL_JOBS:-4}
 case $set_name in
   ci)
     fabric_tasks="reach safety one_line retry progress_two progress_two_mem_ci retry_three_ci progress_three_mem_ci"
-    mem_tasks="reach safety bmc"
+    mem_tasks="reach safety bmc progress reserve"
     limit=${FORMAL_TIMEOUT:-900}
     ;;
   full)

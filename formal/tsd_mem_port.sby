@@ -2,6 +2,8 @@
 reach
 safety
 bmc
+progress
+reserve
 
 [options]
 reach: mode cover
@@ -10,16 +12,24 @@ safety: mode prove
 safety: depth 6
 bmc: mode bmc
 bmc: depth 15
+progress: mode prove
+progress: depth 6
+reserve: mode prove
+reserve: depth 6
 multiclock off
 
 [engines]
 reach: smtbmc bitwuzla
 safety: smtbmc bitwuzla
 bmc: abc bmc3
+progress: smtbmc bitwuzla
+reserve: smtbmc bitwuzla
 
 [script]
 reach: read_slang --blackboxed-module fakeregfile_64x64 -f files.f --top tsd_mem_port_formal
 safety: read_slang -G EndToEnd=0 --blackboxed-module fakeregfile_64x64 -f files.f --top tsd_mem_port_formal
+progress: read_slang -G EndToEnd=0 -G Progress=1 --blackboxed-module fakeregfile_64x64 -f files.f --top tsd_mem_port_formal
+reserve: read_slang -G EndToEnd=0 -G Reserve=1 --blackboxed-module fakeregfile_64x64 -f files.f --top tsd_mem_port_formal
 bmc: read_slang --blackboxed-module fakeregfile_64x64 -f files.f --top tsd_mem_port_formal
 cutpoint -blackbox
 prep -top tsd_mem_port_formal

@@ -7,7 +7,9 @@ module tsd_mem_port_formal
   parameter int unsigned LineBits = 3,
   parameter int unsigned DataBits = 8,
   parameter int unsigned TidBits  = 3,
-  parameter bit          EndToEnd = 1'b1
+  parameter bit          EndToEnd = 1'b1,
+  parameter bit          Progress = 1'b0,
+  parameter bit          Reserve  = 1'b0
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -38,6 +40,9 @@ module tsd_mem_port_formal
   localparam int unsigned SeqW = AxiIdW + 2;
   localparam int unsigned SrcW = $clog2(Sources);
   localparam int unsigned Writers = Sources << SrcTagW;
+  localparam int unsigned OutCountW = 3;
+  localparam int unsigned FreeW = $clog2(AxiIds + 1);
+  localparam int unsigned HoldsW = $clog2(MaxCores + 1);
 
   // Port outputs
   bus_req_t                  mem_bus_req;
@@ -663,6 +668,72 @@ module tsd_mem_port_formal
       assert ((id_sent_q & ~id_read_q) == '0);
       assert ((id_started_q & ~id_other_q) == '0);
       assert ((writer_ordered_q & ~writer_busy_q) == '0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Progress
+
+  logic [2:0] r_stall_q;
+  logic [2:0] b_stall_q;
+
+  // Count the cycles in a row that AXI read data or a write response is refused
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      r_stall_q <= '0;
+      b_stall_q <= '0;
+    end else begin
+      r_stall_q <= (u_dut.u_axi_read.running_q && !axi_rready) ? r_stall_q + 3'd1 : '0;
+      b_stall_q <= (u_dut.u_axi_write.running_q && !axi_bready) ? b_stall_q + 3'd1 : '0;
+    end
+  end
+
+  // Refuse AXI responses for at most three cycles in a row, and keep the beat reservations equal
+  // to the beats on their way, so a line in the send queue always starts once the bus takes beats
+  always_comb begin
+    if (check && Progress) begin
+      assert (r_stall_q <= 3'd3);
+      assert (b_stall_q <= 3'd3);
+      assert (u_dut.send_used_q == OutCountW'(u_dut.u_send_beats.count_q) +
+                                   OutCountW'(u_dut.send_meta_q.valid));
+      assert (!u_dut.send_queue_valid || u_dut.send_second_q || (u_dut.send_used_q > 3'd2) ||
+              u_dut.send_start);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Slot reservations
+
+  logic                   rsv_prev_q;
+  logic [FreeW-1:0]       rd_free_prev_q;
+  logic [HoldsW-1:0]      rd_holds_prev_q;
+  logic                   rd_own_prev_q;
+  logic [FreeW-1:0]       wr_free_prev_q;
+  logic [HoldsW-1:0]      wr_holds_prev_q;
+  logic                   wr_own_prev_q;
+
+  always_ff @(posedge clk_i) begin
+    rsv_prev_q      <= rst_ni;
+    rd_free_prev_q  <= u_dut.rd_free_count;
+    rd_holds_prev_q <= u_dut.rd_rsv_holds;
+    rd_own_prev_q   <= u_dut.rd_take_t && u_dut.rd_rsv_own_t;
+    wr_free_prev_q  <= u_dut.wr_free_count;
+    wr_holds_prev_q <= u_dut.wr_rsv_holds;
+    wr_own_prev_q   <= u_dut.wr_take_t && u_dut.wr_rsv_own_t;
+  end
+
+  // Give the slots kept for held reservations only to their requesters, never kill a held
+  // requester while a slot is free, and hold no more slots than there are reservations
+  always_comb begin
+    if (check && Reserve) begin
+      assert (!rsv_prev_q || (rd_free_prev_q < FreeW'(rd_holds_prev_q)) || rd_own_prev_q ||
+              (u_dut.rd_free_count >= FreeW'(rd_holds_prev_q)));
+      assert (!rsv_prev_q || (wr_free_prev_q < FreeW'(wr_holds_prev_q)) || wr_own_prev_q ||
+              (u_dut.wr_free_count >= FreeW'(wr_holds_prev_q)));
+      assert (!(u_dut.rd_rsv_own_t && u_dut.rd_want_t) || (u_dut.rd_free_count == '0));
+      assert (!(u_dut.wr_rsv_own_t && u_dut.wr_want_t) || (u_dut.wr_free_count == '0));
+      assert (u_dut.rd_rsv_holds <= HoldsW'($countones(u_dut.u_rd_rsv.valid_q)));
+      assert (u_dut.wr_rsv_holds <= HoldsW'($countones(u_dut.u_wr_rsv.valid_q)));
     end
   end
 

@@ -135,6 +135,10 @@ module tsd_id_mon
         id_stall_cycles++;
         stretch++;
         if (stretch > id_stall_longest) id_stall_longest = stretch;
+        if (stretch == longint'(tsd_bus_fabric_bound_pkg::id_hold(num_cores)) + 2) begin
+          fail($sformatf("no free ID for %0d cycles, longer than the ID hold bound %0d", stretch,
+                         tsd_bus_fabric_bound_pkg::id_hold(num_cores) + 1));
+        end
       end else begin
         stretch = 0;
       end

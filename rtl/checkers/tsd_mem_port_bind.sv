@@ -48,7 +48,20 @@ bind tsd_mem_port tsd_mem_port_chk u_mem_port_chk (
   .out_push            (out_push),
   .out_ready           (out_ready),
   .wq_push             (wq_push),
-  .wq_ready            (wq_ready)
+  .wq_ready            (wq_ready),
+  .send_used_q         (send_used_q),
+  .send_beats_count    (u_send_beats.count_q),
+  .send_meta_valid     (send_meta_q.valid),
+  .rd_take_t           (rd_take_t),
+  .rd_want_t           (rd_want_t),
+  .rd_rsv_own_t        (rd_rsv_own_t),
+  .rd_free_count       (rd_free_count),
+  .rd_rsv_holds        (rd_rsv_holds),
+  .wr_take_t           (wr_take_t),
+  .wr_want_t           (wr_want_t),
+  .wr_rsv_own_t        (wr_rsv_own_t),
+  .wr_free_count       (wr_free_count),
+  .wr_rsv_holds        (wr_rsv_holds)
 );
 
 bind tsd_axi_write tsd_axi_write_chk u_axi_write_chk (

@@ -56,7 +56,22 @@ module tsd_mem_port_chk
   input logic                out_push,
   input logic                out_ready,
   input logic                wq_push,
-  input logic                wq_ready
+  input logic                wq_ready,
+
+  // Beat reservations and slot reservations
+  input logic [2:0]          send_used_q,
+  input logic [2:0]          send_beats_count,
+  input logic                send_meta_valid,
+  input logic                rd_take_t,
+  input logic                rd_want_t,
+  input logic                rd_rsv_own_t,
+  input logic [5:0]          rd_free_count,
+  input logic [3:0]          rd_rsv_holds,
+  input logic                wr_take_t,
+  input logic                wr_want_t,
+  input logic                wr_rsv_own_t,
+  input logic [5:0]          wr_free_count,
+  input logic [3:0]          wr_rsv_holds
 );
 
   localparam int unsigned AxiIds = 1 << AxiIdW;
@@ -309,5 +324,51 @@ module tsd_mem_port_chk
 
   a_aw_queue: assert property (@(posedge clk_i) disable iff (!rst_ni)
     wq_push |-> wq_ready);
+
+  // ---------------------------------------------------------------------------------------------
+  // Progress
+
+  logic [2:0] r_stall_q;
+  logic [2:0] b_stall_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_stall_q <= '0;
+      b_stall_q <= '0;
+    end else begin
+      r_stall_q <= axi_rready_o ? '0 : ((r_stall_q == 3'd7) ? r_stall_q : r_stall_q + 3'd1);
+      b_stall_q <= axi_bready_o ? '0 : ((b_stall_q == 3'd7) ? b_stall_q : b_stall_q + 3'd1);
+    end
+  end
+
+  // Refuse AXI responses for at most three cycles in a row
+  a_r_stall: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    r_stall_q <= 3'd3);
+
+  a_b_stall: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    b_stall_q <= 3'd3);
+
+  // Reserve output entries only for the beats on their way
+  a_send_used: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    send_used_q == send_beats_count + 3'(send_meta_valid));
+
+  // ---------------------------------------------------------------------------------------------
+  // Slot reservations
+
+  // Give the slots kept for held reservations only to their requesters
+  a_rsv_rd_kept: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (rd_free_count >= 6'(rd_rsv_holds)) && !(rd_take_t && rd_rsv_own_t) |=>
+      (rd_free_count >= 6'($past(rd_rsv_holds))));
+
+  a_rsv_wr_kept: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (wr_free_count >= 6'(wr_rsv_holds)) && !(wr_take_t && wr_rsv_own_t) |=>
+      (wr_free_count >= 6'($past(wr_rsv_holds))));
+
+  // Never kill a held requester while a slot is free
+  a_rsv_rd_served: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_rsv_own_t && rd_want_t |-> (rd_free_count == '0));
+
+  a_rsv_wr_served: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_rsv_own_t && wr_want_t |-> (wr_free_count == '0));
 
 endmodule
