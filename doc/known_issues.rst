@@ -24,12 +24,12 @@ Targets not met
    * - target
      - best figure, and the make target that measured it
    * - Response channel busy, L2 build, every victim held in an L1
-     - 66.7% against 85% (``make test``, ``top_perf_stream_binv_l2_c8``). Every miss needs a
+     - 66.8% against 85% (``make test``, ``top_perf_stream_binv_l2_c8``). Every miss needs a
        BackInvalidate, and the one memory-side request slot of the fabric caps them near one
        every three cycles. Two attempts were made (taking the next BackInvalidate in the
        cycle the held one is granted, and shorter L2 MSHR occupancy), which raised the figure
        from 50.0%. A queue of memory-side requests in the fabric is the next step. With a
-       cold L2 the target is met (86.2%, ``top_perf_stream_l2_c8``).
+       cold L2 the target is met (85.5%, ``top_perf_stream_l2_c8``).
    * - L1 accept rate, L2 build, eight cores
      - 0.79 to 0.89 requests per cycle (the lowest L1 at 0.794) against 0.9 (``make test``,
        ``top_perf_accept_l2_c8``). The tree before the T+3 victim pick gave 0.81 to 0.90 with
@@ -158,15 +158,20 @@ Weaknesses not yet mended
        three L1s and the memory side) and runs outside CI. Eight L1s are checked only in
        simulation (``fabric_fairness`` and the fabric checker in every test).
    * - Transaction IDs in the response-time bound
-     - Reading of the bound: the walk takes a free ID in every cycle. WriteBacks and the 64
-       MSHRs together can use more than the 64 IDs, and the cycles a request then waits for an
-       ID are not yet bounded.
-   * - Memory-side kills in the response-time bound
-     - Reading of the bound: the bus-only memory port kills a read or write it has no slot for,
-       and an L2 bank kills a request when its eight MSHRs are in use. The walk counts only
-       kills by an earlier transaction to the same line. ``top_perf_stream_c8`` sees about 1.2
-       memory-port kills per committed read, and a killed request has no claim on the next
-       free L2 MSHR.
+     - The bound's ``F`` term rests on every WriteBack and BackInvalidate freeing its ID within
+       ``H`` cycles of its grant. Every top-level test checks that no stretch without a free ID
+       lasts longer than ``H + 1`` cycles, but no top-level test has run out of IDs, so the
+       check has never been exercised there. Only the fabric test's ``exhaust`` phase, whose
+       agents hold their beats on purpose, runs out of IDs.
+   * - Memory-side kills within one L1
+     - The memory-side term ``K`` counts the reservations of the other MSHRs of a request's own
+       L1 once each, which holds only if the L1 presents its killed requests oldest first (see
+       "Retry order inside an L1"). A reservation whose requester is not broadcast for 255
+       cycles is dropped, and the request then starts again from its next kill. Neither case
+       was seen: every reservation of ``top_mem_wait_c8`` and ``top_mem_wait_l2_c8`` was taken.
+   * - Memory-side grants in the L2 build
+     - The grant wait of the L2 build counts one BackInvalidate grant for each of the 32 L2
+       MSHRs (``M = 32``), by a reading of the MSHR turnover, not by a proof or a check.
    * - Retry order inside an L1
      - Reading of the bound: the fabric's retry bound counts from a retry presented in the
        cycle after its kill. The L1's bus port picks its next entry round robin after every
@@ -232,8 +237,12 @@ Weaknesses not yet mended
      - A poisoned word with one more flipped bit decodes as corrected at 16 of the 72 bit
        positions, so its poison is lost. No (72,64) code avoids this at every position.
    * - Memory-port formal depth
-     - The memory port's end-to-end properties are proved only to 15 cycles, and its progress
-       property was not decided and is not run.
+     - The memory port's end-to-end properties (no AXI ID in use twice, two beats per accepted
+       read, one completion per write) are checked only to 15 cycles. Its progress is proved
+       stage by stage (``progress``), and the end-to-end bound is composed from those stages in
+       the specification, not proved as one property. The slot reservation is proved by
+       induction (``reserve``), and with its hold delay of 96 cycles no bounded task reaches a
+       held slot.
    * - Line-state write order
      - Found by reading the RTL: the line-state unit applies the pass and fill state writes
        after the registered snoop write, so on one way they would win, while the

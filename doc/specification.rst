@@ -482,6 +482,16 @@ Bus-only build. The AXI port takes committed reads without an owner (a two-beat 
 acknowledges a write on the completion channel after its BRESP. Each line in flight holds one
 of 32 read or 32 write slots, one AXI ID each. It kills a transaction it has no slot for.
 
+The first read and the first write of each L1 killed for want of a slot take a reservation of
+that L1 (its requester tag and line). From 96 cycles after the kill, a reservation keeps a slot
+for its requester: a transaction without a held reservation of its own takes a slot only while
+more slots are free than are held, and the requester takes any free slot when it comes back.
+The reservation ends when the requester's transaction commits unkilled, or when the requester
+has not been broadcast for 255 cycles. A transaction killed by another agent keeps its
+reservation. The hold starts late so that most killed requests find a slot on their own,
+because a slot kept idle for each kill from 32 cycles on took ``top_perf_stream_c8`` to 81.9
+percent busy, below its target.
+
 L2 build. The four banks of the shared L2 are the memory side, and the AXI port sits behind
 them. The next section describes them.
 
@@ -662,9 +672,9 @@ The bank answers kill at T+3 when any of these holds at T+2:
 3. An older transaction in the bank's pipeline that may still allocate an MSHR chose the
    line as its victim, or an older maintenance walk pass took the line. The transaction right
    ahead picks its victim way at T+3, in the same cycle as this decision.
-4. The command needs an MSHR and every MSHR is in use or reserved by an older transaction in
-   the pipeline. Reads and MakeUniques that miss, WriteBacks, and CleanShared and CleanInvalid
-   that hit need one.
+4. The command needs an MSHR and every MSHR is in use, reserved by an older transaction in
+   the pipeline or held for another L1's MSHR reservation. Reads and MakeUniques that miss,
+   WriteBacks, and CleanShared and CleanInvalid that hit need one.
 5. The command is a ReadShared or ReadUnique that hits and all hit-queue entries are in use or
    reserved.
 6. The command is a CleanShared or CleanInvalid that hits a dirty line.
@@ -672,6 +682,12 @@ The bank answers kill at T+3 when any of these holds at T+2:
 A reservation is taken at T+2 and released at T+4 when the transaction is killed or does not
 need it (a read hit that an L1 owner supplies). A transaction the bank kills is retried by
 its requester with aging, as every killed transaction is.
+
+The first request of each L1 killed by rule 4 takes an MSHR reservation of that L1 in the bank,
+as the memory port does for its slots, with a hold that starts 224 cycles after the kill. A
+held reservation is counted as one more reserved MSHR for every other transaction and for the
+maintenance walk, and its own requester needs only a free MSHR. The reservation ends at the
+requester's unkilled commit with an MSHR, or after 255 cycles without its requester.
 
 MSHRs and eviction
 ~~~~~~~~~~~~~~~~~~
@@ -1127,15 +1143,25 @@ Response-time bound
 -------------------
 
 Every request gets exactly one response. You can rely on each request responding
-within ``B`` cycles of its acceptance, and the testbench checks it, with ``L`` the longest time the AXI slave takes
-from an address handshake to its last data or response beat:
+within ``B`` cycles of its acceptance, and the testbench checks it in every test of both
+builds, with ``L`` the longest time the AXI slave takes from an address handshake to its last
+data or response beat:
 
 .. code-block:: text
 
-   B = 2 * ((NumCores + 1) * (G + 5 + D) + W + 82)
-       with  G = 7 + 5 * (NumCores - 1),  D = L + 36,  W = LRSC_WINDOW
+   B = 2 * ((N + 1) * (G + 5 + D) + W + 82 + K)
 
-The walk for one request that needs the bus:
+   G = 7 + 5 * (N - 1 + M) + F       grant wait
+   F = (N + M) * (H + 1)             cycles without a free transaction ID in one grant wait
+   H = 9 + 2 * N                     ID hold of a WriteBack or BackInvalidate
+   D = L + 36                        data and install
+   K = 8 * R                         memory-side kills
+   R = 96 + 1 + (L + 26) + 5 + G             bus-only build, one slot reservation
+   R = 224 + 1 + (G + 2 * L + 60) + 5 + G    L2 build, one MSHR reservation
+   M = 0 (bus-only build) or 32 (L2 build)
+
+with ``N`` the number of L1s and ``W`` the LR/SC window (``LRSC_WINDOW``). The walk for one
+request that needs the bus:
 
 .. list-table::
    :header-rows: 1
@@ -1148,9 +1174,12 @@ The walk for one request that needs the bus:
      - 20
      - 5 sources round robin, plus replays on a busy set (one round of 8 plus allocation)
    * - grant after the request or after a kill
-     - G = 42
-     - the larger of the held and retry bounds of the bus fabric with 8 cores, no
-       memory-side grants (bus-only build) and a free ID in every cycle (F = 0)
+     - G
+     - the larger of the held and retry bounds of the bus fabric, with ``M`` memory-side grants
+       and ``F`` cycles without a free ID
+   * - cycles without a free ID
+     - F
+     - see below
    * - window to commit
      - 5
      - T to T+4
@@ -1159,9 +1188,12 @@ The walk for one request that needs the bus:
      - AXI slot and address (2), L, beat-0 wait of at most 17, two beats, fill row writes
        (8 + 3 each bank), state write
    * - kills before the commit
-     - NumCores rounds
+     - N rounds
      - aging: once killed, only requesters aged before it win first, each at most once, and
        each holds the line for at most one round
+   * - kills for want of a memory-port slot or an L2 MSHR
+     - K = 8 R
+     - see below
    * - an open LR/SC window
      - W
      - at most one window, because no new window opens before the killed request completes
@@ -1177,21 +1209,96 @@ The walk for one request that needs the bus:
      - factor 2
      - the request first waits for one other request, which is bounded by the same walk
 
-With eight L1s, ``L = 200`` and the reset window of 128 cycles,
-``B = 2 * (9 * 283 + 128 + 82) = 5514`` cycles, and with two L1s ``G = 12`` and
-``B = 2 * (3 * 253 + 128 + 82) = 1938``. When you run the testbench with another AXI latency,
-use the formula with its ``L``. The function ``response_bound`` of
-``tsd_bus_fabric_bound_pkg`` computes ``B`` from the number of L1s, ``L`` and ``W``. A load hit
-responds in exactly 3 cycles when its thread queue is empty, and a store that needs no older
-response is acknowledged within the 14-cycle response bound.
-
 The factor 2 for a full MSHR file holds because a freed MSHR goes to the oldest miss of the
 core that waits for one (see "MSHR file").
 
-The walk takes a free transaction ID in every cycle (F = 0 in the grant bound). The 64 IDs
-cover the 64 MSHRs of eight L1s, but WriteBacks take IDs as well, so IDs can run out for a
-few cycles while every MSHR is on the bus. The bound does not yet include those cycles (see
-the known issues).
+Memory-side kills. The memory port kills a read it has no slot for, and an L2 bank kills a
+request by rule 4 when its MSHRs are in use. Each L1 has its own reservation in the memory
+port and in every bank (see "Memory side" and "Kill rules"), so a killed request waits at most
+for the reservations of the other requests of its own L1, one at a time, and then for its
+own. ``R`` bounds one reservation from the kill to the reserved request's take: the hold
+delay plus one, one slot or MSHR turnover, and the requester's next broadcast (its commit and
+a retry grant). A slot turns over within ``L + 26`` of its broadcast. An L2 MSHR turns over
+within ``G + 2 L + 60``: the BackInvalidate of a victim held in an L1, the AXI read and the
+dirty victim's write in turn, and the fill. Every held reservation keeps its own slot free, so
+the reservations of other L1s never delay it. ``K`` counts 8 such reservations, the MSHRs of
+one L1, and assumes that the L1 presents its killed requests oldest first (see the known
+issues).
+
+Transaction IDs. The 64 IDs cover the 64 MSHRs of eight L1s, but WriteBacks and
+BackInvalidates take IDs as well. When no ID is free while an MSHR request waits, at least one
+ID belongs to a WriteBack or a BackInvalidate, which frees it at its commit or after its two
+beats, within ``H`` of its grant (four cycles to the commit, then at most one line of every
+other agent on the response channel). The ID is granted in the cycle after it frees. Each
+stretch without a free ID therefore lasts at most ``H + 1`` cycles and ends in a grant, and at
+most ``N - 1 + M`` grants go to others during one grant wait, so one wait holds at most
+``F`` such cycles. The fabric's bounds take them as their ``F`` term.
+
+Memory-side grants. In the L2 build a BackInvalidate wins over every L1 request. ``M = 32``
+counts one BackInvalidate grant for each L2 MSHR during one grant wait, since an MSHR's
+turnover is longer than a grant wait.
+
+.. list-table:: Response-time bound by build, eight L1s, ``W = 128``
+   :header-rows: 1
+   :widths: 25 15 15 15 15 15
+
+   * - build, ``L``
+     - ``G``
+     - ``F``
+     - ``R``
+     - ``K``
+     - ``B``
+   * - bus-only, 200
+     - 250
+     - 208
+     - 578
+     - 4,624
+     - 18,506
+   * - L2, 200
+     - 1,242
+     - 1,040
+     - 3,174
+     - 25,392
+     - 77,898
+
+With two L1s and ``L = 200``, ``G = 40`` and ``R = 368`` give ``B = 7,994`` in the bus-only
+build, and ``G = 648`` and ``R = 1,986`` give ``B = 37,530`` in the L2 build. When you run the testbench with another AXI latency, use the formula with its ``L``.
+The function ``response_bound`` of ``tsd_bus_fabric_bound_pkg`` computes ``B`` from ``N``,
+``L``, ``W`` and the build, with each term above as a named function (``grant_wait_build``,
+``id_wait``, ``mem_rsv_wait``, ``l2_rsv_wait``, ``mem_kill_wait``). A load hit responds in
+exactly 3 cycles when its thread queue is empty, and a store that needs no older response is
+acknowledged within the 14-cycle response bound.
+
+The stream tests of the L2 build stay well inside the bound. ``make test-one
+TEST=top_perf_stream_l2_c8`` (seed 1, ``L = 70``) measures a longest load of 688 cycles
+against ``B = 71,398``, and ``top_perf_stream_binv_l2_c8`` 1,260 cycles against 71,448. The
+memory-side wait tests run against a 300-cycle memory:
+
+.. list-table:: Memory-side waits against a 300-cycle memory (``make test-one``, seed 1)
+   :header-rows: 1
+   :widths: 24 12 14 14 12 12 12
+
+   * - test
+     - ``L``
+     - reservations taken
+     - longest reservation
+     - ``R``
+     - longest load
+     - ``B``
+   * - ``top_mem_wait_c8``
+     - 333
+     - 256
+     - 375
+     - 711
+     - 2,487
+     - 23,028
+   * - ``top_mem_wait_l2_c8``
+     - 314
+     - 617
+     - 506
+     - 3,402
+     - 2,323
+     - 83,598
 
 Latency and throughput
 ----------------------
@@ -1219,13 +1326,9 @@ Latency and throughput
        need about 30 lines in flight, against 64 MSHRs, 64 IDs and 32 AXI reads; dataless
        transactions and acknowledgments take no beats
 
-In the L2 build the response channel misses its target. ``make test-one
-TEST=top_perf_stream_l2_c8`` (cold L2, seed 1) measures it 84.9 percent busy, and its longest
-load takes 4,823 cycles against the response bound of 3,174 for that run's AXI latency. Every
-L2 MSHR is in use for the AXI latency and a few cycles more per line, and a killed request
-has no claim on the MSHR that frees next. With every victim held in an L1,
-``make test-one TEST=top_perf_stream_binv_l2_c8`` measures 66.6 percent, and its longest load
-takes 44,175 cycles against 3,246.
+In the L2 build with a cold L2, ``make test-one TEST=top_perf_stream_l2_c8`` (seed 1) measures
+the response channel 85.5 percent busy. With every victim held in an L1, ``make test-one
+TEST=top_perf_stream_binv_l2_c8`` measures 66.8 percent, which misses the target.
 
 Timing
 ------

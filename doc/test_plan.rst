@@ -549,7 +549,22 @@ Targets
      - every top-level test, ``top_contend_c8`` with 32 threads on four lines
      - every response within the bound of the specification, computed by
        ``tsd_bus_fabric_bound_pkg::response_bound`` from the number of L1s, the slowest AXI
-       answer of the run and the window length
+       answer of the run, the window length and the build
+   * - memory-side kills and their reservations
+     - ``top_mem_wait_c8``, ``top_mem_wait_l2_c8``, ``mem_port_s1``, ``mem_port_s7``
+     - Every thread streams read misses against a 300-cycle memory, so the read slots or the
+       L2 MSHRs run out. The test prints the kills for want of a slot, the kills that keep a
+       slot for a held reservation, the reservations made and taken, and the longest wait of
+       each. It requires at least one of each, and the monitor fails a reservation that takes
+       longer than ``R`` plus the commit. The memory port's unit test retries every killed read
+       in its ``slot_reservation`` phase and requires the same, with ``R`` for its own retry
+       gap.
+   * - waits for a transaction ID
+     - ``fabric`` (``exhaust`` phase), every top-level test
+     - The fabric test holds every beat until all 64 IDs are busy and requires a request to
+       wait with the pool empty. Every top-level test fails a stretch without a free ID longer
+       than ``H + 1`` cycles and a request whose wait holds more than ``F`` such cycles, and
+       prints both figures in ``top_mem_wait_c8`` and ``top_mem_wait_l2_c8``
 
 L2 bank
 -------
@@ -1182,6 +1197,16 @@ a machine loaded that heavily ``make formal`` can fail on time alone.
      - memory port
      - ``bmc``
      - bounded, 15 cycles
+   * - AXI responses refused for at most three cycles in a row, beat reservations equal to the
+       beats on their way, and a queued line started whenever two output entries are free
+     - memory port
+     - ``progress``
+     - proved (k-induction)
+   * - slots kept for held reservations go only to their requesters, a held requester is never
+       killed while a slot is free, and no more slots are held than there are reservations
+     - memory port
+     - ``reserve``
+     - proved (k-induction)
    * - reach a whole read, a whole write and its acknowledgment
      - memory port
      - ``reach``
@@ -1208,8 +1233,14 @@ a machine loaded that heavily ``make formal`` can fail on time alone.
      - ``progress_three_mem``
      - bounded, 29 cycles
 
-The memory port's end-to-end progress property (every accepted read and write completes within
-a bound) was not decided and is not run. On the tree with the one-line property, ``make
+The memory port's progress is proved stage by stage: every stage that holds a read or a write
+moves it on within a fixed number of cycles whenever the next stage can take it, and the end
+of the read path (``progress``) and the slot reservation (``reserve``) are proved by
+induction. Each also runs as a concurrent assertion of ``tsd_mem_port_chk`` (``a_r_stall``,
+``a_b_stall``, ``a_send_used``, ``a_rsv_rd_kept``, ``a_rsv_wr_kept``, ``a_rsv_rd_served``,
+``a_rsv_wr_served``) in every simulation of the bus-only build. With the take rule changed to
+ignore the held slots, ``mem_port_s1`` fails on ``a_rsv_rd_kept`` and the ``reserve`` proof
+fails in its induction step. On the tree with the one-line property, ``make
 formal-full`` passed ``progress_two_mem`` and ``retry_three`` at 30 cycles, at a load average of
 50 to 90. ``progress_three_mem`` had checked 27 cycles without a failure when that run was
 stopped, so its 29-cycle result is from the run before.
