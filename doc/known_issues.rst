@@ -169,6 +169,13 @@ Weaknesses not yet mended
        "Retry order inside an L1"). A reservation whose requester is not broadcast for 255
        cycles is dropped, and the request then starts again from its next kill. Neither case
        was seen: every reservation of ``top_mem_wait_c8`` and ``top_mem_wait_l2_c8`` was taken.
+   * - Memory-side reservations in the L2 build
+     - The L2 build's reservation wait ``R`` assumes that the held requests of the other L1s
+       take at most 7 of the 8 MSHRs of a bank that free in one turnover. A bank's MSHR
+       turnover is longer than its hold delay of 224 cycles, so another L1 can hold again
+       within it, and the assumption is not proved. In the bus-only build the same count holds
+       for AXI latencies below 320 cycles. ``top_mem_wait_c8`` runs at 333 cycles, past that
+       limit, and its longest reservation took 375 cycles against ``R = 711``.
    * - Memory-side grants in the L2 build
      - The grant wait of the L2 build counts one BackInvalidate grant for each of the 32 L2
        MSHRs (``M = 32``), by a reading of the MSHR turnover, not by a proof or a check.

@@ -1218,12 +1218,18 @@ port and in every bank (see "Memory side" and "Kill rules"), so a killed request
 for the reservations of the other requests of its own L1, one at a time, and then for its
 own. ``R`` bounds one reservation from the kill to the reserved request's take: the hold
 delay plus one, one slot or MSHR turnover, and the requester's next broadcast (its commit and
-a retry grant). A slot turns over within ``L + 26`` of its broadcast. An L2 MSHR turns over
+a retry grant). A slot turns over within ``L + 26`` of its broadcast, so every slot busy when
+the hold starts is free again within ``L + 26``. From then on, a request without a held
+reservation takes a slot only while more are free than are held, so only held requests can
+take the last free slot. The held requests of the other seven L1s take at most
+``7 * (1 + (L + 26) / 97)`` slots in that time, because a new reservation holds only 97 cycles
+after its kill, and that is fewer than 32 while ``L`` is below 320. An L2 MSHR turns over
 within ``G + 2 L + 60``: the BackInvalidate of a victim held in an L1, the AXI read and the
-dirty victim's write in turn, and the fill. Every held reservation keeps its own slot free, so
-the reservations of other L1s never delay it. ``K`` counts 8 such reservations, the MSHRs of
-one L1, and assumes that the L1 presents its killed requests oldest first (see the known
-issues).
+dirty victim's write in turn, and the fill. A bank has only 8 MSHRs and its turnover is longer
+than the hold delay, so the same count does not close there, and the L2 build's ``R`` assumes
+that the other L1s take at most 7 of the MSHRs that free in one turnover. ``K`` counts 8
+reservations, the MSHRs of one L1, and assumes that the L1 presents its killed requests
+oldest first. The known issues list both assumptions.
 
 Transaction IDs. The 64 IDs cover the 64 MSHRs of eight L1s, but WriteBacks and
 BackInvalidates take IDs as well. When no ID is free while an MSHR request waits, at least one
@@ -1262,7 +1268,8 @@ turnover is longer than a grant wait.
      - 77,898
 
 With two L1s and ``L = 200``, ``G = 40`` and ``R = 368`` give ``B = 7,994`` in the bus-only
-build, and ``G = 648`` and ``R = 1,986`` give ``B = 37,530`` in the L2 build. When you run the testbench with another AXI latency, use the formula with its ``L``.
+build, and ``G = 648`` and ``R = 1,986`` give ``B = 37,530`` in the L2 build. When you run the
+testbench with another AXI latency, use the formula with its ``L``.
 The function ``response_bound`` of ``tsd_bus_fabric_bound_pkg`` computes ``B`` from ``N``,
 ``L``, ``W`` and the build, with each term above as a named function (``grant_wait_build``,
 ``id_wait``, ``mem_rsv_wait``, ``l2_rsv_wait``, ``mem_kill_wait``). A load hit responds in
