@@ -71,18 +71,18 @@ module tsd_rsv_mon
     if (Source >= RsvL2Base) begin
       return longint'(tsd_bus_fabric_bound_pkg::l2_rsv_wait(
           axi_max_latency, grant, tsd_bus_fabric_bound_pkg::CommitCycles + grant)) +
-          tsd_bus_fabric_bound_pkg::CommitCycles;
+          longint'(tsd_bus_fabric_bound_pkg::CommitCycles);
     end
     return longint'(tsd_bus_fabric_bound_pkg::mem_rsv_wait(
         axi_max_latency, tsd_bus_fabric_bound_pkg::CommitCycles + grant)) +
-        tsd_bus_fabric_bound_pkg::CommitCycles;
+        longint'(tsd_bus_fabric_bound_pkg::CommitCycles);
   endfunction
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
       if (want_i) want_kills[Source]++;
       if (hold_kill_i) hold_kills[Source]++;
-      rsv_expired[Source] += expire_i;
+      rsv_expired[Source] += int'(expire_i);
       if (done_i) begin
         longint waited;
         waited = cycle - made_cycle[done_agent_i];
