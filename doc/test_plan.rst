@@ -1130,13 +1130,18 @@ cover is reached. A failed or undecided proof, a missing solver, a task error, a
 and a task still running after ``FORMAL_TIMEOUT`` (900 seconds by default, 5,400 for
 ``make formal-full``) fail the run.
 
-CI aims at about 8 minutes for ``make formal`` on 8 cores shared with coverage. On this tree
-``make formal`` passed all 11 tasks in 759 s on an 8-core machine at a load average of 50 to
-90 from other jobs, the memory port's ``bmc`` task the longest. Run one at a time at a load
-average of 6 to 76, the fabric's ``reach``, ``safety``, ``one_line``, ``retry`` and
-``progress_two`` took 11 to 47 s each and the memory port's tasks 19 to 193 s. An earlier
-run at a load average near 60 with the same tasks stopped two of them at the time limit, so on
-a machine loaded that heavily ``make formal`` can fail on time alone.
+CI aims at about 8 minutes for ``make formal`` on 8 cores shared with coverage. Before the
+slot reservation, ``make formal`` passed all 11 of its tasks in 759 s on an 8-core machine at
+a load average of 50 to 90 from other jobs, the memory port's ``bmc`` task the longest. Run one
+at a time at a load average of 6 to 76, the fabric's ``reach``, ``safety``, ``one_line``,
+``retry`` and ``progress_two`` took 11 to 47 s each and the memory port's tasks 19 to 193 s.
+On the tree with the reservation, ``FORMAL_JOBS=2 make formal`` at a load average of 60 to 77
+passed 9 of its 13 tasks and stopped ``retry_three_ci`` and the memory port's ``reach``,
+``bmc`` and ``reserve`` at the time limit, with no verdict. Run again on their own at a load
+average of 42 to 47, the memory port's ``reserve`` was proved in 28 s, ``reach`` reached
+every cover and ``bmc`` reached its 15 cycles, each in under 5 minutes, and ``progress`` had
+been proved in 14 s. On a machine loaded that heavily ``make formal`` can fail on time
+alone.
 
 .. list-table:: ``make formal``
    :header-rows: 1
