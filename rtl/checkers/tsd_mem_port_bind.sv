@@ -50,8 +50,6 @@ bind tsd_mem_port tsd_mem_port_chk u_mem_port_chk (
   .wq_push             (wq_push),
   .wq_ready            (wq_ready),
   .send_used_q         (send_used_q),
-  .send_beats_count    (u_send_beats.count_q),
-  .send_meta_valid     (send_meta_q.valid),
   .rd_take_t           (rd_take_t),
   .rd_want_t           (rd_want_t),
   .rd_rsv_own_t        (rd_rsv_own_t),

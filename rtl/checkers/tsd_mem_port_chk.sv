@@ -60,8 +60,6 @@ module tsd_mem_port_chk
 
   // Beat reservations and slot reservations
   input logic [2:0]          send_used_q,
-  input logic [2:0]          send_beats_count,
-  input logic                send_meta_valid,
   input logic                rd_take_t,
   input logic                rd_want_t,
   input logic                rd_rsv_own_t,
@@ -330,6 +328,16 @@ module tsd_mem_port_chk
 
   logic [2:0] r_stall_q;
   logic [2:0] b_stall_q;
+  logic [2:0] beats_held_q;
+
+  // Count the beats held for the response channel
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beats_held_q <= '0;
+    end else if (out_push || beat_take) begin
+      beats_held_q <= beats_held_q + 3'(out_push) - 3'(beat_take);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -350,7 +358,7 @@ module tsd_mem_port_chk
 
   // Reserve output entries only for the beats on their way
   a_send_used: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    send_used_q == send_beats_count + 3'(send_meta_valid));
+    send_used_q == beats_held_q + 3'(out_push));
 
   // ---------------------------------------------------------------------------------------------
   // Slot reservations
