@@ -1139,8 +1139,8 @@ On the tree with the reservation, ``FORMAL_JOBS=2 make formal`` at a load averag
 passed 9 of its 13 tasks and stopped ``retry_three_ci`` and the memory port's ``reach``,
 ``bmc`` and ``reserve`` at the time limit, with no verdict. Run again on their own at a load
 average of 42 to 47, the memory port's ``reserve`` was proved in 28 s, ``reach`` reached
-every cover and ``bmc`` reached its 15 cycles, each in under 5 minutes, and ``progress`` had
-been proved in 14 s. On a machine loaded that heavily ``make formal`` can fail on time
+every cover and ``bmc`` reached its 15 cycles, each in under 5 minutes, ``progress`` had
+been proved in 14 s, and the fabric's ``retry_three_ci`` reached its 27 cycles. On a machine loaded that heavily ``make formal`` can fail on time
 alone.
 
 .. list-table:: ``make formal``
