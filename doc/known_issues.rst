@@ -176,6 +176,16 @@ Weaknesses not yet mended
        within it, and the assumption is not proved. In the bus-only build the same count holds
        for AXI latencies below 320 cycles. ``top_mem_wait_c8`` runs at 333 cycles, past that
        limit, and its longest reservation took 375 cycles against ``R = 711``.
+   * - Write-slot reservations
+     - The memory port reserves write slots as it does read slots, but no test runs out of
+       write slots, so a write reservation has never been made in simulation. Only the
+       ``reserve`` proof and the concurrent assertions cover them. The memory-port unit test
+       takes the number of held slots from the design when it judges a read kill, and leaves
+       the rule for holding them to the bound checker.
+   * - Timing of the reservations
+     - ``make synth`` was not run after the slot and MSHR reservations went in. The L2 bank's
+       kill decision at T+2 now adds the held reservations to the reserved MSHRs before its
+       compare, and the memory port counts its free slots in the broadcast cycle.
    * - Memory-side grants in the L2 build
      - The grant wait of the L2 build counts one BackInvalidate grant for each of the 32 L2
        MSHRs (``M = 32``), by a reading of the MSHR turnover, not by a proof or a check.
