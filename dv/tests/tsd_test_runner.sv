@@ -390,6 +390,7 @@ module tsd_test_runner
   `include "tsd_l2_tests.svh"
   `include "tsd_ecc_tests.svh"
   `include "tsd_maint_tests.svh"
+  `include "tsd_wait_tests.svh"
 
   // Test selection
   initial begin
@@ -477,6 +478,7 @@ module tsd_test_runner
       "maint_stream": test_maint_stream();
       "maint_miss_behind": test_maint_miss_behind();
       "maint_stale_tag": test_maint_stale_tag();
+      "mem_wait": test_mem_wait();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();

@@ -55,6 +55,11 @@ module tsd_l2_lookup
     logic [LineAddrW-1:0] line;
   } info_t;
 
+  // MSHR reservations, one per L1, hold an MSHR from this many cycles after the kill
+  localparam int unsigned RsvAgents = MaxCores;
+  localparam int unsigned RsvHoldCycles = 224;
+  localparam int unsigned HoldsW = $clog2(RsvAgents + 1);
+
   typedef struct packed {
     info_t             info;
     l2_row_t           row;
@@ -116,6 +121,18 @@ module tsd_l2_lookup
   logic                      needs_mshr_two;
   logic                      needs_hitq_two;
   logic                      mshr_avail_two;
+  logic                      mshr_ok_two;
+  logic                      mshr_want_two;
+  logic                      rsv_match_two;
+  logic                      rsv_own_two;
+  logic        [ HoldsW-1:0] rsv_holds;
+  logic                      rsv_set_two;
+  logic        [RsvAgents-1:0] rsv_expire;
+  logic                      rsv_done_four;
+  logic                      rsv_three_q;
+  logic                      rsv_four_q;
+  logic        [L2MshrW+1:0] mshr_held_count;
+  logic                      mshr_spare_two;
   logic                      hitq_avail_two;
   logic                      clean_kill_two;
   logic                      kill_two;
@@ -351,6 +368,15 @@ module tsd_l2_lookup
   assign mshr_res_count = (L2MshrW + 2)'(stage_three_q.mshr_res) +
                           (L2MshrW + 2)'(stage_four_q.mshr_res);
   assign mshr_avail_two = (L2MshrW + 2)'(mshr_lookup_free_i) > mshr_res_count;
+  assign mshr_held_count = mshr_res_count + (L2MshrW + 2)'(rsv_holds);
+  assign mshr_spare_two  = (L2MshrW + 2)'(mshr_lookup_free_i) > mshr_held_count;
+
+  // Keep a free MSHR for each reservation that has waited RsvHoldCycles. A request without one
+  // allocates only while more are free than are held, so the MSHRs that free next wait for the
+  // reserved requesters' retries. The hold starts late because an MSHR kept idle for every kill
+  // costs about a tenth of the stream bandwidth.
+  assign mshr_ok_two   = rsv_own_two ? mshr_avail_two : mshr_spare_two;
+  assign mshr_want_two = acts_two && needs_mshr_two && !mshr_ok_two;
   assign hitq_avail_two = hitq_lookup_count_i < (L2HitW + 1)'(L2HitLines);
 
   // Decide what the transaction needs and whether to kill it
@@ -360,9 +386,9 @@ module tsd_l2_lookup
   assign clean_kill_two = is_clean_two && hit_two && row_two[stage_two_q.way].dirty;
   assign kill_two       = acts_two &&
                           (tags_lookup_sweep_i || held_two || victim_taken_two ||
-                           (needs_mshr_two && !mshr_avail_two) ||
+                           mshr_want_two ||
                            (needs_hitq_two && !hitq_avail_two) || clean_kill_two);
-  assign mshr_res_two   = (acts_two && needs_mshr_two && mshr_avail_two && !tags_lookup_sweep_i &&
+  assign mshr_res_two   = (acts_two && needs_mshr_two && mshr_ok_two && !tags_lookup_sweep_i &&
                            !held_two && !victim_taken_two) || walk_res_two;
 
   // Choose a victim class at T+2 and its way at T+3: invalid, then clean outside every L1, then
@@ -460,7 +486,7 @@ module tsd_l2_lookup
 
   assign walk_retry_two = stage_two_q.walk &&
                           (tags_lookup_sweep_i || busy_ways_two[stage_two_q.way] || victim_near_two ||
-                           (walk_need_mshr_two && !mshr_avail_two));
+                           (walk_need_mshr_two && !mshr_spare_two));
   assign walk_take_two = stage_two_q.walk && !walk_retry_two && walk_want_two;
   assign walk_res_two = walk_take_two && walk_need_mshr_two;
 
@@ -549,6 +575,47 @@ module tsd_l2_lookup
   assign commit_ok = bus_lookup_commit_i.valid && !bus_lookup_commit_i.killed;
   assign commit_owner = bus_lookup_commit_i.owner;
   assign walk_take_four = stage_four_q.walk && stage_four_q.walk_take;
+
+  // ---------------------------------------------------------------------------------------------
+  // Reservation of the next free MSHR
+
+  // Release a reservation once its transaction commits with an MSHR. A transaction killed by
+  // another agent keeps it.
+  assign rsv_done_four = rsv_four_q && commit_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsv_three_q <= 1'b0;
+      rsv_four_q  <= 1'b0;
+    end else begin
+      rsv_three_q <= rsv_match_two && mshr_res_two;
+      rsv_four_q  <= rsv_three_q;
+    end
+  end
+
+  tsd_slot_rsv #(
+      .Agents    (RsvAgents),
+      .HoldCycles(RsvHoldCycles)
+  ) u_rsv (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .client_rsv_valid_i   (acts_two && needs_mshr_two),
+      .client_rsv_src_i     (info_two.src),
+      .client_rsv_src_tag_i (info_two.src_tag),
+      .client_rsv_line_i    (info_two.line),
+      .client_rsv_want_i    (mshr_want_two),
+      .client_rsv_done_i    (rsv_done_four),
+      .client_rsv_done_src_i(info_four.src),
+      .rsv_client_match_o   (rsv_match_two),
+      .rsv_client_hold_o    (rsv_own_two),
+      .rsv_client_holds_o   (rsv_holds),
+      .rsv_client_set_o     (rsv_set_two),
+      .rsv_client_expire_o  (rsv_expire)
+  );
+
+  // Leave the reservation events to the monitors
+  logic unused_rsv;
+  assign unused_rsv = ^{rsv_set_two, rsv_expire};
 
   // Write the line's state
   always_comb begin

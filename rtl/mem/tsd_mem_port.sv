@@ -70,6 +70,12 @@ module tsd_mem_port
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountW = 3;
 
+  // Slot reservations, one per L1 and direction, hold a slot from this many cycles after the kill
+  localparam int unsigned RsvAgents = MaxCores;
+  localparam int unsigned RsvHoldCycles = 96;
+  localparam int unsigned HoldsW = $clog2(RsvAgents + 1);
+  localparam int unsigned FreeW = $clog2(Slots + 1);
+
   // AXI error responses, logged as the syndrome
   localparam logic [1:0] AxiRespSlverr = 2'b10;
   localparam logic [1:0] AxiRespDecerr = 2'b11;
@@ -81,6 +87,7 @@ module tsd_mem_port
     logic              rd;
     logic              wr;
     logic              cbo;
+    logic              rsv;
     logic [SlotW-1:0]  slot;
   } snoop_stage_t;
 
@@ -110,6 +117,10 @@ module tsd_mem_port
   logic         [         SlotW-1:0] wr_pick_t;
   logic                              rd_take_t;
   logic                              wr_take_t;
+  logic         [         FreeW-1:0] rd_free_count;
+  logic         [         FreeW-1:0] wr_free_count;
+  logic                              rd_want_t;
+  logic                              wr_want_t;
   snoop_stage_t                      stage_t;
   snoop_stage_t                      stage_q          [StageNum];
   snoop_stage_t                      stage_c;
@@ -118,6 +129,20 @@ module tsd_mem_port
   logic                              rd_drop_c;
   logic                              wr_go_c;
   logic                              wr_drop_c;
+  logic                              rd_rsv_done_c;
+  logic                              wr_rsv_done_c;
+
+  // Reservations of the next free slot
+  logic                              rd_rsv_match_t;
+  logic                              wr_rsv_match_t;
+  logic                              rd_rsv_own_t;
+  logic                              wr_rsv_own_t;
+  logic         [        HoldsW-1:0] rd_rsv_holds;
+  logic         [        HoldsW-1:0] wr_rsv_holds;
+  logic                              rd_rsv_set_t;
+  logic                              wr_rsv_set_t;
+  logic         [     RsvAgents-1:0] rd_rsv_expire;
+  logic         [     RsvAgents-1:0] wr_rsv_expire;
 
   // Slot state
   logic         [         Slots-1:0] rd_free_q;
@@ -198,17 +223,37 @@ module tsd_mem_port
   // Pick free slots
   assign rd_pick_t = first_free(rd_free_q);
   assign wr_pick_t = first_free(wr_free_q);
-  assign rd_take_t = snoop_rd_t && (rd_free_q != '0);
-  assign wr_take_t = snoop_wr_t && (wr_free_q != '0);
+
+  // Count free slots
+  always_comb begin
+    rd_free_count = '0;
+    wr_free_count = '0;
+    for (int unsigned i = 0; i < Slots; i++) begin
+      rd_free_count += FreeW'(rd_free_q[i]);
+      wr_free_count += FreeW'(wr_free_q[i]);
+    end
+  end
+
+  // Keep a free slot for each reservation that has waited RsvHoldCycles. A request without one
+  // takes a slot only while more are free than are held, so the slots that free next wait for
+  // the reserved requesters' retries. The hold starts late because a slot kept idle for every
+  // kill costs a few percent of the stream bandwidth.
+  assign rd_take_t = snoop_rd_t && (rd_free_count != '0) &&
+                     (rd_rsv_own_t || (rd_free_count > FreeW'(rd_rsv_holds)));
+  assign wr_take_t = snoop_wr_t && (wr_free_count != '0) &&
+                     (wr_rsv_own_t || (wr_free_count > FreeW'(wr_rsv_holds)));
+  assign rd_want_t = snoop_rd_t && !rd_take_t;
+  assign wr_want_t = snoop_wr_t && !wr_take_t;
 
   always_comb begin
     stage_t       = '0;
     stage_t.valid = bus_mem_snoop_i.valid;
     stage_t.tid   = bus_mem_snoop_i.tid;
-    stage_t.kill  = (snoop_rd_t && !rd_take_t) || (snoop_wr_t && !wr_take_t);
+    stage_t.kill  = rd_want_t || wr_want_t;
     stage_t.rd    = rd_take_t;
     stage_t.wr    = wr_take_t;
     stage_t.cbo   = snoop_cbo_t;
+    stage_t.rsv   = (rd_rsv_match_t && rd_take_t) || (wr_rsv_match_t && wr_take_t);
     stage_t.slot  = snoop_rd_t ? rd_pick_t : wr_pick_t;
   end
 
@@ -241,6 +286,54 @@ module tsd_mem_port
   assign rd_drop_c   = stage_c.rd && !rd_go_c;
   assign wr_go_c     = stage_c.wr && commit_ok_c && (!stage_c.cbo || bus_mem_commit_i.owner);
   assign wr_drop_c   = stage_c.wr && !wr_go_c;
+
+  // Release a reservation once its requester's transaction commits. A transaction killed by
+  // another agent keeps the reservation for its retry.
+  assign rd_rsv_done_c = stage_c.rd && stage_c.rsv && commit_ok_c;
+  assign wr_rsv_done_c = stage_c.wr && stage_c.rsv && commit_ok_c;
+
+  // ---------------------------------------------------------------------------------------------
+  // Reservation of the next free slot
+
+  tsd_slot_rsv #(
+    .Agents    (RsvAgents),
+    .HoldCycles(RsvHoldCycles)
+  ) u_rd_rsv (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .client_rsv_valid_i   (snoop_rd_t),
+    .client_rsv_src_i     (bus_mem_snoop_i.src),
+    .client_rsv_src_tag_i (bus_mem_snoop_i.src_tag),
+    .client_rsv_line_i    (bus_mem_snoop_i.line),
+    .client_rsv_want_i    (rd_want_t),
+    .client_rsv_done_i    (rd_rsv_done_c),
+    .client_rsv_done_src_i(bus_mem_commit_i.src),
+    .rsv_client_match_o   (rd_rsv_match_t),
+    .rsv_client_hold_o    (rd_rsv_own_t),
+    .rsv_client_holds_o   (rd_rsv_holds),
+    .rsv_client_set_o     (rd_rsv_set_t),
+    .rsv_client_expire_o  (rd_rsv_expire)
+  );
+
+  tsd_slot_rsv #(
+    .Agents    (RsvAgents),
+    .HoldCycles(RsvHoldCycles)
+  ) u_wr_rsv (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .client_rsv_valid_i   (snoop_wr_t),
+    .client_rsv_src_i     (bus_mem_snoop_i.src),
+    .client_rsv_src_tag_i (bus_mem_snoop_i.src_tag),
+    .client_rsv_line_i    (bus_mem_snoop_i.line),
+    .client_rsv_want_i    (wr_want_t),
+    .client_rsv_done_i    (wr_rsv_done_c),
+    .client_rsv_done_src_i(bus_mem_commit_i.src),
+    .rsv_client_match_o   (wr_rsv_match_t),
+    .rsv_client_hold_o    (wr_rsv_own_t),
+    .rsv_client_holds_o   (wr_rsv_holds),
+    .rsv_client_set_o     (wr_rsv_set_t),
+    .rsv_client_expire_o  (wr_rsv_expire)
+  );
 
   // Track free read slots
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -578,13 +671,13 @@ module tsd_mem_port
 
   assign mem_regs_err_o = err_out_q;
 
-  // Tie off what only the bound checker reads. The grant never comes because no request is
-  // made, write data from the bus carries no error, and the queues are sized for every slot
-  // so they are never full.
+  // Tie off what only the bound checker and monitors read. The grant never comes because no
+  // request is made, write data from the bus carries no error, and the queues are sized for
+  // every slot so they are never full.
   logic unused_inputs;
-  assign unused_inputs = ^{bus_mem_grant_i, bin_q.valid, bin_q.err, bus_mem_commit_i.src,
-                           bus_mem_commit_i.src_tag, bus_mem_commit_i.cmd, bus_mem_commit_i.line,
-                           bus_mem_commit_i.shared, stage_c.valid, stage_c.tid, stage_c.kill,
-                           ar_queue_ready, send_queue_ready, out_ready, wq_ready};
+  assign unused_inputs = ^{bus_mem_grant_i, bin_q.valid, bin_q.err, bus_mem_commit_i.src_tag,
+                           bus_mem_commit_i.cmd, bus_mem_commit_i.line, bus_mem_commit_i.shared, stage_c.valid, stage_c.tid, stage_c.kill,
+                           ar_queue_ready, send_queue_ready, out_ready, wq_ready, rd_rsv_set_t,
+                           wr_rsv_set_t, rd_rsv_expire, wr_rsv_expire};
 
 endmodule
