@@ -59,3 +59,23 @@ bind tsd_l2_bank tsd_l2_walk_chk u_walk_chk (
     .walk_decide_way       (u_lookup.stage_two_q.way),
     .mshr_hold             (mshr_hold)
 );
+
+bind tsd_l2_bank tsd_inclusion_l2_chk #(
+    .BankId(BankId)
+) u_inclusion_chk (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .sweep_i    (sweep),
+    .sweep_set_i(u_tags.sweep_set_q),
+    .tag_wr_i   (tag_wr_q),
+    .mshr_hold_i(mshr_hold)
+);
+
+bind tsd_l1 tsd_inclusion_l1_chk #(
+    .AgentId(AgentId)
+) u_inclusion_chk (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .tag_wr_i(tp_sp_tag_wr),
+    .state_i (u_tag_pipe.u_line_state.state_q)
+);
