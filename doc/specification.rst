@@ -491,7 +491,7 @@ Shared L2
 The L2 build puts a shared 1 MiB, 16-way, inclusive L2 with 64-byte lines between the bus
 fabric and the AXI port. It is one agent on the bus (``MemAgent``) with the same ports as the
 memory port of the bus-only build, so the fabric is the same in both builds. Inside,
-``tsd_l2`` holds four banks (``tsd_l2_bank``), interleaved on line-address bits 1 and 0, and
+``tsd_l2`` holds four banks (``tsd_l2_bank``), interleaved on a hash of the line address, and
 the logic that merges their answers, requests, beats and completions onto the agent ports and
 their reads and writes onto the AXI port.
 
@@ -502,10 +502,10 @@ their reads and writes onto the AXI port.
    * - item
      - value
      - package name
-   * - banks, selected by line-address bits 1 and 0
+   * - banks, selected by the bank index below
      - 4
      - ``L2Banks``
-   * - sets per bank, line-address bits 9 to 2
+   * - sets per bank, selected by the set index below
      - 256
      - ``L2Sets``
    * - ways
@@ -523,6 +523,29 @@ their reads and writes onto the AXI port.
    * - reset sweep per bank
      - 256 cycles
      - ``L2SweepCycles``
+
+The bank and set indexes are the low line-address bits folded with the tag by XOR. With ``a``
+the line address (byte address bits 39 to 6) and ``t = a[33:10]`` the tag:
+
+.. list-table:: L2 index hash (``l2_bank_of``, ``l2_set_of`` in ``tsd_l2_pkg``)
+   :header-rows: 1
+   :widths: 20 80
+
+   * - index
+     - bits
+   * - bank
+     - ``a[1:0]`` XOR each of the twelve 2-bit fields of ``t`` (``a[11:10]``, ``a[13:12]``, up
+       to ``a[33:32]``)
+   * - set
+     - ``a[9:2] ^ a[17:10] ^ a[25:18] ^ a[33:26]``
+
+Only tag bits enter the folds, so the tag, set and bank still name exactly one line, and the
+line of a way is rebuilt as ``{t, set ^ fold8(t), bank ^ fold2(t)}`` (``l2_line_of``). Without
+the folds, per-thread buffers that start on large power-of-two boundaries, which software
+commonly uses, fall into the same set and bank: 32 threads whose data sits at a multiple of
+4,096 lines then share 16 ways of one set, and one bank takes every miss. Lines that are
+consecutive in memory still go to the four banks in turn, because the fold of a tag is the
+same for all of its 1,024 lines.
 
 Arrays
 ~~~~~~
@@ -547,7 +570,8 @@ Lookup pipeline
 ~~~~~~~~~~~~~~~
 
 Every bank takes every broadcast and answers it at T+3, but acts on it, and may kill it,
-only when line-address bits 1 and 0 equal its bank number. The lookup runs in the snoop window, in parallel with the L1s:
+only when the line's bank index equals its bank number. The lookup runs in the snoop window,
+in parallel with the L1s:
 
 .. list-table::
    :header-rows: 1
@@ -555,8 +579,8 @@ only when line-address bits 1 and 0 equal its bank number. The lookup runs in th
 
    * - cycle
      - work in the bank
-      * - T
-     - Tag row read.
+   * - T
+     - Bank and set index of the broadcast line, tag row read.
    * - T+1
      - 16-way tag compare, hit and hit way, with state writes of cycles T and T+1 to the
        set forwarded into the row. The line is compared with every MSHR's line and victim
@@ -576,7 +600,9 @@ only when line-address bits 1 and 0 equal its bank number. The lookup runs in th
 
 The row read at T is kept with the transaction until its commit, and every state write to the
 set in that time is applied to it, so the commit acts on the state as it is then. The result is
-dropped when the transaction is killed or an L1 answers owner.
+dropped when the transaction is killed or an L1 answers owner. ``tsd_l2_lookup`` holds the
+stages and their registers, and ``tsd_l2_commit`` decides the T+4 actions (state write, MSHR
+allocation, hit-queue send or drop) from the T+4 register and the commit.
 
 Transactions
 ~~~~~~~~~~~~
