@@ -231,3 +231,18 @@ Findings during design
        of a waiting request at most once. The specification derives the bound from this.
      - ``fabric_fairness``, the fabric checker's held bound, formal held bound with two and
        three L1s (the arbiter before the fix fails it at step 18)
+   * - DF-2
+     - Per-thread buffers aligned on large powers of two all map to one L2 set and bank when
+       the bank and set come straight from the low line-address bits. In the eight-core accept
+       test, 32 threads whose warm lines sit 4,096 lines apart and whose misses start 2^20
+       lines apart overflow the 16 ways, BackInvalidates take lines that the L1s still use
+       (1,777 of 1,828, and 399 of those lines were read again), and one bank's MSHRs take
+       every miss at a time. The L1s then accept 0.79 to 0.89 requests per cycle.
+     - serious
+     - The bank and set indexes fold the tag into the low line-address bits by XOR (shared L2
+       section of the specification). Only tag bits enter the folds, so a way's line is
+       rebuilt from its tag, set and bank. Inclusion is asserted in every L2-build test: a
+       line that an L1 holds is valid and marked in-L1 in its L2 bank, or its bank's MSHR is
+       filling it.
+     - ``top_perf_accept_l2_c8``, ``top_perf_accept_l2_c8_s2``, the inclusion checker
+       (``tsd_inclusion_l1_chk``, ``tsd_inclusion_l2_chk``) in every L2-build test

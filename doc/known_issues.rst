@@ -24,19 +24,19 @@ Targets not met
    * - target
      - best figure, and the make target that measured it
    * - Response channel busy, L2 build, every victim held in an L1
-     - 66.7% against 85% (``make test``, ``top_perf_stream_binv_l2_c8``). Every miss needs a
-       BackInvalidate, and the one memory-side request slot of the fabric caps them near one
-       every three cycles. Two attempts were made (taking the next BackInvalidate in the
-       cycle the held one is granted, and shorter L2 MSHR occupancy), which raised the figure
-       from 50.0%. A queue of memory-side requests in the fabric is the next step. With a
-       cold L2 the target is met (86.2%, ``top_perf_stream_l2_c8``).
-   * - L1 accept rate, L2 build, eight cores
-     - 0.79 to 0.89 requests per cycle (the lowest L1 at 0.794) against 0.9 (``make test``,
-       ``top_perf_accept_l2_c8``). The tree before the T+3 victim pick gave 0.81 to 0.90 with
-       the same seed. With seed 2 the order reverses (lowest 0.786 with the T+3 pick, 0.748
-       with the victim at T+2), so the figure moves with the victim choices rather than with
-       the stage itself.
-       Two cores and the bus-only build meet the target.
+     - 66.9% against 85% (``make test-one TEST=top_perf_stream_binv_l2_c8``). Every miss
+       needs a BackInvalidate (1.00 per read in the window), and the one memory-side request
+       slot of the fabric takes one every three cycles at best: the monitor counts no two
+       memory-side grants in adjacent cycles and two wait cycles before every grant. Of the
+       2,758 BackInvalidates of the run, only 1,087 took a line that an L1 still held, because
+       the in-L1 bit is not cleared when an L1 drops a clean line. Three attempts were made:
+       taking the next BackInvalidate in the cycle the held one is granted, shorter L2 MSHR
+       occupancy (together from 50.0% to 66.7%), and the hashed bank and set index, which
+       leaves the figure unchanged because the BackInvalidate rate, not the set conflicts,
+       limits it. The next steps are a memory-side request queue that the arbiter grants
+       back to back, which needs the L1 grant bound and its proofs derived again, and
+       presence that follows clean evictions. With a cold L2 the target is met (86.2%,
+       ``top_perf_stream_l2_c8``).
    * - L1 timing before repair
      - ``make synth`` closes the L1 by 19 ps by the layout estimate. With ideal clocks before
        repair three groups of paths still miss, with a total negative slack of 3,822 ps: a
@@ -95,8 +95,8 @@ Failing tests
 
    * - test
      - reason
-   * - ``top_perf_accept_l2_c8``, ``top_perf_stream_binv_l2_c8``
-     - Targets not met (see above).
+   * - ``top_perf_stream_binv_l2_c8``
+     - Target not met (see above).
 
 Cover points not hit
 --------------------

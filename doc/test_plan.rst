@@ -526,8 +526,9 @@ Targets
      - ``l1_hit_latency``
      - 3 cycles, accepted to response
    * - L1 accept rate
-     - ``top_perf_accept_c2``, ``top_perf_accept_c8``
-     - 0.9 per cycle or more
+     - ``top_perf_accept_c2``, ``top_perf_accept_c8``, ``top_perf_accept_l2_c2``,
+       ``top_perf_accept_l2_c8`` (seed 1), ``top_perf_accept_l2_c8_s2`` (seed 2)
+     - 0.9 per cycle or more on every L1
    * - response channel busy
      - ``top_perf_stream_c8``
      - 85 percent or more
@@ -991,6 +992,25 @@ acknowledged the first (``a_one_write_per_line``). It was seen to fire in
 ``top_maint_reset_c2`` on a copy of an earlier tree that had neither guard against the case
 (see the known issues), at the commit of the second write, eight cycles before the AXI slave
 saw the second burst.
+
+The inclusion checker, ``tsd_inclusion_l1_chk`` bound to every L1 and ``tsd_inclusion_l2_chk``
+bound to every L2 bank, runs in every L2-build test. It follows both tag arrays through their
+write ports and asserts three things. When an L1 line enters a state that holds data (S, E, O,
+M, ``LS_UPG_S``, ``LS_UPG_O`` or ``LS_COPY_O``), the line's bank holds it valid with in-L1 set,
+or one of the bank's MSHRs holds it as its line (``a_taken_present``). Two cycles after the bank
+invalidates a line with in-L1 set, or clears in-L1, no L1 holds it (``a_dropped_absent``). When
+an MSHR lets go of its line, the bank marks the line if an L1 holds it (``a_released_present``).
+At the end of each run the checker prints how many lines it checked. It was seen to fire in
+``top_random_l2_c2_s1`` on a copy of the RTL whose lookup cleared in-L1 at a read hit instead of
+setting it. The first report was a dropped line that an L1 still held, and the next one a line
+that an L1 took without the mark.
+
+The L2 build also binds two monitors (``tsd_l2_load_mon``, ``tsd_l2_bank_mon``) that print, at
+the end of every run, the BackInvalidates committed and killed, those that took a line an L1
+still held, the reads of a line that a BackInvalidate took from the same L1, the memory-side
+grants, the grants in adjacent cycles and the cycles a memory-side request waited, and per bank
+the lookups, the kills, the kills for want of an MSHR, the misses and the misses whose victim
+was marked in an L1.
 
 The end-of-test check for requests that never got a response was not reached by any of these
 faults, because an earlier check or the watchdog ended the run first. One fault, removing the

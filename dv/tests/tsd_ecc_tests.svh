@@ -100,7 +100,8 @@
   task automatic evict_from_l2(longint unsigned line);
     // The victim pointer may need a full turn after the set fills, so take two ways' worth
     for (int way = 1; way <= 2 * L2Ways; way++) begin
-      push_script(1, 3, make_req(OP_LOAD, line_addr(line + way * L2Slices), 8'hff, '0));
+      push_script(1, 3, make_req(OP_LOAD, line_addr(l2_line_with_tag(line, (line >> 10) + way)),
+                                 8'hff, '0));
     end
     wait_idle("evict a line from the L2");
   endtask
@@ -109,8 +110,8 @@
   // whose own region fails reads
   task automatic evict_from_l2_outside(longint unsigned line, longint unsigned base);
     for (int way = 1; way <= 2 * L2Ways; way++) begin
-      push_script(1, 3, make_req(OP_LOAD, line_addr(base + line % L2Slices + way * L2Slices),
-                                 8'hff, '0));
+      push_script(1, 3, make_req(OP_LOAD, line_addr(l2_line_with_tag(
+                                 line, (base >> 10) + way)), 8'hff, '0));
     end
     wait_idle("evict a line from the L2");
   endtask
@@ -203,8 +204,8 @@
     longint unsigned index;
     logic [ApbDataW-1:0] count;
     index = line * WordsPerLine + word;
-    source = header("TSD_SRC_L2_BANK(0)") + line % 4;
-    set = (line >> 2) % 256;
+    source = header("TSD_SRC_L2_BANK(0)") + l2_slice_of(line) % 4;
+    set = l2_slice_of(line) >> 2;
 
     // Flip in the fill; a later L2 hit corrects the word it sends
     clear_log(source);
@@ -243,11 +244,11 @@
     int unsigned source;
     longint unsigned index;
     index = line * WordsPerLine + word;
-    source = header("TSD_SRC_L2_BANK(0)") + line % 4;
+    source = header("TSD_SRC_L2_BANK(0)") + l2_slice_of(line) % 4;
     clear_log(source);
     arm_flip(source, word, 5, 40);
     load_word(0, 0, index);
-    expect_fired(source, (line >> 2) % 256);
+    expect_fired(source, l2_slice_of(line) >> 2);
     evict_from_l1(0, 0, line);
     shadow_poison[index] = 1'b1;
     load_word(1, 0, index);
@@ -321,7 +322,7 @@
         line = (EccBase >> OffsetW) + 64'h800 + 64'h40 * round + round;
         l2_single_round((round * 3 + 1) % 8, flips[round], line);
         l2_double_round((round * 3 + 2) % 8, line + 64'h10);
-        $display("[%0d] ecc: L2 bank %0d rounds done", cycle, line % 4);
+        $display("[%0d] ecc: L2 bank %0d rounds done", cycle, l2_slice_of(line) % 4);
       end
     end
 

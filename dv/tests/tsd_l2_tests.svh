@@ -3,6 +3,28 @@
   localparam int unsigned L2Ways = 16;
   localparam int unsigned L2Slices = 1024;
 
+  // Bank and set of a line as the specification folds them: the two and eight low bits above
+  // the line offset, each XORed with every like-sized field of the tag (line bits 33 to 10)
+  function automatic longint unsigned l2_index_fold(longint unsigned tag, int unsigned width);
+    longint unsigned fold;
+    fold = 0;
+    for (int unsigned i = 0; i < 24; i += width) fold ^= (tag >> i) & ((1 << width) - 1);
+    return fold;
+  endfunction
+
+  function automatic longint unsigned l2_slice_of(longint unsigned line);
+    longint unsigned tag;
+    tag = (line >> 10) & 24'hff_ffff;
+    return (line & (L2Slices - 1)) ^ (l2_index_fold(tag, 8) << 2) ^ l2_index_fold(tag, 2);
+  endfunction
+
+  // The line with this tag that falls in the bank and set of another line
+  function automatic longint unsigned l2_line_with_tag(longint unsigned line, longint unsigned tag);
+    longint unsigned slice;
+    slice = l2_slice_of(line);
+    return (tag << 10) | (slice ^ (l2_index_fold(tag, 8) << 2) ^ l2_index_fold(tag, 2));
+  endfunction
+
   // Compare the AXI memory of a line with the reference model's latest value
   task automatic check_memory_line(longint unsigned line, string when);
     logic [63:0] expected[];

@@ -164,22 +164,42 @@ package tsd_l2_pkg;
     return result;
   endfunction
 
-  // Address fields
-  function automatic logic [L2BankW-1:0] l2_bank_of(input logic [LineAddrW-1:0] line);
-    return line[L2BankW-1:0];
-  endfunction
-
-  function automatic logic [L2SetW-1:0] l2_set_of(input logic [LineAddrW-1:0] line);
-    return line[L2BankW+:L2SetW];
-  endfunction
-
+  // Address fields. The bank and set are the low line-address bits XOR-folded with the tag, so
+  // that buffers aligned on large powers of two spread over the banks and sets. Only tag bits
+  // take part, so a tag, set and bank still name exactly one line.
   function automatic logic [L2TagW-1:0] l2_tag_of(input logic [LineAddrW-1:0] line);
     return line[LineAddrW-1-:L2TagW];
   endfunction
 
+  function automatic logic [L2BankW-1:0] l2_bank_fold(input logic [L2TagW-1:0] tag);
+    logic [L2BankW-1:0] fold;
+    fold = '0;
+    for (int unsigned i = 0; i < L2TagW / L2BankW; i++) begin
+      fold ^= tag[i*L2BankW+:L2BankW];
+    end
+    return fold;
+  endfunction
+
+  function automatic logic [L2SetW-1:0] l2_set_fold(input logic [L2TagW-1:0] tag);
+    logic [L2SetW-1:0] fold;
+    fold = '0;
+    for (int unsigned i = 0; i < L2TagW / L2SetW; i++) begin
+      fold ^= tag[i*L2SetW+:L2SetW];
+    end
+    return fold;
+  endfunction
+
+  function automatic logic [L2BankW-1:0] l2_bank_of(input logic [LineAddrW-1:0] line);
+    return line[L2BankW-1:0] ^ l2_bank_fold(l2_tag_of(line));
+  endfunction
+
+  function automatic logic [L2SetW-1:0] l2_set_of(input logic [LineAddrW-1:0] line);
+    return line[L2BankW+:L2SetW] ^ l2_set_fold(l2_tag_of(line));
+  endfunction
+
   function automatic logic [LineAddrW-1:0] l2_line_of(
       input logic [L2TagW-1:0] tag, input logic [L2SetW-1:0] set, input logic [L2BankW-1:0] bank);
-    return {tag, set, bank};
+    return {tag, set ^ l2_set_fold(tag), bank ^ l2_bank_fold(tag)};
   endfunction
 
 endpackage

@@ -192,7 +192,7 @@ module tb_l2_bank;
   endfunction
 
   function automatic bit own_line(longint unsigned line);
-    return line[L2BankW-1:0] == Bank;
+    return l2_bank_of(LineAddrW'(line)) == Bank;
   endfunction
 
   function automatic line_words_t initial_line(longint unsigned line);
@@ -231,7 +231,7 @@ module tb_l2_bank;
 
   // Line number of way k of a set of this bank
   function automatic longint unsigned bank_line(int unsigned set, int unsigned tag);
-    return (longint'(tag + 64) << (L2SetW + L2BankW)) | (longint'(set) << L2BankW) | Bank;
+    return longint'(l2_line_of(L2TagW'(tag + 64), L2SetW'(set), Bank));
   endfunction
 
   // An ID is granted again two cycles after it frees at the earliest; take them in turn
