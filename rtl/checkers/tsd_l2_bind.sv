@@ -36,9 +36,9 @@ bind tsd_l2_bank tsd_l2_bank_chk #(
     .data_rd              (data_rd),
     .data_wr_fire         (data_wr_fire),
     .data_wr_way          (data_wr_way),
-    .commit_acts          (u_lookup.acts_four),
+    .commit_acts          (u_lookup.u_commit.acts_four),
     .commit_hit           (u_lookup.stage_four_q.hit),
-    .commit_cmd           (u_lookup.info_four.cmd)
+    .commit_cmd           (u_lookup.u_commit.info_four.cmd)
 );
 
 bind tsd_l2_bank tsd_l2_walk_chk u_walk_chk (

@@ -46,17 +46,7 @@ module tsd_l2_lookup
 );
 
   typedef struct packed {
-    logic                 valid;
-    logic                 own;
-    logic [TxnIdW-1:0]    tid;
-    logic [AgentW-1:0]    src;
-    logic [SrcTagW-1:0]   src_tag;
-    bus_cmd_e             cmd;
-    logic [LineAddrW-1:0] line;
-  } info_t;
-
-  typedef struct packed {
-    info_t             info;
+    l2_look_info_t     info;
     l2_row_t           row;
     logic              hit;
     logic [L2WayW-1:0] way;
@@ -65,34 +55,19 @@ module tsd_l2_lookup
     logic              walk;
   } stage_two_t;
 
-  typedef struct packed {
-    info_t             info;
-    l2_row_t           row;
-    logic              hit;
-    logic [L2WayW-1:0] way;
-    logic              kill;
-    logic              mshr_res;
-    logic              hitq_res;
-    logic              clean;
-    logic              victim_sel;
-    logic [L2Ways-1:0] victim_class;
-    logic [L2Ways-1:0] victim_any;
-    logic [L2WayW-1:0] victim_way;
-    logic              walk;
-    logic              walk_take;
-  } stage_late_t;
-
   // Pipeline registers
-  info_t                     stage_one_q;
+  l2_look_info_t             stage_one_q;
   logic                      walk_one_q;
   logic        [ L2WayW-1:0] walk_way_one_q;
+  logic        [ L2SetW-1:0] walk_set_one_q;
   stage_two_t                stage_two_q;
-  stage_late_t               stage_three_q;
-  stage_late_t               stage_four_q;
+  l2_look_late_t             stage_three_q;
+  l2_look_late_t             stage_four_q;
   l2_tag_wr_t                tag_wr_last_q;
   logic        [ L2WayW-1:0] victim_ptr_q;
 
   // T+1
+  logic        [ L2SetW-1:0] set_one;
   l2_row_t                   row_one;
   logic        [ L2Ways-1:0] match_one;
   logic                      hit_one;
@@ -102,7 +77,7 @@ module tsd_l2_lookup
   logic        [LineAddrW-1:0] line_one;
 
   // T+2
-  info_t                     info_two;
+  l2_look_info_t             info_two;
   l2_row_t                   row_two;
   logic        [ L2SetW-1:0] set_two;
   logic                      acts_two;
@@ -137,7 +112,7 @@ module tsd_l2_lookup
   logic                      walk_retry_two;
   logic                      walk_take_two;
   logic                      walk_res_two;
-  stage_late_t               stage_three_d;
+  l2_look_late_t             stage_three_d;
 
   // T+3
   logic                      victim_older_three;
@@ -147,15 +122,7 @@ module tsd_l2_lookup
   logic        [ L2WayW-1:0] victim_way_three;
 
   // T+4
-  l2_row_t                   row_four;
-  l2_tag_t                   entry_four;
-  info_t                     info_four;
-  logic                      acts_four;
-  logic                      commit_ok;
-  logic                      commit_owner;
-  l2_tag_wr_t                tag_wr_four;
   l2_alloc_t                 alloc_four;
-  logic                      walk_take_four;
 
   // First way at or after start, wrapping: the lowest set bit at or above start if there is
   // one, else the lowest set bit of all
@@ -195,6 +162,7 @@ module tsd_l2_lookup
       tag_wr_last_q  <= '0;
       walk_one_q     <= 1'b0;
       walk_way_one_q <= '0;
+      walk_set_one_q <= '0;
     end else begin
       stage_one_q.valid   <= bus_lookup_snoop_i.valid;
       stage_one_q.own     <= lookup_walk_slot_busy_o && (bus_lookup_snoop_i.src != AgentW'(MemAgent));
@@ -203,12 +171,14 @@ module tsd_l2_lookup
       stage_one_q.src_tag <= bus_lookup_snoop_i.src_tag;
       stage_one_q.cmd     <= bus_lookup_snoop_i.cmd;
       stage_one_q.line    <= bus_lookup_snoop_i.line;
+      stage_one_q.set     <= l2_set_of(bus_lookup_snoop_i.line);
       tag_wr_last_q       <= bank_lookup_tag_wr_i;
       walk_one_q          <= walk_lookup_pass_i.valid;
       walk_way_one_q      <= walk_lookup_pass_i.way;
+      walk_set_one_q      <= walk_lookup_pass_i.set;
 
-      // Carry the walk's set in the line so that the set compares below serve it too. A
-      // broadcast to another bank in the same slot needs only its ID from here on.
+      // Give a walk pass the line of tag zero in its set until T+1 names its line. A broadcast
+      // to another bank in the same slot needs only its ID from here on.
       if (walk_lookup_pass_i.valid) begin
         stage_one_q.line <= l2_line_of('0, walk_lookup_pass_i.set, BankId);
       end
@@ -218,10 +188,14 @@ module tsd_l2_lookup
   // ---------------------------------------------------------------------------------------------
   // T+1: compare the tags
 
+  // Take the walk's set apart from the broadcast's, to keep the walk's late offer off the
+  // registers of the set
+  assign set_one = walk_one_q ? walk_set_one_q : stage_one_q.set;
+
   // Apply the write of the read's own edge, which the array does not return, and this cycle's
   always_comb begin
-    row_one = l2_forward(tags_lookup_row_i, l2_set_of(stage_one_q.line), tag_wr_last_q);
-    row_one = l2_forward(row_one, l2_set_of(stage_one_q.line), bank_lookup_tag_wr_i);
+    row_one = l2_forward(tags_lookup_row_i, set_one, tag_wr_last_q);
+    row_one = l2_forward(row_one, set_one, bank_lookup_tag_wr_i);
   end
 
   always_comb begin
@@ -254,19 +228,15 @@ module tsd_l2_lookup
              (mshr_lookup_hold_i[m].victim_line == stage_one_q.line))) begin
           held_one = 1'b1;
         end
-        if (mshr_lookup_hold_i[m].set == l2_set_of(stage_one_q.line)) begin
+        if (mshr_lookup_hold_i[m].set == set_one) begin
           busy_ways_one[mshr_lookup_hold_i[m].way] = 1'b1;
         end
       end
     end
     for (int unsigned s = 0; s < 2; s++) begin
-      stage_late_t older;
+      l2_look_late_t older;
       older = (s == 0) ? stage_three_q : stage_four_q;
-      if (older.info.valid && older.info.own && (l2_set_of(
-              older.info.line
-          ) == l2_set_of(
-              stage_one_q.line
-          ))) begin
+      if (older.info.valid && older.info.own && (older.info.set == set_one)) begin
         if (older.mshr_res && (older.info.line == stage_one_q.line)) begin
           held_one = 1'b1;
         end
@@ -281,7 +251,7 @@ module tsd_l2_lookup
           busy_ways_one[(s == 0) ? victim_way_three : older.victim_way] = 1'b1;
         end
       end
-      if (older.walk_take && (l2_set_of(older.info.line) == l2_set_of(stage_one_q.line))) begin
+      if (older.walk_take && (older.info.set == set_one)) begin
         if (older.info.line == stage_one_q.line) begin
           held_one = 1'b1;
         end
@@ -293,7 +263,7 @@ module tsd_l2_lookup
 
   // Name the line a walk pass found at its position
   assign line_one = walk_one_q ? l2_line_of(
-      row_one[walk_way_one_q].tag, l2_set_of(stage_one_q.line), BankId
+      row_one[walk_way_one_q].tag, set_one, BankId
   ) : stage_one_q.line;
 
   // Drop the walk pass behind one that retries, because the walk issues again from there
@@ -303,6 +273,7 @@ module tsd_l2_lookup
     end else begin
       stage_two_q.info      <= stage_one_q;
       stage_two_q.info.line <= line_one;
+      stage_two_q.info.set  <= set_one;
       stage_two_q.row       <= row_one;
       stage_two_q.hit       <= hit_one && !walk_one_q;
       stage_two_q.way       <= walk_one_q ? walk_way_one_q : way_one;
@@ -316,7 +287,7 @@ module tsd_l2_lookup
   // T+2: kill, reservations, victim and data read
 
   assign info_two = stage_two_q.info;
-  assign set_two = l2_set_of(info_two.line);
+  assign set_two = info_two.set;
   assign acts_two = info_two.valid && info_two.own;
   assign row_two = l2_forward(stage_two_q.row, set_two, bank_lookup_tag_wr_i);
   assign hit_two = stage_two_q.hit && row_two[stage_two_q.way].valid;
@@ -334,9 +305,9 @@ module tsd_l2_lookup
   always_comb begin
     victim_taken_two = 1'b0;
     for (int unsigned s = 0; s < 1; s++) begin
-      stage_late_t older;
+      l2_look_late_t older;
       older = stage_three_q;
-      if (older.info.valid && older.info.own && (l2_set_of(older.info.line) == set_two)) begin
+      if (older.info.valid && older.info.own && (older.info.set == set_two)) begin
         if (older.victim_sel && stage_two_q.hit && (stage_two_q.way == victim_way_three)) begin
           victim_taken_two = 1'b1;
         end
@@ -375,14 +346,14 @@ module tsd_l2_lookup
       busy_ways_two[bank_lookup_tag_wr_i.way] = 1'b1;
     end
     for (int unsigned s = 0; s < 1; s++) begin
-      stage_late_t older;
+      l2_look_late_t older;
       older = stage_three_q;
-      if (older.info.valid && older.info.own && (l2_set_of(older.info.line) == set_two)) begin
+      if (older.info.valid && older.info.own && (older.info.set == set_two)) begin
         if (older.hit) begin
           busy_ways_two[older.way] = 1'b1;
         end
       end
-      if (older.walk_take && (l2_set_of(older.info.line) == set_two)) begin
+      if (older.walk_take && (older.info.set == set_two)) begin
         busy_ways_two[older.way] = 1'b1;
       end
     end
@@ -417,7 +388,7 @@ module tsd_l2_lookup
   // to keep the T+3 pick off the walk's next tag read.
   assign victim_near_two = stage_three_q.info.valid && stage_three_q.info.own &&
                            stage_three_q.victim_sel &&
-                           (l2_set_of(stage_three_q.info.line) == set_two) &&
+                           (stage_three_q.info.set == set_two) &&
                            stage_three_q.victim_any[stage_two_q.way];
 
   // Read the hit way's line for every read that hit at T+1. The read depends on registers
@@ -511,8 +482,8 @@ module tsd_l2_lookup
   // that empties the class, any other free way is taken.
   assign victim_older_three = stage_four_q.info.valid && stage_four_q.info.own &&
                               stage_four_q.victim_sel &&
-                              (l2_set_of(stage_four_q.info.line) ==
-                               l2_set_of(stage_three_q.info.line));
+                              (stage_four_q.info.set ==
+                               stage_three_q.info.set);
 
   always_comb begin
     victim_other_three = '0;
@@ -534,7 +505,7 @@ module tsd_l2_lookup
       stage_four_q <= stage_three_q;
       stage_four_q.victim_way <= victim_way_three;
       stage_four_q.row <= l2_forward(
-          stage_three_q.row, l2_set_of(stage_three_q.info.line), bank_lookup_tag_wr_i
+          stage_three_q.row, stage_three_q.info.set, bank_lookup_tag_wr_i
       );
     end
   end
@@ -542,108 +513,20 @@ module tsd_l2_lookup
   // ---------------------------------------------------------------------------------------------
   // T+4: act on the commit
 
-  assign info_four = stage_four_q.info;
-  assign acts_four = info_four.valid && info_four.own;
-  assign row_four = l2_forward(stage_four_q.row, l2_set_of(info_four.line), bank_lookup_tag_wr_i);
-  assign entry_four = row_four[stage_four_q.way];
-  assign commit_ok = bus_lookup_commit_i.valid && !bus_lookup_commit_i.killed;
-  assign commit_owner = bus_lookup_commit_i.owner;
-  assign walk_take_four = stage_four_q.walk && stage_four_q.walk_take;
-
-  // Write the line's state
-  always_comb begin
-    tag_wr_four       = '0;
-    tag_wr_four.set   = l2_set_of(info_four.line);
-    tag_wr_four.way   = stage_four_q.way;
-    tag_wr_four.entry = entry_four;
-    if (acts_four && commit_ok && stage_four_q.hit) begin
-      unique case (info_four.cmd)
-        CMD_READ_SHARED, CMD_READ_UNIQUE, CMD_MAKE_UNIQUE: begin
-          tag_wr_four.valid      = !entry_four.inl1;
-          tag_wr_four.entry.inl1 = 1'b1;
-        end
-        CMD_CLEAN_INVALID, CMD_MAKE_INVALID: begin
-          tag_wr_four.valid = 1'b1;
-          tag_wr_four.entry = '0;
-        end
-        default: begin
-        end
-      endcase
-    end
-
-    // Remove a line that the walk takes without an MSHR
-    if (walk_take_four && !stage_four_q.mshr_res) begin
-      tag_wr_four.valid = 1'b1;
-      tag_wr_four.entry = '0;
-    end
-  end
-
-  assign lookup_tag_wr_o = tag_wr_four;
-
-  // Allocate an MSHR
-  always_comb begin
-    alloc_four         = '0;
-    alloc_four.line    = info_four.line;
-    alloc_four.tid     = bus_lookup_commit_i.tid;
-    alloc_four.src     = info_four.src;
-    alloc_four.src_tag = info_four.src_tag;
-    alloc_four.way     = stage_four_q.way;
-    alloc_four.entry   = entry_four;
-    if (acts_four && stage_four_q.mshr_res) begin
-      if (stage_four_q.clean) begin
-        alloc_four.valid = 1'b1;
-        alloc_four.kind  = L2_MSHR_CLEAN;
-      end else if (commit_ok) begin
-        unique case (info_four.cmd)
-          CMD_READ_SHARED, CMD_READ_UNIQUE, CMD_MAKE_UNIQUE: begin
-            alloc_four.valid = stage_four_q.victim_sel;
-            alloc_four.kind  = L2_MSHR_MISS;
-            alloc_four.zero  = (info_four.cmd == CMD_MAKE_UNIQUE);
-            alloc_four.way   = stage_four_q.victim_way;
-            alloc_four.entry = row_four[stage_four_q.victim_way];
-          end
-          CMD_WRITE_BACK: begin
-            alloc_four.valid = stage_four_q.hit;
-            alloc_four.kind  = L2_MSHR_WB;
-          end
-          CMD_CLEAN_SHARED, CMD_CLEAN_INVALID: begin
-            alloc_four.valid   = commit_owner;
-            alloc_four.kind    = L2_MSHR_CBO;
-            alloc_four.refresh = (info_four.cmd == CMD_CLEAN_SHARED);
-          end
-          default: begin
-          end
-        endcase
-      end
-    end
-
-    // Hand a walk's dirty or L1-held line to an MSHR
-    if (walk_take_four && stage_four_q.mshr_res) begin
-      alloc_four.valid = 1'b1;
-      alloc_four.kind  = (walk_lookup_op_i == MAINT_CLEAN) ? L2_MSHR_CLEAN : L2_MSHR_EVICT;
-      alloc_four.walk  = 1'b1;
-      alloc_four.drop  = (walk_lookup_op_i == MAINT_INVALIDATE);
-    end
-  end
+  tsd_l2_commit u_commit (
+      .bus_commit_outcome_i     (bus_lookup_commit_i),
+      .lookup_commit_pass_four_i(stage_four_q),
+      .bank_commit_tag_wr_i     (bank_lookup_tag_wr_i),
+      .walk_commit_op_i         (walk_lookup_op_i),
+      .commit_bank_tag_wr_o     (lookup_tag_wr_o),
+      .commit_mshr_alloc_o      (alloc_four),
+      .commit_hitq_resolve_o    (lookup_hitq_resolve_o)
+  );
 
   assign lookup_mshr_alloc_o = alloc_four;
 
   assign lookup_walk_busy_o = walk_one_q || stage_two_q.walk || stage_three_q.walk ||
                               stage_four_q.walk;
-
-  // Send or drop the queued hit data
-  always_comb begin
-    lookup_hitq_resolve_o       = '0;
-    lookup_hitq_resolve_o.valid = stage_four_q.hitq_res;
-    lookup_hitq_resolve_o.send  = commit_ok && !commit_owner;
-    lookup_hitq_resolve_o.tid   = info_four.tid;
-  end
-
-  // The commit is matched by its fixed cycle, so only its outcome is read here
-  logic unused_commit;
-  assign unused_commit = ^{bus_lookup_commit_i.tid, bus_lookup_commit_i.src,
-                           bus_lookup_commit_i.src_tag, bus_lookup_commit_i.cmd,
-                           bus_lookup_commit_i.line, bus_lookup_commit_i.shared};
 
   // Move the victim pointer past each miss allocation
   always_ff @(posedge clk_i or negedge rst_ni) begin

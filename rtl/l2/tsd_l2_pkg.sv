@@ -153,6 +153,35 @@ package tsd_l2_pkg;
   // Tag row of one set
   typedef l2_tag_t [L2Ways-1:0] l2_row_t;
 
+  // Lookup transaction, and its state from T+2 to the commit
+  typedef struct packed {
+    logic                 valid;
+    logic                 own;
+    logic [TxnIdW-1:0]    tid;
+    logic [AgentW-1:0]    src;
+    logic [SrcTagW-1:0]   src_tag;
+    bus_cmd_e             cmd;
+    logic [LineAddrW-1:0] line;
+    logic [L2SetW-1:0]    set;
+  } l2_look_info_t;
+
+  typedef struct packed {
+    l2_look_info_t     info;
+    l2_row_t           row;
+    logic              hit;
+    logic [L2WayW-1:0] way;
+    logic              kill;
+    logic              mshr_res;
+    logic              hitq_res;
+    logic              clean;
+    logic              victim_sel;
+    logic [L2Ways-1:0] victim_class;
+    logic [L2Ways-1:0] victim_any;
+    logic [L2WayW-1:0] victim_way;
+    logic              walk;
+    logic              walk_take;
+  } l2_look_late_t;
+
   // Apply a tag write to the row of its set
   function automatic l2_row_t l2_forward(input l2_row_t row, input logic [L2SetW-1:0] set,
                                          input l2_tag_wr_t wr);

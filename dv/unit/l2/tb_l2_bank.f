@@ -5,6 +5,7 @@ rtl/l2/tsd_l2_pkg.sv
 rtl/l2/tsd_l2_pick.sv
 rtl/l2/tsd_l2_tags.sv
 rtl/l2/tsd_l2_data.sv
+rtl/l2/tsd_l2_commit.sv
 rtl/l2/tsd_l2_lookup.sv
 rtl/l2/tsd_l2_hitq.sv
 rtl/l2/tsd_l2_mshr_entry.sv
