@@ -57,6 +57,13 @@ Targets not met
        same design differ by up to 200 ps on these paths, so the figures are not stable. A
        trial that also took the exact T+3 pick into the walk's retry missed by 493 ps, so a
        walk pass retries on every way the miss ahead may pick.
+       On the tree with the hashed L2 index and the split commit stage, the L2 bank part of
+       ``make synth`` gives a worst slack of -259 ps before repair, at the tag array's read
+       enable from the registered tag write through the walk's retry and its next offer, with
+       the last two cells (an AO32 and a NOR2 driving the 16 macro enables) taking 844 ps of
+       it. The same run has the AXI read data at -203 ps and the sweep mask at -71 ps. The
+       T+3 paths keep 125 ps. A run with the set index folded again in every stage put those
+       paths at -116 ps, so each transaction now carries its set from T.
 
 Layout sign-off
 ---------------
@@ -97,6 +104,14 @@ Failing tests
      - reason
    * - ``top_perf_stream_binv_l2_c8``
      - Target not met (see above).
+   * - ``top_maint_traffic_l2_c8``
+     - In the ``CLEAN`` of everything under traffic (seed 2, done at cycle 16,454), memory
+       word 0x20008 (line 0x4001) ends older than at ``START``. The test passed before the L2
+       bank and set index were hashed, which changed the timing of the traffic against the
+       walks. The line and the symptom are those of the earlier flush case of
+       ``top_maint_traffic_c2``, a dirty line that moves between L1s while both walk past it
+       (see "Dirty lines that move during a clean of everything"), but this run was not traced
+       to confirm it. It blocks a release.
 
 Cover points not hit
 --------------------

@@ -1245,13 +1245,16 @@ Latency and throughput
        need about 30 lines in flight, against 64 MSHRs, 64 IDs and 32 AXI reads; dataless
        transactions and acknowledgments take no beats
 
-In the L2 build the response channel misses its target. ``make test-one
-TEST=top_perf_stream_l2_c8`` (cold L2, seed 1) measures it 84.9 percent busy, and its longest
-load takes 4,823 cycles against the response bound of 3,174 for that run's AXI latency. Every
-L2 MSHR is in use for the AXI latency and a few cycles more per line, and a killed request
-has no claim on the MSHR that frees next. With every victim held in an L1,
-``make test-one TEST=top_perf_stream_binv_l2_c8`` measures 66.6 percent, and its longest load
-takes 44,175 cycles against 3,246.
+In the L2 build with a cold L2, ``make test-one TEST=top_perf_stream_l2_c8`` (seed 1)
+measures the response channel 85.9 percent busy, and its longest load takes 694 cycles against
+the response bound of 3,588 for that run's AXI latency. With every victim held in an L1 the
+target is missed: ``make test-one TEST=top_perf_stream_binv_l2_c8`` measures 66.9 percent,
+with a longest load of 2,278 cycles against 3,588. Every miss then needs a BackInvalidate, and
+the memory side is granted at most once in three cycles, because the fabric does not grant an
+agent in the cycle after its grant and ``tsd_l2`` presents its next request only after it sees
+the grant. The L2 therefore evicts at most 0.33 lines a cycle against the 0.425 that 85
+percent needs. With eight cores the L1s accept 0.923 to 0.942 requests per cycle in the L2
+build (``make test-one TEST=top_perf_accept_l2_c8`` and ``top_perf_accept_l2_c8_s2``).
 
 Timing
 ------
