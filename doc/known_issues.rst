@@ -105,13 +105,14 @@ Failing tests
    * - ``top_perf_stream_binv_l2_c8``
      - Target not met (see above).
    * - ``top_maint_traffic_l2_c8``
-     - In the ``CLEAN`` of everything under traffic (seed 2, done at cycle 16,454), memory
-       word 0x20008 (line 0x4001) ends older than at ``START``. The test passed before the L2
-       bank and set index were hashed, which changed the timing of the traffic against the
-       walks. The line and the symptom are those of the earlier flush case of
-       ``top_maint_traffic_c2``, a dirty line that moves between L1s while both walk past it
-       (see "Dirty lines that move during a clean of everything"), but this run was not traced
-       to confirm it. It blocks a release.
+     - Dirty lines that move during a clean of everything (see below). In the ``CLEAN`` of
+       everything under traffic (seed 2, cycles 8,352 to 16,454), memory word 0x20008 (line
+       0x4001) ends older than at ``START``. A trace of the run's commits shows the line passed
+       between six L1s by eight ReadUniques with an owner between cycles 8,909 and 9,822, and
+       no CleanShared of it committed, so neither walk met it. The test passes on the tree
+       before the hashed L2 index, whose timing kept the line still. The test checks a case
+       that the specification leaves open under traffic, and it blocks a release until the
+       weakness is closed or the test leaves moved lines out.
 
 Cover points not hit
 --------------------
