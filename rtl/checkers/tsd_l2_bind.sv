@@ -36,9 +36,9 @@ bind tsd_l2_bank tsd_l2_bank_chk #(
     .data_rd              (data_rd),
     .data_wr_fire         (data_wr_fire),
     .data_wr_way          (data_wr_way),
-    .commit_acts          (u_lookup.acts_four),
+    .commit_acts          (u_lookup.u_commit.acts_four),
     .commit_hit           (u_lookup.stage_four_q.hit),
-    .commit_cmd           (u_lookup.info_four.cmd)
+    .commit_cmd           (u_lookup.u_commit.info_four.cmd)
 );
 
 bind tsd_l2_bank tsd_l2_walk_chk u_walk_chk (
@@ -58,4 +58,24 @@ bind tsd_l2_bank tsd_l2_walk_chk u_walk_chk (
     .walk_decide_set       (u_lookup.set_two),
     .walk_decide_way       (u_lookup.stage_two_q.way),
     .mshr_hold             (mshr_hold)
+);
+
+bind tsd_l2_bank tsd_inclusion_l2_chk #(
+    .BankId(BankId)
+) u_inclusion_chk (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .sweep_i    (sweep),
+    .sweep_set_i(u_tags.sweep_set_q),
+    .tag_wr_i   (tag_wr_q),
+    .mshr_hold_i(mshr_hold)
+);
+
+bind tsd_l1 tsd_inclusion_l1_chk #(
+    .AgentId(AgentId)
+) u_inclusion_chk (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .tag_wr_i(tp_sp_tag_wr),
+    .state_i (u_tag_pipe.u_line_state.state_q)
 );

@@ -153,6 +153,35 @@ package tsd_l2_pkg;
   // Tag row of one set
   typedef l2_tag_t [L2Ways-1:0] l2_row_t;
 
+  // Lookup transaction, and its state from T+2 to the commit
+  typedef struct packed {
+    logic                 valid;
+    logic                 own;
+    logic [TxnIdW-1:0]    tid;
+    logic [AgentW-1:0]    src;
+    logic [SrcTagW-1:0]   src_tag;
+    bus_cmd_e             cmd;
+    logic [LineAddrW-1:0] line;
+    logic [L2SetW-1:0]    set;
+  } l2_look_info_t;
+
+  typedef struct packed {
+    l2_look_info_t     info;
+    l2_row_t           row;
+    logic              hit;
+    logic [L2WayW-1:0] way;
+    logic              kill;
+    logic              mshr_res;
+    logic              hitq_res;
+    logic              clean;
+    logic              victim_sel;
+    logic [L2Ways-1:0] victim_class;
+    logic [L2Ways-1:0] victim_any;
+    logic [L2WayW-1:0] victim_way;
+    logic              walk;
+    logic              walk_take;
+  } l2_look_late_t;
+
   // Apply a tag write to the row of its set
   function automatic l2_row_t l2_forward(input l2_row_t row, input logic [L2SetW-1:0] set,
                                          input l2_tag_wr_t wr);
@@ -164,22 +193,42 @@ package tsd_l2_pkg;
     return result;
   endfunction
 
-  // Address fields
-  function automatic logic [L2BankW-1:0] l2_bank_of(input logic [LineAddrW-1:0] line);
-    return line[L2BankW-1:0];
-  endfunction
-
-  function automatic logic [L2SetW-1:0] l2_set_of(input logic [LineAddrW-1:0] line);
-    return line[L2BankW+:L2SetW];
-  endfunction
-
+  // Address fields. The bank and set are the low line-address bits XOR-folded with the tag, so
+  // that buffers aligned on large powers of two spread over the banks and sets. Only tag bits
+  // take part, so a tag, set and bank still name exactly one line.
   function automatic logic [L2TagW-1:0] l2_tag_of(input logic [LineAddrW-1:0] line);
     return line[LineAddrW-1-:L2TagW];
   endfunction
 
+  function automatic logic [L2BankW-1:0] l2_bank_fold(input logic [L2TagW-1:0] tag);
+    logic [L2BankW-1:0] fold;
+    fold = '0;
+    for (int unsigned i = 0; i < L2TagW / L2BankW; i++) begin
+      fold ^= tag[i*L2BankW+:L2BankW];
+    end
+    return fold;
+  endfunction
+
+  function automatic logic [L2SetW-1:0] l2_set_fold(input logic [L2TagW-1:0] tag);
+    logic [L2SetW-1:0] fold;
+    fold = '0;
+    for (int unsigned i = 0; i < L2TagW / L2SetW; i++) begin
+      fold ^= tag[i*L2SetW+:L2SetW];
+    end
+    return fold;
+  endfunction
+
+  function automatic logic [L2BankW-1:0] l2_bank_of(input logic [LineAddrW-1:0] line);
+    return line[L2BankW-1:0] ^ l2_bank_fold(l2_tag_of(line));
+  endfunction
+
+  function automatic logic [L2SetW-1:0] l2_set_of(input logic [LineAddrW-1:0] line);
+    return line[L2BankW+:L2SetW] ^ l2_set_fold(l2_tag_of(line));
+  endfunction
+
   function automatic logic [LineAddrW-1:0] l2_line_of(
       input logic [L2TagW-1:0] tag, input logic [L2SetW-1:0] set, input logic [L2BankW-1:0] bank);
-    return {tag, set, bank};
+    return {tag, set ^ l2_set_fold(tag), bank ^ l2_bank_fold(tag)};
   endfunction
 
 endpackage
