@@ -10,7 +10,7 @@ bind tsd_l2_lookup tsd_rsv_mon #(
     .set_i      (rsv_set_two),
     .set_agent_i(info_two.src),
     .done_i     (rsv_done_four),
-    .done_agent_i(info_four.src),
+    .done_agent_i(stage_four_q.info.src),
     .expire_i   (4'($countones(rsv_expire)))
 );
 
