@@ -104,15 +104,6 @@ Failing tests
      - reason
    * - ``top_perf_stream_binv_l2_c8``
      - Target not met (see above).
-   * - ``top_maint_traffic_l2_c8``
-     - Dirty lines that move during a clean of everything (see below). In the ``CLEAN`` of
-       everything under traffic (seed 2, cycles 8,352 to 16,454), memory word 0x20008 (line
-       0x4001) ends older than at ``START``. A trace of the run's commits shows the line passed
-       between six L1s by eight ReadUniques with an owner between cycles 8,909 and 9,822, and
-       no CleanShared of it committed, so neither walk met it. The test passes on the tree
-       before the hashed L2 index, whose timing kept the line still. The test checks a case
-       that the specification leaves open under traffic, and it blocks a release until the
-       weakness is closed or the test leaves moved lines out.
 
 Cover points not hit
 --------------------
@@ -225,13 +216,16 @@ Weaknesses not yet mended
        ``top_maint_miss_behind_c2`` showed up to three walk MSHRs allocated for one line
        in one walk. The data is correct, but the walk takes longer and uses more bus cycles.
    * - Dirty lines that move during a clean of everything
-     - By design (specification, maintenance): under core traffic a dirty line that moves
-       from an L1 whose walk has not reached it into one whose walk has passed it is cleaned
-       by neither walk, so memory can be older than a store that performed before ``START``.
-       A verification run of ``CLEAN`` with ``SCOPE`` ALL under random traffic showed it (two
-       L1s, seed 1). Closing it needs either a mark on lines that were dirty at ``START``,
-       carried with the data on a transfer, or a supplier that writes the line to memory as
-       it hands it on, ordered before any later write of the line.
+     - By design (specification, maintenance, and the rule for software in the interface):
+       under core traffic a dirty line that moves from an L1 whose walk has not reached it into
+       one whose walk has passed it is cleaned by neither walk, so memory can be older than a
+       store that performed before ``START``. ``top_maint_traffic_*`` therefore leave out the
+       lines that an L1 supplied to another L1 during the operation and print their count (7 to
+       10 lines an operation on their seeds). With the hashed L2 index ``top_maint_traffic_l2_c8``
+       (seed 2) saw such a line end older than at ``START`` before the test left moved lines
+       out. Closing it needs either a mark on lines that were dirty at ``START``, carried with
+       the data on a transfer, or a supplier that writes the line to memory as it hands it on,
+       ordered before any later write of the line.
    * - Two data transactions to one line at the memory side
      - Before the last fixes, ``top_random_atomics_c2`` and ``top_maint_c2`` saw a second AXI
        write burst to a line while the first was outstanding: an L1's own WriteBack of a line

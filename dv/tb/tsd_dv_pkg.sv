@@ -109,6 +109,10 @@ package tsd_dv_pkg;
   rsp_rec_t rsp_queue[$];
   longint unsigned lost_line_queue[$];
 
+  // Lines whose dirty data an L1 supplied to another L1 while a walk was watched
+  bit watching_moves = 1'b0;
+  bit moved_lines[longint unsigned];
+
   // Stimulus kinds of the random generator
   typedef enum int unsigned {
     GenMix,

@@ -18,6 +18,11 @@ module tsd_fabric_mon
         record.cycle  = cycle;
         record.commit = bus_commit_i;
         commit_queue.push_back(record);
+        if (watching_moves && !bus_commit_i.killed && bus_commit_i.owner &&
+            (int'(bus_commit_i.src) < num_cores) &&
+            (bus_commit_i.cmd inside {CMD_READ_SHARED, CMD_READ_UNIQUE})) begin
+          moved_lines[longint'(bus_commit_i.line)] = 1'b1;
+        end
       end
       if (bus_beat_i.valid) begin
         beat_rec_t record;

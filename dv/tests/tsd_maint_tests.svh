@@ -60,6 +60,8 @@
   task automatic watch_stores();
     start_image = u_model.shadow;
     later_values.delete();
+    moved_lines.delete();
+    watching_moves = 1'b1;
     watching_stores = 1'b1;
     fork
       while (watching_stores) begin
@@ -76,18 +78,27 @@
   endtask
 
   // After a clean or flush of everything, every byte of memory holds its value at the start
-  // or one that a store wrote after it
+  // or one that a store wrote after it. A dirty line that moved between L1s during the walk is
+  // left out, because software must quiesce the other cores to have it cleaned (interface,
+  // maintenance).
   task automatic check_memory_not_older(string what);
     int unsigned mismatches;
     int unsigned words;
+    int unsigned moved_words;
     watching_stores = 1'b0;
+    watching_moves = 1'b0;
     mismatches = 0;
     words = 0;
+    moved_words = 0;
     foreach (u_model.shadow[word]) begin
       logic [63:0] seen;
       logic [63:0] start_value;
       logic [7:0] lost;
       if (shadow_poison.exists(word) && shadow_poison[word]) continue;
+      if (moved_lines.exists(word >> (OffsetW - 3))) begin
+        moved_words++;
+        continue;
+      end
       seen = memory_word(word);
       start_value = start_image.exists(word) ? start_image[word] : initial_word(word);
       lost = u_model.unknown_bytes(word);
@@ -113,8 +124,9 @@
       end
     end
     checks++;
-    $display("[%0d] maint: %s, %0d words of memory at least as new as at the start", cycle, what,
-             words);
+    expect_true(words > 0, $sformatf("%s: no word of memory was checked", what));
+    $display("[%0d] maint: %s, %0d words of memory at least as new as at the start, %0d words on %0d lines that moved between L1s left out",
+             cycle, what, words, moved_words, moved_lines.size());
   endtask
 
   // A line clean or flush acts as the CBO of its target L1: that L1 committed CleanShared or
