@@ -11,6 +11,7 @@ rtl/common/tsd_rr_arb.sv
 rtl/common/tsd_secded_enc.sv
 rtl/common/tsd_secded_dec.sv
 rtl/l1/tsd_data_array.sv
+rtl/l1/tsd_core_port_rsp.sv
 rtl/l1/tsd_core_port.sv
 rtl/l1/tsd_store_buffer.sv
 rtl/l1/tsd_line_state.sv

@@ -69,8 +69,9 @@ bind tsd_core_port tsd_core_port_cover u_cover (
   .sb_cp_empty_i         (sb_cp_empty_i),
   .sb_cp_sync_pending_i  (sb_cp_sync_pending_i),
   .store_held_i          ((core_l1_req_i.op == tsd_pkg::OP_STORE) && (|req_line_dep)),
-  .fence_sticky_error_i  (local_take && local_q.clear_sticky && sticky_err_q[local_q.thread]),
-  .release_sticky_error_i(rsp_sticky)
+  .fence_sticky_error_i  (u_rsp.local_take && u_rsp.local_q.clear_sticky
+                          && u_rsp.sticky_err_q[u_rsp.local_q.thread]),
+  .release_sticky_error_i(u_rsp.rsp_sticky)
 );
 
 bind tsd_atomics tsd_atomics_cover #(

@@ -66,27 +66,10 @@ module tsd_core_port
     input au_replay_t [AtomicStages-1:0] au_cp_replay_i = '0
 );
 
-  // Local response chosen a cycle ahead of the port
-  typedef struct packed {
-    logic               valid;
-    logic [ThreadW-1:0] thread;
-    logic [QueueW-1:0]  idx;
-    logic               clear_sticky;
-    logic               release_sb;
-    logic [SbW-1:0]     sb_idx;
-    core_rsp_t          rsp;
-  } local_rsp_t;
-
   q_entry_t   [ThreadsPerCore-1:0][QueueDepth-1:0] q_q;
   q_entry_t   [ThreadsPerCore-1:0][QueueDepth-1:0] q_d;
 
   logic                                            init_q;
-  logic       [ThreadsPerCore-1:0]                 sticky_err_q;
-  logic       [ThreadsPerCore-1:0]                 sticky_err_d;
-  logic       [       ThreadW-1:0]                 local_rr_q;
-  logic       [       ThreadW-1:0]                 local_rr_d;
-  logic       [      RspWaitW-1:0]                 local_wait_q;
-  logic       [      RspWaitW-1:0]                 local_wait_d;
 
   // Request decode
   logic                                            accept;
@@ -119,20 +102,7 @@ module tsd_core_port
   logic       [ThreadsPerCore-1:0]                 blocker;
   logic       [ThreadsPerCore-1:0][    QueueW-1:0] alloc_idx;
 
-  // Response port
-  logic                                            local_any;
-  logic       [       ThreadW-1:0]                 local_thread;
-  logic       [        QueueW-1:0]                 local_idx;
-  logic                                            local_load;
-  logic                                            local_direct;
-  local_rsp_t                                      local_next;
-  local_rsp_t                                      local_q;
-  logic                                            local_take;
-  logic                                            mf_take;
-  logic       [    QueueDepth-1:0]                 mf_match;
-  logic       [    QueueDepth-1:0]                 au_match;
-  logic                                            rsp_release;
-  logic                                            rsp_sticky;
+  logic                                            direct_ok;
 
   // Decode the request
   assign req_thread = core_l1_req_i.thread;
@@ -354,198 +324,35 @@ module tsd_core_port
     cp_tp_bypass_o.be       = core_l1_req_i.be;
   end
 
-  // Pick the next local response, rotating over threads and passing over the one already held
-  always_comb begin
-    local_any    = 1'b0;
-    local_thread = '0;
-    local_idx    = '0;
-    for (int unsigned k = 0; k < ThreadsPerCore; k++) begin
-      logic [ThreadW-1:0] t;
-      t = local_rr_q + ThreadW'(k);
-      for (int unsigned i = 0; i < QueueDepth; i++) begin
-        if (!local_any && local_ok[t][i]
-            && !(local_q.valid && (local_q.thread == t) && (local_q.idx == QueueW'(i)))) begin
-          local_any    = 1'b1;
-          local_thread = t;
-          local_idx    = QueueW'(i);
-        end
-      end
-    end
-  end
+  // Answer the core
+  assign direct_ok = (((req_kind == Q_ACK) && !core_l1_req_i.aq && !core_l1_req_i.rl)
+                      || (req_kind == Q_ERR))
+                  && !(|req_line_dep);
 
-  // Build its response. Once ready, a local response stays ready, so it can be held here.
-  always_comb begin
-    q_kind_e kind;
-    kind = q_q[local_thread][local_idx].kind;
-    local_next = '0;
-    local_next.valid = local_any;
-    local_next.thread = local_thread;
-    local_next.idx = local_idx;
-    local_next.clear_sticky = (kind == Q_FENCE)
-                           || ((kind == Q_ACK) && q_q[local_thread][local_idx].sync);
-    local_next.release_sb = (kind == Q_ACK) && q_q[local_thread][local_idx].sb_held;
-    local_next.sb_idx = q_q[local_thread][local_idx].sb_idx;
-    local_next.rsp.thread = local_thread;
-    local_next.rsp.tag = q_q[local_thread][local_idx].tag;
-    local_next.rsp.status = RSP_OKAY;
-    if (kind == Q_ERR) begin
-      local_next.rsp.status = RSP_ERROR;
-    end else if (local_next.clear_sticky && sticky_err_q[local_thread]) begin
-      local_next.rsp.status = RSP_ERROR;
-    end
-  end
-
-  assign local_load = !local_q.valid || local_take;
-  assign local_rr_d = (local_load && local_any) ? local_thread + ThreadW'(1) : local_rr_q;
-
-  // Take a plain store or a malformed request straight into the slot when nothing waits, so it
-  // answers in the cycle after acceptance
-  assign local_direct = accept && !local_any
-                     && (((req_kind == Q_ACK) && !core_l1_req_i.aq && !core_l1_req_i.rl)
-                         || (req_kind == Q_ERR))
-                     && !(|req_line_dep);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      local_q <= '0;
-    end else if (local_load) begin
-      if (local_any) begin
-        local_q <= local_next;
-      end else begin
-        local_q            <= '0;
-        local_q.valid      <= local_direct;
-        local_q.thread     <= req_thread;
-        local_q.idx        <= alloc_idx[req_thread];
-        local_q.rsp.thread <= req_thread;
-        local_q.rsp.tag    <= core_l1_req_i.tag;
-        local_q.rsp.status <= (req_kind == Q_ERR) ? RSP_ERROR : RSP_OKAY;
-      end
-    end
-  end
-
-  // Share the response port: the atomic write stage or S3 first, which the pipeline keeps apart,
-  // then an urgent line-buffer response
-  assign cp_mf_rsp_ready_o = !tp_cp_rsp_s3_i.valid && !au_cp_rsp_a2_i.valid
-                          && (mf_tp_rsp_urgent_i || !local_q.valid);
-  assign mf_take = mf_cp_rsp_valid_i && cp_mf_rsp_ready_o;
-  assign local_take        = local_q.valid && !tp_cp_rsp_s3_i.valid && !au_cp_rsp_a2_i.valid
-                          && !(mf_cp_rsp_valid_i && mf_tp_rsp_urgent_i);
-
-  // Find whether the pipeline, atomic or line-buffer answer belongs to a release, which reports
-  // the thread's sticky store error
-  always_comb begin
-    logic [ThreadW-1:0] t;
-    t           = '0;
-    rsp_release = 1'b0;
-    if (au_cp_rsp_a2_i.valid) begin
-      t = au_cp_rsp_a2_i.rsp.thread;
-      if (au_cp_rsp_a2_i.from_mshr) begin
-        for (int unsigned i = 0; i < QueueDepth; i++) begin
-          rsp_release = rsp_release || (au_match[i] && q_q[t][i].sync);
-        end
-      end else begin
-        rsp_release = q_q[t][au_cp_rsp_a2_i.idx].sync;
-      end
-    end else if (tp_cp_rsp_s3_i.valid) begin
-      rsp_release = q_q[tp_cp_rsp_s3_i.rsp.thread][tp_cp_rsp_s3_i.idx].sync;
-    end else if (mf_take) begin
-      t = mf_cp_rsp_i.thread;
-      for (int unsigned i = 0; i < QueueDepth; i++) begin
-        rsp_release = rsp_release || (mf_match[i] && q_q[t][i].sync);
-      end
-    end
-  end
-
-  always_comb begin
-    l1_core_rsp_valid_o = 1'b0;
-    l1_core_rsp_o       = '0;
-    rsp_sticky          = 1'b0;
-    if (au_cp_rsp_a2_i.valid) begin
-      l1_core_rsp_valid_o = 1'b1;
-      l1_core_rsp_o       = au_cp_rsp_a2_i.rsp;
-    end else if (tp_cp_rsp_s3_i.valid) begin
-      l1_core_rsp_valid_o = 1'b1;
-      l1_core_rsp_o       = tp_cp_rsp_s3_i.rsp;
-    end else if (mf_take) begin
-      l1_core_rsp_valid_o = 1'b1;
-      l1_core_rsp_o       = mf_cp_rsp_i;
-    end else if (local_take) begin
-      l1_core_rsp_valid_o = 1'b1;
-      l1_core_rsp_o       = local_q.rsp;
-    end
-    if (rsp_release && sticky_err_q[l1_core_rsp_o.thread] && (l1_core_rsp_o.status == RSP_OKAY))
-    begin
-      rsp_sticky           = 1'b1;
-      l1_core_rsp_o.status = RSP_ERROR;
-    end
-  end
-
-  // Count cycles a local response loses the port
-  always_comb begin
-    local_wait_d = '0;
-    if (local_q.valid && !local_take) begin
-      local_wait_d = (local_wait_q == RspWaitW'(RspUrgentWait)) ? local_wait_q
-                                                                : local_wait_q + RspWaitW'(1);
-    end
-  end
-
-  assign cp_tp_rsp_urgent_o = (local_wait_q == RspWaitW'(RspUrgentWait));
-
-  // Match a line-buffer response to its target entry
-  always_comb begin
-    for (int unsigned i = 0; i < QueueDepth; i++) begin
-      mf_match[i] = q_q[mf_cp_rsp_i.thread][i].valid && (q_q[mf_cp_rsp_i.thread][i].state == Q_MSHR)
-                 && (q_q[mf_cp_rsp_i.thread][i].tag == mf_cp_rsp_i.tag);
-    end
-  end
-
-  // Match an atomic answered from an MSHR target to its entry
-  always_comb begin
-    for (int unsigned i = 0; i < QueueDepth; i++) begin
-      au_match[i] = q_q[au_cp_rsp_a2_i.rsp.thread][i].valid
-                 && (q_q[au_cp_rsp_a2_i.rsp.thread][i].state == Q_MSHR)
-                 && (q_q[au_cp_rsp_a2_i.rsp.thread][i].tag == au_cp_rsp_a2_i.rsp.tag);
-    end
-  end
-
-  // Mark entries that respond this cycle
-  always_comb begin
-    freed = '0;
-    if (au_cp_rsp_a2_i.valid) begin
-      if (au_cp_rsp_a2_i.from_mshr) begin
-        freed[au_cp_rsp_a2_i.rsp.thread] = au_match;
-      end else begin
-        freed[au_cp_rsp_a2_i.rsp.thread][au_cp_rsp_a2_i.idx] = 1'b1;
-      end
-    end
-    if (tp_cp_rsp_s3_i.valid) begin
-      freed[tp_cp_rsp_s3_i.rsp.thread][tp_cp_rsp_s3_i.idx] = 1'b1;
-    end
-    if (mf_take) begin
-      freed[mf_cp_rsp_i.thread] = freed[mf_cp_rsp_i.thread] | mf_match;
-    end
-    if (local_take) begin
-      freed[local_q.thread][local_q.idx] = 1'b1;
-    end
-  end
-
-  // Release a sync store and clear the sticky error when its response goes out
-  always_comb begin
-    cp_sb_release_o = '0;
-    sticky_err_d    = sticky_err_q;
-    if (local_take && local_q.release_sb) begin
-      cp_sb_release_o[local_q.sb_idx] = 1'b1;
-    end
-    if (local_take && local_q.clear_sticky) begin
-      sticky_err_d[local_q.thread] = 1'b0;
-    end
-    if (rsp_sticky) begin
-      sticky_err_d[l1_core_rsp_o.thread] = 1'b0;
-    end
-    if (mf_sb_done_i.valid && mf_sb_done_i.err) begin
-      sticky_err_d[mf_sb_done_i.thread] = 1'b1;
-    end
-  end
+  tsd_core_port_rsp u_rsp (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cq_cr_queue_i     (q_q),
+      .cq_cr_local_ok_i  (local_ok),
+      .cr_cq_freed_o     (freed),
+      .cq_cr_accept_i    (accept),
+      .cq_cr_direct_ok_i (direct_ok),
+      .cq_cr_error_i     (req_kind == Q_ERR),
+      .cq_cr_thread_i    (req_thread),
+      .cq_cr_alloc_idx_i (alloc_idx[req_thread]),
+      .cq_cr_tag_i       (core_l1_req_i.tag),
+      .l1_core_rsp_valid_o(l1_core_rsp_valid_o),
+      .l1_core_rsp_o     (l1_core_rsp_o),
+      .cp_sb_release_o   (cp_sb_release_o),
+      .tp_cp_rsp_s3_i    (tp_cp_rsp_s3_i),
+      .cp_tp_rsp_urgent_o(cp_tp_rsp_urgent_o),
+      .mf_cp_rsp_valid_i (mf_cp_rsp_valid_i),
+      .mf_cp_rsp_i       (mf_cp_rsp_i),
+      .cp_mf_rsp_ready_o (cp_mf_rsp_ready_o),
+      .mf_tp_rsp_urgent_i(mf_tp_rsp_urgent_i),
+      .mf_sb_done_i      (mf_sb_done_i),
+      .au_cp_rsp_a2_i    (au_cp_rsp_a2_i)
+  );
 
   // Hurry drains while a fence, a sync store or an atomic of the thread waits for them
   always_comb begin
@@ -657,20 +464,14 @@ module tsd_core_port
     end
   end
 
-  // Register the queues and port state
+  // Register the queues
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      q_q          <= '0;
-      init_q       <= 1'b0;
-      sticky_err_q <= '0;
-      local_rr_q   <= '0;
-      local_wait_q <= '0;
+      q_q    <= '0;
+      init_q <= 1'b0;
     end else begin
-      q_q          <= q_d;
-      init_q       <= 1'b1;
-      sticky_err_q <= sticky_err_d;
-      local_rr_q   <= local_rr_d;
-      local_wait_q <= local_wait_d;
+      q_q    <= q_d;
+      init_q <= 1'b1;
     end
   end
 
