@@ -293,12 +293,16 @@ module tsd_core_port
     end
   end
 
-  // Offer each thread's oldest issuable load
+  // Offer each thread's oldest issuable load, with the row and kind of every slot
   always_comb begin
     for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
       cp_tp_cand_o[t] = '0;
       for (int unsigned i = 0; i < QueueDepth; i++) begin
+        cp_tp_cand_o[t].slot_row[i]  = {set_of_word(word_of(q_q[t][i].addr)),
+                                        bank_of_word(word_of(q_q[t][i].addr))};
+        cp_tp_cand_o[t].slot_load[i] = q_q[t][i].op == OP_LOAD;
         if (issue_ok[t][i] && !(|(issue_ok[t] & q_q[t][i].older))) begin
+          cp_tp_cand_o[t].pick[i] = 1'b1;
           cp_tp_cand_o[t].valid  = 1'b1;
           cp_tp_cand_o[t].idx    = QueueW'(i);
           cp_tp_cand_o[t].op     = q_q[t][i].op;

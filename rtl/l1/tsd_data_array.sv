@@ -137,13 +137,14 @@ module tsd_data_array
     end
   end
 
-  // Report the row that took the flip
+  // Report the row that took the flip. The row is taken in every armed cycle, because whether
+  // the write happens comes late through the side grant, and only the valid flag waits for it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inj_done_q <= '0;
     end else begin
       inj_done_q.valid <= inj_apply != '0;
-      if (inj_apply != '0) begin
+      if (regs_da_inj_i.arm && !inj_fired_q) begin
         inj_done_q.set <= InjSetW'(bank_write_s3[regs_da_inj_i.word[WordSelW-1]]
                                    ? tp_da_wr_s3_i.set
                                    : h4_da_side_req_i[regs_da_inj_i.word[WordSelW-1]].set);
@@ -156,22 +157,24 @@ module tsd_data_array
 
   assign da_regs_inj_done_o = inj_done_q;
 
-  // Drive each way array: the S3 write wins, then the S0 read, then the side port
+  // Drive each way array. The S0 read and the S3 write never share a bank (the pipeline keeps
+  // them apart), so the late S0 read is applied last, over an address and enable that the S3
+  // write and the side port settle early.
   always_comb begin
     for (int unsigned b = 0; b < Banks; b++) begin
       for (int unsigned w = 0; w < Ways; w++) begin
+        logic [IndexW-1:0] early_addr;
+        logic              early_side;
+
         way_write_s3[b][w] = bank_write_s3[b] && (tp_da_wr_s3_i.way == WayW'(w));
-        way_side[b][w]     = side_gnt[b] && (h4_da_side_req_i[b].way == WayW'(w));
-        way_req[b][w]      = bank_read_s0[b] || way_write_s3[b][w] || way_side[b][w];
+        early_side         = side_enable_q && !bank_write_s3[b] && side_valid[b]
+                          && (h4_da_side_req_i[b].way == WayW'(w));
+        way_side[b][w]     = early_side && !bank_read_s0[b];
+        way_req[b][w]      = bank_read_s0[b] || way_write_s3[b][w] || early_side;
         way_we[b][w]       = way_write_s3[b][w] || (way_side[b][w] && h4_da_side_req_i[b].write);
 
-        if (way_write_s3[b][w]) begin
-          way_addr[b][w] = tp_da_wr_s3_i.set;
-        end else if (bank_read_s0[b]) begin
-          way_addr[b][w] = tp_da_rd_s0_i.set;
-        end else begin
-          way_addr[b][w] = h4_da_side_req_i[b].set;
-        end
+        early_addr     = way_write_s3[b][w] ? tp_da_wr_s3_i.set : h4_da_side_req_i[b].set;
+        way_addr[b][w] = bank_read_s0[b] ? tp_da_rd_s0_i.set : early_addr;
 
         // Leave the S0 read out of the write data, which a read ignores, to keep its fan-out low
         way_wdata[b][w] = (way_write_s3[b][w] ? tp_da_wr_s3_i.row : side_row[b]) ^ inj_row_flip[b];

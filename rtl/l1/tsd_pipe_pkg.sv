@@ -104,16 +104,20 @@ package tsd_pipe_pkg;
     logic                 woken;
   } sb_entry_t;
 
-  // Head of a thread queue offered to S0
+  // Head of a thread queue offered to S0. The head's slot and the row and kind of every slot
+  // come along, so that S0 checks the rows of all slots while the head is still being chosen.
   typedef struct packed {
-    logic               valid;
-    logic [QueueW-1:0]  idx;
-    core_op_e           op;
-    amo_fn_e            amo_fn;
-    logic [ReqTagW-1:0] tag;
-    logic [PaddrW-1:0]  addr;
-    logic [ByteEnW-1:0] be;
-    logic [WordW-1:0]   data;
+    logic                                valid;
+    logic [QueueW-1:0]                   idx;
+    core_op_e                            op;
+    amo_fn_e                             amo_fn;
+    logic [ReqTagW-1:0]                  tag;
+    logic [PaddrW-1:0]                   addr;
+    logic [ByteEnW-1:0]                  be;
+    logic [WordW-1:0]                    data;
+    logic [QueueDepth-1:0]               pick;
+    logic [QueueDepth-1:0][IndexW:0]     slot_row;
+    logic [QueueDepth-1:0]               slot_load;
   } cp_cand_t;
 
   // Load offered to S0 in its acceptance cycle. Arriving marks a load at the port of a thread

@@ -73,6 +73,7 @@ module tsd_store_buffer
 
   logic      [     SbEntries-1:0]                word_match;
   logic      [     SbEntries-1:0]                word_youngest;
+  logic      [     SbEntries-1:0]                own_youngest;
   logic                                          coalesce;
   logic      [           SbW-1:0]                coalesce_idx;
   logic                                          alloc;
@@ -153,19 +154,23 @@ module tsd_store_buffer
     end
   end
 
-  // Find the youngest entry of the writing thread on the same word
+  // Find the youngest entry of the writing thread on the same word. Whether an entry is the
+  // youngest of its own thread and word does not depend on the store, so it is found from the
+  // entries alone and the late request meets only the word compare.
   always_comb begin
     for (int unsigned i = 0; i < SbEntries; i++) begin
-      word_match[i] = entry_q[i].valid && (entry_q[i].thread == cp_sb_write_i.thread)
-                   && (entry_q[i].word == cp_sb_write_i.word);
-    end
-    for (int unsigned i = 0; i < SbEntries; i++) begin
-      word_youngest[i] = word_match[i];
+      own_youngest[i] = 1'b1;
       for (int unsigned j = 0; j < SbEntries; j++) begin
-        if (word_match[j] && older_q[j][i]) begin
-          word_youngest[i] = 1'b0;
+        if (entry_q[j].valid && (entry_q[j].thread == entry_q[i].thread)
+            && (entry_q[j].word == entry_q[i].word) && older_q[j][i]) begin
+          own_youngest[i] = 1'b0;
         end
       end
+    end
+    for (int unsigned i = 0; i < SbEntries; i++) begin
+      word_match[i]    = entry_q[i].valid && (entry_q[i].thread == cp_sb_write_i.thread)
+                      && (entry_q[i].word == cp_sb_write_i.word);
+      word_youngest[i] = word_match[i] && own_youngest[i];
     end
   end
 

@@ -54,6 +54,7 @@ module tsd_tag_pipe_select
   tp_pass_t [MaintSource:0] cand;
   logic  [MaintSource:0] row_ok;
   logic  [MaintSource:0] cand_ok;
+  logic  [ThreadsPerCore-1:0][QueueDepth-1:0] slot_ok;
   logic                 rsp_bubble;
   logic  [Sources-1:0]  queued_grant;
   logic                 queued_pick;
@@ -129,21 +130,39 @@ module tsd_tag_pipe_select
 
   // Keep candidates off closed banks and off rows with a write pending. A maintenance pass in S2
   // writes no row, so the walk can issue one position a cycle.
+  function automatic logic row_free(input logic [IndexW-1:0] set,
+                                    input logic              bank,
+                                    input logic              load,
+                                    input logic [Banks-1:0]  open,
+                                    input tp_pass_t          s1,
+                                    input tp_pass_t          s2,
+                                    input l1_pend_wr_t       pend,
+                                    input logic              bubble);
+    return open[bank]
+        && !(s1.valid && (s1.kind == PASS_DRAIN) && (set_of_word(s1.word) == set)
+             && (bank_of_word(s1.word) == bank))
+        && !(s2.valid && (s2.kind != PASS_LOAD) && (s2.kind != PASS_MAINT)
+             && (set_of_word(s2.word) == set) && (bank_of_word(s2.word) == bank))
+        && !(pend.valid && (pend.set == set) && (pend.bank == bank))
+        && !(load && bubble);
+  endfunction
+
+  // Check the row of every queue slot while the core port still picks each thread's head, and
+  // keep the head only if its own row is free
   always_comb begin
-    for (int unsigned c = 0; c <= MaintSource; c++) begin
-      logic [IndexW-1:0] set;
-      logic              bank;
-      set  = set_of_word(cand[c].word);
-      bank = bank_of_word(cand[c].word);
-      row_ok[c] = bank_open[bank]
-                && !(s1_q.valid && (s1_q.kind == PASS_DRAIN) && (set_of_word(s1_q.word) == set)
-                     && (bank_of_word(s1_q.word) == bank))
-                && !(s2_pass_i.valid && (s2_pass_i.kind != PASS_LOAD)
-                     && (s2_pass_i.kind != PASS_MAINT) && (set_of_word(s2_pass_i.word) == set)
-                     && (bank_of_word(s2_pass_i.word) == bank))
-                && !(au_tp_pend_wr_i[StageA1].valid && (au_tp_pend_wr_i[StageA1].set == set)
-                     && (au_tp_pend_wr_i[StageA1].bank == bank))
-                && !((cand[c].kind == PASS_LOAD) && rsp_bubble);
+    for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
+      for (int unsigned i = 0; i < QueueDepth; i++) begin
+        slot_ok[t][i] = row_free(cp_tp_cand_i[t].slot_row[i][IndexW:1],
+                                 cp_tp_cand_i[t].slot_row[i][0], cp_tp_cand_i[t].slot_load[i],
+                                 bank_open, s1_q, s2_pass_i, au_tp_pend_wr_i[StageA1], rsp_bubble);
+      end
+      row_ok[t]  = |(cp_tp_cand_i[t].pick & slot_ok[t]);
+      cand_ok[t] = row_ok[t];
+    end
+    for (int unsigned c = ThreadsPerCore; c <= MaintSource; c++) begin
+      row_ok[c]  = row_free(set_of_word(cand[c].word), bank_of_word(cand[c].word),
+                            cand[c].kind == PASS_LOAD, bank_open, s1_q, s2_pass_i,
+                            au_tp_pend_wr_i[StageA1], rsp_bubble);
       cand_ok[c] = cand[c].valid && row_ok[c];
     end
   end

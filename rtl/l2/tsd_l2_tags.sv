@@ -23,6 +23,8 @@ module tsd_l2_tags
   localparam int unsigned TagRowBits = L2Ways * L2TagSlotW;
 
   logic                     sweep_q;
+  (* dont_touch = "true" *)
+  logic    [    L2Ways-1:0] sweep_ways_q;
   logic    [    L2SetW-1:0] sweep_set_q;
   logic                     wr_en;
   logic    [    L2SetW-1:0] wr_set;
@@ -46,14 +48,24 @@ module tsd_l2_tags
 
   assign tags_bank_sweep_o = sweep_q;
 
+  // Copy the sweep flag once per way for the write mask. Each copy drives one way's mask pins
+  // alone, because the single flag behind a buffer tree missed the clock at the macro pins.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_ways_q <= '1;
+    end else if (sweep_q) begin
+      sweep_ways_q <= {L2Ways{sweep_set_q != L2SetW'(L2SweepCycles - 1)}};
+    end
+  end
+
   // Choose between the sweep and the bank's write
   assign wr_en    = sweep_q || bank_tags_wr_i.valid;
   assign wr_set   = sweep_q ? sweep_set_q : bank_tags_wr_i.set;
   assign wr_entry = sweep_q ? '0 : bank_tags_wr_i.entry;
 
-    // The bank registers its write's way as a one-hot mask, to keep the decode off the macro's
+  // The bank registers its write's way as a one-hot mask, to keep the decode off the macro's
   // mask inputs
-    assign wr_mask = {L2Ways{sweep_q}} | bank_tags_wr_ways_i;
+  assign wr_mask = sweep_ways_q | bank_tags_wr_ways_i;
 
   logic unused_way;
   assign unused_way = ^bank_tags_wr_i.way;
