@@ -14,8 +14,11 @@ SIM_TEMPLATE = $(SIM) sim -f FILELIST --top TOP --seed SEED -initreg random:SEED
 # $(4) lists top parameters as name=value
 ELAB_CMD    = $(SYN) lint --top $(1) --rules chip --no-latches --portable $(foreach m,$(3),--ours $(m)) $(foreach p,$(4),-G $(p)) -f $(2)
 
-# Synthesis of one block: $(1) top, $(2) file list, $(3) output folder
-SYNTH_CMD   = $(SYN) tools/synth.tcl $(1) $(2) $(3)
+# Synthesis of one block, then timing of its written netlist: $(1) top, $(2) file list, $(3)
+# output folder, $(4) top parameters as name=value
+SYNTH_CMD   = $(SYN) tools/synth.tcl $(1) $(2) $(3) $(4) && \
+              $(SYN) tools/retime.tcl $(1) $(3)/netlist.v $(3)/retime $(4)
+SYNTH_SUMMARY = tools/synth_summary.sh
 
 # Layout of one block under OpenROAD-flow-scripts: $(1) block; laypnr stands in for openroad
 PNR_CORES   ?= 2
