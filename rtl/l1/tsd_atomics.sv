@@ -310,6 +310,7 @@ module tsd_atomics
   always_comb begin
     au_cp_rsp_a2_o            = '0;
     au_cp_rsp_a2_o.valid      = a2_fire;
+    au_cp_rsp_a2_o.staged     = a2_valid_q;
     au_cp_rsp_a2_o.from_mshr  = a2_q.from_mshr;
     au_cp_rsp_a2_o.idx        = a2_q.qidx;
     au_cp_rsp_a2_o.rsp.thread = a2_q.thread;

@@ -76,9 +76,11 @@ package tsd_atomics_pkg;
     core_op_e           op;
   } au_req_t;
 
-  // Response from A2; a pass from S2 names its queue slot
+  // Response from A2; a pass from S2 names its queue slot. Staged marks a pass in A2 before
+  // hazard rule 3 may drop it, which comes late in the cycle.
   typedef struct packed {
     logic              valid;
+    logic              staged;
     logic              from_mshr;
     logic [QueueW-1:0] idx;
     core_rsp_t         rsp;

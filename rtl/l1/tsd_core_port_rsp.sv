@@ -140,11 +140,12 @@ module tsd_core_port_rsp
   end
 
   // Share the response port: the atomic write stage or S3 first, which the pipeline keeps apart,
-  // then an urgent line-buffer response
-  assign cp_mf_rsp_ready_o = !tp_cp_rsp_s3_i.valid && !au_cp_rsp_a2_i.valid
+  // then an urgent line-buffer response. Any pass in A2 holds the port, also one that a snoop
+  // drops in this cycle, to keep the snoop input out of the MSHR and store-buffer updates.
+  assign cp_mf_rsp_ready_o = !tp_cp_rsp_s3_i.valid && !au_cp_rsp_a2_i.staged
                           && (mf_tp_rsp_urgent_i || !local_q.valid);
   assign mf_take = mf_cp_rsp_valid_i && cp_mf_rsp_ready_o;
-  assign local_take        = local_q.valid && !tp_cp_rsp_s3_i.valid && !au_cp_rsp_a2_i.valid
+  assign local_take        = local_q.valid && !tp_cp_rsp_s3_i.valid && !au_cp_rsp_a2_i.staged
                           && !(mf_cp_rsp_valid_i && mf_tp_rsp_urgent_i);
 
   // Find whether the pipeline, atomic or line-buffer answer belongs to a release, which reports
