@@ -258,12 +258,13 @@ module tsd_l2_bank
   assign mshr_data_rd_go = mshr_data_rd.valid && !lookup_data_rd.valid;
   assign data_rd = lookup_data_rd.valid ? lookup_data_rd : mshr_data_rd;
 
-  // Write a line unless its way is being read in the same cycle
-  assign mshr_data_wr_go = mshr_data_wr.valid && data_wr_ready && !scrub_go;
+  // Write a line unless its way is being read in the same cycle. A waiting scrub holds the port
+  // even in the cycle it is dropped, so that the line select waits for no MSHR compare.
+  assign mshr_data_wr_go = mshr_data_wr.valid && data_wr_ready && !scrub_q.valid;
   assign data_wr_load    = scrub_go || mshr_data_wr_go;
-  assign data_wr_set_in  = scrub_go ? scrub_q.set : mshr_data_wr.set;
-  assign data_wr_way_in  = scrub_go ? scrub_q.way : mshr_data_wr.way;
-  assign data_wr_line    = scrub_go ? scrub_q.data : mshr_data_wr_line;
+  assign data_wr_set_in  = scrub_q.valid ? scrub_q.set : mshr_data_wr.set;
+  assign data_wr_way_in  = scrub_q.valid ? scrub_q.way : mshr_data_wr.way;
+  assign data_wr_line    = scrub_q.valid ? scrub_q.data : mshr_data_wr_line;
 
 
   tsd_l2_data u_data (
@@ -430,12 +431,13 @@ module tsd_l2_bank
   // Error injection
 
   // Flip the armed word of the next line loaded for an array write, once per arming; the done
-  // pulse follows the macro write
+  // pulse follows the macro write. The flip is offered in every armed cycle, because the write
+  // stage takes it only with a line and the load decision comes late.
   assign inj_flip = regs_bank_inj_i.arm && !inj_fired_q && data_wr_load;
 
   always_comb begin
     wr_flip = '0;
-    if (inj_flip) begin
+    if (regs_bank_inj_i.arm && !inj_fired_q) begin
       wr_flip[regs_bank_inj_i.word] = regs_bank_inj_i.flip;
     end
   end

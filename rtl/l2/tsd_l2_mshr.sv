@@ -63,6 +63,7 @@ module tsd_l2_mshr
   logic        [L2Mshrs-1:0] entry_data_rd_go;
   logic        [L2Mshrs-1:0] entry_data_rd_done;
   logic        [L2Mshrs-1:0] entry_data_wr_req;
+  logic        [L2Mshrs-1:0] entry_data_wr_now;
   l2_line_t    [L2Mshrs-1:0] entry_data_wr_line;
   logic        [L2Mshrs-1:0] entry_data_wr_go;
   l2_tag_wr_t  [L2Mshrs-1:0] entry_tag_wr;
@@ -127,6 +128,7 @@ module tsd_l2_mshr
         .file_entry_data_rd_line_i(data_mshr_rd_line_i),
         .file_entry_data_rd_fixed_i(data_mshr_rd_fixed_i),
         .entry_file_data_wr_req_o (entry_data_wr_req[m]),
+        .entry_file_data_wr_now_o (entry_data_wr_now[m]),
         .entry_file_data_wr_line_o(entry_data_wr_line[m]),
         .file_entry_data_wr_go_i  (entry_data_wr_go[m]),
         .entry_file_tag_wr_o      (entry_tag_wr[m]),
@@ -252,8 +254,9 @@ module tsd_l2_mshr
     mshr_data_wr_o      = '0;
     mshr_data_wr_line_o = '0;
     for (int unsigned m = 0; m < L2Mshrs; m++) begin
+      // The granted entry says late whether its write can go, for the fill bypass
       if (data_wr_gnt[m]) begin
-        mshr_data_wr_o.valid = 1'b1;
+        mshr_data_wr_o.valid = entry_data_wr_now[m];
         mshr_data_wr_o.mshr  = L2MshrW'(m);
         mshr_data_wr_o.set   = mshr_lookup_hold_o[m].set;
         mshr_data_wr_o.way   = mshr_lookup_hold_o[m].way;

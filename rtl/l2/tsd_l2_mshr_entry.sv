@@ -38,6 +38,7 @@ module tsd_l2_mshr_entry
     input  l2_line_t file_entry_data_rd_line_i,
     input  logic     file_entry_data_rd_fixed_i,
     output logic     entry_file_data_wr_req_o,
+    output logic     entry_file_data_wr_now_o,
     output l2_line_t entry_file_data_wr_line_o,
     input  logic     file_entry_data_wr_go_i,
 
@@ -116,6 +117,7 @@ module tsd_l2_mshr_entry
   logic                          fill_err_now;
   logic                          fill_last;
   logic                          fill_ready;
+  logic                          last_due_q;
   logic                          done;
   logic          [LineAddrW-1:0] victim_line;
   logic          [LineAddrW-1:0] wr_line;
@@ -143,6 +145,15 @@ module tsd_l2_mshr_entry
   // cycle it arrives, which saves a cycle of the MSHR's life
   assign fill_last = rd_beat && mem_entry_rd_i.beat && (fill_count_q == 2'd1);
   assign fill_ready = fill_full || fill_last;
+
+  // Expect the last AXI beat in the cycle after the first, which is when the fill bypass is used
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_due_q <= 1'b0;
+    end else begin
+      last_due_q <= !alloc && rd_beat && !mem_entry_rd_i.beat && (fill_count_q == 2'd0);
+    end
+  end
 
   // Hold the job. The entry is freed in the cycle after its tag write was issued, so a lookup
   // that compared tags before that write still finds the line held.
@@ -447,7 +458,14 @@ module tsd_l2_mshr_entry
     end
   end
 
+  // Ask for the array write port from registers alone, in the cycle the last beat is due, and
+  // say late whether the write can go. The AXI read data then meets only the data path and the
+  // write enable, and not the pick among the MSHRs. A last beat that comes later than the cycle
+  // after the first is written from the buffer a cycle after it arrives.
   assign entry_file_data_wr_req_o = valid_q && awrite_todo_q &&
+                                    (from_victim || (victim_out_q && !fill_err_q &&
+                                                     (fill_full || last_due_q)));
+  assign entry_file_data_wr_now_o = valid_q && awrite_todo_q &&
                                     (from_victim || (fill_ready && !fill_err_now && victim_out_q));
 
   // Choose the buffer before the fill bypass, to keep the AXI read data one mux from the array.
@@ -460,7 +478,7 @@ module tsd_l2_mshr_entry
       entry_file_data_wr_line_o.data[b*BeatW+:BeatW] = from_victim ?
           victim_buf_q[b].data : fill_buf_q[b].data;
     end
-    if (fill_last) begin
+    if (last_due_q) begin
       entry_file_data_wr_line_o.poison[BeatWords+:BeatWords] = mem_entry_rd_i.poison;
       entry_file_data_wr_line_o.data[BeatW+:BeatW]           = mem_entry_rd_i.data;
     end
