@@ -127,12 +127,17 @@ formal-full:
 mutants:
 	@dv/mutants/run.sh
 
-# Synthesis of one L1, the bus fabric and one L2 bank at 400 MHz
+# Synthesis at 400 MHz of one L1, the bus fabric and one L2 bank, then of the full-size design
+# with eight cores in both builds, outside continuous integration. Each netlist is timed again
+# after it is written, and the summary lists every block's and every named stage's worst slack.
 synth:
 	@mkdir -p $(BUILD_DIR)/synth
 	$(call SYNTH_CMD,tsd_l1,rtl/tsd_l1.f,$(BUILD_DIR)/synth/tsd_l1)
 	$(call SYNTH_CMD,tsd_bus_fabric,$(BUS_ONLY_F),$(BUILD_DIR)/synth/tsd_bus_fabric)
 	$(call SYNTH_CMD,tsd_l2_bank,rtl/tsd_l2_bank.f,$(BUILD_DIR)/synth/tsd_l2_bank)
+	$(call SYNTH_CMD,tsd_top,$(BUS_ONLY_F),$(BUILD_DIR)/synth/tsd_top_bus_only,NumCores=8 Build=BUILD_BUS_ONLY)
+	$(call SYNTH_CMD,tsd_top,$(L2_F),$(BUILD_DIR)/synth/tsd_top_l2,NumCores=8 Build=BUILD_L2)
+	@$(SYNTH_SUMMARY) $(BUILD_DIR)/synth
 
 # Layout of each block, smallest first, outside continuous integration. The L1 and the L2 bank
 # are past 40,000 cells and are laid out unit by unit.

@@ -39,3 +39,11 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 # nothing before then. It is cut here and timed again from clock tree synthesis on by the hook
 # in reset_timing.tcl, because its release comes from a synchronizer flop of this clock.
 set_false_path -from $reset_object
+
+# At the top level the reset reaches the flops from its synchronizer, again as one unbuffered
+# net before placement, so that net is cut in the same way. Blocks without the synchronizer
+# find nothing here.
+set reset_sync_cells [get_cells -quiet {u_reset_sync.sync_q*}]
+if {[llength $reset_sync_cells] > 0} {
+  set_false_path -from $reset_sync_cells
+}
