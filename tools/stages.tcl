@@ -29,7 +29,7 @@ proc block_stages {block} {
         T3        {u_lookup.stage_three_q* u_lookup.victim_ptr_q*} \
         T4        {u_lookup.stage_four_q* code_four_q*} \
         tag_write {tag_wr_q* tag_wr_ways_q*} \
-        sweep     {u_tags.sweep_q*} \
+        sweep     {u_tags.sweep_q* u_tags.sweep_ways_q*} \
         walk      {u_walk.*}]
     }
   }
