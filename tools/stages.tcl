@@ -91,7 +91,7 @@ proc report_stages {stages ends outdir} {
 proc stages_of {top parameters} {
   if {$top eq "tsd_top"} {
     set build bus_only
-    if {"Build=BUILD_L2" in $parameters} {
+    if {"Build=1" in $parameters} {
       set build l2
     }
     return [top_stages $build]
