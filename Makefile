@@ -135,8 +135,8 @@ synth:
 	$(call SYNTH_CMD,tsd_l1,rtl/tsd_l1.f,$(BUILD_DIR)/synth/tsd_l1)
 	$(call SYNTH_CMD,tsd_bus_fabric,$(BUS_ONLY_F),$(BUILD_DIR)/synth/tsd_bus_fabric)
 	$(call SYNTH_CMD,tsd_l2_bank,rtl/tsd_l2_bank.f,$(BUILD_DIR)/synth/tsd_l2_bank)
-	$(call SYNTH_CMD,tsd_top,$(BUS_ONLY_F),$(BUILD_DIR)/synth/tsd_top_bus_only,NumCores=8 Build=BUILD_BUS_ONLY)
-	$(call SYNTH_CMD,tsd_top,$(L2_F),$(BUILD_DIR)/synth/tsd_top_l2,NumCores=8 Build=BUILD_L2)
+	$(call SYNTH_CMD,tsd_top,$(BUS_ONLY_F),$(BUILD_DIR)/synth/tsd_top_bus_only,NumCores=8)
+	$(call SYNTH_CMD,tsd_top,$(L2_F),$(BUILD_DIR)/synth/tsd_top_l2,NumCores=8 Build=1)
 	@$(SYNTH_SUMMARY) $(BUILD_DIR)/synth
 
 # Layout of each block, smallest first, outside continuous integration. The L1 and the L2 bank
