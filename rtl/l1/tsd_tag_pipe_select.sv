@@ -129,7 +129,9 @@ module tsd_tag_pipe_select
   end
 
   // Keep candidates off closed banks and off rows with a write pending. A maintenance pass in S2
-  // writes no row, so the walk can issue one position a cycle.
+  // writes no row, so the walk can issue one position a cycle. Only the kind and row of the
+  // passes and the pending write are read.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic row_free(input logic [IndexW-1:0] set,
                                     input logic              bank,
                                     input logic              load,
@@ -146,6 +148,7 @@ module tsd_tag_pipe_select
         && !(pend.valid && (pend.set == set) && (pend.bank == bank))
         && !(load && bubble);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Check the row of every queue slot while the core port still picks each thread's head, and
   // keep the head only if its own row is free
