@@ -38,25 +38,50 @@ Targets not met
        the stage itself.
        Two cores and the bus-only build meet the target.
    * - L1 timing before repair
-     - ``make synth`` closes the L1 by 19 ps by the layout estimate. With ideal clocks before
-       repair three groups of paths still miss, with a total negative slack of 3,822 ps: a
-       thread queue register to the data macro write enables (-60 ps), ``bus_l1_snoop_i`` to a
-       store-buffer entry (-59 ps) and ``core_l1_req_i`` to the data macro write enables
-       (-59 ps). Timing the written netlist again with the same libraries also shows an MSHR
-       entry to the oldest MSHR waiter at -121 ps, which the run's own reports do not list.
-       The S0 pick from the thread queues needs its candidates registered a cycle ahead. Two
-       further changes were taken out again: a bank claim from S0 that let the side port and
-       the macro enables wait for no pass decision (the eight-core accept rate fell to 0.892
-       against 0.9), and an S2 window check from T+1 instead of T, which changes hazard rule 3
-       and fails the unit testbench's store-against-snoop check.
+     - ``make synth`` closes the L1 by 25 ps by the layout estimate. With ideal clocks before
+       repair, timed on the written netlist, it misses by 70 ps with a total negative slack of
+       5,939 ps. The S0 pick, ``core_l1_req_i`` to the data macros, ``bus_l1_snoop_i`` to a
+       store-buffer entry and an MSHR entry to the oldest MSHR waiter now meet. These groups
+       still miss: ``bus_l1_snoop_i`` through the S2 outcome to the MSHR waiter order (-70 ps
+       to the age matrix, -45 ps to the oldest waiter), the AMO ALU from A1 to the A2 result
+       (-35 ps), a store-buffer entry through the per-thread sync and empty flags to the core
+       port's local response register (-25 ps), ``bus_l1_snoop_i`` to a thread queue entry
+       (-20 ps) and to the line state (-18 ps), and ``core_l1_req_i`` to a store-buffer entry
+       (-11 ps). The waiter order's age matrix takes its write enable from the S2 outcome at a
+       fan-out of about 600 flops. In ``tsd_mshr_waiters`` the column of a slot that does not
+       wait can be cleared every cycle from the registered waiting flags, since the oldest
+       waiter is found only through the matrix masked by those flags. A joining slot then
+       needs only its own row written, and the late outcome drives 25 flops instead of the
+       whole matrix. A bank claim from S0 (the eight-core accept rate fell to 0.892) and an S2
+       window check from T+1 (changes hazard rule 3) were tried before and taken out again. A
+       trial that registered the store buffer's per-thread flags from the next entries made
+       the snoop paths into those flags miss by up to 228 ps and was not kept.
    * - L2 bank timing before repair
-     - ``make synth`` (L2 bank part) meets the clock for one L2 bank by 17 ps by the layout
-       estimate. With ideal clocks before repair the AXI read data misses by 158 ps through
-       the fill bypass into the array write stage, and the sweep's write mask by 79 ps. The
-       victim way is now picked at T+3 and its paths keep 59 ps or more. Runs of nearly the
-       same design differ by up to 200 ps on these paths, so the figures are not stable. A
-       trial that also took the exact T+3 pick into the walk's retry missed by 493 ps, so a
-       walk pass retries on every way the miss ahead may pick.
+     - ``make synth`` (L2 bank part) meets the clock for one L2 bank by 8 ps by the layout
+       estimate. With ideal clocks before repair, timed on the written netlist, it misses by
+       213 ps. The AXI read data reaches the array write stage with 727 ps to spare and the
+       sweep reaches the tag write mask with 1,131 ps. These paths still miss: the T+4 victim
+       way through the T+3 pick to the T+1 hold check (-213 ps, and -165 ps from the T+3
+       class), T+4 to the hit queue's count (-59 ps) and ``mem_bank_rd_i`` through the fill
+       beat select to ``bank_bus_beat_o`` (-107 ps). The last one runs from an input to an
+       output through two beat picks, which the port budgets leave 1,000 ps for. In the L2
+       build that input comes from a register of the AXI side, so the block's input budget
+       overstates it. Runs of nearly the same design differ by up to 200 ps on the lookup
+       paths: the T+4 path measured +59 ps in the build before. A trial that also took the
+       exact T+3 pick into the walk's retry missed by 493 ps, so a walk pass retries on every
+       way the miss ahead may pick.
+   * - Full-size design timing before repair
+     - ``make synth`` now builds ``tsd_top`` with eight cores in both builds. Neither meets
+       the clock: by the layout estimate the bus-only build misses by 93 ps and the L2 build by
+       50 ps, and with ideal clocks before repair by 551 ps and 596 ps (total negative slack
+       1,527 ns and 2,189 ns), nearly all inside the L1s (A1 to a thread queue entry -396 ps,
+       MSHR waiter order -326 ps, S2 -314 ps, snoop S1 -308 ps in the L2 build). Synthesis
+       estimates every wire of the flat design from the area of the whole die, so the L1
+       paths gain wire delay that a layout unit by unit would not have. Keeping each L1 as a
+       module built once did worse (-1,148 ps) because the snoop broadcast then crosses the
+       module borders without buffers. Closing the full-size figure needs either the L1
+       paths above with about 600 ps of margin each, or a synthesis flow that builds and
+       times each L1 in its own area. The two builds took about 40 of the run's 48 minutes.
 
 Layout sign-off
 ---------------
@@ -397,10 +422,6 @@ Checks not yet run
      - The platform's fast library gives ``XOR2x2_ASAP7_75t_R`` a non-unate arc from A to Y
        beside its two unate arcs, and the slow library has no such arc. The timer drops that
        arc at BC and times the two unate arcs there, as at WC.
-   * - Synthesis of the final tree
-     - The figures of ``make synth`` in this list and the README come from the L1 before the
-       last merges and from the L2 bank alone. ``make synth`` was not run on the final merged
-       tree.
    * - Deepest fabric grant bound
      - ``make formal-full`` was stopped with ``progress_three_mem`` at 27 of its 29 cycles on
        this tree. An earlier run of that task took 31 minutes on a shared machine.

@@ -327,7 +327,10 @@ word to A1 and waits for the result from A2 before it serves its next target, so
 target of the same MSHR sees the new word. An atomic target skips rule 3, since the MSHR kills
 every snoop to its line from its commit to its install. The atomic answers from A2, and the
 line installs M when a target wrote it. The pipeline leaves the response port free in the
-cycle such an answer takes it.
+cycle such an answer takes it. Any pass in A2 holds the port for its cycle, also one that rule 3
+drops there, because the drop comes too late in the cycle to hand the port to a line-buffer or
+local response. The port is then unused for that cycle, which the bounds above already count as
+an A2 answer.
 
 Merging keeps every ordering rule. The thread queue applies aq, rl and RCsc order when it issues
 an atomic, so a merged atomic performs at the same point of its thread's order as one that
@@ -600,8 +603,10 @@ the L2's. What the bank does at the commit:
      - miss
      - An MSHR is allocated with the line and a victim way. It reads the line over AXI and
        evicts the victim at the same time (see below). In the cycle the last AXI beat
-       arrives, beat 0 goes to the requester and the line is loaded into the array's write
-       stage with in-L1 set and dirty clear. Beat 1 follows in the next cycle.
+       arrives, beat 0 goes to the requester and, when that beat comes in the cycle after
+       the first, the line is loaded into the array's write stage with in-L1 set and dirty
+       clear. A line whose last beat comes later is loaded from the next cycle on. Beat 1
+       follows beat 0 in the next cycle.
    * - Upgrade
      - hit
      - Nothing. An Upgrade cannot miss, because its requester holds the line.
@@ -1231,48 +1236,66 @@ Timing
 ------
 
 ``make synth`` synthesizes one L1 (``tsd_l1``), the bus fabric (``tsd_bus_fabric``) and one L2
-bank (``tsd_l2_bank``) at the slow corner of ASAP7 (RVT cells, SS libraries) against
-``syn/constraints.sdc``: a 2,500 ps clock with 50 ps of setup uncertainty, and 30 percent of the
-period as the maximum delay on every input and output. Every data port also has a minimum
-delay of 2 percent of the period (inputs) or minus 2 percent (outputs) for the hold checks of a
-layout. The reset has both delays as well and is cut from timing until placement, because it
-reaches every flop as one unbuffered net before then.
+bank (``tsd_l2_bank``), and then the full-size design (``tsd_top``) with eight cores in both
+builds, at the slow corner of ASAP7 (RVT cells, SS libraries) against ``syn/constraints.sdc``:
+a 2,500 ps clock with 50 ps of setup uncertainty, and 30 percent of the period as the maximum
+delay on every input and output. Every data port also has a minimum delay of 2 percent of the
+period (inputs) or minus 2 percent (outputs) for the hold checks of a layout. The reset has
+both delays as well and is cut from timing until placement, because it reaches every flop as
+one unbuffered net before then. At the top level the same holds for the output of the reset
+synchronizer, which is cut in the same way. Each written netlist is read back and timed again,
+and every ideal-clock slack below comes from that second timing, because it showed paths that the
+synthesis report of its own internal form did not list. The whole target took 48 minutes on a
+shared and heavily loaded build machine, most of it in the two full-size builds, and runs
+outside CI.
 
-Two figures are given for each block. The layout estimate counts wires, the clock tree and
-port buffers, and is the figure synthesis closes on. The ideal-clock report takes wires by
+Two figures are given for each build. The layout estimate counts wires, the clock tree and
+port buffers, and is the figure synthesis closes on. The ideal-clock figure takes wires by
 fan-out alone and comes before any repair, so it is the harder measure of how much margin the
-logic itself leaves. No block has been placed and routed yet, so neither figure is a sign-off
-result. Note that the ideal-clock figure of the L1 moved by up to about 150 ps between builds
-with small changes to the RTL, because synthesis trades spare time for area by its layout
-estimate and picks slower adders and muxes where that estimate shows margin.
+logic itself leaves. Neither figure is a sign-off result (see the layout results for those).
+Note that the ideal-clock figures move by up to about 200 ps between builds with small changes
+to the RTL, because synthesis trades spare time for area by its layout estimate and picks
+slower adders and muxes where that estimate shows margin. A path that misses in one build can
+meet in the next and the other way round.
 
 .. list-table:: Synthesis results (``make synth``)
    :header-rows: 1
-   :widths: 20 14 14 22 30
+   :widths: 26 13 12 22 27
 
-   * - block
+   * - build
      - cells
      - registers
      - slack, layout estimate
      - slack, ideal clocks before repair
    * - ``tsd_l1``
-     - 126,133
-     - 21,207
-     - +19 ps
-     - -60 ps
+     - 128,787
+     - 21,266
+     - +25 ps
+     - -70 ps
    * - ``tsd_bus_fabric`` (8 cores)
      - 10,061
      - 1,241
      - +401 ps
-     - +450 ps
+     - +376 ps
    * - ``tsd_l2_bank`` (macros as black boxes)
-     - 75,865
-     - 15,070
-     - +17 ps
-     - -158 ps
+     - 75,400
+     - 15,094
+     - +8 ps
+     - -213 ps
+   * - ``tsd_top``, bus-only build, 8 cores
+     - 1,071,155
+     - 180,501
+     - -93 ps
+     - -551 ps
+   * - ``tsd_top``, L2 build, 8 cores
+     - 1,377,303
+     - 239,158
+     - -50 ps
+     - -596 ps
 
 ``make synth`` also reports each named stage separately, from the stage's registers or input
-ports to any endpoint. The table gives the worst path of each, with ideal clocks before repair.
+ports to any endpoint (``stage_NAME.txt`` in each build's ``retime`` folder). The table gives
+the worst path of each block's stages, with ideal clocks before repair.
 
 .. list-table:: Worst paths by stage (``make synth``, ideal clocks, before repair)
    :header-rows: 1
@@ -1281,77 +1304,86 @@ ports to any endpoint. The table gives the worst path of each, with ideal clocks
    * - stage
      - worst path
      - slack
+   * - L1 S0
+     - thread queue register through the S0 pick to a store-buffer entry
+     - +135 ps
    * - L1 S1
-     - S1 register through the lookup to the S2 lookup registers
-     - +201 ps
+     - S1 register to the S2 data row register
+     - +148 ps
    * - L1 S2 (DR-12)
-     - S2 register through the S1 bypass to the S2 lookup registers of the next pass
-     - +117 ps
+     - S2 register to the write data of a data macro
+     - +196 ps
    * - L1 S3
-     - S3 register to the data macro write enable
-     - +633 ps
+     - S3 register to the store buffer's age matrix
+     - +450 ps
    * - L1 A1
      - AMO operand register through the ALU to the A2 result
-     - +53 ps
+     - -35 ps
    * - L1 commit input
      - ``bus_l1_commit_i`` to the atomics unit's window registers
-     - +402 ps
+     - +268 ps
    * - L1 core request input
-     - ``core_l1_req_i`` to the data macro write enable
-     - -59 ps
+     - ``core_l1_req_i`` to a store-buffer entry
+     - -11 ps
    * - L1 bus inputs
-     - ``bus_l1_snoop_i`` to a store-buffer entry
-     - -59 ps
+     - ``bus_l1_snoop_i`` through the S2 outcome to the MSHR waiter order
+     - -70 ps
    * - L1 snoop S1
-     - snoop S1 register to a store-buffer entry
-     - +24 ps
+     - snoop S1 register to a thread queue entry
+     - +154 ps
    * - L1 snoop state write
-     - registered snoop write to a store-buffer entry
-     - +227 ps
-   * - L1, no named stage
-     - thread queue register to the data macro write enable
-     - -60 ps
+     - registered snoop write to a thread queue entry
+     - +175 ps
+   * - L1 MSHR waiter order
+     - MSHR entry through the S2 outcome to the waiter order
+     - -10 ps
    * - fabric A2 (DR-13)
      - A2 match matrix through aged round robin to the age registers
      - +985 ps
-   * - fabric outputs
-     - beat valid of a source to the beat ready of every source
-     - +450 ps
    * - L2 bank AXI read input
-     - ``mem_bank_rd_i`` through the fill bypass and the MSHR write select to the array write
-       stage
-     - -158 ps
+     - ``mem_bank_rd_i`` through the fill beat select to ``bank_bus_beat_o``
+     - -107 ps
    * - L2 bank T+1
      - T+1 register through the tag compare to the T+2 registers
-     - +719 ps
+     - +578 ps
    * - L2 bank T+2
-     - T+2 walk pass through its retry decision to the walk's next tag read
-     - +104 ps
+     - T+2 register to the T+1 register of the next pass
+     - +81 ps
    * - L2 bank T+3
      - victim class through the rotating pick to the T+1 hold check of a younger transaction
-     - +114 ps
+     - -165 ps
    * - L2 bank T+4
      - victim way ahead through the T+3 exclusion and pick to the same hold check
-     - +59 ps
+     - -213 ps
    * - L2 bank tag write
-     - tag write register to the tag macros' write mask
-     - +62 ps
+     - tag write register to the T+1 register
+     - +77 ps
    * - L2 bank sweep
-     - sweep flag to the write mask of all 512 tag bits (fan-out before buffering)
-     - -79 ps
+     - sweep flag to the data macros' address (the tag write mask has +1,131 ps)
+     - +463 ps
    * - L2 bank walk
      - walk registers to the T+1 register
-     - +993 ps
-   * - L2 bank, layout estimate
-     - latest path: an MSHR's valid flag through the array write select to the write stage
-     - +17 ps
+     - +994 ps
 
-The L1 paths that still miss end in the data macro write enables or in a store-buffer entry
-(see the known issues). The rest of the L1 keeps late signals out of wide logic:
+The paths that missed in earlier builds now meet in the L1: the S0 pick from the thread queues
+to the data macro inputs (+266 ps), ``core_l1_req_i`` to the data macro inputs (+52 ps),
+``bus_l1_snoop_i`` to a store-buffer entry (+90 ps) and an MSHR entry to the oldest MSHR waiter
+(+16 ps). In the L2 bank the AXI read data reaches the array write stage with +727 ps and the
+sweep reaches the tag write mask with +1,131 ps. The paths that still miss are listed in the
+known issues. The RTL keeps late signals out of wide logic as follows:
 
+* The core port sends the row and kind of every queue slot with each thread's head, and S0
+  checks all of them while the head is still being picked. Only the head's own check is then
+  selected, so the pick no longer waits for the head's address.
+* The S0 read and the S3 write never use the same bank, so each data macro's address and
+  enables are settled by the S3 write and the side port, and the late S0 read is applied last.
 * The slot of a load on the acceptance-cycle bypass is chosen before its own checks are known,
   so its late valid reaches only the S1 register and the core port's queue state. The core port
   compares every queue slot's line before the thread select.
+* The store buffer finds, from its entries alone, which entry is the youngest of its thread and
+  word, so an arriving store meets only the word compare on its way to coalescing.
+* Any pass in A2 holds the core response port, so a snoop that drops it under rule 3 no longer
+  reaches the MSHR responses and the store buffer in the same cycle.
 * The completion broadcast is registered before it frees victim entries.
 * S1 holds the way of a CBO in S2 before the CBO allocates, and an SC's intended state no
   longer waits for the reservation lookup (hazard rule 4). The replacement touch is registered.
@@ -1359,22 +1391,80 @@ The L1 paths that still miss end in the data macro write enables or in a store-b
   at the end.
 * The AMO operands are taken from their half and extended before A1, and the ALU adds and
   compares by halves with the high half ready for both carries.
+* An L2 MSHR asks for the array write port from its registers in the cycle its last AXI beat is
+  due, and says late whether the write can go, so the AXI read data meets only the data path and
+  the write enable. A waiting scrub holds the write port by its valid flag.
+* The L2 sweep flag has one copy per way for the tag macros' write mask.
 
 The fabric needs no change: its worst path is the combinational beat ready, which meets with
-450 ps at the port budgets above.
++376 ps at the port budgets above.
 
-The L2 bank meets the clock by the layout estimate by 17 ps. The victim choice is split over
-two registers, the class at T+2 and the way at T+3, and no longer appears among the failing
-paths. Its tightest path runs from the T+3 pick into the hold check of the transaction two
-behind, at T+1. Before repair two paths miss: the AXI read data through the fill bypass into
-the array write stage, and the sweep flag to the tag write mask. Note that synthesis moves
-the L2 paths by up to 200 ps between runs of nearly the same design. The victim choice made in
-one cycle at T+2 measured between -120 ps and +85 ps in four runs. The array write is
-registered after encoding, and the MSHR holds are found at T+1, to keep both off the T+2
-stage. The SRAM macros enter as black boxes with their library timing, and the 16-way data
-and check arrays hang on one write bus per bank. The L2 rows above come from the L2 bank part
-of ``make synth`` alone. The L1 and fabric rows come from a whole ``make synth`` run before the
-L2 changes were merged.
+At full size the same RTL times worse. Both builds of ``tsd_top`` with eight cores miss the
+clock by the layout estimate (bus-only build by 93 ps, L2 build by 50 ps, from a snoop S1
+register of an L1 to ``l1_core_rsp_o``). With ideal clocks before repair the bus-only build
+misses by 551 ps and the L2 build by 596 ps, with total negative slacks of 1,527 ns and
+2,189 ns, nearly all inside the L1s. Synthesis builds the design flat and estimates every wire
+from the area of the whole die (277,406 square micrometres for the bus-only build against
+33,547 for one L1), so each L1 path carries longer wires than the L1 built alone. The layout
+takes the design unit by unit, so these figures are pessimistic, but they are the ones that
+``make synth`` reports.
+A build that kept each L1 and L2 bank as a module built once was tried and did worse (-1,148 ps
+in the bus-only build), because the fabric's snoop broadcast then reaches all eight L1s
+across the module borders without buffers.
+
+.. list-table:: Worst paths at full size (``make synth``, ideal clocks, before repair)
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - stage
+     - bus-only build, 8 cores
+     - L2 build, 8 cores
+   * - L1 S0
+     - -229 ps (to a data macro address)
+     - -62 ps (to a thread queue entry)
+   * - L1 S1
+     - -187 ps
+     - -125 ps
+   * - L1 S2
+     - -231 ps
+     - -314 ps
+   * - L1 S3
+     - +159 ps
+     - +249 ps
+   * - L1 A1
+     - -306 ps
+     - -396 ps
+   * - L1 snoop S1
+     - -351 ps
+     - -308 ps
+   * - L1 snoop state write
+     - +20 ps
+     - -142 ps
+   * - L1 MSHR waiter order
+     - -174 ps
+     - -326 ps
+   * - core request input (``core_l1_req_i``)
+     - -256 ps
+     - -221 ps
+   * - fabric A2
+     - +859 ps
+     - +762 ps
+   * - AXI read input
+     - not in this build
+     - +954 ps
+   * - L2 T+1, T+2, T+3, T+4
+     - not in this build
+     - +561 ps, -27 ps, +135 ps, +100 ps
+   * - L2 tag write, sweep, walk
+     - not in this build
+     - -35 ps, +581 ps, +766 ps
+
+The victim choice of the L2 bank is split over two registers, the class at T+2 and the way at
+T+3. Note that synthesis moves these L2 paths by up to 200 ps between runs of nearly the same
+design: the T+4 path measured +59 ps in an earlier build and -213 ps in this one, with no
+change to the lookup. The array write is registered after encoding, and the MSHR holds are
+found at T+1, to keep both off the T+2 stage. The SRAM macros enter as black boxes with their
+library timing, and the 16-way data and check arrays hang on one write bus per bank.
 
 Protocol models
 ---------------
