@@ -812,7 +812,7 @@ here so that a bank can be tested alone. Types are those of ``rtl/tsd_pkg.sv`` a
      - in
      - ``l2_wr_rsp_t``
      - write response of the bank's own IDs, taken in any cycle
-      * - ``bank_regs_err_o``
+   * - ``bank_regs_err_o``
      - out
      - ``err_event_t``
      - an ECC error event, one a cycle at most, source ``ErrSrcL2Base + BankId``
