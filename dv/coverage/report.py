@@ -87,7 +87,9 @@ def cover_name(point):
     # Drop the suffix that Verilator gives each parameter set of a module (tsd_l1__Az2)
     module = point.get("page", "").split("/")[-1].split("__")[0]
     if point["t"] == "covergroup":
-        return f"{point['f'].split('/')[-1].rsplit('.', 1)[0]}.{point['h']}"
+        # A covergroup of a class is named by Verilator with a prefix (__vlAnonCG_cg_request)
+        group = point["h"].removeprefix("__vlAnonCG_")
+        return f"{point['f'].split('/')[-1].rsplit('.', 1)[0]}.{group}"
     return f"{module}.{point['o']}"
 
 

@@ -24,6 +24,8 @@ module tsd_bus_fabric_cover
 
   logic [$clog2(NumCores + 2)-1:0] beat_sources;
   logic [$clog2(NumCores + 2)-1:0] killers;
+  logic                            rst_q;
+  logic                            beats_q;
 
   // Count the sources offering a beat and the agents killing one answer
   always_comb begin
@@ -35,6 +37,13 @@ module tsd_bus_fabric_cover
     end
   end
 
+  // Remember whether a beat was offered in the cycle before a reset
+  always_ff @(posedge clk_i) begin
+    rst_q   <= rst_ni;
+    beats_q <= rst_ni && (beat_sources != '0);
+  end
+
+  reset_with_beats_in_flight: cover property (@(posedge clk_i) !rst_ni && rst_q && beats_q);
   all_ids_busy: cover property (@(posedge clk_i) rst_ni && !ids_avail_i);
   aged_requester_wins: cover property (@(posedge clk_i) rst_ni && ((granted_i & aged_i) != '0));
   back_invalidate_wins: cover property (@(posedge clk_i) rst_ni && bus_snoop_o.valid

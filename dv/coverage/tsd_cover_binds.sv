@@ -70,7 +70,10 @@ bind tsd_core_port tsd_core_port_cover u_cover (
   .sb_cp_sync_pending_i  (sb_cp_sync_pending_i),
   .store_held_i          ((core_l1_req_i.op == tsd_pkg::OP_STORE) && (|req_line_dep)),
   .fence_sticky_error_i  (local_take && local_q.clear_sticky && sticky_err_q[local_q.thread]),
-  .release_sticky_error_i(rsp_sticky)
+  .release_sticky_error_i(rsp_sticky),
+  .bypass_held_i         (accept && bypass_ready[req_thread]
+                          && (core_l1_req_i.op == tsd_pkg::OP_LOAD) && !core_l1_req_i.rl
+                          && (|same_line[req_thread]))
 );
 
 bind tsd_atomics tsd_atomics_cover #(
@@ -112,7 +115,28 @@ bind tsd_l1 tsd_l1_cover #(
   .response_wait_i  (u_mshr_file.u_respond.rsp_wait_q),
   .maint_wait_i     (u_maint.wait_q),
   .da_out_s2_i      (da_tp_out_s2),
-  .load_respond_s2_i(u_tag_pipe.s2_respond)
+  .load_respond_s2_i(u_tag_pipe.s2_respond),
+  .snoop_s1_i       (u_snoop_pipe.snoop_s1_q),
+  .snoop_kill_s1_i  (u_snoop_pipe.kill_s1),
+  .snoop_valid_s2_i (u_snoop_pipe.s2_q.valid),
+  .snoop_line_s2_i  (u_snoop_pipe.s2_q.line),
+  .snoop_kill_s2_i  (u_snoop_pipe.s2_q.kill),
+  .snoop_supply_s2_i(u_snoop_pipe.s2_q.supply),
+  .supply_busy_s2_i (u_snoop_pipe.supply_busy_s2),
+  .snoop_valid_s3_i (u_snoop_pipe.s3_q.valid),
+  .snoop_line_s3_i  (u_snoop_pipe.s3_q.line),
+  .snoop_kill_s3_i  (u_snoop_pipe.s3_q.held_kill),
+  .snoop_valid_s4_i (u_snoop_pipe.s4_q.valid),
+  .snoop_line_s4_i  (u_snoop_pipe.s4_q.line),
+  .snoop_kill_s4_i  (u_snoop_pipe.s4_q.held_kill),
+  .protect_i        (au_sp_protect),
+  .mshr_i           (u_mshr_file.entry),
+  .pass_changes_s2_i(u_tag_pipe.s2_state_wr.valid || u_tag_pipe.s2_perform
+                     || (u_tag_pipe.s2_atomic_go && !u_tag_pipe.s2_sc_fail)),
+  .pass_replay_s2_i (u_tag_pipe.s2_pass.valid
+                     && (u_tag_pipe.u_decide.s2_outcome == tsd_pipe_pkg::OUT_REPLAY)),
+  .sb_entry_i       (u_tag_pipe.sb_tp_entry_i),
+  .load_older_i     (u_tag_pipe.cp_tp_sb_older_i)
 );
 
 bind tsd_bus_fabric tsd_bus_fabric_cover #(

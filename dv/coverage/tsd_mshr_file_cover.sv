@@ -1,9 +1,87 @@
 // MSHR file cover points
 
+// One collector for every instance, since the coverage writer keeps the bins of a covergroup
+// of one module instance only
+package tsd_mshr_file_cover_pkg;
+  import tsd_l1_pkg::*;
+
+  typedef enum logic [2:0] {
+    TARGETS_NONE  = 3'd0,
+    TARGETS_ONE   = 3'd1,
+    TARGETS_TWO   = 3'd2,
+    TARGETS_THREE = 3'd3,
+    TARGETS_FOUR  = 3'd4
+  } targets_e;
+
+  localparam int unsigned MshrPhases = 7;
+
+  class collector;
+    // Phases, and a reset in each
+    covergroup cg_mshr_phase with function sample(logic [MshrPhases-1:0] phases,
+                                                  logic [MshrPhases-1:0] phases_before,
+                                                  logic active, logic reset_now);
+      phase_wait: coverpoint phases[MPH_WAIT] iff (active) {bins seen = {1'b1};}
+      phase_bcast: coverpoint phases[MPH_BCAST] iff (active) {bins seen = {1'b1};}
+      phase_ordered: coverpoint phases[MPH_ORDERED] iff (active) {bins seen = {1'b1};}
+      phase_snarf: coverpoint phases[MPH_SNARF] iff (active) {bins seen = {1'b1};}
+      phase_serve: coverpoint phases[MPH_SERVE] iff (active) {bins seen = {1'b1};}
+      phase_install: coverpoint phases[MPH_INSTALL] iff (active) {bins seen = {1'b1};}
+      reset_in_wait: coverpoint phases_before[MPH_WAIT] iff (reset_now) {bins seen = {1'b1};}
+      reset_in_bcast: coverpoint phases_before[MPH_BCAST] iff (reset_now) {bins seen = {1'b1};}
+      reset_in_ordered: coverpoint phases_before[MPH_ORDERED] iff (reset_now) {
+        bins seen = {1'b1};
+      }
+      reset_in_snarf: coverpoint phases_before[MPH_SNARF] iff (reset_now) {bins seen = {1'b1};}
+      reset_in_serve: coverpoint phases_before[MPH_SERVE] iff (reset_now) {bins seen = {1'b1};}
+      reset_in_install: coverpoint phases_before[MPH_INSTALL] iff (reset_now) {
+        bins seen = {1'b1};
+      }
+    endgroup
+
+    // Target kinds at allocation and at merge
+    covergroup cg_mshr_target with function sample(target_kind_e kind, logic fresh,
+                                                   logic merged_into);
+      allocated: coverpoint kind iff (fresh) {
+        bins load = {TGT_LOAD};
+        bins store = {TGT_STORE};
+        bins amo = {TGT_AMO};
+        bins lr = {TGT_LR};
+        bins sc = {TGT_SC};
+        bins cbo = {TGT_CBO};
+        bins maint = {TGT_MAINT};
+      }
+      merged: coverpoint kind iff (merged_into) {
+        bins load = {TGT_LOAD};
+        bins store = {TGT_STORE};
+      }
+    endgroup
+
+    // Fill errors by the number of targets waiting
+    covergroup cg_mshr_error with function sample(targets_e error_targets);
+      targets: coverpoint error_targets iff (error_targets != TARGETS_NONE) {
+        bins one = {TARGETS_ONE};
+        bins two = {TARGETS_TWO};
+        bins three = {TARGETS_THREE};
+        bins four = {TARGETS_FOUR};
+      }
+    endgroup
+
+    function new();
+      cg_mshr_phase = new;
+      cg_mshr_target = new;
+      cg_mshr_error = new;
+    endfunction
+  endclass
+
+  collector collect = new;
+
+endpackage
+
 module tsd_mshr_file_cover
   import tsd_pkg::*;
   import tsd_l1_pkg::*;
   import tsd_l1_bus_pkg::*;
+  import tsd_mshr_file_cover_pkg::*;
 #(
   parameter int unsigned CountW = 3
 ) (
@@ -18,16 +96,6 @@ module tsd_mshr_file_cover
   input l1_alloc_t                                         alloc_i
   /* verilator lint_on UNUSEDSIGNAL */
 );
-
-  typedef enum logic [2:0] {
-    TARGETS_NONE  = 3'd0,
-    TARGETS_ONE   = 3'd1,
-    TARGETS_TWO   = 3'd2,
-    TARGETS_THREE = 3'd3,
-    TARGETS_FOUR  = 3'd4
-  } targets_e;
-
-  localparam int unsigned MshrPhases = 7;
 
   logic        [MshrPhases-1:0] phase_seen;
   logic        [MshrPhases-1:0] phase_seen_q;
@@ -123,51 +191,18 @@ module tsd_mshr_file_cover
 
   assign reset_now = !rst_ni && rst_q;
 
-  // Phases, and a reset in each
-  covergroup cg_mshr_phase @(posedge clk_i);
-    phase_wait: coverpoint phase_seen[MPH_WAIT] iff (rst_ni) {bins seen = {1'b1};}
-    phase_bcast: coverpoint phase_seen[MPH_BCAST] iff (rst_ni) {bins seen = {1'b1};}
-    phase_ordered: coverpoint phase_seen[MPH_ORDERED] iff (rst_ni) {bins seen = {1'b1};}
-    phase_snarf: coverpoint phase_seen[MPH_SNARF] iff (rst_ni) {bins seen = {1'b1};}
-    phase_serve: coverpoint phase_seen[MPH_SERVE] iff (rst_ni) {bins seen = {1'b1};}
-    phase_install: coverpoint phase_seen[MPH_INSTALL] iff (rst_ni) {bins seen = {1'b1};}
-    reset_in_wait: coverpoint phase_seen_q[MPH_WAIT] iff (reset_now) {bins seen = {1'b1};}
-    reset_in_bcast: coverpoint phase_seen_q[MPH_BCAST] iff (reset_now) {bins seen = {1'b1};}
-    reset_in_ordered: coverpoint phase_seen_q[MPH_ORDERED] iff (reset_now) {bins seen = {1'b1};}
-    reset_in_snarf: coverpoint phase_seen_q[MPH_SNARF] iff (reset_now) {bins seen = {1'b1};}
-    reset_in_serve: coverpoint phase_seen_q[MPH_SERVE] iff (reset_now) {bins seen = {1'b1};}
-    reset_in_install: coverpoint phase_seen_q[MPH_INSTALL] iff (reset_now) {bins seen = {1'b1};}
-  endgroup
-  cg_mshr_phase mshr_phase = new;
-
-  // Target kinds at allocation and at merge
-  covergroup cg_mshr_target @(posedge clk_i);
-    allocated: coverpoint alloc_i.target.kind iff (rst_ni && alloc_i.valid && !alloc_i.merge) {
-      bins load = {TGT_LOAD};
-      bins store = {TGT_STORE};
-      bins amo = {TGT_AMO};
-      bins lr = {TGT_LR};
-      bins sc = {TGT_SC};
-      bins cbo = {TGT_CBO};
-      bins maint = {TGT_MAINT};
-    }
-    merged: coverpoint alloc_i.target.kind iff (rst_ni && alloc_i.valid && alloc_i.merge) {
-      bins load = {TGT_LOAD};
-      bins store = {TGT_STORE};
-    }
-  endgroup
-  cg_mshr_target mshr_target = new;
-
-  // Fill errors by the number of targets waiting
-  covergroup cg_mshr_error @(posedge clk_i);
-    targets: coverpoint error_targets iff (rst_ni && (error_targets != TARGETS_NONE)) {
-      bins one = {TARGETS_ONE};
-      bins two = {TARGETS_TWO};
-      bins three = {TARGETS_THREE};
-      bins four = {TARGETS_FOUR};
-    }
-  endgroup
-  cg_mshr_error mshr_error = new;
+  // Sample the covergroups of the shared collector
+  always @(posedge clk_i) begin
+    if (rst_ni || reset_now) begin
+      collect.cg_mshr_phase.sample(phase_seen, phase_seen_q, rst_ni, reset_now);
+    end
+    if (rst_ni && alloc_i.valid) begin
+      collect.cg_mshr_target.sample(alloc_i.target.kind, !alloc_i.merge, alloc_i.merge);
+    end
+    if (rst_ni && (error_targets != TARGETS_NONE)) begin
+      collect.cg_mshr_error.sample(error_targets);
+    end
+  end
 
   all_mshrs_busy: cover property (@(posedge clk_i) rst_ni && all_busy);
   four_targets_four_threads: cover property (@(posedge clk_i) rst_ni && four_threads);

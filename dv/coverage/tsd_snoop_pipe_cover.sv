@@ -1,7 +1,88 @@
 // Snoop pipeline cover points
 
+// One collector for every instance, since the coverage writer keeps the bins of a covergroup
+// of one module instance only
+package tsd_snoop_pipe_cover_pkg;
+  import tsd_pkg::*;
+
+  class collector;
+    // Line state x snoop command, answered for another agent
+    covergroup cg_snoop_answer with function sample(line_state_e state_s1, bus_cmd_e cmd,
+                                                    logic other_s1);
+      state: coverpoint state_s1 iff (other_s1) {
+        bins ls_i = {LS_I};
+        bins ls_s = {LS_S};
+        bins ls_e = {LS_E};
+        bins ls_o = {LS_O};
+        bins ls_m = {LS_M};
+        bins ls_fill = {LS_FILL};
+        bins ls_upg_s = {LS_UPG_S};
+        bins ls_upg_o = {LS_UPG_O};
+        bins ls_copy_o = {LS_COPY_O};
+        bins ls_copy_i = {LS_COPY_I};
+      }
+      command: coverpoint cmd iff (other_s1) {
+        bins read_shared = {CMD_READ_SHARED};
+        bins read_unique = {CMD_READ_UNIQUE};
+        bins upgrade = {CMD_UPGRADE};
+        bins make_unique = {CMD_MAKE_UNIQUE};
+        bins clean_shared = {CMD_CLEAN_SHARED};
+        bins clean_invalid = {CMD_CLEAN_INVALID};
+        bins make_invalid = {CMD_MAKE_INVALID};
+      }
+      state_x_command: cross state, command;
+    endgroup
+
+    // Line state x committed command of another agent
+    covergroup cg_snoop_commit with function sample(line_state_e state_s4, bus_cmd_e cmd,
+                                                    logic other_commit_s4);
+      state: coverpoint state_s4 iff (other_commit_s4) {
+        bins ls_s = {LS_S};
+        bins ls_e = {LS_E};
+        bins ls_o = {LS_O};
+        bins ls_m = {LS_M};
+        bins ls_upg_s = {LS_UPG_S};
+        bins ls_upg_o = {LS_UPG_O};
+      }
+      command: coverpoint cmd iff (other_commit_s4) {
+        bins read_shared = {CMD_READ_SHARED};
+        bins read_unique = {CMD_READ_UNIQUE};
+        bins upgrade = {CMD_UPGRADE};
+        bins make_unique = {CMD_MAKE_UNIQUE};
+        bins clean_shared = {CMD_CLEAN_SHARED};
+        bins clean_invalid = {CMD_CLEAN_INVALID};
+        bins make_invalid = {CMD_MAKE_INVALID};
+      }
+      state_x_command: cross state, command;
+    endgroup
+
+    // Window kill of every command of another agent
+    covergroup cg_window_kill with function sample(bus_cmd_e cmd, logic window_kill);
+      command: coverpoint cmd iff (window_kill) {
+        bins read_shared = {CMD_READ_SHARED};
+        bins read_unique = {CMD_READ_UNIQUE};
+        bins upgrade = {CMD_UPGRADE};
+        bins make_unique = {CMD_MAKE_UNIQUE};
+        bins clean_shared = {CMD_CLEAN_SHARED};
+        bins clean_invalid = {CMD_CLEAN_INVALID};
+        bins make_invalid = {CMD_MAKE_INVALID};
+      }
+    endgroup
+
+    function new();
+      cg_snoop_answer = new;
+      cg_snoop_commit = new;
+      cg_window_kill = new;
+    endfunction
+  endclass
+
+  collector collect = new;
+
+endpackage
+
 module tsd_snoop_pipe_cover
   import tsd_pkg::*;
+  import tsd_snoop_pipe_cover_pkg::*;
 (
   // Cover points read only a few fields of each struct
   /* verilator lint_off UNUSEDSIGNAL */
@@ -56,57 +137,20 @@ module tsd_snoop_pipe_cover
     other_q      <= {other_q[1:0], other_s1};
   end
 
-  // Line state x snoop command, answered for another agent
-  covergroup cg_snoop_answer @(posedge clk_i);
-    state: coverpoint state_s1 iff (other_s1) {
-      bins ls_i = {LS_I};
-      bins ls_s = {LS_S};
-      bins ls_e = {LS_E};
-      bins ls_o = {LS_O};
-      bins ls_m = {LS_M};
-      bins ls_fill = {LS_FILL};
-      bins ls_upg_s = {LS_UPG_S};
-      bins ls_upg_o = {LS_UPG_O};
-      bins ls_copy_o = {LS_COPY_O};
-      bins ls_copy_i = {LS_COPY_I};
-    }
-    command: coverpoint snoop_s1_i.cmd iff (other_s1) {
-      bins read_shared = {CMD_READ_SHARED};
-      bins read_unique = {CMD_READ_UNIQUE};
-      bins upgrade = {CMD_UPGRADE};
-      bins make_unique = {CMD_MAKE_UNIQUE};
-      bins clean_shared = {CMD_CLEAN_SHARED};
-      bins clean_invalid = {CMD_CLEAN_INVALID};
-      bins make_invalid = {CMD_MAKE_INVALID};
-    }
-    state_x_command: cross state, command;
-  endgroup
-  cg_snoop_answer snoop_answer = new;
-
   assign other_commit_s4 = rst_ni && commit_hit_s4_i && other_q[2];
 
-  // Line state x committed command of another agent
-  covergroup cg_snoop_commit @(posedge clk_i);
-    state: coverpoint state_s4_q iff (other_commit_s4) {
-      bins ls_s = {LS_S};
-      bins ls_e = {LS_E};
-      bins ls_o = {LS_O};
-      bins ls_m = {LS_M};
-      bins ls_upg_s = {LS_UPG_S};
-      bins ls_upg_o = {LS_UPG_O};
-    }
-    command: coverpoint bus_l1_commit_i.cmd iff (other_commit_s4) {
-      bins read_shared = {CMD_READ_SHARED};
-      bins read_unique = {CMD_READ_UNIQUE};
-      bins upgrade = {CMD_UPGRADE};
-      bins make_unique = {CMD_MAKE_UNIQUE};
-      bins clean_shared = {CMD_CLEAN_SHARED};
-      bins clean_invalid = {CMD_CLEAN_INVALID};
-      bins make_invalid = {CMD_MAKE_INVALID};
-    }
-    state_x_command: cross state, command;
-  endgroup
-  cg_snoop_commit snoop_commit = new;
+  // Sample the covergroups of the shared collector
+  always @(posedge clk_i) begin
+    if (other_s1) begin
+      collect.cg_snoop_answer.sample(state_s1, snoop_s1_i.cmd, 1'b1);
+    end
+    if (other_commit_s4) begin
+      collect.cg_snoop_commit.sample(state_s4_q, bus_l1_commit_i.cmd, 1'b1);
+    end
+    if (other_s1 && window_kill_s1_i) begin
+      collect.cg_window_kill.sample(snoop_s1_i.cmd, 1'b1);
+    end
+  end
 
   // Kill conditions, each alone
   kill_mshr_alone: cover property (@(posedge clk_i) rst_ni && snoop_s1_i.valid

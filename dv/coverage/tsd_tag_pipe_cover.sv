@@ -1,8 +1,78 @@
 // Tag pipeline cover points
 
+// One collector for every instance, since the coverage writer keeps the bins of a covergroup
+// of one module instance only
+package tsd_tag_pipe_cover_pkg;
+  import tsd_pkg::*;
+
+  typedef enum logic [3:0] {
+    EVENT_LOAD   = 4'd0,
+    EVENT_STORE  = 4'd1,
+    EVENT_AMO    = 4'd2,
+    EVENT_LR     = 4'd3,
+    EVENT_SC     = 4'd4,
+    EVENT_CLEAN  = 4'd5,
+    EVENT_FLUSH  = 4'd6,
+    EVENT_INVAL  = 4'd7,
+    EVENT_ZERO   = 4'd8,
+    EVENT_OTHER  = 4'd15
+  } event_e;
+
+  class collector;
+    // Line state x processor event
+    covergroup cg_processor_event with function sample(line_state_e pass_state,
+                                                       event_e pass_event, logic pass_decided);
+      state: coverpoint pass_state iff (pass_decided) {
+        bins ls_i = {LS_I};
+        bins ls_s = {LS_S};
+        bins ls_e = {LS_E};
+        bins ls_o = {LS_O};
+        bins ls_m = {LS_M};
+        bins ls_fill = {LS_FILL};
+        bins ls_upg_s = {LS_UPG_S};
+        bins ls_upg_o = {LS_UPG_O};
+        bins ls_copy_o = {LS_COPY_O};
+        bins ls_copy_i = {LS_COPY_I};
+      }
+      event_kind: coverpoint pass_event iff (pass_decided) {
+        bins load = {EVENT_LOAD};
+        bins store = {EVENT_STORE};
+        bins amo = {EVENT_AMO};
+        bins lr = {EVENT_LR};
+        bins sc = {EVENT_SC};
+        bins cbo_clean = {EVENT_CLEAN};
+        bins cbo_flush = {EVENT_FLUSH};
+        bins cbo_inval = {EVENT_INVAL};
+        bins cbo_zero = {EVENT_ZERO};
+      }
+      state_x_event: cross state, event_kind;
+    endgroup
+
+    // Eviction by victim state
+    covergroup cg_eviction with function sample(line_state_e victim_state, logic allocated);
+      victim: coverpoint victim_state iff (allocated) {
+        bins ls_i = {LS_I};
+        bins ls_s = {LS_S};
+        bins ls_e = {LS_E};
+        bins ls_o = {LS_O};
+        bins ls_m = {LS_M};
+      }
+    endgroup
+
+    function new();
+      cg_processor_event = new;
+      cg_eviction = new;
+    endfunction
+  endclass
+
+  collector collect = new;
+
+endpackage
+
 module tsd_tag_pipe_cover
   import tsd_pkg::*;
   import tsd_pipe_pkg::*;
+  import tsd_tag_pipe_cover_pkg::*;
 (
   // Cover points read only a few fields of each struct
   /* verilator lint_off UNUSEDSIGNAL */
@@ -22,19 +92,6 @@ module tsd_tag_pipe_cover
   input logic       s1_bypassed_i
   /* verilator lint_on UNUSEDSIGNAL */
 );
-
-  typedef enum logic [3:0] {
-    EVENT_LOAD   = 4'd0,
-    EVENT_STORE  = 4'd1,
-    EVENT_AMO    = 4'd2,
-    EVENT_LR     = 4'd3,
-    EVENT_SC     = 4'd4,
-    EVENT_CLEAN  = 4'd5,
-    EVENT_FLUSH  = 4'd6,
-    EVENT_INVAL  = 4'd7,
-    EVENT_ZERO   = 4'd8,
-    EVENT_OTHER  = 4'd15
-  } event_e;
 
   event_e      pass_event;
   line_state_e pass_state;
@@ -69,46 +126,15 @@ module tsd_tag_pipe_cover
   assign write_class  = (pass_event != EVENT_LOAD) && (pass_event != EVENT_LR)
                      && (pass_event != EVENT_OTHER);
 
-  // Line state x processor event
-  covergroup cg_processor_event @(posedge clk_i);
-    state: coverpoint pass_state iff (pass_decided) {
-      bins ls_i = {LS_I};
-      bins ls_s = {LS_S};
-      bins ls_e = {LS_E};
-      bins ls_o = {LS_O};
-      bins ls_m = {LS_M};
-      bins ls_fill = {LS_FILL};
-      bins ls_upg_s = {LS_UPG_S};
-      bins ls_upg_o = {LS_UPG_O};
-      bins ls_copy_o = {LS_COPY_O};
-      bins ls_copy_i = {LS_COPY_I};
-    }
-    event_kind: coverpoint pass_event iff (pass_decided) {
-      bins load = {EVENT_LOAD};
-      bins store = {EVENT_STORE};
-      bins amo = {EVENT_AMO};
-      bins lr = {EVENT_LR};
-      bins sc = {EVENT_SC};
-      bins cbo_clean = {EVENT_CLEAN};
-      bins cbo_flush = {EVENT_FLUSH};
-      bins cbo_inval = {EVENT_INVAL};
-      bins cbo_zero = {EVENT_ZERO};
-    }
-    state_x_event: cross state, event_kind;
-  endgroup
-  cg_processor_event processor_event = new;
-
-  // Eviction by victim state
-  covergroup cg_eviction @(posedge clk_i);
-    victim: coverpoint s2_look_i.victim_state iff (rst_ni && s2_alloc_i) {
-      bins ls_i = {LS_I};
-      bins ls_s = {LS_S};
-      bins ls_e = {LS_E};
-      bins ls_o = {LS_O};
-      bins ls_m = {LS_M};
-    }
-  endgroup
-  cg_eviction eviction = new;
+  // Sample the covergroups of the shared collector
+  always @(posedge clk_i) begin
+    if (pass_decided) begin
+      collect.cg_processor_event.sample(pass_state, pass_event, pass_decided);
+    end
+    if (rst_ni && s2_alloc_i) begin
+      collect.cg_eviction.sample(s2_look_i.victim_state, 1'b1);
+    end
+  end
 
   // Replays in transient states
   transient_replay: cover property (@(posedge clk_i) pass_decided && is_transient(pass_state)

@@ -1,8 +1,37 @@
 // Writeback buffer cover points
 
+// One collector for every instance, since the coverage writer keeps the bins of a covergroup
+// of one module instance only
+package tsd_wb_buffer_cover_pkg;
+  import tsd_pkg::*;
+
+  class collector;
+    // Another agent's command committed on a victim that still owns its line
+    covergroup cg_victim_commit with function sample(bus_cmd_e cmd, logic victim_commit);
+      command: coverpoint cmd iff (victim_commit) {
+        bins read_shared_supplied = {CMD_READ_SHARED};
+        bins read_unique_given = {CMD_READ_UNIQUE};
+        bins clean_shared_given = {CMD_CLEAN_SHARED};
+        bins clean_invalid_given = {CMD_CLEAN_INVALID};
+        bins upgrade_cancelled = {CMD_UPGRADE};
+        bins make_unique_cancelled = {CMD_MAKE_UNIQUE};
+        bins make_invalid_cancelled = {CMD_MAKE_INVALID};
+      }
+    endgroup
+
+    function new();
+      cg_victim_commit = new;
+    endfunction
+  endclass
+
+  collector collect = new;
+
+endpackage
+
 module tsd_wb_buffer_cover
   import tsd_pkg::*;
   import tsd_l1_bus_pkg::*;
+  import tsd_wb_buffer_cover_pkg::*;
 #(
   parameter logic [AgentW-1:0] AgentId = '0
 ) (
@@ -53,19 +82,12 @@ module tsd_wb_buffer_cover
     end
   end
 
-  // Another agent's command committed on a victim that still owns its line
-  covergroup cg_victim_commit @(posedge clk_i);
-    command: coverpoint bus_l1_commit_i.cmd iff (rst_ni && victim_commit) {
-      bins read_shared_supplied = {CMD_READ_SHARED};
-      bins read_unique_given = {CMD_READ_UNIQUE};
-      bins clean_shared_given = {CMD_CLEAN_SHARED};
-      bins clean_invalid_given = {CMD_CLEAN_INVALID};
-      bins upgrade_cancelled = {CMD_UPGRADE};
-      bins make_unique_cancelled = {CMD_MAKE_UNIQUE};
-      bins make_invalid_cancelled = {CMD_MAKE_INVALID};
-    }
-  endgroup
-  cg_victim_commit victim_commit_cmd = new;
+  // Sample the covergroup of the shared collector
+  always @(posedge clk_i) begin
+    if (rst_ni && victim_commit) begin
+      collect.cg_victim_commit.sample(bus_l1_commit_i.cmd, 1'b1);
+    end
+  end
 
   all_victims_busy_seen: cover property (@(posedge clk_i) rst_ni && all_victims_busy);
   writeback_killed_and_retried: cover property (@(posedge clk_i) rst_ni && own_writeback_killed);
