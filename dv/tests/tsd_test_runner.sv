@@ -390,6 +390,7 @@ module tsd_test_runner
   `include "tsd_l2_tests.svh"
   `include "tsd_ecc_tests.svh"
   `include "tsd_maint_tests.svh"
+  `include "tsd_cover_tests.svh"
 
   // Test selection
   initial begin
@@ -476,6 +477,12 @@ module tsd_test_runner
       "maint_reset": test_maint_reset();
       "maint_stream": test_maint_stream();
       "maint_miss_behind": test_maint_miss_behind();
+      "cover_fill_error_targets": test_cover_fill_error_targets();
+      "cover_forward_older": test_cover_forward_older();
+      "cover_window_kills": test_cover_window_kills();
+      "cover_transient_races": test_cover_transient_races();
+      "cover_reset_snarf": test_cover_reset_snarf();
+      "cover_bypass_same_line": test_cover_bypass_same_line();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
