@@ -101,37 +101,43 @@ Failing tests
 Cover points not hit
 --------------------
 
-These cover points of the test plan were not hit by the tests that ran in ``make coverage``.
-Each is named, with its reason, in ``dv/coverage/known_uncovered.list``, so the run reports it
-without failing. None was shown to be unreachable, so each wants a directed test.
+These cover points of the test plan are hit by no test. Each is named, with its reason, in
+``dv/coverage/known_uncovered.list``, so the coverage run reports it without failing. All but
+the first cannot be reached, and the list names the rule that forbids each.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
-   * - group
-     - points not hit
-   * - line state x processor event
-     - cbo.zero in ``LS_COPY_I``, and cbo.clean, cbo.inval and cbo.zero in ``LS_UPG_O``
-   * - line state x snoop command
-     - another agent's command meeting this cache's line: CleanInvalid in ``LS_COPY_I``,
-       CleanShared, MakeInvalid and MakeUnique in ``LS_COPY_O``, MakeInvalid in ``LS_E``
-       (answer and commit), MakeInvalid committing on ``LS_UPG_O``, MakeUnique in
-       ``LS_UPG_S``, and an Upgrade granted after its requester lost the line meeting the new
-       holder in ``LS_E`` or ``LS_M``
-   * - kill reasons
-     - the own-Upgrade kill alone
-   * - MSHR and errors
-     - an errored fill with exactly three targets, a reset while an MSHR snarfs
-   * - writeback buffer
-     - an own request killed by this cache's ordered WriteBack
-   * - pipeline hazards
-     - rule 1 (a commit and a pass writing one line's state in one cycle), a fill and a pass
-       writing state in one set in one cycle
-   * - ordering
-     - an aq request while a release of its thread is pending
-   * - bus
-     - all 64 transaction IDs busy
+   * - point
+     - reason
+   * - all 64 transaction IDs busy (``all_ids_busy``)
+     - Not reached. The memory side holds at most 32 reads, so the other 32 IDs must all be
+       held by WriteBacks and supplies waiting for their beats at once. An eight-core trial
+       of stores to full sets against memory of 20 to 100 cycles, run outside the suite,
+       held at most 46 IDs.
+   * - an aq request while a release of its thread is pending
+     - The thread's ready stays low while a release store is in its store buffer
+       (specification, "Ordering").
+   * - rule 1, and a fill and a pass writing state in one set in one cycle
+     - Rules 2 and 3 replay every such pass before it writes (specification, "Pipeline").
+   * - another agent's Upgrade meeting or committing on ``LS_E`` or ``LS_M``
+     - Marked not reachable in the answer and commit tables of the protocol, because an
+       Upgrade comes from an S or O copy.
+   * - the window kill of an Upgrade
+     - A window opens only on a line held E or M and kills every other command while it is
+       open, so no other cache holds the line to upgrade.
+   * - the own-Upgrade kill alone
+     - An Upgrade whose line was taken is granted only after the commit that took it, and
+       by then its MSHR has turned the request into a ReadUnique and kills the grant too.
+   * - an own request killed by this cache's ordered WriteBack
+     - A miss, CBO or walk pass to a line in the writeback buffer waits for the entry, and
+       an eviction never picks a way with an MSHR (see "Own later requests to a line in
+       progress" below).
+
+The L1 cannot count an errored fill by its AXI error kind, because the response channel
+carries one error bit per beat. ``tsd_axi_cover`` counts SLVERR and DECERR reads at the port,
+and ``top_cover_fill_error_targets_c2`` sends each kind to an MSHR with one to four targets.
 
 Weaknesses not yet mended
 -------------------------
@@ -213,7 +219,13 @@ Weaknesses not yet mended
        the writeback buffer (each applied to a copy), ``top_maint_c2`` and
        ``top_random_atomics_c2`` still pass, because a way with a CBO in an MSHR is never a
        victim and the case no longer arises on their seeds. With that guard also taken out,
-       both tests fail on ``a_one_data_txn_per_line``.
+       both tests fail on ``a_one_data_txn_per_line``. By the RTL the writeback buffer's part
+       cannot be reached while the guard is in: S2 sends every miss, CBO and walk pass whose
+       line has an entry in the writeback buffer to wait for it (``WAIT_WB``), an eviction
+       never picks a way with an MSHR, and a pass that read the set before a victim was
+       allocated replays by rule 2. No own request to a line can therefore be on the bus
+       while that line's WriteBack is ordered, and ``ordered_victim_kills_own`` is listed as
+       unreachable. The kill stays in as a second line of defence.
    * - Pipeline model and the timing changes
      - To meet the clock the pipeline now drops an SC's intended state when the SC fails
        (rule 4), holds the way of a CBO in S2 before it allocates, frees victim entries a cycle
@@ -225,9 +237,21 @@ Weaknesses not yet mended
      - A WriteBack's kills now last one cycle longer, because the writeback buffer registers
        the completion. The bound's kill rounds were not recomputed for it.
    * - Acceptance-cycle bypass of a load
-     - A fault that removes the same-line condition from the bypass passed
-       ``top_random_c2_s1`` and ``top_sets_c8``. Either the other conditions cover it or no
-       test reaches the case. Not yet settled.
+     - The same-line condition of the bypass (``same_line`` in ``tsd_core_port``) is redundant
+       for function. A load taken on the bypass writes its queue slot in the acceptance cycle
+       with the same-line mask of its thread's live entries (``line_dep``), and in S2, two
+       cycles later, the tag pipeline replays the pass while ``cp_tp_blocked_o`` names that
+       slot. That signal is set by the same terms (an older entry to the line that holds or is
+       an atomic) and also by an older load to the line that is in flight, so a load that the
+       condition keeps off the bypass would replay in S2 instead. The only entries that the
+       condition counts and the mask does not are those freed in the acceptance cycle, which
+       have already answered. Without the condition (applied to a copy of the RTL),
+       ``top_cover_bypass_same_line_c2`` and its L2 twin, ``top_random_c2_s1``,
+       ``top_random_atomics_c2``, ``top_load_store_load_miss_c2`` and
+       ``top_amo_after_store_c2`` pass, and the new test shows that the case is reached (14
+       of 16 rounds, and ``tsd_core_port_cover.bypass_held_by_same_line``). The condition
+       saves a replay and an S0 slot. No equivalence proof was run. Whether to remove it is
+       left to the tag pipeline.
    * - SECDED and poison
      - A poisoned word with one more flipped bit decodes as corrected at 16 of the 72 bit
        positions, so its poison is lost. No (72,64) code avoids this at every position.
@@ -335,13 +359,6 @@ Weaknesses not yet mended
        processor time and was stopped, so ``coh_unit``, ``coh_random_s1`` and
        ``coh_random_s2`` have not been run under coverage. ``make coverage-ci`` leaves them
        out (``dv/coverage/ci_skip.list``).
-   * - Cover points not yet written
-     - Six points of the test plan have no cover property yet: a latched kill whose condition
-       ends inside the window, rule 3 ignoring a latched kill, rule 3 not ignoring a
-       supply-busy kill, the window kill of each command (only a window kill alone is
-       written), forwarding from older and not younger store-buffer entries, and reset with
-       beats in flight. SLVERR and DECERR are told apart only at the AXI port, so an errored
-       fill with 1 to 4 targets is counted without its kind.
    * - Cover points sampled at two cores
      - ``tsd_bus_fabric_cover.every_source_offers_beat`` asks for a beat from every L1 and the
        memory side in one cycle, which is 3 sources in a two-core bench and 9 in an

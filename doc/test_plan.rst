@@ -33,7 +33,10 @@ The coverage report lists every point with its hit count, under the name
 ``module.label`` for a cover property (``tsd_mshr_file_cover.all_mshrs_busy``) and
 ``file.group.point.bin`` for a covergroup bin
 (``tsd_tag_pipe_cover.cg_processor_event.state_x_event.ls_s_x_store``). Counts are summed over
-every instance and every run.
+every instance and every run. Verilator writes the bins of only one instance of a covergroup
+declared in a module, so each cover module samples its covergroups through one collector object
+in a package of its own (``tsd_tag_pipe_cover_pkg::collect``), which every instance calls.
+Coverage runs before this change counted the covergroups of one L1 only.
 
 .. list-table::
    :header-rows: 1
@@ -101,9 +104,10 @@ The groups are written in these modules:
      - the stage 1 state of another agent's broadcast crossed with its command (70 cells), and
        the state at an unkilled commit crossed with its command (42 cells)
    * - kill reasons
-     - ``tsd_snoop_pipe_cover``, ``tsd_bus_fabric_cover``
+     - ``tsd_snoop_pipe_cover``, ``tsd_bus_fabric_cover``, ``tsd_l1_cover``
      - each stage 1 kill condition alone, the supply-busy kill alone, two conditions in one
-       answer, a memory-side kill and a killed commit
+       answer, a memory-side kill and a killed commit, and a window kill or an MSHR kill
+       latched at T+1 whose window closes or whose MSHR installs before T+4
    * - MSHR
      - ``tsd_mshr_file_cover``, ``tsd_mshr_file``
      - each phase, the request change in ``MPH_WAIT``, the Upgrade after an S fill, all 8
@@ -115,16 +119,21 @@ The groups are written in these modules:
        WriteBack killed, an ordered victim killing another agent's and its own request
    * - pipeline hazards
      - ``tsd_tag_pipe_cover``, ``tsd_l1_cover``
-     - rules 1 to 5 firing, rule 5 on the AMO stages, a fill and a pass writing one set
+     - rules 1 to 5 firing, rule 5 on the AMO stages, a fill and a pass writing one set, a
+       pass that changes a line while a latched-killed snoop to it is in the window, and a
+       pass replayed by a snoop killed only for a busy supply entry
    * - atomics
      - ``tsd_core_port_cover``, ``tsd_atomics_cover``
      - every AMO function at 4 and 8 bytes, LR, SC success, failure and through an Upgrade,
        window opened, timed out, closed by SC and by another request, window block after a
-       kill, a reservation lost
+       kill, a reservation lost, and the window kill of each of the seven commands of
+       another agent (``tsd_snoop_pipe_cover``)
    * - ordering
      - ``tsd_core_port_cover``
      - fence, aq, rl, aq while a release is pending, a store held by an older same-line
-       request, an AMO after a buffered store
+       request, an AMO after a buffered store, a load kept off the acceptance-cycle bypass
+       by an older request to its line, and a load that has both an older and a younger
+       buffered store of its thread on its word (``tsd_l1_cover``)
    * - bus
      - ``tsd_bus_fabric_cover``, ``tsd_bus_fabric``
      - all IDs busy, an aged winner, a BackInvalidate winner, a beat from every source in one
@@ -133,11 +142,14 @@ The groups are written in these modules:
      - ``tsd_mshr_file_cover``, ``tsd_axi_cover``, ``tsd_core_port_cover``, ``tsd_l1_cover``
      - an errored fill with 1 to 4 targets, SLVERR and DECERR reads, a write error, poison read
        and written on AXI, sticky errors, corrected and uncorrectable load hits, a malformed
-       request of each kind
+       request of each kind. The response channel carries one error bit per beat, so the L1
+       counts an errored fill by its targets only, and the kind is counted at the AXI port.
    * - reset
-     - ``tsd_mshr_file_cover``, ``tsd_axi_cover``, ``tsd_core_port_cover``
-     - reset in every MSHR phase, an APB access during reset, a request accepted in the first
-       cycle after reset
+     - ``tsd_mshr_file_cover``, ``tsd_axi_cover``, ``tsd_core_port_cover``,
+       ``tsd_bus_fabric_cover``
+     - reset in every MSHR phase, a reset in the cycle after a beat was offered on the
+       response channel, an APB access during reset, a request accepted in the first cycle
+       after reset
    * - starvation
      - ``tsd_l1_cover``
      - each bank wait counter, the line-buffer response counter and the maintenance counter
@@ -429,6 +441,52 @@ known-issues list until it passes.
        evicts X and core 0's read returns the latest data. The LR is swept over 16 delays
        against the eviction, and at least one round must see core 0 request the WriteBack,
        core 1's Upgrade commit after it and no WriteBack of core 0 commit.
+
+Cover-point tests
+-----------------
+
+These directed tests reach cover points that the random mixes miss. Each runs in both builds
+at two cores, counts the rounds in which its case happened as the bus and the event log show
+it, prints the count and fails when it is zero. The reference model checks every answer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - procedure and case counted
+   * - ``top_cover_fill_error_targets_c2``
+     - One to four threads of core 0 load one SLVERR or DECERR line, two rounds of each count
+       and kind. A round counts when core 0 committed one ReadShared for the line and every
+       load answered ``RSP_ERROR``. Every count and kind must occur.
+   * - ``top_cover_forward_older_c2``
+     - One thread stores to a word of a missing line, loads it and stores to it again 0 to 3
+       cycles later. The load must return the first store's data. A round counts when the
+       second store was accepted before the load answered.
+   * - ``top_cover_window_kills_c2``
+     - Core 0 makes a line M and runs LR on it, with its SC 2 to 13 cycles later. Core 1
+       sends a load, a store, cbo.zero, cbo.clean, cbo.flush or cbo.inval to the line, 12
+       rounds each. A round counts when core 0 answered kill to core 1's command between the
+       LR and the SC. Every command must be killed, and in at least one round the SC must
+       answer within four cycles of such a kill.
+   * - ``top_cover_transient_races_c2``
+     - Core 0 puts a line into ``LS_COPY_O`` (its own cbo.clean of an M line), ``LS_COPY_I``
+       (cbo.flush), ``LS_UPG_S`` or ``LS_UPG_O`` (a store to an S or O line), or runs cbo.clean
+       on an E line. Core 1 sends cbo.clean, cbo.flush, cbo.inval or cbo.zero to the line, and
+       core 0's thread 1 a CBO of its own, both after 0 to 15 cycles, while core 0's thread 2
+       keeps the line's low bank busy. For each of the eleven combinations core 1's command
+       must commit or be killed inside core 0's transient span (from the commit to the last
+       beat, or from the Upgrade request to its commit), and core 0's CBO must be accepted
+       inside it, in at least one round.
+   * - ``top_cover_reset_snarf_c2``
+     - Core 1 loads a line and core 0 loads it 1 to 3 cycles later, so core 0 snarfs. The
+       block is reset 4 to 11 cycles after core 1's commit. A round counts when core 0 had
+       snarfed and no beat of the read had been sent at the reset.
+   * - ``top_cover_bypass_same_line_c2``
+     - One thread sends an AMO, or a load and a store, to a line and then a load of the
+       stored word 0 or 1 cycles later, on a missing or an M line. The load must answer after
+       the older request and return its data. A round counts when the load was accepted
+       while the older request was still open.
 
 Atomics and cache-block operations
 ----------------------------------
@@ -994,7 +1052,9 @@ saw the second burst.
 
 The end-of-test check for requests that never got a response was not reached by any of these
 faults, because an earlier check or the watchdog ended the run first. One fault, removing the
-same-line condition from the acceptance-cycle bypass of a load, was caught by no test.
+same-line condition from the acceptance-cycle bypass of a load, was caught by no test. That
+condition is redundant for function, because S2 replays such a load by its queue slot's block
+(see :doc:`known_issues`), and ``top_cover_bypass_same_line_c2`` shows that the case occurs.
 
 Coverage
 --------
