@@ -312,6 +312,7 @@
         '{2, OP_STORE, OP_CBO_INVAL, OP_CBO_CLEAN, "upgrade from O"},
         '{2, OP_STORE, OP_CBO_ZERO, OP_CBO_INVAL, "upgrade from O"},
         '{2, OP_STORE, OP_CBO_INVAL, OP_CBO_ZERO, "upgrade from O"},
+        '{2, OP_STORE, OP_CBO_CLEAN, OP_CBO_FLUSH, "upgrade from O"},
         '{0, OP_CBO_CLEAN, OP_CBO_INVAL, OP_CBO_CLEAN, "clean of an E line"}
     };
     foreach (races[index]) begin
