@@ -381,7 +381,15 @@ Checks not yet run
        (``ls_copy_i`` and ``ls_upg_o`` meeting a snoop MakeInvalid or MakeUnique, cbo.inval
        in ``LS_COPY_I`` and ``LS_COPY_O``, cbo.clean in ``LS_E``, cbo.zero in ``LS_UPG_S``),
        and nine listed points were hit, so ``dv/coverage/known_uncovered.list`` no longer
-       matches. The five failures are listed under "Failures under Verilator".
+       matches. The five failures are listed under "Failures under Verilator". That run
+       counted the covergroups of one L1 only (see the test plan's cover points). With every
+       instance counted and the cover-point tests added, the list was rebuilt from coverage
+       runs of the two-core bus-only bench (all 64 of its tests passed) and of the eight-core
+       bus-only bench with the L1 bench (42 of 52 tests, the slowest ten stopped unfinished).
+       Together they hit every point of the test plan that is not listed, except
+       ``back_invalidate_wins`` (L2 build only) and a CleanShared of another agent committing
+       on ``LS_UPG_O``, which the earlier full run hit. The full suite was not run again, so
+       ``make coverage-ci`` is not yet shown to pass.
    * - Protocol model with merged LR and SC
      - The protocol model has rules for an LR or SC that joins a live read entry. One run of
        it on a single thread was stopped by a 30-minute limit after 3.1 million states without
