@@ -383,12 +383,14 @@ Checks not yet run
        and nine listed points were hit, so ``dv/coverage/known_uncovered.list`` no longer
        matches. The five failures are listed under "Failures under Verilator". That run
        counted the covergroups of one L1 only (see the test plan's cover points). With every
-       instance counted and the cover-point tests added, the list was rebuilt from coverage
-       runs of the two-core bus-only bench (all 64 of its tests passed) and of the eight-core
-       bus-only bench with the L1 bench (42 of 52 tests, the slowest ten stopped unfinished).
-       Together they hit every point of the test plan that is not listed, except
-       ``back_invalidate_wins`` (L2 build only) and a CleanShared of another agent committing
-       on ``LS_UPG_O``, which the earlier full run hit. The full suite was not run again, so
+       instance counted and the cover-point tests added, the list was rebuilt from three runs
+       of ``dv/coverage.sh``, one per bench: the two-core bus-only bench (all 64 of its tests
+       passed), the eight-core bus-only bench with the L1 bench (42 of 52 tests, the slowest
+       ten stopped unfinished) and the two-core L2 bench (56 of 57 passed, and
+       ``top_random_merge_l2_c2_s1`` failed under Verilator as above). Merged by hand they hit
+       no listed point and every other point except a CleanShared of another agent committing
+       on ``LS_UPG_O``, which the earlier full run hit, and they cover 4,291 of 4,326 lines
+       (99.2%) and 1,627 of 1,658 branches (98.1%). The full suite was not run again, so
        ``make coverage-ci`` is not yet shown to pass.
    * - Protocol model with merged LR and SC
      - The protocol model has rules for an LR or SC that joins a live read entry. One run of
