@@ -391,6 +391,7 @@ module tsd_test_runner
   `include "tsd_ecc_tests.svh"
   `include "tsd_maint_tests.svh"
   `include "tsd_wait_tests.svh"
+  `include "tsd_cover_tests.svh"
 
   // Test selection
   initial begin
@@ -479,6 +480,12 @@ module tsd_test_runner
       "maint_miss_behind": test_maint_miss_behind();
       "maint_stale_tag": test_maint_stale_tag();
       "mem_wait": test_mem_wait();
+      "cover_fill_error_targets": test_cover_fill_error_targets();
+      "cover_forward_older": test_cover_forward_older();
+      "cover_window_kills": test_cover_window_kills();
+      "cover_transient_races": test_cover_transient_races();
+      "cover_reset_snarf": test_cover_reset_snarf();
+      "cover_bypass_same_line": test_cover_bypass_same_line();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
