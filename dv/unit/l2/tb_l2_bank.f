@@ -1,3 +1,4 @@
++incdir+dv/unit/l2
 -f rtl/macros.f
 -f rtl/tsd_l1.f
 rtl/common/tsd_ram_1r1w_mask.sv

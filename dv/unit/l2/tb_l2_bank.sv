@@ -1603,6 +1603,8 @@ module tb_l2_bank;
     end
   endtask
 
+  `include "tb_l2_bank_rsv.svh"
+
   task automatic finish_phase(string name, int unsigned errors_before);
     if (errors == errors_before) begin
       passed++;
@@ -1672,6 +1674,11 @@ module tb_l2_bank;
       errors_before = errors;
       test_reset_mid();
       finish_phase("reset", errors_before);
+    end
+    if (test_name == "rsv_return") begin
+      errors_before = errors;
+      test_rsv_return();
+      finish_phase("rsv_return", errors_before);
     end
     if ((test_name == "all") || (test_name == "walk")) begin
       errors_before = errors;
