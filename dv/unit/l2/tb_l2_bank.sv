@@ -1680,6 +1680,11 @@ module tb_l2_bank;
       test_rsv_return();
       finish_phase("rsv_return", errors_before);
     end
+    if (test_name == "rsv_stale") begin
+      errors_before = errors;
+      test_rsv_stale();
+      finish_phase("rsv_stale", errors_before);
+    end
     if ((test_name == "all") || (test_name == "walk")) begin
       errors_before = errors;
       test_walk_ops();

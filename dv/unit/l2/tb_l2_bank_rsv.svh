@@ -135,3 +135,91 @@
     if (killed) issue(0, CMD_READ_SHARED, line, tid);
     drain();
   endtask
+
+  // MSHR reservation whose request no longer needs an MSHR
+
+  int unsigned rsv_stale_holds;
+  int unsigned rsv_stale_kills;
+  bit          rsv_stale_watch;
+
+  // Count the cycles in which agent 0's reservation holds an MSHR after its request committed,
+  // and the other agents' kills for want of an MSHR meanwhile
+  always @(posedge clk) begin
+    if (rst_n && rsv_stale_watch && u_dut.u_lookup.u_rsv.hold[0]) begin
+      rsv_stale_holds++;
+      if (u_dut.u_lookup.mshr_want_two && (u_dut.u_lookup.info_two.src != '0)) rsv_stale_kills++;
+    end
+  end
+
+  // Agent 0 is killed for want of an MSHR, another agent fills the line, and agent 0's retry
+  // hits. The retry commits without an MSHR, so the reservation is left behind it.
+  task automatic test_rsv_stale();
+    localparam logic [SrcTagW-1:0] KeptTag = SrcTagW'(5);
+    longint unsigned line;
+    longint unsigned other;
+    longint kill_cycle;
+    bit killed;
+    bit bank_kill;
+    int tid;
+    int unsigned sets_before;
+
+    // Fill the eight MSHRs and hold their reads
+    axi_lat_lo = 4;
+    axi_lat_hi = 8;
+    hold_reads = 1'b1;
+    for (int index = 0; index < L2Mshrs; index++) begin
+      automatic int slot = index;
+      fork
+        begin
+          int first_tid;
+          issue(1 + slot % 3, CMD_READ_SHARED, bank_line(60 + slot, 4), first_tid);
+        end
+      join_none
+    end
+    repeat (100) @(posedge clk);
+
+    // Take agent 0's reservation
+    line = bank_line(90, 4);
+    read_once(0, KeptTag, line, killed, bank_kill, tid);
+    kill_cycle = cycle;
+    checks++;
+    if (!bank_kill || (rsv_sets_seen == 0)) fail("agent 0's miss took no MSHR reservation");
+    $display("[%0d] rsv_stale: agent 0 killed and reserved", cycle);
+
+    // Let agent 1 fill the line, then agent 0 hits it
+    hold_reads = 1'b0;
+    wait fork;
+    issue(1, CMD_READ_SHARED, line, tid);
+    drain();
+    read_once(0, KeptTag, line, killed, bank_kill, tid);
+    checks++;
+    if (killed) fail("agent 0's retry of a line in the L2 was killed");
+    rsv_stale_watch = 1'b1;
+    $display("[%0d] rsv_stale: agent 0's retry hit %0d cycles after its kill, reservation %s",
+             cycle, cycle - kill_cycle, u_dut.u_lookup.u_rsv.valid_q[0] ? "kept" : "gone");
+
+    // Keep the other agents missing through the hold time, and let agent 0 miss once more
+    sets_before = rsv_sets_seen;
+    for (int index = 0; index < 24; index++) begin
+      automatic int slot = index;
+      fork
+        begin
+          int other_tid;
+          issue(1 + slot % 3, CMD_READ_SHARED, bank_line(120 + slot, 4), other_tid);
+        end
+      join_none
+      repeat (10) @(posedge clk);
+    end
+    wait fork;
+    drain();
+    rsv_stale_watch = 1'b0;
+    $display("[%0d] rsv_stale: stale hold %0d cycles, %0d other kills for want of an MSHR then",
+             cycle, rsv_stale_holds, rsv_stale_kills);
+    checks++;
+    if (rsv_stale_holds > 0) begin
+      fail($sformatf({"agent 0's reservation held an MSHR for %0d cycles after its request ",
+                      "had committed on a hit, and %0d other misses were killed meanwhile"},
+                     rsv_stale_holds, rsv_stale_kills));
+    end
+    axi_lat_hi = 40;
+  endtask
