@@ -246,3 +246,24 @@ Findings during design
        filling it.
      - ``top_perf_accept_l2_c8``, ``top_perf_accept_l2_c8_s2``, the inclusion checker
        (``tsd_inclusion_l1_chk``, ``tsd_inclusion_l2_chk``) in every L2-build test
+   * - DF-3
+     - An L2 MSHR reservation was dropped 255 cycles after its requester was last broadcast,
+       while the response-time bound lets a killed requester's next broadcast come up to
+       ``5 + G`` cycles after its kill (1,242 with eight L1s in the L2 build). A requester
+       that returned after 300 cycles found its reservation gone and was killed again while
+       the other L1s held all eight MSHRs of the bank. The memory port's limit of 255 equalled
+       its ``5 + G`` with no margin.
+     - bound violated
+     - A reservation is dropped after 2,047 cycles without its requester in an L2 bank and 511
+       in the memory port, both longer than the retry bound of eight L1s.
+     - ``l2_bank_rsv_return`` (fails on the old limit), ``l2_bank_rsv_return_240``,
+       ``top_mem_wait_c8``, ``top_mem_wait_l2_c8``
+   * - DF-4
+     - A reservation ended only at a commit that allocated an MSHR. When the reserved
+       requester's retry hit a line that another L1 had filled meanwhile, the reservation stayed
+       and held an MSHR with no request until it expired, and the L1's next request killed for
+       want of an MSHR could not take a reservation.
+     - performance
+     - Any unkilled commit of the reserved request ends its reservation, with an MSHR or on a
+       hit.
+     - ``l2_bank_rsv_stale`` (fails on the old rule)

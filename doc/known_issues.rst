@@ -130,21 +130,6 @@ Failing tests
      - reason
    * - ``top_perf_stream_binv_l2_c8``
      - Target not met (see above).
-   * - ``l2_bank_rsv_return``
-     - An L2 MSHR reservation is dropped 255 cycles after its requester was last broadcast, but
-       the response-time bound lets the requester's next broadcast come up to ``5 + G`` cycles
-       after a kill (648 with two L1s and 1,242 with eight in the L2 build). In the test the
-       requester returns 300 cycles after its kill, finds its reservation gone and is killed
-       again while the other agents hold all eight MSHRs, so ``R`` does not bound the wait.
-       The same test at 240 cycles (``l2_bank_rsv_return_240``) keeps the reservation. The
-       expiry must be longer than the retry wait of the build, or the bound must be derived
-       again.
-   * - ``l2_bank_rsv_stale``
-     - A reservation ends only at a commit that allocates an MSHR. When the reserved
-       requester's retry hits a line that another agent filled meanwhile, the reservation
-       stays, holds an MSHR from 224 cycles after the kill until it expires (32 cycles in the
-       test) and keeps the L1's next request killed for want of an MSHR from taking one. An
-       unkilled commit of the matching request should end it whether or not it allocates.
 
 Cover points not hit
 --------------------

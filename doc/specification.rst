@@ -490,7 +490,8 @@ that L1 (its requester tag and line). From 96 cycles after the kill, a reservati
 for its requester: a transaction without a held reservation of its own takes a slot only while
 more slots are free than are held, and the requester takes any free slot when it comes back.
 The reservation ends when the requester's transaction commits unkilled, or when the requester
-has not been broadcast for 255 cycles. A transaction killed by another agent keeps its
+has not been broadcast for 511 cycles, which is longer than the retry bound ``5 + G`` of
+eight L1s. A transaction killed by another agent keeps its
 reservation. The hold starts late so that most killed requests find a slot on their own,
 because a slot kept idle for each kill from 32 cycles on took ``top_perf_stream_c8`` to 81.9
 percent busy, below its target.
@@ -718,7 +719,8 @@ The first request of each L1 killed by rule 4 takes an MSHR reservation of that 
 as the memory port does for its slots, with a hold that starts 224 cycles after the kill. A
 held reservation is counted as one more reserved MSHR for every other transaction and for the
 maintenance walk, and its own requester needs only a free MSHR. The reservation ends at the
-requester's unkilled commit with an MSHR, or after 255 cycles without its requester.
+requester's unkilled commit, with an MSHR or on a hit, or after 2,047 cycles without its
+requester, which is longer than the retry bound ``5 + G`` of eight L1s in the L2 build.
 
 MSHRs and eviction
 ~~~~~~~~~~~~~~~~~~

@@ -30,11 +30,12 @@ package tsd_bus_fabric_bound_pkg;
   endfunction
 
   // Memory-side reservations, one per L1: the hold starts this many cycles after the
-  // reservation is made, and a reservation whose requester has not broadcast for RsvLimit
+  // reservation is made, and a reservation whose requester has not broadcast for its limit
   // cycles is dropped
   localparam int unsigned MemRsvHold = 96;
   localparam int unsigned L2RsvHold = 224;
-  localparam int unsigned RsvLimit = 255;
+  localparam int unsigned MemRsvLimit = 511;
+  localparam int unsigned L2RsvLimit = 2047;
 
   // Memory port slot from its broadcast to its release: commit, AXI address, the slowest AXI
   // answer, the beat-0 wait and two beats

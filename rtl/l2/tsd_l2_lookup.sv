@@ -48,6 +48,7 @@ module tsd_l2_lookup
   // MSHR reservations, one per L1, hold an MSHR from this many cycles after the kill
   localparam int unsigned RsvAgents = MaxCores;
   localparam int unsigned RsvHoldCycles = 224;
+  localparam int unsigned RsvIdleCycles = 2047;
   localparam int unsigned HoldsW = $clog2(RsvAgents + 1);
 
   typedef struct packed {
@@ -554,8 +555,8 @@ module tsd_l2_lookup
   // ---------------------------------------------------------------------------------------------
   // Reservation of the next free MSHR
 
-  // Release a reservation once its transaction commits with an MSHR. A transaction killed by
-  // another agent keeps it.
+  // Release a reservation once its transaction commits, with an MSHR or on a hit. A transaction
+  // killed by another agent keeps it.
   assign rsv_done_four = rsv_four_q && bus_lookup_commit_i.valid && !bus_lookup_commit_i.killed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -563,18 +564,19 @@ module tsd_l2_lookup
       rsv_three_q <= 1'b0;
       rsv_four_q  <= 1'b0;
     end else begin
-      rsv_three_q <= rsv_match_two && mshr_res_two;
+      rsv_three_q <= rsv_match_two && !kill_two;
       rsv_four_q  <= rsv_three_q;
     end
   end
 
   tsd_slot_rsv #(
       .Agents    (RsvAgents),
-      .HoldCycles(RsvHoldCycles)
+      .HoldCycles(RsvHoldCycles),
+      .IdleCycles(RsvIdleCycles)
   ) u_rsv (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
-      .client_rsv_valid_i   (acts_two && needs_mshr_two),
+      .client_rsv_valid_i   (acts_two),
       .client_rsv_src_i     (info_two.src),
       .client_rsv_src_tag_i (info_two.src_tag),
       .client_rsv_line_i    (info_two.line),

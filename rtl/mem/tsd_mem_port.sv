@@ -73,6 +73,7 @@ module tsd_mem_port
   // Slot reservations, one per L1 and direction, hold a slot from this many cycles after the kill
   localparam int unsigned RsvAgents = MaxCores;
   localparam int unsigned RsvHoldCycles = 96;
+  localparam int unsigned RsvIdleCycles = 511;
   localparam int unsigned HoldsW = $clog2(RsvAgents + 1);
   localparam int unsigned FreeW = $clog2(Slots + 1);
 
@@ -297,7 +298,8 @@ module tsd_mem_port
 
   tsd_slot_rsv #(
     .Agents    (RsvAgents),
-    .HoldCycles(RsvHoldCycles)
+    .HoldCycles(RsvHoldCycles),
+    .IdleCycles(RsvIdleCycles)
   ) u_rd_rsv (
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
@@ -317,7 +319,8 @@ module tsd_mem_port
 
   tsd_slot_rsv #(
     .Agents    (RsvAgents),
-    .HoldCycles(RsvHoldCycles)
+    .HoldCycles(RsvHoldCycles),
+    .IdleCycles(RsvIdleCycles)
   ) u_wr_rsv (
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),

@@ -4,7 +4,8 @@ module tsd_slot_rsv
   import tsd_pkg::*;
 #(
   parameter int unsigned Agents = MaxCores,
-  parameter int unsigned HoldCycles = 32
+  parameter int unsigned HoldCycles = 32,
+  parameter int unsigned IdleCycles = 255
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -31,9 +32,9 @@ module tsd_slot_rsv
 );
 
   localparam int unsigned AgentIdxW = $clog2(Agents);
-  localparam int unsigned TimerW = 8;
+  localparam int unsigned TimerW = $clog2(((IdleCycles > HoldCycles) ? IdleCycles : HoldCycles) + 1);
   localparam int unsigned HoldsW = $clog2(Agents + 1);
-  localparam logic [TimerW-1:0] Limit = '1;
+  localparam logic [TimerW-1:0] Limit = TimerW'(IdleCycles);
   localparam logic [TimerW-1:0] Hold = TimerW'(HoldCycles);
 
   typedef struct packed {
