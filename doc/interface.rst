@@ -580,7 +580,8 @@ the data bits and 64 to 71 its check bits. A position of 72 or more flips nothin
 equal to ``BIT1`` flips one bit.
 
 When the flip is written, ``ARM`` returns to zero, ``INJ_STATUS`` records the set and way of
-the row and the target, and ``FIRED`` is set. ``ARM`` falls within 3 cycles of the write. A
+the row and the target, and ``FIRED`` is set. For an L2 bank the set is the bank's hashed set
+index, not the low line-address bits (see the shared L2 in the specification). ``ARM`` falls within 3 cycles of the write. A
 write that clears ``ARM`` disarms an injection that has not yet fired. The other
 ``INJ_CTRL`` fields may be written at any time while ``ARM`` is zero.
 

@@ -1255,8 +1255,8 @@ a retry grant). A slot turns over within ``L + 26`` of its broadcast, so every s
 the hold starts is free again within ``L + 26``. From then on, a request without a held
 reservation takes a slot only while more are free than are held, so only held requests can
 take the last free slot. The held requests of the other seven L1s take at most
-``7 * (1 + (L + 26) / 97)`` slots in that time, because a new reservation holds only 97 cycles
-after its kill, and that is fewer than 32 while ``L`` is below 320. An L2 MSHR turns over
+``7 * (1 + (L + 26) / 97)`` slots in that time (integer division), because a new reservation
+holds only 97 cycles after its kill, and that is fewer than 32 while ``L`` is at most 361. An L2 MSHR turns over
 within ``G + 2 L + 60``: the BackInvalidate of a victim held in an L1, the AXI read and the
 dirty victim's write in turn, and the fill. A bank has only 8 MSHRs and its turnover is longer
 than the hold delay, so the same count does not close there, and the L2 build's ``R`` assumes
