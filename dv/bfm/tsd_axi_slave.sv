@@ -148,12 +148,13 @@ module tsd_axi_slave
     end
   endfunction
 
-  // Every burst is one line with the attributes of the interface
+  // Every burst is one line with the attributes of the interface. Compare with case equality,
+  // so an attribute left floating or unknown fails in a four-state simulator as well.
   function automatic void check_burst(string kind, longint unsigned addr, logic [7:0] len,
                                       logic [2:0] size, logic [1:0] burst, logic lock,
                                       logic [3:0] cache, logic [2:0] prot, logic [3:0] qos);
-    if ((addr[OffsetW-1:0] != 0) || (len != 8'd1) || (size != 3'd5) || (burst != 2'b01) ||
-        (lock != 1'b0) || (cache != 4'b0011) || (prot != 3'b000) || (qos != 4'd0)) begin
+    if ((addr[OffsetW-1:0] != 0) || (len !== 8'd1) || (size !== 3'd5) || (burst !== 2'b01) ||
+        (lock !== 1'b0) || (cache !== 4'b0011) || (prot !== 3'b000) || (qos !== 4'd0)) begin
       fail($sformatf(
            {
              "AXI %s burst at 0x%0x len %0d size %0d burst %0d lock %0d cache %b ",
