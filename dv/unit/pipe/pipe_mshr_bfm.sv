@@ -8,6 +8,7 @@ module pipe_mshr_bfm
   input  logic                           rst_ni,
   input  int                             latency_i,
   input  int                             shared_pct_i,
+  input  logic                           ready_stall_i,
   input  logic                           tp_h4_lookup_valid_s1_i,
   input  logic         [LineAddrW-1:0]   tp_h4_lookup_line_s1_i,
   output l1_lookup_t                     mf_tp_lookup_s1_o,
@@ -116,6 +117,7 @@ module pipe_mshr_bfm
       mf_tp_state_wr_o <= '0;
     end else begin
       int count;
+      logic stall;
       mf_sb_done_o     <= '0;
       mf_l1_wake_o     <= '0;
       mf_tp_state_wr_o <= '0;
@@ -145,7 +147,8 @@ module pipe_mshr_bfm
           order.push_back(slot);
         end
       end
-      ready_q <= (count < Mshrs) && (($urandom % 8) != 0);
+      stall = ($urandom % 8) == 0;
+      ready_q <= (count < Mshrs) && !(ready_stall_i && stall);
 
       unique case (step)
         ST_IDLE: begin

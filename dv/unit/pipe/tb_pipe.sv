@@ -18,6 +18,7 @@ module tb_pipe;
   int snoop_pct = 10;
   int requests = 3000;
   int err_busy_pct = 0;
+  logic mshr_ready_stall = 1'b1;
   int cycle = 0;
   int passed = 0;
   int failed = 0;
@@ -283,22 +284,24 @@ module tb_pipe;
       for (int g = 0; g < 8; g++) begin
         if (!tag_busy[thread][g] && (tag < 0)) tag = g;
       end
+      // Drive off the edge with blocking writes, as issue does
       if ((tag >= 0) && (($urandom % 4) != 0)) begin
-        req_valid <= 1'b1;
-        req       <= random_req(thread, tag, mix);
+        #1;
+        req_valid = 1'b1;
+        req       = random_req(thread, tag, mix);
         @(posedge clk);
         #1;
         if (accept_seen) begin
           tag_busy[thread][tag] = 1'b1;
           sent++;
         end
-        req_valid <= 1'b0;
+        req_valid = 1'b0;
       end else begin
         @(posedge clk);
         #1;
       end
     end
-    req_valid <= 1'b0;
+    req_valid = 1'b0;
   endtask
 
   // Wait for every open request to respond

@@ -1,16 +1,19 @@
 // Tests of tb_pipe
 
-  // Present one request until its thread is ready
+  // Present one request until its thread is ready. The port is written with blocking
+  // assignments one step after the edge. Back-to-back calls used to leave a nonblocking
+  // deassert and the next assert in one time step, which Verilator applied out of order.
   task automatic issue(input core_op_e op, input int thread, input int tag, input logic [PaddrW-1:0] addr,
                        input logic [7:0] be, input logic [63:0] data);
-    req_valid  <= 1'b1;
-    req        <= '0;
-    req.op     <= op;
-    req.thread <= ThreadW'(thread);
-    req.tag    <= ReqTagW'(tag);
-    req.addr   <= addr;
-    req.be     <= be;
-    req.data   <= data;
+    #1;
+    req_valid  = 1'b1;
+    req        = '0;
+    req.op     = op;
+    req.thread = ThreadW'(thread);
+    req.tag    = ReqTagW'(tag);
+    req.addr   = addr;
+    req.be     = be;
+    req.data   = data;
     @(posedge clk);
     #1;
     while (!accept_seen) begin
@@ -18,7 +21,7 @@
       #1;
     end
     tag_busy[thread][tag] = 1'b1;
-    req_valid <= 1'b0;
+    req_valid = 1'b0;
   endtask
 
   task automatic do_reset(input int cycles);
@@ -59,12 +62,12 @@
     repeat (3) @(posedge clk);
     #1;
     check("ready low before reset ends", ready == '0);
-    req_valid  <= 1'b1;
-    req        <= '0;
-    req.op     <= OP_LOAD;
-    req.tag    <= 3'd0;
-    req.addr   <= {pool[0], OffsetW'(0)};
-    req.be     <= 8'hff;
+    req_valid  = 1'b1;
+    req        = '0;
+    req.op     = OP_LOAD;
+    req.tag    = 3'd0;
+    req.addr   = {pool[0], OffsetW'(0)};
+    req.be     = 8'hff;
     tag_busy[0][0] = 1'b1;
     rst_n <= 1'b1;
     @(posedge clk);
@@ -72,7 +75,7 @@
     check("ready high from the first edge after reset", ready == '1);
     @(posedge clk);
     #1;
-    req_valid <= 1'b0;
+    req_valid = 1'b0;
     drain(200);
 
     $display("[%0d] directed: coalescing and forwarding", cycle);
@@ -95,13 +98,23 @@
     drain(600);
 
     $display("[%0d] directed: allocation keeps an entry for every thread", cycle);
+
+    // Wait for the stores of the last phase to leave the store buffer. An answered store can
+    // still hold its entry, and a thread with entries of its own need not stay ready.
+    for (int waited = 0; (waited < 2000) && (sb_count(1) + sb_count(2) + sb_count(3) != 0);
+         waited++) begin
+      @(posedge clk);
+      #1;
+    end
+    check("threads 1 to 3 start with an empty store buffer",
+          sb_count(1) + sb_count(2) + sb_count(3) == 0);
     latency = 300;
     for (int i = 0; i < 8; i++) begin
       fork
         issue(OP_STORE, 0, i, {pool[8 + i], OffsetW'(0)}, 8'hff, 64'(i));
       join_any
       disable fork;
-      req_valid <= 1'b0;
+      req_valid = 1'b0;
       @(posedge clk);
       #1;
       check($sformatf("thread 0 holds %0d entries with three threads empty", sb_count(0)), sb_count(0) <= 5);
@@ -171,7 +184,7 @@
   task automatic timed_load(input int thread, input int tag, input logic [PaddrW-1:0] addr,
                             output int latency);
     issue(OP_LOAD, thread, tag, addr, 8'hff, '0);
-    req_valid <= 1'b0;
+    req_valid = 1'b0;
     latency = 0;
     while (latency < 200) begin
       @(posedge clk);
@@ -212,6 +225,9 @@
     int answer_cycle;
     int wb_hits;
     bit copy_seen_pending;
+    // Keep the MSHR model's allocation ready steady, so the reference miss and the victim
+    // load see the same latency and the bounds below are exact
+    mshr_ready_stall = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -234,7 +250,7 @@
     $display("[%0d] transit: a load while the line waits for its Upgrade", cycle);
     latency = 80;
     issue(OP_STORE, 0, 1, {line, OffsetW'(16)}, 8'hff, 64'h0bad_cafe_1234_5678);
-    req_valid <= 1'b0;
+    req_valid = 1'b0;
     entry = -1;
     for (int wait_cycles = 0; (wait_cycles < 60) && (entry < 0); wait_cycles++) begin
       @(posedge clk);
@@ -258,17 +274,17 @@
     end
     for (int way = 0; way < 4; way++) begin
       issue(OP_STORE, way, 2, {set_lines[way], OffsetW'(8 * way)}, 8'hff, {$urandom, $urandom});
-      req_valid <= 1'b0;
+      req_valid = 1'b0;
     end
     drain(2000);
     for (int t = 0; t < ThreadsPerCore; t++) issue(OP_FENCE, t, 3, '0, '0, '0);
-    req_valid <= 1'b0;
+    req_valid = 1'b0;
     drain(2000);
     repeat (40) @(posedge clk);
     #1;
     wb_copy_hold = 1'b1;
     issue(OP_LOAD, 3, 4, {set_lines[4], OffsetW'(0)}, 8'hff, '0);
-    req_valid <= 1'b0;
+    req_valid = 1'b0;
     for (int wait_cycles = 0; (wait_cycles < 60) && !u_wb.busy; wait_cycles++) begin
       @(posedge clk);
       #1;

@@ -247,6 +247,7 @@
     .rst_ni                 (rst_n),
     .latency_i              (latency),
     .shared_pct_i           (shared_pct),
+    .ready_stall_i          (mshr_ready_stall),
     .tp_h4_lookup_valid_s1_i(tp_h4_lookup_valid_s1),
     .tp_h4_lookup_line_s1_i (tp_h4_lookup_line_s1),
     .mf_tp_lookup_s1_o      (mf_tp_lookup_s1),
