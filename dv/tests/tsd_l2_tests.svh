@@ -222,7 +222,7 @@
         reset_block(4 + $urandom_range(10));
         begin
           // Read a register from the cycle after the release
-          wait (rst_no === 1'b1);
+          @(posedge rst_no);
           @(negedge clk_i);
           u_apb.read_reg(RegId, data, slverr);
           apb_done = cycle;
@@ -242,10 +242,13 @@
           end
         end
         begin
-          // Watch the readies from the release until one rises
+          // Watch the readies from the release until one rises. Wait for the reset's edges
+          // rather than its level: a level wait on the reset made Verilator miss the
+          // synchronizer's asynchronous clear in the same step, so the ports stayed ready
+          // for a cycle of the reset.
           ready_seen = -1;
-          wait (rst_no === 1'b0);
-          wait (rst_no === 1'b1);
+          @(negedge rst_no);
+          @(posedge rst_no);
           while (ready_seen < 0) begin
             @(posedge clk_i);
             if (u_dut.l1_core_req_ready_o != '0) ready_seen = cycle;
