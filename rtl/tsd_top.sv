@@ -81,6 +81,15 @@ module tsd_top
   // Core ports and APB seen through the sweep hold
   logic        [NumCores-1:0]      core_req_valid;
   logic        [NumCores-1:0][ThreadsPerCore-1:0] l1_req_ready;
+  logic        [NumCores-1:0]      l1_rsp_valid;
+
+  // Port handshakes ahead of the reset gate
+  logic                            axi_awvalid;
+  logic                            axi_wvalid;
+  logic                            axi_bready;
+  logic                            axi_arvalid;
+  logic                            axi_rready;
+  logic                            apb_pready;
 
   // L1 bus agents
   bus_req_t    [NumCores-1:0]      l1_bus_req;
@@ -131,8 +140,19 @@ module tsd_top
   // ready, so no request slips into an L1 whose ready is hidden.
   for (genvar i = 0; i < NumCores; i++) begin : gen_core_hold
     assign core_req_valid[i]      = core_l1_req_valid_i[i] && !l2_sweep;
-    assign l1_core_req_ready_o[i] = l1_req_ready[i] & {ThreadsPerCore{!l2_sweep}};
+    assign l1_core_req_ready_o[i] = l1_req_ready[i] & {ThreadsPerCore{!l2_sweep && rst_ni}};
+    assign l1_core_rsp_valid_o[i] = l1_rsp_valid[i] && rst_ni;
   end
+
+  // Gate the AXI and APB handshakes with the reset input. The flops behind them clear only
+  // once the reset has passed the synchronizer, and they hold any value before the first
+  // reset edge, so the ports are held quiet by the reset level itself.
+  assign axi_awvalid_o = axi_awvalid && rst_ni;
+  assign axi_wvalid_o  = axi_wvalid && rst_ni;
+  assign axi_bready_o  = axi_bready && rst_ni;
+  assign axi_arvalid_o = axi_arvalid && rst_ni;
+  assign axi_rready_o  = axi_rready && rst_ni;
+  assign apb_pready_o  = apb_pready && rst_ni;
 
   // L1 caches
   for (genvar i = 0; i < NumCores; i++) begin : gen_l1
@@ -144,7 +164,7 @@ module tsd_top
       .core_l1_req_valid_i (core_req_valid[i]),
       .core_l1_req_i       (core_l1_req_i[i]),
       .l1_core_req_ready_o (l1_req_ready[i]),
-      .l1_core_rsp_valid_o (l1_core_rsp_valid_o[i]),
+      .l1_core_rsp_valid_o (l1_rsp_valid[i]),
       .l1_core_rsp_o       (l1_core_rsp_o[i]),
       .l1_bus_req_o        (l1_bus_req[i]),
       .bus_l1_grant_i      (bus_l1_grant[i]),
@@ -214,18 +234,18 @@ module tsd_top
       .axi_awcache_o       (axi_awcache_o),
       .axi_awprot_o        (axi_awprot_o),
       .axi_awqos_o         (axi_awqos_o),
-      .axi_awvalid_o       (axi_awvalid_o),
+      .axi_awvalid_o       (axi_awvalid),
       .axi_awready_i       (axi_awready_i),
       .axi_wdata_o         (axi_wdata_o),
       .axi_wstrb_o         (axi_wstrb_o),
       .axi_wlast_o         (axi_wlast_o),
       .axi_wuser_o         (axi_wuser_o),
-      .axi_wvalid_o        (axi_wvalid_o),
+      .axi_wvalid_o        (axi_wvalid),
       .axi_wready_i        (axi_wready_i),
       .axi_bid_i           (axi_bid_i),
       .axi_bresp_i         (axi_bresp_i),
       .axi_bvalid_i        (axi_bvalid_i),
-      .axi_bready_o        (axi_bready_o),
+      .axi_bready_o        (axi_bready),
       .axi_arid_o          (axi_arid_o),
       .axi_araddr_o        (axi_araddr_o),
       .axi_arlen_o         (axi_arlen_o),
@@ -235,7 +255,7 @@ module tsd_top
       .axi_arcache_o       (axi_arcache_o),
       .axi_arprot_o        (axi_arprot_o),
       .axi_arqos_o         (axi_arqos_o),
-      .axi_arvalid_o       (axi_arvalid_o),
+      .axi_arvalid_o       (axi_arvalid),
       .axi_arready_i       (axi_arready_i),
       .axi_rid_i           (axi_rid_i),
       .axi_rdata_i         (axi_rdata_i),
@@ -243,7 +263,7 @@ module tsd_top
       .axi_rlast_i         (axi_rlast_i),
       .axi_ruser_i         (axi_ruser_i),
       .axi_rvalid_i        (axi_rvalid_i),
-      .axi_rready_o        (axi_rready_o),
+      .axi_rready_o        (axi_rready),
       .mem_regs_err_o      (mem_regs_err),
       .l2_regs_err_o       (l2_regs_err),
       .regs_l2_inj_i       (regs_l2_inj),
@@ -274,18 +294,18 @@ module tsd_top
       .axi_awcache_o       (axi_awcache_o),
       .axi_awprot_o        (axi_awprot_o),
       .axi_awqos_o         (axi_awqos_o),
-      .axi_awvalid_o       (axi_awvalid_o),
+      .axi_awvalid_o       (axi_awvalid),
       .axi_awready_i       (axi_awready_i),
       .axi_wdata_o         (axi_wdata_o),
       .axi_wstrb_o         (axi_wstrb_o),
       .axi_wlast_o         (axi_wlast_o),
       .axi_wuser_o         (axi_wuser_o),
-      .axi_wvalid_o        (axi_wvalid_o),
+      .axi_wvalid_o        (axi_wvalid),
       .axi_wready_i        (axi_wready_i),
       .axi_bid_i           (axi_bid_i),
       .axi_bresp_i         (axi_bresp_i),
       .axi_bvalid_i        (axi_bvalid_i),
-      .axi_bready_o        (axi_bready_o),
+      .axi_bready_o        (axi_bready),
       .axi_arid_o          (axi_arid_o),
       .axi_araddr_o        (axi_araddr_o),
       .axi_arlen_o         (axi_arlen_o),
@@ -295,7 +315,7 @@ module tsd_top
       .axi_arcache_o       (axi_arcache_o),
       .axi_arprot_o        (axi_arprot_o),
       .axi_arqos_o         (axi_arqos_o),
-      .axi_arvalid_o       (axi_arvalid_o),
+      .axi_arvalid_o       (axi_arvalid),
       .axi_arready_i       (axi_arready_i),
       .axi_rid_i           (axi_rid_i),
       .axi_rdata_i         (axi_rdata_i),
@@ -303,7 +323,7 @@ module tsd_top
       .axi_rlast_i         (axi_rlast_i),
       .axi_ruser_i         (axi_ruser_i),
       .axi_rvalid_i        (axi_rvalid_i),
-      .axi_rready_o        (axi_rready_o),
+      .axi_rready_o        (axi_rready),
       .mem_regs_err_o      (mem_regs_err)
     );
 
@@ -335,7 +355,7 @@ module tsd_top
     .apb_pstrb_i   (apb_pstrb_i),
     .apb_pprot_i   (apb_pprot_i),
     .apb_prdata_o  (apb_prdata_o),
-    .apb_pready_o  (apb_pready_o),
+    .apb_pready_o  (apb_pready),
     .apb_pslverr_o (apb_pslverr_o),
     .l1_regs_err_i       (l1_regs_err),
     .mem_regs_err_i      (mem_regs_err),

@@ -206,10 +206,11 @@ module tsd_core_port
     end
   end
 
-  // Drive per-thread ready, low through reset
+  // Drive per-thread ready, low through reset. The reset level gates it as well as init_q,
+  // so no request is taken before the reset has reached the flops.
   always_comb begin
     for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
-      l1_core_req_ready_o[t] = init_q && !full[t] && sb_cp_can_alloc_i[t] && !blocker[t];
+      l1_core_req_ready_o[t] = rst_ni && init_q && !full[t] && sb_cp_can_alloc_i[t] && !blocker[t];
     end
   end
 

@@ -203,7 +203,8 @@ module tsd_apb_regs
   // ---------------------------------------------------------------------------------------------
   // APB access
 
-  assign ready      = running_q && !(HasL2 && l2_regs_sweep_i);
+  // Gate with the reset level too, so no transfer completes before the reset reaches running_q
+  assign ready      = rst_ni && running_q && !(HasL2 && l2_regs_sweep_i);
   assign access     = apb_psel_i && apb_penable_i && ready;
   assign log_region = (apb_paddr_i[ApbAddrW-1-:3] == LogRegion);
   assign log_src    = apb_paddr_i[LogSrcLsb+:LogSrcW];

@@ -118,9 +118,10 @@ module tsd_axi_read
   assign axi_arprot_o  = AxiProtData;
   assign axi_arqos_o   = '0;
 
-  // Hold off read data while a failed line waits for the client
+  // Hold off read data while a failed line waits for the client. The reset level gates the
+  // ready as well, because running_q falls only after the reset reaches its flop.
   assign r_logs        = r_valid_q && r_beat && r_line_err;
-  assign axi_rready_o  = running_q && !client_read_hold_i && !r_logs;
+  assign axi_rready_o  = rst_ni && running_q && !client_read_hold_i && !r_logs;
   assign r_take        = axi_rvalid_i && axi_rready_o;
 
   // Register the read beat

@@ -219,8 +219,8 @@ module tsd_axi_write
   assign axi_wlast_o                = w_head.last;
   assign axi_wstrb_o                = '1;
 
-  // Take a write response unless the client holds it off
-  assign axi_bready_o               = running_q && !client_write_hold_i;
+  // Take a write response unless the client holds it off, never in reset
+  assign axi_bready_o               = rst_ni && running_q && !client_write_hold_i;
   assign b_take                     = axi_bvalid_i && axi_bready_o;
 
   assign write_client_done_o        = b_take;
