@@ -652,11 +652,7 @@ module tb_coh;
     beat_in    = '0;
     bus_cmpl   = '0;
     #1;
-    if ($test$plusargs("test=random")) begin
-      run("random", -1);
-    end else begin
-      run_all();
-    end
+    run_tests($test$plusargs("test=random"));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_coh: %0d tests failed", failed);

@@ -439,6 +439,8 @@ task automatic test_eight_misses();
   check(alloc_ready, "MSHRs not freed");
 endtask
 
+localparam int TestCount = 26;
+
 task automatic run(string name, int id);
   int errors_at_start = errors;
   reset_all();
@@ -482,31 +484,40 @@ task automatic run(string name, int id);
   end
 endtask
 
-task automatic run_all();
-  run("load_fill", 0);
-  run("store_fill", 1);
-  run("kill_retry", 2);
-  run("kill_until_install", 3);
-  run("snarf", 4);
-  run("snarf_axi_error", 5);
-  run("snarf_killed", 6);
-  run("store_axi_error", 7);
-  run("supply", 8);
-  run("supply_busy", 9);
-  run("clean_states", 10);
-  run("victim", 11);
-  run("victim_given", 12);
-  run("upgrade", 13);
-  run("upgrade_lost", 14);
-  run("window", 15);
-  run("rsp_urgent", 16);
-  run("eight_misses", 17);
-  run("merge_loads", 18);
-  run("merge_store_before_grant", 19);
-  run("merge_store_granted", 20);
-  run("merge_store_at_grant", 21);
-  run("merge_axi_error", 22);
-  run("merge_snarf_axi_error", 23);
-  run("merge_upgrade", 24);
-  run("reissue_after_copy", 25);
+// Run the directed tests in order, or the random test alone. Every test is started from
+// this one call of run, because Verilator copies a task body into each of its call sites.
+task automatic run_tests(bit random_only);
+  string names[TestCount] = '{
+    "load_fill",
+    "store_fill",
+    "kill_retry",
+    "kill_until_install",
+    "snarf",
+    "snarf_axi_error",
+    "snarf_killed",
+    "store_axi_error",
+    "supply",
+    "supply_busy",
+    "clean_states",
+    "victim",
+    "victim_given",
+    "upgrade",
+    "upgrade_lost",
+    "window",
+    "rsp_urgent",
+    "eight_misses",
+    "merge_loads",
+    "merge_store_before_grant",
+    "merge_store_granted",
+    "merge_store_at_grant",
+    "merge_axi_error",
+    "merge_snarf_axi_error",
+    "merge_upgrade",
+    "reissue_after_copy"
+  };
+  int first = random_only ? -1 : 0;
+  int last  = random_only ? -1 : TestCount - 1;
+  for (int id = first; id <= last; id++) begin
+    run((id < 0) ? "random" : names[id], id);
+  end
 endtask
