@@ -8,14 +8,14 @@ usage() {
   echo "  pattern        run only the tests of dv/tests.list whose name matches it"
   echo "  --skip FILE    leave out the tests that FILE names, one a line with its reason"
   echo "  --report-only  print the figures but exit 0 whatever they are"
-  echo "  --init         initial value of every variable (zeros by default)"
+  echo "  --init         initial value of every variable (random by default, seeded by the test's seed)"
   echo "  --reuse        keep the models already verilated in build/cov, and only bring the"
   echo "                 compiled models up to date"
 }
 
 report_only=0
 reuse=0
-init=zeros
+init=random
 pattern=.
 skip_list=
 while [ $# -gt 0 ]; do
@@ -38,9 +38,9 @@ while [ $# -gt 0 ]; do
   shift
 done
 
-# Start from zeros by default. With random two-state values a reset synchronizer can start low
-# and give no falling edge, so flops with an asynchronous reset keep their random value until
-# the first clock edge, and the register block's reset check fails in that cycle.
+# Start from random values by default, as the simulator does in make test. Every bench drives its
+# reset high and then low before the first clock edge, and the port readies are gated by the
+# reset level, so a synchronizer output that starts low leaves no port ready.
 case $init in
   zeros) reset_mode=0 ;;
   ones) reset_mode=1 ;;

@@ -181,7 +181,11 @@ module tb_apb_regs;
     failed  = 0;
     l1_err  = '0;
     mem_err = '0;
-    rst_n   = 1'b0;
+
+    // Start high and fall before the first clock edge, so the asynchronous resets see an edge
+    // from a random start
+    rst_n   = 1'b1;
+    #0.5 rst_n = 1'b0;
     repeat (4) @(posedge clk);
     if (pready) fail("PREADY high in reset");
     #0.5 rst_n = 1'b1;

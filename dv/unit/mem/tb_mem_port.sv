@@ -648,7 +648,11 @@ module tb_mem_port;
     axi_gap_pct    = 20;
     axi_interleave = 1'b1;
     quiet          = 1'b1;
-    rst_n          = 1'b0;
+
+    // Start high and fall before the first clock edge, so the asynchronous resets see an edge
+    // from a random start
+    rst_n          = 1'b1;
+    #0.5;
     reset_all();
 
     // Random traffic with errors, backpressure and interleaved read data

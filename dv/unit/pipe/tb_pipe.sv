@@ -9,8 +9,15 @@ module tb_pipe;
   localparam int unsigned LinePool = 24;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n;
   always #5 clk = ~clk;
+
+  // Start high and fall before the first clock edge, so the asynchronous resets see an edge
+  // from a random start
+  initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+  end
 
   // Knobs
   int latency = 12;
