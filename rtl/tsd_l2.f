@@ -23,5 +23,6 @@ rtl/mem/tsd_axi_write.sv
 rtl/l2/tsd_l2.sv
 rtl/mem/tsd_err_log.sv
 rtl/mem/tsd_maint.sv
+rtl/mem/tsd_apb_inj.sv
 rtl/mem/tsd_apb_regs.sv
 rtl/tsd_top.sv

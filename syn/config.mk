@@ -19,7 +19,7 @@ TSD_FILES_tsd_l2_bank    = $(call tsd_expand,rtl/tsd_l2_bank.f)
 TSD_FILES_tsd_mem_port   = $(addprefix $(TSD_ROOT)/rtl/,tsd_pkg.sv common/tsd_fifo.sv \
   common/tsd_ram_1r1w.sv mem/tsd_axi_read.sv mem/tsd_axi_write.sv mem/tsd_mem_port.sv)
 TSD_FILES_tsd_apb_regs   = $(addprefix $(TSD_ROOT)/rtl/,tsd_pkg.sv mem/tsd_err_log.sv \
-  mem/tsd_maint.sv mem/tsd_apb_regs.sv)
+  mem/tsd_maint.sv mem/tsd_apb_inj.sv mem/tsd_apb_regs.sv)
 
 # Units of the two blocks that are laid out unit by unit, each read with its block's files
 TSD_L1_UNITS = tsd_core_port tsd_tag_pipe tsd_data_array tsd_mshr_file tsd_mshr_waiters \

@@ -1,6 +1,7 @@
 rtl/tsd_pkg.sv
 rtl/mem/tsd_err_log.sv
 rtl/mem/tsd_maint.sv
+rtl/mem/tsd_apb_inj.sv
 rtl/mem/tsd_apb_regs.sv
 rtl/checkers/tsd_err_log_chk.sv
 rtl/checkers/tsd_maint_chk.sv
