@@ -398,7 +398,7 @@ module tsd_apb_regs
     end
   end
 
-  assign regs_irq_o                = irq_q;
+  assign regs_irq_o                = rst_ni && irq_q;
   assign regs_l1_cfg_o.lrsc_window = window_q;
 
   // ---------------------------------------------------------------------------------------------

@@ -72,6 +72,7 @@ module tsd_axi_read
   } r_stage_t;
 
   logic                  running_q;
+  logic                  ar_valid;
   logic     [AddrQW-1:0] ar_head;
   logic                  r_valid_q;
   r_stage_t              r_q;
@@ -103,7 +104,7 @@ module tsd_axi_read
     .in_valid_i (client_read_valid_i),
     .in_ready_o (read_client_ready_o),
     .in_data_i  ({client_read_slot_i, client_read_line_i}),
-    .out_valid_o(axi_arvalid_o),
+    .out_valid_o(ar_valid),
     .out_ready_i(axi_arready_i),
     .out_data_o (ar_head)
   );
@@ -122,6 +123,7 @@ module tsd_axi_read
   // ready as well, because running_q falls only after the reset reaches its flop.
   assign r_logs        = r_valid_q && r_beat && r_line_err;
   assign axi_rready_o  = rst_ni && running_q && !client_read_hold_i && !r_logs;
+  assign axi_arvalid_o = rst_ni && ar_valid;
   assign r_take        = axi_rvalid_i && axi_rready_o;
 
   // Register the read beat

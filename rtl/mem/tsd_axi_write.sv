@@ -80,6 +80,8 @@ module tsd_axi_write
   } w_beat_t;
 
   logic                    running_q;
+  logic                    aw_valid;
+  logic                    w_valid;
   logic                    aw_queue_ready;
   logic    [   AddrQW-1:0] aw_head;
   logic                    wq_ready;
@@ -117,7 +119,7 @@ module tsd_axi_write
     .in_valid_i (client_write_valid_i),
     .in_ready_o (aw_queue_ready),
     .in_data_i  ({client_write_slot_i, client_write_line_i}),
-    .out_valid_o(axi_awvalid_o),
+    .out_valid_o(aw_valid),
     .out_ready_i(axi_awready_i),
     .out_data_o (aw_head)
   );
@@ -209,7 +211,7 @@ module tsd_axi_write
     .in_valid_i (w_beat_push),
     .in_ready_o (w_fifo_ready),
     .in_data_i  ({w_meta_q.last, wbuf_rd_data}),
-    .out_valid_o(axi_wvalid_o),
+    .out_valid_o(w_valid),
     .out_ready_i(axi_wready_i),
     .out_data_o (w_head)
   );
@@ -221,6 +223,8 @@ module tsd_axi_write
 
   // Take a write response unless the client holds it off, never in reset
   assign axi_bready_o               = rst_ni && running_q && !client_write_hold_i;
+  assign axi_awvalid_o              = rst_ni && aw_valid;
+  assign axi_wvalid_o               = rst_ni && w_valid;
   assign b_take                     = axi_bvalid_i && axi_bready_o;
 
   assign write_client_done_o        = b_take;
