@@ -988,6 +988,11 @@ module tb_fabric;
     end
     $display("tb_fabric: %0d cores, grant bound after a kill %0d cycles, phase %s", NumCores,
              GrantBound, phase);
+
+    // Start out of reset and fall before the first clock edge, so the asynchronous resets see
+    // an edge from a random start
+    rst_n = 1'b1;
+    #1;
     reset_all();
     if (phase == "all" || phase == "random") phase_random();
     if (phase == "all" || phase == "aging") phase_aging();

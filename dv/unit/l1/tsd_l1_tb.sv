@@ -288,8 +288,12 @@ module tsd_l1_tb;
     trace = $test$plusargs("trace");
     maint_req = '0;
     $display("[l1] test %s", test_name);
-    rst_n = 1'b0;
+
+    // Start out of reset and fall before the first clock edge, so the asynchronous resets see
+    // an edge from a random start
     in_reset = 1'b1;
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     tick(5);
     @(negedge clk);
     rst_n = 1'b1;
