@@ -191,6 +191,12 @@ run_one() {
   local code=$?
   local summary
   summary=$(grep -E '^([A-Za-z]+: )?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
+
+  # Count a failed assertion, which the error limit lets the run go past
+  if grep -q '%Error' "$log"; then
+    summary="$summary, $(grep -c '%Error' "$log") error lines"
+    [ $code -ne 0 ] || code=1
+  fi
   if [ $code -eq 0 ] && [[ $summary =~ [0-9]+\ passed,\ 0\ failed ]] && [ -f "$out/run/$name.part" ]; then
     mv "$out/run/$name.part" "$out/run/$name.dat"
     printf 'PASS %-32s %4ds  %s\n' "$name" $((SECONDS - begin)) "$summary"

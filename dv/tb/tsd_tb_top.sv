@@ -231,9 +231,10 @@ module tsd_tb_top
     end
   end
 
-  // No port takes a transfer while in reset
+  // No port takes a transfer while in reset, checked from the first clock edge. The registers
+  // are still unknown or random there, so only the gating by the reset input holds the ports.
   always @(posedge clk) begin
-    if (!rst_n && (cycle > 1)) begin
+    if (!rst_n) begin
       if (l1_core_req_ready !== '0) fail("a core port is ready while in reset");
       if (l1_core_rsp_valid !== '0) fail("a core port responds while in reset");
       if ({axi_rready, axi_bready} !== '0) fail("the AXI master is ready for R or B in reset");
