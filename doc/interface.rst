@@ -57,6 +57,12 @@ L2's tag sweep ends and rise in the 257th cycle after the reset has left the syn
 (cycle 256 when the first cycle is cycle 0). The AXI slave
 must be reset together with the block.
 
+These outputs are gated by the level of ``rst_ni`` itself as well as by the state behind them.
+A low ``rst_ni`` therefore holds every thread ready, ``l1_core_rsp_valid_o``, every AXI valid
+and ready output and ``apb_pready_o`` low in the same cycle, whatever the registers hold and
+before the reset has reached any flop. Note that the gate is combinational from ``rst_ni`` to
+these outputs.
+
 Core request channel
 --------------------
 

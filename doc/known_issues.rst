@@ -301,40 +301,23 @@ Weaknesses not yet mended
    * - Line coverage of assignments
      - Verilator counts procedural statements only, so continuous assignments are not in the
        line figures of ``make coverage``.
-   * - Coverage runs from zeros
-     - ``make coverage`` starts every variable at zero. From Verilator's random two-state start,
-       a reset synchronizer output that starts low gives no falling edge, so flops with an
-       asynchronous reset keep their random value until the first clock edge and the register
-       block checker's ``a_reset_ready`` fails in that cycle (``top_smoke_c2``, seed 1). The
-       tests of ``make test`` start from random state in the simulator, where they pass.
-   * - ``top_random_atomics_l2_c2`` left out of ``make coverage-ci``
-     - Under Verilator this test once failed at cycle 1716 with a ReadShared whose data
-       differed from the line at its commit. That was the L2 keeping its stale copy after a
-       CleanShared with an L1 owner, since mended. On the final tree it passes under Verilator
-       in a run of ``dv/coverage.sh`` on that test alone, but ``dv/coverage/ci_skip.list``
-       still leaves it out of ``make coverage-ci``.
    * - Failures under Verilator
-     - In the clean-clone run of ``make coverage-ci`` (every variable starting at zero), five
+     - In the clean-clone run of ``make coverage-ci`` (every variable starting at zero), two
        tests that pass in the simulator failed under Verilator and were not investigated.
        ``top_maint_traffic_l2_c8``: the clean of everything under traffic did not end within
        50,000 cycles (started at about 55,500), the symptom of the walk hang mended in the
        L1 walker, so a hang in the L2 build is not ruled out. ``top_random_merge_l2_c2_s1``: at
        cycle 2,704 a store performed by core 0 thread 3 (word 0x20019, byte enables 04) matched
-       no run of its buffered stores, so a data error in the L2 build is not ruled out.
-       ``mem_port_s1`` and ``mem_port_s7``: the bench saw AXI bursts "not one line" at cycle
-       274. ``pipe_transit``: the bench's global time-out. Until each is explained these stand
-       in the way of a release.
-   * - Reset sweep under Verilator
-     - In ``make coverage`` the four ``top_reset_sweep`` tests fail at the first reset under
-       traffic (cycle 504 at two cores, 375 at eight): a core port is ready or responds, the
-       AXI master is ready for R or B, or the APB port is ready while in reset. They pass in the
-       simulator. The cause, Verilator's model of the asynchronous reset or the RTL, was not
-       found. ``make coverage`` fails on them and ``make coverage-ci`` leaves them out.
-   * - Coherence unit bench under Verilator
-     - The Verilator build of ``tb_coh`` had not finished after more than 20 minutes of
-       processor time and was stopped, so ``coh_unit``, ``coh_random_s1`` and
-       ``coh_random_s2`` have not been run under coverage. ``make coverage-ci`` leaves them
-       out (``dv/coverage/ci_skip.list``).
+       no run of its buffered stores, so a data error in the L2 build is not ruled out. Until
+       each is explained these stand in the way of a release. The other three failures of that
+       run were faults of the benches and are mended (test plan, coverage).
+   * - Port gating by the reset level
+     - The port readies and valids are gated by the reset input, so no port is ready in reset
+       even before the reset has reached the flops behind it. No test of ``make test`` fails
+       without the gate, because the simulator starts the registers unknown and the first fall
+       of the reset clears them. Only the Verilator runs of ``make coverage`` from random state
+       need it. The gate also makes ``rst_ni`` a combinational input of these outputs, and the
+       layout has not yet timed that path, since the reset is cut from timing until placement.
    * - Cover points not yet written
      - Six points of the test plan have no cover property yet: a latched kill whose condition
        ends inside the window, rule 3 ignoring a latched kill, rule 3 not ignoring a
@@ -364,7 +347,15 @@ Checks not yet run
        (``ls_copy_i`` and ``ls_upg_o`` meeting a snoop MakeInvalid or MakeUnique, cbo.inval
        in ``LS_COPY_I`` and ``LS_COPY_O``, cbo.clean in ``LS_E``, cbo.zero in ``LS_UPG_S``),
        and nine listed points were hit, so ``dv/coverage/known_uncovered.list`` no longer
-       matches. The five failures are listed under "Failures under Verilator".
+       matches. Two of the five failures are still listed under "Failures under Verilator".
+       That run started every variable at zero, and ``make coverage`` now starts from random
+       state and fails a run with an error line in its log. No full run of ``make coverage-ci``
+       has been made since, so the tests outside the runs named in the test plan have not met
+       either rule.
+   * - Eight-core reset sweeps under Verilator
+     - ``top_reset_sweep_c8`` is back in ``make coverage-ci`` but has not been run under
+       Verilator since its watchers wait for the reset's edges. ``top_reset_sweep_l2_c8`` stays
+       out with the other tests of the eight-core L2 bench. Both pass in the simulator.
    * - Protocol model with merged LR and SC
      - The protocol model has rules for an LR or SC that joins a live read entry. One run of
        it on a single thread was stopped by a 30-minute limit after 3.1 million states without

@@ -816,6 +816,12 @@ load in that cycle, and an APB read offered from the release must end no earlier
 line is I after a reset, the perform record must show each thread's first load served from an
 MSHR line buffer.
 
+The top-level bench checks the ports in every cycle of every reset from the first clock edge
+on, in the simulator and under Verilator: no thread ready, core response, AXI valid, R or B
+ready, or APB ready may be high. The tests wait for the edges of the reset and never for its
+level, because a level wait on the reset made Verilator miss the synchronizer's asynchronous
+clear in that step.
+
 Requirement audit of the register, ECC, maintenance and reset tests
 -------------------------------------------------------------------
 
@@ -1003,7 +1009,13 @@ Coverage
 coverage of ``rtl/`` (the macro models and the checkers are left out) and with the cover
 points, runs each test with its seed, and merges the passing runs with a census of each build.
 A census is ``tsd_top`` built once per build and never clocked, so code that no test reaches
-still counts against the figures. Every variable starts at zero (see :doc:`known_issues`). A
+still counts against the figures. Every variable starts from a random value drawn from the
+test's seed (``+verilator+rand+reset+2``), as the registers do in ``make test``. A reset that
+is already low at time zero gives the flops no edge, so they keep their random values until
+the first clock edge. The benches that check their ports in that cycle (top level, L1, fabric,
+memory port, register block and pipeline) therefore drive the reset high and then low before
+the first edge. Verilator's error limit lets a run go past a failed assertion, so a run whose
+log holds an error line fails even when its summary is clean. A
 known failure of ``dv/known_failures.list`` that fails is named in the log and left out of the
 merge. The report, ``build/cov/report.txt``, gives lines and branches per file, per directory
 and in total, the exclusions of ``dv/coverage_exclusions.txt`` with their reasons, and every
@@ -1080,11 +1092,68 @@ took 1,137 s of processor time, the longest single model 317 s (``tsd_tb_l2_c8``
 them took at least 2,966 s, and the test runs that finished took 2,932 s. On eight cores the
 full list would take about 18 minutes (longest model, then compiling and running spread over
 eight cores), which with the 16 minutes of the other ``make ci`` targets exceeds half an hour.
-``make coverage-ci`` therefore leaves out the eight-core L2 bench, the coherence unit bench
-and the tests that fail under Verilator (``dv/coverage/ci_skip.list`` gives each reason). Its
-runs take 1,866 s of processor time and its longest model 292 s. Taking the compile time as
-proportional to the Verilator time, it is estimated at about 13 minutes, so ``make ci`` should
-take about 29 minutes. This estimate has not been checked on a CI machine.
+``make coverage-ci`` therefore leaves out the eight-core L2 bench (``dv/coverage/ci_skip.list``
+gives each reason). At the time of this estimate it also left out the coherence unit bench and
+the tests that failed under Verilator, and its runs took 1,866 s of processor time and its
+longest model 292 s. Taking the compile time as proportional to the Verilator time, it was
+estimated at about 13 minutes, so ``make ci`` should take about 29 minutes. The coherence
+bench now adds about 5 s of Verilator time and 50 s of compile time. This estimate has not
+been checked on a CI machine.
+
+A test that passes in the simulator and fails under Verilator is a fault until it is explained.
+Three such faults were in the benches and are mended:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - tests
+     - cause and fix
+   * - ``mem_port_s1``, ``mem_port_s7``
+     - The unit bench left the AXI slave's lock, cache, prot and qos inputs unconnected.
+       Verilator tied them to zero and failed every burst, while the simulator saw them
+       floating and never failed. The bench connects them, and the slave compares every
+       attribute with case equality, so a floating one fails in both simulators.
+   * - ``pipe_transit``
+     - Back-to-back requests left a nonblocking deassert of the core valid and the next
+       assert in one time step, which Verilator applied out of order, so the port stayed idle
+       until the global time-out. The bench now writes the port with blocking assignments one
+       step after the clock edge. The test also holds the MSHR model's allocation ready steady,
+       because its latency bounds had failed in the simulator with seeds 7 and 9.
+   * - ``top_reset_sweep_*``
+     - The sweep's watchers waited on the level of the reset in processes forked beside the
+       one that drives it. Verilator then missed the asynchronous clear of the reset
+       synchronizer in that step, and every port behind it stayed ready for one cycle of the
+       reset. The watchers wait for the reset's edges.
+
+The Verilator build of ``tb_coh`` ran past 20 minutes because every test task was called
+from 26 places, and Verilator copies a task body into each call site. The bench now starts
+every test from one call, and verilating it takes about 5 seconds.
+
+From a random start the fabric and L1 benches failed their reset checks in cycle 0, and the
+register block and memory port checkers (``a_reset_ready``, ``a_axi_reset``) failed at the
+first clock edge of the top-level benches, because the flops had seen no reset edge yet. The
+benches now give the reset an edge, and the units gate these outputs by their reset input.
+
+Two runs of ``dv/coverage.sh`` from random state, each on a part of ``dv/tests.list``, were
+made on this tree with 2 jobs. Their coverage figures cover only those parts and are not given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - tests
+     - result
+   * - every test outside the top level (68), with ``top_smoke_c2``,
+       ``top_reset_mid_c2``, ``top_reset_sweep_c2``, ``top_reset_sweep_l2_c2`` and
+       ``top_random_atomics_l2_c2``
+     - The ``amo``, ``coh``, ``fabric_reset_x``, ``l2_bank``, ``lib``, ``mem_port`` and
+       ``pipe`` tests and ``apb_regs`` passed (34). The fabric and L1 benches and the five
+       top-level tests failed on their reset checks at the first clock edge, which led to the
+       changes above.
+   * - the fabric and L1 tests (32), ``mem_port_s1``, ``mem_port_s7``, ``apb_regs`` and the
+       five top-level tests, after those changes
+     - all 41 passed, with no error line in any log
 
 Verilator places coverage points only on procedural statements and on the arms of ``if``,
 ``case`` and ``?:``, so continuous assignments are not counted and the figures cover about
