@@ -1148,10 +1148,10 @@ made on this tree with 2 jobs. Their coverage figures cover only those parts and
        ``top_reset_mid_c2``, ``top_reset_sweep_c2``, ``top_reset_sweep_l2_c2`` and
        ``top_random_atomics_l2_c2``
      - 39 passed, among them every ``amo``, ``coh``, ``l2_bank``, ``lib``, ``mem_port`` and
-       ``pipe`` test. 34 failed on their reset checks at the first clock edge: 29 of the 32
+       ``pipe`` test. 34 failed on their reset checks at the first clock edge: 26 of the 29
        L1 tests, ``fabric``, ``fabric_s2``, ``fabric_s3`` and the five top-level tests. Whether
        a test failed depended on the random start of its seed. This led to the changes above.
-   * - the fabric and L1 tests (32), ``mem_port_s1``, ``mem_port_s7``, ``apb_regs`` and the
+   * - the fabric and L1 tests (33), ``mem_port_s1``, ``mem_port_s7``, ``apb_regs`` and the
        five top-level tests, after those changes
      - all 41 passed, with no error line in any log
 
