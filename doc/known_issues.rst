@@ -314,8 +314,9 @@ Weaknesses not yet mended
    * - Same-step writes in the benches
      - Verilator applied two nonblocking writes of one signal from one process in one time step
        out of order in the pipeline bench. Only that bench and the reset waits of the top-level
-       tests were searched for such writes and for level waits on a reset. The other benches
-       pass under Verilator from random state, but were not read for the pattern.
+       tests were searched for such writes and for level waits on a reset. The other unit
+       benches pass under Verilator from random state, and the top-level bench in the five tests
+       that the test plan names, but none of them was read for the pattern.
    * - Port gating by the reset level
      - The port readies and valids are gated by the reset input, so no port is ready in reset
        even before the reset has reached the flops behind it. No test of ``make test`` fails
