@@ -389,35 +389,19 @@ Weaknesses not yet mended
    * - Line coverage of assignments
      - Verilator counts procedural statements only, so continuous assignments are not in the
        line figures of ``make coverage``.
-   * - Coverage runs from zeros
-     - ``make coverage`` starts every variable at zero. From Verilator's random two-state start,
-       a reset synchronizer output that starts low gives no falling edge, so flops with an
-       asynchronous reset keep their random value until the first clock edge and the register
-       block checker's ``a_reset_ready`` fails in that cycle (``top_smoke_c2``, seed 1). The
-       tests of ``make test`` start from random state in the simulator, where they pass.
-   * - ``top_random_atomics_l2_c2`` left out of ``make coverage-ci``
-     - Under Verilator this test once failed at cycle 1716 with a ReadShared whose data
-       differed from the line at its commit. That was the L2 keeping its stale copy after a
-       CleanShared with an L1 owner, since mended. On the final tree it passes under Verilator
-       in a run of ``dv/coverage.sh`` on that test alone, but ``dv/coverage/ci_skip.list``
-       still leaves it out of ``make coverage-ci``.
-   * - Failures under Verilator
-     - In the clean-clone run of ``make coverage-ci`` (every variable starting at zero), three
-       tests that pass in the simulator failed under Verilator and were not investigated.
-       ``mem_port_s1`` and ``mem_port_s7``: the bench saw AXI bursts "not one line" at cycle
-       274. ``pipe_transit``: the bench's global time-out. Until each is explained these stand
-       in the way of a release.
-   * - Reset sweep under Verilator
-     - In ``make coverage`` the four ``top_reset_sweep`` tests fail at the first reset under
-       traffic (cycle 504 at two cores, 375 at eight): a core port is ready or responds, the
-       AXI master is ready for R or B, or the APB port is ready while in reset. They pass in the
-       simulator. The cause, Verilator's model of the asynchronous reset or the RTL, was not
-       found. ``make coverage`` fails on them and ``make coverage-ci`` leaves them out.
-   * - Coherence unit bench under Verilator
-     - The Verilator build of ``tb_coh`` had not finished after more than 20 minutes of
-       processor time and was stopped, so ``coh_unit``, ``coh_random_s1`` and
-       ``coh_random_s2`` have not been run under coverage. ``make coverage-ci`` leaves them
-       out (``dv/coverage/ci_skip.list``).
+   * - Same-step writes in the benches
+     - Verilator applied two nonblocking writes of one signal from one process in one time step
+       out of order in the pipeline bench. Only that bench and the reset waits of the top-level
+       tests were searched for such writes and for level waits on a reset. The other unit
+       benches pass under Verilator from random state, and the top-level bench in the five tests
+       that the test plan names, but none of them was read for the pattern.
+   * - Port gating by the reset level
+     - The port readies and valids are gated by the reset input, so no port is ready in reset
+       even before the reset has reached the flops behind it. No test of ``make test`` fails
+       without the gate, because the simulator starts the registers unknown and the first fall
+       of the reset clears them. Only the Verilator runs of ``make coverage`` from random state
+       need it. The gate also makes ``rst_ni`` a combinational input of these outputs, and the
+       layout has not yet timed that path, since the reset is cut from timing until placement.
    * - Cover points sampled at two cores
      - ``tsd_bus_fabric_cover.every_source_offers_beat`` asks for a beat from every L1 and the
        memory side in one cycle, which is 3 sources in a two-core bench and 9 in an
@@ -440,7 +424,7 @@ Checks not yet run
        (``ls_copy_i`` and ``ls_upg_o`` meeting a snoop MakeInvalid or MakeUnique, cbo.inval
        in ``LS_COPY_I`` and ``LS_COPY_O``, cbo.clean in ``LS_E``, cbo.zero in ``LS_UPG_S``),
        and nine listed points were hit, so ``dv/coverage/known_uncovered.list`` no longer
-       matches. The failures still open are listed under "Failures under Verilator". That run
+       matches. The failures of that run are explained and mended. That run
        counted the covergroups of one L1 only (see the test plan's cover points). With every
        instance counted and the cover-point tests added, the list was rebuilt from three runs
        of ``dv/coverage.sh``, one per bench: the two-core bus-only bench (all 64 of its tests
@@ -451,6 +435,10 @@ Checks not yet run
        on ``LS_UPG_O``, which the earlier full run hit, and they cover 4,291 of 4,326 lines
        (99.2%) and 1,627 of 1,658 branches (98.1%). The full suite was not run again, so
        ``make coverage-ci`` is not yet shown to pass.
+   * - Eight-core reset sweeps under Verilator
+     - ``top_reset_sweep_c8`` is back in ``make coverage-ci`` but has not been run under
+       Verilator since its watchers wait for the reset's edges. ``top_reset_sweep_l2_c8`` stays
+       out with the other tests of the eight-core L2 bench. Both pass in the simulator.
    * - Protocol model with merged LR and SC
      - The protocol model has rules for an LR or SC that joins a live read entry. One run of
        it on a single thread was stopped by a 30-minute limit after 3.1 million states without

@@ -20,7 +20,7 @@ TSD_FILES_tsd_mem_port   = $(addprefix $(TSD_ROOT)/rtl/,tsd_pkg.sv common/tsd_fi
   common/tsd_ram_1r1w.sv mem/tsd_axi_read.sv mem/tsd_axi_write.sv mem/tsd_slot_rsv.sv \
   mem/tsd_mem_port.sv)
 TSD_FILES_tsd_apb_regs   = $(addprefix $(TSD_ROOT)/rtl/,tsd_pkg.sv mem/tsd_err_log.sv \
-  mem/tsd_maint.sv mem/tsd_apb_regs.sv)
+  mem/tsd_maint.sv mem/tsd_apb_inj.sv mem/tsd_apb_regs.sv)
 
 # Units of the two blocks that are laid out unit by unit, each read with its block's files
 TSD_L1_UNITS = tsd_core_port tsd_tag_pipe tsd_data_array tsd_mshr_file tsd_mshr_waiters \

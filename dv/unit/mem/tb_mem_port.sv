@@ -212,6 +212,10 @@ module tb_mem_port;
     .awlen_i  (awlen),
     .awsize_i (awsize),
     .awburst_i(awburst),
+    .awlock_i (awlock),
+    .awcache_i(awcache),
+    .awprot_i (awprot),
+    .awqos_i  (awqos),
     .awvalid_i(awvalid),
     .awready_o(awready),
     .wdata_i  (wdata),
@@ -229,6 +233,10 @@ module tb_mem_port;
     .arlen_i  (arlen),
     .arsize_i (arsize),
     .arburst_i(arburst),
+    .arlock_i (arlock),
+    .arcache_i(arcache),
+    .arprot_i (arprot),
+    .arqos_i  (arqos),
     .arvalid_i(arvalid),
     .arready_o(arready),
     .rid_o    (rid),
@@ -705,7 +713,11 @@ module tb_mem_port;
     axi_gap_pct    = 20;
     axi_interleave = 1'b1;
     quiet          = 1'b1;
-    rst_n          = 1'b0;
+
+    // Start high and fall before the first clock edge, so the asynchronous resets see an edge
+    // from a random start
+    rst_n          = 1'b1;
+    #0.5;
     reset_all();
 
     // Random traffic with errors, backpressure and interleaved read data
