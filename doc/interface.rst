@@ -649,7 +649,25 @@ Maintenance engine
 Writing ``START`` as one with the operation fields in the same write starts the operation and
 sets ``BUSY`` in the next cycle. ``BUSY`` falls and ``DONE`` (with ``ERR_STATUS.MAINT_DONE``) is
 set in the same cycle when the operation has finished. The behaviour of each operation, and
-its outcome where it meets core traffic, is in the specification's maintenance section.
+its outcome where it meets core traffic, is in the specification's maintenance section. A
+``CLEAN`` or ``FLUSH`` of whole caches is complete only on a quiet system (see "Cleaning
+whole caches" below).
+
+Cleaning whole caches
+~~~~~~~~~~~~~~~~~~~~~
+
+Each L1 walks its own lines, and the walks of different L1s do not see each other. A dirty
+line that moves by a cache-to-cache transfer during the operation, from an L1 whose walk has
+not reached it into an L1 whose walk has already passed it, is cleaned by neither walk. This
+holds for ``SCOPE`` L1 and ``SCOPE`` ALL, with or without the L2.
+
+Before you start ``CLEAN`` or ``FLUSH`` of whole caches and rely on memory afterwards, you must
+quiesce every other core: stop its stores and let it complete a fence, so that every store
+has performed. Then write ``START`` and wait for ``DONE``. This is the same rule as for
+set-and-way cache operations on other processors. Without it, memory after ``DONE`` is at
+least as new as the last store before ``START`` only for lines whose dirty data stayed in one
+L1. The one-line operations (``SCOPE`` LINE) and the CBOs are coherent and need no quiet
+system.
 
 Inside the subsystem the register block drives a ``maint_req_t`` (``start``, ``op``,
 ``one_line``, ``line``) into every L1 (``regs_l1_maint_i``) and every L2 bank. ``start`` is a
@@ -935,6 +953,17 @@ Where requests meet
    * - a cbo.clean or cbo.flush and this cache's own dirty copy of the line
      - the copy is supplied to memory at the CBO's commit, and the CBO answers after the
        memory side's acknowledgment
+   * - a cbo.clean and this cache's own dirty copy of the line, after the copy
+     - the line stays valid and is clean: E when no other cache answered shared at the commit,
+       else S. It is not written to memory again until a new store makes it dirty
+   * - a thread's reservation and a cbo.flush or cbo.inval of its line from this core,
+       its own thread included
+     - the CBO's commit clears every reservation on the line in this L1, so a following SC
+       fails (answers 1) and writes nothing. A cbo.clean keeps the line and the reservation
+   * - an rl operation and the thread's sticky store error
+     - the operation answers ``RSP_ERROR`` for the earlier dropped store and still performs its
+       own access. An rl store writes its data, and an rl AMO, LR or SC acts and returns its
+       data as with ``RSP_OKAY``
    * - a CBO and a victim entry of its line in this cache
      - the CBO waits until the entry is freed
    * - two cores, requests to one line in one cycle

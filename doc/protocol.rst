@@ -63,8 +63,9 @@ transient. A transient state always has an entry behind it: an MSHR for ``LS_FIL
    * - ``LS_COPY_O``
      - yes
      - no
-     - Copyback in flight, final state O (or ``LS_UPG_O`` when an upgrade is pending). The row
-       pair is being copied into the supply entry.
+     - Copyback in flight, final state O (or ``LS_UPG_O`` when an upgrade is pending), or E or
+       S after this cache's own CleanShared. The row pair is being copied into the supply
+       entry.
    * - ``LS_COPY_I``
      - yes
      - no
@@ -438,12 +439,15 @@ The requester's own side of the commit:
        acknowledgment on the completion channel.
    * - CleanShared
      - An O or M line of the requester itself goes to ``LS_COPY_O`` and is supplied from its own
-       supply entry. With an owner anywhere, the data goes to the memory side and the MSHR
+       supply entry. Its final state is clean: S if any other agent answered shared, else E
+       (M always ends E). With an owner anywhere, the data goes to the memory side and the MSHR
        waits for the completion. Without an owner the CBO completes at the commit.
    * - CleanInvalid
-     - As CleanShared, but every copy ends in I, the requester's included.
+     - As CleanShared, but every copy ends in I, the requester's included, and every
+       reservation on the line in the requester's L1 is cleared.
    * - MakeInvalid
-     - Every copy ends in I, the requester's included. No data. Completes at the commit.
+     - Every copy ends in I, the requester's included, and every reservation on the line in
+       the requester's L1 is cleared. No data. Completes at the commit.
 
 A transaction that moves no data (Upgrade, MakeUnique, MakeInvalid, BackInvalidate without a
 dirty copy, and a CBO without an owner) frees its ID at the commit. One that moves data frees

@@ -305,6 +305,12 @@ a line of this cache's own CBO. It is never used by victims, so a supplier never
 victim to drain. While it is busy, a command that would need a supply from this cache is
 killed at T+3 (design review DR-09).
 
+After the copy for this cache's own cbo.clean the line is clean, because memory now holds it.
+An M line becomes E. An O line becomes S when another cache answered shared at the commit,
+and E otherwise. The line is therefore not written back again until a new store makes it
+dirty. The state is chosen at the commit from the commit's shared bit and written when the
+copy has been read, as for any supply.
+
 Atomics unit
 ------------
 
@@ -344,7 +350,9 @@ reservation.
 LR fetches the line unique and sets the thread's reservation. An LR served as an MSHR target
 sets it in A2 and opens its window in A1, exactly as an LR that hits. The reservation is cleared
 by the thread's SC, by another thread's store, AMO, SC or cbo.zero to the line, by a snoop that
-invalidates the line, and by eviction. After an LR responds, the line is protected by a
+invalidates the line, by the commit of a cbo.flush or cbo.inval of the line from any thread of
+this core (the thread's own included), and by eviction. Every reservation on the line ends
+together, since each of these takes the line away or writes it. After an LR responds, the line is protected by a
 forward-progress window of ``LRSC_WINDOW`` cycles (128 after reset). During the window every
 snoop to the line is killed, ReadShared included, other local threads' stores, AMOs and CBOs to
 it replay, and it cannot be evicted. An SC inside the window therefore always completes in the
@@ -882,7 +890,7 @@ names a line that another way of the set now holds:
      - I, no bus transaction
    * - M, O
      - I, dirty data discarded, no bus transaction
-     - as ``cbo.clean`` of the line issued by this L1
+     - as ``cbo.clean`` of the line issued by this L1, which leaves it E or S
      - as ``cbo.flush`` of the line issued by this L1
    * - transient, held by an LR/SC window, with an MSHR of its own or in the snoop window
      - the pass replays until the line is stable
@@ -1091,7 +1099,10 @@ Errors
        I. Store targets are dropped, their entries freed, ``ERR_STORE_DROP`` is logged with the
        address, and the thread's sticky store-error flag is set.
    * - sticky store error
-     - the thread's next fence or rl operation answers ``RSP_ERROR`` and clears the flag
+     - the thread's next fence or rl operation answers ``RSP_ERROR`` and clears the flag. The
+       error belongs to the dropped store, so the rl operation still performs its own access:
+       an rl store writes its data, and an rl AMO, LR or SC acts and returns its data as it
+       would with ``RSP_OKAY``
    * - SLVERR or DECERR on a write
      - logged, no response
    * - correctable ECC error on an L1 pipeline read
