@@ -189,8 +189,10 @@ module tsd_ref_model
         if (writer.exists(line) && (writer[line] == commit_event.src)) writer.delete(line);
       end
       CMD_CLEAN_SHARED: begin
-        // An M holder goes to O, an E holder keeps E
-        if (commit_event.owner) writer.delete(line);
+        // Another M holder goes to O. The requester's own copy ends E when no other cache
+        // answered shared, else S.
+        if (commit_event.shared) writer.delete(line);
+        else writer[line] = commit_event.src;
       end
       default: begin
         writer.delete(line);
@@ -261,11 +263,6 @@ module tsd_ref_model
                ));
         end
       end
-    end
-    if ((taken.cmd == CMD_CLEAN_SHARED) && writer.exists(
-            taken.line
-        ) && (writer[taken.line] == taken.src)) begin
-      writer.delete(taken.line);
     end
     if (beat_event.beat) snapshot[beat_event.tid].valid = 1'b0;
   endfunction

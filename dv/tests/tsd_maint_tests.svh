@@ -57,9 +57,14 @@
   logic [63:0] later_values[longint unsigned][$];
   bit watching_stores = 1'b0;
 
+  bit logging_before_watch;
+
   task automatic watch_stores();
     start_image = u_model.shadow;
     later_values.delete();
+    logging_before_watch = log_events;
+    event_log.delete();
+    log_events = 1'b1;
     watching_stores = 1'b1;
     fork
       while (watching_stores) begin
@@ -76,18 +81,33 @@
   endtask
 
   // After a clean or flush of everything, every byte of memory holds its value at the start
-  // or one that a store wrote after it
+  // or one that a store wrote after it. A line whose dirty data may have moved to another L1
+  // during the operation is left out, because the walks can miss it. A ReadUnique with an owner
+  // or any Upgrade moves it.
   task automatic check_memory_not_older(string what);
     int unsigned mismatches;
     int unsigned words;
+    bit moved[longint unsigned];
     watching_stores = 1'b0;
     mismatches = 0;
     words = 0;
+    foreach (event_log[index]) begin
+      log_rec_t record;
+      record = event_log[index];
+      if ((record.kind != LogCommit) || record.commit.killed) continue;
+      if (((record.commit.cmd == CMD_READ_UNIQUE) && record.commit.owner) ||
+          (record.commit.cmd == CMD_UPGRADE)) begin
+        moved[record.line] = 1'b1;
+      end
+    end
+    log_events = logging_before_watch;
+    event_log.delete();
     foreach (u_model.shadow[word]) begin
       logic [63:0] seen;
       logic [63:0] start_value;
       logic [7:0] lost;
       if (shadow_poison.exists(word) && shadow_poison[word]) continue;
+      if (moved.exists(word / WordsPerLine)) continue;
       seen = memory_word(word);
       start_value = start_image.exists(word) ? start_image[word] : initial_word(word);
       lost = u_model.unknown_bytes(word);
@@ -113,8 +133,9 @@
       end
     end
     checks++;
-    $display("[%0d] maint: %s, %0d words of memory at least as new as at the start", cycle, what,
-             words);
+    $display("[%0d] maint: %s, %0d words of memory at least as new as at the start, %0d lines moved and not checked",
+             cycle, what, words, moved.num());
+    expect_true(words > 0, $sformatf("%s: no word of memory was checked", what));
   endtask
 
   // A line clean or flush acts as the CBO of its target L1: that L1 committed CleanShared or
@@ -369,6 +390,14 @@
       for (int index = 0; index < Ways; index++) begin
         way_of[index] = walk_clean_way[lines[index]];
       end
+
+      // Dirty the set again, since the clean left every line clean. The victim goes first, so
+      // the touches below still decide the replacement order.
+      for (int index = Ways - 1; index >= 0; index--) begin
+        push_script(0, 0, make_req(OP_STORE, line_addr(lines[index]), 8'hff, {$urandom, $urandom}));
+      end
+      push_script(0, 0, make_fence(4'b0011, 4'b0011));
+      wait_idle("dirty the set again");
 
       // Touch the victim's sibling, then the other half, so that lines[Ways-1] is the victim
       victim_way = way_of[Ways-1];

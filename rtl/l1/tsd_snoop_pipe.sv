@@ -13,7 +13,7 @@ module tsd_snoop_pipe
 
   // Bus broadcasts and snoop response
   input  bus_snoop_t                          bus_l1_snoop_i,
-  // Shared and owner of a commit are not read here
+  // The owner bit of a commit is not read here
   /* verilator lint_off UNUSEDSIGNAL */
   input  bus_commit_t                         bus_l1_commit_i,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -56,6 +56,7 @@ module tsd_snoop_pipe
     logic                 change;
     line_state_e          next;
     logic                 supply;
+    logic                 own_clean;
     line_state_e          final_state;
   } snoop_dec_t;
 
@@ -71,6 +72,7 @@ module tsd_snoop_pipe
     logic                 change;
     line_state_e          next;
     logic                 supply;
+    logic                 own_clean;
     line_state_e          final_state;
   } snoop_s2_t;
 
@@ -107,6 +109,7 @@ module tsd_snoop_pipe
   snoop_dec_t                   s4_q;
   logic                         commit_hit_s4;
   l1_state_wr_t                 commit_wr;
+  line_state_e                  final_state_s4;
   final_wr_t                    final_q;
 
   // Duplicate tags, written with the processor copy
@@ -247,7 +250,8 @@ module tsd_snoop_pipe
             s2_d.owner       = 1'b1;
             s2_d.change      = 1'b1;
             s2_d.next        = (snoop_s1_q.cmd == CMD_CLEAN_SHARED) ? LS_COPY_O : LS_COPY_I;
-            s2_d.final_state = (snoop_s1_q.cmd == CMD_CLEAN_SHARED) ? LS_O : LS_I;
+            s2_d.final_state = LS_I;
+            s2_d.own_clean   = snoop_s1_q.cmd == CMD_CLEAN_SHARED;
           end
         end
         LS_E, LS_S: begin
@@ -295,6 +299,7 @@ module tsd_snoop_pipe
       s3_q.change      <= s2_q.valid && !kill_s2 && s2_q.change;
       s3_q.next        <= s2_q.next;
       s3_q.supply      <= s2_q.valid && !kill_s2 && s2_q.supply;
+      s3_q.own_clean   <= s2_q.own_clean;
       s3_q.final_state <= s2_q.final_state;
 
       s4_q <= s3_q;
@@ -343,6 +348,11 @@ module tsd_snoop_pipe
     sp_wb_supply_o.tid   = s4_q.tid;
   end
 
+  // Leave a line clean after this cache's own cbo.clean has copied it to memory. Another
+  // cache that answered shared at the commit still holds it, so the line can only be S then.
+  assign final_state_s4 = !s4_q.own_clean        ? s4_q.final_state :
+                          bus_l1_commit_i.shared ? LS_S : LS_E;
+
   // Hold the final state until the copy is done and the write port is free
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -352,7 +362,7 @@ module tsd_snoop_pipe
       final_q.ready <= 1'b0;
       final_q.set   <= sp_wb_supply_o.set;
       final_q.way   <= sp_wb_supply_o.way;
-      final_q.state <= s4_q.final_state;
+      final_q.state <= final_state_s4;
     end else if (final_q.valid && (final_q.ready || wb_sp_supply_done_i) && !commit_wr.valid) begin
       final_q.valid <= 1'b0;
       final_q.ready <= 1'b0;
