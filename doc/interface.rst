@@ -663,7 +663,8 @@ holds for ``SCOPE`` L1 and ``SCOPE`` ALL, with or without the L2.
 
 Before you start ``CLEAN`` or ``FLUSH`` of whole caches and rely on memory afterwards, you must
 quiesce every other core: stop its stores and let it complete a fence, so that every store
-has performed. Then write ``START`` and wait for ``DONE``. This is the same rule as for
+has performed. The core that writes ``START`` completes a fence of its own first as well. Then
+write ``START`` and wait for ``DONE``. This is the same rule as for
 set-and-way cache operations on other processors. Without it, memory after ``DONE`` is at
 least as new as the last store before ``START`` only for lines whose dirty data stayed in one
 L1. The one-line operations (``SCOPE`` LINE) and the CBOs are coherent and need no quiet

@@ -203,19 +203,21 @@ Weaknesses not yet mended
        the back. The
        count of 24 is asserted in every simulation, but ``P`` in cycles is checked only by
        ``top_maint_stream_c2`` and ``top_maint_stream_c8`` and is not proved.
-   * - Repeated cleans of one line by a walk
-     - A line stays O after this L1's own CleanShared has written it to memory, so a walk that
-       goes back to an earlier position after a replay cleans such a line again. A trace of
-       ``top_maint_miss_behind_c2`` showed up to three walk MSHRs allocated for one line
-       in one walk. The data is correct, but the walk takes longer and uses more bus cycles.
+   * - Another cache's dirty line after a clean
+     - A line that this L1's own cbo.clean wrote to memory now ends E or S. A line that another
+       L1 held M or O when the CleanShared committed is supplied to memory but still ends O,
+       as the commit table says, so it is written back once more at its eviction. The data is
+       correct, but the write is not needed. Ending it in S would need a third final state for
+       the copy of a supply.
    * - Dirty lines that move during a clean of everything
      - By design (specification, maintenance): under core traffic a dirty line that moves
        from an L1 whose walk has not reached it into one whose walk has passed it is cleaned
        by neither walk, so memory can be older than a store that performed before ``START``.
        A verification run of ``CLEAN`` with ``SCOPE`` ALL under random traffic showed it (two
-       L1s, seed 1). Closing it needs either a mark on lines that were dirty at ``START``,
-       carried with the data on a transfer, or a supplier that writes the line to memory as
-       it hands it on, ordered before any later write of the line.
+       L1s, seed 1). The interface makes quiet cores a rule for software ("Cleaning whole
+       caches"). Closing it in hardware needs either a mark on lines that were dirty at
+       ``START``, carried with the data on a transfer, or a supplier that writes the line to
+       memory as it hands it on, ordered before any later write of the line.
    * - Two data transactions to one line at the memory side
      - Before the last fixes, ``top_random_atomics_c2`` and ``top_maint_c2`` saw a second AXI
        write burst to a line while the first was outstanding: an L1's own WriteBack of a line
@@ -268,9 +270,13 @@ Weaknesses not yet mended
        their window. A failed SC whose reservation was gone at its acceptance is checked for
        no bus request only while no other request of its core on the line is in flight, which
        holds 107 of 375 failed SCs (``make test``, ``top_random_amo_lrsc_c8``). The
-       specification does not say whether a thread's own cbo.flush or cbo.inval clears its
-       reservation, whether a core's own line stays dirty after its cbo.clean, or whether an
-       rl store that answers with the sticky error still writes.
+       reference model does not count a cbo.flush or cbo.inval of the thread's own core among
+       the events that must fail an SC. Only ``top_own_cbo_resv_*`` checks that rule.
+   * - rl operations behind a dropped store
+     - An rl store that reports the sticky store error is shown to write
+       (``top_release_after_error_*``). The same rule for an rl AMO, LR or SC is met by
+       construction, because only the response status is changed, but no directed test
+       shows it.
    * - Error-log saturation
      - ``top_err_saturate_*`` saturate only ``LOG_COUNT.UNCORRECTABLE`` of L1 0. The
        ``CORRECTED`` count needs 65,536 corrected reads, and a corrected row is written back,
@@ -281,7 +287,9 @@ Weaknesses not yet mended
        write of ``ERR_IRQ_EN`` or ``ERR_STATUS``. The lag after an error event is not checked.
    * - Maintenance effect under traffic
      - Under traffic only the clean and flush of everything and of one line are checked for
-       their effect on memory (``top_maint_traffic_*``). The one-L1 operations are checked for
+       their effect on memory (``top_maint_traffic_*``). The check of everything leaves out
+       each line that a ReadUnique with an owner or an Upgrade touched during the operation
+       (7 and 8 lines in ``top_maint_traffic_c2``), since those may have moved between L1s. The one-L1 operations are checked for
        their effect only without traffic (``top_maint_ops_*``).
    * - Full MSHR entry at the ports
      - A pass that meets an entry with four targets waits for that MSHR's install rather than

@@ -511,6 +511,26 @@ compares each lock's counter with the number of acquisitions.
        back and the next load reads memory; cbo.inval drops a dirty copy and the next load
        returns memory's older value; cbo.zero issues MakeUnique, reads nothing and every
        core then reads zero. Each clean and flush must answer after the BRESP of its line.
+   * - ``top_own_cbo_resv_c2``, ``top_own_cbo_resv_l2_c2``
+     - one thread runs LR, a CBO and an SC on one line, on a clean or a dirty line, in twelve
+       rounds over both cores and all threads. The CBO must commit after the LR's answer and
+       answer before the SC. After cbo.flush or cbo.inval the SC must answer 1, leave no
+       perform event and go to the bus no more, and the other core must not read its data.
+       After cbo.clean the SC must succeed and the other core must read its data. All eight
+       failures and all four successes are required.
+   * - ``top_clean_stays_clean_c2``, ``top_clean_stays_clean_l2_c2``
+     - a core cleans its own line held M, held O with a sharer left, and held O after the
+       sharer dropped its copy. The CleanShared must commit with owner set and shared set only
+       in the second case, and the line must reach AXI exactly once. Six rounds then evict the
+       line with no store: no WriteBack of the core may commit and no further AXI write may
+       reach the line. Six rounds store first: the store to the E line must not go to the bus
+       (the S line must upgrade), and the eviction must commit a WriteBack (and one AXI write
+       in the bus-only build). Every round must then refetch the line over the bus.
+   * - ``top_release_after_error_c2``, ``top_release_after_error_l2_c2``
+     - a store to a DECERR line is dropped, and an rl store of the same thread to another line
+       follows. The rl store must answer ``RSP_ERROR``, leave a perform event, and the other
+       core must load its data. The next fence must answer ``RSP_OKAY``. All eight rounds must
+       write.
 
 Targets
 -------
@@ -728,6 +748,9 @@ model's, and after the flush each load of a sample of lines must read memory.
 sequence and also check memory after the clean and the flush of everything under traffic.
 From the start of the operation the bench records every value the model gives each word, and
 at ``DONE`` every byte of AXI memory must hold its value at the start or a later one. A line
+whose dirty data may have moved to another L1 during the operation (a committed ReadUnique
+with an owner, or any committed Upgrade) is left out and counted, because the walks can miss
+it (specification, maintenance section). A line
 clean or flush under traffic must have committed CleanShared or CleanInvalid from its target
 L1 after the start, and memory must hold the line as it stood at that commit unless a later
 write-back superseded it, as for a thread's CBO.
@@ -990,8 +1013,9 @@ run with ``top_random_c2_s1``:
 ``top_maint_miss_behind_c2`` aims a core miss at the cycle in which a walk pass of its set
 takes an MSHR for a dirty line. Only a walk pass can have a pass right behind it in S1, since
 nothing follows a thread's CBO directly. Each of 14 rounds dirties the four ways of set 4,
-cleans L1 0 once to learn each line's way from the walk monitor, touches the lines so that the
-last one is the pseudo-LRU victim, and cleans again with a miss to the set offered at one walk
+cleans L1 0 once to learn each line's way from the walk monitor, stores to the four lines
+again (the clean left them clean), touches the lines so that the last one is the pseudo-LRU
+victim, and cleans again with a miss to the set offered at one walk
 position of a sweep. The test fails unless a core pass was in S1 while a walk pass of its set
 took an MSHR. In seed 1 that happened 4 times. In round 10 the miss was behind the walk pass
 of the victim line itself, and it found every way of the set held by a CBO, because the MSHR

@@ -365,3 +365,254 @@
     expect_true(merged[2] > 0, "no LR merged into another thread's MSHR");
     log_events = 1'b0;
   endtask
+
+  // A thread's own cbo.flush or cbo.inval ends its reservation, so the SC after it fails
+  // without a bus request. A cbo.clean between them keeps the reservation, and the SC writes.
+  task automatic test_own_cbo_resv();
+    core_op_e cbo_ops[3];
+    bus_cmd_e cbo_cmds[3];
+    int unsigned cleared;
+    int unsigned kept;
+    cbo_ops  = '{OP_CBO_FLUSH, OP_CBO_INVAL, OP_CBO_CLEAN};
+    cbo_cmds = '{CMD_CLEAN_INVALID, CMD_MAKE_INVALID, CMD_CLEAN_SHARED};
+    atomics_built = 1'b1;
+    log_events = 1'b1;
+    cleared = 0;
+    kept = 0;
+    for (int round = 0; round < 12; round++) begin
+      int unsigned core;
+      int unsigned thread;
+      int unsigned gid;
+      int unsigned choice;
+      longint unsigned line;
+      logic [63:0] sc_data;
+      logic [63:0] data;
+      rsp_status_e status;
+      longint lr_answer;
+      longint cbo_commit;
+      longint cbo_answer;
+      longint sc_answer;
+      bit sc_failed;
+      core  = round % 2;
+      thread = (round / 2) % ThreadsPerCore;
+      gid = core * ThreadsPerCore + thread;
+      choice = round % 3;
+      line = (SharedBase >> OffsetW) + 2400 + round;
+      sc_data = 64'h0c0b_0000_0000_0000 + round;
+
+      // Dirty the line first in half of the rounds, so the CBO has data to move
+      if (round % 4 >= 2) begin
+        push_op(core, thread, OP_STORE, line, 2, {$urandom, $urandom});
+        push_script(core, thread, make_fence(4'b0011, 4'b0011));
+        wait_idle("dirty the line");
+      end
+      event_log.delete();
+      push_op(core, thread, OP_LR, line, 0);
+      push_op(core, thread, cbo_ops[choice], line, 0);
+      push_op(core, thread, OP_SC, line, 0, sc_data);
+      wait_idle("LR, CBO and SC of one thread");
+      dump_log($sformatf("own CBO round %0d", round));
+
+      // Check the CBO committed after the LR's answer and answered before the SC
+      lr_answer  = first_event(LogResponse, gid, OP_LR, line, -1);
+      cbo_commit = find_event(LogCommit, line, core, cbo_cmds[choice], 0, lr_answer);
+      cbo_answer = first_event(LogResponse, gid, cbo_ops[choice], line, -1);
+      sc_answer  = first_event(LogResponse, gid, OP_SC, line, -1);
+      expect_true((lr_answer >= 0) && (cbo_commit > lr_answer) && (cbo_answer >= cbo_commit) &&
+                  (sc_answer > cbo_answer), $sformatf(
+                  "round %0d: LR answered at %0d, %s committed at %0d and answered at %0d, SC answered at %0d",
+                  round, lr_answer, cbo_cmds[choice].name(), cbo_commit, cbo_answer, sc_answer));
+      expect_true(find_response(gid, OP_SC, line, data, status) && (status == RSP_OKAY),
+                  $sformatf("round %0d: the SC after %s did not answer OKAY", round,
+                            cbo_ops[choice].name()));
+      sc_failed = data == 64'd1;
+
+      // Check the outcome the reservation rules give
+      if (choice == 2) begin
+        expect_true(!sc_failed && (first_event(LogPerfRecord, gid, OP_SC, line, -1) >= 0),
+                    $sformatf("round %0d: the SC after cbo.clean failed", round));
+        if (!sc_failed) kept++;
+      end else begin
+        expect_true(sc_failed && (first_event(LogPerfRecord, gid, OP_SC, line, -1) < 0),
+                    $sformatf("round %0d: the SC after %s succeeded", round,
+                              cbo_ops[choice].name()));
+        expect_true(count_commits_cmd(line, core, -1, -1, cbo_answer) == 0, $sformatf(
+                    "round %0d: the failed SC after %s went to the bus", round,
+                    cbo_ops[choice].name()));
+        if (sc_failed) cleared++;
+      end
+
+      // Read the word back from the other core
+      event_log.delete();
+      push_op(1 - core, thread, OP_LOAD, line, 0);
+      wait_idle("read the SC's word");
+      if (find_response((1 - core) * ThreadsPerCore + thread, OP_LOAD, line, data, status)) begin
+        expect_true((data == sc_data) == (choice == 2), $sformatf(
+                    "round %0d: the word reads 0x%016x after the SC of 0x%016x", round, data,
+                    sc_data));
+      end
+    end
+    $display("corner: own cbo.flush or cbo.inval failed the SC in %0d of 8 rounds, own cbo.clean kept it in %0d of 4",
+             cleared, kept);
+    expect_true((cleared == 8) && (kept == 4), "an own CBO did not act on the reservation as stated");
+    log_events = 1'b0;
+  endtask
+
+  // Commit record of the first CleanShared of a core on a line, killed or not
+  function automatic bit clean_commit(longint unsigned line, int unsigned core,
+                                      output bus_commit_t commit);
+    foreach (event_log[index]) begin
+      if ((event_log[index].kind == LogCommit) && (event_log[index].line == line) &&
+          !event_log[index].commit.killed && (event_log[index].commit.src == AgentW'(core)) &&
+          (event_log[index].commit.cmd == CMD_CLEAN_SHARED)) begin
+        commit = event_log[index].commit;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int unsigned writes_of(longint unsigned line);
+    return axi_writes_of_line.exists(line) ? axi_writes_of_line[line] : 0;
+  endfunction
+
+  // A line that this L1 cleaned ends E or S and is not written again until a new store. Kinds:
+  // 0 the cleaner held M, 1 it held O with a sharer left, 2 it held O and the sharer left.
+  task automatic clean_round(int unsigned round, int unsigned kind, bit then_store);
+    int unsigned core;
+    int unsigned other;
+    longint unsigned line;
+    longint clean_cycle;
+    int unsigned writes_before;
+    bus_commit_t commit;
+    bit committed;
+    core  = round % 2;
+    other = 1 - core;
+    line  = (SharedBase >> OffsetW) + 2500 + round * 8;
+
+    // Set up the state the kind names
+    push_op(core, 0, OP_STORE, line, 1, {$urandom, $urandom});
+    push_script(core, 0, make_fence(4'b0011, 4'b0011));
+    wait_idle("make the line M");
+    if (kind > 0) begin
+      push_op(other, 0, OP_LOAD, line, 1);
+      wait_idle("share the line, leaving it O");
+    end
+    if (kind == 2) evict_from_l1(other, 0, line);
+
+    // Clean the line from its owner
+    event_log.delete();
+    writes_before = writes_of(line);
+    push_op(core, 1, OP_CBO_CLEAN, line, 0);
+    wait_idle("cbo.clean of an own dirty line");
+    committed = clean_commit(line, core, commit);
+    clean_cycle = find_event(LogCommit, line, core, CMD_CLEAN_SHARED, 0, -1);
+    expect_true(committed && commit.owner && (commit.shared == (kind == 1)), $sformatf(
+                "round %0d: the clean of kind %0d committed %0d with owner %0d shared %0d",
+                round, kind, committed, commit.owner, commit.shared));
+    expect_true(writes_of(line) == writes_before + 1, $sformatf(
+                "round %0d: the clean wrote the line %0d times to AXI, not once", round,
+                writes_of(line) - writes_before));
+    writes_before = writes_of(line);
+
+    if (then_store) begin
+      // Store again: an E line turns M without the bus, and its eviction writes it back
+      push_op(core, 2, OP_STORE, line, 5, {$urandom, $urandom});
+      push_script(core, 2, make_fence(4'b0011, 4'b0011));
+      wait_idle("store after the clean");
+      if (kind == 1) begin
+        expect_true(find_event(LogCommit, line, core, CMD_UPGRADE, 0, clean_cycle) >= 0,
+                    $sformatf("round %0d: the store to the S line did not upgrade", round));
+      end else begin
+        expect_true(count_commits_cmd(line, core, -1, -1, clean_cycle) == 0, $sformatf(
+                    "round %0d: the store to the cleaned line went to the bus, so it was not E",
+                    round));
+      end
+      evict_from_l1(core, 3, line);
+      expect_true(find_event(LogCommit, line, core, CMD_WRITE_BACK, 0, clean_cycle) >= 0,
+                  $sformatf("round %0d: the line stored after the clean was not written back",
+                            round));
+      if (!build_l2) begin
+        expect_true(writes_of(line) == writes_before + 1, $sformatf(
+                    "round %0d: the line stored after the clean reached AXI %0d times, not once",
+                    round, writes_of(line) - writes_before));
+      end
+    end else begin
+      // Evict without a store: no second write reaches the memory side
+      evict_from_l1(core, 3, line);
+      expect_true(find_event(LogCommit, line, core, CMD_WRITE_BACK, 0, clean_cycle) < 0,
+                  $sformatf("round %0d: the cleaned line was written back at its eviction",
+                            round));
+      expect_true(writes_of(line) == writes_before, $sformatf(
+                  "round %0d: the cleaned line reached AXI again at its eviction", round));
+    end
+
+    // Check the line left the L1: a load of it reads it again over the bus
+    push_op(core, 0, OP_LOAD, line, 1);
+    wait_idle("load after the eviction");
+    expect_true(find_event(LogCommit, line, core, CMD_READ_SHARED, 0, clean_cycle) >= 0,
+                $sformatf("round %0d: the line was still in the L1 after the eviction", round));
+  endtask
+
+  task automatic test_clean_stays_clean();
+    atomics_built = 1'b1;
+    log_events = 1'b1;
+    for (int round = 0; round < 12; round++) begin
+      clean_round(round, (round / 2) % 3, round >= 6);
+    end
+    $display("corner: 12 own cleans of M, shared O and lone O lines, 6 evicted unwritten, 6 stored and written back");
+    log_events = 1'b0;
+  endtask
+
+  // An rl store behind a dropped store answers ERROR and still writes its data
+  task automatic test_release_after_error();
+    int unsigned written;
+    atomics_built = 1'b1;
+    log_events = 1'b1;
+    written = 0;
+    for (int round = 0; round < 8; round++) begin
+      int unsigned core;
+      int unsigned thread;
+      int unsigned gid;
+      longint unsigned bad_line;
+      longint unsigned line;
+      logic [63:0] value;
+      logic [63:0] data;
+      rsp_status_e status;
+      core_req_t req;
+      core = round % 2;
+      thread = (round / 2) % ThreadsPerCore;
+      gid = core * ThreadsPerCore + thread;
+      bad_line = (DecErrBase >> OffsetW) + 80 + round;
+      line = (SharedBase >> OffsetW) + 2600 + round;
+      value = {$urandom, $urandom};
+
+      // Drop a store, then release-store to a good line
+      event_log.delete();
+      push_op(core, thread, OP_STORE, bad_line, round % WordsPerLine, {$urandom, $urandom});
+      req = make_req(OP_STORE, line_addr(line, 4), 8'hff, value);
+      req.rl = 1'b1;
+      push_script(core, thread, req);
+      wait_idle("dropped store and rl store");
+      expect_response(gid, OP_STORE, line, '0, RSP_ERROR, "the rl store after a dropped store");
+
+      // Read the word from the other core once the store has performed, then check the flag
+      // was cleared
+      push_script(core, thread, make_fence(4'b0011, 4'b0011));
+      wait_idle("fence after the rl store");
+      expect_true(first_event(LogPerfRecord, -1, OP_STORE, line, -1) >= 0, $sformatf(
+                  "round %0d: the rl store that answered ERROR did not perform", round));
+      push_op(1 - core, thread, OP_LOAD, line, 4);
+      wait_idle("read the rl store's word");
+      expect_response((1 - core) * ThreadsPerCore + thread, OP_LOAD, line, value, RSP_OKAY,
+                      "the load after the rl store that answered ERROR");
+      expect_response(gid, OP_FENCE, 0, '0, RSP_OKAY, "the fence after the rl store");
+      if (find_response((1 - core) * ThreadsPerCore + thread, OP_LOAD, line, data, status) &&
+          (data == value)) begin
+        written++;
+      end
+    end
+    $display("corner: 8 rl stores answered ERROR for a dropped store, %0d of them wrote", written);
+    expect_true(written == 8, "an rl store that answered ERROR did not write");
+    log_events = 1'b0;
+  endtask

@@ -463,6 +463,9 @@ module tsd_test_runner
       "zero_then_unique": test_zero_then_unique();
       "store_vs_clean": test_store_vs_clean();
       "self_clean_full_wb": test_self_clean_full_wb();
+      "own_cbo_resv": test_own_cbo_resv();
+      "clean_stays_clean": test_clean_stays_clean();
+      "release_after_error": test_release_after_error();
       "amo_functions": test_amo_functions();
       "lrsc_timeout": test_lrsc_timeout();
       "l2_hit_latency": test_l2_hit_latency();
