@@ -1568,10 +1568,10 @@ decided, and a pass reading it in the cycle a copyback ends.
      - time
    * - tsd_protocol
      - default
-     - 1084, 282
-     - 2,370,423
-     - 12,184,447
-     - 605 s
+     - 1132, 290
+     - 4,856,688
+     - 28,323,124
+     - 356 s
    * - tsd_protocol
      - ``NID`` 1 (DR-09 size)
      - 1084, 252
@@ -1585,14 +1585,14 @@ decided, and a pass reading it in the cycle a copyback ends.
      - 1,412,488
      - 192 s
 
-The default rows come from one run of ``make model`` on the tree with the registered snoop
-write, at a load average of 45 to 65 from other jobs. Under that load the protocol model ran
-past five minutes, with the same state count that an earlier run finished in 266 s. The
-``NID`` 1 row is from that earlier run, and the protocol model has not changed since. ``make
+The default protocol row comes from ``make model MODELS=tsd_protocol`` after the own
+CleanShared was made to leave its line E or S, at a load average near 55 from other jobs. The
+state count about doubled with that change. The ``NID`` 1 row is from an earlier run, before that change, and was not run again. The pipeline
+row comes from one run of ``make model`` on the tree with the registered snoop write. ``make
 model-drain`` ran the pipeline model with its drain check in 576 s over the same 136,436
 states and found no error. Its final liveness pass, which proves the states one by one after
 the search, takes most of that time, so ``make model`` leaves the check off. ``make
-model-cex`` gave each counterexample of the next table on the same tree.
+model-cex`` gave each counterexample of the next table on the tree before that change.
 
 .. list-table:: Counterexamples with a fix disabled
    :header-rows: 1

@@ -71,6 +71,8 @@ type
     tid   : Tid;
     ready : boolean;
     data  : boolean;
+    clean : boolean;  -- own CleanShared: the line ends clean
+    shr   : boolean;  -- another cache answered shared at that commit
   end;
 
   Txn : record
@@ -346,6 +348,8 @@ begin
   sup[c].line := l;
   sup[c].tid := t;
   sup[c].ready := false;
+  sup[c].clean := false;
+  sup[c].shr := false;
   if s = LS_COPY_I then
     resv[c][l] := false;
     fpw[c][l] := false;
@@ -402,6 +406,7 @@ begin
     if Readable(ls[c][l]) then Invalidate(c, l); endif;
     if VictimOwner(c, l) then FreeWb(c); endif;
   case CMD_CLEAN_SHARED:
+    if Readable(ls[c][l]) then shared := true; endif;
     if Owns(ls[c][l]) then StartCopy(c, l, t, LS_COPY_O); endif;
     if VictimOwner(c, l) then wb[c].phase := WB_GIVE; endif;
   case CMD_WRITE_BACK:
@@ -525,6 +530,8 @@ begin
       endif;
       if k = CMD_CLEAN_SHARED & Owns(ls[r][l]) then
         StartCopy(r, l, t, LS_COPY_O);
+        sup[r].clean := true;
+        sup[r].shr := shared;
       elsif k = CMD_CLEAN_INVALID & Owns(ls[r][l]) then
         StartCopy(r, l, t, LS_COPY_I);
       elsif k != CMD_CLEAN_SHARED & Readable(ls[r][l]) then
@@ -967,7 +974,9 @@ ruleset c : Cache do
     sup[c].data := cd[c][l];
     switch ls[c][l]
     case LS_COPY_O:
-      if mshr[c][l].valid & UpgKind(mshr[c][l].cmd) then
+      if sup[c].clean then
+        if sup[c].shr then ls[c][l] := LS_S; else ls[c][l] := LS_E; endif;
+      elsif mshr[c][l].valid & UpgKind(mshr[c][l].cmd) then
         ls[c][l] := LS_UPG_O;
       else
         ls[c][l] := LS_O;
