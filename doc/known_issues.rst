@@ -397,11 +397,12 @@ Checks not yet run
        and nine listed points were hit, so ``dv/coverage/known_uncovered.list`` no longer
        matches. The failures still open are listed under "Failures under Verilator".
    * - Runs after the clean that leaves its line clean
-     - After the own CleanShared was made to end E or S, only the default protocol model was
-       run (``make model MODELS=tsd_protocol``, no error). The ``NID`` 1 run, ``make
-       model-cex``, ``make synth`` and the mutants of the snoop pipeline were not run again.
-       The change adds one multiplexer on the commit's shared bit in front of the register
-       that holds the copy's final state.
+     - After the own CleanShared was made to end E or S, the default protocol model (``make
+       model MODELS=tsd_protocol``, no error), ``make lint``, ``make elab`` and the two
+       mutants of the snoop pipeline (both killed) were run. The ``NID`` 1 run, ``make
+       model-cex``, ``make synth`` and the coverage run were not. The change adds one
+       multiplexer on the commit's shared bit in front of the register that holds the copy's
+       final state.
    * - Protocol model with merged LR and SC
      - The protocol model has rules for an LR or SC that joins a live read entry. One run of
        it on a single thread was stopped by a 30-minute limit after 3.1 million states without
