@@ -57,6 +57,7 @@
   logic [63:0] later_values[longint unsigned][$];
   bit watching_stores = 1'b0;
 
+
   task automatic watch_stores();
     start_image = u_model.shadow;
     later_values.delete();
@@ -78,9 +79,9 @@
   endtask
 
   // After a clean or flush of everything, every byte of memory holds its value at the start
-  // or one that a store wrote after it. A dirty line that moved between L1s during the walk is
-  // left out, because software must quiesce the other cores to have it cleaned (interface,
-  // maintenance).
+  // or one that a store wrote after it. A dirty line that moved between L1s during the walk (a
+  // read with an L1 owner, or an Upgrade) is left out, because software must quiesce the other
+  // cores to have it cleaned (interface, cleaning whole caches).
   task automatic check_memory_not_older(string what);
     int unsigned mismatches;
     int unsigned words;
@@ -381,6 +382,14 @@
       for (int index = 0; index < Ways; index++) begin
         way_of[index] = walk_clean_way[lines[index]];
       end
+
+      // Dirty the set again, since the clean left every line clean. The victim goes first, so
+      // the touches below still decide the replacement order.
+      for (int index = Ways - 1; index >= 0; index--) begin
+        push_script(0, 0, make_req(OP_STORE, line_addr(lines[index]), 8'hff, {$urandom, $urandom}));
+      end
+      push_script(0, 0, make_fence(4'b0011, 4'b0011));
+      wait_idle("dirty the set again");
 
       // Touch the victim's sibling, then the other half, so that lines[Ways-1] is the victim
       victim_way = way_of[Ways-1];
