@@ -16,6 +16,7 @@ rtl/l1/tsd_store_buffer.sv
 rtl/l1/tsd_line_state.sv
 rtl/l1/tsd_tag_pipe_select.sv
 rtl/l1/tsd_tag_pipe_lookup.sv
+rtl/l1/tsd_mshr_claims.sv
 rtl/l1/tsd_tag_pipe_decide.sv
 rtl/l1/tsd_tag_pipe_respond.sv
 rtl/l1/tsd_tag_pipe.sv
@@ -23,6 +24,7 @@ rtl/l1/tsd_mshr_entry.sv
 rtl/l1/tsd_mshr_waiters.sv
 rtl/l1/tsd_mshr_atomic.sv
 rtl/l1/tsd_mshr_respond.sv
+rtl/l1/tsd_mshr_install.sv
 rtl/l1/tsd_mshr_file.sv
 rtl/l1/tsd_snoop_pipe.sv
 rtl/l1/tsd_wb_buffer.sv

@@ -16,6 +16,15 @@ package tsd_bus_fabric_bound_pkg;
   localparam int unsigned InstallCycles = 36;
   localparam int unsigned CoreSideCycles = 82;
 
+  // L1 side of the walk. The bus port serves every other entry of its L1 at most once ahead of
+  // a waiting one, a pass waits for at most one install per four waiters of its line, and the
+  // registered WriteBack completion holds the line one cycle longer in every kill round.
+  localparam int unsigned L1EntriesAhead = tsd_pkg::Mshrs + tsd_pkg::WbVictims - 1;
+  localparam int unsigned LineWaiters = 24;
+  localparam int unsigned InstallWaits = (LineWaiters + tsd_pkg::MshrTargets - 1) /
+                                         tsd_pkg::MshrTargets;
+  localparam int unsigned WbCompleteCycles = 1;
+
   // Broadcast of a held L1 request, counted from its first cycle, with mem_grants memory-side
   // grants and stall_cycles cycles without a free ID while it waits
   function automatic int unsigned held_wait(
@@ -27,6 +36,11 @@ package tsd_bus_fabric_bound_pkg;
   function automatic int unsigned retry_wait(
     input int unsigned num_cores, input int unsigned mem_grants, input int unsigned stall_cycles);
     return RetryBase + WinnerCost * (num_cores - 1 + mem_grants) + stall_cycles;
+  endfunction
+
+  // Presentation of an L1 request or retry behind the entries its bus port serves first
+  function automatic int unsigned l1_order_wait(input int unsigned num_cores);
+    return L1EntriesAhead * (held_wait(num_cores, 0, 0) + 1);
   endfunction
 
   // Grant wait G of the response-time bound, bus-only build: no memory-side grants
@@ -41,7 +55,8 @@ package tsd_bus_fabric_bound_pkg;
                                                      input int unsigned lrsc_window);
     longint unsigned round;
     round = longint'(grant_wait(num_cores)) + CommitCycles + axi_latency + InstallCycles;
-    return 2 * ((num_cores + 1) * round + lrsc_window + CoreSideCycles);
+    round = round + l1_order_wait(num_cores) + WbCompleteCycles;
+    return (1 + InstallWaits) * ((num_cores + 1) * round + lrsc_window + CoreSideCycles);
   endfunction
 
 endpackage

@@ -23,9 +23,9 @@ bind tsd_mshr_file tsd_mshr_file_chk #(
   .count_i                (count_q),
   .target_i               (target_q),
   .srv_valid_i            (srv_valid_q),
-  .inst_valid_i           (inst_valid),
-  .inst_idx_i             (inst_idx),
-  .inst_state_i           (inst_state),
+  .inst_valid_i           (u_install.inst_valid),
+  .inst_idx_i             (u_install.inst_idx),
+  .inst_state_i           (u_install.inst_state),
   .srv_step_i             (srv_step),
   .srv_merge_i            (srv_merge),
   .srv_idx_i              (srv_idx_q),
@@ -73,4 +73,21 @@ bind tsd_l1 tsd_l1_write_chk #(
   .rst_ni         (rst_ni),
   .bus_l1_commit_i(bus_l1_commit_i),
   .bus_l1_cmpl_i  (bus_l1_cmpl_i)
+);
+
+bind tsd_l1_bus_port tsd_l1_bus_port_chk u_chk (
+  .clk_i         (clk_i),
+  .rst_ni        (rst_ni),
+  .entry_req_i   (entry_req),
+  .bus_l1_grant_i(bus_l1_grant_i),
+  .bus_l1_snoop_i(bus_l1_snoop_i)
+);
+
+bind tsd_mshr_claims tsd_mshr_claims_chk #(
+  .ClaimLimit(ClaimLimit)
+) u_chk (
+  .clk_i           (clk_i),
+  .rst_ni          (rst_ni),
+  .holder_i        (holder_q),
+  .timer_i         (timer_q)
 );

@@ -21,7 +21,8 @@ bind tsd_l1 tsd_l1_maint_chk #(
     .flight_q(u_maint.flight_q),
     .open_q(u_maint.open_q),
     .stale_q(u_maint.stale_q),
-    .walk_waiting_i(u_mshr_waiters.waiting_q[QueueSlots+SbEntries]),
+    .walk_waiting_i(u_mshr_waiters.waiting_q[QueueSlots+SbEntries]
+                    && !u_mshr_waiters.passed_q[QueueSlots+SbEntries]),
     .tp_mf_alloc_s2_i(tp_mf_alloc_s2),
     .cp_tp_cand_i(cp_tp_cand),
     .cp_tp_bypass_i(cp_tp_bypass),

@@ -82,7 +82,11 @@ bind tsd_mshr_waiters tsd_mshr_waiters_chk #(
 ) u_chk (
   .clk_i    (clk_i),
   .rst_ni   (rst_ni),
-  .waiting_i(waiting_q),
-  .older_i  (older_q),
-  .oldest_i (oldest_q)
+  .waiting_i    (waiting_q),
+  .waiting_d_i  (waiting_d),
+  .passed_i     (passed_q),
+  .older_i      (older_q),
+  .oldest_i     (oldest_q),
+  .result_gone_i(result_gone),
+  .result_slot_i(result_slot)
 );

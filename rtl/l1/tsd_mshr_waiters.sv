@@ -34,19 +34,31 @@ module tsd_mshr_waiters
 
   logic [Waiters-1:0]              waiting_q;
   logic [Waiters-1:0]              waiting_d;
+  logic [Waiters-1:0]              passed_q;
+  logic [Waiters-1:0]              passed_d;
+  logic [Waiters-1:0]              passed_base;
+  logic [Waiters-1:0]              eligible_base;
+  logic [Waiters-1:0]              eligible_join;
+  logic [Waiters-1:0]              eligible_back;
+  logic [Waiters-1:0]              eligible_gone;
+  logic [Waiters-1:0]              eligible_stay;
   logic [Waiters-1:0][Waiters-1:0] older_q;
   logic [Waiters-1:0][Waiters-1:0] older_d;
   logic [Waiters-1:0]              oldest_q;
   logic [Waiters-1:0]              oldest_d;
-  logic [Waiters-1:0]              oldest_stay;
+  logic [Waiters-1:0]              oldest_join;
+  logic [Waiters-1:0]              oldest_back;
   logic [Waiters-1:0]              oldest_gone;
-  logic [Waiters-1:0]              waiting_kept;
+  logic [Waiters-1:0]              oldest_stay;
   logic [ LapseW-1:0]              lapse_q;
   logic [ LapseW-1:0]              lapse_d;
   logic                            lapse_end;
   logic                            result_valid;
   logic                            result_refused;
   logic                            result_kept;
+  logic                            result_join;
+  logic                            result_back;
+  logic                            result_gone;
   logic [Waiters-1:0]              result_slot;
 
   // Name the slot of the pass leaving S2
@@ -75,55 +87,81 @@ module tsd_mshr_waiters
     end
   end
 
-  // Drop the oldest waiter when it has not come back while an MSHR stayed free, so that a
-  // waiter held behind an older request of its own thread cannot stop every allocation. A walk
-  // pass that replays for its line does not count as coming back.
+  assign result_join = result_valid && result_refused && !(|(result_slot & waiting_q));
+  assign result_back = result_valid && result_refused && (|(result_slot & waiting_q));
+  assign result_gone = result_valid && !result_refused && !result_kept;
+
+  // Pass over the oldest waiter when it has not come back while an MSHR stayed free, so that a
+  // waiter held behind an older request of its own thread cannot stop every allocation. It
+  // keeps its place and is served first again once its pass comes back. A walk pass that
+  // replays for its line does not count as coming back.
   assign lapse_end = (lapse_q == LapseW'(LapseLimit - 1));
 
   always_comb begin
-    lapse_d = lapse_q;
-    if (!mf_wt_ready_i || !(|waiting_q)
+    lapse_d = lapse_q + LapseW'(1);
+    if (!mf_wt_ready_i || !(|waiting_q) || lapse_end
         || (result_valid && !result_kept && |(result_slot & oldest_q))) begin
       lapse_d = '0;
-    end else if (!lapse_end) begin
-      lapse_d = lapse_q + LapseW'(1);
     end
   end
 
-  // Add a refused pass behind every waiter, remove a pass that went ahead
+  assign passed_base   = lapse_end ? (passed_q | oldest_q) : passed_q;
+  assign eligible_base = waiting_q & ~passed_base;
+
+  // Add a refused pass behind every waiter, remove a pass that went ahead. When every waiter
+  // has been passed over, the order starts again from the oldest.
   always_comb begin
     waiting_d = waiting_q;
     older_d   = older_q;
-    if (lapse_end) begin
-      waiting_d = waiting_d & ~oldest_q;
-    end
-    if (result_valid && result_refused && !(|(result_slot & waiting_q))) begin
+    passed_d  = passed_base;
+    if (result_join) begin
       for (int unsigned i = 0; i < Waiters; i++) begin
         if (result_slot[i]) begin
-          older_d[i] = waiting_d;
+          older_d[i] = waiting_q;
         end else begin
           older_d[i] = older_d[i] & ~result_slot;
         end
       end
       waiting_d = waiting_d | result_slot;
-    end else if (result_valid && !result_refused && !result_kept) begin
+    end else if (result_gone) begin
       waiting_d = waiting_d & ~result_slot;
+    end
+    if (result_valid && !result_kept) begin
+      passed_d = passed_d & ~result_slot;
+    end
+    passed_d = passed_d & waiting_d;
+    if ((waiting_d & ~passed_d) == '0) begin
+      passed_d = '0;
     end
   end
 
-  // Find the oldest waiter for the next cycle. Both orders the S2 outcome can leave are worked
+  // Find the oldest waiter for the next cycle. Each order the S2 outcome can leave is worked
   // out from the registered matrix and picked at the end, because the outcome comes late.
-  assign waiting_kept = lapse_end ? (waiting_q & ~oldest_q) : waiting_q;
+  function automatic logic [Waiters-1:0] oldest_of(input logic [Waiters-1:0] eligible);
+    logic [Waiters-1:0] oldest;
+    for (int unsigned i = 0; i < Waiters; i++) begin
+      oldest[i] = eligible[i] && !(|(older_q[i] & eligible));
+    end
+    return oldest;
+  endfunction
 
   always_comb begin
-    for (int unsigned i = 0; i < Waiters; i++) begin
-      oldest_stay[i] = waiting_kept[i] && !(|(older_q[i] & waiting_kept));
-      oldest_gone[i] = waiting_kept[i] && !result_slot[i]
-                    && !(|(older_q[i] & waiting_kept & ~result_slot));
+    eligible_stay = (eligible_base != '0) ? eligible_base : waiting_q;
+    eligible_join = eligible_base;
+    eligible_back = eligible_base | result_slot;
+    eligible_gone = eligible_base & ~result_slot;
+    if (eligible_gone == '0) begin
+      eligible_gone = waiting_q & ~result_slot;
     end
-    if (result_valid && result_refused && !(|(result_slot & waiting_q))) begin
-      oldest_d = oldest_stay | (result_slot & {Waiters{!(|waiting_kept)}});
-    end else if (result_valid && !result_refused && !result_kept) begin
+    oldest_stay = oldest_of(eligible_stay);
+    oldest_back = oldest_of(eligible_back);
+    oldest_gone = oldest_of(eligible_gone);
+    oldest_join = (eligible_join != '0) ? oldest_of(eligible_join) : result_slot;
+    if (result_join) begin
+      oldest_d = oldest_join;
+    end else if (result_back) begin
+      oldest_d = oldest_back;
+    end else if (result_gone) begin
       oldest_d = oldest_gone;
     end else begin
       oldest_d = oldest_stay;
@@ -133,11 +171,13 @@ module tsd_mshr_waiters
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       waiting_q <= '0;
+      passed_q  <= '0;
       older_q   <= '0;
       oldest_q  <= '0;
       lapse_q   <= '0;
     end else begin
       waiting_q <= waiting_d;
+      passed_q  <= passed_d;
       older_q   <= older_d;
       oldest_q  <= oldest_d;
       lapse_q   <= lapse_d;

@@ -10,6 +10,7 @@ rtl/macros/fakeregfile_128x64.sv
 rtl/l1/tsd_mshr_entry.sv
 rtl/l1/tsd_mshr_atomic.sv
 rtl/l1/tsd_mshr_respond.sv
+rtl/l1/tsd_mshr_install.sv
 rtl/l1/tsd_mshr_file.sv
 rtl/l1/tsd_snoop_pipe.sv
 rtl/l1/tsd_wb_buffer.sv
@@ -17,5 +18,6 @@ rtl/l1/tsd_l1_bus_port.sv
 rtl/checkers/tsd_mshr_file_chk.sv
 rtl/checkers/tsd_snoop_pipe_chk.sv
 rtl/checkers/tsd_wb_buffer_chk.sv
+rtl/checkers/tsd_l1_bus_port_chk.sv
 rtl/checkers/tsd_l1_bus_binds.sv
 dv/unit/coh/tb_coh.sv
