@@ -12,11 +12,13 @@ case $set_name in
   ci)
     fabric_tasks="reach safety one_line retry progress_two progress_two_mem_ci retry_three_ci progress_three_mem_ci"
     mem_tasks="reach safety bmc"
+    port_tasks="reach order"
     limit=${FORMAL_TIMEOUT:-900}
     ;;
   full)
     fabric_tasks="progress_two_mem retry_three progress_three_mem"
     mem_tasks=""
+    port_tasks=""
     limit=${FORMAL_TIMEOUT:-5400}
     ;;
   *)
@@ -83,15 +85,18 @@ check_task() {
   esac
 }
 
-# Run both jobs side by side
+# Run the jobs side by side
 start=$SECONDS
 run_job tsd_bus_fabric $fabric_tasks &
 fabric_pid=$!
 run_job tsd_mem_port $mem_tasks &
 mem_pid=$!
+run_job tsd_l1_bus_port $port_tasks &
+port_pid=$!
 wait $fabric_pid
 wait $mem_pid
-echo "formal: both jobs ended after $((SECONDS - start)) s"
+wait $port_pid
+echo "formal: every job ended after $((SECONDS - start)) s"
 
 # Judge every task from its own log
 status=0
@@ -102,6 +107,9 @@ for task in $fabric_tasks; do
 done
 for task in $mem_tasks; do
   if check_task tsd_mem_port "$task"; then passed=$((passed + 1)); else failed=$((failed + 1)); status=1; fi
+done
+for task in $port_tasks; do
+  if check_task tsd_l1_bus_port "$task"; then passed=$((passed + 1)); else failed=$((failed + 1)); status=1; fi
 done
 echo "formal: $passed passed, $failed failed"
 exit $status
