@@ -142,11 +142,6 @@ Weaknesses not yet mended
 
    * - weakness
      - found by, and state
-   * - Repeated waits for an install
-     - Found by reading the RTL. A pass that finds the MSHR of its line full or serving waits
-       for its install, and the response-time bound counts that wait once (factor 2). When the
-       pass comes back, other threads can have filled a new entry on the line again, so a pass
-       can wait more than once. No run has shown it, and nothing in the design ages such a pass.
    * - Fabric grant bound, proof depth
      - Every requester that A2 passes over ages, so each held request has the bound that the
        specification derives (design review DF-1). The formal proofs of the grant bounds are
@@ -167,20 +162,53 @@ Weaknesses not yet mended
        kills by an earlier transaction to the same line. ``top_perf_stream_c8`` sees about 1.2
        memory-port kills per committed read, and a killed request has no claim on the next
        free L2 MSHR.
+   * - MSHR waiter order and the walk bound
+     - A freed MSHR goes to the oldest waiter that has not been passed over
+       (``tsd_mshr_waiters``). A waiter that does not come back within 64 cycles while an MSHR
+       is free is passed over but keeps its place, and ``a_leave_own`` checks in every
+       simulation that no waiter leaves without a result of its own. A waiter can be passed over
+       more than once in one stay if it is held behind an older request of its thread each time,
+       so the 64-cycle term of the walk bound ``P`` counts one pass-over for each waiter ahead.
+       The count of 24 is asserted in every simulation (``a_mshr_wait_bound``, counted while the
+       walk is not passed over), but ``P`` in cycles is checked only by ``top_maint_stream_c2``
+       and ``top_maint_stream_c8`` and is not proved.
    * - Retry order inside an L1
-     - Reading of the bound: the fabric's retry bound counts from a retry presented in the
-       cycle after its kill. The L1's bus port picks its next entry round robin after every
-       grant, so a killed MSHR can wait behind every other requesting entry of its L1.
-   * - MSHR waiter order
-     - A freed MSHR goes to the oldest pass refused for want of one (``tsd_mshr_waiters``),
-       which keeps ``top_perf_stream_c8`` and ``top_contend_c8`` within the bound. A waiter
-       that does not come back within 64 cycles is dropped and re-enters behind the others,
-       which the bound does not count. The maintenance walker is one of the waiters, and its
-       bound ``P`` holds for one stay in the order. A walk whose pass keeps replaying for its
-       line or set for 64 cycles while it is the oldest waiter is dropped and waits again from
-       the back. The
-       count of 24 is asserted in every simulation, but ``P`` in cycles is checked only by
-       ``top_maint_stream_c2`` and ``top_maint_stream_c8`` and is not proved.
+     - The bus port still picks its next entry round robin, so a killed MSHR can wait for one
+       grant of each of the other 11 entries of its L1. The bound counts this (``A`` in the
+       specification's response-time bound), ``a_served_once`` checks it in every simulation and
+       ``make formal`` checks it on the port to 20 cycles, with every presented request held
+       until its grant. An entry that gives up its presented request (an MSHR that answers
+       shared to another ReadShared) and then takes the fabric's grant of it is picked again in
+       its turn, so it can be granted twice while another entry waits. The formal task finds
+       this when the request may drop, and no simulation has shown it. An oldest-first port (an age matrix in which a
+       killed entry keeps its place and a granted entry goes behind the ones that waited) was
+       built, passed the ``top_bound_*`` tests and was proved by k-induction with three MSHRs
+       and one victim entry, but it is not in the design. With it ``top_maint_traffic_l2_c8``
+       hung (see "Walk replay on a held line"), and with it and the install claims together
+       ``top_maint_traffic_c8`` failed its check that memory is at least as new as at the start
+       of a flush of everything (word 0x20010 at cycle 12,164), which may be the case of "Dirty
+       lines that move during a clean of everything". Neither was taken further.
+   * - Walk replay on a held line
+     - With the oldest-first bus port, ``top_maint_traffic_l2_c8`` (seed 2) hung in a clean of
+       everything: from cycle 56,000 on, the walk of L1 0 replayed on line 0x402008 (state O,
+       no MSHR, no traffic) with ``WAIT_LINE`` because the lookup found the way held, and three
+       walk passes went round every three cycles without progress until the 50,000-cycle limit.
+       The design with the round-robin port passes the test, so the walk or the lookup can
+       reach a replay that never ends under other timing. Its cause was not found.
+   * - Install claims
+     - An MSHR's four oldest waiters get a 32-cycle claim on its line when it installs. A holder
+       that does not come back within the 32 cycles, for example because it is held behind an
+       older request of its own thread, loses its claim, and its later install waits are
+       counted against that older request rather than by the 6 installs of the bound. A CBO
+       among the holders allocates an entry that no pass merges into, so that round serves
+       only the CBO. If a claim of an earlier install of the line is still running when the
+       next MSHR of the line installs, the holders of the new claim are held off by the old one
+       until it ends. ``top_bound_install_*`` and ``top_bound_retry_*`` run without CBOs.
+   * - Walk progress limit and the bound
+     - The walker checker's ``a_walk_progress`` limit of 8,192 cycles lies below the response
+       bound ``B`` (48,468 cycles with eight L1s), so it checks the usual case rather than the
+       bound. A walk on an idle L1 that replays on a line for longer than 8,192 cycles but within
+       ``B`` fails the assertion. No test has shown it.
    * - Repeated cleans of one line by a walk
      - A line stays O after this L1's own CleanShared has written it to memory, so a walk that
        goes back to an earlier position after a replay cleans such a line again. A trace of
@@ -221,9 +249,6 @@ Weaknesses not yet mended
        of an acceptance-cycle load empty when the load turns out unable to bypass.
        The pipeline model (``model/tsd_pipeline.m``) does not have these changes, and
        ``make model`` was not run after them.
-   * - Response-time bound and the registered completion
-     - A WriteBack's kills now last one cycle longer, because the writeback buffer registers
-       the completion. The bound's kill rounds were not recomputed for it.
    * - Acceptance-cycle bypass of a load
      - A fault that removes the same-line condition from the bypass passed
        ``top_random_c2_s1`` and ``top_sets_c8``. Either the other conditions cover it or no
@@ -401,6 +426,10 @@ Checks not yet run
      - The figures of ``make synth`` in this list and the README come from the L1 before the
        last merges and from the L2 bank alone. ``make synth`` was not run on the final merged
        tree.
+   * - Timing of the L1 request order and install claims
+     - The age matrix of the bus port (12 entries), the install order of the claims (24 slots)
+       and the claim line compare on the S2 allocation decision were added after the last run
+       of ``make synth``. Their timing has not been measured.
    * - Deepest fabric grant bound
      - ``make formal-full`` was stopped with ``progress_three_mem`` at 27 of its 29 cycles on
        this tree. An earlier run of that task took 31 minutes on a shared machine.

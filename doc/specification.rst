@@ -237,6 +237,18 @@ MSHR's install (``WAIT_INSTALL``) instead of replaying, and re-enters S0 on the 
 wakeup. A merged target answers exactly as the first target does, also when the
 entry snarfs another cache's data or its fill returns an error.
 
+Requests that wait for an install are ordered by their first such wait, and a request keeps
+its age through every replay until it merges, allocates or finishes. When an MSHR installs, its
+four oldest waiters (as many as an entry takes targets) get a claim on its line for 32 cycles.
+While a claim holds, a pass that is not one of its holders replays (``WAIT_NONE``) instead of
+allocating an MSHR on the line or merging into one. A holder gives up its claim with its next
+result, so the holders come back first, allocate the next MSHR of the line and merge into it.
+A request therefore waits for at most 6 installs in a row, one for every four of the 24
+waiters that one line can have. A holder that comes back held behind an older request of its
+own thread gives up its claim, and its later waits count against that older request. A CBO
+takes an entry of its own that no pass merges into, so a CBO among the holders serves only
+itself in that round.
+
 A pass that needs a new MSHR while none is free replays with ``WAIT_MSHR_FREE``, and the L1
 records it in an age matrix of its waiters (the 16 queue slots, the 8 store-buffer entries and
 the maintenance walker).
@@ -244,8 +256,11 @@ While any waiter is recorded, only the oldest one may allocate: its wakeup and i
 are gated on being the oldest, and every other pass that needs a new MSHR is refused, also a
 pass that has never waited. A waiter leaves the matrix when its pass comes back to S2 with any
 other outcome. If an MSHR stays free for 64 cycles without the oldest waiter coming back (it can
-be held behind an older request of its own thread), that waiter is dropped and re-enters behind
-the others on its next refusal, so that no allocation waits without bound.
+be held behind an older request of its own thread), that waiter is passed over: it keeps its
+place, and the next waiter in age order may allocate. A passed-over waiter is eligible again as
+soon as its pass comes back to S2. When every waiter has been passed over, the order starts
+again from the oldest. No waiter is removed for lack of a result, so a waiter is overtaken by
+at most the 24 waiters older than it, each taking one MSHR.
 
 Stores, AMOs, LR and SC need the line unique. A request may change only before its grant, so
 such a target merging into a ReadShared that is still waiting turns it into a ReadUnique. One
@@ -304,6 +319,18 @@ The supply entry takes the row pair of an O or M line that must supply at a comm
 a line of this cache's own CBO. It is never used by victims, so a supplier never waits for a
 victim to drain. While it is busy, a command that would need a supply from this cache is
 killed at T+3 (design review DR-09).
+
+L1 bus requests
+---------------
+
+The bus port of an L1 presents one request at a time, from its 8 MSHRs and 4 victim entries
+(``src_tag`` 0 to 7 and 8 to 11), and holds it until its grant. In the grant cycle it picks the
+next entry that asks, round robin from the one last picked, and presents it in the next cycle.
+A killed entry asks again in the cycle after its commit and takes its turn like any other.
+Every other entry of the L1 is therefore granted at most once while an entry asks, so a
+waiting request or retry is presented within 11 grants of its own L1. The checker
+``tsd_l1_bus_port_chk`` asserts this in every simulation (``a_served_once``), and ``make
+formal`` checks it on the port (``tsd_l1_bus_port``).
 
 Atomics unit
 ------------
@@ -886,15 +913,15 @@ A walk pass takes a new MSHR under the waiter order of the MSHR file, in which t
 one more waiter. When its pass is refused for want of an MSHR, the walker is recorded behind
 every waiter already there. It keeps its place while the pass at its position replays for
 another reason, and it leaves the order when that position finishes. As the oldest waiter it
-is dropped, like any other, if an MSHR stays free for 64 cycles without the walk taking it.
+is passed over, like any other, if an MSHR stays free for 64 cycles without the walk taking it.
 That happens only while its pass keeps replaying for its line or for state writes to its set.
-It then enters again behind the others at its next refusal.
+It keeps its place and is eligible again when its pass is next refused.
 
 During one stay in the order, at most the 24 waiters ahead of the walk (16 queue slots and 8
 store-buffer entries) take a new MSHR before it does. Each of them leaves within ``B + 64``
 cycles of the one before, where ``B`` is the response-time bound below: an MSHR is freed once
 its targets have responded, which takes at most ``B`` cycles from its allocation, and the
-oldest waiter takes a free MSHR or is dropped within 64 cycles. The walk's own pass then
+oldest eligible waiter takes a free MSHR or is passed over within 64 cycles. The walk's own pass then
 reaches S2 within 11 cycles (the 8-cycle wait limit, the slot and two stages). A walk position
 therefore waits for an MSHR at most
 
@@ -902,14 +929,15 @@ therefore waits for an MSHR at most
 
    P = 25 * B + 24 * 64 + 11
 
-cycles, which is 47,897 cycles with two L1s and 137,297 with eight L1s, for ``L = 200`` and
+cycles, which is 240,947 cycles with two L1s and 1,213,247 with eight L1s, for ``L = 200`` and
 the LR/SC window at its reset value. The walker's checker asserts the count of 24
 (``a_mshr_wait_bound``), and the testbench checks ``P`` with the ``B`` of its own AXI latency.
 
 While no thread head, bypass load or store-buffer drain is offered at S0, a walk must finish a
 position or see one of its CBOs end at least once every 8,192 cycles (``a_walk_progress`` in the
-walker's checker). The limit lies above ``B`` with eight L1s, so a walk that replays on a line
-for longer is caught long before the operation's own time-out.
+walker's checker). The limit lies below ``B``, so it checks the usual case rather than the
+bound, and it catches a walk that replays on a line for longer long before the operation's own
+time-out.
 
 Whole L2 (``SCOPE`` L2, or after every L1 for ``SCOPE`` ALL, L2 build). Each bank walks its
 256 sets and 16 ways, one way a cycle where its own pipeline leaves a slot. ``CLEAN`` writes a
@@ -1132,8 +1160,8 @@ from an address handshake to its last data or response beat:
 
 .. code-block:: text
 
-   B = 2 * ((NumCores + 1) * (G + 5 + D) + W + 82)
-       with  G = 7 + 5 * (NumCores - 1),  D = L + 36,  W = LRSC_WINDOW
+   B = (1 + I) * ((NumCores + 1) * (G + A + 5 + D + 1) + W + 82)
+       with  G = 7 + 5 * (NumCores - 1),  A = 11 * G,  D = L + 36,  W = LRSC_WINDOW,  I = 6
 
 The walk for one request that needs the bus:
 
@@ -1147,6 +1175,11 @@ The walk for one request that needs the bus:
    * - S0 pick and S1, S2 to MSHR allocation and bus request
      - 20
      - 5 sources round robin, plus replays on a busy set (one round of 8 plus allocation)
+   * - presentation behind other entries of the own L1
+     - A = 11 * G = 462
+     - the bus port grants each of the other 11 MSHRs and victim entries of the L1 at most once
+       while a request or retry waits (see "L1 bus requests"), each within the held bound of
+       the fabric plus the cycle to present it, which is G
    * - grant after the request or after a kill
      - G = 42
      - the larger of the held and retry bounds of the bus fabric with 8 cores, no
@@ -1162,6 +1195,10 @@ The walk for one request that needs the bus:
      - NumCores rounds
      - aging: once killed, only requesters aged before it win first, each at most once, and
        each holds the line for at most one round
+   * - registered WriteBack completion
+     - 1 per round
+     - a WriteBack holding the line kills until one cycle after its acknowledgment, because
+       the writeback buffer registers the completion
    * - an open LR/SC window
      - W
      - at most one window, because no new window opens before the killed request completes
@@ -1172,21 +1209,32 @@ The walk for one request that needs the bus:
      - 42
      - at most three, each within a line-buffer response (an atomic target takes at most 5
        cycles, a store target one)
-   * - MSHR full, fence, older same-line request, an MSHR on the line that is full or serving,
-       or a victim entry on the line
+   * - MSHR full, fence, older same-line request or a victim entry on the line
      - factor 2
      - the request first waits for one other request, which is bounded by the same walk
+   * - an MSHR on the line that is full or serving
+     - factor 1 + I = 7
+     - at most I = 6 installs in a row, each bounded by the walk of the request that
+       allocated the MSHR (see "MSHR file"). This factor takes the place of the factor 2.
 
 With eight L1s, ``L = 200`` and the reset window of 128 cycles,
-``B = 2 * (9 * 283 + 128 + 82) = 5514`` cycles, and with two L1s ``G = 12`` and
-``B = 2 * (3 * 253 + 128 + 82) = 1938``. When you run the testbench with another AXI latency,
+``B = 7 * (9 * 746 + 128 + 82) = 48,468`` cycles, and with two L1s ``G = 12``, ``A = 132`` and
+``B = 7 * (3 * 386 + 128 + 82) = 9,576``. When you run the testbench with another AXI latency,
 use the formula with its ``L``. The function ``response_bound`` of
-``tsd_bus_fabric_bound_pkg`` computes ``B`` from the number of L1s, ``L`` and ``W``. A load hit
+``tsd_bus_fabric_bound_pkg`` computes ``B`` from the number of L1s, ``L`` and ``W``. Its L1
+terms are named there: ``l1_order_wait`` (``A``, from ``L1EntriesAhead``), ``WbCompleteCycles``
+and ``InstallWaits`` (``I``, from ``LineWaiters``). A load hit
 responds in exactly 3 cycles when its thread queue is empty, and a store that needs no older
 response is acknowledged within the 14-cycle response bound.
 
 The factor 2 for a full MSHR file holds because a freed MSHR goes to the oldest miss of the
-core that waits for one (see "MSHR file").
+core that waits for one, and a waiter is passed over but never dropped (see "MSHR file").
+
+The tests ``top_bound_install_*``, ``top_bound_retry_*`` and ``top_bound_mshr_*`` run each of the
+three L1 waits under contention in both builds. They count the waits, the re-waits and the own
+kills, require them to happen, and check each against its own bound: at most 6 installs in a
+row for one request, at most 11 grants of the own L1 ahead of a waiting entry, and at most 24
+MSHRs taken ahead of a waiter.
 
 The walk takes a free transaction ID in every cycle (F = 0 in the grant bound). The 64 IDs
 cover the 64 MSHRs of eight L1s, but WriteBacks take IDs as well, so IDs can run out for a

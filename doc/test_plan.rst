@@ -550,6 +550,14 @@ Targets
      - every response within the bound of the specification, computed by
        ``tsd_bus_fabric_bound_pkg::response_bound`` from the number of L1s, the slowest AXI
        answer of the run and the window length
+   * - L1 waits of the bound
+     - ``top_bound_install_c8``, ``top_bound_retry_c8``, ``top_bound_mshr_c8`` and their
+       ``_l2_c8`` forms
+     - each wait happens and stays within its own bound: install waits, re-waits, claims and
+       passes held off a claimed line (at most 6 installs in a row), own kills and retries
+       behind other grants (at most 11 grants ahead of a waiting entry), MSHR waits (at most
+       24 MSHRs taken ahead of a waiter). Each count named must be non-zero. The waiters passed
+       over are printed but not required, since no test holds a waiter back on purpose
 
 L2 bank
 -------
@@ -1093,7 +1101,8 @@ Verilator places coverage points only on procedural statements and on the arms o
 Formal verification
 -------------------
 
-SymbiYosys proves properties of the bus fabric and the memory port. Each design is wrapped in a
+SymbiYosys proves properties of the bus fabric, the memory port and the L1 bus port. Each
+design is wrapped in a
 harness under ``formal/`` that drives its inputs freely within the bus rules and the AXI4 slave
 rules, and checks immediate assertions. The fabric runs with two L1s and the memory side,
 narrowed to 3-bit line addresses and 8-bit data, and its grant bounds also with three L1s and
@@ -1101,10 +1110,19 @@ the memory side, narrowed to 2-bit lines and 1-bit data. A grant-bound task watc
 requester, chosen freely at reset, holds its request until the grant and lets every other
 agent request, answer and kill freely. It checks only the bound, and leaves the other
 assertions to the safety task, so that it reaches a useful depth. The memory port runs with at
-most eight transactions in flight. Reset is applied in the first cycle only. Every property
+most eight transactions in flight. The L1 bus port runs at its full size of 8 MSHRs and 4
+victim entries. Its requests rise and fall freely, except that the presented request keeps
+asking until its grant, and a grant takes the request presented two cycles before, at most
+once every three cycles, as the fabric grants. One entry, chosen freely at reset, is watched
+while it asks. An entry that gives up a presented request, as an MSHR does when it answers
+shared to another ReadShared, and then takes the grant of that request, can be granted a
+second time while another entry waits. The property does not hold then (an 8-step trace
+shows it), and the simulation checker has not seen it. Reset is applied in the
+first cycle only. Every property
 also exists as a concurrent assertion in the design's bound checker, which runs in every
 simulation (the grant bounds as ``a_held_bound`` and ``a_retry_bound``, and the one-line
-property as ``a_one_data_txn_per_line``, in the fabric checker).
+property as ``a_one_data_txn_per_line``, in the fabric checker, and the L1 request order as
+``a_served_once`` in ``tsd_l1_bus_port_chk``).
 
 ``make formal`` is part of ``make ci``. It runs the tasks of the first table below,
 the tasks of each design in parallel (``FORMAL_JOBS``, 4 by default), and ``make formal-full``
@@ -1186,6 +1204,15 @@ a machine loaded that heavily ``make formal`` can fail on time alone.
      - memory port
      - ``reach``
      - reached within 18 cycles
+   * - no other entry of the L1 granted twice while an entry asks, with every presented request
+       held until its grant
+     - L1 bus port
+     - ``order``
+     - bounded, 20 cycles
+   * - reach a second grant of the L1 while an entry waits
+     - L1 bus port
+     - ``reach``
+     - reached within 7 cycles
 
 .. list-table:: ``make formal-full``
    :header-rows: 1

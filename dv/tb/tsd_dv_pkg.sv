@@ -138,6 +138,19 @@ package tsd_dv_pkg;
   logic [1:0] axi_read_error_once[longint unsigned];
   logic [1:0] axi_write_error_once[longint unsigned];
 
+  // L1 waits of the response-time bound, per L1
+  int unsigned install_waits[MaxCores];
+  int unsigned install_rewaits[MaxCores];
+  int unsigned install_claims[MaxCores];
+  int unsigned install_held_off[MaxCores];
+  int unsigned install_waits_most[MaxCores];
+  int unsigned bus_kills[MaxCores];
+  int unsigned bus_retries_behind[MaxCores];
+  int unsigned bus_ahead_most[MaxCores];
+  int unsigned mshr_waits[MaxCores];
+  int unsigned mshr_passovers[MaxCores];
+  int unsigned mshr_overtaken_most[MaxCores];
+
   // Maintenance walk waits in each L1's MSHR waiter order
   int unsigned walk_waits[MaxCores];
   longint walk_wait_longest[MaxCores];

@@ -27,11 +27,32 @@ module tsd_tb_binds;
       .agent_i         (AgentId),
       .walk_busy_i     (u_maint.busy_q),
       .walk_position_i (11'(u_maint.pos_q)),
-      .walk_waiting_i  (u_mshr_waiters.waiting_q[QueueSlots+SbEntries]),
+      .walk_waiting_i  (u_mshr_waiters.waiting_q[QueueSlots+SbEntries]
+                        && !u_mshr_waiters.passed_q[QueueSlots+SbEntries]),
       .waiters_i       (|u_mshr_waiters.waiting_q),
       .tp_mf_alloc_s2_i(tp_mf_alloc_s2),
       .s1_same_set_i   (u_tag_pipe.s1_pass.valid && (u_tag_pipe.s1_pass.kind != PASS_MAINT)
                         && (u_tag_pipe.s1_set == u_tag_pipe.s2_set))
+  );
+
+  bind tsd_l1 tsd_bound_mon u_bound_mon (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .agent_i          (AgentId),
+      .tp_cp_result_s2_i(tp_cp_result_s2),
+      .tp_sb_result_s2_i(tp_sb_result_s2),
+      .held_off_s2_i    (u_tag_pipe.u_decide.s2_held_off),
+      .install_i        (mf_tp_install),
+      .s2_mshr_idx_i    (u_tag_pipe.u_decide.s2_look.mshr_idx),
+      .claim_holder_i   (u_tag_pipe.u_decide.u_claims.holder_d),
+      .bus_l1_commit_i  (bus_l1_commit_i),
+      .entry_waiting_i  (u_bus_port.entry_want),
+      .entry_granted_i  ({BusEntries{bus_l1_grant_i}}
+                         & (BusEntries'(1) << bus_l1_snoop_i.src_tag)),
+      .waiting_i        (u_mshr_waiters.waiting_q),
+      .passed_i         (u_mshr_waiters.passed_q),
+      .lapse_end_i      (u_mshr_waiters.lapse_end),
+      .tp_mf_alloc_s2_i (tp_mf_alloc_s2)
   );
 
   bind tsd_bus_fabric tsd_fabric_mon u_fabric_mon (

@@ -390,6 +390,7 @@ module tsd_test_runner
   `include "tsd_l2_tests.svh"
   `include "tsd_ecc_tests.svh"
   `include "tsd_maint_tests.svh"
+  `include "tsd_bound_tests.svh"
 
   // Test selection
   initial begin
@@ -476,6 +477,9 @@ module tsd_test_runner
       "maint_reset": test_maint_reset();
       "maint_stream": test_maint_stream();
       "maint_miss_behind": test_maint_miss_behind();
+      "bound_install": test_bound_install();
+      "bound_retry": test_bound_retry();
+      "bound_mshr": test_bound_mshr();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();

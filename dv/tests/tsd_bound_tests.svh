@@ -1,0 +1,101 @@
+  // L1 waits of the response-time bound under contention
+
+  task automatic report_bound_waits();
+    for (int core = 0; core < NumCores; core++) begin
+      $display("%s", $sformatf({"bound: L1 %0d install waits %0d, re-waits %0d, most by one ",
+                                "request %0d (bound %0d), claims %0d, passes held off %0d"},
+                               core, install_waits[core], install_rewaits[core],
+                               install_waits_most[core], tsd_bus_fabric_bound_pkg::InstallWaits,
+                               install_claims[core], install_held_off[core]));
+      $display("%s", $sformatf({"bound: L1 %0d own kills %0d, retries behind other grants %0d, ",
+                                "most grants ahead of a waiting entry %0d (bound %0d)"}, core,
+                               bus_kills[core], bus_retries_behind[core], bus_ahead_most[core],
+                               tsd_bus_fabric_bound_pkg::L1EntriesAhead));
+      $display("%s", $sformatf({"bound: L1 %0d MSHR waits %0d, waiters passed over %0d, most ",
+                                "MSHRs taken ahead of a waiter %0d (bound %0d)"}, core,
+                               mshr_waits[core], mshr_passovers[core], mshr_overtaken_most[core],
+                               tsd_pipe_pkg::QueueSlots + SbEntries));
+    end
+  endtask
+
+  function automatic int unsigned total_of(int unsigned counts[MaxCores]);
+    int unsigned total = 0;
+    for (int core = 0; core < NumCores; core++) total += counts[core];
+    return total;
+  endfunction
+
+  // Check every L1 against the bound of each wait
+  task automatic check_bound_waits();
+    for (int core = 0; core < NumCores; core++) begin
+      expect_true(install_waits_most[core] <= tsd_bus_fabric_bound_pkg::InstallWaits, $sformatf(
+                  "L1 %0d: a request waited for %0d installs, more than %0d", core,
+                  install_waits_most[core], tsd_bus_fabric_bound_pkg::InstallWaits));
+      expect_true(bus_ahead_most[core] <= tsd_bus_fabric_bound_pkg::L1EntriesAhead, $sformatf(
+                  "L1 %0d: %0d grants went ahead of a waiting entry, more than %0d", core,
+                  bus_ahead_most[core], tsd_bus_fabric_bound_pkg::L1EntriesAhead));
+      expect_true(mshr_overtaken_most[core] <= tsd_pipe_pkg::QueueSlots + SbEntries, $sformatf(
+                  "L1 %0d: %0d MSHRs were taken ahead of a waiter, more than %0d", core,
+                  mshr_overtaken_most[core], tsd_pipe_pkg::QueueSlots + SbEntries));
+    end
+  endtask
+
+  // Every thread of every core loads and stores one line at a time, so each L1 has more
+  // waiters for the line's install than an MSHR takes targets
+  task automatic test_bound_install();
+    steady_memory();
+    for (int round = 0; round < 24; round++) begin
+      longint unsigned line;
+      line = (SharedBase >> OffsetW) + 3000 + round;
+      for (int gid = 0; gid < Threads; gid++) begin
+        for (int k = 0; k < 2 * tsd_pipe_pkg::QueueDepth; k++) begin
+          int unsigned word;
+          word = (gid + k) % WordsPerLine;
+          if ((k + round) % 3 == 0) begin
+            push_script(gid / ThreadsPerCore, gid % ThreadsPerCore, make_req(
+                        OP_STORE, line_addr(line, word), 8'hff, {$urandom, $urandom}));
+          end else begin
+            push_script(gid / ThreadsPerCore, gid % ThreadsPerCore, make_req(
+                        OP_LOAD, line_addr(line, word), 8'hff, '0));
+          end
+        end
+      end
+      wait_idle($sformatf("round %0d on line 0x%0x", round, line));
+    end
+    report_bound_waits();
+    check_bound_waits();
+    expect_true(total_of(install_waits) > 0, "no pass waited for an install");
+    expect_true(total_of(install_claims) > 0, "no install handed a claim to its waiters");
+    expect_true(total_of(install_held_off) > 0, "no pass was held off a claimed line");
+    expect_true(total_of(install_rewaits) > 0, "no request waited for a second install");
+  endtask
+
+  // Random traffic on a few shared lines, so that requests of every L1 kill each other
+  task automatic test_bound_retry();
+    mix_shared_pct = 90;
+    mix_set_pct = 0;
+    start_random(ops);
+    wait_idle("shared traffic");
+    report_bound_waits();
+    check_bound_waits();
+    expect_true(total_of(bus_kills) > 0, "no request of an L1 was killed");
+    expect_true(total_of(bus_retries_behind) > 0,
+                "no killed entry waited behind another grant of its L1");
+  endtask
+
+  // Every thread streams read misses, so passes wait for a free MSHR in every L1
+  task automatic test_bound_mshr();
+    axi_fixed = 1'b1;
+    if (build_l2) stream_skew = 1024 / Threads;
+    for (int gid = 0; gid < Threads; gid++) begin
+      gen_mode[gid] = GenStream;
+      random_left[gid] = 1_000_000;
+    end
+    wait_cycles(4000);
+    for (int gid = 0; gid < Threads; gid++) random_left[gid] = 0;
+    wait_idle("read streams");
+    report_bound_waits();
+    check_bound_waits();
+    expect_true(total_of(mshr_waits) > 0, "no pass waited for a free MSHR");
+    expect_true(total_of(mshr_overtaken_most) > 0,
+                "no MSHR was taken ahead of a waiting pass, so none waited behind another");
+  endtask
