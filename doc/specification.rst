@@ -330,7 +330,10 @@ A killed entry asks again in the cycle after its commit and takes its turn like 
 Every other entry of the L1 is therefore granted at most once while an entry asks, so a
 waiting request or retry is presented within 11 grants of its own L1. The checker
 ``tsd_l1_bus_port_chk`` asserts this in every simulation (``a_served_once``), and ``make
-formal`` checks it on the port (``tsd_l1_bus_port``).
+formal`` checks it on the port to 20 cycles (``tsd_l1_bus_port``, ``order``). The count
+assumes that a presented request asks until its grant. An MSHR that answers shared to another
+ReadShared gives up its request, and if it then takes the grant of the request it gave up, it
+can be granted once more in its turn (see the known issues).
 
 Atomics unit
 ------------
