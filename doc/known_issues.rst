@@ -183,11 +183,8 @@ Weaknesses not yet mended
        this when the request may drop, and no simulation has shown it. An oldest-first port (an age matrix in which a
        killed entry keeps its place and a granted entry goes behind the ones that waited) was
        built, passed the ``top_bound_*`` tests and was proved by k-induction with three MSHRs
-       and one victim entry, but it is not in the design. With it ``top_maint_traffic_l2_c8``
-       hung (see "Walk replay on a held line"), and with it and the install claims together
-       ``top_maint_traffic_c8`` failed its check that memory is at least as new as at the start
-       of a flush of everything (word 0x20010 at cycle 12,164), which may be the case of "Dirty
-       lines that move during a clean of everything". Neither was taken further.
+       and one victim entry, but it is not in the design, because with it
+       ``top_maint_traffic_l2_c8`` hung (see "Walk replay on a held line").
    * - Walk replay on a held line
      - With the oldest-first bus port, ``top_maint_traffic_l2_c8`` (seed 2) hung in a clean of
        everything: from cycle 56,000 on, the walk of L1 0 replayed on line 0x402008 (state O,
@@ -195,18 +192,21 @@ Weaknesses not yet mended
        walk passes went round every three cycles without progress until the 50,000-cycle limit.
        The design with the round-robin port passes the test, so the walk or the lookup can
        reach a replay that never ends under other timing. Its cause was not found.
-   * - Install claims
-     - An MSHR's four oldest waiters get a 32-cycle claim on its line when it installs. A holder
-       that does not come back within the 32 cycles, for example because it is held behind an
-       older request of its own thread, loses its claim, and its later install waits are
-       counted against that older request rather than by the 6 installs of the bound. A CBO
-       among the holders allocates an entry that no pass merges into, so that round serves
-       only the CBO. If a claim of an earlier install of the line is still running when the
-       next MSHR of the line installs, the holders of the new claim are held off by the old one
-       until it ends. ``top_bound_install_*`` and ``top_bound_retry_*`` run without CBOs.
+   * - Repeated waits for an install
+     - Found by reading the RTL. A pass that finds the MSHR of its line full or serving waits
+       for its install, and the response-time bound counts that wait once (factor 2). When the
+       pass comes back, other threads can have filled a new entry on the line again, so a pass
+       can wait more than once, and nothing in the design ages such a pass.
+       ``top_bound_install_*`` and ``top_bound_retry_*`` show it: every L1 has re-waits, and one
+       request waited for up to 5 installs in a row. A claim that let the four oldest waiters
+       of an installing MSHR merge or allocate first for 32 cycles was built, but with it
+       ``top_maint_traffic_c2``, ``top_maint_traffic_l2_c2`` and ``top_maint_traffic_c8``
+       failed their check that memory is at least as new as at the start of a clean or flush
+       of everything, so it is not in the design. Why the claim led to those failures was not
+       found.
    * - Walk progress limit and the bound
      - The walker checker's ``a_walk_progress`` limit of 8,192 cycles lies below the response
-       bound ``B`` (48,468 cycles with eight L1s), so it checks the usual case rather than the
+       bound ``B`` (13,848 cycles with eight L1s), so it checks the usual case rather than the
        bound. A walk on an idle L1 that replays on a line for longer than 8,192 cycles but within
        ``B`` fails the assertion. No test has shown it.
    * - Repeated cleans of one line by a walk
@@ -426,10 +426,10 @@ Checks not yet run
      - The figures of ``make synth`` in this list and the README come from the L1 before the
        last merges and from the L2 bank alone. ``make synth`` was not run on the final merged
        tree.
-   * - Timing of the L1 request order and install claims
-     - The age matrix of the bus port (12 entries), the install order of the claims (24 slots)
-       and the claim line compare on the S2 allocation decision were added after the last run
-       of ``make synth``. Their timing has not been measured.
+   * - Timing of the MSHR waiter pass-over
+     - The waiter order's choice of the oldest waiter now leaves out waiters passed over, which
+       adds a mask to the path that ``make synth`` already showed at -121 ps. It was changed
+       after the last run of ``make synth`` and its timing has not been measured.
    * - Deepest fabric grant bound
      - ``make formal-full`` was stopped with ``progress_three_mem`` at 27 of its 29 cycles on
        this tree. An earlier run of that task took 31 minutes on a shared machine.

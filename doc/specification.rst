@@ -237,18 +237,6 @@ MSHR's install (``WAIT_INSTALL``) instead of replaying, and re-enters S0 on the 
 wakeup. A merged target answers exactly as the first target does, also when the
 entry snarfs another cache's data or its fill returns an error.
 
-Requests that wait for an install are ordered by their first such wait, and a request keeps
-its age through every replay until it merges, allocates or finishes. When an MSHR installs, its
-four oldest waiters (as many as an entry takes targets) get a claim on its line for 32 cycles.
-While a claim holds, a pass that is not one of its holders replays (``WAIT_NONE``) instead of
-allocating an MSHR on the line or merging into one. A holder gives up its claim with its next
-result, so the holders come back first, allocate the next MSHR of the line and merge into it.
-A request therefore waits for at most 6 installs in a row, one for every four of the 24
-waiters that one line can have. A holder that comes back held behind an older request of its
-own thread gives up its claim, and its later waits count against that older request. A CBO
-takes an entry of its own that no pass merges into, so a CBO among the holders serves only
-itself in that round.
-
 A pass that needs a new MSHR while none is free replays with ``WAIT_MSHR_FREE``, and the L1
 records it in an age matrix of its waiters (the 16 queue slots, the 8 store-buffer entries and
 the maintenance walker).
@@ -932,7 +920,7 @@ therefore waits for an MSHR at most
 
    P = 25 * B + 24 * 64 + 11
 
-cycles, which is 240,947 cycles with two L1s and 1,213,247 with eight L1s, for ``L = 200`` and
+cycles, which is 69,947 cycles with two L1s and 347,747 with eight L1s, for ``L = 200`` and
 the LR/SC window at its reset value. The walker's checker asserts the count of 24
 (``a_mshr_wait_bound``), and the testbench checks ``P`` with the ``B`` of its own AXI latency.
 
@@ -1163,8 +1151,8 @@ from an address handshake to its last data or response beat:
 
 .. code-block:: text
 
-   B = (1 + I) * ((NumCores + 1) * (G + A + 5 + D + 1) + W + 82)
-       with  G = 7 + 5 * (NumCores - 1),  A = 11 * G,  D = L + 36,  W = LRSC_WINDOW,  I = 6
+   B = 2 * ((NumCores + 1) * (G + A + 5 + D + 1) + W + 82)
+       with  G = 7 + 5 * (NumCores - 1),  A = 11 * G,  D = L + 36,  W = LRSC_WINDOW
 
 The walk for one request that needs the bus:
 
@@ -1212,32 +1200,31 @@ The walk for one request that needs the bus:
      - 42
      - at most three, each within a line-buffer response (an atomic target takes at most 5
        cycles, a store target one)
-   * - MSHR full, fence, older same-line request or a victim entry on the line
+   * - MSHR full, fence, older same-line request, an MSHR on the line that is full or serving,
+       or a victim entry on the line
      - factor 2
      - the request first waits for one other request, which is bounded by the same walk
-   * - an MSHR on the line that is full or serving
-     - factor 1 + I = 7
-     - at most I = 6 installs in a row, each bounded by the walk of the request that
-       allocated the MSHR (see "MSHR file"). This factor takes the place of the factor 2.
 
 With eight L1s, ``L = 200`` and the reset window of 128 cycles,
-``B = 7 * (9 * 746 + 128 + 82) = 48,468`` cycles, and with two L1s ``G = 12``, ``A = 132`` and
-``B = 7 * (3 * 386 + 128 + 82) = 9,576``. When you run the testbench with another AXI latency,
+``B = 2 * (9 * 746 + 128 + 82) = 13,848`` cycles, and with two L1s ``G = 12``, ``A = 132`` and
+``B = 2 * (3 * 386 + 128 + 82) = 2,736``. When you run the testbench with another AXI latency,
 use the formula with its ``L``. The function ``response_bound`` of
 ``tsd_bus_fabric_bound_pkg`` computes ``B`` from the number of L1s, ``L`` and ``W``. Its L1
-terms are named there: ``l1_order_wait`` (``A``, from ``L1EntriesAhead``), ``WbCompleteCycles``
-and ``InstallWaits`` (``I``, from ``LineWaiters``). A load hit
+terms are named there: ``l1_order_wait`` (``A``, from ``L1EntriesAhead``) and
+``WbCompleteCycles``. A load hit
 responds in exactly 3 cycles when its thread queue is empty, and a store that needs no older
 response is acknowledged within the 14-cycle response bound.
 
 The factor 2 for a full MSHR file holds because a freed MSHR goes to the oldest miss of the
 core that waits for one, and a waiter is passed over but never dropped (see "MSHR file").
+A pass that waits for an install can wait again when it comes back, so the factor does not
+yet hold for an MSHR on the line that is full or serving (see the known issues).
 
 The tests ``top_bound_install_*``, ``top_bound_retry_*`` and ``top_bound_mshr_*`` run each of the
 three L1 waits under contention in both builds. They count the waits, the re-waits and the own
-kills, require them to happen, and check each against its own bound: at most 6 installs in a
-row for one request, at most 11 grants of the own L1 ahead of a waiting entry, and at most 24
-MSHRs taken ahead of a waiter.
+kills, require them to happen, and check the two that have a bound: at most 11 grants of the
+own L1 ahead of a waiting entry, and at most 24 MSHRs taken ahead of a waiter. The most
+installs one request waited for is printed.
 
 The walk takes a free transaction ID in every cycle (F = 0 in the grant bound). The 64 IDs
 cover the 64 MSHRs of eight L1s, but WriteBacks take IDs as well, so IDs can run out for a
