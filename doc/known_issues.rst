@@ -181,11 +181,6 @@ Weaknesses not yet mended
 
    * - weakness
      - found by, and state
-   * - Repeated waits for an install
-     - Found by reading the RTL. A pass that finds the MSHR of its line full or serving waits
-       for its install, and the response-time bound counts that wait once (factor 2). When the
-       pass comes back, other threads can have filled a new entry on the line again, so a pass
-       can wait more than once. No run has shown it, and nothing in the design ages such a pass.
    * - Fabric grant bound, proof depth
      - Every requester that A2 passes over ages, so each held request has the bound that the
        specification derives (design review DF-1). The formal proofs of the grant bounds are
@@ -205,8 +200,8 @@ Weaknesses not yet mended
    * - Memory-side kills within one L1
      - The memory-side term ``K`` counts the reservations of the other MSHRs of a request's own
        L1 once each, which holds only if the L1 presents its killed requests oldest first (see
-       "Retry order inside an L1"). A reservation whose requester is not broadcast for 255
-       cycles is dropped, and the request then starts again from its next kill. Neither case
+       "Retry order inside an L1"). A reservation whose requester is not broadcast for 511 cycles
+       (memory port) or 2,047 cycles (L2 bank) is dropped, and the request then starts again from its next kill. Neither case
        was seen: every reservation of ``top_mem_wait_c8`` and ``top_mem_wait_l2_c8`` was taken.
    * - Memory-side reservations in the L2 build
      - The L2 build's reservation wait ``R`` assumes that the held requests of the other L1s
@@ -229,19 +224,52 @@ Weaknesses not yet mended
      - The grant wait of the L2 build counts one BackInvalidate grant for each of the 32 L2
        MSHRs (``M = 32``), by a reading of the MSHR turnover, not by a proof or a check.
    * - Retry order inside an L1
-     - Reading of the bound: the fabric's retry bound counts from a retry presented in the
-       cycle after its kill. The L1's bus port picks its next entry round robin after every
-       grant, so a killed MSHR can wait behind every other requesting entry of its L1.
-   * - MSHR waiter order
-     - A freed MSHR goes to the oldest pass refused for want of one (``tsd_mshr_waiters``),
-       which keeps ``top_perf_stream_c8`` and ``top_contend_c8`` within the bound. A waiter
-       that does not come back within 64 cycles is dropped and re-enters behind the others,
-       which the bound does not count. The maintenance walker is one of the waiters, and its
-       bound ``P`` holds for one stay in the order. A walk whose pass keeps replaying for its
-       line or set for 64 cycles while it is the oldest waiter is dropped and waits again from
-       the back. The
-       count of 24 is asserted in every simulation, but ``P`` in cycles is checked only by
-       ``top_maint_stream_c2`` and ``top_maint_stream_c8`` and is not proved.
+     - The bus port still picks its next entry round robin, so a killed MSHR can wait for one
+       grant of each of the other 11 entries of its L1. The bound counts this (``A`` in the
+       specification's response-time bound), ``a_served_once`` checks it in every simulation and
+       ``make formal`` checks it on the port to 20 cycles, with every presented request held
+       until its grant. An entry that gives up its presented request (an MSHR that answers
+       shared to another ReadShared) and then takes the fabric's grant of it is picked again in
+       its turn, so it can be granted twice while another entry waits. The formal task finds
+       this when the request may drop, and no simulation has shown it. An oldest-first port (an age matrix in which a
+       killed entry keeps its place and a granted entry goes behind the ones that waited) was
+       built, passed the ``top_bound_*`` tests and was proved by k-induction with three MSHRs
+       and one victim entry, but it is not in the design, because with it
+       ``top_maint_traffic_l2_c8`` hung (see "Walk replay on a held line").
+   * - Walk replay on a held line
+     - With the oldest-first bus port, ``top_maint_traffic_l2_c8`` (seed 2) hung in a clean of
+       everything: from cycle 56,000 on, the walk of L1 0 replayed on line 0x402008 (state O,
+       no MSHR, no traffic) with ``WAIT_LINE`` because the lookup found the way held, and three
+       walk passes went round every three cycles without progress until the 50,000-cycle limit.
+       The design with the round-robin port passes the test, so the walk or the lookup can
+       reach a replay that never ends under other timing. Its cause was not found.
+   * - MSHR waiter order and the walk bound
+     - A freed MSHR goes to the oldest waiter that has not been passed over
+       (``tsd_mshr_waiters``). A waiter that does not come back within 64 cycles while an MSHR
+       is free is passed over but keeps its place, and ``a_leave_own`` checks in every
+       simulation that no waiter leaves without a result of its own. A waiter can be passed over
+       more than once in one stay if it is held behind an older request of its thread each time,
+       so the 64-cycle term of the walk bound ``P`` counts one pass-over for each waiter ahead.
+       The count of 24 is asserted in every simulation (``a_mshr_wait_bound``, counted while the
+       walk is not passed over), but ``P`` in cycles is checked only by ``top_maint_stream_c2``
+       and ``top_maint_stream_c8`` and is not proved.
+   * - Repeated waits for an install
+     - Found by reading the RTL. A pass that finds the MSHR of its line full or serving waits
+       for its install, and the response-time bound counts that wait once (factor 2). When the
+       pass comes back, other threads can have filled a new entry on the line again, so a pass
+       can wait more than once, and nothing in the design ages such a pass.
+       ``top_bound_install_*`` and ``top_bound_retry_*`` show it: every L1 has re-waits, and one
+       request waited for up to 5 installs in a row. A claim that let the four oldest waiters
+       of an installing MSHR merge or allocate first for 32 cycles was built, but with it
+       ``top_maint_traffic_c2``, ``top_maint_traffic_l2_c2`` and ``top_maint_traffic_c8``
+       failed their check that memory is at least as new as at the start of a clean or flush
+       of everything, so it is not in the design. Why the claim led to those failures was not
+       found.
+   * - Walk progress limit and the bound
+     - The walker checker's ``a_walk_progress`` limit of 8,192 cycles lies below the response
+       bound ``B`` (13,848 cycles with eight L1s), so it checks the usual case rather than the
+       bound. A walk on an idle L1 that replays on a line for longer than 8,192 cycles but within
+       ``B`` fails the assertion. No test has shown it.
    * - Another cache's dirty line after a clean
      - A line that this L1's own cbo.clean wrote to memory now ends E or S. A line that another
        L1 held M or O when the CleanShared committed is supplied to memory but still ends O,
@@ -293,9 +321,6 @@ Weaknesses not yet mended
        of an acceptance-cycle load empty when the load turns out unable to bypass.
        The pipeline model (``model/tsd_pipeline.m``) does not have these changes, and
        ``make model`` was not run after them.
-   * - Response-time bound and the registered completion
-     - A WriteBack's kills now last one cycle longer, because the writeback buffer registers
-       the completion. The bound's kill rounds were not recomputed for it.
    * - Acceptance-cycle bypass of a load
      - The same-line condition of the bypass (``same_line`` in ``tsd_core_port``) is redundant
        for function. A load taken on the bypass writes its queue slot in the acceptance cycle
@@ -486,6 +511,10 @@ Checks not yet run
      - The platform's fast library gives ``XOR2x2_ASAP7_75t_R`` a non-unate arc from A to Y
        beside its two unate arcs, and the slow library has no such arc. The timer drops that
        arc at BC and times the two unate arcs there, as at WC.
+   * - Timing of the MSHR waiter pass-over
+     - The waiter order's choice of the oldest waiter now leaves out waiters passed over, which
+       adds a mask to the path that ``make synth`` already showed at -121 ps. It was changed
+       after the last run of ``make synth`` and its timing has not been measured.
    * - Deepest fabric grant bound
      - ``make formal-full`` was stopped with ``progress_three_mem`` at 27 of its 29 cycles on
        this tree. An earlier run of that task took 31 minutes on a shared machine.

@@ -244,8 +244,11 @@ While any waiter is recorded, only the oldest one may allocate: its wakeup and i
 are gated on being the oldest, and every other pass that needs a new MSHR is refused, also a
 pass that has never waited. A waiter leaves the matrix when its pass comes back to S2 with any
 other outcome. If an MSHR stays free for 64 cycles without the oldest waiter coming back (it can
-be held behind an older request of its own thread), that waiter is dropped and re-enters behind
-the others on its next refusal, so that no allocation waits without bound.
+be held behind an older request of its own thread), that waiter is passed over: it keeps its
+place, and the next waiter in age order may allocate. A passed-over waiter is eligible again as
+soon as its pass comes back to S2. When every waiter has been passed over, the order starts
+again from the oldest. No waiter is removed for lack of a result, so a waiter is overtaken by
+at most the 24 waiters older than it, each taking one MSHR.
 
 Stores, AMOs, LR and SC need the line unique. A request may change only before its grant, so
 such a target merging into a ReadShared that is still waiting turns it into a ReadUnique. One
@@ -310,6 +313,21 @@ An M line becomes E. An O line becomes S when another cache answered shared at t
 and E otherwise. The line is therefore not written back again until a new store makes it
 dirty. The state is chosen at the commit from the commit's shared bit and written when the
 copy has been read, as for any supply.
+
+L1 bus requests
+---------------
+
+The bus port of an L1 presents one request at a time, from its 8 MSHRs and 4 victim entries
+(``src_tag`` 0 to 7 and 8 to 11), and holds it until its grant. In the grant cycle it picks the
+next entry that asks, round robin from the one last picked, and presents it in the next cycle.
+A killed entry asks again in the cycle after its commit and takes its turn like any other.
+Every other entry of the L1 is therefore granted at most once while an entry asks, so a
+waiting request or retry is presented within 11 grants of its own L1. The checker
+``tsd_l1_bus_port_chk`` asserts this in every simulation (``a_served_once``), and ``make
+formal`` checks it on the port to 20 cycles (``tsd_l1_bus_port``, ``order``). The count
+assumes that a presented request asks until its grant. An MSHR that answers shared to another
+ReadShared gives up its request, and if it then takes the grant of the request it gave up, it
+can be granted once more in its turn (see the known issues).
 
 Atomics unit
 ------------
@@ -943,15 +961,15 @@ A walk pass takes a new MSHR under the waiter order of the MSHR file, in which t
 one more waiter. When its pass is refused for want of an MSHR, the walker is recorded behind
 every waiter already there. It keeps its place while the pass at its position replays for
 another reason, and it leaves the order when that position finishes. As the oldest waiter it
-is dropped, like any other, if an MSHR stays free for 64 cycles without the walk taking it.
+is passed over, like any other, if an MSHR stays free for 64 cycles without the walk taking it.
 That happens only while its pass keeps replaying for its line or for state writes to its set.
-It then enters again behind the others at its next refusal.
+It keeps its place and is eligible again when its pass is next refused.
 
 During one stay in the order, at most the 24 waiters ahead of the walk (16 queue slots and 8
 store-buffer entries) take a new MSHR before it does. Each of them leaves within ``B + 64``
 cycles of the one before, where ``B`` is the response-time bound below: an MSHR is freed once
 its targets have responded, which takes at most ``B`` cycles from its allocation, and the
-oldest waiter takes a free MSHR or is dropped within 64 cycles. The walk's own pass then
+oldest eligible waiter takes a free MSHR or is passed over within 64 cycles. The walk's own pass then
 reaches S2 within 11 cycles (the 8-cycle wait limit, the slot and two stages). A walk position
 therefore waits for an MSHR at most
 
@@ -959,14 +977,15 @@ therefore waits for an MSHR at most
 
    P = 25 * B + 24 * 64 + 11
 
-cycles, which is 47,897 cycles with two L1s and 137,297 with eight L1s, for ``L = 200`` and
+cycles, which is 69,947 cycles with two L1s and 347,747 with eight L1s, for ``L = 200`` and
 the LR/SC window at its reset value. The walker's checker asserts the count of 24
 (``a_mshr_wait_bound``), and the testbench checks ``P`` with the ``B`` of its own AXI latency.
 
 While no thread head, bypass load or store-buffer drain is offered at S0, a walk must finish a
 position or see one of its CBOs end at least once every 8,192 cycles (``a_walk_progress`` in the
-walker's checker). The limit lies above ``B`` with eight L1s, so a walk that replays on a line
-for longer is caught long before the operation's own time-out.
+walker's checker). The limit lies below ``B``, so it checks the usual case rather than the
+bound, and it catches a walk that replays on a line for longer long before the operation's own
+time-out.
 
 Whole L2 (``SCOPE`` L2, or after every L1 for ``SCOPE`` ALL, L2 build). Each bank walks its
 256 sets and 16 ways, one way a cycle where its own pipeline leaves a slot. ``CLEAN`` writes a
@@ -1195,9 +1214,10 @@ data or response beat:
 
 .. code-block:: text
 
-   B = 2 * ((N + 1) * (G + 5 + D) + W + 82 + K)
+   B = 2 * ((N + 1) * (G + A + 5 + D + 1) + W + 82 + K)
 
    G = 7 + 5 * (N - 1 + M) + F       grant wait
+   A = 11 * (G + 1)                  the other entries of the own L1 granted first
    F = (N + M) * (H + 1)             cycles without a free transaction ID in one grant wait
    H = 9 + 2 * N                     ID hold of a WriteBack or BackInvalidate
    D = L + 36                        data and install
@@ -1219,6 +1239,11 @@ request that needs the bus:
    * - S0 pick and S1, S2 to MSHR allocation and bus request
      - 20
      - 5 sources round robin, plus replays on a busy set (one round of 8 plus allocation)
+   * - presentation behind other entries of the own L1
+     - A = 11 * G = 462
+     - the bus port grants each of the other 11 MSHRs and victim entries of the L1 at most once
+       while a request or retry waits (see "L1 bus requests"), each within the held bound of
+       the fabric plus the cycle to present it, which is G
    * - grant after the request or after a kill
      - G
      - the larger of the held and retry bounds of the bus fabric, with ``M`` memory-side grants
@@ -1240,6 +1265,10 @@ request that needs the bus:
    * - kills for want of a memory-port slot or an L2 MSHR
      - K = 8 R
      - see below
+   * - registered WriteBack completion
+     - 1 per round
+     - a WriteBack holding the line kills until one cycle after its acknowledgment, because
+       the writeback buffer registers the completion
    * - an open LR/SC window
      - W
      - at most one window, because no new window opens before the killed request completes
@@ -1256,7 +1285,15 @@ request that needs the bus:
      - the request first waits for one other request, which is bounded by the same walk
 
 The factor 2 for a full MSHR file holds because a freed MSHR goes to the oldest miss of the
-core that waits for one (see "MSHR file").
+core that waits for one, and a waiter is passed over but never dropped (see "MSHR file").
+A pass that waits for an install can wait again when it comes back, so the factor does not
+yet hold for an MSHR on the line that is full or serving (see the known issues).
+
+The tests ``top_bound_install_*``, ``top_bound_retry_*`` and ``top_bound_mshr_*`` run each of the
+three L1 waits under contention in both builds. They count the waits, the re-waits and the own
+kills, require them to happen, and check the two that have a bound: at most 11 grants of the
+own L1 ahead of a waiting entry, and at most 24 MSHRs taken ahead of a waiter. The most
+installs one request waited for is printed.
 
 Memory-side kills. The memory port kills a read it has no slot for, and an L2 bank kills a
 request by rule 4 when its MSHRs are in use. Each L1 has its own reservation in the memory
@@ -1292,39 +1329,44 @@ turnover is longer than a grant wait.
 
 .. list-table:: Response-time bound by build, eight L1s, ``W = 128``
    :header-rows: 1
-   :widths: 25 15 15 15 15 15
+   :widths: 22 13 13 13 13 13 13
 
    * - build, ``L``
      - ``G``
      - ``F``
+     - ``A``
      - ``R``
      - ``K``
      - ``B``
    * - bus-only, 200
      - 250
      - 208
+     - 2,761
      - 578
      - 4,624
-     - 18,506
+     - 68,222
    * - L2, 200
      - 1,242
      - 1,040
+     - 13,673
      - 3,174
      - 25,392
-     - 77,898
+     - 324,030
 
-With two L1s and ``L = 200``, ``G = 40`` and ``R = 368`` give ``B = 7,994`` in the bus-only
-build, and ``G = 648`` and ``R = 1,986`` give ``B = 37,530`` in the L2 build. When you run the
+With two L1s and ``L = 200``, ``G = 40`` and ``R = 368`` give ``B = 10,706`` in the bus-only
+build, and ``G = 648`` and ``R = 1,986`` give ``B = 80,370`` in the L2 build. When you run the
 testbench with another AXI latency, use the formula with its ``L``.
 The function ``response_bound`` of ``tsd_bus_fabric_bound_pkg`` computes ``B`` from ``N``,
 ``L``, ``W`` and the build, with each term above as a named function (``grant_wait_build``,
-``id_wait``, ``mem_rsv_wait``, ``l2_rsv_wait``, ``mem_kill_wait``). A load hit responds in
+``id_wait``, ``l1_order_wait``, ``mem_rsv_wait``, ``l2_rsv_wait``, ``mem_kill_wait``, and
+``WbCompleteCycles``). A load hit responds in
 exactly 3 cycles when its thread queue is empty, and a store that needs no older response is
 acknowledged within the 14-cycle response bound.
 
 The stream tests of the L2 build stay well inside the bound. ``make test-one
 TEST=top_perf_stream_l2_c8`` (seed 1, ``L = 70``) measures a longest load of 688 cycles
-against ``B = 71,398``, and ``top_perf_stream_binv_l2_c8`` 1,260 cycles against 71,448. The
+against the bound of that run's ``L`` (71,398 before the own-L1 term ``A`` was added), and
+``top_perf_stream_binv_l2_c8`` 1,260 cycles against 71,448. The
 memory-side wait tests run against a 300-cycle memory:
 
 .. list-table:: Memory-side waits against a 300-cycle memory (``make test-one``, seed 1)

@@ -24,6 +24,7 @@ rtl/l1/tsd_mshr_entry.sv
 rtl/l1/tsd_mshr_waiters.sv
 rtl/l1/tsd_mshr_atomic.sv
 rtl/l1/tsd_mshr_respond.sv
+rtl/l1/tsd_mshr_install.sv
 rtl/l1/tsd_mshr_file.sv
 rtl/l1/tsd_snoop_pipe.sv
 rtl/l1/tsd_wb_buffer.sv

@@ -392,6 +392,7 @@ module tsd_test_runner
   `include "tsd_maint_tests.svh"
   `include "tsd_wait_tests.svh"
   `include "tsd_cover_tests.svh"
+  `include "tsd_bound_tests.svh"
 
   // Test selection
   initial begin
@@ -489,6 +490,9 @@ module tsd_test_runner
       "cover_transient_races": test_cover_transient_races();
       "cover_reset_snarf": test_cover_reset_snarf();
       "cover_bypass_same_line": test_cover_bypass_same_line();
+      "bound_install": test_bound_install();
+      "bound_retry": test_bound_retry();
+      "bound_mshr": test_bound_mshr();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();

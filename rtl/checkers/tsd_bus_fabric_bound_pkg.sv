@@ -16,6 +16,12 @@ package tsd_bus_fabric_bound_pkg;
   localparam int unsigned InstallCycles = 36;
   localparam int unsigned CoreSideCycles = 82;
 
+  // L1 side of the walk. The bus port serves every other entry of its L1 at most once ahead of
+  // a waiting one, and the registered WriteBack completion holds the line one cycle longer in
+  // every kill round.
+  localparam int unsigned L1EntriesAhead = tsd_pkg::Mshrs + tsd_pkg::WbVictims - 1;
+  localparam int unsigned WbCompleteCycles = 1;
+
   // Broadcast of a held L1 request, counted from its first cycle, with mem_grants memory-side
   // grants and stall_cycles cycles without a free ID while it waits
   function automatic int unsigned held_wait(
@@ -84,6 +90,11 @@ package tsd_bus_fabric_bound_pkg;
     return max_of(held_wait(num_cores, grants, stall), retry_wait(num_cores, grants, stall));
   endfunction
 
+  // Presentation of an L1 request or retry behind the entries its bus port serves first
+  function automatic int unsigned l1_order_wait(input int unsigned num_cores, input bit l2_build);
+    return L1EntriesAhead * (grant_wait_build(num_cores, l2_build) + 1);
+  endfunction
+
   // Grant wait G of the bus-only build with a free ID in every cycle, as the fabric proofs use it
   function automatic int unsigned grant_wait(input int unsigned num_cores);
     return max_of(held_wait(num_cores, 0, 0), retry_wait(num_cores, 0, 0));
@@ -132,7 +143,7 @@ package tsd_bus_fabric_bound_pkg;
                                                      input bit l2_build = 1'b0);
     longint unsigned round;
     round = longint'(grant_wait_build(num_cores, l2_build)) + CommitCycles + axi_latency +
-            InstallCycles;
+            InstallCycles + l1_order_wait(num_cores, l2_build) + WbCompleteCycles;
     return 2 * ((num_cores + 1) * round + lrsc_window + CoreSideCycles +
                 mem_kill_wait(num_cores, axi_latency, l2_build));
   endfunction
