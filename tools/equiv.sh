@@ -40,10 +40,11 @@ done
 # Write the reference from the RTL of the block
 mapfile -t files < <(config_value VERILOG_FILES)
 [ ${#files[@]} -gt 0 ] || fail "no RTL files for $block in syn/config.mk"
-echo "equiv: $block: reference from ${#files[@]} RTL files"
+read -r -a defines <<< "$(config_value VERILOG_DEFINES)"
+echo "equiv: $block: reference from ${#files[@]} RTL files ${defines[*]}"
 cd "$work"
 gatesyn ref --top "$block" $(printf -- '--lib %s ' "${libs[@]}") -o in/ref.v \
-  --findings in/ref.findings "${files[@]}" > ref.log 2>&1 ||
+  --findings in/ref.findings "${defines[@]}" "${files[@]}" > ref.log 2>&1 ||
   fail "reference not written, see $work/ref.log"
 
 # Prove the routed netlist equal to the reference
