@@ -134,29 +134,24 @@ synth:
 	$(call SYNTH_CMD,tsd_bus_fabric,$(BUS_ONLY_F),$(BUILD_DIR)/synth/tsd_bus_fabric)
 	$(call SYNTH_CMD,tsd_l2_bank,rtl/tsd_l2_bank.f,$(BUILD_DIR)/synth/tsd_l2_bank)
 
-# Layout of each block, smallest first, outside continuous integration. The L1 and the L2 bank
-# are past 40,000 cells and are laid out unit by unit.
-PNR_L2_UNITS := tsd_l2_hitq tsd_l2_lookup tsd_l2_mshr tsd_l2_tags tsd_l2_data
-PNR_L1_UNITS := tsd_l1_maint tsd_mshr_waiters tsd_core_port tsd_l1_bus_port tsd_store_buffer \
-                tsd_atomics tsd_wb_buffer tsd_snoop_pipe tsd_mshr_file tsd_data_array tsd_tag_pipe
-PNR_BLOCKS   ?= tsd_apb_regs tsd_bus_fabric tsd_mem_port $(PNR_L2_UNITS) $(PNR_L1_UNITS)
+# Layout of each block, largest first and PNR_JOBS blocks at a time, outside continuous
+# integration. The L1 and the L2 bank are past 40,000 cells and are laid out unit by unit.
+PNR_JOBS     ?= 2
+PNR_BLOCKS   ?= tsd_l2_mshr tsd_mem_port tsd_tag_pipe tsd_mshr_file tsd_core_port \
+                tsd_data_array tsd_wb_buffer tsd_atomics tsd_bus_fabric tsd_l2_lookup tsd_l2_data \
+                tsd_l2_hitq tsd_apb_regs tsd_store_buffer tsd_mshr_waiters tsd_snoop_pipe \
+                tsd_l1_bus_port tsd_l2_tags tsd_l1_maint
 
 pnr:
 	@status=0; \
-	for block in $(PNR_BLOCKS); do \
-	  $(call PNR_CMD,$$block) || status=1; \
-	done; \
+	printf '%s\n' $(PNR_BLOCKS) | xargs -P $(PNR_JOBS) -I BLOCK $(call PNR_CMD,BLOCK) || status=1; \
 	echo "pnr: sign-off figures"; \
 	$(PNR_SUMMARY) $(PNR_BLOCKS) || status=1; \
 	exit $$status
 
 # Equivalence of each routed netlist with its RTL, after make pnr
 equiv:
-	@status=0; \
-	for block in $(PNR_BLOCKS); do \
-	  $(call EQUIV_CMD,$$block) || status=1; \
-	done; \
-	exit $$status
+	@printf '%s\n' $(PNR_BLOCKS) | xargs -P $(PNR_JOBS) -I BLOCK $(call EQUIV_CMD,BLOCK)
 
 # Gate-level simulation of the fabric netlists from make pnr, synthesized and routed: the fabric
 # unit test, and the control outputs after a reset from unknown state

@@ -32,9 +32,14 @@ package tsd_pkg;
   localparam int unsigned RowW = WordsPerRow * CodeW;
   localparam int unsigned TagRowW = Ways * TagW;
 
-  // L1 queues
+  // L1 queues. A layout run can build a unit with fewer MSHRs by defining TSD_LAYOUT_MSHRS.
+`ifdef TSD_LAYOUT_MSHRS
+  localparam int unsigned Mshrs = `TSD_LAYOUT_MSHRS;
+  localparam int unsigned MshrW = $clog2(Mshrs);
+`else
   localparam int unsigned Mshrs = 8;
   localparam int unsigned MshrW = 3;
+`endif
   localparam int unsigned MshrTargets = 4;
   localparam int unsigned SbEntries = 8;
   localparam int unsigned SbW = 3;

@@ -30,12 +30,32 @@ $(foreach unit,$(TSD_L1_UNITS),$(eval TSD_FILES_$(unit) = $$(TSD_FILES_tsd_l1)))
 $(foreach unit,$(TSD_L2_UNITS),$(eval TSD_FILES_$(unit) = $$(TSD_FILES_tsd_l2_bank)))
 
 export VERILOG_FILES = $(TSD_FILES_$(DESIGN_NAME))
+
+# Build the MSHR file with four MSHRs, because with eight it is past 40,000 cells
+TSD_DEFINES_tsd_mshr_file = -DTSD_LAYOUT_MSHRS=4
+export VERILOG_DEFINES = $(TSD_DEFINES_$(DESIGN_NAME))
+
 export SDC_FILE      = $(TSD_ROOT)/syn/constraints.sdc
 
 # Macros behind the RAM wrappers
 TSD_MACROS = fakeram7_128x64 fakeram7_64x256 fakeram7_256x256 fakeram_256x64 \
              fakeregfile_128x64 fakeregfile_64x64
-export ADDITIONAL_LEFS = $(foreach m,$(TSD_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LEFS = $(foreach m,$(TSD_MACROS),$(if $(filter fakeregfile_%,$(m)),\
+  $(TSD_LEF_DIR)/$(m).lef,$(PLATFORM_DIR)/lef/$(m).lef))
+
+# Block M4 in the register-file abstracts up to the macro edge, as the SRAM abstracts do. The
+# platform's register-file abstracts leave open the strip between the pins and the power
+# rails, which start 48 nm in, and the router then ends wires in it, within corner and
+# end-of-line spacing of the rails. A larger blockage is always safe.
+TSD_LEF_DIR := $(TSD_ROOT)/build/pnr/lef
+tsd_block_m4 = $(shell mkdir -p $(TSD_LEF_DIR) && lef=$(TSD_LEF_DIR)/$(1).lef && \
+  new=$$(mktemp $$lef.XXXXXX) && awk \
+  '/^  SIZE / {width = $$2; height = $$4} \
+   /^  OBS/ {obs = 1} obs && /LAYER M4/ {m4 = 1} \
+   m4 && /RECT/ {printf "    RECT 0 0 %s %s ;\n", width, height; m4 = 0; next} {print}' \
+  $(PLATFORM_DIR)/lef/$(1).lef > $$new && \
+  { cmp -s $$new $$lef && rm -f $$new || mv -f $$new $$lef; })
+$(foreach m,$(filter fakeregfile_%,$(TSD_MACROS)),$(call tsd_block_m4,$(m)))
 export ADDITIONAL_LIBS = $(foreach m,$(TSD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
@@ -51,6 +71,10 @@ export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2
 export TNS_END_PERCENT  = 100
 
+# Repair hold to 20 ps, because the routed wires move the fastest paths by a few picoseconds
+# after the last repair
+export HOLD_SLACK_MARGIN = 20
+
 # Put pins on every track, because the fabric and the register block have more pins than
 # half the tracks of a die sized by their logic
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
@@ -65,3 +89,6 @@ export PRE_CTS_TCL = $(TSD_ROOT)/syn/reset_timing.tcl
 
 # Write the sign-off figures after the final report
 export POST_FINAL_REPORT_TCL = $(TSD_ROOT)/syn/signoff_report.tcl
+
+# Count the input hold budget from the clock tree once it is built
+export POST_CTS_TCL = $(TSD_ROOT)/syn/input_latency.tcl

@@ -23,7 +23,11 @@ set reset_object [get_ports $reset_port]
 set data_inputs  [lsearch -inline -all -not -exact [all_inputs] $clock_object]
 set data_inputs  [lsearch -inline -all -not -exact $data_inputs $reset_object]
 
-# Input and output delays, minimum and maximum on every port
+# Input and output delays, minimum and maximum on every port. From clock tree synthesis on,
+# the minimum input delay also holds the earliest clock latency of the block at BC (hook in
+# input_latency.tcl), because the registers that drive the inputs hang on the same tree and
+# launch no earlier than that. Counted from the ideal edge, it would ask the repair to pad
+# every input to a macro pin by the whole tree latency.
 set_input_delay -max $input_max -clock clk_i $data_inputs
 set_input_delay -min $input_min -clock clk_i $data_inputs
 set_input_delay -max $input_max -clock clk_i $reset_object
