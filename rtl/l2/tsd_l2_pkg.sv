@@ -15,8 +15,13 @@ package tsd_l2_pkg;
   localparam int unsigned L2TagSlotW = 32;
 
   // Queues
+`ifdef TSD_LAYOUT_L2_MSHRS
+  localparam int unsigned L2Mshrs = `TSD_LAYOUT_L2_MSHRS;
+  localparam int unsigned L2MshrW = $clog2(L2Mshrs);
+`else
   localparam int unsigned L2Mshrs = 8;
   localparam int unsigned L2MshrW = 3;
+`endif
   localparam int unsigned L2HitLines = 4;
   localparam int unsigned L2HitW = 2;
   localparam int unsigned L2SweepCycles = L2Sets;
