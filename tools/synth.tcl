@@ -1,10 +1,10 @@
 # Block synthesis at the slow corner
 #
-# Words: top, file list, output folder. Reads the ASAP7 RVT slow-corner cells and the
-# register-file and SRAM macros, the project's constraints, and writes the netlist, the
-# cell counts and the ten worst setup paths.
+# Words: top, file list, output folder, then any top parameters as name=value. Reads the
+# ASAP7 RVT slow-corner cells and the register-file and SRAM macros, the project's
+# constraints, and writes the netlist, the cell counts and the ten worst setup paths.
 
-lassign $argv top filelist outdir
+set parameters [lassign $argv top filelist outdir]
 file mkdir $outdir
 
 set platform $::env(FLOW_HOME)/platforms/asap7
@@ -48,7 +48,11 @@ proc list_files {path} {
   return $result
 }
 set files [list_files $filelist]
-read_rtl -top $top -ignore_assertions {*}$files
+set parameter_options {}
+foreach parameter $parameters {
+  lappend parameter_options -parameter $parameter
+}
+read_rtl -top $top -ignore_assertions {*}$parameter_options {*}$files
 read_sdc syn/constraints.sdc
 set_thread_count 8
 

@@ -14,8 +14,9 @@ SIM_TEMPLATE = $(SIM) sim -f FILELIST --top TOP --seed SEED -initreg random:SEED
 # $(4) lists top parameters as name=value
 ELAB_CMD    = $(SYN) lint --top $(1) --rules chip --no-latches --portable $(foreach m,$(3),--ours $(m)) $(foreach p,$(4),-G $(p)) -f $(2)
 
-# Synthesis of one block: $(1) top, $(2) file list, $(3) output folder
-SYNTH_CMD   = $(SYN) tools/synth.tcl $(1) $(2) $(3)
+# Synthesis of one block: $(1) top, $(2) file list, $(3) output folder, $(4) top parameters
+# as name=value
+SYNTH_CMD   = $(SYN) tools/synth.tcl $(1) $(2) $(3) $(4)
 
 # Layout of one block under OpenROAD-flow-scripts: $(1) block; laypnr stands in for openroad
 PNR_CORES   ?= 2
