@@ -1,10 +1,13 @@
 # Block synthesis at the slow corner
 #
-# Words: top, file list, output folder, then any top parameters as name=value. Reads the
-# ASAP7 RVT slow-corner cells and the register-file and SRAM macros, the project's
-# constraints, and writes the netlist, the cell counts and the ten worst setup paths.
+# Words: top, file list, output folder, then any top parameters as name=value and modules to
+# keep with the ports of their text. Reads the ASAP7 RVT slow-corner cells and the
+# register-file and SRAM macros, the project's constraints, and writes the netlist, the cell
+# counts and the ten worst setup paths.
 
-set parameters [lassign $argv top filelist outdir]
+set options [lassign $argv top filelist outdir]
+set parameters [lsearch -all -inline -glob $options *=*]
+set kept_modules [lsearch -all -inline -not -glob $options *=*]
 file mkdir $outdir
 
 set platform $::env(FLOW_HOME)/platforms/asap7
@@ -51,6 +54,9 @@ set files [list_files $filelist]
 set parameter_options {}
 foreach parameter $parameters {
   lappend parameter_options -parameter $parameter
+}
+if {[llength $kept_modules] > 0} {
+  set_keep_hierarchy -ports {*}$kept_modules
 }
 read_rtl -top $top -ignore_assertions {*}$parameter_options {*}$files
 read_sdc syn/constraints.sdc
