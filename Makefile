@@ -153,28 +153,46 @@ pnr:
 equiv:
 	@printf '%s\n' $(PNR_BLOCKS) | xargs -P $(PNR_JOBS) -I BLOCK $(call EQUIV_CMD,BLOCK)
 
-# Gate-level simulation of the fabric netlists from make pnr, synthesized and routed: the fabric
-# unit test, and the control outputs after a reset from unknown state
+# Gate-level simulation, with every register starting unknown. The fabric's netlists from
+# make pnr run the fabric unit test and the reset bench. The two-core top is synthesized here in
+# each build, with the macros as their simulation models, and runs a random mix against the
+# reference model and the reset bench.
+GATE_DIR     := $(BUILD_DIR)/gate
 GATE_RESULTS := $(BUILD_DIR)/pnr/tsd_bus_fabric/results/asap7/tsd_bus_fabric/base
+GATE_TOPS    := bus:0:$(BUS_ONLY_F):tsd_tb_c2 l2:1:$(L2_F):tsd_tb_l2_c2
+GATE_RANDOM  := +test=random +ops=600 +quiet
+
+# Run one gate-level simulation and judge it by its exit code and summary line: $(1) file list,
+# $(2) netlist, $(3) top, $(4) plusargs, $(5) name
+gate_run = log=$(GATE_DIR)/$(5).log; \
+  echo "gate-sim: $(5): $(3) on $(2)"; \
+  $(call GATE_SIM_CMD,$(1),$(2),$(3),1) $(4) > $$log 2>&1; code=$$?; \
+  summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1); \
+  if [ $$code -eq 0 ] && [[ "$$summary" =~ ' 0 failed' ]]; then \
+    echo "gate-sim: $(5) passed: $$summary"; \
+  else \
+    echo "gate-sim: $(5) FAILED (exit $$code, $${summary:-no summary line}), see $$log"; \
+    status=1; \
+  fi
 
 gate-sim:
-	@mkdir -p $(BUILD_DIR)/gate
+	@mkdir -p $(GATE_DIR)
 	@status=0; \
 	for netlist in 1_2_yosys 6_final; do \
 	  file=$(GATE_RESULTS)/$$netlist.v; \
 	  if [ ! -f $$file ]; then echo "gate-sim: no $$file, run make pnr first"; status=1; continue; fi; \
-	  for spec in tb_fabric_netlist:tb_fabric tb_fabric_reset_x:tb_fabric_reset_x; do \
-	    list=$${spec%%:*}; top=$${spec##*:}; log=$(BUILD_DIR)/gate/$${top}_$$netlist.log; \
-	    echo "gate-sim: $$top on $$netlist.v of the fabric"; \
-	    $(call GATE_SIM_CMD,dv/gate/$$list.f,$$file,$$top,1) > $$log 2>&1; code=$$?; \
-	    summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1); \
-	    if [ $$code -eq 0 ] && [[ "$$summary" =~ ' 0 failed' ]]; then \
-	      echo "gate-sim: $$top passed: $$summary"; \
-	    else \
-	      echo "gate-sim: $$top FAILED (exit $$code, $${summary:-no summary line}), see $$log"; \
-	      status=1; \
-	    fi; \
-	  done; \
+	  $(call gate_run,dv/gate/tb_fabric_netlist.f,$$file,tb_fabric,,tb_fabric_$$netlist); \
+	  $(call gate_run,dv/gate/tb_fabric_reset_x.f,$$file,tb_fabric_reset_x,,tb_fabric_reset_x_$$netlist); \
+	done; \
+	for spec in $(GATE_TOPS); do \
+	  IFS=: read -r build value list bench <<< "$$spec"; \
+	  out=$(GATE_DIR)/tsd_top_$$build; \
+	  echo "gate-sim: synthesis of the two-core top, $$build build"; \
+	  if ! $(call SYNTH_CMD,tsd_top,$$list,$$out,NumCores=2 Build=$$value tsd_l1 tsd_bus_fabric) > $$out.log 2>&1; then \
+	    echo "gate-sim: synthesis of the $$build build failed, see $$out.log"; status=1; continue; \
+	  fi; \
+	  $(call gate_run,dv/gate/tb_top_netlist.f,$$out/netlist.v,$$bench,$(GATE_RANDOM),top_random_$$build); \
+	  $(call gate_run,dv/gate/tb_top_reset_x.f,$$out/netlist.v,tb_top_reset_x,,top_reset_x_$$build); \
 	done; \
 	exit $$status
 

@@ -83,11 +83,16 @@ module tsd_tb_top
     end
   end
 
-  // Design
-  tsd_top #(
+  // Design. A netlist of the top has no parameters and is built at this bench's size, so it
+  // is taken without them under TSD_NETLIST.
+  tsd_top
+`ifndef TSD_NETLIST
+  #(
       .NumCores(NumCores),
       .Build   (Build)
-  ) u_dut (
+  )
+`endif
+  u_dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
       .core_l1_req_valid_i(core_l1_req_valid),
@@ -214,7 +219,60 @@ module tsd_tb_top
       .rst_ni(rst_n)
   );
 
+`ifndef TSD_NETLIST
   tsd_tb_binds u_binds ();
+`else
+  // Watch the netlist through the ports of its kept L1 and fabric modules, in place of the
+  // binds. The walk monitor reads state inside the L1 and is left out.
+  initial begin
+    if (NumCores != 2) $fatal(1, "tsd_tb_top: the netlist is built with two cores");
+  end
+
+  tsd_l1_perf_mon u_perf_mon_0 (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .agent_i  (AgentW'(0)),
+      .l1_perf_i(u_dut.\gen_l1[0].u_l1 .l1_perf_o)
+  );
+
+  tsd_l1_perf_mon u_perf_mon_1 (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .agent_i  (AgentW'(1)),
+      .l1_perf_i(u_dut.\gen_l1[1].u_l1 .l1_perf_o)
+  );
+
+  tsd_merge_mon u_merge_mon_0 (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .agent_i        (AgentW'(0)),
+      .l1_bus_req_i   (u_dut.\gen_l1[0].u_l1 .l1_bus_req_o),
+      .bus_l1_snoop_i (u_dut.\gen_l1[0].u_l1 .bus_l1_snoop_i),
+      .l1_bus_sresp_i (u_dut.\gen_l1[0].u_l1 .l1_bus_sresp_o),
+      .bus_l1_commit_i(u_dut.\gen_l1[0].u_l1 .bus_l1_commit_i),
+      .bus_l1_cmpl_i  (u_dut.\gen_l1[0].u_l1 .bus_l1_cmpl_i),
+      .l1_perf_i      (u_dut.\gen_l1[0].u_l1 .l1_perf_o)
+  );
+
+  tsd_merge_mon u_merge_mon_1 (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .agent_i        (AgentW'(1)),
+      .l1_bus_req_i   (u_dut.\gen_l1[1].u_l1 .l1_bus_req_o),
+      .bus_l1_snoop_i (u_dut.\gen_l1[1].u_l1 .bus_l1_snoop_i),
+      .l1_bus_sresp_i (u_dut.\gen_l1[1].u_l1 .l1_bus_sresp_o),
+      .bus_l1_commit_i(u_dut.\gen_l1[1].u_l1 .bus_l1_commit_i),
+      .bus_l1_cmpl_i  (u_dut.\gen_l1[1].u_l1 .bus_l1_cmpl_i),
+      .l1_perf_i      (u_dut.\gen_l1[1].u_l1 .l1_perf_o)
+  );
+
+  tsd_fabric_mon u_fabric_mon (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .bus_commit_i(u_dut.u_bus_fabric.bus_commit_o),
+      .bus_beat_i  (u_dut.u_bus_fabric.bus_beat_o)
+  );
+`endif
 
   // Queue the responses of every core
   always @(posedge clk) begin

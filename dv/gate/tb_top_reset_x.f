@@ -1,0 +1,3 @@
+-f rtl/macros.f
+rtl/tsd_pkg.sv
+dv/gate/tb_top_reset_x.sv
