@@ -49,13 +49,13 @@ export ADDITIONAL_LEFS = $(foreach m,$(TSD_MACROS),$(if $(filter fakeregfile_%,$
 # rails, which start 48 nm in, and the router then ends wires in it, within corner and
 # end-of-line spacing of the rails. A larger blockage is always safe.
 TSD_LEF_DIR := $(TSD_ROOT)/build/pnr/lef
-tsd_block_m4 = $(shell mkdir -p $(TSD_LEF_DIR) && lef=$(TSD_LEF_DIR)/$(1).lef && \
-  new=$$(mktemp $$lef.XXXXXX) && awk \
-  '/^  SIZE / {width = $$2; height = $$4} \
-   /^  OBS/ {obs = 1} obs && /LAYER M4/ {m4 = 1} \
-   m4 && /RECT/ {printf "    RECT 0 0 %s %s ;\n", width, height; m4 = 0; next} {print}' \
-  $(PLATFORM_DIR)/lef/$(1).lef > $$new && \
-  { cmp -s $$new $$lef && rm -f $$new || mv -f $$new $$lef; })
+tsd_block_m4 = $(if $(1),$(if $(PLATFORM_DIR),$(shell mkdir -p $(TSD_LEF_DIR) && \
+  lef=$(TSD_LEF_DIR)/$(1).lef && new=$$(mktemp $$lef.XXXXXX) && \
+  { awk '/^  SIZE / {width = $$2; height = $$4} \
+     /^  OBS/ {obs = 1} obs && /LAYER M4/ {m4 = 1} \
+     m4 && /RECT/ {printf "    RECT 0 0 %s %s ;\n", width, height; m4 = 0; next} {print}' \
+    $(PLATFORM_DIR)/lef/$(1).lef > $$new && ! cmp -s $$new $$lef && mv -f $$new $$lef; \
+    rm -f $$new; })))
 $(foreach m,$(filter fakeregfile_%,$(TSD_MACROS)),$(call tsd_block_m4,$(m)))
 export ADDITIONAL_LIBS = $(foreach m,$(TSD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
