@@ -135,9 +135,10 @@ synth:
 	$(call SYNTH_CMD,tsd_l2_bank,rtl/tsd_l2_bank.f,$(BUILD_DIR)/synth/tsd_l2_bank)
 
 # Layout of each block, largest first and PNR_JOBS blocks at a time, outside continuous
-# integration. The L1 and the L2 bank are past 40,000 cells and are laid out unit by unit.
+# integration. The L1 and the L2 bank are laid out unit by unit, and also whole at a reduced
+# size (syn/config.mk).
 PNR_JOBS     ?= 2
-PNR_BLOCKS   ?= tsd_l2_mshr tsd_mem_port tsd_tag_pipe tsd_mshr_file tsd_core_port \
+PNR_BLOCKS   ?= tsd_l1 tsd_l2_bank tsd_l2_mshr tsd_mem_port tsd_tag_pipe tsd_mshr_file tsd_core_port \
                 tsd_data_array tsd_wb_buffer tsd_atomics tsd_bus_fabric tsd_l2_lookup tsd_l2_data \
                 tsd_l2_hitq tsd_apb_regs tsd_store_buffer tsd_mshr_waiters tsd_snoop_pipe \
                 tsd_l1_bus_port tsd_l2_tags tsd_l1_maint

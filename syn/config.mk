@@ -31,9 +31,12 @@ $(foreach unit,$(TSD_L2_UNITS),$(eval TSD_FILES_$(unit) = $$(TSD_FILES_tsd_l2_ba
 
 export VERILOG_FILES = $(TSD_FILES_$(DESIGN_NAME))
 
-# Build the L1 and L2 MSHR files with four MSHRs, because with eight each is past 40,000 cells
+# Build the L1 and L2 MSHR files with four MSHRs, because with eight each is past 40,000 cells.
+# The L1 and the L2 bank are laid out whole at the same reduced size.
 TSD_DEFINES_tsd_mshr_file = -DTSD_LAYOUT_MSHRS=4
+TSD_DEFINES_tsd_l1        = -DTSD_LAYOUT_MSHRS=4
 TSD_DEFINES_tsd_l2_mshr   = -DTSD_LAYOUT_L2_MSHRS=4
+TSD_DEFINES_tsd_l2_bank   = -DTSD_LAYOUT_L2_MSHRS=4
 export VERILOG_DEFINES = $(TSD_DEFINES_$(DESIGN_NAME))
 
 export SDC_FILE      = $(TSD_ROOT)/syn/constraints.sdc
