@@ -200,7 +200,7 @@ module tb_top_reset_x
     check("a control output is unknown in reset", !$isunknown(control_outputs()));
     check("a valid, ready or interrupt is set in reset",
           {l1_core_req_ready, l1_core_rsp_valid, axi_awvalid, axi_wvalid, axi_arvalid,
-           axi_bready, axi_rready, apb_pready} == '0);
+           axi_bready, axi_rready, apb_pready, irq} == '0);
 
     // Release the reset and watch the control outputs
     @(negedge clk);
