@@ -96,9 +96,3 @@ export POST_FINAL_REPORT_TCL = $(TSD_ROOT)/syn/signoff_report.tcl
 
 # Count the input hold budget from the clock tree once it is built
 export POST_CTS_TCL = $(TSD_ROOT)/syn/input_latency.tcl
-
-# Leave the whole L1's timing repair to global routing. The repair at clock tree synthesis
-# runs before the hook above and pads the L1's inputs for hold against the ideal edge, with
-# 25,837 buffers that then cost 119 ps of setup at WC.
-TSD_SKIP_CTS_REPAIR_tsd_l1 = 1
-export SKIP_CTS_REPAIR_TIMING = $(or $(TSD_SKIP_CTS_REPAIR_$(DESIGN_NAME)),0)
