@@ -67,24 +67,17 @@ Layout sign-off
 
    * - block or unit
      - state (``make pnr``)
-   * - ``tsd_data_array``
-     - Routed with no DRC violation and setup met (+106.70 ps at WC), but hold fails at both
-       corners: -36.54 ps at BC and -20.97 ps at WC, on at least eight pins of each corner.
-       The worst runs from the input ``h4_da_side_req_i[204]`` through the write-data SECDED
-       encoder (XOR2x2) and the write-data select (AO32x1) to ``wd_in[32]`` of a
-       ``fakeram7_128x64`` macro, and at WC also to ``addr_in[5]``. The macros' clock pins sit
-       138 ps into the clock tree at BC, while the input's 50 ps minimum delay counts from the
-       ideal clock edge, so the repair would have to pad these inputs by that much. The fix is
-       left to the RTL (a register between the side port and the macro inputs).
-   * - ``tsd_l2_tags``, ``tsd_snoop_pipe``
-     - Detailed routing finishes with DRC violations at the pin edges of the
-       ``fakeregfile_128x64`` macros: 1,855 in the L2 tags (16 macros, 1,411 of them against
-       VDD or VSS, 96 shorts) and 457 in the snoop pipeline's duplicate tags (2 macros, 193
-       against VDD or VSS, 102 shorts), nearly all on M4. The macro's VDD and VSS rails on M4
-       end 48 nm from its pin edge, so a wire that reaches a pin breaks spacing to the rail.
-       Extraction then refuses the layout, so neither the unrouted-net count nor any slack is
-       reported. These arrays need another macro shape or a pin-access fix in the layout
-       settings.
+   * - ``tsd_l1``, laid out whole with four MSHRs
+     - Routed with no DRC violation, and hold, recovery and removal met at both corners, but
+       setup misses at WC by 119.35 ps (+464.41 ps at BC). The worst path runs from the input
+       ``core_l1_req_i[66]`` to a store-buffer entry through about 600 ps of hold buffers. The
+       repair at clock tree synthesis runs before the input minimum delay takes the tree
+       latency (164.93 ps at BC) and put in 25,837 hold buffers against the ideal edge, and the
+       repair after global routing put in 8,497 more for the WC hold checks, which take the BC
+       latency. One attempt was made. Leaving the repair to global routing
+       (``SKIP_CTS_REPAIR_TIMING``) and counting the inputs from a register clock pin
+       (``set_input_delay -reference_pin``), so that each corner takes its own latency, are
+       the next steps.
 
 Failing tests
 -------------
@@ -369,22 +362,30 @@ Checks not yet run
      - The protocol model has rules for an LR or SC that joins a live read entry. One run of
        it on a single thread was stopped by a 30-minute limit after 3.1 million states without
        an error, so the model is not verified with those rules.
-   * - One call of ``make pnr``
-     - The blocks and units in the README's table were laid out by six calls of ``make pnr``,
-       each on a part of the list (``PNR_BLOCKS``), at most two at a time, so no single call
-       has run the whole list. ``tsd_mshr_file`` passes but is itself 42,515 cells, past the
-       40,000 at which a unit would be split further.
    * - Layout of the L1 and the L2 bank as wholes
-     - Both are past 40,000 cells, so ``make pnr`` lays them out unit by unit. The logic that
-       each holds outside its units is not laid out (in the L1 the error-event queue and the
-       wiring between units, in the bank the beat picker, the read-data SECDED decoder and the
-       wiring between units). A unit's ports are timed against the block budgets of 30% of the
-       period, not against the paths of the units beside it, so paths between units are not
-       signed off.
+     - The whole L1 and L2 bank are laid out with four MSHRs in place of eight (107,812 and
+       53,506 cells), and so are the two MSHR files, so no layout holds the MSHR files at full
+       size. The other units are laid out at full size with their ports timed against the
+       block budgets of 30% of the period. The wholes time the paths between their units, but
+       the paths between the top-level blocks (L1, fabric, L2 bank, memory port and register
+       block) are still timed only against those budgets.
+   * - Minimum port delays
+     - From clock tree synthesis on, the minimum input delay holds the earliest clock latency
+       of the block's own tree at BC. This assumes that the registers that drive the inputs in
+       the chip are clocked no earlier than that. The same BC figure is used at WC, where the
+       tree is slower, so the WC hold checks at the inputs are pessimistic and cost hold
+       buffers. The minimum output delay still counts from the ideal clock edge, so the hold
+       check at an output does not see the latency of the register that captures it. The
+       repair at clock tree synthesis runs before the latency is added and pads the inputs for
+       hold against the ideal edge, which costs the whole L1 its setup (Layout sign-off).
    * - Gate-level simulation
-     - ``make gate-sim`` runs only the fabric netlists, and without delays (no SDF). The
-       fabric test's fairness phase reads arbiter state that a netlist does not have, so it is
-       run on the RTL only. No netlist of the L1, the L2 or the memory port has been simulated.
+     - ``make gate-sim`` runs the fabric netlists and the synthesized two-core top of each
+       build, all without delays (no SDF). The top netlists come from synthesis, not from the
+       layout, so the routed netlists of the L1 and L2 units are proved equal to their RTL
+       (``make equiv``) but not simulated. Each top netlist runs one random mix (seed 1) and
+       the reset bench. The walk monitor reads state inside the L1 and the fabric test's
+       fairness phase reads arbiter state, which a netlist does not have, so both run on the
+       RTL only.
    * - Equivalence
      - ``make equiv`` proves each routed netlist in the checker's mode ``replace`` with the
        registers free: every power-up state of the netlist behaves as some power-up state of
@@ -392,7 +393,9 @@ Checks not yet run
        (every block has one clock).
    * - Physical verification
      - The flow merges the GDS, but no DRC or LVS of the GDS with KLayout has been run. The
-       router's own DRC is the only one checked.
+       router's own DRC is the only one checked. It checks the register-file macros against
+       the project's abstract with M4 blocked up to the macro edge (README, "Layout"), not
+       against the platform's.
    * - Timing arc at the fast corner
      - The platform's fast library gives ``XOR2x2_ASAP7_75t_R`` a non-unate arc from A to Y
        beside its two unate arcs, and the slow library has no such arc. The timer drops that

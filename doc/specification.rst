@@ -1235,8 +1235,11 @@ bank (``tsd_l2_bank``) at the slow corner of ASAP7 (RVT cells, SS libraries) aga
 ``syn/constraints.sdc``: a 2,500 ps clock with 50 ps of setup uncertainty, and 30 percent of the
 period as the maximum delay on every input and output. Every data port also has a minimum
 delay of 2 percent of the period (inputs) or minus 2 percent (outputs) for the hold checks of a
-layout. The reset has both delays as well and is cut from timing until placement, because it
-reaches every flop as one unbuffered net before then.
+layout. From clock tree synthesis on, the minimum input delay also holds the earliest clock
+latency of the block at BC, because the registers that drive a block's inputs hang on the same
+clock tree and launch no earlier than its first sink. The reset has both delays as well and is
+cut from timing until placement, because it reaches every flop as one unbuffered net before
+then.
 
 Two figures are given for each block. The layout estimate counts wires, the clock tree and
 port buffers, and is the figure synthesis closes on. The ideal-clock report takes wires by
