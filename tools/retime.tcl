@@ -1,10 +1,12 @@
 # Timing of a written netlist at the slow corner
 #
-# Words: top, netlist, output folder, then the top parameters the netlist was built with.
+# Words: top, netlist, output folder, then the top parameters the netlist was built with
+# (other words, such as kept modules, are skipped).
 # Synthesis times its own internal form, and some paths show only once the written netlist
 # is read back, so every run of make synth times its netlist again here.
 
-set parameters [lassign $argv top netlist outdir]
+set options [lassign $argv top netlist outdir]
+set parameters [lsearch -all -inline -glob $options *=*]
 file mkdir $outdir
 set tooldir [file dirname [info script]]
 source $tooldir/libraries.tcl
