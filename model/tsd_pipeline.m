@@ -23,7 +23,7 @@ type
   LState : enum { LS_I, LS_S, LS_E, LS_O, LS_M, LS_FILL, LS_UPG_S, LS_UPG_O,
                   LS_COPY_O, LS_COPY_I };
 
-  Op : enum { OP_NONE, OP_LOAD, OP_STORE, OP_AMO, OP_LR, OP_SC, OP_EVICT };
+  Op : enum { OP_NONE, OP_LOAD, OP_STORE, OP_AMO, OP_LR, OP_SC, OP_EVICT, OP_HOLE };
 
   Cmd : enum { CMD_NONE, CMD_READ_SHARED, CMD_READ_UNIQUE, CMD_UPGRADE };
 
@@ -36,6 +36,7 @@ type
     op    : Op;
     word  : Word;
     s1st  : LState;     -- state read in S1, with the S2 bypass
+    plain : LState;     -- state read in S1 without it
     snap  : Row;        -- row read in S1
     wr    : boolean;    -- writes the data row
   end;
@@ -63,6 +64,7 @@ type
   Entry : record
     valid  : boolean;
     copied : boolean;
+    done   : boolean;   -- completion registered, freed next cycle
     data   : Row;
   end;
 
@@ -79,6 +81,7 @@ var
   s2    : Pass;
   s3    : Pass;
   s4    : Pass;          -- AMO write stage
+  drop  : boolean;       -- the pass ahead of S2 dropped the intent S2 was given
   snp   : Snoop;         -- the line's one slot in the snoop window
   mshr  : Mshr;
   vic   : Entry;         -- victim entry
@@ -124,6 +127,30 @@ end;
 function Decided() : LState;
 begin
   if spw.valid then return spw.st; else return st; endif;
+end;
+
+-- The state write S2 makes if the pass goes ahead. An SC's intent does not
+-- wait for its reservation, and an LR or SC on a shared line intends the
+-- Upgrade state although the pass then replays.
+
+function Intent(o : Op; s : LState; merge : boolean) : LState;
+begin
+  if merge then return s; endif;
+  switch o
+  case OP_LOAD:
+    if s = LS_I then return LS_FILL; endif;
+  case OP_STORE, OP_AMO, OP_SC, OP_LR:
+    if s = LS_I then return LS_FILL; endif;
+    if o = OP_LR & Writable(s) then return s; endif;
+    if s = LS_E then return LS_M; endif;
+    if s = LS_S then return LS_UPG_S; endif;
+    if s = LS_O then return LS_UPG_O; endif;
+  case OP_EVICT:
+    if s = LS_S | s = LS_E then return LS_I; endif;
+    if s = LS_M | s = LS_O then return LS_COPY_I; endif;
+  else
+  endswitch;
+  return s;
 end;
 
 -- Rule 5: data writes pending in S1 to S3, and in the AMO stage
@@ -259,7 +286,7 @@ rule "cycle"
   -- a store by the agent that holds the line writable
   & (ew -> envx)
   -- the victim's WriteBack completes
-  & (vd -> (vic.valid & vic.copied))
+  & (vd -> (vic.valid & vic.copied & !vic.done))
 ==>
 var
   n1, n2, n3, n4 : Pass;
@@ -272,6 +299,9 @@ var
   fillw : boolean;
   k : boolean;
   s : LState;
+  plain : LState;      -- state as S1 reads it without the S2 intent
+  intent : LState;
+  intends : boolean;
   arr0 : Row;
   wrote : Row;
 begin
@@ -451,8 +481,12 @@ begin
 
   -- S2: hit or miss action, state write, rules 1 to 3
 
+  plain := st;
+  intends := false;
   if s2.valid then
-    s := s2.s1st;
+    if drop then s := s2.plain; else s := s2.s1st; endif;
+    intent := Intent(s2.op, s, mshr.valid);
+    intends := intent != s;
     k := false;    -- replay
     -- rule 2: the state changed since the S1 read
     if st != s then k := true; endif;
@@ -548,6 +582,7 @@ begin
       elsif (s = LS_M | s = LS_O) & !k & !fpw & !WindowBlocks() & !vic.valid then
         vic.valid := true;
         vic.copied := false;
+        vic.done := false;
         undefine vic.data;
         -- the state stays until the copy-out has read the row
         st := LS_COPY_I;
@@ -559,13 +594,17 @@ begin
 
   if sw then
     assert !landing "rule 1: a pass state write met a snoop write";
+    assert st = intent "S2 wrote a state it did not intend";
   endif;
 
   -- S1: tag and state read with the S2 bypass (rule 4), row read
 
+  drop := false;
   if s1.valid then
     n2 := s1;
-    n2.s1st := st;
+    n2.plain := plain;
+    if intends then n2.s1st := intent; else n2.s1st := plain; endif;
+    drop := intends & !sw;
     if s1.op = OP_LOAD & Readable(st) then
       assert !isundefined(s1.snap[s1.word]) "load hit without a row read";
       assert s1.snap[s1.word] "load read a stale word";
@@ -574,7 +613,7 @@ begin
 
   -- S0: the new pass reads the row that S1 will see
 
-  if op != OP_NONE then
+  if op != OP_NONE & op != OP_HOLE then
     undefine n1;
     n1.valid := true;
     n1.op := op;
@@ -650,10 +689,13 @@ begin
     if !Readable(Decided()) then envx := true; endif;
   endif;
 
-  -- victim WriteBack done
+  -- Free a victim a cycle after its completion, which is registered
+  if vic.valid & vic.done then
+    FreeEntry(vic);
+  endif;
   if vd & vic.valid then
     assert RowLatest(vic.data) "writeback carried stale data";
-    FreeEntry(vic);
+    vic.done := true;
   endif;
 
   if retire then
@@ -691,6 +733,8 @@ begin
 
   -- Registers
 
+  if n3.valid then undefine n3.plain; endif;
+  if n4.valid then undefine n4.plain; endif;
   s4 := n4;
   s3 := n3;
   s2 := n2;
@@ -726,6 +770,7 @@ begin
   undefine s2; s2.valid := false;
   undefine s3; s3.valid := false;
   undefine s4; s4.valid := false;
+  drop := false;
   undefine snp; snp.valid := false;
   FreeMshr();
   FreeEntry(vic);
