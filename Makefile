@@ -61,8 +61,13 @@ elab:
 	@echo "elab: L2 build, top $(TOP)"
 	$(call ELAB_CMD,$(TOP),$(L2_F),$(MACRO_FILES),Build=1)
 
-# Protocol models, outside continuous integration
-MODELS := tsd_protocol tsd_pipeline
+# Protocol models, outside continuous integration. The protocol model runs a
+# second time on two lines, which cannot also hold three caches, two IDs and
+# the merged LR and SC within the five minutes of a run.
+MODELS := tsd_protocol tsd_protocol_lines tsd_pipeline
+PROTOCOL_LINES_SED := -e 's/^  NCACHE : 3;/  NCACHE : 2;/' -e 's/^  NLINE  : 1;/  NLINE  : 2;/' \
+  -e 's/^  NID    : 2;/  NID    : 1;/' -e 's/^  LRSC_MERGE : true;/  LRSC_MERGE : false;/' \
+  -e 's/^  MEM_ERRORS : true;/  MEM_ERRORS : false;/'
 
 model: $(addprefix $(BUILD_DIR)/model/,$(MODELS))
 	@for m in $(MODELS); do \
@@ -73,6 +78,14 @@ model: $(addprefix $(BUILD_DIR)/model/,$(MODELS))
 $(BUILD_DIR)/model/%: model/%.m
 	@mkdir -p $(dir $@)
 	$(RUMUR) $< --output $@.c
+	$(MODEL_CC) $@.c -o $@ -lpthread
+
+$(BUILD_DIR)/model/tsd_protocol_lines: model/tsd_protocol.m
+	@mkdir -p $(dir $@)
+	@sed $(PROTOCOL_LINES_SED) $< > $@.m
+	@test $$(grep -c -E '^  (NCACHE : 2|NLINE  : 2|NID    : 1|LRSC_MERGE : false|MEM_ERRORS : false);' $@.m) -eq 5 \
+	  || { echo "model: tsd_protocol_lines configuration not found"; exit 1; }
+	$(RUMUR) $@.m --output $@.c
 	$(MODEL_CC) $@.c -o $@ -lpthread
 
 # The pipeline model with its drain check on, which runs far past the five minutes of make model
@@ -96,7 +109,7 @@ model-cex:
 	@for spec in $(addprefix tsd_protocol:,$(PROTOCOL_CEX)) $(addprefix tsd_pipeline:,$(PIPELINE_CEX)); do \
 	  m=$${spec%%:*}; fix=$${spec##*:}; out=$(BUILD_DIR)/model/cex/$${m}_$$fix; \
 	  sed -e "s/^  FIX_$$fix : true;/  FIX_$$fix : false;/" model/$$m.m | \
-	    if [ $$fix = DR09 ]; then sed -e 's/^  NID    : 2;/  NID    : 1;/'; else cat; fi > $$out.m; \
+	    if [ $$fix = DR09 ]; then sed $(PROTOCOL_LINES_SED); else cat; fi > $$out.m; \
 	  grep -q "FIX_$$fix : false;" $$out.m || { echo "model-cex: FIX_$$fix not found in $$m"; exit 1; }; \
 	  $(RUMUR) $$out.m --output $$out.c && $(MODEL_CC) $$out.c -o $$out -lpthread || exit 1; \
 	  timeout 300 $$out > $$out.log 2>&1; code=$$?; \

@@ -3,9 +3,9 @@
 const
   -- Every copy of a line carries one ghost bit: it holds the latest write or not.
   -- A FIX constant set to false gives that design-review case's counterexample
-  -- (DR-09 at NID 1).
-  NCACHE : 2;
-  NLINE  : 2;
+  -- (DR-09 at two caches, two lines and NID 1).
+  NCACHE : 3;
+  NLINE  : 1;
   NID    : 2;
   NMSHR  : 1;         -- MSHRs per cache
 
@@ -16,8 +16,9 @@ const
   FIX_DR09 : true;   -- a supply copies into its own supply entry
 
   MEM_KILLS  : true; -- the memory side may kill what it cannot accept
-  MEM_ERRORS : false; -- a memory read may return SLVERR or DECERR
+  MEM_ERRORS : true;  -- a memory read may return SLVERR or DECERR
   AGING      : false; -- killed requests win first (off: any grant order)
+  LRSC_MERGE : true;  -- an LR or SC may join a live read entry
 
 type
   Cache : scalarset(NCACHE);
@@ -745,7 +746,7 @@ ruleset c : Cache; l : Line do
 
   -- An LR or SC joins a live read entry as a store does, an SC only with the reservation
   rule "lr merge"
-    mshr[c][l].valid & !mshr[c][l].lr & !fpw[c][l]
+    LRSC_MERGE & mshr[c][l].valid & !mshr[c][l].lr & !fpw[c][l]
     & (mshr[c][l].cmd = CMD_READ_SHARED | mshr[c][l].cmd = CMD_READ_UNIQUE
        | mshr[c][l].cmd = CMD_UPGRADE)
   ==>
@@ -759,7 +760,7 @@ ruleset c : Cache; l : Line do
   end;
 
   rule "sc merge"
-    resv[c][l] & mshr[c][l].valid & !mshr[c][l].sc & !fpw[c][l]
+    LRSC_MERGE & resv[c][l] & mshr[c][l].valid & !mshr[c][l].sc & !fpw[c][l]
     & (mshr[c][l].cmd = CMD_READ_SHARED | mshr[c][l].cmd = CMD_READ_UNIQUE
        | mshr[c][l].cmd = CMD_UPGRADE)
   ==>
