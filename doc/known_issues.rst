@@ -236,13 +236,11 @@ Weaknesses not yet mended
        ``top_random_atomics_c2`` still pass, because a way with a CBO in an MSHR is never a
        victim and the case no longer arises on their seeds. With that guard also taken out,
        both tests fail on ``a_one_data_txn_per_line``.
-   * - Pipeline model and the timing changes
-     - To meet the clock the pipeline now drops an SC's intended state when the SC fails
-       (rule 4), holds the way of a CBO in S2 before it allocates, frees victim entries a cycle
-       after the completion, updates replacement a cycle after the pass, and leaves the slot
-       of an acceptance-cycle load empty when the load turns out unable to bypass.
-       The pipeline model (``model/tsd_pipeline.m``) does not have these changes, and
-       ``make model`` was not run after them.
+   * - Pipeline model, way choice
+     - The pipeline model has one line and no victim choice. The CBO way that S1 holds while
+       the CBO is in S2 and the registered replacement touch are therefore not modelled. The
+       other timing changes of the pipeline are in the model and ``make model`` passes with
+       them.
    * - Response-time bound and the registered completion
      - A WriteBack's kills now last one cycle longer, because the writeback buffer registers
        the completion. The bound's kill rounds were not recomputed for it.
@@ -388,10 +386,11 @@ Checks not yet run
        in ``LS_COPY_I`` and ``LS_COPY_O``, cbo.clean in ``LS_E``, cbo.zero in ``LS_UPG_S``),
        and nine listed points were hit, so ``dv/coverage/known_uncovered.list`` no longer
        matches. The failures still open are listed under "Failures under Verilator".
-   * - Protocol model with merged LR and SC
-     - The protocol model has rules for an LR or SC that joins a live read entry. One run of
-       it on a single thread was stopped by a 30-minute limit after 3.1 million states without
-       an error, so the model is not verified with those rules.
+   * - Protocol model on two lines
+     - ``make model`` checks the merged LR and SC, a third cache and fill errors on one line,
+       and two lines only with two caches, one ID and none of these. No run has covered two
+       lines with two IDs and the merged LR and SC together, because it does not finish
+       within five minutes.
    * - One call of ``make pnr``
      - The blocks and units in the README's table were laid out by six calls of ``make pnr``,
        each on a part of the list (``PNR_BLOCKS``), at most two at a time, so no single call

@@ -1498,7 +1498,8 @@ runs them with rumur (outside CI):
    cc -O2 -mcx16 build/model/tsd_protocol.c -o build/model/tsd_protocol -lpthread
    build/model/tsd_protocol
 
-and the same three commands for ``tsd_pipeline``. Each model has a ``FIX_*`` constant per
+and the same three commands for ``tsd_pipeline``. ``make model`` also runs the protocol model a
+second time on two lines (``tsd_protocol_lines``, below). Each model has a ``FIX_*`` constant per
 design-review case; when you set one to false and run again, you get that case's counterexample.
 The fixed version is the default. For example:
 
@@ -1507,15 +1508,16 @@ The fixed version is the default. For example:
    sed 's/^  FIX_DR04 : true;/  FIX_DR04 : false;/' model/tsd_protocol.m > build/model/dr04.m
    rumur build/model/dr04.m -o build/model/dr04.c
 
-DR-09 needs one transaction ID as well (``NID : 1``).
+DR-09 needs the two-line configuration as well (``make model-cex`` sets it).
 
-``tsd_protocol.m`` is the message-level model: two L1s, two lines, two transaction IDs and
-the bus-only memory side. It has every transaction type except BackInvalidate (left out
+``tsd_protocol.m`` is the message-level model of the L1s, the lines and the bus-only memory
+side. It has every transaction type except BackInvalidate (left out
 because the L2 is later work; at the L1 it acts as CleanInvalid from the memory side),
 broadcast, the T+1 kill latch and T+3 answers, commit or kill with self-kill and memory-side
 kill, retry with optional aging, snarf, writebacks before and after order, one victim entry
 and the supply entry per cache, the LR/SC window as a flag (with timeout), all four CBOs,
-beats after the commit and the completion channel. Every copy of a line carries a ghost bit
+beats after the commit and the completion channel, and an LR or SC that joins a live read
+entry (``LRSC_MERGE``). Every copy of a line carries a ghost bit
 that says whether it holds the latest write; a store sets its own and clears all others.
 It checks: at most one writable copy, at most one owner, no writable copy beside a victim,
 every readable copy holds the latest write (and every served load target), at most one
@@ -1523,6 +1525,42 @@ ordered transaction per line, a window holds its reservation, an SC issued insid
 never fails, and no deadlock (whenever anything is outstanding, some bus, fill, copy or
 completion step is enabled). A message that a state does not expect stops the run with an
 error.
+
+A whole run of three caches, two lines, two IDs and the merged LR and SC does not finish
+within the five minutes of a run, because two lines multiply the states of one. ``make
+model`` therefore runs the protocol model in the two configurations of the next table.
+
+.. list-table:: Protocol model configurations
+   :header-rows: 1
+   :widths: 22 10 10 10 14 14 20
+
+   * - run
+     - caches
+     - lines
+     - IDs
+     - ``LRSC_MERGE``
+     - ``MEM_ERRORS``
+     - MSHRs per cache
+   * - ``tsd_protocol``
+     - 3
+     - 1
+     - 2
+     - on
+     - on
+     - 1
+   * - ``tsd_protocol_lines``
+     - 2
+     - 2
+     - 1
+     - off
+     - off
+     - 1
+
+``tsd_protocol_lines`` is the earlier DR-09 size. The cut leaves out every case that needs two
+lines together with a second ID, a third cache, the merged LR and SC or a fill error. Two
+transactions on two lines in the window at once are not reached, nor is an eviction or a CBO
+of one line while an LR or SC joins the entry of the other. A case on one line with three
+agents, two transactions, merged LR and SC and fill errors is reached in ``tsd_protocol``.
 
 ``tsd_pipeline.m`` is the cycle-level model of one L1 on one line with a two-word row: S0 to
 S3 and the AMO stages, the snoop pipeline (T, T+1 latch, T+3 answer, T+4 commit, and the
@@ -1533,6 +1571,14 @@ for an idle bank and yields to a processor state write, as stated above). It che
 writable copy, the latest data in every readable word, every load when it reads and when it
 answers, every supply, writes landing only in a writable line, and the window. ``make
 model-drain`` also checks that the pipeline and every entry can drain (rumur liveness).
+
+The pipeline's timing changes are modelled cycle by cycle. S2 works out the state write its
+pass would make (an SC's intent does not wait for the reservation), S1 reads the state with that
+intent and without it, and a registered flag makes the next S2 take the plain read when the
+intent was dropped. The victim entry is freed one cycle after its WriteBack completes. An
+arriving load can take a slot and leave it empty, and the fill port cannot write in that
+cycle. The model has one line and no victim choice, so the CBO way held in S2 and the
+registered replacement touch are not in it.
 
 The registered snoop state write is modelled as the hazard rules state it. A commit, or the
 end of a copyback, decides the new state in its cycle, and the write lands in the next cycle,
@@ -1556,32 +1602,32 @@ decided, and a pass reading it in the cycle a copyback ends.
      - rules fired
      - time
    * - tsd_protocol
-     - default
-     - 1084, 282
-     - 2,370,423
-     - 12,184,447
-     - 605 s
-   * - tsd_protocol
-     - ``NID`` 1 (DR-09 size)
-     - 1084, 252
+     - default (3 caches, 1 line, 2 IDs)
+     - 1124, 254
+     - 525,314
+     - 2,444,379
+     - 50 s
+   * - tsd_protocol_lines
+     - 2 caches, 2 lines, 1 ID
+     - 1124, 252
      - 1,572,896
      - 6,964,887
-     - 243 s
+     - 153 s
    * - tsd_pipeline
      - default
-     - 761, 142
-     - 136,436
-     - 1,412,488
-     - 192 s
+     - 806, 168
+     - 178,747
+     - 1,940,408
+     - 60 s
 
-The default rows come from one run of ``make model`` on the tree with the registered snoop
-write, at a load average of 45 to 65 from other jobs. Under that load the protocol model ran
-past five minutes, with the same state count that an earlier run finished in 266 s. The
-``NID`` 1 row is from that earlier run, and the protocol model has not changed since. ``make
-model-drain`` ran the pipeline model with its drain check in 576 s over the same 136,436
-states and found no error. Its final liveness pass, which proves the states one by one after
-the search, takes most of that time, so ``make model`` leaves the check off. ``make
-model-cex`` gave each counterexample of the next table on the same tree.
+The rows come from one run of ``make model`` at a load average of 60 to 76 from other jobs,
+and every run found no error. ``tsd_protocol_lines`` explores exactly the states of the
+earlier DR-09 size, because the merged LR and SC rules are off in it. The timing changes took
+the pipeline model from 136,436 to 178,747 states. ``make model-drain``
+was not run on it and its last result (576 s, no error) is from the model before them. Its
+final liveness pass, which proves the states one by one after the search, takes most of that
+time, so ``make model`` leaves the check off. ``make model-cex`` gave each counterexample of
+the next table on the same tree.
 
 .. list-table:: Counterexamples with a fix disabled
    :header-rows: 1
@@ -1592,13 +1638,13 @@ model-cex`` gave each counterexample of the next table on the same tree.
      - what the run reports
    * - DR-01
      - protocol
-     - A MakeUnique commits, then a ReadUnique to the same line commits before the first has
-       installed: two ordered transactions on one line.
+     - A ReadShared commits and takes its beats, then another cache's ReadUnique to the same
+       line commits before the first has installed: two ordered transactions on one line.
    * - DR-01
      - pipeline
      - A ReadShared of the other agent reaches T+1 while this cache's fill is in
-       ``MPH_SERVE`` and is not killed. The fill installs M and opens an LR window, and the
-       commit then takes the windowed line to O.
+       ``MPH_SERVE`` and is not killed. It commits and gives the other agent a copy, and the
+       fill then installs M beside it.
    * - DR-04
      - protocol
      - A store merges into a granted ReadShared and turns it unique; the other cache snarfs,
@@ -1608,21 +1654,21 @@ model-cex`` gave each counterexample of the next table on the same tree.
      - Same with the other agent keeping its copy: this cache installs M beside it.
    * - DR-05
      - protocol
-     - A ReadShared downgrades a windowed line to O; the SC issues an Upgrade, the window
-       times out, a ReadUnique wins, and the SC fails although it was issued inside the
-       window.
+     - A ReadShared downgrades a windowed line to O. The SC issues an Upgrade, the window
+       times out, and the SC fails although it was issued inside the window.
    * - DR-05
      - pipeline
      - The window stays open on a line downgraded to S.
    * - DR-07
      - protocol
-     - A store to an M line is in flight when a CleanShared commits and copies the line out;
-       the store lands in a line that is no longer writable.
+     - A store to an M line is in flight when another cache's ReadUnique commits, and the
+       store lands in a line that is no longer writable.
    * - DR-07
      - pipeline
-     - A store to an M line in S2 at T+3 of a ReadShared lands after the commit.
+     - An AMO to an M line passes S2 in the window of a ReadShared, and its write lands
+       after the commit.
    * - DR-09
-     - protocol, ``NID`` 1
+     - protocol, two lines
      - A cache cleans its own M line while its only victim entry holds another dirty line: the
        supply copy waits for the victim, the victim's WriteBack waits for the one ID, and the
        ID waits for the supply. The fixed model passes at the same size.
@@ -1648,8 +1694,8 @@ What the models leave out, and why:
 
 * Threads, the store buffer, forwarding and fences: they order one core's requests and do not
   change line states; the testbench's witness-order checker covers them.
-* AXI errors on fills are in the protocol model (``MEM_ERRORS``) but off by default to keep the
-  run under five minutes. The pipeline model leaves out errors and poison.
+* AXI errors on fills (``MEM_ERRORS``) are checked on one line only, in ``tsd_protocol``. The
+  pipeline model leaves out errors and poison.
 * The protocol model has one MSHR per cache (``NMSHR``) and no target merging of loads, and
   LR only from I or a writable line. Two MSHRs per cache ran past 25 million states without
   finishing. The cases that need two requests of one cache on two lines (a supply-busy kill
