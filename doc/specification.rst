@@ -1578,7 +1578,8 @@ intent and without it, and a registered flag makes the next S2 take the plain re
 intent was dropped. The victim entry is freed one cycle after its WriteBack completes. An
 arriving load can take a slot and leave it empty, and the fill port cannot write in that
 cycle. The model has one line and no victim choice, so the CBO way held in S2 and the
-registered replacement touch are not in it.
+registered replacement touch are not in it. Cover properties show a pass that decides on the
+plain read after a dropped intent and a victim entry in its extra cycle.
 
 The registered snoop state write is modelled as the hazard rules state it. A commit, or the
 end of a copyback, decides the new state in its cycle, and the write lands in the next cycle,

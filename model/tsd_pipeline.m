@@ -802,5 +802,11 @@ cover "a load reads the state in the cycle a snoop write is decided"
 cover "a pass reads the state in the cycle a copyback ends"
   spw.valid & (st = LS_COPY_O | st = LS_COPY_I) & s2.valid;
 
+cover "a pass decides on the plain read after the pass ahead dropped its intent"
+  drop & s2.valid;
+
+cover "a victim entry stays a cycle after its completion"
+  vic.valid & vic.done;
+
 liveness "the pipeline and every entry drain"
   !CHECK_DRAIN | Quiet();
