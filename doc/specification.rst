@@ -1607,28 +1607,29 @@ decided, and a pass reading it in the cycle a copyback ends.
      - 1124, 254
      - 525,314
      - 2,444,379
-     - 50 s
+     - 14 s
    * - tsd_protocol_lines
      - 2 caches, 2 lines, 1 ID
      - 1124, 252
      - 1,572,896
      - 6,964,887
-     - 153 s
+     - 45 s
    * - tsd_pipeline
      - default
-     - 806, 168
+     - 812, 168
      - 178,747
      - 1,940,408
-     - 60 s
+     - 33 s
 
-The rows come from one run of ``make model`` at a load average of 60 to 76 from other jobs,
-and every run found no error. ``tsd_protocol_lines`` explores exactly the states of the
-earlier DR-09 size, because the merged LR and SC rules are off in it. The timing changes took
-the pipeline model from 136,436 to 178,747 states. ``make model-drain``
-was not run on it and its last result (576 s, no error) is from the model before them. Its
-final liveness pass, which proves the states one by one after the search, takes most of that
-time, so ``make model`` leaves the check off. ``make model-cex`` gave each counterexample of
-the next table on the same tree.
+The rows come from one run of ``make model`` at a load average of 27 to 34 from other jobs,
+and every run found no error. An earlier run over the same states, before two cover
+properties were added to the pipeline model, took 50 s, 153 s and 60 s at a load average of 60
+to 76. ``tsd_protocol_lines`` explores exactly the states of the earlier DR-09 size, because
+the merged LR and SC rules are off in it. The timing changes took the pipeline model from
+136,436 to 178,747 states. ``make model-drain`` checked those states with the drain check in
+159 s and found no error. Its final liveness pass, which proves the states one by one after the
+search, takes most of that time, so ``make model`` leaves the check off. ``make model-cex``
+gave each counterexample of the next table, on the tree before the two cover properties.
 
 .. list-table:: Counterexamples with a fix disabled
    :header-rows: 1
@@ -1705,7 +1706,7 @@ What the models leave out, and why:
   the aged order, so every safety check and the deadlock check still cover it. Starvation
   itself is bounded by the walk above, not by the models.
 * The pipeline model's drain check (rumur liveness) is off in ``make model`` and runs in
-  ``make model-drain``, which takes about ten minutes. Without it, ``make model`` checks
+  ``make model-drain``, which takes three to ten minutes depending on the load. Without it, ``make model`` checks
   every safety property of the pipeline model but not that the pipeline and its entries can
   always drain.
 * Deadlock is checked as a one-step property in the protocol model, because rumur's liveness
