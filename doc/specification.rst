@@ -1629,7 +1629,7 @@ the merged LR and SC rules are off in it. The timing changes took the pipeline m
 136,436 to 178,747 states. ``make model-drain`` checked those states with the drain check in
 159 s and found no error. Its final liveness pass, which proves the states one by one after the
 search, takes most of that time, so ``make model`` leaves the check off. ``make model-cex``
-gave each counterexample of the next table, on the tree before the two cover properties.
+gave each counterexample of the next table on the same tree.
 
 .. list-table:: Counterexamples with a fix disabled
    :header-rows: 1
@@ -1667,8 +1667,9 @@ gave each counterexample of the next table, on the tree before the two cover pro
        store lands in a line that is no longer writable.
    * - DR-07
      - pipeline
-     - An AMO to an M line passes S2 in the window of a ReadShared, and its write lands
-       after the commit.
+     - A store or an AMO to an M line passes S2 in the window of a ReadShared, and its write
+       lands after the commit. Which of the two the run reports first varies between runs,
+       because the search is multithreaded.
    * - DR-09
      - protocol, two lines
      - A cache cleans its own M line while its only victim entry holds another dirty line: the
@@ -1706,7 +1707,7 @@ What the models leave out, and why:
   the aged order, so every safety check and the deadlock check still cover it. Starvation
   itself is bounded by the walk above, not by the models.
 * The pipeline model's drain check (rumur liveness) is off in ``make model`` and runs in
-  ``make model-drain``, which takes three to ten minutes depending on the load. Without it, ``make model`` checks
+  ``make model-drain``, which took 159 s in the run above and takes longer under load. Without it, ``make model`` checks
   every safety property of the pipeline model but not that the pipeline and its entries can
   always drain.
 * Deadlock is checked as a one-step property in the protocol model, because rumur's liveness
