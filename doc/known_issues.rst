@@ -307,13 +307,11 @@ Weaknesses not yet mended
        allocated replays by rule 2. No own request to a line can therefore be on the bus
        while that line's WriteBack is ordered, and ``ordered_victim_kills_own`` is listed as
        unreachable. The kill stays in as a second line of defence.
-   * - Pipeline model and the timing changes
-     - To meet the clock the pipeline now drops an SC's intended state when the SC fails
-       (rule 4), holds the way of a CBO in S2 before it allocates, frees victim entries a cycle
-       after the completion, updates replacement a cycle after the pass, and leaves the slot
-       of an acceptance-cycle load empty when the load turns out unable to bypass.
-       The pipeline model (``model/tsd_pipeline.m``) does not have these changes, and
-       ``make model`` was not run after them.
+   * - Pipeline model, way choice
+     - The pipeline model has one line and no victim choice. The CBO way that S1 holds while
+       the CBO is in S2 and the registered replacement touch are therefore not modelled. The
+       other timing changes of the pipeline are in the model and ``make model`` passes with
+       them.
    * - Acceptance-cycle bypass of a load
      - The same-line condition of the bypass (``same_line`` in ``tsd_core_port``) is redundant
        for function. A load taken on the bypass writes its queue slot in the acceptance cycle
@@ -472,10 +470,11 @@ Checks not yet run
        model-cex``, ``make synth`` and the coverage run were not. The change adds one
        multiplexer on the commit's shared bit in front of the register that holds the copy's
        final state.
-   * - Protocol model with merged LR and SC
-     - The protocol model has rules for an LR or SC that joins a live read entry. One run of
-       it on a single thread was stopped by a 30-minute limit after 3.1 million states without
-       an error, so the model is not verified with those rules.
+   * - Protocol model on two lines
+     - ``make model`` checks the merged LR and SC, a third cache and fill errors on one line,
+       and two lines only with two caches, one ID and none of these. No run has covered two
+       lines with two IDs and the merged LR and SC together, because it does not finish
+       within five minutes.
    * - Layout of the L1 and the L2 bank as wholes
      - The whole L1 and L2 bank are laid out with four MSHRs in place of eight (107,812 and
        53,506 cells), and so are the two MSHR files, so no layout holds the MSHR files at full
