@@ -307,6 +307,12 @@ Weaknesses not yet mended
        allocated replays by rule 2. No own request to a line can therefore be on the bus
        while that line's WriteBack is ordered, and ``ordered_victim_kills_own`` is listed as
        unreachable. The kill stays in as a second line of defence.
+   * - Walk pass behind a dropped intent
+     - Found while the pipeline model was brought up to the RTL. Hazard rule 4 says that a pass
+       behind one that does not write decides on the row as it was read. A maintenance walk pass
+       instead replays when the pass ahead of it dropped its intended state
+       (``tsd_tag_pipe_decide``), a stall that the specification does not state and the model
+       does not have. It costs walk cycles only, and no test has shown a fault from it.
    * - Pipeline model, way choice
      - The pipeline model has one line and no victim choice. The CBO way that S1 holds while
        the CBO is in S2 and the registered replacement touch are therefore not modelled. The
