@@ -1785,28 +1785,26 @@ decided, and a pass reading it in the cycle a copyback ends.
      - time
    * - tsd_protocol
      - default (3 caches, 1 line, 2 IDs)
-     - 1124, 254
-     - 525,314
-     - 2,444,379
-     - 14 s
+     - 1133, 266
+     - 521,794
+     - 2,432,870
+     - 28 s
    * - tsd_protocol_lines
      - 2 caches, 2 lines, 1 ID
-     - 1124, 252
-     - 1,572,896
-     - 6,964,887
-     - 45 s
+     - 1133, 260
+     - 1,544,372
+     - 6,834,724
+     - 104 s
    * - tsd_pipeline
      - default
      - 812, 168
      - 178,747
      - 1,940,408
-     - 33 s
+     - 102 s
 
-The rows come from one run of ``make model`` at a load average of 27 to 34 from other jobs,
-and every run found no error. An earlier run over the same states, before two cover
-properties were added to the pipeline model, took 50 s, 153 s and 60 s at a load average of 60
-to 76. ``tsd_protocol_lines`` explores exactly the states of the earlier DR-09 size, because
-the merged LR and SC rules are off in it. The timing changes took the pipeline model from
+The rows come from one run of ``make model`` on the tree in which this cache's own CleanShared
+leaves its line E or S, at a load average near 40 from other jobs, and every run found no
+error. ``tsd_protocol_lines`` has the merged LR and SC rules off. The timing changes took the pipeline model from
 136,436 to 178,747 states. ``make model-drain`` checked those states with the drain check in
 159 s and found no error. Its final liveness pass, which proves the states one by one after the
 search, takes most of that time, so ``make model`` leaves the check off. ``make model-cex``
