@@ -307,6 +307,13 @@ Weaknesses not yet mended
        allocated replays by rule 2. No own request to a line can therefore be on the bus
        while that line's WriteBack is ordered, and ``ordered_victim_kills_own`` is listed as
        unreachable. The kill stays in as a second line of defence.
+   * - File size and repeated code
+     - ``tsd_mem_port.sv`` has grown to 686 lines with the slot reservations and the reset
+       gating, past the 600 lines of logic at which a file is split, and ``tsd_l1.sv`` holds
+       623 lines, most of them the wiring between the L1's units. The AXI port lists still
+       repeat across the memory port, the L2's AXI side, the top and the checker binds, because
+       no AXI request and response struct pair is in the package yet. The cover modules share
+       one collector each, but their bin lists are still written per covergroup.
    * - Walk pass behind a dropped intent
      - Found while the pipeline model was brought up to the RTL. Hazard rule 4 says that a pass
        behind one that does not write decides on the row as it was read. A maintenance walk pass
@@ -469,13 +476,6 @@ Checks not yet run
      - ``top_reset_sweep_c8`` is back in ``make coverage-ci`` but has not been run under
        Verilator since its watchers wait for the reset's edges. ``top_reset_sweep_l2_c8`` stays
        out with the other tests of the eight-core L2 bench. Both pass in the simulator.
-   * - Runs after the clean that leaves its line clean
-     - After the own CleanShared was made to end E or S, the default protocol model (``make
-       model MODELS=tsd_protocol``, no error), ``make lint``, ``make elab`` and the two
-       mutants of the snoop pipeline (both killed) were run. The ``NID`` 1 run, ``make
-       model-cex``, ``make synth`` and the coverage run were not. The change adds one
-       multiplexer on the commit's shared bit in front of the register that holds the copy's
-       final state.
    * - Protocol model on two lines
      - ``make model`` checks the merged LR and SC, a third cache and fill errors on one line,
        and two lines only with two caches, one ID and none of these. No run has covered two
