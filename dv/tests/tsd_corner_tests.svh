@@ -82,14 +82,15 @@
     return count;
   endfunction
 
-  // The perform event of one request, or a record with cycle -1
+  // The perform event of one request from the given cycle on, or a record with cycle -1
   function automatic log_rec_t perform_of(int unsigned gid, logic [ReqTagW-1:0] tag,
-                                          longint unsigned line);
+                                          longint unsigned line, longint from_cycle = 0);
     log_rec_t none;
     none.cycle = -1;
     foreach (event_log[index]) begin
       if ((event_log[index].kind == LogPerfRecord) && (event_log[index].gid == gid) &&
-          (event_log[index].tag == tag) && (event_log[index].line == line)) begin
+          (event_log[index].tag == tag) && (event_log[index].line == line) &&
+          (event_log[index].cycle >= from_cycle)) begin
         return event_log[index];
       end
     end

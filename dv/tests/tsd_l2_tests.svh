@@ -227,6 +227,7 @@
     longint apb_done;
     longint delay;
     longint low;
+    int unsigned stale;
 
     // The two-stage synchronizer's second edge after the release starts cycle 0, and the readies
     // rise in cycle 1 (bus-only) or in cycle 256 at the end of the L2 sweep
@@ -295,7 +296,10 @@
                     "core %0d offered loads from the release, took the first at %0d, ready rose at %0d",
                     core, first, ready_seen));
       end
-      // Every line is I after the reset, so the first load of each thread is served by an MSHR
+      // Every line is I after the reset, so the first load of each thread is served by an MSHR.
+      // Take only a perform at or after the accept. The log is started in the step of a rising
+      // edge, so a monitor that runs later in that step logs the performs of the cycle before
+      // the reset, and the tags are reused from 0 after it.
       wait_cycles(400);
       for (int gid = 0; gid < Threads; gid++) begin
         longint unsigned line;
@@ -305,7 +309,7 @@
         foreach (event_log[index]) begin
           if ((event_log[index].kind == LogAccept) && (event_log[index].gid == gid) &&
               (event_log[index].line == line) && (event_log[index].cycle >= reset_release_cycle)) begin
-            performed = perform_of(gid, event_log[index].tag, line);
+            performed = perform_of(gid, event_log[index].tag, line, event_log[index].cycle);
             break;
           end
         end
@@ -319,7 +323,12 @@
       expect_true((apb_done >= ready_seen) && (data == header("TSD_ID_VALUE")) && !slverr,
                   $sformatf("an APB read from the release ended at %0d with 0x%08x, the cores were ready at %0d",
                             apb_done, data, ready_seen));
-      $display("[%0d] reset %0d released at %0d, ready at %0d, first request taken at %0d", cycle,
-               round, reset_release_cycle, ready_seen, first_accept[0]);
+      stale = 0;
+      foreach (event_log[index]) begin
+        stale += (event_log[index].kind == LogPerfRecord) &&
+                 (event_log[index].cycle < reset_release_cycle);
+      end
+      $display("[%0d] reset %0d released at %0d, ready at %0d, first request taken at %0d, %0d performs logged from before the reset",
+               cycle, round, reset_release_cycle, ready_seen, first_accept[0], stale);
     end
   endtask
