@@ -203,6 +203,13 @@ Weaknesses not yet mended
        within it, and the assumption is not proved. In the bus-only build the same count holds
        for AXI latencies below 320 cycles. ``top_mem_wait_c8`` runs at 333 cycles, past that
        limit, and its longest reservation took 375 cycles against ``R = 711``.
+   * - Memory-side reservation wait in the reset sweep
+     - ``top_reset_sweep_c8`` with seed 3 in place of 2 fails in the simulator on the read-slot
+       reservation monitor. The reservation of agent 0 is made in cycle 805 and taken in cycle
+       1405, 600 cycles later against a bound of 562, with no reset between and no expiry of
+       that reservation. It has not been found whether the bound or the memory port is wrong.
+       Seed 3 passed on the tree before the slot reservations went in. It is not in
+       ``dv/tests.list``, so ``make test`` does not run it.
    * - Write-slot reservations
      - The memory port reserves write slots as it does read slots, but no test runs out of
        write slots, so a write reservation has never been made in simulation. Only the
@@ -466,9 +473,12 @@ Checks not yet run
        (99.2%) and 1,627 of 1,658 branches (98.1%). The full suite was not run again, so
        ``make coverage-ci`` is not yet shown to pass.
    * - Eight-core reset sweeps under Verilator
-     - ``top_reset_sweep_c8`` is back in ``make coverage-ci`` but has not been run under
-       Verilator since its watchers wait for the reset's edges. ``top_reset_sweep_l2_c8`` stays
-       out with the other tests of the eight-core L2 bench. Both pass in the simulator.
+     - ``top_reset_sweep_c8`` passes under Verilator from random state with seeds 2 and 3
+       (``dv/coverage.sh`` on a list of the two lines), with its watchers waiting for the
+       reset's edges. The seed-3 line is not in ``dv/tests.list`` because it fails in the
+       simulator on the memory-side reservation wait (see "Memory-side reservation wait in the
+       reset sweep"). ``top_reset_sweep_l2_c8`` stays out with the other tests of the
+       eight-core L2 bench.
    * - Runs after the clean that leaves its line clean
      - After the own CleanShared was made to end E or S, the default protocol model (``make
        model MODELS=tsd_protocol``, no error), ``make lint``, ``make elab`` and the two
