@@ -123,6 +123,9 @@ Failing tests
      - reason
    * - ``top_perf_stream_binv_l2_c8``
      - Target not met (see above).
+   * - ``top_reset_sweep_c8_s3``
+     - The memory-side reservation wait exceeds its bound (see "Memory-side reservation wait in
+       the reset sweep").
 
 Cover points not hit
 --------------------
@@ -208,8 +211,10 @@ Weaknesses not yet mended
        reservation monitor. The reservation of agent 0 is made in cycle 805 and taken in cycle
        1405, 600 cycles later against a bound of 562, with no reset between and no expiry of
        that reservation. It has not been found whether the bound or the memory port is wrong.
-       Seed 3 passed on the tree before the slot reservations went in. It is not in
-       ``dv/tests.list``, so ``make test`` does not run it.
+       Seed 3 passed on the tree before the slot reservations went in. The run is in
+       ``dv/tests.list`` as ``top_reset_sweep_c8_s3`` and listed as a known failure. The
+       response-time bound's memory-side term rests on this wait, so the bound is not shown
+       to hold until the cause is found.
    * - Write-slot reservations
      - The memory port reserves write slots as it does read slots, but no test runs out of
        write slots, so a write reservation has never been made in simulation. Only the
@@ -482,8 +487,8 @@ Checks not yet run
    * - Eight-core reset sweeps under Verilator
      - ``top_reset_sweep_c8`` passes under Verilator from random state with seeds 2 and 3
        (``dv/coverage.sh`` on a list of the two lines), with its watchers waiting for the
-       reset's edges. The seed-3 line is not in ``dv/tests.list`` because it fails in the
-       simulator on the memory-side reservation wait (see "Memory-side reservation wait in the
+       reset's edges. The seed-3 line (``top_reset_sweep_c8_s3``) fails in the simulator on the
+       memory-side reservation wait and is a listed known failure (see "Memory-side reservation wait in the
        reset sweep"). ``top_reset_sweep_l2_c8`` stays out with the other tests of the
        eight-core L2 bench.
    * - Protocol model on two lines
