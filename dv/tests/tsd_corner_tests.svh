@@ -465,6 +465,10 @@
       bit merged;
       bit snarf;
       line = (base >> OffsetW) + 16 * round;
+
+      // Put the line in L2 bank 0, whose first MSHR reads with AXI ID 0, so that the logged
+      // address of the first read slot is checked too
+      if (build_l2) line ^= l2_slice_of(line) & 3;
       clear_error_log();
       event_log.delete();
       reads_before = reads_of(line);
