@@ -482,8 +482,10 @@ Checks not yet run
        ``top_random_merge_l2_c2_s1`` failed under Verilator as above). Merged by hand they hit
        no listed point and every other point except a CleanShared of another agent committing
        on ``LS_UPG_O``, which the earlier full run hit, and they cover 4,291 of 4,326 lines
-       (99.2%) and 1,627 of 1,658 branches (98.1%). The full suite was not run again, so
-       ``make coverage-ci`` is not yet shown to pass.
+       (99.2%) and 1,627 of 1,658 branches (98.1%). One run of ``make coverage-ci`` on the
+       merged tree, from random state, was stopped by its 50-minute limit on a machine loaded
+       by other jobs (its Verilator builds alone took 1,584 s) before it reported, so ``make
+       coverage-ci`` is not yet shown to pass and stays out of ``make ci``.
    * - Eight-core reset sweeps under Verilator
      - ``top_reset_sweep_c8`` passes under Verilator from random state with seeds 2 and 3
        (``dv/coverage.sh`` on a list of the two lines), with its watchers waiting for the
