@@ -1448,7 +1448,9 @@ synchronizer, which is cut in the same way. Each written netlist is read back an
 and every ideal-clock slack below comes from that second timing, because it showed paths that the
 synthesis report of its own internal form did not list. The whole target took 48 minutes on a
 shared and heavily loaded build machine, most of it in the two full-size builds, and runs
-outside CI.
+outside CI. The figures below come from a tree before the hashed L2 index, the memory-side
+reservations, the L1 waiter changes and the clean that leaves its line clean were merged, and
+``make synth`` was not run again after them.
 
 Two figures are given for each build. The layout estimate counts wires, the clock tree and
 port buffers, and is the figure synthesis closes on. The ideal-clock figure takes wires by
