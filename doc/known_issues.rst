@@ -485,7 +485,16 @@ Checks not yet run
        (99.2%) and 1,627 of 1,658 branches (98.1%). One run of ``make coverage-ci`` on the
        merged tree, from random state, was stopped by its 50-minute limit on a machine loaded
        by other jobs (its Verilator builds alone took 1,584 s) before it reported, so ``make
-       coverage-ci`` is not yet shown to pass and stays out of ``make ci``.
+       coverage-ci`` is not yet shown to pass and stays out of ``make ci``. A second run in a
+       clean clone of the final tree on an idle machine (591 s of Verilator builds, 244 tests)
+       failed: one cover point was hit nowhere and is not listed, and three tests failed under
+       Verilator only. ``top_maint_c8`` and ``top_maint_traffic_c8`` took a memory-port read
+       reservation 661 cycles after its kill against a bound of 538 (the wait of
+       ``top_reset_sweep_c8_s3``), and in ``top_random_atomics_c8`` a cbo.clean of core 3
+       answered ``RSP_POISON`` at cycle 44 and a cbo.inval of core 7 at cycle 164 where
+       ``RSP_OKAY`` was expected. The poison answers are a new disagreement between the two
+       simulators, not yet explained, and a possible data error, so they stand in the way of
+       a release.
    * - Eight-core reset sweeps under Verilator
      - ``top_reset_sweep_c8`` passes under Verilator from random state with seeds 2 and 3
        (``dv/coverage.sh`` on a list of the two lines), with its watchers waiting for the
