@@ -77,6 +77,8 @@ module tsd_mem_port_formal
   logic                      axi_arvalid;
   logic                      axi_rready;
   err_event_t                mem_regs_err;
+  axi_req_t                  dut_axi_req;
+  axi_rsp_t                  dut_axi_rsp;
 
   // Stimulus with narrow lines and data
   bus_snoop_t                snoop;
@@ -187,47 +189,55 @@ module tsd_mem_port_formal
       .bus_mem_beat_ready_i(bus_mem_beat_ready_i),
       .bus_mem_beat_i      (bus_mem_beat),
       .mem_bus_cmpl_o      (mem_bus_cmpl),
-      .axi_awid_o          (axi_awid),
-      .axi_awaddr_o        (axi_awaddr),
-      .axi_awlen_o         (axi_awlen),
-      .axi_awsize_o        (axi_awsize),
-      .axi_awburst_o       (axi_awburst),
-      .axi_awlock_o        (axi_awlock),
-      .axi_awcache_o       (axi_awcache),
-      .axi_awprot_o        (axi_awprot),
-      .axi_awqos_o         (axi_awqos),
-      .axi_awvalid_o       (axi_awvalid),
-      .axi_awready_i       (axi_awready_i),
-      .axi_wdata_o         (axi_wdata),
-      .axi_wstrb_o         (axi_wstrb),
-      .axi_wlast_o         (axi_wlast),
-      .axi_wuser_o         (axi_wuser),
-      .axi_wvalid_o        (axi_wvalid),
-      .axi_wready_i        (axi_wready_i),
-      .axi_bid_i           (axi_bid_i),
-      .axi_bresp_i         (axi_bresp_i),
-      .axi_bvalid_i        (axi_bvalid_i),
-      .axi_bready_o        (axi_bready),
-      .axi_arid_o          (axi_arid),
-      .axi_araddr_o        (axi_araddr),
-      .axi_arlen_o         (axi_arlen),
-      .axi_arsize_o        (axi_arsize),
-      .axi_arburst_o       (axi_arburst),
-      .axi_arlock_o        (axi_arlock),
-      .axi_arcache_o       (axi_arcache),
-      .axi_arprot_o        (axi_arprot),
-      .axi_arqos_o         (axi_arqos),
-      .axi_arvalid_o       (axi_arvalid),
-      .axi_arready_i       (axi_arready_i),
-      .axi_rid_i           (axi_rid_i),
-      .axi_rdata_i         (axi_rdata),
-      .axi_rresp_i         (axi_rresp_i),
-      .axi_rlast_i         (axi_rlast_i),
-      .axi_ruser_i         (axi_ruser_i),
-      .axi_rvalid_i        (axi_rvalid_i),
-      .axi_rready_o        (axi_rready),
+      .mem_axi_req_o       (dut_axi_req),
+      .axi_mem_rsp_i       (dut_axi_rsp),
       .mem_regs_err_o      (mem_regs_err)
   );
+
+  // Flatten the AXI4 request for the checks
+  assign axi_awid    = dut_axi_req.aw.id;
+  assign axi_awaddr  = dut_axi_req.aw.addr;
+  assign axi_awlen   = dut_axi_req.aw.len;
+  assign axi_awsize  = dut_axi_req.aw.size;
+  assign axi_awburst = dut_axi_req.aw.burst;
+  assign axi_awlock  = dut_axi_req.aw.lock;
+  assign axi_awcache = dut_axi_req.aw.cache;
+  assign axi_awprot  = dut_axi_req.aw.prot;
+  assign axi_awqos   = dut_axi_req.aw.qos;
+  assign axi_awvalid = dut_axi_req.aw_valid;
+  assign axi_wdata   = dut_axi_req.w.data;
+  assign axi_wstrb   = dut_axi_req.w.strb;
+  assign axi_wlast   = dut_axi_req.w.last;
+  assign axi_wuser   = dut_axi_req.w.user;
+  assign axi_wvalid  = dut_axi_req.w_valid;
+  assign axi_bready  = dut_axi_req.b_ready;
+  assign axi_arid    = dut_axi_req.ar.id;
+  assign axi_araddr  = dut_axi_req.ar.addr;
+  assign axi_arlen   = dut_axi_req.ar.len;
+  assign axi_arsize  = dut_axi_req.ar.size;
+  assign axi_arburst = dut_axi_req.ar.burst;
+  assign axi_arlock  = dut_axi_req.ar.lock;
+  assign axi_arcache = dut_axi_req.ar.cache;
+  assign axi_arprot  = dut_axi_req.ar.prot;
+  assign axi_arqos   = dut_axi_req.ar.qos;
+  assign axi_arvalid = dut_axi_req.ar_valid;
+  assign axi_rready  = dut_axi_req.r_ready;
+
+  // Gather the AXI4 response
+  always_comb begin
+    dut_axi_rsp.aw_ready = axi_awready_i;
+    dut_axi_rsp.w_ready  = axi_wready_i;
+    dut_axi_rsp.b.id     = axi_bid_i;
+    dut_axi_rsp.b.resp   = axi_bresp_i;
+    dut_axi_rsp.b_valid  = axi_bvalid_i;
+    dut_axi_rsp.ar_ready = axi_arready_i;
+    dut_axi_rsp.r.id     = axi_rid_i;
+    dut_axi_rsp.r.data   = axi_rdata;
+    dut_axi_rsp.r.resp   = axi_rresp_i;
+    dut_axi_rsp.r.last   = axi_rlast_i;
+    dut_axi_rsp.r.user   = axi_ruser_i;
+    dut_axi_rsp.r_valid  = axi_rvalid_i;
+  end
 
   // Start from reset
   always_ff @(posedge clk_i) begin

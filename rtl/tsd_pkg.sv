@@ -72,6 +72,66 @@ package tsd_pkg;
   localparam int unsigned AxiDataW = 256;
   localparam int unsigned AxiStrbW = AxiDataW / 8;
   localparam int unsigned AxiUserW = 4;
+  localparam int unsigned AxiRespW = 2;
+
+  // AXI4 address channel, the same for writes and reads
+  typedef struct packed {
+    logic [AxiIdW-1:0]   id;
+    logic [AxiAddrW-1:0] addr;
+    logic [7:0]          len;
+    logic [2:0]          size;
+    logic [1:0]          burst;
+    logic                lock;
+    logic [3:0]          cache;
+    logic [2:0]          prot;
+    logic [3:0]          qos;
+  } axi_ax_t;
+
+  // AXI4 write data channel, WUSER carries one poison bit per 64-bit word
+  typedef struct packed {
+    logic [AxiDataW-1:0] data;
+    logic [AxiStrbW-1:0] strb;
+    logic                last;
+    logic [AxiUserW-1:0] user;
+  } axi_w_t;
+
+  // AXI4 write response channel
+  typedef struct packed {
+    logic [AxiIdW-1:0]   id;
+    logic [AxiRespW-1:0] resp;
+  } axi_b_t;
+
+  // AXI4 read data channel, RUSER carries one poison bit per 64-bit word
+  typedef struct packed {
+    logic [AxiIdW-1:0]   id;
+    logic [AxiDataW-1:0] data;
+    logic [AxiRespW-1:0] resp;
+    logic                last;
+    logic [AxiUserW-1:0] user;
+  } axi_r_t;
+
+  // AXI4 master request: what the master drives
+  typedef struct packed {
+    axi_ax_t aw;
+    logic    aw_valid;
+    axi_w_t  w;
+    logic    w_valid;
+    logic    b_ready;
+    axi_ax_t ar;
+    logic    ar_valid;
+    logic    r_ready;
+  } axi_req_t;
+
+  // AXI4 master response: what the slave drives
+  typedef struct packed {
+    logic   aw_ready;
+    logic   w_ready;
+    axi_b_t b;
+    logic   b_valid;
+    logic   ar_ready;
+    axi_r_t r;
+    logic   r_valid;
+  } axi_rsp_t;
 
   // APB register port
   localparam int unsigned ApbAddrW = 12;

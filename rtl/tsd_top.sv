@@ -83,12 +83,9 @@ module tsd_top
   logic        [NumCores-1:0][ThreadsPerCore-1:0] l1_req_ready;
   logic        [NumCores-1:0]      l1_rsp_valid;
 
-  // Port handshakes ahead of the reset gate
-  logic                            axi_awvalid;
-  logic                            axi_wvalid;
-  logic                            axi_bready;
-  logic                            axi_arvalid;
-  logic                            axi_rready;
+  // AXI4 master and APB handshake ahead of the reset gate
+  axi_req_t                        mem_axi_req;
+  axi_rsp_t                        axi_mem_rsp;
   logic                            apb_pready;
 
   // L1 bus agents
@@ -147,12 +144,52 @@ module tsd_top
   // Gate the AXI and APB handshakes with the reset input. The flops behind them clear only
   // once the reset has passed the synchronizer, and they hold any value before the first
   // reset edge, so the ports are held quiet by the reset level itself.
-  assign axi_awvalid_o = axi_awvalid && rst_ni;
-  assign axi_wvalid_o  = axi_wvalid && rst_ni;
-  assign axi_bready_o  = axi_bready && rst_ni;
-  assign axi_arvalid_o = axi_arvalid && rst_ni;
-  assign axi_rready_o  = axi_rready && rst_ni;
+  assign axi_awvalid_o = mem_axi_req.aw_valid && rst_ni;
+  assign axi_wvalid_o  = mem_axi_req.w_valid && rst_ni;
+  assign axi_bready_o  = mem_axi_req.b_ready && rst_ni;
+  assign axi_arvalid_o = mem_axi_req.ar_valid && rst_ni;
+  assign axi_rready_o  = mem_axi_req.r_ready && rst_ni;
   assign apb_pready_o  = apb_pready && rst_ni;
+
+  // Flatten the AXI4 request onto the ports
+  assign axi_awid_o    = mem_axi_req.aw.id;
+  assign axi_awaddr_o  = mem_axi_req.aw.addr;
+  assign axi_awlen_o   = mem_axi_req.aw.len;
+  assign axi_awsize_o  = mem_axi_req.aw.size;
+  assign axi_awburst_o = mem_axi_req.aw.burst;
+  assign axi_awlock_o  = mem_axi_req.aw.lock;
+  assign axi_awcache_o = mem_axi_req.aw.cache;
+  assign axi_awprot_o  = mem_axi_req.aw.prot;
+  assign axi_awqos_o   = mem_axi_req.aw.qos;
+  assign axi_wdata_o   = mem_axi_req.w.data;
+  assign axi_wstrb_o   = mem_axi_req.w.strb;
+  assign axi_wlast_o   = mem_axi_req.w.last;
+  assign axi_wuser_o   = mem_axi_req.w.user;
+  assign axi_arid_o    = mem_axi_req.ar.id;
+  assign axi_araddr_o  = mem_axi_req.ar.addr;
+  assign axi_arlen_o   = mem_axi_req.ar.len;
+  assign axi_arsize_o  = mem_axi_req.ar.size;
+  assign axi_arburst_o = mem_axi_req.ar.burst;
+  assign axi_arlock_o  = mem_axi_req.ar.lock;
+  assign axi_arcache_o = mem_axi_req.ar.cache;
+  assign axi_arprot_o  = mem_axi_req.ar.prot;
+  assign axi_arqos_o   = mem_axi_req.ar.qos;
+
+  // Gather the AXI4 response from the ports
+  always_comb begin
+    axi_mem_rsp.aw_ready = axi_awready_i;
+    axi_mem_rsp.w_ready  = axi_wready_i;
+    axi_mem_rsp.b.id     = axi_bid_i;
+    axi_mem_rsp.b.resp   = axi_bresp_i;
+    axi_mem_rsp.b_valid  = axi_bvalid_i;
+    axi_mem_rsp.ar_ready = axi_arready_i;
+    axi_mem_rsp.r.id     = axi_rid_i;
+    axi_mem_rsp.r.data   = axi_rdata_i;
+    axi_mem_rsp.r.resp   = axi_rresp_i;
+    axi_mem_rsp.r.last   = axi_rlast_i;
+    axi_mem_rsp.r.user   = axi_ruser_i;
+    axi_mem_rsp.r_valid  = axi_rvalid_i;
+  end
 
   // L1 caches
   for (genvar i = 0; i < NumCores; i++) begin : gen_l1
@@ -225,45 +262,8 @@ module tsd_top
       .bus_mem_beat_ready_i(bus_mem_beat_ready),
       .bus_mem_beat_i      (bus_beat),
       .mem_bus_cmpl_o      (mem_bus_cmpl),
-      .axi_awid_o          (axi_awid_o),
-      .axi_awaddr_o        (axi_awaddr_o),
-      .axi_awlen_o         (axi_awlen_o),
-      .axi_awsize_o        (axi_awsize_o),
-      .axi_awburst_o       (axi_awburst_o),
-      .axi_awlock_o        (axi_awlock_o),
-      .axi_awcache_o       (axi_awcache_o),
-      .axi_awprot_o        (axi_awprot_o),
-      .axi_awqos_o         (axi_awqos_o),
-      .axi_awvalid_o       (axi_awvalid),
-      .axi_awready_i       (axi_awready_i),
-      .axi_wdata_o         (axi_wdata_o),
-      .axi_wstrb_o         (axi_wstrb_o),
-      .axi_wlast_o         (axi_wlast_o),
-      .axi_wuser_o         (axi_wuser_o),
-      .axi_wvalid_o        (axi_wvalid),
-      .axi_wready_i        (axi_wready_i),
-      .axi_bid_i           (axi_bid_i),
-      .axi_bresp_i         (axi_bresp_i),
-      .axi_bvalid_i        (axi_bvalid_i),
-      .axi_bready_o        (axi_bready),
-      .axi_arid_o          (axi_arid_o),
-      .axi_araddr_o        (axi_araddr_o),
-      .axi_arlen_o         (axi_arlen_o),
-      .axi_arsize_o        (axi_arsize_o),
-      .axi_arburst_o       (axi_arburst_o),
-      .axi_arlock_o        (axi_arlock_o),
-      .axi_arcache_o       (axi_arcache_o),
-      .axi_arprot_o        (axi_arprot_o),
-      .axi_arqos_o         (axi_arqos_o),
-      .axi_arvalid_o       (axi_arvalid),
-      .axi_arready_i       (axi_arready_i),
-      .axi_rid_i           (axi_rid_i),
-      .axi_rdata_i         (axi_rdata_i),
-      .axi_rresp_i         (axi_rresp_i),
-      .axi_rlast_i         (axi_rlast_i),
-      .axi_ruser_i         (axi_ruser_i),
-      .axi_rvalid_i        (axi_rvalid_i),
-      .axi_rready_o        (axi_rready),
+      .l2_axi_req_o        (mem_axi_req),
+      .axi_l2_rsp_i        (axi_mem_rsp),
       .mem_regs_err_o      (mem_regs_err),
       .l2_regs_err_o       (l2_regs_err),
       .regs_l2_inj_i       (regs_l2_inj),
@@ -285,49 +285,12 @@ module tsd_top
       .bus_mem_beat_ready_i(bus_mem_beat_ready),
       .bus_mem_beat_i      (bus_beat),
       .mem_bus_cmpl_o      (mem_bus_cmpl),
-      .axi_awid_o          (axi_awid_o),
-      .axi_awaddr_o        (axi_awaddr_o),
-      .axi_awlen_o         (axi_awlen_o),
-      .axi_awsize_o        (axi_awsize_o),
-      .axi_awburst_o       (axi_awburst_o),
-      .axi_awlock_o        (axi_awlock_o),
-      .axi_awcache_o       (axi_awcache_o),
-      .axi_awprot_o        (axi_awprot_o),
-      .axi_awqos_o         (axi_awqos_o),
-      .axi_awvalid_o       (axi_awvalid),
-      .axi_awready_i       (axi_awready_i),
-      .axi_wdata_o         (axi_wdata_o),
-      .axi_wstrb_o         (axi_wstrb_o),
-      .axi_wlast_o         (axi_wlast_o),
-      .axi_wuser_o         (axi_wuser_o),
-      .axi_wvalid_o        (axi_wvalid),
-      .axi_wready_i        (axi_wready_i),
-      .axi_bid_i           (axi_bid_i),
-      .axi_bresp_i         (axi_bresp_i),
-      .axi_bvalid_i        (axi_bvalid_i),
-      .axi_bready_o        (axi_bready),
-      .axi_arid_o          (axi_arid_o),
-      .axi_araddr_o        (axi_araddr_o),
-      .axi_arlen_o         (axi_arlen_o),
-      .axi_arsize_o        (axi_arsize_o),
-      .axi_arburst_o       (axi_arburst_o),
-      .axi_arlock_o        (axi_arlock_o),
-      .axi_arcache_o       (axi_arcache_o),
-      .axi_arprot_o        (axi_arprot_o),
-      .axi_arqos_o         (axi_arqos_o),
-      .axi_arvalid_o       (axi_arvalid),
-      .axi_arready_i       (axi_arready_i),
-      .axi_rid_i           (axi_rid_i),
-      .axi_rdata_i         (axi_rdata_i),
-      .axi_rresp_i         (axi_rresp_i),
-      .axi_rlast_i         (axi_rlast_i),
-      .axi_ruser_i         (axi_ruser_i),
-      .axi_rvalid_i        (axi_rvalid_i),
-      .axi_rready_o        (axi_rready),
+      .mem_axi_req_o       (mem_axi_req),
+      .axi_mem_rsp_i       (axi_mem_rsp),
       .mem_regs_err_o      (mem_regs_err)
     );
 
-        // Tie off the L2's register ports, which the bus-only build has no use for
+    // Tie off the L2's register ports, which the bus-only build has no use for
     assign l2_sweep           = 1'b0;
     assign l2_regs_err        = '0;
     assign l2_regs_inj_done   = '0;

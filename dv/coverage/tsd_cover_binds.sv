@@ -160,9 +160,9 @@ bind tsd_bus_fabric tsd_bus_fabric_cover #(
 bind tsd_axi_read tsd_axi_cover u_cover (
   .clk_i       (clk_i),
   .rst_ni      (rst_ni),
-  .read_beat_i (axi_rvalid_i && axi_rready_o),
-  .read_resp_i (axi_rresp_i),
-  .read_user_i (axi_ruser_i),
+  .read_beat_i (axi_read_rsp_i.r_valid && read_axi_req_o.r_ready),
+  .read_resp_i (axi_read_rsp_i.r.resp),
+  .read_user_i (axi_read_rsp_i.r.user),
   .write_beat_i(1'b0),
   .write_user_i('0),
   .write_done_i(1'b0),
@@ -176,10 +176,10 @@ bind tsd_axi_write tsd_axi_cover u_cover (
   .read_beat_i (1'b0),
   .read_resp_i (2'b00),
   .read_user_i ('0),
-  .write_beat_i(axi_wvalid_o && axi_wready_i),
-  .write_user_i(axi_wuser_o),
-  .write_done_i(axi_bvalid_i && axi_bready_o),
-  .write_resp_i(axi_bresp_i),
+  .write_beat_i(write_axi_req_o.w_valid && axi_write_rsp_i.w_ready),
+  .write_user_i(write_axi_req_o.w.user),
+  .write_done_i(axi_write_rsp_i.b_valid && write_axi_req_o.b_ready),
+  .write_resp_i(axi_write_rsp_i.b.resp),
   .apb_select_i(1'b0)
 );
 

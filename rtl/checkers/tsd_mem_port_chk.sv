@@ -16,37 +16,8 @@ module tsd_mem_port_chk
   input bus_cmpl_t           mem_bus_cmpl_o,
 
   // AXI4 master
-  input logic [AxiIdW-1:0]   axi_awid_o,
-  input logic [AxiAddrW-1:0] axi_awaddr_o,
-  input logic [7:0]          axi_awlen_o,
-  input logic [2:0]          axi_awsize_o,
-  input logic [1:0]          axi_awburst_o,
-  input logic                axi_awvalid_o,
-  input logic                axi_awready_i,
-  input logic [AxiDataW-1:0] axi_wdata_o,
-  input logic [AxiStrbW-1:0] axi_wstrb_o,
-  input logic                axi_wlast_o,
-  input logic [AxiUserW-1:0] axi_wuser_o,
-  input logic                axi_wvalid_o,
-  input logic                axi_wready_i,
-  input logic [AxiIdW-1:0]   axi_bid_i,
-  input logic [1:0]          axi_bresp_i,
-  input logic                axi_bvalid_i,
-  input logic                axi_bready_o,
-  input logic [AxiIdW-1:0]   axi_arid_o,
-  input logic [AxiAddrW-1:0] axi_araddr_o,
-  input logic [7:0]          axi_arlen_o,
-  input logic [2:0]          axi_arsize_o,
-  input logic [1:0]          axi_arburst_o,
-  input logic                axi_arvalid_o,
-  input logic                axi_arready_i,
-  input logic [AxiIdW-1:0]   axi_rid_i,
-  input logic [AxiDataW-1:0] axi_rdata_i,
-  input logic [1:0]          axi_rresp_i,
-  input logic                axi_rlast_i,
-  input logic [AxiUserW-1:0] axi_ruser_i,
-  input logic                axi_rvalid_i,
-  input logic                axi_rready_o,
+  input axi_req_t            mem_axi_req_o,
+  input axi_rsp_t            axi_mem_rsp_i,
 
   // Internal queues
   input logic                ar_push,
@@ -101,11 +72,11 @@ module tsd_mem_port_chk
   logic                 line_clash;
   logic                 cmpl_match;
 
-  assign ar_take   = axi_arvalid_o && axi_arready_i;
-  assign aw_take   = axi_awvalid_o && axi_awready_i;
-  assign w_take    = axi_wvalid_o && axi_wready_i;
-  assign r_take    = axi_rvalid_i && axi_rready_o;
-  assign b_take    = axi_bvalid_i && axi_bready_o;
+  assign ar_take   = mem_axi_req_o.ar_valid && axi_mem_rsp_i.ar_ready;
+  assign aw_take   = mem_axi_req_o.aw_valid && axi_mem_rsp_i.aw_ready;
+  assign w_take    = mem_axi_req_o.w_valid && axi_mem_rsp_i.w_ready;
+  assign r_take    = axi_mem_rsp_i.r_valid && mem_axi_req_o.r_ready;
+  assign b_take    = axi_mem_rsp_i.b_valid && mem_axi_req_o.b_ready;
   assign beat_take = mem_bus_beat_o.valid && bus_mem_beat_ready_i;
 
   // ---------------------------------------------------------------------------------------------
@@ -113,40 +84,43 @@ module tsd_mem_port_chk
 
   // Hold address, data and payload until taken
   a_ar_hold: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_arvalid_o && !axi_arready_i |=> axi_arvalid_o &&
-      $stable({axi_arid_o, axi_araddr_o, axi_arlen_o, axi_arsize_o, axi_arburst_o}));
+    mem_axi_req_o.ar_valid && !axi_mem_rsp_i.ar_ready |=> mem_axi_req_o.ar_valid &&
+      $stable(mem_axi_req_o.ar));
 
   a_aw_hold: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_awvalid_o && !axi_awready_i |=> axi_awvalid_o &&
-      $stable({axi_awid_o, axi_awaddr_o, axi_awlen_o, axi_awsize_o, axi_awburst_o}));
+    mem_axi_req_o.aw_valid && !axi_mem_rsp_i.aw_ready |=> mem_axi_req_o.aw_valid &&
+      $stable(mem_axi_req_o.aw));
 
   a_w_hold: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_wvalid_o && !axi_wready_i |=> axi_wvalid_o &&
-      $stable({axi_wdata_o, axi_wstrb_o, axi_wlast_o, axi_wuser_o}));
+    mem_axi_req_o.w_valid && !axi_mem_rsp_i.w_ready |=> mem_axi_req_o.w_valid &&
+      $stable(mem_axi_req_o.w));
 
   a_r_hold: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_rvalid_i && !axi_rready_o |=> axi_rvalid_i &&
-      $stable({axi_rid_i, axi_rdata_i, axi_rresp_i, axi_rlast_i, axi_ruser_i}));
+    axi_mem_rsp_i.r_valid && !mem_axi_req_o.r_ready |=> axi_mem_rsp_i.r_valid &&
+      $stable(axi_mem_rsp_i.r));
 
   a_b_hold: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_bvalid_i && !axi_bready_o |=> axi_bvalid_i && $stable({axi_bid_i, axi_bresp_i}));
+    axi_mem_rsp_i.b_valid && !mem_axi_req_o.b_ready |=> axi_mem_rsp_i.b_valid &&
+      $stable(axi_mem_rsp_i.b));
 
   // Issue only full-line INCR bursts of 32-byte beats
   a_ar_line: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_arvalid_o |-> (axi_arlen_o == 8'd1) && (axi_arsize_o == 3'd5) &&
-      (axi_arburst_o == 2'b01) && (axi_araddr_o[OffsetW-1:0] == '0));
+    mem_axi_req_o.ar_valid |-> (mem_axi_req_o.ar.len == 8'd1) &&
+      (mem_axi_req_o.ar.size == 3'd5) && (mem_axi_req_o.ar.burst == 2'b01) &&
+      (mem_axi_req_o.ar.addr[OffsetW-1:0] == '0));
 
   a_aw_line: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_awvalid_o |-> (axi_awlen_o == 8'd1) && (axi_awsize_o == 3'd5) &&
-      (axi_awburst_o == 2'b01) && (axi_awaddr_o[OffsetW-1:0] == '0));
+    mem_axi_req_o.aw_valid |-> (mem_axi_req_o.aw.len == 8'd1) &&
+      (mem_axi_req_o.aw.size == 3'd5) && (mem_axi_req_o.aw.burst == 2'b01) &&
+      (mem_axi_req_o.aw.addr[OffsetW-1:0] == '0));
 
   a_w_strb: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_wvalid_o |-> (axi_wstrb_o == '1));
+    mem_axi_req_o.w_valid |-> (mem_axi_req_o.w.strb == '1));
 
   // Keep the AXI master quiet while in reset
   a_axi_reset: assert property (@(posedge clk_i)
-    !rst_ni |-> !axi_arvalid_o && !axi_awvalid_o && !axi_wvalid_o && !axi_rready_o &&
-      !axi_bready_o);
+    !rst_ni |-> !mem_axi_req_o.ar_valid && !mem_axi_req_o.aw_valid && !mem_axi_req_o.w_valid &&
+      !mem_axi_req_o.r_ready && !mem_axi_req_o.b_ready);
 
   // ---------------------------------------------------------------------------------------------
   // IDs and burst ends
@@ -160,19 +134,19 @@ module tsd_mem_port_chk
       w_beat_q  <= 1'b0;
     end else begin
       if (ar_take) begin
-        rd_busy_q[axi_arid_o] <= 1'b1;
+        rd_busy_q[mem_axi_req_o.ar.id] <= 1'b1;
       end
       if (r_take) begin
-        r_beat_q[axi_rid_i] <= !r_beat_q[axi_rid_i];
-        if (axi_rlast_i) begin
-          rd_busy_q[axi_rid_i] <= 1'b0;
+        r_beat_q[axi_mem_rsp_i.r.id] <= !r_beat_q[axi_mem_rsp_i.r.id];
+        if (axi_mem_rsp_i.r.last) begin
+          rd_busy_q[axi_mem_rsp_i.r.id] <= 1'b0;
         end
       end
       if (aw_take) begin
-        wr_busy_q[axi_awid_o] <= 1'b1;
+        wr_busy_q[mem_axi_req_o.aw.id] <= 1'b1;
       end
       if (b_take) begin
-        wr_busy_q[axi_bid_i] <= 1'b0;
+        wr_busy_q[axi_mem_rsp_i.b.id] <= 1'b0;
       end
       if (w_take) begin
         w_beat_q <= !w_beat_q;
@@ -182,23 +156,23 @@ module tsd_mem_port_chk
 
   // Reuse an ID only after its burst has ended
   a_ar_id_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ar_take |-> !rd_busy_q[axi_arid_o]);
+    ar_take |-> !rd_busy_q[mem_axi_req_o.ar.id]);
 
   a_aw_id_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    aw_take |-> !wr_busy_q[axi_awid_o]);
+    aw_take |-> !wr_busy_q[mem_axi_req_o.aw.id]);
 
   a_r_id_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    r_take |-> rd_busy_q[axi_rid_i]);
+    r_take |-> rd_busy_q[axi_mem_rsp_i.r.id]);
 
   a_b_id_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    b_take |-> wr_busy_q[axi_bid_i]);
+    b_take |-> wr_busy_q[axi_mem_rsp_i.b.id]);
 
   // Mark the second beat of every burst as the last
   a_wlast: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_wvalid_o |-> (axi_wlast_o == w_beat_q));
+    mem_axi_req_o.w_valid |-> (mem_axi_req_o.w.last == w_beat_q));
 
   a_rlast: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    r_take |-> (axi_rlast_i == r_beat_q[axi_rid_i]));
+    r_take |-> (axi_mem_rsp_i.r.last == r_beat_q[axi_mem_rsp_i.r.id]));
 
   // ---------------------------------------------------------------------------------------------
   // Bus agent
@@ -344,8 +318,10 @@ module tsd_mem_port_chk
       r_stall_q <= '0;
       b_stall_q <= '0;
     end else begin
-      r_stall_q <= axi_rready_o ? '0 : ((r_stall_q == 3'd7) ? r_stall_q : r_stall_q + 3'd1);
-      b_stall_q <= axi_bready_o ? '0 : ((b_stall_q == 3'd7) ? b_stall_q : b_stall_q + 3'd1);
+      r_stall_q <= mem_axi_req_o.r_ready ? '0 :
+                   ((r_stall_q == 3'd7) ? r_stall_q : r_stall_q + 3'd1);
+      b_stall_q <= mem_axi_req_o.b_ready ? '0 :
+                   ((b_stall_q == 3'd7) ? b_stall_q : b_stall_q + 3'd1);
     end
   end
 

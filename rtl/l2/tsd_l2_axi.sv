@@ -19,45 +19,8 @@ module tsd_l2_axi
     output err_event_t axi_regs_err_o,
 
     // AXI4 master
-    output logic [  AxiIdW-1:0] axi_awid_o,
-    output logic [AxiAddrW-1:0] axi_awaddr_o,
-    output logic [         7:0] axi_awlen_o,
-    output logic [         2:0] axi_awsize_o,
-    output logic [         1:0] axi_awburst_o,
-    output logic                axi_awlock_o,
-    output logic [         3:0] axi_awcache_o,
-    output logic [         2:0] axi_awprot_o,
-    output logic [         3:0] axi_awqos_o,
-    output logic                axi_awvalid_o,
-    input  logic                axi_awready_i,
-    output logic [AxiDataW-1:0] axi_wdata_o,
-    output logic [AxiStrbW-1:0] axi_wstrb_o,
-    output logic                axi_wlast_o,
-    output logic [AxiUserW-1:0] axi_wuser_o,
-    output logic                axi_wvalid_o,
-    input  logic                axi_wready_i,
-    input  logic [  AxiIdW-1:0] axi_bid_i,
-    input  logic [         1:0] axi_bresp_i,
-    input  logic                axi_bvalid_i,
-    output logic                axi_bready_o,
-    output logic [  AxiIdW-1:0] axi_arid_o,
-    output logic [AxiAddrW-1:0] axi_araddr_o,
-    output logic [         7:0] axi_arlen_o,
-    output logic [         2:0] axi_arsize_o,
-    output logic [         1:0] axi_arburst_o,
-    output logic                axi_arlock_o,
-    output logic [         3:0] axi_arcache_o,
-    output logic [         2:0] axi_arprot_o,
-    output logic [         3:0] axi_arqos_o,
-    output logic                axi_arvalid_o,
-    input  logic                axi_arready_i,
-    input  logic [  AxiIdW-1:0] axi_rid_i,
-    input  logic [AxiDataW-1:0] axi_rdata_i,
-    input  logic [         1:0] axi_rresp_i,
-    input  logic                axi_rlast_i,
-    input  logic [AxiUserW-1:0] axi_ruser_i,
-    input  logic                axi_rvalid_i,
-    output logic                axi_rready_o
+    output axi_req_t l2_axi_req_o,
+    input  axi_rsp_t axi_l2_rsp_i
 );
 
   localparam int unsigned Slots = 1 << AxiIdW;
@@ -82,6 +45,7 @@ module tsd_l2_axi
   logic        [          Slots-1:0] r_beat_q;
   logic                              beat_valid_q;
   l2_rd_beat_t                       beat_q;
+  axi_req_t                          read_axi_req;
 
   // Write side
   logic        [        L2Banks-1:0] wr_valid;
@@ -91,6 +55,7 @@ module tsd_l2_axi
   logic                              wr_take;
   logic                              write_done;
   done_t                             write_done_info;
+  axi_req_t                          write_axi_req;
 
   // Error log
   err_event_t                        rd_log_q;
@@ -158,29 +123,13 @@ module tsd_l2_axi
       .read_client_buf_data_o   (buf_data),
       .client_read_err_slot_i   ('0),
       .read_client_slot_err_o   (slot_err),
-      .axi_arid_o               (axi_arid_o),
-      .axi_araddr_o             (axi_araddr_o),
-      .axi_arlen_o              (axi_arlen_o),
-      .axi_arsize_o             (axi_arsize_o),
-      .axi_arburst_o            (axi_arburst_o),
-      .axi_arlock_o             (axi_arlock_o),
-      .axi_arcache_o            (axi_arcache_o),
-      .axi_arprot_o             (axi_arprot_o),
-      .axi_arqos_o              (axi_arqos_o),
-      .axi_arvalid_o            (axi_arvalid_o),
-      .axi_arready_i            (axi_arready_i),
-      .axi_rid_i                (axi_rid_i),
-      .axi_rdata_i              (axi_rdata_i),
-      .axi_rresp_i              (axi_rresp_i),
-      .axi_rlast_i              (axi_rlast_i),
-      .axi_ruser_i              (axi_ruser_i),
-      .axi_rvalid_i             (axi_rvalid_i),
-      .axi_rready_o             (axi_rready_o)
+      .read_axi_req_o           (read_axi_req),
+      .axi_read_rsp_i           (axi_l2_rsp_i)
   );
 
   // Pass each read beat to its bank as it arrives. The engine's line buffer is not read, so an
   // MSHR sees its line one beat at a time, each with its own RRESP, and gathers the error.
-  assign r_take = axi_rvalid_i && axi_rready_o;
+  assign r_take = axi_l2_rsp_i.r_valid && l2_axi_req_o.r_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -190,7 +139,7 @@ module tsd_l2_axi
         r_beat_q[rd_sel.id] <= 1'b0;
       end
       if (r_take) begin
-        r_beat_q[axi_rid_i] <= !r_beat_q[axi_rid_i];
+        r_beat_q[axi_l2_rsp_i.r.id] <= !r_beat_q[axi_l2_rsp_i.r.id];
       end
     end
   end
@@ -206,11 +155,11 @@ module tsd_l2_axi
   always_ff @(posedge clk_i) begin
     if (r_take) begin
       beat_q.valid  <= 1'b1;
-      beat_q.id     <= axi_rid_i;
-      beat_q.beat   <= r_beat_q[axi_rid_i];
-      beat_q.resp   <= axi_rresp_i;
-      beat_q.poison <= BeatWords'(axi_ruser_i);
-      beat_q.data   <= axi_rdata_i;
+      beat_q.id     <= axi_l2_rsp_i.r.id;
+      beat_q.beat   <= r_beat_q[axi_l2_rsp_i.r.id];
+      beat_q.resp   <= axi_l2_rsp_i.r.resp;
+      beat_q.poison <= BeatWords'(axi_l2_rsp_i.r.user);
+      beat_q.data   <= axi_l2_rsp_i.r.data;
     end
   end
 
@@ -277,28 +226,17 @@ module tsd_l2_axi
       .write_client_done_slot_o  (write_done_info.slot),
       .write_client_done_err_o   (write_done_info.err),
       .write_client_done_decerr_o(write_done_info.decerr),
-      .axi_awid_o                (axi_awid_o),
-      .axi_awaddr_o              (axi_awaddr_o),
-      .axi_awlen_o               (axi_awlen_o),
-      .axi_awsize_o              (axi_awsize_o),
-      .axi_awburst_o             (axi_awburst_o),
-      .axi_awlock_o              (axi_awlock_o),
-      .axi_awcache_o             (axi_awcache_o),
-      .axi_awprot_o              (axi_awprot_o),
-      .axi_awqos_o               (axi_awqos_o),
-      .axi_awvalid_o             (axi_awvalid_o),
-      .axi_awready_i             (axi_awready_i),
-      .axi_wdata_o               (axi_wdata_o),
-      .axi_wstrb_o               (axi_wstrb_o),
-      .axi_wlast_o               (axi_wlast_o),
-      .axi_wuser_o               (axi_wuser_o),
-      .axi_wvalid_o              (axi_wvalid_o),
-      .axi_wready_i              (axi_wready_i),
-      .axi_bid_i                 (axi_bid_i),
-      .axi_bresp_i               (axi_bresp_i),
-      .axi_bvalid_i              (axi_bvalid_i),
-      .axi_bready_o              (axi_bready_o)
+      .write_axi_req_o           (write_axi_req),
+      .axi_write_rsp_i           (axi_l2_rsp_i)
   );
+
+  // Merge the read and write channels
+  always_comb begin
+    l2_axi_req_o          = write_axi_req;
+    l2_axi_req_o.ar       = read_axi_req.ar;
+    l2_axi_req_o.ar_valid = read_axi_req.ar_valid;
+    l2_axi_req_o.r_ready  = read_axi_req.r_ready;
+  end
 
   // Return each write response to its bank
   always_comb begin
@@ -367,9 +305,12 @@ module tsd_l2_axi
 
   assign axi_regs_err_o = err_out_q;
 
-  // The stored beat's valid bit is replaced by the reset one, and the engine's line buffer
-  // is not read
+  // The stored beat's valid bit is replaced by the reset one, the engine's line buffer is not
+  // read, and each engine drives only its own channels
   logic unused_signals;
-  assign unused_signals = ^{beat_q.valid, buf_data, slot_err};
+  assign unused_signals = ^{beat_q.valid, buf_data, slot_err, read_axi_req.aw,
+                            read_axi_req.aw_valid, read_axi_req.w, read_axi_req.w_valid,
+                            read_axi_req.b_ready, write_axi_req.ar, write_axi_req.ar_valid,
+                            write_axi_req.r_ready};
 
 endmodule

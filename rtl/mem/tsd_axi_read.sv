@@ -28,25 +28,9 @@ module tsd_axi_read
   input  logic [         AxiIdW-1:0] client_read_err_slot_i,
   output logic                       read_client_slot_err_o,
 
-  // AXI4 read channels
-  output logic [  AxiIdW-1:0] axi_arid_o,
-  output logic [AxiAddrW-1:0] axi_araddr_o,
-  output logic [         7:0] axi_arlen_o,
-  output logic [         2:0] axi_arsize_o,
-  output logic [         1:0] axi_arburst_o,
-  output logic                axi_arlock_o,
-  output logic [         3:0] axi_arcache_o,
-  output logic [         2:0] axi_arprot_o,
-  output logic [         3:0] axi_arqos_o,
-  output logic                axi_arvalid_o,
-  input  logic                axi_arready_i,
-  input  logic [  AxiIdW-1:0] axi_rid_i,
-  input  logic [AxiDataW-1:0] axi_rdata_i,
-  input  logic [         1:0] axi_rresp_i,
-  input  logic                axi_rlast_i,
-  input  logic [AxiUserW-1:0] axi_ruser_i,
-  input  logic                axi_rvalid_i,
-  output logic                axi_rready_o
+  // AXI4 master, read channels only
+  output axi_req_t read_axi_req_o,
+  input  axi_rsp_t axi_read_rsp_i
 );
 
   localparam int unsigned Slots = 1 << AxiIdW;
@@ -105,26 +89,28 @@ module tsd_axi_read
     .in_ready_o (read_client_ready_o),
     .in_data_i  ({client_read_slot_i, client_read_line_i}),
     .out_valid_o(ar_valid),
-    .out_ready_i(axi_arready_i),
+    .out_ready_i(axi_read_rsp_i.ar_ready),
     .out_data_o (ar_head)
   );
 
-  assign axi_arid_o    = ar_head[AddrQW-1-:SlotW];
-  assign axi_araddr_o  = {ar_head[LineAddrW-1:0], {OffsetW{1'b0}}};
-  assign axi_arlen_o   = AxiLenLine;
-  assign axi_arsize_o  = AxiSizeBeat;
-  assign axi_arburst_o = AxiBurstIncr;
-  assign axi_arlock_o  = 1'b0;
-  assign axi_arcache_o = AxiCacheNormal;
-  assign axi_arprot_o  = AxiProtData;
-  assign axi_arqos_o   = '0;
+  assign r_logs = r_valid_q && r_beat && r_line_err;
+  assign r_take = axi_read_rsp_i.r_valid && read_axi_req_o.r_ready;
 
-  // Hold off read data while a failed line waits for the client. The reset level gates the
-  // ready as well, because running_q falls only after the reset reaches its flop.
-  assign r_logs        = r_valid_q && r_beat && r_line_err;
-  assign axi_rready_o  = rst_ni && running_q && !client_read_hold_i && !r_logs;
-  assign axi_arvalid_o = rst_ni && ar_valid;
-  assign r_take        = axi_rvalid_i && axi_rready_o;
+  // Drive the address channel from the queue head. Read data is held off while a failed line
+  // waits for the client. The reset level gates the ready as well, because running_q falls
+  // only after the reset reaches its flop.
+  always_comb begin
+    read_axi_req_o          = '0;
+    read_axi_req_o.ar.id    = ar_head[AddrQW-1-:SlotW];
+    read_axi_req_o.ar.addr  = {ar_head[LineAddrW-1:0], {OffsetW{1'b0}}};
+    read_axi_req_o.ar.len   = AxiLenLine;
+    read_axi_req_o.ar.size  = AxiSizeBeat;
+    read_axi_req_o.ar.burst = AxiBurstIncr;
+    read_axi_req_o.ar.cache = AxiCacheNormal;
+    read_axi_req_o.ar.prot  = AxiProtData;
+    read_axi_req_o.ar_valid = rst_ni && ar_valid;
+    read_axi_req_o.r_ready  = rst_ni && running_q && !client_read_hold_i && !r_logs;
+  end
 
   // Register the read beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -137,11 +123,11 @@ module tsd_axi_read
 
   always_ff @(posedge clk_i) begin
     if (r_take) begin
-      r_q.id     <= axi_rid_i;
-      r_q.err    <= axi_rresp_i[1];
-      r_q.decerr <= (axi_rresp_i == AxiRespDecerr);
-      r_q.poison <= axi_ruser_i;
-      r_q.data   <= axi_rdata_i;
+      r_q.id     <= axi_read_rsp_i.r.id;
+      r_q.err    <= axi_read_rsp_i.r.resp[1];
+      r_q.decerr <= (axi_read_rsp_i.r.resp == AxiRespDecerr);
+      r_q.poison <= axi_read_rsp_i.r.user;
+      r_q.data   <= axi_read_rsp_i.r.data;
     end
   end
 
@@ -190,8 +176,9 @@ module tsd_axi_read
     .wr_data_i({r_q.poison, r_q.data})
   );
 
-  // The beat count decides the burst end
+  // The beat count decides the burst end, and the write channels belong to the write engine
   logic unused_inputs;
-  assign unused_inputs = axi_rlast_i;
+  assign unused_inputs = ^{axi_read_rsp_i.r.last, axi_read_rsp_i.aw_ready, axi_read_rsp_i.w_ready,
+                           axi_read_rsp_i.b, axi_read_rsp_i.b_valid};
 
 endmodule

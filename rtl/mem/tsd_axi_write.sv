@@ -28,28 +28,9 @@ module tsd_axi_write
   output logic              write_client_done_err_o,
   output logic              write_client_done_decerr_o,
 
-  // AXI4 write channels
-  output logic [  AxiIdW-1:0] axi_awid_o,
-  output logic [AxiAddrW-1:0] axi_awaddr_o,
-  output logic [         7:0] axi_awlen_o,
-  output logic [         2:0] axi_awsize_o,
-  output logic [         1:0] axi_awburst_o,
-  output logic                axi_awlock_o,
-  output logic [         3:0] axi_awcache_o,
-  output logic [         2:0] axi_awprot_o,
-  output logic [         3:0] axi_awqos_o,
-  output logic                axi_awvalid_o,
-  input  logic                axi_awready_i,
-  output logic [AxiDataW-1:0] axi_wdata_o,
-  output logic [AxiStrbW-1:0] axi_wstrb_o,
-  output logic                axi_wlast_o,
-  output logic [AxiUserW-1:0] axi_wuser_o,
-  output logic                axi_wvalid_o,
-  input  logic                axi_wready_i,
-  input  logic [  AxiIdW-1:0] axi_bid_i,
-  input  logic [         1:0] axi_bresp_i,
-  input  logic                axi_bvalid_i,
-  output logic                axi_bready_o
+  // AXI4 master, write channels only
+  output axi_req_t write_axi_req_o,
+  input  axi_rsp_t axi_write_rsp_i
 );
 
   localparam int unsigned Slots = 1 << AxiIdW;
@@ -120,19 +101,9 @@ module tsd_axi_write
     .in_ready_o (aw_queue_ready),
     .in_data_i  ({client_write_slot_i, client_write_line_i}),
     .out_valid_o(aw_valid),
-    .out_ready_i(axi_awready_i),
+    .out_ready_i(axi_write_rsp_i.aw_ready),
     .out_data_o (aw_head)
   );
-
-  assign axi_awid_o    = aw_head[AddrQW-1-:SlotW];
-  assign axi_awaddr_o  = {aw_head[LineAddrW-1:0], {OffsetW{1'b0}}};
-  assign axi_awlen_o   = AxiLenLine;
-  assign axi_awsize_o  = AxiSizeBeat;
-  assign axi_awburst_o = AxiBurstIncr;
-  assign axi_awlock_o  = 1'b0;
-  assign axi_awcache_o = AxiCacheNormal;
-  assign axi_awprot_o  = AxiProtData;
-  assign axi_awqos_o   = '0;
 
   tsd_fifo #(
     .Depth(Slots),
@@ -153,7 +124,7 @@ module tsd_axi_write
   // Read the line out for the data channel, in address order
   assign w_start = wq_valid && !w_second_q && (w_used_q <= OutCountW'(OutDepth - BeatsPerLine));
   assign w_slot = w_second_q ? w_slot_q : wq_slot;
-  assign w_pop = axi_wvalid_o && axi_wready_i;
+  assign w_pop = write_axi_req_o.w_valid && axi_write_rsp_i.w_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -212,29 +183,44 @@ module tsd_axi_write
     .in_ready_o (w_fifo_ready),
     .in_data_i  ({w_meta_q.last, wbuf_rd_data}),
     .out_valid_o(w_valid),
-    .out_ready_i(axi_wready_i),
+    .out_ready_i(axi_write_rsp_i.w_ready),
     .out_data_o (w_head)
   );
 
-  assign axi_wdata_o                = w_head.data;
-  assign axi_wuser_o                = w_head.poison;
-  assign axi_wlast_o                = w_head.last;
-  assign axi_wstrb_o                = '1;
+  // Drive the address and data channels from the queue heads. A write response is taken
+  // unless the client holds it off, never in reset.
+  always_comb begin
+    write_axi_req_o          = '0;
+    write_axi_req_o.aw.id    = aw_head[AddrQW-1-:SlotW];
+    write_axi_req_o.aw.addr  = {aw_head[LineAddrW-1:0], {OffsetW{1'b0}}};
+    write_axi_req_o.aw.len   = AxiLenLine;
+    write_axi_req_o.aw.size  = AxiSizeBeat;
+    write_axi_req_o.aw.burst = AxiBurstIncr;
+    write_axi_req_o.aw.cache = AxiCacheNormal;
+    write_axi_req_o.aw.prot  = AxiProtData;
+    write_axi_req_o.aw_valid = rst_ni && aw_valid;
+    write_axi_req_o.w.data   = w_head.data;
+    write_axi_req_o.w.strb   = '1;
+    write_axi_req_o.w.last   = w_head.last;
+    write_axi_req_o.w.user   = w_head.poison;
+    write_axi_req_o.w_valid  = rst_ni && w_valid;
+    write_axi_req_o.b_ready  = rst_ni && running_q && !client_write_hold_i;
+  end
 
-  // Take a write response unless the client holds it off, never in reset
-  assign axi_bready_o               = rst_ni && running_q && !client_write_hold_i;
-  assign axi_awvalid_o              = rst_ni && aw_valid;
-  assign axi_wvalid_o               = rst_ni && w_valid;
-  assign b_take                     = axi_bvalid_i && axi_bready_o;
+  assign b_take                     = axi_write_rsp_i.b_valid && write_axi_req_o.b_ready;
 
   assign write_client_done_o        = b_take;
-  assign write_client_done_slot_o   = axi_bid_i;
-  assign write_client_done_err_o    = axi_bresp_i[1];
-  assign write_client_done_decerr_o = (axi_bresp_i == AxiRespDecerr);
+  assign write_client_done_slot_o   = axi_write_rsp_i.b.id;
+  assign write_client_done_err_o    = axi_write_rsp_i.b.resp[1];
+  assign write_client_done_decerr_o = (axi_write_rsp_i.b.resp == AxiRespDecerr);
 
   // Only the bound checker reads the beat queue's ready, because output entries are
   // reserved before a line is read out
   logic unused_ready;
   assign unused_ready = w_fifo_ready;
+
+  // The read channels belong to the read engine
+  logic unused_inputs;
+  assign unused_inputs = ^{axi_write_rsp_i.ar_ready, axi_write_rsp_i.r, axi_write_rsp_i.r_valid};
 
 endmodule

@@ -18,45 +18,8 @@ module tsd_mem_port
   output bus_cmpl_t   mem_bus_cmpl_o,
 
   // AXI4 master
-  output logic [  AxiIdW-1:0] axi_awid_o,
-  output logic [AxiAddrW-1:0] axi_awaddr_o,
-  output logic [         7:0] axi_awlen_o,
-  output logic [         2:0] axi_awsize_o,
-  output logic [         1:0] axi_awburst_o,
-  output logic                axi_awlock_o,
-  output logic [         3:0] axi_awcache_o,
-  output logic [         2:0] axi_awprot_o,
-  output logic [         3:0] axi_awqos_o,
-  output logic                axi_awvalid_o,
-  input  logic                axi_awready_i,
-  output logic [AxiDataW-1:0] axi_wdata_o,
-  output logic [AxiStrbW-1:0] axi_wstrb_o,
-  output logic                axi_wlast_o,
-  output logic [AxiUserW-1:0] axi_wuser_o,
-  output logic                axi_wvalid_o,
-  input  logic                axi_wready_i,
-  input  logic [  AxiIdW-1:0] axi_bid_i,
-  input  logic [         1:0] axi_bresp_i,
-  input  logic                axi_bvalid_i,
-  output logic                axi_bready_o,
-  output logic [  AxiIdW-1:0] axi_arid_o,
-  output logic [AxiAddrW-1:0] axi_araddr_o,
-  output logic [         7:0] axi_arlen_o,
-  output logic [         2:0] axi_arsize_o,
-  output logic [         1:0] axi_arburst_o,
-  output logic                axi_arlock_o,
-  output logic [         3:0] axi_arcache_o,
-  output logic [         2:0] axi_arprot_o,
-  output logic [         3:0] axi_arqos_o,
-  output logic                axi_arvalid_o,
-  input  logic                axi_arready_i,
-  input  logic [  AxiIdW-1:0] axi_rid_i,
-  input  logic [AxiDataW-1:0] axi_rdata_i,
-  input  logic [         1:0] axi_rresp_i,
-  input  logic                axi_rlast_i,
-  input  logic [AxiUserW-1:0] axi_ruser_i,
-  input  logic                axi_rvalid_i,
-  output logic                axi_rready_o,
+  output axi_req_t mem_axi_req_o,
+  input  axi_rsp_t axi_mem_rsp_i,
 
   // Error log
   output err_event_t mem_regs_err_o
@@ -182,6 +145,7 @@ module tsd_mem_port
   logic                              out_ready;
   logic                              out_valid;
   logic         [BufRowW+TxnIdW+1:0] out_data;
+  axi_req_t                          read_axi_req;
 
   // Write path
   logic                              bin_valid_q;
@@ -195,6 +159,7 @@ module tsd_mem_port
   logic         [         SlotW-1:0] b_slot;
   logic                              b_err;
   logic                              b_decerr;
+  axi_req_t                          write_axi_req;
 
   // Completions and error log
   bus_cmpl_t                         cmpl_q;
@@ -428,24 +393,8 @@ module tsd_mem_port
     .read_client_buf_data_o   (rbuf_rd_data),
     .client_read_err_slot_i   (send_slot),
     .read_client_slot_err_o   (send_slot_err),
-    .axi_arid_o               (axi_arid_o),
-    .axi_araddr_o             (axi_araddr_o),
-    .axi_arlen_o              (axi_arlen_o),
-    .axi_arsize_o             (axi_arsize_o),
-    .axi_arburst_o            (axi_arburst_o),
-    .axi_arlock_o             (axi_arlock_o),
-    .axi_arcache_o            (axi_arcache_o),
-    .axi_arprot_o             (axi_arprot_o),
-    .axi_arqos_o              (axi_arqos_o),
-    .axi_arvalid_o            (axi_arvalid_o),
-    .axi_arready_i            (axi_arready_i),
-    .axi_rid_i                (axi_rid_i),
-    .axi_rdata_i              (axi_rdata_i),
-    .axi_rresp_i              (axi_rresp_i),
-    .axi_rlast_i              (axi_rlast_i),
-    .axi_ruser_i              (axi_ruser_i),
-    .axi_rvalid_i             (axi_rvalid_i),
-    .axi_rready_o             (axi_rready_o)
+    .read_axi_req_o           (read_axi_req),
+    .axi_read_rsp_i           (axi_mem_rsp_i)
   );
 
   assign r_logs = r_done && r_line_err;
@@ -576,30 +525,19 @@ module tsd_mem_port
     .write_client_done_slot_o  (b_slot),
     .write_client_done_err_o   (b_err),
     .write_client_done_decerr_o(b_decerr),
-    .axi_awid_o                (axi_awid_o),
-    .axi_awaddr_o              (axi_awaddr_o),
-    .axi_awlen_o               (axi_awlen_o),
-    .axi_awsize_o              (axi_awsize_o),
-    .axi_awburst_o             (axi_awburst_o),
-    .axi_awlock_o              (axi_awlock_o),
-    .axi_awcache_o             (axi_awcache_o),
-    .axi_awprot_o              (axi_awprot_o),
-    .axi_awqos_o               (axi_awqos_o),
-    .axi_awvalid_o             (axi_awvalid_o),
-    .axi_awready_i             (axi_awready_i),
-    .axi_wdata_o               (axi_wdata_o),
-    .axi_wstrb_o               (axi_wstrb_o),
-    .axi_wlast_o               (axi_wlast_o),
-    .axi_wuser_o               (axi_wuser_o),
-    .axi_wvalid_o              (axi_wvalid_o),
-    .axi_wready_i              (axi_wready_i),
-    .axi_bid_i                 (axi_bid_i),
-    .axi_bresp_i               (axi_bresp_i),
-    .axi_bvalid_i              (axi_bvalid_i),
-    .axi_bready_o              (axi_bready_o)
+    .write_axi_req_o           (write_axi_req),
+    .axi_write_rsp_i           (axi_mem_rsp_i)
   );
 
   assign wr_done = b_take;
+
+  // Merge the read and write channels
+  always_comb begin
+    mem_axi_req_o          = write_axi_req;
+    mem_axi_req_o.ar       = read_axi_req.ar;
+    mem_axi_req_o.ar_valid = read_axi_req.ar_valid;
+    mem_axi_req_o.r_ready  = read_axi_req.r_ready;
+  end
 
   // Acknowledge the written line to its requester
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -682,5 +620,11 @@ module tsd_mem_port
                            bus_mem_commit_i.cmd, bus_mem_commit_i.line, bus_mem_commit_i.shared, stage_c.valid, stage_c.tid, stage_c.kill,
                            ar_queue_ready, send_queue_ready, out_ready, wq_ready, rd_rsv_set_t,
                            wr_rsv_set_t, rd_rsv_expire, wr_rsv_expire};
+
+  // Each engine drives only its own channels
+  logic unused_channels;
+  assign unused_channels = ^{read_axi_req.aw, read_axi_req.aw_valid, read_axi_req.w,
+                             read_axi_req.w_valid, read_axi_req.b_ready, write_axi_req.ar,
+                             write_axi_req.ar_valid, write_axi_req.r_ready};
 
 endmodule

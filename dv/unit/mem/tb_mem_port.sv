@@ -93,6 +93,8 @@ module tb_mem_port;
   logic [AxiUserW-1:0] ruser;
   logic                rvalid;
   logic                rready;
+  axi_req_t            dut_axi_req;
+  axi_rsp_t            dut_axi_rsp;
 
   // Bus model state
   txn_t                 txn[TxnIds];
@@ -162,47 +164,55 @@ module tb_mem_port;
     .bus_mem_beat_ready_i(bus_mem_beat_ready),
     .bus_mem_beat_i      (bus_beat),
     .mem_bus_cmpl_o      (mem_bus_cmpl),
-    .axi_awid_o          (awid),
-    .axi_awaddr_o        (awaddr),
-    .axi_awlen_o         (awlen),
-    .axi_awsize_o        (awsize),
-    .axi_awburst_o       (awburst),
-    .axi_awlock_o        (awlock),
-    .axi_awcache_o       (awcache),
-    .axi_awprot_o        (awprot),
-    .axi_awqos_o         (awqos),
-    .axi_awvalid_o       (awvalid),
-    .axi_awready_i       (awready),
-    .axi_wdata_o         (wdata),
-    .axi_wstrb_o         (wstrb),
-    .axi_wlast_o         (wlast),
-    .axi_wuser_o         (wuser),
-    .axi_wvalid_o        (wvalid),
-    .axi_wready_i        (wready),
-    .axi_bid_i           (bid),
-    .axi_bresp_i         (bresp),
-    .axi_bvalid_i        (bvalid),
-    .axi_bready_o        (bready),
-    .axi_arid_o          (arid),
-    .axi_araddr_o        (araddr),
-    .axi_arlen_o         (arlen),
-    .axi_arsize_o        (arsize),
-    .axi_arburst_o       (arburst),
-    .axi_arlock_o        (arlock),
-    .axi_arcache_o       (arcache),
-    .axi_arprot_o        (arprot),
-    .axi_arqos_o         (arqos),
-    .axi_arvalid_o       (arvalid),
-    .axi_arready_i       (arready),
-    .axi_rid_i           (rid),
-    .axi_rdata_i         (rdata),
-    .axi_rresp_i         (rresp),
-    .axi_rlast_i         (rlast),
-    .axi_ruser_i         (ruser),
-    .axi_rvalid_i        (rvalid),
-    .axi_rready_o        (rready),
+    .mem_axi_req_o       (dut_axi_req),
+    .axi_mem_rsp_i       (dut_axi_rsp),
     .mem_regs_err_o      (mem_regs_err)
   );
+
+  // Flatten the AXI4 request for the checks
+  assign awid    = dut_axi_req.aw.id;
+  assign awaddr  = dut_axi_req.aw.addr;
+  assign awlen   = dut_axi_req.aw.len;
+  assign awsize  = dut_axi_req.aw.size;
+  assign awburst = dut_axi_req.aw.burst;
+  assign awlock  = dut_axi_req.aw.lock;
+  assign awcache = dut_axi_req.aw.cache;
+  assign awprot  = dut_axi_req.aw.prot;
+  assign awqos   = dut_axi_req.aw.qos;
+  assign awvalid = dut_axi_req.aw_valid;
+  assign wdata   = dut_axi_req.w.data;
+  assign wstrb   = dut_axi_req.w.strb;
+  assign wlast   = dut_axi_req.w.last;
+  assign wuser   = dut_axi_req.w.user;
+  assign wvalid  = dut_axi_req.w_valid;
+  assign bready  = dut_axi_req.b_ready;
+  assign arid    = dut_axi_req.ar.id;
+  assign araddr  = dut_axi_req.ar.addr;
+  assign arlen   = dut_axi_req.ar.len;
+  assign arsize  = dut_axi_req.ar.size;
+  assign arburst = dut_axi_req.ar.burst;
+  assign arlock  = dut_axi_req.ar.lock;
+  assign arcache = dut_axi_req.ar.cache;
+  assign arprot  = dut_axi_req.ar.prot;
+  assign arqos   = dut_axi_req.ar.qos;
+  assign arvalid = dut_axi_req.ar_valid;
+  assign rready  = dut_axi_req.r_ready;
+
+  // Gather the AXI4 response
+  always_comb begin
+    dut_axi_rsp.aw_ready = awready;
+    dut_axi_rsp.w_ready  = wready;
+    dut_axi_rsp.b.id     = bid;
+    dut_axi_rsp.b.resp   = bresp;
+    dut_axi_rsp.b_valid  = bvalid;
+    dut_axi_rsp.ar_ready = arready;
+    dut_axi_rsp.r.id     = rid;
+    dut_axi_rsp.r.data   = rdata;
+    dut_axi_rsp.r.resp   = rresp;
+    dut_axi_rsp.r.last   = rlast;
+    dut_axi_rsp.r.user   = ruser;
+    dut_axi_rsp.r_valid  = rvalid;
+  end
 
   tsd_axi_slave u_axi_slave (
     .clk_i    (clk),
