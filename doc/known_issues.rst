@@ -320,12 +320,10 @@ Weaknesses not yet mended
        while that line's WriteBack is ordered, and ``ordered_victim_kills_own`` is listed as
        unreachable. The kill stays in as a second line of defence.
    * - File size and repeated code
-     - ``tsd_mem_port.sv`` has grown to 686 lines with the slot reservations and the reset
-       gating, past the 600 lines of logic at which a file is split, and ``tsd_l1.sv`` holds
-       623 lines, most of them the wiring between the L1's units. The AXI port lists still
-       repeat across the memory port, the L2's AXI side, the top and the checker binds, because
-       no AXI request and response struct pair is in the package yet. The cover modules share
-       one collector each, but their bin lists are still written per covergroup.
+     - ``tsd_l1.sv`` holds 623 lines, nearly all of them the declarations and connections of
+       the L1's units. It is left whole, because it has no unit boundary of its own and a split
+       would only pass the same wiring through one more port list. The cover modules share one
+       collector each, but their bin lists are still written per covergroup.
    * - Walk pass behind a dropped intent
      - Found while the pipeline model was brought up to the RTL. Hazard rule 4 says that a pass
        behind one that does not write decides on the row as it was read. A maintenance walk pass

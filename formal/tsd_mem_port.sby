@@ -42,6 +42,7 @@ fakeregfile_64x64.sv
 tsd_axi_read.sv
 tsd_axi_write.sv
 tsd_slot_rsv.sv
+tsd_mem_send.sv
 tsd_mem_port.sv
 tsd_mem_port_formal.sv
 
@@ -53,5 +54,6 @@ rtl/macros/fakeregfile_64x64.sv
 rtl/mem/tsd_axi_read.sv
 rtl/mem/tsd_axi_write.sv
 rtl/mem/tsd_slot_rsv.sv
+rtl/mem/tsd_mem_send.sv
 rtl/mem/tsd_mem_port.sv
 formal/tsd_mem_port_formal.sv

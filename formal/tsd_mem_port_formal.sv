@@ -620,9 +620,10 @@ module tsd_mem_port_formal
       assert (u_dut.u_axi_write.u_w_beats.count_q <= 3'd4);
       assert (u_dut.u_axi_write.u_w_beats.wr_ptr_q == 2'(u_dut.u_axi_write.u_w_beats.rd_ptr_q + u_dut.u_axi_write.u_w_beats.count_q));
       assert (!u_dut.u_axi_write.u_w_beats.in_ready_q || u_dut.u_axi_write.u_w_beats.count_q != 3'd4);
-      assert (u_dut.u_send_beats.count_q <= 3'd4);
-      assert (u_dut.u_send_beats.wr_ptr_q == 2'(u_dut.u_send_beats.rd_ptr_q + u_dut.u_send_beats.count_q));
-      assert (!u_dut.u_send_beats.in_ready_q || u_dut.u_send_beats.count_q != 3'd4);
+      assert (u_dut.u_send.u_send_beats.count_q <= 3'd4);
+      assert (u_dut.u_send.u_send_beats.wr_ptr_q ==
+              2'(u_dut.u_send.u_send_beats.rd_ptr_q + u_dut.u_send.u_send_beats.count_q));
+      assert (!u_dut.u_send.u_send_beats.in_ready_q || u_dut.u_send.u_send_beats.count_q != 3'd4);
     end
   end
 
@@ -704,10 +705,10 @@ module tsd_mem_port_formal
     if (check && Progress) begin
       assert (r_stall_q <= 3'd3);
       assert (b_stall_q <= 3'd3);
-      assert (u_dut.send_used_q == OutCountW'(u_dut.u_send_beats.count_q) +
-                                   OutCountW'(u_dut.send_meta_q.valid));
-      assert (!u_dut.send_queue_valid || u_dut.send_second_q || (u_dut.send_used_q > 3'd2) ||
-              u_dut.send_start);
+      assert (u_dut.u_send.send_used_q == OutCountW'(u_dut.u_send.u_send_beats.count_q) +
+                                          OutCountW'(u_dut.u_send.send_meta_q.valid));
+      assert (!u_dut.u_send.send_queue_valid || u_dut.u_send.send_second_q ||
+              (u_dut.u_send.send_used_q > 3'd2) || u_dut.u_send.send_start);
     end
   end
 

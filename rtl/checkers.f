@@ -21,6 +21,7 @@ rtl/checkers/tsd_l1_maint_bind.sv
 rtl/checkers/tsd_atomics_chk.sv
 rtl/checkers/tsd_atomics_bind.sv
 rtl/checkers/tsd_mem_port_chk.sv
+rtl/checkers/tsd_mem_send_chk.sv
 rtl/checkers/tsd_axi_write_chk.sv
 rtl/checkers/tsd_mem_port_bind.sv
 rtl/checkers/tsd_err_log_chk.sv

@@ -14,13 +14,8 @@ bind tsd_mem_port tsd_mem_port_chk u_mem_port_chk (
   .axi_mem_rsp_i       (axi_mem_rsp_i),
   .ar_push             (ar_push),
   .ar_queue_ready      (ar_queue_ready),
-  .send_queue_push     (send_queue_push),
-  .send_queue_ready    (send_queue_ready),
-  .out_push            (out_push),
-  .out_ready           (out_ready),
   .wq_push             (wq_push),
   .wq_ready            (wq_ready),
-  .send_used_q         (send_used_q),
   .rd_take_t           (rd_take_t),
   .rd_want_t           (rd_want_t),
   .rd_rsv_own_t        (rd_rsv_own_t),
@@ -38,4 +33,16 @@ bind tsd_axi_write tsd_axi_write_chk u_axi_write_chk (
   .rst_ni      (rst_ni),
   .w_beat_push (w_beat_push),
   .w_fifo_ready(w_fifo_ready)
+);
+
+bind tsd_mem_send tsd_mem_send_chk u_mem_send_chk (
+  .clk_i               (clk_i),
+  .rst_ni              (rst_ni),
+  .mem_bus_beat_o      (mem_bus_beat_o),
+  .bus_mem_beat_ready_i(bus_mem_beat_ready_i),
+  .send_queue_push     (send_queue_push),
+  .send_queue_ready    (send_queue_ready),
+  .out_push            (out_push),
+  .out_ready           (out_ready),
+  .send_used_q         (send_used_q)
 );

@@ -22,15 +22,10 @@ module tsd_mem_port_chk
   // Internal queues
   input logic                ar_push,
   input logic                ar_queue_ready,
-  input logic                send_queue_push,
-  input logic                send_queue_ready,
-  input logic                out_push,
-  input logic                out_ready,
   input logic                wq_push,
   input logic                wq_ready,
 
   // Beat reservations and slot reservations
-  input logic [2:0]          send_used_q,
   input logic                rd_take_t,
   input logic                rd_want_t,
   input logic                rd_rsv_own_t,
@@ -288,12 +283,6 @@ module tsd_mem_port_chk
   a_ar_queue: assert property (@(posedge clk_i) disable iff (!rst_ni)
     ar_push |-> ar_queue_ready);
 
-  a_send_queue: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    send_queue_push |-> send_queue_ready);
-
-  a_send_beats: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    out_push |-> out_ready);
-
   a_aw_queue: assert property (@(posedge clk_i) disable iff (!rst_ni)
     wq_push |-> wq_ready);
 
@@ -302,16 +291,6 @@ module tsd_mem_port_chk
 
   logic [2:0] r_stall_q;
   logic [2:0] b_stall_q;
-  logic [2:0] beats_held_q;
-
-  // Count the beats held for the response channel
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beats_held_q <= '0;
-    end else if (out_push || beat_take) begin
-      beats_held_q <= beats_held_q + 3'(out_push) - 3'(beat_take);
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -331,10 +310,6 @@ module tsd_mem_port_chk
 
   a_b_stall: assert property (@(posedge clk_i) disable iff (!rst_ni)
     b_stall_q <= 3'd3);
-
-  // Reserve output entries only for the beats on their way
-  a_send_used: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    send_used_q == beats_held_q + 3'(out_push));
 
   // ---------------------------------------------------------------------------------------------
   // Slot reservations

@@ -30,8 +30,6 @@ module tsd_mem_port
   localparam int unsigned SlotW = AxiIdW;
   localparam int unsigned BufRowW = BeatWords + BeatW;
   localparam int unsigned StageNum = 4;
-  localparam int unsigned OutDepth = 4;
-  localparam int unsigned OutCountW = 3;
 
   // Slot reservations, one per L1 and direction, hold a slot from this many cycles after the kill
   localparam int unsigned RsvAgents = MaxCores;
@@ -54,13 +52,6 @@ module tsd_mem_port
     logic              rsv;
     logic [SlotW-1:0]  slot;
   } snoop_stage_t;
-
-  typedef struct packed {
-    logic              valid;
-    logic [TxnIdW-1:0] tid;
-    logic              beat;
-    logic              err;
-  } send_meta_t;
 
   function automatic logic [SlotW-1:0] first_free(input logic [Slots-1:0] free);
     logic [SlotW-1:0] index;
@@ -129,22 +120,11 @@ module tsd_mem_port
   logic                              r_logs;
   logic                              send_slot_err;
   logic                              rd_done;
-  logic                              send_queue_push;
-  logic                              send_queue_ready;
-  logic                              send_queue_valid;
-  logic         [         SlotW-1:0] send_queue_slot;
-  logic                              send_start;
-  logic                              send_second_q;
-  logic         [         SlotW-1:0] send_slot_q;
+  logic                              send_buf_en;
+  logic         [           SlotW:0] send_buf_addr;
   logic         [         SlotW-1:0] send_slot;
-  logic         [     OutCountW-1:0] send_used_q;
-  logic                              send_pop;
-  send_meta_t                        send_meta_q;
+  logic         [         SlotW-1:0] send_done_slot;
   logic         [       BufRowW-1:0] rbuf_rd_data;
-  logic                              out_push;
-  logic                              out_ready;
-  logic                              out_valid;
-  logic         [BufRowW+TxnIdW+1:0] out_data;
   axi_req_t                          read_axi_req;
 
   // Write path
@@ -315,7 +295,7 @@ module tsd_mem_port
         rd_free_q[stage_c.slot] <= 1'b1;
       end
       if (rd_done) begin
-        rd_free_q[send_slot_q] <= 1'b1;
+        rd_free_q[send_done_slot] <= 1'b1;
       end
     end
   end
@@ -388,8 +368,8 @@ module tsd_mem_port
     .read_client_done_slot_o  (r_done_slot),
     .read_client_done_err_o   (r_line_err),
     .read_client_done_decerr_o(r_line_decerr),
-    .client_read_buf_en_i     (send_start || send_second_q),
-    .client_read_buf_addr_i   ({send_slot, send_second_q}),
+    .client_read_buf_en_i     (send_buf_en),
+    .client_read_buf_addr_i   (send_buf_addr),
     .read_client_buf_data_o   (rbuf_rd_data),
     .client_read_err_slot_i   (send_slot),
     .read_client_slot_err_o   (send_slot_err),
@@ -399,90 +379,23 @@ module tsd_mem_port
 
   assign r_logs = r_done && r_line_err;
 
-  // Queue a line for the bus once both beats are in
-  assign send_queue_push = r_done;
-
-  tsd_fifo #(
-    .Depth(Slots),
-    .Width(SlotW)
-  ) u_send_queue (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (send_queue_push),
-    .in_ready_o (send_queue_ready),
-    .in_data_i  (r_done_slot),
-    .out_valid_o(send_queue_valid),
-    .out_ready_i(send_start),
-    .out_data_o (send_queue_slot)
+  // Send each line to the bus once both beats are in
+  tsd_mem_send u_send (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .read_send_done_i     (r_done),
+    .read_send_done_slot_i(r_done_slot),
+    .send_read_buf_en_o   (send_buf_en),
+    .send_read_buf_addr_o (send_buf_addr),
+    .read_send_buf_data_i (rbuf_rd_data),
+    .send_port_slot_o     (send_slot),
+    .read_send_slot_err_i (send_slot_err),
+    .port_send_tid_i      (rd_tid_q[send_slot]),
+    .send_port_done_o     (rd_done),
+    .send_port_done_slot_o(send_done_slot),
+    .mem_bus_beat_o       (mem_bus_beat_o),
+    .bus_mem_beat_ready_i (bus_mem_beat_ready_i)
   );
-
-  // Read a line out as two back-to-back rows, reserving both output entries first
-  assign send_start = send_queue_valid && !send_second_q &&
-                      (send_used_q <= OutCountW'(OutDepth - BeatsPerLine));
-  assign send_slot = send_second_q ? send_slot_q : send_queue_slot;
-  assign rd_done = send_second_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      send_second_q <= 1'b0;
-    end else begin
-      send_second_q <= send_start;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (send_start) begin
-      send_slot_q <= send_queue_slot;
-    end
-  end
-
-  // Count output entries reserved and not yet taken by the bus
-  assign send_pop = mem_bus_beat_o.valid && bus_mem_beat_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      send_used_q <= '0;
-    end else if (send_start || send_second_q || send_pop) begin
-      send_used_q <= send_used_q + OutCountW'(send_start) + OutCountW'(send_second_q) -
-                     OutCountW'(send_pop);
-    end
-  end
-
-  // Carry the beat header beside the buffer read
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      send_meta_q <= '0;
-    end else begin
-      send_meta_q.valid <= send_start || send_second_q;
-      send_meta_q.tid   <= rd_tid_q[send_slot];
-      send_meta_q.beat  <= send_second_q;
-      send_meta_q.err   <= send_slot_err;
-    end
-  end
-
-  // Hold beats for the response channel
-  assign out_push = send_meta_q.valid;
-
-  tsd_fifo #(
-    .Depth(OutDepth),
-    .Width(BufRowW + TxnIdW + 2)
-  ) u_send_beats (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (out_push),
-    .in_ready_o (out_ready),
-    .in_data_i  ({send_meta_q.tid, send_meta_q.beat, send_meta_q.err, rbuf_rd_data}),
-    .out_valid_o(out_valid),
-    .out_ready_i(bus_mem_beat_ready_i),
-    .out_data_o (out_data)
-  );
-
-  always_comb begin
-    mem_bus_beat_o = '0;
-    mem_bus_beat_o.valid = out_valid;
-    {mem_bus_beat_o.tid, mem_bus_beat_o.beat, mem_bus_beat_o.err, mem_bus_beat_o.poison,
-     mem_bus_beat_o.data} = out_data;
-  end
 
   // ---------------------------------------------------------------------------------------------
   // Write path
@@ -618,7 +531,7 @@ module tsd_mem_port
   logic unused_inputs;
   assign unused_inputs = ^{bus_mem_grant_i, bin_q.valid, bin_q.err, bus_mem_commit_i.src_tag,
                            bus_mem_commit_i.cmd, bus_mem_commit_i.line, bus_mem_commit_i.shared, stage_c.valid, stage_c.tid, stage_c.kill,
-                           ar_queue_ready, send_queue_ready, out_ready, wq_ready, rd_rsv_set_t,
+                           ar_queue_ready, wq_ready, rd_rsv_set_t,
                            wr_rsv_set_t, rd_rsv_expire, wr_rsv_expire};
 
   // Each engine drives only its own channels

@@ -5,9 +5,11 @@ rtl/macros/fakeregfile_64x64.sv
 rtl/mem/tsd_axi_read.sv
 rtl/mem/tsd_axi_write.sv
 rtl/mem/tsd_slot_rsv.sv
+rtl/mem/tsd_mem_send.sv
 rtl/mem/tsd_mem_port.sv
 rtl/checkers/tsd_fifo_chk.sv
 rtl/checkers/tsd_mem_port_chk.sv
+rtl/checkers/tsd_mem_send_chk.sv
 rtl/checkers/tsd_axi_write_chk.sv
 rtl/checkers/tsd_mem_port_bind.sv
 rtl/checkers/tsd_bus_fabric_bound_pkg.sv
