@@ -336,21 +336,20 @@ Weaknesses not yet mended
        other timing changes of the pipeline are in the model and ``make model`` passes with
        them.
    * - Acceptance-cycle bypass of a load
-     - The same-line condition of the bypass (``same_line`` in ``tsd_core_port``) is redundant
-       for function. A load taken on the bypass writes its queue slot in the acceptance cycle
-       with the same-line mask of its thread's live entries (``line_dep``), and in S2, two
-       cycles later, the tag pipeline replays the pass while ``cp_tp_blocked_o`` names that
-       slot. That signal is set by the same terms (an older entry to the line that holds or is
-       an atomic) and also by an older load to the line that is in flight, so a load that the
-       condition keeps off the bypass would replay in S2 instead. The only entries that the
-       condition counts and the mask does not are those freed in the acceptance cycle, which
-       have already answered. Without the condition (applied to a copy of the RTL),
-       ``top_cover_bypass_same_line_c2`` and its L2 twin, ``top_random_c2_s1``,
-       ``top_random_atomics_c2``, ``top_load_store_load_miss_c2`` and
-       ``top_amo_after_store_c2`` pass, and the new test shows that the case is reached (14
-       of 16 rounds, and ``tsd_core_port_cover.bypass_held_by_same_line``). The condition
-       saves a replay and an S0 slot. No equivalence proof was run. Whether to remove it is
-       left to the tag pipeline.
+     - The same-line condition of the bypass (``same_line`` in ``tsd_core_port``) is kept,
+       although no test needs it for function. A load taken on the bypass writes its queue slot
+       with the same-line mask of its thread's live entries (``line_dep``), and in S2 the tag
+       pipeline replays the pass while ``cp_tp_blocked_o`` names that slot. That signal is set
+       by the same terms and also by an older load to the line in flight, so a load that the
+       condition keeps off the bypass would replay in S2 instead. Removing the condition is not
+       a change of the L1's port behaviour that an equivalence proof can cover, because it moves
+       responses. With the same inputs, ``top_random_c2_s1`` first differs at cycle 2632, where
+       L1 1 answers thread 0 tag 3 five cycles earlier without the condition. Without it
+       (applied to a copy of the RTL), ``top_cover_bypass_same_line_c2`` and its L2 twin,
+       ``top_random_c2_s1``, ``top_random_atomics_c2``, ``top_load_store_load_miss_c2`` and
+       ``top_amo_after_store_c2`` pass, and ``top_perf_accept_c8`` accepts 0.916 to 0.941
+       requests per cycle per L1 (mean 0.930), against 0.911 to 0.934 (mean 0.925) with it.
+       Removing it is a timing change of the tag pipeline and needs its own review.
    * - SECDED and poison
      - A poisoned word with one more flipped bit decodes as corrected at 16 of the 72 bit
        positions, so its poison is lost. No (72,64) code avoids this at every position.
