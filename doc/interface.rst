@@ -1,29 +1,58 @@
 Interface
 =========
 
-This chapter specifies what you see at the ports of ``tsd_top``, at the registers, on the
-internal bus between the L1s, the fabric and the memory side, and in the per-L1 perform-event
-record that the testbench observes. Types and constants are those of ``rtl/tsd_pkg.sv``. The
-behaviour behind the ports is in :doc:`specification` and :doc:`protocol`. Wherever two
-requests can meet on one address or resource, the outcome is given in the last section.
+``tsd_top`` connects ``NumCores`` cores to memory. You connect each core through one
+request channel and one response channel, memory through an AXI4 master, and your system bus
+through an APB4 register slave and one interrupt. Everything runs on one clock. The types and
+constants named here are those of ``rtl/tsd_pkg.sv``, and ``sw/tsd_regs.h`` gives the register
+map as C macros. The behaviour behind the ports is in :doc:`specification` and
+:doc:`protocol`.
 
-Top-level parameters
---------------------
+Build options
+-------------
+
+You choose the build and the number of cores with the two parameters of ``tsd_top``. The ports
+are the same in every build.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 60
+   :widths: 14 30 18 38
 
    * - parameter
+     - legal values
      - default
      - meaning
    * - ``NumCores``
+     - 2 to 8
      - 8
-     - number of cores and L1s, 2 to 8
+     - number of cores and L1s. Source and target numbers from ``NumCores`` to 7 name no L1
+       of the build
    * - ``Build``
+     - ``BUILD_BUS_ONLY`` (0), ``BUILD_L2`` (1)
      - ``BUILD_BUS_ONLY``
-     - ``BUILD_BUS_ONLY`` ends the bus at the AXI port; ``BUILD_L2`` puts the shared L2
-       (``tsd_l2``) between the bus and the AXI port. The ports are the same in both builds
+     - ``BUILD_BUS_ONLY`` ends the bus at the AXI port. ``BUILD_L2`` places the shared L2
+       (``tsd_l2``) between the bus and the AXI port
+
+Each build has its own file list. Every path in the lists is relative to the repository root,
+so run your tools from there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - build
+     - design
+     - bound checkers (simulation only)
+   * - bus-only
+     - ``rtl/macros.f``, ``rtl/tsd_bus_only.f``
+     - ``rtl/checkers.f``
+   * - L2
+     - ``rtl/macros.f``, ``rtl/tsd_l2.f``
+     - ``rtl/checkers.f``, ``rtl/checkers_l2.f``
+
+``rtl/macros.f`` holds the models of the SRAM and register-file macros that the RAM wrappers
+instantiate. Leave the defines ``TSD_LAYOUT_MSHRS`` and ``TSD_LAYOUT_L2_MSHRS`` undefined,
+because they build the reduced sizes used only for layout runs.
 
 Clock, reset and interrupt
 --------------------------
@@ -49,19 +78,51 @@ Clock, reset and interrupt
      - 1
      - high while any interrupt class is both set and enabled, registered (register map)
 
-While ``rst_ni`` is low, and until the reset has left the synchronizer, every thread ready is
-low, ``l1_core_rsp_valid_o`` is low, every AXI valid and ready output is low, and
-``apb_pready_o`` is low. They stay low in the first cycle after the reset has left the
-synchronizer and rise from the second. In the L2 build the thread readies stay low until the
-L2's tag sweep ends and rise in the 257th cycle after the reset has left the synchronizer
-(cycle 256 when the first cycle is cycle 0). The AXI slave
-must be reset together with the block.
+The reset is asserted asynchronously and released through a two-stage synchronizer. While
+``rst_ni`` is low, no port accepts or offers a transfer: every thread ready,
+``l1_core_rsp_valid_o``, every AXI valid and ready output and ``apb_pready_o`` are low.
+These outputs are gated by the level of ``rst_ni`` itself as well as by the state behind them,
+so they are low in every cycle in which ``rst_ni`` is low, also before a clock edge has
+cleared the flops behind them. Note that this gate is combinational from ``rst_ni`` to the
+outputs. ``irq_o`` is cleared by the reset.
 
-These outputs are gated by the level of ``rst_ni`` itself as well as by the state behind them.
-A low ``rst_ni`` therefore holds every thread ready, ``l1_core_rsp_valid_o``, every AXI valid
-and ready output and ``apb_pready_o`` low in the same cycle, whatever the registers hold and
-before the reset has reached any flop. Note that the gate is combinational from ``rst_ni`` to
-these outputs.
+Cycle 0 is the cycle that starts at the second rising clock edge that samples ``rst_ni``
+high. From then on the outputs leave reset as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 32 32
+
+   * - output
+     - bus-only build
+     - L2 build
+   * - every thread ready
+     - low in cycle 0, high from cycle 1
+     - low until the L2 tag sweep ends, high from cycle 256
+   * - ``apb_pready_o``
+     - low in cycle 0, high from cycle 1
+     - low until the L2 tag sweep ends, high from cycle 256
+   * - ``axi_rready_o``, ``axi_bready_o``
+     - low in cycle 0, may rise from cycle 1
+     - low in cycle 0, may rise from cycle 1
+   * - AXI valid outputs, ``l1_core_rsp_valid_o``
+     - only for a transfer that a request started
+     - only for a transfer that a request started
+
+After reset every line of every cache is invalid and every register holds its reset value. A
+request accepted in the first cycle that its thread is ready is handled like any other. It
+misses, and it is served from memory. An APB transfer offered before ``apb_pready_o`` rises
+waits for it and then sees the reset values. A transfer offered while its ready is low simply
+waits, as each protocol allows.
+
+The reset may come at any time, also in mid-traffic, and it ends every operation in progress.
+Requests accepted before it get no response, dirty data in the caches is lost, and memory
+holds what was written to it before the reset. A maintenance operation in progress stops, and
+``MAINT_STATUS``, ``ERR_STATUS`` and ``irq_o`` read zero afterwards. AXI bursts in flight are
+abandoned, so you must reset your AXI slave together with the block, as AXI4 requires. Reset
+your cores with the block as well, or make them drop their outstanding requests. An APB
+transfer held through the reset completes when ``apb_pready_o`` rises, on the registers at
+their reset values.
 
 Core request channel
 --------------------
@@ -92,11 +153,15 @@ One channel per core, index ``c`` in 0 to ``NumCores`` - 1.
 A request transfers in a cycle where ``core_l1_req_valid_i[c]`` is high and
 ``l1_core_req_ready_o[c][thread]`` is high for the request's ``thread`` field. Ready does not
 depend on valid in the same cycle, so you may pick a thread whose ready is high and offer its
-request in that cycle. Ready of
-one thread never depends on another thread's requests except through shared resources that
-every thread may be refused equally (the store buffer's fair share). A thread's ready is low
-while the thread's queue is full, while a fence or an aq or rl operation of the thread is
-pending, and in reset.
+request in that cycle. The channel has no hold rule. A request offered to a thread whose ready
+is low does not transfer and has no effect, and in the next cycle you may offer it again,
+offer another request of any thread, or offer nothing.
+
+Ready of one thread never depends on another thread's requests except through shared
+resources that every thread may be refused equally (the store buffer's fair share). A thread's
+ready is low while the thread's queue is full, while a fence or an aq or rl operation of the
+thread is pending, in reset, and in the L2 build during the L2 tag sweep. The ``tag`` of a
+request may be used again for the same thread from the cycle after its response.
 
 .. list-table:: ``core_req_t``
    :header-rows: 1
@@ -183,13 +248,25 @@ Core response channel
        store error on a fence or rl operation), ``RSP_POISON`` (an enabled byte's word is
        poisoned)
 
-Every accepted request gets exactly one response. The ordering rules of the responses are in
-the specification's ordering section, and the bound on their time is its response-time bound.
+Every accepted request gets exactly one response, which comes no earlier than the cycle after
+its acceptance and within the bound of the specification's "Response-time bound" section. An
+unloaded load hit responds three cycles after its acceptance. The responses of one core follow
+these rules, and the specification's "Ordering" section gives the order in which the requests
+perform:
+
+* Responses of different threads come in any order.
+* Responses of one thread to one line come in request order. Responses of one thread to
+  different lines come in any order, except across a fence or an aq or rl operation.
+* A store is acknowledged when it enters the store buffer. If the thread has an older request
+  to the same line outstanding, the acknowledgment waits for that response.
+* A fence responds once every older request of its thread has responded and every older store
+  has performed. From the acceptance of a fence, or of an operation with aq or rl, until its
+  response the thread is not ready.
 
 AXI4 master
 -----------
 
-A standard AXI4 master with one outstanding burst per line slot. Every burst is one 64-byte
+The AXI4 master reads and writes whole 64-byte lines, one burst of two 32-byte beats per
 line.
 
 .. list-table::
@@ -271,10 +348,17 @@ line.
      - 4
      - bit ``i`` is the poison of 64-bit word ``i`` of the beat
 
-The master never has two bursts to the same line outstanding at once, read or write, because
-each line has at most one ordered bus transaction, and in the L2 build because an L2 MSHR
-holds its line and its victim line until their bursts are done. Bursts to different lines complete in any
-order the slave chooses. The master accepts R and B beats only after reset has ended.
+Every valid output is held until its ready, and the payload of its channel does not change
+while it waits. Write data comes in the order of the write addresses. Your slave must take a
+W beat before or after its AW, as AXI4 allows.
+
+No ID has more than one read and one write burst outstanding, so your slave may complete
+bursts in any order and interleave the read beats of different IDs. The master never has two
+bursts to the same line outstanding at once, read or write, because each line has at most one
+ordered bus transaction, and in the L2 build because an L2 MSHR holds its line and its victim
+line until their bursts are done. The master may hold ``axi_rready_o`` or ``axi_bready_o``
+low, in the bus-only build for at most three cycles in a row. It accepts R and B beats only
+after reset has ended.
 
 APB4 register slave
 -------------------
@@ -314,7 +398,12 @@ APB4 register slave
    * - ``apb_pslverr_o``
      - out
      - 1
-     - asserted in the cases listed under the register map; the access then has no effect
+     - asserted in the cases listed under the register map, and the access then has no
+       effect
+
+The slave follows APB4. While ``apb_pready_o`` is high, a transfer completes in its first
+access cycle, with no wait states. ``apb_prdata_o`` and ``apb_pslverr_o`` are valid in that
+cycle only. While ``apb_pready_o`` is low, you must hold the transfer as APB4 requires.
 
 Register map
 ------------
@@ -333,16 +422,16 @@ Access types:
    * - type
      - meaning
    * - RO
-     - read only; a write is ignored and ends without ``PSLVERR``
+     - read only. A write is ignored and ends without ``PSLVERR``
    * - RW
-     - read and write; bytes whose strobe is low keep their value
+     - read and write. Bytes whose strobe is low keep their value
    * - W1C
-     - read; writing one to a bit clears it, writing zero has no effect
+     - read, and writing one to a bit clears it. Writing zero has no effect
    * - W1S
-     - reads as zero; writing one starts an action
+     - reads as zero, and writing one starts an action
    * - WC
-     - read; a write clears the field when any byte of the field has its strobe set, whatever
-       the data
+     - read, and a write clears the field when any byte of the field has its strobe set,
+       whatever the data
 
 A write to a RW register only changes the bytes whose ``PSTRB`` bit is set, and the W1C, W1S
 and WC actions only happen through bytes whose strobe is set. Bits not named in a table are
@@ -350,17 +439,18 @@ reserved: they read as zero and ignore writes.
 
 ``PSLVERR`` is asserted, and the access has no other effect, in exactly these cases:
 
-* the offset is not word aligned, or names no register in the tables below;
-* the offset is in the error log of a source that the build does not have (an L1 with a core
-  number of ``NumCores`` or more, or an L2 bank in the bus-only build);
-* a write to ``INJ_CTRL`` sets ``ARM`` while an injection is already armed, or sets ``ARM``
-  with a ``TARGET`` that is not an L1 or L2 bank of the build;
-* a write to ``MAINT_CTRL``, ``MAINT_ADDR_LO`` or ``MAINT_ADDR_HI`` while ``MAINT_STATUS.BUSY``
-  is one;
-* a write to ``MAINT_CTRL`` that sets ``START`` with an ``OP`` of 3, or with a ``SCOPE`` and
+* The offset is not word aligned, or names no register in the tables below.
+* The offset is in the error log of a source that the build does not have (an L1 with a core
+  number of ``NumCores`` or more, or an L2 bank in the bus-only build).
+* A write to ``INJ_CTRL`` sets ``ARM`` while an injection is already armed, or sets ``ARM``
+  with a ``TARGET`` that is not an L1 or L2 bank of the build.
+* A write to ``MAINT_CTRL``, ``MAINT_ADDR_LO`` or ``MAINT_ADDR_HI`` while ``MAINT_STATUS.BUSY``
+  is one.
+* A write to ``MAINT_CTRL`` sets ``START`` with an ``OP`` of 3, or with a ``SCOPE`` and
   ``TARGET`` that name a cache the build does not have.
 
-Reads of listed registers never end with ``PSLVERR``.
+Such an access reads as zero. A read of a register that the build has never ends with
+``PSLVERR``.
 
 Identification, configuration and interrupt summary
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -388,7 +478,8 @@ Identification, configuration and interrupt summary
      - ``HWCFG``
      - RO
      - build
-     - ``CORES`` [3:0], ``THREADS`` [7:4], ``L2`` [8] (one in the L2 build)
+     - ``CORES`` [3:0] (``NumCores``), ``THREADS`` [7:4] (4), ``L2`` [8] (one in the L2
+       build). The value is 0x048 with eight cores in the bus-only build
    * - 0x010
      - ``LRSC_WINDOW``
      - RW
@@ -413,7 +504,7 @@ Identification, configuration and interrupt summary
      - ``ERR_FIRST_INFO``
      - RO, [31] W1C
      - 0
-     - ``KIND`` [2:0], ``SOURCE`` [11:8], ``VALID`` [31]
+     - ``KIND`` [2:0], ``SRC`` [11:8], ``VALID`` [31]
    * - 0x034
      - ``ERR_FIRST_ADDR_LO``
      - RO
@@ -461,13 +552,16 @@ kinds (``err_kind_e``), and ``ERR_FIRST_INFO.KIND`` uses the same numbers.
      - the end of a maintenance operation (the same bit as ``MAINT_STATUS.DONE``)
 
 ``irq_o`` is high while any bit of ``ERR_STATUS`` with its ``ERR_IRQ_EN`` bit set is one. It
-follows ``ERR_STATUS`` and ``ERR_IRQ_EN`` one cycle later.
+follows ``ERR_STATUS`` and ``ERR_IRQ_EN`` one cycle later. It is a level, and you clear it by
+writing one to the pending bits of ``ERR_STATUS`` or by clearing their enables. Bit 7 of
+``ERR_STATUS`` and ``MAINT_STATUS.DONE`` are the same bit, so writing one to either clears
+both.
 
 Error sources
 ~~~~~~~~~~~~~
 
 Every error comes from one source, and the source number is the one used in
-``ERR_FIRST_INFO.SOURCE``, in the log offsets and in ``INJ_CTRL.TARGET``.
+``ERR_FIRST_INFO.SRC``, in the log offsets and in ``INJ_CTRL.TARGET``.
 
 .. list-table::
    :header-rows: 1
@@ -485,8 +579,8 @@ Every error comes from one source, and the source number is the one used in
 Error log of one source
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Source ``s`` has four registers at ``0x400 + 0x20 * s`` (0x400 to 0x59C). Offsets 0x10 to 0x1C
-of each block are reserved and answer ``PSLVERR``.
+Source ``s`` has four registers in the block at ``0x400 + 0x20 * s``, so the 13 blocks fill
+0x400 to 0x59F. Offsets 0x10 to 0x1C of each block are reserved and answer ``PSLVERR``.
 
 .. list-table::
    :header-rows: 1
@@ -516,16 +610,16 @@ of each block are reserved and answer ``PSLVERR``.
      - ``LOG_COUNT``
      - WC per field
      - 0
-     - ``CORRECTED`` [15:0], ``UNCORRECTABLE`` [31:16], each saturating at 0xFFFF
+     - ``CORR`` [15:0], ``UNCORR`` [31:16], each saturating at 0xFFFF
 
-``LOG_COUNT.CORRECTED`` counts errors of kind ``ECC_CORR``. ``LOG_COUNT.UNCORRECTABLE`` counts
-every other kind. Both counts go on counting while ``VALID`` is set.
+``LOG_COUNT.CORR`` counts errors of kind ``ECC_CORR``. ``LOG_COUNT.UNCORR`` counts every other
+kind. Both counts go on counting while ``VALID`` is set.
 
 The capture (``KIND``, ``ORIGIN``, ``SYNDROME`` and the address) takes the first error while
 ``VALID`` is zero and sets ``VALID``. An error that finds ``VALID`` set is counted but not
 captured, and sets ``OVERFLOW``. ``OVERFLOW`` is also set when a source reports that it had to
-drop errors before they reached the log (specification, register block); dropped errors are
-not counted. Writing one to ``VALID`` clears ``VALID``, ``OVERFLOW`` and the
+drop errors before they reached the log (specification, "Register block"). Dropped errors
+are not counted. Writing one to ``VALID`` clears ``VALID``, ``OVERFLOW`` and the
 captured fields and rearms the capture. Writing one to ``OVERFLOW`` clears only ``OVERFLOW``.
 An error in the cycle of such a write is captured (after a clear of ``VALID``) or sets
 ``OVERFLOW`` again (after a clear of ``OVERFLOW`` alone), and it is always counted.
@@ -612,7 +706,7 @@ Maintenance engine
      - ``MAINT_ADDR_LO``
      - RW
      - 0
-     - line address bits [31:6]; [5:0] read as zero
+     - line address bits [31:6], with [5:0] reading as zero
    * - 0x708
      - ``MAINT_ADDR_HI``
      - RW
