@@ -106,8 +106,8 @@ high. From then on the outputs leave reset as follows:
      - low in cycle 0, may rise from cycle 1
      - low in cycle 0, may rise from cycle 1
    * - AXI valid outputs, ``l1_core_rsp_valid_o``
-     - only for a transfer that a request started
-     - only for a transfer that a request started
+     - low until a request needs them
+     - low until a request needs them
 
 After reset every line of every cache is invalid and every register holds its reset value. A
 request accepted in the first cycle that its thread is ready is handled like any other. It
@@ -260,8 +260,7 @@ perform:
 * A store is acknowledged when it enters the store buffer. If the thread has an older request
   to the same line outstanding, the acknowledgment waits for that response.
 * A fence responds once every older request of its thread has responded and every older store
-  has performed. From the acceptance of a fence, or of an operation with aq or rl, until its
-  response the thread is not ready.
+  has performed.
 
 AXI4 master
 -----------
@@ -791,9 +790,13 @@ windows opened from the next cycle.
 Internal bus interface
 ----------------------
 
+The bus between the L1s, the fabric and the memory side is internal to ``tsd_top``. You see
+it only through bound monitors in your testbench, and the cycle names defined here (A1, A2 and
+T to T+4) are used in the tables under "Where requests meet".
+
 The fabric connects ``NumCores`` L1 agents (agent numbers 0 to ``NumCores`` - 1) and the
 memory side (agent ``MemAgent`` = 8). Each agent has a request, an answer, a beat source and a
-completion source (memory side); every agent sees the broadcast, the commit, the beat
+completion source (memory side). Every agent sees the broadcast, the commit, the beat
 broadcast and the completion broadcast. A requester names its entry in ``src_tag``: MSHR
 ``m`` is ``SrcTagMshrBase + m``, victim entry ``v`` is ``SrcTagWbBase + v``.
 
@@ -807,10 +810,10 @@ broadcast and the completion broadcast. A requester names its entry in ``src_tag
    * - ``bus_req_t``
      - valid, cmd, line, src_tag
      - an agent's pending request, held until the grant. It may change or drop before the
-       grant; a grant that the agent no longer wants is killed by the agent itself at T+3
+       grant. A grant that the agent no longer wants is killed by the agent itself at T+3
    * - ``bus_snoop_t``
      - valid, tid, src, src_tag, cmd, line
-     - the broadcast in cycle T; the grant of agent ``src`` is this broadcast
+     - the broadcast in cycle T. The grant of agent ``src`` is this broadcast
    * - ``bus_sresp_t``
      - valid, tid, shared, owner, kill
      - every agent's answer in cycle T+3, the requester's included
@@ -820,7 +823,7 @@ broadcast and the completion broadcast. A requester names its entry in ``src_tag
        requester, and the requester's owner included for CleanShared and CleanInvalid
    * - ``bus_beat_t``
      - valid, tid, beat, err, poison, data
-     - a response-channel beat; beat 0 carries line bytes 0 to 31, ``poison`` one bit per
+     - a response-channel beat. Beat 0 carries line bytes 0 to 31, ``poison`` one bit per
        64-bit word, ``err`` the read error of the whole line
    * - ``bus_cmpl_t``
      - valid, dst, src_tag, err
@@ -849,9 +852,9 @@ broadcast and the completion broadcast. A requester names its entry in ``src_tag
    * - T+4
      - ``bus_commit_t``: ``killed`` if any agent answered kill. A killed transaction frees its
        ID here and its requester ages. A committed transaction that moves no data frees its ID
-       here; one that moves data keeps it.
+       here, and one that moves data keeps it.
    * - T+5 on
-     - The data source presents beat 0 and holds it until the fabric takes it; beat 1 follows
+     - The data source presents beat 0 and holds it until the fabric takes it. Beat 1 follows
        in the cycle after beat 0 is taken. Each taken beat appears on the beat broadcast one
        cycle later. The ID frees in the cycle the last beat is broadcast.
    * - later
@@ -905,7 +908,7 @@ here so that a bank can be tested alone. Types are those of ``rtl/tsd_pkg.sv`` a
    * - ``bank_bus_beat_o``, ``bus_bank_beat_ready_i``
      - out, in
      - ``bus_beat_t``, 1
-     - a beat to the response channel, held until ready; beat 1 of a line is presented in
+     - a beat to the response channel, held until ready. Beat 1 of a line is presented in
        the cycle after beat 0 is taken
    * - ``bus_bank_beat_i``
      - in
@@ -1022,6 +1025,13 @@ L1's event order: an event of cycle ``k`` comes after every commit of cycle ``k`
 Where requests meet
 -------------------
 
+Where requests meet on one address or resource, the tables below give the outcome or state
+that the order is free. A free order still keeps the witness order of the specification's
+"Ordering" section, so every load returns the latest store to its bytes in that order.
+
+One thread
+~~~~~~~~~~
+
 .. list-table::
    :header-rows: 1
    :widths: 40 60
@@ -1031,61 +1041,108 @@ Where requests meet
    * - two requests of one thread to one line
      - responses and performs in request order
    * - two requests of one thread to different lines
-     - order free, except across a fence, an aq or rl operation, and the waits of the ordering
-       section
-   * - two threads of one core, same word, load and store
-     - order free; the load returns the value before or after the store
-   * - two threads of one core, stores to one word
-     - performed in store-buffer drain order, which is free between threads
-   * - an LR/SC window and another local thread's write to its line
-     - the write waits until the window closes
-   * - an LR/SC window and another agent's transaction to its line
-     - the transaction is killed at T+3 and retried; no new window opens on the line until it
-       has committed
+     - order free, except across a fence, an aq or rl operation, and the waits of the
+       specification's "Ordering" section
    * - an atomic or CBO and an older request of its thread to its line
      - the atomic or CBO waits for that request's response
    * - an LR or SC and an older atomic or CBO of its thread to any line
      - the LR or SC waits for that response
    * - an atomic or CBO and an older store-buffer entry of its thread
      - the atomic or CBO waits until the entry has performed
-   * - an AMO and a pass to another word of its row
-     - the pass waits until the AMO's row write has landed
-   * - an atomic or CBO and an MSHR on its line
-     - the atomic or CBO waits for the MSHR's install; it never joins the MSHR
-   * - a cbo.clean or cbo.flush and this cache's own dirty copy of the line
-     - the copy is supplied to memory at the CBO's commit, and the CBO answers after the
-       memory side's acknowledgment
-   * - a cbo.clean and this cache's own dirty copy of the line, after the copy
-     - the line stays valid and is clean: E when no other cache answered shared at the commit,
-       else S. It is not written to memory again until a new store makes it dirty
-   * - a thread's reservation and a cbo.flush or cbo.inval of its line from this core,
-       its own thread included
-     - the CBO's commit clears every reservation on the line in this L1, so a following SC
-       fails (answers 1) and writes nothing. A cbo.clean keeps the line and the reservation
    * - an rl operation and the thread's sticky store error
      - the operation answers ``RSP_ERROR`` for the earlier dropped store and still performs its
        own access. An rl store writes its data, and an rl AMO, LR or SC acts and returns its
        data as with ``RSP_OKAY``
+
+Threads of one core
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - meeting
+     - outcome
+   * - two threads of one core, same word, load and store
+     - order free. The load returns the value before or after the store
+   * - two threads of one core, stores to one word
+     - performed in store-buffer drain order, which is free between threads
+   * - a load of one thread merged into an MSHR that holds store or AMO targets of another
+       thread
+     - the targets are served in arrival order from the line buffer, so the load returns the
+       line with the writes of the targets ahead of it and without those behind it
+   * - two threads of one core, LR/SC on one line
+     - both LRs may set a reservation. While one thread's window is open, the other thread's
+       SC, stores, AMOs and CBOs to the line replay. The window's own SC succeeds when it
+       comes inside the window, and its write ends the other thread's reservation, so that
+       thread's SC then fails
+   * - an LR/SC window and another local thread's write to its line
+     - the write waits until the window closes
+   * - an AMO and a pass to another word of its row
+     - the pass waits until the AMO's row write has landed
+   * - an atomic or CBO and an MSHR on its line
+     - the atomic or CBO waits for the MSHR's install. It never joins the MSHR
    * - a CBO and a victim entry of its line in this cache
      - the CBO waits until the entry is freed
-   * - two cores, requests to one line in one cycle
-     - one is granted (A2 priority), the other is masked while the first is in the window,
-       then killed while the first is ordered and not installed, and retried aged. Their
-       commit order is the witness order
+   * - a miss to a line in this L1's writeback buffer
+     - the miss waits until the entry is freed
    * - a snoop's state change and a processor pass on one line in one cycle
      - the snoop's change first, the pass replays
    * - a fill and a processor pass writing one line's state in one cycle
      - the pass first, the fill writes in a later cycle
+   * - the response port: atomic write stage, S3 response, line-buffer response, store
+       acknowledgment
+     - the atomic write stage or S3 first (the pipeline never lets both answer in one
+       cycle), then a line-buffer response that has waited 8 cycles, then core-port responses
+       (acknowledgments, errors, fences), then line-buffer responses
+
+Cores on the bus
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - meeting
+     - outcome
+   * - two cores, requests to one line in one cycle
+     - one is granted (A2 priority), the other is masked while the first is in the window,
+       then killed while the first is ordered and not installed, and retried aged. Their
+       commit order is the witness order
+   * - two cores, LR/SC on one line
+     - which core holds the line first is free. Its LR opens a window, and the other core's
+       ReadUnique or Upgrade is killed at T+3 and retried until the window closes. That
+       commit then takes the line and ends the first core's reservation. An LR/SC pair whose
+       SC follows its LR inside the window, with no other request of the thread between
+       them, succeeds. At least one SC succeeds or one killed request completes within the
+       livelock bound of the specification's "Atomics unit" section
+   * - an LR/SC window and another agent's transaction to its line
+     - the transaction is killed at T+3 and retried. No new window opens on the line until it
+       has committed
+   * - a CBO and a store of another thread or core to its line
+     - order free, and the CBO's commit divides the two cases. When a cbo.clean or cbo.flush
+       responds, memory holds the line as it stood at the commit or newer, so it has every
+       store that performed before the commit. A cbo.inval discards such a store unless it
+       was written back first. A store that performs after the commit fetches the line again
+       where the CBO removed it
+   * - a cbo.clean or cbo.flush and this cache's own dirty copy of the line
+     - the copy is supplied to memory at the CBO's commit, and the CBO answers after the
+       memory side's acknowledgment
+   * - a cbo.clean and this cache's own dirty copy of the line, after the copy
+     - the line stays valid and clean. It is E when no other cache answered shared at the
+       commit, else S. It is not written to memory again until a new store makes it dirty
+   * - a thread's reservation and a cbo.flush or cbo.inval of its line from this core,
+       its own thread included
+     - the CBO's commit clears every reservation on the line in this L1, so a following SC
+       fails (answers 1) and writes nothing. A cbo.clean keeps the line and the reservation
    * - a commit and the install of an MSHR on the same line
-     - cannot happen: the MSHR kills every transaction to its line until its install
+     - cannot happen, because the MSHR kills every transaction to its line until its install
    * - two transactions to one line in the window
-     - cannot happen: A2 masks the second
+     - cannot happen, because A2 masks the second
    * - a second supply needed while the supply entry is busy
      - the second transaction is killed and retried
-   * - a miss to a line in this L1's writeback buffer
-     - the miss waits until the entry is freed
    * - beat sources presenting in one cycle
-     - round robin among sources with beat 0; a line's beat 1 follows its beat 0 in the next
+     - round robin among sources with beat 0. A line's beat 1 follows its beat 0 in the next
        cycle
    * - all 64 IDs busy
      - no grant until one frees
@@ -1093,11 +1150,22 @@ Where requests meet
      - it kills the transaction at T+3
    * - BackInvalidate and any L1 request
      - the BackInvalidate wins
-   * - the response port: atomic write stage, S3 response, line-buffer response, store
-       acknowledgment
-     - the atomic write stage or S3 first (the pipeline never lets both answer in one
-       cycle), then a line-buffer response that has waited 8 cycles, then core-port responses
-       (acknowledgments, errors, fences), then line-buffer responses
+
+Errors, maintenance and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - meeting
+     - outcome
+   * - an SLVERR or DECERR on a fill whose MSHR holds merged targets of several threads
+     - every MSHR that takes the transaction's beats, snarfers included, fails as a whole.
+       Each load, AMO, LR and SC target answers ``RSP_ERROR``. Each store target is dropped,
+       ``STORE_DROP`` is logged with its address and its thread's sticky store error is set.
+       The line is not installed, so the next access misses and reads memory again. The AXI
+       error is logged once, by source 8
    * - an error and a W1C of its status bit in one cycle
      - the bit stays set
    * - an error and a write that clears its log's ``VALID`` or a count in one cycle
@@ -1105,26 +1173,39 @@ Where requests meet
    * - an error found at a source while its log capture is full
      - counted, not captured, and ``OVERFLOW`` is set
    * - a maintenance pass and a core request on one line
-     - order free; the request sees the line before the pass or as the pass leaves it
-       (specification, maintenance section)
+     - order free. The request sees the line before the pass or as the pass leaves it
+       (specification, "Maintenance")
    * - a maintenance walk pass and core passes that need a new MSHR when none is free
-     - the MSHR goes to the oldest refused one; the walk waits behind at most 24 others
-       (specification, maintenance section)
+     - the MSHR goes to the oldest refused one. The walk waits behind at most 24 others
+       (specification, "Maintenance")
    * - an armed injection and the target's data-array writes
-     - the first write that contains the chosen word takes the flip; an L1 bank takes at most
+     - the first write that contains the chosen word takes the flip. An L1 bank takes at most
        one write a cycle, and an L2 bank flips the first write in its own pipeline order
    * - a done pulse of an injection and a write of ``INJ_CTRL`` in one cycle
-     - the done pulse wins: ``ARM`` clears and a write that sets ``ARM`` ends with ``PSLVERR``
-   * - a maintenance start and a reset
-     - the reset wins; the operation does not run
-   * - L2 build: a request to a line an L2 MSHR holds (being filled, evicted, written or
+     - the done pulse wins. ``ARM`` clears, and a write that sets ``ARM`` ends with
+       ``PSLVERR``
+   * - a reset and any request, transfer or maintenance operation in progress
+     - the reset wins. No request accepted before the reset responds, and a maintenance
+       operation in progress, or started in the same cycle, stops or does not run (see
+       "Clock, reset and interrupt")
+
+L2 build
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - meeting
+     - outcome
+   * - a request to a line an L2 MSHR holds (being filled, evicted, written or
        cleaned)
      - killed at T+3 and retried
-   * - L2 build: a request that needs an L2 MSHR or hit-queue entry when none is free
+   * - a request that needs an L2 MSHR or hit-queue entry when none is free
      - killed at T+3 and retried
-   * - L2 build: cbo.clean or cbo.flush on a line dirty in the L2
+   * - cbo.clean or cbo.flush on a line dirty in the L2
      - killed at T+3 while the L2 writes the line to memory, then committed on a retry
-   * - L2 build: BackInvalidate of a line an L1 has in transition
-     - killed by that L1 and issued again; it wins arbitration every time
-   * - L2 build: two L2 misses in one set
-     - each takes its own victim way; a way held by an MSHR is never a victim
+   * - BackInvalidate of a line an L1 has in transition
+     - killed by that L1 and issued again. It wins arbitration every time
+   * - two L2 misses in one set
+     - each takes its own victim way. A way held by an MSHR is never a victim
