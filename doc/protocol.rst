@@ -1,9 +1,11 @@
 Coherence protocol
 ==================
 
-This chapter gives the line states of an L1, what every processor event and every bus event
-does in every state, and what every agent does when a transaction commits. A reference model
-that you write from these tables should agree with the RTL state by state. The names are
+Each L1 keeps one MOESI state for every line, with transient states for a pending fill, a
+pending upgrade and a copyback in flight, and keeps coherence by snooping every bus
+transaction. The tables below give what every processor event and every bus event does in
+every state, and what every agent does when a transaction commits. A reference model that you
+write from these tables should agree with the RTL state by state. The names are
 those of ``rtl/tsd_pkg.sv`` (``line_state_e``, ``bus_cmd_e``) and ``rtl/l1/tsd_l1_pkg.sv``
 (``mshr_phase_e``). Both protocol models in ``model/`` use the same names, and every rule in
 this chapter holds in them unless the chapter says otherwise.
@@ -316,14 +318,16 @@ Kill overrides the table. An L1 asserts kill when any of these hold:
 Conditions 1 to 4 are latched from the state read at T+1 and held to T+3, so a line whose
 MSHR installs during the window still kills. Condition 5 is taken as late as possible (T+2),
 because an earlier transaction to another line may reserve or release the supply entry during
-the window; reserving at the owner answer rather than at the commit means that a transaction
-committing in the same cycle as this answer is already counted. Rule 3 of the pipeline may
+the window. Because the entry is reserved at the owner answer rather than at the commit, a
+transaction committing in the same cycle as this answer is already counted. Rule 3 of the pipeline may
 ignore a snoop only when one of conditions 1 to 4 kills it. A snoop killed only by condition 5
 still counts, because the entry can free before the answer and the snoop then commits (found
 by the protocol model, see the specification's model section).
 
 The memory side kills a transaction it cannot accept (no free read or write slot for it).
-The L2 build also kills while a line is being filled or evicted.
+The L2 build also kills while it sweeps its tags, while a line is being filled, evicted,
+written or cleaned, and when an MSHR or hit-queue entry is missing, as the shared L2's kill
+rules in the specification list.
 
 Commit actions
 --------------
@@ -460,13 +464,14 @@ When the data is in, the MSHR serves its targets in arrival order from the line 
 answer from it, stores and AMOs merge into it. It then writes both rows through the side port
 in idle cycles of each bank and writes the final state through the fill port. The fill's state
 write yields to a processor state write to the same line in the same cycle, and both yield to
-a snoop's state change. An errored fill (SLVERR or DECERR) installs nothing: the line goes to
-I and every target answers ERROR (see the specification's error section).
+a snoop's state change. An errored fill (SLVERR or DECERR) installs nothing. The line goes to
+I, every load, AMO, LR and SC target answers ``RSP_ERROR``, and every store target is dropped
+with its thread's sticky store error set (see the specification's "Errors" section).
 
 BackInvalidate
 --------------
 
 The L2 issues BackInvalidate to remove a line that an L1 may hold. It wins arbitration over
 every L1 request, aged ones included. Every L1 answers and acts as for CleanInvalid: a dirty
-copy is supplied to the L2, every copy ends in I. The protocol model leaves it out because the
-L2 is later work; at the L1 it is the same case as CleanInvalid from the memory side.
+copy is supplied to the L2, and every copy ends in I. The protocol model leaves it out,
+because at the L1 it is the same case as CleanInvalid from the memory side.
