@@ -1186,7 +1186,7 @@ whole block is one reset domain. A reset puts every line in I, every queue and e
 every ID free, every reservation and window clear, every register at its reset value, and in
 the L2 build starts the tag sweep of 256 cycles per bank. No port accepts a transfer while
 the block is in reset: every thread ready is low, the APB answers no transfer, and the AXI
-master drives no valid. Each of these port outputs is gated by the level of ``rst_ni``, and
+master drives no valid and no ready. Each of these port outputs is gated by the level of ``rst_ni``, and
 each unit gates its own readies by its own reset input, so a port is quiet in every cycle
 that ``rst_ni`` is low even when a flop behind it has not yet been cleared. While the L2 sweeps, the thread readies and ``apb_pready_o`` stay
 low as well, because the L2 behind them cannot look a line up yet. The AXI port works as
