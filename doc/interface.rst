@@ -434,7 +434,7 @@ Access types:
 
 A write to a RW register only changes the bytes whose ``PSTRB`` bit is set, and the W1C, W1S
 and WC actions only happen through bytes whose strobe is set. Bits not named in a table are
-reserved: they read as zero and ignore writes.
+reserved. They read as zero and ignore writes.
 
 ``PSLVERR`` is asserted, and the access has no other effect, in exactly these cases:
 
@@ -726,13 +726,13 @@ Maintenance engine
      - meaning
    * - ``OP``
      - 0
-     - ``INVALIDATE``: lines go to I, dirty data is discarded
+     - ``INVALIDATE``: lines go to I and dirty data is discarded
    * -
      - 1
-     - ``CLEAN``: dirty data is written to memory, lines stay valid and clean
+     - ``CLEAN``: dirty data is written to memory and lines stay valid and clean
    * -
      - 2
-     - ``FLUSH``: dirty data is written to memory, lines go to I
+     - ``FLUSH``: dirty data is written to memory and lines go to I
    * - ``SCOPE``
      - 0
      - ``L1``: every line of the L1 of core ``TARGET``
@@ -863,7 +863,7 @@ broadcast and the completion broadcast. A requester names its entry in ``src_tag
 
 The data source of a committed transaction is the agent that answered owner, else the memory
 side. For a WriteBack it is the requester, and for CBO data it is the owner, with the memory
-side as the receiver. Every receiver takes both beats in any cycle: it reserves its space
+side as the receiver. Every receiver takes both beats in any cycle, because it reserves its space
 before the commit. The ID of a killed or completed transaction can be granted again two cycles
 after it frees.
 
@@ -1020,7 +1020,7 @@ the request's. Slots 0 and 1 hold events of the MSHR line buffers (slot 1 only f
 served from one), slot 2 a load of S3 or an atomic run from the pipeline, and slot 3 a store of
 S3. Events of one cycle are ordered by slot index, and all of them come after any commit
 broadcast in the same cycle. The witness order is the commit order merged with each
-L1's event order: an event of cycle ``k`` comes after every commit of cycle ``k`` or earlier.
+L1's event order. An event of cycle ``k`` comes after every commit of cycle ``k`` or earlier.
 
 Where requests meet
 -------------------
