@@ -749,26 +749,9 @@ Maintenance engine
 Writing ``START`` as one with the operation fields in the same write starts the operation and
 sets ``BUSY`` in the next cycle. ``BUSY`` falls and ``DONE`` (with ``ERR_STATUS.MAINT_DONE``) is
 set in the same cycle when the operation has finished. The behaviour of each operation, and
-its outcome where it meets core traffic, is in the specification's maintenance section. A
+its outcome where it meets core traffic, is in the specification's "Maintenance" section. A
 ``CLEAN`` or ``FLUSH`` of whole caches is complete only on a quiet system (see "Cleaning
 whole caches" below).
-
-Cleaning whole caches
-~~~~~~~~~~~~~~~~~~~~~
-
-Each L1 walks its own lines, and the walks of different L1s do not see each other. A dirty
-line that moves by a cache-to-cache transfer during the operation, from an L1 whose walk has
-not reached it into an L1 whose walk has already passed it, is cleaned by neither walk. This
-holds for ``SCOPE`` L1 and ``SCOPE`` ALL, with or without the L2.
-
-Before you start ``CLEAN`` or ``FLUSH`` of whole caches and rely on memory afterwards, you must
-quiesce every other core: stop its stores and let it complete a fence, so that every store
-has performed. The core that writes ``START`` completes a fence of its own first as well. Then
-write ``START`` and wait for ``DONE``. This is the same rule as for
-set-and-way cache operations on other processors. Without it, memory after ``DONE`` is at
-least as new as the last store before ``START`` only for lines whose dirty data stayed in one
-L1. The one-line operations (``SCOPE`` LINE) and the CBOs are coherent and need no quiet
-system.
 
 Inside the subsystem the register block drives a ``maint_req_t`` (``start``, ``op``,
 ``one_line``, ``line``) into every L1 (``regs_l1_maint_i``) and every L2 bank. ``start`` is a
@@ -786,6 +769,23 @@ write-one-to-clear of its bit in the same cycle, and a write that clears ``ERR_C
 ``ERR_FIRST_INFO`` works as a log capture without ``OVERFLOW``. When several sources report in
 one cycle, it takes the lowest source number. A write to ``LRSC_WINDOW`` takes effect for
 windows opened from the next cycle.
+
+Cleaning whole caches
+~~~~~~~~~~~~~~~~~~~~~
+
+Each L1 walks its own lines, and the walks of different L1s do not see each other. A dirty
+line that moves by a cache-to-cache transfer during the operation, from an L1 whose walk has
+not reached it into an L1 whose walk has already passed it, is cleaned by neither walk. This
+holds for ``SCOPE`` L1 and ``SCOPE`` ALL, with or without the L2.
+
+Before you start ``CLEAN`` or ``FLUSH`` of whole caches and rely on memory afterwards, you must
+quiesce every other core. Stop its stores and let it complete a fence, so that every store
+has performed. The core that writes ``START`` completes a fence of its own first as well. Then
+write ``START`` and wait for ``DONE``. This is the same rule as for
+set-and-way cache operations on other processors. Without it, memory after ``DONE`` is at
+least as new as the last store before ``START`` only for lines whose dirty data stayed in one
+L1. The one-line operations (``SCOPE`` LINE) and the CBOs are coherent and need no quiet
+system.
 
 Internal bus interface
 ----------------------
