@@ -348,8 +348,8 @@ line.
      - bit ``i`` is the poison of 64-bit word ``i`` of the beat
 
 Every valid output is held until its ready, and the payload of its channel does not change
-while it waits. Write data comes in the order of the write addresses. Your slave must take a
-W beat before or after its AW, as AXI4 allows.
+while it waits. Write data comes in the order of the write addresses. Your slave must accept
+a W beat that arrives ahead of its AW as well as one that follows it, as AXI4 allows.
 
 No ID has more than one read and one write burst outstanding, so your slave may complete
 bursts in any order and interleave the read beats of different IDs. The master never has two
