@@ -244,9 +244,13 @@ Core response channel
        failure. Stores, CBOs and fences: 0
    * - ``status``
      - ``rsp_status_e``
-     - ``RSP_OKAY``, ``RSP_ERROR`` (malformed request, AXI error on the fill, or the sticky
-       store error on a fence or rl operation), ``RSP_POISON`` (an enabled byte's word is
-       poisoned)
+     - ``RSP_OKAY``, ``RSP_ERROR`` (malformed request, AXI error on the fill or on a CBO's
+       line write, or the sticky store error on a fence or rl operation), ``RSP_POISON`` (an
+       enabled byte's word is poisoned)
+
+The data of a response with ``RSP_POISON``, or with ``RSP_ERROR`` for a malformed request or an
+AXI error, has no defined value. An rl operation that answers ``RSP_ERROR`` for the sticky
+store error returns its data as it would with ``RSP_OKAY``.
 
 Every accepted request gets exactly one response, which comes no earlier than the cycle after
 its acceptance and within the bound of the specification's "Response-time bound" section. An
@@ -483,7 +487,8 @@ Identification, configuration and interrupt summary
      - ``LRSC_WINDOW``
      - RW
      - 0x00000080
-     - ``CYCLES`` [15:0], forward-progress window length
+     - ``CYCLES`` [15:0], forward-progress window length. With 0 no window opens, an LR
+       still sets its reservation, and an SC has no guarantee of success
    * - 0x020
      - ``ERR_STATUS``
      - W1C
@@ -682,7 +687,8 @@ When the flip is written, ``ARM`` returns to zero, ``INJ_STATUS`` records the se
 the row and the target, and ``FIRED`` is set. For an L2 bank the set is the bank's hashed set
 index, not the low line-address bits (see the shared L2 in the specification). ``ARM`` falls within 3 cycles of the write. A
 write that clears ``ARM`` disarms an injection that has not yet fired. The other
-``INJ_CTRL`` fields may be written at any time while ``ARM`` is zero.
+``INJ_CTRL`` fields may be written at any time while ``ARM`` is zero. Arming does not clear
+``FIRED``, which is cleared only by writing one to it.
 
 Maintenance engine
 ~~~~~~~~~~~~~~~~~~
@@ -748,7 +754,8 @@ Maintenance engine
 
 Writing ``START`` as one with the operation fields in the same write starts the operation and
 sets ``BUSY`` in the next cycle. ``BUSY`` falls and ``DONE`` (with ``ERR_STATUS.MAINT_DONE``) is
-set in the same cycle when the operation has finished. The behaviour of each operation, and
+set in the same cycle when the operation has finished. A new ``START`` does not clear
+``DONE``, so you clear it (write one) before you start the next operation. The behaviour of each operation, and
 its outcome where it meets core traffic, is in the specification's "Maintenance" section. A
 ``CLEAN`` or ``FLUSH`` of whole caches is complete only on a quiet system (see "Cleaning
 whole caches" below).

@@ -1156,7 +1156,9 @@ Errors
        an rl store writes its data, and an rl AMO, LR or SC acts and returns its data as it
        would with ``RSP_OKAY``
    * - SLVERR or DECERR on a write
-     - logged, no response
+     - logged. A victim's WriteBack has no response at the core. A cbo.clean or cbo.flush
+       whose line data was written answers ``RSP_ERROR``, because the memory side's
+       completion carries the error to its MSHR
    * - correctable ECC error on an L1 pipeline read
      - corrected in line, logged, and the corrected row is written back through the S3 write
        path when the pass is a load
