@@ -376,8 +376,8 @@ Weaknesses not yet mended
        construction, because only the response status is changed, but no directed test
        shows it.
    * - Error-log saturation
-     - ``top_err_saturate_*`` saturate only ``LOG_COUNT.UNCORRECTABLE`` of L1 0. The
-       ``CORRECTED`` count needs 65,536 corrected reads, and a corrected row is written back,
+     - ``top_err_saturate_*`` saturate only ``LOG_COUNT.UNCORR`` of L1 0. The
+       ``CORR`` count needs 65,536 corrected reads, and a corrected row is written back,
        so each would need its own injection. No L2 bank's log is saturated, and ``ERR_COUNT``
        cannot reach 2^32 errors in simulation.
    * - Interrupt timing

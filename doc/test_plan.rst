@@ -795,7 +795,7 @@ Errors are injected only through ``INJ_CTRL``, never by reaching into a RAM mode
        as poison and AXI as WUSER. The interrupt of each class is checked raised with its
        enable and cleared by the status write.
    * - ``top_err_saturate_c2``, ``top_err_saturate_c8`` and their L2-build twins
-     - 65,596 loads of a word stored poisoned: ``LOG_COUNT.UNCORRECTABLE`` stops at 0xFFFF,
+     - 65,596 loads of a word stored poisoned: ``LOG_COUNT.UNCORR`` stops at 0xFFFF,
        ``OVERFLOW`` is set, the capture keeps the first error (syndrome 0xFF) and
        ``ERR_COUNT`` counts on. ``OVERFLOW`` clears alone, each count clears by a write with a
        strobe in its half, and a cleared capture takes the next error. ``ERR_COUNT`` cannot
@@ -960,8 +960,8 @@ that the case took place, not only that the data came out right.
        the logs.
    * - counter saturation and overflow
      - ``top_err_saturate_*``
-     - ``LOG_COUNT.UNCORRECTABLE`` of L1 0 stops at 0xFFFF with ``OVERFLOW`` set and the first
-       capture kept, and each field clears alone. ``CORRECTED`` saturation, an L2 bank's log
+     - ``LOG_COUNT.UNCORR`` of L1 0 stops at 0xFFFF with ``OVERFLOW`` set and the first
+       capture kept, and each field clears alone. ``CORR`` saturation, an L2 bank's log
        and ``ERR_COUNT`` saturation are not tested (see the known issues).
    * - interrupt asserted and cleared
      - ``top_ecc_*``, ``top_registers_*``, ``top_register_map_*``, ``top_maint_*``
