@@ -123,9 +123,6 @@ Failing tests
      - reason
    * - ``top_perf_stream_binv_l2_c8``
      - Target not met (see above).
-   * - ``top_reset_sweep_c8_s3``
-     - The memory-side reservation wait exceeds its bound (see "Memory-side reservation wait in
-       the reset sweep").
 
 Cover points not hit
 --------------------
@@ -206,15 +203,18 @@ Weaknesses not yet mended
        within it, and the assumption is not proved. In the bus-only build the same count holds
        for AXI latencies below 320 cycles. ``top_mem_wait_c8`` runs at 333 cycles, past that
        limit, and its longest reservation took 375 cycles against ``R = 711``.
-   * - Memory-side reservation wait in the reset sweep
-     - ``top_reset_sweep_c8`` with seed 3 in place of 2 fails in the simulator on the read-slot
-       reservation monitor. The reservation of agent 0 is made in cycle 805 and taken in cycle
-       1405, 600 cycles later against a bound of 562, with no reset between and no expiry of
-       that reservation. It has not been found whether the bound or the memory port is wrong.
-       Seed 3 passed on the tree before the slot reservations went in. The run is in
-       ``dv/tests.list`` as ``top_reset_sweep_c8_s3`` and listed as a known failure. The
-       response-time bound's memory-side term rests on this wait, so the bound is not shown
-       to hold until the cause is found.
+   * - Reservations of requests that end without a commit
+     - A memory-port or L2 reservation is made for one request (its L1, requester tag and
+       line). When that request ends without a commit of its own, for example because its MSHR
+       completed from another L1's fill of the line, the reservation now ends as soon as the
+       same requester tag asks for another line. Before that change such a reservation was
+       held until the same tag happened to ask for the line again, which made
+       ``top_reset_sweep_c8`` (seed 3) take a read-slot reservation 600 cycles after it was
+       made, against a bound of 562. That line now runs with ``+expect_rsv_gone`` and requires
+       such a drop (12 in its run). An MSHR that completes this way and stays free still
+       holds its reservation until the idle limit (511 cycles in the memory port, 2,047 in an
+       L2 bank), and in that time another killed request of the same L1 gets no reservation.
+       No test has shown that case.
    * - Write-slot reservations
      - The memory port reserves write slots as it does read slots, but no test runs out of
        write slots, so a write reservation has never been made in simulation. Only the
@@ -490,7 +490,8 @@ Checks not yet run
        failed: one cover point was hit nowhere and is not listed, and three tests failed under
        Verilator only. ``top_maint_c8`` and ``top_maint_traffic_c8`` took a memory-port read
        reservation 661 cycles after its kill against a bound of 538 (the wait of
-       ``top_reset_sweep_c8_s3``), and in ``top_random_atomics_c8`` a cbo.clean of core 3
+       ``top_reset_sweep_c8_s3``, mended since in the simulator but not run again under
+       Verilator), and in ``top_random_atomics_c8`` a cbo.clean of core 3
        answered ``RSP_POISON`` at cycle 44 and a cbo.inval of core 7 at cycle 164 where
        ``RSP_OKAY`` was expected. The poison answers are a new disagreement between the two
        simulators, not yet explained, and a possible data error, so they stand in the way of
@@ -498,9 +499,9 @@ Checks not yet run
    * - Eight-core reset sweeps under Verilator
      - ``top_reset_sweep_c8`` passes under Verilator from random state with seeds 2 and 3
        (``dv/coverage.sh`` on a list of the two lines), with its watchers waiting for the
-       reset's edges. The seed-3 line (``top_reset_sweep_c8_s3``) fails in the simulator on the
-       memory-side reservation wait and is a listed known failure (see "Memory-side reservation wait in the
-       reset sweep"). ``top_reset_sweep_l2_c8`` stays out with the other tests of the
+       reset's edges. The seed-3 line (``top_reset_sweep_c8_s3``) passes in the simulator since
+       reservations of requests that ended without a commit are dropped (see "Reservations of
+       requests that end without a commit"). ``top_reset_sweep_l2_c8`` stays out with the other tests of the
        eight-core L2 bench.
    * - Protocol model on two lines
      - ``make model`` checks the merged LR and SC, a third cache and fill errors on one line,

@@ -517,8 +517,11 @@ for its requester: a transaction without a held reservation of its own takes a s
 more slots are free than are held, and the requester takes any free slot when it comes back.
 The reservation ends when the requester's transaction commits unkilled, or when the requester
 has not been broadcast for 511 cycles, which is longer than the retry bound ``5 + G`` of
-eight L1s. A transaction killed by another agent keeps its
-reservation. The hold starts late so that most killed requests find a slot on their own,
+eight L1s. It also ends when its requester tag is broadcast for another line. That happens
+when the reserved request ended without a commit of its own, for example when its MSHR
+completed from another L1's fill of the line and took a new miss, and the reservation would
+otherwise keep a slot for a request that no longer exists. A transaction killed by another
+agent keeps its reservation. The hold starts late so that most killed requests find a slot on their own,
 because a slot kept idle for each kill from 32 cycles on took ``top_perf_stream_c8`` to 81.9
 percent busy, below its target.
 
@@ -745,8 +748,9 @@ The first request of each L1 killed by rule 4 takes an MSHR reservation of that 
 as the memory port does for its slots, with a hold that starts 224 cycles after the kill. A
 held reservation is counted as one more reserved MSHR for every other transaction and for the
 maintenance walk, and its own requester needs only a free MSHR. The reservation ends at the
-requester's unkilled commit, with an MSHR or on a hit, or after 2,047 cycles without its
-requester, which is longer than the retry bound ``5 + G`` of eight L1s in the L2 build.
+requester's unkilled commit, with an MSHR or on a hit, after 2,047 cycles without its
+requester, which is longer than the retry bound ``5 + G`` of eight L1s in the L2 build, or
+when its requester tag asks the bank for another line, as in the memory port.
 
 MSHRs and eviction
 ~~~~~~~~~~~~~~~~~~

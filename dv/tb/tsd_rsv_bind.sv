@@ -11,7 +11,8 @@ bind tsd_mem_port tsd_rsv_mon #(
     .set_agent_i(bus_mem_snoop_i.src),
     .done_i     (rd_rsv_done_c),
     .done_agent_i(bus_mem_commit_i.src),
-    .expire_i   (4'($countones(rd_rsv_expire)))
+    .expire_i   (4'($countones(rd_rsv_expire))),
+    .gone_i     (4'($countones(u_rd_rsv.gone)))
 );
 
 bind tsd_mem_port tsd_rsv_mon #(
@@ -25,7 +26,8 @@ bind tsd_mem_port tsd_rsv_mon #(
     .set_agent_i(bus_mem_snoop_i.src),
     .done_i     (wr_rsv_done_c),
     .done_agent_i(bus_mem_commit_i.src),
-    .expire_i   (4'($countones(wr_rsv_expire)))
+    .expire_i   (4'($countones(wr_rsv_expire))),
+    .gone_i     (4'($countones(u_wr_rsv.gone)))
 );
 
 bind tsd_bus_fabric tsd_id_mon #(

@@ -11,7 +11,8 @@ bind tsd_l2_lookup tsd_rsv_mon #(
     .set_agent_i(info_two.src),
     .done_i     (rsv_done_four),
     .done_agent_i(stage_four_q.info.src),
-    .expire_i   (4'($countones(rsv_expire)))
+    .expire_i   (4'($countones(rsv_expire))),
+    .gone_i     (4'($countones(u_rsv.gone)))
 );
 
 bind tsd_bus_fabric tsd_id_mon #(

@@ -13,6 +13,7 @@ package tsd_wait_pkg;
   int unsigned rsv_made   [RsvSources];
   int unsigned rsv_taken  [RsvSources];
   int unsigned rsv_expired[RsvSources];
+  int unsigned rsv_gone   [RsvSources];
   longint      rsv_longest[RsvSources];
 
   // Cycles with a request waiting at the arbiter and no free ID, the longest such stretch, and
@@ -28,6 +29,7 @@ package tsd_wait_pkg;
       rsv_made[source]    = 0;
       rsv_taken[source]   = 0;
       rsv_expired[source] = 0;
+      rsv_gone[source]    = 0;
       rsv_longest[source] = 0;
     end
     id_stall_cycles  = 0;
@@ -59,7 +61,8 @@ module tsd_rsv_mon
     input logic [AgentW-1:0] set_agent_i,
     input logic done_i,
     input logic [AgentW-1:0] done_agent_i,
-    input logic [3:0] expire_i
+    input logic [3:0] expire_i,
+    input logic [3:0] gone_i
 );
 
   longint made_cycle[1 << AgentW];
@@ -83,6 +86,7 @@ module tsd_rsv_mon
       if (want_i) want_kills[Source]++;
       if (hold_kill_i) hold_kills[Source]++;
       rsv_expired[Source] += int'(expire_i);
+      rsv_gone[Source] += int'(gone_i);
       if (done_i) begin
         longint waited;
         waited = cycle - made_cycle[done_agent_i];

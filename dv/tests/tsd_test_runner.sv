@@ -96,6 +96,7 @@ module tsd_test_runner
     end
     wait_idle("final fences");
     report_merges();
+    report_rsv_gone();
     end_requested = 1'b1;
     wait (end_done);
     $display("test %s: %0d errors, %0d checks, %0d AXI reads, %0d AXI writes", test_name, errors,

@@ -18,6 +18,19 @@
                                   NumCores, tsd_bus_fabric_bound_pkg::mem_grants(build_l2))));
   endtask
 
+  // Report the reservations dropped because their requester moved on to another line
+  task automatic report_rsv_gone();
+    int unsigned gone = 0;
+    for (int source = 0; source < tsd_wait_pkg::RsvSources; source++) begin
+      gone += tsd_wait_pkg::rsv_gone[source];
+    end
+    $display("waits: %0d reservations dropped because their requester asked for another line",
+             gone);
+    if ($test$plusargs("expect_rsv_gone")) begin
+      expect_true(gone > 0, "no reservation was dropped for a requester that moved on");
+    end
+  endtask
+
   // Every core streams read misses against a slow memory, so the memory port's read slots or
   // the L2 MSHRs run out and killed requests take reservations
   task automatic test_mem_wait();

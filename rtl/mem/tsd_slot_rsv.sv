@@ -51,6 +51,7 @@ module tsd_slot_rsv
   logic        [   Agents-1:0] done;
   logic        [   Agents-1:0] seen;
   logic        [   Agents-1:0] expire;
+  logic        [   Agents-1:0] gone;
   logic                        agent_ok;
   logic        [AgentIdxW-1:0] agent;
 
@@ -74,6 +75,17 @@ module tsd_slot_rsv
     end
   end
 
+  // Drop a reservation whose requester asks for another line from the same tag. Its request
+  // has ended without a commit of its own, for example by completing from another agent's fill
+  // of the line, and would otherwise hold a slot until the idle limit.
+  always_comb begin
+    for (int unsigned a = 0; a < Agents; a++) begin
+      gone[a] = client_rsv_valid_i && agent_ok && (agent == AgentIdxW'(a)) && valid_q[a] &&
+                (entry_q[a].src_tag == client_rsv_src_tag_i) &&
+                (entry_q[a].line != client_rsv_line_i);
+    end
+  end
+
   // Count the slots held
   always_comb begin
     rsv_client_holds_o = '0;
@@ -83,14 +95,14 @@ module tsd_slot_rsv
   end
 
   assign rsv_client_set_o    = |set;
-  assign rsv_client_expire_o = expire;
+  assign rsv_client_expire_o = expire | gone;
 
   // Record the first request of each agent killed for want of a slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
-    end else if ((set | done | expire) != '0) begin
-      valid_q <= (valid_q & ~done & ~expire) | set;
+    end else if ((set | done | expire | gone) != '0) begin
+      valid_q <= (valid_q & ~done & ~expire & ~gone) | set;
     end
   end
 
