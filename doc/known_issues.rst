@@ -209,9 +209,10 @@ Weaknesses not yet mended
        completed from another L1's fill of the line, the reservation now ends as soon as the
        same requester tag asks for another line. Before that change such a reservation was
        held until the same tag happened to ask for the line again, which made
-       ``top_reset_sweep_c8`` (seed 3) take a read-slot reservation 600 cycles after it was
-       made, against a bound of 562. That line now runs with ``+expect_rsv_gone`` and requires
-       such a drop (12 in its run). An MSHR that completes this way and stays free still
+       ``top_reset_sweep_c8`` (seed 3) and, with the install claims, ``top_maint_traffic_c8``
+       (seed 2) take a read-slot reservation 600 and 806 cycles after it was made, against
+       bounds of 562 and 559. Both lines now run with ``+expect_rsv_gone`` and require such a
+       drop (12 and 33 in their runs). An MSHR that completes this way and stays free still
        holds its reservation until the idle limit (511 cycles in the memory port, 2,047 in an
        L2 bank), and in that time another killed request of the same L1 gets no reservation.
        No test has shown that case.
@@ -258,22 +259,21 @@ Weaknesses not yet mended
        The count of 24 is asserted in every simulation (``a_mshr_wait_bound``, counted while the
        walk is not passed over), but ``P`` in cycles is checked only by ``top_maint_stream_c2``
        and ``top_maint_stream_c8`` and is not proved.
-   * - Repeated waits for an install
-     - Found by reading the RTL. A pass that finds the MSHR of its line full or serving waits
-       for its install, and the response-time bound counts that wait once (factor 2). When the
-       pass comes back, other threads can have filled a new entry on the line again, so a pass
-       can wait more than once, and nothing in the design ages such a pass.
-       ``top_bound_install_*`` and ``top_bound_retry_*`` show it: every L1 has re-waits, and one
-       request waited for up to 5 installs in a row. A claim that let the four oldest waiters
-       of an installing MSHR merge or allocate first for 32 cycles was built, but with it
-       ``top_maint_traffic_c2``, ``top_maint_traffic_l2_c2`` and ``top_maint_traffic_c8``
-       failed their check that memory is at least as new as at the start of a clean or flush
-       of everything, so it is not in the design. Why the claim led to those failures was not
-       found.
+   * - Install claims
+     - An MSHR's four oldest waiters get a 32-cycle claim on its line when it installs, which
+       bounds a request at 6 installs in a row. A holder that does not come back within the 32
+       cycles, or that comes back held behind an older request of its own thread or refused an
+       MSHR, loses its claim, and its later install waits are counted against that older
+       request or the MSHR wait rather than by the 6 installs of the bound. A CBO among the
+       holders allocates an entry that no pass merges into, so that round serves only the CBO.
+       If a claim of an earlier install of the line is still running when the next MSHR of the
+       line installs, the holders of the new claim are held off by the old one until it ends.
+       A walk pass is never a holder, so it replays on a claimed line like any other pass.
+       ``top_bound_install_*`` and ``top_bound_retry_*`` run without CBOs.
    * - Walk progress limit and the bound
      - The walker checker's ``a_walk_progress`` limit of 8,192 cycles lies below the response
-       bound ``B`` (13,848 cycles with eight L1s), so it checks the usual case rather than the
-       bound. A walk on an idle L1 that replays on a line for longer than 8,192 cycles but within
+       bound ``B`` (238,777 cycles with eight L1s in the bus-only build), so it checks the
+       usual case rather than the bound. A walk on an idle L1 that replays on a line for longer than 8,192 cycles but within
        ``B`` fails the assertion. No test has shown it.
    * - Another cache's dirty line after a clean
      - A line that this L1's own cbo.clean wrote to memory now ends E or S. A line that another
@@ -550,6 +550,10 @@ Checks not yet run
      - The waiter order's choice of the oldest waiter now leaves out waiters passed over, which
        adds a mask to the path that ``make synth`` already showed at -121 ps. It was changed
        after the last run of ``make synth`` and its timing has not been measured.
+   * - Timing of the install claims
+     - The claims add an age order of the 24 waiters, a line compare per MSHR and a hold-off
+       term to the S2 allocation decision. They were put back after the last run of
+       ``make synth`` and their timing has not been measured.
    * - Deepest fabric grant bound
      - ``make formal-full`` was stopped with ``progress_three_mem`` at 27 of its 29 cycles on
        this tree. An earlier run of that task took 31 minutes on a shared machine.

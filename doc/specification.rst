@@ -237,6 +237,19 @@ MSHR's install (``WAIT_INSTALL``) instead of replaying, and re-enters S0 on the 
 wakeup. A merged target answers exactly as the first target does, also when the
 entry snarfs another cache's data or its fill returns an error.
 
+Requests that wait for an install are ordered by their first such wait, and a request keeps
+its age through every replay until it merges, allocates or finishes. When an MSHR installs, its
+four oldest waiters (as many as an entry takes targets) get a claim on its line for 32 cycles.
+While a claim holds, a pass that is not one of its holders replays (``WAIT_NONE``) instead of
+allocating an MSHR on the line, upgrading it or merging into one. A walk pass is never a
+holder, so it replays on a claimed line as well. A holder gives up its claim with its next
+result, so the holders come back first, allocate the next MSHR of the line and merge into it.
+A request therefore waits for at most 6 installs in a row, one for every four of the 24
+waiters that one line can have. A holder that comes back held behind an older request of its
+own thread, or that is refused an MSHR, gives up its claim, and its later waits count against
+that older request or against the MSHR wait. A CBO takes an entry of its own that no pass
+merges into, so a CBO among the holders serves only itself in that round.
+
 A pass that needs a new MSHR while none is free replays with ``WAIT_MSHR_FREE``, and the L1
 records it in an age matrix of its waiters (the 16 queue slots, the 8 store-buffer entries and
 the maintenance walker).
@@ -981,8 +994,8 @@ therefore waits for an MSHR at most
 
    P = 25 * B + 24 * 64 + 11
 
-cycles, which is 69,947 cycles with two L1s and 347,747 with eight L1s, for ``L = 200`` and
-the LR/SC window at its reset value. The walker's checker asserts the count of 24
+cycles, which is 938,322 cycles with two L1s and 5,970,972 with eight L1s in the bus-only
+build, for ``L = 200`` and the LR/SC window at its reset value. The walker's checker asserts the count of 24
 (``a_mshr_wait_bound``), and the testbench checks ``P`` with the ``B`` of its own AXI latency.
 
 While no thread head, bypass load or store-buffer drain is offered at S0, a walk must finish a
@@ -1079,9 +1092,10 @@ Core traffic goes on during an operation. These rules state the outcome where th
   cache is empty.
 * Under core traffic each L1 walks on its own. A dirty line can then move by a cache-to-cache
   transfer from an L1 whose walk has not reached its position into an L1 whose walk has
-  already passed it, and neither walk cleans it. When ``DONE`` is set, memory holds a value at
-  least as new as the last store that performed before ``START`` for every byte of a line
-  whose dirty data stayed in one L1 during the operation. A line that moved may still be
+  already passed it, and neither walk cleans it. An Upgrade that invalidates the dirty copy
+  (O) of another L1 moves the dirty data in the same way, without a transfer. When ``DONE``
+  is set, memory holds a value at least as new as the last store that performed before
+  ``START`` for every byte of a line whose dirty data stayed in one L1 during the operation. A line that moved may still be
   older in memory until it is written back or cleaned again. If you need every dirty line in
   memory, stop the cores' stores and let them perform before you write ``START``.
 * ``INVALIDATE`` loses the dirty data it discards. Loads after it may return older data from
@@ -1218,7 +1232,7 @@ data or response beat:
 
 .. code-block:: text
 
-   B = 2 * ((N + 1) * (G + A + 5 + D + 1) + W + 82 + K)
+   B = (1 + I) * ((N + 1) * (G + A + 5 + D + 1) + W + 82 + K)
 
    G = 7 + 5 * (N - 1 + M) + F       grant wait
    A = 11 * (G + 1)                  the other entries of the own L1 granted first
@@ -1229,6 +1243,7 @@ data or response beat:
    R = 96 + 1 + (L + 26) + 5 + G             bus-only build, one slot reservation
    R = 224 + 1 + (G + 2 * L + 60) + 5 + G    L2 build, one MSHR reservation
    M = 0 (bus-only build) or 32 (L2 build)
+   I = 6                             installs waited for in a row
 
 with ``N`` the number of L1s and ``W`` the LR/SC window (``LRSC_WINDOW``). The walk for one
 request that needs the bus:
@@ -1283,21 +1298,29 @@ request that needs the bus:
      - 42
      - at most three, each within a line-buffer response (an atomic target takes at most 5
        cycles, a store target one)
-   * - MSHR full, fence, older same-line request, an MSHR on the line that is full or serving,
-       or a victim entry on the line
+   * - MSHR full, fence, older same-line request or a victim entry on the line
      - factor 2
      - the request first waits for one other request, which is bounded by the same walk
+   * - an MSHR on the line that is full or serving
+     - factor 1 + I = 7
+     - at most I = 6 installs in a row, each bounded by the walk of the request that
+       allocated the MSHR (see "MSHR file"). This factor takes the place of the factor 2.
 
 The factor 2 for a full MSHR file holds because a freed MSHR goes to the oldest miss of the
 core that waits for one, and a waiter is passed over but never dropped (see "MSHR file").
-A pass that waits for an install can wait again when it comes back, so the factor does not
-yet hold for an MSHR on the line that is full or serving (see the known issues).
+The factor ``1 + I`` holds because the install claims serve the waiters of a line four at a
+time in the order of their first wait. A line has at most 24 waiters (16 queue slots and 8
+store-buffer entries), so at most 23 are older than a given one. Each install that the
+request waits for serves the four oldest, so the request is a holder by its sixth install,
+which gives ``I = 24 / 4 = 6``. The two factors do
+not multiply, because a holder that is refused an MSHR gives up its claim and waits under the
+MSHR order from then on.
 
 The tests ``top_bound_install_*``, ``top_bound_retry_*`` and ``top_bound_mshr_*`` run each of the
-three L1 waits under contention in both builds. They count the waits, the re-waits and the own
-kills, require them to happen, and check the two that have a bound: at most 11 grants of the
-own L1 ahead of a waiting entry, and at most 24 MSHRs taken ahead of a waiter. The most
-installs one request waited for is printed.
+three L1 waits under contention in both builds. They count the waits, the re-waits, the claims
+handed out, the passes held off a claimed line and the own kills, require them to happen, and
+check each against its own bound: at most 6 installs in a row for one request, at most 11
+grants of the own L1 ahead of a waiting entry, and at most 24 MSHRs taken ahead of a waiter.
 
 Memory-side kills. The memory port kills a read it has no slot for, and an L2 bank kills a
 request by rule 4 when its MSHRs are in use. Each L1 has its own reservation in the memory
@@ -1348,22 +1371,22 @@ turnover is longer than a grant wait.
      - 2,761
      - 578
      - 4,624
-     - 68,222
+     - 238,777
    * - L2, 200
      - 1,242
      - 1,040
      - 13,673
      - 3,174
      - 25,392
-     - 324,030
+     - 1,134,105
 
-With two L1s and ``L = 200``, ``G = 40`` and ``R = 368`` give ``B = 10,706`` in the bus-only
-build, and ``G = 648`` and ``R = 1,986`` give ``B = 80,370`` in the L2 build. When you run the
+With two L1s and ``L = 200``, ``G = 40`` and ``R = 368`` give ``B = 37,471`` in the bus-only
+build, and ``G = 648`` and ``R = 1,986`` give ``B = 281,295`` in the L2 build. When you run the
 testbench with another AXI latency, use the formula with its ``L``.
 The function ``response_bound`` of ``tsd_bus_fabric_bound_pkg`` computes ``B`` from ``N``,
 ``L``, ``W`` and the build, with each term above as a named function (``grant_wait_build``,
-``id_wait``, ``l1_order_wait``, ``mem_rsv_wait``, ``l2_rsv_wait``, ``mem_kill_wait``, and
-``WbCompleteCycles``). A load hit responds in
+``id_wait``, ``l1_order_wait``, ``mem_rsv_wait``, ``l2_rsv_wait``, ``mem_kill_wait``,
+``WbCompleteCycles``, and ``InstallWaits`` for ``I``, from ``LineWaiters``). A load hit responds in
 exactly 3 cycles when its thread queue is empty, and a store that needs no older response is
 acknowledged within the 14-cycle response bound.
 

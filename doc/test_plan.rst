@@ -647,11 +647,10 @@ Targets
    * - L1 waits of the bound
      - ``top_bound_install_c8``, ``top_bound_retry_c8``, ``top_bound_mshr_c8`` and their
        ``_l2_c8`` forms
-     - each wait happens and the two with a bound stay within it: install waits and re-waits
-       (the most in a row for one request is printed, since the design has no bound for it),
-       own kills and retries behind other grants (at most 11 grants ahead of a waiting entry),
-       MSHR waits (at most 24 MSHRs taken ahead of a waiter). Each count named must be
-       non-zero. The waiters passed
+     - each wait happens and stays within its own bound: install waits, re-waits, claims and
+       passes held off a claimed line (at most 6 installs in a row), own kills and retries
+       behind other grants (at most 11 grants ahead of a waiting entry), MSHR waits (at most
+       24 MSHRs taken ahead of a waiter). Each count named must be non-zero. The waiters passed
        over are printed but not required, since no test holds a waiter back on purpose
 
 L2 bank

@@ -10,6 +10,7 @@ rtl/checkers/tsd_snoop_pipe_chk.sv
 rtl/checkers/tsd_wb_buffer_chk.sv
 rtl/checkers/tsd_l1_write_chk.sv
 rtl/checkers/tsd_l1_bus_port_chk.sv
+rtl/checkers/tsd_mshr_claims_chk.sv
 rtl/checkers/tsd_l1_bus_binds.sv
 rtl/checkers/tsd_core_port_chk.sv
 rtl/checkers/tsd_store_buffer_chk.sv

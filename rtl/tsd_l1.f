@@ -17,6 +17,7 @@ rtl/l1/tsd_store_buffer.sv
 rtl/l1/tsd_line_state.sv
 rtl/l1/tsd_tag_pipe_select.sv
 rtl/l1/tsd_tag_pipe_lookup.sv
+rtl/l1/tsd_mshr_claims.sv
 rtl/l1/tsd_tag_pipe_decide.sv
 rtl/l1/tsd_tag_pipe_respond.sv
 rtl/l1/tsd_tag_pipe.sv

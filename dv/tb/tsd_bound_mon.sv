@@ -15,9 +15,10 @@ module tsd_bound_mon
     input logic          [      AgentW-1:0] agent_i,
     input tp_cp_result_t                    tp_cp_result_s2_i,
     input tp_sb_result_t                    tp_sb_result_s2_i,
+    input logic                             held_off_s2_i,
     input logic          [     MshrW-1:0] s2_mshr_idx_i,
-    input logic                             install_valid_i,
-    input logic          [     MshrW-1:0] install_idx_i,
+    input l1_install_t                      install_i,
+    input logic          [Mshrs-1:0][Slots-1:0] claim_holder_i,
     input bus_commit_t                      bus_l1_commit_i,
     input logic          [  BusEntries-1:0] entry_waiting_i,
     input logic          [  BusEntries-1:0] entry_granted_i,
@@ -34,8 +35,9 @@ module tsd_bound_mon
   bit          killed[BusEntries];
   int unsigned overtaken[Waiters];
 
-  // Count the installs each request waits for in a row, until any other result. A pass that
-  // comes back early and waits again for the same install counts once.
+  // Count the installs each request waits for in a row. Any other result ends the run, since a
+  // request that comes back held behind an older request of its thread, or that finishes, gives
+  // up its claim. A pass that comes back early and waits again for the same install counts once.
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       foreach (install_count[s]) begin
@@ -74,7 +76,11 @@ module tsd_bound_mon
           install_last[slot]  = -1;
         end
       end
-      if (install_valid_i) install_gen[install_idx_i]++;
+      if (held_off_s2_i) install_held_off[agent_i]++;
+      if (install_i.valid) begin
+        install_claims[agent_i] += $countones(claim_holder_i[install_i.idx]);
+        install_gen[install_i.idx]++;
+      end
     end
   end
 

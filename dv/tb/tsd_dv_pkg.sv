@@ -145,6 +145,8 @@ package tsd_dv_pkg;
   // L1 waits of the response-time bound, per L1
   int unsigned install_waits[MaxCores];
   int unsigned install_rewaits[MaxCores];
+  int unsigned install_claims[MaxCores];
+  int unsigned install_held_off[MaxCores];
   int unsigned install_waits_most[MaxCores];
   int unsigned bus_kills[MaxCores];
   int unsigned bus_retries_behind[MaxCores];

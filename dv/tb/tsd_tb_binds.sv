@@ -44,9 +44,10 @@ module tsd_tb_binds;
       .agent_i          (AgentId),
       .tp_cp_result_s2_i(tp_cp_result_s2),
       .tp_sb_result_s2_i(tp_sb_result_s2),
-      .install_valid_i  (u_mshr_file.u_install.inst_valid),
-      .install_idx_i    (u_mshr_file.u_install.inst_idx),
+      .held_off_s2_i    (u_tag_pipe.u_decide.s2_held_off),
+      .install_i        (mf_tp_install),
       .s2_mshr_idx_i    (u_tag_pipe.u_decide.s2_look.mshr_idx),
+      .claim_holder_i   (u_tag_pipe.u_decide.u_claims.holder_d),
       .bus_l1_commit_i  (bus_l1_commit_i),
       .entry_waiting_i  (u_bus_port.entry_want),
       .entry_granted_i  ({BusEntries{bus_l1_grant_i}}

@@ -3,8 +3,10 @@
   task automatic report_bound_waits();
     for (int core = 0; core < NumCores; core++) begin
       $display("%s", $sformatf({"bound: L1 %0d install waits %0d, re-waits %0d, most by one ",
-                                "request %0d (no bound)"}, core, install_waits[core],
-                               install_rewaits[core], install_waits_most[core]));
+                                "request %0d (bound %0d), claims %0d, passes held off %0d"},
+                               core, install_waits[core], install_rewaits[core],
+                               install_waits_most[core], tsd_bus_fabric_bound_pkg::InstallWaits,
+                               install_claims[core], install_held_off[core]));
       $display("%s", $sformatf({"bound: L1 %0d own kills %0d, retries behind other grants %0d, ",
                                 "most grants ahead of a waiting entry %0d (bound %0d)"}, core,
                                bus_kills[core], bus_retries_behind[core], bus_ahead_most[core],
@@ -25,6 +27,9 @@
   // Check every L1 against the bound of each wait
   task automatic check_bound_waits();
     for (int core = 0; core < NumCores; core++) begin
+      expect_true(install_waits_most[core] <= tsd_bus_fabric_bound_pkg::InstallWaits, $sformatf(
+                  "L1 %0d: a request waited for %0d installs, more than %0d", core,
+                  install_waits_most[core], tsd_bus_fabric_bound_pkg::InstallWaits));
       expect_true(bus_ahead_most[core] <= tsd_bus_fabric_bound_pkg::L1EntriesAhead, $sformatf(
                   "L1 %0d: %0d grants went ahead of a waiting entry, more than %0d", core,
                   bus_ahead_most[core], tsd_bus_fabric_bound_pkg::L1EntriesAhead));
@@ -35,8 +40,7 @@
   endtask
 
   // Every thread of every core loads and stores one line at a time, so each L1 has more
-  // waiters for the line's install than an MSHR takes targets. The design has no bound on the
-  // installs one request waits for, so the test shows the re-waits and prints the most.
+  // waiters for the line's install than an MSHR takes targets
   task automatic test_bound_install();
     steady_memory();
     for (int round = 0; round < 24; round++) begin
@@ -60,6 +64,8 @@
     report_bound_waits();
     check_bound_waits();
     expect_true(total_of(install_waits) > 0, "no pass waited for an install");
+    expect_true(total_of(install_claims) > 0, "no install handed a claim to its waiters");
+    expect_true(total_of(install_held_off) > 0, "no pass was held off a claimed line");
     expect_true(total_of(install_rewaits) > 0, "no request waited for a second install");
   endtask
 

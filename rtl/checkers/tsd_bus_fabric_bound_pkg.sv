@@ -17,9 +17,12 @@ package tsd_bus_fabric_bound_pkg;
   localparam int unsigned CoreSideCycles = 82;
 
   // L1 side of the walk. The bus port serves every other entry of its L1 at most once ahead of
-  // a waiting one, and the registered WriteBack completion holds the line one cycle longer in
-  // every kill round.
+  // a waiting one, a pass waits for at most one install per four waiters of its line, and the
+  // registered WriteBack completion holds the line one cycle longer in every kill round.
   localparam int unsigned L1EntriesAhead = tsd_pkg::Mshrs + tsd_pkg::WbVictims - 1;
+  localparam int unsigned LineWaiters = 24;
+  localparam int unsigned InstallWaits = (LineWaiters + tsd_pkg::MshrTargets - 1) /
+                                         tsd_pkg::MshrTargets;
   localparam int unsigned WbCompleteCycles = 1;
 
   // Broadcast of a held L1 request, counted from its first cycle, with mem_grants memory-side
@@ -144,8 +147,8 @@ package tsd_bus_fabric_bound_pkg;
     longint unsigned round;
     round = longint'(grant_wait_build(num_cores, l2_build)) + CommitCycles + axi_latency +
             InstallCycles + l1_order_wait(num_cores, l2_build) + WbCompleteCycles;
-    return 2 * ((num_cores + 1) * round + lrsc_window + CoreSideCycles +
-                mem_kill_wait(num_cores, axi_latency, l2_build));
+    return (1 + InstallWaits) * ((num_cores + 1) * round + lrsc_window + CoreSideCycles +
+                                 mem_kill_wait(num_cores, axi_latency, l2_build));
   endfunction
 
 endpackage

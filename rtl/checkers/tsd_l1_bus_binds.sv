@@ -82,3 +82,12 @@ bind tsd_l1_bus_port tsd_l1_bus_port_chk u_chk (
   .bus_l1_grant_i(bus_l1_grant_i),
   .bus_l1_snoop_i(bus_l1_snoop_i)
 );
+
+bind tsd_mshr_claims tsd_mshr_claims_chk #(
+  .ClaimLimit(ClaimLimit)
+) u_chk (
+  .clk_i           (clk_i),
+  .rst_ni          (rst_ni),
+  .holder_i        (holder_q),
+  .timer_i         (timer_q)
+);

@@ -105,6 +105,7 @@ module tsd_l1
   line_state_e    [          Ways-1:0]                tp_sp_state_rd_row;
   l1_state_wr_t                                       sp_tp_state_wr;
   l1_state_wr_t                                       mf_tp_state_wr;
+  l1_install_t                                        mf_tp_install;
   l1_mshr_line_t  [         Mshrs-1:0]                mf_tp_cbo_line;
   l1_window_t     [   SnoopWindow-1:0]                sp_tp_window;
   l1_pend_wr_t    [    PendWrites-1:0]                tp_h4_pend_wr;
@@ -321,6 +322,7 @@ module tsd_l1
       .tp_sp_state_rd_row_o    (tp_sp_state_rd_row),
       .sp_tp_state_wr_i        (sp_tp_state_wr),
       .mf_tp_state_wr_i        (mf_tp_state_wr),
+      .mf_tp_install_i         (mf_tp_install),
       .mf_tp_cbo_line_i        (mf_tp_cbo_line),
       .sp_tp_window_i          (sp_tp_window),
       .tp_perf_o               (tp_perf),
@@ -421,6 +423,7 @@ module tsd_l1
       .tp_mf_alloc_s2_i       (tp_mf_alloc_s2),
       .mf_tp_alloc_ready_o    (mf_tp_alloc_ready),
       .mf_tp_state_wr_o       (mf_tp_state_wr),
+      .mf_tp_install_o        (mf_tp_install),
       .mf_tp_cbo_line_o       (mf_tp_cbo_line),
       .tp_h4_pend_wr_i        (tp_h4_pend_wr),
       .mf_cp_rsp_valid_o      (mf_cp_rsp_valid),

@@ -185,4 +185,11 @@ package tsd_l1_pkg;
     logic [LineAddrW-1:0] line;
   } l1_wake_t;
 
+  // MSHR whose line installs in this cycle
+  typedef struct packed {
+    logic                 valid;
+    logic [MshrW-1:0]     idx;
+    logic [LineAddrW-1:0] line;
+  } l1_install_t;
+
 endpackage

@@ -22,6 +22,7 @@ module tsd_mshr_file
     input  l1_alloc_t                     tp_mf_alloc_s2_i,
     output logic                          mf_tp_alloc_ready_o,
     output l1_state_wr_t                  mf_tp_state_wr_o,
+    output l1_install_t                   mf_tp_install_o,
     output l1_mshr_line_t [Mshrs-1:0]     mf_tp_cbo_line_o,
     input  l1_pend_wr_t  [PendWrites-1:0] tp_h4_pend_wr_i,
 
@@ -513,6 +514,7 @@ module tsd_mshr_file
       .free_o           (free),
       .rearm_o          (rearm),
       .mf_tp_state_wr_o (mf_tp_state_wr_o),
+      .mf_tp_install_o  (mf_tp_install_o),
       .mf_l1_wake_o     (mf_l1_wake_o)
   );
 

@@ -33,6 +33,7 @@ module tsd_mshr_install
     output logic [   Mshrs-1:0] free_o,
     output logic [   Mshrs-1:0] rearm_o,
     output l1_state_wr_t        mf_tp_state_wr_o,
+    output l1_install_t         mf_tp_install_o,
     output l1_wake_t            mf_l1_wake_o
 );
 
@@ -237,6 +238,11 @@ module tsd_mshr_install
     mf_tp_state_wr_o.set    = set_of_line(entry_i[inst_idx].line);
     mf_tp_state_wr_o.way    = entry_i[inst_idx].way;
     mf_tp_state_wr_o.state  = inst_state;
+
+    mf_tp_install_o         = '0;
+    mf_tp_install_o.valid   = inst_valid;
+    mf_tp_install_o.idx     = inst_idx;
+    mf_tp_install_o.line    = entry_i[inst_idx].line;
 
     mf_l1_wake_o            = '0;
     mf_l1_wake_o.mshr_free  = inst_valid && !chain_i[inst_idx];

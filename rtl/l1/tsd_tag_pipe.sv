@@ -61,6 +61,7 @@ module tsd_tag_pipe
     output line_state_e  [       Ways-1:0] tp_sp_state_rd_row_o,
     input  l1_state_wr_t                   sp_tp_state_wr_i,
     input  l1_state_wr_t                   mf_tp_state_wr_i,
+    input  l1_install_t                    mf_tp_install_i = '0,
     input  l1_mshr_line_t [Mshrs-1:0]      mf_tp_cbo_line_i = '0,
     input  l1_window_t   [SnoopWindow-1:0] sp_tp_window_i,
 
@@ -235,6 +236,7 @@ module tsd_tag_pipe
       .wb_tp_victim_ready_i(wb_tp_victim_ready_i),
       .tp_sp_tag_wr_o      (tp_sp_tag_wr_o),
       .mf_tp_state_wr_i    (mf_tp_state_wr_i),
+      .mf_tp_install_i     (mf_tp_install_i),
       .sp_tp_window_i      (sp_tp_window_i),
       .au_tp_lookup_s2_i   (au_tp_lookup_s2_i),
       .au_tp_rsp_next_i    (au_tp_rsp_next_i),

@@ -43,6 +43,7 @@ module tsd_tag_pipe_decide
     /* verilator lint_off UNUSEDSIGNAL */
     input  l1_state_wr_t                   mf_tp_state_wr_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  l1_install_t                    mf_tp_install_i,
     input  l1_window_t   [SnoopWindow-1:0] sp_tp_window_i,
 
     // Atomics unit
@@ -110,6 +111,11 @@ module tsd_tag_pipe_decide
   logic                         s2_maint;
   logic                         s2_maint_walk;
   logic                         s2_maint_drop;
+  logic                         s2_claimed;
+  // Counted by the testbench only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                         s2_held_off;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Take the plain lookup when the pass ahead replayed after S1 had seen its intended writes
   assign s2_look       = s2_replayed_intent_q ? s2_look_plain_i : s2_look_i;
@@ -195,6 +201,7 @@ module tsd_tag_pipe_decide
     s2_sc_fail       = 1'b0;
     s2_window_replay = 1'b0;
     s2_cbo_alloc     = 1'b0;
+    s2_held_off      = 1'b0;
 
     if (s2_look.changed || s2_changed_now
         || ((s2_pass_i.kind != PASS_DRAIN) && !s2_maint
@@ -315,7 +322,19 @@ module tsd_tag_pipe_decide
       s2_alloc   = 1'b1;
     end
 
+    // Leave the line to the holders of an install claim
+    if (s2_claimed && (s2_alloc || s2_upgrade || s2_merge || s2_cbo_alloc)) begin
+      s2_held_off  = 1'b1;
+      s2_outcome   = OUT_REPLAY;
+      s2_wait      = WAIT_NONE;
+      s2_alloc     = 1'b0;
+      s2_upgrade   = 1'b0;
+      s2_merge     = 1'b0;
+      s2_cbo_alloc = 1'b0;
+    end
+
     if (!s2_pass_i.valid) begin
+      s2_held_off      = 1'b0;
       s2_outcome       = OUT_REPLAY;
       s2_alloc         = 1'b0;
       s2_upgrade       = 1'b0;
@@ -329,6 +348,19 @@ module tsd_tag_pipe_decide
       s2_maint_drop    = 1'b0;
     end
   end
+
+  // Track the passes that wait for an install and the claims they hold
+  tsd_mshr_claims u_claims (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .s2_pass_i        (s2_pass_i),
+      .s2_line_i        (s2_line),
+      .s2_mshr_idx_i    (s2_look.mshr_idx),
+      .tp_cp_result_s2_i(tp_cp_result_s2_o),
+      .tp_sb_result_s2_i(tp_sb_result_s2_o),
+      .mf_cl_install_i  (mf_tp_install_i),
+      .cl_tp_block_s2_o (s2_claimed)
+  );
 
   // Work out the tag and state writes the pass makes if it goes ahead
   always_comb begin

@@ -133,6 +133,7 @@ module tb_coh;
     .tp_mf_alloc_s2_i       (alloc_req),
     .mf_tp_alloc_ready_o    (alloc_ready),
     .mf_tp_state_wr_o       (mf_state_wr),
+    .mf_tp_install_o        (),
     .tp_h4_pend_wr_i        (pend_wr),
     .mf_cp_rsp_valid_o      (rsp_valid),
     .mf_cp_rsp_o            (rsp),

@@ -1,0 +1,187 @@
+// Install claims of MSHR waiters
+
+module tsd_mshr_claims
+  import tsd_pkg::*;
+  import tsd_l1_pkg::*;
+  import tsd_pipe_pkg::*;
+#(
+    parameter int unsigned ClaimLimit = 32
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Pass in S2 and its outcome; only the slot of the pass is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input tp_pass_t             s2_pass_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [LineAddrW-1:0] s2_line_i,
+    input logic [    MshrW-1:0] s2_mshr_idx_i,
+    input tp_cp_result_t        tp_cp_result_s2_i,
+    input tp_sb_result_t        tp_sb_result_s2_i,
+
+    // Install of an MSHR's line
+    input l1_install_t mf_cl_install_i,
+
+    // Another pass claims the line of the pass in S2
+    output logic cl_tp_block_s2_o
+);
+
+  localparam int unsigned Slots = QueueSlots + SbEntries;
+  localparam int unsigned SlotW = $clog2(Slots);
+  localparam int unsigned ClaimW = $clog2(ClaimLimit + 1);
+
+  logic [    Mshrs-1:0][    Slots-1:0] waiting_q;
+  logic [    Mshrs-1:0][    Slots-1:0] waiting_d;
+  logic [    Mshrs-1:0][    Slots-1:0] holder_q;
+  logic [    Mshrs-1:0][    Slots-1:0] holder_d;
+  logic [    Mshrs-1:0][LineAddrW-1:0] line_q;
+  logic [    Mshrs-1:0][   ClaimW-1:0] timer_q;
+  logic [    Mshrs-1:0][   ClaimW-1:0] timer_d;
+  logic [    Slots-1:0]                pass_slot;
+  logic [    Slots-1:0]                result_slot;
+  logic                                result_install;
+  logic                                result_done;
+  logic [    Slots-1:0]                member_q;
+  logic [    Slots-1:0]                member_d;
+  logic [    Slots-1:0][    Slots-1:0] older_q;
+  logic [    Slots-1:0][    Slots-1:0] older_d;
+  logic [    Slots-1:0]                joining;
+  logic [    Slots-1:0]                install_set;
+  logic [    Slots-1:0]                install_first;
+
+  // Name the slots of the pass in S2 and of its result
+  always_comb begin
+    pass_slot = '0;
+    if (s2_pass_i.valid && (s2_pass_i.kind == PASS_DRAIN)) begin
+      pass_slot[SlotW'(QueueSlots)+SlotW'(s2_pass_i.sbidx)] = 1'b1;
+    end else if (s2_pass_i.valid && (s2_pass_i.kind != PASS_MAINT)) begin
+      pass_slot[SlotW'({s2_pass_i.thread, s2_pass_i.qidx})] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    result_slot    = '0;
+    result_install = 1'b0;
+    result_done    = 1'b0;
+    if (tp_cp_result_s2_i.valid) begin
+      result_slot[SlotW'({tp_cp_result_s2_i.thread, tp_cp_result_s2_i.idx})] = 1'b1;
+      result_install = (tp_cp_result_s2_i.outcome == OUT_REPLAY)
+                    && (tp_cp_result_s2_i.wait_on == WAIT_INSTALL);
+      result_done = tp_cp_result_s2_i.outcome != OUT_REPLAY;
+    end else if (tp_sb_result_s2_i.valid) begin
+      result_slot[SlotW'(QueueSlots)+SlotW'(tp_sb_result_s2_i.idx)] = 1'b1;
+      result_install = (tp_sb_result_s2_i.outcome == OUT_REPLAY)
+                    && (tp_sb_result_s2_i.wait_on == WAIT_INSTALL);
+      result_done = tp_sb_result_s2_i.outcome != OUT_REPLAY;
+    end
+  end
+
+  // Order the requests by their first wait for an install. A request keeps its age through
+  // every replay until it merges, allocates or finishes.
+  assign joining = (result_install && !(|(result_slot & member_q))) ? result_slot : '0;
+
+  always_comb begin
+    member_d = member_q | joining;
+    older_d  = older_q;
+    for (int unsigned i = 0; i < Slots; i++) begin
+      if (joining[i]) begin
+        older_d[i] = member_q;
+      end else begin
+        older_d[i] = older_q[i] & ~joining;
+      end
+    end
+    if (result_done) begin
+      member_d = member_d & ~result_slot;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      member_q <= '0;
+      older_q  <= '0;
+    end else begin
+      member_q <= member_d;
+      older_q  <= older_d;
+    end
+  end
+
+  // Pick the oldest waiters of an installing MSHR, as many as an MSHR takes targets. A request
+  // that joins now is the youngest.
+  always_comb begin
+    install_set = '0;
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      if (mf_cl_install_i.idx == MshrW'(m)) begin
+        install_set = waiting_q[m] & ~result_slot;
+        if (result_install && (s2_mshr_idx_i == MshrW'(m))) begin
+          install_set = install_set | result_slot;
+        end
+      end
+    end
+    for (int unsigned i = 0; i < Slots; i++) begin
+      logic [Slots-1:0] ahead;
+      ahead = joining[i] ? (install_set & ~joining) : (older_q[i] & install_set & ~joining);
+      install_first[i] = install_set[i] && ($countones(ahead) < MshrTargets);
+    end
+  end
+
+  // Record each wait for an install by its MSHR, and hand the oldest waiters of an MSHR a claim
+  // on its line when it installs. A holder gives up its claim with its next result, whatever
+  // it is, and every claim ends after ClaimLimit cycles, so that a holder held behind an older
+  // request of its own thread cannot stop the line for good.
+  always_comb begin
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      waiting_d[m] = waiting_q[m] & ~result_slot;
+      holder_d[m]  = holder_q[m] & ~result_slot;
+      timer_d[m]   = timer_q[m];
+      if (result_install && (s2_mshr_idx_i == MshrW'(m))) begin
+        waiting_d[m] = waiting_d[m] | result_slot;
+      end
+      if (holder_q[m] != '0) begin
+        timer_d[m] = timer_q[m] - ClaimW'(1);
+        if (timer_q[m] == ClaimW'(1)) begin
+          holder_d[m] = '0;
+        end
+      end
+      if (mf_cl_install_i.valid && (mf_cl_install_i.idx == MshrW'(m))) begin
+        holder_d[m]  = install_first;
+        timer_d[m]   = ClaimW'(ClaimLimit);
+        waiting_d[m] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q <= '0;
+      holder_q  <= '0;
+      timer_q   <= '0;
+    end else begin
+      waiting_q <= waiting_d;
+      holder_q  <= holder_d;
+      timer_q   <= timer_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_q <= '0;
+    end else begin
+      for (int unsigned m = 0; m < Mshrs; m++) begin
+        if (mf_cl_install_i.valid && (mf_cl_install_i.idx == MshrW'(m))) begin
+          line_q[m] <= mf_cl_install_i.line;
+        end
+      end
+    end
+  end
+
+  // Hold off a pass that is no holder from the line of a claim
+  always_comb begin
+    cl_tp_block_s2_o = 1'b0;
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      if ((holder_q[m] != '0) && (line_q[m] == s2_line_i) && !(|(holder_q[m] & pass_slot))) begin
+        cl_tp_block_s2_o = 1'b1;
+      end
+    end
+  end
+
+endmodule
