@@ -290,9 +290,16 @@ Weaknesses not yet mended
        lines that an L1 supplied to another L1, or that an Upgrade took, during the operation and print their count (7 to
        10 lines an operation on their seeds). With the hashed L2 index ``top_maint_traffic_l2_c8``
        (seed 2) saw such a line end older than at ``START`` before the test left moved lines
-       out. Closing it needs either a mark on lines that were dirty at ``START``, carried with
-       the data on a transfer, or a supplier that writes the line to memory as it hands it on,
-       ordered before any later write of the line.
+       out. The install claims once made ``top_maint_traffic_c2`` and
+       ``top_maint_traffic_l2_c2`` (seed 1) fail this check on a tree whose test did not yet
+       leave moved lines out. Traced with ``+trace_line``, both failing lines had moved: in the
+       two-L1 run L1 1 read line 0x4002 from the dirty copy of L1 0 and then took it by an
+       Upgrade while the walk of L1 0 waited for an MSHR, after the walk of L1 1 had passed
+       its way. In the L2 run line 0x4001 went between the L1s by ReadUniques with an owner
+       while a walk pass of L1 1 was held off by a claim. Closing it needs either a mark on
+       lines that were dirty at ``START``, carried with the data on a transfer, or a supplier
+       that writes the line to memory as it hands it on, ordered before any later write of
+       the line.
    * - Two data transactions to one line at the memory side
      - Before the last fixes, ``top_random_atomics_c2`` and ``top_maint_c2`` saw a second AXI
        write burst to a line while the first was outstanding: an L1's own WriteBack of a line

@@ -21,6 +21,12 @@ core counts of its bus-only twin. Unit benches exist for the
 library, the fabric, the memory port, the register block, the pipeline, the bus side of the L1
 and the whole L1. The protocol models run with ``make model``.
 
+To follow one line through a top-level run, add ``+trace_line=LINE`` (the line address in
+hex, ``+trace_line=4002``) to the test's arguments. Every L1 then prints each S2 pass on the
+line with its outcome, the state writes and victims on its set, its grants, snoop answers and
+performs, and the testbench prints the line's commits, data beats and AXI writes, each line of
+output beginning with ``trace`` and the cycle.
+
 Cover points
 ------------
 

@@ -145,6 +145,10 @@ module tsd_axi_slave
       end
       axi_mem[index] = value;
       if (beat.strb[word*8+:8] == 8'hff) axi_poison[index] = beat.user[word];
+      if ((trace_line >= 0) && ((index / WordsPerLine) == trace_line) && beat.strb[word*8+:8]) begin
+        $display("trace [%0d] AXI writes word %0d strobe %02x: 0x%016x", cycle,
+                 index % WordsPerLine, beat.strb[word*8+:8], value);
+      end
     end
   endfunction
 

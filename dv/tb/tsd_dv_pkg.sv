@@ -113,6 +113,9 @@ package tsd_dv_pkg;
   bit watching_moves = 1'b0;
   bit moved_lines[longint unsigned];
 
+  // Line whose events are printed, from +trace_line, or -1 for none
+  longint trace_line = -1;
+
   // Stimulus kinds of the random generator
   typedef enum int unsigned {
     GenMix,

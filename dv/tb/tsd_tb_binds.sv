@@ -58,6 +58,33 @@ module tsd_tb_binds;
       .tp_mf_alloc_s2_i (tp_mf_alloc_s2)
   );
 
+  bind tsd_l1 tsd_line_trace_mon u_line_trace_mon (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .agent_i            (AgentId),
+      .s2_pass_i          (u_tag_pipe.u_lookup.s2_q),
+      .s2_look_i          (u_tag_pipe.u_decide.s2_look),
+      .s2_outcome_i       (u_tag_pipe.u_decide.s2_outcome),
+      .s2_wait_i          (u_tag_pipe.u_decide.s2_wait),
+      .s2_alloc_i         (u_tag_pipe.u_decide.s2_alloc),
+      .s2_merge_i         (u_tag_pipe.u_decide.s2_merge),
+      .s2_upgrade_i       (u_tag_pipe.u_decide.s2_upgrade),
+      .s2_cbo_alloc_i     (u_tag_pipe.u_decide.s2_cbo_alloc),
+      .s2_held_off_i      (u_tag_pipe.u_decide.s2_held_off),
+      .tp_state_wr_i      (u_tag_pipe.s2_state_wr),
+      .sp_state_wr_i      (sp_tp_state_wr),
+      .mf_state_wr_i      (mf_tp_state_wr),
+      .tp_wb_victim_s2_i  (tp_wb_victim_s2),
+      .l1_bus_req_i       (l1_bus_req_o),
+      .bus_l1_snoop_i     (bus_l1_snoop_i),
+      .l1_bus_sresp_i     (l1_bus_sresp_o),
+      .bus_l1_commit_i    (bus_l1_commit_i),
+      .l1_bus_beat_i      (l1_bus_beat_o),
+      .bus_l1_beat_ready_i(bus_l1_beat_ready_i),
+      .bus_l1_beat_i      (bus_l1_beat_i),
+      .l1_perf_i          (l1_perf_o)
+  );
+
   bind tsd_bus_fabric tsd_fabric_mon u_fabric_mon (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
