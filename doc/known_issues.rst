@@ -269,7 +269,11 @@ Weaknesses not yet mended
        If a claim of an earlier install of the line is still running when the next MSHR of the
        line installs, the holders of the new claim are held off by the old one until it ends.
        A walk pass is never a holder, so it replays on a claimed line like any other pass.
-       ``top_bound_install_*`` and ``top_bound_retry_*`` run without CBOs.
+       ``top_bound_install_*`` and ``top_bound_retry_*`` run without CBOs. The bound's factor
+       ``1 + I`` counts install waits in a row only. A holder refused an MSHR waits under the
+       MSHR order and can then find a new full MSHR on its line and wait for its install
+       again, and the bound counts neither wait on top of the 6 installs. The install monitor
+       ends its count at any other result, so no test bounds such a chain.
    * - Walk progress limit and the bound
      - The walker checker's ``a_walk_progress`` limit of 8,192 cycles lies below the response
        bound ``B`` (238,777 cycles with eight L1s in the bus-only build), so it checks the

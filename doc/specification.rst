@@ -534,7 +534,8 @@ eight L1s. It also ends when its requester tag is broadcast for another line. Th
 when the reserved request ended without a commit of its own, for example when its MSHR
 completed from another L1's fill of the line and took a new miss, and the reservation would
 otherwise keep a slot for a request that no longer exists. A transaction killed by another
-agent keeps its reservation. The hold starts late so that most killed requests find a slot on their own,
+agent keeps its reservation. The hold starts late so that most killed requests find a slot on
+their own,
 because a slot kept idle for each kill from 32 cycles on took ``top_perf_stream_c8`` to 81.9
 percent busy, below its target.
 
@@ -995,8 +996,9 @@ therefore waits for an MSHR at most
    P = 25 * B + 24 * 64 + 11
 
 cycles, which is 938,322 cycles with two L1s and 5,970,972 with eight L1s in the bus-only
-build, for ``L = 200`` and the LR/SC window at its reset value. The walker's checker asserts the count of 24
-(``a_mshr_wait_bound``), and the testbench checks ``P`` with the ``B`` of its own AXI latency.
+build, for ``L = 200`` and the LR/SC window at its reset value. The walker's checker asserts
+the count of 24 (``a_mshr_wait_bound``), and the testbench checks ``P`` with the ``B`` of its
+own AXI latency.
 
 While no thread head, bypass load or store-buffer drain is offered at S0, a walk must finish a
 position or see one of its CBOs end at least once every 8,192 cycles (``a_walk_progress`` in the
@@ -1095,8 +1097,9 @@ Core traffic goes on during an operation. These rules state the outcome where th
   already passed it, and neither walk cleans it. An Upgrade that invalidates the dirty copy
   (O) of another L1 moves the dirty data in the same way, without a transfer. When ``DONE``
   is set, memory holds a value at least as new as the last store that performed before
-  ``START`` for every byte of a line whose dirty data stayed in one L1 during the operation. A line that moved may still be
-  older in memory until it is written back or cleaned again. If you need every dirty line in
+  ``START`` for every byte of a line whose dirty data stayed in one L1 during the operation.
+  A line that moved may still be older in memory until it is written back or cleaned again.
+  If you need every dirty line in
   memory, stop the cores' stores and let them perform before you write ``START``.
 * ``INVALIDATE`` loses the dirty data it discards. Loads after it may return older data from
   memory, and the testbench's reference model is told of the loss.
@@ -1312,9 +1315,9 @@ The factor ``1 + I`` holds because the install claims serve the waiters of a lin
 time in the order of their first wait. A line has at most 24 waiters (16 queue slots and 8
 store-buffer entries), so at most 23 are older than a given one. Each install that the
 request waits for serves the four oldest, so the request is a holder by its sixth install,
-which gives ``I = 24 / 4 = 6``. The two factors do
-not multiply, because a holder that is refused an MSHR gives up its claim and waits under the
-MSHR order from then on.
+which gives ``I = 24 / 4 = 6``. The factor counts install waits in a row only. A holder that
+is refused an MSHR gives up its claim and waits under the MSHR order, and the waits that
+follow are not counted on top of the ``I`` installs (see the known issues).
 
 The tests ``top_bound_install_*``, ``top_bound_retry_*`` and ``top_bound_mshr_*`` run each of the
 three L1 waits under contention in both builds. They count the waits, the re-waits, the claims
@@ -1386,7 +1389,8 @@ testbench with another AXI latency, use the formula with its ``L``.
 The function ``response_bound`` of ``tsd_bus_fabric_bound_pkg`` computes ``B`` from ``N``,
 ``L``, ``W`` and the build, with each term above as a named function (``grant_wait_build``,
 ``id_wait``, ``l1_order_wait``, ``mem_rsv_wait``, ``l2_rsv_wait``, ``mem_kill_wait``,
-``WbCompleteCycles``, and ``InstallWaits`` for ``I``, from ``LineWaiters``). A load hit responds in
+``WbCompleteCycles``, and ``InstallWaits`` for ``I``, from ``LineWaiters``). A load hit
+responds in
 exactly 3 cycles when its thread queue is empty, and a store that needs no older response is
 acknowledged within the 14-cycle response bound.
 
