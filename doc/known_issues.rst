@@ -561,6 +561,12 @@ Checks not yet run
      - The waiter order's choice of the oldest waiter now leaves out waiters passed over, which
        adds a mask to the path that ``make synth`` already showed at -121 ps. It was changed
        after the last run of ``make synth`` and its timing has not been measured.
+   * - Memory-port proofs after the reservation change
+     - After reservations began to end when their requester tag asks for another line, the
+       ``tsd_mem_port`` tasks ``safety``, ``progress`` and ``reserve`` were proved and ``bmc``
+       reached its 15 cycles, each alone with ``sby``. The ``reach`` task was stopped after
+       900 s with two jobs on a loaded machine, before its verdict, and ``make formal`` was
+       not run on this tree.
    * - Timing of the install claims
      - The claims add an age order of the 24 waiters, a line compare per MSHR and a hold-off
        term to the S2 allocation decision. They were put back after the last run of

@@ -1324,6 +1324,10 @@ three L1 waits under contention in both builds. They count the waits, the re-wai
 handed out, the passes held off a claimed line and the own kills, require them to happen, and
 check each against its own bound: at most 6 installs in a row for one request, at most 11
 grants of the own L1 ahead of a waiting entry, and at most 24 MSHRs taken ahead of a waiter.
+With seed 1 (``make test-one``), ``top_bound_install_c8`` counts 2,641 install waits, 377
+re-waits, 2,416 claims and 1,076 passes held off, and no request waited for more than 3
+installs in a row. ``top_bound_install_l2_c8`` counts 2,646, 369, 2,431 and 1,134, with at
+most 4 installs in a row.
 
 Memory-side kills. The memory port kills a read it has no slot for, and an L2 bank kills a
 request by rule 4 when its MSHRs are in use. Each L1 has its own reservation in the memory
