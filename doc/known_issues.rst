@@ -123,9 +123,6 @@ Failing tests
      - reason
    * - ``top_perf_stream_binv_l2_c8``
      - Target not met (see above).
-   * - ``top_reset_sweep_c8_s3``
-     - The memory-side reservation wait exceeds its bound (see "Memory-side reservation wait in
-       the reset sweep").
 
 Cover points not hit
 --------------------
@@ -206,15 +203,19 @@ Weaknesses not yet mended
        within it, and the assumption is not proved. In the bus-only build the same count holds
        for AXI latencies below 320 cycles. ``top_mem_wait_c8`` runs at 333 cycles, past that
        limit, and its longest reservation took 375 cycles against ``R = 711``.
-   * - Memory-side reservation wait in the reset sweep
-     - ``top_reset_sweep_c8`` with seed 3 in place of 2 fails in the simulator on the read-slot
-       reservation monitor. The reservation of agent 0 is made in cycle 805 and taken in cycle
-       1405, 600 cycles later against a bound of 562, with no reset between and no expiry of
-       that reservation. It has not been found whether the bound or the memory port is wrong.
-       Seed 3 passed on the tree before the slot reservations went in. The run is in
-       ``dv/tests.list`` as ``top_reset_sweep_c8_s3`` and listed as a known failure. The
-       response-time bound's memory-side term rests on this wait, so the bound is not shown
-       to hold until the cause is found.
+   * - Reservations of requests that end without a commit
+     - A memory-port or L2 reservation is made for one request (its L1, requester tag and
+       line). When that request ends without a commit of its own, for example because its MSHR
+       completed from another L1's fill of the line, the reservation now ends as soon as the
+       same requester tag asks for another line. Before that change such a reservation was
+       held until the same tag happened to ask for the line again, which made
+       ``top_reset_sweep_c8`` (seed 3) and, with the install claims, ``top_maint_traffic_c8``
+       (seed 2) take a read-slot reservation 600 and 806 cycles after it was made, against
+       bounds of 562 and 559. Both lines now run with ``+expect_rsv_gone`` and require such a
+       drop (12 and 33 in their runs). An MSHR that completes this way and stays free still
+       holds its reservation until the idle limit (511 cycles in the memory port, 2,047 in an
+       L2 bank), and in that time another killed request of the same L1 gets no reservation.
+       No test has shown that case.
    * - Write-slot reservations
      - The memory port reserves write slots as it does read slots, but no test runs out of
        write slots, so a write reservation has never been made in simulation. Only the
@@ -258,22 +259,25 @@ Weaknesses not yet mended
        The count of 24 is asserted in every simulation (``a_mshr_wait_bound``, counted while the
        walk is not passed over), but ``P`` in cycles is checked only by ``top_maint_stream_c2``
        and ``top_maint_stream_c8`` and is not proved.
-   * - Repeated waits for an install
-     - Found by reading the RTL. A pass that finds the MSHR of its line full or serving waits
-       for its install, and the response-time bound counts that wait once (factor 2). When the
-       pass comes back, other threads can have filled a new entry on the line again, so a pass
-       can wait more than once, and nothing in the design ages such a pass.
-       ``top_bound_install_*`` and ``top_bound_retry_*`` show it: every L1 has re-waits, and one
-       request waited for up to 5 installs in a row. A claim that let the four oldest waiters
-       of an installing MSHR merge or allocate first for 32 cycles was built, but with it
-       ``top_maint_traffic_c2``, ``top_maint_traffic_l2_c2`` and ``top_maint_traffic_c8``
-       failed their check that memory is at least as new as at the start of a clean or flush
-       of everything, so it is not in the design. Why the claim led to those failures was not
-       found.
+   * - Install claims
+     - An MSHR's four oldest waiters get a 32-cycle claim on its line when it installs, which
+       bounds a request at 6 installs in a row. A holder that does not come back within the 32
+       cycles, or that comes back held behind an older request of its own thread or refused an
+       MSHR, loses its claim, and its later install waits are counted against that older
+       request or the MSHR wait rather than by the 6 installs of the bound. A CBO among the
+       holders allocates an entry that no pass merges into, so that round serves only the CBO.
+       If a claim of an earlier install of the line is still running when the next MSHR of the
+       line installs, the holders of the new claim are held off by the old one until it ends.
+       A walk pass is never a holder, so it replays on a claimed line like any other pass.
+       ``top_bound_install_*`` and ``top_bound_retry_*`` run without CBOs. The bound's factor
+       ``1 + I`` counts install waits in a row only. A holder refused an MSHR waits under the
+       MSHR order and can then find a new full MSHR on its line and wait for its install
+       again, and the bound counts neither wait on top of the 6 installs. The install monitor
+       ends its count at any other result, so no test bounds such a chain.
    * - Walk progress limit and the bound
      - The walker checker's ``a_walk_progress`` limit of 8,192 cycles lies below the response
-       bound ``B`` (13,848 cycles with eight L1s), so it checks the usual case rather than the
-       bound. A walk on an idle L1 that replays on a line for longer than 8,192 cycles but within
+       bound ``B`` (238,777 cycles with eight L1s in the bus-only build), so it checks the
+       usual case rather than the bound. A walk on an idle L1 that replays on a line for longer than 8,192 cycles but within
        ``B`` fails the assertion. No test has shown it.
    * - Another cache's dirty line after a clean
      - A line that this L1's own cbo.clean wrote to memory now ends E or S. A line that another
@@ -290,9 +294,16 @@ Weaknesses not yet mended
        lines that an L1 supplied to another L1, or that an Upgrade took, during the operation and print their count (7 to
        10 lines an operation on their seeds). With the hashed L2 index ``top_maint_traffic_l2_c8``
        (seed 2) saw such a line end older than at ``START`` before the test left moved lines
-       out. Closing it needs either a mark on lines that were dirty at ``START``, carried with
-       the data on a transfer, or a supplier that writes the line to memory as it hands it on,
-       ordered before any later write of the line.
+       out. The install claims once made ``top_maint_traffic_c2`` and
+       ``top_maint_traffic_l2_c2`` (seed 1) fail this check on a tree whose test did not yet
+       leave moved lines out. Traced with ``+trace_line``, both failing lines had moved: in the
+       two-L1 run L1 1 read line 0x4002 from the dirty copy of L1 0 and then took it by an
+       Upgrade while the walk of L1 0 waited for an MSHR, after the walk of L1 1 had passed
+       its way. In the L2 run line 0x4001 went between the L1s by ReadUniques with an owner
+       while a walk pass of L1 1 was held off by a claim. Closing it needs either a mark on
+       lines that were dirty at ``START``, carried with the data on a transfer, or a supplier
+       that writes the line to memory as it hands it on, ordered before any later write of
+       the line.
    * - Two data transactions to one line at the memory side
      - Before the last fixes, ``top_random_atomics_c2`` and ``top_maint_c2`` saw a second AXI
        write burst to a line while the first was outstanding: an L1's own WriteBack of a line
@@ -487,7 +498,8 @@ Checks not yet run
        failed: one cover point was hit nowhere and is not listed, and three tests failed under
        Verilator only. ``top_maint_c8`` and ``top_maint_traffic_c8`` took a memory-port read
        reservation 661 cycles after its kill against a bound of 538 (the wait of
-       ``top_reset_sweep_c8_s3``), and in ``top_random_atomics_c8`` a cbo.clean of core 3
+       ``top_reset_sweep_c8_s3``, mended since in the simulator but not run again under
+       Verilator), and in ``top_random_atomics_c8`` a cbo.clean of core 3
        answered ``RSP_POISON`` at cycle 44 and a cbo.inval of core 7 at cycle 164 where
        ``RSP_OKAY`` was expected. The poison answers are a new disagreement between the two
        simulators, not yet explained, and a possible data error, so they stand in the way of
@@ -495,9 +507,9 @@ Checks not yet run
    * - Eight-core reset sweeps under Verilator
      - ``top_reset_sweep_c8`` passes under Verilator from random state with seeds 2 and 3
        (``dv/coverage.sh`` on a list of the two lines), with its watchers waiting for the
-       reset's edges. The seed-3 line (``top_reset_sweep_c8_s3``) fails in the simulator on the
-       memory-side reservation wait and is a listed known failure (see "Memory-side reservation wait in the
-       reset sweep"). ``top_reset_sweep_l2_c8`` stays out with the other tests of the
+       reset's edges. The seed-3 line (``top_reset_sweep_c8_s3``) passes in the simulator since
+       reservations of requests that ended without a commit are dropped (see "Reservations of
+       requests that end without a commit"). ``top_reset_sweep_l2_c8`` stays out with the other tests of the
        eight-core L2 bench.
    * - Protocol model on two lines
      - ``make model`` checks the merged LR and SC, a third cache and fill errors on one line,
@@ -546,6 +558,16 @@ Checks not yet run
      - The waiter order's choice of the oldest waiter now leaves out waiters passed over, which
        adds a mask to the path that ``make synth`` already showed at -121 ps. It was changed
        after the last run of ``make synth`` and its timing has not been measured.
+   * - Memory-port proofs after the reservation change
+     - After reservations began to end when their requester tag asks for another line, the
+       ``tsd_mem_port`` tasks ``safety``, ``progress`` and ``reserve`` were proved and ``bmc``
+       reached its 15 cycles, each alone with ``sby``. The ``reach`` task was stopped after
+       900 s with two jobs on a loaded machine, before its verdict, and ``make formal`` was
+       not run on this tree.
+   * - Timing of the install claims
+     - The claims add an age order of the 24 waiters, a line compare per MSHR and a hold-off
+       term to the S2 allocation decision. They were put back after the last run of
+       ``make synth`` and their timing has not been measured.
    * - Deepest fabric grant bound
      - ``make formal-full`` was stopped with ``progress_three_mem`` at 27 of its 29 cycles on
        this tree. An earlier run of that task took 31 minutes on a shared machine.

@@ -113,6 +113,9 @@ package tsd_dv_pkg;
   bit watching_moves = 1'b0;
   bit moved_lines[longint unsigned];
 
+  // Line whose events are printed, from +trace_line, or -1 for none
+  longint trace_line = -1;
+
   // Stimulus kinds of the random generator
   typedef enum int unsigned {
     GenMix,
@@ -145,6 +148,8 @@ package tsd_dv_pkg;
   // L1 waits of the response-time bound, per L1
   int unsigned install_waits[MaxCores];
   int unsigned install_rewaits[MaxCores];
+  int unsigned install_claims[MaxCores];
+  int unsigned install_held_off[MaxCores];
   int unsigned install_waits_most[MaxCores];
   int unsigned bus_kills[MaxCores];
   int unsigned bus_retries_behind[MaxCores];

@@ -44,9 +44,10 @@ module tsd_tb_binds;
       .agent_i          (AgentId),
       .tp_cp_result_s2_i(tp_cp_result_s2),
       .tp_sb_result_s2_i(tp_sb_result_s2),
-      .install_valid_i  (u_mshr_file.u_install.inst_valid),
-      .install_idx_i    (u_mshr_file.u_install.inst_idx),
+      .held_off_s2_i    (u_tag_pipe.u_decide.s2_held_off),
+      .install_i        (mf_tp_install),
       .s2_mshr_idx_i    (u_tag_pipe.u_decide.s2_look.mshr_idx),
+      .claim_holder_i   (u_tag_pipe.u_decide.u_claims.holder_d),
       .bus_l1_commit_i  (bus_l1_commit_i),
       .entry_waiting_i  (u_bus_port.entry_want),
       .entry_granted_i  ({BusEntries{bus_l1_grant_i}}
@@ -55,6 +56,33 @@ module tsd_tb_binds;
       .passed_i         (u_mshr_waiters.passed_q),
       .lapse_end_i      (u_mshr_waiters.lapse_end),
       .tp_mf_alloc_s2_i (tp_mf_alloc_s2)
+  );
+
+  bind tsd_l1 tsd_line_trace_mon u_line_trace_mon (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .agent_i            (AgentId),
+      .s2_pass_i          (u_tag_pipe.u_lookup.s2_q),
+      .s2_look_i          (u_tag_pipe.u_decide.s2_look),
+      .s2_outcome_i       (u_tag_pipe.u_decide.s2_outcome),
+      .s2_wait_i          (u_tag_pipe.u_decide.s2_wait),
+      .s2_alloc_i         (u_tag_pipe.u_decide.s2_alloc),
+      .s2_merge_i         (u_tag_pipe.u_decide.s2_merge),
+      .s2_upgrade_i       (u_tag_pipe.u_decide.s2_upgrade),
+      .s2_cbo_alloc_i     (u_tag_pipe.u_decide.s2_cbo_alloc),
+      .s2_held_off_i      (u_tag_pipe.u_decide.s2_held_off),
+      .tp_state_wr_i      (u_tag_pipe.s2_state_wr),
+      .sp_state_wr_i      (sp_tp_state_wr),
+      .mf_state_wr_i      (mf_tp_state_wr),
+      .tp_wb_victim_s2_i  (tp_wb_victim_s2),
+      .l1_bus_req_i       (l1_bus_req_o),
+      .bus_l1_snoop_i     (bus_l1_snoop_i),
+      .l1_bus_sresp_i     (l1_bus_sresp_o),
+      .bus_l1_commit_i    (bus_l1_commit_i),
+      .l1_bus_beat_i      (l1_bus_beat_o),
+      .bus_l1_beat_ready_i(bus_l1_beat_ready_i),
+      .bus_l1_beat_i      (bus_l1_beat_i),
+      .l1_perf_i          (l1_perf_o)
   );
 
   bind tsd_bus_fabric tsd_fabric_mon u_fabric_mon (
