@@ -63,6 +63,7 @@ module tsd_atomics_window
   block_t      [ThreadsPerCore-1:0] block_q;
   block_t      [ThreadsPerCore-1:0] block_d;
   logic        [ThreadsPerCore-1:0] block_valid;
+  logic        [ThreadsPerCore-1:0] block_new;
   logic        [ThreadsPerCore-1:0] resv_clear;
   logic        [ThreadsPerCore-1:0] window_enable;
   logic        [ThreadsPerCore-1:0] block_enable;
@@ -206,7 +207,8 @@ module tsd_atomics_window
           block_d[u].replay = replay_here;
         end
       end
-      block_enable[u] = block_valid[u] || kill_here || (replay_here != '0);
+      block_new[u]    = kill_here || (replay_here != '0);
+      block_enable[u] = block_valid[u] || block_new[u];
     end
   end
 
@@ -233,11 +235,13 @@ module tsd_atomics_window
 
   // Check an atomic entering A1. A thread whose window left a block opens no window anywhere
   // until the block clears, so one block per thread is enough. A kill or replay in this cycle
-  // counts already, because its block is registered only at the edge.
+  // counts already, because its block is registered only at the edge. That includes one on the
+  // thread's old window, which the entry closes while the block lands on the old line.
   always_comb begin
     entry_resv_o = resv_q[entry_thread_i].valid && (resv_q[entry_thread_i].line == entry_line_i)
                 && !resv_clear[entry_thread_i];
     entry_open_ok_o = (cfg_au_i.lrsc_window != '0) && !block_valid[entry_thread_i]
+                   && !block_new[entry_thread_i]
                    && !line_hits(sp_au_kill_i, entry_line_i)
                    && !(tp_au_replay_i.valid && (tp_au_replay_i.line == entry_line_i));
     for (int unsigned u = 0; u < ThreadsPerCore; u++) begin
