@@ -546,6 +546,11 @@ compares each lock's counter with the number of acquisitions.
      - the same mix without CBOs (``+cbo=0``, their share goes to AMOs)
    * - ``top_random_atomics_errors_c2``
      - the same with 5 percent of requests on failing lines
+   * - ``top_random_atomics_errors_c2_seed107``
+     - the same on seed 107, where two LRs of one thread on different lines are both MSHR
+       targets. The second reaches A1 in the cycle the first one's window kills a snoop. It
+       must set its reservation without a window, and no block may stay on the old line
+       under a new window (atomics checker).
    * - ``top_reset_mid_atomics_c2``
      - three resets under the mix with lock loops; lock words are cleared in memory at each
        reset and the counters are not checked after one
