@@ -126,6 +126,9 @@ Failing tests
    * - ``top_reset_sweep_c8_s3``
      - The memory-side reservation wait exceeds its bound (see "Memory-side reservation wait in
        the reset sweep").
+   * - ``top_random_atomics_errors_c2_seed109``, ``top_random_atomics_errors_c2_seed111``
+     - The reference model loses the unique holder of a line at another core's CleanShared
+       (see "Unique holder after a foreign CleanShared").
 
 Cover points not hit
 --------------------
@@ -370,6 +373,17 @@ Weaknesses not yet mended
        holds 107 of 375 failed SCs (``make test``, ``top_random_amo_lrsc_c8``). The
        reference model does not count a cbo.flush or cbo.inval of the thread's own core among
        the events that must fail an SC. Only ``top_own_cbo_resv_*`` checks that rule.
+   * - Unique holder after a foreign CleanShared
+     - Core 0 cleans its M line with its own cbo.clean, which leaves it E. Core 1 then runs
+       cbo.clean on the same line without a copy. Core 0 answers shared and keeps E, as its
+       snoop pipeline does for every E or S hit of a CleanShared, and a store of core 0 then
+       turns the line M. The reference model deletes the line's unique holder at any
+       CleanShared answered shared, so it fails that store with "whose unique holder is none"
+       (seeds 109 and 111 of the random atomics mix with AXI errors, L1 0, lines 0x10185 and
+       0x4001). No other cache holds the line, so the L1 looks coherent and the model looks
+       too strict. It should keep a snooped E holder as the writer and drop only a snooped M
+       holder, which becomes O. The specification does not yet state the state of a snooped E
+       line at a CleanShared, and neither the model nor the RTL was changed.
    * - Window of an LR answered after younger requests
      - The core port accepts a thread's younger requests while its LR waits in an MSHR, and a
        window is closed by a request only at its acceptance. When the fill comes in, the LR's
