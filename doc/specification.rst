@@ -386,7 +386,10 @@ Once a window has killed a snoop or replayed a local write, no new window opens 
 for any local thread, until the killed request has committed or the replayed write has
 performed (second review, case 2). The L1 records the line and clears the block when a
 transaction of another agent to the line commits or the write performs. An LR in that time
-still sets the reservation, without a window.
+still sets the reservation, without a window. The L1 holds one such block per thread, so a
+thread whose window left a block opens no window on any line until it clears. A kill or replay
+in the cycle an LR enters A1 counts already, whether it hits the LR's line or the thread's old
+window.
 
 An SC that finds its reservation gone fails without bus traffic. An SC on a line that was
 downgraded to S or O issues an Upgrade, or joins the Upgrade another thread has issued. If the

@@ -551,6 +551,9 @@ compares each lock's counter with the number of acquisitions.
        targets. The second reaches A1 in the cycle the first one's window kills a snoop. It
        must set its reservation without a window, and no block may stay on the old line
        under a new window (atomics checker).
+   * - ``top_random_atomics_errors_c2_seed109``, ``top_random_atomics_errors_c2_seed111``
+     - the same on seeds 109 and 111, which end with a store after another core's cbo.clean of
+       a line held E. Both are known failures.
    * - ``top_reset_mid_atomics_c2``
      - three resets under the mix with lock loops; lock words are cleared in memory at each
        reset and the counters are not checked after one
