@@ -123,6 +123,9 @@ Failing tests
      - reason
    * - ``top_perf_stream_binv_l2_c8``
      - Target not met (see above).
+   * - ``top_random_atomics_errors_c2_seed109``, ``top_random_atomics_errors_c2_seed111``
+     - The reference model loses the unique holder of a line at another core's CleanShared
+       (see "Unique holder after a foreign CleanShared").
 
 Cover points not hit
 --------------------
@@ -381,6 +384,28 @@ Weaknesses not yet mended
        holds 107 of 375 failed SCs (``make test``, ``top_random_amo_lrsc_c8``). The
        reference model does not count a cbo.flush or cbo.inval of the thread's own core among
        the events that must fail an SC. Only ``top_own_cbo_resv_*`` checks that rule.
+   * - Unique holder after a foreign CleanShared
+     - Core 0 cleans its M line with its own cbo.clean, which leaves it E. Core 1 then runs
+       cbo.clean on the same line without a copy. Core 0 answers shared and keeps E, as its
+       snoop pipeline does for every E or S hit of a CleanShared, and a store of core 0 then
+       turns the line M. The reference model deletes the line's unique holder at any
+       CleanShared answered shared, so it fails that store with "whose unique holder is none"
+       (seeds 109 and 111 of the random atomics mix with AXI errors, L1 0, lines 0x10185 and
+       0x4001). No other cache holds the line, so the L1 looks coherent and the model looks
+       too strict. It should keep a snooped E holder as the writer and drop only a snooped M
+       holder, which becomes O. The specification does not yet state the state of a snooped E
+       line at a CleanShared, and neither the model nor the RTL was changed.
+   * - Window of an LR answered after younger requests
+     - The core port accepts a thread's younger requests while its LR waits in an MSHR, and a
+       window is closed by a request only at its acceptance. When the fill comes in, the LR's
+       window therefore opens after the thread's next request has already gone by, and only the
+       thread's next LR or SC to finish, or the timeout, closes it. Until then it kills snoops
+       and replays writes on its line with no SC to follow. In
+       ``top_random_atomics_errors_c2_seed107`` thread 2 of L1 0 issued an LR, a load, a second
+       LR and its SC, and the first LR's window opened 117 cycles after the load was accepted.
+       Such a window stays within the livelock bound, which allows one window per attempt, but
+       it does not meet the rule that the thread's next request closes the window. No test
+       counts these windows.
    * - rl operations behind a dropped store
      - An rl store that reports the sticky store error is shown to write
        (``top_release_after_error_*``). The same rule for an rl AMO, LR or SC is met by
