@@ -3,14 +3,14 @@ order
 reach
 
 [options]
-order: mode bmc
-order: depth 20
+order: mode prove
+order: depth 4
 reach: mode cover
 reach: depth 16
 multiclock off
 
 [engines]
-order: abc bmc3
+order: smtbmc bitwuzla
 reach: smtbmc bitwuzla
 
 [script]
@@ -21,7 +21,6 @@ prep -top tsd_l1_bus_port_formal
 tsd_pkg.sv
 tsd_l1_pkg.sv
 tsd_l1_bus_pkg.sv
-tsd_rr_arb.sv
 tsd_l1_bus_port.sv
 tsd_l1_bus_port_formal.sv
 
@@ -29,6 +28,5 @@ tsd_l1_bus_port_formal.sv
 rtl/tsd_pkg.sv
 rtl/l1/tsd_l1_pkg.sv
 rtl/l1/tsd_l1_bus_pkg.sv
-rtl/common/tsd_rr_arb.sv
 rtl/l1/tsd_l1_bus_port.sv
 formal/tsd_l1_bus_port_formal.sv

@@ -80,5 +80,11 @@ bind tsd_l1_bus_port tsd_l1_bus_port_chk u_chk (
   .rst_ni        (rst_ni),
   .entry_req_i   (entry_req),
   .bus_l1_grant_i(bus_l1_grant_i),
-  .bus_l1_snoop_i(bus_l1_snoop_i)
+  .bus_l1_snoop_i(bus_l1_snoop_i),
+  .l1_bus_req_i  (l1_bus_req_o),
+  .ahead_q_i     (ahead_q),
+  .asked_q_i     (asked_q),
+  .retry_q_i     (retry_q),
+  .cur_valid_q_i (cur_valid_q),
+  .cur_idx_q_i   (cur_idx_q)
 );

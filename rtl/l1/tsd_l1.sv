@@ -537,7 +537,9 @@ module tsd_l1
       .au_sp_protect_o   (au_sp_protect)
   );
 
-  tsd_l1_bus_port u_bus_port (
+  tsd_l1_bus_port #(
+      .AgentId(AgentId)
+  ) u_bus_port (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .mf_h4_req_i        (mf_h4_req),
@@ -545,6 +547,7 @@ module tsd_l1
       .l1_bus_req_o       (l1_bus_req_o),
       .bus_l1_grant_i     (bus_l1_grant_i),
       .bus_l1_snoop_i     (bus_l1_snoop_i),
+      .bus_l1_commit_i    (bus_l1_commit_i),
       .wb_h4_beat_i       (wb_h4_beat),
       .h4_wb_beat_ready_o (h4_wb_beat_ready),
       .l1_bus_beat_o      (l1_bus_beat_o),

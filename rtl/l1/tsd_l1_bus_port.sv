@@ -4,7 +4,9 @@ module tsd_l1_bus_port
   import tsd_pkg::*;
   import tsd_l1_pkg::*;
   import tsd_l1_bus_pkg::*;
-(
+#(
+  parameter logic [AgentW-1:0] AgentId = '0
+) (
   input  logic                                 clk_i,
   input  logic                                 rst_ni,
 
@@ -16,6 +18,8 @@ module tsd_l1_bus_port
   // Only the source tag of the broadcast is read here
   /* verilator lint_off UNUSEDSIGNAL */
   input  bus_snoop_t                           bus_l1_snoop_i,
+  // Only the source and tag of a commit, and whether it was killed, are read here
+  input  bus_commit_t                          bus_l1_commit_i,
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Response beats from the writeback buffer
@@ -40,7 +44,16 @@ module tsd_l1_bus_port
 
   entry_req_t [BusEntries-1:0] entry_req;
   logic       [BusEntries-1:0] entry_want;
+  logic       [BusEntries-1:0] entry_taken;
+  logic       [BusEntries-1:0] entry_new;
   logic       [BusEntries-1:0] entry_pick;
+  logic       [BusEntries-1:0] own_commit;
+  logic       [BusEntries-1:0] asked_q;
+  logic       [BusEntries-1:0] retry_q;
+  logic       [BusEntries-1:0] retry_d;
+  logic       [BusEntries-1:0][BusEntries-1:0] ahead_q;
+  logic       [BusEntries-1:0][BusEntries-1:0] ahead_d;
+  logic                        age_en;
   logic       [EntryW-1:0]     pick_idx;
   logic       [EntryW-1:0]     next_idx;
   logic                        next_valid;
@@ -63,12 +76,75 @@ module tsd_l1_bus_port
   // Mask the entry granted in this cycle, whose request drops only in the next
   always_comb begin
     for (int e = 0; e < BusEntries; e++) begin
-      entry_want[e] = entry_req[e].valid &&
-                      !(bus_l1_grant_i && (bus_l1_snoop_i.src_tag == SrcTagW'(e)));
+      entry_taken[e] = entry_req[e].valid && bus_l1_grant_i &&
+                       (bus_l1_snoop_i.src_tag == SrcTagW'(e));
+      entry_want[e]  = entry_req[e].valid && !entry_taken[e];
+      own_commit[e]  = bus_l1_commit_i.valid && (bus_l1_commit_i.src == AgentId) &&
+                       (bus_l1_commit_i.src_tag == SrcTagW'(e));
     end
   end
 
-  // Keep the presented entry until its grant, else pick round robin
+  // Tell a new request from the retry of a killed one. A request given up before its grant
+  // counts as new when it asks again, so it cannot come back ahead of the entries that waited.
+  always_comb begin
+    for (int e = 0; e < BusEntries; e++) begin
+      entry_new[e] = entry_req[e].valid && !asked_q[e] && !retry_q[e];
+      if (entry_taken[e]) begin
+        retry_d[e] = 1'b1;
+      end else if (entry_req[e].valid || (own_commit[e] && !bus_l1_commit_i.killed)) begin
+        retry_d[e] = 1'b0;
+      end else begin
+        retry_d[e] = retry_q[e];
+      end
+    end
+  end
+
+  // Send a new request behind every other entry, and the granted entry behind those too. A
+  // request that starts in the grant cycle already waits, so it must stay ahead of the granted
+  // entry's retry. New requests of one cycle keep their order among themselves.
+  assign age_en = (entry_taken | entry_new) != '0;
+
+  always_comb begin
+    for (int a = 0; a < BusEntries; a++) begin
+      for (int b = 0; b < BusEntries; b++) begin
+        if (a == b) begin
+          ahead_d[a][b] = 1'b0;
+        end else if (entry_taken[a] || entry_taken[b]) begin
+          ahead_d[a][b] = entry_taken[b];
+        end else if (entry_new[a] != entry_new[b]) begin
+          ahead_d[a][b] = entry_new[b];
+        end else begin
+          ahead_d[a][b] = ahead_q[a][b];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int a = 0; a < BusEntries; a++) begin
+        for (int b = 0; b < BusEntries; b++) begin
+          ahead_q[a][b] <= (a < b);
+        end
+      end
+    end else if (age_en) begin
+      ahead_q <= ahead_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      asked_q <= '0;
+      retry_q <= '0;
+    end else begin
+      for (int e = 0; e < BusEntries; e++) begin
+        asked_q[e] <= entry_req[e].valid;
+        retry_q[e] <= retry_d[e];
+      end
+    end
+  end
+
+  // Keep the presented entry until its grant
   always_comb begin
     keep = 1'b0;
     for (int e = 0; e < BusEntries; e++) begin
@@ -78,16 +154,18 @@ module tsd_l1_bus_port
     end
   end
 
-  tsd_rr_arb #(
-    .N(BusEntries)
-  ) u_req_arb (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .req_i   (entry_want),
-    .prio_i  ('0),
-    .gnt_o   (entry_pick),
-    .accept_i(!keep)
-  );
+  // Else pick the entry that no other asking entry is ahead of. The order is taken with this
+  // cycle's new requests already behind, so a new request never passes one that waits.
+  always_comb begin
+    for (int e = 0; e < BusEntries; e++) begin
+      entry_pick[e] = entry_want[e];
+      for (int o = 0; o < BusEntries; o++) begin
+        if (entry_want[o] && ahead_d[o][e]) begin
+          entry_pick[e] = 1'b0;
+        end
+      end
+    end
+  end
 
   always_comb begin
     pick_idx = '0;
@@ -99,7 +177,7 @@ module tsd_l1_bus_port
   end
 
   assign next_idx   = keep ? cur_idx_q : pick_idx;
-  assign next_valid = keep || (entry_want != '0);
+  assign next_valid = keep || (entry_pick != '0);
 
   always_comb begin
     req_d         = '0;

@@ -206,7 +206,9 @@ module tb_coh;
     .da_h4_side_rsp_i       (side_rsp)
   );
 
-  tsd_l1_bus_port u_bus_port (
+  tsd_l1_bus_port #(
+    .AgentId(Self)
+  ) u_bus_port (
     .clk_i              (clk),
     .rst_ni             (rst_n),
     .mf_h4_req_i        (mf_req),
@@ -214,6 +216,7 @@ module tb_coh;
     .l1_bus_req_o       (bus_req),
     .bus_l1_grant_i     (bus_grant),
     .bus_l1_snoop_i     (bus_snoop),
+    .bus_l1_commit_i    (bus_commit),
     .wb_h4_beat_i       (wb_beat),
     .h4_wb_beat_ready_o (wb_beat_ready),
     .l1_bus_beat_o      (beat_out),
