@@ -319,15 +319,28 @@ L1 bus requests
 
 The bus port of an L1 presents one request at a time, from its 8 MSHRs and 4 victim entries
 (``src_tag`` 0 to 7 and 8 to 11), and holds it until its grant. In the grant cycle it picks the
-next entry that asks, round robin from the one last picked, and presents it in the next cycle.
-A killed entry asks again in the cycle after its commit and takes its turn like any other.
-Every other entry of the L1 is therefore granted at most once while an entry asks, so a
-waiting request or retry is presented within 11 grants of its own L1. The checker
-``tsd_l1_bus_port_chk`` asserts this in every simulation (``a_served_once``), and ``make
-formal`` checks it on the port to 20 cycles (``tsd_l1_bus_port``, ``order``). The count
-assumes that a presented request asks until its grant. An MSHR that answers shared to another
-ReadShared gives up its request, and if it then takes the grant of the request it gave up, it
-can be granted once more in its turn (see the known issues).
+asking entry that no other asking entry is ahead of in a registered age order, and presents
+it in the next cycle. The order changes in two cases:
+
+* A request that starts (an entry asks and was not killed since its last grant) goes behind
+  every other entry, in the cycle it starts, so it is never picked ahead of an entry that
+  already waits.
+* The entry granted goes behind every other entry, also behind a request that starts in the
+  same cycle.
+
+A killed entry asks again in the cycle after its commit without moving, so its retry keeps its
+place: it stays ahead of every request that started or was granted after its grant. Killed
+requests are therefore presented in the order of their grants. An entry that gives up its
+presented request before the grant (an MSHR that answers shared to another ReadShared) is
+not killed, so when it asks again it starts anew and goes behind. If the fabric grants the
+request it gave up, that grant is the entry's one grant ahead of any entry that waits.
+
+While an entry asks, every other entry of the L1 is therefore granted at most once, the
+grant of a given-up request included, so a waiting request or retry is presented within 11
+grants of its own L1. The checker ``tsd_l1_bus_port_chk`` asserts this in every simulation
+(``a_served_once``), with the age order and the invariants the count rests on. ``make
+formal`` proves the count on the port by k-induction (``tsd_l1_bus_port``, ``order``), with
+requests that may drop before their grant.
 
 Atomics unit
 ------------
@@ -1240,10 +1253,12 @@ request that needs the bus:
      - 20
      - 5 sources round robin, plus replays on a busy set (one round of 8 plus allocation)
    * - presentation behind other entries of the own L1
-     - A = 11 * G = 462
+     - A = 11 * (G + 1)
      - the bus port grants each of the other 11 MSHRs and victim entries of the L1 at most once
-       while a request or retry waits (see "L1 bus requests"), each within the held bound of
-       the fabric plus the cycle to present it, which is G
+       while a request or retry waits, the grant of a request its entry gave up included,
+       because a granted entry goes behind the waiting one and a killed entry keeps that place
+       (see "L1 bus requests"). Each grant comes within the held bound G of the fabric, and
+       the next entry is presented one cycle later.
    * - grant after the request or after a kill
      - G
      - the larger of the held and retry bounds of the bus fabric, with ``M`` memory-side grants

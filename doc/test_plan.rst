@@ -1310,13 +1310,15 @@ requester, chosen freely at reset, holds its request until the grant and lets ev
 agent request, answer and kill freely. It checks only the bound, and leaves the other
 assertions to the safety task, so that it reaches a useful depth. The memory port runs with at
 most eight transactions in flight. The L1 bus port runs at its full size of 8 MSHRs and 4
-victim entries. Its requests rise and fall freely, except that the presented request keeps
-asking until its grant, and a grant takes the request presented two cycles before, at most
-once every three cycles, as the fabric grants. One entry, chosen freely at reset, is watched
-while it asks. An entry that gives up a presented request, as an MSHR does when it answers
-shared to another ReadShared, and then takes the grant of that request, can be granted a
-second time while another entry waits. The property does not hold then (an 8-step trace
-shows it), and the simulation checker has not seen it. Reset is applied in the
+victim entries. Its requests rise and fall freely, also a presented request before its grant,
+and a grant takes the request presented two cycles before, at most once every three cycles,
+as the fabric grants. Commits are free. One entry, chosen freely at reset, is watched while
+it asks. The proof needs the invariants that an entry granted while the watched entry asks
+stays behind it and off the port, or has not asked since, and that a granted entry stays off
+the port until it asks again. They are asserted with the property, and the ones on the
+port's own registers are also concurrent assertions of ``tsd_l1_bus_port_chk``
+(``a_served_behind``, ``a_waiter_asked``, ``a_retry_off_port``, ``a_present_current``). The
+ones on the harness's two-cycle grant delay exist only in the harness. Reset is applied in the
 first cycle only. Every property
 also exists as a concurrent assertion in the design's bound checker, which runs in every
 simulation (the grant bounds as ``a_held_bound`` and ``a_retry_bound``, and the one-line
@@ -1418,11 +1420,11 @@ alone.
      - memory port
      - ``reach``
      - reached within 18 cycles
-   * - no other entry of the L1 granted twice while an entry asks, with every presented request
-       held until its grant
+   * - no other entry of the L1 granted twice while an entry asks, the grant of a request its
+       entry gave up included
      - L1 bus port
      - ``order``
-     - bounded, 20 cycles
+     - proved (k-induction, depth 4) in 51 s
    * - reach a second grant of the L1 while an entry waits
      - L1 bus port
      - ``reach``

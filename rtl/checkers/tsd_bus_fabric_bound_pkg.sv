@@ -16,9 +16,10 @@ package tsd_bus_fabric_bound_pkg;
   localparam int unsigned InstallCycles = 36;
   localparam int unsigned CoreSideCycles = 82;
 
-  // L1 side of the walk. The bus port serves every other entry of its L1 at most once ahead of
-  // a waiting one, and the registered WriteBack completion holds the line one cycle longer in
-  // every kill round.
+  // L1 side of the walk. The bus port grants every other entry of its L1 at most once while an
+  // entry waits, because a granted entry goes behind it and keeps that place when killed. The
+  // grant of a request that its entry gave up is one of these. The registered WriteBack
+  // completion holds the line one cycle longer in every kill round.
   localparam int unsigned L1EntriesAhead = tsd_pkg::Mshrs + tsd_pkg::WbVictims - 1;
   localparam int unsigned WbCompleteCycles = 1;
 
@@ -90,7 +91,8 @@ package tsd_bus_fabric_bound_pkg;
     return max_of(held_wait(num_cores, grants, stall), retry_wait(num_cores, grants, stall));
   endfunction
 
-  // Presentation of an L1 request or retry behind the entries its bus port serves first
+  // Presentation of an L1 request or retry behind the entries its bus port serves first: each
+  // within a held grant wait, and the next one presented a cycle after the grant
   function automatic int unsigned l1_order_wait(input int unsigned num_cores, input bit l2_build);
     return L1EntriesAhead * (grant_wait_build(num_cores, l2_build) + 1);
   endfunction
