@@ -38,6 +38,28 @@ module tsd_tb_binds;
       .s2_hit_i        (u_tag_pipe.u_lookup.s2_look_q.hit)
   );
 
+  bind tsd_l1 tsd_walk_trace u_walk_trace (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .agent_i             (AgentId),
+      .result_valid_i      (u_tag_pipe.u_decide.tp_mt_result_valid_o),
+      .result_replay_i     (u_tag_pipe.u_decide.tp_mt_result_replay_o),
+      .result_pos_i        (u_tag_pipe.u_decide.tp_mt_result_pos_o),
+      .s2_pass_i           (u_tag_pipe.u_decide.s2_pass_i),
+      .s2_look_i           (u_tag_pipe.u_decide.s2_look),
+      .s2_wait_i           (u_tag_pipe.u_decide.s2_wait),
+      .s2_window_line_i    (u_tag_pipe.u_decide.s2_window_line),
+      .s2_replayed_intent_i(u_tag_pipe.u_decide.s2_replayed_intent_q),
+      .s2_changed_i        (u_tag_pipe.u_decide.s2_look.changed
+                            || u_tag_pipe.u_decide.s2_changed_now),
+      .s1_pass_i           (u_tag_pipe.u_lookup.s1_pass),
+      .s1_held_i           (u_tag_pipe.u_lookup.s1_held),
+      .s1_protected_i      (u_tag_pipe.u_lookup.s1_protected),
+      .s1_cbo_tag_i        (u_tag_pipe.u_lookup.s1_cbo_tag),
+      .s2_cbo_i            (u_tag_pipe.u_lookup.s2_cbo),
+      .cbo_line_i          (u_mshr_file.mf_tp_cbo_line_o)
+  );
+
   bind tsd_l1 tsd_bound_mon u_bound_mon (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),

@@ -12,6 +12,7 @@ dv/model/tsd_ref_model.sv
 dv/tb/tsd_l1_perf_mon.sv
 dv/tb/tsd_fabric_mon.sv
 dv/tb/tsd_walk_mon.sv
+dv/tb/tsd_walk_trace.sv
 dv/tb/tsd_bound_mon.sv
 dv/tb/tsd_merge_mon.sv
 dv/tb/tsd_wait_mon.sv
