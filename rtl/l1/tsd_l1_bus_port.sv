@@ -53,6 +53,7 @@ module tsd_l1_bus_port
   logic       [BusEntries-1:0] retry_d;
   logic       [BusEntries-1:0][BusEntries-1:0] ahead_q;
   logic       [BusEntries-1:0][BusEntries-1:0] ahead_d;
+  logic       [BusEntries-1:0][BusEntries-1:0] ahead_pick;
   logic                        age_en;
   logic       [EntryW-1:0]     pick_idx;
   logic       [EntryW-1:0]     next_idx;
@@ -155,12 +156,21 @@ module tsd_l1_bus_port
   end
 
   // Else pick the entry that no other asking entry is ahead of. The order is taken with this
-  // cycle's new requests already behind, so a new request never passes one that waits.
+  // cycle's new requests already behind, so a new request never passes one that waits. The
+  // granted entry does not ask, so its move is left out of this path.
+  always_comb begin
+    for (int a = 0; a < BusEntries; a++) begin
+      for (int b = 0; b < BusEntries; b++) begin
+        ahead_pick[a][b] = (entry_new[a] != entry_new[b]) ? entry_new[b] : ahead_q[a][b];
+      end
+    end
+  end
+
   always_comb begin
     for (int e = 0; e < BusEntries; e++) begin
       entry_pick[e] = entry_want[e];
       for (int o = 0; o < BusEntries; o++) begin
-        if (entry_want[o] && ahead_d[o][e]) begin
+        if (entry_want[o] && ahead_pick[o][e]) begin
           entry_pick[e] = 1'b0;
         end
       end
