@@ -195,8 +195,9 @@ Weaknesses not yet mended
        agents hold their beats on purpose, runs out of IDs.
    * - Memory-side kills within one L1
      - The memory-side term ``K`` counts the reservations of the other MSHRs of a request's own
-       L1 once each, which holds only if the L1 presents its killed requests oldest first (see
-       "Retry order inside an L1"). A reservation whose requester is not broadcast for 511 cycles
+       L1 once each, which holds only if the L1 presents its killed requests oldest first. The
+       bus port presents them in the order of their grants, and it is not shown that this
+       gives the count. A reservation whose requester is not broadcast for 511 cycles
        (memory port) or 2,047 cycles (L2 bank) is dropped, and the request then starts again from its next kill. Neither case
        was seen: every reservation of ``top_mem_wait_c8`` and ``top_mem_wait_l2_c8`` was taken.
    * - Memory-side reservations in the L2 build
@@ -228,26 +229,22 @@ Weaknesses not yet mended
    * - Memory-side grants in the L2 build
      - The grant wait of the L2 build counts one BackInvalidate grant for each of the 32 L2
        MSHRs (``M = 32``), by a reading of the MSHR turnover, not by a proof or a check.
-   * - Retry order inside an L1
-     - The bus port still picks its next entry round robin, so a killed MSHR can wait for one
-       grant of each of the other 11 entries of its L1. The bound counts this (``A`` in the
-       specification's response-time bound), ``a_served_once`` checks it in every simulation and
-       ``make formal`` checks it on the port to 20 cycles, with every presented request held
-       until its grant. An entry that gives up its presented request (an MSHR that answers
-       shared to another ReadShared) and then takes the fabric's grant of it is picked again in
-       its turn, so it can be granted twice while another entry waits. The formal task finds
-       this when the request may drop, and no simulation has shown it. An oldest-first port (an age matrix in which a
-       killed entry keeps its place and a granted entry goes behind the ones that waited) was
-       built, passed the ``top_bound_*`` tests and was proved by k-induction with three MSHRs
-       and one victim entry, but it is not in the design, because with it
-       ``top_maint_traffic_l2_c8`` hung (see "Walk replay on a held line").
    * - Walk replay on a held line
-     - With the oldest-first bus port, ``top_maint_traffic_l2_c8`` (seed 2) hung in a clean of
-       everything: from cycle 56,000 on, the walk of L1 0 replayed on line 0x402008 (state O,
-       no MSHR, no traffic) with ``WAIT_LINE`` because the lookup found the way held, and three
-       walk passes went round every three cycles without progress until the 50,000-cycle limit.
-       The design with the round-robin port passes the test, so the walk or the lookup can
-       reach a replay that never ends under other timing. Its cause was not found.
+     - With an earlier oldest-first bus port, which was not kept, ``top_maint_traffic_l2_c8``
+       (seed 2) hung in a clean of everything: from cycle 56,000 on, the walk of L1 0 replayed
+       on line 0x402008 (state O, no MSHR, no traffic) with ``WAIT_LINE`` because the lookup
+       found the way held, and three walk passes went round every three cycles until the
+       50,000-cycle limit. The oldest-first port now in the design passes that test with seeds
+       2 to 7, and so do two variants of it run on a copy of the tree (a granted entry moved
+       back only at a commit that is not killed, seeds 2 and 3, and a new request not moved,
+       seed 2). In
+       none of these runs did a walk replay on one position 300 times in a row. By a reading of
+       the lookup, a walk pass with no core traffic is held only by a forward-progress window
+       on its way, by a CBO MSHR of its line, or by a CBO pass of its line in S2, and the last
+       needs two walk passes in a row that both hit the line in their own ways, which one valid
+       copy of the line does not allow. The cause was not found. The testbench prints the walk
+       of one L1 with ``+walk_trace=N`` (from ``+walk_trace_from=CYCLE``), and every replay
+       streak with its hold terms with ``+walk_streak``.
    * - MSHR waiter order and the walk bound
      - A freed MSHR goes to the oldest waiter that has not been passed over
        (``tsd_mshr_waiters``). A waiter that does not come back within 64 cycles while an MSHR
