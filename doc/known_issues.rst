@@ -235,7 +235,7 @@ Weaknesses not yet mended
        on line 0x402008 (state O, no MSHR, no traffic) with ``WAIT_LINE`` because the lookup
        found the way held, and three walk passes went round every three cycles until the
        50,000-cycle limit. The oldest-first port now in the design passes that test with seeds
-       2 to 7, and so do two variants of it run on a copy of the tree (a granted entry moved
+       2 to 9, and so do two variants of it run on a copy of the tree (a granted entry moved
        back only at a commit that is not killed, seeds 2 and 3, and a new request not moved,
        seed 2). In
        none of these runs did a walk replay on one position 300 times in a row. By a reading of
