@@ -518,7 +518,19 @@ more slots are free than are held, and the requester takes any free slot when it
 The reservation ends when the requester's transaction commits unkilled, or when the requester
 has not been broadcast for 511 cycles, which is longer than the retry bound ``5 + G`` of
 eight L1s. A transaction killed by another agent keeps its
-reservation. The hold starts late so that most killed requests find a slot on their own,
+reservation. The reservation also ends as soon as the bus shows that its request was served
+without a slot:
+
+* the L1 broadcasts a request with the same requester tag on another line, or one on the same
+  line with another tag, because an L1 has one request per line and a tag names one entry;
+* another agent's ReadShared of the line commits unkilled with shared, and the reserved request
+  was last broadcast as a ReadShared, because such a request snarfs that read;
+* another agent's command other than a ReadShared commits unkilled on the line, and the
+  reserved request is a WriteBack, because the victim then gives its line up.
+
+Without these ends a snarfed read kept its L1's reservation for up to 511 cycles, so no other
+request of that L1 could reserve, and a later miss of the same entry to the same line took
+over the old reservation. The hold starts late so that most killed requests find a slot on their own,
 because a slot kept idle for each kill from 32 cycles on took ``top_perf_stream_c8`` to 81.9
 percent busy, below its target.
 
@@ -746,7 +758,9 @@ as the memory port does for its slots, with a hold that starts 224 cycles after 
 held reservation is counted as one more reserved MSHR for every other transaction and for the
 maintenance walk, and its own requester needs only a free MSHR. The reservation ends at the
 requester's unkilled commit, with an MSHR or on a hit, or after 2,047 cycles without its
-requester, which is longer than the retry bound ``5 + G`` of eight L1s in the L2 build.
+requester, which is longer than the retry bound ``5 + G`` of eight L1s in the L2 build. It
+also ends in the three cases of the memory port's reservation that show the request served
+without it (see "Memory side").
 
 MSHRs and eviction
 ~~~~~~~~~~~~~~~~~~
@@ -1221,7 +1235,7 @@ data or response beat:
    F = (N + M) * (H + 1)             cycles without a free transaction ID in one grant wait
    H = 9 + 2 * N                     ID hold of a WriteBack or BackInvalidate
    D = L + 36                        data and install
-   K = 8 * R                         memory-side kills
+   K = 8 * R + 7 * N * (G + A + 5 + D + 1)        memory-side kills
    R = 96 + 1 + (L + 26) + 5 + G             bus-only build, one slot reservation
    R = 224 + 1 + (G + 2 * L + 60) + 5 + G    L2 build, one MSHR reservation
    M = 0 (bus-only build) or 32 (L2 build)
@@ -1263,7 +1277,7 @@ request that needs the bus:
      - aging: once killed, only requesters aged before it win first, each at most once, and
        each holds the line for at most one round
    * - kills for want of a memory-port slot or an L2 MSHR
-     - K = 8 R
+     - K
      - see below
    * - registered WriteBack completion
      - 1 per round
@@ -1314,6 +1328,15 @@ that the other L1s take at most 7 of the MSHRs that free in one turnover. ``K`` 
 reservations, the MSHRs of one L1, and assumes that the L1 presents its killed requests
 oldest first. The known issues list both assumptions.
 
+A reserved request that has found its slot can still be killed at its commit by other agents,
+like any request, and it keeps its reservation through those kills. Its L1 cannot reserve
+again until then, so each of the other 7 reservations in ``K`` also carries the ``N`` kill
+rounds of its own request, each as long as a round of the walk. The waiting request's own
+kill rounds are already among the ``N + 1`` rounds of ``B``. The testbench checks every
+reservation from its kill to its take against ``R`` plus these ``N`` rounds and the 5 cycles
+to the commit. A reservation that ends because its request was served without a slot (see
+"Memory side") is counted but has no wait to check.
+
 Transaction IDs. The 64 IDs cover the 64 MSHRs of eight L1s, but WriteBacks and
 BackInvalidates take IDs as well. When no ID is free while an MSHR request waits, at least one
 ID belongs to a WriteBack or a BackInvalidate, which frees it at its commit or after its two
@@ -1343,23 +1366,25 @@ turnover is longer than a grant wait.
      - 208
      - 2,761
      - 578
-     - 4,624
-     - 68,222
+     - 186,792
+     - 432,558
    * - L2, 200
      - 1,242
      - 1,040
      - 13,673
      - 3,174
-     - 25,392
-     - 324,030
+     - 874,184
+     - 2,021,614
 
-With two L1s and ``L = 200``, ``G = 40`` and ``R = 368`` give ``B = 10,706`` in the bus-only
-build, and ``G = 648`` and ``R = 1,986`` give ``B = 80,370`` in the L2 build. When you run the
+With two L1s and ``L = 200``, ``G = 40`` and ``R = 368`` give ``B = 31,230`` in the bus-only
+build, and ``G = 648`` and ``R = 1,986`` give ``B = 305,182`` in the L2 build. Most of ``K``
+is the kill rounds of the other reservations of the own L1, which the own-L1 term ``A``
+makes long. When you run the
 testbench with another AXI latency, use the formula with its ``L``.
 The function ``response_bound`` of ``tsd_bus_fabric_bound_pkg`` computes ``B`` from ``N``,
 ``L``, ``W`` and the build, with each term above as a named function (``grant_wait_build``,
-``id_wait``, ``l1_order_wait``, ``mem_rsv_wait``, ``l2_rsv_wait``, ``mem_kill_wait``, and
-``WbCompleteCycles``). A load hit responds in
+``id_wait``, ``l1_order_wait``, ``mem_rsv_wait``, ``l2_rsv_wait``, ``kill_round``,
+``rsv_kill_rounds``, ``mem_kill_wait``, and ``WbCompleteCycles``). A load hit responds in
 exactly 3 cycles when its thread queue is empty, and a store that needs no older response is
 acknowledged within the 14-cycle response bound.
 
@@ -1367,9 +1392,12 @@ The stream tests of the L2 build stay well inside the bound. ``make test-one
 TEST=top_perf_stream_l2_c8`` (seed 1, ``L = 70``) measures a longest load of 688 cycles
 against the bound of that run's ``L`` (71,398 before the own-L1 term ``A`` was added), and
 ``top_perf_stream_binv_l2_c8`` 1,260 cycles against 71,448. The
-memory-side wait tests run against a 300-cycle memory:
+memory-side wait tests run the read tests against a 300-cycle memory, and the write test
+against reads of 1,200 cycles and write responses 300 cycles after the data, so that the
+memory port's write slots run out while every L1 cleans its own dirty lines. ``B`` is computed
+with the kill rounds in ``K``:
 
-.. list-table:: Memory-side waits against a 300-cycle memory (``make test-one``, seed 1)
+.. list-table:: Memory-side waits (``make test-one``, seed 1)
    :header-rows: 1
    :widths: 24 12 14 14 12 12 12
 
@@ -1378,7 +1406,7 @@ memory-side wait tests run against a 300-cycle memory:
      - reservations taken
      - longest reservation
      - ``R``
-     - longest load
+     - longest response
      - ``B``
    * - ``top_mem_wait_c8``
      - 333
@@ -1386,14 +1414,21 @@ memory-side wait tests run against a 300-cycle memory:
      - 375
      - 711
      - 2,487
-     - 23,028
+     - 451,976
    * - ``top_mem_wait_l2_c8``
-     - 314
-     - 617
-     - 506
-     - 3,402
-     - 2,323
-     - 83,598
+     - 333
+     - 660
+     - 498
+     - 3,440
+     - 1,641
+     - 2,043,160
+   * - ``top_mem_wait_write_c8``
+     - 1,270
+     - 73 (write slots)
+     - 248
+     - 1,648
+     - 2,596
+     - 588,778
 
 Latency and throughput
 ----------------------

@@ -630,14 +630,18 @@ Targets
        ``tsd_bus_fabric_bound_pkg::response_bound`` from the number of L1s, the slowest AXI
        answer of the run, the window length and the build
    * - memory-side kills and their reservations
-     - ``top_mem_wait_c8``, ``top_mem_wait_l2_c8``, ``mem_port_s1``, ``mem_port_s7``
+     - ``top_mem_wait_c8``, ``top_mem_wait_l2_c8``, ``top_mem_wait_write_c8``, ``mem_port_s1``,
+       ``mem_port_s7``
      - Every thread streams read misses against a 300-cycle memory, so the read slots or the
        L2 MSHRs run out. The test prints the kills for want of a slot, the kills that keep a
-       slot for a held reservation, the reservations made and taken, and the longest wait of
-       each. It requires at least one of each, and the monitor fails a reservation that takes
-       longer than ``R`` plus the commit. The memory port's unit test retries every killed read
-       in its ``slot_reservation`` phase and requires the same, with ``R`` for its own retry
-       gap.
+       slot for a held reservation, the reservations made, taken and ended because their
+       request was served without a slot, and the longest wait of each. It requires at least
+       one kill, hold and take, and the monitor fails a reservation that takes longer than
+       ``R`` plus the ``N`` kill rounds of its request and the commit. The write test stores
+       to 8 private lines in every thread and then cleans all 256 at once while write
+       responses take 300 cycles, and requires the same of the write slots. The memory port's
+       unit test retries every killed read in its ``slot_reservation`` phase and requires the
+       same, with ``R`` for its own retry gap.
    * - waits for a transaction ID
      - ``fabric`` (``exhaust`` phase), every top-level test
      - The fabric test holds every beat until all 64 IDs are busy and requires a request to

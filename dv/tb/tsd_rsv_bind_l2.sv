@@ -9,9 +9,10 @@ bind tsd_l2_lookup tsd_rsv_mon #(
     .hold_kill_i(mshr_want_two && mshr_avail_two),
     .set_i      (rsv_set_two),
     .set_agent_i(info_two.src),
-    .done_i     (rsv_done_four),
+    .done_i     (u_rsv.done != '0),
     .done_agent_i(stage_four_q.info.src),
-    .expire_i   (4'($countones(rsv_expire)))
+    .expire_i   (4'($countones(rsv_expire))),
+    .gone_i     (rsv_gone)
 );
 
 bind tsd_bus_fabric tsd_id_mon #(

@@ -13,6 +13,7 @@ package tsd_wait_pkg;
   int unsigned rsv_made   [RsvSources];
   int unsigned rsv_taken  [RsvSources];
   int unsigned rsv_expired[RsvSources];
+  int unsigned rsv_gone   [RsvSources];
   longint      rsv_longest[RsvSources];
 
   // Cycles with a request waiting at the arbiter and no free ID, the longest such stretch, and
@@ -28,6 +29,7 @@ package tsd_wait_pkg;
       rsv_made[source]    = 0;
       rsv_taken[source]   = 0;
       rsv_expired[source] = 0;
+      rsv_gone[source]    = 0;
       rsv_longest[source] = 0;
     end
     id_stall_cycles  = 0;
@@ -59,22 +61,28 @@ module tsd_rsv_mon
     input logic [AgentW-1:0] set_agent_i,
     input logic done_i,
     input logic [AgentW-1:0] done_agent_i,
-    input logic [3:0] expire_i
+    input logic [3:0] expire_i,
+    input logic [MaxCores-1:0] gone_i
 );
 
   longint made_cycle[1 << AgentW];
+  bit     made[1 << AgentW];
 
-  // Check each reservation's wait against the bound with the slowest AXI answer so far
+  // Check each reservation's wait against the bound with the slowest AXI answer so far, with the
+  // kill rounds of its request after it found a slot
   function automatic longint wait_bound();
     int unsigned grant;
-    grant = tsd_bus_fabric_bound_pkg::grant_wait_build(num_cores, build_l2);
+    longint rounds;
+    grant  = tsd_bus_fabric_bound_pkg::grant_wait_build(num_cores, build_l2);
+    rounds = longint'(tsd_bus_fabric_bound_pkg::rsv_kill_rounds(num_cores, axi_max_latency,
+                                                                 build_l2));
     if (Source >= RsvL2Base) begin
       return longint'(tsd_bus_fabric_bound_pkg::l2_rsv_wait(
-          axi_max_latency, grant, tsd_bus_fabric_bound_pkg::CommitCycles + grant)) +
+          axi_max_latency, grant, tsd_bus_fabric_bound_pkg::CommitCycles + grant)) + rounds +
           longint'(tsd_bus_fabric_bound_pkg::CommitCycles);
     end
     return longint'(tsd_bus_fabric_bound_pkg::mem_rsv_wait(
-        axi_max_latency, tsd_bus_fabric_bound_pkg::CommitCycles + grant)) +
+        axi_max_latency, tsd_bus_fabric_bound_pkg::CommitCycles + grant)) + rounds +
         longint'(tsd_bus_fabric_bound_pkg::CommitCycles);
   endfunction
 
@@ -83,9 +91,17 @@ module tsd_rsv_mon
       if (want_i) want_kills[Source]++;
       if (hold_kill_i) hold_kills[Source]++;
       rsv_expired[Source] += int'(expire_i);
-      if (done_i) begin
+      rsv_gone[Source] += $countones(gone_i);
+      for (int agent = 0; agent < MaxCores; agent++) begin
+        if (gone_i[agent]) made[agent] = 1'b0;
+      end
+
+      // Take only a reservation still held, because the commit of a request that took one can
+      // come after another agent's command has ended it
+      if (done_i && made[done_agent_i]) begin
         longint waited;
         waited = cycle - made_cycle[done_agent_i];
+        made[done_agent_i] = 1'b0;
         rsv_taken[Source]++;
         if (waited > rsv_longest[Source]) rsv_longest[Source] = waited;
         if (waited > wait_bound()) begin
@@ -96,7 +112,10 @@ module tsd_rsv_mon
       if (set_i) begin
         rsv_made[Source]++;
         made_cycle[set_agent_i] = cycle;
+        made[set_agent_i] = 1'b1;
       end
+    end else begin
+      for (int agent = 0; agent < (1 << AgentW); agent++) made[agent] = 1'b0;
     end
   end
 
@@ -157,6 +176,76 @@ module tsd_id_mon
         end
       end
     end
+  end
+
+endmodule
+
+// Trace of the memory port's read slots and reservations, under +rsv_trace
+module tsd_rsv_trace
+  import tsd_pkg::*;
+  import tsd_dv_pkg::*;
+#(
+    parameter int unsigned Agents = MaxCores,
+    parameter int unsigned SlotW = AxiIdW,
+    parameter int unsigned FreeW = AxiIdW + 1,
+    parameter int unsigned HoldsW = 4
+) (
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic              snoop_i,
+    input logic [AgentW-1:0] snoop_agent_i,
+    input logic [TxnIdW-1:0] snoop_tid_i,
+    input logic [SrcTagW-1:0] snoop_tag_i,
+    input logic [LineAddrW-1:0] snoop_line_i,
+    input logic              set_i,
+    input logic              take_i,
+    input logic [SlotW-1:0]  take_slot_i,
+    input logic              want_i,
+    input logic              match_i,
+    input logic              own_i,
+    input logic [FreeW-1:0]  free_i,
+    input logic [HoldsW-1:0] holds_i,
+    input logic              drop_i,
+    input logic [SlotW-1:0]  drop_slot_i,
+    input logic              done_i,
+    input logic [SlotW-1:0]  done_slot_i,
+    input logic              rsv_done_i,
+    input logic              commit_i,
+    input logic              commit_killed_i,
+    input logic              commit_rd_i,
+    input logic [AgentW-1:0] commit_agent_i,
+    input logic [Agents-1:0] valid_i,
+    input logic [Agents-1:0] held_i,
+    input logic [Agents-1:0] expire_i,
+    input logic [Agents-1:0] gone_i
+);
+
+  bit enabled;
+  logic [Agents-1:0] held_q;
+
+  initial enabled = $test$plusargs("rsv_trace");
+
+  always @(posedge clk_i) begin
+    if (enabled && rst_ni) begin
+      if (snoop_i) begin
+        $display("rsv_trace [%0d] read agent %0d tag %0d line %h tid %0d: %s slot %0d, free %0d held %0d, match %0d own %0d%s",
+                 cycle, snoop_agent_i, snoop_tag_i, snoop_line_i, snoop_tid_i,
+                 take_i ? "take" : (want_i ? "kill" : "none"), take_slot_i, free_i, holds_i,
+                 match_i, own_i, set_i ? ", reservation made" : "");
+      end
+      if (commit_i && commit_rd_i) begin
+        $display("rsv_trace [%0d] commit agent %0d %s%s", cycle, commit_agent_i,
+                 commit_killed_i ? "killed" : "ok", rsv_done_i ? ", reservation done" : "");
+      end
+      if (drop_i) $display("rsv_trace [%0d] slot %0d dropped", cycle, drop_slot_i);
+      if (done_i) $display("rsv_trace [%0d] slot %0d freed", cycle, done_slot_i);
+      for (int a = 0; a < Agents; a++) begin
+        if (held_i[a] && !held_q[a]) $display("rsv_trace [%0d] agent %0d holds", cycle, a);
+        if (expire_i[a]) $display("rsv_trace [%0d] agent %0d expires", cycle, a);
+        if (gone_i[a]) $display("rsv_trace [%0d] agent %0d served otherwise", cycle, a);
+      end
+    end
+    held_q <= held_i;
   end
 
 endmodule

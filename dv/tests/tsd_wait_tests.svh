@@ -3,11 +3,12 @@
     for (int source = 0; source < tsd_wait_pkg::RsvSources; source++) begin
       if (tsd_wait_pkg::want_kills[source] == 0 && tsd_wait_pkg::rsv_made[source] == 0) continue;
       $display("%s", $sformatf({"waits: %s: %0d kills for want of one (%0d to hold it for a ",
-                                "reservation), %0d reservations, %0d taken, %0d dropped, ",
-                                "longest %0d cycles"}, tsd_wait_pkg::source_name(source),
+                                "reservation), %0d reservations, %0d taken, %0d ended with ",
+                                "their request served otherwise, %0d dropped, longest %0d ",
+                                "cycles"}, tsd_wait_pkg::source_name(source),
                                 tsd_wait_pkg::want_kills[source], tsd_wait_pkg::hold_kills[source],
                                 tsd_wait_pkg::rsv_made[source], tsd_wait_pkg::rsv_taken[source],
-                                tsd_wait_pkg::rsv_expired[source],
+                                tsd_wait_pkg::rsv_gone[source], tsd_wait_pkg::rsv_expired[source],
                                 tsd_wait_pkg::rsv_longest[source]));
     end
     $display("%s", $sformatf({"waits: %0d cycles without a free ID while a request waited, ",
@@ -55,4 +56,45 @@
     expect_true(want > 0, "no request was killed for want of a slot");
     expect_true(holds > 0, "no request was killed to hold a slot for a reservation");
     expect_true(taken > 0, "no reservation was taken by its requester");
+  endtask
+
+  // Every core cleans its own dirty lines while the memory answers writes slowly, so the memory
+  // port's write slots run out and the killed CleanShareds take write reservations
+  task automatic test_mem_wait_write();
+    localparam int unsigned LinesPerThread = 8;
+    localparam int unsigned WriteLatency = 300;
+    atomics_built = 1'b1;
+    axi_fixed = 1'b0;
+    axi_lat_min = 4 * WriteLatency;
+    axi_lat_max = 4 * WriteLatency;
+    axi_ready_pct = 100;
+
+    // Dirty private lines in every thread, one set each
+    $display("[%0d] mem_wait_write: %0d stores a thread", cycle, LinesPerThread);
+    for (int gid = 0; gid < Threads; gid++) begin
+      for (int index = 0; index < LinesPerThread; index++) begin
+        push_op(gid / ThreadsPerCore, gid % ThreadsPerCore, OP_STORE, warm_line(gid, index), 0,
+                {$urandom, $urandom});
+      end
+    end
+    wait_idle("stores to private lines");
+
+    // Clean them all at once
+    $display("[%0d] mem_wait_write: %0d cleans a thread", cycle, LinesPerThread);
+    tsd_wait_pkg::clear_counts();
+    for (int gid = 0; gid < Threads; gid++) begin
+      for (int index = 0; index < LinesPerThread; index++) begin
+        push_op(gid / ThreadsPerCore, gid % ThreadsPerCore, OP_CBO_CLEAN, warm_line(gid, index),
+                0);
+      end
+    end
+    wait_idle("cleans against slow writes");
+    report_waits();
+
+    expect_true(tsd_wait_pkg::want_kills[tsd_wait_pkg::RsvMemWrite] > 0,
+                "no write was killed for want of a slot");
+    expect_true(tsd_wait_pkg::rsv_made[tsd_wait_pkg::RsvMemWrite] > 0,
+                "no write reservation was made");
+    expect_true(tsd_wait_pkg::rsv_taken[tsd_wait_pkg::RsvMemWrite] > 0,
+                "no write reservation was taken by its requester");
   endtask

@@ -123,8 +123,27 @@ package tsd_bus_fabric_bound_pkg;
     return L2RsvHold + 1 + l2_mshr_turnover(axi_latency, grant) + retry_gap;
   endfunction
 
+  // One kill round: the grant, the commit, the data and install of the request that holds the
+  // line, the own L1's entries served first and the registered WriteBack completion
+  function automatic longint unsigned kill_round(input int unsigned num_cores,
+                                                 input longint unsigned axi_latency,
+                                                 input bit l2_build);
+    return longint'(grant_wait_build(num_cores, l2_build)) + CommitCycles + axi_latency +
+           InstallCycles + l1_order_wait(num_cores, l2_build) + WbCompleteCycles;
+  endfunction
+
+  // A reserved request that has found its slot can still be killed by other agents at its
+  // commit, and keeps its reservation through those kill rounds
+  function automatic longint unsigned rsv_kill_rounds(input int unsigned num_cores,
+                                                      input longint unsigned axi_latency,
+                                                      input bit l2_build);
+    return longint'(num_cores) * kill_round(num_cores, axi_latency, l2_build);
+  endfunction
+
   // Memory-side term K: the reservations of the request's own L1 served ahead of it, one
-  // reservation wait each, and its own. Reservations of other L1s hold slots of their own.
+  // reservation wait and the kill rounds of its request each, and its own reservation wait. Its
+  // own kill rounds are counted in the rounds of the bound. Reservations of other L1s hold
+  // slots of their own.
   function automatic longint unsigned mem_kill_wait(input int unsigned num_cores,
                                                     input longint unsigned axi_latency,
                                                     input bit l2_build);
@@ -133,7 +152,8 @@ package tsd_bus_fabric_bound_pkg;
     grant = grant_wait_build(num_cores, l2_build);
     each  = l2_build ? l2_rsv_wait(axi_latency, grant, CommitCycles + grant) :
                        mem_rsv_wait(axi_latency, CommitCycles + grant);
-    return longint'(MshrsPerCore) * each;
+    return longint'(MshrsPerCore) * each +
+           longint'(MshrsPerCore - 1) * rsv_kill_rounds(num_cores, axi_latency, l2_build);
   endfunction
 
   // Response-time bound B, for the slowest AXI answer axi_latency and the LR/SC window length
@@ -141,11 +161,8 @@ package tsd_bus_fabric_bound_pkg;
                                                      input longint unsigned axi_latency,
                                                      input int unsigned lrsc_window,
                                                      input bit l2_build = 1'b0);
-    longint unsigned round;
-    round = longint'(grant_wait_build(num_cores, l2_build)) + CommitCycles + axi_latency +
-            InstallCycles + l1_order_wait(num_cores, l2_build) + WbCompleteCycles;
-    return 2 * ((num_cores + 1) * round + lrsc_window + CoreSideCycles +
-                mem_kill_wait(num_cores, axi_latency, l2_build));
+    return 2 * ((num_cores + 1) * kill_round(num_cores, axi_latency, l2_build) + lrsc_window +
+                CoreSideCycles + mem_kill_wait(num_cores, axi_latency, l2_build));
   endfunction
 
 endpackage

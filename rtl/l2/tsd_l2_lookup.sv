@@ -104,6 +104,7 @@ module tsd_l2_lookup
   logic        [ HoldsW-1:0] rsv_holds;
   logic                      rsv_set_two;
   logic        [RsvAgents-1:0] rsv_expire;
+  logic        [RsvAgents-1:0] rsv_gone;
   logic                      rsv_done_four;
   logic                      rsv_three_q;
   logic                      rsv_four_q;
@@ -580,19 +581,22 @@ module tsd_l2_lookup
       .client_rsv_src_i     (info_two.src),
       .client_rsv_src_tag_i (info_two.src_tag),
       .client_rsv_line_i    (info_two.line),
+      .client_rsv_cmd_i     (info_two.cmd),
       .client_rsv_want_i    (mshr_want_two),
       .client_rsv_done_i    (rsv_done_four),
       .client_rsv_done_src_i(stage_four_q.info.src),
+      .client_rsv_commit_i  (bus_lookup_commit_i),
       .rsv_client_match_o   (rsv_match_two),
       .rsv_client_hold_o    (rsv_own_two),
       .rsv_client_holds_o   (rsv_holds),
       .rsv_client_set_o     (rsv_set_two),
-      .rsv_client_expire_o  (rsv_expire)
+      .rsv_client_expire_o  (rsv_expire),
+      .rsv_client_gone_o    (rsv_gone)
   );
 
   // Leave the reservation events to the monitors
   logic unused_rsv;
-  assign unused_rsv = ^{rsv_set_two, rsv_expire};
+  assign unused_rsv = ^{rsv_set_two, rsv_expire, rsv_gone};
 
   assign lookup_walk_busy_o = walk_one_q || stage_two_q.walk || stage_three_q.walk ||
                               stage_four_q.walk;

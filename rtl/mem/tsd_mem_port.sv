@@ -144,6 +144,8 @@ module tsd_mem_port
   logic                              wr_rsv_set_t;
   logic         [     RsvAgents-1:0] rd_rsv_expire;
   logic         [     RsvAgents-1:0] wr_rsv_expire;
+  logic         [     RsvAgents-1:0] rd_rsv_gone;
+  logic         [     RsvAgents-1:0] wr_rsv_gone;
 
   // Slot state
   logic         [         Slots-1:0] rd_free_q;
@@ -307,14 +309,17 @@ module tsd_mem_port
     .client_rsv_src_i     (bus_mem_snoop_i.src),
     .client_rsv_src_tag_i (bus_mem_snoop_i.src_tag),
     .client_rsv_line_i    (bus_mem_snoop_i.line),
+    .client_rsv_cmd_i     (bus_mem_snoop_i.cmd),
     .client_rsv_want_i    (rd_want_t),
     .client_rsv_done_i    (rd_rsv_done_c),
     .client_rsv_done_src_i(bus_mem_commit_i.src),
+    .client_rsv_commit_i  (bus_mem_commit_i),
     .rsv_client_match_o   (rd_rsv_match_t),
     .rsv_client_hold_o    (rd_rsv_own_t),
     .rsv_client_holds_o   (rd_rsv_holds),
     .rsv_client_set_o     (rd_rsv_set_t),
-    .rsv_client_expire_o  (rd_rsv_expire)
+    .rsv_client_expire_o  (rd_rsv_expire),
+    .rsv_client_gone_o    (rd_rsv_gone)
   );
 
   tsd_slot_rsv #(
@@ -328,14 +333,17 @@ module tsd_mem_port
     .client_rsv_src_i     (bus_mem_snoop_i.src),
     .client_rsv_src_tag_i (bus_mem_snoop_i.src_tag),
     .client_rsv_line_i    (bus_mem_snoop_i.line),
+    .client_rsv_cmd_i     (bus_mem_snoop_i.cmd),
     .client_rsv_want_i    (wr_want_t),
     .client_rsv_done_i    (wr_rsv_done_c),
     .client_rsv_done_src_i(bus_mem_commit_i.src),
+    .client_rsv_commit_i  (bus_mem_commit_i),
     .rsv_client_match_o   (wr_rsv_match_t),
     .rsv_client_hold_o    (wr_rsv_own_t),
     .rsv_client_holds_o   (wr_rsv_holds),
     .rsv_client_set_o     (wr_rsv_set_t),
-    .rsv_client_expire_o  (wr_rsv_expire)
+    .rsv_client_expire_o  (wr_rsv_expire),
+    .rsv_client_gone_o    (wr_rsv_gone)
   );
 
   // Track free read slots
@@ -681,6 +689,6 @@ module tsd_mem_port
   assign unused_inputs = ^{bus_mem_grant_i, bin_q.valid, bin_q.err, bus_mem_commit_i.src_tag,
                            bus_mem_commit_i.cmd, bus_mem_commit_i.line, bus_mem_commit_i.shared, stage_c.valid, stage_c.tid, stage_c.kill,
                            ar_queue_ready, send_queue_ready, out_ready, wq_ready, rd_rsv_set_t,
-                           wr_rsv_set_t, rd_rsv_expire, wr_rsv_expire};
+                           wr_rsv_set_t, rd_rsv_expire, wr_rsv_expire, rd_rsv_gone, wr_rsv_gone};
 
 endmodule

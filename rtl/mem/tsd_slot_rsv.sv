@@ -15,11 +15,13 @@ module tsd_slot_rsv
   input logic [   AgentW-1:0] client_rsv_src_i,
   input logic [  SrcTagW-1:0] client_rsv_src_tag_i,
   input logic [LineAddrW-1:0] client_rsv_line_i,
+  input bus_cmd_e             client_rsv_cmd_i,
   input logic                 client_rsv_want_i,
 
-  // Commit of a reserved request's transaction
+  // Commit of a reserved request's transaction, and every commit on the bus
   input logic              client_rsv_done_i,
   input logic [AgentW-1:0] client_rsv_done_src_i,
+  input bus_commit_t       client_rsv_commit_i,
 
   // The request's own reservation, and the slots held for all of them
   output logic                       rsv_client_match_o,
@@ -28,7 +30,8 @@ module tsd_slot_rsv
 
   // Events for the bound checker and monitors
   output logic              rsv_client_set_o,
-  output logic [Agents-1:0] rsv_client_expire_o
+  output logic [Agents-1:0] rsv_client_expire_o,
+  output logic [Agents-1:0] rsv_client_gone_o
 );
 
   localparam int unsigned AgentIdxW = $clog2(Agents);
@@ -40,6 +43,8 @@ module tsd_slot_rsv
   typedef struct packed {
     logic [SrcTagW-1:0]   src_tag;
     logic [LineAddrW-1:0] line;
+    logic                 snarf;
+    logic                 give;
   } rsv_entry_t;
 
   logic        [   Agents-1:0] valid_q;
@@ -51,6 +56,12 @@ module tsd_slot_rsv
   logic        [   Agents-1:0] done;
   logic        [   Agents-1:0] seen;
   logic        [   Agents-1:0] expire;
+  logic        [   Agents-1:0] reused;
+  logic        [   Agents-1:0] served;
+  logic        [   Agents-1:0] gone;
+  logic                        tag_same;
+  logic                        line_same;
+  logic                        commit_ok;
   logic                        agent_ok;
   logic        [AgentIdxW-1:0] agent;
 
@@ -58,19 +69,39 @@ module tsd_slot_rsv
   assign agent      = AgentIdxW'(client_rsv_src_i);
 
   // Match the request against its agent's reservation
-  assign rsv_client_match_o = client_rsv_valid_i && agent_ok && valid_q[agent] &&
-                              (entry_q[agent].src_tag == client_rsv_src_tag_i) &&
-                              (entry_q[agent].line == client_rsv_line_i);
+  assign tag_same  = entry_q[agent].src_tag == client_rsv_src_tag_i;
+  assign line_same = entry_q[agent].line == client_rsv_line_i;
+  assign rsv_client_match_o = client_rsv_valid_i && agent_ok && valid_q[agent] && tag_same &&
+                              line_same;
+  assign commit_ok = client_rsv_commit_i.valid && !client_rsv_commit_i.killed;
   assign rsv_client_hold_o  = rsv_client_match_o && hold[agent];
 
   // Decode the events of each agent
   always_comb begin
     for (int unsigned a = 0; a < Agents; a++) begin
       hold[a]   = valid_q[a] && (age_q[a] == Hold);
-      set[a]    = client_rsv_want_i && agent_ok && (agent == AgentIdxW'(a)) && !valid_q[a];
       seen[a]   = rsv_client_match_o && (agent == AgentIdxW'(a));
-      done[a]   = client_rsv_done_i && (client_rsv_done_src_i == AgentW'(a));
+      done[a]   = client_rsv_done_i && (client_rsv_done_src_i == AgentW'(a)) &&
+                  (client_rsv_commit_i.src_tag == entry_q[a].src_tag) &&
+                  (client_rsv_commit_i.line == entry_q[a].line);
       expire[a] = valid_q[a] && (idle_q[a] == Limit);
+
+      // An L1 has one request per line, and a requester tag names one entry. A request of the
+      // agent that shares only one of the two shows that the reserved request has finished.
+      reused[a] = client_rsv_valid_i && agent_ok && (agent == AgentIdxW'(a)) && valid_q[a] &&
+                  (tag_same != line_same);
+
+      // A waiting ReadShared snarfs another agent's ReadShared of its line, and a waiting
+      // WriteBack gives its line up to any other command but a ReadShared. Neither comes back.
+      served[a] = valid_q[a] && commit_ok && (client_rsv_commit_i.src != AgentW'(a)) &&
+                  (client_rsv_commit_i.line == entry_q[a].line) &&
+                  ((entry_q[a].snarf && (client_rsv_commit_i.cmd == CMD_READ_SHARED) &&
+                    client_rsv_commit_i.shared) ||
+                   (entry_q[a].give && (client_rsv_commit_i.cmd != CMD_READ_SHARED)));
+
+      gone[a]   = reused[a] || served[a];
+      set[a]    = client_rsv_want_i && agent_ok && (agent == AgentIdxW'(a)) &&
+                  (!valid_q[a] || reused[a]);
     end
   end
 
@@ -84,21 +115,27 @@ module tsd_slot_rsv
 
   assign rsv_client_set_o    = |set;
   assign rsv_client_expire_o = expire;
+  assign rsv_client_gone_o   = gone;
 
   // Record the first request of each agent killed for want of a slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
-    end else if ((set | done | expire) != '0) begin
-      valid_q <= (valid_q & ~done & ~expire) | set;
+    end else if ((set | done | expire | gone) != '0) begin
+      valid_q <= (valid_q & ~done & ~expire & ~gone) | set;
     end
   end
 
+  // Keep the command of the request's latest broadcast, which may have changed since the kill
   always_ff @(posedge clk_i) begin
     for (int unsigned a = 0; a < Agents; a++) begin
       if (set[a]) begin
         entry_q[a].src_tag <= client_rsv_src_tag_i;
         entry_q[a].line    <= client_rsv_line_i;
+      end
+      if (set[a] || seen[a]) begin
+        entry_q[a].snarf <= client_rsv_cmd_i == CMD_READ_SHARED;
+        entry_q[a].give  <= client_rsv_cmd_i == CMD_WRITE_BACK;
       end
     end
   end
@@ -122,5 +159,9 @@ module tsd_slot_rsv
       end
     end
   end
+
+  // Leave the fields of the commit that no rule reads
+  logic unused_commit;
+  assign unused_commit = ^{client_rsv_commit_i.tid, client_rsv_commit_i.owner};
 
 endmodule
