@@ -189,7 +189,14 @@ Weaknesses not yet mended
        ``H`` cycles of its grant. Every top-level test checks that no stretch without a free ID
        lasts longer than ``H + 1`` cycles, but no top-level test has run out of IDs, so the
        check has never been exercised there. Only the fabric test's ``exhaust`` phase, whose
-       agents hold their beats on purpose, runs out of IDs.
+       agents hold their beats on purpose, runs out of IDs. ``top_id_wait_c8`` stores to one
+       set per thread against a 300-cycle memory, so every miss evicts a dirty line, and at
+       most 45 of the 64 IDs were in use (37 in the same test on the L2 build, run once and
+       not in the list). Only the reads that the memory side serves hold an ID for long, at
+       most one per read slot or L2 MSHR and the lines in the memory port's output queue,
+       while every other transaction frees its ID within about ``H`` cycles of its grant and
+       one transaction is granted a cycle. The pool is therefore not expected to run dry at the
+       top level with eight L1s, and the ID-wait check stays unexercised there.
    * - Memory-side kills within one L1
      - The memory-side term ``K`` counts the reservations of the other MSHRs of a request's own
        L1 once each, which holds only if the L1 presents its killed requests oldest first (see
@@ -212,7 +219,11 @@ Weaknesses not yet mended
        reserved again only at its next kill, if its L1 holds no other reservation by then. The
        bound does not count such a restart. The memory side cannot see which agent answered
        shared. ``top_reset_sweep_c8_s3`` ended 15 read reservations this way, and no request of
-       them was broadcast again on its line within 100 cycles.
+       them was broadcast again on its line within 100 cycles. In ``top_id_wait_l2_c8`` (run
+       once, not in the list) one MSHR reservation of L2 bank 1 was neither taken nor ended
+       when every request had answered, so a bank reservation can still outlive its request
+       in a case that these rules do not see, until its 2,047-cycle limit. The case was not
+       traced.
    * - Kill rounds on a hot line
      - In ``top_reset_sweep_c8`` (seed 2) the held read reservation of L1 1 (line 0x10205) found
        a slot at each of about 30 broadcasts from cycle 3,751 to 4,341, and each was killed at

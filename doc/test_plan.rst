@@ -643,11 +643,14 @@ Targets
        unit test retries every killed read in its ``slot_reservation`` phase and requires the
        same, with ``R`` for its own retry gap.
    * - waits for a transaction ID
-     - ``fabric`` (``exhaust`` phase), every top-level test
+     - ``fabric`` (``exhaust`` phase), ``top_id_wait_c8``, every top-level test
      - The fabric test holds every beat until all 64 IDs are busy and requires a request to
        wait with the pool empty. Every top-level test fails a stretch without a free ID longer
        than ``H + 1`` cycles and a request whose wait holds more than ``F`` such cycles, and
-       prints both figures in ``top_mem_wait_c8`` and ``top_mem_wait_l2_c8``
+       prints both figures and the most IDs in use in ``top_mem_wait_c8``,
+       ``top_mem_wait_l2_c8`` and ``top_id_wait_c8``. ``top_id_wait_c8`` stores 48 lines of one
+       set in every thread against a 300-cycle memory and requires more IDs in use at once
+       than the 32 read slots
    * - L1 waits of the bound
      - ``top_bound_install_c8``, ``top_bound_retry_c8``, ``top_bound_mshr_c8`` and their
        ``_l2_c8`` forms

@@ -22,5 +22,6 @@ bind tsd_bus_fabric tsd_id_mon #(
     .rst_ni     (rst_ni),
     .waiting_i  (u_arbiter.req_valid_a2_q & ~u_arbiter.grant_t_q),
     .granted_i  (u_arbiter.granted_a2),
-    .ids_avail_i(ids_avail)
+    .ids_avail_i(ids_avail),
+    .ids_busy_i (TxnIds - $countones(u_ids.free_q))
 );

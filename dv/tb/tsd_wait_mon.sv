@@ -21,6 +21,7 @@ package tsd_wait_pkg;
   longint      id_stall_cycles;
   longint      id_stall_longest;
   longint      id_stall_in_wait;
+  int unsigned id_busy_most;
 
   function automatic void clear_counts();
     for (int source = 0; source < RsvSources; source++) begin
@@ -35,6 +36,7 @@ package tsd_wait_pkg;
     id_stall_cycles  = 0;
     id_stall_longest = 0;
     id_stall_in_wait = 0;
+    id_busy_most     = 0;
   endfunction
 
   function automatic string source_name(int unsigned source);
@@ -133,7 +135,8 @@ module tsd_id_mon
     input logic              rst_ni,
     input logic [NumReq-1:0] waiting_i,
     input logic [NumReq-1:0] granted_i,
-    input logic              ids_avail_i
+    input logic              ids_avail_i,
+    input int unsigned       ids_busy_i
 );
 
   longint stretch;
@@ -149,6 +152,8 @@ module tsd_id_mon
       stretch = 0;
       for (int r = 0; r < NumReq; r++) in_wait[r] = 0;
     end else begin
+      if (ids_busy_i > id_busy_most) id_busy_most = ids_busy_i;
+
       // Count a stall only while some request waits
       if (!ids_avail_i && (waiting_i != '0)) begin
         id_stall_cycles++;

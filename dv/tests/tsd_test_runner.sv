@@ -485,6 +485,7 @@ module tsd_test_runner
       "maint_stale_tag": test_maint_stale_tag();
       "mem_wait": test_mem_wait();
       "mem_wait_write": test_mem_wait_write();
+      "id_wait": test_id_wait();
       "cover_fill_error_targets": test_cover_fill_error_targets();
       "cover_forward_older": test_cover_forward_older();
       "cover_window_kills": test_cover_window_kills();

@@ -11,10 +11,11 @@
                                 tsd_wait_pkg::rsv_gone[source], tsd_wait_pkg::rsv_expired[source],
                                 tsd_wait_pkg::rsv_longest[source]));
     end
-    $display("%s", $sformatf({"waits: %0d cycles without a free ID while a request waited, ",
-                              "longest stretch %0d, most inside one wait %0d (bound %0d)"},
-                              tsd_wait_pkg::id_stall_cycles, tsd_wait_pkg::id_stall_longest,
-                              tsd_wait_pkg::id_stall_in_wait,
+    $display("%s", $sformatf({"waits: at most %0d of %0d IDs in use, %0d cycles without a ",
+                              "free ID while a request waited, longest stretch %0d, most ",
+                              "inside one wait %0d (bound %0d)"}, tsd_wait_pkg::id_busy_most,
+                              TxnIds, tsd_wait_pkg::id_stall_cycles,
+                              tsd_wait_pkg::id_stall_longest, tsd_wait_pkg::id_stall_in_wait,
                               tsd_bus_fabric_bound_pkg::id_wait(
                                   NumCores, tsd_bus_fabric_bound_pkg::mem_grants(build_l2))));
   endtask
@@ -97,4 +98,31 @@
                 "no write reservation was made");
     expect_true(tsd_wait_pkg::rsv_taken[tsd_wait_pkg::RsvMemWrite] > 0,
                 "no write reservation was taken by its requester");
+  endtask
+
+  // Every thread stores to lines of one set against a slow memory, so that each miss evicts a
+  // dirty line and reads, WriteBacks and read kills hold transaction IDs at the same time
+  task automatic test_id_wait();
+    localparam int unsigned StoresPerThread = 48;
+    longint unsigned line;
+    axi_fixed = 1'b1;
+    axi_fixed_latency = 300;
+    tsd_wait_pkg::clear_counts();
+    $display("[%0d] id_wait: %0d stores a thread, one set each", cycle, StoresPerThread);
+    for (int gid = 0; gid < Threads; gid++) begin
+      for (int index = 0; index < StoresPerThread; index++) begin
+        line = (StreamBase >> OffsetW) + (longint'(gid) << 14) + index * Sets +
+               (gid % ThreadsPerCore);
+        push_op(gid / ThreadsPerCore, gid % ThreadsPerCore, OP_STORE, line, 0,
+                {$urandom, $urandom});
+      end
+    end
+    wait_idle("stores with evictions against a slow memory");
+    report_waits();
+
+    // Require more IDs in use than the memory side has read slots, so that WriteBacks and kills
+    // held IDs beside every long read
+    expect_true(tsd_wait_pkg::id_busy_most > (1 << AxiIdW), $sformatf(
+                "at most %0d IDs were in use, no more than the %0d read slots",
+                tsd_wait_pkg::id_busy_most, 1 << AxiIdW));
   endtask
