@@ -267,3 +267,24 @@ Findings during design
      - Any unkilled commit of the reserved request ends its reservation, with an MSHR or on a
        hit.
      - ``l2_bank_rsv_stale`` (fails on the old rule)
+   * - DF-5
+     - A read of L1 0 killed for want of a slot in cycle 805 snarfed another L1's ReadShared of
+       its line and never came back. Its reservation stayed for up to 511 cycles, held a slot
+       from cycle 902, kept the other killed requests of L1 0 from reserving, and in cycle
+       1,312 a new miss of the same MSHR to the same line took it over, so its wait measured
+       600 cycles against ``R`` of 562.
+     - bound violated
+     - A reservation also ends when its L1 broadcasts a request that shares only the tag or
+       only the line with it, when another agent's ReadShared of its line commits unkilled
+       with shared while the reserved request is a ReadShared, and when another agent's
+       command other than a ReadShared commits unkilled on the line of a reserved WriteBack.
+     - ``top_reset_sweep_c8_s3`` (fails on the old rule)
+   * - DF-6
+     - A held read reservation of L1 1 found a slot at about 30 broadcasts between cycles
+       3,751 and 4,341 and was killed at each commit by another L1's MSHR on the same line.
+       ``R`` counted one broadcast after the slot frees, and ``K`` held no kill rounds for
+       the other reservations of the own L1.
+     - bound violated
+     - ``K`` adds ``N`` kill rounds for each of the other 7 reservations, and the reservation
+       monitor checks ``R`` plus ``N`` rounds.
+     - ``top_reset_sweep_c8`` (seed 2, fails on the old bound with the DF-5 fix)

@@ -518,8 +518,12 @@ more slots are free than are held, and the requester takes any free slot when it
 The reservation ends when the requester's transaction commits unkilled, or when the requester
 has not been broadcast for 511 cycles, which is longer than the retry bound ``5 + G`` of
 eight L1s. A transaction killed by another agent keeps its
-reservation. The reservation also ends as soon as the bus shows that its request was served
-without a slot:
+reservation. The hold starts late so that most killed requests find a slot on their own,
+because a slot kept idle for each kill from 32 cycles on took ``top_perf_stream_c8`` to 81.9
+percent busy, below its target.
+
+The reservation also ends as soon as the bus shows that its request was served without a
+slot:
 
 * the L1 broadcasts a request with the same requester tag on another line, or one on the same
   line with another tag, because an L1 has one request per line and a tag names one entry;
@@ -530,9 +534,7 @@ without a slot:
 
 Without these ends a snarfed read kept its L1's reservation for up to 511 cycles, so no other
 request of that L1 could reserve, and a later miss of the same entry to the same line took
-over the old reservation. The hold starts late so that most killed requests find a slot on their own,
-because a slot kept idle for each kill from 32 cycles on took ``top_perf_stream_c8`` to 81.9
-percent busy, below its target.
+over the old reservation.
 
 L2 build. The four banks of the shared L2 are the memory side, and the AXI port sits behind
 them. The next section describes them.
@@ -1235,7 +1237,7 @@ data or response beat:
    F = (N + M) * (H + 1)             cycles without a free transaction ID in one grant wait
    H = 9 + 2 * N                     ID hold of a WriteBack or BackInvalidate
    D = L + 36                        data and install
-   K = 8 * R + 7 * N * (G + A + 5 + D + 1)        memory-side kills
+   K = 8 * R + 7 * N * (G + A + 5 + D + 1)   memory-side kills
    R = 96 + 1 + (L + 26) + 5 + G             bus-only build, one slot reservation
    R = 224 + 1 + (G + 2 * L + 60) + 5 + G    L2 build, one MSHR reservation
    M = 0 (bus-only build) or 32 (L2 build)
@@ -1377,10 +1379,9 @@ turnover is longer than a grant wait.
      - 2,021,614
 
 With two L1s and ``L = 200``, ``G = 40`` and ``R = 368`` give ``B = 31,230`` in the bus-only
-build, and ``G = 648`` and ``R = 1,986`` give ``B = 305,182`` in the L2 build. Most of ``K``
-is the kill rounds of the other reservations of the own L1, which the own-L1 term ``A``
-makes long. When you run the
-testbench with another AXI latency, use the formula with its ``L``.
+build, and ``G = 648`` and ``R = 1,986`` give ``B = 305,182`` in the L2 build. When you run the
+testbench with another AXI latency, use the formula with its ``L``. Most of ``K`` is the kill
+rounds of the other reservations of the own L1, which the own-L1 term ``A`` makes long.
 The function ``response_bound`` of ``tsd_bus_fabric_bound_pkg`` computes ``B`` from ``N``,
 ``L``, ``W`` and the build, with each term above as a named function (``grant_wait_build``,
 ``id_wait``, ``l1_order_wait``, ``mem_rsv_wait``, ``l2_rsv_wait``, ``kill_round``,
