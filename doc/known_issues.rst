@@ -382,7 +382,12 @@ Weaknesses not yet mended
        stage by stage (``progress``), and the end-to-end bound is composed from those stages in
        the specification, not proved as one property. The slot reservation is proved by
        induction (``reserve``), and with its hold delay of 96 cycles no bounded task reaches a
-       held slot.
+       held slot. An end-to-end progress property was not added: the ``reach`` task first takes
+       the last beat of a read in step 13 from reset, about 8 cycles after its commit, so a
+       bounded check that covers even one read with margin needs about 20 steps, while the
+       ``bmc`` task at 15 steps and ``reach`` at 13 already took several minutes each on a
+       loaded machine. The reservation ends added for snarfed reads and given-up WriteBacks
+       have no formal property of their own.
    * - SC checks of the reference model
      - An SC must succeed only where it directly follows its LR, no younger request of its
        thread was accepted before it answered, no other local thread had a window on the line

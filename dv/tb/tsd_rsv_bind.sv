@@ -71,7 +71,6 @@ bind tsd_mem_port tsd_rsv_trace #(
     .commit_killed_i(bus_mem_commit_i.killed),
     .commit_rd_i    (stage_c.rd),
     .commit_agent_i (bus_mem_commit_i.src),
-    .valid_i        (u_rd_rsv.valid_q),
     .held_i         (u_rd_rsv.hold),
     .expire_i       (rd_rsv_expire),
     .gone_i         (rd_rsv_gone)

@@ -219,7 +219,6 @@ module tsd_rsv_trace
     input logic              commit_killed_i,
     input logic              commit_rd_i,
     input logic [AgentW-1:0] commit_agent_i,
-    input logic [Agents-1:0] valid_i,
     input logic [Agents-1:0] held_i,
     input logic [Agents-1:0] expire_i,
     input logic [Agents-1:0] gone_i
