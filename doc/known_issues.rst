@@ -515,7 +515,11 @@ Checks not yet run
        failed: one cover point was hit nowhere and is not listed, and three tests failed under
        Verilator only. ``top_maint_c8`` and ``top_maint_traffic_c8`` took a memory-port read
        reservation 661 cycles after its kill against a bound of 538 (the wait of
-       ``top_reset_sweep_c8_s3``), and in ``top_random_atomics_c8`` a cbo.clean of core 3
+       ``top_reset_sweep_c8_s3``). With the reservation ends of the specification's "Memory
+       side" both pass under Verilator from random state (``dv/coverage.sh`` on a list of the
+       two, built before the kill rounds entered the reservation check, so against ``R`` plus
+       5), and in each 17 of 166 read reservations ended because the request was served
+       without a slot. In ``top_random_atomics_c8`` a cbo.clean of core 3
        answered ``RSP_POISON`` at cycle 44 and a cbo.inval of core 7 at cycle 164 where
        ``RSP_OKAY`` was expected. The poison answers are a new disagreement between the two
        simulators, not yet explained, and a possible data error, so they stand in the way of
