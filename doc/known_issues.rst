@@ -244,7 +244,10 @@ Weaknesses not yet mended
    * - Timing of the reservations
      - ``make synth`` was not run after the slot and MSHR reservations went in. The L2 bank's
        kill decision at T+2 now adds the held reservations to the reserved MSHRs before its
-       compare, and the memory port counts its free slots in the broadcast cycle.
+       compare, and the memory port counts its free slots in the broadcast cycle. The
+       reservation ends for a request served without a slot add a line compare per L1 on the
+       commit and a tag and line compare on the broadcast, both ahead of the reservation flops
+       only.
    * - Memory-side grants in the L2 build
      - The grant wait of the L2 build counts one BackInvalidate grant for each of the 32 L2
        MSHRs (``M = 32``), by a reading of the MSHR turnover, not by a proof or a check.
