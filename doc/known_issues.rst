@@ -192,14 +192,22 @@ Weaknesses not yet mended
        ``H`` cycles of its grant. Every top-level test checks that no stretch without a free ID
        lasts longer than ``H + 1`` cycles, but no top-level test has run out of IDs, so the
        check has never been exercised there. Only the fabric test's ``exhaust`` phase, whose
-       agents hold their beats on purpose, runs out of IDs.
+       agents hold their beats on purpose, runs out of IDs. ``top_id_wait_c8`` stores to one
+       set per thread against a 300-cycle memory, so every miss evicts a dirty line, and at
+       most 45 of the 64 IDs were in use (37 in the same test on the L2 build, run once and
+       not in the list). Only the reads that the memory side serves hold an ID for long, at
+       most one per read slot or L2 MSHR and the lines in the memory port's output queue,
+       while every other transaction frees its ID within about ``H`` cycles of its grant and
+       one transaction is granted a cycle. The pool is therefore not expected to run dry at the
+       top level with eight L1s, and the ID-wait check stays unexercised there.
    * - Memory-side kills within one L1
      - The memory-side term ``K`` counts the reservations of the other MSHRs of a request's own
        L1 once each, which holds only if the L1 presents its killed requests oldest first. The
        bus port presents them in the order of their grants, and it is not shown that this
        gives the count. A reservation whose requester is not broadcast for 511 cycles
        (memory port) or 2,047 cycles (L2 bank) is dropped, and the request then starts again from its next kill. Neither case
-       was seen: every reservation of ``top_mem_wait_c8`` and ``top_mem_wait_l2_c8`` was taken.
+       was seen: every reservation of ``top_mem_wait_c8``, ``top_mem_wait_l2_c8`` and
+       ``top_mem_wait_write_c8`` was taken.
    * - Memory-side reservations in the L2 build
      - The L2 build's reservation wait ``R`` assumes that the held requests of the other L1s
        take at most 7 of the 8 MSHRs of a bank that free in one turnover. A bank's MSHR
@@ -220,16 +228,43 @@ Weaknesses not yet mended
        holds its reservation until the idle limit (511 cycles in the memory port, 2,047 in an
        L2 bank), and in that time another killed request of the same L1 gets no reservation.
        No test has shown that case.
+   * - Reservation ended by another agent's commit
+     - A reservation ends when another agent's ReadShared of its line commits unkilled with
+       shared while the reserved request was last broadcast as a ReadShared, because such a
+       request snarfs (specification, "Memory side"). A ReadShared that holds a store target
+       answers no shared and does not snarf, so it loses its reservation in that case and is
+       reserved again only at its next kill, if its L1 holds no other reservation by then. The
+       bound does not count such a restart. The memory side cannot see which agent answered
+       shared. ``top_reset_sweep_c8_s3`` ended 15 read reservations this way, and no request of
+       them was broadcast again on its line within 100 cycles. In ``top_id_wait_l2_c8`` (run
+       once, not in the list) one MSHR reservation of L2 bank 1 was neither taken nor ended
+       when every request had answered, so a bank reservation can still outlive its request
+       in a case that these rules do not see, until its 2,047-cycle limit. The case was not
+       traced.
+   * - Kill rounds on a hot line
+     - In ``top_reset_sweep_c8`` (seed 2) the held read reservation of L1 1 (line 0x10205) found
+       a slot at each of about 30 broadcasts from cycle 3,751 to 4,341, and each was killed at
+       its commit because another L1's MSHR held the line. L1 3 took the line twice in that
+       time. The bound counts ``N`` kill rounds for a request, with each other requester
+       winning at most once by aging. Why L1 1, killed first in cycle 3,716, lost the line to
+       L1 3 twice was not traced. The reservation check now adds ``N`` kill rounds to ``R``
+       and passes, but that a request loses no more than ``N`` rounds is not shown.
    * - Write-slot reservations
-     - The memory port reserves write slots as it does read slots, but no test runs out of
-       write slots, so a write reservation has never been made in simulation. Only the
-       ``reserve`` proof and the concurrent assertions cover them. The memory-port unit test
-       takes the number of held slots from the design when it judges a read kill, and leaves
-       the rule for holding them to the bound checker.
+     - ``top_mem_wait_write_c8`` runs out of write slots with cleans of dirty lines (73 write
+       reservations made and taken on seed 1). A WriteBack is killed for want of a write slot
+       only while cleans hold write slots too, because eight L1s have 32 victim entries for the
+       32 write slots, and no test mixes the two. The end of a write reservation at another
+       agent's command on the line of a waiting WriteBack is therefore not reached in
+       simulation. The
+       memory-port unit test takes the number of held slots from the design when it judges a
+       read kill, and leaves the rule for holding them to the bound checker.
    * - Timing of the reservations
      - ``make synth`` was not run after the slot and MSHR reservations went in. The L2 bank's
        kill decision at T+2 now adds the held reservations to the reserved MSHRs before its
-       compare, and the memory port counts its free slots in the broadcast cycle.
+       compare, and the memory port counts its free slots in the broadcast cycle. The
+       reservation ends for a request served without a slot add a line compare per L1 on the
+       commit and a tag and line compare on the broadcast, both ahead of the reservation flops
+       only.
    * - Memory-side grants in the L2 build
      - The grant wait of the L2 build counts one BackInvalidate grant for each of the 32 L2
        MSHRs (``M = 32``), by a reading of the MSHR turnover, not by a proof or a check.
@@ -370,7 +405,12 @@ Weaknesses not yet mended
        stage by stage (``progress``), and the end-to-end bound is composed from those stages in
        the specification, not proved as one property. The slot reservation is proved by
        induction (``reserve``), and with its hold delay of 96 cycles no bounded task reaches a
-       held slot.
+       held slot. An end-to-end progress property was not added: the ``reach`` task first takes
+       the last beat of a read in step 13 from reset, about 8 cycles after its commit, so a
+       bounded check that covers even one read with margin needs about 20 steps, while the
+       ``bmc`` task at 15 steps and ``reach`` at 13 already took several minutes each on a
+       loaded machine. The reservation ends added for snarfed reads and given-up WriteBacks
+       have no formal property of their own.
    * - SC checks of the reference model
      - An SC must succeed only where it directly follows its LR, no younger request of its
        thread was accepted before it answered, no other local thread had a window on the line
@@ -520,8 +560,11 @@ Checks not yet run
        failed: one cover point was hit nowhere and is not listed, and three tests failed under
        Verilator only. ``top_maint_c8`` and ``top_maint_traffic_c8`` took a memory-port read
        reservation 661 cycles after its kill against a bound of 538 (the wait of
-       ``top_reset_sweep_c8_s3``, mended since in the simulator but not run again under
-       Verilator), and in ``top_random_atomics_c8`` a cbo.clean of core 3
+       ``top_reset_sweep_c8_s3``). With the reservation ends of the specification's "Memory
+       side" both pass under Verilator from random state (``dv/coverage.sh`` on a list of the
+       two, built before the kill rounds entered the reservation check, so against ``R`` plus
+       5), and in each 17 of 166 read reservations ended because the request was served
+       without a slot. In ``top_random_atomics_c8`` a cbo.clean of core 3
        answered ``RSP_POISON`` at cycle 44 and a cbo.inval of core 7 at cycle 164 where
        ``RSP_OKAY`` was expected. The poison answers are a new disagreement between the two
        simulators, not yet explained, and a possible data error, so they stand in the way of

@@ -555,6 +555,20 @@ their own,
 because a slot kept idle for each kill from 32 cycles on took ``top_perf_stream_c8`` to 81.9
 percent busy, below its target.
 
+The reservation also ends as soon as the bus shows that its request was served without a
+slot:
+
+* the L1 broadcasts a request with the same requester tag on another line, or one on the same
+  line with another tag, because an L1 has one request per line and a tag names one entry;
+* another agent's ReadShared of the line commits unkilled with shared, and the reserved request
+  was last broadcast as a ReadShared, because such a request snarfs that read;
+* another agent's command other than a ReadShared commits unkilled on the line, and the
+  reserved request is a WriteBack, because the victim then gives its line up.
+
+Without these ends a snarfed read kept its L1's reservation for up to 511 cycles, so no other
+request of that L1 could reserve, and a later miss of the same entry to the same line took
+over the old reservation.
+
 L2 build. The four banks of the shared L2 are the memory side, and the AXI port sits behind
 them. The next section describes them.
 
@@ -778,9 +792,10 @@ The first request of each L1 killed by rule 4 takes an MSHR reservation of that 
 as the memory port does for its slots, with a hold that starts 224 cycles after the kill. A
 held reservation is counted as one more reserved MSHR for every other transaction and for the
 maintenance walk, and its own requester needs only a free MSHR. The reservation ends at the
-requester's unkilled commit, with an MSHR or on a hit, after 2,047 cycles without its
-requester, which is longer than the retry bound ``5 + G`` of eight L1s in the L2 build, or
-when its requester tag asks the bank for another line, as in the memory port.
+requester's unkilled commit, with an MSHR or on a hit, or after 2,047 cycles without its
+requester, which is longer than the retry bound ``5 + G`` of eight L1s in the L2 build. It
+also ends in the three cases of the memory port's reservation that show the request served
+without it (see "Memory side").
 
 MSHRs and eviction
 ~~~~~~~~~~~~~~~~~~
@@ -1260,7 +1275,7 @@ data or response beat:
    F = (N + M) * (H + 1)             cycles without a free transaction ID in one grant wait
    H = 9 + 2 * N                     ID hold of a WriteBack or BackInvalidate
    D = L + 36                        data and install
-   K = 8 * R                         memory-side kills
+   K = 8 * R + 7 * N * (G + A + 5 + D + 1)   memory-side kills
    R = 96 + 1 + (L + 26) + 5 + G             bus-only build, one slot reservation
    R = 224 + 1 + (G + 2 * L + 60) + 5 + G    L2 build, one MSHR reservation
    M = 0 (bus-only build) or 32 (L2 build)
@@ -1305,7 +1320,7 @@ request that needs the bus:
      - aging: once killed, only requesters aged before it win first, each at most once, and
        each holds the line for at most one round
    * - kills for want of a memory-port slot or an L2 MSHR
-     - K = 8 R
+     - K
      - see below
    * - registered WriteBack completion
      - 1 per round
@@ -1368,6 +1383,15 @@ that the other L1s take at most 7 of the MSHRs that free in one turnover. ``K`` 
 reservations, the MSHRs of one L1, and assumes that the L1 presents its killed requests
 oldest first. The known issues list both assumptions.
 
+A reserved request that has found its slot can still be killed at its commit by other agents,
+like any request, and it keeps its reservation through those kills. Its L1 cannot reserve
+again until then, so each of the other 7 reservations in ``K`` also carries the ``N`` kill
+rounds of its own request, each as long as a round of the walk. The waiting request's own
+kill rounds are already among the ``N + 1`` rounds of ``B``. The testbench checks every
+reservation from its kill to its take against ``R`` plus these ``N`` rounds and the 5 cycles
+to the commit. A reservation that ends because its request was served without a slot (see
+"Memory side") is counted but has no wait to check.
+
 Transaction IDs. The 64 IDs cover the 64 MSHRs of eight L1s, but WriteBacks and
 BackInvalidates take IDs as well. When no ID is free while an MSHR request waits, at least one
 ID belongs to a WriteBack or a BackInvalidate, which frees it at its commit or after its two
@@ -1397,24 +1421,26 @@ turnover is longer than a grant wait.
      - 208
      - 2,761
      - 578
-     - 4,624
-     - 238,777
+     - 186,792
+     - 1,513,953
    * - L2, 200
      - 1,242
      - 1,040
      - 13,673
      - 3,174
-     - 25,392
-     - 1,134,105
+     - 874,184
+     - 7,075,649
 
-With two L1s and ``L = 200``, ``G = 40`` and ``R = 368`` give ``B = 37,471`` in the bus-only
-build, and ``G = 648`` and ``R = 1,986`` give ``B = 281,295`` in the L2 build. When you run the
-testbench with another AXI latency, use the formula with its ``L``.
+With two L1s and ``L = 200``, ``G = 40`` and ``R = 368`` give ``B = 109,305`` in the bus-only
+build, and ``G = 648`` and ``R = 1,986`` give ``B = 1,068,137`` in the L2 build. When you run the
+testbench with another AXI latency, use the formula with its ``L``. Most of ``K`` is the kill
+rounds of the other reservations of the own L1, which the own-L1 term ``A`` makes long, and the
+factor ``1 + I`` of the install waits multiplies the whole.
 The function ``response_bound`` of ``tsd_bus_fabric_bound_pkg`` computes ``B`` from ``N``,
 ``L``, ``W`` and the build, with each term above as a named function (``grant_wait_build``,
-``id_wait``, ``l1_order_wait``, ``mem_rsv_wait``, ``l2_rsv_wait``, ``mem_kill_wait``,
-``WbCompleteCycles``, and ``InstallWaits`` for ``I``, from ``LineWaiters``). A load hit
-responds in
+``id_wait``, ``l1_order_wait``, ``mem_rsv_wait``, ``l2_rsv_wait``, ``kill_round``,
+``rsv_kill_rounds``, ``mem_kill_wait``, ``WbCompleteCycles``, and ``InstallWaits`` for ``I``,
+from ``LineWaiters``). A load hit responds in
 exactly 3 cycles when its thread queue is empty, and a store that needs no older response is
 acknowledged within the 14-cycle response bound.
 
@@ -1422,9 +1448,12 @@ The stream tests of the L2 build stay well inside the bound. ``make test-one
 TEST=top_perf_stream_l2_c8`` (seed 1, ``L = 70``) measures a longest load of 688 cycles
 against the bound of that run's ``L`` (71,398 before the own-L1 term ``A`` was added), and
 ``top_perf_stream_binv_l2_c8`` 1,260 cycles against 71,448. The
-memory-side wait tests run against a 300-cycle memory:
+memory-side wait tests run the read tests against a 300-cycle memory, and the write test
+against reads of 1,200 cycles and write responses 300 cycles after the data, so that the
+memory port's write slots run out while every L1 cleans its own dirty lines. ``B`` is computed
+with the kill rounds in ``K``:
 
-.. list-table:: Memory-side waits against a 300-cycle memory (``make test-one``, seed 1)
+.. list-table:: Memory-side waits (``make test-one``, seed 1)
    :header-rows: 1
    :widths: 24 12 14 14 12 12 12
 
@@ -1433,7 +1462,7 @@ memory-side wait tests run against a 300-cycle memory:
      - reservations taken
      - longest reservation
      - ``R``
-     - longest load
+     - longest response
      - ``B``
    * - ``top_mem_wait_c8``
      - 333
@@ -1441,14 +1470,21 @@ memory-side wait tests run against a 300-cycle memory:
      - 375
      - 711
      - 2,487
-     - 23,028
+     - 451,976
    * - ``top_mem_wait_l2_c8``
-     - 314
-     - 617
-     - 506
-     - 3,402
-     - 2,323
-     - 83,598
+     - 333
+     - 660
+     - 498
+     - 3,440
+     - 1,641
+     - 2,043,160
+   * - ``top_mem_wait_write_c8``
+     - 1,270
+     - 73 (write slots)
+     - 248
+     - 1,648
+     - 2,596
+     - 588,778
 
 Latency and throughput
 ----------------------
