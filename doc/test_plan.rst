@@ -800,6 +800,15 @@ Errors are injected only through ``INJ_CTRL``, never by reaching into a RAM mode
        ``ERR_COUNT`` counts on. ``OVERFLOW`` clears alone, each count clears by a write with a
        strobe in its half, and a cleared capture takes the next error. ``ERR_COUNT`` cannot
        be brought to 2^32 errors in simulation, so its saturation is not tested.
+   * - ``top_cbo_poison_c2``, ``top_cbo_poison_l2_c2``
+     - A CBO never answers ``RSP_POISON``, because it has no enabled bytes. Each of 12 rounds
+       loads a poisoned line and then sends a cbo.clean, cbo.flush or cbo.inval of a line that
+       no cache holds, which reads nothing into its MSHR's line buffer. A round counts when the
+       CBO's commit names the MSHR of the poisoned fill, and each CBO kind must count once.
+       Four more rounds clean or flush a dirty line with a poisoned word, whose copy-out reads
+       the poison into the line buffer. A round counts when data moved with the CBO's
+       transaction. Every CBO must answer ``RSP_OKAY``, and in the bus-only build the word
+       must reach memory with WUSER set.
 
 Maintenance
 -----------

@@ -378,3 +378,87 @@
                1'b0, header("TSD_SYNDROME_POISON"));
     check_irq_class(header("TSD_ERR_ECC_UNCORR"));
   endtask
+
+  // CBOs answered by an MSHR whose line buffer holds poison
+  task automatic test_cbo_poison();
+    core_op_e ops[3] = '{OP_CBO_CLEAN, OP_CBO_FLUSH, OP_CBO_INVAL};
+    int unsigned stale_rounds[3];
+    int unsigned dirty_rounds[2];
+    atomics_built = 1'b1;
+    steady_memory();
+    log_events = 1'b1;
+    stale_rounds = '{default: 0};
+    dirty_rounds = '{default: 0};
+
+    // Load a poisoned line, then send a CBO of a line no cache holds, which reads nothing into
+    // the line buffer that the load left behind
+    for (int round = 0; round < 12; round++) begin
+      longint unsigned poisoned;
+      longint unsigned line;
+      longint load_at;
+      longint cbo_at;
+      int load_mshr;
+      int cbo_mshr;
+      int unsigned word;
+      core_op_e op;
+      op = ops[round % 3];
+      word = (round * 3) % WordsPerLine;
+      poisoned = (PoisonBase >> OffsetW) + 512 + round;
+      line = cover_line();
+      event_log.delete();
+      push_op(0, round % ThreadsPerCore, OP_LOAD, poisoned, word);
+      wait_idle("load of a poisoned line");
+      push_op(0, (round + 1) % ThreadsPerCore, op, line, word);
+      wait_idle("CBO of an uncached line");
+
+      load_mshr = committed_mshr(poisoned, 0, int'(CMD_READ_SHARED), load_at);
+      cbo_mshr = committed_mshr(line, 0, int'(command_of(op, 1'b0)), cbo_at);
+      expect_response((round + 1) % ThreadsPerCore, op, line, '0, RSP_OKAY, $sformatf(
+                      "round %0d %s of an uncached line after a poisoned fill", round, op.name()));
+      if ((load_mshr >= 0) && (load_mshr == cbo_mshr)) stale_rounds[round % 3]++;
+    end
+
+    // Dirty a line whose word is poisoned in the array, then clean or flush it, which reads
+    // the poisoned word into the line buffer and writes it back with WUSER
+    for (int round = 0; round < 4; round++) begin
+      longint unsigned line;
+      longint unsigned index;
+      longint commit_at;
+      int unsigned word;
+      core_op_e op;
+      op = ops[round % 2];
+      word = (round * 5 + 1) % WordsPerLine;
+      line = set_line(PrivateBase + 64'h0200_0000, 40 + round, 0);
+      index = line * WordsPerLine + word;
+      poison_word(index);
+      push_op(0, 0, OP_LOAD, line, word);
+      push_op(0, 0, OP_STORE, line, (word + 4) % WordsPerLine, {$urandom, $urandom});
+      push_script(0, 0, make_fence(4'b0011, 4'b0011));
+      wait_idle("dirty a line with a poisoned word");
+      event_log.delete();
+      push_op(0, 1, op, line, word);
+      wait_idle("CBO of the dirty line");
+
+      commit_at = find_event(LogCommit, line, 0, int'(command_of(op, 1'b1)), 0, -1);
+      expect_response(1, op, line, '0, RSP_OKAY, $sformatf(
+                      "round %0d %s of a dirty line with a poisoned word", round, op.name()));
+      if (!build_l2) begin
+        expect_true(axi_poison.exists(index) && axi_poison[index], $sformatf(
+                    "round %0d: word 0x%0x was cleaned without WUSER poison", round, index));
+      end
+      if ((commit_at >= 0) && (last_beat_of(line, commit_at) >= 0)) dirty_rounds[round % 2]++;
+    end
+
+    for (int kind = 0; kind < 3; kind++) begin
+      $display("cover: %s in the MSHR of a poisoned fill in %0d of 4 rounds", ops[kind].name(),
+               stale_rounds[kind]);
+      expect_true(stale_rounds[kind] > 0, $sformatf(
+                  "no %s took the MSHR of a poisoned fill", ops[kind].name()));
+    end
+    for (int kind = 0; kind < 2; kind++) begin
+      $display("cover: %s of a dirty line with a poisoned word, data moved in %0d of 2 rounds",
+               ops[kind].name(), dirty_rounds[kind]);
+      expect_true(dirty_rounds[kind] > 0, $sformatf(
+                  "no %s moved a dirty line with a poisoned word", ops[kind].name()));
+    end
+  endtask

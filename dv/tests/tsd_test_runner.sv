@@ -476,6 +476,7 @@ module tsd_test_runner
       "reset_sweep": test_reset_sweep();
       "ecc": test_ecc();
       "err_saturate": test_err_saturate();
+      "cbo_poison": test_cbo_poison();
       "maint": test_maint();
       "maint_traffic": test_maint(1'b1);
       "maint_ops": test_maint_ops();

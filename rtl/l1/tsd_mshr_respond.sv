@@ -53,7 +53,7 @@ module tsd_mshr_respond
       mf_cp_rsp_o.data   = (srv_target_i.kind == TGT_LOAD) ? srv_word_i : '0;
       if (srv_err_i || ((srv_target_i.kind != TGT_LOAD) && (srv_target_i.kind != TGT_CBO))) begin
         mf_cp_rsp_o.status = RSP_ERROR;
-      end else if (srv_poison_i) begin
+      end else if (srv_poison_i && (srv_target_i.kind == TGT_LOAD)) begin
         mf_cp_rsp_o.status = RSP_POISON;
       end else begin
         mf_cp_rsp_o.status = RSP_OKAY;
