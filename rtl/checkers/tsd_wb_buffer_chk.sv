@@ -26,12 +26,14 @@ module tsd_wb_buffer_chk
 
   logic dup_line;
   logic ordered_miss;
+  logic own_on_ordered;
   logic job_lost;
 
   always_comb begin
     dup_line     = 1'b0;
-    ordered_miss = 1'b0;
-    job_lost     = 1'b0;
+    ordered_miss   = 1'b0;
+    own_on_ordered = 1'b0;
+    job_lost       = 1'b0;
     for (int a = 0; a < WbVictims; a++) begin
       for (int b = a + 1; b < WbVictims; b++) begin
         if (ent_q_i[a].valid && ent_q_i[b].valid && (ent_q_i[a].line == ent_q_i[b].line)) begin
@@ -42,6 +44,11 @@ module tsd_wb_buffer_chk
           (sp_h4_snoop_s1_i.src != AgentId) && (sp_h4_snoop_s1_i.line == ent_q_i[a].line) &&
           !wb_sp_match_s1_o.kill) begin
         ordered_miss = 1'b1;
+      end
+      if (ent_q_i[a].valid && (ent_q_i[a].phase == VPH_ORDERED) && sp_h4_snoop_s1_i.valid &&
+          (sp_h4_snoop_s1_i.src == AgentId) && (sp_h4_snoop_s1_i.cmd != CMD_WRITE_BACK) &&
+          (sp_h4_snoop_s1_i.line == ent_q_i[a].line)) begin
+        own_on_ordered = 1'b1;
       end
     end
     for (int e = 0; e < WbEntries; e++) begin
@@ -59,6 +66,11 @@ module tsd_wb_buffer_chk
 
   // An ordered WriteBack kills every other request to its line until its completion
   a_ordered_kills: assert property (@(posedge clk_i) disable iff (!rst_ni) !ordered_miss);
+
+  // No request of this cache reaches the bus on the line of its own ordered WriteBack, because
+  // a miss, CBO or walk pass waits for the entry and an eviction never picks a way with an MSHR
+  a_no_own_request_on_ordered: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !own_on_ordered);
 
   a_supply_entry_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
     sp_wb_supply_i.valid |-> !wb_sp_supply_busy_o);
