@@ -1,3 +1,4 @@
++incdir+dv/coverage
 dv/coverage/tsd_tag_pipe_cover.sv
 dv/coverage/tsd_snoop_pipe_cover.sv
 dv/coverage/tsd_mshr_file_cover.sv

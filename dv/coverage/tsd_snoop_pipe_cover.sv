@@ -1,5 +1,7 @@
 // Snoop pipeline cover points
 
+`include "tsd_cover_bins.svh"
+
 // One collector for every instance, since the coverage writer keeps the bins of a covergroup
 // of one module instance only
 package tsd_snoop_pipe_cover_pkg;
@@ -10,25 +12,10 @@ package tsd_snoop_pipe_cover_pkg;
     covergroup cg_snoop_answer with function sample(line_state_e state_s1, bus_cmd_e cmd,
                                                     logic other_s1);
       state: coverpoint state_s1 iff (other_s1) {
-        bins ls_i = {LS_I};
-        bins ls_s = {LS_S};
-        bins ls_e = {LS_E};
-        bins ls_o = {LS_O};
-        bins ls_m = {LS_M};
-        bins ls_fill = {LS_FILL};
-        bins ls_upg_s = {LS_UPG_S};
-        bins ls_upg_o = {LS_UPG_O};
-        bins ls_copy_o = {LS_COPY_O};
-        bins ls_copy_i = {LS_COPY_I};
+        `TSD_LINE_STATE_BINS
       }
       command: coverpoint cmd iff (other_s1) {
-        bins read_shared = {CMD_READ_SHARED};
-        bins read_unique = {CMD_READ_UNIQUE};
-        bins upgrade = {CMD_UPGRADE};
-        bins make_unique = {CMD_MAKE_UNIQUE};
-        bins clean_shared = {CMD_CLEAN_SHARED};
-        bins clean_invalid = {CMD_CLEAN_INVALID};
-        bins make_invalid = {CMD_MAKE_INVALID};
+        `TSD_SNOOP_COMMAND_BINS
       }
       state_x_command: cross state, command;
     endgroup
@@ -45,13 +32,7 @@ package tsd_snoop_pipe_cover_pkg;
         bins ls_upg_o = {LS_UPG_O};
       }
       command: coverpoint cmd iff (other_commit_s4) {
-        bins read_shared = {CMD_READ_SHARED};
-        bins read_unique = {CMD_READ_UNIQUE};
-        bins upgrade = {CMD_UPGRADE};
-        bins make_unique = {CMD_MAKE_UNIQUE};
-        bins clean_shared = {CMD_CLEAN_SHARED};
-        bins clean_invalid = {CMD_CLEAN_INVALID};
-        bins make_invalid = {CMD_MAKE_INVALID};
+        `TSD_SNOOP_COMMAND_BINS
       }
       state_x_command: cross state, command;
     endgroup
@@ -59,13 +40,7 @@ package tsd_snoop_pipe_cover_pkg;
     // Window kill of every command of another agent
     covergroup cg_window_kill with function sample(bus_cmd_e cmd, logic window_kill);
       command: coverpoint cmd iff (window_kill) {
-        bins read_shared = {CMD_READ_SHARED};
-        bins read_unique = {CMD_READ_UNIQUE};
-        bins upgrade = {CMD_UPGRADE};
-        bins make_unique = {CMD_MAKE_UNIQUE};
-        bins clean_shared = {CMD_CLEAN_SHARED};
-        bins clean_invalid = {CMD_CLEAN_INVALID};
-        bins make_invalid = {CMD_MAKE_INVALID};
+        `TSD_SNOOP_COMMAND_BINS
       }
     endgroup
 

@@ -1,5 +1,7 @@
 // Tag pipeline cover points
 
+`include "tsd_cover_bins.svh"
+
 // One collector for every instance, since the coverage writer keeps the bins of a covergroup
 // of one module instance only
 package tsd_tag_pipe_cover_pkg;
@@ -23,16 +25,7 @@ package tsd_tag_pipe_cover_pkg;
     covergroup cg_processor_event with function sample(line_state_e pass_state,
                                                        event_e pass_event, logic pass_decided);
       state: coverpoint pass_state iff (pass_decided) {
-        bins ls_i = {LS_I};
-        bins ls_s = {LS_S};
-        bins ls_e = {LS_E};
-        bins ls_o = {LS_O};
-        bins ls_m = {LS_M};
-        bins ls_fill = {LS_FILL};
-        bins ls_upg_s = {LS_UPG_S};
-        bins ls_upg_o = {LS_UPG_O};
-        bins ls_copy_o = {LS_COPY_O};
-        bins ls_copy_i = {LS_COPY_I};
+        `TSD_LINE_STATE_BINS
       }
       event_kind: coverpoint pass_event iff (pass_decided) {
         bins load = {EVENT_LOAD};
@@ -51,11 +44,7 @@ package tsd_tag_pipe_cover_pkg;
     // Eviction by victim state
     covergroup cg_eviction with function sample(line_state_e victim_state, logic allocated);
       victim: coverpoint victim_state iff (allocated) {
-        bins ls_i = {LS_I};
-        bins ls_s = {LS_S};
-        bins ls_e = {LS_E};
-        bins ls_o = {LS_O};
-        bins ls_m = {LS_M};
+        `TSD_STABLE_STATE_BINS
       }
     endgroup
 
