@@ -81,10 +81,11 @@ module tsd_core_port_cover
   /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  size_e size;
-  logic  accepted;
-  logic  first_cycle_q;
-  logic  rst_q;
+  size_e                     size;
+  logic                      accepted;
+  logic                      first_cycle_q;
+  logic                      rst_q;
+  logic [ThreadsPerCore-1:0] last_release_q;
 
   assign size = (core_l1_req_i.be == 8'hff) ? SIZE_DOUBLE
               : ((core_l1_req_i.be == 8'h0f) || (core_l1_req_i.be == 8'hf0)) ? SIZE_WORD
@@ -95,6 +96,15 @@ module tsd_core_port_cover
   always_ff @(posedge clk_i) begin
     rst_q         <= rst_ni;
     first_cycle_q <= rst_ni && !rst_q;
+  end
+
+  // Remember whether each thread's last accepted request was a release
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_release_q <= '0;
+    end else if (accepted) begin
+      last_release_q[core_l1_req_i.thread] <= core_l1_req_i.rl;
+    end
   end
 
   // Sample the covergroup of the shared collector
@@ -112,6 +122,9 @@ module tsd_core_port_cover
   order_aq_after_rl: cover property (@(posedge clk_i) accepted && req_well_formed_i
                                     && core_l1_req_i.aq
                                     && sb_cp_sync_pending_i[core_l1_req_i.thread]);
+  order_aq_behind_rl: cover property (@(posedge clk_i) accepted && req_well_formed_i
+                                     && core_l1_req_i.aq
+                                     && last_release_q[core_l1_req_i.thread]);
   order_store_held_by_older: cover property (@(posedge clk_i) accepted && store_held_i);
   bypass_held_by_same_line: cover property (@(posedge clk_i) rst_ni && bypass_held_i);
   order_amo_after_buffered_store: cover property (@(posedge clk_i) accepted && req_well_formed_i
