@@ -261,7 +261,7 @@ for census in "${censuses[@]}"; do
 done
 [ $failed -eq 0 ] || problems+=("$failed tests failed")
 [ $report_failed -eq 0 ] || problems+=("the report failed, see coverage: FAIL above")
-for section in files units exclusions "cover points"; do
+for section in files units exclusions "cover points" summary; do
   grep -q "^coverage: $section" "$out/report.txt" || problems+=("the report has no $section section")
 done
 if [ ${#problems[@]} -eq 0 ]; then

@@ -3,6 +3,7 @@
 
 import argparse
 import collections
+import math
 import os
 import sys
 
@@ -298,6 +299,26 @@ def main():
     stale = [name for name, count in cover_counts.items() if count and name in known]
     if stale:
         failures.append(f"{len(stale)} listed cover points were hit; take them off {lists}")
+    # Sum up what a run after a change of the RTL needs to mend
+    hit_points = sum(1 for count in cover_counts.values() if count)
+    print("coverage: summary")
+    for name, (hit, count) in (("lines", merged_lines), ("branches", merged_branches)):
+        if count:
+            margin = hit - math.ceil(args.minimum * count / 100.0)
+            verdict = f"{margin} above" if margin >= 0 else f"{-margin} short of"
+            print(f"  {name}: {hit} of {count} ({percent(hit, count).strip()}), "
+                  f"{verdict} the {args.minimum:g}% minimum")
+    print(f"  cover points: {hit_points} of {len(cover_counts)} hit, "
+          f"{len(cover_counts) - hit_points} unhit, "
+          f"{sum(1 for name in known if cover_counts.get(name) == 0)} of them listed")
+    print(f"  unhit and not listed ({len(missed)}), add a test or list with a reason:")
+    for name in sorted(missed):
+        print(f"    {name}")
+    print(f"  listed but hit ({len(stale)}), take off the list:")
+    for name in sorted(stale):
+        print(f"    {name} hit {cover_counts[name]} times")
+    print()
+
     for failure in failures:
         print(f"coverage: FAIL {failure}")
     if not failures:
