@@ -251,23 +251,26 @@
   // that a copy-out waits.
   task automatic cover_race(int unsigned state, core_op_e first, core_op_e other,
                             core_op_e local_cbo, int unsigned delay, output bit other_met,
-                            output bit local_met);
+                            output bit local_met, output bit other_first,
+                            input int unsigned local_gap = 0, input int unsigned first_gap = 0);
     longint unsigned line;
     longint start;
     longint ending;
     longint other_at;
     longint local_at;
+    longint clean_at;
     bus_cmd_e first_cmd;
     line = cover_line();
     prepare_line(line, state);
     event_log.delete();
 
-    push_script(0, 0, make_req(first, line_addr(line, 1), 8'hff, {$urandom, $urandom}));
+    push_script(0, 0, make_req(first, line_addr(line, 1), 8'hff, {$urandom, $urandom}),
+                first_gap);
     for (int count = 0; count < 8; count++) begin
       push_script(0, 2, make_req(OP_LOAD, line_addr(line, count % 4), 8'hff, '0));
     end
     push_script(1, 0, make_req(other, line_addr(line, 2), 8'hff, {$urandom, $urandom}), delay);
-    push_script(0, 1, make_req(local_cbo, line_addr(line, 3), 8'hff, '0), delay);
+    push_script(0, 1, make_req(local_cbo, line_addr(line, 3), 8'hff, '0), delay + local_gap);
     wait_idle("race on a transient line");
     push_script(0, 0, make_fence(4'b0011, 4'b0011));
     push_script(1, 0, make_fence(4'b0011, 4'b0011));
@@ -288,11 +291,18 @@
                              ending + SnoopWindow);
     local_at = first_event(LogAccept, 1, local_cbo, line, -1);
     other_met = (start >= 0) && (ending >= 0) && (other_at >= 0);
+
+    // Core 1's command committed unkilled while core 0's Upgrade waited, so its snoop found
+    // the line in the upgrade state. A grant takes at least four cycles to its commit.
+    clean_at = find_event(LogCommit, line, 1, int'(command_of(other, state >= 2)), 0,
+                          start + 3);
+    other_first = (state >= 2) && (start >= 0) && (clean_at >= 0) &&
+                  (clean_at < find_event(LogCommit, line, 0, first_cmd, 0, start));
     local_met = (start >= 0) && (ending >= 0) && (local_at > start - SnoopWindow) &&
                 (local_at < ending);
-    note($sformatf("race %s then %s and %s after %0d: span %0d to %0d, other %0d, local %0d",
+    note($sformatf("race %s then %s and %s after %0d: span %0d to %0d, other %0d, local %0d%s",
                    first.name(), other.name(), local_cbo.name(), delay, start, ending, other_at,
-                   local_at));
+                   local_at, other_first ? ", other first" : ""));
   endtask
 
   // Other agents' commands and this core's CBOs on lines in copy-out and upgrade states
@@ -318,15 +328,36 @@
     foreach (races[index]) begin
       int unsigned other_rounds;
       int unsigned local_rounds;
+      int unsigned first_rounds;
       other_rounds = 0;
       local_rounds = 0;
+      first_rounds = 0;
       for (int delay = 0; delay < 16; delay++) begin
         bit other_met;
         bit local_met;
+        bit other_first;
         cover_race(races[index].state, races[index].first, races[index].other,
-                   races[index].local_cbo, delay, other_met, local_met);
+                   races[index].local_cbo, delay, other_met, local_met, other_first);
         other_rounds += other_met;
         local_rounds += local_met;
+        first_rounds += other_first;
+      end
+
+      // Hold back core 0's store and its own CBO in a second sweep, so that core 1's clean can
+      // win the grant over the Upgrade that the store starts
+      if ((races[index].state >= 2) && (races[index].other == OP_CBO_CLEAN)) begin
+        for (int lead = 0; lead < 8; lead++) begin
+          bit other_met;
+          bit local_met;
+          bit other_first;
+          cover_race(races[index].state, races[index].first, races[index].other,
+                     races[index].local_cbo, 0, other_met, local_met, other_first, 24, lead);
+          first_rounds += other_first;
+        end
+        $display("cover: %s: core 1's %s committed while the Upgrade waited in %0d of 24 rounds",
+                 races[index].what, races[index].other.name(), first_rounds);
+        expect_true(first_rounds > 0, $sformatf("core 1's %s never committed ahead of the %s",
+                                                races[index].other.name(), races[index].what));
       end
       $display("cover: %s by %s: core 1's %s met it in %0d, core 0's %s in %0d of 16 rounds",
                races[index].what, races[index].first.name(), races[index].other.name(),
