@@ -444,6 +444,13 @@ Weaknesses not yet mended
        tests were searched for such writes and for level waits on a reset. The other unit
        benches pass under Verilator from random state, and the top-level bench in the five tests
        that the test plan names, but none of them was read for the pattern.
+   * - Start state in the simulator
+     - The simulator's random start option of the test runner (``tools/tools.mk``) seeds only
+       sequential primitive tables. Every RTL register and RAM model starts unknown in
+       ``make test``, and an unknown condition of an ``if`` takes its ``else`` branch, so a
+       read of state that was never written can pass there and fail under Verilator, whose runs
+       start every variable random. A CBO's poison answer was found this way (see "CBO poison
+       answers" below). Only the Verilator runs of ``make coverage`` start from random state.
    * - Port gating by the reset level
      - The port readies and valids are gated by the reset input, so no port is ready in reset
        even before the reset has reached the flops behind it. No test of ``make test`` fails

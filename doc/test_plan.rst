@@ -36,6 +36,8 @@ The coverage report lists every point with its hit count, under the name
 every instance and every run. Verilator writes the bins of only one instance of a covergroup
 declared in a module, so each cover module samples its covergroups through one collector object
 in a package of its own (``tsd_tag_pipe_cover_pkg::collect``), which every instance calls.
+The bin lists that several covergroups share (line states and snoop commands) are macros of
+``dv/coverage/tsd_cover_bins.svh``, so a bin keeps one name in every group.
 Coverage runs before this change counted the covergroups of one L1 only.
 
 .. list-table::
@@ -130,7 +132,8 @@ The groups are written in these modules:
        another agent (``tsd_snoop_pipe_cover``)
    * - ordering
      - ``tsd_core_port_cover``
-     - fence, aq, rl, aq while a release is pending, a store held by an older same-line
+     - fence, aq, rl, an aq request behind an rl request of its thread (RCsc), aq while a
+       release is pending, a store held by an older same-line
        request, an AMO after a buffered store, a load kept off the acceptance-cycle bypass
        by an older request to its line, and a load that has both an older and a younger
        buffered store of its thread on its word (``tsd_l1_cover``)
@@ -477,7 +480,11 @@ it, prints the count and fails when it is zero. The reference model checks every
        keeps the line's low bank busy. For each of the twelve combinations core 1's command
        must commit or be killed inside core 0's transient span (from the commit to the last
        beat, or from the Upgrade request to its commit), and core 0's CBO must be accepted
-       inside it, in at least one round.
+       inside it, in at least one round. For core 1's cbo.clean on an O line, eight more rounds
+       send core 0's store 0 to 7 cycles after core 1's command and core 0's CBO 24 cycles
+       later. Over all 24 rounds, core 1's CleanShared must commit unkilled after core 0's
+       Upgrade request and before its commit at least once, which is the commit of a
+       CleanShared on ``LS_UPG_O``.
    * - ``top_cover_reset_snarf_c2``
      - Core 1 loads a line and core 0 loads it 1 to 3 cycles later, so core 0 snarfs. The
        block is reset 4 to 11 cycles after core 1's commit. A round counts when core 0 had
@@ -921,7 +928,8 @@ Reset
 ``top_reset_mid_c2``, ``top_reset_mid_c8``, ``l1_reset_s1``, ``l1_reset_s2`` and
 ``pipe_reset_s1`` reset the block under traffic with requests in every phase, check that no
 port accepts a transfer during reset, and issue an access in the first cycle after reset. A
-test runs from random initial register state (``-initreg random``).
+test starts with every register unknown, and the Verilator runs of ``make coverage`` start
+every register random.
 
 ``top_reset_sweep_c2`` and ``top_reset_sweep_c8``, and their L2-build twins, reset the block
 three times under random traffic and offer a load on every thread from the cycle after the
@@ -1157,7 +1165,7 @@ coverage of ``rtl/`` (the macro models and the checkers are left out) and with t
 points, runs each test with its seed, and merges the passing runs with a census of each build.
 A census is ``tsd_top`` built once per build and never clocked, so code that no test reaches
 still counts against the figures. Every variable starts from a random value drawn from the
-test's seed (``+verilator+rand+reset+2``), as the registers do in ``make test``. A reset that
+test's seed (``+verilator+rand+reset+2``), where ``make test`` starts them unknown. A reset that
 is already low at time zero gives the flops no edge, so they keep their random values until
 the first clock edge. The benches that check their ports in that cycle (top level, L1, fabric,
 memory port, register block and pipeline) therefore drive the reset high and then low before
