@@ -449,8 +449,8 @@ Weaknesses not yet mended
        sequential primitive tables. Every RTL register and RAM model starts unknown in
        ``make test``, and an unknown condition of an ``if`` takes its ``else`` branch, so a
        read of state that was never written can pass there and fail under Verilator, whose runs
-       start every variable random. A CBO's poison answer was found this way (see "CBO poison
-       answers" below). Only the Verilator runs of ``make coverage`` start from random state.
+       start every variable random. A CBO's poison answer was found this way (see "Coverage in
+       CI" below). Only the Verilator runs of ``make coverage`` start from random state.
    * - Port gating by the reset level
      - The port readies and valids are gated by the reset input, so no port is ready in reset
        even before the reset has reached the flops behind it. No test of ``make test`` fails
@@ -499,9 +499,14 @@ Checks not yet run
        reservation 661 cycles after its kill against a bound of 538 (the wait of
        ``top_reset_sweep_c8_s3``), and in ``top_random_atomics_c8`` a cbo.clean of core 3
        answered ``RSP_POISON`` at cycle 44 and a cbo.inval of core 7 at cycle 164 where
-       ``RSP_OKAY`` was expected. The poison answers are a new disagreement between the two
-       simulators, not yet explained, and a possible data error, so they stand in the way of
-       a release.
+       ``RSP_OKAY`` was expected. The poison answers were an RTL fault, now mended. The MSHR
+       answered a CBO with the poison bit of the line-buffer word at the CBO's address, which a
+       CBO of a line that no cache holds never writes, so it read the bit of an earlier
+       poisoned fill of that MSHR or, under Verilator, a random one. The simulator starts the
+       line buffer unknown, and an unknown bit selected ``RSP_OKAY``. A clean or flush of a
+       dirty line with a poisoned word answered ``RSP_POISON`` in both simulators. Only a load
+       now answers poison, and ``top_cbo_poison_c2`` and ``top_cbo_poison_l2_c2`` fail on the
+       old RTL in the simulator in both cases.
    * - Eight-core reset sweeps under Verilator
      - ``top_reset_sweep_c8`` passes under Verilator from random state with seeds 2 and 3
        (``dv/coverage.sh`` on a list of the two lines), with its watchers waiting for the
