@@ -142,9 +142,12 @@ the first cannot be reached, and the list names the rule that forbids each.
      - reason
    * - all 64 transaction IDs busy (``all_ids_busy``)
      - Not reached. The memory side holds at most 32 reads, so the other 32 IDs must all be
-       held by WriteBacks and supplies waiting for their beats at once. An eight-core trial
-       of stores to full sets against memory of 20 to 100 cycles, run outside the suite,
-       held at most 46 IDs.
+       held by WriteBacks and supplies waiting for their beats at once. The response channel
+       moves a line every two cycles while the fabric grants one request a cycle, so that
+       needs about 64 such grants without a gap. An eight-core trial of stores to full sets
+       against memory of 20 to 100 cycles held at most 46 IDs, and so did a directed
+       eight-core trial with reads held by a 1,500-cycle memory while four cores loaded lines
+       dirty in each other's caches. Both ran outside the suite.
    * - an aq request while a release of its thread is pending
      - The thread's ready stays low while a release store is in its store buffer
        (specification, "Ordering").
@@ -162,7 +165,8 @@ the first cannot be reached, and the list names the rule that forbids each.
    * - an own request killed by this cache's ordered WriteBack
      - A miss, CBO or walk pass to a line in the writeback buffer waits for the entry, and
        an eviction never picks a way with an MSHR (see "Own later requests to a line in
-       progress" below).
+       progress" below). The writeback buffer checker asserts this in every test
+       (``a_no_own_request_on_ordered``).
 
 The L1 cannot count an errored fill by its AXI error kind, because the response channel
 carries one error bit per beat. ``tsd_axi_cover`` counts SLVERR and DECERR reads at the port,
