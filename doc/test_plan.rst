@@ -1256,7 +1256,7 @@ bench now adds about 5 s of Verilator time and 50 s of compile time. This estima
 been checked on a CI machine.
 
 A test that passes in the simulator and fails under Verilator is a fault until it is explained.
-Three such faults were in the benches and are mended:
+Three such faults were in the benches and one in the RTL, and all are mended:
 
 .. list-table::
    :header-rows: 1
@@ -1280,6 +1280,13 @@ Three such faults were in the benches and are mended:
        one that drives it. Verilator then missed the asynchronous clear of the reset
        synchronizer in that step, and every port behind it stayed ready for one cycle of the
        reset. The watchers wait for the reset's edges.
+   * - ``top_random_atomics_c8``
+     - A cbo.clean and a cbo.inval answered ``RSP_POISON``. The MSHR took a CBO's answer from
+       the poison bit of the line-buffer word at its address, which a CBO of a line that no
+       cache holds never writes. Verilator starts that bit random, while the simulator starts
+       it unknown and an unknown condition selected ``RSP_OKAY``. Only a load answers poison
+       now, and ``top_cbo_poison_c2`` reaches the fault in the simulator with a stale bit left
+       by a poisoned fill.
 
 The Verilator build of ``tb_coh`` ran past 20 minutes because every test task was called
 from 26 places, and Verilator copies a task body into each call site. The bench now starts
