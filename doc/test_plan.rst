@@ -477,8 +477,9 @@ it, prints the count and fails when it is zero. The reference model checks every
        (cbo.flush), ``LS_UPG_S`` or ``LS_UPG_O`` (a store to an S or O line), or runs cbo.clean
        on an E line. Core 1 sends cbo.clean, cbo.flush, cbo.inval or cbo.zero to the line, and
        core 0's thread 1 a CBO of its own, both after 0 to 15 cycles, while core 0's thread 2
-       keeps the line's low bank busy. For each of the twelve combinations core 1's command
-       must commit or be killed inside core 0's transient span (from the commit to the last
+       keeps the line's low bank busy. Every transient state meets each of the four commands of
+       core 1 and each of core 0's own CBOs in some combination (18 in all). For each
+       combination core 1's command must commit or be killed inside core 0's transient span (from the commit to the last
        beat, or from the Upgrade request to its commit), and core 0's CBO must be accepted
        inside it, in at least one round. For core 1's cbo.clean on an O line, eight more rounds
        send core 0's store 0 to 7 cycles after core 1's command and core 0's CBO 24 cycles

@@ -323,7 +323,13 @@
         '{2, OP_STORE, OP_CBO_ZERO, OP_CBO_INVAL, "upgrade from O"},
         '{2, OP_STORE, OP_CBO_INVAL, OP_CBO_ZERO, "upgrade from O"},
         '{2, OP_STORE, OP_CBO_CLEAN, OP_CBO_FLUSH, "upgrade from O"},
-        '{0, OP_CBO_CLEAN, OP_CBO_INVAL, OP_CBO_CLEAN, "clean of an E line"}
+        '{0, OP_CBO_CLEAN, OP_CBO_INVAL, OP_CBO_CLEAN, "clean of an E line"},
+        '{1, OP_CBO_CLEAN, OP_CBO_FLUSH, OP_CBO_CLEAN, "copy-out to O"},
+        '{1, OP_CBO_FLUSH, OP_CBO_CLEAN, OP_CBO_FLUSH, "copy-out to I"},
+        '{3, OP_STORE, OP_CBO_CLEAN, OP_CBO_CLEAN, "upgrade from S"},
+        '{3, OP_STORE, OP_CBO_FLUSH, OP_CBO_FLUSH, "upgrade from S"},
+        '{3, OP_STORE, OP_CBO_INVAL, OP_CBO_INVAL, "upgrade from S"},
+        '{2, OP_STORE, OP_CBO_FLUSH, OP_CBO_CLEAN, "upgrade from O"}
     };
     foreach (races[index]) begin
       int unsigned other_rounds;
