@@ -479,13 +479,13 @@ it, prints the count and fails when it is zero. The reference model checks every
        core 0's thread 1 a CBO of its own, both after 0 to 15 cycles, while core 0's thread 2
        keeps the line's low bank busy. Every transient state meets each of the four commands of
        core 1 and each of core 0's own CBOs in some combination (18 in all). For each
-       combination core 1's command must commit or be killed inside core 0's transient span (from the commit to the last
-       beat, or from the Upgrade request to its commit), and core 0's CBO must be accepted
-       inside it, in at least one round. For core 1's cbo.clean on an O line, eight more rounds
-       send core 0's store 0 to 7 cycles after core 1's command and core 0's CBO 24 cycles
-       later. Over all 24 rounds, core 1's CleanShared must commit unkilled after core 0's
-       Upgrade request and before its commit at least once, which is the commit of a
-       CleanShared on ``LS_UPG_O``.
+       combination core 1's command must commit or be killed inside core 0's transient span
+       (from the commit to the last beat, or from the Upgrade request to its commit), and core
+       0's CBO must be accepted inside it, in at least one round. For core 1's cbo.clean on an
+       S or O line, eight more rounds send core 0's store 0 to 7 cycles after core 1's command
+       and core 0's CBO 24 cycles later. Over all 24 rounds, core 1's CleanShared must commit
+       unkilled after core 0's Upgrade request and before its commit at least once, which is
+       the commit of a CleanShared on ``LS_UPG_S`` or ``LS_UPG_O``.
    * - ``top_cover_reset_snarf_c2``
      - Core 1 loads a line and core 0 loads it 1 to 3 cycles later, so core 0 snarfs. The
        block is reset 4 to 11 cycles after core 1's commit. A round counts when core 0 had
