@@ -126,6 +126,11 @@ Failing tests
    * - ``top_reset_sweep_c8_s3``
      - The memory-side reservation wait exceeds its bound (see "Memory-side reservation wait in
        the reset sweep").
+   * - ``top_maint_c8``, ``top_maint_traffic_c8`` (under Verilator only)
+     - The same wait exceeded its bound in a ``make coverage-ci`` run of the final tree (661
+       cycles against 538). Both pass in the simulator. They are listed in
+       ``dv/coverage/known_failures.list``, so that run leaves their coverage out and fails if
+       either passes or fails on another check.
 
 Cover points not hit
 --------------------

@@ -1182,8 +1182,10 @@ The run fails on any of these:
 
 * a bench that does not build, a census that does not run, or a test that fails and is not a
   known failure,
-* a report without its files, units, exclusions or cover points section, or an exclusion
-  whose text is no longer on its line,
+* a test of ``dv/coverage/known_failures.list`` (tests that fail under Verilator only) that
+  passes, or whose first error line lacks the check that the list expects,
+* a report without its files, units, exclusions, cover points or summary section, or an
+  exclusion whose text is no longer on its line,
 * a cover point never hit that ``dv/coverage/known_uncovered.list`` does not name, or a named
   point that was hit,
 * line or branch coverage under 90 percent. While the "Targets not met" section of

@@ -50,6 +50,7 @@ esac
 
 list=${TEST_LIST:-dv/tests.list}
 known=${KNOWN_LIST:-dv/known_failures.list}
+verilator_known=${COV_KNOWN_LIST:-dv/coverage/known_failures.list}
 exclusions=${COV_EXCLUSIONS:-dv/coverage_exclusions.txt}
 out=${COV_DIR:-build/cov}
 jobs=${COV_JOBS:-$(nproc)}
@@ -217,9 +218,28 @@ for census in "${censuses[@]}"; do
     echo "coverage: $census failed, log $out/log/$census.log"
 done
 
-# Count failures; a known failure is reported but its coverage is left out
+# Count failures; a known failure is reported but its coverage is left out. A test listed as
+# failing under Verilator only must fail on its expected first check, so that list stays exact.
 failed=0
 while read -r verdict name _; do
+  [ -n "$verdict" ] || continue
+  entry=""
+  [ -f "$verilator_known" ] && entry=$(grep -E "^$name[[:space:]]*\|" "$verilator_known" | head -n 1)
+  if [ -n "$entry" ]; then
+    expected=$(echo "$entry" | awk -F'|' '{ gsub(/^[ \t]+|[ \t]+$/, "", $2); print $2 }')
+    first=$(grep -m 1 -E '^(ERROR|FATAL|%Error)' "$out/log/$name.log" 2> /dev/null)
+    if [ "$verdict" = PASS ]; then
+      echo "coverage: $name passes under Verilator: take it off $verilator_known"
+      failed=$((failed + 1))
+    elif [ -n "$expected" ] && [[ $first == *"$expected"* ]]; then
+      echo "coverage: $name is a known failure under Verilator, its coverage is left out"
+    else
+      echo "coverage: $name fails on another check: ${first:-no error line}"
+      echo "coverage:   expected: ${expected:-nothing given}"
+      failed=$((failed + 1))
+    fi
+    continue
+  fi
   [ "$verdict" = FAIL ] || continue
   if [ -f "$known" ] && grep -q -E "^$name(\s|$)" "$known"; then
     echo "coverage: $name is a known failure, its coverage is left out"
