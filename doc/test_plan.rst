@@ -1175,7 +1175,10 @@ log holds an error line fails even when its summary is clean. A
 known failure of ``dv/known_failures.list`` that fails is named in the log and left out of the
 merge. The report, ``build/cov/report.txt``, gives lines and branches per file, per directory
 and in total, the exclusions of ``dv/coverage_exclusions.txt`` with their reasons, and every
-cover point with its hit count. The unhit lines and branches are listed in
+cover point with its hit count. It ends with a summary of the line and branch counts and their
+margin over the minimum, the number of cover points hit, and by name every unhit point that
+is not listed and every listed point that was hit, so that a list shifted by a change of the
+RTL can be mended from it. The unhit lines and branches are listed in
 ``build/cov/uncovered.txt``.
 
 The run fails on any of these:
