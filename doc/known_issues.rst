@@ -482,40 +482,37 @@ Checks not yet run
    * - check
      - state
    * - Coverage in CI
-     - ``make coverage-ci`` is not part of ``make ci`` because it fails on the final tree. A
-       run in a clean clone (about 25 minutes on eight cores, 1,518 s for the coverage step)
-       measured 4,315 of 4,344 lines (99.3%) and 1,646 of 1,668 branches (98.7%), but five
-       tests failed under Verilator, six cover points were never hit and are not listed
-       (``ls_copy_i`` and ``ls_upg_o`` meeting a snoop MakeInvalid or MakeUnique, cbo.inval
-       in ``LS_COPY_I`` and ``LS_COPY_O``, cbo.clean in ``LS_E``, cbo.zero in ``LS_UPG_S``),
-       and nine listed points were hit, so ``dv/coverage/known_uncovered.list`` no longer
-       matches. The failures of that run are explained and mended. That run
-       counted the covergroups of one L1 only (see the test plan's cover points). With every
-       instance counted and the cover-point tests added, the list was rebuilt from three runs
-       of ``dv/coverage.sh``, one per bench: the two-core bus-only bench (all 64 of its tests
-       passed), the eight-core bus-only bench with the L1 bench (42 of 52 tests, the slowest
-       ten stopped unfinished) and the two-core L2 bench (56 of 57 passed, and
-       ``top_random_merge_l2_c2_s1`` failed under Verilator as above). Merged by hand they hit
-       no listed point and every other point except a CleanShared of another agent committing
-       on ``LS_UPG_O``, which the earlier full run hit, and they cover 4,291 of 4,326 lines
-       (99.2%) and 1,627 of 1,658 branches (98.1%). One run of ``make coverage-ci`` on the
-       merged tree, from random state, was stopped by its 50-minute limit on a machine loaded
-       by other jobs (its Verilator builds alone took 1,584 s) before it reported, so ``make
-       coverage-ci`` is not yet shown to pass and stays out of ``make ci``. A second run in a
-       clean clone of the final tree on an idle machine (591 s of Verilator builds, 244 tests)
-       failed: one cover point was hit nowhere and is not listed, and three tests failed under
-       Verilator only. ``top_maint_c8`` and ``top_maint_traffic_c8`` took a memory-port read
-       reservation 661 cycles after its kill against a bound of 538 (the wait of
-       ``top_reset_sweep_c8_s3``), and in ``top_random_atomics_c8`` a cbo.clean of core 3
-       answered ``RSP_POISON`` at cycle 44 and a cbo.inval of core 7 at cycle 164 where
-       ``RSP_OKAY`` was expected. The poison answers were an RTL fault, now mended. The MSHR
+     - ``make coverage-ci`` is not part of ``make ci``, because no run on this tree has
+       finished. The last run that reported, in a clean clone of the final tree on an idle
+       machine (591 s of Verilator builds, 244 tests, about 25 minutes on eight cores), failed
+       on three tests that fail under Verilator only and on one cover point that was hit
+       nowhere and is not listed.
+
+       ``top_random_atomics_c8`` answered ``RSP_POISON`` to a cbo.clean of core 3 at cycle 44
+       and a cbo.inval of core 7 at cycle 164. This was an RTL fault, now mended. The MSHR
        answered a CBO with the poison bit of the line-buffer word at the CBO's address, which a
        CBO of a line that no cache holds never writes, so it read the bit of an earlier
        poisoned fill of that MSHR or, under Verilator, a random one. The simulator starts the
        line buffer unknown, and an unknown bit selected ``RSP_OKAY``. A clean or flush of a
        dirty line with a poisoned word answered ``RSP_POISON`` in both simulators. Only a load
        now answers poison, and ``top_cbo_poison_c2`` and ``top_cbo_poison_l2_c2`` fail on the
-       old RTL in the simulator in both cases.
+       old RTL in the simulator in both cases. ``top_maint_c8`` and ``top_maint_traffic_c8``
+       took a memory-port read reservation 661 cycles after its kill against a bound of 538,
+       the wait of ``top_reset_sweep_c8_s3``, and are now listed in
+       ``dv/coverage/known_failures.list``.
+
+       The report of that run was not kept, so the unhit point is not known by name. The runs
+       before it missed only the commit of another agent's CleanShared on ``LS_UPG_O``, which
+       one full run had hit. ``top_cover_transient_races_c2`` and its L2 twin now count that
+       commit and fail without it, and six more races give every transient state each snoop
+       command and each own CBO.
+
+       A run of ``make coverage-ci`` on this tree with 3 jobs, on a machine loaded by other
+       jobs (load average 60 to 120), had verilated 12 of its 21 models after 28 minutes, each
+       top-level bench having taken about 5 minutes of processor time. It was stopped, because
+       its compile and its test runs (about 3,000 s of processor time each in an earlier run)
+       could not finish in the time left. ``make coverage-ci`` must pass on the merged tree
+       before it joins ``make ci``.
    * - Eight-core reset sweeps under Verilator
      - ``top_reset_sweep_c8`` passes under Verilator from random state with seeds 2 and 3
        (``dv/coverage.sh`` on a list of the two lines), with its watchers waiting for the
