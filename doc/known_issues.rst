@@ -511,8 +511,14 @@ Checks not yet run
        jobs (load average 60 to 120), had verilated 12 of its 21 models after 28 minutes, each
        top-level bench having taken about 5 minutes of processor time. It was stopped, because
        its compile and its test runs (about 3,000 s of processor time each in an earlier run)
-       could not finish in the time left. ``make coverage-ci`` must pass on the merged tree
-       before it joins ``make ci``.
+       could not finish in the time left. Its two-core bus-only bench was then compiled alone,
+       and all 70 tests of that bench passed under Verilator from random state, before the
+       six races were added to ``top_cover_transient_races_c2``. Merged alone, with no census,
+       they left 15 unlisted cover points unhit, among them the commits of another agent's
+       CleanShared and CleanInvalid on ``LS_UPG_S`` and ``LS_UPG_O``. In the simulator a
+       CleanInvalid never committed ahead of the waiting Upgrade in the race test's rounds, so
+       whether the other benches reach those two is not known. ``make coverage-ci`` must pass
+       on the merged tree before it joins ``make ci``.
    * - Eight-core reset sweeps under Verilator
      - ``top_reset_sweep_c8`` passes under Verilator from random state with seeds 2 and 3
        (``dv/coverage.sh`` on a list of the two lines), with its watchers waiting for the
