@@ -517,8 +517,11 @@ Checks not yet run
        they left 15 unlisted cover points unhit, among them the commits of another agent's
        CleanShared and CleanInvalid on ``LS_UPG_S`` and ``LS_UPG_O``. In the simulator a
        CleanInvalid never committed ahead of the waiting Upgrade in the race test's rounds, so
-       whether the other benches reach those two is not known. ``make coverage-ci`` must pass
-       on the merged tree before it joins ``make ci``.
+       whether the other benches reach those two is not known. Verilating ``tsd_tb_c8`` took
+       426 s and ``tsd_tb_c2`` 283 s of processor time on this tree, against 317 s for the
+       longest model in the time estimate of the test plan, so that estimate is now low and
+       the half hour of CI is not shown to hold. ``make coverage-ci`` must pass on the merged
+       tree before it joins ``make ci``.
    * - Eight-core reset sweeps under Verilator
      - ``top_reset_sweep_c8`` passes under Verilator from random state with seeds 2 and 3
        (``dv/coverage.sh`` on a list of the two lines), with its watchers waiting for the
