@@ -515,9 +515,11 @@ Checks not yet run
        and all 70 tests of that bench passed under Verilator from random state, before the
        six races were added to ``top_cover_transient_races_c2``. Merged alone, with no census,
        they left 15 unlisted cover points unhit, among them the commits of another agent's
-       CleanShared and CleanInvalid on ``LS_UPG_S`` and ``LS_UPG_O``. In the simulator a
-       CleanInvalid never committed ahead of the waiting Upgrade in the race test's rounds, so
-       whether the other benches reach those two is not known. Verilating ``tsd_tb_c8`` took
+       CleanShared and CleanInvalid on ``LS_UPG_S`` and ``LS_UPG_O``. The extended race test,
+       run again under Verilator, hit three of these four, and 11 unlisted points stayed unhit
+       in that bench. The race test aims at one of them, the commit of a CleanInvalid on
+       ``LS_UPG_O``, but in the simulator a CleanInvalid never committed ahead of the waiting
+       Upgrade in its rounds, so whether another bench reaches it is not known. Verilating ``tsd_tb_c8`` took
        426 s and ``tsd_tb_c2`` 283 s of processor time on this tree, against 317 s for the
        longest model in the time estimate of the test plan, so that estimate is now low and
        the half hour of CI is not shown to hold. ``make coverage-ci`` must pass on the merged
