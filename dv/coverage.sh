@@ -227,7 +227,7 @@ while read -r verdict name _; do
   [ -f "$verilator_known" ] && entry=$(grep -E "^$name[[:space:]]*\|" "$verilator_known" | head -n 1)
   if [ -n "$entry" ]; then
     expected=$(echo "$entry" | awk -F'|' '{ gsub(/^[ \t]+|[ \t]+$/, "", $2); print $2 }')
-    first=$(grep -m 1 -E '^(ERROR|FATAL|%Error)' "$out/log/$name.log" 2> /dev/null)
+    first=$(grep -m 1 -E '^(ERROR|FATAL)|%Error' "$out/log/$name.log" 2> /dev/null)
     if [ "$verdict" = PASS ]; then
       echo "coverage: $name passes under Verilator: take it off $verilator_known"
       failed=$((failed + 1))
