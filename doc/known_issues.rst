@@ -129,7 +129,7 @@ Failing tests
    * - ``top_maint_c8``, ``top_maint_traffic_c8`` (under Verilator only)
      - The same wait exceeded its bound in a ``make coverage-ci`` run of the final tree (661
        cycles against 538), and again in both tests under Verilator on this tree, where the
-       reservation of agent 0 was made in cycle 1276. Both pass in the simulator. They are listed in
+       reservation of agent 0 was taken in cycle 1276. Both pass in the simulator. They are listed in
        ``dv/coverage/known_failures.list``, so that run leaves their coverage out and fails if
        either passes or fails on another check.
 
