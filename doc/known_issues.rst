@@ -142,9 +142,12 @@ the first cannot be reached, and the list names the rule that forbids each.
      - reason
    * - all 64 transaction IDs busy (``all_ids_busy``)
      - Not reached. The memory side holds at most 32 reads, so the other 32 IDs must all be
-       held by WriteBacks and supplies waiting for their beats at once. An eight-core trial
-       of stores to full sets against memory of 20 to 100 cycles, run outside the suite,
-       held at most 46 IDs.
+       held by WriteBacks and supplies waiting for their beats at once. The response channel
+       moves a line every two cycles while the fabric grants one request a cycle, so that
+       needs about 64 such grants without a gap. An eight-core trial of stores to full sets
+       against memory of 20 to 100 cycles held at most 46 IDs, and so did a directed
+       eight-core trial with reads held by a 1,500-cycle memory while four cores loaded lines
+       dirty in each other's caches. Both ran outside the suite.
    * - an aq request while a release of its thread is pending
      - The thread's ready stays low while a release store is in its store buffer
        (specification, "Ordering").
@@ -162,7 +165,8 @@ the first cannot be reached, and the list names the rule that forbids each.
    * - an own request killed by this cache's ordered WriteBack
      - A miss, CBO or walk pass to a line in the writeback buffer waits for the entry, and
        an eviction never picks a way with an MSHR (see "Own later requests to a line in
-       progress" below).
+       progress" below). The writeback buffer checker asserts this in every test
+       (``a_no_own_request_on_ordered``).
 
 The L1 cannot count an errored fill by its AXI error kind, because the response channel
 carries one error bit per beat. ``tsd_axi_cover`` counts SLVERR and DECERR reads at the port,
@@ -514,6 +518,13 @@ Weaknesses not yet mended
        tests were searched for such writes and for level waits on a reset. The other unit
        benches pass under Verilator from random state, and the top-level bench in the five tests
        that the test plan names, but none of them was read for the pattern.
+   * - Start state in the simulator
+     - The simulator's random start option of the test runner (``tools/tools.mk``) seeds only
+       sequential primitive tables. Every RTL register and RAM model starts unknown in
+       ``make test``, and an unknown condition of an ``if`` takes its ``else`` branch, so a
+       read of state that was never written can pass there and fail under Verilator, whose runs
+       start every variable random. A CBO's poison answer was found this way (see "Coverage in
+       CI" below). Only the Verilator runs of ``make coverage`` start from random state.
    * - Port gating by the reset level
      - The port readies and valids are gated by the reset input, so no port is ready in reset
        even before the reset has reached the flops behind it. No test of ``make test`` fails
@@ -536,39 +547,51 @@ Checks not yet run
    * - check
      - state
    * - Coverage in CI
-     - ``make coverage-ci`` is not part of ``make ci`` because it fails on the final tree. A
-       run in a clean clone (about 25 minutes on eight cores, 1,518 s for the coverage step)
-       measured 4,315 of 4,344 lines (99.3%) and 1,646 of 1,668 branches (98.7%), but five
-       tests failed under Verilator, six cover points were never hit and are not listed
-       (``ls_copy_i`` and ``ls_upg_o`` meeting a snoop MakeInvalid or MakeUnique, cbo.inval
-       in ``LS_COPY_I`` and ``LS_COPY_O``, cbo.clean in ``LS_E``, cbo.zero in ``LS_UPG_S``),
-       and nine listed points were hit, so ``dv/coverage/known_uncovered.list`` no longer
-       matches. The failures of that run are explained and mended. That run
-       counted the covergroups of one L1 only (see the test plan's cover points). With every
-       instance counted and the cover-point tests added, the list was rebuilt from three runs
-       of ``dv/coverage.sh``, one per bench: the two-core bus-only bench (all 64 of its tests
-       passed), the eight-core bus-only bench with the L1 bench (42 of 52 tests, the slowest
-       ten stopped unfinished) and the two-core L2 bench (56 of 57 passed, and
-       ``top_random_merge_l2_c2_s1`` failed under Verilator as above). Merged by hand they hit
-       no listed point and every other point except a CleanShared of another agent committing
-       on ``LS_UPG_O``, which the earlier full run hit, and they cover 4,291 of 4,326 lines
-       (99.2%) and 1,627 of 1,658 branches (98.1%). One run of ``make coverage-ci`` on the
-       merged tree, from random state, was stopped by its 50-minute limit on a machine loaded
-       by other jobs (its Verilator builds alone took 1,584 s) before it reported, so ``make
-       coverage-ci`` is not yet shown to pass and stays out of ``make ci``. A second run in a
-       clean clone of the final tree on an idle machine (591 s of Verilator builds, 244 tests)
-       failed: one cover point was hit nowhere and is not listed, and three tests failed under
-       Verilator only. ``top_maint_c8`` and ``top_maint_traffic_c8`` took a memory-port read
-       reservation 661 cycles after its kill against a bound of 538 (the wait of
-       ``top_reset_sweep_c8_s3``). With the reservation ends of the specification's "Memory
-       side" both pass under Verilator from random state (``dv/coverage.sh`` on a list of the
-       two, built before the kill rounds entered the reservation check, so against ``R`` plus
-       5), and in each 17 of 166 read reservations ended because the request was served
-       without a slot. In ``top_random_atomics_c8`` a cbo.clean of core 3
-       answered ``RSP_POISON`` at cycle 44 and a cbo.inval of core 7 at cycle 164 where
-       ``RSP_OKAY`` was expected. The poison answers are a new disagreement between the two
-       simulators, not yet explained, and a possible data error, so they stand in the way of
-       a release.
+     - ``make coverage-ci`` is not part of ``make ci``, because no run on this tree has
+       finished. The last run that reported, in a clean clone of the final tree on an idle
+       machine (591 s of Verilator builds, 244 tests, about 25 minutes on eight cores), failed
+       on three tests that fail under Verilator only and on one cover point that was hit
+       nowhere and is not listed.
+
+       ``top_random_atomics_c8`` answered ``RSP_POISON`` to a cbo.clean of core 3 at cycle 44
+       and a cbo.inval of core 7 at cycle 164. This was an RTL fault, now mended. The MSHR
+       answered a CBO with the poison bit of the line-buffer word at the CBO's address, which a
+       CBO of a line that no cache holds never writes, so it read the bit of an earlier
+       poisoned fill of that MSHR or, under Verilator, a random one. The simulator starts the
+       line buffer unknown, and an unknown bit selected ``RSP_OKAY``. A clean or flush of a
+       dirty line with a poisoned word answered ``RSP_POISON`` in both simulators. Only a load
+       now answers poison, and ``top_cbo_poison_c2`` and ``top_cbo_poison_l2_c2`` fail on the
+       old RTL in the simulator in both cases. ``top_maint_c8`` and ``top_maint_traffic_c8``
+       took a memory-port read reservation 661 cycles after its kill against a bound of 538,
+       the wait of ``top_reset_sweep_c8_s3``. With the reservation ends of the specification's
+       "Memory side" both pass under Verilator from random state (``dv/coverage.sh`` on a list
+       of the two, built before the kill rounds entered the reservation check, so against
+       ``R`` plus 5), and in each 17 of 166 read reservations ended because the request was
+       served without a slot.
+
+       The report of that run was not kept, so the unhit point is not known by name. The runs
+       before it missed only the commit of another agent's CleanShared on ``LS_UPG_O``, which
+       one full run had hit. ``top_cover_transient_races_c2`` and its L2 twin now count that
+       commit and fail without it, and six more races give every transient state each snoop
+       command and each own CBO.
+
+       A run of ``make coverage-ci`` on this tree with 3 jobs, on a machine loaded by other
+       jobs (load average 60 to 120), had verilated 12 of its 21 models after 28 minutes, each
+       top-level bench having taken about 5 minutes of processor time. It was stopped, because
+       its compile and its test runs (about 3,000 s of processor time each in an earlier run)
+       could not finish in the time left. Its two-core bus-only bench was then compiled alone,
+       and all 70 tests of that bench passed under Verilator from random state, before the
+       six races were added to ``top_cover_transient_races_c2``. Merged alone, with no census,
+       they left 15 unlisted cover points unhit, among them the commits of another agent's
+       CleanShared and CleanInvalid on ``LS_UPG_S`` and ``LS_UPG_O``. The extended race test,
+       run again under Verilator, hit three of these four, and 11 unlisted points stayed unhit
+       in that bench. The race test aims at one of them, the commit of a CleanInvalid on
+       ``LS_UPG_O``, but in the simulator a CleanInvalid never committed ahead of the waiting
+       Upgrade in its rounds, so whether another bench reaches it is not known. Verilating ``tsd_tb_c8`` took
+       426 s and ``tsd_tb_c2`` 283 s of processor time on this tree, against 317 s for the
+       longest model in the time estimate of the test plan, so that estimate is now low and
+       the half hour of CI is not shown to hold. ``make coverage-ci`` must pass on the merged
+       tree before it joins ``make ci``.
    * - Eight-core reset sweeps under Verilator
      - ``top_reset_sweep_c8`` passes under Verilator from random state with seeds 2 and 3
        (``dv/coverage.sh`` on a list of the two lines), with its watchers waiting for the

@@ -42,6 +42,8 @@ The coverage report lists every point with its hit count, under the name
 every instance and every run. Verilator writes the bins of only one instance of a covergroup
 declared in a module, so each cover module samples its covergroups through one collector object
 in a package of its own (``tsd_tag_pipe_cover_pkg::collect``), which every instance calls.
+The bin lists that several covergroups share (line states and snoop commands) are macros of
+``dv/coverage/tsd_cover_bins.svh``, so a bin keeps one name in every group.
 Coverage runs before this change counted the covergroups of one L1 only.
 
 .. list-table::
@@ -136,7 +138,8 @@ The groups are written in these modules:
        another agent (``tsd_snoop_pipe_cover``)
    * - ordering
      - ``tsd_core_port_cover``
-     - fence, aq, rl, aq while a release is pending, a store held by an older same-line
+     - fence, aq, rl, an aq request behind an rl request of its thread (RCsc), aq while a
+       release is pending, a store held by an older same-line
        request, an AMO after a buffered store, a load kept off the acceptance-cycle bypass
        by an older request to its line, and a load that has both an older and a younger
        buffered store of its thread on its word (``tsd_l1_cover``)
@@ -480,10 +483,15 @@ it, prints the count and fails when it is zero. The reference model checks every
        (cbo.flush), ``LS_UPG_S`` or ``LS_UPG_O`` (a store to an S or O line), or runs cbo.clean
        on an E line. Core 1 sends cbo.clean, cbo.flush, cbo.inval or cbo.zero to the line, and
        core 0's thread 1 a CBO of its own, both after 0 to 15 cycles, while core 0's thread 2
-       keeps the line's low bank busy. For each of the twelve combinations core 1's command
-       must commit or be killed inside core 0's transient span (from the commit to the last
-       beat, or from the Upgrade request to its commit), and core 0's CBO must be accepted
-       inside it, in at least one round.
+       keeps the line's low bank busy. Every transient state meets each of the four commands of
+       core 1 and each of core 0's own CBOs in some combination (18 in all). For each
+       combination core 1's command must commit or be killed inside core 0's transient span
+       (from the commit to the last beat, or from the Upgrade request to its commit), and core
+       0's CBO must be accepted inside it, in at least one round. For core 1's cbo.clean on an
+       S or O line, eight more rounds send core 0's store 0 to 7 cycles after core 1's command
+       and core 0's CBO 24 cycles later. Over all 24 rounds, core 1's CleanShared must commit
+       unkilled after core 0's Upgrade request and before its commit at least once, which is
+       the commit of a CleanShared on ``LS_UPG_S`` or ``LS_UPG_O``.
    * - ``top_cover_reset_snarf_c2``
      - Core 1 loads a line and core 0 loads it 1 to 3 cycles later, so core 0 snarfs. The
        block is reset 4 to 11 cycles after core 1's commit. A round counts when core 0 had
@@ -820,6 +828,15 @@ Errors are injected only through ``INJ_CTRL``, never by reaching into a RAM mode
        ``ERR_COUNT`` counts on. ``OVERFLOW`` clears alone, each count clears by a write with a
        strobe in its half, and a cleared capture takes the next error. ``ERR_COUNT`` cannot
        be brought to 2^32 errors in simulation, so its saturation is not tested.
+   * - ``top_cbo_poison_c2``, ``top_cbo_poison_l2_c2``
+     - A CBO never answers ``RSP_POISON``, because it has no enabled bytes. Each of 12 rounds
+       loads a poisoned line and then sends a cbo.clean, cbo.flush or cbo.inval of a line that
+       no cache holds, which reads nothing into its MSHR's line buffer. A round counts when the
+       CBO's commit names the MSHR of the poisoned fill, and each CBO kind must count once.
+       Four more rounds clean or flush a dirty line with a poisoned word, whose copy-out reads
+       the poison into the line buffer. A round counts when data moved with the CBO's
+       transaction. Every CBO must answer ``RSP_OKAY``, and in the bus-only build the word
+       must reach memory with WUSER set.
 
 Maintenance
 -----------
@@ -932,7 +949,8 @@ Reset
 ``top_reset_mid_c2``, ``top_reset_mid_c8``, ``l1_reset_s1``, ``l1_reset_s2`` and
 ``pipe_reset_s1`` reset the block under traffic with requests in every phase, check that no
 port accepts a transfer during reset, and issue an access in the first cycle after reset. A
-test runs from random initial register state (``-initreg random``).
+test starts with every register unknown, and the Verilator runs of ``make coverage`` start
+every register random.
 
 ``top_reset_sweep_c2`` and ``top_reset_sweep_c8``, and their L2-build twins, reset the block
 three times under random traffic and offer a load on every thread from the cycle after the
@@ -1168,7 +1186,7 @@ coverage of ``rtl/`` (the macro models and the checkers are left out) and with t
 points, runs each test with its seed, and merges the passing runs with a census of each build.
 A census is ``tsd_top`` built once per build and never clocked, so code that no test reaches
 still counts against the figures. Every variable starts from a random value drawn from the
-test's seed (``+verilator+rand+reset+2``), as the registers do in ``make test``. A reset that
+test's seed (``+verilator+rand+reset+2``), where ``make test`` starts them unknown. A reset that
 is already low at time zero gives the flops no edge, so they keep their random values until
 the first clock edge. The benches that check their ports in that cycle (top level, L1, fabric,
 memory port, register block and pipeline) therefore drive the reset high and then low before
@@ -1177,15 +1195,20 @@ log holds an error line fails even when its summary is clean. A
 known failure of ``dv/known_failures.list`` that fails is named in the log and left out of the
 merge. The report, ``build/cov/report.txt``, gives lines and branches per file, per directory
 and in total, the exclusions of ``dv/coverage_exclusions.txt`` with their reasons, and every
-cover point with its hit count. The unhit lines and branches are listed in
+cover point with its hit count. It ends with a summary of the line and branch counts and their
+margin over the minimum, the number of cover points hit, and by name every unhit point that
+is not listed and every listed point that was hit, so that a list shifted by a change of the
+RTL can be mended from it. The unhit lines and branches are listed in
 ``build/cov/uncovered.txt``.
 
 The run fails on any of these:
 
 * a bench that does not build, a census that does not run, or a test that fails and is not a
   known failure,
-* a report without its files, units, exclusions or cover points section, or an exclusion
-  whose text is no longer on its line,
+* a test of ``dv/coverage/known_failures.list`` (tests that fail under Verilator only) that
+  passes, or whose first error line lacks the check that the list expects,
+* a report without its files, units, exclusions, cover points or summary section, or an
+  exclusion whose text is no longer on its line,
 * a cover point never hit that ``dv/coverage/known_uncovered.list`` does not name, or a named
   point that was hit,
 * line or branch coverage under 90 percent. While the "Targets not met" section of
@@ -1193,8 +1216,10 @@ The run fails on any of these:
   on, so the other checks still fail the run.
 
 ``make coverage-ci`` is the same run without the tests of ``dv/coverage/ci_skip.list``. It is
-not yet part of ``make ci``, because it fails on the final tree (see below). No line is
-excluded.
+not yet part of ``make ci``, because no run of it on this tree has finished (see
+:doc:`known_issues`, "Coverage in CI"). No line is excluded. Tests that fail under Verilator
+only are listed with their expected first failing check in
+``dv/coverage/known_failures.list``, and their coverage is left out.
 
 A run of ``make coverage-ci`` in a clean clone of the final tree, on eight cores, measured
 4,315 of 4,344 lines (99.3%) and 1,646 of 1,668 branches (98.7%), with 408 cover points. It
@@ -1259,7 +1284,7 @@ bench now adds about 5 s of Verilator time and 50 s of compile time. This estima
 been checked on a CI machine.
 
 A test that passes in the simulator and fails under Verilator is a fault until it is explained.
-Three such faults were in the benches and are mended:
+Three such faults were in the benches and one in the RTL, and all are mended:
 
 .. list-table::
    :header-rows: 1
@@ -1283,6 +1308,13 @@ Three such faults were in the benches and are mended:
        one that drives it. Verilator then missed the asynchronous clear of the reset
        synchronizer in that step, and every port behind it stayed ready for one cycle of the
        reset. The watchers wait for the reset's edges.
+   * - ``top_random_atomics_c8``
+     - A cbo.clean and a cbo.inval answered ``RSP_POISON``. The MSHR took a CBO's answer from
+       the poison bit of the line-buffer word at its address, which a CBO of a line that no
+       cache holds never writes. Verilator starts that bit random, while the simulator starts
+       it unknown and an unknown condition selected ``RSP_OKAY``. Only a load answers poison
+       now, and ``top_cbo_poison_c2`` reaches the fault in the simulator with a stale bit left
+       by a poisoned fill.
 
 The Verilator build of ``tb_coh`` ran past 20 minutes because every test task was called
 from 26 places, and Verilator copies a task body into each call site. The bench now starts
