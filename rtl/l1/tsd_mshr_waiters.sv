@@ -108,20 +108,21 @@ module tsd_mshr_waiters
   assign passed_base   = lapse_end ? (passed_q | oldest_q) : passed_q;
   assign eligible_base = waiting_q & ~passed_base;
 
+  // Write the row of a named slot that does not wait, and clear the column of every slot that
+  // did not wait. The late S2 outcome then reaches no matrix flop, because a row or column of a
+  // slot outside the order is never read before the slot joins and its row is written again.
+  always_comb begin
+    for (int unsigned i = 0; i < Waiters; i++) begin
+      older_d[i] = (result_slot[i] && !waiting_q[i]) ? waiting_q : (older_q[i] & waiting_q);
+    end
+  end
+
   // Add a refused pass behind every waiter, remove a pass that went ahead. When every waiter
   // has been passed over, the order starts again from the oldest.
   always_comb begin
     waiting_d = waiting_q;
-    older_d   = older_q;
     passed_d  = passed_base;
     if (result_join) begin
-      for (int unsigned i = 0; i < Waiters; i++) begin
-        if (result_slot[i]) begin
-          older_d[i] = waiting_q;
-        end else begin
-          older_d[i] = older_d[i] & ~result_slot;
-        end
-      end
       waiting_d = waiting_d | result_slot;
     end else if (result_gone) begin
       waiting_d = waiting_d & ~result_slot;
