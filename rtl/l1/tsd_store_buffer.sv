@@ -286,7 +286,6 @@ module tsd_store_buffer
   // Update entries
   always_comb begin
     entry_d = entry_q;
-    older_d = older_q;
 
     for (int unsigned i = 0; i < SbEntries; i++) begin
       logic wake;
@@ -376,10 +375,15 @@ module tsd_store_buffer
       entry_d[alloc_idx].held    = cp_sb_write_i.hold;
       entry_d[alloc_idx].wait_on = WAIT_NONE;
       entry_d[alloc_idx].woken   = 1'b0;
-      older_d[alloc_idx]         = valid_vec & ~freed;
-      for (int unsigned j = 0; j < SbEntries; j++) begin
-        older_d[j][alloc_idx] = 1'b0;
-      end
+    end
+  end
+
+  // Write the row of every free entry and clear the column of every entry that was free. An
+  // entry allocated now then follows every live one, and neither the late store nor a free of
+  // this cycle reaches the matrix. A row or column of an invalid entry is never read.
+  always_comb begin
+    for (int unsigned i = 0; i < SbEntries; i++) begin
+      older_d[i] = free_vec[i] ? valid_vec : (older_q[i] & valid_vec);
     end
   end
 
