@@ -52,13 +52,16 @@ export ADDITIONAL_LEFS = $(foreach m,$(TSD_MACROS),$(if $(filter fakeregfile_%,$
 # platform's register-file abstracts leave open the strip between the pins and the power
 # rails, which start 48 nm in, and the router then ends wires in it, within corner and
 # end-of-line spacing of the rails. A larger blockage is always safe.
+# The flow reads this file before it sets PLATFORM_DIR, so the platform folder is found from
+# FLOW_HOME here.
 TSD_LEF_DIR := $(TSD_ROOT)/build/pnr/lef
-tsd_block_m4 = $(if $(1),$(if $(PLATFORM_DIR),$(shell mkdir -p $(TSD_LEF_DIR) && \
+TSD_PLATFORM_DIR := $(or $(PLATFORM_DIR),$(if $(FLOW_HOME),$(FLOW_HOME)/platforms/$(PLATFORM)))
+tsd_block_m4 = $(if $(1),$(if $(TSD_PLATFORM_DIR),$(shell mkdir -p $(TSD_LEF_DIR) && \
   lef=$(TSD_LEF_DIR)/$(1).lef && new=$$(mktemp $$lef.XXXXXX) && \
   { awk '/^  SIZE / {width = $$2; height = $$4} \
      /^  OBS/ {obs = 1} obs && /LAYER M4/ {m4 = 1} \
      m4 && /RECT/ {printf "    RECT 0 0 %s %s ;\n", width, height; m4 = 0; next} {print}' \
-    $(PLATFORM_DIR)/lef/$(1).lef > $$new && ! cmp -s $$new $$lef && mv -f $$new $$lef; \
+    $(TSD_PLATFORM_DIR)/lef/$(1).lef > $$new && ! cmp -s $$new $$lef && mv -f $$new $$lef; \
     rm -f $$new; })))
 $(foreach m,$(filter fakeregfile_%,$(TSD_MACROS)),$(call tsd_block_m4,$(m)))
 export ADDITIONAL_LIBS = $(foreach m,$(TSD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
@@ -95,5 +98,8 @@ export PRE_CTS_TCL = $(TSD_ROOT)/syn/reset_timing.tcl
 # Write the sign-off figures after the final report
 export POST_FINAL_REPORT_TCL = $(TSD_ROOT)/syn/signoff_report.tcl
 
-# Count the input hold budget from the clock tree once it is built
+# Count the input budgets from the clock tree once it is built, and repair timing only after
+# global routing. The repair at clock tree synthesis runs before the hook and would pad the
+# inputs for hold against the ideal edge.
 export POST_CTS_TCL = $(TSD_ROOT)/syn/input_latency.tcl
+export SKIP_CTS_REPAIR_TIMING = 1
