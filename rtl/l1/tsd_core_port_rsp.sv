@@ -73,21 +73,34 @@ module tsd_core_port_rsp
   logic                                            rsp_sticky;
   logic       [ThreadsPerCore-1:0][QueueDepth-1:0] freed;
 
-  // Pick the next local response, rotating over threads and passing over the one already held
+  // Pick the next local response, rotating over threads and passing over the one already held.
+  // Each thread finds its first ready slot alone, so the late ready flags of the store-buffer
+  // sync checks meet a four-way rotation and not one chain over every slot.
   always_comb begin
+    logic [ThreadsPerCore-1:0]             thread_any;
+    logic [ThreadsPerCore-1:0][QueueW-1:0] thread_idx;
+    for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
+      thread_any[t] = 1'b0;
+      thread_idx[t] = '0;
+      for (int i = QueueDepth - 1; i >= 0; i--) begin
+        if (cq_cr_local_ok_i[t][i] && !(local_q.valid && (local_q.thread == ThreadW'(t))
+            && (local_q.idx == QueueW'(i)))) begin
+          thread_any[t] = 1'b1;
+          thread_idx[t] = QueueW'(i);
+        end
+      end
+    end
+
     local_any    = 1'b0;
     local_thread = '0;
     local_idx    = '0;
-    for (int unsigned k = 0; k < ThreadsPerCore; k++) begin
+    for (int k = ThreadsPerCore - 1; k >= 0; k--) begin
       logic [ThreadW-1:0] t;
       t = local_rr_q + ThreadW'(k);
-      for (int unsigned i = 0; i < QueueDepth; i++) begin
-        if (!local_any && cq_cr_local_ok_i[t][i]
-            && !(local_q.valid && (local_q.thread == t) && (local_q.idx == QueueW'(i)))) begin
-          local_any    = 1'b1;
-          local_thread = t;
-          local_idx    = QueueW'(i);
-        end
+      if (thread_any[t]) begin
+        local_any    = 1'b1;
+        local_thread = t;
+        local_idx    = thread_idx[t];
       end
     end
   end
