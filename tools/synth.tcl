@@ -3,7 +3,7 @@
 # Words: top, file list, output folder, then any top parameters as name=value and modules to
 # keep with the ports of their text. Reads the ASAP7 RVT slow-corner cells and the
 # register-file and SRAM macros, the project's constraints, and writes the netlist, the cell
-# counts and the ten worst setup paths.
+# counts and the ten worst setup paths. TSD_SYNTH_THREADS sets the threads (4 by default).
 
 set options [lassign $argv top filelist outdir]
 set parameters [lsearch -all -inline -glob $options *=*]
@@ -43,7 +43,19 @@ if {[llength $kept_modules] > 0} {
 }
 read_rtl -top $top -ignore_assertions {*}$parameter_options {*}$files
 read_sdc syn/constraints.sdc
-set_thread_count 4
+set thread_count 4
+if {[info exists ::env(TSD_SYNTH_THREADS)]} {
+  set thread_count $::env(TSD_SYNTH_THREADS)
+}
+set_thread_count $thread_count
+
+# Build the buffers at the ports of kept blocks into the netlist (TSD_BLOCK_PORT_BUFFERS).
+# Each block is built once in its own area, and no layout step adds port buffers between the
+# blocks of the top, so a net that crosses into eight L1s is then timed with the trees that
+# drive it.
+if {[info exists ::env(TSD_BLOCK_PORT_BUFFERS)]} {
+  set_layout_estimate -no_port_buffers
+}
 
 # Build and report
 synthesize -effort medium

@@ -19,6 +19,13 @@ ELAB_CMD    = $(SYN) lint --top $(1) --rules chip --no-latches --portable $(fore
 # output folder, $(4) top parameters as name=value
 SYNTH_CMD   = $(SYN) tools/synth.tcl $(1) $(2) $(3) $(4) && \
               $(SYN) tools/retime.tcl $(1) $(3)/netlist.v $(3)/retime $(4)
+
+# Synthesis of the full-size design with blocks: as SYNTH_CMD, with $(5) the modules built as
+# blocks, each in its own area with its port buffers in the netlist, and each then also timed
+# alone
+SYNTH_TOP_CMD = TSD_BLOCK_PORT_BUFFERS=1 $(SYN) tools/synth.tcl $(1) $(2) $(3) $(4) $(5) && \
+                $(SYN) tools/retime.tcl $(1) $(3)/netlist.v $(3)/retime $(4) && \
+                tools/retime_blocks.sh $(3) $(5)
 SYNTH_SUMMARY = tools/synth_summary.sh
 
 # Layout of one block under OpenROAD-flow-scripts: $(1) block; laypnr stands in for openroad
