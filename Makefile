@@ -141,15 +141,17 @@ mutants:
 	@dv/mutants/run.sh
 
 # Synthesis at 400 MHz of one L1, the bus fabric and one L2 bank, then of the full-size design
-# with eight cores in both builds, outside continuous integration. Each netlist is timed again
-# after it is written, and the summary lists every block's and every named stage's worst slack.
+# with eight cores in both builds, outside continuous integration. The full-size design is built
+# with each L1 and each L2 bank as a block in its own area. Each netlist is timed again after it
+# is written, each block of the full-size design also alone, and the summary lists every
+# block's and every named stage's worst slack.
 synth:
 	@mkdir -p $(BUILD_DIR)/synth
 	$(call SYNTH_CMD,tsd_l1,rtl/tsd_l1.f,$(BUILD_DIR)/synth/tsd_l1)
 	$(call SYNTH_CMD,tsd_bus_fabric,$(BUS_ONLY_F),$(BUILD_DIR)/synth/tsd_bus_fabric)
 	$(call SYNTH_CMD,tsd_l2_bank,rtl/tsd_l2_bank.f,$(BUILD_DIR)/synth/tsd_l2_bank)
-	$(call SYNTH_CMD,tsd_top,$(BUS_ONLY_F),$(BUILD_DIR)/synth/tsd_top_bus_only,NumCores=8)
-	$(call SYNTH_CMD,tsd_top,$(L2_F),$(BUILD_DIR)/synth/tsd_top_l2,NumCores=8 Build=1)
+	$(call SYNTH_TOP_CMD,tsd_top,$(BUS_ONLY_F),$(BUILD_DIR)/synth/tsd_top_bus_only,NumCores=8,tsd_l1)
+	$(call SYNTH_TOP_CMD,tsd_top,$(L2_F),$(BUILD_DIR)/synth/tsd_top_l2,NumCores=8 Build=1,tsd_l1 tsd_l2_bank)
 	@$(SYNTH_SUMMARY) $(BUILD_DIR)/synth
 
 # Layout of each block, largest first and PNR_JOBS blocks at a time, outside continuous
