@@ -38,24 +38,24 @@ Targets not met
        presence that follows clean evictions. With a cold L2 the target is met (86.2%,
        ``top_perf_stream_l2_c8``).
    * - L1 timing before repair
-     - ``make synth`` closes the L1 by 25 ps by the layout estimate. With ideal clocks before
-       repair, timed on the written netlist, it misses by 70 ps with a total negative slack of
-       5,939 ps. The S0 pick, ``core_l1_req_i`` to the data macros, ``bus_l1_snoop_i`` to a
-       store-buffer entry and an MSHR entry to the oldest MSHR waiter now meet. These groups
-       still miss: ``bus_l1_snoop_i`` through the S2 outcome to the MSHR waiter order (-70 ps
-       to the age matrix, -45 ps to the oldest waiter), the AMO ALU from A1 to the A2 result
-       (-35 ps), a store-buffer entry through the per-thread sync and empty flags to the core
-       port's local response register (-25 ps), ``bus_l1_snoop_i`` to a thread queue entry
-       (-20 ps) and to the line state (-18 ps), and ``core_l1_req_i`` to a store-buffer entry
-       (-11 ps). The waiter order's age matrix takes its write enable from the S2 outcome at a
-       fan-out of about 600 flops. In ``tsd_mshr_waiters`` the column of a slot that does not
-       wait can be cleared every cycle from the registered waiting flags, since the oldest
-       waiter is found only through the matrix masked by those flags. A joining slot then
-       needs only its own row written, and the late outcome drives 25 flops instead of the
-       whole matrix. A bank claim from S0 (the eight-core accept rate fell to 0.892) and an S2
-       window check from T+1 (changes hazard rule 3) were tried before and taken out again. A
-       trial that registered the store buffer's per-thread flags from the next entries made
-       the snoop paths into those flags miss by up to 228 ps and was not kept.
+     - On tree 959270c, ``make synth`` closes the L1 by 39 ps by the layout estimate. With ideal
+       clocks before repair, timed on the written netlist, it misses by 155 ps with a total
+       negative slack of 12,953 ps. The waiter order's age matrix (+1,463 ps), the store
+       buffer's age matrix (+1,974 ps), the core port's local response register (+424 ps), the
+       AMO ALU from A1 to the A2 result (+60 ps), ``core_l1_req_i`` to an MSHR entry (+19 ps)
+       and ``bus_l1_snoop_i`` to the line state (+107 ps) now meet. Both age matrices write the
+       row of a free slot and clear the columns of slots outside the order every cycle from
+       registered flags, and the local response is picked per thread before the rotation. These
+       groups still miss: ``bus_l1_snoop_i`` to a store-buffer entry (-155 ps) and to a thread
+       queue entry (-48 ps), ``core_l1_req_i`` to a store-buffer entry (-91 ps), and the
+       waiters' passed-over flags from ``bus_l1_snoop_i`` (-87 ps) and from an MSHR entry
+       (-34 ps). The last two cells of the store-buffer paths drive about 40 entry flops each
+       without buffers, which repair would split. The passed-over flags are now picked at the
+       end from the flags of each waiting set the S2 outcome can leave, which ``make synth``
+       has not yet measured. If the snoop input cannot meet the S2 outcome and the store-buffer
+       update within the input budget, the snoop broadcast needs one more register stage (in
+       the fabric per L1, or at the L1 input) with the window check one stage later and hazard
+       rule 3, the pipeline model and its tests changed to match.
    * - L2 bank timing before repair
      - ``make synth`` (L2 bank part) meets the clock for one L2 bank by 8 ps by the layout
        estimate. With ideal clocks before repair, timed on the written netlist, it misses by
@@ -515,14 +515,11 @@ Checks not yet run
        the paths between the top-level blocks (L1, fabric, L2 bank, memory port and register
        block) are still timed only against those budgets.
    * - Minimum port delays
-     - From clock tree synthesis on, the minimum input delay holds the earliest clock latency
-       of the block's own tree at BC. This assumes that the registers that drive the inputs in
-       the chip are clocked no earlier than that. The same BC figure is used at WC, where the
-       tree is slower, so the WC hold checks at the inputs are pessimistic and cost hold
-       buffers. The minimum output delay still counts from the ideal clock edge, so the hold
-       check at an output does not see the latency of the register that captures it. The
-       repair at clock tree synthesis runs before the latency is added and pads the inputs for
-       hold against the ideal edge, which costs the whole L1 its setup (Layout sign-off).
+     - From clock tree synthesis on, both delays of every input count from the clock pin of
+       the block's earliest register, at each corner with that corner's latency. This assumes
+       that the registers that drive the inputs in the chip are clocked no earlier than that
+       register. The minimum output delay still counts from the ideal clock edge, so the hold
+       check at an output does not see the latency of the register that captures it.
    * - Gate-level simulation
      - ``make gate-sim`` runs the fabric netlists and the synthesized two-core top of each
        build, all without delays (no SDF). The top netlists come from synthesis, not from the
@@ -545,10 +542,6 @@ Checks not yet run
      - The platform's fast library gives ``XOR2x2_ASAP7_75t_R`` a non-unate arc from A to Y
        beside its two unate arcs, and the slow library has no such arc. The timer drops that
        arc at BC and times the two unate arcs there, as at WC.
-   * - Timing of the MSHR waiter pass-over
-     - The waiter order's choice of the oldest waiter now leaves out waiters passed over, which
-       adds a mask to the path that ``make synth`` already showed at -121 ps. It was changed
-       after the last run of ``make synth`` and its timing has not been measured.
    * - Deepest fabric grant bound
      - ``make formal-full`` was stopped with ``progress_three_mem`` at 27 of its 29 cycles on
        this tree. An earlier run of that task took 31 minutes on a shared machine.
