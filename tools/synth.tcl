@@ -57,6 +57,12 @@ if {[info exists ::env(TSD_BLOCK_PORT_BUFFERS)]} {
   set_layout_estimate -no_port_buffers
 }
 
+# Limit the fan-out of the full-size design, so the snoop broadcast and every other net between
+# blocks is built and timed with its buffer tree (142 block pins on one cell without it)
+if {[info exists ::env(TSD_BLOCK_PORT_BUFFERS)]} {
+  set_max_fanout 16 [current_design]
+}
+
 # Build and report
 synthesize -effort medium
 report_results > $outdir/results.txt
