@@ -515,11 +515,11 @@ Checks not yet run
        the paths between the top-level blocks (L1, fabric, L2 bank, memory port and register
        block) are still timed only against those budgets.
    * - Minimum port delays
-     - From clock tree synthesis on, every port delay counts from the clock pin of the block's
-       earliest register, at each corner with that corner's latency. This assumes that the
-       registers that drive the inputs and capture the outputs in the chip are clocked no
-       earlier than that register. A later capturing register would make the hold check at an
-       output optimistic by the difference.
+     - From clock tree synthesis on, both delays of every input count from the clock pin of
+       the block's earliest register, at each corner with that corner's latency. This assumes
+       that the registers that drive the inputs in the chip are clocked no earlier than that
+       register. The minimum output delay still counts from the ideal clock edge, so the hold
+       check at an output does not see the latency of the register that captures it.
    * - Gate-level simulation
      - ``make gate-sim`` runs the fabric netlists and the synthesized two-core top of each
        build, all without delays (no SDF). The top netlists come from synthesis, not from the

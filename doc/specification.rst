@@ -1440,9 +1440,10 @@ a 2,500 ps clock with 50 ps of setup uncertainty, and 30 percent of the period a
 delay on every input and output. Every data port also has a minimum delay of 2 percent of the
 period (inputs) or minus 2 percent (outputs) for the hold checks of a layout. The reset has
 both delays as well and is cut from timing until placement, because it reaches every flop as
-one unbuffered net before then. From clock tree synthesis on, every port delay of a laid-out
-block counts from the clock pin of the block's earliest register, because the registers that
-drive a block's inputs and capture its outputs hang on the same clock tree. At the top level the same holds for the output of the reset
+one unbuffered net before then. From clock tree synthesis on, both delays of every input of a
+laid-out block count from the clock pin of the block's earliest register, because the registers
+that drive a block's inputs hang on the same clock tree and launch no earlier than its first
+sink. At the top level the same holds for the output of the reset
 synchronizer, which is cut in the same way. Each written netlist is read back and timed again,
 and every ideal-clock slack below comes from that second timing, because it showed paths that the
 synthesis report of its own internal form did not list. The whole target took 48 minutes on a
