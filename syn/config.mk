@@ -98,8 +98,8 @@ export PRE_CTS_TCL = $(TSD_ROOT)/syn/reset_timing.tcl
 # Write the sign-off figures after the final report
 export POST_FINAL_REPORT_TCL = $(TSD_ROOT)/syn/signoff_report.tcl
 
-# Count the port budgets from the clock tree once it is built, and repair timing only after
+# Count the input budgets from the clock tree once it is built, and repair timing only after
 # global routing. The repair at clock tree synthesis runs before the hook and would pad the
 # inputs for hold against the ideal edge.
-export POST_CTS_TCL = $(TSD_ROOT)/syn/port_delays.tcl
+export POST_CTS_TCL = $(TSD_ROOT)/syn/input_latency.tcl
 export SKIP_CTS_REPAIR_TIMING = 1

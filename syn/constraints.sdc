@@ -24,11 +24,10 @@ set data_inputs  [lsearch -inline -all -not -exact [all_inputs] $clock_object]
 set data_inputs  [lsearch -inline -all -not -exact $data_inputs $reset_object]
 
 # Input and output delays, minimum and maximum on every port. From clock tree synthesis on,
-# every port counts from the clock pin of the earliest register of the block (hook in
-# port_delays.tcl), because the registers that drive the inputs and capture the outputs hang
-# on the same tree. Counted from the ideal edge, the hold check would ask the repair to pad
-# every input to a macro pin by the whole tree latency, and every output would lose the
-# latency of the register that launches it.
+# the inputs count from the clock pin of the earliest register of the block (hook in
+# input_latency.tcl), because the registers that drive them hang on the same tree and launch
+# no earlier than that. Counted from the ideal edge, the hold check would ask the repair to
+# pad every input to a macro pin by the whole tree latency.
 set_input_delay -max $input_max -clock clk_i $data_inputs
 set_input_delay -min $input_min -clock clk_i $data_inputs
 set_input_delay -max $input_max -clock clk_i $reset_object
