@@ -20,6 +20,14 @@ read_asap7_libraries
 read_verilog -top $top $netlist
 link_design -as_written $top
 read_sdc syn/constraints.sdc
+
+# Time a block of the full-size design from register to register only. Its ports are timed
+# within the whole, against the real drivers and loads of the top, and the block budgets of the
+# constraints would stand in for those here.
+if {$stage_block ne ""} {
+  set_false_path -from [all_inputs]
+  set_false_path -to [all_outputs]
+}
 set thread_count 4
 if {[info exists ::env(TSD_SYNTH_THREADS)]} {
   set thread_count $::env(TSD_SYNTH_THREADS)
