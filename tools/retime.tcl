@@ -25,7 +25,7 @@ read_sdc syn/constraints.sdc
 # within the whole, against the real drivers and loads of the top, and the block budgets of the
 # constraints would stand in for those here.
 if {$stage_block ne ""} {
-  set_false_path -from [all_inputs]
+  set_false_path -from [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
   set_false_path -to [all_outputs]
 }
 set thread_count 4
