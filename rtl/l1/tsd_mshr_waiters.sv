@@ -118,21 +118,32 @@ module tsd_mshr_waiters
   end
 
   // Add a refused pass behind every waiter, remove a pass that went ahead. When every waiter
-  // has been passed over, the order starts again from the oldest.
+  // has been passed over, the order starts again from the oldest. The passed flags of each
+  // waiting set the outcome can leave are worked out first and picked at the end, as for the
+  // oldest waiter below.
+  function automatic logic [Waiters-1:0] passed_of(input logic [Waiters-1:0] waiting,
+                                                   input logic [Waiters-1:0] passed);
+    logic [Waiters-1:0] kept;
+    kept = passed & waiting;
+    return ((waiting & ~kept) == '0) ? '0 : kept;
+  endfunction
+
   always_comb begin
-    waiting_d = waiting_q;
-    passed_d  = passed_base;
+    logic [Waiters-1:0] passed_left;
+    logic [Waiters-1:0] waiting_join;
+    logic [Waiters-1:0] waiting_gone;
+    passed_left  = (result_valid && !result_kept) ? (passed_base & ~result_slot) : passed_base;
+    waiting_join = waiting_q | result_slot;
+    waiting_gone = waiting_q & ~result_slot;
     if (result_join) begin
-      waiting_d = waiting_d | result_slot;
+      waiting_d = waiting_join;
+      passed_d  = passed_of(waiting_join, passed_left);
     end else if (result_gone) begin
-      waiting_d = waiting_d & ~result_slot;
-    end
-    if (result_valid && !result_kept) begin
-      passed_d = passed_d & ~result_slot;
-    end
-    passed_d = passed_d & waiting_d;
-    if ((waiting_d & ~passed_d) == '0) begin
-      passed_d = '0;
+      waiting_d = waiting_gone;
+      passed_d  = passed_of(waiting_gone, passed_left);
+    end else begin
+      waiting_d = waiting_q;
+      passed_d  = passed_of(waiting_q, passed_left);
     end
   end
 
