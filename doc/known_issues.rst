@@ -79,17 +79,17 @@ Targets not met
        T+3 paths keep 125 ps. A run with the set index folded again in every stage put those
        paths at -116 ps, so each transaction now carries its set from T.
    * - Full-size design timing before repair
-     - ``make synth`` now builds ``tsd_top`` with eight cores in both builds. Neither meets
-       the clock: by the layout estimate the bus-only build misses by 93 ps and the L2 build by
-       50 ps, and with ideal clocks before repair by 551 ps and 596 ps (total negative slack
-       1,527 ns and 2,189 ns), nearly all inside the L1s (A1 to a thread queue entry -396 ps,
-       MSHR waiter order -326 ps, S2 -314 ps, snoop S1 -308 ps in the L2 build). Synthesis
-       estimates every wire of the flat design from the area of the whole die, so the L1
-       paths gain wire delay that a layout unit by unit would not have. Keeping each L1 as a
-       module built once did worse (-1,148 ps) because the snoop broadcast then crosses the
-       module borders without buffers. Closing the full-size figure needs either the L1
-       paths above with about 600 ps of margin each, or a synthesis flow that builds and
-       times each L1 in its own area. The two builds took about 40 of the run's 48 minutes.
+     - ``make synth`` now builds ``tsd_top`` with each L1 and L2 bank as a block in its own
+       area (specification, "Timing"). In the first attempt (tree 959270c, bus-only build) the
+       whole top misses by 57 ps by the layout estimate and by 2,015 ps with ideal clocks before
+       repair, because one inverter drove the fabric's snoop broadcast to 142 pins of eight L1s
+       without a buffer tree. The L1 module of that build, timed alone in its own area, gave
+       S0 +24 ps, S1 +83 ps, S2 +29 ps and S3 +328 ps, and -32 ps from an MSHR entry to the
+       waiters' passed-over flags. The second attempt adds a fan-out limit of 16 to the build
+       with blocks and times a block alone from register to register. The L2 build of the
+       first attempt and both builds of the second were still running when this entry was
+       written, so no L2-build figure is given. A register stage for the snoop broadcast per
+       L1 in the fabric would also take the 142-pin net out of the top.
 
 Layout sign-off
 ---------------

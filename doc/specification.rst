@@ -1446,11 +1446,10 @@ that drive a block's inputs hang on the same clock tree and launch no earlier th
 sink. At the top level the same holds for the output of the reset
 synchronizer, which is cut in the same way. Each written netlist is read back and timed again,
 and every ideal-clock slack below comes from that second timing, because it showed paths that the
-synthesis report of its own internal form did not list. The whole target took 48 minutes on a
-shared and heavily loaded build machine, most of it in the two full-size builds, and runs
-outside CI. The figures below come from a tree before the hashed L2 index, the memory-side
-reservations, the L1 waiter changes and the clean that leaves its line clean were merged, and
-``make synth`` was not run again after them.
+synthesis report of its own internal form did not list. The target runs outside CI. The
+figures of the first table come from tree 959270c. The stage table below comes from an earlier
+tree, before the hashed L2 index, the memory-side reservations, the L1 waiter changes and the
+clean that leaves its line clean were merged.
 
 Two figures are given for each build. The layout estimate counts wires, the clock tree and
 port buffers, and is the figure synthesis closes on. The ideal-clock figure takes wires by
@@ -1471,30 +1470,25 @@ meet in the next and the other way round.
      - slack, layout estimate
      - slack, ideal clocks before repair
    * - ``tsd_l1``
-     - 128,787
-     - 21,266
-     - +25 ps
-     - -70 ps
+     - 128,366
+     - 21,292
+     - +39 ps
+     - -155 ps
    * - ``tsd_bus_fabric`` (8 cores)
      - 10,061
      - 1,241
      - +401 ps
      - +376 ps
    * - ``tsd_l2_bank`` (macros as black boxes)
-     - 75,400
-     - 15,094
-     - +8 ps
-     - -213 ps
-   * - ``tsd_top``, bus-only build, 8 cores
-     - 1,071,155
-     - 180,501
-     - -93 ps
-     - -551 ps
-   * - ``tsd_top``, L2 build, 8 cores
-     - 1,377,303
-     - 239,158
-     - -50 ps
-     - -596 ps
+     - 78,071
+     - 15,648
+     - +19 ps
+     - -257 ps
+   * - ``tsd_top``, bus-only build, 8 cores, blocks (first attempt)
+     - 1,110,560
+     - 182,848
+     - -57 ps
+     - -2,015 ps
 
 ``make synth`` also reports each named stage separately, from the stage's registers or input
 ports to any endpoint (``stage_NAME.txt`` in each build's ``retime`` folder). The table gives
@@ -1602,65 +1596,43 @@ known issues. The RTL keeps late signals out of wide logic as follows:
 The fabric needs no change: its worst path is the combinational beat ready, which meets with
 +376 ps at the port budgets above.
 
-At full size the same RTL times worse. Both builds of ``tsd_top`` with eight cores miss the
-clock by the layout estimate (bus-only build by 93 ps, L2 build by 50 ps, from a snoop S1
-register of an L1 to ``l1_core_rsp_o``). With ideal clocks before repair the bus-only build
-misses by 551 ps and the L2 build by 596 ps, with total negative slacks of 1,527 ns and
-2,189 ns, nearly all inside the L1s. Synthesis builds the design flat and estimates every wire
-from the area of the whole die (277,406 square micrometres for the bus-only build against
-33,547 for one L1), so each L1 path carries longer wires than the L1 built alone. The layout
-takes the design unit by unit, so these figures are pessimistic, but they are the ones that
-``make synth`` reports.
-A build that kept each L1 and L2 bank as a module built once was tried and did worse (-1,148 ps
-in the bus-only build), because the fabric's snoop broadcast then reaches all eight L1s
-across the module borders without buffers.
+The full-size design is built the way a chip team builds a large design. Each L1 and each L2
+bank is a block: synthesis keeps it with the ports of its text and builds it once, in its own
+area, with its port buffers in the netlist. The top is built around the blocks with a fan-out
+limit of 16, so the snoop broadcast and every other net between blocks is built and timed with
+its buffer tree. ``make synth`` then times each full-size netlist in two ways. The whole top is
+timed with every wire estimated from the area of the whole die, so each block port meets the
+real drivers and loads of the top. The module of the first L1 and of the first L2 bank is
+also timed alone, from register to register, with its wires estimated from its own area
+(``retime_tsd_l1`` and ``retime_tsd_l2_bank`` in the build's folder). The instances of one
+block differ only in their identity constants. Note that the whole-top figures still carry
+die-wide wires inside the blocks, so they are pessimistic for paths that stay in one block.
 
-.. list-table:: Worst paths at full size (``make synth``, ideal clocks, before repair)
+.. list-table:: Full-size results, first attempt (``make synth``, tree 959270c)
    :header-rows: 1
-   :widths: 28 36 36
+   :widths: 40 30 30
 
-   * - stage
+   * - measure
      - bus-only build, 8 cores
      - L2 build, 8 cores
-   * - L1 S0
-     - -229 ps (to a data macro address)
-     - -62 ps (to a thread queue entry)
-   * - L1 S1
-     - -187 ps
-     - -125 ps
-   * - L1 S2
-     - -231 ps
-     - -314 ps
-   * - L1 S3
-     - +159 ps
-     - +249 ps
-   * - L1 A1
-     - -306 ps
-     - -396 ps
-   * - L1 snoop S1
-     - -351 ps
-     - -308 ps
-   * - L1 snoop state write
-     - +20 ps
-     - -142 ps
-   * - L1 MSHR waiter order
-     - -174 ps
-     - -326 ps
-   * - core request input (``core_l1_req_i``)
-     - -256 ps
-     - -221 ps
-   * - fabric A2
-     - +859 ps
-     - +762 ps
-   * - AXI read input
-     - not in this build
-     - +954 ps
-   * - L2 T+1, T+2, T+3, T+4
-     - not in this build
-     - +561 ps, -27 ps, +135 ps, +100 ps
-   * - L2 tag write, sweep, walk
-     - not in this build
-     - -35 ps, +581 ps, +766 ps
+   * - cells, registers
+     - 1,110,560, 182,848
+     - not run
+   * - slack by the layout estimate, whole top
+     - -57 ps
+     - not run
+   * - slack with ideal clocks before repair, whole top
+     - -2,015 ps
+     - not run
+
+The first attempt had neither the fan-out limit nor the register-to-register timing of a block
+alone. Its whole-top miss runs from a snoop register of the fabric through one inverter that
+drives 142 pins of eight L1s, 818 ps before the first gate inside an L1. Timed alone in its own
+area, the L1 module of that build gave S0 +24 ps, S1 +83 ps, S2 +29 ps, S3 +328 ps and the
+MSHR waiter order -32 ps (an MSHR entry to the passed-over flags) on its inner paths. Its
+ports, timed alone against the block budgets, missed by up to 698 ps at ``l1_perf_o``, which
+the top reads with far more time, so the block alone is now timed from register to register
+only and its ports within the whole.
 
 The victim choice of the L2 bank is split over two registers, the class at T+2 and the way at
 T+3. Note that synthesis moves these L2 paths by up to 200 ps between runs of nearly the same
