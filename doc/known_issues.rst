@@ -101,16 +101,17 @@ Layout sign-off
    * - block or unit
      - state (``make pnr``)
    * - ``tsd_l1``, laid out whole with four MSHRs
-     - Routed with no DRC violation, and hold, recovery and removal met at both corners, but
-       setup misses at WC by 119.35 ps (+464.41 ps at BC). The worst path runs from the input
-       ``core_l1_req_i[66]`` to a store-buffer entry through about 600 ps of hold buffers. The
-       repair at clock tree synthesis runs before the input minimum delay takes the tree
-       latency (164.93 ps at BC) and put in 25,837 hold buffers against the ideal edge, and the
-       repair after global routing put in 8,497 more for the WC hold checks, which take the BC
-       latency. One attempt was made. Leaving the repair to global routing
-       (``SKIP_CTS_REPAIR_TIMING``) and counting the inputs from a register clock pin
-       (``set_input_delay -reference_pin``), so that each corner takes its own latency, are
-       the next steps.
+     - On tree 8991d71 the layout passes: every net routed, no DRC violation, setup +54.37 ps
+       at WC and +477.62 ps at BC, hold +59.05 ps at WC and +18.80 ps at BC (``make pnr
+       PNR_BLOCKS=tsd_l1``). Two changes brought it there: the inputs count from the clock pin
+       of the earliest register after clock tree synthesis, and timing is repaired after global
+       routing only (8,826 hold buffers against 34,334 before). ``make equiv`` gave no answer
+       within its 30-minute budget against the RTL of tree 959270c, which is a failure.
+   * - every other block and unit
+     - Laid out with the earlier port delays, in which the minimum input delay held the BC
+       latency and timing was repaired at clock tree synthesis. They have not been laid out
+       again with the present ones, and a release needs one ``make pnr`` over all 21 entries
+       and ``make equiv``.
 
 Failing tests
 -------------
