@@ -1484,11 +1484,11 @@ meet in the next and the other way round.
      - 15,648
      - +19 ps
      - -257 ps
-   * - ``tsd_top``, bus-only build, 8 cores, blocks (first attempt)
-     - 1,110,560
+   * - ``tsd_top``, bus-only build, 8 cores, blocks (second attempt)
+     - 1,183,525
      - 182,848
-     - -57 ps
-     - -2,015 ps
+     - -123 ps
+     - -2,083 ps
 
 ``make synth`` also reports each named stage separately, from the stage's registers or input
 ports to any endpoint (``stage_NAME.txt`` in each build's ``retime`` folder). The table gives
@@ -1608,31 +1608,43 @@ also timed alone, from register to register, with its wires estimated from its o
 block differ only in their identity constants. Note that the whole-top figures still carry
 die-wide wires inside the blocks, so they are pessimistic for paths that stay in one block.
 
-.. list-table:: Full-size results, first attempt (``make synth``, tree 959270c)
+.. list-table:: Full-size results (``make synth``, RTL of tree 959270c)
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 40 20 20 20
 
    * - measure
-     - bus-only build, 8 cores
-     - L2 build, 8 cores
+     - bus-only build, first attempt
+     - bus-only build, second attempt
+     - L2 build, second attempt
    * - cells, registers
      - 1,110,560, 182,848
-     - not run
+     - 1,183,525, 182,848
+     - 1,509,337, 243,126
    * - slack by the layout estimate, whole top
      - -57 ps
-     - not run
+     - -123 ps
+     - -221 ps
    * - slack with ideal clocks before repair, whole top
      - -2,015 ps
-     - not run
+     - -2,083 ps
+     - see the known issues
+   * - L1 module alone, register to register, ideal clocks
+     - not measured
+     - -601 ps
+     - see the known issues
 
 The first attempt had neither the fan-out limit nor the register-to-register timing of a block
 alone. Its whole-top miss runs from a snoop register of the fabric through one inverter that
-drives 142 pins of eight L1s, 818 ps before the first gate inside an L1. Timed alone in its own
-area, the L1 module of that build gave S0 +24 ps, S1 +83 ps, S2 +29 ps, S3 +328 ps and the
-MSHR waiter order -32 ps (an MSHR entry to the passed-over flags) on its inner paths. Its
-ports, timed alone against the block budgets, missed by up to 698 ps at ``l1_perf_o``, which
-the top reads with far more time, so the block alone is now timed from register to register
-only and its ports within the whole.
+drives 142 pins of eight L1s, 818 ps before the first gate inside an L1. Its L1 module, timed
+alone against the block budgets, gave S0 +24 ps, S1 +83 ps, S2 +29 ps, S3 +328 ps and the MSHR
+waiter order -32 ps, and missed by up to 698 ps at ``l1_perf_o``, which the top reads with far
+more time. The second attempt removes the 142-pin net from the worst paths, but the limit also
+splits the enables of the store-buffer entries inside each L1 into deeper trees. Its L1 module
+alone gives S0 -396 ps, S1 -283 ps, S2 -262 ps, S3 -137 ps, A1 -273 ps, snoop S1 -313 ps, snoop
+state write -57 ps and the MSHR waiter order -26 ps, all at store-buffer entries but the
+last. Its whole top misses inside an L1 (the atomics window through the store-buffer update,
+-2,083 ps), where every wire is estimated from the area of the die, and the fabric's A2 stage
+keeps +1,039 ps. The L2 build ran with the method of the second attempt.
 
 The victim choice of the L2 bank is split over two registers, the class at T+2 and the way at
 T+3. Note that synthesis moves these L2 paths by up to 200 ps between runs of nearly the same
