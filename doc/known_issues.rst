@@ -101,12 +101,9 @@ Layout sign-off
    * - block or unit
      - state (``make pnr``)
    * - ``tsd_l1``, laid out whole with four MSHRs
-     - On tree 8991d71 the layout passes: every net routed, no DRC violation, setup +54.37 ps
-       at WC and +477.62 ps at BC, hold +59.05 ps at WC and +18.80 ps at BC (``make pnr
-       PNR_BLOCKS=tsd_l1``). Two changes brought it there: the inputs count from the clock pin
-       of the earliest register after clock tree synthesis, and timing is repaired after global
-       routing only (8,826 hold buffers against 34,334 before). ``make equiv`` gave no answer
-       within its 30-minute budget against the RTL of tree 959270c, which is a failure.
+     - The layout of tree 8991d71 passes and is proved equal to its RTL (README, "Layout"). The
+       later RTL changes to the local response pick and the waiters' passed-over flags have
+       not been laid out.
    * - every other block and unit
      - Laid out with the earlier port delays, in which the minimum input delay held the BC
        latency and timing was repaired at clock tree synthesis. They have not been laid out
