@@ -80,16 +80,16 @@ Targets not met
        paths at -116 ps, so each transaction now carries its set from T.
    * - Full-size design timing before repair
      - ``make synth`` now builds ``tsd_top`` with each L1 and L2 bank as a block in its own
-       area (specification, "Timing"). In the first attempt (tree 959270c, bus-only build) the
-       whole top misses by 57 ps by the layout estimate and by 2,015 ps with ideal clocks before
-       repair, because one inverter drove the fabric's snoop broadcast to 142 pins of eight L1s
-       without a buffer tree. The L1 module of that build, timed alone in its own area, gave
-       S0 +24 ps, S1 +83 ps, S2 +29 ps and S3 +328 ps, and -32 ps from an MSHR entry to the
-       waiters' passed-over flags. The second attempt adds a fan-out limit of 16 to the build
-       with blocks and times a block alone from register to register. The L2 build of the
-       first attempt and both builds of the second were still running when this entry was
-       written, so no L2-build figure is given. A register stage for the snoop broadcast per
-       L1 in the fabric would also take the 142-pin net out of the top.
+       area (specification, "Timing"), on the RTL of tree 959270c. Two attempts were made. The
+       first (bus-only build) missed by 57 ps by the layout estimate and by 2,015 ps with ideal
+       clocks before repair, because one inverter drove the fabric's snoop broadcast to 142
+       pins of eight L1s. The second adds a fan-out limit of 16 and times each block alone from
+       register to register. It misses by 123 ps by the layout estimate in the bus-only build
+       and by 221 ps in the L2 build, and by 2,083 ps with ideal clocks in the bus-only whole.
+       Its L1 module alone misses by 601 ps, at store-buffer entries whose enables the limit
+       splits into deeper trees (S0 -396 ps, A1 -273 ps, snoop S1 -313 ps). The next steps are
+       a limit on the nets between blocks alone, and a register stage per L1 for the snoop
+       broadcast in the fabric, which takes the 142-pin net out of the top.
 
 Layout sign-off
 ---------------
