@@ -1627,7 +1627,7 @@ die-wide wires inside the blocks, so they are pessimistic for paths that stay in
    * - slack with ideal clocks before repair, whole top
      - -2,015 ps
      - -2,083 ps
-     - see the known issues
+     - -4,189 ps
    * - L1 module alone, register to register, ideal clocks
      - not measured
      - -601 ps
@@ -1644,7 +1644,9 @@ alone gives S0 -396 ps, S1 -283 ps, S2 -262 ps, S3 -137 ps, A1 -273 ps, snoop S1
 state write -57 ps and the MSHR waiter order -26 ps, all at store-buffer entries but the
 last. Its whole top misses inside an L1 (the atomics window through the store-buffer update,
 -2,083 ps), where every wire is estimated from the area of the die, and the fabric's A2 stage
-keeps +1,039 ps. The L2 build ran with the method of the second attempt.
+keeps +1,039 ps. The L2 build ran with the method of the second attempt. Its whole top misses
+inside an L1 as well (snoop S1 through the store-buffer update, -4,189 ps), with the fabric's
+A2 stage at +897 ps and the MSHR waiter order at -102 ps.
 
 The victim choice of the L2 bank is split over two registers, the class at T+2 and the way at
 T+3. Note that synthesis moves these L2 paths by up to 200 ps between runs of nearly the same
