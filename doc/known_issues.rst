@@ -86,8 +86,11 @@ Targets not met
        pins of eight L1s. The second adds a fan-out limit of 16 and times each block alone from
        register to register. It misses by 123 ps by the layout estimate in the bus-only build
        and by 221 ps in the L2 build, and by 2,083 ps with ideal clocks in the bus-only whole.
-       Its L1 module alone misses by 601 ps, at store-buffer entries whose enables the limit
-       splits into deeper trees (S0 -396 ps, A1 -273 ps, snoop S1 -313 ps). The next steps are
+       Its L1 module alone misses by 601 ps in the bus-only build, at store-buffer entries
+       whose enables the limit splits into deeper trees (S0 -396 ps, A1 -273 ps, snoop S1
+       -313 ps), and by 44 ps in the L2 build (A1 -44 ps, snoop S1 -21 ps), whose L2 bank
+       module alone meets with +196 ps. The L2-build whole misses by 4,189 ps with ideal
+       clocks, inside an L1, with every wire estimated from the die. The next steps are
        a limit on the nets between blocks alone, and a register stage per L1 for the snoop
        broadcast in the fabric, which takes the 142-pin net out of the top.
 

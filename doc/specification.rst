@@ -1631,7 +1631,11 @@ die-wide wires inside the blocks, so they are pessimistic for paths that stay in
    * - L1 module alone, register to register, ideal clocks
      - not measured
      - -601 ps
-     - see the known issues
+     - -44 ps
+   * - L2 bank module alone, register to register, ideal clocks
+     - not in this build
+     - not in this build
+     - +196 ps
 
 The first attempt had neither the fan-out limit nor the register-to-register timing of a block
 alone. Its whole-top miss runs from a snoop register of the fabric through one inverter that
@@ -1646,7 +1650,13 @@ last. Its whole top misses inside an L1 (the atomics window through the store-bu
 -2,083 ps), where every wire is estimated from the area of the die, and the fabric's A2 stage
 keeps +1,039 ps. The L2 build ran with the method of the second attempt. Its whole top misses
 inside an L1 as well (snoop S1 through the store-buffer update, -4,189 ps), with the fabric's
-A2 stage at +897 ps and the MSHR waiter order at -102 ps.
+A2 stage at +897 ps and the MSHR waiter order at -102 ps. Its L1 module alone misses only at
+A1 (-44 ps, to a thread queue entry) and snoop S1 (-21 ps), with S0 +190 ps, S1 +271 ps, S2
++111 ps, S3 +405 ps, the snoop state write +287 ps and the MSHR waiter order +26 ps. Its L2
+bank module alone meets every stage: T+1 +461 ps, T+2 +284 ps, T+3 +356 ps, T+4 +229 ps, tag
+write +261 ps, sweep +995 ps and walk +1,082 ps. Note how far the two L1 modules differ
+(-601 ps against -44 ps) for the same RTL under the same method, which shows how much the
+build of a block once for its worst place moves its inner paths.
 
 The victim choice of the L2 bank is split over two registers, the class at T+2 and the way at
 T+3. Note that synthesis moves these L2 paths by up to 200 ps between runs of nearly the same
