@@ -1489,6 +1489,11 @@ meet in the next and the other way round.
      - 182,848
      - -123 ps
      - -2,083 ps
+   * - ``tsd_top``, L2 build, 8 cores, blocks (second attempt)
+     - 1,509,337
+     - 243,126
+     - -221 ps
+     - -4,189 ps
 
 ``make synth`` also reports each named stage separately, from the stage's registers or input
 ports to any endpoint (``stage_NAME.txt`` in each build's ``retime`` folder). The table gives
