@@ -38,24 +38,24 @@ Targets not met
        presence that follows clean evictions. With a cold L2 the target is met (86.2%,
        ``top_perf_stream_l2_c8``).
    * - L1 timing before repair
-     - ``make synth`` closes the L1 by 25 ps by the layout estimate. With ideal clocks before
-       repair, timed on the written netlist, it misses by 70 ps with a total negative slack of
-       5,939 ps. The S0 pick, ``core_l1_req_i`` to the data macros, ``bus_l1_snoop_i`` to a
-       store-buffer entry and an MSHR entry to the oldest MSHR waiter now meet. These groups
-       still miss: ``bus_l1_snoop_i`` through the S2 outcome to the MSHR waiter order (-70 ps
-       to the age matrix, -45 ps to the oldest waiter), the AMO ALU from A1 to the A2 result
-       (-35 ps), a store-buffer entry through the per-thread sync and empty flags to the core
-       port's local response register (-25 ps), ``bus_l1_snoop_i`` to a thread queue entry
-       (-20 ps) and to the line state (-18 ps), and ``core_l1_req_i`` to a store-buffer entry
-       (-11 ps). The waiter order's age matrix takes its write enable from the S2 outcome at a
-       fan-out of about 600 flops. In ``tsd_mshr_waiters`` the column of a slot that does not
-       wait can be cleared every cycle from the registered waiting flags, since the oldest
-       waiter is found only through the matrix masked by those flags. A joining slot then
-       needs only its own row written, and the late outcome drives 25 flops instead of the
-       whole matrix. A bank claim from S0 (the eight-core accept rate fell to 0.892) and an S2
-       window check from T+1 (changes hazard rule 3) were tried before and taken out again. A
-       trial that registered the store buffer's per-thread flags from the next entries made
-       the snoop paths into those flags miss by up to 228 ps and was not kept.
+     - On tree 959270c, ``make synth`` closes the L1 by 39 ps by the layout estimate. With ideal
+       clocks before repair, timed on the written netlist, it misses by 155 ps with a total
+       negative slack of 12,953 ps. The waiter order's age matrix (+1,463 ps), the store
+       buffer's age matrix (+1,974 ps), the core port's local response register (+424 ps), the
+       AMO ALU from A1 to the A2 result (+60 ps), ``core_l1_req_i`` to an MSHR entry (+19 ps)
+       and ``bus_l1_snoop_i`` to the line state (+107 ps) now meet. Both age matrices write the
+       row of a free slot and clear the columns of slots outside the order every cycle from
+       registered flags, and the local response is picked per thread before the rotation. These
+       groups still miss: ``bus_l1_snoop_i`` to a store-buffer entry (-155 ps) and to a thread
+       queue entry (-48 ps), ``core_l1_req_i`` to a store-buffer entry (-91 ps), and the
+       waiters' passed-over flags from ``bus_l1_snoop_i`` (-87 ps) and from an MSHR entry
+       (-34 ps). The last two cells of the store-buffer paths drive about 40 entry flops each
+       without buffers, which repair would split. The passed-over flags are now picked at the
+       end from the flags of each waiting set the S2 outcome can leave, which ``make synth``
+       has not yet measured. If the snoop input cannot meet the S2 outcome and the store-buffer
+       update within the input budget, the snoop broadcast needs one more register stage (in
+       the fabric per L1, or at the L1 input) with the window check one stage later and hazard
+       rule 3, the pipeline model and its tests changed to match.
    * - L2 bank timing before repair
      - ``make synth`` (L2 bank part) meets the clock for one L2 bank by 8 ps by the layout
        estimate. With ideal clocks before repair, timed on the written netlist, it misses by
@@ -79,17 +79,20 @@ Targets not met
        T+3 paths keep 125 ps. A run with the set index folded again in every stage put those
        paths at -116 ps, so each transaction now carries its set from T.
    * - Full-size design timing before repair
-     - ``make synth`` now builds ``tsd_top`` with eight cores in both builds. Neither meets
-       the clock: by the layout estimate the bus-only build misses by 93 ps and the L2 build by
-       50 ps, and with ideal clocks before repair by 551 ps and 596 ps (total negative slack
-       1,527 ns and 2,189 ns), nearly all inside the L1s (A1 to a thread queue entry -396 ps,
-       MSHR waiter order -326 ps, S2 -314 ps, snoop S1 -308 ps in the L2 build). Synthesis
-       estimates every wire of the flat design from the area of the whole die, so the L1
-       paths gain wire delay that a layout unit by unit would not have. Keeping each L1 as a
-       module built once did worse (-1,148 ps) because the snoop broadcast then crosses the
-       module borders without buffers. Closing the full-size figure needs either the L1
-       paths above with about 600 ps of margin each, or a synthesis flow that builds and
-       times each L1 in its own area. The two builds took about 40 of the run's 48 minutes.
+     - ``make synth`` now builds ``tsd_top`` with each L1 and L2 bank as a block in its own
+       area (specification, "Timing"), on the RTL of tree 959270c. Two attempts were made. The
+       first (bus-only build) missed by 57 ps by the layout estimate and by 2,015 ps with ideal
+       clocks before repair, because one inverter drove the fabric's snoop broadcast to 142
+       pins of eight L1s. The second adds a fan-out limit of 16 and times each block alone from
+       register to register. It misses by 123 ps by the layout estimate in the bus-only build
+       and by 221 ps in the L2 build, and by 2,083 ps with ideal clocks in the bus-only whole.
+       Its L1 module alone misses by 601 ps in the bus-only build, at store-buffer entries
+       whose enables the limit splits into deeper trees (S0 -396 ps, A1 -273 ps, snoop S1
+       -313 ps), and by 44 ps in the L2 build (A1 -44 ps, snoop S1 -21 ps), whose L2 bank
+       module alone meets with +196 ps. The L2-build whole misses by 4,189 ps with ideal
+       clocks, inside an L1, with every wire estimated from the die. The next steps are
+       a limit on the nets between blocks alone, and a register stage per L1 for the snoop
+       broadcast in the fabric, which takes the 142-pin net out of the top.
 
 Layout sign-off
 ---------------
@@ -101,16 +104,14 @@ Layout sign-off
    * - block or unit
      - state (``make pnr``)
    * - ``tsd_l1``, laid out whole with four MSHRs
-     - Routed with no DRC violation, and hold, recovery and removal met at both corners, but
-       setup misses at WC by 119.35 ps (+464.41 ps at BC). The worst path runs from the input
-       ``core_l1_req_i[66]`` to a store-buffer entry through about 600 ps of hold buffers. The
-       repair at clock tree synthesis runs before the input minimum delay takes the tree
-       latency (164.93 ps at BC) and put in 25,837 hold buffers against the ideal edge, and the
-       repair after global routing put in 8,497 more for the WC hold checks, which take the BC
-       latency. One attempt was made. Leaving the repair to global routing
-       (``SKIP_CTS_REPAIR_TIMING``) and counting the inputs from a register clock pin
-       (``set_input_delay -reference_pin``), so that each corner takes its own latency, are
-       the next steps.
+     - The layout of tree 8991d71 passes and is proved equal to its RTL (README, "Layout"). The
+       later RTL changes to the local response pick and the waiters' passed-over flags have
+       not been laid out.
+   * - every other block and unit
+     - Laid out with the earlier port delays, in which the minimum input delay held the BC
+       latency and timing was repaired at clock tree synthesis. They have not been laid out
+       again with the present ones, and a release needs one ``make pnr`` over all 21 entries
+       and ``make equiv``.
 
 Failing tests
 -------------
@@ -612,14 +613,11 @@ Checks not yet run
        the paths between the top-level blocks (L1, fabric, L2 bank, memory port and register
        block) are still timed only against those budgets.
    * - Minimum port delays
-     - From clock tree synthesis on, the minimum input delay holds the earliest clock latency
-       of the block's own tree at BC. This assumes that the registers that drive the inputs in
-       the chip are clocked no earlier than that. The same BC figure is used at WC, where the
-       tree is slower, so the WC hold checks at the inputs are pessimistic and cost hold
-       buffers. The minimum output delay still counts from the ideal clock edge, so the hold
-       check at an output does not see the latency of the register that captures it. The
-       repair at clock tree synthesis runs before the latency is added and pads the inputs for
-       hold against the ideal edge, which costs the whole L1 its setup (Layout sign-off).
+     - From clock tree synthesis on, both delays of every input count from the clock pin of
+       the block's earliest register, at each corner with that corner's latency. This assumes
+       that the registers that drive the inputs in the chip are clocked no earlier than that
+       register. The minimum output delay still counts from the ideal clock edge, so the hold
+       check at an output does not see the latency of the register that captures it.
    * - Gate-level simulation
      - ``make gate-sim`` runs the fabric netlists and the synthesized two-core top of each
        build, all without delays (no SDF). The top netlists come from synthesis, not from the
@@ -642,10 +640,6 @@ Checks not yet run
      - The platform's fast library gives ``XOR2x2_ASAP7_75t_R`` a non-unate arc from A to Y
        beside its two unate arcs, and the slow library has no such arc. The timer drops that
        arc at BC and times the two unate arcs there, as at WC.
-   * - Timing of the MSHR waiter pass-over
-     - The waiter order's choice of the oldest waiter now leaves out waiters passed over, which
-       adds a mask to the path that ``make synth`` already showed at -121 ps. It was changed
-       after the last run of ``make synth`` and its timing has not been measured.
    * - Memory-port proofs after the reservation change
      - After reservations began to end when their requester tag asks for another line, the
        ``tsd_mem_port`` tasks ``safety``, ``progress`` and ``reserve`` were proved and ``bmc``

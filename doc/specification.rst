@@ -1531,17 +1531,16 @@ a 2,500 ps clock with 50 ps of setup uncertainty, and 30 percent of the period a
 delay on every input and output. Every data port also has a minimum delay of 2 percent of the
 period (inputs) or minus 2 percent (outputs) for the hold checks of a layout. The reset has
 both delays as well and is cut from timing until placement, because it reaches every flop as
-one unbuffered net before then. From clock tree synthesis on, the minimum input delay of a
-laid-out block also holds the earliest clock latency of the block at BC, because the registers
+one unbuffered net before then. From clock tree synthesis on, both delays of every input of a
+laid-out block count from the clock pin of the block's earliest register, because the registers
 that drive a block's inputs hang on the same clock tree and launch no earlier than its first
 sink. At the top level the same holds for the output of the reset
 synchronizer, which is cut in the same way. Each written netlist is read back and timed again,
 and every ideal-clock slack below comes from that second timing, because it showed paths that the
-synthesis report of its own internal form did not list. The whole target took 48 minutes on a
-shared and heavily loaded build machine, most of it in the two full-size builds, and runs
-outside CI. The figures below come from a tree before the hashed L2 index, the memory-side
-reservations, the L1 waiter changes and the clean that leaves its line clean were merged, and
-``make synth`` was not run again after them.
+synthesis report of its own internal form did not list. The target runs outside CI. The
+figures of the first table come from tree 959270c. The stage table below comes from an earlier
+tree, before the hashed L2 index, the memory-side reservations, the L1 waiter changes and the
+clean that leaves its line clean were merged.
 
 Two figures are given for each build. The layout estimate counts wires, the clock tree and
 port buffers, and is the figure synthesis closes on. The ideal-clock figure takes wires by
@@ -1562,30 +1561,30 @@ meet in the next and the other way round.
      - slack, layout estimate
      - slack, ideal clocks before repair
    * - ``tsd_l1``
-     - 128,787
-     - 21,266
-     - +25 ps
-     - -70 ps
+     - 128,366
+     - 21,292
+     - +39 ps
+     - -155 ps
    * - ``tsd_bus_fabric`` (8 cores)
      - 10,061
      - 1,241
      - +401 ps
      - +376 ps
    * - ``tsd_l2_bank`` (macros as black boxes)
-     - 75,400
-     - 15,094
-     - +8 ps
-     - -213 ps
-   * - ``tsd_top``, bus-only build, 8 cores
-     - 1,071,155
-     - 180,501
-     - -93 ps
-     - -551 ps
-   * - ``tsd_top``, L2 build, 8 cores
-     - 1,377,303
-     - 239,158
-     - -50 ps
-     - -596 ps
+     - 78,071
+     - 15,648
+     - +19 ps
+     - -257 ps
+   * - ``tsd_top``, bus-only build, 8 cores, blocks (second attempt)
+     - 1,183,525
+     - 182,848
+     - -123 ps
+     - -2,083 ps
+   * - ``tsd_top``, L2 build, 8 cores, blocks (second attempt)
+     - 1,509,337
+     - 243,126
+     - -221 ps
+     - -4,189 ps
 
 ``make synth`` also reports each named stage separately, from the stage's registers or input
 ports to any endpoint (``stage_NAME.txt`` in each build's ``retime`` folder). The table gives
@@ -1693,65 +1692,67 @@ known issues. The RTL keeps late signals out of wide logic as follows:
 The fabric needs no change: its worst path is the combinational beat ready, which meets with
 +376 ps at the port budgets above.
 
-At full size the same RTL times worse. Both builds of ``tsd_top`` with eight cores miss the
-clock by the layout estimate (bus-only build by 93 ps, L2 build by 50 ps, from a snoop S1
-register of an L1 to ``l1_core_rsp_o``). With ideal clocks before repair the bus-only build
-misses by 551 ps and the L2 build by 596 ps, with total negative slacks of 1,527 ns and
-2,189 ns, nearly all inside the L1s. Synthesis builds the design flat and estimates every wire
-from the area of the whole die (277,406 square micrometres for the bus-only build against
-33,547 for one L1), so each L1 path carries longer wires than the L1 built alone. The layout
-takes the design unit by unit, so these figures are pessimistic, but they are the ones that
-``make synth`` reports.
-A build that kept each L1 and L2 bank as a module built once was tried and did worse (-1,148 ps
-in the bus-only build), because the fabric's snoop broadcast then reaches all eight L1s
-across the module borders without buffers.
+The full-size design is built the way a chip team builds a large design. Each L1 and each L2
+bank is a block: synthesis keeps it with the ports of its text and builds it once, in its own
+area, with its port buffers in the netlist. The top is built around the blocks with a fan-out
+limit of 16, so the snoop broadcast and every other net between blocks is built and timed with
+its buffer tree. ``make synth`` then times each full-size netlist in two ways. The whole top is
+timed with every wire estimated from the area of the whole die, so each block port meets the
+real drivers and loads of the top. The module of the first L1 and of the first L2 bank is
+also timed alone, from register to register, with its wires estimated from its own area
+(``retime_tsd_l1`` and ``retime_tsd_l2_bank`` in the build's folder). The instances of one
+block differ only in their identity constants. Note that the whole-top figures still carry
+die-wide wires inside the blocks, so they are pessimistic for paths that stay in one block.
 
-.. list-table:: Worst paths at full size (``make synth``, ideal clocks, before repair)
+.. list-table:: Full-size results (``make synth``, RTL of tree 959270c)
    :header-rows: 1
-   :widths: 28 36 36
+   :widths: 40 20 20 20
 
-   * - stage
-     - bus-only build, 8 cores
-     - L2 build, 8 cores
-   * - L1 S0
-     - -229 ps (to a data macro address)
-     - -62 ps (to a thread queue entry)
-   * - L1 S1
-     - -187 ps
-     - -125 ps
-   * - L1 S2
-     - -231 ps
-     - -314 ps
-   * - L1 S3
-     - +159 ps
-     - +249 ps
-   * - L1 A1
-     - -306 ps
-     - -396 ps
-   * - L1 snoop S1
-     - -351 ps
-     - -308 ps
-   * - L1 snoop state write
-     - +20 ps
-     - -142 ps
-   * - L1 MSHR waiter order
-     - -174 ps
-     - -326 ps
-   * - core request input (``core_l1_req_i``)
-     - -256 ps
+   * - measure
+     - bus-only build, first attempt
+     - bus-only build, second attempt
+     - L2 build, second attempt
+   * - cells, registers
+     - 1,110,560, 182,848
+     - 1,183,525, 182,848
+     - 1,509,337, 243,126
+   * - slack by the layout estimate, whole top
+     - -57 ps
+     - -123 ps
      - -221 ps
-   * - fabric A2
-     - +859 ps
-     - +762 ps
-   * - AXI read input
+   * - slack with ideal clocks before repair, whole top
+     - -2,015 ps
+     - -2,083 ps
+     - -4,189 ps
+   * - L1 module alone, register to register, ideal clocks
+     - not measured
+     - -601 ps
+     - -44 ps
+   * - L2 bank module alone, register to register, ideal clocks
      - not in this build
-     - +954 ps
-   * - L2 T+1, T+2, T+3, T+4
      - not in this build
-     - +561 ps, -27 ps, +135 ps, +100 ps
-   * - L2 tag write, sweep, walk
-     - not in this build
-     - -35 ps, +581 ps, +766 ps
+     - +196 ps
+
+The first attempt had neither the fan-out limit nor the register-to-register timing of a block
+alone. Its whole-top miss runs from a snoop register of the fabric through one inverter that
+drives 142 pins of eight L1s, 818 ps before the first gate inside an L1. Its L1 module, timed
+alone against the block budgets, gave S0 +24 ps, S1 +83 ps, S2 +29 ps, S3 +328 ps and the MSHR
+waiter order -32 ps, and missed by up to 698 ps at ``l1_perf_o``, which the top reads with far
+more time. The second attempt removes the 142-pin net from the worst paths, but the limit also
+splits the enables of the store-buffer entries inside each L1 into deeper trees. Its L1 module
+alone gives S0 -396 ps, S1 -283 ps, S2 -262 ps, S3 -137 ps, A1 -273 ps, snoop S1 -313 ps, snoop
+state write -57 ps and the MSHR waiter order -26 ps, all at store-buffer entries but the
+last. Its whole top misses inside an L1 (the atomics window through the store-buffer update,
+-2,083 ps), where every wire is estimated from the area of the die, and the fabric's A2 stage
+keeps +1,039 ps. The L2 build ran with the method of the second attempt. Its whole top misses
+inside an L1 as well (snoop S1 through the store-buffer update, -4,189 ps), with the fabric's
+A2 stage at +897 ps and the MSHR waiter order at -102 ps. Its L1 module alone misses only at
+A1 (-44 ps, to a thread queue entry) and snoop S1 (-21 ps), with S0 +190 ps, S1 +271 ps, S2
++111 ps, S3 +405 ps, the snoop state write +287 ps and the MSHR waiter order +26 ps. Its L2
+bank module alone meets every stage: T+1 +461 ps, T+2 +284 ps, T+3 +356 ps, T+4 +229 ps, tag
+write +261 ps, sweep +995 ps and walk +1,082 ps. Note how far the two L1 modules differ
+(-601 ps against -44 ps) for the same RTL under the same method, which shows how much the
+build of a block once for its worst place moves its inner paths.
 
 The victim choice of the L2 bank is split over two registers, the class at T+2 and the way at
 T+3. Note that synthesis moves these L2 paths by up to 200 ps between runs of nearly the same
