@@ -17,7 +17,7 @@ SLANG        ?= slang
 RUMUR        ?= rumur
 MODEL_CC     ?= cc -O2 -mcx16
 
-.PHONY: all ci lint lint-verilator lint-slang test test-one elab model model-drain model-cex coverage coverage-ci formal formal-full mutants synth pnr equiv gate-sim clean
+.PHONY: all ci lint lint-verilator lint-slang test test-one test-seeds elab model model-drain model-cex coverage coverage-ci formal formal-full mutants synth pnr equiv gate-sim clean
 
 all: ci
 
@@ -53,6 +53,30 @@ test:
 test-one:
 	@test -n "$(TEST)" || { echo "usage: make test-one TEST=name"; exit 1; }
 	@SIM_TEMPLATE='$(SIM_TEMPLATE)' TEST_JOBS=1 dv/run_tests.sh '^$(TEST)$$'
+
+# Random top-level mixes again on SEEDS further seeds each, outside continuous integration. A
+# line of dv/tests.list is taken when its bench is a top one and its test is the random mix alone
+# (random, or bad_be with its malformed requests), and not already a seed of the sweep. Two-core
+# runs go first, since the eight-core ones take minutes each.
+SEEDS        ?= 10
+SEED_BASE    ?= 100
+SEED_DIR     := $(BUILD_DIR)/seeds
+SEED_TIMEOUT ?= 1800
+
+test-seeds:
+	@mkdir -p $(SEED_DIR)
+	@awk -v count=$(SEEDS) -v base=$(SEED_BASE) ' \
+	  $$3 ~ /^tsd_tb_/ && $$0 ~ / \+test=(random|bad_be)( |$$)/ && $$1 !~ /_seed[0-9]+$$/ { \
+	    for (seed = base + 1; seed <= base + count; seed++) { \
+	      line = $$1 "_seed" seed " " $$2 " " $$3 " " seed; \
+	      for (field = 5; field <= NF; field++) line = line " " $$field; \
+	      if ($$3 ~ /_c8$$/) wide = wide line "\n"; else narrow = narrow line "\n"; \
+	    } \
+	  } \
+	  END { printf "%s%s", narrow, wide }' dv/tests.list > $(SEED_DIR)/tests.list
+	@echo "test-seeds: $$(wc -l < $(SEED_DIR)/tests.list) runs in $(SEED_DIR)/tests.list"
+	@SIM_TEMPLATE='$(SIM_TEMPLATE)' TEST_LIST=$(SEED_DIR)/tests.list TEST_LOGS=$(SEED_DIR)/logs \
+	  TEST_JOBS=3 TEST_TIMEOUT=$(SEED_TIMEOUT) dv/run_tests.sh
 
 # Elaboration checks of both builds
 elab:
