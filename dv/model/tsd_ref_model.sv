@@ -43,6 +43,10 @@ module tsd_ref_model
 
   snapshot_t snapshot[TxnIds];
 
+  // Line whose events are printed (+trace_line=HEX, the line address)
+  longint unsigned trace_line;
+  bit tracing;
+
   bit sticky_error[MaxThreads];
   bit in_reset;
   longint last_progress;
@@ -56,6 +60,10 @@ module tsd_ref_model
   int unsigned stat_open_runs;
   int unsigned stat_skipped_stores;
   longint stat_max_latency;
+
+  function automatic void trace(longint unsigned line, string text);
+    if (tracing && (line == trace_line)) $display("[%0d] trace 0x%0x: %s", cycle, line, text);
+  endfunction
 
   function automatic logic [63:0] shadow_word(longint unsigned word);
     if (shadow.exists(word)) return shadow[word];
@@ -158,6 +166,9 @@ module tsd_ref_model
       pending_stores[gid].push_back(store);
     end
     outstanding[gid].push_back(item);
+    trace(line_of_req(item.req), $sformatf("accept %s tag %0d %s addr 0x%0x be %02x data 0x%0x",
+                                           who(gid), item.req.tag, item.req.op.name(),
+                                           item.req.addr, item.req.be, item.req.data));
     atomics_accept(gid, item);
     if (in_region(item.req.addr, StreamBase)) stream_outstanding[item.core]++;
     log_event(LogAccept, gid, item.req.tag, item.req.op, line_of_req(item.req), '0, '0, 1'b0,
@@ -170,6 +181,10 @@ module tsd_ref_model
     bit              is_cbo;
     bit              moves_data;
     line = commit_event.line;
+    trace(line, $sformatf("%s %s tid %0d src %0d tag %0d shared %0d owner %0d",
+                          commit_event.killed ? "kill" : "commit", commit_event.cmd.name(),
+                          commit_event.tid, commit_event.src, commit_event.src_tag,
+                          commit_event.shared, commit_event.owner));
     log_event(LogCommit, 0, '0, OP_LOAD, line, commit_event, commit_event.tid, 1'b0, '0, RSP_OKAY);
     atomics_commit(commit_event);
     if (commit_event.killed) begin
@@ -447,6 +462,10 @@ module tsd_ref_model
     perf = record.perf;
     gid  = record.core * ThreadsPerCore + perf.thread;
     word = perf.addr;
+    trace(line_of_word(word), $sformatf(
+          "perform %s %s tag %0d from %s mshr %0d word 0x%0x be %02x rdata 0x%0x wdata 0x%0x",
+          perf.kind.name(), who(gid), perf.tag, perf.src.name(), perf.mshr, word, perf.be,
+          perf.rdata, perf.wdata));
     case (perf.kind)
       PERF_LOAD, PERF_LR, PERF_AMO: begin
         logic [63:0] expected;
@@ -693,6 +712,9 @@ module tsd_ref_model
       return;
     end
     item = outstanding[gid][index];
+    trace(line_of_req(item.req), $sformatf("response %s tag %0d %s %s data 0x%0x", who(gid),
+                                           item.req.tag, item.req.op.name(),
+                                           record.rsp.status.name(), record.rsp.data));
     checks++;
     check_held_behind(gid, index);
     log_event(LogResponse, gid, item.req.tag, item.req.op, line_of_req(item.req), '0, '0, 1'b0,
@@ -947,6 +969,8 @@ module tsd_ref_model
   // Drain the cycle's events in witness order. Commits come first and each L1's perform events
   // follow in slot order, which merges the bus order and every processor's order into one total
   // order as in "Cache for Multi-Threaded Processors on a Split-Transaction Bus", section 3.4.
+  initial tracing = $value$plusargs("trace_line=%h", trace_line);
+
   always @(negedge clk_i) begin
     if (!rst_ni) begin
       if (!in_reset) note("checker: reset, resynchronising with memory");
