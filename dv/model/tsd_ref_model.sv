@@ -205,9 +205,10 @@ module tsd_ref_model
       end
       CMD_CLEAN_SHARED: begin
         // Another M holder goes to O. The requester's own copy ends E when no other cache
-        // answered shared, else S.
-        if (commit_event.shared) writer.delete(line);
-        else writer[line] = commit_event.src;
+        // answered shared, else S. An E holder elsewhere answers shared without owner and
+        // stays E, so it keeps the line writable.
+        if (!commit_event.shared) writer[line] = commit_event.src;
+        else if (commit_event.owner) writer.delete(line);
       end
       default: begin
         writer.delete(line);
