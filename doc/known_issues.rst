@@ -126,6 +126,11 @@ Failing tests
    * - ``top_reset_sweep_c8_s3``
      - The memory-side reservation wait exceeds its bound (see "Memory-side reservation wait in
        the reset sweep").
+   * - ``top_random_atomics_errors_c2_seed107``
+     - Found by the seed sweep, cause not yet found. The atomics checker's ``a_block_owner``
+       (block 2 of L1 0) fails in every cycle from 1016 to 1028, while the LRs merged into
+       the ReadUnique of line 0x10005 are served and the SC of thread 2 performs. Every value
+       and response is right.
 
 Cover points not hit
 --------------------
