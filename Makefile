@@ -57,9 +57,11 @@ test-one:
 # Random top-level mixes again on SEEDS further seeds each, outside continuous integration. A
 # line of dv/tests.list is taken when its bench is a top one and its test is the random mix alone
 # (random, or bad_be with its malformed requests), and not already a seed of the sweep. Two-core
-# runs go first, since the eight-core ones take minutes each.
+# runs go first, since the eight-core ones take minutes each, and each group runs seed by seed,
+# so that a sweep stopped early has reached every test. SEED_TESTS selects runs by name.
 SEEDS        ?= 10
 SEED_BASE    ?= 100
+SEED_TESTS   ?= .
 SEED_DIR     := $(BUILD_DIR)/seeds
 SEED_TIMEOUT ?= 1800
 
@@ -67,16 +69,22 @@ test-seeds:
 	@mkdir -p $(SEED_DIR)
 	@awk -v count=$(SEEDS) -v base=$(SEED_BASE) ' \
 	  $$3 ~ /^tsd_tb_/ && $$0 ~ / \+test=(random|bad_be)( |$$)/ && $$1 !~ /_seed[0-9]+$$/ { \
-	    for (seed = base + 1; seed <= base + count; seed++) { \
-	      line = $$1 "_seed" seed " " $$2 " " $$3 " " seed; \
-	      for (field = 5; field <= NF; field++) line = line " " $$field; \
-	      if ($$3 ~ /_c8$$/) wide = wide line "\n"; else narrow = narrow line "\n"; \
-	    } \
+	    group = ($$3 ~ /_c8$$/) ? 2 : 1; \
+	    tests[group, ++size[group]] = $$0; \
 	  } \
-	  END { printf "%s%s", narrow, wide }' dv/tests.list > $(SEED_DIR)/tests.list
-	@echo "test-seeds: $$(wc -l < $(SEED_DIR)/tests.list) runs in $(SEED_DIR)/tests.list"
+	  END { \
+	    for (group = 1; group <= 2; group++) \
+	      for (seed = base + 1; seed <= base + count; seed++) \
+	        for (entry = 1; entry <= size[group]; entry++) { \
+	          split(tests[group, entry], field, " "); \
+	          line = field[1] "_seed" seed " " field[2] " " field[3] " " seed; \
+	          for (extra = 5; extra in field; extra++) line = line " " field[extra]; \
+	          print line; \
+	        } \
+	  }' dv/tests.list > $(SEED_DIR)/tests.list
+	@echo "test-seeds: $$(awk -v p='$(SEED_TESTS)' '$$1 ~ p' $(SEED_DIR)/tests.list | wc -l) runs of $(SEED_DIR)/tests.list"
 	@SIM_TEMPLATE='$(SIM_TEMPLATE)' TEST_LIST=$(SEED_DIR)/tests.list TEST_LOGS=$(SEED_DIR)/logs \
-	  TEST_JOBS=3 TEST_TIMEOUT=$(SEED_TIMEOUT) dv/run_tests.sh
+	  TEST_JOBS=3 TEST_TIMEOUT=$(SEED_TIMEOUT) dv/run_tests.sh '$(SEED_TESTS)'
 
 # Elaboration checks of both builds
 elab:
