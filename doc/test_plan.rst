@@ -21,6 +21,13 @@ core counts of its bus-only twin. Unit benches exist for the
 library, the fabric, the memory port, the register block, the pipeline, the bus side of the L1
 and the whole L1. The protocol models run with ``make model``.
 
+Timing-dependent faults show up only when the timing moves, and the seeds of ``make test`` hold
+it still. ``make test-seeds`` runs every top-level line whose test is the random mix alone
+(``random`` and ``bad_be``) again on further seeds, 101 to 110 by default, in both builds. The
+seed also sets the random start state of the registers. The target is not part of ``make ci``.
+A run that fails is added to ``dv/tests.list`` under its seed, for example
+``top_random_atomics_errors_c2_seed107``.
+
 Cover points
 ------------
 
