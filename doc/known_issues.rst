@@ -131,6 +131,11 @@ Failing tests
        (block 2 of L1 0) fails in every cycle from 1016 to 1028, while the LRs merged into
        the ReadUnique of line 0x10005 are served and the SC of thread 2 performs. Every value
        and response is right.
+   * - ``top_random_c8_s2_seed101``
+     - Found by the seed sweep, cause not yet found. The memory port's read-slot reservation
+       of agent 4 is made in cycle 1408 and taken in cycle 1975, 567 cycles later against the
+       bound of 537. The run has no reset, so the wait of ``top_reset_sweep_c8_s3`` is not
+       tied to the reset.
 
 Cover points not hit
 --------------------
