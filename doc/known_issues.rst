@@ -136,6 +136,9 @@ Failing tests
        of agent 4 is made in cycle 1408 and taken in cycle 1975, 567 cycles later against the
        bound of 537. The run has no reset, so the wait of ``top_reset_sweep_c8_s3`` is not
        tied to the reset.
+   * - ``top_random_c8_s2_seed103``
+     - Found by the seed sweep, cause not yet found. As seed 101, with the reservation of agent
+       3 made in cycle 2289 and taken 620 cycles later against the bound of 524.
 
 Cover points not hit
 --------------------
