@@ -562,6 +562,11 @@ Checks not yet run
      - The waiter order's choice of the oldest waiter now leaves out waiters passed over, which
        adds a mask to the path that ``make synth`` already showed at -121 ps. It was changed
        after the last run of ``make synth`` and its timing has not been measured.
+   * - Seed sweep at eight cores
+     - ``make test-seeds`` has run every two-core random mix on seeds 101 to 110, but the
+       eight-core mixes only on seeds 101 to 105 (and 106 for all but
+       ``top_random_merge_l2_c8``). It was stopped for time, so the eight-core runs on seeds
+       107 to 110 have not been run.
    * - Deepest fabric grant bound
      - ``make formal-full`` was stopped with ``progress_three_mem`` at 27 of its 29 cycles on
        this tree. An earlier run of that task took 31 minutes on a shared machine.
