@@ -124,9 +124,6 @@ Failing tests
      - reason
    * - ``top_perf_stream_binv_l2_c8``
      - Target not met (see above).
-   * - ``top_random_atomics_errors_c2_seed109``, ``top_random_atomics_errors_c2_seed111``
-     - The reference model loses the unique holder of a line at another core's CleanShared
-       (see "Unique holder after a foreign CleanShared").
 
 Cover points not hit
 --------------------
@@ -426,17 +423,6 @@ Weaknesses not yet mended
        holds 107 of 375 failed SCs (``make test``, ``top_random_amo_lrsc_c8``). The
        reference model does not count a cbo.flush or cbo.inval of the thread's own core among
        the events that must fail an SC. Only ``top_own_cbo_resv_*`` checks that rule.
-   * - Unique holder after a foreign CleanShared
-     - Core 0 cleans its M line with its own cbo.clean, which leaves it E. Core 1 then runs
-       cbo.clean on the same line without a copy. Core 0 answers shared and keeps E, as its
-       snoop pipeline does for every E or S hit of a CleanShared, and a store of core 0 then
-       turns the line M. The reference model deletes the line's unique holder at any
-       CleanShared answered shared, so it fails that store with "whose unique holder is none"
-       (seeds 109 and 111 of the random atomics mix with AXI errors, L1 0, lines 0x10185 and
-       0x4001). No other cache holds the line, so the L1 looks coherent and the model looks
-       too strict. It should keep a snooped E holder as the writer and drop only a snooped M
-       holder, which becomes O. The specification does not yet state the state of a snooped E
-       line at a CleanShared, and neither the model nor the RTL was changed.
    * - Window of an LR answered after younger requests
      - The core port accepts a thread's younger requests while its LR waits in an MSHR, and a
        window is closed by a request only at its acceptance. When the fill comes in, the LR's
@@ -650,6 +636,11 @@ Checks not yet run
      - The claims add an age order of the 24 waiters, a line compare per MSHR and a hold-off
        term to the S2 allocation decision. They were put back after the last run of
        ``make synth`` and their timing has not been measured.
+   * - Seed sweep at eight cores
+     - ``make test-seeds`` has run every two-core random mix on seeds 101 to 110, but the
+       eight-core mixes only on seeds 101 to 105 (and 106 for all but
+       ``top_random_merge_l2_c8``). It was stopped for time, so the eight-core runs on seeds
+       107 to 110 have not been run.
    * - Deepest fabric grant bound
      - ``make formal-full`` was stopped with ``progress_three_mem`` at 27 of its 29 cycles on
        this tree. An earlier run of that task took 31 minutes on a shared machine.

@@ -27,6 +27,12 @@ line with its outcome, the state writes and victims on its set, its grants, snoo
 performs, and the testbench prints the line's commits, data beats and AXI writes, each line of
 output beginning with ``trace`` and the cycle.
 
+Timing-dependent faults show up only when the timing moves, and the seeds of ``make test`` hold
+it still. ``make test-seeds`` runs every top-level line whose test is the random mix alone
+(``random`` and ``bad_be``) again on further seeds, 101 to 110 by default, in both builds. The target is not part of ``make ci``.
+A run that fails is added to ``dv/tests.list`` under its seed, for example
+``top_random_atomics_errors_c2_seed107``.
+
 Cover points
 ------------
 
@@ -567,7 +573,14 @@ compares each lock's counter with the number of acquisitions.
        under a new window (atomics checker).
    * - ``top_random_atomics_errors_c2_seed109``, ``top_random_atomics_errors_c2_seed111``
      - the same on seeds 109 and 111, which end with a store after another core's cbo.clean of
-       a line held E. Both are known failures.
+       a line held E. The holder answers shared, keeps E and may then write the line.
+   * - ``top_random_atomics_c2_seed102``
+     - the atomics mix on seed 102, where another core's CleanShared commits on a line held E
+       and the holder then stores to it
+   * - ``top_random_c8_s2_seed101``, ``top_random_c8_s2_seed103``
+     - the interleaved eight-core mix on seeds 101 and 103, where a read-slot reservation
+       outlived the request it was made for (its MSHR completed from another L1's read), until
+       the reservation ends of the specification's "Memory side" were added
    * - ``top_reset_mid_atomics_c2``
      - three resets under the mix with lock loops; lock words are cleared in memory at each
        reset and the counters are not checked after one
