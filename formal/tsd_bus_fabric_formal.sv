@@ -18,6 +18,7 @@ module tsd_bus_fabric_formal
 
   // Agent stimulus, the memory side last
   input bus_req_t   [NumCores:0] agent_req_i,
+  input bus_req_t                mem_next_i,
   input bus_sresp_t [NumCores:0] agent_sresp_i,
   input bus_beat_t  [NumCores:0] agent_beat_i,
   input bus_cmpl_t               mem_cmpl_i,
@@ -47,6 +48,7 @@ module tsd_bus_fabric_formal
 
   // Stimulus with narrow lines and data
   bus_req_t    [  NumReq-1:0] agent_req;
+  bus_req_t                   mem_next;
   bus_beat_t   [  NumReq-1:0] agent_beat;
 
   // Agent views
@@ -66,6 +68,7 @@ module tsd_bus_fabric_formal
   // Requests and grants of the last two cycles
   bus_req_t    [  NumReq-1:0] req_d1_q;
   bus_req_t    [  NumReq-1:0] req_d2_q;
+  bus_req_t                   next_d1_q;
   logic        [  NumReq-1:0] grant_d1_q;
   logic        [  NumReq-1:0] grant_d2_q;
 
@@ -122,8 +125,11 @@ module tsd_bus_fabric_formal
       agent_beat[a]      = agent_beat_i[a];
       agent_beat[a].data = BeatW'(agent_beat_i[a].data[DataBits-1:0]);
     end
+    mem_next      = mem_next_i;
+    mem_next.line = LineAddrW'(mem_next_i.line[LineBits-1:0]);
     if (!MemRequests) begin
       agent_req[MemIdx] = '0;
+      mem_next          = '0;
     end
   end
 
@@ -138,6 +144,7 @@ module tsd_bus_fabric_formal
       .l1_bus_beat_i       (agent_beat[NumCores-1:0]),
       .bus_l1_beat_ready_o (bus_l1_beat_ready),
       .mem_bus_req_i       (agent_req[MemIdx]),
+      .mem_bus_next_i      (mem_next),
       .bus_mem_grant_o     (bus_mem_grant),
       .mem_bus_sresp_i     (agent_sresp_i[MemIdx]),
       .mem_bus_beat_i      (agent_beat[MemIdx]),
@@ -190,12 +197,14 @@ module tsd_bus_fabric_formal
       history_q  <= '0;
       req_d1_q   <= '0;
       req_d2_q   <= '0;
+      next_d1_q  <= '0;
       grant_d1_q <= '0;
       grant_d2_q <= '0;
     end else begin
       history_q  <= {history_q[History-2:0], bus_snoop};
       req_d1_q   <= agent_req;
       req_d2_q   <= req_d1_q;
+      next_d1_q  <= mem_next;
       grant_d1_q <= agent_grant;
       grant_d2_q <= grant_d1_q;
     end
@@ -346,6 +355,21 @@ module tsd_bus_fabric_formal
     end
   end
 
+  // Keep the memory side's queue: next only behind a head, both held until the head's grant,
+  // and next moved up in the cycle after it
+  always_comb begin
+    assume (!mem_next.valid || agent_req[MemIdx].valid);
+    if (rst_ni && !first_q && req_d1_q[MemIdx].valid && !grant_d1_q[MemIdx]) begin
+      assume (agent_req[MemIdx] == req_d1_q[MemIdx]);
+    end
+    if (rst_ni && !first_q && next_d1_q.valid && !grant_d1_q[MemIdx]) begin
+      assume (mem_next == next_d1_q);
+    end
+    if (rst_ni && !first_q && next_d1_q.valid && grant_d1_q[MemIdx]) begin
+      assume (agent_req[MemIdx] == next_d1_q);
+    end
+  end
+
   // Answer every broadcast at T+3 with its tid, with at most one owner
   always_comb begin
     for (int unsigned a = 0; a < NumReq; a++) begin
@@ -445,7 +469,7 @@ module tsd_bus_fabric_formal
     if (check_all) begin
       assert (one_or_none(agent_grant));
       assert ((|agent_grant) == bus_snoop.valid);
-      for (int unsigned a = 0; a < NumReq; a++) begin
+      for (int unsigned a = 0; a < NumCores; a++) begin
         if (agent_grant[a]) begin
           assert (index_of(bus_snoop.src) == a);
           assert (req_d2_q[a].valid);
@@ -454,6 +478,16 @@ module tsd_bus_fabric_formal
           assert (bus_snoop.src_tag == req_d2_q[a].src_tag);
           assert (!grant_d1_q[a] && !grant_d2_q[a]);
         end
+      end
+
+      // The memory side is granted its head, at most two cycles in a row
+      if (bus_mem_grant) begin
+        assert (index_of(bus_snoop.src) == MemIdx);
+        assert (agent_req[MemIdx].valid);
+        assert (bus_snoop.cmd == agent_req[MemIdx].cmd);
+        assert (bus_snoop.line == agent_req[MemIdx].line);
+        assert (bus_snoop.src_tag == agent_req[MemIdx].src_tag);
+        assert (!grant_d1_q[MemIdx] || !grant_d2_q[MemIdx]);
       end
     end
   end
@@ -570,6 +604,7 @@ module tsd_bus_fabric_formal
       cover (bus_commit.valid && bus_commit.killed);
       cover (beat_frees);
       cover (u_dut.u_arbiter.aged_q != '0 && (agent_grant & u_dut.u_arbiter.aged_q) != '0);
+      cover (bus_mem_grant && grant_d1_q[MemIdx]);
     end
   end
 
@@ -592,7 +627,8 @@ module tsd_bus_fabric_formal
 
     // Hold the watched request until its grant
     always_comb begin
-      if (!first_q && req_d1_q[watch_index_i].valid && !agent_grant[watch_index_i]) begin
+      if (!first_q && req_d1_q[watch_index_i].valid && !agent_grant[watch_index_i]
+          && watch_index_i != AgentW'(MemIdx)) begin
         assume (watch_same);
       end
     end

@@ -101,6 +101,7 @@ module tsd_top
 
   // Memory-side agent
   bus_req_t                        mem_bus_req;
+  bus_req_t                        mem_bus_next;
   logic                            bus_mem_grant;
   bus_sresp_t                      mem_bus_sresp;
   bus_beat_t                       mem_bus_beat;
@@ -200,6 +201,7 @@ module tsd_top
     .l1_bus_beat_i       (l1_bus_beat),
     .bus_l1_beat_ready_o (bus_l1_beat_ready),
     .mem_bus_req_i       (mem_bus_req),
+    .mem_bus_next_i      (mem_bus_next),
     .bus_mem_grant_o     (bus_mem_grant),
     .mem_bus_sresp_i     (mem_bus_sresp),
     .mem_bus_beat_i      (mem_bus_beat),
@@ -217,6 +219,7 @@ module tsd_top
       .clk_i               (clk_i),
       .rst_ni              (rst_sync_n),
       .mem_bus_req_o       (mem_bus_req),
+      .mem_bus_next_o      (mem_bus_next),
       .bus_mem_grant_i     (bus_mem_grant),
       .bus_mem_snoop_i     (bus_snoop),
       .mem_bus_sresp_o     (mem_bus_sresp),
@@ -273,6 +276,9 @@ module tsd_top
       .l2_top_sweep_o      (l2_sweep)
     );
   end else begin : gen_mem_port
+    // Queue no second request, because the memory port makes none
+    assign mem_bus_next = '0;
+
     tsd_mem_port u_mem_port (
       .clk_i               (clk_i),
       .rst_ni              (rst_sync_n),

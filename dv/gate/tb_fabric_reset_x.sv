@@ -16,6 +16,7 @@ module tb_fabric_reset_x;
   bus_beat_t   [NumCores-1:0] l1_bus_beat;
   logic        [NumCores-1:0] bus_l1_beat_ready;
   bus_req_t                   mem_bus_req;
+  bus_req_t                   mem_bus_next;
   logic                       bus_mem_grant;
   bus_sresp_t                 mem_bus_sresp;
   bus_beat_t                  mem_bus_beat;
@@ -44,6 +45,7 @@ module tb_fabric_reset_x;
       .l1_bus_beat_i       (l1_bus_beat),
       .bus_l1_beat_ready_o (bus_l1_beat_ready),
       .mem_bus_req_i       (mem_bus_req),
+      .mem_bus_next_i      (mem_bus_next),
       .bus_mem_grant_o     (bus_mem_grant),
       .mem_bus_sresp_i     (mem_bus_sresp),
       .mem_bus_beat_i      (mem_bus_beat),
@@ -90,6 +92,7 @@ module tb_fabric_reset_x;
     l1_bus_sresp = 'x;
     l1_bus_beat = 'x;
     mem_bus_req = 'x;
+    mem_bus_next = 'x;
     mem_bus_sresp = 'x;
     mem_bus_beat = 'x;
     mem_bus_cmpl = 'x;
@@ -99,6 +102,7 @@ module tb_fabric_reset_x;
       l1_bus_beat[a].valid  = 1'b0;
     end
     mem_bus_req.valid = 1'b0;
+    mem_bus_next.valid = 1'b0;
     mem_bus_sresp.valid = 1'b0;
     mem_bus_beat.valid = 1'b0;
     mem_bus_cmpl.valid = 1'b0;

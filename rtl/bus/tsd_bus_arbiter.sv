@@ -10,8 +10,9 @@ module tsd_bus_arbiter
   input logic clk_i,
   input logic rst_ni,
 
-  // Requests, the memory side last
+  // Requests, the memory side last, and the memory side's next queued request
   input bus_req_t [NumReq-1:0] agent_arb_req_i,
+  input bus_req_t              mem_arb_next_i,
 
   // Lines broadcast one and two cycles ago
   input logic [WindowCompare-1:0]                window_arb_valid_i,
@@ -47,9 +48,16 @@ module tsd_bus_arbiter
   logic      [NumReq-1:0]             req_valid_a1;
   logic      [NumReq-1:0]             window_hit_a1;
   logic      [NumReq-1:0][NumReq-1:0] pair_hit_a1;
+  bus_req_t  [NumReq-1:0]             req_a1;
+
+  // Memory-side queue, its first two requests not yet granted
+  bus_req_t                           mem_first_a1;
+  bus_req_t                           mem_second_a1;
+  logic                               mem_take_second_a1;
 
   // A2 selection
   logic      [NumReq-1:0]             blocked_a2;
+  logic      [NumReq-1:0]             granted_t_mask;
   logic      [NumReq-1:0]             eligible_a2;
   logic      [NumReq-1:0]             aged_eligible_a2;
   logic      [NumReq-1:0]             oldest_a2;
@@ -79,22 +87,56 @@ module tsd_bus_arbiter
   req_body_t                          snoop_body_t_q;
   logic      [NumReq-1:0]             grant_t_q;
 
+  // Pick the memory-side request that A2 sees next
+  // The memory side drops its head only in the cycle after it sees the grant, so while
+  // grant_t_q is set its head has been granted and its next request is the first one waiting.
+  always_comb begin
+    mem_first_a1  = grant_t_q[MemIdx] ? mem_arb_next_i : agent_arb_req_i[MemIdx];
+    mem_second_a1 = grant_t_q[MemIdx] ? '0 : mem_arb_next_i;
+    mem_first_a1.valid  &= agent_arb_req_i[MemIdx].valid;
+    mem_second_a1.valid &= agent_arb_req_i[MemIdx].valid;
+  end
+
+  assign mem_take_second_a1 = winner_valid_a2 & winner_a2[MemIdx];
+
+  always_comb begin
+    req_a1         = agent_arb_req_i;
+    req_a1[MemIdx] = mem_take_second_a1 ? mem_second_a1 : mem_first_a1;
+  end
+
   // Compare live requests with the window and the A2 candidates
   always_comb begin
-    for (int unsigned r = 0; r < NumReq; r++) begin
+    for (int unsigned r = 0; r < NumCores; r++) begin
       // Drop the copy of a request granted in this cycle, because the agent is still
       // holding it and only changes it from the next cycle on.
       req_valid_a1[r]  = agent_arb_req_i[r].valid & ~grant_t_q[r];
-      window_hit_a1[r] = snoop_valid_t_q & (snoop_body_t_q.line == agent_arb_req_i[r].line);
-      for (int unsigned w = 0; w < WindowCompare; w++) begin
-        window_hit_a1[r] |= window_arb_valid_i[w]
-                          & (window_arb_line_i[w] == agent_arb_req_i[r].line);
-      end
+      window_hit_a1[r] = window_hit_of(agent_arb_req_i[r].line);
       for (int unsigned s = 0; s < NumReq; s++) begin
         pair_hit_a1[r][s] = (r != s) & (req_body_a2_q[s].line == agent_arb_req_i[r].line);
       end
     end
+
+    // Compare both memory-side candidates and choose by the A2 outcome late. The second one
+    // is taken only when A2 grants the memory side now, so its match with the memory side's own
+    // A2 copy is the line being granted.
+    req_valid_a1[MemIdx] = req_a1[MemIdx].valid;
+    window_hit_a1[MemIdx] = mem_take_second_a1 ? window_hit_of(mem_second_a1.line)
+                                               : window_hit_of(mem_first_a1.line);
+    for (int unsigned s = 0; s < NumReq; s++) begin
+      pair_hit_a1[MemIdx][s] = mem_take_second_a1
+                             ? (req_body_a2_q[s].line == mem_second_a1.line)
+                             : ((s != MemIdx) & (req_body_a2_q[s].line == mem_first_a1.line));
+    end
   end
+
+  function automatic logic window_hit_of(input logic [LineAddrW-1:0] line);
+    logic hit;
+    hit = snoop_valid_t_q & (snoop_body_t_q.line == line);
+    for (int unsigned w = 0; w < WindowCompare; w++) begin
+      hit |= window_arb_valid_i[w] & (window_arb_line_i[w] == line);
+    end
+    return hit;
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -110,10 +152,10 @@ module tsd_bus_arbiter
 
   for (genvar r = 0; r < NumReq; r++) begin : gen_copy
     always_ff @(posedge clk_i) begin
-      if (agent_arb_req_i[r].valid) begin
-        req_body_a2_q[r].cmd     <= agent_arb_req_i[r].cmd;
-        req_body_a2_q[r].line    <= agent_arb_req_i[r].line;
-        req_body_a2_q[r].src_tag <= agent_arb_req_i[r].src_tag;
+      if (req_a1[r].valid) begin
+        req_body_a2_q[r].cmd     <= req_a1[r].cmd;
+        req_body_a2_q[r].line    <= req_a1[r].line;
+        req_body_a2_q[r].src_tag <= req_a1[r].src_tag;
       end
     end
   end
@@ -125,7 +167,10 @@ module tsd_bus_arbiter
     end
   end
 
-  assign eligible_a2 = req_valid_a2_q & ~blocked_a2 & ~grant_t_q & {NumReq{ids_arb_avail_i}};
+  // The memory side's copy is never the request granted last, so it may win again at once
+  assign granted_t_mask = {1'b0, grant_t_q[NumCores-1:0]};
+  assign eligible_a2 = req_valid_a2_q & ~blocked_a2 & ~granted_t_mask
+                     & {NumReq{ids_arb_avail_i}};
 
   // Pick the oldest aged request
   assign aged_eligible_a2 = eligible_a2 & aged_q;
@@ -180,7 +225,7 @@ module tsd_bus_arbiter
   // Age a requester at its kill or whenever its request is passed over, blocked or not, behind
   // every requester already aged
   assign granted_a2 = winner_a2 & {NumReq{winner_valid_a2}};
-  assign passed_a2  = req_valid_a2_q & ~grant_t_q & ~granted_a2;
+  assign passed_a2  = req_valid_a2_q & ~granted_t_mask & ~granted_a2;
   assign kill_now   = commit_arb_src_i & {NumReq{commit_arb_kill_i}};
   assign aged_stay  = aged_q & ~granted_a2;
   assign newly_aged = (kill_now | passed_a2) & ~aged_stay;

@@ -17,6 +17,7 @@ module tsd_bus_fabric
 
   // Memory-side agent
   input  bus_req_t   mem_bus_req_i,
+  input  bus_req_t   mem_bus_next_i,
   output logic       bus_mem_grant_o,
   input  bus_sresp_t mem_bus_sresp_i,
   input  bus_beat_t  mem_bus_beat_i,
@@ -73,6 +74,7 @@ module tsd_bus_fabric
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .agent_arb_req_i   (agent_req),
+    .mem_arb_next_i    (mem_bus_next_i),
     .window_arb_valid_i(window_valid),
     .window_arb_line_i (window_line),
     .ids_arb_avail_i   (ids_avail),

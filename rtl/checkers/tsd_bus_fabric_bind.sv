@@ -11,6 +11,7 @@ bind tsd_bus_fabric tsd_bus_fabric_chk #(
   .l1_bus_beat_i       (l1_bus_beat_i),
   .bus_l1_beat_ready_o (bus_l1_beat_ready_o),
   .mem_bus_req_i       (mem_bus_req_i),
+  .mem_bus_next_i      (mem_bus_next_i),
   .bus_mem_grant_o     (bus_mem_grant_o),
   .mem_bus_sresp_i     (mem_bus_sresp_i),
   .mem_bus_beat_i      (mem_bus_beat_i),

@@ -11,6 +11,12 @@ package tsd_bus_fabric_bound_pkg;
   // shared line is blocked
   localparam int unsigned WinnerCost = 5;
 
+  // Memory-side grants: the arbiter can grant the memory side's queued request in the cycle
+  // after its head, so at most MemGrantRun grants come in a row and at most MemGrantRun in any
+  // MemGrantSpan cycles
+  localparam int unsigned MemGrantRun = 2;
+  localparam int unsigned MemGrantSpan = 3;
+
   // Response-time walk outside the fabric
   localparam int unsigned CommitCycles = 5;
   localparam int unsigned InstallCycles = 36;

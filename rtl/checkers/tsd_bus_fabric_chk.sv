@@ -17,6 +17,7 @@ module tsd_bus_fabric_chk
   input bus_beat_t   [NumCores-1:0] l1_bus_beat_i,
   input logic        [NumCores-1:0] bus_l1_beat_ready_o,
   input bus_req_t                   mem_bus_req_i,
+  input bus_req_t                   mem_bus_next_i,
   input logic                       bus_mem_grant_o,
   input bus_sresp_t                 mem_bus_sresp_i,
   input bus_beat_t                  mem_bus_beat_i,
@@ -420,16 +421,44 @@ module tsd_bus_fabric_chk
 
   // Requests and grants
   for (genvar a = 0; a < NumReq; a++) begin : gen_request
-    a_grant_requested :
-    assert property (agent_grant[a] |-> $past(agent_req[a].valid, 2));
+    if (a < NumCores) begin : gen_l1
+      a_grant_requested :
+      assert property (agent_grant[a] |-> $past(agent_req[a].valid, 2));
 
-    a_grant_body :
-    assert property (agent_grant[a] |-> bus_snoop_o.cmd == $past(agent_req[a].cmd, 2)
-                                     && bus_snoop_o.line == $past(agent_req[a].line, 2)
-                                     && bus_snoop_o.src_tag == $past(agent_req[a].src_tag, 2));
+      a_grant_body :
+      assert property (agent_grant[a] |-> bus_snoop_o.cmd == $past(agent_req[a].cmd, 2)
+                                       && bus_snoop_o.line == $past(agent_req[a].line, 2)
+                                       && bus_snoop_o.src_tag == $past(agent_req[a].src_tag, 2));
 
-    a_grant_spacing :
-    assert property (agent_grant[a] |=> !agent_grant[a] ##1 !agent_grant[a]);
+      a_grant_spacing :
+      assert property (agent_grant[a] |=> !agent_grant[a] ##1 !agent_grant[a]);
+    end else begin : gen_mem
+      // The memory side's head at the grant is the request granted, two back to back at most
+      a_grant_requested :
+      assert property (agent_grant[a] |-> agent_req[a].valid);
+
+      a_grant_body :
+      assert property (agent_grant[a] |-> bus_snoop_o.cmd == agent_req[a].cmd
+                                       && bus_snoop_o.line == agent_req[a].line
+                                       && bus_snoop_o.src_tag == agent_req[a].src_tag);
+
+      a_grant_spacing :
+      assert property (agent_grant[a] && $past(agent_grant[a]) |=> !agent_grant[a]);
+
+      // Hold the memory-side queue as the arbiter expects it
+      a_mem_head_hold :
+      assert property (mem_bus_req_i.valid && !bus_mem_grant_o |=> $stable(mem_bus_req_i));
+
+      a_mem_next_behind_head :
+      assert property (mem_bus_next_i.valid |-> mem_bus_req_i.valid);
+
+      a_mem_next_hold :
+      assert property (mem_bus_next_i.valid && !bus_mem_grant_o |=> $stable(mem_bus_next_i));
+
+      a_mem_next_moves_up :
+      assert property (
+        mem_bus_next_i.valid && bus_mem_grant_o |=> mem_bus_req_i == $past(mem_bus_next_i));
+    end
 
     // A held request is granted within its bound: the base, five cycles per memory-side grant
     // and one per cycle without a free ID. A late grant fails one cycle after the bound.

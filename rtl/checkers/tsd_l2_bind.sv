@@ -4,6 +4,7 @@ bind tsd_l2 tsd_l2_chk u_l2_chk (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
     .mem_bus_req_o       (mem_bus_req_o),
+    .mem_bus_next_o      (mem_bus_next_o),
     .bus_mem_grant_i     (bus_mem_grant_i),
     .mem_bus_beat_o      (mem_bus_beat_o),
     .bus_mem_beat_ready_i(bus_mem_beat_ready_i),

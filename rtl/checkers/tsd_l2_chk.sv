@@ -6,6 +6,7 @@ module tsd_l2_chk
     input logic      clk_i,
     input logic      rst_ni,
     input bus_req_t  mem_bus_req_o,
+    input bus_req_t  mem_bus_next_o,
     input logic      bus_mem_grant_i,
     input bus_beat_t mem_bus_beat_o,
     input logic      bus_mem_beat_ready_i,
@@ -17,6 +18,23 @@ module tsd_l2_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     mem_bus_req_o.valid && !bus_mem_grant_i |=> $stable(
       mem_bus_req_o
+  ));
+
+  // Queue the next request behind the head, and move it up at the head's grant
+  a_next_behind_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mem_bus_next_o.valid |-> mem_bus_req_o.valid);
+
+  a_next_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mem_bus_next_o.valid && !bus_mem_grant_i |=> $stable(
+      mem_bus_next_o
+  ));
+
+  a_next_moves_up :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mem_bus_next_o.valid && bus_mem_grant_i |=> mem_bus_req_o == $past(
+      mem_bus_next_o
   ));
 
   a_grant_wanted :

@@ -9,6 +9,7 @@ module tsd_l2
 
     // Bus agent
     output bus_req_t    mem_bus_req_o,
+    output bus_req_t    mem_bus_next_o,
     input  logic        bus_mem_grant_i,
     input  bus_snoop_t  bus_mem_snoop_i,
     output bus_sresp_t  mem_bus_sresp_o,
@@ -97,7 +98,10 @@ module tsd_l2
   l2_wr_rsp_t  [L2Banks-1:0] bank_wrsp;
 
   bus_req_t                  req_q;
+  bus_req_t                  req_next_q;
+  bus_req_t                  req_pick;
   logic                      req_take;
+  logic                      req_pop;
 
 
   // Place the banks
@@ -148,12 +152,11 @@ module tsd_l2
   end
 
   // ---------------------------------------------------------------------------------------------
-  // BackInvalidate requests, one held until its grant
-
-  // Take the next request in the cycle the held one is granted, so a request follows every
-  // three cycles instead of four
-  assign req_take = !req_q.valid || bus_mem_grant_i;
-
+  // BackInvalidate requests, a queue of two shown to the fabric
+  // The fabric sees both entries and can grant the second in the cycle after the first, so
+  // the head is dropped in the cycle its grant is seen and never before.
+  assign req_pop  = bus_mem_grant_i;
+  assign req_take = !req_next_q.valid || req_pop;
   tsd_l2_pick #(
       .N(L2Banks)
   ) u_req_pick (
@@ -164,21 +167,31 @@ module tsd_l2
       .keep_i (1'b0),
       .gnt_o  (bank_req_gnt)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_q <= '0;
-    end else if (req_take) begin
-      req_q.valid <= 1'b0;
-      for (int unsigned b = 0; b < L2Banks; b++) begin
-        if (bank_req_gnt[b]) begin
-          req_q <= bank_req[b];
-        end
+  always_comb begin
+    req_pick = '0;
+    for (int unsigned b = 0; b < L2Banks; b++) begin
+      if (bank_req_gnt[b]) begin
+        req_pick = bank_req[b];
       end
     end
+    req_pick.valid = |bank_req_gnt;
   end
-
-  assign mem_bus_req_o = req_q;
+  // Shift on a grant and fill the first free entry
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q      <= '0;
+      req_next_q <= '0;
+    end else if (req_pop) begin
+      req_q      <= req_next_q.valid ? req_next_q : req_pick;
+      req_next_q <= req_next_q.valid ? req_pick : '0;
+    end else if (!req_q.valid) begin
+      req_q <= req_pick;
+    end else if (!req_next_q.valid) begin
+      req_next_q <= req_pick;
+    end
+  end
+  assign mem_bus_req_o  = req_q;
+  assign mem_bus_next_o = req_next_q;
 
   // ---------------------------------------------------------------------------------------------
   // Beats, a line's two back to back

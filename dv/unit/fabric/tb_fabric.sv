@@ -51,6 +51,7 @@ module tb_fabric;
   bus_beat_t       [NumCores-1:0] l1_bus_beat;
   logic            [NumCores-1:0] bus_l1_beat_ready;
   bus_req_t                       mem_bus_req;
+  bus_req_t                       mem_bus_next;
   logic                           bus_mem_grant;
   bus_sresp_t                     mem_bus_sresp;
   bus_beat_t                      mem_bus_beat;
@@ -66,6 +67,7 @@ module tb_fabric;
   logic                           preload;
   logic                           junk;
   bus_req_t        [  NumReq-1:0] agent_req;
+  bus_req_t        [  NumReq-1:0] agent_next;
   bus_beat_t       [  NumReq-1:0] agent_beat;
   bus_sresp_t      [  NumReq-1:0] agent_sresp;
   logic            [  NumReq-1:0] agent_grant;
@@ -153,6 +155,7 @@ module tb_fabric;
     .l1_bus_beat_i       (l1_bus_beat),
     .bus_l1_beat_ready_o (bus_l1_beat_ready),
     .mem_bus_req_i       (mem_bus_req),
+    .mem_bus_next_i      (mem_bus_next),
     .bus_mem_grant_o     (bus_mem_grant),
     .mem_bus_sresp_i     (mem_bus_sresp),
     .mem_bus_beat_i      (mem_bus_beat),
@@ -183,6 +186,7 @@ module tb_fabric;
       l1_bus_sresp[a] = agent_sresp[a];
     end
     mem_bus_req   = agent_req[MemIdx];
+    mem_bus_next  = agent_next[MemIdx];
     mem_bus_beat  = agent_beat[MemIdx];
     mem_bus_sresp = agent_sresp[MemIdx];
     mem_bus_cmpl  = cmpl_drive;
@@ -206,6 +210,7 @@ module tb_fabric;
       .knobs_i        (knobs),
       .preload_i      (preload),
       .req_o          (agent_req[a]),
+      .next_o         (agent_next[a]),
       .snoop_i        (bus_snoop),
       .commit_i       (bus_commit),
       .beat_bcast_i   (bus_beat),
@@ -721,6 +726,7 @@ module tb_fabric;
     k.new_rate        = 150;
     k.change_rate     = 5;
     k.back_inval_rate = 20;
+    k.mem_entries     = 4;
     k.beat_delay_max  = 3;
     k.solo            = 1'b0;
     k.solo_agent      = 0;
@@ -806,6 +812,81 @@ module tb_fabric;
     run_traffic("aging", 20000);
     $display("phase aging: %0d waits ended by a dropped request, BackInvalidate waited at most %0d",
              bound_dropped, mem_wait_max);
+  endtask
+
+  // The memory side alone with a full queue of BackInvalidates on lines of their own, its
+  // grants in adjacent cycles counted against the rate the arbiter allows
+  task automatic phase_mem_queue();
+    int unsigned errors_before;
+    int unsigned cycles;
+    int unsigned grants;
+    int unsigned adjacent;
+    int unsigned full_cycles;
+    int unsigned run;
+    int unsigned longest_run;
+    real         rate;
+    @(negedge clk);
+    errors_before         = errors + agent_error_sum();
+    knobs                 = base_knobs();
+    knobs.line_mode       = LINES_UNIQUE;
+    knobs.new_rate        = 0;
+    knobs.change_rate     = 0;
+    knobs.back_inval_rate = 1000;
+    knobs.mem_entries     = Entries;
+    kill_rate             = 0;
+    owner_rate            = 0;
+    shared_rate           = 0;
+    start_phase();
+    $display("phase mem_queue: memory side alone, %0d BackInvalidates in its queue at most",
+             Entries);
+
+    // Let the queue fill, then count
+    repeat (50) @(negedge clk);
+    cycles      = 4000;
+    grants      = 0;
+    adjacent    = 0;
+    full_cycles = 0;
+    run         = 0;
+    longest_run = 0;
+    for (int unsigned c = 0; c < cycles; c++) begin
+      @(posedge clk);
+      if (mem_bus_req.valid && mem_bus_next.valid) full_cycles++;
+      if (bus_mem_grant) begin
+        grants++;
+        run++;
+        if (run > 1) adjacent++;
+        if (run > longest_run) longest_run = run;
+      end else begin
+        run = 0;
+      end
+    end
+    rate = real'(grants) / real'(cycles);
+    $display("phase mem_queue: %0d memory-side grants in %0d cycles (%0.3f a cycle), %0d right after another",
+             grants, cycles, rate, adjacent);
+    $display("phase mem_queue: queue full in %0d cycles, longest run %0d, allowed %0d in any %0d cycles",
+             full_cycles, longest_run, MemGrantRun, MemGrantSpan);
+
+    // Expect the derived rate, from below, with the queue full throughout
+    if (adjacent == 0) begin
+      fail("no two memory-side grants in adjacent cycles");
+    end
+    if (longest_run > MemGrantRun) begin
+      fail($sformatf("%0d memory-side grants in a row", longest_run));
+    end
+    if (full_cycles < cycles * 3 / 4) begin
+      fail($sformatf("memory-side queue full in only %0d of %0d cycles", full_cycles, cycles));
+    end
+    if (grants * MemGrantSpan > cycles * MemGrantRun + MemGrantRun) begin
+      fail($sformatf("%0d memory-side grants in %0d cycles is above the rate allowed", grants,
+                     cycles));
+    end
+    if (grants * MemGrantSpan < full_cycles * MemGrantRun - MemGrantSpan * 10) begin
+      fail($sformatf("%0d memory-side grants in %0d cycles with the queue full, below %0d in %0d",
+                     grants, full_cycles, MemGrantRun, MemGrantSpan));
+    end
+    @(negedge clk);
+    drain("mem_queue");
+    finish_phase("mem_queue", errors_before);
   endtask
 
   // One agent on lines of its own while the others contend for a few lines and are killed often
@@ -1005,6 +1086,7 @@ module tb_fabric;
     end
 `endif
     if (phase == "fairness") phase_fairness();
+    if (phase == "mem_queue") phase_mem_queue();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_fabric: %0d phases failed", failed);

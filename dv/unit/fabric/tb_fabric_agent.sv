@@ -12,6 +12,7 @@ module tb_fabric_agent
   input  tb_knobs_t                knobs_i,
   input  logic                     preload_i,
   output bus_req_t                 req_o,
+  output bus_req_t                 next_o,
   input  bus_snoop_t               snoop_i,
   input  bus_commit_t              commit_i,
   input  bus_beat_t                beat_bcast_i,
@@ -29,7 +30,7 @@ module tb_fabric_agent
 
   localparam bit IsMem = (Index == NumCores);
   localparam logic [AgentW-1:0] Agent = IsMem ? AgentW'(MemAgent) : AgentW'(Index);
-  localparam int unsigned UsedEntries = IsMem ? 4 : Entries;
+  localparam int unsigned UsedEntries = Entries;
   localparam int unsigned BeatWaitLimit = 2 * (NumCores + 1) - 1;
   localparam longint unsigned ChangeGrace = 4;
 
@@ -57,6 +58,7 @@ module tb_fabric_agent
 
   entry_t                       entries      [UsedEntries];
   int                           current;
+  int unsigned                  mem_order    [          $];
   longint unsigned              cycle;
   int unsigned                  unique_count;
   logic            [TxnIds-1:0] selfkilled;
@@ -133,6 +135,7 @@ module tb_fabric_agent
       entries[e].changed_at = 0;
     end
     current      = -1;
+    mem_order    = {};
     cycle        = 0;
     selfkilled   = '0;
     supply_q     = {};
@@ -156,6 +159,13 @@ module tb_fabric_agent
       selfkill_o[snoop_i.tid] <= 1'b0;
       if (current == int'(e)) begin
         current = -1;
+      end
+      if (IsMem) begin
+        if (mem_order.size() == 0 || mem_order[0] != e) begin
+          fail($sformatf("grant for entry %0d, which is not at the head of the queue", e));
+        end else begin
+          void'(mem_order.pop_front());
+        end
       end
     end else if (cycle - entries[e].changed_at <= ChangeGrace
                  && (entries[e].state == ENTRY_IDLE || entries[e].state == ENTRY_PENDING)) begin
@@ -191,6 +201,7 @@ module tb_fabric_agent
     if (commit_i.killed) begin
       kills_o++;
       entries[e].state = ENTRY_PENDING;
+      if (IsMem) mem_order.push_back(e);
     end else if (commit_i.cmd == CMD_READ_SHARED || commit_i.cmd == CMD_READ_UNIQUE) begin
       entries[e].state = ENTRY_DATA;
     end else begin
@@ -242,12 +253,20 @@ module tb_fabric_agent
     if (knobs_i.generate_new && $urandom_range(
         0, 999
       ) < (IsMem ? knobs_i.back_inval_rate : knobs_i.new_rate)) begin
-      pick = $urandom_range(0, UsedEntries - 1);
+      pick = $urandom_range(0, (IsMem ? knobs_i.mem_entries : UsedEntries) - 1);
       if (entries[pick].state == ENTRY_IDLE && cycle - entries[pick].changed_at > ChangeGrace) begin
         entries[pick].state = ENTRY_PENDING;
         entries[pick].cmd   = pick_cmd(pick);
         entries[pick].line  = pick_line();
+        if (IsMem) mem_order.push_back(pick);
       end
+    end
+
+    // Show the memory side's queue in order, its two oldest requests held until granted
+    if (IsMem) begin
+      req_o  <= (mem_order.size() > 0) ? entry_req(mem_order[0]) : '0;
+      next_o <= (mem_order.size() > 1) ? entry_req(mem_order[1]) : '0;
+      return;
     end
     if (current >= 0 && $urandom_range(0, 999) < knobs_i.change_rate) begin
       entries[current].changed_at = cycle;
@@ -279,6 +298,10 @@ module tb_fabric_agent
     end
   endtask
 
+  function automatic bus_req_t entry_req(input int unsigned e);
+    return '{valid: 1'b1, cmd: entries[e].cmd, line: entries[e].line, src_tag: SrcTagW'(e)};
+  endfunction
+
   function automatic logic still_busy();
     for (int unsigned e = 0; e < UsedEntries; e++) begin
       if (entries[e].state != ENTRY_IDLE) begin
@@ -302,6 +325,7 @@ module tb_fabric_agent
     if (!rst_ni) begin
       clear();
       req_o      <= '0;
+      next_o     <= '0;
       beat_o     <= '0;
       selfkill_o <= '0;
       busy_o     <= 1'b0;
