@@ -109,6 +109,9 @@ package tsd_dv_pkg;
   rsp_rec_t rsp_queue[$];
   longint unsigned lost_line_queue[$];
 
+  // Set by a throughput test over its measured window, for monitors that count only there
+  bit perf_window = 1'b0;
+
   // Lines whose dirty data an L1 supplied to another L1 while a walk was watched
   bit watching_moves = 1'b0;
   bit moved_lines[longint unsigned];

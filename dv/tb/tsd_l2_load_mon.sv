@@ -23,6 +23,13 @@ module tsd_l2_load_mon
   longint unsigned back_kills;
   longint unsigned reads_again;
   bit              grant_last;
+  longint unsigned window_requests;
+  longint unsigned window_adjacent;
+  longint unsigned window_waits;
+  longint unsigned window_cycles;
+  longint unsigned window_reads;
+  longint unsigned window_read_kills;
+  longint unsigned window_broadcasts;
   bit              lost[MaxCores][longint unsigned];
 
   always @(posedge clk_i) begin
@@ -33,6 +40,17 @@ module tsd_l2_load_mon
       if (mem_bus_req_i.valid && !bus_mem_grant_i) request_waits++;
       if (bus_mem_grant_i) requests++;
       if (bus_mem_grant_i && grant_last) back_grants_adjacent++;
+      if (tsd_dv_pkg::perf_window) begin
+        window_cycles++;
+        if (mem_bus_req_i.valid && !bus_mem_grant_i) window_waits++;
+        if (bus_mem_grant_i) window_requests++;
+        if (bus_mem_grant_i && grant_last) window_adjacent++;
+        if (bus_mem_snoop_i.valid) window_broadcasts++;
+        if (bus_mem_commit_i.valid && (bus_mem_commit_i.cmd inside {CMD_READ_SHARED, CMD_READ_UNIQUE})) begin
+          if (bus_mem_commit_i.killed) window_read_kills++;
+          else window_reads++;
+        end
+      end
       grant_last = bus_mem_grant_i;
       for (int b = 0; b < L2Banks; b++) begin
         if (bank_req_valid_i[b] && !bank_req_taken_i[b]) bank_waits[b]++;
@@ -69,6 +87,12 @@ module tsd_l2_load_mon
   end
 
   final begin
+    if (window_cycles != 0) begin
+      $display("l2 window: %0d memory-side grants in %0d cycles, %0d right after another, %0d wait cycles",
+               window_requests, window_cycles, window_adjacent, window_waits);
+      $display("l2 window: %0d broadcasts, %0d reads committed, %0d killed",
+               window_broadcasts, window_reads, window_read_kills);
+    end
     $display("l2 load: %0d BackInvalidates committed, %0d killed, %0d took a line an L1 held",
              back_commits, back_kills, back_held);
     $display("l2 load: %0d reads of a line a BackInvalidate took from the same L1",

@@ -19,5 +19,13 @@ bind tsd_l2_bank tsd_l2_bank_mon #(
     .acts_i      (u_lookup.acts_two),
     .kill_i      (u_lookup.kill_two),
     .mshr_short_i(u_lookup.needs_mshr_two && !u_lookup.mshr_avail_two),
-    .alloc_i     (alloc)
+    .alloc_i     (alloc),
+    .mshr_free_i (u_mshr.free),
+    .mshr_bi_go_i(u_mshr.entry_bi_go),
+    .mshr_rd_go_i(u_mshr.entry_rd_go),
+    .mshr_done_i (u_mshr.entry_done),
+    .held_i      (u_lookup.held_two),
+    .victim_taken_i(u_lookup.victim_taken_two),
+    .mshr_want_i (u_lookup.mshr_want_two),
+    .rsv_own_i   (u_lookup.rsv_own_two)
 );

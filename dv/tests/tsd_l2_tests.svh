@@ -137,7 +137,9 @@
     start_beats = beats_seen;
     start_reads = axi_reads;
     start_binv = commits_of_cmd.exists(CMD_BACK_INVALIDATE) ? commits_of_cmd[CMD_BACK_INVALIDATE] : 0;
+    perf_window = 1'b1;
     wait_cycles(window);
+    perf_window = 1'b0;
     busy = real'(beats_seen - start_beats) / real'(cycle - start_cycle);
     binv_share = real'((commits_of_cmd.exists(CMD_BACK_INVALIDATE) ?
                         commits_of_cmd[CMD_BACK_INVALIDATE] : 0) - start_binv) /

@@ -375,7 +375,9 @@ module tsd_test_runner
     wait_cycles(600);
     start_cycle = cycle;
     start_beats = beats_seen;
+    perf_window = 1'b1;
     wait_cycles(window);
+    perf_window = 1'b0;
     busy = real'(beats_seen - start_beats) / real'(cycle - start_cycle);
     $display("perf: response channel busy %0.1f%% with %0d cores streaming (target 85%%)",
              busy * 100.0, NumCores);
