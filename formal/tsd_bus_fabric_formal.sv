@@ -605,6 +605,9 @@ module tsd_bus_fabric_formal
       cover (beat_frees);
       cover (u_dut.u_arbiter.aged_q != '0 && (agent_grant & u_dut.u_arbiter.aged_q) != '0);
       cover (bus_mem_grant && grant_d1_q[MemIdx]);
+      cover (bus_mem_grant && req_d2_q[0].valid && req_d2_q[0].line == bus_snoop.line);
+      cover (bus_mem_grant && grant_d1_q[MemIdx] && req_d2_q[0].valid
+             && req_d2_q[0].line == bus_snoop.line);
     end
   end
 

@@ -167,6 +167,35 @@ module tb_fabric;
     .bus_cmpl_o          (bus_cmpl)
   );
 
+  // Count memory-side grants made while an L1 request to the same line was beside them in A2,
+  // and those among them that came right after another memory-side grant
+  bus_req_t    [NumReq-1:0] req_d1;
+  bus_req_t    [NumReq-1:0] req_d2;
+  logic                     mem_grant_d1;
+  int unsigned              collide_grants;
+  int unsigned              collide_adjacent;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_d1       <= '0;
+      req_d2       <= '0;
+      mem_grant_d1 <= 1'b0;
+    end else begin
+      if (bus_mem_grant) begin
+        for (int unsigned a = 0; a < NumCores; a++) begin
+          if (req_d2[a].valid && req_d2[a].line == bus_snoop.line) begin
+            collide_grants++;
+            if (mem_grant_d1) collide_adjacent++;
+            break;
+          end
+        end
+      end
+      req_d1       <= agent_req;
+      req_d2       <= req_d1;
+      mem_grant_d1 <= bus_mem_grant;
+    end
+  end
+
   // Observe arbiter state for the fairness phase, which is not run on a netlist
   logic              ids_next_valid;
   logic [NumReq-1:0] arbiter_aged;
@@ -837,7 +866,7 @@ module tb_fabric;
     owner_rate            = 0;
     shared_rate           = 0;
     start_phase();
-    $display("phase mem_queue: memory side alone, %0d BackInvalidates in its queue at most",
+    $display("phase mem_queue: memory side alone, up to %0d BackInvalidates pending",
              Entries);
 
     // Let the queue fill, then count
@@ -887,6 +916,36 @@ module tb_fabric;
     @(negedge clk);
     drain("mem_queue");
     finish_phase("mem_queue", errors_before);
+  endtask
+
+  // BackInvalidates from a full queue and L1 requests on the same four lines, so that the
+  // memory side wins in A2 beside an L1 request to its line, also as the second of two grants
+  task automatic phase_mem_collide();
+    int unsigned errors_before;
+    @(negedge clk);
+    errors_before         = errors + agent_error_sum();
+    knobs                 = base_knobs();
+    knobs.pool_lines      = 4;
+    knobs.line_base       = 32'h400;
+    knobs.new_rate        = 100;
+    knobs.change_rate     = 0;
+    knobs.back_inval_rate = 700;
+    knobs.mem_entries     = Entries;
+    kill_rate             = 100;
+    owner_rate            = 200;
+    shared_rate           = 200;
+    collide_grants        = 0;
+    collide_adjacent      = 0;
+    start_phase();
+    $display("phase mem_collide: 20000 cycles, BackInvalidates and L1 requests on 4 lines");
+    repeat (20000) @(negedge clk);
+    drain("mem_collide");
+    $display("phase mem_collide: %0d memory-side grants beside an L1 request to their line, %0d of them right after another memory-side grant",
+             collide_grants, collide_adjacent);
+    if (collide_grants == 0 || collide_adjacent == 0) begin
+      fail("no memory-side grant beside an L1 request to its line, alone and right after another");
+    end
+    finish_phase("mem_collide", errors_before);
   endtask
 
   // One agent on lines of its own while the others contend for a few lines and are killed often
@@ -1087,6 +1146,7 @@ module tb_fabric;
 `endif
     if (phase == "fairness") phase_fairness();
     if (phase == "mem_queue") phase_mem_queue();
+    if (phase == "mem_collide") phase_mem_collide();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_fabric: %0d phases failed", failed);
