@@ -267,3 +267,45 @@ Findings during design
      - Any unkilled commit of the reserved request ends its reservation, with an MSHR or on a
        hit.
      - ``l2_bank_rsv_stale`` (fails on the old rule)
+
+Memory-side request queue
+-------------------------
+
+The change that lets the fabric grant the memory side in adjacent cycles (the memory-side queue
+in the bus fabric section of the specification) was reviewed by a reviewer who had no part in
+it, from the requirements, the specification and a one-page description of the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 10 28 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - MQ-1
+     - The queue holds only a BackInvalidate of line X, and an L1 ReadShared of X waits in A2
+       beside it. The BackInvalidate wins. If A1 in that cycle matched the L1 request only
+       against the memory side's next candidate, which is empty, the L1 request would be
+       granted in the next cycle and broadcast while the BackInvalidate is at T+1. The same
+       would follow for a second candidate of line X granted right after the head.
+     - serious as reported, not a fault
+     - None needed. A1 matches every request against the A2 copies, and in the cycle the head
+       wins the memory side's A2 copy is the head, so the L1 request is masked in the next
+       cycle. The second candidate's copy is in A2 in the cycle it wins, and is matched the
+       same way. The specification now says so in the memory-side queue paragraph, which the
+       description did not.
+     - the fabric safety proof (``make formal``, one transaction per line in the window, proved
+       by k-induction), ``a_same_line`` in every simulation, ``fabric_mem_collide``, which
+       counts memory-side grants beside an L1 request to their line, alone and as the second
+       of two, and two covers of the fabric proof's reach task
+   * - MQ-2
+     - The specification said that the fabric does not grant an agent in the cycle after its
+       grant, the interface masked the agent granted in the previous cycle, and the change
+       said that an L1 is not granted in the two cycles after its own grant.
+     - low
+     - The arbitration text states the rule once: A2 masks an L1 in the cycle its grant is
+       seen and A1 drops the copy taken then, so an L1 is never granted in the two cycles after
+       its grant. The memory side is exempt. The interface and the throughput text follow it.
+     - ``a_grant_spacing`` in the fabric checker, the grant check of the fabric proof

@@ -712,8 +712,9 @@ broadcast and the completion broadcast. A requester names its entry in ``src_tag
      - meaning
    * - ``bus_req_t``
      - valid, cmd, line, src_tag
-     - an agent's pending request, held until the grant. It may change or drop before the
-       grant; a grant that the agent no longer wants is killed by the agent itself at T+3
+     - an agent's pending request, held until the grant. An L1 may change or drop it before
+       the grant; a grant that the L1 no longer wants is killed by the L1 itself at T+3. The
+       memory side shows two, its head and the next request, under the queue rules below
    * - ``bus_snoop_t``
      - valid, tid, src, src_tag, cmd, line
      - the broadcast in cycle T; the grant of agent ``src`` is this broadcast
@@ -744,8 +745,9 @@ broadcast and the completion broadcast. A requester names its entry in ``src_tag
        T+2 and against the other requests.
    * - A2
      - One winner: a memory-side BackInvalidate, else the oldest aged requester, else round
-       robin. A request that matches a line in the window, or the line or the agent granted in
-       the previous cycle, is masked. No grant without a free ID.
+       robin. A request that matches a line in the window or the line granted in the previous
+       cycle is masked, and so is an L1 granted in the previous cycle. No grant without a free
+       ID.
    * - T
      - ``bus_snoop_t`` to every agent. The ID is taken.
    * - T+1, T+2
@@ -763,6 +765,14 @@ broadcast and the completion broadcast. A requester names its entry in ``src_tag
    * - later
      - For WriteBack and CBO data, the memory side sends ``bus_cmpl_t`` to the requester
        after the data is written (after BRESP in the bus-only build).
+
+The memory side's queue has two places, ``mem_bus_req_i`` (the head) and ``mem_bus_next_i``
+(the next request). Next is valid only while the head is. Both are held unchanged until the
+grant is seen, which is always the head's. In the cycle after the grant is seen, the memory side
+shows its former next request as the head. If next was empty, the head is then empty or a
+new request. A new request can enter as next in any cycle in which next is empty. The fabric can grant the next request in
+the cycle in which the head's grant is seen, so the memory side is granted at most twice in a
+row. A memory side without a queue ties ``mem_bus_next_i`` to zero.
 
 The data source of a committed transaction is the agent that answered owner, else the memory
 side. For a WriteBack it is the requester, and for CBO data it is the owner, with the memory

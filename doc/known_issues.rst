@@ -24,18 +24,18 @@ Targets not met
    * - target
      - best figure, and the make target that measured it
    * - Response channel busy, L2 build, every victim held in an L1
-     - 66.9% against 85% (``make test-one TEST=top_perf_stream_binv_l2_c8``). Every miss
-       needs a BackInvalidate (1.00 per read in the window), and the one memory-side request
-       slot of the fabric takes one every three cycles at best: the monitor counts no two
-       memory-side grants in adjacent cycles and two wait cycles before every grant. Of the
-       2,758 BackInvalidates of the run, only 1,087 took a line that an L1 still held, because
-       the in-L1 bit is not cleared when an L1 drops a clean line. Three attempts were made:
-       taking the next BackInvalidate in the cycle the held one is granted, shorter L2 MSHR
-       occupancy (together from 50.0% to 66.7%), and the hashed bank and set index, which
-       leaves the figure unchanged because the BackInvalidate rate, not the set conflicts,
-       limits it. The next steps are a memory-side request queue that the arbiter grants
-       back to back, which needs the L1 grant bound and its proofs derived again, and
-       presence that follows clean evictions. With a cold L2 the target is met (86.2%,
+     - 73.4% against 85% (``make test-one TEST=top_perf_stream_binv_l2_c8``). Every miss
+       needs a BackInvalidate (1.00 per read in the window), so each line costs two address
+       broadcasts, and the address bus is full: the 4,000-cycle window holds 1,469
+       BackInvalidates, 1,470 committed reads and 1,059 reads killed for want of an L2 MSHR,
+       349 of them because the free MSHRs were kept for reservations. The memory-side request
+       queue lets the fabric grant the memory side twice in three cycles (425 grants in the
+       window came right after another), which took the figure from 66.6% to 73.4% on the
+       same tree. Of the 2,850 BackInvalidates of the run, only 1,003 took a line that an L1
+       still held, because the in-L1 bit is not cleared when an L1 drops a clean line. The
+       next step is presence that follows clean evictions, as a per-core presence vector in
+       the L2 fed by an eviction notice that does not take an address broadcast, so that most
+       misses need no BackInvalidate. With a cold L2 the target is met (86.1%,
        ``top_perf_stream_l2_c8``).
    * - L1 timing before repair
      - ``make synth`` closes the L1 by 25 ps by the layout estimate. With ideal clocks before

@@ -434,8 +434,8 @@ L2). Arbitration takes two registered cycles:
        pending requests and registered as a match matrix.
    * - A2
      - One winner over the 8 L1s and the memory side, masked by the matrix and by the previous
-       grant: a BackInvalidate first, then aged requesters oldest first, then round robin. No
-       grant without a free ID.
+       grant of an L1: a BackInvalidate first, then aged requesters oldest first, then round
+       robin. No grant without a free ID.
    * - T
      - Address broadcast to every agent: ID, requester, its source tag, command, line.
    * - T+3
@@ -463,12 +463,30 @@ oldest first, then round robin among the requesters that are not aged. Requester
 in the same cycle follow the round-robin order after that cycle's winner, and a winner that
 ages in that cycle (its earlier transaction killed) goes behind them.
 
+Memory-side queue. The memory side shows the fabric two requests, its head
+(``mem_bus_req_i``) and the request queued behind it (``mem_bus_next_i``), so that it can be
+granted in adjacent cycles. It holds both until the head's grant is seen, and in the cycle
+after that it shows the next request as its head. Next is valid only with a head. A1 registers
+the memory side's first request not yet granted: the head, or next while the head's grant is
+being seen. In a cycle in which A2 grants the memory side, A1 registers the request behind the
+one granted instead, and it compares both candidates with the window and the other requests so
+that the choice comes late. Every pair match in A1 is taken against the A2 copies, not against
+the requests shown, so in the cycle the head wins, an L1 request beside it is matched against
+the head's line and is masked in the next cycle, and the second candidate is matched against
+it as well. The memory side is therefore granted at most twice in a row and at
+most twice in any three cycles (``MemGrantRun`` and ``MemGrantSpan`` in
+``tsd_bus_fabric_bound_pkg``). An L1 keeps showing its request in the cycle its grant is seen,
+so A2 masks the L1 in that cycle and A1 drops the copy it takes then. An L1 is therefore never
+granted in the two cycles after its own grant.
+
 Grant bound. A winner leaves the aged order and can only rejoin it behind every requester
 aged before it. Once a request has lost one A2 cycle it is aged, so every other requester is
 served ahead of it at most once. A requester that is not ahead of it wins only in a cycle in
 which the waiting request is blocked, and then on another line, so it does not lengthen the
 wait. A requester served ahead costs at most five A2 cycles: the cycle it wins and four
-cycles in which a shared line is blocked. A request first held in cycle P is compared in A1
+cycles in which a shared line is blocked. This holds for memory-side grants in adjacent cycles
+as well, because no two of them are on one line, so at most one of them shares the waiting
+request's line. A request first held in cycle P is compared in A1
 in P and can win in A2 in P + 1, and a line broadcast just before can block it for four A2
 cycles, so with nobody ahead it is broadcast by P + 6. A retry follows the kill at commit
 cycle K one cycle later. With B grants to the memory side (BackInvalidates, which bypass the
@@ -489,6 +507,9 @@ request waits, the broadcast comes by:
      - P + 6 + 5 NumCores + F
    * - BackInvalidate held from cycle P
      - P + 6 + F
+
+A memory-side request queued as next is counted from the cycle it becomes the head. It can be
+granted earlier, in the cycle in which the head's grant is seen.
 
 In the bus-only build the memory side makes no requests (B = 0), so with eight L1s a held
 request waits at most 41 cycles and a retry 42, plus F. The constants and these formulas are
@@ -787,9 +808,10 @@ is applied to the MSHR's copy of the victim state as well.
 Requests
 ~~~~~~~~
 
-``tsd_l2`` presents at most one BackInvalidate to the fabric at a time, taken from the banks
-round robin, and holds it until its grant. It takes the next one in the grant cycle and
-presents it in the cycle after. The bank learns the outcome from the commit
+``tsd_l2`` queues up to two BackInvalidates, taken from the banks round robin, and shows
+both to the fabric as the memory side's head and next request (see "Bus fabric"). Each is held
+until its grant. The head leaves at the end of the cycle in which its grant is seen, next moves
+up, and a bank's request enters the first free entry. The bank learns the outcome from the commit
 broadcast, which carries ``src`` = ``MemAgent``, the line and the MSHR number as ``src_tag``.
 Beats from the banks go to the fabric round robin, a line's two beats back to back, and
 completions one a cycle.
@@ -1325,7 +1347,10 @@ most ``N - 1 + M`` grants go to others during one grant wait, so one wait holds 
 
 Memory-side grants. In the L2 build a BackInvalidate wins over every L1 request. ``M = 32``
 counts one BackInvalidate grant for each L2 MSHR during one grant wait, since an MSHR's
-turnover is longer than a grant wait.
+turnover is longer than a grant wait. The count does not depend on how close together the
+memory side is granted, so ``G`` keeps its form now that the memory side can be granted in
+adjacent cycles. Each of these grants costs a waiting L1 request at most five A2 cycles, as any
+requester served ahead does.
 
 .. list-table:: Response-time bound by build, eight L1s, ``W = 128``
    :header-rows: 1
@@ -1422,13 +1447,17 @@ Latency and throughput
        transactions and acknowledgments take no beats
 
 In the L2 build with a cold L2, ``make test-one TEST=top_perf_stream_l2_c8`` (seed 1)
-measures the response channel 85.9 percent busy. With every victim held in an L1 the
-target is missed: ``make test-one TEST=top_perf_stream_binv_l2_c8`` measures 66.9 percent. Every miss then needs a BackInvalidate, and
-the memory side is granted at most once in three cycles, because the fabric does not grant an
-agent in the cycle after its grant and ``tsd_l2`` presents its next request only after it sees
-the grant. The L2 therefore evicts at most 0.33 lines a cycle against the 0.425 that 85
-percent needs. With eight cores the L1s accept 0.923 to 0.942 requests per cycle in the L2
-build (``make test-one TEST=top_perf_accept_l2_c8`` and ``top_perf_accept_l2_c8_s2``).
+measures the response channel 86.1 percent busy. With every victim held in an L1 the
+target is missed: ``make test-one TEST=top_perf_stream_binv_l2_c8`` measures 73.4 percent.
+Every miss then needs a BackInvalidate, so every line costs two address broadcasts, and the
+address bus, which broadcasts one transaction a cycle, is full. In the 4,000-cycle window of
+that test there are 1,469 BackInvalidates, 1,470 reads committed and 1,059 reads killed for
+want of an L2 MSHR (349 of them because the free MSHRs were kept for reservations). At 85
+percent, 0.425 lines a cycle leave room for only 0.15 killed broadcasts a cycle. The memory
+side itself is no longer the limit: it can be granted twice in three cycles (0.67 a cycle),
+and its requests waited 1.1 cycles on average in that window. The next step is presence that
+follows clean evictions (see the known issues). With eight cores the L1s accept 0.923 to 0.942
+requests per cycle in the L2 build (``make test-one TEST=top_perf_accept_l2_c8`` and ``top_perf_accept_l2_c8_s2``).
 
 Timing
 ------

@@ -390,6 +390,22 @@ known-issues list until it passes.
    * - ``fabric``
      - DR-13, SR-3
      - Arbitration phases, aging, ID exhaustion, BackInvalidate priority and the grant bounds.
+   * - ``fabric_mem_queue``
+     - DR-14
+     - The memory side alone keeps its two-entry queue full of BackInvalidates on lines of
+       their own for 4,000 cycles. The phase counts the memory-side grants and those in the
+       cycle after another, and requires at least one such pair, no run longer than
+       ``MemGrantRun``, at most ``MemGrantRun`` grants in every ``MemGrantSpan`` cycles over the
+       window, and at least that rate over the cycles in which the queue was full (within ten
+       grants). Seed 5 measures 2,496 grants in 4,000 cycles, 1,144 of them right after
+       another.
+   * - ``fabric_mem_collide``
+     - MQ-1
+     - BackInvalidates from a full memory-side queue and L1 requests share four lines, with
+       kills, owners and shared answers, for 20,000 cycles. The phase counts the memory-side
+       grants made while an L1 request to the same line was beside them in A2, and those among
+       them that came right after another memory-side grant, and requires both to happen. The
+       window and bound checks of the testbench and the fabric checker judge the outcome.
    * - ``fabric_fairness``
      - DF-1
      - Agent 3 requests lines of its own while the other seven L1s contend for 12 lines and
@@ -618,7 +634,8 @@ Targets
      - ``top_perf_stream_binv_l2_c8``
      - 85 percent or more, after 17,408 lines (every L2 set full and more) have been streamed
        in. The test also shows the case: at least 0.9 BackInvalidate commits per AXI read in
-       the measured window
+       the measured window. The L2 monitors print the memory-side grants of the window, those
+       right after another, and per bank the MSHRs busy, their mean life and the kills by cause
    * - L2 hit latency (L2 build)
      - ``top_hit_latency_l2_c2``
      - 20 cycles or fewer from request to response, unloaded, for a line pushed out of its L1
