@@ -477,7 +477,9 @@ it as well. The memory side is therefore granted at most twice in a row and at
 most twice in any three cycles (``MemGrantRun`` and ``MemGrantSpan`` in
 ``tsd_bus_fabric_bound_pkg``). An L1 keeps showing its request in the cycle its grant is seen,
 so A2 masks the L1 in that cycle and A1 drops the copy it takes then. An L1 is therefore never
-granted in the two cycles after its own grant.
+granted in the two cycles after its own grant. The queue changes only how often the memory side
+is granted, not a command, a kill rule or a presence rule, so the protocol models do not model
+it.
 
 Grant bound. A winner leaves the aged order and can only rejoin it behind every requester
 aged before it. Once a request has lost one A2 cycle it is aged, so every other requester is

@@ -1322,7 +1322,9 @@ design is wrapped in a
 harness under ``formal/`` that drives its inputs freely within the bus rules and the AXI4 slave
 rules, and checks immediate assertions. The fabric runs with two L1s and the memory side,
 narrowed to 3-bit line addresses and 8-bit data, and its grant bounds also with three L1s and
-the memory side, narrowed to 2-bit lines and 1-bit data. A grant-bound task watches one
+the memory side, narrowed to 2-bit lines and 1-bit data. The memory side is assumed to follow
+its queue rules: next only behind a head, both held until the head's grant, and next shown as
+the head in the cycle after. A grant-bound task watches one
 requester, chosen freely at reset, holds its request until the grant and lets every other
 agent request, answer and kill freely. It checks only the bound, and leaves the other
 assertions to the safety task, so that it reaches a useful depth. The memory port runs with at
@@ -1378,7 +1380,8 @@ alone.
      - fabric
      - ``safety``
      - proved (k-induction)
-   * - at most one grant a cycle, only to a requester that asked, with its request
+   * - at most one grant a cycle, only to a requester that asked, with its request; an L1 not
+       in the two cycles after its grant, and the memory side its head, at most twice in a row
      - fabric
      - ``safety``
      - proved (k-induction)
@@ -1405,7 +1408,9 @@ alone.
      - ``progress_two``, ``progress_two_mem_ci``, ``progress_three_mem_ci``
      - bounded: 30 cycles with two L1s and no memory-side requests, 20 with two L1s and the
        memory side, 20 with three L1s and the memory side
-   * - reach a commit, a killed retry, both beats of a line and an aged grant
+   * - reach a commit, a killed retry, both beats of a line, an aged grant, two memory-side
+       grants in adjacent cycles, and a memory-side grant beside an L1 request to its line,
+       alone and as the second of two
      - fabric
      - ``reach``
      - reached within 14 cycles
