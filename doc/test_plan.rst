@@ -1362,7 +1362,11 @@ passed 9 of its 13 tasks and stopped ``retry_three_ci`` and the memory port's ``
 average of 42 to 47, the memory port's ``reserve`` was proved in 28 s, ``reach`` reached
 every cover and ``bmc`` reached its 15 cycles, each in under 5 minutes, ``progress`` had
 been proved in 14 s, and the fabric's ``retry_three_ci`` reached its 27 cycles. On a machine loaded that heavily ``make formal`` can fail on time
-alone.
+alone. With the memory-side queue, the eight fabric tasks of ``make formal``, run by SymbiYosys
+two at a time at a load average of about 60, passed in 609 s. Run beside the tree before the
+queue, ``retry_three_ci`` took 160 s against 133 s, and ``safety`` and
+``progress_three_mem_ci`` took the same time as before. The memory-port and L1 bus-port tasks
+were not run again, because their designs did not change.
 
 .. list-table:: ``make formal``
    :header-rows: 1
