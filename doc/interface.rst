@@ -1009,6 +1009,10 @@ Where requests meet
      - it kills the transaction at T+3
    * - BackInvalidate and any L1 request
      - the BackInvalidate wins
+   * - the memory side's next request and an L1 request in the cycle after the memory side's
+       grant
+     - the next request, if it is a BackInvalidate, wins as any BackInvalidate does. On the
+       line just granted neither is granted, because A2 masks that line
    * - the response port: atomic write stage, S3 response, line-buffer response, store
        acknowledgment
      - the atomic write stage or S3 first (the pipeline never lets both answer in one
