@@ -405,7 +405,10 @@ known-issues list until it passes.
        kills, owners and shared answers, for 20,000 cycles. The phase counts the memory-side
        grants made while an L1 request to the same line was beside them in A2, and those among
        them that came right after another memory-side grant, and requires both to happen. The
-       window and bound checks of the testbench and the fabric checker judge the outcome.
+       window and bound checks of the testbench and the fabric checker judge the outcome. The
+       phase then resets the fabric in a cycle in which the memory side's head grant is seen
+       and its next request is queued, and checks that a request presented in the first cycle
+       after the reset is granted within three cycles and that traffic drains.
    * - ``fabric_fairness``
      - DF-1
      - Agent 3 requests lines of its own while the other seven L1s contend for 12 lines and

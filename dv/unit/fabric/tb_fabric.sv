@@ -937,8 +937,14 @@ module tb_fabric;
     collide_grants        = 0;
     collide_adjacent      = 0;
     start_phase();
-    $display("phase mem_collide: 20000 cycles, BackInvalidates and L1 requests on 4 lines");
+    $display("phase mem_collide: 20000 cycles, BackInvalidates and L1 requests on 4 lines, then a reset");
     repeat (20000) @(negedge clk);
+
+    // Reset while the memory side's queue is full and its head was just granted
+    while (!(bus_mem_grant && mem_bus_next.valid)) @(negedge clk);
+    $display("phase mem_collide: reset with two memory-side requests queued, one granted");
+    reset_in_traffic("mem_collide");
+    repeat (1500) @(negedge clk);
     drain("mem_collide");
     $display("phase mem_collide: %0d memory-side grants beside an L1 request to their line, %0d of them right after another memory-side grant",
              collide_grants, collide_adjacent);
@@ -1068,8 +1074,6 @@ module tb_fabric;
 
   task automatic phase_reset();
     int unsigned     errors_before;
-    longint unsigned release_cycle;
-    int unsigned     first_grants;
     errors_before = errors + agent_error_sum();
     start_phase();
     @(negedge clk);
@@ -1079,8 +1083,17 @@ module tb_fabric;
     shared_rate = 200;
     $display("phase reset: reset in the middle of traffic");
     repeat (500 + $urandom_range(0, 50)) @(negedge clk);
+    reset_in_traffic("reset");
+    repeat (1500) @(negedge clk);
+    drain("reset");
+    finish_phase("reset", errors_before);
+  endtask
 
-    // Assert the reset between clock edges, with junk on the agent ports
+  // Assert the reset between clock edges, with junk on the agent ports, and check that a
+  // request presented in the first cycle after it is granted
+  task automatic reset_in_traffic(input string name);
+    longint unsigned release_cycle;
+    int unsigned     first_grants;
     #3;
     rst_n = 1'b0;
     junk  = 1'b1;
@@ -1098,11 +1111,8 @@ module tb_fabric;
     if (agent_grants[0] == first_grants) begin
       fail("request presented in the first cycle after reset was not granted within 3 cycles");
     end
-    $display("phase reset: first request after reset granted, traffic resumes at cycle %0d",
+    $display("phase %s: first request after reset granted, traffic resumes at cycle %0d", name,
              release_cycle);
-    repeat (1500) @(negedge clk);
-    drain("reset");
-    finish_phase("reset", errors_before);
   endtask
 
   task automatic reset_all();
