@@ -552,3 +552,10 @@ Checks not yet run
    * - Deepest fabric grant bound
      - ``make formal-full`` was stopped with ``progress_three_mem`` at 27 of its 29 cycles on
        this tree. An earlier run of that task took 31 minutes on a shared machine.
+   * - Memory-side queue beyond simulation and the CI proofs
+     - The fabric with the memory-side queue was synthesized alone (worst slack +455 ps before
+       repair by both the layout estimate and the timing of the written netlist). ``make
+       formal-full``, ``make gate-sim``, ``make pnr`` and ``make equiv`` have not been run on
+       it. No top-level test resets the L2 build while BackInvalidates wait in ``tsd_l2``'s
+       queue, because the tests that reset make no BackInvalidates. ``fabric_mem_collide``
+       resets the fabric alone with two memory-side requests queued.
