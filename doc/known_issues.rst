@@ -35,7 +35,11 @@ Targets not met
        still held, because the in-L1 bit is not cleared when an L1 drops a clean line. The
        next step is presence that follows clean evictions, as a per-core presence vector in
        the L2 fed by an eviction notice that does not take an address broadcast, so that most
-       misses need no BackInvalidate. With a cold L2 the target is met (86.1%,
+       misses need no BackInvalidate. A trial in a copy of the tree, in which the L2 lookup
+       read exact presence from the testbench's inclusion model, measured 86.0% in the same
+       test with no BackInvalidate at all, because the L2 then always found a victim outside
+       every L1. The test's own check of at least 0.9 BackInvalidates per miss fails then, so
+       the test must be rethought with that change. With a cold L2 the target is met (86.1%,
        ``top_perf_stream_l2_c8``).
    * - L1 timing before repair
      - ``make synth`` closes the L1 by 25 ps by the layout estimate. With ideal clocks before
