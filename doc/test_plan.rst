@@ -405,6 +405,25 @@ known-issues list until it passes.
    * - ``fabric``
      - DR-13, SR-3
      - Arbitration phases, aging, ID exhaustion, BackInvalidate priority and the grant bounds.
+   * - ``fabric_mem_queue``
+     - DR-14
+     - The memory side alone keeps its two-entry queue full of BackInvalidates on lines of
+       their own for 4,000 cycles. The phase counts the memory-side grants and those in the
+       cycle after another, and requires at least one such pair, no run longer than
+       ``MemGrantRun``, at most ``MemGrantRun`` grants in every ``MemGrantSpan`` cycles over the
+       window, and at least that rate over the cycles in which the queue was full (within ten
+       grants). Seed 5 measures 2,496 grants in 4,000 cycles, 1,144 of them right after
+       another.
+   * - ``fabric_mem_collide``
+     - MQ-1
+     - BackInvalidates from a full memory-side queue and L1 requests share four lines, with
+       kills, owners and shared answers, for 20,000 cycles. The phase counts the memory-side
+       grants made while an L1 request to the same line was beside them in A2, and those among
+       them that came right after another memory-side grant, and requires both to happen. The
+       window and bound checks of the testbench and the fabric checker judge the outcome. The
+       phase then resets the fabric in a cycle in which the memory side's head grant is seen
+       and its next request is queued, and checks that a request presented in the first cycle
+       after the reset is granted within three cycles and that traffic drains.
    * - ``fabric_fairness``
      - DF-1
      - Agent 3 requests lines of its own while the other seven L1s contend for 12 lines and
@@ -653,7 +672,8 @@ Targets
      - ``top_perf_stream_binv_l2_c8``
      - 85 percent or more, after 17,408 lines (every L2 set full and more) have been streamed
        in. The test also shows the case: at least 0.9 BackInvalidate commits per AXI read in
-       the measured window
+       the measured window. The L2 monitors print the memory-side grants of the window, those
+       right after another, and per bank the MSHRs busy, their mean life and the kills by cause
    * - L2 hit latency (L2 build)
      - ``top_hit_latency_l2_c2``
      - 20 cycles or fewer from request to response, unloaded, for a line pushed out of its L1
@@ -1370,7 +1390,9 @@ design is wrapped in a
 harness under ``formal/`` that drives its inputs freely within the bus rules and the AXI4 slave
 rules, and checks immediate assertions. The fabric runs with two L1s and the memory side,
 narrowed to 3-bit line addresses and 8-bit data, and its grant bounds also with three L1s and
-the memory side, narrowed to 2-bit lines and 1-bit data. A grant-bound task watches one
+the memory side, narrowed to 2-bit lines and 1-bit data. The memory side is assumed to follow
+its queue rules: next only behind a head, both held until the head's grant, and next shown as
+the head in the cycle after. A grant-bound task watches one
 requester, chosen freely at reset, holds its request until the grant and lets every other
 agent request, answer and kill freely. It checks only the bound, and leaves the other
 assertions to the safety task, so that it reaches a useful depth. The memory port runs with at
@@ -1410,7 +1432,11 @@ passed 9 of its 13 tasks and stopped ``retry_three_ci`` and the memory port's ``
 average of 42 to 47, the memory port's ``reserve`` was proved in 28 s, ``reach`` reached
 every cover and ``bmc`` reached its 15 cycles, each in under 5 minutes, ``progress`` had
 been proved in 14 s, and the fabric's ``retry_three_ci`` reached its 27 cycles. On a machine loaded that heavily ``make formal`` can fail on time
-alone.
+alone. With the memory-side queue, the eight fabric tasks of ``make formal``, run by SymbiYosys
+two at a time at a load average of about 60, passed in 609 s. Run beside the tree before the
+queue, ``retry_three_ci`` took 160 s against 133 s, and ``safety`` and
+``progress_three_mem_ci`` took the same time as before. The memory-port and L1 bus-port tasks
+were not run again, because their designs did not change.
 
 .. list-table:: ``make formal``
    :header-rows: 1
@@ -1428,7 +1454,8 @@ alone.
      - fabric
      - ``safety``
      - proved (k-induction)
-   * - at most one grant a cycle, only to a requester that asked, with its request
+   * - at most one grant a cycle, only to a requester that asked, with its request; an L1 not
+       in the two cycles after its grant, and the memory side its head, at most twice in a row
      - fabric
      - ``safety``
      - proved (k-induction)
@@ -1455,7 +1482,9 @@ alone.
      - ``progress_two``, ``progress_two_mem_ci``, ``progress_three_mem_ci``
      - bounded: 30 cycles with two L1s and no memory-side requests, 20 with two L1s and the
        memory side, 20 with three L1s and the memory side
-   * - reach a commit, a killed retry, both beats of a line and an aged grant
+   * - reach a commit, a killed retry, both beats of a line, an aged grant, two memory-side
+       grants in adjacent cycles, and a memory-side grant beside an L1 request to its line,
+       alone and as the second of two
      - fabric
      - ``reach``
      - reached within 14 cycles
