@@ -14,6 +14,22 @@ Features not yet built
 
 None. Every unit runs at the top level in its build.
 
+Release blockers
+----------------
+
+These entries stand in the way of a release. Each is described in its section below.
+
+* Walk replay on a held line (weaknesses): a hang seen once with an earlier bus port, whose
+  cause was not found in two attempts. It is not reproduced with the present port, so a hang
+  under other timing is not ruled out.
+* Install claims (weaknesses): the response-time bound counts install waits in a row only. A
+  request refused an MSHR after its claim can wait for further installs that the bound does
+  not count, so the third invariant's bound is not shown for every wait.
+* Start state in the simulator (weaknesses): ``make test`` starts every register unknown, not
+  random as the requirements ask. Only the Verilator coverage runs start from random state.
+* Layout sign-off: no single ``make pnr`` and ``make equiv`` over every block of the present
+  tree.
+
 Targets not met
 ---------------
 
