@@ -12,6 +12,7 @@ module tsd_atomics
 
   // Core port
   input  au_req_t                                cp_au_req_i,
+  input  logic         [ThreadsPerCore-1:0]      cp_au_lr_passed_i,
   output au_rsp_t                                au_cp_rsp_a2_o,
   output au_replay_t   [AtomicStages-1:0]        au_cp_replay_o,
 
@@ -105,6 +106,8 @@ module tsd_atomics
   // A1 and A2
   logic [LineAddrW-1:0] a1_line;
   logic [LineAddrW-1:0] a2_line;
+  logic                 a1_open;
+  logic                 a2_open;
   logic                 a1_drop;
   logic                 a2_drop;
   logic                 a1_resv_ok;
@@ -221,6 +224,10 @@ module tsd_atomics
   assign a1_line = line_of_word(a1_q.word);
   assign a2_line = line_of_word(a2_q.word);
 
+  // Give up the window of an LR that a younger request of its thread has passed
+  assign a1_open = a1_q.open && !cp_au_lr_passed_i[a1_q.thread];
+  assign a2_open = a2_q.open && !cp_au_lr_passed_i[a2_q.thread];
+
   // Apply hazard rule 3 in A1 and A2. An SC inside its own window skips it, because the window
   // kills every snoop to the line that could commit before the SC's write lands.
   always_comb begin
@@ -261,7 +268,7 @@ module tsd_atomics
     end else if (a1_valid_q) begin
       a2_q         <= a1_q;
       a2_q.resv_ok <= a1_resv_ok;
-      a2_q.open    <= a1_q.open && a1_resv_ok;
+      a2_q.open    <= a1_open && a1_resv_ok;
       a2_result_q  <= a1_result;
     end
   end
@@ -365,11 +372,11 @@ module tsd_atomics
   // Tell the window state what is opening and what finished
   always_comb begin
     opening                        = '0;
-    opening[StageA1].valid         = a1_valid_q && a1_q.open;
+    opening[StageA1].valid         = a1_valid_q && a1_open;
     opening[StageA1].thread        = a1_q.thread;
     opening[StageA1].line          = a1_line;
     opening[StageA1].way           = a1_q.way;
-    opening[StageA2].valid         = a2_valid_q && a2_q.open;
+    opening[StageA2].valid         = a2_valid_q && a2_open;
     opening[StageA2].thread        = a2_q.thread;
     opening[StageA2].line          = a2_line;
     opening[StageA2].way           = a2_q.way;
@@ -381,7 +388,7 @@ module tsd_atomics
     done.line     = a2_line;
     done.way      = a2_q.way;
     done.set_resv = (a2_q.kind == AU_LR) && a2_resv_ok;
-    done.open     = a2_q.open && a2_resv_ok;
+    done.open     = a2_open && a2_resv_ok;
 
     done_write        = '0;
     done_write.valid  = a2_fire && (a2_q.kind != AU_LR);
@@ -404,6 +411,7 @@ module tsd_atomics
     .rst_ni           (rst_ni),
     .cfg_au_i         (cfg_au_i),
     .cp_au_req_i      (cp_au_req_i),
+    .lr_passed_i      (cp_au_lr_passed_i),
     .tp_au_write_i    (tp_au_write_i),
     .mf_au_write_i    (mf_au_write_i),
     .tp_au_evict_i    (tp_au_evict_i),

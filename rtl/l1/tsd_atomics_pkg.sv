@@ -73,6 +73,7 @@ package tsd_atomics_pkg;
   typedef struct packed {
     logic               valid;
     logic [ThreadW-1:0] thread;
+    logic [ReqTagW-1:0] tag;
     core_op_e           op;
   } au_req_t;
 

@@ -9,7 +9,11 @@ module tsd_atomics_window
   input  tsd_cfg_t                               cfg_au_i,
 
   // Events that end reservations, windows and blocks
+  // The tag is read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   input  au_req_t                                cp_au_req_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic         [ThreadsPerCore-1:0]      lr_passed_i,
   input  au_write_t                              tp_au_write_i,
   input  au_write_t                              mf_au_write_i,
   input  au_line_t                               tp_au_evict_i,
@@ -66,6 +70,10 @@ module tsd_atomics_window
   logic        [ThreadsPerCore-1:0] block_new;
   logic        [ThreadsPerCore-1:0] resv_clear;
   logic        [ThreadsPerCore-1:0] window_enable;
+  // Read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [ThreadsPerCore-1:0] window_open;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        [ThreadsPerCore-1:0] block_enable;
   au_protect_t [ThreadsPerCore-1:0] protect;
 
@@ -135,8 +143,10 @@ module tsd_atomics_window
                   && (cp_au_req_i.op != OP_SC) && (cp_au_req_i.op != OP_FENCE);
       own_sc_done  = done_i.valid && (done_i.kind == AU_SC) && (done_i.thread == ThreadW'(t));
       timeout      = (window_q[t].count <= WindowCountW'(1)) && !sc_busy_i[t];
+      // A request accepted in the LR's own answer cycle has passed it as well
       reopen       = done_i.valid && done_i.open && done_i.set_resv
-                  && (done_i.thread == ThreadW'(t)) && (cfg_au_i.lrsc_window != '0);
+                  && (done_i.thread == ThreadW'(t)) && (cfg_au_i.lrsc_window != '0)
+                  && !next_request;
 
       window_d[t] = window_q[t];
       if (!sc_busy_i[t] && (window_q[t].count != '0)) begin
@@ -160,6 +170,7 @@ module tsd_atomics_window
         window_d[t].count = cfg_au_i.lrsc_window;
       end
       window_enable[t] = window_q[t].valid || reopen;
+      window_open[t]   = reopen;
     end
   end
 
@@ -240,7 +251,8 @@ module tsd_atomics_window
   always_comb begin
     entry_resv_o = resv_q[entry_thread_i].valid && (resv_q[entry_thread_i].line == entry_line_i)
                 && !resv_clear[entry_thread_i];
-    entry_open_ok_o = (cfg_au_i.lrsc_window != '0) && !block_valid[entry_thread_i]
+    entry_open_ok_o = (cfg_au_i.lrsc_window != '0) && !lr_passed_i[entry_thread_i]
+                   && !block_valid[entry_thread_i]
                    && !block_new[entry_thread_i]
                    && !line_hits(sp_au_kill_i, entry_line_i)
                    && !(tp_au_replay_i.valid && (tp_au_replay_i.line == entry_line_i));

@@ -61,9 +61,10 @@ module tsd_core_port
     input logic     [QueueSlots-1:0] wt_cp_grant_i = '0,
     input logic                      wb_tp_victim_ready_i,
 
-    // Atomics unit responses and replays
-    input au_rsp_t                       au_cp_rsp_a2_i = '0,
-    input au_replay_t [AtomicStages-1:0] au_cp_replay_i = '0
+    // Atomics unit responses and replays, and LRs passed by younger requests
+    input  au_rsp_t                         au_cp_rsp_a2_i = '0,
+    input  au_replay_t [  AtomicStages-1:0] au_cp_replay_i = '0,
+    output logic       [ThreadsPerCore-1:0] cp_au_lr_passed_o
 );
 
   q_entry_t   [ThreadsPerCore-1:0][QueueDepth-1:0] q_q;
@@ -370,6 +371,52 @@ module tsd_core_port
       end
     end
   end
+
+  // Flag a thread's LR that a younger request other than an SC or a fence has passed. The flag
+  // belongs to the thread's youngest LR, so it clears when an LR is accepted, and an older LR
+  // in flight is marked by the LR queued behind it. LRs of a thread answer in order.
+  logic [ThreadsPerCore-1:0] lr_live;
+  logic [ThreadsPerCore-1:0] lr_behind;
+  logic [ThreadsPerCore-1:0] lr_passed_q;
+  logic [ThreadsPerCore-1:0] lr_passed_d;
+  logic [ThreadsPerCore-1:0] lr_passed_enable;
+
+  always_comb begin
+    for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
+      logic [QueueDepth-1:0] lr_vec;
+      logic accept_here;
+      for (int unsigned i = 0; i < QueueDepth; i++) begin
+        lr_vec[i] = q_q[t][i].valid && (q_q[t][i].op == OP_LR);
+      end
+      lr_live[t]   = |lr_vec;
+      lr_behind[t] = |(lr_vec & (lr_vec - QueueDepth'(1)));
+      accept_here  = accept && (req_thread == ThreadW'(t));
+
+      lr_passed_d[t]      = 1'b0;
+      lr_passed_enable[t] = 1'b0;
+      if (accept_here && (core_l1_req_i.op == OP_LR)) begin
+        lr_passed_enable[t] = 1'b1;
+      end else if (accept_here && lr_live[t] && (core_l1_req_i.op != OP_SC)
+                   && (core_l1_req_i.op != OP_FENCE)) begin
+        lr_passed_d[t]      = 1'b1;
+        lr_passed_enable[t] = 1'b1;
+      end else if (!lr_live[t] && lr_passed_q[t]) begin
+        lr_passed_enable[t] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar t = 0; t < ThreadsPerCore; t++) begin : gen_lr_passed
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lr_passed_q[t] <= 1'b0;
+      end else if (lr_passed_enable[t]) begin
+        lr_passed_q[t] <= lr_passed_d[t];
+      end
+    end
+  end
+
+  assign cp_au_lr_passed_o = lr_passed_q | lr_behind;
 
   // Update the queues
   always_comb begin

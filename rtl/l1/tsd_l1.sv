@@ -163,6 +163,7 @@ module tsd_l1
 
   // Atomics unit
   au_req_t                                            cp_au_req;
+  logic           [ThreadsPerCore-1:0]                cp_au_lr_passed;
   au_rsp_t                                            au_cp_rsp_a2;
   au_replay_t     [  AtomicStages-1:0]                au_cp_replay;
   da_wr_t                                             au_da_wr_a2;
@@ -241,7 +242,8 @@ module tsd_l1
       .wt_cp_grant_i       (wt_cp_grant),
       .wb_tp_victim_ready_i(wb_tp_victim_ready),
       .au_cp_rsp_a2_i      (au_cp_rsp_a2),
-      .au_cp_replay_i      (au_cp_replay)
+      .au_cp_replay_i      (au_cp_replay),
+      .cp_au_lr_passed_o   (cp_au_lr_passed)
   );
 
   tsd_store_buffer u_store_buffer (
@@ -513,6 +515,7 @@ module tsd_l1
       .rst_ni            (rst_ni),
       .cfg_au_i          (cfg_l1_i),
       .cp_au_req_i       (cp_au_req),
+      .cp_au_lr_passed_i (cp_au_lr_passed),
       .au_cp_rsp_a2_o    (au_cp_rsp_a2),
       .au_cp_replay_o    (au_cp_replay),
       .tp_au_claim_s2_i  (tp_au_claim_s2),
@@ -569,6 +572,7 @@ module tsd_l1
     cp_au_req        = '0;
     cp_au_req.valid  = core_l1_req_valid_i && l1_core_req_ready_o[core_l1_req_i.thread];
     cp_au_req.thread = core_l1_req_i.thread;
+    cp_au_req.tag    = core_l1_req_i.tag;
     cp_au_req.op     = core_l1_req_i.op;
   end
 

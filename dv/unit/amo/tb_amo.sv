@@ -51,6 +51,7 @@ module tb_amo;
     .rst_ni            (rst_n),
     .cfg_au_i          (cfg),
     .cp_au_req_i       (cp_req),
+    .cp_au_lr_passed_i ('0),
     .au_cp_rsp_a2_o    (rsp),
     .au_cp_replay_o    (replay),
     .tp_au_claim_s2_i  (tp_claim),

@@ -208,7 +208,7 @@ endtask
 task automatic open_window(input logic [1:0] thread, input int unsigned line,
                            output int unsigned opened);
   step();
-  cp_req = '{valid: 1'b1, thread: thread, op: OP_LR};
+  cp_req = '{valid: 1'b1, thread: thread, tag: 3'd1, op: OP_LR};
   step();
   present(AU_LR, AMO_SWAP, thread, 3'd1, word_at(line, 0), 8'hff, 64'd0, 64'h42);
   step();
@@ -239,14 +239,14 @@ task automatic test_windows();
   // Closed by the thread's next other request, not by its SC request or a fence
   open_window(1, 201, opened);
   step();
-  cp_req = '{valid: 1'b1, thread: 2'd1, op: OP_SC};
+  cp_req = '{valid: 1'b1, thread: 2'd1, tag: 3'd0, op: OP_SC};
   step();
-  cp_req = '{valid: 1'b1, thread: 2'd1, op: OP_FENCE};
+  cp_req = '{valid: 1'b1, thread: 2'd1, tag: 3'd0, op: OP_FENCE};
   step();
-  cp_req = '{valid: 1'b1, thread: 2'd2, op: OP_LOAD};
+  cp_req = '{valid: 1'b1, thread: 2'd2, tag: 3'd0, op: OP_LOAD};
   step();
   check(protected_by(LineAddrW'(201)) == 1, "SC request, fence and other threads keep it");
-  cp_req = '{valid: 1'b1, thread: 2'd1, op: OP_LOAD};
+  cp_req = '{valid: 1'b1, thread: 2'd1, tag: 3'd0, op: OP_LOAD};
   step();
   check(protected_by(LineAddrW'(201)) == -1, "next load closes it");
 
@@ -492,7 +492,7 @@ task automatic test_spin(input int unsigned window, input int unsigned retry_gap
     end
     if (chosen >= 0) begin
       if (lr_next[chosen]) begin
-        cp_req = '{valid: 1'b1, thread: 2'(chosen), op: OP_LR};
+        cp_req = '{valid: 1'b1, thread: 2'(chosen), tag: 3'd1, op: OP_LR};
         present(AU_LR, AMO_SWAP, 2'(chosen), 3'd1, {line, 3'd0}, 8'hff, 64'd0, 64'd9);
       end else begin
         present(AU_SC, AMO_SWAP, 2'(chosen), 3'd2, {line, 3'(chosen + 1)}, 8'hff, 64'd1,
