@@ -17,5 +17,8 @@ bind tsd_atomics tsd_atomics_chk u_chk (
   .pend_wr_i       (au_tp_pend_wr_o),
   .da_wr_i         (au_da_wr_a2_o),
   .entry_from_mshr_i(entry_from_mshr),
-  .a2_mshr_i       (au_mf_result_a2_o.valid)
+  .a2_mshr_i       (au_mf_result_a2_o.valid),
+  .cp_req_i        (cp_au_req_i),
+  .done_tag_i      (a2_q.tag),
+  .window_open_i   (u_window.window_open)
 );

@@ -23,9 +23,21 @@ module tsd_atomics_chk
   input  l1_pend_wr_t [AtomicStages-1:0]        pend_wr_i,
   input  da_wr_t                                da_wr_i,
   input  logic                                  entry_from_mshr_i,
-  input  logic                                  a2_mshr_i
+  input  logic                                  a2_mshr_i,
+  input  au_req_t                               cp_req_i,
+  input  logic        [ReqTagW-1:0]             done_tag_i,
+  input  logic        [ThreadsPerCore-1:0]      window_open_i
   /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  typedef struct packed {
+    logic               valid;
+    logic               lr;
+    logic [ReqTagW-1:0] tag;
+  } last_req_t;
+
+  last_req_t [ThreadsPerCore-1:0] last_req_q;
+  logic                           req_closes;
 
   logic [ThreadsPerCore-1:0] opening_thread;
 
@@ -37,6 +49,19 @@ module tsd_atomics_chk
           opening_thread[t] = 1'b1;
         end
       end
+    end
+  end
+
+  // Remember each thread's last accepted request other than an SC or a fence
+  assign req_closes = cp_req_i.valid && (cp_req_i.op != OP_SC) && (cp_req_i.op != OP_FENCE);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_req_q <= '0;
+    end else if (req_closes) begin
+      last_req_q[cp_req_i.thread].valid <= 1'b1;
+      last_req_q[cp_req_i.thread].lr    <= (cp_req_i.op == OP_LR);
+      last_req_q[cp_req_i.thread].tag   <= cp_req_i.tag;
     end
   end
 
@@ -82,6 +107,13 @@ module tsd_atomics_chk
                                     && (opening_i[StageA1].thread == opening_i[StageA2].thread)));
 
   for (genvar t = 0; t < ThreadsPerCore; t++) begin : gen_window
+    // A window opens only for the thread's last request other than an SC or a fence, so no
+    // younger request has been accepted since its LR. The unit bench hands atomics over without
+    // the core port, so the check starts at the thread's first accepted request.
+    a_window_youngest: assert property (window_open_i[t] && last_req_q[t].valid
+                                        |-> last_req_q[t].lr && (last_req_q[t].tag == done_tag_i)
+                                            && !(req_closes && (cp_req_i.thread == ThreadW'(t))));
+
     a_window_resv: assert property (protect_i[t].valid && !opening_thread[t]
                                     |-> resv_i[t].valid && (resv_i[t].line == protect_i[t].line));
 

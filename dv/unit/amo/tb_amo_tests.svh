@@ -345,6 +345,7 @@ task automatic test_mshr();
   #1;
   check(!mf_ready, "MSHR waits while the pipeline claims the stage");
   step();
+  cp_req = '{valid: 1'b1, thread: 2'd3, tag: 3'd5, op: OP_LR};
   present(AU_LR, AMO_SWAP, 3, 3'd5, word_at(401, 0), 8'hff, 64'd0, 64'h77, 1'b0, 1'b1);
   step(3);
   lookup(3, 401, 1, "MSHR LR sets the reservation");
