@@ -561,7 +561,10 @@ ReadShared into a ReadUnique (``a_atomic_merge_turns``), runs only on a line buf
 writable (``a_atomic_writable``), and runs one at a time (``a_one_atomic_target``,
 ``a_result_expected``). An entry that stops for an Upgrade must hold a store or atomic target
 (``a_rearm_upgrade``), and an S install none (``a_no_write_in_s``). In ``tsd_atomics_chk`` an
-atomic target answers from A2 two cycles after it enters A1 (``a_mshr_answers``). Two were seen
+atomic target answers from A2 two cycles after it enters A1 (``a_mshr_answers``). A window
+opens only for the thread's last accepted request other than an SC or a fence, which must be
+the answering LR (``a_window_youngest``). The checker finds this from the requests accepted at the
+core port and their tags, not from the flag that the design keeps. Two were seen
 to fire in ``top_random_atomics_contend_c8`` on a one-line fault applied to a copy of the RTL:
 ``a_atomic_writable`` when a chained atomic is handed to the atomics unit, and
 ``a_atomic_merge_turns`` when only a store turns a waiting ReadShared unique. The others have not
@@ -618,6 +621,13 @@ compares each lock's counter with the number of acquisitions.
        length after the LR's response (less 2 cycles) and no later than that plus two retry
        walks and 8 cycles, a window of 64 or more must have killed it first, and the SC must
        fail.
+   * - ``top_lr_passed_c2``
+     - in four rounds, core 0 thread 0 runs an LR that misses and a load to the next line, which
+       is accepted while the LR waits for its fill. Core 1 then stores to the LR's line, and
+       the SC comes last. At least four LRs must be counted as answered from an MSHR after a
+       younger request of their thread with their reservation set and no window, none of them
+       may open one, core 1's store must not be killed after the LR's answer in any round,
+       and every SC must fail.
    * - ``top_cbo_c2``
      - cbo.clean keeps the line (no new read) and memory holds the store; cbo.flush writes
        back and the next load reads memory; cbo.inval drops a dirty copy and the next load

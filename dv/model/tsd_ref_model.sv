@@ -1083,6 +1083,8 @@ module tsd_ref_model
                               "superseded"}, sc_success_count, sc_fail_count, sc_must_fail_count,
                                sc_quiet_checks, sc_window_checks, cbo_memory_checks,
                                cbo_memory_skipped));
+    $display("checker: %0d LRs answered from an MSHR after a younger request of their thread, %s",
+             lr_passed_count, "without a window");
   endfunction
 
 endmodule

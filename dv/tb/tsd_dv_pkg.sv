@@ -227,6 +227,8 @@ package tsd_dv_pkg;
   int unsigned sc_window_fail_count;
   int unsigned sc_window_checks;
   int unsigned sc_quiet_checks;
+  int unsigned lr_passed_count;
+  int unsigned lr_passed_window_count;
   int unsigned cbo_memory_checks;
   int unsigned cbo_memory_skipped;
 

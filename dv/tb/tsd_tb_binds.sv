@@ -107,6 +107,16 @@ module tsd_tb_binds;
       .l1_perf_i          (l1_perf_o)
   );
 
+  bind tsd_atomics tsd_lr_passed_mon u_lr_passed_mon (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cp_req_i        (cp_au_req_i),
+      .done_i          (done),
+      .done_from_mshr_i(a2_q.from_mshr),
+      .done_tag_i      (a2_q.tag),
+      .window_open_i   (u_window.window_open)
+  );
+
   bind tsd_bus_fabric tsd_fabric_mon u_fabric_mon (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

@@ -265,6 +265,48 @@
     log_events = 1'b0;
   endtask
 
+  // An LR misses and a load of its thread to another line is accepted while the LR waits for its
+  // fill. The LR answers from the MSHR with its reservation and no window, so a store of core 1
+  // to the line goes through unkilled and the SC fails.
+  task automatic test_lr_passed();
+    int unsigned passed_before;
+    int unsigned unkilled;
+    atomics_built = 1'b1;
+    steady_memory();
+    log_events = 1'b1;
+    passed_before = lr_passed_count;
+    unkilled = 0;
+    for (int round = 0; round < 4; round++) begin
+      longint unsigned line;
+      longint lr_response;
+      longint kill;
+      line = (SharedBase >> OffsetW) + 2800 + 2 * round;
+      event_log.delete();
+      push_op(0, 0, OP_LR, line, 0);
+      push_op(0, 0, OP_LOAD, line + 1, 0);
+      wait_idle("LR passed by a load");
+      push_op(1, 0, OP_STORE, line, 1, {$urandom, $urandom});
+      push_script(1, 0, make_fence(4'b0011, 4'b0011));
+      wait_idle("store of core 1 after the LR");
+      push_op(0, 0, OP_SC, line, 0, {$urandom, $urandom});
+      wait_idle("SC");
+      lr_response = first_event(LogResponse, 0, OP_LR, line, -1);
+      kill = first_kill(0, 1, -1, line, lr_response);
+      if (kill < 0) unkilled++;
+      note($sformatf("round %0d: LR answered in cycle %0d, first kill of core 1 %0d", round,
+                     lr_response, kill));
+      expect_response(0, OP_SC, line, 64'd1, RSP_OKAY, "SC after core 1's store");
+    end
+    $display("%s", $sformatf({"corner: %0d LRs answered from an MSHR after a younger request of ",
+                              "their thread, without a window; core 1's store went unkilled in ",
+                              "%0d of 4 rounds"}, lr_passed_count - passed_before, unkilled));
+    expect_true(lr_passed_count - passed_before >= 4, "an LR passed by a load was not counted");
+    expect_true(lr_passed_window_count == 0, $sformatf(
+                "%0d LRs passed by a younger request opened a window", lr_passed_window_count));
+    expect_true(unkilled == 4, "a window of an LR passed by a load killed core 1's store");
+    log_events = 1'b0;
+  endtask
+
   // An LR of thread 0 upgrades a shared line that thread 2 holds reserved. An SC of thread 2,
   // an AMO of thread 1 and an LR of thread 3 follow and join the same Upgrade as targets, which
   // run in arrival order from the line buffer after one transaction.

@@ -473,6 +473,7 @@ module tsd_test_runner
       "release_after_error": test_release_after_error();
       "amo_functions": test_amo_functions();
       "lrsc_timeout": test_lrsc_timeout();
+      "lr_passed": test_lr_passed();
       "l2_hit_latency": test_l2_hit_latency();
       "perf_stream_binv": test_perf_stream_binv();
       "cbo_dma": test_cbo_dma();
