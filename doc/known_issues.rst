@@ -443,17 +443,6 @@ Weaknesses not yet mended
        holds 107 of 375 failed SCs (``make test``, ``top_random_amo_lrsc_c8``). The
        reference model does not count a cbo.flush or cbo.inval of the thread's own core among
        the events that must fail an SC. Only ``top_own_cbo_resv_*`` checks that rule.
-   * - Window of an LR answered after younger requests
-     - The core port accepts a thread's younger requests while its LR waits in an MSHR, and a
-       window is closed by a request only at its acceptance. When the fill comes in, the LR's
-       window therefore opens after the thread's next request has already gone by, and only the
-       thread's next LR or SC to finish, or the timeout, closes it. Until then it kills snoops
-       and replays writes on its line with no SC to follow. In
-       ``top_random_atomics_errors_c2_seed107`` thread 2 of L1 0 issued an LR, a load, a second
-       LR and its SC, and the first LR's window opened 117 cycles after the load was accepted.
-       Such a window stays within the livelock bound, which allows one window per attempt, but
-       it does not meet the rule that the thread's next request closes the window. No test
-       counts these windows.
    * - rl operations behind a dropped store
      - An rl store that reports the sticky store error is shown to write
        (``top_release_after_error_*``). The same rule for an rl AMO, LR or SC is met by

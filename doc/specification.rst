@@ -404,7 +404,11 @@ forward-progress window of ``LRSC_WINDOW`` cycles (128 after reset). During the 
 snoop to the line is killed, ReadShared included, other local threads' stores, AMOs and CBOs to
 it replay, and it cannot be evicted. An SC inside the window therefore always completes in the
 L1. The window closes at the thread's SC, at the thread's next request other than an SC or a
-fence, or at timeout. The count stops while the thread's SC is in S1 or S2, so an SC that
+fence, or at timeout. Because the core port takes younger requests of the thread while its LR
+waits in an MSHR or passes through the pipeline, such a request can be accepted before the
+window opens. An LR passed in this way opens no window, and it still sets its reservation. An SC or a
+fence accepted before the LR answers does not stop the window, because the SC is the request
+that the window serves. The count stops while the thread's SC is in S1 or S2, so an SC that
 reached the pipeline in time is never failed by the timeout. The window opens in A1, where the
 LR also replays if a snoop it does not kill is in the snoop window (rule 3).
 
