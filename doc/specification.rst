@@ -939,6 +939,10 @@ requirement of 20:
    * - t+13 to t+16
      - Line buffer, target service, response register, response.
 
+``top_hit_latency_l2_c2`` measures 15 cycles from the acceptance to the response
+(``make test``), one cycle less than this walk. The cycle that the walk counts in excess
+has not been traced.
+
 
 Register block
 --------------
@@ -1822,7 +1826,7 @@ DR-09 needs the two-line configuration as well (``make model-cex`` sets it).
 
 ``tsd_protocol.m`` is the message-level model of the L1s, the lines and the bus-only memory
 side. It has every transaction type except BackInvalidate (left out
-because the L2 is later work; at the L1 it acts as CleanInvalid from the memory side),
+because at the L1 it acts as CleanInvalid from the memory side),
 broadcast, the T+1 kill latch and T+3 answers, commit or kill with self-kill and memory-side
 kill, retry with optional aging, snarf, writebacks before and after order, one victim entry
 and the supply entry per cache, the LR/SC window as a flag (with timeout), all four CBOs,
