@@ -587,7 +587,10 @@ Checks not yet run
        426 s and ``tsd_tb_c2`` 283 s of processor time on this tree, against 317 s for the
        longest model in the time estimate of the test plan, so that estimate is now low and
        the half hour of CI is not shown to hold. ``make coverage-ci`` must pass on the merged
-       tree before it joins ``make ci``.
+       tree before it joins ``make ci``. A run of ``make coverage-ci`` in a clean clone of the
+       merged tree (before the LR window change), with 4 jobs on a machine loaded by other jobs,
+       took 3,907 s to verilate and compile its 21 models (1,582 s of it verilating) and had
+       not finished its tests when this list was written, so its figures are not known.
    * - Eight-core reset sweeps under Verilator
      - ``top_reset_sweep_c8`` passes under Verilator from random state with seeds 2 and 3
        (``dv/coverage.sh`` on a list of the two lines), with its watchers waiting for the
