@@ -390,8 +390,11 @@ Weaknesses not yet mended
    * - File size and repeated code
      - ``tsd_l1.sv`` holds 623 lines, nearly all of them the declarations and connections of
        the L1's units. It is left whole, because it has no unit boundary of its own and a split
-       would only pass the same wiring through one more port list. The cover modules share one
-       collector each, but their bin lists are still written per covergroup.
+       would only pass the same wiring through one more port list. The cover modules share
+       their line-state and snoop-command bin lists through macros. The conversion between
+       the flat AXI ports and the AXI structs is written three times, in ``tsd_top``, the
+       memory-port unit bench and the memory port's formal harness, and the AXI read and write
+       engines repeat the shape of their request-struct drive.
    * - Walk pass behind a dropped intent
      - Found while the pipeline model was brought up to the RTL. Hazard rule 4 says that a pass
        behind one that does not write decides on the row as it was read. A maintenance walk pass
