@@ -655,7 +655,8 @@ Checks not yet run
      - ``make test-seeds`` has run every two-core random mix on seeds 101 to 110, but the
        eight-core mixes only on seeds 101 to 105 (and 106 for all but
        ``top_random_merge_l2_c8``). It was stopped for time, so the eight-core runs on seeds
-       107 to 110 have not been run.
+       107 to 110 have not been run. On the merged tree only the 220 two-core runs were
+       repeated, and all passed.
    * - Deepest fabric grant bound
      - ``make formal-full`` was stopped with ``progress_three_mem`` at 27 of its 29 cycles on
        this tree. An earlier run of that task took 31 minutes on a shared machine.
