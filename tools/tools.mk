@@ -6,10 +6,12 @@
 SIM        ?= poppy
 SYN        ?= gatesyn
 
-# Simulation for the test runner, which substitutes FILELIST, TOP, SEED and ARGS; registers
-# start random, and any work the simulator keeps goes under the build folder
+# Simulation for the test runner, which substitutes FILELIST, TOP, SEED and ARGS; any work the
+# simulator keeps goes under the build folder. Run each simulation on one thread, because the
+# runner already runs one simulation a core, and eight threads each spent 40% more processor
+# time for the same output on a loaded machine.
 SIM_CACHE    = $(BUILD_DIR)/sim
-SIM_TEMPLATE = $(SIM) sim --cache $(SIM_CACHE) -f FILELIST --top TOP --seed SEED -initreg random:SEED ARGS
+SIM_TEMPLATE = $(SIM) sim --cache $(SIM_CACHE) --threads 1 -f FILELIST --top TOP --seed SEED -initreg random:SEED ARGS
 
 # Elaboration checks: no latch, no combinational loop, no undriven or multiply driven net;
 # $(4) lists top parameters as name=value
