@@ -52,30 +52,82 @@ so run your tools from there.
 
 ``rtl/macros.f`` holds the models of the SRAM and register-file macros that the RAM wrappers
 instantiate. Leave the defines ``TSD_LAYOUT_MSHRS`` and ``TSD_LAYOUT_L2_MSHRS`` undefined,
-because they build the reduced sizes used only for layout runs.
+because they build the reduced sizes used only for layout runs. Software finds the build in
+``HWCFG`` (register map).
+
+The two parameters change what you see at the ports in these places only, each described in
+its own section:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - option
+     - effect at the ports
+   * - ``Build = BUILD_L2``
+     - the thread readies and ``apb_pready_o`` stay low for the L2 tag sweep after reset. The
+       AXI ID names an L2 MSHR instead of a memory-port slot. Error sources 9 to 12 (the L2
+       banks) have logs and can be injection targets, and maintenance ``SCOPE`` L2 is accepted
+       and ``SCOPE`` ALL includes the L2. ``HWCFG.L2`` reads one
+   * - ``NumCores``
+     - the number of request and response channels. Error sources, injection targets and
+       maintenance targets from ``NumCores`` to 7 do not exist and answer ``PSLVERR``.
+       ``HWCFG.CORES`` reads ``NumCores``
+
+Port timing
+-----------
+
+Every port is timed against the rising edge of ``clk_i``. The block is built and laid out for
+a period of 2.5 ns with 30 percent of the period left to your logic on each side. ``rst_ni``
+may fall at any time, and the budget applies to its rise and to its paths to the outputs that
+it gates:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - ports
+     - rule
+   * - every input but ``clk_i``, ``rst_ni`` included
+     - arrives at most 750 ps after the rising edge and holds at least 50 ps after it
+   * - every output
+     - is stable at most 1,750 ps after the rising edge (750 ps before the next one) and does
+       not change earlier than 50 ps after it
+
+Most outputs depend only on the state of the block. Two groups also depend on inputs of the
+same cycle, so a path through the block from those inputs must fit in the 1 ns between the
+two budgets. ``apb_prdata_o`` and ``apb_pslverr_o`` are decoded from the APB inputs of the
+access cycle, because the slave has no wait states (``apb_pslverr_o`` also from
+``apb_pwdata_i`` and ``apb_pstrb_i``, which decide whether a write is refused). Every thread
+ready, every valid, ``axi_bready_o``, ``axi_rready_o`` and ``apb_pready_o`` are gated by the
+level of ``rst_ni`` (see below).
 
 Clock, reset and interrupt
 --------------------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 10 10 60
+   :widths: 18 8 8 16 50
 
    * - port
      - dir
      - width
+     - in reset
      - description
    * - ``clk_i``
      - in
      - 1
+     - running
      - the only clock, 400 MHz
    * - ``rst_ni``
      - in
      - 1
+     - low
      - active-low asynchronous reset of the whole block, released synchronously inside
    * - ``irq_o``
      - out
      - 1
+     - 0
      - high while any interrupt class is both set and enabled, registered (register map)
 
 The reset is asserted asynchronously and released through a two-stage synchronizer. While
@@ -84,7 +136,13 @@ The reset is asserted asynchronously and released through a two-stage synchroniz
 These outputs are gated by the level of ``rst_ni`` itself as well as by the state behind them,
 so they are low in every cycle in which ``rst_ni`` is low, also before a clock edge has
 cleared the flops behind them. Note that this gate is combinational from ``rst_ni`` to the
-outputs. ``irq_o`` is cleared by the reset.
+outputs. ``irq_o`` is low as soon as ``rst_ni`` falls as well, because both stages of the
+synchronizer clear without a clock edge and reset the register block at once.
+
+Before the first reset every output may hold any value. The "in reset" column of each port
+table gives the value of every output while ``rst_ni`` is low. An output given as undefined
+comes from a register that is not reset, and its value has no meaning until the first
+transfer that drives it.
 
 Cycle 0 is the cycle that starts at the second rising clock edge that samples ``rst_ni``
 high. From then on the outputs leave reset as follows:
@@ -131,23 +189,27 @@ One channel per core, index ``c`` in 0 to ``NumCores`` - 1.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 8 20 44
+   :widths: 26 7 17 12 38
 
    * - port
      - dir
      - type
+     - in reset
      - description
    * - ``core_l1_req_valid_i[c]``
      - in
      - 1
+     - ignored
      - a request is offered
    * - ``core_l1_req_i[c]``
      - in
-     - ``core_req_t``
+     - ``core_req_t`` (135 bits)
+     - ignored
      - the request
    * - ``l1_core_req_ready_o[c][t]``
      - out
-     - ``ThreadsPerCore``
+     - ``ThreadsPerCore`` (4)
+     - 0
      - thread ``t`` can take a request in this cycle
 
 A request transfers in a cycle where ``core_l1_req_valid_i[c]`` is high and
@@ -213,20 +275,23 @@ Core response channel
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 8 20 44
+   :widths: 26 7 17 12 38
 
    * - port
      - dir
      - type
+     - in reset
      - description
    * - ``l1_core_rsp_valid_o[c]``
      - out
      - 1
+     - 0
      - a response, one a cycle at most, no backpressure
    * - ``l1_core_rsp_o[c]``
      - out
-     - ``core_rsp_t``
-     - the response
+     - ``core_rsp_t`` (71 bits)
+     - 0
+     - the response, all zero in every cycle in which its valid is low
 
 .. list-table:: ``core_rsp_t``
    :header-rows: 1
@@ -253,7 +318,10 @@ AXI error, has no defined value. An rl operation that answers ``RSP_ERROR`` for 
 store error returns its data as it would with ``RSP_OKAY``.
 
 Every accepted request gets exactly one response, which comes no earlier than the cycle after
-its acceptance and within the bound of the specification's "Response-time bound" section. An
+its acceptance and within the bound of the specification's "Response-time bound" section.
+That section gives the bound as a formula of the number of L1s, the longest latency of your
+AXI slave and ``LRSC_WINDOW``, so you can compute it for your configuration, and gives its
+value for two and eight L1s. An
 unloaded load hit responds three cycles after its acceptance. The responses of one core follow
 these rules, and the specification's "Ordering" section gives the order in which the requests
 perform:
@@ -274,82 +342,130 @@ line.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 8 10 56
+   :widths: 24 7 9 14 46
 
    * - port
      - dir
      - width
+     - in reset
      - value or meaning
    * - ``axi_awid_o``, ``axi_arid_o``
      - out
      - 5
+     - undefined
      - the write or read slot, 32 of each. In the L2 build the ID is ``8 * b + m`` for MSHR
        ``m`` of L2 bank ``b``
    * - ``axi_awaddr_o``, ``axi_araddr_o``
      - out
      - 40
+     - undefined, bits 5 to 0 zero
      - line address, bits 5 to 0 zero
    * - ``axi_awlen_o``, ``axi_arlen_o``
      - out
      - 8
+     - 1
      - 1 (two beats)
    * - ``axi_awsize_o``, ``axi_arsize_o``
      - out
      - 3
+     - 5
      - 5 (32 bytes)
    * - ``axi_awburst_o``, ``axi_arburst_o``
      - out
      - 2
      - INCR
+     - INCR
    * - ``axi_awlock_o``, ``axi_arlock_o``
      - out
      - 1
      - 0
+     - 0
    * - ``axi_awcache_o``, ``axi_arcache_o``
      - out
      - 4
+     - 0011
      - 0011 (normal, bufferable, modifiable)
    * - ``axi_awprot_o``, ``axi_arprot_o``
      - out
      - 3
      - 000
+     - 000
    * - ``axi_awqos_o``, ``axi_arqos_o``
      - out
      - 4
      - 0
-   * - ``axi_awvalid_o``, ``axi_awready_i``, ``axi_arvalid_o``, ``axi_arready_i``
-     - out, in
+     - 0
+   * - ``axi_awvalid_o``, ``axi_arvalid_o``
+     - out
      - 1
-     - address handshakes
+     - 0
+     - address valid
+   * - ``axi_awready_i``, ``axi_arready_i``
+     - in
+     - 1
+     - ignored
+     - address ready
    * - ``axi_wdata_o``
      - out
      - 256
+     - undefined
      - beat 0 holds line bytes 0 to 31
    * - ``axi_wstrb_o``
      - out
      - 32
      - all ones
+     - all ones
    * - ``axi_wuser_o``
      - out
      - 4
+     - undefined
      - bit ``i`` is the poison of 64-bit word ``i`` of the beat
-   * - ``axi_wlast_o``, ``axi_wvalid_o``, ``axi_wready_i``
-     - out, in
+   * - ``axi_wlast_o``
+     - out
      - 1
-     - write data handshake
-   * - ``axi_bid_i``, ``axi_bresp_i``, ``axi_bvalid_i``, ``axi_bready_o``
-     - in, out
-     - 5, 2, 1, 1
+     - undefined
+     - high on beat 1
+   * - ``axi_wvalid_o``
+     - out
+     - 1
+     - 0
+     - write data valid
+   * - ``axi_wready_i``
+     - in
+     - 1
+     - ignored
+     - write data ready
+   * - ``axi_bid_i``, ``axi_bresp_i``, ``axi_bvalid_i``
+     - in
+     - 5, 2, 1
+     - ignored
      - write response. SLVERR or DECERR is logged
-   * - ``axi_rid_i``, ``axi_rdata_i``, ``axi_rresp_i``, ``axi_rlast_i``, ``axi_rvalid_i``,
-       ``axi_rready_o``
-     - in, out
-     - 5, 256, 2, 1, 1, 1
+   * - ``axi_bready_o``
+     - out
+     - 1
+     - 0
+     - write response ready
+   * - ``axi_rid_i``, ``axi_rdata_i``, ``axi_rresp_i``, ``axi_rvalid_i``
+     - in
+     - 5, 256, 2, 1
+     - ignored
      - read data. SLVERR or DECERR on either beat makes the whole line an error
+   * - ``axi_rlast_i``
+     - in
+     - 1
+     - ignored
+     - not used. The master counts two beats for every read burst, so your slave must
+       return exactly two
    * - ``axi_ruser_i``
      - in
      - 4
+     - ignored
      - bit ``i`` is the poison of 64-bit word ``i`` of the beat
+   * - ``axi_rready_o``
+     - out
+     - 1
+     - 0
+     - read data ready
 
 Every valid output is held until its ready, and the payload of its channel does not change
 while it waits. Write data comes in the order of the write addresses. Your slave must accept
@@ -368,41 +484,50 @@ APB4 register slave
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 8 10 52
+   :widths: 28 7 9 12 44
 
    * - port
      - dir
      - width
+     - in reset
      - meaning
    * - ``apb_psel_i``, ``apb_penable_i``, ``apb_pwrite_i``
      - in
      - 1
+     - ignored
      - APB4 control
    * - ``apb_paddr_i``
      - in
      - 12
+     - ignored
      - byte offset in the 4 KiB window
    * - ``apb_pwdata_i``, ``apb_pstrb_i``
      - in
      - 32, 4
+     - ignored
      - write data and byte strobes
    * - ``apb_pprot_i``
      - in
      - 3
      - ignored
+     - ignored
    * - ``apb_prdata_o``
      - out
      - 32
-     - read data, zero for a write or an unmapped offset
+     - 0
+     - read data in the access cycle of a read, zero in every other cycle and for an unmapped
+       offset
    * - ``apb_pready_o``
      - out
      - 1
+     - 0
      - high (no wait states) except in reset and during the L2 tag sweep
    * - ``apb_pslverr_o``
      - out
      - 1
-     - asserted in the cases listed under the register map, and the access then has no
-       effect
+     - 0
+     - asserted in the access cycle in the cases listed under the register map, and the
+       access then has no effect
 
 The slave follows APB4. While ``apb_pready_o`` is high, a transfer completes in its first
 access cycle, with no wait states. ``apb_prdata_o`` and ``apb_pslverr_o`` are valid in that
@@ -651,6 +776,34 @@ of the line for an AXI error. ``ORIGIN`` says which path found the error:
      - ``MEM``
      - a memory response: an AXI read or write response, or a fill that failed
 
+Reading the error logs
+~~~~~~~~~~~~~~~~~~~~~~
+
+You can poll the logs or let ``irq_o`` tell you of an error. To take interrupts, set the
+classes you want in ``ERR_IRQ_EN``. When ``irq_o`` rises, handle the errors as follows:
+
+#. Read ``ERR_STATUS`` for the classes that are set. ``ERR_FIRST_INFO`` and
+   ``ERR_FIRST_ADDR_LO`` and ``ERR_FIRST_ADDR_HI`` name the first error of any source since
+   the summary capture was last rearmed.
+#. Read the log of every source that the build has (``HWCFG`` gives the cores and the L2, and
+   ``tsd_log_present`` in the register header decides it for you). A log whose ``VALID`` is
+   zero has captured nothing. For a log whose ``VALID`` is one, read ``LOG_ADDR_LO``,
+   ``LOG_ADDR_HI`` and ``LOG_COUNT``. The capture does not change while ``VALID`` is one, so
+   these reads belong to the error in ``LOG_INFO``. ``OVERFLOW`` tells you that more errors
+   came than the capture holds, and ``LOG_COUNT`` how many.
+#. Write ``LOG_INFO`` with bit 31 set to rearm each log that you have read. If you keep the
+   counts in software, clear ``LOG_COUNT`` by a write with all four strobes set. An error
+   that arrives between your read of a count and its clear is lost from the count.
+#. Write ``ERR_FIRST_INFO`` with bit 31 set to rearm the summary capture.
+#. Write the classes that you have handled to ``ERR_STATUS``. ``irq_o`` falls one cycle after
+   the bits clear, unless another enabled class is set or a new error has set a class again.
+
+An uncorrectable error also reaches the thread that reads the word as ``RSP_POISON``, and an
+AXI error on a fill reaches every waiting thread as ``RSP_ERROR``. Only the log shows
+corrected errors, errors found by copy-outs, supplies and maintenance reads, and AXI errors
+on victim writes. A dropped store reaches its thread only as the sticky store error of its
+next fence or rl operation, so the log is the only place that gives its address.
+
 Error injection
 ~~~~~~~~~~~~~~~
 
@@ -776,6 +929,31 @@ write-one-to-clear of its bit in the same cycle, and a write that clears ``ERR_C
 ``ERR_FIRST_INFO`` works as a log capture without ``OVERFLOW``. When several sources report in
 one cycle, it takes the lowest source number. A write to ``LRSC_WINDOW`` takes effect for
 windows opened from the next cycle.
+
+Running a maintenance operation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One operation runs at a time. To run one:
+
+#. Read ``MAINT_STATUS`` and wait until ``BUSY`` is zero. If ``DONE`` is one, write one to it
+   to clear it.
+#. For ``SCOPE`` LINE, write the line address to ``MAINT_ADDR_LO`` and ``MAINT_ADDR_HI``.
+#. For ``CLEAN`` or ``FLUSH`` of whole caches, quiesce the other cores first (see "Cleaning
+   whole caches" below).
+#. Write ``MAINT_CTRL`` with ``OP``, ``SCOPE``, ``TARGET`` and ``START`` in one write with all
+   four strobes set. ``PSLVERR`` tells you that the operation was refused and did not start.
+#. Wait for ``DONE``, by polling ``MAINT_STATUS`` or by enabling class 7 in ``ERR_IRQ_EN``
+   and waiting for ``irq_o``. Then write one to ``DONE``.
+
+The engine has no time-out. ``BUSY`` stays high until every cache that takes part has
+finished its share, and a share that waits for core traffic finishes within the limits of the
+specification's "Maintenance" section. ``MAINT_STATUS`` reports no errors. Errors that the
+operation finds are logged like any other (origin ``COPY`` for its reads, and the AXI port
+for its writes), so read the error logs after ``DONE`` if you need to know of them.
+
+``INVALIDATE`` discards dirty data without writing it. Use ``FLUSH`` where the data must
+reach memory. Core traffic may go on during any operation, with the outcomes of the
+specification's "Maintenance" section.
 
 Cleaning whole caches
 ~~~~~~~~~~~~~~~~~~~~~
