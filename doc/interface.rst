@@ -264,7 +264,11 @@ request may be used again for the same thread from the cycle after its response.
      - 64
      - store, SC or AMO operand, in the byte lanes of the enabled bytes
 
-A 4-byte AMO, LR or SC uses byte enables 0x0F or 0xF0 and its operand in those lanes. A
+Byte lanes are little-endian: the byte at offset ``i`` of the aligned word is ``be[i]`` and
+``data`` bits ``8i+7`` to ``8i``, in the request and in the response. On the AXI data bus
+64-bit word ``i`` of beat ``b`` (bits ``64i+63`` to ``64i``) holds line bytes ``32b + 8i`` to
+``32b + 8i + 7`` in the same order. A 4-byte AMO, LR or SC uses byte enables 0x0F or 0xF0 and
+its operand in those lanes. A
 request is malformed if its byte enables are not a naturally aligned group of 1, 2, 4 or 8
 bytes (loads and stores), or not 4 or 8 bytes (AMO, LR, SC), or if ``op`` or ``amo_fn`` is
 not a listed value. CBOs and fences ignore ``be`` and ``data``. A malformed request gets one
