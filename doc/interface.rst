@@ -50,6 +50,9 @@ so run your tools from there.
      - ``rtl/macros.f``, ``rtl/tsd_l2.f``
      - ``rtl/checkers.f``, ``rtl/checkers_l2.f``
 
+The project's lint and tests build ``tsd_top`` with 2 and 8 cores. The other core counts are
+listed among the checks not yet run in "Known issues".
+
 ``rtl/macros.f`` holds the models of the SRAM and register-file macros that the RAM wrappers
 instantiate. Leave the defines ``TSD_LAYOUT_MSHRS`` and ``TSD_LAYOUT_L2_MSHRS`` undefined,
 because they build the reduced sizes used only for layout runs. Software finds the build in
@@ -70,15 +73,15 @@ its own section:
        banks) have logs and can be injection targets, and maintenance ``SCOPE`` L2 is accepted
        and ``SCOPE`` ALL includes the L2. ``HWCFG.L2`` reads one
    * - ``NumCores``
-     - the number of request and response channels. Error sources, injection targets and
-       maintenance targets from ``NumCores`` to 7 do not exist and answer ``PSLVERR``.
-       ``HWCFG.CORES`` reads ``NumCores``
+     - the number of request and response channels, ``HWCFG.CORES``, and which L1 error logs,
+       injection targets and maintenance targets answer without ``PSLVERR``
 
 Port timing
 -----------
 
-Every port is timed against the rising edge of ``clk_i``. The block is built and laid out for
-a period of 2.5 ns with 30 percent of the period left to your logic on each side. ``rst_ni``
+Every port is timed against the rising edge of ``clk_i``. The design is synthesized, and its
+blocks are laid out, for a period of 2.5 ns with 30 percent of the period left to your logic
+on each side. ``rst_ni``
 may fall at any time, and the budget applies to its rise and to its paths to the outputs that
 it gates:
 

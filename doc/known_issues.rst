@@ -667,3 +667,12 @@ Checks not yet run
        it. No top-level test resets the L2 build while BackInvalidates wait in ``tsd_l2``'s
        queue, because the tests that reset make no BackInvalidates. ``fabric_mem_collide``
        resets the fabric alone with two memory-side requests queued.
+   * - Core counts 3 to 7
+     - ``make lint``, ``make elab`` and every top-level test build ``tsd_top`` with 2 or 8 cores
+       only (``make elab`` with the default of 8). For the
+       other legal values, slang passed both builds at 3 to 7 cores and Verilator ``-Wall``
+       passed both builds at 3, 5 and 7 cores (tree b263d3b, by hand with the options of
+       ``make lint``). One random mix of 300 operations per thread (seed 1) passed at 5 cores
+       in each build in the simulator, through a wrapper of the top-level bench that is not
+       part of the project. No other test has run at 3 to 7 cores, and no such build has been
+       elaborated by ``make elab`` or synthesized.
