@@ -267,7 +267,7 @@ request may be used again for the same thread from the cycle after its response.
      - 64
      - store, SC or AMO operand, in the byte lanes of the enabled bytes
 
-Byte lanes are little-endian: the byte at offset ``i`` of the aligned word is ``be[i]`` and
+Byte lanes are little-endian. The byte at offset ``i`` of the aligned word is ``be[i]`` and
 ``data`` bits ``8i+7`` to ``8i``, in the request and in the response. On the AXI data bus
 64-bit word ``i`` of beat ``b`` (bits ``64i+63`` to ``64i``) holds line bytes ``32b + 8i`` to
 ``32b + 8i + 7`` in the same order. A 4-byte AMO, LR or SC uses byte enables 0x0F or 0xF0 and

@@ -1549,13 +1549,14 @@ Latency and throughput
 
 In the L2 build with a cold L2, ``make test-one TEST=top_perf_stream_l2_c8`` (seed 1, tree
 b263d3b) measures the response channel 86.0 percent busy. With every victim held in an L1 the
-target is missed: ``make test-one TEST=top_perf_stream_binv_l2_c8`` measures 81.0 percent.
+target is missed, and ``make test-one TEST=top_perf_stream_binv_l2_c8`` measures 81.0 percent.
 Every miss then needs a BackInvalidate, so every line costs two address broadcasts, and the
 address bus, which broadcasts one transaction a cycle, is full. The 4,000-cycle window of
-that test holds 4,000 broadcasts: 1,619 grants of the memory side (BackInvalidates), 1,620
-reads committed and 762 reads killed, 758 of them for want of an L2 MSHR (4 of these because
-the free MSHRs were kept for reservations). At 85 percent, 0.425 lines a cycle leave room for
-only 0.15 killed broadcasts a cycle. The memory side itself is no longer the limit: it can be
+that test holds 4,000 broadcasts, among them 1,619 grants of the memory side
+(BackInvalidates), 1,620 reads committed and 762 reads killed. Of the killed reads, 758 wanted
+an L2 MSHR, 4 of them because the free MSHRs were kept for reservations. At 85 percent,
+0.425 lines a cycle leave room for only 0.15 killed broadcasts a cycle. The memory side itself
+is no longer the limit: it can be
 granted twice in three cycles (0.67 a cycle), and its requests waited 1.1 cycles on average in
 that window. The next step is presence that follows clean evictions (see the known issues).
 With eight cores the L1s accept 0.926 to 0.941 requests per cycle in the L2 build (``make
