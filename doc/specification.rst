@@ -913,8 +913,8 @@ synchronizer. The banks write sets 0 to 255 in cycles 0 to 255, and the thread r
 L2 hit latency
 ~~~~~~~~~~~~~~
 
-An unloaded L2 hit responds at the core 16 cycles after the request is accepted, against the
-requirement of 20:
+The walk below counts 16 cycles from the acceptance of a request that hits in the L2, on an
+unloaded system, to its response at the core, against the requirement of 20:
 
 .. list-table::
    :header-rows: 1
@@ -1535,8 +1535,8 @@ Latency and throughput
      - 3 cycles
      - accepted and S0 in cycle t, S1 t+1, S2 t+2, response in S3 at t+3
    * - L2 hit to core (L2 build, unloaded)
-     - 16 cycles
-     - the walk in the shared L2 section (20 allowed)
+     - 16 cycles by the walk, 15 measured
+     - the walk in the shared L2 section (20 allowed), measured by ``top_hit_latency_l2_c2``
    * - L1 accesses accepted
      - 0.9 per cycle or more
      - one S0 slot per load or drain; fills, copy-outs, supplies and line-buffer responses
