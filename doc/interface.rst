@@ -796,8 +796,9 @@ classes you want in ``ERR_IRQ_EN``. When ``irq_o`` rises, handle the errors as f
    ``tsd_log_present`` in the register header decides it for you). A log whose ``VALID`` is
    zero has captured nothing. For a log whose ``VALID`` is one, read ``LOG_ADDR_LO``,
    ``LOG_ADDR_HI`` and ``LOG_COUNT``. The capture does not change while ``VALID`` is one, so
-   these reads belong to the error in ``LOG_INFO``. ``OVERFLOW`` tells you that more errors
-   came than the capture holds, and ``LOG_COUNT`` how many.
+   these reads belong to the error in ``LOG_INFO``. ``OVERFLOW`` tells you that errors came
+   after the captured one or were dropped by the source. ``LOG_COUNT`` holds every error
+   counted since its last clear, the captured one included.
 #. Write ``LOG_INFO`` with bit 31 set to rearm each log that you have read. If you keep the
    counts in software, clear ``LOG_COUNT`` by a write with all four strobes set. An error
    that arrives between your read of a count and its clear is lost from the count.
