@@ -286,6 +286,10 @@ module tsd_thread_bfm
     longint unsigned addr;
     addr = StreamBase + ((longint'(Gid) << 20) + Gid * stream_skew + stream_offset + stream_next) *
         LineBytes;
+    if (stream_shared && (ThreadIndex % 2 == 1)) begin
+      addr = StreamBase + ((longint'(MaxThreads + ThreadIndex) << 20) + stream_offset +
+                           stream_next) * LineBytes;
+    end
     req  = make_req(OP_LOAD, addr, 8'hff, '0);
     stream_next++;
     return req;

@@ -196,6 +196,10 @@ package tsd_dv_pkg;
   int unsigned miss_target = 8;
   int unsigned stream_skew = 0;
   int unsigned stream_offset = 0;
+
+  // Stream the same lines from the odd threads of every core, each with the same thread of the
+  // other cores, so that the L1s snarf each other while the even threads use up the slots
+  bit stream_shared = 1'b0;
   int unsigned l2_sweep_cycles = 256;
   int unsigned misses_in_flight[MaxCores];
   bit drive_unready = 1'b0;

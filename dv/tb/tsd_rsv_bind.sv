@@ -8,11 +8,16 @@ bind tsd_mem_port tsd_rsv_mon #(
     .want_i     (rd_want_t),
     .hold_kill_i(rd_want_t && (rd_free_q != '0)),
     .set_i      (rd_rsv_set_t),
+    .set_tag_i  (bus_mem_snoop_i.src_tag),
+    .set_line_i (bus_mem_snoop_i.line),
     .set_agent_i(bus_mem_snoop_i.src),
     .done_i     (u_rd_rsv.done != '0),
     .done_agent_i(bus_mem_commit_i.src),
-    .expire_i   (4'($countones(rd_rsv_expire))),
-    .gone_i     (rd_rsv_gone)
+    .snoop_i    (snoop_rd_t),
+    .blocked_i  (rd_want_t && !rd_rsv_match_t && !rd_rsv_set_t),
+    .expire_i   (rd_rsv_expire),
+    .gone_i     (rd_rsv_gone),
+    .ended_i    (u_rd_rsv.ended)
 );
 
 bind tsd_mem_port tsd_rsv_mon #(
@@ -23,11 +28,16 @@ bind tsd_mem_port tsd_rsv_mon #(
     .want_i     (wr_want_t),
     .hold_kill_i(wr_want_t && (wr_free_q != '0)),
     .set_i      (wr_rsv_set_t),
+    .set_tag_i  (bus_mem_snoop_i.src_tag),
+    .set_line_i (bus_mem_snoop_i.line),
     .set_agent_i(bus_mem_snoop_i.src),
     .done_i     (u_wr_rsv.done != '0),
     .done_agent_i(bus_mem_commit_i.src),
-    .expire_i   (4'($countones(wr_rsv_expire))),
-    .gone_i     (wr_rsv_gone)
+    .snoop_i    (snoop_wr_t),
+    .blocked_i  (wr_want_t && !wr_rsv_match_t && !wr_rsv_set_t),
+    .expire_i   (wr_rsv_expire),
+    .gone_i     (wr_rsv_gone),
+    .ended_i    (u_wr_rsv.ended)
 );
 
 bind tsd_bus_fabric tsd_id_mon #(

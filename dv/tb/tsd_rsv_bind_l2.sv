@@ -8,11 +8,16 @@ bind tsd_l2_lookup tsd_rsv_mon #(
     .want_i     (mshr_want_two),
     .hold_kill_i(mshr_want_two && mshr_avail_two),
     .set_i      (rsv_set_two),
+    .set_tag_i  (info_two.src_tag),
+    .set_line_i (info_two.line),
     .set_agent_i(info_two.src),
     .done_i     (u_rsv.done != '0),
     .done_agent_i(stage_four_q.info.src),
-    .expire_i   (4'($countones(rsv_expire))),
-    .gone_i     (rsv_gone)
+    .snoop_i    (acts_two),
+    .blocked_i  (mshr_want_two && !rsv_match_two && !rsv_set_two),
+    .expire_i   (rsv_expire),
+    .gone_i     (rsv_gone),
+    .ended_i    (u_rsv.ended)
 );
 
 bind tsd_bus_fabric tsd_id_mon #(

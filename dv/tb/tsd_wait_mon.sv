@@ -16,6 +16,17 @@ package tsd_wait_pkg;
   int unsigned rsv_gone   [RsvSources];
   longint      rsv_longest[RsvSources];
 
+  // Reservations ended because their request left its entry without a commit, kills of another
+  // request of the same L1 while a reservation was held, and the longest time from such a kill
+  // to the end of a reservation that was not taken
+  int unsigned rsv_ended  [RsvSources];
+  int unsigned rsv_blocked[RsvSources];
+  longint      rsv_blocked_longest[RsvSources];
+
+  // Reservations held now, each with its requester, line and the cycle it was made
+  bit          rsv_held     [RsvSources][tsd_pkg::MaxCores];
+  string       rsv_held_text[RsvSources][tsd_pkg::MaxCores];
+
   // Cycles with a request waiting at the arbiter and no free ID, the longest such stretch, and
   // the most of them inside one request's wait
   longint      id_stall_cycles;
@@ -32,6 +43,10 @@ package tsd_wait_pkg;
       rsv_expired[source] = 0;
       rsv_gone[source]    = 0;
       rsv_longest[source] = 0;
+      rsv_ended[source]   = 0;
+      rsv_blocked[source] = 0;
+      rsv_blocked_longest[source] = 0;
+      for (int agent = 0; agent < tsd_pkg::MaxCores; agent++) rsv_held[source][agent] = 1'b0;
     end
     id_stall_cycles  = 0;
     id_stall_longest = 0;
@@ -61,14 +76,31 @@ module tsd_rsv_mon
     input logic hold_kill_i,
     input logic set_i,
     input logic [AgentW-1:0] set_agent_i,
+    input logic [SrcTagW-1:0] set_tag_i,
+    input logic [LineAddrW-1:0] set_line_i,
     input logic done_i,
     input logic [AgentW-1:0] done_agent_i,
-    input logic [3:0] expire_i,
-    input logic [MaxCores-1:0] gone_i
+    input logic snoop_i,
+    input logic blocked_i,
+    input logic [MaxCores-1:0] expire_i,
+    input logic [MaxCores-1:0] gone_i,
+    input logic [MaxCores-1:0] ended_i
 );
 
   longint made_cycle[1 << AgentW];
   bit     made[1 << AgentW];
+  longint blocked_cycle[1 << AgentW];
+  bit     blocked[1 << AgentW];
+  logic [SrcTagW-1:0] blocked_tag[1 << AgentW];
+  logic [LineAddrW-1:0] blocked_line[1 << AgentW];
+
+  // A reservation left by a request that ended without a commit ends at the latest at the
+  // second retry of another killed request of its L1, each within a kill round
+  function automatic longint ended_bound();
+    return longint'(tsd_bus_fabric_bound_pkg::rsv_left_wait(num_cores, axi_max_latency,
+                                                            build_l2)) +
+           longint'(tsd_bus_fabric_bound_pkg::CommitCycles);
+  endfunction
 
   // Check each reservation's wait against the bound with the slowest AXI answer so far, with the
   // kill rounds of its request after it found a slot
@@ -92,10 +124,24 @@ module tsd_rsv_mon
     if (rst_ni) begin
       if (want_i) want_kills[Source]++;
       if (hold_kill_i) hold_kills[Source]++;
-      rsv_expired[Source] += int'(expire_i);
+      rsv_expired[Source] += $countones(expire_i);
       rsv_gone[Source] += $countones(gone_i);
+      rsv_ended[Source] += $countones(ended_i);
+
+      // Time the end of a reservation that held off another request of its L1
       for (int agent = 0; agent < MaxCores; agent++) begin
-        if (gone_i[agent]) made[agent] = 1'b0;
+        if (blocked[agent] && (gone_i[agent] || expire_i[agent])) begin
+          longint waited;
+          waited = cycle - blocked_cycle[agent];
+          if (waited > rsv_blocked_longest[Source]) rsv_blocked_longest[Source] = waited;
+          if (ended_i[agent] && (waited > ended_bound())) begin
+            fail($sformatf({"%s: reservation of agent %0d ended %0d cycles after it held off ",
+                            "another request of its L1, bound %0d"}, source_name(Source), agent,
+                           waited, ended_bound()));
+          end
+          blocked[agent] = 1'b0;
+        end
+        if (gone_i[agent] || expire_i[agent]) made[agent] = 1'b0;
       end
 
       // Take only a reservation still held, because the commit of a request that took one can
@@ -104,6 +150,7 @@ module tsd_rsv_mon
         longint waited;
         waited = cycle - made_cycle[done_agent_i];
         made[done_agent_i] = 1'b0;
+        blocked[done_agent_i] = 1'b0;
         rsv_taken[Source]++;
         if (waited > rsv_longest[Source]) rsv_longest[Source] = waited;
         if (waited > wait_bound()) begin
@@ -115,9 +162,38 @@ module tsd_rsv_mon
         rsv_made[Source]++;
         made_cycle[set_agent_i] = cycle;
         made[set_agent_i] = 1'b1;
+        blocked[set_agent_i] = 1'b0;
+      end
+
+      // Note the first kill of another request while the agent's reservation is held, and
+      // forget it once that request is served without the reservation
+      if (blocked_i && made[set_agent_i]) begin
+        rsv_blocked[Source]++;
+        if (!blocked[set_agent_i]) begin
+          blocked[set_agent_i] = 1'b1;
+          blocked_cycle[set_agent_i] = cycle;
+          blocked_tag[set_agent_i] = set_tag_i;
+          blocked_line[set_agent_i] = set_line_i;
+        end
+      end
+      if (snoop_i && blocked[set_agent_i] && (blocked_tag[set_agent_i] == set_tag_i) &&
+          (!want_i || (blocked_line[set_agent_i] != set_line_i))) begin
+        blocked[set_agent_i] = 1'b0;
       end
     end else begin
-      for (int agent = 0; agent < (1 << AgentW); agent++) made[agent] = 1'b0;
+      for (int agent = 0; agent < (1 << AgentW); agent++) begin
+        made[agent] = 1'b0;
+        blocked[agent] = 1'b0;
+      end
+    end
+
+    // Publish the reservations held
+    for (int agent = 0; agent < MaxCores; agent++) begin
+      rsv_held[Source][agent] = made[agent];
+    end
+    if (rst_ni && set_i) begin
+      rsv_held_text[Source][set_agent_i] = $sformatf("agent %0d tag %0d line 0x%0h made in cycle %0d",
+                                                     set_agent_i, set_tag_i, set_line_i, cycle);
     end
   end
 

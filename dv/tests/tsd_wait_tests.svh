@@ -4,12 +4,25 @@
       if (tsd_wait_pkg::want_kills[source] == 0 && tsd_wait_pkg::rsv_made[source] == 0) continue;
       $display("%s", $sformatf({"waits: %s: %0d kills for want of one (%0d to hold it for a ",
                                 "reservation), %0d reservations, %0d taken, %0d ended with ",
-                                "their request served otherwise, %0d dropped, longest %0d ",
+                                "their request served otherwise (%0d of them left by a request ",
+                                "that ended without a commit), %0d dropped, longest %0d ",
                                 "cycles"}, tsd_wait_pkg::source_name(source),
                                 tsd_wait_pkg::want_kills[source], tsd_wait_pkg::hold_kills[source],
                                 tsd_wait_pkg::rsv_made[source], tsd_wait_pkg::rsv_taken[source],
-                                tsd_wait_pkg::rsv_gone[source], tsd_wait_pkg::rsv_expired[source],
+                                tsd_wait_pkg::rsv_gone[source], tsd_wait_pkg::rsv_ended[source],
+                                tsd_wait_pkg::rsv_expired[source],
                                 tsd_wait_pkg::rsv_longest[source]));
+      $display("%s", $sformatf({"waits: %s: %0d kills of another request of an L1 that held a ",
+                                "reservation, longest %0d cycles from such a kill to the end ",
+                                "of a reservation not taken"}, tsd_wait_pkg::source_name(source),
+                                tsd_wait_pkg::rsv_blocked[source],
+                                tsd_wait_pkg::rsv_blocked_longest[source]));
+      for (int agent = 0; agent < MaxCores; agent++) begin
+        if (tsd_wait_pkg::rsv_held[source][agent]) begin
+          $display("waits: %s: reservation of %s still held", tsd_wait_pkg::source_name(source),
+                   tsd_wait_pkg::rsv_held_text[source][agent]);
+        end
+      end
     end
     $display("%s", $sformatf({"waits: at most %0d of %0d IDs in use, %0d cycles without a ",
                               "free ID while a request waited, longest stretch %0d, most ",
@@ -34,7 +47,9 @@
   endtask
 
   // Every core streams read misses against a slow memory, so the memory port's read slots or
-  // the L2 MSHRs run out and killed requests take reservations
+  // the L2 MSHRs run out and killed requests take reservations. With +mem_wait_shared the odd
+  // thread of every core streams the same lines as that thread of the other cores, so that
+  // reserved reads snarf and end without a commit of their own.
   task automatic test_mem_wait();
     int unsigned window;
     int unsigned first;
@@ -42,9 +57,12 @@
     int unsigned want;
     int unsigned holds;
     int unsigned taken;
+    int unsigned ended;
+    int unsigned blocked;
     axi_fixed = 1'b1;
     axi_fixed_latency = 300;
     window = 6000;
+    stream_shared = $test$plusargs("mem_wait_shared");
     if (build_l2) stream_skew = 1024 / Threads;
     tsd_wait_pkg::clear_counts();
     for (int gid = 0; gid < Threads; gid++) begin
@@ -59,17 +77,28 @@
     // Require kills, holds and taken reservations where this build reserves
     first = build_l2 ? tsd_wait_pkg::RsvL2Base : tsd_wait_pkg::RsvMemRead;
     last  = build_l2 ? tsd_wait_pkg::RsvSources - 1 : tsd_wait_pkg::RsvMemRead;
-    want  = 0;
-    holds = 0;
-    taken = 0;
+    want    = 0;
+    holds   = 0;
+    taken   = 0;
+    ended   = 0;
+    blocked = 0;
     for (int source = first; source <= last; source++) begin
       want += tsd_wait_pkg::want_kills[source];
       holds += tsd_wait_pkg::hold_kills[source];
       taken += tsd_wait_pkg::rsv_taken[source];
+      ended += tsd_wait_pkg::rsv_ended[source];
+      blocked += tsd_wait_pkg::rsv_blocked[source];
     end
     expect_true(want > 0, "no request was killed for want of a slot");
     expect_true(holds > 0, "no request was killed to hold a slot for a reservation");
     expect_true(taken > 0, "no reservation was taken by its requester");
+    if (stream_shared) begin
+      $display("[%0d] mem_wait: %0d reservations ended after their request ended without a %s",
+               cycle, ended, $sformatf("commit, %0d kills held off by a reservation of the own L1",
+                                       blocked));
+      expect_true(ended > 0, "no reservation ended after its request ended without a commit");
+      expect_true(blocked > 0, "no request was killed while its L1 held a reservation");
+    end
   endtask
 
   // Every core cleans its own dirty lines while the memory answers writes slowly, so the memory

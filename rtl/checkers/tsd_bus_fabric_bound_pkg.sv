@@ -74,6 +74,11 @@ package tsd_bus_fabric_bound_pkg;
     return (a > b) ? a : b;
   endfunction
 
+  function automatic longint unsigned max_of_long(input longint unsigned a,
+                                                 input longint unsigned b);
+    return (a > b) ? a : b;
+  endfunction
+
   // Memory-side grants that can pass one L1 request, by build
   function automatic int unsigned mem_grants(input bit l2_build);
     return l2_build ? L2MshrsAll : 0;
@@ -152,10 +157,19 @@ package tsd_bus_fabric_bound_pkg;
     return longint'(num_cores) * kill_round(num_cores, axi_latency, l2_build);
   endfunction
 
+  // A reservation left by a request that ended without a commit ends at the second retry of
+  // another killed request of its L1, because the bus port grants no other entry twice while a
+  // request waits for its retry
+  function automatic longint unsigned rsv_left_wait(input int unsigned num_cores,
+                                                    input longint unsigned axi_latency,
+                                                    input bit l2_build);
+    return 2 * kill_round(num_cores, axi_latency, l2_build);
+  endfunction
+
   // Memory-side term K: the reservations of the request's own L1 served ahead of it, one
-  // reservation wait and the kill rounds of its request each, and its own reservation wait. Its
-  // own kill rounds are counted in the rounds of the bound. Reservations of other L1s hold
-  // slots of their own.
+  // reservation wait and the kill rounds of its request each, or the wait for one left by a
+  // request that ended without a commit, and its own reservation wait. Its own kill rounds are
+  // counted in the rounds of the bound. Reservations of other L1s hold slots of their own.
   function automatic longint unsigned mem_kill_wait(input int unsigned num_cores,
                                                     input longint unsigned axi_latency,
                                                     input bit l2_build);
@@ -164,8 +178,9 @@ package tsd_bus_fabric_bound_pkg;
     grant = grant_wait_build(num_cores, l2_build);
     each  = l2_build ? l2_rsv_wait(axi_latency, grant, CommitCycles + grant) :
                        mem_rsv_wait(axi_latency, CommitCycles + grant);
-    return longint'(MshrsPerCore) * each +
-           longint'(MshrsPerCore - 1) * rsv_kill_rounds(num_cores, axi_latency, l2_build);
+    return each + longint'(MshrsPerCore - 1) *
+           max_of_long(each + rsv_kill_rounds(num_cores, axi_latency, l2_build),
+                       rsv_left_wait(num_cores, axi_latency, l2_build));
   endfunction
 
   // Response-time bound B, for the slowest AXI answer axi_latency and the LR/SC window length

@@ -575,23 +575,25 @@ module tsd_l2_lookup
       .HoldCycles(RsvHoldCycles),
       .IdleCycles(RsvIdleCycles)
   ) u_rsv (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .client_rsv_valid_i   (acts_two),
-      .client_rsv_src_i     (info_two.src),
-      .client_rsv_src_tag_i (info_two.src_tag),
-      .client_rsv_line_i    (info_two.line),
-      .client_rsv_cmd_i     (info_two.cmd),
-      .client_rsv_want_i    (mshr_want_two),
-      .client_rsv_done_i    (rsv_done_four),
-      .client_rsv_done_src_i(stage_four_q.info.src),
-      .client_rsv_commit_i  (bus_lookup_commit_i),
-      .rsv_client_match_o   (rsv_match_two),
-      .rsv_client_hold_o    (rsv_own_two),
-      .rsv_client_holds_o   (rsv_holds),
-      .rsv_client_set_o     (rsv_set_two),
-      .rsv_client_expire_o  (rsv_expire),
-      .rsv_client_gone_o    (rsv_gone)
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .client_rsv_valid_i       (acts_two),
+      .client_rsv_src_i         (info_two.src),
+      .client_rsv_src_tag_i     (info_two.src_tag),
+      .client_rsv_line_i        (info_two.line),
+      .client_rsv_cmd_i         (info_two.cmd),
+      .client_rsv_want_i        (mshr_want_two),
+      .client_rsv_seen_i        (info_two.valid),
+      .client_rsv_seen_src_i    (info_two.src),
+      .client_rsv_seen_src_tag_i(info_two.src_tag),
+      .client_rsv_done_i        (rsv_done_four),
+      .client_rsv_commit_i      (bus_lookup_commit_i),
+      .rsv_client_match_o       (rsv_match_two),
+      .rsv_client_hold_o        (rsv_own_two),
+      .rsv_client_holds_o       (rsv_holds),
+      .rsv_client_set_o         (rsv_set_two),
+      .rsv_client_expire_o      (rsv_expire),
+      .rsv_client_gone_o        (rsv_gone)
   );
 
   // Leave the reservation events to the monitors

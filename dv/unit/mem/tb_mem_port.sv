@@ -122,6 +122,7 @@ module tb_mem_port;
   int unsigned          owner_pct;
   int unsigned          kill_pct;
   bit                   retry_kills;
+  int unsigned          drop_pct;
   int unsigned          error_line_pct;
   int unsigned          beat_ready_pct;
 
@@ -131,6 +132,8 @@ module tb_mem_port;
   int unsigned          dut_kills;
   int unsigned          hold_kills;
   int unsigned          rsv_made_count;
+  int unsigned          rsv_left_count;
+  int unsigned          dropped;
   int unsigned          rsv_taken;
   longint               rsv_wait_max;
   int unsigned          read_rsv;
@@ -265,6 +268,13 @@ module tb_mem_port;
     return $urandom_range(99) < percent;
   endfunction
 
+  function automatic bit agent_waits(int agent);
+    foreach (retry_queue[i]) begin
+      if (retry_queue[i] / 8 == agent) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit moves_to_memory(bus_cmd_e cmd, bit owner);
     if (cmd == CMD_WRITE_BACK) return 1'b1;
     if ((cmd == CMD_CLEAN_SHARED) || (cmd == CMD_CLEAN_INVALID)) return owner;
@@ -315,6 +325,7 @@ module tb_mem_port;
     if (rst_n && bus_snoop.valid) begin
       held_seen[bus_snoop.tid] <= u_dut.rd_rsv_own_t ? 0 : int'(u_dut.rd_rsv_holds);
       if (u_dut.rd_rsv_set_t) rsv_made_count++;
+      if (u_dut.u_rd_rsv.ended != '0) rsv_left_count++;
       if (u_dut.rd_want_t && (u_dut.rd_free_q != '0)) hold_kills++;
     end
   end
@@ -376,7 +387,12 @@ module tb_mem_port;
             fail($sformatf("kill of read tid %0d with %0d reads reserved", tid,
                            rsv_at_bcast[slot_answer]));
           end
-          if (retry_kills && is_read(txn[tid].cmd) && !txn[tid].other_kill) begin
+          // Drop a share of the killed reads as an MSHR that snarfs would
+          if (retry_kills && is_read(txn[tid].cmd) && !txn[tid].other_kill &&
+              chance(drop_pct)) begin
+            txn[tid].other_kill = 1'b1;
+            dropped++;
+          end else if (retry_kills && is_read(txn[tid].cmd) && !txn[tid].other_kill) begin
             if (first_kill[tid] < 0) first_kill[tid] = cycle - 4;
             txn[tid].other_kill = 1'b1;
             retry_queue.push_back(tid);
@@ -559,10 +575,12 @@ module tb_mem_port;
           pool  = int'(txn[tid].pool_index);
           retry = 1'b1;
         end
+        // Start no new request of an agent with a retry waiting, as the L1 bus port grants no
+        // other entry twice while a killed request waits
         for (int tries = 0; traffic_on && (tid < 0) && (tries < 4); tries++) begin
           int pick;
           pick = int'($urandom_range(TxnIds - 1));
-          if (!tid_busy[pick]) tid = pick;
+          if (!tid_busy[pick] && !(retry_kills && agent_waits(pick / 8))) tid = pick;
         end
         for (int tries = 0; !retry && (tries < 4); tries++) begin
           int pick;
@@ -716,6 +734,7 @@ module tb_mem_port;
     traffic_on     = 1'b0;
     issue_pct      = 60;
     retry_kills    = 1'b0;
+    drop_pct       = 0;
     owner_pct      = 15;
     kill_pct       = 10;
     beat_ready_pct = 70;
@@ -761,6 +780,26 @@ module tb_mem_port;
       fail("a reserved read waited past the bound");
     end
     finish_phase("reservation_seen", errors_before);
+
+    // The same with a share of the killed reads never retried, so that their reservations are
+    // left behind and end at the later broadcasts of their agents
+    errors_before  = errors;
+    retry_kills    = 1'b1;
+    drop_pct       = 20;
+    rsv_left_count = 0;
+    dropped        = 0;
+    rsv_taken      = 0;
+    rsv_wait_max   = 0;
+    run_traffic("slot_reservation_left", 1500, 150, 250);
+    retry_kills = 1'b0;
+    drop_pct    = 0;
+    $display("[%0d] slot_reservation_left: %0d reads dropped after a kill, %0d reservations %s",
+             cycle, dropped, rsv_left_count, $sformatf(
+             "ended at a later broadcast of their agent, %0d taken, longest wait %0d cycles",
+             rsv_taken, rsv_wait_max));
+    if (rsv_left_count == 0) fail("no reservation of a dropped read ended");
+    if (rsv_taken == 0) fail("no reserved read took its slot");
+    finish_phase("reservation_left", errors_before);
 
     // Fast memory with no backpressure
     issue_pct      = 80;
