@@ -160,6 +160,13 @@
       end
     end
     wait_idle("stores with evictions against a slow memory");
+
+    // Drain the store buffers before the report, because a store is answered before its miss
+    // reaches the bus and a drain still waiting would show its reservation as held
+    for (int gid = 0; gid < Threads; gid++) begin
+      push_script(gid / ThreadsPerCore, gid % ThreadsPerCore, make_fence(4'b0011, 4'b0011));
+    end
+    wait_idle("fences after the stores");
     report_waits();
 
     // Require more IDs in use than the memory side has read slots, so that WriteBacks and kills
