@@ -288,6 +288,19 @@ Findings during design
      - ``K`` adds ``N`` kill rounds for each of the other 7 reservations, and the reservation
        monitor checks ``R`` plus ``N`` rounds.
      - ``top_reset_sweep_c8`` (seed 2, fails on the old bound with the DF-5 fix)
+   * - DF-7
+     - A reserved ReadShared that held a store target answered no shared and did not snarf,
+       but lost its reservation when another L1's ReadShared of its line committed with
+       shared, a restart that ``K`` does not count. A reserved request that did snarf and
+       left its MSHR free kept the L1's reservation until the idle limit, and no other killed
+       request of that L1 could reserve meanwhile.
+     - bound violated
+     - Another agent's ReadShared no longer ends a reservation. The memory side ends it when
+       its L1 broadcasts the reserved tag on other business or another entry for the second
+       time since the reserved request's last broadcast, watching every broadcast of the L1,
+       and the broadcast that ends it takes it over when it is killed for want of a slot.
+     - ``top_mem_wait_shared_c8``, ``top_mem_wait_shared_l2_c8``, ``mem_port_s1``
+       (``slot_reservation_left``)
 
 Memory-side request queue
 -------------------------

@@ -224,55 +224,38 @@ Weaknesses not yet mended
        top level with eight L1s, and the ID-wait check stays unexercised there.
    * - Memory-side kills within one L1
      - The memory-side term ``K`` counts the reservations of the other MSHRs of a request's own
-       L1 once each, which holds only if the L1 presents its killed requests oldest first. The
-       bus port presents them in the order of their grants, and it is not shown that this
-       gives the count. A reservation whose requester is not broadcast for 511 cycles
-       (memory port) or 2,047 cycles (L2 bank) is dropped, and the request then starts again from its next kill. Neither case
-       was seen: every reservation of ``top_mem_wait_c8``, ``top_mem_wait_l2_c8`` and
-       ``top_mem_wait_write_c8`` was taken.
+       L1 once each. The bus port's order does not give that count (specification,
+       "Response-time bound"): a waiting request goes behind every asking entry at each of its
+       own grants, and a freed reservation goes to the L1's first request killed for want of a
+       slot after it frees, so an MSHR can take the L1's reservation again with a new miss
+       while the request waits. No test counts the reservations that pass one waiting request.
+       A reservation whose requester is not broadcast for 511 cycles (memory port) or 2,047
+       cycles (L2 bank) is dropped, and the request then starts again from its next kill. Every
+       reservation of ``top_mem_wait_c8``, ``top_mem_wait_l2_c8`` and ``top_mem_wait_write_c8``
+       was taken.
    * - Memory-side reservations in the L2 build
      - The L2 build's reservation wait ``R`` assumes that the held requests of the other L1s
        take at most 7 of the 8 MSHRs of a bank that free in one turnover. A bank's MSHR
        turnover is longer than its hold delay of 224 cycles, so another L1 can hold again
        within it, and the assumption is not proved. In the bus-only build the same count holds
        for AXI latencies below 320 cycles. ``top_mem_wait_c8`` runs at 333 cycles, past that
-       limit, and its longest reservation took 375 cycles against ``R = 711``.
-   * - Reservations of requests that end without a commit
-     - A memory-port or L2 reservation is made for one request (its L1, requester tag and
-       line). When that request ends without a commit of its own, for example because its MSHR
-       completed from another L1's fill of the line, the reservation now ends as soon as the
-       same requester tag asks for another line. Before that change such a reservation was
-       held until the same tag happened to ask for the line again, which made
-       ``top_reset_sweep_c8`` (seed 3) and, with the install claims, ``top_maint_traffic_c8``
-       (seed 2) take a read-slot reservation 600 and 806 cycles after it was made, against
-       bounds of 562 and 559. Both lines now run with ``+expect_rsv_gone`` and require such a
-       drop (12 and 33 in their runs). An MSHR that completes this way and stays free still
-       holds its reservation until the idle limit (511 cycles in the memory port, 2,047 in an
-       L2 bank), and in that time another killed request of the same L1 gets no reservation.
-       No test has shown that case.
-   * - Reservation ended by another agent's commit
-     - A reservation ends when another agent's ReadShared of its line commits unkilled with
-       shared while the reserved request was last broadcast as a ReadShared, because such a
-       request snarfs (specification, "Memory side"). A ReadShared that holds a store target
-       answers no shared and does not snarf, so it loses its reservation in that case and is
-       reserved again only at its next kill, if its L1 holds no other reservation by then. The
-       bound does not count such a restart. The memory side cannot see which agent answered
-       shared. ``top_reset_sweep_c8_s3`` ended 15 read reservations this way, and no request of
-       them was broadcast again on its line within 100 cycles. In ``top_id_wait_l2_c8`` (run
-       once, not in the list) one MSHR reservation of L2 bank 1 was neither taken nor ended
-       when every request had answered, so a bank reservation can still outlive its request
-       in a case that these rules do not see, until its 2,047-cycle limit. The case was not
-       traced.
+       limit, and its longest reservation took 384 cycles against ``R = 711``.
    * - Kill rounds on a hot line
-     - In ``top_reset_sweep_c8`` (seed 2) the held read reservation of L1 1 (line 0x10205) found
-       a slot at each of about 30 broadcasts from cycle 3,751 to 4,341, and each was killed at
-       its commit because another L1's MSHR held the line. L1 3 took the line twice in that
-       time. The bound counts ``N`` kill rounds for a request, with each other requester
-       winning at most once by aging. Why L1 1, killed first in cycle 3,716, lost the line to
-       L1 3 twice was not traced. The reservation check now adds ``N`` kill rounds to ``R``
-       and passes, but that a request loses no more than ``N`` rounds is not shown.
+     - The bound counts ``N`` kill rounds for a request, with each other requester winning the
+       line at most once by aging. Aging orders only the requesters that ask in the same
+       arbitration cycle. The line goes to the first request broadcast after its holder
+       installs, and a killed request is presented again only behind the other entries of its
+       own L1 (the term ``A``), so another L1 can win the line again in that gap with a new
+       request. In ``top_reset_sweep_c8`` (seed 2) on the tree where it was first seen, L1 1's
+       read of line 0x10205, killed first in cycle 3,679, lost the line to reads of L1 7, 3, 6,
+       4, 3, 2, 7 and 5 before its commit in cycle 4,341. L1 3 won with a new request of the same
+       MSHR in cycles 3,845 and 4,144, each broadcast before L1 1's retry, which came 40 cycles
+       after its previous broadcast. A later tree, with the same seed, showed L1 6's ReadUnique
+       of that line losing 7 rounds from cycle 3,887 to 4,268, twice each to L1 3 and L1 7.
+       Neither run lost more than ``N = 8`` rounds, but nothing in the design limits the count
+       to ``N``.
    * - Write-slot reservations
-     - ``top_mem_wait_write_c8`` runs out of write slots with cleans of dirty lines (73 write
+     - ``top_mem_wait_write_c8`` runs out of write slots with cleans of dirty lines (80 write
        reservations made and taken on seed 1). A WriteBack is killed for want of a write slot
        only while cleans hold write slots too, because eight L1s have 32 victim entries for the
        32 write slots, and no test mixes the two. The end of a write reservation at another
@@ -286,7 +269,9 @@ Weaknesses not yet mended
        compare, and the memory port counts its free slots in the broadcast cycle. The
        reservation ends for a request served without a slot add a line compare per L1 on the
        commit and a tag and line compare on the broadcast, both ahead of the reservation flops
-       only.
+       only. The end of a reservation left by a request that ended without a commit adds a
+       16-bit mask of entries per L1, read and written on every broadcast, also ahead of the
+       reservation flops only.
    * - Memory-side grants in the L2 build
      - The grant wait of the L2 build counts one BackInvalidate grant for each of the 32 L2
        MSHRs (``M = 32``), by a reading of the MSHR turnover, not by a proof or a check.

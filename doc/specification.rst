@@ -573,28 +573,30 @@ for its requester: a transaction without a held reservation of its own takes a s
 more slots are free than are held, and the requester takes any free slot when it comes back.
 The reservation ends when the requester's transaction commits unkilled, or when the requester
 has not been broadcast for 511 cycles, which is longer than the retry bound ``5 + G`` of
-eight L1s. It also ends when its requester tag is broadcast for another line. That happens
-when the reserved request ended without a commit of its own, for example when its MSHR
-completed from another L1's fill of the line and took a new miss, and the reservation would
-otherwise keep a slot for a request that no longer exists. A transaction killed by another
-agent keeps its reservation. The hold starts late so that most killed requests find a slot on
-their own,
-because a slot kept idle for each kill from 32 cycles on took ``top_perf_stream_c8`` to 81.9
-percent busy, below its target.
+eight L1s. A transaction killed by another agent keeps its reservation. The hold starts late so
+that most killed requests find a slot on their own, because a slot kept idle for each kill from
+32 cycles on took ``top_perf_stream_c8`` to 81.9 percent busy, below its target.
 
-The reservation also ends as soon as the bus shows that its request was served without a
-slot:
+A reserved request can also end without a commit of its own, for example when its MSHR snarfs
+another L1's ReadShared. The memory side cannot see which agent answered shared, so it ends
+the reservation when the broadcasts of the requester's L1 show that the request is gone:
 
 * the L1 broadcasts a request with the same requester tag on another line, or one on the same
   line with another tag, because an L1 has one request per line and a tag names one entry;
-* another agent's ReadShared of the line commits unkilled with shared, and the reserved request
-  was last broadcast as a ReadShared, because such a request snarfs that read;
+* the L1 broadcasts the reserved requester tag with a command of another kind (a write for a
+  read reservation, or the reverse), or one of its other entries for the second time since the
+  reserved request was last broadcast. The L1 bus port grants every other entry at most once
+  while a killed request waits for its retry (see "L1 bus requests"), so the reserved request
+  no longer asks;
 * another agent's command other than a ReadShared commits unkilled on the line, and the
   reserved request is a WriteBack, because the victim then gives its line up.
 
-Without these ends a snarfed read kept its L1's reservation for up to 511 cycles, so no other
-request of that L1 could reserve, and a later miss of the same entry to the same line took
-over the old reservation.
+Every broadcast of the L1 counts for the second case, whatever its command. When the broadcast
+that ends a reservation is itself killed for want of a slot, its request takes the L1's
+reservation in the same cycle. A reservation left by a request that ended without a commit
+therefore ends at the latest at the second retry of another killed request of its L1. A
+ReadShared that holds a store target answers no shared and does not snarf, and it keeps its
+reservation when another agent's ReadShared of its line commits with shared.
 
 L2 build. The four banks of the shared L2 are the memory side, and the AXI port sits behind
 them. The next section describes them.
@@ -821,8 +823,9 @@ held reservation is counted as one more reserved MSHR for every other transactio
 maintenance walk, and its own requester needs only a free MSHR. The reservation ends at the
 requester's unkilled commit, with an MSHR or on a hit, or after 2,047 cycles without its
 requester, which is longer than the retry bound ``5 + G`` of eight L1s in the L2 build. It
-also ends in the three cases of the memory port's reservation that show the request served
-without it (see "Memory side").
+also ends in the cases of the memory port's reservation that show the request gone (see
+"Memory side"), and every bank watches every broadcast of the L1 for them, also those to the
+lines of other banks.
 
 MSHRs and eviction
 ~~~~~~~~~~~~~~~~~~
@@ -1350,7 +1353,8 @@ request that needs the bus:
    * - kills before the commit
      - N rounds
      - aging: once killed, only requesters aged before it win first, each at most once, and
-       each holds the line for at most one round
+       each holds the line for at most one round. Aging orders only requesters that ask in the
+       same cycle, so this count is not shown (see the known issues)
    * - kills for want of a memory-port slot or an L2 MSHR
      - K
      - see below
@@ -1412,8 +1416,23 @@ within ``G + 2 L + 60``: the BackInvalidate of a victim held in an L1, the AXI r
 dirty victim's write in turn, and the fill. A bank has only 8 MSHRs and its turnover is longer
 than the hold delay, so the same count does not close there, and the L2 build's ``R`` assumes
 that the other L1s take at most 7 of the MSHRs that free in one turnover. ``K`` counts 8
-reservations, the MSHRs of one L1, and assumes that the L1 presents its killed requests
-oldest first. The known issues list both assumptions.
+reservations, the MSHRs of one L1, and assumes that no other MSHR of the L1 takes the L1's
+reservation twice while a request waits for it. The known issues list both assumptions.
+
+The L1 bus port does not give that count. Every grant moves the granted entry behind every
+other entry, so at each of its own grants a waiting request goes behind every entry that asks
+then, and each of those is granted once before its retry. A freed reservation goes to the
+first request of the L1 that is killed for want of a slot after it frees, which can be any of
+those entries. An MSHR that took a reservation and completed can ask again with a new miss, go
+ahead of the waiting request at that request's next grant, and take a later reservation
+first. The port's order bounds the grants of the own L1 in each retry (the term ``A``), but
+not the number of reservations that pass a waiting request. A count of 8 would need the memory
+side to hand the reservation on to the L1's killed requests in the order of their first kill.
+
+A reservation left by a request that ended without a commit (see "Memory side") ends at the
+latest at the second retry of another killed request of the L1, within two kill rounds. That
+is less than the reservation wait and ``N`` kill rounds that ``K`` counts for each of the other
+7 reservations, so ``K`` counts it in their place (``rsv_left_wait``).
 
 A reserved request that has found its slot can still be killed at its commit by other agents,
 like any request, and it keeps its reservation through those kills. Its L1 cannot reserve
@@ -1422,7 +1441,10 @@ rounds of its own request, each as long as a round of the walk. The waiting requ
 kill rounds are already among the ``N + 1`` rounds of ``B``. The testbench checks every
 reservation from its kill to its take against ``R`` plus these ``N`` rounds and the 5 cycles
 to the commit. A reservation that ends because its request was served without a slot (see
-"Memory side") is counted but has no wait to check.
+"Memory side") is counted but has no wait to check. When such a reservation ends because its
+request ended without a commit, and another request of the L1 was killed for want of a slot
+while it was held, the time from that kill to the end is checked against two kill rounds and
+the 5 cycles to the commit.
 
 Transaction IDs. The 64 IDs cover the 64 MSHRs of eight L1s, but WriteBacks and
 BackInvalidates take IDs as well. When no ID is free while an MSHR request waits, at least one
@@ -1474,7 +1496,8 @@ factor ``1 + I`` of the install waits multiplies the whole.
 The function ``response_bound`` of ``tsd_bus_fabric_bound_pkg`` computes ``B`` from ``N``,
 ``L``, ``W`` and the build, with each term above as a named function (``grant_wait_build``,
 ``id_wait``, ``l1_order_wait``, ``mem_rsv_wait``, ``l2_rsv_wait``, ``kill_round``,
-``rsv_kill_rounds``, ``mem_kill_wait``, ``WbCompleteCycles``, and ``InstallWaits`` for ``I``,
+``rsv_kill_rounds``, ``rsv_left_wait``, ``mem_kill_wait``,
+``WbCompleteCycles``, and ``InstallWaits`` for ``I``,
 from ``LineWaiters``). A load hit responds in
 exactly 3 cycles when its thread queue is empty, and a store that needs no older response is
 acknowledged within the 14-cycle response bound.
@@ -1485,8 +1508,10 @@ against the bound of that run's ``L`` (71,398 before the own-L1 term ``A`` was a
 ``top_perf_stream_binv_l2_c8`` 1,260 cycles against 71,448. The
 memory-side wait tests run the read tests against a 300-cycle memory, and the write test
 against reads of 1,200 cycles and write responses 300 cycles after the data, so that the
-memory port's write slots run out while every L1 cleans its own dirty lines. ``B`` is computed
-with the kill rounds in ``K``:
+memory port's write slots run out while every L1 cleans its own dirty lines. In the shared
+variants the odd threads of all cores stream the same lines, so that reserved reads snarf, and
+the reservations they leave end at later broadcasts of their L1 (the count in parentheses).
+``B`` is computed with the kill rounds in ``K``:
 
 .. list-table:: Memory-side waits (``make test-one``, seed 1)
    :header-rows: 1
@@ -1501,25 +1526,39 @@ with the kill rounds in ``K``:
      - ``B``
    * - ``top_mem_wait_c8``
      - 333
-     - 256
-     - 375
+     - 273
+     - 384
      - 711
-     - 2,487
-     - 451,976
+     - 3,154
+     - 1,581,916
+   * - ``top_mem_wait_shared_c8``
+     - 324
+     - 286 (79 ended)
+     - 324
+     - 702
+     - 2,201
+     - 1,577,317
    * - ``top_mem_wait_l2_c8``
      - 333
-     - 660
+     - 664
      - 498
      - 3,440
-     - 1,641
-     - 2,043,160
+     - 1,670
+     - 7,151,060
+   * - ``top_mem_wait_shared_l2_c8``
+     - 324
+     - 400 (305 ended)
+     - 315
+     - 3,422
+     - 1,320
+     - 7,145,957
    * - ``top_mem_wait_write_c8``
-     - 1,270
-     - 73 (write slots)
-     - 248
-     - 1,648
-     - 2,596
-     - 588,778
+     - 1,268
+     - 80 (write slots)
+     - 246
+     - 1,646
+     - 2,435
+     - 2,059,701
 
 Latency and throughput
 ----------------------

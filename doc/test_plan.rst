@@ -695,7 +695,8 @@ Targets
        ``tsd_bus_fabric_bound_pkg::response_bound`` from the number of L1s, the slowest AXI
        answer of the run, the window length and the build
    * - memory-side kills and their reservations
-     - ``top_mem_wait_c8``, ``top_mem_wait_l2_c8``, ``top_mem_wait_write_c8``, ``mem_port_s1``,
+     - ``top_mem_wait_c8``, ``top_mem_wait_l2_c8``, ``top_mem_wait_write_c8``,
+       ``top_mem_wait_shared_c8``, ``top_mem_wait_shared_l2_c8``, ``mem_port_s1``,
        ``mem_port_s7``
      - Every thread streams read misses against a 300-cycle memory, so the read slots or the
        L2 MSHRs run out. The test prints the kills for want of a slot, the kills that keep a
@@ -706,7 +707,15 @@ Targets
        to 8 private lines in every thread and then cleans all 256 at once while write
        responses take 300 cycles, and requires the same of the write slots. The memory port's
        unit test retries every killed read in its ``slot_reservation`` phase and requires the
-       same, with ``R`` for its own retry gap.
+       same, with ``R`` for its own retry gap. The shared variants stream the same lines from
+       the same thread of every core, so that reserved reads snarf and end without a commit.
+       They print the reservations ended for that at a later broadcast of their L1 and the
+       kills of another request of an L1 while it held a reservation, and require at least one
+       of each. The monitor fails such an end that comes more than two kill rounds and the
+       commit after the first kill it held off. The unit test's ``slot_reservation_left``
+       phase drops a fifth of the killed reads instead of retrying them, starts no new request
+       of an agent while one of its reads waits for its retry, and requires a reservation
+       ended this way.
    * - waits for a transaction ID
      - ``fabric`` (``exhaust`` phase), ``top_id_wait_c8``, every top-level test
      - The fabric test holds every beat until all 64 IDs are busy and requires a request to
@@ -715,7 +724,9 @@ Targets
        prints both figures and the most IDs in use in ``top_mem_wait_c8``,
        ``top_mem_wait_l2_c8`` and ``top_id_wait_c8``. ``top_id_wait_c8`` stores 48 lines of one
        set in every thread against a 300-cycle memory and requires more IDs in use at once
-       than the 32 read slots
+       than the 32 read slots. It fences every thread before its report, because a store is
+       answered from the store buffer before its miss reaches the bus, and the report lists
+       every reservation still held
    * - L1 waits of the bound
      - ``top_bound_install_c8``, ``top_bound_retry_c8``, ``top_bound_mshr_c8`` and their
        ``_l2_c8`` forms
