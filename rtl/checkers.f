@@ -18,6 +18,7 @@ rtl/checkers/tsd_mshr_waiters_chk.sv
 rtl/checkers/tsd_tag_pipe_chk.sv
 rtl/checkers/tsd_pipe_binds.sv
 rtl/checkers/tsd_l1_maint_chk.sv
+rtl/checkers/tsd_l1_walk_hold_chk.sv
 rtl/checkers/tsd_l1_maint_bind.sv
 rtl/checkers/tsd_atomics_chk.sv
 rtl/checkers/tsd_atomics_bind.sv

@@ -28,3 +28,23 @@ bind tsd_l1 tsd_l1_maint_chk #(
     .cp_tp_bypass_i(cp_tp_bypass),
     .sb_tp_drain_i(sb_tp_drain)
 );
+
+bind tsd_l1 tsd_l1_walk_hold_chk u_walk_hold_chk (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .cfg_i(cfg_l1_i),
+    .s1_pass_i(u_tag_pipe.u_lookup.s1_pass_i),
+    .s1_tag_row_plain_i(u_tag_pipe.u_lookup.s1_tag_row_plain),
+    .s1_states_i(u_tag_pipe.u_lookup.s1_states),
+    .s2_pass_i(u_tag_pipe.u_lookup.s2_q),
+    .s2_cbo_i(u_tag_pipe.u_lookup.s2_cbo),
+    .s2_look_i(u_tag_pipe.s2_look),
+    .result_valid_i(tp_mt_result_valid),
+    .result_replay_i(tp_mt_result_replay),
+    .stale_i(u_maint.stale_q),
+    .protect_i(au_tp_protect),
+    .window_open_i(u_atomics.u_window.window_open),
+    .cp_tp_cand_i(cp_tp_cand),
+    .cp_tp_bypass_i(cp_tp_bypass),
+    .sb_tp_drain_i(sb_tp_drain)
+);
