@@ -92,8 +92,12 @@ module tsd_l1_walk_hold_chk
   else
     $error(
         "tsd_l1_walk_hold_chk: walk pass of way %0d held by the walk pass of line 0x%0x in S2",
-        s1_pass_i.way,
-        s2_line
+        $sampled(
+            s1_pass_i.way
+        ),
+        $sampled(
+            s2_line
+        )
     );
 
   // On an idle L1 only a forward-progress window holds a way without an MSHR of its line, and it
@@ -104,8 +108,12 @@ module tsd_l1_walk_hold_chk
   else
     $error(
         "tsd_l1_walk_hold_chk: walk pass held on line 0x%0x with no MSHR after %0d idle cycles",
-        s2_line,
-        idle_q
+        $sampled(
+            s2_line
+        ),
+        $sampled(
+            idle_q
+        )
     );
 
 endmodule
