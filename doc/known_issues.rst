@@ -19,9 +19,6 @@ Release blockers
 
 These entries stand in the way of a release. Each is described in its section below.
 
-* Walk replay on a held line (weaknesses): a hang seen once with an earlier bus port, whose
-  cause was not found in two attempts. It is not reproduced with the present port, so a hang
-  under other timing is not ruled out.
 * Install claims (weaknesses): the response-time bound counts install waits in a row only. A
   request refused an MSHR after its claim can wait for further installs that the bound does
   not count, so the third invariant's bound is not shown for every wait.
@@ -291,21 +288,33 @@ Weaknesses not yet mended
      - The grant wait of the L2 build counts one BackInvalidate grant for each of the 32 L2
        MSHRs (``M = 32``), by a reading of the MSHR turnover, not by a proof or a check.
    * - Walk replay on a held line
-     - With an earlier oldest-first bus port, which was not kept, ``top_maint_traffic_l2_c8``
-       (seed 2) hung in a clean of everything: from cycle 56,000 on, the walk of L1 0 replayed
-       on line 0x402008 (state O, no MSHR, no traffic) with ``WAIT_LINE`` because the lookup
-       found the way held, and three walk passes went round every three cycles until the
-       50,000-cycle limit. The oldest-first port now in the design passes that test with seeds
-       2 to 9, and so do two variants of it run on a copy of the tree (a granted entry moved
-       back only at a commit that is not killed, seeds 2 and 3, and a new request not moved,
-       seed 2). In
-       none of these runs did a walk replay on one position 300 times in a row. By a reading of
-       the lookup, a walk pass with no core traffic is held only by a forward-progress window
-       on its way, by a CBO MSHR of its line, or by a CBO pass of its line in S2, and the last
-       needs two walk passes in a row that both hit the line in their own ways, which one valid
-       copy of the line does not allow. The cause was not found. The testbench prints the walk
-       of one L1 with ``+walk_trace=N`` (from ``+walk_trace_from=CYCLE``), and every replay
-       streak with its hold terms with ``+walk_streak``.
+     - No longer a release blocker. With an oldest-first bus port that was never committed,
+       ``top_maint_traffic_l2_c8`` (seed 2) hung in a clean of everything: from cycle 56,000 on,
+       the walk of L1 0 replayed on line 0x402008 (state O, no MSHR, no traffic) with
+       ``WAIT_LINE`` because the lookup found the way held, and three walk passes went round
+       every three cycles until the 50,000-cycle limit. The hang was recorded with commit
+       10bd256, on a branch whose tree did not yet have the rule that a walk pass counts as a
+       CBO in S2 only if it hit its own way (specification, "Maintenance"). That rule came in on
+       another branch (be13d30) for a hang of the same test with seed 3 and the round-robin
+       port, and was merged later. Commit b5589f4 rebuilt the port on a tree with the rule. The
+       hold term was ``s2_cbo`` in ``tsd_tag_pipe_lookup``. The pass two positions above the
+       held one, at an invalid way whose old tag named the same line, sat in S2 whenever the
+       held pass was in S1, and ``s1_cbo_tag`` then held the valid way. It never cleared,
+       because every rewind issued the same three positions again in the same order, and an idle
+       L1 changed nothing else. The port's source was not kept, so that run cannot be repeated.
+       On the tree of 10bd256 with the port of b5589f4 (a copy), seed 2 passes and seed 3
+       passes, but with the walk hold checker bound ``a_walk_held_by_walk`` fired 297 times in
+       seed 3. A trace of L1 3 from cycle 56,181 shows the same loop in the clean of everything.
+       Position 33 (way 1, line 0x40c008, state O) replayed on ``WAIT_LINE`` every three cycles
+       with ``s2_cbo`` set by the pass of position 35 (way 3, invalid, with the old tag of that
+       line), first with its own MSHR and from cycle 56,212 with no MSHR. The loop ended at
+       cycle 56,220, after a cycle in which no walk pass entered S1 had shifted the rewinds. The
+       tree of b5589f4 passes seed 2 with and without the rule, and with the rule taken out
+       ``top_maint_stale_tag_c2`` does not end within its limit. The present RTL has the rule,
+       and the specification ("Maintenance") gives the argument that no walk pass can then hold
+       another and that on an idle L1 only a window or the line's own MSHR can hold a walk pass.
+       ``tsd_l1_walk_hold_chk`` asserts both in every simulation. What was run on the present
+       tree with it is given in the test plan.
    * - MSHR waiter order and the walk bound
      - A freed MSHR goes to the oldest waiter that has not been passed over
        (``tsd_mshr_waiters``). A waiter that does not come back within 64 cycles while an MSHR

@@ -138,6 +138,7 @@ the fill. Replacement is pseudo-LRU per set. A way in a transient state, with an
 by an LR/SC window is never a victim. A CBO leaves its line stable, so its way is found by tag
 among the MSHR file's CBO lines. A CBO in S2 keeps its line's way from the pass behind it
 whether or not it allocates, because its outcome comes too late for that pass's victim choice.
+A walk pass counts as such a CBO only when it hit its own way (see "Maintenance").
 
 A load hits in S2 when its line is readable: stable, waiting for an Upgrade (``LS_UPG_S``,
 ``LS_UPG_O``) or being copied out for a supply (``LS_COPY_O``, ``LS_COPY_I``). It responds in
@@ -1037,6 +1038,21 @@ passes already behind it in S0 and S1 still act on their lines, but the walker i
 results, since their positions are issued again. A ``CLEAN`` or ``FLUSH`` of a dirty line takes
 an MSHR as the CBO would, and the MSHR answers the walker instead of a thread. The share is done when the pass at the last position has left
 S2, no earlier pass replays and every MSHR that the walk took has finished.
+
+A walk pass that replays on a held way is held by an LR/SC window on that way, by an MSHR with a
+CBO of its line, or by a CBO pass of its line in S2 (see "Tag and state pipeline"). A walk pass
+in S2 counts as such a CBO only when it hit its own way in either lookup. A pass that missed
+its own way names the old tag of an invalid way, which can be the line that another way of the
+set now holds. If it counted, a walk that rewinds to that line's position would bring the
+missed pass into S2 each time the held pass enters S1, two positions behind it, and the
+position would replay for ever. Because a set holds at most one valid way of a line, no walk
+pass can hold another. On an L1 with no core traffic a walk pass is therefore held only by a
+window, which closes within ``LRSC_WINDOW`` cycles, or by the MSHR of its line, which ends
+within the response-time bound. The walk hold checker bound to every L1
+(``tsd_l1_walk_hold_chk``) asserts both rules. No walk pass in S2 holds the way of a walk pass
+in S1 (``a_walk_held_by_walk``). No walk pass replays on a held way without an MSHR of its line
+once ``LRSC_WINDOW + 16`` cycles have passed with no core pass offered at S0, no window opened
+and no change of the lines that windows protect (``a_walk_held_idle``).
 
 A walk pass takes a new MSHR under the waiter order of the MSHR file, in which the walker is
 one more waiter. When its pass is refused for want of an MSHR, the walker is recorded behind

@@ -1189,6 +1189,18 @@ of way 1 enters S1. The walk monitor counts those meetings and the test fails wi
 own way, the S2 pass of way 3 held way 1 once the window had closed, and the clean did not end
 within its limit of 4,000 cycles.
 
+The walk hold checker ``tsd_l1_walk_hold_chk``, bound to every L1, asserts in every run that no
+walk pass in S2 holds the way of a walk pass in S1 (``a_walk_held_by_walk``), and that no walk
+pass replays on a held way without an MSHR of its line once ``LRSC_WINDOW + 16`` cycles have
+passed with no core pass offered at S0, no window opened and no protected line changed
+(``a_walk_held_idle``). On a copy of tree b5589f4 with the own-way rule for a walk pass in S2
+taken out, ``top_maint_stale_tag_c2`` fired the first at cycle 513 and the second at cycle
+2,518, before the test's own time-out at 4,504. On the present tree the checker was run in
+``top_maint_c2``, ``top_maint_l2_c2``, both stale-tag tests, and ``top_maint_traffic_c8`` and
+``top_maint_traffic_l2_c8`` with seeds 2, 3 and 4 each, in the simulator. All of them pass, no
+assertion of the checker fired, and ``+walk_streak``, given in the eight-core runs, reported no
+walk that replayed on one position 300 times in a row.
+
 ``tsd_l1_write_chk``, bound to every L1, checks that an L1 orders no second WriteBack, or
 CleanShared or CleanInvalid that carries data, of a line until the memory side has
 acknowledged the first (``a_one_write_per_line``). It was seen to fire in
