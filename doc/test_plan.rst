@@ -1003,6 +1003,19 @@ load in that cycle, and an APB read offered from the release must end no earlier
 line is I after a reset, the perform record must show each thread's first load served from an
 MSHR line buffer.
 
+``top_reset_binv_l2_c8`` resets the L2 build while BackInvalidates wait in the memory-side
+queue of ``tsd_l2``. In each of three rounds all 32 threads load and store 768 new lines in
+eight L2 sets (two in every bank), so that the sets fill with lines the L1s hold and each
+further miss evicts one by a BackInvalidate. The L2 load monitor counts the BackInvalidates
+shown on the ``mem_bus_req_o`` and ``mem_bus_next_o`` ports of ``tsd_l2`` whose grant is not
+yet seen. From a random delay of 200 to 600 cycles on, the test asserts the reset at the first
+falling edge at which both entries hold one, or after 1,500 more cycles at one with a single
+entry. It fails if no BackInvalidate is queued within 20,000 cycles. It then checks as
+``top_reset_mid`` does (an access offered on every thread from the release, an APB read of
+``ID``), and after the rounds crowds the sets again and requires new BackInvalidates to be
+broadcast. The run prints, for each reset, the BackInvalidates queued and those broadcast in
+the 100 cycles before it.
+
 The top-level bench checks the ports in every cycle of every reset from the first clock edge
 on, in the simulator and under Verilator: no thread ready, core response, AXI valid, R or B
 ready, or APB ready may be high. The tests wait for the edges of the reset and never for its

@@ -112,6 +112,11 @@ package tsd_dv_pkg;
   // Set by a throughput test over its measured window, for monitors that count only there
   bit perf_window = 1'b0;
 
+  // BackInvalidates in the L2's memory-side queue not yet granted, in the current cycle, and
+  // the BackInvalidates broadcast so far, from the L2 load monitor
+  int unsigned back_queued_now;
+  longint unsigned back_broadcasts;
+
   // Lines whose dirty data an L1 supplied to another L1 while a walk was watched
   bit watching_moves = 1'b0;
   bit moved_lines[longint unsigned];

@@ -7,6 +7,7 @@ module tsd_l2_load_mon
     input logic        clk_i,
     input logic        rst_ni,
     input bus_req_t    mem_bus_req_i,
+    input bus_req_t    mem_bus_next_i,
     input logic        bus_mem_grant_i,
     input bus_snoop_t  bus_mem_snoop_i,
     input bus_commit_t bus_mem_commit_i,
@@ -32,6 +33,15 @@ module tsd_l2_load_mon
   longint unsigned window_broadcasts;
   bit              lost[MaxCores][longint unsigned];
 
+  // Count the queued BackInvalidates still waiting, so that a test can reset on them. The head
+  // leaves at the end of the cycle in which its grant is seen, so it no longer counts then.
+  always @* begin
+    tsd_dv_pkg::back_queued_now =
+        int'(mem_bus_req_i.valid && (mem_bus_req_i.cmd == CMD_BACK_INVALIDATE) && !bus_mem_grant_i) +
+        int'(mem_bus_req_i.valid && mem_bus_next_i.valid &&
+             (mem_bus_next_i.cmd == CMD_BACK_INVALIDATE));
+  end
+
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       grant_last = 1'b0;
@@ -54,6 +64,10 @@ module tsd_l2_load_mon
       grant_last = bus_mem_grant_i;
       for (int b = 0; b < L2Banks; b++) begin
         if (bank_req_valid_i[b] && !bank_req_taken_i[b]) bank_waits[b]++;
+      end
+
+      if (bus_mem_snoop_i.valid && (bus_mem_snoop_i.cmd == CMD_BACK_INVALIDATE)) begin
+        tsd_dv_pkg::back_broadcasts++;
       end
 
       // Count BackInvalidates and the lines they take from an L1

@@ -4,6 +4,7 @@ bind tsd_l2 tsd_l2_load_mon u_load_mon (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .mem_bus_req_i   (mem_bus_req_o),
+    .mem_bus_next_i  (mem_bus_next_o),
     .bus_mem_grant_i (bus_mem_grant_i),
     .bus_mem_snoop_i (bus_mem_snoop_i),
     .bus_mem_commit_i(bus_mem_commit_i),

@@ -334,3 +334,146 @@
                cycle, round, reset_release_cycle, ready_seen, first_accept[0], stale);
     end
   endtask
+
+  // Line with this tag in one L2 slice (bank in the two low bits, set above them)
+  function automatic longint unsigned l2_slice_line(longint unsigned slice, longint unsigned tag);
+    return (tag << 10) | (slice ^ (l2_index_fold(tag, 8) << 2) ^ l2_index_fold(tag, 2));
+  endfunction
+
+  // Reset while BackInvalidates wait in the L2's memory-side queue
+  task automatic test_reset_binv();
+    localparam int unsigned CrowdSlices = 8;
+    localparam int unsigned PerThread = 24;
+    localparam longint unsigned CrowdTag = 64'h2000;
+    longint unsigned slices[CrowdSlices];
+    logic [ApbDataW-1:0] data;
+    logic slverr;
+    int unsigned resets_with_one;
+    int unsigned resets_with_two;
+    longint unsigned broadcasts_before;
+
+    if (!build_l2) $fatal(1, "test reset_binv needs the L2 build");
+    slices = '{10'h040, 10'h041, 10'h042, 10'h043, 10'h180, 10'h181, 10'h182, 10'h183};
+    resets_with_one = 0;
+    resets_with_two = 0;
+
+    for (int round = 0; round < 3; round++) begin
+      longint started;
+      longint history[$];
+      int unsigned queued;
+      int unsigned delay;
+      int unsigned length;
+
+      // Crowd two sets of every bank with lines the L1s keep, a third of them stored to
+      for (int gid = 0; gid < Threads; gid++) begin
+        for (int index = 0; index < PerThread; index++) begin
+          longint unsigned line;
+          line = l2_slice_line(slices[(gid + index) % CrowdSlices],
+                               CrowdTag + round * 64'h400 + index * Threads + gid);
+          if ($urandom_range(2) == 0) begin
+            push_script(gid / ThreadsPerCore, gid % ThreadsPerCore, make_req(
+                        OP_STORE, line_addr(line, $urandom_range(WordsPerLine - 1)), 8'hff,
+                        {$urandom, $urandom}));
+          end else begin
+            push_script(gid / ThreadsPerCore, gid % ThreadsPerCore, make_req(
+                        OP_LOAD, line_addr(line, $urandom_range(WordsPerLine - 1)), 8'hff, '0));
+          end
+        end
+      end
+
+      // Wait into the traffic, then for a full queue of BackInvalidates not yet granted, or
+      // after 1,500 cycles for one
+      broadcasts_before = back_broadcasts;
+      delay = 200 + $urandom_range(400);
+      started = cycle;
+      history.delete();
+      @(negedge clk_i);
+      forever begin
+        history.push_back(back_broadcasts);
+        if (history.size() > 101) void'(history.pop_front());
+        if (cycle - started >= delay) begin
+          if (back_queued_now > 1) break;
+          if ((back_queued_now > 0) && (cycle - started >= delay + 1500)) break;
+          if (all_idle() || (cycle - started > delay + 20000)) break;
+        end
+        @(negedge clk_i);
+      end
+      queued = back_queued_now;
+      expect_true(queued > 0, $sformatf(
+                  "round %0d: no BackInvalidate waited in the L2's queue within %0d cycles",
+                  round, cycle - started - delay));
+      if (queued > 0) resets_with_one++;
+      if (queued > 1) resets_with_two++;
+
+      // Assert the reset in this cycle and offer a load on every thread from the release
+      $display("%s", $sformatf({"[%0d] reset %0d asserted with %0d BackInvalidates queued, ",
+                                "%0d broadcast in the last %0d cycles, %0d in the round, ",
+                                "%0d requests outstanding"}, cycle, round, queued,
+                               back_broadcasts - history[0], history.size() - 1,
+                               back_broadcasts - broadcasts_before, thread_outstanding.sum()));
+      length = 4 + $urandom_range(10);
+      rst_no = 1'b0;
+      fork
+        begin
+          wait_cycles(length);
+          @(negedge clk_i);
+          rst_no = 1'b1;
+          reset_release_cycle = cycle + 1;
+        end
+        begin
+          wait_cycles(2);
+          for (int gid = 0; gid < Threads; gid++) begin
+            dv_req_t item;
+            item = empty_item();
+            item.core = gid / ThreadsPerCore;
+            item.thread = gid % ThreadsPerCore;
+            item.req = make_req(OP_LOAD, line_addr(l2_slice_line(
+                                slices[gid % CrowdSlices], CrowdTag + round * 64'h400 + gid)),
+                                8'hff, '0);
+            item.req.thread = ThreadW'(gid % ThreadsPerCore);
+            script[gid].push_front(item);
+            first_accept[gid] = -1;
+          end
+          drive_unready = 1'b1;
+        end
+        begin
+          @(posedge rst_no);
+          @(negedge clk_i);
+          u_apb.read_reg('0, data, slverr);
+        end
+      join
+
+      // The cores and the APB wait for the L2 sweep, then go on as before the reset
+      wait_cycles(40 + l2_sweep_cycles);
+      drive_unready = 1'b0;
+      expect_true(!slverr && (data == header("TSD_ID_VALUE")), $sformatf(
+                  "the APB read of ID after reset %0d answered 0x%08x slverr %0d", round, data,
+                  slverr));
+      for (int gid = 0; gid < Threads; gid++) begin
+        expect_true(first_accept[gid] >= reset_release_cycle, $sformatf(
+                    "thread %0d took no request within the wait after reset %0d", gid, round));
+      end
+      $display("[%0d] reset %0d released at cycle %0d, first request taken at cycle %0d", cycle,
+               round, reset_release_cycle, first_accept[0]);
+    end
+
+    // The emptied queue takes new BackInvalidates once the crowded sets fill again
+    wait_idle("traffic after the last reset");
+    broadcasts_before = back_broadcasts;
+    for (int gid = 0; gid < Threads; gid++) begin
+      for (int index = 0; index < PerThread; index++) begin
+        push_script(gid / ThreadsPerCore, gid % ThreadsPerCore, make_req(
+                    OP_LOAD, line_addr(l2_slice_line(slices[(gid + index) % CrowdSlices],
+                                                     CrowdTag + 64'h1000 + index * Threads + gid)),
+                    8'hff, '0));
+      end
+    end
+    wait_idle("crowded sets after the resets");
+    expect_true(back_broadcasts > broadcasts_before, $sformatf(
+                "no BackInvalidate was broadcast after the resets (%0d before them)",
+                broadcasts_before));
+    $display("%s", $sformatf({"reset_binv: %0d of 3 resets with a BackInvalidate queued, %0d ",
+                              "with two, %0d BackInvalidates broadcast after the last reset"},
+                             resets_with_one, resets_with_two,
+                             back_broadcasts - broadcasts_before));
+  endtask

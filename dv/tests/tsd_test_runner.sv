@@ -476,6 +476,7 @@ module tsd_test_runner
       "lr_passed": test_lr_passed();
       "l2_hit_latency": test_l2_hit_latency();
       "perf_stream_binv": test_perf_stream_binv();
+      "reset_binv": test_reset_binv();
       "cbo_dma": test_cbo_dma();
       "reset_sweep": test_reset_sweep();
       "ecc": test_ecc();
