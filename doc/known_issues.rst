@@ -664,6 +664,7 @@ Checks not yet run
      - The fabric with the memory-side queue was synthesized alone (worst slack +455 ps before
        repair by both the layout estimate and the timing of the written netlist). ``make
        formal-full``, ``make gate-sim``, ``make pnr`` and ``make equiv`` have not been run on
-       it. No top-level test resets the L2 build while BackInvalidates wait in ``tsd_l2``'s
-       queue, because the tests that reset make no BackInvalidates. ``fabric_mem_collide``
-       resets the fabric alone with two memory-side requests queued.
+       it. ``top_reset_binv_l2_c8`` resets the L2 build three times with both entries of
+       ``tsd_l2``'s queue holding a BackInvalidate not yet granted, and passed in the simulator
+       on seeds 1, 2 and 3. It has not yet been run under Verilator (``make coverage``).
+       ``fabric_mem_collide`` resets the fabric alone with two memory-side requests queued.
