@@ -652,11 +652,12 @@ Checks not yet run
        term to the S2 allocation decision. They were put back after the last run of
        ``make synth`` and their timing has not been measured.
    * - Seed sweep at eight cores
-     - ``make test-seeds`` has run every two-core random mix on seeds 101 to 110, but the
-       eight-core mixes only on seeds 101 to 105 (and 106 for all but
-       ``top_random_merge_l2_c8``). It was stopped for time, so the eight-core runs on seeds
-       107 to 110 have not been run. On the merged tree only the 220 two-core runs were
-       repeated, and all passed.
+     - ``make test-seeds`` has run every random mix on seeds 101 to 110, the 22 two-core ones
+       and the 13 eight-core ones. On the merged tree the 220 two-core runs passed, and so did
+       the 53 eight-core runs not made before (seeds 107 to 110 of all 13, and seed 106 of
+       ``top_random_merge_l2_c8``, selected with ``SEED_TESTS``), with no failure. The
+       eight-core runs on seeds 101 to 105, and 106 for the other 12 mixes, were made on an
+       earlier tree and have not been repeated on the merged tree.
    * - Deepest fabric grant bound
      - ``make formal-full`` was stopped with ``progress_three_mem`` at 27 of its 29 cycles on
        this tree. An earlier run of that task took 31 minutes on a shared machine.
