@@ -95,5 +95,8 @@ bind tsd_mshr_claims tsd_mshr_claims_chk #(
   .clk_i           (clk_i),
   .rst_ni          (rst_ni),
   .holder_i        (holder_q),
-  .timer_i         (timer_q)
+  .timer_i         (timer_q),
+  .line_i          (line_q),
+  .kept_i          (kept_q),
+  .kept_line_i     (kept_line_q)
 );

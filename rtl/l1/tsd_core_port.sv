@@ -59,6 +59,7 @@ module tsd_core_port
     input logic                      mf_tp_alloc_ready_i,
     input logic                      wt_cp_alloc_open_i = 1'b1,
     input logic     [QueueSlots-1:0] wt_cp_grant_i = '0,
+    input logic     [QueueSlots-1:0] tp_cp_claim_wake_i = '0,
     input logic                      wb_tp_victim_ready_i,
 
     // Atomics unit responses and replays, and LRs passed by younger requests
@@ -239,13 +240,17 @@ module tsd_core_port
             (wb_l1_wake_i.line_valid && (wb_l1_wake_i.line == line_of(q_q[t][i].addr)));
         wb_wake = wb_l1_wake_i.wb_free ||
             (wb_l1_wake_i.line_valid && (wb_l1_wake_i.line == line_of(q_q[t][i].addr)));
-        wake_any[t][i] = line_wake || wb_wake || mf_l1_wake_i.mshr_free || sb_cp_progress_i[t];
+        wake_any[t][i] = line_wake || wb_wake || mf_l1_wake_i.mshr_free || sb_cp_progress_i[t]
+                      || tp_cp_claim_wake_i[t*QueueDepth+i];
         case (q_q[t][i].wait_on)
           WAIT_MSHR_FREE:
-          wake_match[t][i] = mf_tp_alloc_ready_i
-                          && (wt_cp_alloc_open_i || wt_cp_grant_i[t*QueueDepth+i]);
+          wake_match[t][i] = (mf_tp_alloc_ready_i
+                              && (wt_cp_alloc_open_i || wt_cp_grant_i[t*QueueDepth+i]))
+                          || tp_cp_claim_wake_i[t*QueueDepth+i];
           WAIT_VICTIM: wake_match[t][i] = wb_tp_victim_ready_i;
-          WAIT_LINE: wake_match[t][i] = line_wake || mf_l1_wake_i.mshr_free;
+          WAIT_LINE:
+          wake_match[t][i] = line_wake || mf_l1_wake_i.mshr_free
+                          || tp_cp_claim_wake_i[t*QueueDepth+i];
           WAIT_INSTALL: wake_match[t][i] = line_wake;
           WAIT_WB: wake_match[t][i] = wb_wake;
           WAIT_SB: wake_match[t][i] = sb_cp_progress_i[t];

@@ -97,6 +97,8 @@ module tsd_l1
   logic                                               wt_alloc_open;
   logic           [    QueueSlots-1:0]                wt_cp_grant;
   logic           [     SbEntries-1:0]                wt_sb_grant;
+  logic           [    QueueSlots-1:0]                tp_cp_claim_wake;
+  logic           [     SbEntries-1:0]                tp_sb_claim_wake;
   logic                                               wt_mt_grant;
   l1_victim_t                                         tp_wb_victim_s2;
   logic                                               wb_tp_victim_ready;
@@ -129,6 +131,7 @@ module tsd_l1
   tp_pass_t                                           mt_tp_pass;
   logic                                               mt_tp_urgent;
   logic                                               tp_mt_issue;
+  logic                                               tp_wt_held_off_s2;
   logic                                               tp_mt_result_valid;
   logic                                               tp_mt_result_replay;
   logic                                               tp_mt_result_mshr;
@@ -240,6 +243,7 @@ module tsd_l1
       .mf_tp_alloc_ready_i (mf_tp_alloc_ready),
       .wt_cp_alloc_open_i  (wt_alloc_open),
       .wt_cp_grant_i       (wt_cp_grant),
+      .tp_cp_claim_wake_i  (tp_cp_claim_wake),
       .wb_tp_victim_ready_i(wb_tp_victim_ready),
       .au_cp_rsp_a2_i      (au_cp_rsp_a2),
       .au_cp_replay_i      (au_cp_replay),
@@ -275,6 +279,7 @@ module tsd_l1
       .mf_tp_alloc_ready_i     (mf_tp_alloc_ready),
       .wt_sb_alloc_open_i      (wt_alloc_open),
       .wt_sb_grant_i           (wt_sb_grant),
+      .tp_sb_claim_wake_i      (tp_sb_claim_wake),
       .wb_tp_victim_ready_i    (wb_tp_victim_ready)
   );
 
@@ -289,6 +294,7 @@ module tsd_l1
       .tp_cp_result_s2_o       (tp_cp_result_s2),
       .cp_tp_blocked_i         (cp_tp_blocked),
       .cp_tp_sb_older_i        (cp_tp_sb_older),
+      .tp_cp_claim_wake_o      (tp_cp_claim_wake),
       .tp_cp_rsp_s3_o          (tp_cp_rsp_s3),
       .cp_tp_rsp_urgent_i      (cp_tp_rsp_urgent),
       .sb_tp_drain_i           (sb_tp_drain),
@@ -300,6 +306,7 @@ module tsd_l1
       .tp_sb_perform_idx_s3_o  (tp_sb_perform_idx_s3),
       .sb_tp_entry_i           (sb_tp_entry),
       .sb_tp_older_i           (sb_tp_older),
+      .tp_sb_claim_wake_o      (tp_sb_claim_wake),
       .tp_da_rd_s0_o           (tp_da_rd_s0),
       .tp_da_sel_s1_o          (tp_da_sel_s1),
       .da_tp_out_s2_i          (da_tp_out_s2),
@@ -344,6 +351,7 @@ module tsd_l1
       .mt_tp_pass_i            (mt_tp_pass),
       .mt_tp_urgent_i          (mt_tp_urgent),
       .tp_mt_issue_o           (tp_mt_issue),
+      .tp_wt_held_off_s2_o     (tp_wt_held_off_s2),
       .tp_mt_result_valid_o    (tp_mt_result_valid),
       .tp_mt_result_replay_o   (tp_mt_result_replay),
       .tp_mt_result_mshr_o     (tp_mt_result_mshr),
@@ -374,6 +382,7 @@ module tsd_l1
       .mf_wt_ready_i          (mf_tp_alloc_ready),
       .tp_cp_result_s2_i      (tp_cp_result_s2),
       .tp_sb_result_s2_i      (tp_sb_result_s2),
+      .tp_wt_held_off_s2_i    (tp_wt_held_off_s2),
       .mt_wt_result_valid_i   (mt_wt_result_valid),
       .mt_wt_result_refused_i (mt_wt_result_refused),
       .mt_wt_result_finished_i(mt_wt_result_finished),

@@ -18,12 +18,20 @@ module tsd_mshr_claims
     input logic [    MshrW-1:0] s2_mshr_idx_i,
     input tp_cp_result_t        tp_cp_result_s2_i,
     input tp_sb_result_t        tp_sb_result_s2_i,
+    input logic                 s2_alloc_new_i,
+
+    // Queue slots held behind an older request of their thread
+    input logic [QueueSlots-1:0] cp_cl_blocked_i,
 
     // Install of an MSHR's line
     input l1_install_t mf_cl_install_i,
 
     // Another pass claims the line of the pass in S2
-    output logic cl_tp_block_s2_o
+    output logic cl_tp_block_s2_o,
+
+    // Kept holders whose line has just been given an MSHR, and passes held off a line
+    output logic [QueueSlots-1:0] cl_cp_wake_o,
+    output logic [ SbEntries-1:0] cl_sb_wake_o
 );
 
   localparam int unsigned Slots = QueueSlots + SbEntries;
@@ -48,6 +56,18 @@ module tsd_mshr_claims
   logic [    Slots-1:0]                joining;
   logic [    Slots-1:0]                install_set;
   logic [    Slots-1:0]                install_first;
+  logic [    Slots-1:0]                install_held;
+  logic [    Slots-1:0]                install_kept;
+  logic [    Slots-1:0]                kept_q;
+  logic [    Slots-1:0]                kept_d;
+  logic [    Slots-1:0][LineAddrW-1:0] kept_line_q;
+  logic [    Slots-1:0]                kept_on_line;
+  logic [    Slots-1:0]                holds_line;
+  logic [    Slots-1:0]                holder_any;
+  logic [    Slots-1:0]                blocked_slot;
+  logic [    Slots-1:0]                wake_q;
+  logic                                release_now;
+  logic                                result_refused;
 
   // Name the slots of the pass in S2 and of its result
   always_comb begin
@@ -62,16 +82,21 @@ module tsd_mshr_claims
   always_comb begin
     result_slot    = '0;
     result_install = 1'b0;
+    result_refused = 1'b0;
     result_done    = 1'b0;
     if (tp_cp_result_s2_i.valid) begin
       result_slot[SlotW'({tp_cp_result_s2_i.thread, tp_cp_result_s2_i.idx})] = 1'b1;
       result_install = (tp_cp_result_s2_i.outcome == OUT_REPLAY)
                     && (tp_cp_result_s2_i.wait_on == WAIT_INSTALL);
+      result_refused = (tp_cp_result_s2_i.outcome == OUT_REPLAY)
+                    && (tp_cp_result_s2_i.wait_on == WAIT_MSHR_FREE);
       result_done = tp_cp_result_s2_i.outcome != OUT_REPLAY;
     end else if (tp_sb_result_s2_i.valid) begin
       result_slot[SlotW'(QueueSlots)+SlotW'(tp_sb_result_s2_i.idx)] = 1'b1;
       result_install = (tp_sb_result_s2_i.outcome == OUT_REPLAY)
                     && (tp_sb_result_s2_i.wait_on == WAIT_INSTALL);
+      result_refused = (tp_sb_result_s2_i.outcome == OUT_REPLAY)
+                    && (tp_sb_result_s2_i.wait_on == WAIT_MSHR_FREE);
       result_done = tp_sb_result_s2_i.outcome != OUT_REPLAY;
     end
   end
@@ -105,8 +130,24 @@ module tsd_mshr_claims
     end
   end
 
-  // Pick the oldest waiters of an installing MSHR, as many as an MSHR takes targets. A request
-  // that joins now is the youngest.
+  // Find the slots that already hold the installing line, by a claim of another MSHR or kept
+  always_comb begin
+    for (int unsigned i = 0; i < Slots; i++) begin
+      install_kept[i] = kept_q[i] && (kept_line_q[i] == mf_cl_install_i.line);
+      install_held[i] = install_kept[i];
+      for (int unsigned m = 0; m < Mshrs; m++) begin
+        if ((mf_cl_install_i.idx != MshrW'(m)) && holder_q[m][i]
+            && (line_q[m] == mf_cl_install_i.line)) begin
+          install_held[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Pick the oldest waiters of an installing MSHR, so that the line has no more holders than an
+  // MSHR takes targets. A line with a kept claim gets no new holder until the kept holders are
+  // served, which bounds the MSHRs a kept holder can miss. A request that joins now is the
+  // youngest.
   always_comb begin
     install_set = '0;
     for (int unsigned m = 0; m < Mshrs; m++) begin
@@ -117,10 +158,13 @@ module tsd_mshr_claims
         end
       end
     end
+    install_set = install_set & ~install_held;
     for (int unsigned i = 0; i < Slots; i++) begin
       logic [Slots-1:0] ahead;
+      logic             room;
       ahead = joining[i] ? (install_set & ~joining) : (older_q[i] & install_set & ~joining);
-      install_first[i] = install_set[i] && ($countones(ahead) < MshrTargets);
+      room = $countones(ahead) + $countones(install_held) < MshrTargets;
+      install_first[i] = install_set[i] && (install_kept == '0) && room;
     end
   end
 
@@ -174,14 +218,87 @@ module tsd_mshr_claims
     end
   end
 
-  // Hold off a pass that is no holder from the line of a claim
+  // Keep the claim of a holder that is refused an MSHR or finds the line's MSHR full or serving,
+  // until it merges, allocates or finishes. Otherwise the passes behind it could take the next
+  // MSHR of the line and send it back to the install wait. A slot held behind an older request
+  // of its thread drops its claim at once, because that request may need the line.
   always_comb begin
-    cl_tp_block_s2_o = 1'b0;
+    holder_any = '0;
     for (int unsigned m = 0; m < Mshrs; m++) begin
-      if ((holder_q[m] != '0) && (line_q[m] == s2_line_i) && !(|(holder_q[m] & pass_slot))) begin
-        cl_tp_block_s2_o = 1'b1;
+      holder_any = holder_any | holder_q[m];
+    end
+    blocked_slot = {{SbEntries{1'b0}}, cp_cl_blocked_i};
+  end
+
+  always_comb begin
+    kept_d = kept_q & ~blocked_slot;
+    if ((result_refused || result_install) && (|(result_slot & (holder_any | kept_q)))) begin
+      kept_d = kept_d | result_slot;
+    end else begin
+      kept_d = kept_d & ~result_slot;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_q <= '0;
+    end else begin
+      kept_q <= kept_d;
+    end
+  end
+
+  // Note the line of each pass; a slot keeps its line while its request lives
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_line_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < Slots; i++) begin
+        if (pass_slot[i]) begin
+          kept_line_q[i] <= s2_line_i;
+        end
       end
     end
   end
+
+  // Hold off a pass that holds no claim on the line of a claim
+  always_comb begin
+    for (int unsigned i = 0; i < Slots; i++) begin
+      kept_on_line[i] = kept_q[i] && (kept_line_q[i] == s2_line_i);
+    end
+    holds_line = kept_on_line;
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      if (line_q[m] == s2_line_i) begin
+        holds_line = holds_line | holder_q[m];
+      end
+    end
+    cl_tp_block_s2_o = (holds_line != '0) && !(|(holds_line & pass_slot));
+  end
+
+  // Wake the kept holders of a line that has just been given an MSHR, so that they merge into it
+  // rather than wait for a free one. Wake every slot when a holder gives up its claim, because
+  // the passes held off a line sleep until then, so that they do not take every pipeline slot
+  // from a holder.
+  always_comb begin
+    release_now = 1'b0;
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      if ((holder_q[m] & ~holder_d[m]) != '0) begin
+        release_now = 1'b1;
+      end
+    end
+    if ((kept_q & ~kept_d) != '0) begin
+      release_now = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wake_q <= '0;
+    end else begin
+      wake_q <= (s2_alloc_new_i ? (kept_on_line & ~pass_slot) : '0) | {Slots{release_now}};
+    end
+  end
+
+  assign cl_cp_wake_o = wake_q[QueueSlots-1:0];
+  assign cl_sb_wake_o = wake_q[Slots-1:QueueSlots];
 
 endmodule

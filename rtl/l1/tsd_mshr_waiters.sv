@@ -14,6 +14,7 @@ module tsd_mshr_waiters
     input logic          mf_wt_ready_i,
     input tp_cp_result_t tp_cp_result_s2_i,
     input tp_sb_result_t tp_sb_result_s2_i,
+    input logic          tp_wt_held_off_s2_i,
 
     // Current results of the maintenance walk
     input logic mt_wt_result_valid_i,
@@ -42,6 +43,7 @@ module tsd_mshr_waiters
   logic [Waiters-1:0]              eligible_back;
   logic [Waiters-1:0]              eligible_gone;
   logic [Waiters-1:0]              eligible_stay;
+  logic [Waiters-1:0]              eligible_held;
   logic [Waiters-1:0][Waiters-1:0] older_q;
   logic [Waiters-1:0][Waiters-1:0] older_d;
   logic [Waiters-1:0]              oldest_q;
@@ -50,6 +52,7 @@ module tsd_mshr_waiters
   logic [Waiters-1:0]              oldest_back;
   logic [Waiters-1:0]              oldest_gone;
   logic [Waiters-1:0]              oldest_stay;
+  logic [Waiters-1:0]              oldest_held;
   logic [ LapseW-1:0]              lapse_q;
   logic [ LapseW-1:0]              lapse_d;
   logic                            lapse_end;
@@ -59,6 +62,7 @@ module tsd_mshr_waiters
   logic                            result_join;
   logic                            result_back;
   logic                            result_gone;
+  logic                            result_held;
   logic [Waiters-1:0]              result_slot;
 
   // Name the slot of the pass leaving S2
@@ -67,15 +71,19 @@ module tsd_mshr_waiters
     result_valid   = 1'b0;
     result_refused = 1'b0;
     result_kept    = 1'b0;
+    // A waiter keeps its place through every other replay until it merges, allocates or
+    // finishes, so that a replay on its way back does not send it to the back of the order
     if (tp_cp_result_s2_i.valid) begin
       result_valid = 1'b1;
       result_refused = (tp_cp_result_s2_i.outcome == OUT_REPLAY)
                     && (tp_cp_result_s2_i.wait_on == WAIT_MSHR_FREE);
+      result_kept = (tp_cp_result_s2_i.outcome == OUT_REPLAY) && !result_refused;
       result_slot[SlotW'({tp_cp_result_s2_i.thread, tp_cp_result_s2_i.idx})] = 1'b1;
     end else if (tp_sb_result_s2_i.valid) begin
       result_valid = 1'b1;
       result_refused = (tp_sb_result_s2_i.outcome == OUT_REPLAY)
                     && (tp_sb_result_s2_i.wait_on == WAIT_MSHR_FREE);
+      result_kept = (tp_sb_result_s2_i.outcome == OUT_REPLAY) && !result_refused;
       result_slot[SlotW'(QueueSlots)+SlotW'(tp_sb_result_s2_i.idx)] = 1'b1;
     end else if (mt_wt_result_valid_i) begin
       // The walk keeps its place while its position replays for its line, and leaves once the
@@ -90,6 +98,10 @@ module tsd_mshr_waiters
   assign result_join = result_valid && result_refused && !(|(result_slot & waiting_q));
   assign result_back = result_valid && result_refused && (|(result_slot & waiting_q));
   assign result_gone = result_valid && !result_refused && !result_kept;
+
+  // Pass over a waiter at once when its pass is held off a line that others claim, since it
+  // cannot allocate before they do
+  assign result_held = tp_wt_held_off_s2_i && (tp_cp_result_s2_i.valid || tp_sb_result_s2_i.valid);
 
   // Pass over the oldest waiter when it has not come back while an MSHR stayed free, so that a
   // waiter held behind an older request of its own thread cannot stop every allocation. It
@@ -133,6 +145,9 @@ module tsd_mshr_waiters
     logic [Waiters-1:0] waiting_join;
     logic [Waiters-1:0] waiting_gone;
     passed_left  = (result_valid && !result_kept) ? (passed_base & ~result_slot) : passed_base;
+    if (result_held) begin
+      passed_left = passed_base | (result_slot & waiting_q);
+    end
     waiting_join = waiting_q | result_slot;
     waiting_gone = waiting_q & ~result_slot;
     if (result_join) begin
@@ -159,6 +174,10 @@ module tsd_mshr_waiters
 
   always_comb begin
     eligible_stay = (eligible_base != '0) ? eligible_base : waiting_q;
+    eligible_held = eligible_base & ~result_slot;
+    if (eligible_held == '0) begin
+      eligible_held = waiting_q;
+    end
     eligible_join = eligible_base;
     eligible_back = eligible_base | result_slot;
     eligible_gone = eligible_base & ~result_slot;
@@ -166,6 +185,7 @@ module tsd_mshr_waiters
       eligible_gone = waiting_q & ~result_slot;
     end
     oldest_stay = oldest_of(eligible_stay);
+    oldest_held = oldest_of(eligible_held);
     oldest_back = oldest_of(eligible_back);
     oldest_gone = oldest_of(eligible_gone);
     oldest_join = (eligible_join != '0) ? oldest_of(eligible_join) : result_slot;
@@ -175,6 +195,8 @@ module tsd_mshr_waiters
       oldest_d = oldest_back;
     end else if (result_gone) begin
       oldest_d = oldest_gone;
+    end else if (result_held) begin
+      oldest_d = oldest_held;
     end else begin
       oldest_d = oldest_stay;
     end

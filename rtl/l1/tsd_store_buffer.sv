@@ -44,6 +44,7 @@ module tsd_store_buffer
     input logic                        mf_tp_alloc_ready_i,
     input logic                        wt_sb_alloc_open_i = 1'b1,
     input logic        [SbEntries-1:0] wt_sb_grant_i = '0,
+    input logic        [SbEntries-1:0] tp_sb_claim_wake_i = '0,
     input logic                        wb_tp_victim_ready_i
 );
 
@@ -277,7 +278,7 @@ module tsd_store_buffer
   // Match wakeups against each entry's line
   always_comb begin
     for (int unsigned i = 0; i < SbEntries; i++) begin
-      wake_vec[i] = mf_l1_wake_i.mshr_free || wb_l1_wake_i.wb_free
+      wake_vec[i] = mf_l1_wake_i.mshr_free || wb_l1_wake_i.wb_free || tp_sb_claim_wake_i[i]
           || (mf_l1_wake_i.line_valid && (mf_l1_wake_i.line == line_of_word(entry_q[i].word))) ||
           (wb_l1_wake_i.line_valid && (wb_l1_wake_i.line == line_of_word(entry_q[i].word)));
     end
@@ -305,7 +306,8 @@ module tsd_store_buffer
       if (entry_q[i].state == SB_WAIT) begin
         case (entry_q[i].wait_on)
           WAIT_MSHR_FREE:
-          if (mf_tp_alloc_ready_i && (wt_sb_alloc_open_i || wt_sb_grant_i[i])) begin
+          if ((mf_tp_alloc_ready_i && (wt_sb_alloc_open_i || wt_sb_grant_i[i]))
+              || tp_sb_claim_wake_i[i]) begin
             entry_d[i].state = SB_IDLE;
           end
           WAIT_VICTIM: if (wb_tp_victim_ready_i) entry_d[i].state = SB_IDLE;

@@ -18,6 +18,7 @@ module tsd_tag_pipe
     output tp_cp_result_t                                     tp_cp_result_s2_o,
     input  logic          [    QueueSlots-1:0]                cp_tp_blocked_i,
     input  logic          [    QueueSlots-1:0][SbEntries-1:0] cp_tp_sb_older_i,
+    output logic          [    QueueSlots-1:0]                tp_cp_claim_wake_o,
     output tp_cp_rsp_t                                        tp_cp_rsp_s3_o,
     input  logic                                              cp_tp_rsp_urgent_i,
 
@@ -31,6 +32,7 @@ module tsd_tag_pipe
     output logic          [      SbW-1:0]                tp_sb_perform_idx_s3_o,
     input  sb_view_t      [SbEntries-1:0]                sb_tp_entry_i,
     input  logic          [SbEntries-1:0][SbEntries-1:0] sb_tp_older_i,
+    output logic          [SbEntries-1:0]                tp_sb_claim_wake_o,
 
     // Data array pipeline port
     output da_rd_t  tp_da_rd_s0_o,
@@ -87,6 +89,7 @@ module tsd_tag_pipe
     input  tp_pass_t                   mt_tp_pass_i = '0,
     input  logic                       mt_tp_urgent_i = 1'b0,
     output logic                       tp_mt_issue_o,
+    output logic                       tp_wt_held_off_s2_o,
     output logic                       tp_mt_result_valid_o,
     output logic                       tp_mt_result_replay_o,
     output logic                       tp_mt_result_mshr_o,
@@ -225,6 +228,8 @@ module tsd_tag_pipe
       .tp_sb_result_s2_o   (tp_sb_result_s2_o),
       .sb_tp_entry_i       (sb_tp_entry_i),
       .sb_tp_older_i       (sb_tp_older_i),
+      .tp_cp_claim_wake_o  (tp_cp_claim_wake_o),
+      .tp_sb_claim_wake_o  (tp_sb_claim_wake_o),
       .da_tp_out_s2_i      (da_tp_out_s2_i),
       .tp_mf_alloc_s2_o    (tp_mf_alloc_s2_o),
       .mf_tp_alloc_ready_i (mf_tp_alloc_ready_i),
@@ -244,6 +249,7 @@ module tsd_tag_pipe
       .s2_atomic_go_o      (s2_atomic_go),
       .s2_sc_fail_o        (s2_sc_fail),
       .s2_window_replay_o  (s2_window_replay),
+      .tp_wt_held_off_s2_o  (tp_wt_held_off_s2_o),
       .tp_mt_result_valid_o (tp_mt_result_valid_o),
       .tp_mt_result_replay_o(tp_mt_result_replay_o),
       .tp_mt_result_mshr_o  (tp_mt_result_mshr_o),

@@ -22,6 +22,8 @@ module tsd_tag_pipe_decide
     output tp_sb_result_t                                 tp_sb_result_s2_o,
     input  sb_view_t      [ SbEntries-1:0]                sb_tp_entry_i,
     input  logic          [ SbEntries-1:0][SbEntries-1:0] sb_tp_older_i,
+    output logic          [QueueSlots-1:0]                tp_cp_claim_wake_o,
+    output logic          [ SbEntries-1:0]                tp_sb_claim_wake_o,
 
     // Data array word
     // The pipeline knows which stage holds a read, so the valid flag is not read
@@ -55,6 +57,7 @@ module tsd_tag_pipe_decide
     output logic           s2_window_replay_o,
 
     // Maintenance walker
+    output logic                   tp_wt_held_off_s2_o,
     output logic                   tp_mt_result_valid_o,
     output logic                   tp_mt_result_replay_o,
     output logic                   tp_mt_result_mshr_o,
@@ -112,10 +115,7 @@ module tsd_tag_pipe_decide
   logic                         s2_maint_walk;
   logic                         s2_maint_drop;
   logic                         s2_claimed;
-  // Counted by the testbench only
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                         s2_held_off;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Take the plain lookup when the pass ahead replayed after S1 had seen its intended writes
   assign s2_look       = s2_replayed_intent_q ? s2_look_plain_i : s2_look_i;
@@ -322,11 +322,15 @@ module tsd_tag_pipe_decide
       s2_alloc   = 1'b1;
     end
 
-    // Leave the line to the holders of an install claim
-    if (s2_claimed && (s2_alloc || s2_upgrade || s2_merge || s2_cbo_alloc)) begin
+    // Leave the line to the holders of an install claim. A pass that would be refused an MSHR is
+    // held off as well, so that it does not take the next free MSHR from a holder. A held-off
+    // pass of a thread or the store buffer sleeps until a holder gives up its claim or an MSHR
+    // frees, since an urgent store buffer replaying at every turn would starve a holder.
+    if (s2_claimed && (s2_alloc || s2_upgrade || s2_merge || s2_cbo_alloc
+                       || (s2_wait == WAIT_MSHR_FREE))) begin
       s2_held_off  = 1'b1;
       s2_outcome   = OUT_REPLAY;
-      s2_wait      = WAIT_NONE;
+      s2_wait      = s2_maint ? WAIT_NONE : WAIT_LINE;
       s2_alloc     = 1'b0;
       s2_upgrade   = 1'b0;
       s2_merge     = 1'b0;
@@ -358,8 +362,12 @@ module tsd_tag_pipe_decide
       .s2_mshr_idx_i    (s2_look.mshr_idx),
       .tp_cp_result_s2_i(tp_cp_result_s2_o),
       .tp_sb_result_s2_i(tp_sb_result_s2_o),
+      .s2_alloc_new_i   (tp_mf_alloc_s2_o.valid && !tp_mf_alloc_s2_o.merge),
+      .cp_cl_blocked_i  (cp_tp_blocked_i),
       .mf_cl_install_i  (mf_tp_install_i),
-      .cl_tp_block_s2_o (s2_claimed)
+      .cl_tp_block_s2_o (s2_claimed),
+      .cl_cp_wake_o     (tp_cp_claim_wake_o),
+      .cl_sb_wake_o     (tp_sb_claim_wake_o)
   );
 
   // Work out the tag and state writes the pass makes if it goes ahead
@@ -485,6 +493,7 @@ module tsd_tag_pipe_decide
     tp_sb_result_s2_o.idx     = s2_pass_i.sbidx;
     tp_sb_result_s2_o.outcome = s2_outcome;
     tp_sb_result_s2_o.wait_on = s2_wait;
+    tp_wt_held_off_s2_o       = s2_held_off;
     tp_mt_result_valid_o      = s2_pass_i.valid && s2_maint;
     tp_mt_result_replay_o     = s2_outcome == OUT_REPLAY;
     tp_mt_result_mshr_o       = s2_wait == WAIT_MSHR_FREE;
