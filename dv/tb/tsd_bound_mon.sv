@@ -19,6 +19,8 @@ module tsd_bound_mon
     input logic          [     MshrW-1:0] s2_mshr_idx_i,
     input l1_install_t                      install_i,
     input logic          [Mshrs-1:0][Slots-1:0] claim_holder_i,
+    input logic          [     Slots-1:0] claim_kept_i,
+    input logic          [     Slots-1:0] claim_wake_i,
     input bus_commit_t                      bus_l1_commit_i,
     input logic          [  BusEntries-1:0] entry_waiting_i,
     input logic          [  BusEntries-1:0] entry_granted_i,
@@ -30,36 +32,46 @@ module tsd_bound_mon
 
   int unsigned install_count[Slots];
   longint      install_last[Slots];
+  int unsigned refusal_count[Slots];
+  logic [Slots-1:0] kept_last = '0;
   longint      install_gen[Mshrs];
   int unsigned ahead[BusEntries];
   bit          killed[BusEntries];
   int unsigned overtaken[Waiters];
 
-  // Count the installs each request waits for in a row. Any other result ends the run, since a
-  // request that comes back held behind an older request of its thread, or that finishes, gives
-  // up its claim. A pass that comes back early and waits again for the same install counts once.
+  // Count the installs and MSHR waits of each request over its whole life, whatever results come
+  // between them, and hold every request to the bound's counts in every test. A pass that comes
+  // back early and waits again for the same install counts once, and an MSHR wait starts when a
+  // refused pass joins the waiter order.
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       foreach (install_count[s]) begin
         install_count[s] = 0;
         install_last[s]  = -1;
+        refusal_count[s] = 0;
       end
       foreach (install_gen[m]) install_gen[m] = 0;
     end else begin
       int slot;
       bit install;
+      bit refusal;
       bit done;
+      refusal = 1'b0;
       slot = -1;
       if (tp_cp_result_s2_i.valid) begin
         slot = {tp_cp_result_s2_i.thread, tp_cp_result_s2_i.idx};
         install = (tp_cp_result_s2_i.outcome == OUT_REPLAY)
                && (tp_cp_result_s2_i.wait_on == WAIT_INSTALL);
-        done = !install;
+        refusal = (tp_cp_result_s2_i.outcome == OUT_REPLAY)
+               && (tp_cp_result_s2_i.wait_on == WAIT_MSHR_FREE);
+        done = tp_cp_result_s2_i.outcome != OUT_REPLAY;
       end else if (tp_sb_result_s2_i.valid) begin
         slot = QueueSlots + tp_sb_result_s2_i.idx;
         install = (tp_sb_result_s2_i.outcome == OUT_REPLAY)
                && (tp_sb_result_s2_i.wait_on == WAIT_INSTALL);
-        done = !install;
+        refusal = (tp_sb_result_s2_i.outcome == OUT_REPLAY)
+               && (tp_sb_result_s2_i.wait_on == WAIT_MSHR_FREE);
+        done = tp_sb_result_s2_i.outcome != OUT_REPLAY;
       end
       if (slot >= 0) begin
         longint key;
@@ -67,13 +79,28 @@ module tsd_bound_mon
         if (install && (key != install_last[slot])) begin
           install_waits[agent_i]++;
           if (install_count[slot] > 0) install_rewaits[agent_i]++;
+          if (refusal_count[slot] > 0) chain_rewaits[agent_i]++;
           install_count[slot]++;
           install_last[slot] = key;
           if (install_count[slot] > install_waits_most[agent_i])
             install_waits_most[agent_i] = install_count[slot];
-        end else if (done) begin
+          if (install_count[slot] > tsd_bus_fabric_bound_pkg::ChainInstallWaits)
+            $error("bound: L1 %0d slot %0d waited for %0d installs, more than %0d", agent_i, slot,
+                   install_count[slot], tsd_bus_fabric_bound_pkg::ChainInstallWaits);
+        end
+        if (refusal && !waiting_i[slot]) begin
+          if (install_count[slot] > 0) chain_refusals[agent_i]++;
+          refusal_count[slot]++;
+          if (refusal_count[slot] > refusals_most[agent_i])
+            refusals_most[agent_i] = refusal_count[slot];
+          if (refusal_count[slot] > tsd_bus_fabric_bound_pkg::ChainMshrWaits)
+            $error("bound: L1 %0d slot %0d was refused an MSHR %0d times, more than %0d", agent_i,
+                   slot, refusal_count[slot], tsd_bus_fabric_bound_pkg::ChainMshrWaits);
+        end
+        if (done) begin
           install_count[slot] = 0;
           install_last[slot]  = -1;
+          refusal_count[slot] = 0;
         end
       end
       if (held_off_s2_i) install_held_off[agent_i]++;
@@ -81,6 +108,10 @@ module tsd_bound_mon
         install_claims[agent_i] += $countones(claim_holder_i[install_i.idx]);
         install_gen[install_i.idx]++;
       end
+      claims_kept[agent_i] += $countones(claim_kept_i & ~kept_last);
+      // A wake of every slot is a claim given up, not an allocation on a kept line
+      if (claim_wake_i != '1) claim_wakes[agent_i] += $countones(claim_wake_i & claim_kept_i);
+      kept_last = claim_kept_i;
     end
   end
 

@@ -70,6 +70,8 @@ module tsd_tb_binds;
       .install_i        (mf_tp_install),
       .s2_mshr_idx_i    (u_tag_pipe.u_decide.s2_look.mshr_idx),
       .claim_holder_i   (u_tag_pipe.u_decide.u_claims.holder_d),
+      .claim_kept_i     (u_tag_pipe.u_decide.u_claims.kept_q),
+      .claim_wake_i     (u_tag_pipe.u_decide.u_claims.wake_q),
       .bus_l1_commit_i  (bus_l1_commit_i),
       .entry_waiting_i  (u_bus_port.entry_want),
       .entry_granted_i  ({BusEntries{bus_l1_grant_i}}

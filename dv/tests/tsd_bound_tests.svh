@@ -5,8 +5,15 @@
       $display("%s", $sformatf({"bound: L1 %0d install waits %0d, re-waits %0d, most by one ",
                                 "request %0d (bound %0d), claims %0d, passes held off %0d"},
                                core, install_waits[core], install_rewaits[core],
-                               install_waits_most[core], tsd_bus_fabric_bound_pkg::InstallWaits,
+                               install_waits_most[core],
+                               tsd_bus_fabric_bound_pkg::ChainInstallWaits,
                                install_claims[core], install_held_off[core]));
+      $display("%s", $sformatf({"bound: L1 %0d refusals after an install wait %0d, install waits ",
+                                "after a refusal %0d, most MSHR waits by one request %0d (bound ",
+                                "%0d), claims kept %0d, kept holders woken by an allocation %0d"}, core,
+                               chain_refusals[core], chain_rewaits[core], refusals_most[core],
+                               tsd_bus_fabric_bound_pkg::ChainMshrWaits, claims_kept[core],
+                               claim_wakes[core]));
       $display("%s", $sformatf({"bound: L1 %0d own kills %0d, retries behind other grants %0d, ",
                                 "most grants ahead of a waiting entry %0d (bound %0d)"}, core,
                                bus_kills[core], bus_retries_behind[core], bus_ahead_most[core],
@@ -27,9 +34,13 @@
   // Check every L1 against the bound of each wait
   task automatic check_bound_waits();
     for (int core = 0; core < NumCores; core++) begin
-      expect_true(install_waits_most[core] <= tsd_bus_fabric_bound_pkg::InstallWaits, $sformatf(
-                  "L1 %0d: a request waited for %0d installs, more than %0d", core,
-                  install_waits_most[core], tsd_bus_fabric_bound_pkg::InstallWaits));
+      expect_true(install_waits_most[core] <= tsd_bus_fabric_bound_pkg::ChainInstallWaits,
+                  $sformatf("L1 %0d: a request waited for %0d installs, more than %0d", core,
+                            install_waits_most[core],
+                            tsd_bus_fabric_bound_pkg::ChainInstallWaits));
+      expect_true(refusals_most[core] <= tsd_bus_fabric_bound_pkg::ChainMshrWaits, $sformatf(
+                  "L1 %0d: a request waited for a free MSHR %0d times, more than %0d", core,
+                  refusals_most[core], tsd_bus_fabric_bound_pkg::ChainMshrWaits));
       expect_true(bus_ahead_most[core] <= tsd_bus_fabric_bound_pkg::L1EntriesAhead, $sformatf(
                   "L1 %0d: %0d grants went ahead of a waiting entry, more than %0d", core,
                   bus_ahead_most[core], tsd_bus_fabric_bound_pkg::L1EntriesAhead));
@@ -67,6 +78,58 @@
     expect_true(total_of(install_claims) > 0, "no install handed a claim to its waiters");
     expect_true(total_of(install_held_off) > 0, "no pass was held off a claimed line");
     expect_true(total_of(install_rewaits) > 0, "no request waited for a second install");
+  endtask
+
+  // Two threads of every core stream read misses to fill the MSHRs, while the other two load
+  // and store a hot line at a time, so that passes waiting for the hot line's install are also
+  // refused an MSHR, then wait for an install again
+  task automatic test_bound_chain();
+    axi_fixed = 1'b1;
+    for (int gid = 0; gid < Threads; gid++) begin
+      if (gid % ThreadsPerCore < 2) begin
+        gen_mode[gid] = GenStream;
+        random_left[gid] = 1_000_000;
+      end
+    end
+    for (int round = 0; round < 16; round++) begin
+      longint unsigned line;
+      line = (SharedBase >> OffsetW) + 3100 + round;
+      for (int gid = 0; gid < Threads; gid++) begin
+        if (gid % ThreadsPerCore < 2) continue;
+        for (int k = 0; k < 2 * tsd_pipe_pkg::QueueDepth; k++) begin
+          int unsigned word;
+          word = (gid + k) % WordsPerLine;
+          if ((k + round) % 2 == 0) begin
+            push_script(gid / ThreadsPerCore, gid % ThreadsPerCore, make_req(
+                        OP_STORE, line_addr(line, word), 8'hff, {$urandom, $urandom}));
+          end else begin
+            push_script(gid / ThreadsPerCore, gid % ThreadsPerCore, make_req(
+                        OP_LOAD, line_addr(line, word), 8'hff, '0));
+          end
+        end
+      end
+      $display("bound_chain: round %0d on line 0x%0x", round, line);
+      for (int gid = 0; gid < Threads; gid++) begin
+        if (gid % ThreadsPerCore < 2) continue;
+        last_activity = cycle;
+        while ((script[gid].size() > 0) || thread_has_item[gid] || (thread_outstanding[gid] > 0))
+        begin
+          @(posedge clk_i);
+          if (errors > 0) $fatal(1, "[%0d] round %0d: stopped at the first error", cycle, round);
+          if (cycle - last_activity > watchdog_cycles) begin
+            $fatal(1, "[%0d] watchdog: round %0d: no request taken and no response for %0d cycles",
+                   cycle, round, watchdog_cycles);
+          end
+        end
+      end
+    end
+    for (int gid = 0; gid < Threads; gid++) random_left[gid] = 0;
+    wait_idle("read streams");
+    report_bound_waits();
+    check_bound_waits();
+    expect_true(total_of(chain_refusals) > 0, "no pass was refused an MSHR after an install wait");
+    expect_true(total_of(chain_rewaits) > 0,
+                "no pass waited for an install again after it was refused an MSHR");
   endtask
 
   // Random traffic on a few shared lines, so that requests of every L1 kill each other

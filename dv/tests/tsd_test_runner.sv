@@ -500,6 +500,7 @@ module tsd_test_runner
       "bound_install": test_bound_install();
       "bound_retry": test_bound_retry();
       "bound_mshr": test_bound_mshr();
+      "bound_chain": test_bound_chain();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();

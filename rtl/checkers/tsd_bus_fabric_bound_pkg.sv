@@ -24,14 +24,32 @@ package tsd_bus_fabric_bound_pkg;
 
   // L1 side of the walk. The bus port grants every other entry of its L1 at most once while an
   // entry waits, because a granted entry goes behind it and keeps that place when killed. The
-  // grant of a request that its entry gave up is one of these. A pass waits for at most one
-  // install per four waiters of its line, and the registered WriteBack completion holds the
-  // line one cycle longer in every kill round.
+  // grant of a request that its entry gave up is one of these. The registered WriteBack
+  // completion holds the line one cycle longer in every kill round.
   localparam int unsigned L1EntriesAhead = tsd_pkg::Mshrs + tsd_pkg::WbVictims - 1;
+  localparam int unsigned WbCompleteCycles = 1;
+
+  // Install and MSHR waits of one request. Before it holds its line a request waits for at most
+  // one install per four waiters of the line. As a holder it waits only for the MSHRs of the
+  // other holders, at most three, since no new holder joins while a holder keeps its claim. A
+  // request joins the MSHR waiter order at most once, because it keeps its place there through
+  // every replay until it merges, allocates or finishes.
   localparam int unsigned LineWaiters = 24;
   localparam int unsigned InstallWaits = (LineWaiters + tsd_pkg::MshrTargets - 1) /
                                          tsd_pkg::MshrTargets;
-  localparam int unsigned WbCompleteCycles = 1;
+  localparam int unsigned HolderInstallWaits = tsd_pkg::MshrTargets - 1;
+  localparam int unsigned ChainInstallWaits = InstallWaits + HolderInstallWaits;
+  localparam int unsigned ChainMshrWaits = 1;
+
+  // One MSHR wait: the waiters ahead (every other line waiter and the maintenance walk) and the
+  // request itself take one MSHR each, and the MSHRs turn over once a walk. A waiter ahead is
+  // passed over after its lapse once, and once more after each of its install waits, since it
+  // keeps its place while it waits for an install.
+  localparam int unsigned MshrWaitersAhead = LineWaiters;
+  localparam int unsigned MshrWaitWalks = (MshrWaitersAhead + 1 + tsd_pkg::Mshrs - 1) /
+                                          tsd_pkg::Mshrs;
+  localparam int unsigned MshrLapseCycles = 64;
+  localparam int unsigned MshrPassOvers = 1 + ChainInstallWaits;
 
   // Broadcast of a held L1 request, counted from its first cycle, with mem_grants memory-side
   // grants and stall_cycles cycles without a free ID while it waits
@@ -168,14 +186,25 @@ package tsd_bus_fabric_bound_pkg;
            longint'(MshrsPerCore - 1) * rsv_kill_rounds(num_cores, axi_latency, l2_build);
   endfunction
 
+  // Walks of one request and of the requests it waits for: its own, one per install wait, and
+  // the MSHR turnovers of each MSHR wait
+  function automatic int unsigned wait_walks();
+    return 1 + ChainInstallWaits + ChainMshrWaits * MshrWaitWalks;
+  endfunction
+
+  // Cycles of the MSHR waits spent on waiters ahead that did not come back
+  function automatic int unsigned mshr_lapse_wait();
+    return ChainMshrWaits * MshrWaitersAhead * MshrPassOvers * MshrLapseCycles;
+  endfunction
+
   // Response-time bound B, for the slowest AXI answer axi_latency and the LR/SC window length
   function automatic longint unsigned response_bound(input int unsigned num_cores,
                                                      input longint unsigned axi_latency,
                                                      input int unsigned lrsc_window,
                                                      input bit l2_build = 1'b0);
-    return (1 + InstallWaits) * ((num_cores + 1) * kill_round(num_cores, axi_latency, l2_build) +
-                                 lrsc_window + CoreSideCycles +
-                                 mem_kill_wait(num_cores, axi_latency, l2_build));
+    return wait_walks() * ((num_cores + 1) * kill_round(num_cores, axi_latency, l2_build) +
+                           lrsc_window + CoreSideCycles +
+                           mem_kill_wait(num_cores, axi_latency, l2_build)) + mshr_lapse_wait();
   endfunction
 
 endpackage
