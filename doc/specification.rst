@@ -239,27 +239,45 @@ entry snarfs another cache's data or its fill returns an error.
 
 Requests that wait for an install are ordered by their first such wait, and a request keeps
 its age through every replay until it merges, allocates or finishes. When an MSHR installs, its
-four oldest waiters (as many as an entry takes targets) get a claim on its line for 32 cycles.
-While a claim holds, a pass that is not one of its holders replays (``WAIT_NONE``) instead of
-allocating an MSHR on the line, upgrading it or merging into one. A walk pass is never a
-holder, so it replays on a claimed line as well. A holder gives up its claim with its next
-result, so the holders come back first, allocate the next MSHR of the line and merge into it.
-A request therefore waits for at most 6 installs in a row, one for every four of the 24
-waiters that one line can have. A holder that comes back held behind an older request of its
-own thread, or that is refused an MSHR, gives up its claim, and its later waits count against
-that older request or against the MSHR wait. A CBO takes an entry of its own that no pass
-merges into, so a CBO among the holders serves only itself in that round.
+oldest waiters get a claim on its line for 32 cycles, as many as keep the holders of the line
+at four (the targets an entry takes). The holders of a line are the holders of its claims and
+its kept holders (below). While a line has a holder, a pass that is not one of them replays
+(``WAIT_NONE``) instead of allocating an MSHR on the line, upgrading it, merging into one or
+being refused an MSHR. A walk pass is never a holder, so it replays on a claimed line as well.
+A holder gives up its claim with its next result, so the holders come back first, allocate the
+next MSHR of the line and merge into it.
+
+A holder whose next result is a refusal of an MSHR, or a wait for the install of a full or
+serving MSHR of its line, keeps its claim past the 32 cycles until it merges, allocates or
+finishes. Without this, the passes behind it could take the next MSHR of the line while it
+waits, and send it back to an install wait. A kept holder gives up its claim when it is held
+behind an older request of its own thread, because that request may need the line, and when
+its pass replays for any other reason. When a pass allocates an MSHR on a line, the kept
+holders of the line are woken in the next cycle, so they come back and merge into it instead of
+waiting for a free MSHR. An install on a line that has a kept holder hands out no new claim.
+Every MSHR allocated on a held line therefore holds only holders, and all of them fit in it. A
+CBO takes an entry of its own that no pass merges into, so a CBO among the holders serves only
+itself.
+
+A request therefore waits for at most 6 installs before it holds a claim, one for every four
+of the 24 waiters that one line can have, and for at most 3 more as a holder. Those are the
+MSHRs of the other holders that it could not join, because the entry is a CBO's or had started
+to serve before the woken holder came back. Each of them serves at least its allocator, and no
+holder joins the line while a claim is kept.
 
 A pass that needs a new MSHR while none is free replays with ``WAIT_MSHR_FREE``, and the L1
 records it in an age matrix of its waiters (the 16 queue slots, the 8 store-buffer entries and
 the maintenance walker).
 While any waiter is recorded, only the oldest one may allocate: its wakeup and its S2 allocation
 are gated on being the oldest, and every other pass that needs a new MSHR is refused, also a
-pass that has never waited. A waiter leaves the matrix when its pass comes back to S2 with any
-other outcome. If an MSHR stays free for 64 cycles without the oldest waiter coming back (it can
-be held behind an older request of its own thread), that waiter is passed over: it keeps its
-place, and the next waiter in age order may allocate. A passed-over waiter is eligible again as
-soon as its pass comes back to S2. When every waiter has been passed over, the order starts
+pass that has never waited. A waiter keeps its place through every replay and leaves the matrix
+only when its pass merges, allocates or finishes, so a request joins the matrix at most once.
+The walk leaves it once its position is done. A waiter whose pass is held off a claimed line is
+passed over at once, because it cannot allocate before the holders do. If an MSHR stays free for
+64 cycles without the oldest waiter coming back (it can be held behind an older request of its
+own thread, or wait for an install), that waiter is passed over: it keeps its place, and the
+next waiter in age order may allocate. A passed-over waiter is eligible again as soon as its
+pass comes back to S2 and is refused. When every waiter has been passed over, the order starts
 again from the oldest. No waiter is removed for lack of a result, so a waiter is overtaken by
 at most the 24 waiters older than it, each taking one MSHR.
 
@@ -1300,7 +1318,7 @@ data or response beat:
 
 .. code-block:: text
 
-   B = (1 + I) * ((N + 1) * (G + A + 5 + D + 1) + W + 82 + K)
+   B = (1 + I + J + S) * ((N + 1) * (G + A + 5 + D + 1) + W + 82 + K) + E
 
    G = 7 + 5 * (N - 1 + M) + F       grant wait
    A = 11 * (G + 1)                  the other entries of the own L1 granted first
@@ -1311,7 +1329,10 @@ data or response beat:
    R = 96 + 1 + (L + 26) + 5 + G             bus-only build, one slot reservation
    R = 224 + 1 + (G + 2 * L + 60) + 5 + G    L2 build, one MSHR reservation
    M = 0 (bus-only build) or 32 (L2 build)
-   I = 6                             installs waited for in a row
+   I = 6                             installs waited for before a claim
+   J = 3                             installs waited for as a holder
+   S = 4                             MSHR turnovers in one MSHR wait
+   E = 24 * (1 + I + J) * 64         cycles lost to waiters passed over in that wait
 
 with ``N`` the number of L1s and ``W`` the LR/SC window (``LRSC_WINDOW``). The walk for one
 request that needs the bus:
@@ -1368,33 +1389,105 @@ request that needs the bus:
      - 42
      - at most three, each within a line-buffer response (an atomic target takes at most 5
        cycles, a store target one)
-   * - MSHR full, fence, older same-line request or a victim entry on the line
+   * - fence, older same-line request or a victim entry on the line
      - factor 2
      - the request first waits for one other request, which is bounded by the same walk
+   * - MSHR file full
+     - S = 4 walks, plus E
+     - one MSHR wait for the whole request (see below)
    * - an MSHR on the line that is full or serving
-     - factor 1 + I = 7
-     - at most I = 6 installs in a row, each bounded by the walk of the request that
-       allocated the MSHR (see "MSHR file"). This factor takes the place of the factor 2.
+     - I + J = 9 walks
+     - at most 6 installs before a claim and 3 as a holder, each bounded by the walk of the
+       request that allocated the MSHR (see "MSHR file"). With the MSHR wait, this term takes
+       the place of the factor 2.
 
-The factor 2 for a full MSHR file holds because a freed MSHR goes to the oldest miss of the
-core that waits for one, and a waiter is passed over but never dropped (see "MSHR file").
-The factor ``1 + I`` holds because the install claims serve the waiters of a line four at a
-time in the order of their first wait. A line has at most 24 waiters (16 queue slots and 8
-store-buffer entries), so at most 23 are older than a given one. Each install that the
-request waits for serves the four oldest, so the request is a holder by its sixth install,
-which gives ``I = 24 / 4 = 6``. The factor counts install waits in a row only. A holder that
-is refused an MSHR gives up its claim and waits under the MSHR order, and the waits that
-follow are not counted on top of the ``I`` installs (see the known issues).
+A request joins the MSHR waiter order at most once, because a waiter keeps its place through
+every replay until it merges, allocates or finishes (see "MSHR file"). At most 24 waiters are
+ahead of it, and they and the request take one MSHR each. Each MSHR frees within the walk of
+the request that allocated it and then goes to the oldest waiter, so the 25 allocations take
+at most ``S = 25 / 8 = 4`` turnovers, rounded up. A waiter ahead that does not come back
+while an MSHR is free costs 64 cycles before it is passed over. It can be passed over once,
+and once more after each of its ``I + J`` install waits, since it keeps its place while it
+waits for an install. That gives ``E``. The install waits follow from the claims. Each install
+that the request waits for before it holds a claim serves the four oldest waiters, and a line
+has at most 24 waiters (16 queue slots and 8 store-buffer entries), so the request holds a
+claim by its sixth install (``I = 24 / 4 = 6``). As a holder it keeps its claim through
+refusals and install waits, and it misses at most the MSHRs of the 3 other holders
+(``J = 4 - 1``). The factor therefore counts every install and MSHR wait of the request,
+whatever other results come between them, and the bound monitor of the testbench holds each
+request to ``I + J`` installs and to one MSHR wait in every top-level test.
 
 The tests ``top_bound_install_*``, ``top_bound_retry_*`` and ``top_bound_mshr_*`` run each of the
-three L1 waits under contention in both builds. They count the waits, the re-waits, the claims
-handed out, the passes held off a claimed line and the own kills, require them to happen, and
-check each against its own bound: at most 6 installs in a row for one request, at most 11
-grants of the own L1 ahead of a waiting entry, and at most 24 MSHRs taken ahead of a waiter.
-With seed 1 (``make test-one``), ``top_bound_install_c8`` counts 2,641 install waits, 377
-re-waits, 2,416 claims and 1,076 passes held off, and no request waited for more than 3
-installs in a row. ``top_bound_install_l2_c8`` counts 2,646, 369, 2,431 and 1,134, with at
-most 4 installs in a row.
+three L1 waits under contention in both builds, and ``top_bound_chain_*`` run the install and
+MSHR waits together. They count the waits, the re-waits, the claims handed out, the passes held
+off a claimed line, the own kills, the refusals after an install wait and the install waits
+after a refusal, require them to happen, and check each against its own bound: at most 9
+installs and one MSHR wait for one request, at most 11 grants of the own L1 ahead of a waiting
+entry, and at most 24 MSHRs taken ahead of a waiter. The results with seed 1
+(``make test-one``) are these:
+
+.. list-table:: L1 waits of the bound, seed 1, all L1s together
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - test
+     - install waits
+     - claims
+     - refusals after an install wait
+     - install waits after a refusal
+     - claims kept
+     - most installs by one request
+   * - ``top_bound_install_c8``
+     - 3,016
+     - 2,612
+     - 0
+     - 0
+     - 0
+     - 4
+   * - ``top_bound_install_l2_c8``
+     - 3,038
+     - 2,600
+     - 0
+     - 0
+     - 0
+     - 4
+   * - ``top_bound_retry_c8``
+     - 2,169
+     - 2,112
+     - 0
+     - 0
+     - 16
+     - 5
+   * - ``top_bound_chain_c2``
+     - 78
+     - 60
+     - 11
+     - 7
+     - 5
+     - 2
+   * - ``top_bound_chain_c8``
+     - 339
+     - 276
+     - 110
+     - 35
+     - 9
+     - 2
+   * - ``top_bound_chain_l2_c2``
+     - 91
+     - 79
+     - 18
+     - 7
+     - 4
+     - 2
+   * - ``top_bound_chain_l2_c8``
+     - 330
+     - 277
+     - 116
+     - 23
+     - 11
+     - 2
+
+No request of these runs joined the MSHR waiter order twice.
 
 Memory-side kills. The memory port kills a read it has no slot for, and an L2 bank kills a
 request by rule 4 when its MSHRs are in use. Each L1 has its own reservation in the memory
@@ -1457,25 +1550,26 @@ requester served ahead does.
      - 2,761
      - 578
      - 186,792
-     - 1,513,953
+     - 3,043,266
    * - L2, 200
      - 1,242
      - 1,040
      - 13,673
      - 3,174
      - 874,184
-     - 7,075,649
+     - 14,166,658
 
-With two L1s and ``L = 200``, ``G = 40`` and ``R = 368`` give ``B = 109,305`` in the bus-only
-build, and ``G = 648`` and ``R = 1,986`` give ``B = 1,068,137`` in the L2 build. When you run the
+With two L1s and ``L = 200``, ``G = 40`` and ``R = 368`` give ``B = 233,970`` in the bus-only
+build, and ``G = 648`` and ``R = 1,986`` give ``B = 2,151,634`` in the L2 build. When you run the
 testbench with another AXI latency, use the formula with its ``L``. Most of ``K`` is the kill
 rounds of the other reservations of the own L1, which the own-L1 term ``A`` makes long, and the
-factor ``1 + I`` of the install waits multiplies the whole.
+factor ``1 + I + J + S`` of the install and MSHR waits multiplies the whole.
 The function ``response_bound`` of ``tsd_bus_fabric_bound_pkg`` computes ``B`` from ``N``,
 ``L``, ``W`` and the build, with each term above as a named function (``grant_wait_build``,
 ``id_wait``, ``l1_order_wait``, ``mem_rsv_wait``, ``l2_rsv_wait``, ``kill_round``,
-``rsv_kill_rounds``, ``mem_kill_wait``, ``WbCompleteCycles``, and ``InstallWaits`` for ``I``,
-from ``LineWaiters``). A load hit responds in
+``rsv_kill_rounds``, ``mem_kill_wait``, ``WbCompleteCycles``, ``InstallWaits`` for ``I``
+from ``LineWaiters``, ``HolderInstallWaits`` for ``J``, ``MshrWaitWalks`` for ``S``, and
+``wait_walks`` and ``mshr_lapse_wait`` for the factor and ``E``). A load hit responds in
 exactly 3 cycles when its thread queue is empty, and a store that needs no older response is
 acknowledged within the 14-cycle response bound.
 

@@ -718,12 +718,19 @@ Targets
        than the 32 read slots
    * - L1 waits of the bound
      - ``top_bound_install_c8``, ``top_bound_retry_c8``, ``top_bound_mshr_c8`` and their
-       ``_l2_c8`` forms
+       ``_l2_c8`` forms, ``top_bound_chain_c2``, ``top_bound_chain_c8`` and their ``_l2``
+       forms, every top-level test
      - each wait happens and stays within its own bound: install waits, re-waits, claims and
-       passes held off a claimed line (at most 6 installs in a row), own kills and retries
-       behind other grants (at most 11 grants ahead of a waiting entry), MSHR waits (at most
-       24 MSHRs taken ahead of a waiter). Each count named must be non-zero. The waiters passed
-       over are printed but not required, since no test holds a waiter back on purpose
+       passes held off a claimed line, own kills and retries behind other grants (at most 11
+       grants ahead of a waiting entry), MSHR waits (at most 24 MSHRs taken ahead of a
+       waiter). Each count named must be non-zero. The waiters passed over are printed but not
+       required, since no test holds a waiter back on purpose. Every top-level test fails a
+       request that waits for more than 9 installs or joins the MSHR waiter order twice,
+       counted over the request's whole life. The chain tests stream read misses in two
+       threads of every core while the other two load and store one hot line at a time, and
+       require refusals of an MSHR after an install wait and install waits after a refusal.
+       The claims kept and the kept holders woken by an allocation are printed but not
+       required, because they are rare
 
 L2 bank
 -------
