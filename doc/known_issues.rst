@@ -332,11 +332,16 @@ Weaknesses not yet mended
        A holder that does not come back within the 32 cycles, that is held behind an older
        request of its own thread, or that replays for another reason (a window, a line in
        transition) gives up its claim, and its later install waits are counted by the monitor
-       but not by the argument. A walk pass is never a holder, so it replays on a claimed line
-       like any other pass. The factor 2 for a fence, an older request to the line or a victim
+       but not by the argument. A pass held off a claimed line waits for the holders' round
+       without an install-wait result, so neither the argument nor the monitor counts that wait
+       as an install. A walk pass is never a holder, so it replays on a claimed line like any
+       other pass. The factor 2 for a fence, an older request to the line or a victim
        entry is not added on top of the install and MSHR waits. ``top_bound_install_*`` and
        ``top_bound_retry_*`` run without CBOs, and kept claims are rare in every test (0 to 5
-       in an L1 of ``top_bound_chain_c2``).
+       in an L1 of ``top_bound_chain_c2``). ``make synth`` was not run after the kept claims
+       went in. They add a line compare per queue slot and store-buffer entry against the S2
+       line, beside the claim compares, and against the install line, and the late S2 outcome
+       picks one more precomputed order in the waiter matrix.
    * - Walk progress limit and the bound
      - The walker checker's ``a_walk_progress`` limit of 8,192 cycles lies below the response
        bound ``B`` (238,777 cycles with eight L1s in the bus-only build), so it checks the

@@ -242,8 +242,11 @@ its age through every replay until it merges, allocates or finishes. When an MSH
 oldest waiters get a claim on its line for 32 cycles, as many as keep the holders of the line
 at four (the targets an entry takes). The holders of a line are the holders of its claims and
 its kept holders (below). While a line has a holder, a pass that is not one of them replays
-(``WAIT_NONE``) instead of allocating an MSHR on the line, upgrading it, merging into one or
-being refused an MSHR. A walk pass is never a holder, so it replays on a claimed line as well.
+instead of allocating an MSHR on the line, upgrading it, merging into one or being refused an
+MSHR. A pass of a thread or of the store buffer then waits (``WAIT_LINE``) until a holder gives
+up its claim, an MSHR frees or its line is installed, because a store buffer under pressure that
+replayed at once would take every pipeline slot from a holder. A walk pass is never a holder,
+so it replays on a claimed line as well (``WAIT_NONE``).
 A holder gives up its claim with its next result, so the holders come back first, allocate the
 next MSHR of the line and merge into it.
 

@@ -1618,4 +1618,7 @@ as caught only when the test fails on a check or on the cycle watchdog, never on
 or a wall-clock time-out. A unit's rows joined the table in the landing where its own tests
 first passed, and later draws only add rows. The L2 rows join with the L2. The atomics
 unit's row runs against ``top_lr_spin_c2`` since atomics run at the top level, and that test
-kills it (run with ``dv/mutants/run.sh m28``).
+kills it (run with ``dv/mutants/run.sh m28``). Rows ``m41`` to ``m44`` were not drawn. They
+were written by hand on the lines that keep an install claim through a refusal and a waiter's
+place through every replay, each with the operator of the draw that fits its line, and each is
+killed by its test (``dv/mutants/run.sh m41 m42 m43 m44``).
