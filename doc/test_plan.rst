@@ -729,12 +729,19 @@ Targets
        every reservation still held
    * - L1 waits of the bound
      - ``top_bound_install_c8``, ``top_bound_retry_c8``, ``top_bound_mshr_c8`` and their
-       ``_l2_c8`` forms
+       ``_l2_c8`` forms, ``top_bound_chain_c2``, ``top_bound_chain_c8`` and their ``_l2``
+       forms, every top-level test
      - each wait happens and stays within its own bound: install waits, re-waits, claims and
-       passes held off a claimed line (at most 6 installs in a row), own kills and retries
-       behind other grants (at most 11 grants ahead of a waiting entry), MSHR waits (at most
-       24 MSHRs taken ahead of a waiter). Each count named must be non-zero. The waiters passed
-       over are printed but not required, since no test holds a waiter back on purpose
+       passes held off a claimed line, own kills and retries behind other grants (at most 11
+       grants ahead of a waiting entry), MSHR waits (at most 24 MSHRs taken ahead of a
+       waiter). Each count named must be non-zero. The waiters passed over are printed but not
+       required, since no test holds a waiter back on purpose. Every top-level test fails a
+       request that waits for more than 9 installs or joins the MSHR waiter order twice,
+       counted over the request's whole life. The chain tests stream read misses in two
+       threads of every core while the other two load and store one hot line at a time, and
+       require refusals of an MSHR after an install wait and install waits after a refusal.
+       The claims kept and the kept holders woken by an allocation are printed but not
+       required, because they are rare
 
 L2 bank
 -------
@@ -1647,4 +1654,8 @@ as caught only when the test fails on a check or on the cycle watchdog, never on
 or a wall-clock time-out. A unit's rows joined the table in the landing where its own tests
 first passed, and later draws only add rows. The L2 rows join with the L2. The atomics
 unit's row runs against ``top_lr_spin_c2`` since atomics run at the top level, and that test
-kills it (run with ``dv/mutants/run.sh m28``).
+kills it (run with ``dv/mutants/run.sh m28``). Rows ``m41`` to ``m45`` were not drawn. They
+were written by hand, ``m41`` on the end of a memory-side reservation left by a request that
+ended without a commit, and ``m42`` to ``m45`` on the lines that keep an install claim through
+a refusal and a waiter's place through every replay, each with the operator of the draw that
+fits its line, and each is killed by its test (``dv/mutants/run.sh m41 m42 m43 m44 m45``).
