@@ -338,7 +338,7 @@ Weaknesses not yet mended
        picks one more precomputed order in the waiter matrix.
    * - Walk progress limit and the bound
      - The walker checker's ``a_walk_progress`` limit of 8,192 cycles lies below the response
-       bound ``B`` (238,777 cycles with eight L1s in the bus-only build), so it checks the
+       bound ``B`` (3,043,266 cycles with eight L1s in the bus-only build at ``L = 200``), so it checks the
        usual case rather than the bound. A walk on an idle L1 that replays on a line for longer than 8,192 cycles but within
        ``B`` fails the assertion. No test has shown it.
    * - Another cache's dirty line after a clean

@@ -1624,7 +1624,7 @@ against reads of 1,200 cycles and write responses 300 cycles after the data, so 
 memory port's write slots run out while every L1 cleans its own dirty lines. In the shared
 variants the odd threads of all cores stream the same lines, so that reserved reads snarf, and
 the reservations they leave end at later broadcasts of their L1 (the count in parentheses).
-``B`` is computed with the kill rounds in ``K``:
+``B`` is computed with the kill rounds in ``K`` and the factor ``1 + I + J + S``:
 
 .. list-table:: Memory-side waits (``make test-one``, seed 1)
    :header-rows: 1
@@ -1643,35 +1643,35 @@ the reservations they leave end at later broadcasts of their L1 (the count in pa
      - 384
      - 711
      - 3,154
-     - 1,581,916
+     - 3,179,192
    * - ``top_mem_wait_shared_c8``
      - 324
      - 286 (79 ended)
      - 324
      - 702
      - 2,201
-     - 1,577,317
+     - 3,169,994
    * - ``top_mem_wait_l2_c8``
      - 333
      - 664
      - 498
      - 3,440
      - 1,670
-     - 7,151,060
+     - 14,317,480
    * - ``top_mem_wait_shared_l2_c8``
      - 324
      - 400 (305 ended)
      - 315
      - 3,422
      - 1,320
-     - 7,145,957
+     - 14,307,274
    * - ``top_mem_wait_write_c8``
      - 1,268
      - 80 (write slots)
      - 246
      - 1,646
      - 2,435
-     - 2,059,701
+     - 4,134,762
 
 Latency and throughput
 ----------------------
