@@ -6,10 +6,25 @@
 SIM        ?= poppy
 SYN        ?= gatesyn
 
-# Simulation for the test runner, which substitutes FILELIST, TOP, SEED and ARGS; registers
-# start random, and any work the simulator keeps goes under the build folder
+# Simulation for the test runner, which substitutes FILELIST, TOP, SEED, START and ARGS. Any
+# work the simulator keeps goes under the build folder.
 SIM_CACHE    = $(BUILD_DIR)/sim
-SIM_TEMPLATE = $(SIM) sim --cache $(SIM_CACHE) -f FILELIST --top TOP --seed SEED -initreg random:SEED ARGS
+SIM_TEMPLATE = $(SIM) sim --cache $(SIM_CACHE) -f FILELIST --top TOP --seed SEED START ARGS
+
+# Start state of the design under test. With random, the runner puts SIM_START_TEMPLATE in place
+# of START once for each module that the bench names as its design, with MODULE replaced. Those
+# modules and everything below them run in two states from values drawn from the seed, while
+# the bench stays four-state. With x, or for a bench that names no design module, START takes
+# SIM_START_UNKNOWN: every register starts unknown and only primitive tables start random. The
+# two cannot be given together.
+SIM_START         ?= random
+SIM_START_UNKNOWN  = -initreg random:SEED
+SIM_START_TEMPLATE_random = --two-state=random:SEED --two-state-module MODULE
+SIM_START_TEMPLATE_x      =
+ifeq ($(filter random x,$(SIM_START)),)
+$(error SIM_START must be random or x, not '$(SIM_START)')
+endif
+SIM_START_TEMPLATE = $(SIM_START_TEMPLATE_$(SIM_START))
 
 # Elaboration checks: no latch, no combinational loop, no undriven or multiply driven net;
 # $(4) lists top parameters as name=value
