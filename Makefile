@@ -48,11 +48,11 @@ lint-slang:
 
 # Unit and top-level tests of dv/tests.list
 test:
-	@SIM_TEMPLATE='$(SIM_TEMPLATE)' TEST_JOBS=$(JOBS) dv/run_tests.sh
+	@SIM_TEMPLATE='$(SIM_TEMPLATE)' SIM_START_TEMPLATE='$(SIM_START_TEMPLATE)' SIM_START_UNKNOWN='$(SIM_START_UNKNOWN)' TEST_JOBS=$(JOBS) dv/run_tests.sh
 
 test-one:
 	@test -n "$(TEST)" || { echo "usage: make test-one TEST=name"; exit 1; }
-	@SIM_TEMPLATE='$(SIM_TEMPLATE)' TEST_JOBS=1 dv/run_tests.sh '^$(TEST)$$'
+	@SIM_TEMPLATE='$(SIM_TEMPLATE)' SIM_START_TEMPLATE='$(SIM_START_TEMPLATE)' SIM_START_UNKNOWN='$(SIM_START_UNKNOWN)' TEST_JOBS=1 dv/run_tests.sh '^$(TEST)$$'
 
 # Random top-level mixes again on SEEDS further seeds each, outside continuous integration. A
 # line of dv/tests.list is taken when its bench is a top one and its test is the random mix alone
@@ -83,7 +83,7 @@ test-seeds:
 	        } \
 	  }' dv/tests.list > $(SEED_DIR)/tests.list
 	@echo "test-seeds: $$(awk -v p='$(SEED_TESTS)' '$$1 ~ p' $(SEED_DIR)/tests.list | wc -l) runs of $(SEED_DIR)/tests.list"
-	@SIM_TEMPLATE='$(SIM_TEMPLATE)' TEST_LIST=$(SEED_DIR)/tests.list TEST_LOGS=$(SEED_DIR)/logs \
+	@SIM_TEMPLATE='$(SIM_TEMPLATE)' SIM_START_TEMPLATE='$(SIM_START_TEMPLATE)' SIM_START_UNKNOWN='$(SIM_START_UNKNOWN)' TEST_LIST=$(SEED_DIR)/tests.list TEST_LOGS=$(SEED_DIR)/logs \
 	  TEST_JOBS=3 TEST_TIMEOUT=$(SEED_TIMEOUT) dv/run_tests.sh '$(SEED_TESTS)'
 
 # Elaboration checks of both builds
