@@ -117,9 +117,11 @@ module tb_ram;
     sync_failed = 0;
     run         = 1'b0;
 
-    // Assert the reset between edges and release it between edges
+    // Assert the reset between edges and release it between edges. The reset starts high and
+    // falls, because a synchronizer that starts random sees no edge from a reset low at time 0.
     $display("tb_ram: reset synchronizer");
-    rst_n = 1'b0;
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     #1;
     check_sync(rst_sync_n === 1'b0, "synchronized reset not asserted at once");
     for (int unsigned round = 0; round < 4; round++) begin
