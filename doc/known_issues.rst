@@ -25,8 +25,6 @@ These entries stand in the way of a release. Each is described in its section be
 * Install claims (weaknesses): the response-time bound counts install waits in a row only. A
   request refused an MSHR after its claim can wait for further installs that the bound does
   not count, so the third invariant's bound is not shown for every wait.
-* Start state in the simulator (weaknesses): ``make test`` starts every register unknown, not
-  random as the requirements ask. Only the Verilator coverage runs start from random state.
 * Layout sign-off: no single ``make pnr`` and ``make equiv`` over every block of the present
   tree.
 
@@ -518,19 +516,23 @@ Weaknesses not yet mended
        benches pass under Verilator from random state, and the top-level bench in the five tests
        that the test plan names, but none of them was read for the pattern.
    * - Start state in the simulator
-     - The simulator's random start option of the test runner (``tools/tools.mk``) seeds only
-       sequential primitive tables. Every RTL register and RAM model starts unknown in
-       ``make test``, and an unknown condition of an ``if`` takes its ``else`` branch, so a
-       read of state that was never written can pass there and fail under Verilator, whose runs
-       start every variable random. A CBO's poison answer was found this way (see "Coverage in
-       CI" below). Only the Verilator runs of ``make coverage`` start from random state.
+     - ``make test`` starts the design of every bench from random state, in two states, while
+       the bench stays four-state. The checks of unknown values in the checkers bound into the
+       design (data array, register block and arbiter) therefore cannot fail there, and an X
+       that the bench drives into the design is seen as 0. ``make test SIM_START=x`` runs the
+       tests four-state from unknown registers, but it is not part of ``make ci`` and was not
+       run over the whole list on this tree. The simulator calls its two-state mode a trial.
    * - Port gating by the reset level
      - The port readies and valids are gated by the reset input, so no port is ready in reset
-       even before the reset has reached the flops behind it. No test of ``make test`` fails
-       without the gate, because the simulator starts the registers unknown and the first fall
-       of the reset clears them. Only the Verilator runs of ``make coverage`` from random state
-       need it. The gate also makes ``rst_ni`` a combinational input of these outputs, and the
-       layout has not yet timed that path, since the reset is cut from timing until placement.
+       even before the reset has reached the flops behind it. No test of ``make test`` needs the
+       gate, although the design now starts from random state there. With the gate taken out of
+       the top, the core port, the register block and the AXI master, ``top_smoke_c2``,
+       ``top_reset_mid_c2``, ``top_reset_sweep_c2``, ``l1_reset_s1``, ``mem_port_s1`` and
+       ``apb_regs`` still passed on their seeds in the simulator, because every bench gives the
+       reset a falling edge before the first clock edge, and that edge clears the flops behind
+       the ports at once. The gate also makes ``rst_ni`` a combinational input of these outputs,
+       and the layout has not yet timed that path, since the reset is cut from timing until
+       placement.
    * - Cover points sampled at two cores
      - ``tsd_bus_fabric_cover.every_source_offers_beat`` asks for a beat from every L1 and the
        memory side in one cycle, which is 3 sources in a two-core bench and 9 in an

@@ -21,6 +21,27 @@ core counts of its bus-only twin. Unit benches exist for the
 library, the fabric, the memory port, the register block, the pipeline, the bus side of the L1
 and the whole L1. The protocol models run with ``make model``.
 
+Every test starts the design under test from random state. In the top-level benches this is
+``tsd_top``, and in a unit bench the unit under test, whose modules are named for each bench in
+``dv/run_tests.sh``. Each register and each RAM word of the design takes a value drawn from the
+test's seed, and the design runs in two states, while the bench, the BFMs, the reference model
+and the monitors stay four-state. An X that the bench drives into the design is seen as 0 there.
+The design must therefore reach a known state through its reset and its own initialization, and
+a test that reads state which was never written sees a random value. The checks of unknown
+values in the checkers bound into the design cannot fail in this mode. ``make test SIM_START=x``
+runs the same tests with every register of the design unknown, as before, and each bench must
+pass in both modes. The two reset benches of ``dv/gate`` always start their design unknown,
+because they check that it leaves reset from X.
+
+Every line of ``dv/tests.list`` was run from a random start on this tree, three at a time. All
+passed except ``lib_ram`` and the listed known failure ``top_perf_stream_binv_l2_c8``.
+``lib_ram`` held its reset low from time 0, so its reset synchronizer saw no falling edge and
+kept its random value. The bench now starts the reset high, and the test passes from either
+start. The run took 80 minutes on a shared machine under a load of 40 to 90 on 8 cores. Run
+side by side on that machine, ``l1_random_s1``, ``pipe_random_s1`` and ``top_random_c2_s1``
+took 31 s from a random start and 30 s from an unknown start, so the random start costs no
+measurable time.
+
 To follow one line through a top-level run, add ``+trace_line=LINE`` (the line address in
 hex, ``+trace_line=4002``) to the test's arguments. Every L1 then prints each S2 pass on the
 line with its outcome, the state writes and victims on its set, its grants, snoop answers and
@@ -991,9 +1012,9 @@ Reset
 
 ``top_reset_mid_c2``, ``top_reset_mid_c8``, ``l1_reset_s1``, ``l1_reset_s2`` and
 ``pipe_reset_s1`` reset the block under traffic with requests in every phase, check that no
-port accepts a transfer during reset, and issue an access in the first cycle after reset. A
-test starts with every register unknown, and the Verilator runs of ``make coverage`` start
-every register random.
+port accepts a transfer during reset, and issue an access in the first cycle after reset. In
+``make test`` the design starts from random state, as in the Verilator runs of
+``make coverage``.
 
 ``top_reset_sweep_c2`` and ``top_reset_sweep_c8``, and their L2-build twins, reset the block
 three times under random traffic and offer a load on every thread from the cycle after the
@@ -1229,7 +1250,7 @@ coverage of ``rtl/`` (the macro models and the checkers are left out) and with t
 points, runs each test with its seed, and merges the passing runs with a census of each build.
 A census is ``tsd_top`` built once per build and never clocked, so code that no test reaches
 still counts against the figures. Every variable starts from a random value drawn from the
-test's seed (``+verilator+rand+reset+2``), where ``make test`` starts them unknown. A reset that
+test's seed (``+verilator+rand+reset+2``), where ``make test`` draws only the design's. A reset that
 is already low at time zero gives the flops no edge, so they keep their random values until
 the first clock edge. The benches that check their ports in that cycle (top level, L1, fabric,
 memory port, register block and pipeline) therefore drive the reset high and then low before
