@@ -40,7 +40,9 @@ kept its random value. The bench now starts the reset high, and the test passes 
 start. The run took 80 minutes on a shared machine under a load of 40 to 90 on 8 cores. Run
 side by side on that machine, ``l1_random_s1``, ``pipe_random_s1`` and ``top_random_c2_s1``
 took 31 s from a random start and 30 s from an unknown start, so the random start costs no
-measurable time.
+measurable time. ``top_perf_stream_binv_l2_c8`` measured the same busy figure from both starts.
+``dv/mutants/run.sh`` over every fault of the table that builds (35) killed all of them from a
+random start.
 
 To follow one line through a top-level run, add ``+trace_line=LINE`` (the line address in
 hex, ``+trace_line=4002``) to the test's arguments. Every L1 then prints each S2 pass on the
