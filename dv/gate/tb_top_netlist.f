@@ -1,5 +1,6 @@
 -f rtl/macros.f
 rtl/tsd_pkg.sv
+rtl/l1/tsd_pipe_pkg.sv
 rtl/checkers/tsd_bus_fabric_bound_pkg.sv
 +incdir+dv/tests
 +incdir+dv/model
@@ -16,6 +17,7 @@ dv/tests/tsd_test_runner.sv
 dv/tb/tsd_l1_perf_mon.sv
 dv/tb/tsd_fabric_mon.sv
 dv/tb/tsd_merge_mon.sv
+dv/tb/tsd_wait_mon.sv
 dv/tb/tsd_tb_top.sv
 dv/tb/tsd_tb_c2.sv
 dv/tb/tsd_tb_l2_c2.sv
