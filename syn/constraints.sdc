@@ -33,6 +33,13 @@ set_input_delay -min $input_min -clock clk_i $data_inputs
 set_input_delay -max $input_max -clock clk_i $reset_object
 set_input_delay -min $input_min -clock clk_i $reset_object
 set_output_delay -max $output_max -clock clk_i [all_outputs]
+
+# Give the L2 bank's read beats a budget of 15%, because in the L2 build they come from the
+# beat register of the AXI side through the bank decode of their valid alone
+set axi_beat_inputs [get_ports -quiet {mem_bank_rd_i*}]
+if {[llength $axi_beat_inputs] > 0} {
+  set_input_delay -max [expr {0.15 * $clock_period}] -clock clk_i $axi_beat_inputs
+}
 set_output_delay -min $output_min -clock clk_i [all_outputs]
 
 # Port loads and drives

@@ -31,5 +31,12 @@ if {$reference_pin eq ""} {
 set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports $clock_name]]
 set_input_delay -max $input_max -clock $clock_object -reference_pin $reference_pin $inputs
 set_input_delay -min $input_min -clock $clock_object -reference_pin $reference_pin $inputs
+
+# Keep the shorter budget of the L2 bank's read beats (constraints.sdc)
+set axi_beat_inputs [get_ports -quiet {mem_bank_rd_i*}]
+if {[llength $axi_beat_inputs] > 0} {
+  set_input_delay -max [expr {0.15 * $period}] -clock $clock_object -reference_pin $reference_pin \
+    $axi_beat_inputs
+}
 puts [format "input_latency: inputs counted from %s, which the clock reaches at %.2f ps" \
   [get_full_name $reference_pin] $earliest]
