@@ -27,8 +27,8 @@ These entries stand in the way of a release. Each is described in its section be
   not count, so the third invariant's bound is not shown for every wait.
 * Start state in the simulator (weaknesses): ``make test`` starts every register unknown, not
   random as the requirements ask. Only the Verilator coverage runs start from random state.
-* Layout sign-off: no single ``make pnr`` and ``make equiv`` over every block of the present
-  tree.
+* Layout sign-off: the call of ``make pnr`` on tree b263d3b laid out five of its 21 entries
+  before it was stopped for time (see "Layout sign-off").
 
 Targets not met
 ---------------
@@ -123,15 +123,34 @@ Layout sign-off
 
    * - block or unit
      - state (``make pnr``)
-   * - ``tsd_l1``, laid out whole with four MSHRs
-     - The layout of tree 8991d71 passes and is proved equal to its RTL (README, "Layout"). The
-       later RTL changes to the local response pick and the waiters' passed-over flags have
-       not been laid out.
-   * - every other block and unit
-     - Laid out with the earlier port delays, in which the minimum input delay held the BC
-       latency and timing was repaired at clock tree synthesis. They have not been laid out
-       again with the present ones, and a release needs one ``make pnr`` over all 21 entries
-       and ``make equiv``.
+   * - ``tsd_l1``, ``tsd_l2_mshr``, ``tsd_mem_port``, ``tsd_tag_pipe``
+     - Laid out on tree b263d3b, with every net routed, no DRC violation and no negative slack
+       at either corner (README, "Layout"). Proved equal to their RTL: ``tsd_l1``, ``tsd_l2_mshr``, ``tsd_mem_port``. The proofs of ``tsd_tag_pipe`` were still running when the session ended, so they count as not proved.
+   * - ``tsd_l2_bank``, laid out whole with four MSHRs
+     - With the constraints of tree b263d3b it misses setup by 83.66 ps at WC, only on the paths
+       from ``mem_bank_rd_i`` to ``bank_bus_beat_o`` (see "Paths from an input straight to an
+       output"). With the 15% input budget of ``mem_bank_rd_i`` (commit 7160a63) it passes
+       (setup +121.83 ps at WC, hold +19.21 ps at BC). The first layout is proved equal to its RTL.
+       Its proof of equivalence had not ended when the session did, so it is not proved.
+   * - the other 16 entries
+     - Not reached by the call on tree b263d3b, which was stopped at 09:24 UTC. They were last
+       laid out on trees before 8991d71, with the earlier port delays. A release needs one
+       ``make pnr`` over all 21 entries and ``make equiv``.
+
+The logs of the finished layouts were read for warnings, which ``tools/README.rst`` lists with
+their messages. No finished block shows an unconstrained endpoint, an unclocked register or a
+combinational loop (a check run by hand on the final layouts of ``tsd_l1``, ``tsd_l2_bank`` and
+``tsd_l2_mshr``, since the flow runs none), both corners are timed in every sign-off report,
+and every macro is placed. A sign-off should still note these points:
+
+* The power straps over the macros miss some vias between M4 and M5 (56 in the whole L1, 328 in
+  the whole L2 bank). The final report finds every power shape connected, but no IR drop
+  analysis is run.
+* The hold repair of the whole L2 bank ended below its margin of 20 ps (15.57 ps at BC).
+* The clock trees of the whole L1 and L2 bank have a skew of 273 ps and 279 ps, with latencies
+  from 256 ps to 556 ps.
+* The macros and some XOR cells are timed at BC with WC arcs (see "Timing arc at the fast
+  corner").
 
 Failing tests
 -------------
@@ -619,6 +638,14 @@ Checks not yet run
        that the registers that drive the inputs in the chip are clocked no earlier than that
        register. The minimum output delay still counts from the ideal clock edge, so the hold
        check at an output does not see the latency of the register that captures it.
+   * - Paths from an input straight to an output
+     - From clock tree synthesis on, such a path starts at the clock pin of the block's earliest
+       register and ends at the ideal edge, so it is charged the latency of the tree once,
+       although the registers at both of its ends in the chip hang on the tree. This alone made
+       the whole L2 bank miss until its read beats got a shorter budget (258.58 ps of latency
+       against a miss of 83.66 ps). Counting the
+       maximum output delay from the same register would treat both ends alike. It was not
+       tried.
    * - Gate-level simulation
      - ``make gate-sim`` runs the fabric netlists and the synthesized two-core top of each
        build, all without delays (no SDF). The top netlists come from synthesis, not from the
@@ -627,20 +654,28 @@ Checks not yet run
        the reset bench. The walk monitor reads state inside the L1 and the fabric test's
        fairness phase reads arbiter state, which a netlist does not have, so both run on the
        RTL only.
+       On tree b263d3b the four runs of the two-core tops passed (README, "Layout"), the bus-only
+       random mix only after its bench's file list was mended, and the fabric netlists were not
+       run, because ``make pnr`` had not laid out the fabric.
    * - Equivalence
      - ``make equiv`` proves each routed netlist in the checker's mode ``replace`` with the
        registers free: every power-up state of the netlist behaves as some power-up state of
        the RTL. Registers are not paired one to one, and there is no clock-crossing sign-off
        (every block has one clock).
+       On tree b263d3b ``make equiv PNR_BLOCKS=name`` was run on each layout as it came out,
+       one block at a time, in place of one call after ``make pnr``. It proved ``tsd_l1``, ``tsd_l2_bank``, ``tsd_l2_mshr``, ``tsd_mem_port``
+       equal (UTC times ``tsd_l1`` 08:28:36 to 08:50:24, ``tsd_l2_bank`` 08:53:51 to 08:57:29, ``tsd_l2_mshr`` 09:02:26 to 09:02:59, ``tsd_mem_port`` 09:07:40 to 09:23:43). The proofs of ``tsd_tag_pipe`` had not ended when the session did. The other 16 entries were not laid out on this tree and were not checked.
    * - Physical verification
      - The flow merges the GDS, but no DRC or LVS of the GDS with KLayout has been run. The
        router's own DRC is the only one checked. It checks the register-file macros against
        the project's abstract with M4 blocked up to the macro edge (README, "Layout"), not
        against the platform's.
    * - Timing arc at the fast corner
-     - The platform's fast library gives ``XOR2x2_ASAP7_75t_R`` a non-unate arc from A to Y
-       beside its two unate arcs, and the slow library has no such arc. The timer drops that
-       arc at BC and times the two unate arcs there, as at WC.
+     - The platform's fast library gives ``XOR2x1_ASAP7_75t_R``, ``XOR2x2_ASAP7_75t_R``,
+       ``XNOR2x1_ASAP7_75t_R`` and ``XNOR2x2_ASAP7_75t_R`` a non-unate arc from A to Y beside
+       their two unate arcs, and the slow library has no such arc. The timer drops that arc at
+       BC and times the two unate arcs there, as at WC. The macros have one library for both
+       corners, so they are timed with the same figures at BC as at WC.
    * - Memory-port proofs after the reservation change
      - After reservations began to end when their requester tag asks for another line, the
        ``tsd_mem_port`` tasks ``safety``, ``progress`` and ``reserve`` were proved and ``bmc``
@@ -663,7 +698,8 @@ Checks not yet run
    * - Memory-side queue beyond simulation and the CI proofs
      - The fabric with the memory-side queue was synthesized alone (worst slack +455 ps before
        repair by both the layout estimate and the timing of the written netlist). ``make
-       formal-full``, ``make gate-sim``, ``make pnr`` and ``make equiv`` have not been run on
-       it. No top-level test resets the L2 build while BackInvalidates wait in ``tsd_l2``'s
+       formal-full`` has not been run on it. On tree b263d3b ``make gate-sim`` ran the
+       synthesized two-core tops that contain it, but ``make pnr`` did not reach the fabric, so
+       its layout was neither made, proved equal nor simulated. No top-level test resets the L2 build while BackInvalidates wait in ``tsd_l2``'s
        queue, because the tests that reset make no BackInvalidates. ``fabric_mem_collide``
        resets the fabric alone with two memory-side requests queued.
