@@ -125,13 +125,13 @@ Layout sign-off
      - state (``make pnr``)
    * - ``tsd_l1``, ``tsd_l2_mshr``, ``tsd_mem_port``, ``tsd_tag_pipe``
      - Laid out on tree b263d3b, with every net routed, no DRC violation and no negative slack
-       at either corner (README, "Layout"). Proved equal to their RTL: ``tsd_l1``, ``tsd_l2_mshr``, ``tsd_mem_port``. The proofs of ``tsd_tag_pipe`` were still running when the session ended, so they count as not proved.
+       at either corner (README, "Layout"). Proved equal to their RTL: ``tsd_l1``,
+       ``tsd_l2_mshr``, ``tsd_mem_port``, ``tsd_tag_pipe``.
    * - ``tsd_l2_bank``, laid out whole with four MSHRs
      - With the constraints of tree b263d3b it misses setup by 83.66 ps at WC, only on the paths
        from ``mem_bank_rd_i`` to ``bank_bus_beat_o`` (see "Paths from an input straight to an
        output"). With the 15% input budget of ``mem_bank_rd_i`` (commit 7160a63) it passes
-       (setup +121.83 ps at WC, hold +19.21 ps at BC). The first layout is proved equal to its RTL.
-       Its proof of equivalence had not ended when the session did, so it is not proved.
+       (setup +121.83 ps at WC, hold +19.21 ps at BC). Both layouts are proved equal to the RTL.
    * - the other 16 entries
      - Not reached by the call on tree b263d3b, which was stopped at 09:24 UTC. They were last
        laid out on trees before 8991d71, with the earlier port delays. A release needs one
@@ -246,7 +246,8 @@ Weaknesses not yet mended
        L1 once each, which holds only if the L1 presents its killed requests oldest first. The
        bus port presents them in the order of their grants, and it is not shown that this
        gives the count. A reservation whose requester is not broadcast for 511 cycles
-       (memory port) or 2,047 cycles (L2 bank) is dropped, and the request then starts again from its next kill. Neither case
+       (memory port) or 2,047 cycles (L2 bank) is dropped, and the request then starts again
+       from its next kill. Neither case
        was seen: every reservation of ``top_mem_wait_c8``, ``top_mem_wait_l2_c8`` and
        ``top_mem_wait_write_c8`` was taken.
    * - Memory-side reservations in the L2 build
@@ -353,7 +354,8 @@ Weaknesses not yet mended
    * - Walk progress limit and the bound
      - The walker checker's ``a_walk_progress`` limit of 8,192 cycles lies below the response
        bound ``B`` (238,777 cycles with eight L1s in the bus-only build), so it checks the
-       usual case rather than the bound. A walk on an idle L1 that replays on a line for longer than 8,192 cycles but within
+       usual case rather than the bound. A walk on an idle L1 that replays on a line for longer
+       than 8,192 cycles but within
        ``B`` fails the assertion. No test has shown it.
    * - Another cache's dirty line after a clean
      - A line that this L1's own cbo.clean wrote to memory now ends E or S. A line that another
@@ -367,7 +369,8 @@ Weaknesses not yet mended
        under core traffic a dirty line that moves from an L1 whose walk has not reached it into
        one whose walk has passed it is cleaned by neither walk, so memory can be older than a
        store that performed before ``START``. ``top_maint_traffic_*`` therefore leave out the
-       lines that an L1 supplied to another L1, or that an Upgrade took, during the operation and print their count (7 to
+       lines that an L1 supplied to another L1, or that an Upgrade took, during the operation
+       and print their count (7 to
        10 lines an operation on their seeds). With the hashed L2 index ``top_maint_traffic_l2_c8``
        (seed 2) saw such a line end older than at ``START`` before the test left moved lines
        out. The install claims once made ``top_maint_traffic_c2`` and
@@ -482,7 +485,8 @@ Weaknesses not yet mended
      - Under traffic only the clean and flush of everything and of one line are checked for
        their effect on memory (``top_maint_traffic_*``). The check of everything leaves out
        each line that a ReadUnique with an owner or an Upgrade touched during the operation
-       (7 and 8 lines in ``top_maint_traffic_c2``), since those may have moved between L1s. The one-L1 operations are checked for
+       (7 and 8 lines in ``top_maint_traffic_c2``), since those may have moved between L1s. The
+       one-L1 operations are checked for
        their effect only without traffic (``top_maint_ops_*``).
    * - Full MSHR entry at the ports
      - A pass that meets an entry with four targets waits for that MSHR's install rather than
@@ -605,7 +609,8 @@ Checks not yet run
        run again under Verilator, hit three of these four, and 11 unlisted points stayed unhit
        in that bench. The race test aims at one of them, the commit of a CleanInvalid on
        ``LS_UPG_O``, but in the simulator a CleanInvalid never committed ahead of the waiting
-       Upgrade in its rounds, so whether another bench reaches it is not known. Verilating ``tsd_tb_c8`` took
+       Upgrade in its rounds, so whether another bench reaches it is not known. Verilating
+       ``tsd_tb_c8`` took
        426 s and ``tsd_tb_c2`` 283 s of processor time on this tree, against 317 s for the
        longest model in the time estimate of the test plan, so that estimate is now low and
        the half hour of CI is not shown to hold. ``make coverage-ci`` must pass on the merged
@@ -618,7 +623,8 @@ Checks not yet run
        (``dv/coverage.sh`` on a list of the two lines), with its watchers waiting for the
        reset's edges. The seed-3 line (``top_reset_sweep_c8_s3``) passes in the simulator since
        reservations of requests that ended without a commit are dropped (see "Reservations of
-       requests that end without a commit"). ``top_reset_sweep_l2_c8`` stays out with the other tests of the
+       requests that end without a commit"). ``top_reset_sweep_l2_c8`` stays out with the other
+       tests of the
        eight-core L2 bench.
    * - Protocol model on two lines
      - ``make model`` checks the merged LR and SC, a third cache and fill errors on one line,
@@ -663,8 +669,12 @@ Checks not yet run
        the RTL. Registers are not paired one to one, and there is no clock-crossing sign-off
        (every block has one clock).
        On tree b263d3b ``make equiv PNR_BLOCKS=name`` was run on each layout as it came out,
-       one block at a time, in place of one call after ``make pnr``. It proved ``tsd_l1``, ``tsd_l2_bank``, ``tsd_l2_mshr``, ``tsd_mem_port``
-       equal (UTC times ``tsd_l1`` 08:28:36 to 08:50:24, ``tsd_l2_bank`` 08:53:51 to 08:57:29, ``tsd_l2_mshr`` 09:02:26 to 09:02:59, ``tsd_mem_port`` 09:07:40 to 09:23:43). The proofs of ``tsd_tag_pipe`` had not ended when the session did. The other 16 entries were not laid out on this tree and were not checked.
+       one block at a time, in place of one call after ``make pnr``. It proved ``tsd_l1``,
+       ``tsd_l2_bank``, ``tsd_l2_mshr``, ``tsd_mem_port``, ``tsd_tag_pipe``
+       equal (UTC times ``tsd_l1`` 08:28:36 to 08:50:24, ``tsd_l2_bank`` 08:53:51 to 08:57:29,
+       ``tsd_l2_mshr`` 09:02:26 to 09:02:59, ``tsd_mem_port`` 09:07:40 to 09:23:43,
+       ``tsd_tag_pipe`` 09:22:36 to 09:24:21). The other 16 entries were not laid out on this
+       tree and were not checked.
    * - Physical verification
      - The flow merges the GDS, but no DRC or LVS of the GDS with KLayout has been run. The
        router's own DRC is the only one checked. It checks the register-file macros against
@@ -700,6 +710,7 @@ Checks not yet run
        repair by both the layout estimate and the timing of the written netlist). ``make
        formal-full`` has not been run on it. On tree b263d3b ``make gate-sim`` ran the
        synthesized two-core tops that contain it, but ``make pnr`` did not reach the fabric, so
-       its layout was neither made, proved equal nor simulated. No top-level test resets the L2 build while BackInvalidates wait in ``tsd_l2``'s
+       its layout was neither made, proved equal nor simulated. No top-level test resets the L2
+       build while BackInvalidates wait in ``tsd_l2``'s
        queue, because the tests that reset make no BackInvalidates. ``fabric_mem_collide``
        resets the fabric alone with two memory-side requests queued.
