@@ -22,8 +22,8 @@ These entries stand in the way of a release. Each is described in its section be
 * Install claims (weaknesses): the response-time bound now counts every install and MSHR wait
   of a request, and every top-level test holds each request to those counts, but the counts
   rest on a reading of the claim rules rather than on a proof.
-* Layout sign-off: no single ``make pnr`` and ``make equiv`` over every block of the present
-  tree.
+* Layout sign-off: the call of ``make pnr`` on tree b263d3b laid out five of its 21 entries
+  before it was stopped for time (see "Layout sign-off").
 
 Targets not met
 ---------------
@@ -118,15 +118,34 @@ Layout sign-off
 
    * - block or unit
      - state (``make pnr``)
-   * - ``tsd_l1``, laid out whole with four MSHRs
-     - The layout of tree 8991d71 passes and is proved equal to its RTL (README, "Layout"). The
-       later RTL changes to the local response pick and the waiters' passed-over flags have
-       not been laid out.
-   * - every other block and unit
-     - Laid out with the earlier port delays, in which the minimum input delay held the BC
-       latency and timing was repaired at clock tree synthesis. They have not been laid out
-       again with the present ones, and a release needs one ``make pnr`` over all 21 entries
-       and ``make equiv``.
+   * - ``tsd_l1``, ``tsd_l2_mshr``, ``tsd_mem_port``, ``tsd_tag_pipe``
+     - Laid out on tree b263d3b, with every net routed, no DRC violation and no negative slack
+       at either corner (README, "Layout"). Proved equal to their RTL: ``tsd_l1``,
+       ``tsd_l2_mshr``, ``tsd_mem_port``, ``tsd_tag_pipe``.
+   * - ``tsd_l2_bank``, laid out whole with four MSHRs
+     - With the constraints of tree b263d3b it misses setup by 83.66 ps at WC, only on the paths
+       from ``mem_bank_rd_i`` to ``bank_bus_beat_o`` (see "Paths from an input straight to an
+       output"). With the 15% input budget of ``mem_bank_rd_i`` (commit 7160a63) it passes
+       (setup +121.83 ps at WC, hold +19.21 ps at BC). Both layouts are proved equal to the RTL.
+   * - the other 16 entries
+     - Not reached by the call on tree b263d3b, which was stopped at 09:24 UTC. They were last
+       laid out on trees before 8991d71, with the earlier port delays. A release needs one
+       ``make pnr`` over all 21 entries and ``make equiv``.
+
+The logs of the finished layouts were read for warnings, which ``tools/README.rst`` lists with
+their messages. No finished block shows an unconstrained endpoint, an unclocked register or a
+combinational loop (a check run by hand on the final layouts of ``tsd_l1``, ``tsd_l2_bank`` and
+``tsd_l2_mshr``, since the flow runs none), both corners are timed in every sign-off report,
+and every macro is placed. A sign-off should still note these points:
+
+* The power straps over the macros miss some vias between M4 and M5 (56 in the whole L1, 328 in
+  the whole L2 bank). The final report finds every power shape connected, but no IR drop
+  analysis is run.
+* The hold repair of the whole L2 bank ended below its margin of 20 ps (15.57 ps at BC).
+* The clock trees of the whole L1 and L2 bank have a skew of 273 ps and 279 ps, with latencies
+  from 256 ps to 556 ps.
+* The macros and some XOR cells are timed at BC with WC arcs (see "Timing arc at the fast
+  corner").
 
 Failing tests
 -------------
@@ -351,7 +370,8 @@ Weaknesses not yet mended
        under core traffic a dirty line that moves from an L1 whose walk has not reached it into
        one whose walk has passed it is cleaned by neither walk, so memory can be older than a
        store that performed before ``START``. ``top_maint_traffic_*`` therefore leave out the
-       lines that an L1 supplied to another L1, or that an Upgrade took, during the operation and print their count (7 to
+       lines that an L1 supplied to another L1, or that an Upgrade took, during the operation
+       and print their count (7 to
        10 lines an operation on their seeds). With the hashed L2 index ``top_maint_traffic_l2_c8``
        (seed 2) saw such a line end older than at ``START`` before the test left moved lines
        out. The install claims once made ``top_maint_traffic_c2`` and
@@ -466,7 +486,8 @@ Weaknesses not yet mended
      - Under traffic only the clean and flush of everything and of one line are checked for
        their effect on memory (``top_maint_traffic_*``). The check of everything leaves out
        each line that a ReadUnique with an owner or an Upgrade touched during the operation
-       (7 and 8 lines in ``top_maint_traffic_c2``), since those may have moved between L1s. The one-L1 operations are checked for
+       (7 and 8 lines in ``top_maint_traffic_c2``), since those may have moved between L1s. The
+       one-L1 operations are checked for
        their effect only without traffic (``top_maint_ops_*``).
    * - Full MSHR entry at the ports
      - A pass that meets an entry with four targets waits for that MSHR's install rather than
@@ -593,7 +614,8 @@ Checks not yet run
        run again under Verilator, hit three of these four, and 11 unlisted points stayed unhit
        in that bench. The race test aims at one of them, the commit of a CleanInvalid on
        ``LS_UPG_O``, but in the simulator a CleanInvalid never committed ahead of the waiting
-       Upgrade in its rounds, so whether another bench reaches it is not known. Verilating ``tsd_tb_c8`` took
+       Upgrade in its rounds, so whether another bench reaches it is not known. Verilating
+       ``tsd_tb_c8`` took
        426 s and ``tsd_tb_c2`` 283 s of processor time on this tree, against 317 s for the
        longest model in the time estimate of the test plan, so that estimate is now low and
        the half hour of CI is not shown to hold. ``make coverage-ci`` must pass on the merged
@@ -606,7 +628,8 @@ Checks not yet run
        (``dv/coverage.sh`` on a list of the two lines), with its watchers waiting for the
        reset's edges. The seed-3 line (``top_reset_sweep_c8_s3``) passes in the simulator since
        reservations of requests that ended without a commit are dropped (see "Reservations of
-       requests that end without a commit"). ``top_reset_sweep_l2_c8`` stays out with the other tests of the
+       requests that end without a commit"). ``top_reset_sweep_l2_c8`` stays out with the other
+       tests of the
        eight-core L2 bench.
    * - Protocol model on two lines
      - ``make model`` checks the merged LR and SC, a third cache and fill errors on one line,
@@ -626,6 +649,14 @@ Checks not yet run
        that the registers that drive the inputs in the chip are clocked no earlier than that
        register. The minimum output delay still counts from the ideal clock edge, so the hold
        check at an output does not see the latency of the register that captures it.
+   * - Paths from an input straight to an output
+     - From clock tree synthesis on, such a path starts at the clock pin of the block's earliest
+       register and ends at the ideal edge, so it is charged the latency of the tree once,
+       although the registers at both of its ends in the chip hang on the tree. This alone made
+       the whole L2 bank miss until its read beats got a shorter budget (258.58 ps of latency
+       against a miss of 83.66 ps). Counting the
+       maximum output delay from the same register would treat both ends alike. It was not
+       tried.
    * - Gate-level simulation
      - ``make gate-sim`` runs the fabric netlists and the synthesized two-core top of each
        build, all without delays (no SDF). The top netlists come from synthesis, not from the
@@ -634,20 +665,32 @@ Checks not yet run
        the reset bench. The walk monitor reads state inside the L1 and the fabric test's
        fairness phase reads arbiter state, which a netlist does not have, so both run on the
        RTL only.
+       On tree b263d3b the four runs of the two-core tops passed (README, "Layout"), the bus-only
+       random mix only after its bench's file list was mended, and the fabric netlists were not
+       run, because ``make pnr`` had not laid out the fabric.
    * - Equivalence
      - ``make equiv`` proves each routed netlist in the checker's mode ``replace`` with the
        registers free: every power-up state of the netlist behaves as some power-up state of
        the RTL. Registers are not paired one to one, and there is no clock-crossing sign-off
        (every block has one clock).
+       On tree b263d3b ``make equiv PNR_BLOCKS=name`` was run on each layout as it came out,
+       one block at a time, in place of one call after ``make pnr``. It proved ``tsd_l1``,
+       ``tsd_l2_bank``, ``tsd_l2_mshr``, ``tsd_mem_port``, ``tsd_tag_pipe``
+       equal (UTC times ``tsd_l1`` 08:28:36 to 08:50:24, ``tsd_l2_bank`` 08:53:51 to 08:57:29,
+       ``tsd_l2_mshr`` 09:02:26 to 09:02:59, ``tsd_mem_port`` 09:07:40 to 09:23:43,
+       ``tsd_tag_pipe`` 09:22:36 to 09:24:21). The other 16 entries were not laid out on this
+       tree and were not checked.
    * - Physical verification
      - The flow merges the GDS, but no DRC or LVS of the GDS with KLayout has been run. The
        router's own DRC is the only one checked. It checks the register-file macros against
        the project's abstract with M4 blocked up to the macro edge (README, "Layout"), not
        against the platform's.
    * - Timing arc at the fast corner
-     - The platform's fast library gives ``XOR2x2_ASAP7_75t_R`` a non-unate arc from A to Y
-       beside its two unate arcs, and the slow library has no such arc. The timer drops that
-       arc at BC and times the two unate arcs there, as at WC.
+     - The platform's fast library gives ``XOR2x1_ASAP7_75t_R``, ``XOR2x2_ASAP7_75t_R``,
+       ``XNOR2x1_ASAP7_75t_R`` and ``XNOR2x2_ASAP7_75t_R`` a non-unate arc from A to Y beside
+       their two unate arcs, and the slow library has no such arc. The timer drops that arc at
+       BC and times the two unate arcs there, as at WC. The macros have one library for both
+       corners, so they are timed with the same figures at BC as at WC.
    * - Memory-port proofs after the reservation change
      - After reservations began to end when their requester tag asks for another line, the
        ``tsd_mem_port`` tasks ``safety``, ``progress`` and ``reserve`` were proved and ``bmc``
@@ -671,11 +714,13 @@ Checks not yet run
    * - Memory-side queue beyond simulation and the CI proofs
      - The fabric with the memory-side queue was synthesized alone (worst slack +455 ps before
        repair by both the layout estimate and the timing of the written netlist). ``make
-       formal-full``, ``make gate-sim``, ``make pnr`` and ``make equiv`` have not been run on
-       it. ``top_reset_binv_l2_c8`` resets the L2 build three times with both entries of
-       ``tsd_l2``'s queue holding a BackInvalidate not yet granted, and passed in the simulator
-       on seeds 1, 2 and 3. It has not yet been run under Verilator (``make coverage``).
-       ``fabric_mem_collide`` resets the fabric alone with two memory-side requests queued.
+       formal-full`` has not been run on it. On tree b263d3b ``make gate-sim`` ran the
+       synthesized two-core tops that contain it, but ``make pnr`` did not reach the fabric, so
+       its layout was neither made, proved equal nor simulated. ``top_reset_binv_l2_c8`` resets
+       the L2 build three times with both entries of ``tsd_l2``'s queue holding a
+       BackInvalidate not yet granted, and passed in the simulator on seeds 1, 2 and 3. It has
+       not yet been run under Verilator (``make coverage``). ``fabric_mem_collide`` resets the
+       fabric alone with two memory-side requests queued.
    * - Core counts 3 to 7
      - ``make lint``, ``make elab`` and every top-level test build ``tsd_top`` with 2 or 8 cores
        only (``make elab`` with the default of 8). For the
