@@ -35,23 +35,24 @@ Targets not met
    * - target
      - best figure, and the make target that measured it
    * - Response channel busy, L2 build, every victim held in an L1
-     - 73.4% against 85% (``make test-one TEST=top_perf_stream_binv_l2_c8``). Every miss
-       needs a BackInvalidate (1.00 per read in the window), so each line costs two address
-       broadcasts, and the address bus is full: the 4,000-cycle window holds 1,469
-       BackInvalidates, 1,470 committed reads and 1,059 reads killed for want of an L2 MSHR,
-       349 of them because the free MSHRs were kept for reservations. The memory-side request
-       queue lets the fabric grant the memory side twice in three cycles (425 grants in the
-       window came right after another), which took the figure from 66.6% to 73.4% on the
-       same tree. Of the 2,850 BackInvalidates of the run, only 1,003 took a line that an L1
-       still held, because the in-L1 bit is not cleared when an L1 drops a clean line. The
-       next step is presence that follows clean evictions, as a per-core presence vector in
-       the L2 fed by an eviction notice that does not take an address broadcast, so that most
-       misses need no BackInvalidate. A trial in a copy of the tree, in which the L2 lookup
-       read exact presence from the testbench's inclusion model, measured 86.0% in the same
-       test with no BackInvalidate at all, because the L2 then always found a victim outside
-       every L1. The test's own check of at least 0.9 BackInvalidates per miss fails then, so
-       the test must be rethought with that change. With a cold L2 the target is met (86.1%,
-       ``top_perf_stream_l2_c8``).
+     - 80.8% against 85% (``make test``, ``top_perf_stream_binv_l2_c8``, on the tree of the
+       final check of this list). Every miss needs a BackInvalidate, so each line costs two
+       address broadcasts, and the address bus is full: the 4,000-cycle window holds 4,000
+       broadcasts, among them 1,616 committed reads and 769 reads killed, nearly all for want
+       of an L2 MSHR. The memory-side request queue lets the fabric grant the memory side twice
+       in three cycles (482 grants in the window came right after another). The figure was
+       66.6% before that queue and 73.4% with it on its own tree, and later changes of the
+       memory-side reservations took it to 81.0% (tree b263d3b) and 80.8%. Of the 3,082
+       BackInvalidates of the run, only 1,162 took a line that an L1 still held, because the
+       in-L1 bit is not cleared when an L1 drops a clean line. The next step is presence that
+       follows clean evictions, as a per-core presence vector in the L2 fed by an eviction
+       notice that does not take an address broadcast, so that most misses need no
+       BackInvalidate. A trial in a copy of an earlier tree, in which the L2 lookup read exact
+       presence from the testbench's inclusion model, measured 86.0% in the same test with no
+       BackInvalidate at all, because the L2 then always found a victim outside every L1. The
+       test's own check of at least 0.9 BackInvalidates per miss fails then, so the test must
+       be rethought with that change. With a cold L2 the target is met (86.0%,
+       ``top_perf_stream_l2_c8``, tree b263d3b).
    * - L1 timing before repair
      - On tree 959270c, ``make synth`` closes the L1 by 39 ps by the layout estimate. With ideal
        clocks before repair, timed on the written netlist, it misses by 155 ps with a total
