@@ -35,8 +35,8 @@ Targets not met
    * - target
      - best figure, and the make target that measured it
    * - Response channel busy, L2 build, every victim held in an L1
-     - 80.8% against 85% (``make test``, ``top_perf_stream_binv_l2_c8``, on the tree of the
-       final check of this list). Every miss needs a BackInvalidate, so each line costs two
+     - 80.8% against 85% (``make test``, ``top_perf_stream_binv_l2_c8``, tree 07ef2a6). Every
+       miss needs a BackInvalidate, so each line costs two
        address broadcasts, and the address bus is full: the 4,000-cycle window holds 4,000
        broadcasts, among them 1,616 committed reads and 769 reads killed, nearly all for want
        of an L2 MSHR. The memory-side request queue lets the fabric grant the memory side twice
