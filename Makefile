@@ -22,7 +22,7 @@ MODEL_CC     ?= cc -O2 -mcx16
 all: ci
 
 # Checks run by continuous integration
-ci: lint test elab mutants formal
+ci: lint test elab mutants formal coverage-ci
 
 # Lint every shipped build at two sizes
 lint: lint-verilator lint-slang

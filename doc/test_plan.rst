@@ -1324,9 +1324,8 @@ The run fails on any of these:
   :doc:`known_issues` names ``make coverage``, such a shortfall is printed and the run goes
   on, so the other checks still fail the run.
 
-``make coverage-ci`` is the same run without the tests of ``dv/coverage/ci_skip.list``. It is
-not yet part of ``make ci``, because no run of it on this tree has finished (see
-:doc:`known_issues`, "Coverage in CI"). No line is excluded. Tests that fail under Verilator
+``make coverage-ci`` is the same run without the tests of ``dv/coverage/ci_skip.list``, and
+``make ci`` runs it last. No line is excluded. Tests that fail under Verilator
 only are listed with their expected first failing check in
 ``dv/coverage/known_failures.list``, and their coverage is left out.
 
