@@ -575,55 +575,17 @@ Checks not yet run
    * - check
      - state
    * - Coverage in CI
-     - ``make coverage-ci`` is not part of ``make ci``, because no run on this tree has
-       finished. The last run that reported, in a clean clone of the final tree on an idle
-       machine (591 s of Verilator builds, 244 tests, about 25 minutes on eight cores), failed
-       on three tests that fail under Verilator only and on one cover point that was hit
-       nowhere and is not listed.
-
-       ``top_random_atomics_c8`` answered ``RSP_POISON`` to a cbo.clean of core 3 at cycle 44
-       and a cbo.inval of core 7 at cycle 164. This was an RTL fault, now mended. The MSHR
-       answered a CBO with the poison bit of the line-buffer word at the CBO's address, which a
-       CBO of a line that no cache holds never writes, so it read the bit of an earlier
-       poisoned fill of that MSHR or, under Verilator, a random one. The simulator starts the
-       line buffer unknown, and an unknown bit selected ``RSP_OKAY``. A clean or flush of a
-       dirty line with a poisoned word answered ``RSP_POISON`` in both simulators. Only a load
-       now answers poison, and ``top_cbo_poison_c2`` and ``top_cbo_poison_l2_c2`` fail on the
-       old RTL in the simulator in both cases. ``top_maint_c8`` and ``top_maint_traffic_c8``
-       took a memory-port read reservation 661 cycles after its kill against a bound of 538,
-       the wait of ``top_reset_sweep_c8_s3``. With the reservation ends of the specification's
-       "Memory side" both pass under Verilator from random state (``dv/coverage.sh`` on a list
-       of the two, built before the kill rounds entered the reservation check, so against
-       ``R`` plus 5), and in each 17 of 166 read reservations ended because the request was
-       served without a slot.
-
-       The report of that run was not kept, so the unhit point is not known by name. The runs
-       before it missed only the commit of another agent's CleanShared on ``LS_UPG_O``, which
-       one full run had hit. ``top_cover_transient_races_c2`` and its L2 twin now count that
-       commit and fail without it, and six more races give every transient state each snoop
-       command and each own CBO.
-
-       A run of ``make coverage-ci`` on this tree with 3 jobs, on a machine loaded by other
-       jobs (load average 60 to 120), had verilated 12 of its 21 models after 28 minutes, each
-       top-level bench having taken about 5 minutes of processor time. It was stopped, because
-       its compile and its test runs (about 3,000 s of processor time each in an earlier run)
-       could not finish in the time left. Its two-core bus-only bench was then compiled alone,
-       and all 70 tests of that bench passed under Verilator from random state, before the
-       six races were added to ``top_cover_transient_races_c2``. Merged alone, with no census,
-       they left 15 unlisted cover points unhit, among them the commits of another agent's
-       CleanShared and CleanInvalid on ``LS_UPG_S`` and ``LS_UPG_O``. The extended race test,
-       run again under Verilator, hit three of these four, and 11 unlisted points stayed unhit
-       in that bench. The race test aims at one of them, the commit of a CleanInvalid on
-       ``LS_UPG_O``, but in the simulator a CleanInvalid never committed ahead of the waiting
-       Upgrade in its rounds, so whether another bench reaches it is not known. Verilating
-       ``tsd_tb_c8`` took
-       426 s and ``tsd_tb_c2`` 283 s of processor time on this tree, against 317 s for the
-       longest model in the time estimate of the test plan, so that estimate is now low and
-       the half hour of CI is not shown to hold. ``make coverage-ci`` must pass on the merged
-       tree before it joins ``make ci``. A run of ``make coverage-ci`` in a clean clone of the
-       merged tree (before the LR window change), with 4 jobs on a machine loaded by other jobs,
-       took 3,907 s to verilate and compile its 21 models (1,582 s of it verilating) and had
-       not finished its tests when this list was written, so its figures are not known.
+     - ``make ci`` now ends with ``make coverage-ci``. Its one complete run before that
+       change, in a clean clone of tree b263d3b with 8 jobs on a machine loaded by other jobs,
+       reached 99.7% of lines and 99.4% of branches with every cover point hit or listed, and
+       no test failed on a check. Five eight-core tests (``top_lrsc_window_c8``,
+       ``top_random_amo_lrsc_c8``, ``top_random_atomics_c8``, ``top_random_atomics_contend_c8``
+       and ``top_maint_traffic_l2_c8``) ran past the limit of 900 s a test on that machine, so
+       that run failed. The earlier run on an idle machine had finished them. Whether the
+       limit holds on a CI machine rests on the final check of this tree
+       (:doc:`test_plan`, "Coverage"). ``top_reset_binv_l2_c8`` is new and joins the other
+       eight-core L2 tests that ``make coverage-ci`` leaves out, so it has not run under
+       Verilator.
    * - Eight-core reset sweeps under Verilator
      - ``top_reset_sweep_c8`` passes under Verilator from random state with seeds 2 and 3
        (``dv/coverage.sh`` on a list of the two lines), with its watchers waiting for the

@@ -1329,23 +1329,12 @@ The run fails on any of these:
 only are listed with their expected first failing check in
 ``dv/coverage/known_failures.list``, and their coverage is left out.
 
-A run of ``make coverage-ci`` in a clean clone of the final tree, on eight cores, measured
-4,315 of 4,344 lines (99.3%) and 1,646 of 1,668 branches (98.7%), with 408 cover points. It
-failed: five tests failed under Verilator (``top_maint_traffic_l2_c8``,
-``top_random_merge_l2_c2_s1``, ``mem_port_s1``, ``mem_port_s7`` and ``pipe_transit``), six
-cover points were never hit and are not listed, and nine listed points were hit.
-:doc:`known_issues` gives the details. The figures below are from an earlier run.
-
-The figures below come from one ``make coverage`` run on this tree with 4 jobs, reused across
-two attempts on a shared machine. Of the 204 tests of ``dv/tests.list``, 186 passed and are
-merged. Nine failed and are left out: the four known failures ``top_copyback_snoop_l2_c2``,
-``top_copyback_snoop_l2_c8``, ``top_perf_accept_l2_c8`` and ``top_perf_stream_binv_l2_c8``,
-and five tests that fail only under Verilator (``top_random_atomics_l2_c2`` and the four
-``top_reset_sweep`` tests, see :doc:`known_issues`). Three were not built (``coh_unit``,
-``coh_random_s1``, ``coh_random_s2``), and six had not finished when the run was stopped
-(``mem_port_s1``, ``mem_port_s7``, ``pipe_transit``, ``top_random_merge_l2_c8`` and the known
-failures ``top_maint_l2_c2`` and ``top_maint_l2_c8``). No line is excluded. ``make
-coverage-ci`` gives the same figures from the same runs without its skipped tests.
+The figures below come from one run of ``make coverage-ci`` with 8 jobs in a clean clone of
+tree b263d3b, on a machine that other jobs loaded to a load average of 30 to 90. It merged 252
+of its 257 tests and both censuses. The five others ran past the run's limit of 900 s a test
+and count as failures: ``top_lrsc_window_c8``, ``top_random_amo_lrsc_c8``,
+``top_random_atomics_c8``, ``top_random_atomics_contend_c8`` and ``top_maint_traffic_l2_c8``.
+No test failed on a check. No line is excluded.
 
 .. list-table::
    :header-rows: 1
@@ -1354,42 +1343,36 @@ coverage-ci`` gives the same figures from the same runs without its skipped test
    * - RTL
      - lines
      - branches
+   * - ``rtl/bus``
+     - 234 of 234 (100.0%)
+     - 72 of 72 (100.0%)
    * - ``rtl/common``
      - 75 of 75 (100.0%)
      - 41 of 41 (100.0%)
    * - ``rtl/l1``
-     - 2,532 of 2,547 (99.4%)
-     - 905 of 916 (98.8%)
-   * - ``rtl/bus``
-     - 215 of 215 (100.0%)
-     - 62 of 62 (100.0%)
+     - 2,834 of 2,845 (99.6%)
+     - 1,013 of 1,019 (99.4%)
    * - ``rtl/l2``
-     - 800 of 806 (99.3%)
-     - 317 of 324 (97.8%)
+     - 950 of 955 (99.5%)
+     - 392 of 395 (99.2%)
    * - ``rtl/mem``
-     - 502 of 515 (97.5%)
-     - 235 of 246 (95.5%)
-   * - ``all``
-     - 4,124 of 4,158 (99.2%)
-     - 1,560 of 1,589 (98.2%)
+     - 594 of 594 (100.0%)
+     - 261 of 263 (99.2%)
+   * - ``rtl/tsd_top.sv``
+     - 13 of 13 (100.0%)
+     - none
+   * - all
+     - 4,700 of 4,716 (99.7%)
+     - 1,779 of 1,790 (99.4%)
 
-The run counts 406 cover points, which include the cover statements of the bound checkers. 384
-were hit. The 22 that were not are listed in ``dv/coverage/known_uncovered.list`` and in
-:doc:`known_issues`.
+The run counts 423 cover points, which include the cover statements of the bound checkers. 412
+were hit. The 11 that were not are listed in ``dv/coverage/known_uncovered.list`` and in
+:doc:`known_issues`, and no listed point was hit.
 
-The time of CI is estimated from processor time, because the machine the run was measured on
-was shared and loaded (load average 50 to 160). Verilating the 16 benches and the two censuses
-took 1,137 s of processor time, the longest single model 317 s (``tsd_tb_l2_c8``). Compiling
-them took at least 2,966 s, and the test runs that finished took 2,932 s. On eight cores the
-full list would take about 18 minutes (longest model, then compiling and running spread over
-eight cores), which with the 16 minutes of the other ``make ci`` targets exceeds half an hour.
-``make coverage-ci`` therefore leaves out the eight-core L2 bench (``dv/coverage/ci_skip.list``
-gives each reason). At the time of this estimate it also left out the coherence unit bench and
-the tests that failed under Verilator, and its runs took 1,866 s of processor time and its
-longest model 292 s. Taking the compile time as proportional to the Verilator time, it was
-estimated at about 13 minutes, so ``make ci`` should take about 29 minutes. The coherence
-bench now adds about 5 s of Verilator time and 50 s of compile time. This estimate has not
-been checked on a CI machine.
+On that loaded machine the run took 9,009 s: verilating took 1,859 s of processor time
+(1,311 s wall), compiling 4,648 s (4,216 s wall) and the tests 9,046 s (3,356 s wall). On eight
+idle cores that is about 35 minutes, which with the other ``make ci`` targets (about 28 minutes
+in the last check before coverage joined) fits the two hours of CI.
 
 A test that passes in the simulator and fails under Verilator is a fault until it is explained.
 Three such faults were in the benches and one in the RTL, and all are mended:
