@@ -247,7 +247,15 @@ Weaknesses not yet mended
        A reservation whose requester is not broadcast for 511 cycles (memory port) or 2,047
        cycles (L2 bank) is dropped, and the request then starts again from its next kill. Every
        reservation of ``top_mem_wait_c8``, ``top_mem_wait_l2_c8`` and ``top_mem_wait_write_c8``
-       was taken.
+       was taken. The count of 7 other MSHRs is also low: WriteBacks and cleans share the write
+       slots, and WriteBacks the L2 MSHRs, so up to 11 other requests of the L1 (7 MSHRs and 4
+       victim entries) can hold its reservation ahead of one request. A hand-on in kill order
+       (an age order of the killed requester tags of each L1 in ``tsd_slot_rsv``, a request
+       killed while an older one of its L1 waits, and ``K`` counted with 11) passed the
+       memory-wait, reset-sweep, random and memory-port tests in a copy of the tree, with up
+       to 5 reservations passing one waiting request. The memory port's ``reach`` proof did not
+       finish within 30 minutes on a loaded machine with that change, so it is not in the
+       design.
    * - Memory-side reservations in the L2 build
      - The L2 build's reservation wait ``R`` assumes that the held requests of the other L1s
        take at most 7 of the 8 MSHRs of a bank that free in one turnover. A bank's MSHR
