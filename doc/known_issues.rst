@@ -22,6 +22,10 @@ These entries stand in the way of a release. Each is described in its section be
 * Install claims (weaknesses): the response-time bound now counts every install and MSHR wait
   of a request, and every top-level test holds each request to those counts, but the counts
   rest on a reading of the claim rules rather than on a proof.
+* Memory-side kills within one L1 and kill rounds on a hot line (weaknesses): the memory-side
+  term ``K`` counts 7 other requests of the own L1 where 11 can take its reservation ahead of
+  a request, and neither the order of the hand-on nor the ``N`` kill rounds of a request are
+  shown, so the third invariant's bound is not shown for these waits.
 * Layout sign-off: the call of ``make pnr`` on tree b263d3b laid out five of its 21 entries
   before it was stopped for time (see "Layout sign-off").
 
