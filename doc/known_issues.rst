@@ -587,17 +587,12 @@ Checks not yet run
    * - check
      - state
    * - Coverage in CI
-     - ``make ci`` now ends with ``make coverage-ci``. Its one complete run before that
-       change, in a clean clone of tree b263d3b with 8 jobs on a machine loaded by other jobs,
-       reached 99.7% of lines and 99.4% of branches with every cover point hit or listed, and
-       no test failed on a check. Five eight-core tests (``top_lrsc_window_c8``,
-       ``top_random_amo_lrsc_c8``, ``top_random_atomics_c8``, ``top_random_atomics_contend_c8``
-       and ``top_maint_traffic_l2_c8``) ran past the limit of 900 s a test on that machine, so
-       that run failed. The earlier run on an idle machine had finished them. Whether the
-       limit holds on a CI machine rests on the final check of this tree
-       (:doc:`test_plan`, "Coverage"). ``top_reset_binv_l2_c8`` is new and joins the other
-       eight-core L2 tests that ``make coverage-ci`` leaves out, so it has not run under
-       Verilator.
+     - ``make ci`` now ends with ``make coverage-ci``, which passed in the final check of tree
+       e413eaf (:doc:`test_plan`, "Coverage"). It leaves out 16 tests of the eight-core L2
+       bench (``dv/coverage/ci_skip.list``), which ``make coverage`` runs outside CI. Among
+       them ``top_reset_binv_l2_c8`` is new and has not run under Verilator. On a machine loaded
+       by other jobs, five eight-core tests ran past the limit of 900 s a test, so the run can
+       fail there for time alone.
    * - Eight-core reset sweeps under Verilator
      - ``top_reset_sweep_c8`` passes under Verilator from random state with seeds 2 and 3
        (``dv/coverage.sh`` on a list of the two lines), with its watchers waiting for the

@@ -1329,6 +1329,13 @@ The run fails on any of these:
 only are listed with their expected first failing check in
 ``dv/coverage/known_failures.list``, and their coverage is left out.
 
+In the final check of tree e413eaf (``bash .ci/run`` in a clean clone, eight otherwise idle
+cores), ``make coverage-ci`` passed in 2,401 s: all 263 of its tests passed under Verilator
+from random state, with 4,783 of 4,799 lines (99.7%), 1,807 of 1,818 branches (99.4%) and 412
+of 423 cover points hit, the other 11 listed. Verilating took 513 s wall (1,813 s of processor
+time), compiling 576 s (4,422 s) and the tests 1,279 s (9,219 s), and the whole of ``make ci``
+took 67 minutes.
+
 The figures below come from one run of ``make coverage-ci`` with 8 jobs in a clean clone of
 tree b263d3b, on a machine that other jobs loaded to a load average of 30 to 90. It merged 252
 of its 257 tests and both censuses. The five others ran past the run's limit of 900 s a test
@@ -1370,9 +1377,7 @@ were hit. The 11 that were not are listed in ``dv/coverage/known_uncovered.list`
 :doc:`known_issues`, and no listed point was hit.
 
 On that loaded machine the run took 9,009 s: verilating took 1,859 s of processor time
-(1,311 s wall), compiling 4,648 s (4,216 s wall) and the tests 9,046 s (3,356 s wall). On eight
-idle cores that is about 35 minutes, which with the other ``make ci`` targets (about 28 minutes
-in the last check before coverage joined) fits the two hours of CI.
+(1,311 s wall), compiling 4,648 s (4,216 s wall) and the tests 9,046 s (3,356 s wall).
 
 A test that passes in the simulator and fails under Verilator is a fault until it is explained.
 Three such faults were in the benches and one in the RTL, and all are mended:
