@@ -224,46 +224,63 @@ offer another request of any thread, or offer nothing.
 
 Ready of one thread never depends on another thread's requests except through shared
 resources that every thread may be refused equally (the store buffer's fair share). A thread's
-ready is low while the thread's queue is full, while a fence or an aq or rl operation of the
-thread is pending, in reset, and in the L2 build during the L2 tag sweep. The ``tag`` of a
+ready is low while the thread's queue is full, while the store buffer has no entry that the
+thread may take, from the acceptance of a fence or of a well-formed aq or rl operation of the
+thread until its response, while a store with aq or rl of the thread waits in the store buffer
+after its acknowledgment, in reset, and in the L2 build during the L2 tag sweep. These
+conditions hold for every operation, so a thread whose store-buffer share is used up takes no
+load either. The ``tag`` of a
 request may be used again for the same thread from the cycle after its response.
 
 .. list-table:: ``core_req_t``
    :header-rows: 1
-   :widths: 16 12 72
+   :widths: 16 12 10 62
 
    * - field
+     - bits
      - width
      - meaning
    * - ``thread``
+     - 134:133
      - 2
      - hardware thread
    * - ``tag``
+     - 132:130
      - 3
      - chosen by the core, unique among the thread's outstanding requests, returned in the
        response
    * - ``op``
-     - ``core_op_e``
-     - ``OP_LOAD``, ``OP_STORE``, ``OP_LR``, ``OP_SC``, ``OP_AMO``, ``OP_CBO_CLEAN``,
-       ``OP_CBO_FLUSH``, ``OP_CBO_INVAL``, ``OP_CBO_ZERO``, ``OP_FENCE``
+     - 129:126
+     - 4
+     - ``core_op_e``: ``OP_LOAD`` (0), ``OP_STORE`` (1), ``OP_LR`` (2), ``OP_SC`` (3),
+       ``OP_AMO`` (4), ``OP_CBO_CLEAN`` (5), ``OP_CBO_FLUSH`` (6), ``OP_CBO_INVAL`` (7),
+       ``OP_CBO_ZERO`` (8), ``OP_FENCE`` (9)
    * - ``amo_fn``
-     - ``amo_fn_e``
-     - for ``OP_AMO``: swap, add, xor, and, or, min, max, minu, maxu
+     - 125:122
+     - 4
+     - ``amo_fn_e``, for ``OP_AMO``: ``AMO_SWAP`` (0), ``AMO_ADD`` (1), ``AMO_XOR`` (2),
+       ``AMO_AND`` (3), ``AMO_OR`` (4), ``AMO_MIN`` (5), ``AMO_MAX`` (6), ``AMO_MINU`` (7),
+       ``AMO_MAXU`` (8)
    * - ``aq``, ``rl``
+     - 121, 120
      - 1 each
      - acquire and release
    * - ``fence_pred``, ``fence_succ``
+     - 119:116, 115:112
      - 4 each
      - for ``OP_FENCE``: bits I, O, R, W (``FenceI`` is bit 3). Every fence is handled as
        ``fence rw,rw``
    * - ``addr``
+     - 111:72
      - 40
      - physical byte address. Bits 2 to 0 are ignored (the byte enables select bytes). For a
        CBO only the line address counts
    * - ``be``
+     - 71:64
      - 8
      - byte enables within the aligned 64-bit word
    * - ``data``
+     - 63:0
      - 64
      - store, SC or AMO operand, in the byte lanes of the enabled bytes
 
@@ -302,23 +319,28 @@ Core response channel
 
 .. list-table:: ``core_rsp_t``
    :header-rows: 1
-   :widths: 16 12 72
+   :widths: 16 12 10 62
 
    * - field
+     - bits
      - width
      - meaning
    * - ``thread``, ``tag``
+     - 70:69, 68:66
      - 2, 3
      - of the request
    * - ``data``
+     - 65:2
      - 64
      - load, LR and AMO: the whole aligned memory word before the AMO. SC: 0 on success, 1 on
        failure. Stores, CBOs and fences: 0
    * - ``status``
-     - ``rsp_status_e``
-     - ``RSP_OKAY``, ``RSP_ERROR`` (malformed request, AXI error on the fill or on a CBO's
-       line write, or the sticky store error on a fence or rl operation), ``RSP_POISON`` (an
-       enabled byte's word is poisoned)
+     - 1:0
+     - 2
+     - ``rsp_status_e``: ``RSP_OKAY`` (0), ``RSP_ERROR`` (1) for a malformed request, an AXI
+       error on the fill or on a CBO's line write, or the sticky store error on a fence or rl
+       operation, and ``RSP_POISON`` (2) when an enabled byte's word is poisoned. The value 3
+       is never driven
 
 The data of a response with ``RSP_POISON``, or with ``RSP_ERROR`` for a malformed request or an
 AXI error, has no defined value. An rl operation that answers ``RSP_ERROR`` for the sticky
@@ -478,6 +500,10 @@ Every valid output is held until its ready, and the payload of its channel does 
 while it waits. Write data comes in the order of the write addresses. Your slave must accept
 a W beat that arrives ahead of its AW as well as one that follows it, as AXI4 allows.
 
+The master reads only bit 1 of ``axi_rresp_i`` and ``axi_bresp_i``, so an EXOKAY, which it
+never asks for, is taken as OKAY. A read burst with DECERR on either beat is logged as a
+DECERR, and one with SLVERR alone as an SLVERR. A write error is logged as its BRESP says.
+
 No ID has more than one read and one write burst outstanding, so your slave may complete
 bursts in any order and interleave the read beats of different IDs. The master never has two
 bursts to the same line outstanding at once, read or write, because each line has at most one
@@ -546,7 +572,8 @@ Register map
 Every register is 32 bits wide at a word-aligned offset. The map has five groups: identification
 and configuration, the interrupt summary, one error log per source, error injection and the
 maintenance engine. ``sw/tsd_regs.h`` gives every offset, field, access type and reset value
-below as C macros, and its ``TSD_REGS_TABLE`` lists the fixed registers for a test to walk.
+below as C macros. Its ``TSD_REGS_TABLE`` lists the fixed registers for a test to walk, and
+``TSD_LOG_TABLE`` the registers of one log block.
 
 Access types:
 
@@ -847,8 +874,9 @@ equal to ``BIT1`` flips one bit.
 When the flip is written, ``ARM`` returns to zero, ``INJ_STATUS`` records the set and way of
 the row and the target, and ``FIRED`` is set. For an L2 bank the set is the bank's hashed set
 index, not the low line-address bits (see the shared L2 in the specification). ``ARM`` falls within 3 cycles of the write. A
-write that clears ``ARM`` disarms an injection that has not yet fired. The other
-``INJ_CTRL`` fields may be written at any time while ``ARM`` is zero. Arming does not clear
+write that clears ``ARM`` disarms an injection that has not yet fired. Write the other
+``INJ_CTRL`` fields while ``ARM`` is zero. A write whose strobe of byte 3 is low keeps ``ARM``
+as it is, so such a write while ``ARM`` is one changes the armed injection. Arming does not clear
 ``FIRED``, which is cleared only by writing one to it.
 
 Maintenance engine
@@ -914,7 +942,9 @@ Maintenance engine
      - ``ALL``: every L1, then the L2 in the L2 build (every L1 alone in the bus-only build)
 
 Writing ``START`` as one with the operation fields in the same write starts the operation and
-sets ``BUSY`` in the next cycle. ``BUSY`` falls and ``DONE`` (with ``ERR_STATUS.MAINT_DONE``) is
+sets ``BUSY`` in the next cycle. The operation takes ``OP``, ``SCOPE`` and ``TARGET`` as the
+write leaves them in ``MAINT_CTRL``, so a byte whose strobe is low supplies its stored fields.
+``BUSY`` falls and ``DONE`` (with ``ERR_STATUS.MAINT_DONE``) is
 set in the same cycle when the operation has finished. A new ``START`` does not clear
 ``DONE``, so you clear it (write one) before you start the next operation. The behaviour of each operation, and
 its outcome where it meets core traffic, is in the specification's "Maintenance" section. A
