@@ -1284,6 +1284,10 @@ One thread
      - the LR or SC waits for that response
    * - an atomic or CBO and an older store-buffer entry of its thread
      - the atomic or CBO waits until the entry has performed
+   * - an SC and the thread's reservation
+     - a thread holds one reservation, on the 64-byte line of its last LR. An SC to any word of
+       that line can succeed while the reservation stands, and an SC to another line fails
+       (answers 1) without a bus request
    * - an rl operation and the thread's sticky store error
      - the operation answers ``RSP_ERROR`` for the earlier dropped store and still performs its
        own access. An rl store writes its data, and an rl AMO, LR or SC acts and returns its
