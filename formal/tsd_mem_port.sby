@@ -41,6 +41,7 @@ tsd_ram_1r1w.sv
 fakeregfile_64x64.sv
 tsd_axi_read.sv
 tsd_axi_write.sv
+tsd_axi_err_log.sv
 tsd_slot_rsv.sv
 tsd_mem_send.sv
 tsd_mem_port.sv
@@ -53,6 +54,7 @@ rtl/common/tsd_ram_1r1w.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/mem/tsd_axi_read.sv
 rtl/mem/tsd_axi_write.sv
+rtl/mem/tsd_axi_err_log.sv
 rtl/mem/tsd_slot_rsv.sv
 rtl/mem/tsd_mem_send.sv
 rtl/mem/tsd_mem_port.sv

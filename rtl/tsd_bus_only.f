@@ -8,6 +8,7 @@ rtl/bus/tsd_bus_beats.sv
 rtl/bus/tsd_bus_fabric.sv
 rtl/mem/tsd_axi_read.sv
 rtl/mem/tsd_axi_write.sv
+rtl/mem/tsd_axi_err_log.sv
 rtl/mem/tsd_slot_rsv.sv
 rtl/mem/tsd_mem_send.sv
 rtl/mem/tsd_mem_port.sv

@@ -22,6 +22,7 @@ rtl/l2/tsd_l2_bank.sv
 rtl/l2/tsd_l2_axi.sv
 rtl/mem/tsd_axi_read.sv
 rtl/mem/tsd_axi_write.sv
+rtl/mem/tsd_axi_err_log.sv
 rtl/l2/tsd_l2.sv
 rtl/mem/tsd_err_log.sv
 rtl/mem/tsd_maint.sv

@@ -74,6 +74,18 @@ package tsd_pkg;
   localparam int unsigned AxiUserW = 4;
   localparam int unsigned AxiRespW = 2;
 
+  // AXI response codes
+  localparam logic [AxiRespW-1:0] AxiRespOkay   = 2'b00;
+  localparam logic [AxiRespW-1:0] AxiRespSlverr = 2'b10;
+  localparam logic [AxiRespW-1:0] AxiRespDecerr = 2'b11;
+
+  // AXI burst attributes of a line
+  localparam logic [7:0] AxiLenLine     = 8'd1;
+  localparam logic [2:0] AxiSizeBeat    = 3'd5;
+  localparam logic [1:0] AxiBurstIncr   = 2'b01;
+  localparam logic [3:0] AxiCacheNormal = 4'b0011;
+  localparam logic [2:0] AxiProtData    = 3'b000;
+
   // AXI4 address channel, the same for writes and reads
   typedef struct packed {
     logic [AxiIdW-1:0]   id;

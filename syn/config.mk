@@ -17,8 +17,8 @@ TSD_FILES_tsd_l1         = $(call tsd_expand,rtl/tsd_l1.f)
 TSD_FILES_tsd_bus_fabric = $(TSD_ROOT)/rtl/tsd_pkg.sv $(wildcard $(TSD_ROOT)/rtl/bus/*.sv)
 TSD_FILES_tsd_l2_bank    = $(call tsd_expand,rtl/tsd_l2_bank.f)
 TSD_FILES_tsd_mem_port   = $(addprefix $(TSD_ROOT)/rtl/,tsd_pkg.sv common/tsd_fifo.sv \
-  common/tsd_ram_1r1w.sv mem/tsd_axi_read.sv mem/tsd_axi_write.sv mem/tsd_slot_rsv.sv \
-  mem/tsd_mem_send.sv mem/tsd_mem_port.sv)
+  common/tsd_ram_1r1w.sv mem/tsd_axi_read.sv mem/tsd_axi_write.sv mem/tsd_axi_err_log.sv \
+  mem/tsd_slot_rsv.sv mem/tsd_mem_send.sv mem/tsd_mem_port.sv)
 TSD_FILES_tsd_apb_regs   = $(addprefix $(TSD_ROOT)/rtl/,tsd_pkg.sv mem/tsd_err_log.sv \
   mem/tsd_maint.sv mem/tsd_apb_inj.sv mem/tsd_apb_regs.sv)
 

@@ -15,9 +15,6 @@ module tsd_axi_cover
   input logic                apb_select_i
 );
 
-  localparam logic [1:0] AxiRespSlverr = 2'b10;
-  localparam logic [1:0] AxiRespDecerr = 2'b11;
-
   read_slverr: cover property (@(posedge clk_i) rst_ni && read_beat_i
                               && (read_resp_i == AxiRespSlverr));
   read_decerr: cover property (@(posedge clk_i) rst_ni && read_beat_i

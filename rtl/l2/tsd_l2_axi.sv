@@ -24,7 +24,6 @@ module tsd_l2_axi
 );
 
   localparam int unsigned Slots = 1 << AxiIdW;
-  localparam logic [1:0] AxiRespSlverr = 2'b10;
 
   typedef struct packed {
     logic [AxiIdW-1:0] slot;
@@ -58,12 +57,8 @@ module tsd_l2_axi
   axi_req_t                          write_axi_req;
 
   // Error log
-  err_event_t                        rd_log_q;
-  err_event_t                        wr_log_q;
-  err_event_t                        err_out_q;
-  logic                              err_turn_q;
-  logic                              pick_rd_log;
-  logic                              pick_wr_log;
+  logic                              rd_log_hold;
+  logic                              wr_log_hold;
   logic        [      LineAddrW-1:0] rd_line_q       [Slots];
   logic        [      LineAddrW-1:0] wr_line_q       [Slots];
 
@@ -113,7 +108,7 @@ module tsd_l2_axi
       .read_client_ready_o      (read_ready),
       .client_read_slot_i       (rd_sel.id),
       .client_read_line_i       (rd_sel.line),
-      .client_read_hold_i       (rd_log_q.valid),
+      .client_read_hold_i       (rd_log_hold),
       .read_client_done_o       (read_done),
       .read_client_done_slot_o  (read_done_info.slot),
       .read_client_done_err_o   (read_done_info.err),
@@ -221,7 +216,7 @@ module tsd_l2_axi
       .write_client_ready_o      (write_ready),
       .client_write_slot_i       (wr_sel.id),
       .client_write_line_i       (wr_sel.line),
-      .client_write_hold_i       (wr_log_q.valid),
+      .client_write_hold_i       (wr_log_hold),
       .write_client_done_o       (write_done),
       .write_client_done_slot_o  (write_done_info.slot),
       .write_client_done_err_o   (write_done_info.err),
@@ -253,57 +248,20 @@ module tsd_l2_axi
   // ---------------------------------------------------------------------------------------------
   // Error log
 
-  // Log a read error once per line; the engine holds read data while it waits
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_log_q <= '0;
-    end else if ((read_done && read_done_info.err) || pick_rd_log) begin
-      rd_log_q <= '0;
-      if (read_done && read_done_info.err) begin
-        rd_log_q.valid    <= 1'b1;
-        rd_log_q.kind     <= read_done_info.decerr ? ERR_AXI_RD_DECERR : ERR_AXI_RD_SLVERR;
-        rd_log_q.src      <= AgentW'(ErrSrcAxi);
-        rd_log_q.addr     <= {rd_line_q[read_done_info.slot], {OffsetW{1'b0}}};
-        rd_log_q.origin   <= ERR_ORIGIN_MEM;
-        rd_log_q.syndrome <= SyndromeW'(read_done_info.decerr ? AxiRespDecerr : AxiRespSlverr);
-      end
-    end
-  end
-
-  // Log a write error; the engine holds write responses while it waits
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_log_q <= '0;
-    end else if ((write_done && write_done_info.err) || pick_wr_log) begin
-      wr_log_q <= '0;
-      if (write_done && write_done_info.err) begin
-        wr_log_q.valid    <= 1'b1;
-        wr_log_q.kind     <= write_done_info.decerr ? ERR_AXI_WR_DECERR : ERR_AXI_WR_SLVERR;
-        wr_log_q.src      <= AgentW'(ErrSrcAxi);
-        wr_log_q.addr     <= {wr_line_q[write_done_info.slot], {OffsetW{1'b0}}};
-        wr_log_q.origin   <= ERR_ORIGIN_MEM;
-        wr_log_q.syndrome <= SyndromeW'(write_done_info.decerr ? AxiRespDecerr : AxiRespSlverr);
-      end
-    end
-  end
-
-  // Send one event a cycle, alternating when both wait
-  assign pick_rd_log = rd_log_q.valid && (!wr_log_q.valid || err_turn_q);
-  assign pick_wr_log = wr_log_q.valid && !pick_rd_log;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_turn_q <= 1'b0;
-      err_out_q  <= '0;
-    end else begin
-      if (rd_log_q.valid && wr_log_q.valid) begin
-        err_turn_q <= !err_turn_q;
-      end
-      err_out_q <= pick_rd_log ? rd_log_q : (pick_wr_log ? wr_log_q : '0);
-    end
-  end
-
-  assign axi_regs_err_o = err_out_q;
+  // Log errors; an engine holds its responses while its event waits
+  tsd_axi_err_log u_err_log (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .axi_log_rd_err_i   (read_done && read_done_info.err),
+    .axi_log_rd_decerr_i(read_done_info.decerr),
+    .axi_log_rd_line_i  (rd_line_q[read_done_info.slot]),
+    .axi_log_wr_err_i   (write_done && write_done_info.err),
+    .axi_log_wr_decerr_i(write_done_info.decerr),
+    .axi_log_wr_line_i  (wr_line_q[write_done_info.slot]),
+    .log_axi_rd_hold_o  (rd_log_hold),
+    .log_axi_wr_hold_o  (wr_log_hold),
+    .log_regs_err_o     (axi_regs_err_o)
+  );
 
   // The stored beat's valid bit is replaced by the reset one, the engine's line buffer is not
   // read, and each engine drives only its own channels

@@ -31,10 +31,6 @@ package tsd_l2_pkg;
   localparam int unsigned L2LineWords = WordsPerLine;
   localparam int unsigned L2CheckRowW = L2LineWords * CheckW;
 
-  // AXI response codes
-  localparam logic [1:0] AxiRespOkay = 2'b00;
-  localparam logic [1:0] AxiRespDecerr = 2'b11;
-
   // Tag and state of one way
   typedef struct packed {
     logic [L2TagW-1:0] tag;

@@ -41,14 +41,6 @@ module tsd_axi_write
   localparam int unsigned OutCountW = 3;
   localparam int unsigned AddrQW = SlotW + LineAddrW;
 
-  // AXI burst attributes of a line
-  localparam logic [7:0] AxiLenLine = 8'd1;
-  localparam logic [2:0] AxiSizeBeat = 3'd5;
-  localparam logic [1:0] AxiBurstIncr = 2'b01;
-  localparam logic [3:0] AxiCacheNormal = 4'b0011;
-  localparam logic [2:0] AxiProtData = 3'b000;
-  localparam logic [1:0] AxiRespDecerr = 2'b11;
-
   typedef struct packed {
     logic valid;
     logic last;

@@ -38,10 +38,6 @@ module tsd_mem_port
   localparam int unsigned HoldsW = $clog2(RsvAgents + 1);
   localparam int unsigned FreeW = $clog2(Slots + 1);
 
-  // AXI error responses, logged as the syndrome
-  localparam logic [1:0] AxiRespSlverr = 2'b10;
-  localparam logic [1:0] AxiRespDecerr = 2'b11;
-
   typedef struct packed {
     logic              valid;
     logic [TxnIdW-1:0] tid;
@@ -145,12 +141,8 @@ module tsd_mem_port
 
   // Completions and error log
   bus_cmpl_t                         cmpl_q;
-  err_event_t                        rd_log_q;
-  err_event_t                        wr_log_q;
-  err_event_t                        err_out_q;
-  logic                              err_turn_q;
-  logic                              pick_rd_log;
-  logic                              pick_wr_log;
+  logic                              rd_log_hold;
+  logic                              wr_log_hold;
 
   // Leave the request channel idle, because this build issues no bus requests
   assign mem_bus_req_o = '0;
@@ -375,7 +367,7 @@ module tsd_mem_port
     .read_client_ready_o      (ar_queue_ready),
     .client_read_slot_i       (stage_c.slot),
     .client_read_line_i       (rd_line_q[stage_c.slot]),
-    .client_read_hold_i       (rd_log_q.valid),
+    .client_read_hold_i       (rd_log_hold),
     .read_client_done_o       (r_done),
     .read_client_done_slot_o  (r_done_slot),
     .read_client_done_err_o   (r_line_err),
@@ -445,7 +437,7 @@ module tsd_mem_port
     .write_client_ready_o      (wq_ready),
     .client_write_slot_i       (bin_slot),
     .client_write_line_i       (wr_line_q[bin_slot]),
-    .client_write_hold_i       (wr_log_q.valid),
+    .client_write_hold_i       (wr_log_hold),
     .write_client_done_o       (b_take),
     .write_client_done_slot_o  (b_slot),
     .write_client_done_err_o   (b_err),
@@ -483,59 +475,20 @@ module tsd_mem_port
   // ---------------------------------------------------------------------------------------------
   // Error log
 
-  // Log a read error once per line, at its last beat
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_log_q <= '0;
-    end else if (r_logs || pick_rd_log) begin
-      rd_log_q.valid <= r_logs;
-      if (r_logs) begin
-        rd_log_q.kind     <= r_line_decerr ? ERR_AXI_RD_DECERR : ERR_AXI_RD_SLVERR;
-        rd_log_q.src      <= AgentW'(ErrSrcAxi);
-        rd_log_q.addr     <= {rd_line_q[r_done_slot], {OffsetW{1'b0}}};
-        rd_log_q.origin   <= ERR_ORIGIN_MEM;
-        rd_log_q.syndrome <= SyndromeW'(r_line_decerr ? AxiRespDecerr : AxiRespSlverr);
-      end
-    end
-  end
-
-  // Log a write error
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_log_q <= '0;
-    end else if ((b_take && b_err) || pick_wr_log) begin
-      wr_log_q.valid <= b_take && b_err;
-      if (b_take && b_err) begin
-        wr_log_q.kind     <= b_decerr ? ERR_AXI_WR_DECERR : ERR_AXI_WR_SLVERR;
-        wr_log_q.src      <= AgentW'(ErrSrcAxi);
-        wr_log_q.addr     <= {wr_line_q[b_slot], {OffsetW{1'b0}}};
-        wr_log_q.origin   <= ERR_ORIGIN_MEM;
-        wr_log_q.syndrome <= SyndromeW'(b_decerr ? AxiRespDecerr : AxiRespSlverr);
-      end
-    end
-  end
-
-  // Send one event a cycle, alternating when both wait
-  assign pick_rd_log = rd_log_q.valid && (!wr_log_q.valid || err_turn_q);
-  assign pick_wr_log = wr_log_q.valid && !pick_rd_log;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_turn_q <= 1'b0;
-    end else if (rd_log_q.valid && wr_log_q.valid) begin
-      err_turn_q <= !err_turn_q;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_out_q <= '0;
-    end else begin
-      err_out_q <= pick_rd_log ? rd_log_q : (pick_wr_log ? wr_log_q : '0);
-    end
-  end
-
-  assign mem_regs_err_o = err_out_q;
+  // Log read errors at a line's last beat and write errors at the response
+  tsd_axi_err_log u_err_log (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .axi_log_rd_err_i   (r_logs),
+    .axi_log_rd_decerr_i(r_line_decerr),
+    .axi_log_rd_line_i  (rd_line_q[r_done_slot]),
+    .axi_log_wr_err_i   (b_take && b_err),
+    .axi_log_wr_decerr_i(b_decerr),
+    .axi_log_wr_line_i  (wr_line_q[b_slot]),
+    .log_axi_rd_hold_o  (rd_log_hold),
+    .log_axi_wr_hold_o  (wr_log_hold),
+    .log_regs_err_o     (mem_regs_err_o)
+  );
 
   // Tie off what only the bound checker and monitors read. The grant never comes because no
   // request is made, write data from the bus carries no error, and the queues are sized for

@@ -4,6 +4,7 @@ rtl/common/tsd_ram_1r1w.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/mem/tsd_axi_read.sv
 rtl/mem/tsd_axi_write.sv
+rtl/mem/tsd_axi_err_log.sv
 rtl/mem/tsd_slot_rsv.sv
 rtl/mem/tsd_mem_send.sv
 rtl/mem/tsd_mem_port.sv
