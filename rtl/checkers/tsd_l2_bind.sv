@@ -11,6 +11,13 @@ bind tsd_l2 tsd_l2_chk u_l2_chk (
     .l2_top_sweep_o      (l2_top_sweep_o)
 );
 
+bind tsd_l2_axi tsd_axi_ready_chk u_axi_ready_chk (
+  .clk_i    (clk_i),
+  .rst_ni   (rst_ni),
+  .r_ready_i(l2_axi_req_o.r_ready),
+  .b_ready_i(l2_axi_req_o.b_ready)
+);
+
 bind tsd_l2_bank tsd_l2_bank_chk #(
     .BankId(BankId)
 ) u_bank_chk (
