@@ -509,10 +509,8 @@ bursts in any order and interleave the read beats of different IDs. The master n
 bursts to the same line outstanding at once, read or write, because each line has at most one
 ordered bus transaction, and in the L2 build because an L2 MSHR holds its line and its victim
 line until their bursts are done. The master may hold ``axi_rready_o`` or ``axi_bready_o``
-low, in the bus-only build for at most three cycles in a row. It holds them low only while an
-AXI error waits for the error log, in either build, but the L2 build has no stated bound on the
-hold (see "Known issues"). It accepts R and B beats only
-after reset has ended.
+low for at most three cycles in a row, in either build, and only while an AXI error waits for
+the error log. It accepts R and B beats only after reset has ended.
 
 APB4 register slave
 -------------------

@@ -691,12 +691,6 @@ Checks not yet run
        BackInvalidate not yet granted, and passed in the simulator on seeds 1, 2 and 3. It has
        not yet been run under Verilator (``make coverage``). ``fabric_mem_collide`` resets the
        fabric alone with two memory-side requests queued.
-   * - AXI ready holds in the L2 build
-     - The AXI read and write engines hold ``axi_rready_o`` and ``axi_bready_o`` low while an
-       AXI error waits for the error log. In the bus-only build the memory port's checker
-       asserts that no hold lasts more than three cycles (``a_r_stall``, ``a_b_stall``). The
-       L2 build uses the same engines behind ``tsd_l2``, but no checker is bound there, so the
-       interface states no bound for that build.
    * - Core counts 3 to 7
      - ``make lint``, ``make elab`` and every top-level test build ``tsd_top`` with 2 or 8 cores
        only (``make elab`` with the default of 8). For the

@@ -1613,7 +1613,9 @@ moves it on within a fixed number of cycles whenever the next stage can take it,
 of the read path (``progress``) and the slot reservation (``reserve``) are proved by
 induction. Each also runs as a concurrent assertion of ``tsd_mem_port_chk`` (``a_r_stall``,
 ``a_b_stall``, ``a_rsv_rd_kept``, ``a_rsv_wr_kept``, ``a_rsv_rd_served``, ``a_rsv_wr_served``)
-or ``tsd_mem_send_chk`` (``a_send_used``) in every simulation of the bus-only build. With the take rule changed to
+or ``tsd_mem_send_chk`` (``a_send_used``) in every simulation of the bus-only build. In the
+L2 build ``tsd_axi_ready_chk`` asserts the same three-cycle limit on the AXI side's readies
+(``a_l2_r_stall``, ``a_l2_b_stall``). With the take rule changed to
 ignore the held slots, ``mem_port_s1`` fails on ``a_rsv_rd_kept`` and the ``reserve`` proof
 fails in its induction step. On the tree with the one-line property, ``make
 formal-full`` passed ``progress_two_mem`` and ``retry_three`` at 30 cycles, at a load average of
