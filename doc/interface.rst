@@ -1403,7 +1403,7 @@ Errors, maintenance and reset
      - outcome
    * - an SLVERR or DECERR on a fill whose MSHR holds merged targets of several threads
      - every MSHR that takes the transaction's beats, snarfers included, fails as a whole.
-       Each load, AMO, LR and SC target answers ``RSP_ERROR``. Each store target is dropped,
+       Each load, AMO, LR, SC and CBO target answers ``RSP_ERROR``. Each store target is dropped,
        ``STORE_DROP`` is logged with its address and its thread's sticky store error is set.
        The line is not installed, so the next access misses and reads memory again. The AXI
        error is logged once, by source 8

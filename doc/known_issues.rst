@@ -137,7 +137,7 @@ Layout sign-off
        laid out on trees before 8991d71, with the earlier port delays. A release needs one
        ``make pnr`` over all 21 entries and ``make equiv``.
 
-The logs of the finished layouts were read for warnings, which ``tools/README.rst`` lists with
+The logs of the finished layouts were read for warnings, which the "Tools" document lists with
 their messages. No finished block shows an unconstrained endpoint, an unclocked register or a
 combinational loop (a check run by hand on the final layouts of ``tsd_l1``, ``tsd_l2_bank`` and
 ``tsd_l2_mshr``, since the flow runs none), both corners are timed in every sign-off report,
