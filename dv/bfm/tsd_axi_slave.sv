@@ -344,7 +344,7 @@ module tsd_axi_slave
       if (!bvalid_o || bready_i) begin
         int pick;
         pick = pick_bresp();
-        if ((pick >= 0) && (axi_fixed || !chance(axi_gap_pct))) begin
+        if ((pick >= 0) && !axi_hold_bresp && (axi_fixed || !chance(axi_gap_pct))) begin
           bid_o <= bresp_pending[pick].id;
           bresp_o <= bresp_pending[pick].resp;
           bvalid_o <= 1'b1;
@@ -367,7 +367,9 @@ module tsd_axi_slave
         end
       end
       if (!rvalid_o || rready_i) begin
-        if ((read_current < 0) || axi_interleave) read_current = pick_read();
+        if ((read_current < 0) || axi_interleave) begin
+          read_current = axi_hold_reads ? -1 : pick_read();
+        end
         if ((read_current >= 0) && (axi_fixed || !chance(axi_gap_pct))) begin
           logic [AxiDataW-1:0] data;
           logic [AxiUserW-1:0] user;
@@ -385,6 +387,10 @@ module tsd_axi_slave
           if (axi_interleave) read_current = -1;
         end
       end
+
+      // Publish the reads and write responses still owed
+      axi_reads_waiting = read_pending.size();
+      axi_bresp_waiting = bresp_pending.size();
 
       // Random backpressure on the inputs
       arready_o <= axi_fixed || chance(axi_ready_pct);

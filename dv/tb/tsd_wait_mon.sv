@@ -34,6 +34,10 @@ package tsd_wait_pkg;
   longint      id_stall_in_wait;
   int unsigned id_busy_most;
 
+  // Cycles with every ID busy, waiting or not, and the stretches of them
+  longint      id_full_cycles;
+  longint      id_full_stretches;
+
   function automatic void clear_counts();
     for (int source = 0; source < RsvSources; source++) begin
       want_kills[source]  = 0;
@@ -52,6 +56,8 @@ package tsd_wait_pkg;
     id_stall_longest = 0;
     id_stall_in_wait = 0;
     id_busy_most     = 0;
+    id_full_cycles    = 0;
+    id_full_stretches = 0;
   endfunction
 
   function automatic string source_name(int unsigned source);
@@ -217,6 +223,7 @@ module tsd_id_mon
 
   longint stretch;
   longint in_wait[NumReq];
+  bit     full_q;
 
   function automatic longint stall_bound();
     return longint'(tsd_bus_fabric_bound_pkg::id_wait(
@@ -226,9 +233,17 @@ module tsd_id_mon
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stretch = 0;
+      full_q  = 1'b0;
       for (int r = 0; r < NumReq; r++) in_wait[r] = 0;
     end else begin
       if (ids_busy_i > id_busy_most) id_busy_most = ids_busy_i;
+
+      // Count the cycles and stretches with no free ID
+      if (!ids_avail_i) begin
+        id_full_cycles++;
+        if (!full_q) id_full_stretches++;
+      end
+      full_q = !ids_avail_i;
 
       // Count a stall only while some request waits
       if (!ids_avail_i && (waiting_i != '0)) begin
