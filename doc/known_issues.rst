@@ -163,6 +163,9 @@ Failing tests
      - reason
    * - ``top_perf_stream_binv_l2_c8``
      - Target not met (see above).
+   * - ``top_id_full_c8``
+     - Requires all 64 transaction IDs busy at once and reached 58 (see "Cover points not
+       hit").
 
 Cover points not hit
 --------------------
@@ -178,13 +181,24 @@ the first cannot be reached, and the list names the rule that forbids each.
    * - point
      - reason
    * - all 64 transaction IDs busy (``all_ids_busy``)
-     - Not reached. The memory side holds at most 32 reads, so the other 32 IDs must all be
-       held by WriteBacks and supplies waiting for their beats at once. The response channel
-       moves a line every two cycles while the fabric grants one request a cycle, so that
-       needs about 64 such grants without a gap. An eight-core trial of stores to full sets
-       against memory of 20 to 100 cycles held at most 46 IDs, and so did a directed
-       eight-core trial with reads held by a 1,500-cycle memory while four cores loaded lines
-       dirty in each other's caches. Both ran outside the suite.
+     - Not reached, and no rule found forbids it. Only a read that the memory side serves
+       holds its ID without the response channel, at most 32 of them (one read slot or one L2
+       MSHR each), and at most 5 more IDs are between grant and commit. The other 27 must
+       belong to lines that wait for the response channel at the same time. The channel sends
+       a line every two cycles and the fabric grants one transaction a cycle, so that queue
+       grows by at most half a line a cycle, and about 54 grants in a row must each add a line
+       to it. While the 32 read slots are held, the memory port kills every read, also one
+       that an L1 supplies, because it has no slot for it. Only WriteBacks and cleans with
+       data then add lines, from the 4 victim entries and the one supply entry of each L1, and
+       a supply entry takes its next line only after its last one has been sent.
+       ``top_id_full_c8`` builds exactly this: 32 reads held, 32 WriteBacks waiting in the
+       victim entries for write slots, and cleans queued behind them. It held at most 58 IDs
+       (seeds 1 to 3), because after the 32 WriteBacks and one clean per L1 the supply
+       entries are busy and the next cleans are killed while the queue drains. A trial on the
+       L2 build outside the suite, with 32 reads held in the L2 MSHRs and loads that hit in
+       the L2 or that other L1s supply, held at most 52, because the hit-data queues take 16
+       lines and the supply entries 8, and a held read there also kills every WriteBack (kill
+       rule 4).
    * - an aq request while a release of its thread is pending
      - The thread's ready stays low while a release store is in its store buffer
        (specification, "Ordering").
@@ -235,12 +249,15 @@ Weaknesses not yet mended
        check has never been exercised there. Only the fabric test's ``exhaust`` phase, whose
        agents hold their beats on purpose, runs out of IDs. ``top_id_wait_c8`` stores to one
        set per thread against a 300-cycle memory, so every miss evicts a dirty line, and at
-       most 45 of the 64 IDs were in use (37 in the same test on the L2 build, run once and
-       not in the list). Only the reads that the memory side serves hold an ID for long, at
-       most one per read slot or L2 MSHR and the lines in the memory port's output queue,
-       while every other transaction frees its ID within about ``H`` cycles of its grant and
-       one transaction is granted a cycle. The pool is therefore not expected to run dry at the
-       top level with eight L1s, and the ID-wait check stays unexercised there.
+       most 42 of the 64 IDs were in use (37 in the same test on the L2 build, run once and
+       not in the list). ``top_id_full_c8`` holds the data of 32 reads and the responses of 32
+       writes, and then lets 32 stocked WriteBacks and a stream of cleans through one a cycle.
+       It reached 58, and it fails because it requires all 64 (see "Cover points not hit").
+       Only the reads that the memory side serves hold an ID for long, at most one per read
+       slot or L2 MSHR, because a read keeps its slot until its last beat is sent, while every
+       other transaction frees its ID once its line has crossed the response channel, which
+       sends a line every two cycles. The pool is therefore not expected to run dry at the top
+       level with eight L1s, and the ID-wait check stays unexercised there.
    * - Memory-side kills within one L1
      - The memory-side term ``K`` counts the reservations of the other MSHRs of a request's own
        L1 once each. The bus port's order does not give that count (specification,

@@ -740,7 +740,8 @@ Targets
        of an agent while one of its reads waits for its retry, and requires a reservation
        ended this way.
    * - waits for a transaction ID
-     - ``fabric`` (``exhaust`` phase), ``top_id_wait_c8``, every top-level test
+     - ``fabric`` (``exhaust`` phase), ``top_id_wait_c8``, ``top_id_full_c8``, every top-level
+       test
      - The fabric test holds every beat until all 64 IDs are busy and requires a request to
        wait with the pool empty. Every top-level test fails a stretch without a free ID longer
        than ``H + 1`` cycles and a request whose wait holds more than ``F`` such cycles, and
@@ -749,7 +750,16 @@ Targets
        set in every thread against a 300-cycle memory and requires more IDs in use at once
        than the 32 read slots. It fences every thread before its report, because a store is
        answered from the store buffer before its miss reaches the bus, and the report lists
-       every reservation still held
+       every reservation still held.
+
+       ``top_id_full_c8`` tries to take all 64 IDs. The memory model holds the write
+       responses of 32 cleans, so every write slot stays busy, and then the data of 32 store
+       misses, so every read slot does. The misses evict dirty lines, whose WriteBacks are
+       killed for want of a write slot and wait in all 32 victim entries. The test then
+       returns the write responses one a cycle, with more cleans queued in threads 0 and 1,
+       and returns the reads 400 cycles later. It prints the most IDs busy at once and the
+       cycles and stretches with no free ID, and requires all 64 busy in at least one cycle.
+       It reached 58 and is a known failure (see :doc:`known_issues`, "Cover points not hit").
    * - L1 waits of the bound
      - ``top_bound_install_c8``, ``top_bound_retry_c8``, ``top_bound_mshr_c8`` and their
        ``_l2_c8`` forms, ``top_bound_chain_c2``, ``top_bound_chain_c8`` and their ``_l2``

@@ -492,6 +492,7 @@ module tsd_test_runner
       "mem_wait": test_mem_wait();
       "mem_wait_write": test_mem_wait_write();
       "id_wait": test_id_wait();
+      "id_full": test_id_full();
       "cover_fill_error_targets": test_cover_fill_error_targets();
       "cover_forward_older": test_cover_forward_older();
       "cover_window_kills": test_cover_window_kills();

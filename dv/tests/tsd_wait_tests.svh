@@ -175,3 +175,109 @@
                 "at most %0d IDs were in use, no more than the %0d read slots",
                 tsd_wait_pkg::id_busy_most, 1 << AxiIdW));
   endtask
+
+  // Line of one thread in one set, apart from the lines of every other thread
+  function automatic longint unsigned id_full_line(int unsigned gid, int unsigned set,
+                                                   int unsigned way);
+    return (StreamBase >> OffsetW) + (longint'(gid) << 14) + way * Sets + set;
+  endfunction
+
+  // Wait until a count of the memory model reaches a value, or fail after a limit
+  task automatic id_full_wait(string what, int unsigned limit, ref int unsigned count,
+                              input int unsigned want);
+    int unsigned waited;
+    waited = 0;
+    while ((count < want) && (waited < limit)) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    $display("[%0d] id_full: %s: %0d of %0d after %0d cycles", cycle, what, count, want, waited);
+    expect_true(count >= want, $sformatf("id_full: %s: only %0d of %0d", what, count, want));
+  endtask
+
+  // Try to hold every transaction ID at once. In every core thread 0 cleans dirty lines and
+  // threads 2 and 3 miss in full sets of dirty lines. The memory holds the write responses of
+  // the first cleans, so every write slot stays busy, and then the data of the misses, so every
+  // read slot does and those 32 IDs stay busy. The WriteBacks of the victims that the misses
+  // evict are killed for want of a write slot and wait in their entries. The write responses
+  // then return one a cycle, and the WriteBacks and the cleans queued behind the first ones
+  // are granted back to back while their lines queue on the response channel.
+  task automatic test_id_full();
+    localparam int unsigned Slots = 1 << AxiIdW;
+    localparam int unsigned SetsPerThread = Sets / ThreadsPerCore;
+    localparam int unsigned HeldCleans = Slots / MaxCores;
+    localparam int unsigned Cleans = 8;
+    int unsigned core;
+    int unsigned thread;
+    int unsigned first;
+    atomics_built = 1'b1;
+    axi_fixed = 1'b1;
+    axi_fixed_latency = 20;
+
+    // Dirty four full sets in every thread
+    $display("[%0d] id_full: dirty lines in every thread", cycle);
+    for (int gid = 0; gid < Threads; gid++) begin
+      core   = gid / ThreadsPerCore;
+      thread = gid % ThreadsPerCore;
+      first  = thread * SetsPerThread;
+      for (int set = 0; set < 4; set++) begin
+        for (int way = 0; way < Ways; way++) begin
+          push_op(core, thread, OP_STORE, id_full_line(gid, first + set, way), 0,
+                  {$urandom, $urandom});
+        end
+      end
+      push_script(core, thread, make_fence(4'b0011, 4'b0011));
+    end
+    wait_idle("dirty lines");
+    tsd_wait_pkg::clear_counts();
+
+    // Fill the write slots with cleans whose responses the memory holds
+    axi_hold_bresp = 1'b1;
+    for (int core_index = 0; core_index < NumCores; core_index++) begin
+      for (int index = 0; index < HeldCleans; index++) begin
+        push_op(core_index, 0, OP_CBO_CLEAN,
+                id_full_line(core_index * ThreadsPerCore, index / Ways, index % Ways), 0);
+      end
+    end
+    id_full_wait("write responses held", 4000, axi_bresp_waiting, Slots);
+
+    // Fill the read slots with misses whose data the memory holds, each evicting a dirty line
+    axi_hold_reads = 1'b1;
+    for (int gid = 0; gid < Threads; gid++) begin
+      core   = gid / ThreadsPerCore;
+      thread = gid % ThreadsPerCore;
+      if (thread < 2) continue;
+      for (int set = 0; set < 2; set++) begin
+        push_op(core, thread, OP_STORE, id_full_line(gid, thread * SetsPerThread + set, Ways), 0,
+                {$urandom, $urandom});
+      end
+    end
+    id_full_wait("reads held", 4000, axi_reads_waiting, Slots);
+    wait_cycles(200);
+    $display("[%0d] id_full: %0d IDs busy with the reads held", cycle, tsd_wait_pkg::id_busy_most);
+
+    // Queue more cleans in threads 0 and 1, then return the write responses
+    for (int gid = 0; gid < Threads; gid++) begin
+      core   = gid / ThreadsPerCore;
+      thread = gid % ThreadsPerCore;
+      if (thread >= 2) continue;
+      for (int index = (thread == 0) ? HeldCleans : 0; index < Cleans; index++) begin
+        push_op(core, thread, OP_CBO_CLEAN,
+                id_full_line(gid, thread * SetsPerThread + index / Ways, index % Ways), 0);
+      end
+    end
+    axi_hold_bresp = 1'b0;
+    wait_cycles(400);
+    $display("[%0d] id_full: at most %0d IDs busy before the reads return", cycle,
+             tsd_wait_pkg::id_busy_most);
+
+    // Return the reads
+    axi_hold_reads = 1'b0;
+    wait_idle("held reads and cleans");
+    report_waits();
+    $display("[%0d] id_full: %0d cycles with every ID busy, in %0d stretches", cycle,
+             tsd_wait_pkg::id_full_cycles, tsd_wait_pkg::id_full_stretches);
+    expect_true(tsd_wait_pkg::id_busy_most == TxnIds, $sformatf(
+                "at most %0d of %0d IDs were busy at once", tsd_wait_pkg::id_busy_most, TxnIds));
+    expect_true(tsd_wait_pkg::id_full_cycles > 0, "no cycle had every ID busy");
+  endtask
