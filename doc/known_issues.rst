@@ -193,7 +193,7 @@ the first cannot be reached, and the list names the rule that forbids each.
        a supply entry takes its next line only after its last one has been sent.
        ``top_id_full_c8`` builds exactly this: 32 reads held, 32 WriteBacks waiting in the
        victim entries for write slots, and cleans queued behind them. It held at most 58 IDs
-       (seeds 1 to 3), because after the 32 WriteBacks and one clean per L1 the supply
+       (seeds 1 to 4), because after the 32 WriteBacks and one clean per L1 the supply
        entries are busy and the next cleans are killed while the queue drains. A trial on the
        L2 build outside the suite, with 32 reads held in the L2 MSHRs and loads that hit in
        the L2 or that other L1s supply, held at most 52, because the hit-data queues take 16
