@@ -24,6 +24,7 @@ rtl/checkers/tsd_atomics_chk.sv
 rtl/checkers/tsd_atomics_bind.sv
 rtl/checkers/tsd_mem_port_chk.sv
 rtl/checkers/tsd_mem_send_chk.sv
+rtl/checkers/tsd_slot_rsv_chk.sv
 rtl/checkers/tsd_axi_write_chk.sv
 rtl/checkers/tsd_mem_port_bind.sv
 rtl/checkers/tsd_err_log_chk.sv

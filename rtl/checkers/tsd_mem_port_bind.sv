@@ -46,3 +46,17 @@ bind tsd_mem_send tsd_mem_send_chk u_mem_send_chk (
   .out_ready           (out_ready),
   .send_used_q         (send_used_q)
 );
+
+bind tsd_slot_rsv tsd_slot_rsv_chk #(
+  .Agents(Agents)
+) u_slot_rsv_chk (
+  .clk_i             (clk_i),
+  .rst_ni            (rst_ni),
+  .valid_q           (valid_q),
+  .hand              (hand),
+  .set               (set),
+  .head_q            (head_q),
+  .queued_q          (queued_q),
+  .rsv_client_wait_o (rsv_client_wait_o),
+  .rsv_client_match_o(rsv_client_match_o)
+);

@@ -101,6 +101,7 @@ module tsd_l2_lookup
   logic                      mshr_want_two;
   logic                      rsv_match_two;
   logic                      rsv_own_two;
+  logic                      rsv_wait_two;
   logic        [ HoldsW-1:0] rsv_holds;
   logic                      rsv_set_two;
   logic        [RsvAgents-1:0] rsv_expire;
@@ -348,7 +349,7 @@ module tsd_l2_lookup
   // allocates only while more are free than are held, so the MSHRs that free next wait for the
   // reserved requesters' retries. The hold starts late because an MSHR kept idle for every kill
   // costs about a tenth of the stream bandwidth.
-  assign mshr_ok_two   = rsv_own_two ? mshr_avail_two : mshr_spare_two;
+  assign mshr_ok_two   = !rsv_wait_two && (rsv_own_two ? mshr_avail_two : mshr_spare_two);
   assign mshr_want_two = acts_two && needs_mshr_two && !mshr_ok_two;
   assign hitq_avail_two = hitq_lookup_count_i < (L2HitW + 1)'(L2HitLines);
 
@@ -590,6 +591,7 @@ module tsd_l2_lookup
       .client_rsv_commit_i      (bus_lookup_commit_i),
       .rsv_client_match_o       (rsv_match_two),
       .rsv_client_hold_o        (rsv_own_two),
+      .rsv_client_wait_o        (rsv_wait_two),
       .rsv_client_holds_o       (rsv_holds),
       .rsv_client_set_o         (rsv_set_two),
       .rsv_client_expire_o      (rsv_expire),

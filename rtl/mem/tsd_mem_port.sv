@@ -92,6 +92,8 @@ module tsd_mem_port
   logic                              wr_rsv_match_t;
   logic                              rd_rsv_own_t;
   logic                              wr_rsv_own_t;
+  logic                              rd_rsv_wait_t;
+  logic                              wr_rsv_wait_t;
   logic         [        HoldsW-1:0] rd_rsv_holds;
   logic         [        HoldsW-1:0] wr_rsv_holds;
   logic                              rd_rsv_set_t;
@@ -185,10 +187,11 @@ module tsd_mem_port
   // Keep a free slot for each reservation that has waited RsvHoldCycles. A request without one
   // takes a slot only while more are free than are held, so the slots that free next wait for
   // the reserved requesters' retries. The hold starts late because a slot kept idle for every
-  // kill costs a few percent of the stream bandwidth.
-  assign rd_take_t = snoop_rd_t && (rd_free_count != '0) &&
+  // kill costs a few percent of the stream bandwidth. A request is also killed while an older
+  // killed request of its L1 waits, so that the reservation passes on in kill order.
+  assign rd_take_t = snoop_rd_t && (rd_free_count != '0) && !rd_rsv_wait_t &&
                      (rd_rsv_own_t || (rd_free_count > FreeW'(rd_rsv_holds)));
-  assign wr_take_t = snoop_wr_t && (wr_free_count != '0) &&
+  assign wr_take_t = snoop_wr_t && (wr_free_count != '0) && !wr_rsv_wait_t &&
                      (wr_rsv_own_t || (wr_free_count > FreeW'(wr_rsv_holds)));
   assign rd_want_t = snoop_rd_t && !rd_take_t;
   assign wr_want_t = snoop_wr_t && !wr_take_t;
@@ -263,6 +266,7 @@ module tsd_mem_port
     .client_rsv_commit_i      (bus_mem_commit_i),
     .rsv_client_match_o       (rd_rsv_match_t),
     .rsv_client_hold_o        (rd_rsv_own_t),
+    .rsv_client_wait_o        (rd_rsv_wait_t),
     .rsv_client_holds_o       (rd_rsv_holds),
     .rsv_client_set_o         (rd_rsv_set_t),
     .rsv_client_expire_o      (rd_rsv_expire),
@@ -289,6 +293,7 @@ module tsd_mem_port
     .client_rsv_commit_i      (bus_mem_commit_i),
     .rsv_client_match_o       (wr_rsv_match_t),
     .rsv_client_hold_o        (wr_rsv_own_t),
+    .rsv_client_wait_o        (wr_rsv_wait_t),
     .rsv_client_holds_o       (wr_rsv_holds),
     .rsv_client_set_o         (wr_rsv_set_t),
     .rsv_client_expire_o      (wr_rsv_expire),

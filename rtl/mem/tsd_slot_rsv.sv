@@ -30,6 +30,7 @@ module tsd_slot_rsv
   // The request's own reservation, and the slots held for all of them
   output logic                       rsv_client_match_o,
   output logic                       rsv_client_hold_o,
+  output logic                       rsv_client_wait_o,
   output logic [$clog2(Agents+1)-1:0] rsv_client_holds_o,
 
   // Events for the bound checker and monitors
@@ -49,12 +50,30 @@ module tsd_slot_rsv
   typedef struct packed {
     logic [SrcTagW-1:0]   src_tag;
     logic [LineAddrW-1:0] line;
+    logic                 known;
     logic                 give;
   } rsv_entry_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic [SrcTagW-1:0] src_tag;
+  } rsv_head_t;
 
   logic        [   Agents-1:0] valid_q;
   rsv_entry_t                  entry_q  [Agents];
   logic        [     Tags-1:0] since_q  [Agents];
+  logic        [     Tags-1:0] queued_q [Agents];
+  logic        [     Tags-1:0] queued_d [Agents];
+  logic        [     Tags-1:0] older_q  [Agents][Tags];
+  logic        [     Tags-1:0] older_d  [Agents][Tags];
+  rsv_head_t   [   Agents-1:0] head_q;
+  rsv_head_t   [   Agents-1:0] head_d;
+  logic        [   Agents-1:0] hand;
+  logic        [   Agents-1:0] take;
+  logic        [   Agents-1:0] queue;
+  logic        [   Agents-1:0] drop;
+  logic        [     Tags-1:0] tag_onehot;
+  logic        [     Tags-1:0] seen_onehot;
   logic        [   TimerW-1:0] idle_q   [Agents];
   logic        [   TimerW-1:0] age_q    [Agents];
   logic        [   Agents-1:0] hold;
@@ -80,13 +99,23 @@ module tsd_slot_rsv
   assign seen_ok    = client_rsv_seen_i && (client_rsv_seen_src_i < AgentW'(Agents));
   assign seen_agent = AgentIdxW'(client_rsv_seen_src_i);
 
-  // Match the request against its agent's reservation
+  assign tag_onehot  = Tags'(1) << client_rsv_src_tag_i;
+  assign seen_onehot = Tags'(1) << client_rsv_seen_src_tag_i;
+
+  // Match the request against its agent's reservation. A reservation handed on learns its line
+  // from its requester's next broadcast.
   assign tag_same  = entry_q[agent].src_tag == client_rsv_src_tag_i;
-  assign line_same = entry_q[agent].line == client_rsv_line_i;
+  assign line_same = (entry_q[agent].line == client_rsv_line_i) || !entry_q[agent].known;
   assign rsv_client_match_o = client_rsv_valid_i && agent_ok && valid_q[agent] && tag_same &&
                               line_same;
   assign commit_ok = client_rsv_commit_i.valid && !client_rsv_commit_i.killed;
   assign rsv_client_hold_o  = rsv_client_match_o && hold[agent];
+
+  // Kill a request of an L1 that has an older killed request waiting for the reservation, even
+  // with a slot free, so that the reservation passes to the oldest
+  assign rsv_client_wait_o = client_rsv_valid_i && agent_ok && head_q[agent].valid &&
+                             (head_q[agent].src_tag != client_rsv_src_tag_i) &&
+                             !rsv_client_match_o;
 
   // Decode the events of each agent
   always_comb begin
@@ -94,14 +123,14 @@ module tsd_slot_rsv
       hold[a]   = valid_q[a] && (age_q[a] == Hold);
       seen[a]   = rsv_client_match_o && (agent == AgentIdxW'(a));
       done[a]   = client_rsv_done_i && (client_rsv_commit_i.src == AgentW'(a)) &&
-                  (client_rsv_commit_i.src_tag == entry_q[a].src_tag) &&
+                  entry_q[a].known && (client_rsv_commit_i.src_tag == entry_q[a].src_tag) &&
                   (client_rsv_commit_i.line == entry_q[a].line);
       expire[a] = valid_q[a] && (idle_q[a] == Limit);
 
       // An L1 has one request per line, and a requester tag names one entry. A request of the
       // agent that shares only one of the two shows that the reserved request has finished.
       reused[a] = client_rsv_valid_i && agent_ok && (agent == AgentIdxW'(a)) && valid_q[a] &&
-                  (tag_same != line_same);
+                  entry_q[a].known && (tag_same != line_same);
 
       // A waiting WriteBack gives its line up to any other command but a ReadShared, and does
       // not come back
@@ -120,7 +149,69 @@ module tsd_slot_rsv
 
       gone[a]   = reused[a] || served[a] || ended[a];
       set[a]    = client_rsv_want_i && agent_ok && (agent == AgentIdxW'(a)) &&
-                  (!valid_q[a] || reused[a] || ended[a]);
+                  (!valid_q[a] || reused[a] || ended[a]) &&
+                  (!head_q[a].valid || (head_q[a].src_tag == client_rsv_src_tag_i));
+
+      // Drop a recorded request that is broadcast and not killed for want of a slot, because it
+      // took one or is on other business
+      drop[a]   = seen_ok && (seen_agent == AgentIdxW'(a)) &&
+                  queued_q[a][client_rsv_seen_src_tag_i] &&
+                  !(client_rsv_want_i && (client_rsv_src_tag_i == client_rsv_seen_src_tag_i));
+
+      // Hand a free reservation on to the oldest recorded request still waiting
+      hand[a]   = !set[a] && head_q[a].valid &&
+                  !(drop[a] && (client_rsv_seen_src_tag_i == head_q[a].src_tag)) &&
+                  (!valid_q[a] || done[a] || expire[a] || gone[a]);
+      take[a]   = set[a] || hand[a];
+
+      // Record every other request of the agent killed for want of a slot, and the reserved
+      // one when its reservation ends in the same cycle
+      queue[a]  = client_rsv_want_i && agent_ok && (agent == AgentIdxW'(a)) && !set[a] &&
+                  !(seen[a] && !done[a] && !expire[a] && !gone[a]);
+    end
+  end
+
+  // Update the recorded requests of each agent
+  always_comb begin
+    for (int unsigned a = 0; a < Agents; a++) begin
+      queued_d[a] = queued_q[a];
+      if (drop[a]) begin
+        queued_d[a] = queued_d[a] & ~seen_onehot;
+      end
+      if (queue[a]) begin
+        queued_d[a] = queued_d[a] | tag_onehot;
+      end
+      if (set[a]) begin
+        queued_d[a] = queued_d[a] & ~tag_onehot;
+      end
+      if (hand[a]) begin
+        queued_d[a] = queued_d[a] & ~(Tags'(1) << head_q[a].src_tag);
+      end
+    end
+  end
+
+  // Mark the requests recorded before a new one as older than it, and it as older than none
+  always_comb begin
+    for (int unsigned a = 0; a < Agents; a++) begin
+      for (int unsigned t = 0; t < Tags; t++) begin
+        older_d[a][t] = older_q[a][t];
+        if (queue[a] && !queued_q[a][client_rsv_src_tag_i]) begin
+          older_d[a][t] = tag_onehot[t] ? queued_q[a] : (older_q[a][t] & ~tag_onehot);
+        end
+      end
+    end
+  end
+
+  // Find the oldest recorded request of each agent
+  always_comb begin
+    for (int unsigned a = 0; a < Agents; a++) begin
+      head_d[a] = '0;
+      for (int unsigned t = 0; t < Tags; t++) begin
+        if (queued_d[a][t] && ((older_d[a][t] & queued_d[a]) == '0)) begin
+          head_d[a].valid   = 1'b1;
+          head_d[a].src_tag = SrcTagW'(t);
+        end
+      end
     end
   end
 
@@ -140,20 +231,56 @@ module tsd_slot_rsv
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
-    end else if ((set | done | expire | gone) != '0) begin
-      valid_q <= (valid_q & ~done & ~expire & ~gone) | set;
+    end else if ((take | done | expire | gone) != '0) begin
+      valid_q <= (valid_q & ~done & ~expire & ~gone) | take;
+    end
+  end
+
+  // Record the kill order and the oldest waiting request of each agent
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      for (int unsigned a = 0; a < Agents; a++) begin
+        queued_q[a] <= '0;
+      end
+    end else begin
+      head_q <= head_d;
+      for (int unsigned a = 0; a < Agents; a++) begin
+        queued_q[a] <= queued_d[a];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned a = 0; a < Agents; a++) begin
+        for (int unsigned t = 0; t < Tags; t++) begin
+          older_q[a][t] <= '0;
+        end
+      end
+    end else begin
+      for (int unsigned a = 0; a < Agents; a++) begin
+        if (queue[a] && !queued_q[a][client_rsv_src_tag_i]) begin
+          for (int unsigned t = 0; t < Tags; t++) begin
+            older_q[a][t] <= older_d[a][t];
+          end
+        end
+      end
     end
   end
 
   // Keep the command of the request's latest broadcast, which may have changed since the kill
   always_ff @(posedge clk_i) begin
     for (int unsigned a = 0; a < Agents; a++) begin
-      if (set[a]) begin
+      if (set[a] || seen[a]) begin
         entry_q[a].src_tag <= client_rsv_src_tag_i;
         entry_q[a].line    <= client_rsv_line_i;
-      end
-      if (set[a] || seen[a]) begin
-        entry_q[a].give <= client_rsv_cmd_i == CMD_WRITE_BACK;
+        entry_q[a].known   <= 1'b1;
+        entry_q[a].give    <= client_rsv_cmd_i == CMD_WRITE_BACK;
+      end else if (hand[a]) begin
+        entry_q[a].src_tag <= head_q[a].src_tag;
+        entry_q[a].known   <= 1'b0;
+        entry_q[a].give    <= 1'b0;
       end
     end
   end
@@ -166,7 +293,7 @@ module tsd_slot_rsv
       end
     end else begin
       for (int unsigned a = 0; a < Agents; a++) begin
-        if (set[a] || seen[a] || gone[a]) begin
+        if (take[a] || seen[a] || gone[a]) begin
           since_q[a] <= '0;
         end else if (valid_q[a] && seen_ok && (seen_agent == AgentIdxW'(a))) begin
           since_q[a] <= since_q[a] | (Tags'(1) << client_rsv_seen_src_tag_i);
@@ -185,11 +312,11 @@ module tsd_slot_rsv
       end
     end else begin
       for (int unsigned a = 0; a < Agents; a++) begin
-        if (valid_q[a] || set[a]) begin
-          idle_q[a] <= (set[a] || seen[a] || expire[a]) ? '0 : idle_q[a] + 1'b1;
+        if (valid_q[a] || take[a]) begin
+          idle_q[a] <= (take[a] || seen[a] || expire[a]) ? '0 : idle_q[a] + 1'b1;
         end
-        if (set[a] || expire[a] || (valid_q[a] && !hold[a])) begin
-          age_q[a] <= (set[a] || expire[a]) ? '0 : age_q[a] + 1'b1;
+        if (take[a] || expire[a] || (valid_q[a] && !hold[a])) begin
+          age_q[a] <= (take[a] || expire[a]) ? '0 : age_q[a] + 1'b1;
         end
       end
     end

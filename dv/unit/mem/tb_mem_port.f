@@ -10,6 +10,7 @@ rtl/mem/tsd_mem_port.sv
 rtl/checkers/tsd_fifo_chk.sv
 rtl/checkers/tsd_mem_port_chk.sv
 rtl/checkers/tsd_mem_send_chk.sv
+rtl/checkers/tsd_slot_rsv_chk.sv
 rtl/checkers/tsd_axi_write_chk.sv
 rtl/checkers/tsd_mem_port_bind.sv
 rtl/checkers/tsd_bus_fabric_bound_pkg.sv
