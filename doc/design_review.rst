@@ -301,6 +301,20 @@ Findings during design
        and the broadcast that ends it takes it over when it is killed for want of a slot.
      - ``top_mem_wait_shared_c8``, ``top_mem_wait_shared_l2_c8``, ``mem_port_s1``
        (``slot_reservation_left``)
+   * - DF-8
+     - A freed reservation went to the L1's first request killed for want of a slot after it
+       freed. An MSHR that took the reservation and completed could ask again with a new miss,
+       go ahead of a waiting request of its L1 at that request's next grant, and take the
+       reservation again, so ``K``, which counts each other MSHR of the L1 once, did not hold.
+     - bound violated
+     - The memory port and every L2 bank record the requests of each L1 killed for want of a
+       slot or MSHR in kill order, hand a freed reservation on to the oldest still waiting, and
+       kill every later request of the L1 while an older one waits. ``K`` counts the other 11
+       entries of the L1, because WriteBacks and cleans share the write slots and the bank's
+       MSHRs. The reservation wait monitor counts the reservations that pass each waiting
+       request against that count.
+     - ``top_mem_wait_c8``, ``top_mem_wait_l2_c8`` (require a reservation handed on),
+       every memory-wait test (pass count), mutant ``m42``
 
 Memory-side request queue
 -------------------------

@@ -242,24 +242,16 @@ Weaknesses not yet mended
        one transaction is granted a cycle. The pool is therefore not expected to run dry at the
        top level with eight L1s, and the ID-wait check stays unexercised there.
    * - Memory-side kills within one L1
-     - The memory-side term ``K`` counts the reservations of the other MSHRs of a request's own
-       L1 once each. The bus port's order does not give that count (specification,
-       "Response-time bound"): a waiting request goes behind every asking entry at each of its
-       own grants, and a freed reservation goes to the L1's first request killed for want of a
-       slot after it frees, so an MSHR can take the L1's reservation again with a new miss
-       while the request waits. No test counts the reservations that pass one waiting request.
-       A reservation whose requester is not broadcast for 511 cycles (memory port) or 2,047
-       cycles (L2 bank) is dropped, and the request then starts again from its next kill. Every
-       reservation of ``top_mem_wait_c8``, ``top_mem_wait_l2_c8`` and ``top_mem_wait_write_c8``
-       was taken. The count of 7 other MSHRs is also low: WriteBacks and cleans share the write
-       slots, and WriteBacks the L2 MSHRs, so up to 11 other requests of the L1 (7 MSHRs and 4
-       victim entries) can hold its reservation ahead of one request. A hand-on in kill order
-       (an age order of the killed requester tags of each L1 in ``tsd_slot_rsv``, a request
-       killed while an older one of its L1 waits, and ``K`` counted with 11) passed the
-       memory-wait, reset-sweep, random and memory-port tests in a copy of the tree, with up
-       to 5 reservations passing one waiting request. The memory port's ``reach`` proof did not
-       finish within 30 minutes on a loaded machine with that change, so it is not in the
-       design.
+     - The memory side hands a freed reservation on to the L1's killed requests in the order
+       of their kills, so ``K`` counts each of the other 11 entries of the L1 once. The order
+       holds for one wait only. A recorded request that takes a slot without the reservation
+       leaves the record, and when another agent kills it at its commit it is recorded again
+       behind the later kills of its L1 and can be passed again by each of them. ``K`` does not
+       count such a second wait, and no test forces one. A reservation whose requester is not
+       broadcast for 511 cycles (memory port) or 2,047 cycles (L2 bank) is dropped and handed
+       on, and its request then waits again from its next kill. The oldest-request register
+       of the record adds an age-matrix search to the broadcast cycle's next state, and
+       synthesis was not run on it.
    * - Memory-side reservations in the L2 build
      - The L2 build's reservation wait ``R`` assumes that the held requests of the other L1s
        take at most 7 of the 8 MSHRs of a bank that free in one turnover. A bank's MSHR

@@ -590,7 +590,14 @@ acknowledges a write on the completion channel after its BRESP. Each line in fli
 of 32 read or 32 write slots, one AXI ID each. It kills a transaction it has no slot for.
 
 The first read and the first write of each L1 killed for want of a slot take a reservation of
-that L1 (its requester tag and line). From 96 cycles after the kill, a reservation keeps a slot
+that L1 (its requester tag and line). The requests of the L1 killed for want of a slot while
+its reservation is taken are recorded by requester tag in the order of their kills. When the
+reservation ends, it is handed on to the oldest recorded request, which learns its line at
+its next broadcast. While a recorded request waits, every later request of its L1 is killed
+for want of a slot even when a slot is free, and is recorded behind it, so that each other
+request of the L1 takes the reservation at most once ahead of a waiting one. A recorded
+request leaves the record when it is broadcast without such a kill, because it then has a
+slot or is on other business. From 96 cycles after the kill or the hand-on, a reservation keeps a slot
 for its requester: a transaction without a held reservation of its own takes a slot only while
 more slots are free than are held, and the requester takes any free slot when it comes back.
 The reservation ends when the requester's transaction commits unkilled, or when the requester
@@ -614,8 +621,9 @@ the reservation when the broadcasts of the requester's L1 show that the request 
   reserved request is a WriteBack, because the victim then gives its line up.
 
 Every broadcast of the L1 counts for the second case, whatever its command. When the broadcast
-that ends a reservation is itself killed for want of a slot, its request takes the L1's
-reservation in the same cycle. A reservation left by a request that ended without a commit
+that ends a reservation is itself killed for want of a slot, the reservation goes in the same
+cycle to the oldest recorded request, or to the broadcast request when none is recorded. A
+reservation left by a request that ended without a commit
 therefore ends at the latest at the second retry of another killed request of its L1. A
 ReadShared that holds a store target answers no shared and does not snarf, and it keeps its
 reservation when another agent's ReadShared of its line commits with shared.
@@ -842,7 +850,9 @@ its requester with aging, as every killed transaction is.
 The first request of each L1 killed by rule 4 takes an MSHR reservation of that L1 in the bank,
 as the memory port does for its slots, with a hold that starts 224 cycles after the kill. A
 held reservation is counted as one more reserved MSHR for every other transaction and for the
-maintenance walk, and its own requester needs only a free MSHR. The reservation ends at the
+maintenance walk, and its own requester needs only a free MSHR. The bank records the later
+kills of the L1 by rule 4 and hands the reservation on in their order, and it kills a request
+of the L1 by rule 4 while an older one is recorded, as the memory port does. The reservation ends at the
 requester's unkilled commit, with an MSHR or on a hit, or after 2,047 cycles without its
 requester, which is longer than the retry bound ``5 + G`` of eight L1s in the L2 build. It
 also ends in the cases of the memory port's reservation that show the request gone (see
@@ -1347,7 +1357,7 @@ data or response beat:
    F = (N + M) * (H + 1)             cycles without a free transaction ID in one grant wait
    H = 9 + 2 * N                     ID hold of a WriteBack or BackInvalidate
    D = L + 36                        data and install
-   K = 8 * R + 7 * N * (G + A + 5 + D + 1)   memory-side kills
+   K = 12 * R + 11 * N * (G + A + 5 + D + 1)   memory-side kills
    R = 96 + 1 + (L + 26) + 5 + G             bus-only build, one slot reservation
    R = 224 + 1 + (G + 2 * L + 60) + 5 + G    L2 build, one MSHR reservation
    M = 0 (bus-only build) or 32 (L2 build)
@@ -1514,9 +1524,20 @@ No request of these runs joined the MSHR waiter order twice.
 
 Memory-side kills. The memory port kills a read it has no slot for, and an L2 bank kills a
 request by rule 4 when its MSHRs are in use. Each L1 has its own reservation in the memory
-port and in every bank (see "Memory side" and "Kill rules"), so a killed request waits at most
-for the reservations of the other requests of its own L1, one at a time, and then for its
-own. ``R`` bounds one reservation from the kill to the reserved request's take: the hold
+port and in every bank (see "Memory side" and "Kill rules"), and the reservation passes from
+one killed request of the L1 to the next in the order of their kills. A request of the L1
+killed while an older one waits is recorded behind it, also when a slot is free, and an MSHR
+that took the reservation and completed can ask again only as such a later request. Each
+other entry of the L1 that can ask for the slot or MSHR therefore takes the reservation at
+most once while a request waits for it. These are the other 7 MSHRs and the 4 victim entries,
+because WriteBacks and cleans share the write slots and every command that needs an L2 MSHR
+shares the bank's reservation. A killed request so waits at most for 11 reservations, one at
+a time, and then for its own. The reservation wait monitor counts, for every request killed
+for want of a slot, the reservations of its L1 taken by other requests until it is broadcast
+without such a kill, and fails a count above 11 (``RsvAhead``) and a reservation taken while
+an older killed request of the L1 waits.
+
+``R`` bounds one reservation from the kill or the hand-on to the reserved request's take: the hold
 delay plus one, one slot or MSHR turnover, and the requester's next broadcast (its commit and
 a retry grant). A slot turns over within ``L + 26`` of its broadcast, so every slot busy when
 the hold starts is free again within ``L + 26``. From then on, a request without a held
@@ -1527,28 +1548,19 @@ holds only 97 cycles after its kill, and that is fewer than 32 while ``L`` is at
 within ``G + 2 L + 60``: the BackInvalidate of a victim held in an L1, the AXI read and the
 dirty victim's write in turn, and the fill. A bank has only 8 MSHRs and its turnover is longer
 than the hold delay, so the same count does not close there, and the L2 build's ``R`` assumes
-that the other L1s take at most 7 of the MSHRs that free in one turnover. ``K`` counts 8
-reservations, the MSHRs of one L1, and assumes that no other MSHR of the L1 takes the L1's
-reservation twice while a request waits for it. The known issues list both assumptions.
-
-The L1 bus port does not give that count. Every grant moves the granted entry behind every
-other entry, so at each of its own grants a waiting request goes behind every entry that asks
-then, and each of those is granted once before its retry. A freed reservation goes to the
-first request of the L1 that is killed for want of a slot after it frees, which can be any of
-those entries. An MSHR that took a reservation and completed can ask again with a new miss, go
-ahead of the waiting request at that request's next grant, and take a later reservation
-first. The port's order bounds the grants of the own L1 in each retry (the term ``A``), but
-not the number of reservations that pass a waiting request. A count of 8 would need the memory
-side to hand the reservation on to the L1's killed requests in the order of their first kill.
+that the other L1s take at most 7 of the MSHRs that free in one turnover. The known issues
+list this assumption.
 
 A reservation left by a request that ended without a commit (see "Memory side") ends at the
-latest at the second retry of another killed request of the L1, within two kill rounds. That
-is less than the reservation wait and ``N`` kill rounds that ``K`` counts for each of the other
-7 reservations, so ``K`` counts it in their place (``rsv_left_wait``).
+latest at the second retry of another killed request of the L1, within two kill rounds. A
+recorded request that ends without a commit is handed the reservation in its turn and leaves
+it in the same way. That is less than the reservation wait and ``N`` kill rounds that ``K``
+counts for each of the other 11 reservations, so ``K`` counts it in their place
+(``rsv_left_wait``).
 
 A reserved request that has found its slot can still be killed at its commit by other agents,
 like any request, and it keeps its reservation through those kills. Its L1 cannot reserve
-again until then, so each of the other 7 reservations in ``K`` also carries the ``N`` kill
+again until then, so each of the other 11 reservations in ``K`` also carries the ``N`` kill
 rounds of its own request, each as long as a round of the walk. The waiting request's own
 kill rounds are already among the ``N + 1`` rounds of ``B``. The testbench checks every
 reservation from its kill to its take against ``R`` plus these ``N`` rounds and the 5 cycles
@@ -1628,50 +1640,60 @@ the reservations they leave end at later broadcasts of their L1 (the count in pa
 
 .. list-table:: Memory-side waits (``make test-one``, seed 1)
    :header-rows: 1
-   :widths: 24 12 14 14 12 12 12
+   :widths: 22 9 13 11 12 9 11 13
 
    * - test
      - ``L``
      - reservations taken
+     - handed on
      - longest reservation
      - ``R``
      - longest response
      - ``B``
    * - ``top_mem_wait_c8``
      - 333
-     - 273
-     - 384
+     - 405
+     - 306
+     - 364
      - 711
      - 3,154
      - 3,179,192
    * - ``top_mem_wait_shared_c8``
      - 324
-     - 286 (79 ended)
-     - 324
+     - 299 (145 ended)
+     - 217
+     - 308
      - 702
      - 2,201
      - 3,169,994
    * - ``top_mem_wait_l2_c8``
      - 333
-     - 664
-     - 498
+     - 678
+     - 146
+     - 490
      - 3,440
      - 1,670
      - 14,317,480
    * - ``top_mem_wait_shared_l2_c8``
      - 324
-     - 400 (305 ended)
-     - 315
+     - 404 (297 ended)
+     - 61
+     - 320
      - 3,422
      - 1,320
      - 14,307,274
    * - ``top_mem_wait_write_c8``
      - 1,268
-     - 80 (write slots)
-     - 246
+     - 122 (write slots)
+     - 102
+     - 352
      - 1,646
      - 2,435
      - 4,134,762
+
+A reservation handed on is timed from its hand-on. At most 5 reservations of the own L1
+passed one waiting request in the bus-only read tests, 3 in the write test and 1 in the L2
+build, against the 11 that ``K`` counts.
 
 Latency and throughput
 ----------------------

@@ -738,7 +738,11 @@ Targets
        commit after the first kill it held off. The unit test's ``slot_reservation_left``
        phase drops a fifth of the killed reads instead of retrying them, starts no new request
        of an agent while one of its reads waits for its retry, and requires a reservation
-       ended this way.
+       ended this way. Every memory-wait test prints the reservations handed on to an older
+       killed request and the most reservations of the own L1 that passed one waiting request,
+       and the monitor fails a count above 11. It also fails a reservation taken by a request
+       while an older killed request of the same L1 waits. ``top_mem_wait_c8`` and
+       ``top_mem_wait_l2_c8`` require at least one reservation handed on.
    * - waits for a transaction ID
      - ``fabric`` (``exhaust`` phase), ``top_id_wait_c8``, every top-level test
      - The fabric test holds every beat until all 64 IDs are busy and requires a request to

@@ -17,7 +17,12 @@ bind tsd_mem_port tsd_rsv_mon #(
     .blocked_i  (rd_want_t && !rd_rsv_match_t && !rd_rsv_set_t),
     .expire_i   (rd_rsv_expire),
     .gone_i     (rd_rsv_gone),
-    .ended_i    (u_rd_rsv.ended)
+    .ended_i    (u_rd_rsv.ended),
+    .hand_i     (u_rd_rsv.hand),
+    .hand_head_i(u_rd_rsv.head_q),
+    .seen_i      (bus_mem_snoop_i.valid),
+    .seen_agent_i(bus_mem_snoop_i.src),
+    .seen_tag_i  (bus_mem_snoop_i.src_tag)
 );
 
 bind tsd_mem_port tsd_rsv_mon #(
@@ -37,7 +42,12 @@ bind tsd_mem_port tsd_rsv_mon #(
     .blocked_i  (wr_want_t && !wr_rsv_match_t && !wr_rsv_set_t),
     .expire_i   (wr_rsv_expire),
     .gone_i     (wr_rsv_gone),
-    .ended_i    (u_wr_rsv.ended)
+    .ended_i    (u_wr_rsv.ended),
+    .hand_i     (u_wr_rsv.hand),
+    .hand_head_i(u_wr_rsv.head_q),
+    .seen_i      (bus_mem_snoop_i.valid),
+    .seen_agent_i(bus_mem_snoop_i.src),
+    .seen_tag_i  (bus_mem_snoop_i.src_tag)
 );
 
 bind tsd_bus_fabric tsd_id_mon #(

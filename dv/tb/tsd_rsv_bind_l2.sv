@@ -17,7 +17,12 @@ bind tsd_l2_lookup tsd_rsv_mon #(
     .blocked_i  (mshr_want_two && !rsv_match_two && !rsv_set_two),
     .expire_i   (rsv_expire),
     .gone_i     (rsv_gone),
-    .ended_i    (u_rsv.ended)
+    .ended_i    (u_rsv.ended),
+    .hand_i     (u_rsv.hand),
+    .hand_head_i(u_rsv.head_q),
+    .seen_i      (info_two.valid),
+    .seen_agent_i(info_two.src),
+    .seen_tag_i  (info_two.src_tag)
 );
 
 bind tsd_bus_fabric tsd_id_mon #(

@@ -23,6 +23,11 @@ package tsd_wait_pkg;
   int unsigned rsv_blocked[RsvSources];
   longint      rsv_blocked_longest[RsvSources];
 
+  // Reservations handed on to an older killed request of the L1, and the most reservations of
+  // its own L1 that passed one request while it waited
+  int unsigned rsv_handed [RsvSources];
+  int unsigned rsv_passed_most[RsvSources];
+
   // Reservations held now, each with its requester, line and the cycle it was made
   bit          rsv_held     [RsvSources][tsd_pkg::MaxCores];
   string       rsv_held_text[RsvSources][tsd_pkg::MaxCores];
@@ -46,6 +51,8 @@ package tsd_wait_pkg;
       rsv_ended[source]   = 0;
       rsv_blocked[source] = 0;
       rsv_blocked_longest[source] = 0;
+      rsv_handed[source]  = 0;
+      rsv_passed_most[source] = 0;
       for (int agent = 0; agent < tsd_pkg::MaxCores; agent++) rsv_held[source][agent] = 1'b0;
     end
     id_stall_cycles  = 0;
@@ -84,15 +91,56 @@ module tsd_rsv_mon
     input logic blocked_i,
     input logic [MaxCores-1:0] expire_i,
     input logic [MaxCores-1:0] gone_i,
-    input logic [MaxCores-1:0] ended_i
+    input logic [MaxCores-1:0] ended_i,
+    input logic [MaxCores-1:0] hand_i,
+    input logic [MaxCores-1:0][SrcTagW:0] hand_head_i,
+    input logic seen_i,
+    input logic [AgentW-1:0] seen_agent_i,
+    input logic [SrcTagW-1:0] seen_tag_i
 );
+
+  localparam int unsigned Tags = 1 << SrcTagW;
 
   longint made_cycle[1 << AgentW];
   bit     made[1 << AgentW];
+  logic [SrcTagW-1:0] made_tag[1 << AgentW];
   longint blocked_cycle[1 << AgentW];
   bit     blocked[1 << AgentW];
   logic [SrcTagW-1:0] blocked_tag[1 << AgentW];
   logic [LineAddrW-1:0] blocked_line[1 << AgentW];
+  bit     waiting[MaxCores][Tags];
+  int unsigned passed[MaxCores][Tags];
+  longint killed_cycle[MaxCores][Tags];
+
+  // Note a reservation of the agent taken by one request, and count it against every other
+  // request of the L1 that waits for one
+  function automatic void note_take(int agent, int tag);
+    longint own_kill;
+    own_kill = waiting[agent][tag] ? killed_cycle[agent][tag] : cycle;
+
+    // Require the oldest kill among the waiting requests of the L1 to take it
+    for (int other = 0; other < Tags; other++) begin
+      if (waiting[agent][other] && (other != tag) && (killed_cycle[agent][other] < own_kill)) begin
+        fail($sformatf({"%s: reservation of agent %0d taken by tag %0d, killed in cycle %0d, ",
+                        "while tag %0d, killed in cycle %0d, waits"}, source_name(Source), agent,
+                       tag, own_kill, other, killed_cycle[agent][other]));
+      end
+    end
+    for (int other = 0; other < Tags; other++) begin
+      if (waiting[agent][other] && (other != tag)) begin
+        passed[agent][other]++;
+        if (passed[agent][other] > rsv_passed_most[Source]) begin
+          rsv_passed_most[Source] = passed[agent][other];
+        end
+        if (passed[agent][other] == tsd_bus_fabric_bound_pkg::RsvAhead + 1) begin
+          fail($sformatf("%s: %0d reservations of agent %0d passed its waiting tag %0d, bound %0d",
+                         source_name(Source), passed[agent][other], agent, other,
+                         tsd_bus_fabric_bound_pkg::RsvAhead));
+        end
+      end
+    end
+    waiting[agent][tag] = 1'b0;
+  endfunction
 
   // A reservation left by a request that ended without a commit ends at the latest at the
   // second retry of another killed request of its L1, each within a kill round
@@ -127,6 +175,7 @@ module tsd_rsv_mon
       rsv_expired[Source] += $countones(expire_i);
       rsv_gone[Source] += $countones(gone_i);
       rsv_ended[Source] += $countones(ended_i);
+      rsv_handed[Source] += $countones(hand_i);
 
       // Time the end of a reservation that held off another request of its L1
       for (int agent = 0; agent < MaxCores; agent++) begin
@@ -162,7 +211,37 @@ module tsd_rsv_mon
         rsv_made[Source]++;
         made_cycle[set_agent_i] = cycle;
         made[set_agent_i] = 1'b1;
+        made_tag[set_agent_i] = set_tag_i;
         blocked[set_agent_i] = 1'b0;
+      end
+
+      // Time a reservation handed on from its hand-on, as if it had been made then
+      for (int agent = 0; agent < MaxCores; agent++) begin
+        if (hand_i[agent]) begin
+          made_cycle[agent] = cycle;
+          made[agent] = 1'b1;
+          made_tag[agent] = hand_head_i[agent][SrcTagW-1:0];
+          blocked[agent] = 1'b0;
+          rsv_held_text[Source][agent] = $sformatf("agent %0d tag %0d handed on in cycle %0d",
+                                                   agent, hand_head_i[agent][SrcTagW-1:0], cycle);
+        end
+      end
+
+      // Count the reservations that pass each request killed for want of a slot, until it is
+      // broadcast without such a kill
+      for (int agent = 0; agent < MaxCores; agent++) begin
+        if (hand_i[agent]) note_take(agent, hand_head_i[agent][SrcTagW-1:0]);
+      end
+      if (set_i) note_take(set_agent_i, set_tag_i);
+      if (seen_i && (seen_agent_i < MaxCores) && !(want_i && (seen_tag_i == set_tag_i))) begin
+        waiting[seen_agent_i][seen_tag_i] = 1'b0;
+      end
+      if (want_i && !set_i && (set_agent_i < MaxCores) &&
+          !(made[set_agent_i] && (made_tag[set_agent_i] == set_tag_i)) &&
+          !waiting[set_agent_i][set_tag_i]) begin
+        waiting[set_agent_i][set_tag_i] = 1'b1;
+        passed[set_agent_i][set_tag_i]  = 0;
+        killed_cycle[set_agent_i][set_tag_i] = cycle;
       end
 
       // Note the first kill of another request while the agent's reservation is held, and
@@ -184,6 +263,9 @@ module tsd_rsv_mon
       for (int agent = 0; agent < (1 << AgentW); agent++) begin
         made[agent] = 1'b0;
         blocked[agent] = 1'b0;
+      end
+      for (int agent = 0; agent < MaxCores; agent++) begin
+        for (int tag = 0; tag < Tags; tag++) waiting[agent][tag] = 1'b0;
       end
     end
 

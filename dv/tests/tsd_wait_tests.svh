@@ -12,6 +12,12 @@
                                 tsd_wait_pkg::rsv_gone[source], tsd_wait_pkg::rsv_ended[source],
                                 tsd_wait_pkg::rsv_expired[source],
                                 tsd_wait_pkg::rsv_longest[source]));
+      $display("%s", $sformatf({"waits: %s: %0d reservations handed on to an older killed ",
+                                "request, at most %0d reservations of the own L1 passed one ",
+                                "waiting request (bound %0d)"}, tsd_wait_pkg::source_name(source),
+                                tsd_wait_pkg::rsv_handed[source],
+                                tsd_wait_pkg::rsv_passed_most[source],
+                                tsd_bus_fabric_bound_pkg::RsvAhead));
       $display("%s", $sformatf({"waits: %s: %0d kills of another request of an L1 that held a ",
                                 "reservation, longest %0d cycles from such a kill to the end ",
                                 "of a reservation not taken"}, tsd_wait_pkg::source_name(source),
@@ -59,6 +65,7 @@
     int unsigned taken;
     int unsigned ended;
     int unsigned blocked;
+    int unsigned handed;
     axi_fixed = 1'b1;
     axi_fixed_latency = 300;
     window = 6000;
@@ -82,16 +89,23 @@
     taken   = 0;
     ended   = 0;
     blocked = 0;
+    handed  = 0;
     for (int source = first; source <= last; source++) begin
       want += tsd_wait_pkg::want_kills[source];
       holds += tsd_wait_pkg::hold_kills[source];
       taken += tsd_wait_pkg::rsv_taken[source];
       ended += tsd_wait_pkg::rsv_ended[source];
       blocked += tsd_wait_pkg::rsv_blocked[source];
+      handed += tsd_wait_pkg::rsv_handed[source];
     end
     expect_true(want > 0, "no request was killed for want of a slot");
     expect_true(holds > 0, "no request was killed to hold a slot for a reservation");
     expect_true(taken > 0, "no reservation was taken by its requester");
+    $display("[%0d] mem_wait: %0d reservations handed on to an older killed request", cycle,
+             handed);
+    if ($test$plusargs("expect_rsv_handed")) begin
+      expect_true(handed > 0, "no reservation was handed on to an older killed request");
+    end
     if (stream_shared) begin
       $display("[%0d] mem_wait: %0d reservations ended after their request ended without a %s",
                cycle, ended, $sformatf("commit, %0d kills held off by a reservation of the own L1",

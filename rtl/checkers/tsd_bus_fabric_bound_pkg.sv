@@ -88,6 +88,12 @@ package tsd_bus_fabric_bound_pkg;
   localparam int unsigned MshrsPerCore = 8;
   localparam int unsigned L2MshrsAll = 32;
 
+  // Reservations of the own L1 that can pass a waiting request. The memory side hands a freed
+  // reservation on in the order of the kills and kills every later request of the L1 while an
+  // older one waits, so each other entry that can ask for a slot or an MSHR passes at most once.
+  // WriteBacks and cleans share the write slots and the L2 MSHRs.
+  localparam int unsigned RsvAhead = L1EntriesAhead;
+
   function automatic int unsigned max_of(input int unsigned a, input int unsigned b);
     return (a > b) ? a : b;
   endfunction
@@ -184,10 +190,10 @@ package tsd_bus_fabric_bound_pkg;
     return 2 * kill_round(num_cores, axi_latency, l2_build);
   endfunction
 
-  // Memory-side term K: the reservations of the request's own L1 served ahead of it, one
-  // reservation wait and the kill rounds of its request each, or the wait for one left by a
-  // request that ended without a commit, and its own reservation wait. Its own kill rounds are
-  // counted in the rounds of the bound. Reservations of other L1s hold slots of their own.
+  // Memory-side term K: the reservations of the request's own L1 that pass it, one reservation
+  // wait and the kill rounds of its request each, or the wait for one left by a request that
+  // ended without a commit, and its own reservation wait. Its own kill rounds are counted in the
+  // rounds of the bound. Reservations of other L1s hold slots of their own.
   function automatic longint unsigned mem_kill_wait(input int unsigned num_cores,
                                                     input longint unsigned axi_latency,
                                                     input bit l2_build);
@@ -196,7 +202,7 @@ package tsd_bus_fabric_bound_pkg;
     grant = grant_wait_build(num_cores, l2_build);
     each  = l2_build ? l2_rsv_wait(axi_latency, grant, CommitCycles + grant) :
                        mem_rsv_wait(axi_latency, CommitCycles + grant);
-    return each + longint'(MshrsPerCore - 1) *
+    return each + longint'(RsvAhead) *
            max_of_long(each + rsv_kill_rounds(num_cores, axi_latency, l2_build),
                        rsv_left_wait(num_cores, axi_latency, l2_build));
   endfunction
