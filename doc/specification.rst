@@ -597,9 +597,10 @@ its next broadcast. While a recorded request waits, every later request of its L
 for want of a slot even when a slot is free, and is recorded behind it, so that each other
 request of the L1 takes the reservation at most once ahead of a waiting one. A recorded
 request leaves the record when it is broadcast without such a kill, because it then has a
-slot or is on other business. From 96 cycles after the kill or the hand-on, a reservation keeps a slot
-for its requester: a transaction without a held reservation of its own takes a slot only while
-more slots are free than are held, and the requester takes any free slot when it comes back.
+slot or is on other business. From 96 cycles after the kill or the hand-on, a reservation
+keeps a slot for its requester: a transaction without a held reservation of its own takes a
+slot only while more slots are free than are held, and the requester takes any free slot when
+it comes back.
 The reservation ends when the requester's transaction commits unkilled, or when the requester
 has not been broadcast for 511 cycles, which is longer than the retry bound ``5 + G`` of
 eight L1s. A transaction killed by another agent keeps its reservation. The hold starts late so
@@ -852,8 +853,8 @@ as the memory port does for its slots, with a hold that starts 224 cycles after 
 held reservation is counted as one more reserved MSHR for every other transaction and for the
 maintenance walk, and its own requester needs only a free MSHR. The bank records the later
 kills of the L1 by rule 4 and hands the reservation on in their order, and it kills a request
-of the L1 by rule 4 while an older one is recorded, as the memory port does. The reservation ends at the
-requester's unkilled commit, with an MSHR or on a hit, or after 2,047 cycles without its
+of the L1 by rule 4 while an older one is recorded, as the memory port does. The reservation
+ends at the requester's unkilled commit, with an MSHR or on a hit, or after 2,047 cycles without its
 requester, which is longer than the retry bound ``5 + G`` of eight L1s in the L2 build. It
 also ends in the cases of the memory port's reservation that show the request gone (see
 "Memory side"), and every bank watches every broadcast of the L1 for them, also those to the
@@ -1537,8 +1538,8 @@ for want of a slot, the reservations of its L1 taken by other requests until it 
 without such a kill, and fails a count above 11 (``RsvAhead``) and a reservation taken while
 an older killed request of the L1 waits.
 
-``R`` bounds one reservation from the kill or the hand-on to the reserved request's take: the hold
-delay plus one, one slot or MSHR turnover, and the requester's next broadcast (its commit and
+``R`` bounds one reservation from the kill or the hand-on to the reserved request's take: the
+hold delay plus one, one slot or MSHR turnover, and the requester's next broadcast (its commit and
 a retry grant). A slot turns over within ``L + 26`` of its broadcast, so every slot busy when
 the hold starts is free again within ``L + 26``. From then on, a request without a held
 reservation takes a slot only while more are free than are held, so only held requests can
