@@ -11,7 +11,7 @@ module tsd_slot_rsv_chk
   input logic [       Agents-1:0]         hand,
   input logic [       Agents-1:0]         set,
   input logic [       Agents-1:0][SrcTagW:0] head_q,
-  input logic [(1 << SrcTagW)-1:0]        queued_q [Agents],
+  input logic [       Agents-1:0][(1 << SrcTagW)-1:0] queued_q,
   input logic                             rsv_client_wait_o,
   input logic                             rsv_client_match_o
 );

@@ -62,10 +62,10 @@ module tsd_slot_rsv
   logic        [   Agents-1:0] valid_q;
   rsv_entry_t                  entry_q  [Agents];
   logic        [     Tags-1:0] since_q  [Agents];
-  logic        [     Tags-1:0] queued_q [Agents];
-  logic        [     Tags-1:0] queued_d [Agents];
-  logic        [     Tags-1:0] older_q  [Agents][Tags];
-  logic        [     Tags-1:0] older_d  [Agents][Tags];
+  logic        [   Agents-1:0][Tags-1:0] queued_q;
+  logic        [   Agents-1:0][Tags-1:0] queued_d;
+  logic        [   Agents-1:0][Tags-1:0][Tags-1:0] older_q;
+  logic        [   Agents-1:0][Tags-1:0][Tags-1:0] older_d;
   rsv_head_t   [   Agents-1:0] head_q;
   rsv_head_t   [   Agents-1:0] head_d;
   logic        [   Agents-1:0] hand;
@@ -239,31 +239,21 @@ module tsd_slot_rsv
   // Record the kill order and the oldest waiting request of each agent
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q <= '0;
-      for (int unsigned a = 0; a < Agents; a++) begin
-        queued_q[a] <= '0;
-      end
+      head_q   <= '0;
+      queued_q <= '0;
     end else begin
-      head_q <= head_d;
-      for (int unsigned a = 0; a < Agents; a++) begin
-        queued_q[a] <= queued_d[a];
-      end
+      head_q   <= head_d;
+      queued_q <= queued_d;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned a = 0; a < Agents; a++) begin
-        for (int unsigned t = 0; t < Tags; t++) begin
-          older_q[a][t] <= '0;
-        end
-      end
+      older_q <= '0;
     end else begin
       for (int unsigned a = 0; a < Agents; a++) begin
         if (queue[a] && !queued_q[a][client_rsv_src_tag_i]) begin
-          for (int unsigned t = 0; t < Tags; t++) begin
-            older_q[a][t] <= older_d[a][t];
-          end
+          older_q[a] <= older_d[a];
         end
       end
     end
