@@ -251,7 +251,10 @@ Weaknesses not yet mended
        broadcast for 511 cycles (memory port) or 2,047 cycles (L2 bank) is dropped and handed
        on, and its request then waits again from its next kill. The oldest-request register
        of the record adds an age-matrix search to the broadcast cycle's next state, and
-       synthesis was not run on it.
+       synthesis was not run on it. On a machine at a load average near 60 the memory port's
+       ``reach`` task reached three of its five covers within 12 steps but spent over 20
+       minutes writing their traces and was stopped undecided. Its ``safety``, ``bmc``,
+       ``progress`` and ``reserve`` tasks passed on the change.
    * - Memory-side reservations in the L2 build
      - The L2 build's reservation wait ``R`` assumes that the held requests of the other L1s
        take at most 7 of the 8 MSHRs of a bank that free in one turnover. A bank's MSHR
