@@ -254,7 +254,9 @@ Weaknesses not yet mended
        synthesis was not run on it. On a machine at a load average near 60 the memory port's
        ``reach`` task reached three of its five covers within 12 steps but spent over 20
        minutes writing their traces and was stopped undecided. Its ``safety``, ``bmc``,
-       ``progress`` and ``reserve`` tasks passed on the change.
+       ``progress`` and ``reserve`` tasks passed with the record in unpacked arrays. With the
+       packed record, ``safety``, ``progress`` and ``reserve`` were proved again and ``bmc``
+       had not finished.
    * - Memory-side reservations in the L2 build
      - The L2 build's reservation wait ``R`` assumes that the held requests of the other L1s
        take at most 7 of the 8 MSHRs of a bank that free in one turnover. A bank's MSHR
