@@ -314,7 +314,20 @@ Findings during design
        MSHRs. The reservation wait monitor counts the reservations that pass each waiting
        request against that count.
      - ``top_mem_wait_c8``, ``top_mem_wait_l2_c8`` (require a reservation handed on),
-       every memory-wait test (pass count), mutant ``m42``
+       every memory-wait test (pass count), mutant ``m46``
+   * - DF-9
+     - A recorded request that found a free slot without the reservation left the record. When
+       another agent killed it at its commit, its next kill for want of a slot recorded it
+       again behind the later kills of its L1, so each of them could pass it a second time
+       and ``K`` did not hold for a request with more than one memory-side wait.
+     - bound violated
+     - A recorded request keeps its place until its transaction commits unkilled or its entry
+       is broadcast on other business. While it holds a slot on its way to the commit, a freed
+       reservation is not handed on past it, and a kill at the commit lets it wait again in
+       its old place. ``K`` counts each other entry of the L1 once over all the waits of a
+       request.
+     - ``top_mem_wait_store_c8``, ``top_mem_wait_store_l2_c8`` (require a second wait that
+       kept its place), mutant ``m47``
 
 Memory-side request queue
 -------------------------

@@ -596,8 +596,12 @@ reservation ends, it is handed on to the oldest recorded request, which learns i
 its next broadcast. While a recorded request waits, every later request of its L1 is killed
 for want of a slot even when a slot is free, and is recorded behind it, so that each other
 request of the L1 takes the reservation at most once ahead of a waiting one. A recorded
-request leaves the record when it is broadcast without such a kill, because it then has a
-slot or is on other business. From 96 cycles after the kill or the hand-on, a reservation
+request keeps its place until its transaction commits unkilled. When it finds a free slot
+without the reservation, it stays in the record on its way to the commit, and the reservation
+is not handed on past it meanwhile. When another agent kills it at that commit, it waits again
+in its old place. It leaves the record earlier only when it is handed the reservation or when
+its L1 broadcasts its requester tag on other business (a command that needs no slot of this
+kind). From 96 cycles after the kill or the hand-on, a reservation
 keeps a slot for its requester: a transaction without a held reservation of its own takes a
 slot only while more slots are free than are held, and the requester takes any free slot when
 it comes back.
@@ -1527,16 +1531,22 @@ Memory-side kills. The memory port kills a read it has no slot for, and an L2 ba
 request by rule 4 when its MSHRs are in use. Each L1 has its own reservation in the memory
 port and in every bank (see "Memory side" and "Kill rules"), and the reservation passes from
 one killed request of the L1 to the next in the order of their kills. A request of the L1
-killed while an older one waits is recorded behind it, also when a slot is free, and an MSHR
-that took the reservation and completed can ask again only as such a later request. Each
-other entry of the L1 that can ask for the slot or MSHR therefore takes the reservation at
-most once while a request waits for it. These are the other 7 MSHRs and the 4 victim entries,
-because WriteBacks and cleans share the write slots and every command that needs an L2 MSHR
-shares the bank's reservation. A killed request so waits at most for 11 reservations, one at
-a time, and then for its own. The reservation wait monitor counts, for every request killed
-for want of a slot, the reservations of its L1 taken by other requests until it is broadcast
-without such a kill, and fails a count above 11 (``RsvAhead``) and a reservation taken while
-an older killed request of the L1 waits.
+killed while an older one is recorded is recorded behind it, also when a slot is free, and an
+MSHR that took the reservation and completed can ask again only as such a later request. A
+recorded request keeps its place until it commits, also when it takes a free slot without the
+reservation and is killed at that commit by another agent, so its second and later waits
+start where its first one stood. Each other entry of the L1 that can ask for the slot or MSHR
+therefore passes a request at most once, from its first kill for want of a slot to its
+commit. These are the other 7 MSHRs and the 4 victim entries, because WriteBacks and cleans
+share the write slots and every command that needs an L2 MSHR shares the bank's reservation.
+An entry ahead either takes the reservation, which costs one reservation wait and the ``N``
+kill rounds of its request, or takes a free slot on its own, which costs only those kill
+rounds. A killed request so waits at most for 11 such entries, one at a time, and then for its
+own reservation, which it keeps through every later kill. The reservation wait monitor counts,
+for every request killed for want of a slot, the reservations of its L1 taken by other
+requests until it commits or its entry is broadcast on other business, and fails a count
+above 11 (``RsvAhead``) and a reservation taken while an older killed request of the L1 is
+recorded.
 
 ``R`` bounds one reservation from the kill or the hand-on to the reserved request's take: the
 hold delay plus one, one slot or MSHR turnover, and the requester's next broadcast (its commit and

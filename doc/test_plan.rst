@@ -719,8 +719,8 @@ Targets
        answer of the run, the window length and the build
    * - memory-side kills and their reservations
      - ``top_mem_wait_c8``, ``top_mem_wait_l2_c8``, ``top_mem_wait_write_c8``,
-       ``top_mem_wait_shared_c8``, ``top_mem_wait_shared_l2_c8``, ``mem_port_s1``,
-       ``mem_port_s7``
+       ``top_mem_wait_shared_c8``, ``top_mem_wait_shared_l2_c8``, ``top_mem_wait_store_c8``,
+       ``top_mem_wait_store_l2_c8``, ``mem_port_s1``, ``mem_port_s7``
      - Every thread streams read misses against a 300-cycle memory, so the read slots or the
        L2 MSHRs run out. The test prints the kills for want of a slot, the kills that keep a
        slot for a held reservation, the reservations made, taken and ended because their
@@ -741,8 +741,14 @@ Targets
        ended this way. Every memory-wait test prints the reservations handed on to an older
        killed request and the most reservations of the own L1 that passed one waiting request,
        and the monitor fails a count above 11. It also fails a reservation taken by a request
-       while an older killed request of the same L1 waits. ``top_mem_wait_c8`` and
-       ``top_mem_wait_l2_c8`` require at least one reservation handed on.
+       while an older killed request of the same L1 is recorded. A request stays recorded
+       until it commits unkilled or its entry is broadcast on other business, also while it
+       holds a slot taken without the reservation. ``top_mem_wait_c8`` and
+       ``top_mem_wait_l2_c8`` require at least one reservation handed on. The store variants
+       stream stores in place of the shared loads, so that the L1s kill each other's
+       ReadUniques at their commits on the shared lines. They print the requests killed again
+       for want of a slot after they took one while recorded, and those of them that still had
+       a later kill of their L1 waiting behind them, and require at least one of the latter.
    * - waits for a transaction ID
      - ``fabric`` (``exhaust`` phase), ``top_id_wait_c8``, every top-level test
      - The fabric test holds every beat until all 64 IDs are busy and requires a request to

@@ -291,6 +291,9 @@ module tsd_thread_bfm
                            stream_next) * LineBytes;
     end
     req  = make_req(OP_LOAD, addr, 8'hff, '0);
+    if (stream_shared && stream_shared_store && (ThreadIndex % 2 == 1)) begin
+      req = make_req(OP_STORE, addr, 8'hff, {$urandom, $urandom});
+    end
     stream_next++;
     return req;
   endfunction

@@ -210,6 +210,10 @@ package tsd_dv_pkg;
   // Stream the same lines from the odd threads of every core, each with the same thread of the
   // other cores, so that the L1s snarf each other while the even threads use up the slots
   bit stream_shared = 1'b0;
+
+  // Store to the shared lines in place of loading them, so that the L1s kill each other's
+  // requests at their commits on those lines
+  bit stream_shared_store = 1'b0;
   int unsigned l2_sweep_cycles = 256;
   int unsigned misses_in_flight[MaxCores];
   bit drive_unready = 1'b0;

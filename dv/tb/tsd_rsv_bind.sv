@@ -22,7 +22,8 @@ bind tsd_mem_port tsd_rsv_mon #(
     .hand_head_i(u_rd_rsv.head_q),
     .seen_i      (bus_mem_snoop_i.valid),
     .seen_agent_i(bus_mem_snoop_i.src),
-    .seen_tag_i  (bus_mem_snoop_i.src_tag)
+    .seen_tag_i  (bus_mem_snoop_i.src_tag),
+    .commit_i    (bus_mem_commit_i)
 );
 
 bind tsd_mem_port tsd_rsv_mon #(
@@ -47,7 +48,8 @@ bind tsd_mem_port tsd_rsv_mon #(
     .hand_head_i(u_wr_rsv.head_q),
     .seen_i      (bus_mem_snoop_i.valid),
     .seen_agent_i(bus_mem_snoop_i.src),
-    .seen_tag_i  (bus_mem_snoop_i.src_tag)
+    .seen_tag_i  (bus_mem_snoop_i.src_tag),
+    .commit_i    (bus_mem_commit_i)
 );
 
 bind tsd_bus_fabric tsd_id_mon #(

@@ -22,7 +22,8 @@ bind tsd_l2_lookup tsd_rsv_mon #(
     .hand_head_i(u_rsv.head_q),
     .seen_i      (info_two.valid),
     .seen_agent_i(info_two.src),
-    .seen_tag_i  (info_two.src_tag)
+    .seen_tag_i  (info_two.src_tag),
+    .commit_i    (bus_lookup_commit_i)
 );
 
 bind tsd_bus_fabric tsd_id_mon #(

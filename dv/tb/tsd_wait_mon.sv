@@ -28,6 +28,11 @@ package tsd_wait_pkg;
   int unsigned rsv_handed [RsvSources];
   int unsigned rsv_passed_most[RsvSources];
 
+  // Requests killed for want of a slot again after they took one while recorded, and those of
+  // them that found a later kill of their L1 still waiting behind them
+  int unsigned rsv_rewaits[RsvSources];
+  int unsigned rsv_rewaits_kept[RsvSources];
+
   // Reservations held now, each with its requester, line and the cycle it was made
   bit          rsv_held     [RsvSources][tsd_pkg::MaxCores];
   string       rsv_held_text[RsvSources][tsd_pkg::MaxCores];
@@ -53,6 +58,8 @@ package tsd_wait_pkg;
       rsv_blocked_longest[source] = 0;
       rsv_handed[source]  = 0;
       rsv_passed_most[source] = 0;
+      rsv_rewaits[source] = 0;
+      rsv_rewaits_kept[source] = 0;
       for (int agent = 0; agent < tsd_pkg::MaxCores; agent++) rsv_held[source][agent] = 1'b0;
     end
     id_stall_cycles  = 0;
@@ -96,7 +103,8 @@ module tsd_rsv_mon
     input logic [MaxCores-1:0][SrcTagW:0] hand_head_i,
     input logic seen_i,
     input logic [AgentW-1:0] seen_agent_i,
-    input logic [SrcTagW-1:0] seen_tag_i
+    input logic [SrcTagW-1:0] seen_tag_i,
+    input bus_commit_t commit_i
 );
 
   localparam int unsigned Tags = 1 << SrcTagW;
@@ -109,6 +117,8 @@ module tsd_rsv_mon
   logic [SrcTagW-1:0] blocked_tag[1 << AgentW];
   logic [LineAddrW-1:0] blocked_line[1 << AgentW];
   bit     waiting[MaxCores][Tags];
+  bit     flying[MaxCores][Tags];
+  bit     flew[MaxCores][Tags];
   int unsigned passed[MaxCores][Tags];
   longint killed_cycle[MaxCores][Tags];
 
@@ -233,15 +243,42 @@ module tsd_rsv_mon
         if (hand_i[agent]) note_take(agent, hand_head_i[agent][SrcTagW-1:0]);
       end
       if (set_i) note_take(set_agent_i, set_tag_i);
-      if (seen_i && (seen_agent_i < MaxCores) && !(want_i && (seen_tag_i == set_tag_i))) begin
-        waiting[seen_agent_i][seen_tag_i] = 1'b0;
+      // Keep a request in its L1's kill order while it takes a slot without the reservation,
+      // until its commit, and drop it when its entry is broadcast on other business
+      if (seen_i && (seen_agent_i < MaxCores) && waiting[seen_agent_i][seen_tag_i]) begin
+        if (!snoop_i) begin
+          waiting[seen_agent_i][seen_tag_i] = 1'b0;
+        end else if (!want_i) begin
+          flying[seen_agent_i][seen_tag_i] = 1'b1;
+          flew[seen_agent_i][seen_tag_i] = 1'b1;
+        end
       end
+      if (commit_i.valid && (commit_i.src < MaxCores) && waiting[commit_i.src][commit_i.src_tag]) begin
+        if (!commit_i.killed) waiting[commit_i.src][commit_i.src_tag] = 1'b0;
+        flying[commit_i.src][commit_i.src_tag] = 1'b0;
+      end
+
+      // Start the wait of a request at its first kill, and count a later wait that keeps it
       if (want_i && !set_i && (set_agent_i < MaxCores) &&
-          !(made[set_agent_i] && (made_tag[set_agent_i] == set_tag_i)) &&
-          !waiting[set_agent_i][set_tag_i]) begin
-        waiting[set_agent_i][set_tag_i] = 1'b1;
-        passed[set_agent_i][set_tag_i]  = 0;
-        killed_cycle[set_agent_i][set_tag_i] = cycle;
+          !(made[set_agent_i] && (made_tag[set_agent_i] == set_tag_i))) begin
+        if (!waiting[set_agent_i][set_tag_i]) begin
+          waiting[set_agent_i][set_tag_i] = 1'b1;
+          flew[set_agent_i][set_tag_i] = 1'b0;
+          passed[set_agent_i][set_tag_i]  = 0;
+          killed_cycle[set_agent_i][set_tag_i] = cycle;
+        end else if (flew[set_agent_i][set_tag_i]) begin
+          bit behind;
+          behind = 1'b0;
+          for (int other = 0; other < Tags; other++) begin
+            if (waiting[set_agent_i][other] && (other != set_tag_i) &&
+                (killed_cycle[set_agent_i][other] > killed_cycle[set_agent_i][set_tag_i])) begin
+              behind = 1'b1;
+            end
+          end
+          rsv_rewaits[Source]++;
+          if (behind) rsv_rewaits_kept[Source]++;
+          flew[set_agent_i][set_tag_i] = 1'b0;
+        end
       end
 
       // Note the first kill of another request while the agent's reservation is held, and
@@ -265,7 +302,11 @@ module tsd_rsv_mon
         blocked[agent] = 1'b0;
       end
       for (int agent = 0; agent < MaxCores; agent++) begin
-        for (int tag = 0; tag < Tags; tag++) waiting[agent][tag] = 1'b0;
+        for (int tag = 0; tag < Tags; tag++) begin
+          waiting[agent][tag] = 1'b0;
+          flying[agent][tag] = 1'b0;
+          flew[agent][tag] = 1'b0;
+        end
       end
     end
 

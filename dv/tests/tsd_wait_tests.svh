@@ -18,6 +18,11 @@
                                 tsd_wait_pkg::rsv_handed[source],
                                 tsd_wait_pkg::rsv_passed_most[source],
                                 tsd_bus_fabric_bound_pkg::RsvAhead));
+      $display("%s", $sformatf({"waits: %s: %0d requests killed again for want of one after ",
+                                "they took one, %0d of them ahead of a later kill of their L1"},
+                                tsd_wait_pkg::source_name(source),
+                                tsd_wait_pkg::rsv_rewaits[source],
+                                tsd_wait_pkg::rsv_rewaits_kept[source]));
       $display("%s", $sformatf({"waits: %s: %0d kills of another request of an L1 that held a ",
                                 "reservation, longest %0d cycles from such a kill to the end ",
                                 "of a reservation not taken"}, tsd_wait_pkg::source_name(source),
@@ -66,10 +71,12 @@
     int unsigned ended;
     int unsigned blocked;
     int unsigned handed;
+    int unsigned kept;
     axi_fixed = 1'b1;
     axi_fixed_latency = 300;
     window = 6000;
     stream_shared = $test$plusargs("mem_wait_shared");
+    stream_shared_store = $test$plusargs("mem_wait_store");
     if (build_l2) stream_skew = 1024 / Threads;
     tsd_wait_pkg::clear_counts();
     for (int gid = 0; gid < Threads; gid++) begin
@@ -90,6 +97,7 @@
     ended   = 0;
     blocked = 0;
     handed  = 0;
+    kept    = 0;
     for (int source = first; source <= last; source++) begin
       want += tsd_wait_pkg::want_kills[source];
       holds += tsd_wait_pkg::hold_kills[source];
@@ -97,6 +105,7 @@
       ended += tsd_wait_pkg::rsv_ended[source];
       blocked += tsd_wait_pkg::rsv_blocked[source];
       handed += tsd_wait_pkg::rsv_handed[source];
+      kept += tsd_wait_pkg::rsv_rewaits_kept[source];
     end
     expect_true(want > 0, "no request was killed for want of a slot");
     expect_true(holds > 0, "no request was killed to hold a slot for a reservation");
@@ -106,7 +115,12 @@
     if ($test$plusargs("expect_rsv_handed")) begin
       expect_true(handed > 0, "no reservation was handed on to an older killed request");
     end
-    if (stream_shared) begin
+    $display("[%0d] mem_wait: %0d second waits kept their place ahead of a later kill", cycle,
+             kept);
+    if ($test$plusargs("expect_rsv_kept")) begin
+      expect_true(kept > 0, "no second wait kept its place ahead of a later kill of its L1");
+    end
+    if (stream_shared && !stream_shared_store) begin
       $display("[%0d] mem_wait: %0d reservations ended after their request ended without a %s",
                cycle, ended, $sformatf("commit, %0d kills held off by a reservation of the own L1",
                                        blocked));

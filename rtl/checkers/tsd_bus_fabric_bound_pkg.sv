@@ -90,8 +90,10 @@ package tsd_bus_fabric_bound_pkg;
 
   // Reservations of the own L1 that can pass a waiting request. The memory side hands a freed
   // reservation on in the order of the kills and kills every later request of the L1 while an
-  // older one waits, so each other entry that can ask for a slot or an MSHR passes at most once.
-  // WriteBacks and cleans share the write slots and the L2 MSHRs.
+  // older one is recorded. A request keeps its place until it commits, also through a slot taken
+  // without the reservation and a kill at that commit, so each other entry that can ask for a
+  // slot or an MSHR passes it at most once over all its waits. WriteBacks and cleans share the
+  // write slots and the L2 MSHRs.
   localparam int unsigned RsvAhead = L1EntriesAhead;
 
   function automatic int unsigned max_of(input int unsigned a, input int unsigned b);
@@ -190,10 +192,13 @@ package tsd_bus_fabric_bound_pkg;
     return 2 * kill_round(num_cores, axi_latency, l2_build);
   endfunction
 
-  // Memory-side term K: the reservations of the request's own L1 that pass it, one reservation
+  // Memory-side term K: the other entries of the request's own L1 that pass it, one reservation
   // wait and the kill rounds of its request each, or the wait for one left by a request that
-  // ended without a commit, and its own reservation wait. Its own kill rounds are counted in the
-  // rounds of the bound. Reservations of other L1s hold slots of their own.
+  // ended without a commit, and its own reservation wait. An entry recorded ahead that takes a
+  // slot without the reservation costs only its kill rounds, and is passed at most once too. The
+  // request keeps its reservation once made, so its own wait counts once however often it is
+  // killed. Its own kill rounds are counted in the rounds of the bound. Reservations of other
+  // L1s hold slots of their own.
   function automatic longint unsigned mem_kill_wait(input int unsigned num_cores,
                                                     input longint unsigned axi_latency,
                                                     input bit l2_build);

@@ -64,6 +64,8 @@ module tsd_slot_rsv
   logic        [     Tags-1:0] since_q  [Agents];
   logic        [   Agents-1:0][Tags-1:0] queued_q;
   logic        [   Agents-1:0][Tags-1:0] queued_d;
+  logic        [   Agents-1:0][Tags-1:0] flying_q;
+  logic        [   Agents-1:0][Tags-1:0] flying_d;
   logic        [   Agents-1:0][Tags-1:0][Tags-1:0] older_q;
   logic        [   Agents-1:0][Tags-1:0][Tags-1:0] older_d;
   rsv_head_t   [   Agents-1:0] head_q;
@@ -72,8 +74,13 @@ module tsd_slot_rsv
   logic        [   Agents-1:0] take;
   logic        [   Agents-1:0] queue;
   logic        [   Agents-1:0] drop;
+  logic        [   Agents-1:0] recorded;
+  logic        [   Agents-1:0] fly;
+  logic        [   Agents-1:0] finish;
+  logic        [   Agents-1:0] land;
   logic        [     Tags-1:0] tag_onehot;
   logic        [     Tags-1:0] seen_onehot;
+  logic        [     Tags-1:0] commit_onehot;
   logic        [   TimerW-1:0] idle_q   [Agents];
   logic        [   TimerW-1:0] age_q    [Agents];
   logic        [   Agents-1:0] hold;
@@ -101,6 +108,7 @@ module tsd_slot_rsv
 
   assign tag_onehot  = Tags'(1) << client_rsv_src_tag_i;
   assign seen_onehot = Tags'(1) << client_rsv_seen_src_tag_i;
+  assign commit_onehot = Tags'(1) << client_rsv_commit_i.src_tag;
 
   // Match the request against its agent's reservation. A reservation handed on learns its line
   // from its requester's next broadcast.
@@ -152,15 +160,24 @@ module tsd_slot_rsv
                   (!valid_q[a] || reused[a] || ended[a]) &&
                   (!head_q[a].valid || (head_q[a].src_tag == client_rsv_src_tag_i));
 
-      // Drop a recorded request that is broadcast and not killed for want of a slot, because it
-      // took one or is on other business
-      drop[a]   = seen_ok && (seen_agent == AgentIdxW'(a)) &&
-                  queued_q[a][client_rsv_seen_src_tag_i] &&
-                  !(client_rsv_want_i && (client_rsv_src_tag_i == client_rsv_seen_src_tag_i));
+      // Drop a recorded request whose entry is broadcast on other business, and keep the place
+      // of one that took a slot without the reservation until its commit. Another agent can kill
+      // it there, and its retry must not fall behind the later kills of its L1.
+      recorded[a] = seen_ok && (seen_agent == AgentIdxW'(a)) &&
+                    queued_q[a][client_rsv_seen_src_tag_i];
+      drop[a]     = recorded[a] && !client_rsv_valid_i;
+      fly[a]      = recorded[a] && client_rsv_valid_i && !client_rsv_want_i;
 
-      // Hand a free reservation on to the oldest recorded request still waiting
-      hand[a]   = !set[a] && head_q[a].valid &&
-                  !(drop[a] && (client_rsv_seen_src_tag_i == head_q[a].src_tag)) &&
+      // Drop a recorded request at its commit, and let it wait again when it is killed there
+      finish[a] = client_rsv_commit_i.valid && !client_rsv_commit_i.killed &&
+                  (client_rsv_commit_i.src == AgentW'(a)) &&
+                  queued_q[a][client_rsv_commit_i.src_tag];
+      land[a]   = client_rsv_commit_i.valid && client_rsv_commit_i.killed &&
+                  (client_rsv_commit_i.src == AgentW'(a));
+
+      // Hand a free reservation on to the oldest recorded request, once it waits
+      hand[a]   = !set[a] && head_q[a].valid && !flying_q[a][head_q[a].src_tag] &&
+                  !((drop[a] || fly[a]) && (client_rsv_seen_src_tag_i == head_q[a].src_tag)) &&
                   (!valid_q[a] || done[a] || expire[a] || gone[a]);
       take[a]   = set[a] || hand[a];
 
@@ -178,6 +195,9 @@ module tsd_slot_rsv
       if (drop[a]) begin
         queued_d[a] = queued_d[a] & ~seen_onehot;
       end
+      if (finish[a]) begin
+        queued_d[a] = queued_d[a] & ~commit_onehot;
+      end
       if (queue[a]) begin
         queued_d[a] = queued_d[a] | tag_onehot;
       end
@@ -187,6 +207,20 @@ module tsd_slot_rsv
       if (hand[a]) begin
         queued_d[a] = queued_d[a] & ~(Tags'(1) << head_q[a].src_tag);
       end
+    end
+  end
+
+  // Mark the recorded requests that hold a slot on their way to the commit
+  always_comb begin
+    for (int unsigned a = 0; a < Agents; a++) begin
+      flying_d[a] = flying_q[a];
+      if (fly[a]) begin
+        flying_d[a] = flying_d[a] | seen_onehot;
+      end
+      if (land[a]) begin
+        flying_d[a] = flying_d[a] & ~commit_onehot;
+      end
+      flying_d[a] = flying_d[a] & queued_d[a];
     end
   end
 
@@ -241,9 +275,11 @@ module tsd_slot_rsv
     if (!rst_ni) begin
       head_q   <= '0;
       queued_q <= '0;
+      flying_q <= '0;
     end else begin
       head_q   <= head_d;
       queued_q <= queued_d;
+      flying_q <= flying_d;
     end
   end
 
