@@ -23,7 +23,8 @@ bind tsd_mem_port tsd_rsv_mon #(
     .seen_i      (bus_mem_snoop_i.valid),
     .seen_agent_i(bus_mem_snoop_i.src),
     .seen_tag_i  (bus_mem_snoop_i.src_tag),
-    .commit_i    (bus_mem_commit_i)
+    .commit_i    (bus_mem_commit_i),
+    .defer_i     (rd_want_t && rd_rsv_own_t && (rd_free_count != '0))
 );
 
 bind tsd_mem_port tsd_rsv_mon #(
@@ -49,7 +50,8 @@ bind tsd_mem_port tsd_rsv_mon #(
     .seen_i      (bus_mem_snoop_i.valid),
     .seen_agent_i(bus_mem_snoop_i.src),
     .seen_tag_i  (bus_mem_snoop_i.src_tag),
-    .commit_i    (bus_mem_commit_i)
+    .commit_i    (bus_mem_commit_i),
+    .defer_i     (wr_want_t && wr_rsv_own_t && (wr_free_count != '0))
 );
 
 bind tsd_bus_fabric tsd_id_mon #(

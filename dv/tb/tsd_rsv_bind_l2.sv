@@ -23,7 +23,8 @@ bind tsd_l2_lookup tsd_rsv_mon #(
     .seen_i      (info_two.valid),
     .seen_agent_i(info_two.src),
     .seen_tag_i  (info_two.src_tag),
-    .commit_i    (bus_lookup_commit_i)
+    .commit_i    (bus_lookup_commit_i),
+    .defer_i     (mshr_want_two && rsv_own_two && mshr_avail_two)
 );
 
 bind tsd_bus_fabric tsd_id_mon #(

@@ -33,6 +33,10 @@ package tsd_wait_pkg;
   int unsigned rsv_rewaits[RsvSources];
   int unsigned rsv_rewaits_kept[RsvSources];
 
+  // Held requests killed with a slot free because older held reservations of other L1s still
+  // needed the free slots
+  int unsigned rsv_deferred[RsvSources];
+
   // Reservations held now, each with its requester, line and the cycle it was made
   bit          rsv_held     [RsvSources][tsd_pkg::MaxCores];
   string       rsv_held_text[RsvSources][tsd_pkg::MaxCores];
@@ -60,6 +64,7 @@ package tsd_wait_pkg;
       rsv_passed_most[source] = 0;
       rsv_rewaits[source] = 0;
       rsv_rewaits_kept[source] = 0;
+      rsv_deferred[source] = 0;
       for (int agent = 0; agent < tsd_pkg::MaxCores; agent++) rsv_held[source][agent] = 1'b0;
     end
     id_stall_cycles  = 0;
@@ -104,7 +109,8 @@ module tsd_rsv_mon
     input logic seen_i,
     input logic [AgentW-1:0] seen_agent_i,
     input logic [SrcTagW-1:0] seen_tag_i,
-    input bus_commit_t commit_i
+    input bus_commit_t commit_i,
+    input logic defer_i
 );
 
   localparam int unsigned Tags = 1 << SrcTagW;
@@ -186,6 +192,7 @@ module tsd_rsv_mon
       rsv_gone[Source] += $countones(gone_i);
       rsv_ended[Source] += $countones(ended_i);
       rsv_handed[Source] += $countones(hand_i);
+      if (defer_i) rsv_deferred[Source]++;
 
       // Time the end of a reservation that held off another request of its L1
       for (int agent = 0; agent < MaxCores; agent++) begin

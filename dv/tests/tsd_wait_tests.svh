@@ -23,6 +23,9 @@
                                 tsd_wait_pkg::source_name(source),
                                 tsd_wait_pkg::rsv_rewaits[source],
                                 tsd_wait_pkg::rsv_rewaits_kept[source]));
+      $display("%s", $sformatf({"waits: %s: %0d held requests killed with a free one left to ",
+                                "older held reservations"}, tsd_wait_pkg::source_name(source),
+                                tsd_wait_pkg::rsv_deferred[source]));
       $display("%s", $sformatf({"waits: %s: %0d kills of another request of an L1 that held a ",
                                 "reservation, longest %0d cycles from such a kill to the end ",
                                 "of a reservation not taken"}, tsd_wait_pkg::source_name(source),
@@ -72,6 +75,7 @@
     int unsigned blocked;
     int unsigned handed;
     int unsigned kept;
+    int unsigned deferred;
     axi_fixed = 1'b1;
     axi_fixed_latency = 300;
     window = 6000;
@@ -98,6 +102,7 @@
     blocked = 0;
     handed  = 0;
     kept    = 0;
+    deferred = 0;
     for (int source = first; source <= last; source++) begin
       want += tsd_wait_pkg::want_kills[source];
       holds += tsd_wait_pkg::hold_kills[source];
@@ -106,6 +111,7 @@
       blocked += tsd_wait_pkg::rsv_blocked[source];
       handed += tsd_wait_pkg::rsv_handed[source];
       kept += tsd_wait_pkg::rsv_rewaits_kept[source];
+      deferred += tsd_wait_pkg::rsv_deferred[source];
     end
     expect_true(want > 0, "no request was killed for want of a slot");
     expect_true(holds > 0, "no request was killed to hold a slot for a reservation");
@@ -119,6 +125,11 @@
              kept);
     if ($test$plusargs("expect_rsv_kept")) begin
       expect_true(kept > 0, "no second wait kept its place ahead of a later kill of its L1");
+    end
+    $display("[%0d] mem_wait: %0d held requests left a free slot to older held reservations",
+             cycle, deferred);
+    if ($test$plusargs("expect_rsv_deferred")) begin
+      expect_true(deferred > 0, "no held request left a free slot to an older held reservation");
     end
     if (stream_shared && !stream_shared_store) begin
       $display("[%0d] mem_wait: %0d reservations ended after their request ended without a %s",

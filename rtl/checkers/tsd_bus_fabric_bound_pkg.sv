@@ -154,7 +154,9 @@ package tsd_bus_fabric_bound_pkg;
   endfunction
 
   // Reservation wait: from the first kill for want of a slot to the take, with retry_gap the
-  // longest time between two broadcasts of the killed request
+  // longest time between two broadcasts of the killed request. Held reservations are served in
+  // the order of their holds, and at most one per other L1 is older, fewer than the 8 MSHRs of a
+  // bank or the 32 slots of the memory port, so one turnover after the hold is enough.
   function automatic longint unsigned mem_rsv_wait(input longint unsigned axi_latency,
                                                    input int unsigned retry_gap = 0);
     return MemRsvHold + 1 + slot_turnover(axi_latency) + retry_gap;

@@ -21,11 +21,13 @@ bind tsd_mem_port tsd_mem_port_chk u_mem_port_chk (
   .rd_rsv_own_t        (rd_rsv_own_t),
   .rd_free_count       (rd_free_count),
   .rd_rsv_holds        (rd_rsv_holds),
+  .rd_rsv_ahead        (rd_rsv_ahead),
   .wr_take_t           (wr_take_t),
   .wr_want_t           (wr_want_t),
   .wr_rsv_own_t        (wr_rsv_own_t),
   .wr_free_count       (wr_free_count),
-  .wr_rsv_holds        (wr_rsv_holds)
+  .wr_rsv_holds        (wr_rsv_holds),
+  .wr_rsv_ahead        (wr_rsv_ahead)
 );
 
 bind tsd_axi_write tsd_axi_write_chk u_axi_write_chk (
@@ -57,6 +59,7 @@ bind tsd_slot_rsv tsd_slot_rsv_chk #(
   .set               (set),
   .head_q            (head_q),
   .queued_q          (queued_q),
+  .before_q          (before_q),
   .rsv_client_wait_o (rsv_client_wait_o),
   .rsv_client_match_o(rsv_client_match_o)
 );

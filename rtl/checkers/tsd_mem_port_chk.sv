@@ -31,11 +31,13 @@ module tsd_mem_port_chk
   input logic                rd_rsv_own_t,
   input logic [5:0]          rd_free_count,
   input logic [3:0]          rd_rsv_holds,
+  input logic [3:0]          rd_rsv_ahead,
   input logic                wr_take_t,
   input logic                wr_want_t,
   input logic                wr_rsv_own_t,
   input logic [5:0]          wr_free_count,
-  input logic [3:0]          wr_rsv_holds
+  input logic [3:0]          wr_rsv_holds,
+  input logic [3:0]          wr_rsv_ahead
 );
 
   localparam int unsigned AxiIds = 1 << AxiIdW;
@@ -323,11 +325,18 @@ module tsd_mem_port_chk
     (wr_free_count >= 6'(wr_rsv_holds)) && !(wr_take_t && wr_rsv_own_t) |=>
       (wr_free_count >= 6'($past(wr_rsv_holds))));
 
-  // Never kill a held requester while a slot is free
+  // Never kill a held requester while more slots are free than older held reservations need
   a_rsv_rd_served: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_rsv_own_t && rd_want_t |-> (rd_free_count == '0));
+    rd_rsv_own_t && rd_want_t |-> (rd_free_count <= 6'(rd_rsv_ahead)));
 
   a_rsv_wr_served: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wr_rsv_own_t && wr_want_t |-> (wr_free_count == '0));
+    wr_rsv_own_t && wr_want_t |-> (wr_free_count <= 6'(wr_rsv_ahead)));
+
+  // Count only the other held reservations as older than a held requester's own
+  a_rsv_rd_ahead: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_rsv_own_t |-> (rd_rsv_ahead < rd_rsv_holds));
+
+  a_rsv_wr_ahead: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_rsv_own_t |-> (wr_rsv_ahead < wr_rsv_holds));
 
 endmodule

@@ -12,6 +12,7 @@ module tsd_slot_rsv_chk
   input logic [       Agents-1:0]         set,
   input logic [       Agents-1:0][SrcTagW:0] head_q,
   input logic [       Agents-1:0][(1 << SrcTagW)-1:0] queued_q,
+  input logic [       Agents-1:0][Agents-1:0] before_q,
   input logic                             rsv_client_wait_o,
   input logic                             rsv_client_match_o
 );
@@ -30,6 +31,10 @@ module tsd_slot_rsv_chk
 
     a_hand_taken: assert property (@(posedge clk_i) disable iff (!rst_ni)
       hand[a] |=> valid_q[a] && !queued_q[a][$past(head_q[a][SrcTagW-1:0])]);
+
+    // Never order a reservation before itself
+    a_before_self: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !before_q[a][a]);
   end
 
   // Never hold a request back for the order while it holds the reservation

@@ -97,6 +97,9 @@ module tsd_l2_lookup
   logic                      needs_mshr_two;
   logic                      needs_hitq_two;
   logic                      mshr_avail_two;
+  logic                      mshr_turn_two;
+  logic                      mshr_take_two;
+  logic        [ HoldsW-1:0] rsv_ahead;
   logic                      mshr_ok_two;
   logic                      mshr_want_two;
   logic                      rsv_match_two;
@@ -344,12 +347,16 @@ module tsd_l2_lookup
   assign mshr_avail_two = (L2MshrW + 2)'(mshr_lookup_free_i) > mshr_res_count;
   assign mshr_held_count = mshr_res_count + (L2MshrW + 2)'(rsv_holds);
   assign mshr_spare_two  = (L2MshrW + 2)'(mshr_lookup_free_i) > mshr_held_count;
+  assign mshr_turn_two   = (L2MshrW + 2)'(mshr_lookup_free_i) >
+                           (mshr_res_count + (L2MshrW + 2)'(rsv_ahead));
 
   // Keep a free MSHR for each reservation that has waited RsvHoldCycles. A request without one
   // allocates only while more are free than are held, so the MSHRs that free next wait for the
   // reserved requesters' retries. The hold starts late because an MSHR kept idle for every kill
-  // costs about a tenth of the stream bandwidth.
-  assign mshr_ok_two   = !rsv_wait_two && (rsv_own_two ? mshr_avail_two : mshr_spare_two);
+  // costs about a tenth of the stream bandwidth. A held requester allocates while more are free
+  // than older held reservations still need, so the held ones are served in the order of their
+  // holds.
+  assign mshr_ok_two   = !rsv_wait_two && (rsv_own_two ? mshr_turn_two : mshr_spare_two);
   assign mshr_want_two = acts_two && needs_mshr_two && !mshr_ok_two;
   assign hitq_avail_two = hitq_lookup_count_i < (L2HitW + 1)'(L2HitLines);
 
@@ -362,8 +369,9 @@ module tsd_l2_lookup
                           (tags_lookup_sweep_i || held_two || victim_taken_two ||
                            mshr_want_two ||
                            (needs_hitq_two && !hitq_avail_two) || clean_kill_two);
-  assign mshr_res_two   = (acts_two && needs_mshr_two && mshr_ok_two && !tags_lookup_sweep_i &&
-                           !held_two && !victim_taken_two) || walk_res_two;
+  assign mshr_take_two  = acts_two && needs_mshr_two && mshr_ok_two && !tags_lookup_sweep_i &&
+                          !held_two && !victim_taken_two;
+  assign mshr_res_two   = mshr_take_two || walk_res_two;
 
   // Choose a victim class at T+2 and its way at T+3: invalid, then clean outside every L1, then
   // outside every L1, then any. A way whose state is written in this cycle is not chosen, so the
@@ -584,6 +592,7 @@ module tsd_l2_lookup
       .client_rsv_line_i        (info_two.line),
       .client_rsv_cmd_i         (info_two.cmd),
       .client_rsv_want_i        (mshr_want_two),
+      .client_rsv_take_i        (mshr_take_two),
       .client_rsv_seen_i        (info_two.valid),
       .client_rsv_seen_src_i    (info_two.src),
       .client_rsv_seen_src_tag_i(info_two.src_tag),
@@ -593,14 +602,15 @@ module tsd_l2_lookup
       .rsv_client_hold_o        (rsv_own_two),
       .rsv_client_wait_o        (rsv_wait_two),
       .rsv_client_holds_o       (rsv_holds),
+      .rsv_client_ahead_o       (rsv_ahead),
       .rsv_client_set_o         (rsv_set_two),
       .rsv_client_expire_o      (rsv_expire),
       .rsv_client_gone_o        (rsv_gone)
   );
 
-  // Leave the reservation events to the monitors
+  // Leave the reservation events and the free-MSHR compare to the monitors
   logic unused_rsv;
-  assign unused_rsv = ^{rsv_set_two, rsv_expire, rsv_gone};
+  assign unused_rsv = ^{rsv_set_two, rsv_expire, rsv_gone, mshr_avail_two};
 
   assign lookup_walk_busy_o = walk_one_q || stage_two_q.walk || stage_three_q.walk ||
                               stage_four_q.walk;

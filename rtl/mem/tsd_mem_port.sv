@@ -2,7 +2,12 @@
 
 module tsd_mem_port
   import tsd_pkg::*;
-(
+#(
+  // Agents with a slot reservation of their own. The formal harness drives fewer than MaxCores
+  // and sizes the reservations to match, because the kill-order record of each agent makes the
+  // proofs slow.
+  parameter int unsigned RsvAgents = MaxCores
+) (
   input logic clk_i,
   input logic rst_ni,
 
@@ -32,7 +37,6 @@ module tsd_mem_port
   localparam int unsigned StageNum = 4;
 
   // Slot reservations, one per L1 and direction, hold a slot from this many cycles after the kill
-  localparam int unsigned RsvAgents = MaxCores;
   localparam int unsigned RsvHoldCycles = 96;
   localparam int unsigned RsvIdleCycles = 511;
   localparam int unsigned HoldsW = $clog2(RsvAgents + 1);
@@ -96,6 +100,8 @@ module tsd_mem_port
   logic                              wr_rsv_wait_t;
   logic         [        HoldsW-1:0] rd_rsv_holds;
   logic         [        HoldsW-1:0] wr_rsv_holds;
+  logic         [        HoldsW-1:0] rd_rsv_ahead;
+  logic         [        HoldsW-1:0] wr_rsv_ahead;
   logic                              rd_rsv_set_t;
   logic                              wr_rsv_set_t;
   logic         [     RsvAgents-1:0] rd_rsv_expire;
@@ -188,11 +194,15 @@ module tsd_mem_port
   // takes a slot only while more are free than are held, so the slots that free next wait for
   // the reserved requesters' retries. The hold starts late because a slot kept idle for every
   // kill costs a few percent of the stream bandwidth. A request is also killed while an older
-  // killed request of its L1 waits, so that the reservation passes on in kill order.
+  // killed request of its L1 waits, so that the reservation passes on in kill order. A held
+  // requester takes a slot while more are free than older held reservations still need, so the
+  // held ones are served in the order of their holds.
   assign rd_take_t = snoop_rd_t && (rd_free_count != '0) && !rd_rsv_wait_t &&
-                     (rd_rsv_own_t || (rd_free_count > FreeW'(rd_rsv_holds)));
+                     (rd_rsv_own_t ? (rd_free_count > FreeW'(rd_rsv_ahead)) :
+                                     (rd_free_count > FreeW'(rd_rsv_holds)));
   assign wr_take_t = snoop_wr_t && (wr_free_count != '0) && !wr_rsv_wait_t &&
-                     (wr_rsv_own_t || (wr_free_count > FreeW'(wr_rsv_holds)));
+                     (wr_rsv_own_t ? (wr_free_count > FreeW'(wr_rsv_ahead)) :
+                                     (wr_free_count > FreeW'(wr_rsv_holds)));
   assign rd_want_t = snoop_rd_t && !rd_take_t;
   assign wr_want_t = snoop_wr_t && !wr_take_t;
 
@@ -259,6 +269,7 @@ module tsd_mem_port
     .client_rsv_line_i        (bus_mem_snoop_i.line),
     .client_rsv_cmd_i         (bus_mem_snoop_i.cmd),
     .client_rsv_want_i        (rd_want_t),
+    .client_rsv_take_i        (rd_take_t),
     .client_rsv_seen_i        (bus_mem_snoop_i.valid),
     .client_rsv_seen_src_i    (bus_mem_snoop_i.src),
     .client_rsv_seen_src_tag_i(bus_mem_snoop_i.src_tag),
@@ -268,6 +279,7 @@ module tsd_mem_port
     .rsv_client_hold_o        (rd_rsv_own_t),
     .rsv_client_wait_o        (rd_rsv_wait_t),
     .rsv_client_holds_o       (rd_rsv_holds),
+    .rsv_client_ahead_o       (rd_rsv_ahead),
     .rsv_client_set_o         (rd_rsv_set_t),
     .rsv_client_expire_o      (rd_rsv_expire),
     .rsv_client_gone_o        (rd_rsv_gone)
@@ -286,6 +298,7 @@ module tsd_mem_port
     .client_rsv_line_i        (bus_mem_snoop_i.line),
     .client_rsv_cmd_i         (bus_mem_snoop_i.cmd),
     .client_rsv_want_i        (wr_want_t),
+    .client_rsv_take_i        (wr_take_t),
     .client_rsv_seen_i        (bus_mem_snoop_i.valid),
     .client_rsv_seen_src_i    (bus_mem_snoop_i.src),
     .client_rsv_seen_src_tag_i(bus_mem_snoop_i.src_tag),
@@ -295,6 +308,7 @@ module tsd_mem_port
     .rsv_client_hold_o        (wr_rsv_own_t),
     .rsv_client_wait_o        (wr_rsv_wait_t),
     .rsv_client_holds_o       (wr_rsv_holds),
+    .rsv_client_ahead_o       (wr_rsv_ahead),
     .rsv_client_set_o         (wr_rsv_set_t),
     .rsv_client_expire_o      (wr_rsv_expire),
     .rsv_client_gone_o        (wr_rsv_gone)

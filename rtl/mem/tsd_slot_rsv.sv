@@ -17,6 +17,7 @@ module tsd_slot_rsv
   input logic [LineAddrW-1:0] client_rsv_line_i,
   input bus_cmd_e             client_rsv_cmd_i,
   input logic                 client_rsv_want_i,
+  input logic                 client_rsv_take_i,
 
   // Every broadcast of an L1, whatever its command and destination
   input logic               client_rsv_seen_i,
@@ -32,6 +33,7 @@ module tsd_slot_rsv
   output logic                       rsv_client_hold_o,
   output logic                       rsv_client_wait_o,
   output logic [$clog2(Agents+1)-1:0] rsv_client_holds_o,
+  output logic [$clog2(Agents+1)-1:0] rsv_client_ahead_o,
 
   // Events for the bound checker and monitors
   output logic              rsv_client_set_o,
@@ -84,6 +86,12 @@ module tsd_slot_rsv
   logic        [   TimerW-1:0] idle_q   [Agents];
   logic        [   TimerW-1:0] age_q    [Agents];
   logic        [   Agents-1:0] hold;
+  logic        [   Agents-1:0][Agents-1:0] before_q;
+  logic        [   Agents-1:0][Agents-1:0] before_d;
+  logic        [   Agents-1:0] using_q;
+  logic        [   Agents-1:0] using_d;
+  logic        [   Agents-1:0] killed;
+  logic        [   HoldsW-1:0] ahead     [Agents];
   logic        [   Agents-1:0] set;
   logic        [   Agents-1:0] done;
   logic        [   Agents-1:0] seen;
@@ -257,9 +265,64 @@ module tsd_slot_rsv
     end
   end
 
+  // Order the reservations of all agents by their take, which is also the order of their holds,
+  // and a tie by agent
+  always_comb begin
+    for (int unsigned a = 0; a < Agents; a++) begin
+      for (int unsigned b = 0; b < Agents; b++) begin
+        if (take[a]) begin
+          before_d[a][b] = (b < a) ? (valid_q[b] || take[b]) : (valid_q[b] && !take[b]);
+        end else begin
+          before_d[a][b] = before_q[a][b] && !take[b];
+        end
+      end
+    end
+  end
+
+  // Mark a held reservation whose requester took a slot, up to its commit
+  always_comb begin
+    for (int unsigned a = 0; a < Agents; a++) begin
+      killed[a]  = client_rsv_commit_i.valid && client_rsv_commit_i.killed &&
+                   (client_rsv_commit_i.src == AgentW'(a)) &&
+                   (client_rsv_commit_i.src_tag == entry_q[a].src_tag);
+      using_d[a] = using_q[a];
+      if (seen[a] && client_rsv_take_i) begin
+        using_d[a] = 1'b1;
+      end
+      if (killed[a] || take[a] || done[a] || expire[a] || gone[a]) begin
+        using_d[a] = 1'b0;
+      end
+    end
+  end
+
+  // Count the held reservations taken before each one that still need a slot. A held request
+  // takes one of the last free slots only while more are free than these, so every held
+  // reservation waits for at most one slot per older one.
+  always_comb begin
+    for (int unsigned a = 0; a < Agents; a++) begin
+      ahead[a] = '0;
+      for (int unsigned b = 0; b < Agents; b++) begin
+        ahead[a] += HoldsW'(before_q[a][b] && hold[b] && !using_q[b]);
+      end
+    end
+  end
+
+  assign rsv_client_ahead_o = agent_ok ? ahead[agent] : '0;
+
   assign rsv_client_set_o    = |set;
   assign rsv_client_expire_o = expire;
   assign rsv_client_gone_o   = gone;
+
+  // Record the order of the reservations and the slots their requesters took
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      before_q <= '0;
+      using_q  <= '0;
+    end else begin
+      before_q <= before_d;
+      using_q  <= using_d;
+    end
+  end
 
   // Record the first request of each agent killed for want of a slot
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -307,8 +307,8 @@ module tb_mem_port;
 
   // Release a transaction and its line
   // Keep what the broadcast saw. A read may be killed with a slot free only while the free slots
-  // are held for reservations of other requesters, or while an older killed read of its L1
-  // waits, which the bound checker holds to its rules.
+  // are held for reservations of other requesters, older ones for a held requester, or while an
+  // older killed read of its L1 waits, which the bound checker holds to its rules.
   function automatic void note_broadcast(int slot, int tid);
     bcast_valid[slot]   = 1'b1;
     bcast_tid[slot]     = tid;
@@ -324,7 +324,7 @@ module tb_mem_port;
   // Note how many slots a broadcast found held for other requesters' reservations
   always @(posedge clk) begin
     if (rst_n && bus_snoop.valid) begin
-      held_seen[bus_snoop.tid] <= u_dut.rd_rsv_own_t ? 0 :
+      held_seen[bus_snoop.tid] <= u_dut.rd_rsv_own_t ? int'(u_dut.rd_rsv_ahead) :
                                   u_dut.rd_rsv_wait_t ? ReadSlots : int'(u_dut.rd_rsv_holds);
       if (u_dut.rd_rsv_set_t) rsv_made_count++;
       if (u_dut.u_rd_rsv.ended != '0) rsv_left_count++;
