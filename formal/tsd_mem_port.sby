@@ -8,6 +8,7 @@ reserve
 [options]
 reach: mode cover
 reach: depth 18
+reach: vcd off
 safety: mode prove
 safety: depth 6
 bmc: mode bmc

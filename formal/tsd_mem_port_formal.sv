@@ -177,7 +177,9 @@ module tsd_mem_port_formal
     axi_rdata       = AxiDataW'(axi_rdata_i[DataBits-1:0]);
   end
 
-  tsd_mem_port u_dut (
+  tsd_mem_port #(
+      .RsvAgents(Sources)
+  ) u_dut (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .mem_bus_req_o       (mem_bus_req),
@@ -741,8 +743,16 @@ module tsd_mem_port_formal
               (u_dut.rd_free_count >= FreeW'(rd_holds_prev_q)));
       assert (!rsv_prev_q || (wr_free_prev_q < FreeW'(wr_holds_prev_q)) || wr_own_prev_q ||
               (u_dut.wr_free_count >= FreeW'(wr_holds_prev_q)));
-      assert (!(u_dut.rd_rsv_own_t && u_dut.rd_want_t) || (u_dut.rd_free_count == '0));
-      assert (!(u_dut.wr_rsv_own_t && u_dut.wr_want_t) || (u_dut.wr_free_count == '0));
+      assert (!(u_dut.rd_rsv_own_t && u_dut.rd_want_t) ||
+              (u_dut.rd_free_count <= FreeW'(u_dut.rd_rsv_ahead)));
+      assert (!(u_dut.wr_rsv_own_t && u_dut.wr_want_t) ||
+              (u_dut.wr_free_count <= FreeW'(u_dut.wr_rsv_ahead)));
+      assert (!u_dut.rd_rsv_own_t || (u_dut.rd_rsv_ahead < u_dut.rd_rsv_holds));
+      assert (!u_dut.wr_rsv_own_t || (u_dut.wr_rsv_ahead < u_dut.wr_rsv_holds));
+      for (int a = 0; a < Sources; a++) begin
+        assert (!u_dut.u_rd_rsv.before_q[a][a]);
+        assert (!u_dut.u_wr_rsv.before_q[a][a]);
+      end
       assert (u_dut.rd_rsv_holds <= HoldsW'($countones(u_dut.u_rd_rsv.valid_q)));
       assert (u_dut.wr_rsv_holds <= HoldsW'($countones(u_dut.u_wr_rsv.valid_q)));
     end
