@@ -328,6 +328,19 @@ Findings during design
        request.
      - ``top_mem_wait_store_c8``, ``top_mem_wait_store_l2_c8`` (require a second wait that
        kept its place), mutant ``m47``
+   * - DF-10
+     - A held requester took any free slot or MSHR, so the held requests of other L1s could
+       take every slot that freed while one of them waited. The L2 build's ``R`` assumed that
+       they take at most 7 of the 8 MSHRs of a bank that free in one turnover, which was not
+       shown, and the bus-only build's count held only for ``L`` up to 361.
+     - bound not shown
+     - The held reservations of all L1s are ordered by their take, which is the order of their
+       holds. A held requester takes a slot or MSHR only while more are free than there are
+       older held reservations whose requesters have not yet taken one, so ``R`` needs one
+       turnover in both builds. The memory port's checker and formal ``reserve`` task judge a
+       held requester's kill against that count.
+     - ``top_mem_wait_c8``, ``top_mem_wait_l2_c8`` (require a held request that left a free
+       slot to an older one), ``mem_port_s1``, mutant ``m48``
 
 Memory-side request queue
 -------------------------

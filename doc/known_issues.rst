@@ -22,10 +22,8 @@ These entries stand in the way of a release. Each is described in its section be
 * Install claims (weaknesses): the response-time bound now counts every install and MSHR wait
   of a request, and every top-level test holds each request to those counts, but the counts
   rest on a reading of the claim rules rather than on a proof.
-* Memory-side kills within one L1 and kill rounds on a hot line (weaknesses): the memory-side
-  term ``K`` counts 7 other requests of the own L1 where 11 can take its reservation ahead of
-  a request, and neither the order of the hand-on nor the ``N`` kill rounds of a request are
-  shown, so the third invariant's bound is not shown for these waits.
+* Kill rounds on a hot line (weaknesses): the ``N`` kill rounds of a request are not shown, so
+  the third invariant's bound is not shown for these waits.
 * Layout sign-off: the call of ``make pnr`` on tree b263d3b laid out five of its 21 entries
   before it was stopped for time (see "Layout sign-off").
 
@@ -242,28 +240,17 @@ Weaknesses not yet mended
        one transaction is granted a cycle. The pool is therefore not expected to run dry at the
        top level with eight L1s, and the ID-wait check stays unexercised there.
    * - Memory-side kills within one L1
-     - The memory side hands a freed reservation on to the L1's killed requests in the order
-       of their kills, so ``K`` counts each of the other 11 entries of the L1 once. The order
-       holds for one wait only. A recorded request that takes a slot without the reservation
-       leaves the record, and when another agent kills it at its commit it is recorded again
-       behind the later kills of its L1 and can be passed again by each of them. ``K`` does not
-       count such a second wait, and no test forces one. A reservation whose requester is not
-       broadcast for 511 cycles (memory port) or 2,047 cycles (L2 bank) is dropped and handed
-       on, and its request then waits again from its next kill. The oldest-request register
-       of the record adds an age-matrix search to the broadcast cycle's next state, and
-       synthesis was not run on it. On a machine at a load average near 60 the memory port's
-       ``reach`` task reached three of its five covers within 12 steps but spent over 20
-       minutes writing their traces and was stopped undecided. Its ``safety``, ``bmc``,
-       ``progress`` and ``reserve`` tasks passed with the record in unpacked arrays. With the
-       packed record, ``safety``, ``progress`` and ``reserve`` were proved again and ``bmc``
-       had not finished.
-   * - Memory-side reservations in the L2 build
-     - The L2 build's reservation wait ``R`` assumes that the held requests of the other L1s
-       take at most 7 of the 8 MSHRs of a bank that free in one turnover. A bank's MSHR
-       turnover is longer than its hold delay of 224 cycles, so another L1 can hold again
-       within it, and the assumption is not proved. In the bus-only build the same count holds
-       for AXI latencies below 320 cycles. ``top_mem_wait_c8`` runs at 333 cycles, past that
-       limit, and its longest reservation took 384 cycles against ``R = 711``.
+     - The kill order within an L1 and the order of the held reservations across L1s rest on a
+       reading of the rules of ``tsd_slot_rsv`` and on the reservation wait monitor of the
+       memory-wait tests, not on a proof. The memory port's formal tasks, which build the
+       reservations for the harness's two sources, check the slot rules of held reservations,
+       with the count of older ones, but not the two orders. A recorded
+       request that ends without a commit, for example by a snarf, stays in the record until
+       its entry is broadcast again or it is handed the reservation and that reservation ends
+       by the rules of "Memory side" (specification). While it is the oldest, every other
+       request of its L1 is killed. ``K`` counts that wait in place of one of the 11 entries
+       (``rsv_left_wait``), and no test measures it. The record holds requester tags only, so
+       a new request of such an entry on another line keeps the old request's place.
    * - Kill rounds on a hot line
      - The bound counts ``N`` kill rounds for a request, with each other requester winning the
        line at most once by aging. Aging orders only the requesters that ask in the same
@@ -295,7 +282,10 @@ Weaknesses not yet mended
        commit and a tag and line compare on the broadcast, both ahead of the reservation flops
        only. The end of a reservation left by a request that ended without a commit adds a
        16-bit mask of entries per L1, read and written on every broadcast, also ahead of the
-       reservation flops only.
+       reservation flops only. The kill order adds a search of a 16 by 16 age matrix per L1 to
+       the next state of the oldest-request register. The order of the held reservations adds
+       a count of the older held reservations of the broadcast's L1 ahead of the memory port's
+       take compare in the broadcast cycle and ahead of the L2 bank's MSHR compare at T+2.
    * - Memory-side grants in the L2 build
      - The grant wait of the L2 build counts one BackInvalidate grant for each of the 32 L2
        MSHRs (``M = 32``), by a reading of the MSHR turnover, not by a proof or a check.
@@ -365,7 +355,7 @@ Weaknesses not yet mended
        picks one more precomputed order in the waiter matrix.
    * - Walk progress limit and the bound
      - The walker checker's ``a_walk_progress`` limit of 8,192 cycles lies below the response
-       bound ``B`` (3,043,266 cycles with eight L1s in the bus-only build at ``L = 200``), so it checks the
+       bound ``B`` (4,532,978 cycles with eight L1s in the bus-only build at ``L = 200``), so it checks the
        usual case rather than the bound. A walk on an idle L1 that replays on a line for longer than 8,192 cycles but within
        ``B`` fails the assertion. No test has shown it.
    * - Another cache's dirty line after a clean

@@ -603,8 +603,10 @@ in its old place. It leaves the record earlier only when it is handed the reserv
 its L1 broadcasts its requester tag on other business (a command that needs no slot of this
 kind). From 96 cycles after the kill or the hand-on, a reservation
 keeps a slot for its requester: a transaction without a held reservation of its own takes a
-slot only while more slots are free than are held, and the requester takes any free slot when
-it comes back.
+slot only while more slots are free than are held. The requester takes a free slot when it
+comes back while more slots are free than there are older held reservations of other L1s whose
+requesters have not yet taken one, so that the held reservations are served in the order of
+their holds (see "Response-time bound").
 The reservation ends when the requester's transaction commits unkilled, or when the requester
 has not been broadcast for 511 cycles, which is longer than the retry bound ``5 + G`` of
 eight L1s. A transaction killed by another agent keeps its reservation. The hold starts late so
@@ -855,7 +857,8 @@ its requester with aging, as every killed transaction is.
 The first request of each L1 killed by rule 4 takes an MSHR reservation of that L1 in the bank,
 as the memory port does for its slots, with a hold that starts 224 cycles after the kill. A
 held reservation is counted as one more reserved MSHR for every other transaction and for the
-maintenance walk, and its own requester needs only a free MSHR. The bank records the later
+maintenance walk, and its own requester needs more free MSHRs than there are older held
+reservations whose requesters have not yet taken one, as in the memory port. The bank records the later
 kills of the L1 by rule 4 and hands the reservation on in their order, and it kills a request
 of the L1 by rule 4 while an older one is recorded, as the memory port does. The reservation
 ends at the requester's unkilled commit, with an MSHR or on a hit, or after 2,047 cycles without its
@@ -1550,17 +1553,25 @@ recorded.
 
 ``R`` bounds one reservation from the kill or the hand-on to the reserved request's take: the
 hold delay plus one, one slot or MSHR turnover, and the requester's next broadcast (its commit and
-a retry grant). A slot turns over within ``L + 26`` of its broadcast, so every slot busy when
-the hold starts is free again within ``L + 26``. From then on, a request without a held
-reservation takes a slot only while more are free than are held, so only held requests can
-take the last free slot. The held requests of the other seven L1s take at most
-``7 * (1 + (L + 26) / 97)`` slots in that time (integer division), because a new reservation
-holds only 97 cycles after its kill, and that is fewer than 32 while ``L`` is at most 361. An L2 MSHR turns over
-within ``G + 2 L + 60``: the BackInvalidate of a victim held in an L1, the AXI read and the
-dirty victim's write in turn, and the fill. A bank has only 8 MSHRs and its turnover is longer
-than the hold delay, so the same count does not close there, and the L2 build's ``R`` assumes
-that the other L1s take at most 7 of the MSHRs that free in one turnover. The known issues
-list this assumption.
+a retry grant). A slot turns over within ``L + 26`` of its broadcast, and an L2 MSHR within
+``G + 2 L + 60`` (the BackInvalidate of a victim held in an L1, the AXI read and the dirty
+victim's write in turn, and the fill), so every slot or MSHR busy when the hold starts is free
+again within one turnover.
+
+The held reservations of all L1s are served in the order of their holds, which is the order
+in which they were made or handed on, with a tie going to the lower agent. A request without a
+held reservation takes a slot only while more are free than are held. A held request takes
+one only while more are free than there are older held reservations whose requesters have not
+yet taken a slot on their way to the commit. A held reservation has at most 7 older ones, one
+for each other L1, because each L1 has one reservation per kind. After one turnover, every
+slot in use was taken after the hold started. A take by a younger held request or by a
+request without a held reservation leaves more slots free than the older ones need, a take
+by an older one uses up one of the slots it needed, and its kill at the commit gives the slot
+back. While no such take has happened, the older ones hold at most 7 slots, fewer than the 8
+MSHRs of a bank and the 32 slots of the memory port. The held request therefore finds a slot
+at its first broadcast after one turnover, whatever ``L`` is, in both builds. The memory
+port's unit test and checker judge a held request's kill against the older held reservations
+that the design counts.
 
 A reservation left by a request that ended without a commit (see "Memory side") ends at the
 latest at the second retry of another killed request of the L1, within two kill rounds. A
@@ -1613,18 +1624,18 @@ requester served ahead does.
      - 208
      - 2,761
      - 578
-     - 186,792
-     - 3,043,266
+     - 293,200
+     - 4,532,978
    * - L2, 200
      - 1,242
      - 1,040
      - 13,673
      - 3,174
-     - 874,184
-     - 14,166,658
+     - 1,371,904
+     - 21,134,738
 
-With two L1s and ``L = 200``, ``G = 40`` and ``R = 368`` give ``B = 233,970`` in the bus-only
-build, and ``G = 648`` and ``R = 1,986`` give ``B = 2,151,634`` in the L2 build. When you run the
+With two L1s and ``L = 200``, ``G = 40`` and ``R = 368`` give ``B = 336,674`` in the bus-only
+build, and ``G = 648`` and ``R = 1,986`` give ``B = 3,162,098`` in the L2 build. When you run the
 testbench with another AXI latency, use the formula with its ``L``. Most of ``K`` is the kill
 rounds of the other reservations of the own L1, which the own-L1 term ``A`` makes long, and the
 factor ``1 + I + J + S`` of the install and MSHR waits multiplies the whole.
@@ -1647,6 +1658,8 @@ against reads of 1,200 cycles and write responses 300 cycles after the data, so 
 memory port's write slots run out while every L1 cleans its own dirty lines. In the shared
 variants the odd threads of all cores stream the same lines, so that reserved reads snarf, and
 the reservations they leave end at later broadcasts of their L1 (the count in parentheses).
+The store variants store to those lines instead, so that the L1s kill each other's
+ReadUniques at their commits and killed requests wait a second time for a slot.
 ``B`` is computed with the kill rounds in ``K`` and the factor ``1 + I + J + S``:
 
 .. list-table:: Memory-side waits (``make test-one``, seed 1)
@@ -1663,48 +1676,68 @@ the reservations they leave end at later broadcasts of their L1 (the count in pa
      - ``B``
    * - ``top_mem_wait_c8``
      - 333
-     - 405
-     - 306
-     - 364
+     - 388
+     - 292
+     - 351
      - 711
-     - 3,154
-     - 3,179,192
+     - 2,599
+     - 4,735,936
    * - ``top_mem_wait_shared_c8``
      - 324
-     - 299 (145 ended)
-     - 217
-     - 308
+     - 252 (109 ended)
+     - 151
+     - 314
      - 702
-     - 2,201
-     - 3,169,994
+     - 1,536
+     - 4,722,202
+   * - ``top_mem_wait_store_c8``
+     - 320
+     - 470
+     - 368
+     - 468
+     - 698
+     - 1,327
+     - 4,716,098
    * - ``top_mem_wait_l2_c8``
      - 333
-     - 678
-     - 146
-     - 490
+     - 671
+     - 158
+     - 354
      - 3,440
-     - 1,670
-     - 14,317,480
+     - 1,583
+     - 21,360,040
    * - ``top_mem_wait_shared_l2_c8``
      - 324
-     - 404 (297 ended)
-     - 61
-     - 320
+     - 265 (293 ended)
+     - 20
+     - 316
      - 3,422
-     - 1,320
-     - 14,307,274
+     - 978
+     - 21,344,794
+   * - ``top_mem_wait_store_l2_c8``
+     - 319
+     - 672
+     - 254
+     - 645
+     - 3,412
+     - 1,321
+     - 21,336,324
    * - ``top_mem_wait_write_c8``
-     - 1,268
-     - 122 (write slots)
+     - 1,271
+     - 118 (write slots)
      - 102
-     - 352
-     - 1,646
-     - 2,435
-     - 4,134,762
+     - 329
+     - 1,649
+     - 2,680
+     - 6,167,324
 
 A reservation handed on is timed from its hand-on. At most 5 reservations of the own L1
-passed one waiting request in the bus-only read tests, 3 in the write test and 1 in the L2
-build, against the 11 that ``K`` counts.
+passed one waiting request in the bus-only tests and 1 in the L2 build, against the 11 that
+``K`` counts. In ``top_mem_wait_store_c8``, 17 requests were killed for want of a slot again
+after they had taken one while recorded, and 16 of them still had a later kill of their L1
+waiting behind them. ``top_mem_wait_store_l2_c8`` had 8 and 1 of these, and the write test 1
+and 1. Held requests left a free slot or MSHR to older held reservations of other L1s 96 times
+in ``top_mem_wait_c8``, 450 times in ``top_mem_wait_l2_c8`` and 19 times in the write test.
 
 Latency and throughput
 ----------------------

@@ -744,7 +744,9 @@ Targets
        while an older killed request of the same L1 is recorded. A request stays recorded
        until it commits unkilled or its entry is broadcast on other business, also while it
        holds a slot taken without the reservation. ``top_mem_wait_c8`` and
-       ``top_mem_wait_l2_c8`` require at least one reservation handed on. The store variants
+       ``top_mem_wait_l2_c8`` require at least one reservation handed on, and at least one held
+       request killed with a slot or MSHR free because older held reservations of other L1s
+       still needed every free one. The store variants
        stream stores in place of the shared loads, so that the L1s kill each other's
        ReadUniques at their commits on the shared lines. They print the requests killed again
        for want of a slot after they took one while recorded, and those of them that still had
@@ -1511,6 +1513,17 @@ queue, ``retry_three_ci`` took 160 s against 133 s, and ``safety`` and
 ``progress_three_mem_ci`` took the same time as before. The memory-port and L1 bus-port tasks
 were not run again, because their designs did not change.
 
+The kill order of each L1 made the memory port's tasks slow at eight agents. Run by
+SymbiYosys two at a time at a load average of about 18, ``reserve`` took 806 s, ``progress``
+725 s and ``bmc`` 664 s, and ``reach`` spent most of its time writing traces, up to 5 minutes
+for one cover. The harness therefore sizes the reservations to its two sources
+(``RsvAgents``), since no other agent can take one there, and ``reach`` writes no VCD
+(``vcd off``), which leaves its witness and testbench files. On the tree with the order of
+held reservations, the five tasks run alone by ``sby -j 2`` at a load average of 17 to 19
+passed in 329 s: ``safety`` 66 s, ``progress`` 90 s, ``reach`` 237 s with its covers at steps
+6, 9, 12, 13 and 14, ``reserve`` 263 s and ``bmc`` 328 s. ``make formal`` was not run on an
+idle machine, nor as a whole with the fabric and L1 bus-port tasks.
+
 .. list-table:: ``make formal``
    :header-rows: 1
    :widths: 46 12 20 22
@@ -1579,7 +1592,8 @@ were not run again, because their designs did not change.
      - ``progress``
      - proved (k-induction)
    * - slots kept for held reservations go only to their requesters, a held requester is never
-       killed while a slot is free, and no more slots are held than there are reservations
+       killed while more slots are free than older held reservations need, it never counts
+       itself among them, and no more slots are held than there are reservations
      - memory port
      - ``reserve``
      - proved (k-induction)
@@ -1622,7 +1636,8 @@ The memory port's progress is proved stage by stage: every stage that holds a re
 moves it on within a fixed number of cycles whenever the next stage can take it, and the end
 of the read path (``progress``) and the slot reservation (``reserve``) are proved by
 induction. Each also runs as a concurrent assertion of ``tsd_mem_port_chk`` (``a_r_stall``,
-``a_b_stall``, ``a_rsv_rd_kept``, ``a_rsv_wr_kept``, ``a_rsv_rd_served``, ``a_rsv_wr_served``)
+``a_b_stall``, ``a_rsv_rd_kept``, ``a_rsv_wr_kept``, ``a_rsv_rd_served``, ``a_rsv_wr_served``,
+``a_rsv_rd_ahead``, ``a_rsv_wr_ahead``), ``tsd_slot_rsv_chk`` (``a_before_self``)
 or ``tsd_mem_send_chk`` (``a_send_used``) in every simulation of the bus-only build. With the take rule changed to
 ignore the held slots, ``mem_port_s1`` fails on ``a_rsv_rd_kept`` and the ``reserve`` proof
 fails in its induction step. On the tree with the one-line property, ``make
