@@ -1694,3 +1694,8 @@ were written by hand, ``m41`` on the end of a memory-side reservation left by a 
 ended without a commit, and ``m42`` to ``m45`` on the lines that keep an install claim through
 a refusal and a waiter's place through every replay, each with the operator of the draw that
 fits its line, and each is killed by its test (``dv/mutants/run.sh m41 m42 m43 m44 m45``).
+Rows ``m46`` to ``m48`` were written by hand on the memory side's kill order and hold order:
+``m46`` breaks the age record, ``m47`` drops a recorded request at a slot taken without the
+reservation, and ``m48`` counts no older held reservation. ``dv/mutants/run.sh m41 m46 m47
+m48`` killed all four on this tree, ``m48`` through the count of held requests that left a
+free slot to older ones in ``top_mem_wait_c8``.
