@@ -301,6 +301,46 @@ Findings during design
        and the broadcast that ends it takes it over when it is killed for want of a slot.
      - ``top_mem_wait_shared_c8``, ``top_mem_wait_shared_l2_c8``, ``mem_port_s1``
        (``slot_reservation_left``)
+   * - DF-8
+     - A freed reservation went to the L1's first request killed for want of a slot after it
+       freed. An MSHR that took the reservation and completed could ask again with a new miss,
+       go ahead of a waiting request of its L1 at that request's next grant, and take the
+       reservation again, so ``K``, which counts each other MSHR of the L1 once, did not hold.
+     - bound violated
+     - The memory port and every L2 bank record the requests of each L1 killed for want of a
+       slot or MSHR in kill order, hand a freed reservation on to the oldest still waiting, and
+       kill every later request of the L1 while an older one waits. ``K`` counts the other 11
+       entries of the L1, because WriteBacks and cleans share the write slots and the bank's
+       MSHRs. The reservation wait monitor counts the reservations that pass each waiting
+       request against that count.
+     - ``top_mem_wait_c8``, ``top_mem_wait_l2_c8`` (require a reservation handed on),
+       every memory-wait test (pass count), mutant ``m46``
+   * - DF-9
+     - A recorded request that found a free slot without the reservation left the record. When
+       another agent killed it at its commit, its next kill for want of a slot recorded it
+       again behind the later kills of its L1, so each of them could pass it a second time
+       and ``K`` did not hold for a request with more than one memory-side wait.
+     - bound violated
+     - A recorded request keeps its place until its transaction commits unkilled or its entry
+       is broadcast on other business. While it holds a slot on its way to the commit, a freed
+       reservation is not handed on past it, and a kill at the commit lets it wait again in
+       its old place. ``K`` counts each other entry of the L1 once over all the waits of a
+       request.
+     - ``top_mem_wait_store_c8``, ``top_mem_wait_store_l2_c8`` (require a second wait that
+       kept its place), mutant ``m47``
+   * - DF-10
+     - A held requester took any free slot or MSHR, so the held requests of other L1s could
+       take every slot that freed while one of them waited. The L2 build's ``R`` assumed that
+       they take at most 7 of the 8 MSHRs of a bank that free in one turnover, which was not
+       shown, and the bus-only build's count held only for ``L`` up to 361.
+     - bound not shown
+     - The held reservations of all L1s are ordered by their take, which is the order of their
+       holds. A held requester takes a slot or MSHR only while more are free than there are
+       older held reservations whose requesters have not yet taken one, so ``R`` needs one
+       turnover in both builds. The memory port's checker and formal ``reserve`` task judge a
+       held requester's kill against that count.
+     - ``top_mem_wait_c8``, ``top_mem_wait_l2_c8`` (require a held request that left a free
+       slot to an older one), ``mem_port_s1``, mutant ``m48``
 
 Memory-side request queue
 -------------------------

@@ -590,9 +590,23 @@ acknowledges a write on the completion channel after its BRESP. Each line in fli
 of 32 read or 32 write slots, one AXI ID each. It kills a transaction it has no slot for.
 
 The first read and the first write of each L1 killed for want of a slot take a reservation of
-that L1 (its requester tag and line). From 96 cycles after the kill, a reservation keeps a slot
-for its requester: a transaction without a held reservation of its own takes a slot only while
-more slots are free than are held, and the requester takes any free slot when it comes back.
+that L1 (its requester tag and line). The requests of the L1 killed for want of a slot while
+its reservation is taken are recorded by requester tag in the order of their kills. When the
+reservation ends, it is handed on to the oldest recorded request, which learns its line at
+its next broadcast. While a recorded request waits, every later request of its L1 is killed
+for want of a slot even when a slot is free, and is recorded behind it, so that each other
+request of the L1 takes the reservation at most once ahead of a waiting one. A recorded
+request keeps its place until its transaction commits unkilled. When it finds a free slot
+without the reservation, it stays in the record on its way to the commit, and the reservation
+is not handed on past it meanwhile. When another agent kills it at that commit, it waits again
+in its old place. It leaves the record earlier only when it is handed the reservation or when
+its L1 broadcasts its requester tag on other business (a command that needs no slot of this
+kind). From 96 cycles after the kill or the hand-on, a reservation
+keeps a slot for its requester: a transaction without a held reservation of its own takes a
+slot only while more slots are free than are held. The requester takes a free slot when it
+comes back while more slots are free than there are older held reservations of other L1s whose
+requesters have not yet taken one, so that the held reservations are served in the order of
+their holds (see "Response-time bound").
 The reservation ends when the requester's transaction commits unkilled, or when the requester
 has not been broadcast for 511 cycles, which is longer than the retry bound ``5 + G`` of
 eight L1s. A transaction killed by another agent keeps its reservation. The hold starts late so
@@ -614,8 +628,9 @@ the reservation when the broadcasts of the requester's L1 show that the request 
   reserved request is a WriteBack, because the victim then gives its line up.
 
 Every broadcast of the L1 counts for the second case, whatever its command. When the broadcast
-that ends a reservation is itself killed for want of a slot, its request takes the L1's
-reservation in the same cycle. A reservation left by a request that ended without a commit
+that ends a reservation is itself killed for want of a slot, the reservation goes in the same
+cycle to the oldest recorded request, or to the broadcast request when none is recorded. A
+reservation left by a request that ended without a commit
 therefore ends at the latest at the second retry of another killed request of its L1. A
 ReadShared that holds a store target answers no shared and does not snarf, and it keeps its
 reservation when another agent's ReadShared of its line commits with shared.
@@ -842,8 +857,11 @@ its requester with aging, as every killed transaction is.
 The first request of each L1 killed by rule 4 takes an MSHR reservation of that L1 in the bank,
 as the memory port does for its slots, with a hold that starts 224 cycles after the kill. A
 held reservation is counted as one more reserved MSHR for every other transaction and for the
-maintenance walk, and its own requester needs only a free MSHR. The reservation ends at the
-requester's unkilled commit, with an MSHR or on a hit, or after 2,047 cycles without its
+maintenance walk, and its own requester needs more free MSHRs than there are older held
+reservations whose requesters have not yet taken one, as in the memory port. The bank records the later
+kills of the L1 by rule 4 and hands the reservation on in their order, and it kills a request
+of the L1 by rule 4 while an older one is recorded, as the memory port does. The reservation
+ends at the requester's unkilled commit, with an MSHR or on a hit, or after 2,047 cycles without its
 requester, which is longer than the retry bound ``5 + G`` of eight L1s in the L2 build. It
 also ends in the cases of the memory port's reservation that show the request gone (see
 "Memory side"), and every bank watches every broadcast of the L1 for them, also those to the
@@ -1347,7 +1365,7 @@ data or response beat:
    F = (N + M) * (H + 1)             cycles without a free transaction ID in one grant wait
    H = 9 + 2 * N                     ID hold of a WriteBack or BackInvalidate
    D = L + 36                        data and install
-   K = 8 * R + 7 * N * (G + A + 5 + D + 1)   memory-side kills
+   K = 12 * R + 11 * N * (G + A + 5 + D + 1)   memory-side kills
    R = 96 + 1 + (L + 26) + 5 + G             bus-only build, one slot reservation
    R = 224 + 1 + (G + 2 * L + 60) + 5 + G    L2 build, one MSHR reservation
    M = 0 (bus-only build) or 32 (L2 build)
@@ -1514,41 +1532,57 @@ No request of these runs joined the MSHR waiter order twice.
 
 Memory-side kills. The memory port kills a read it has no slot for, and an L2 bank kills a
 request by rule 4 when its MSHRs are in use. Each L1 has its own reservation in the memory
-port and in every bank (see "Memory side" and "Kill rules"), so a killed request waits at most
-for the reservations of the other requests of its own L1, one at a time, and then for its
-own. ``R`` bounds one reservation from the kill to the reserved request's take: the hold
-delay plus one, one slot or MSHR turnover, and the requester's next broadcast (its commit and
-a retry grant). A slot turns over within ``L + 26`` of its broadcast, so every slot busy when
-the hold starts is free again within ``L + 26``. From then on, a request without a held
-reservation takes a slot only while more are free than are held, so only held requests can
-take the last free slot. The held requests of the other seven L1s take at most
-``7 * (1 + (L + 26) / 97)`` slots in that time (integer division), because a new reservation
-holds only 97 cycles after its kill, and that is fewer than 32 while ``L`` is at most 361. An L2 MSHR turns over
-within ``G + 2 L + 60``: the BackInvalidate of a victim held in an L1, the AXI read and the
-dirty victim's write in turn, and the fill. A bank has only 8 MSHRs and its turnover is longer
-than the hold delay, so the same count does not close there, and the L2 build's ``R`` assumes
-that the other L1s take at most 7 of the MSHRs that free in one turnover. ``K`` counts 8
-reservations, the MSHRs of one L1, and assumes that no other MSHR of the L1 takes the L1's
-reservation twice while a request waits for it. The known issues list both assumptions.
+port and in every bank (see "Memory side" and "Kill rules"), and the reservation passes from
+one killed request of the L1 to the next in the order of their kills. A request of the L1
+killed while an older one is recorded is recorded behind it, also when a slot is free, and an
+MSHR that took the reservation and completed can ask again only as such a later request. A
+recorded request keeps its place until it commits, also when it takes a free slot without the
+reservation and is killed at that commit by another agent, so its second and later waits
+start where its first one stood. Each other entry of the L1 that can ask for the slot or MSHR
+therefore passes a request at most once, from its first kill for want of a slot to its
+commit. These are the other 7 MSHRs and the 4 victim entries, because WriteBacks and cleans
+share the write slots and every command that needs an L2 MSHR shares the bank's reservation.
+An entry ahead either takes the reservation, which costs one reservation wait and the ``N``
+kill rounds of its request, or takes a free slot on its own, which costs only those kill
+rounds. A killed request so waits at most for 11 such entries, one at a time, and then for its
+own reservation, which it keeps through every later kill. The reservation wait monitor counts,
+for every request killed for want of a slot, the reservations of its L1 taken by other
+requests until it commits or its entry is broadcast on other business, and fails a count
+above 11 (``RsvAhead``) and a reservation taken while an older killed request of the L1 is
+recorded.
 
-The L1 bus port does not give that count. Every grant moves the granted entry behind every
-other entry, so at each of its own grants a waiting request goes behind every entry that asks
-then, and each of those is granted once before its retry. A freed reservation goes to the
-first request of the L1 that is killed for want of a slot after it frees, which can be any of
-those entries. An MSHR that took a reservation and completed can ask again with a new miss, go
-ahead of the waiting request at that request's next grant, and take a later reservation
-first. The port's order bounds the grants of the own L1 in each retry (the term ``A``), but
-not the number of reservations that pass a waiting request. A count of 8 would need the memory
-side to hand the reservation on to the L1's killed requests in the order of their first kill.
+``R`` bounds one reservation from the kill or the hand-on to the reserved request's take: the
+hold delay plus one, one slot or MSHR turnover, and the requester's next broadcast (its commit and
+a retry grant). A slot turns over within ``L + 26`` of its broadcast, and an L2 MSHR within
+``G + 2 L + 60`` (the BackInvalidate of a victim held in an L1, the AXI read and the dirty
+victim's write in turn, and the fill), so every slot or MSHR busy when the hold starts is free
+again within one turnover.
+
+The held reservations of all L1s are served in the order of their holds, which is the order
+in which they were made or handed on, with a tie going to the lower agent. A request without a
+held reservation takes a slot only while more are free than are held. A held request takes
+one only while more are free than there are older held reservations whose requesters have not
+yet taken a slot on their way to the commit. A held reservation has at most 7 older ones, one
+for each other L1, because each L1 has one reservation per kind. After one turnover, every
+slot in use was taken after the hold started. A take by a younger held request or by a
+request without a held reservation leaves more slots free than the older ones need, a take
+by an older one uses up one of the slots it needed, and its kill at the commit gives the slot
+back. While no such take has happened, the older ones hold at most 7 slots, fewer than the 8
+MSHRs of a bank and the 32 slots of the memory port. The held request therefore finds a slot
+at its first broadcast after one turnover, whatever ``L`` is, in both builds. The memory
+port's unit test and checker judge a held request's kill against the older held reservations
+that the design counts.
 
 A reservation left by a request that ended without a commit (see "Memory side") ends at the
-latest at the second retry of another killed request of the L1, within two kill rounds. That
-is less than the reservation wait and ``N`` kill rounds that ``K`` counts for each of the other
-7 reservations, so ``K`` counts it in their place (``rsv_left_wait``).
+latest at the second retry of another killed request of the L1, within two kill rounds. A
+recorded request that ends without a commit is handed the reservation in its turn and leaves
+it in the same way. That is less than the reservation wait and ``N`` kill rounds that ``K``
+counts for each of the other 11 reservations, so ``K`` counts it in their place
+(``rsv_left_wait``).
 
 A reserved request that has found its slot can still be killed at its commit by other agents,
 like any request, and it keeps its reservation through those kills. Its L1 cannot reserve
-again until then, so each of the other 7 reservations in ``K`` also carries the ``N`` kill
+again until then, so each of the other 11 reservations in ``K`` also carries the ``N`` kill
 rounds of its own request, each as long as a round of the walk. The waiting request's own
 kill rounds are already among the ``N + 1`` rounds of ``B``. The testbench checks every
 reservation from its kill to its take against ``R`` plus these ``N`` rounds and the 5 cycles
@@ -1590,18 +1624,18 @@ requester served ahead does.
      - 208
      - 2,761
      - 578
-     - 186,792
-     - 3,043,266
+     - 293,200
+     - 4,532,978
    * - L2, 200
      - 1,242
      - 1,040
      - 13,673
      - 3,174
-     - 874,184
-     - 14,166,658
+     - 1,371,904
+     - 21,134,738
 
-With two L1s and ``L = 200``, ``G = 40`` and ``R = 368`` give ``B = 233,970`` in the bus-only
-build, and ``G = 648`` and ``R = 1,986`` give ``B = 2,151,634`` in the L2 build. When you run the
+With two L1s and ``L = 200``, ``G = 40`` and ``R = 368`` give ``B = 336,674`` in the bus-only
+build, and ``G = 648`` and ``R = 1,986`` give ``B = 3,162,098`` in the L2 build. When you run the
 testbench with another AXI latency, use the formula with its ``L``. Most of ``K`` is the kill
 rounds of the other reservations of the own L1, which the own-L1 term ``A`` makes long, and the
 factor ``1 + I + J + S`` of the install and MSHR waits multiplies the whole.
@@ -1624,54 +1658,86 @@ against reads of 1,200 cycles and write responses 300 cycles after the data, so 
 memory port's write slots run out while every L1 cleans its own dirty lines. In the shared
 variants the odd threads of all cores stream the same lines, so that reserved reads snarf, and
 the reservations they leave end at later broadcasts of their L1 (the count in parentheses).
+The store variants store to those lines instead, so that the L1s kill each other's
+ReadUniques at their commits and killed requests wait a second time for a slot.
 ``B`` is computed with the kill rounds in ``K`` and the factor ``1 + I + J + S``:
 
 .. list-table:: Memory-side waits (``make test-one``, seed 1)
    :header-rows: 1
-   :widths: 24 12 14 14 12 12 12
+   :widths: 22 9 13 11 12 9 11 13
 
    * - test
      - ``L``
      - reservations taken
+     - handed on
      - longest reservation
      - ``R``
      - longest response
      - ``B``
    * - ``top_mem_wait_c8``
      - 333
-     - 273
-     - 384
+     - 388
+     - 292
+     - 351
      - 711
-     - 3,154
-     - 3,179,192
+     - 2,599
+     - 4,735,936
    * - ``top_mem_wait_shared_c8``
      - 324
-     - 286 (79 ended)
-     - 324
+     - 252 (109 ended)
+     - 151
+     - 314
      - 702
-     - 2,201
-     - 3,169,994
+     - 1,536
+     - 4,722,202
+   * - ``top_mem_wait_store_c8``
+     - 320
+     - 470
+     - 368
+     - 468
+     - 698
+     - 1,327
+     - 4,716,098
    * - ``top_mem_wait_l2_c8``
      - 333
-     - 664
-     - 498
+     - 671
+     - 158
+     - 354
      - 3,440
-     - 1,670
-     - 14,317,480
+     - 1,583
+     - 21,360,040
    * - ``top_mem_wait_shared_l2_c8``
      - 324
-     - 400 (305 ended)
-     - 315
+     - 265 (293 ended)
+     - 20
+     - 316
      - 3,422
-     - 1,320
-     - 14,307,274
+     - 978
+     - 21,344,794
+   * - ``top_mem_wait_store_l2_c8``
+     - 319
+     - 672
+     - 254
+     - 645
+     - 3,412
+     - 1,321
+     - 21,336,324
    * - ``top_mem_wait_write_c8``
-     - 1,268
-     - 80 (write slots)
-     - 246
-     - 1,646
-     - 2,435
-     - 4,134,762
+     - 1,271
+     - 118 (write slots)
+     - 102
+     - 329
+     - 1,649
+     - 2,680
+     - 6,167,324
+
+A reservation handed on is timed from its hand-on. At most 5 reservations of the own L1
+passed one waiting request in the bus-only tests and 1 in the L2 build, against the 11 that
+``K`` counts. In ``top_mem_wait_store_c8``, 17 requests were killed for want of a slot again
+after they had taken one while recorded, and 16 of them still had a later kill of their L1
+waiting behind them. ``top_mem_wait_store_l2_c8`` had 8 and 1 of these, and the write test 1
+and 1. Held requests left a free slot or MSHR to older held reservations of other L1s 96 times
+in ``top_mem_wait_c8``, 450 times in ``top_mem_wait_l2_c8`` and 19 times in the write test.
 
 Latency and throughput
 ----------------------

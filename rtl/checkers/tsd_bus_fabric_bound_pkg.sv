@@ -88,6 +88,14 @@ package tsd_bus_fabric_bound_pkg;
   localparam int unsigned MshrsPerCore = 8;
   localparam int unsigned L2MshrsAll = 32;
 
+  // Reservations of the own L1 that can pass a waiting request. The memory side hands a freed
+  // reservation on in the order of the kills and kills every later request of the L1 while an
+  // older one is recorded. A request keeps its place until it commits, also through a slot taken
+  // without the reservation and a kill at that commit, so each other entry that can ask for a
+  // slot or an MSHR passes it at most once over all its waits. WriteBacks and cleans share the
+  // write slots and the L2 MSHRs.
+  localparam int unsigned RsvAhead = L1EntriesAhead;
+
   function automatic int unsigned max_of(input int unsigned a, input int unsigned b);
     return (a > b) ? a : b;
   endfunction
@@ -146,7 +154,9 @@ package tsd_bus_fabric_bound_pkg;
   endfunction
 
   // Reservation wait: from the first kill for want of a slot to the take, with retry_gap the
-  // longest time between two broadcasts of the killed request
+  // longest time between two broadcasts of the killed request. Held reservations are served in
+  // the order of their holds, and at most one per other L1 is older, fewer than the 8 MSHRs of a
+  // bank or the 32 slots of the memory port, so one turnover after the hold is enough.
   function automatic longint unsigned mem_rsv_wait(input longint unsigned axi_latency,
                                                    input int unsigned retry_gap = 0);
     return MemRsvHold + 1 + slot_turnover(axi_latency) + retry_gap;
@@ -184,10 +194,13 @@ package tsd_bus_fabric_bound_pkg;
     return 2 * kill_round(num_cores, axi_latency, l2_build);
   endfunction
 
-  // Memory-side term K: the reservations of the request's own L1 served ahead of it, one
-  // reservation wait and the kill rounds of its request each, or the wait for one left by a
-  // request that ended without a commit, and its own reservation wait. Its own kill rounds are
-  // counted in the rounds of the bound. Reservations of other L1s hold slots of their own.
+  // Memory-side term K: the other entries of the request's own L1 that pass it, one reservation
+  // wait and the kill rounds of its request each, or the wait for one left by a request that
+  // ended without a commit, and its own reservation wait. An entry recorded ahead that takes a
+  // slot without the reservation costs only its kill rounds, and is passed at most once too. The
+  // request keeps its reservation once made, so its own wait counts once however often it is
+  // killed. Its own kill rounds are counted in the rounds of the bound. Reservations of other
+  // L1s hold slots of their own.
   function automatic longint unsigned mem_kill_wait(input int unsigned num_cores,
                                                     input longint unsigned axi_latency,
                                                     input bit l2_build);
@@ -196,7 +209,7 @@ package tsd_bus_fabric_bound_pkg;
     grant = grant_wait_build(num_cores, l2_build);
     each  = l2_build ? l2_rsv_wait(axi_latency, grant, CommitCycles + grant) :
                        mem_rsv_wait(axi_latency, CommitCycles + grant);
-    return each + longint'(MshrsPerCore - 1) *
+    return each + longint'(RsvAhead) *
            max_of_long(each + rsv_kill_rounds(num_cores, axi_latency, l2_build),
                        rsv_left_wait(num_cores, axi_latency, l2_build));
   endfunction

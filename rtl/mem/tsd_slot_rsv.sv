@@ -17,6 +17,7 @@ module tsd_slot_rsv
   input logic [LineAddrW-1:0] client_rsv_line_i,
   input bus_cmd_e             client_rsv_cmd_i,
   input logic                 client_rsv_want_i,
+  input logic                 client_rsv_take_i,
 
   // Every broadcast of an L1, whatever its command and destination
   input logic               client_rsv_seen_i,
@@ -30,7 +31,9 @@ module tsd_slot_rsv
   // The request's own reservation, and the slots held for all of them
   output logic                       rsv_client_match_o,
   output logic                       rsv_client_hold_o,
+  output logic                       rsv_client_wait_o,
   output logic [$clog2(Agents+1)-1:0] rsv_client_holds_o,
+  output logic [$clog2(Agents+1)-1:0] rsv_client_ahead_o,
 
   // Events for the bound checker and monitors
   output logic              rsv_client_set_o,
@@ -49,15 +52,46 @@ module tsd_slot_rsv
   typedef struct packed {
     logic [SrcTagW-1:0]   src_tag;
     logic [LineAddrW-1:0] line;
+    logic                 known;
     logic                 give;
   } rsv_entry_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic [SrcTagW-1:0] src_tag;
+  } rsv_head_t;
 
   logic        [   Agents-1:0] valid_q;
   rsv_entry_t                  entry_q  [Agents];
   logic        [     Tags-1:0] since_q  [Agents];
+  logic        [   Agents-1:0][Tags-1:0] queued_q;
+  logic        [   Agents-1:0][Tags-1:0] queued_d;
+  logic        [   Agents-1:0][Tags-1:0] flying_q;
+  logic        [   Agents-1:0][Tags-1:0] flying_d;
+  logic        [   Agents-1:0][Tags-1:0][Tags-1:0] older_q;
+  logic        [   Agents-1:0][Tags-1:0][Tags-1:0] older_d;
+  rsv_head_t   [   Agents-1:0] head_q;
+  rsv_head_t   [   Agents-1:0] head_d;
+  logic        [   Agents-1:0] hand;
+  logic        [   Agents-1:0] take;
+  logic        [   Agents-1:0] queue;
+  logic        [   Agents-1:0] drop;
+  logic        [   Agents-1:0] recorded;
+  logic        [   Agents-1:0] fly;
+  logic        [   Agents-1:0] finish;
+  logic        [   Agents-1:0] land;
+  logic        [     Tags-1:0] tag_onehot;
+  logic        [     Tags-1:0] seen_onehot;
+  logic        [     Tags-1:0] commit_onehot;
   logic        [   TimerW-1:0] idle_q   [Agents];
   logic        [   TimerW-1:0] age_q    [Agents];
   logic        [   Agents-1:0] hold;
+  logic        [   Agents-1:0][Agents-1:0] before_q;
+  logic        [   Agents-1:0][Agents-1:0] before_d;
+  logic        [   Agents-1:0] using_q;
+  logic        [   Agents-1:0] using_d;
+  logic        [   Agents-1:0] killed;
+  logic        [   HoldsW-1:0] ahead     [Agents];
   logic        [   Agents-1:0] set;
   logic        [   Agents-1:0] done;
   logic        [   Agents-1:0] seen;
@@ -80,13 +114,24 @@ module tsd_slot_rsv
   assign seen_ok    = client_rsv_seen_i && (client_rsv_seen_src_i < AgentW'(Agents));
   assign seen_agent = AgentIdxW'(client_rsv_seen_src_i);
 
-  // Match the request against its agent's reservation
+  assign tag_onehot  = Tags'(1) << client_rsv_src_tag_i;
+  assign seen_onehot = Tags'(1) << client_rsv_seen_src_tag_i;
+  assign commit_onehot = Tags'(1) << client_rsv_commit_i.src_tag;
+
+  // Match the request against its agent's reservation. A reservation handed on learns its line
+  // from its requester's next broadcast.
   assign tag_same  = entry_q[agent].src_tag == client_rsv_src_tag_i;
-  assign line_same = entry_q[agent].line == client_rsv_line_i;
+  assign line_same = (entry_q[agent].line == client_rsv_line_i) || !entry_q[agent].known;
   assign rsv_client_match_o = client_rsv_valid_i && agent_ok && valid_q[agent] && tag_same &&
                               line_same;
   assign commit_ok = client_rsv_commit_i.valid && !client_rsv_commit_i.killed;
   assign rsv_client_hold_o  = rsv_client_match_o && hold[agent];
+
+  // Kill a request of an L1 that has an older killed request waiting for the reservation, even
+  // with a slot free, so that the reservation passes to the oldest
+  assign rsv_client_wait_o = client_rsv_valid_i && agent_ok && head_q[agent].valid &&
+                             (head_q[agent].src_tag != client_rsv_src_tag_i) &&
+                             !rsv_client_match_o;
 
   // Decode the events of each agent
   always_comb begin
@@ -94,14 +139,14 @@ module tsd_slot_rsv
       hold[a]   = valid_q[a] && (age_q[a] == Hold);
       seen[a]   = rsv_client_match_o && (agent == AgentIdxW'(a));
       done[a]   = client_rsv_done_i && (client_rsv_commit_i.src == AgentW'(a)) &&
-                  (client_rsv_commit_i.src_tag == entry_q[a].src_tag) &&
+                  entry_q[a].known && (client_rsv_commit_i.src_tag == entry_q[a].src_tag) &&
                   (client_rsv_commit_i.line == entry_q[a].line);
       expire[a] = valid_q[a] && (idle_q[a] == Limit);
 
       // An L1 has one request per line, and a requester tag names one entry. A request of the
       // agent that shares only one of the two shows that the reserved request has finished.
       reused[a] = client_rsv_valid_i && agent_ok && (agent == AgentIdxW'(a)) && valid_q[a] &&
-                  (tag_same != line_same);
+                  entry_q[a].known && (tag_same != line_same);
 
       // A waiting WriteBack gives its line up to any other command but a ReadShared, and does
       // not come back
@@ -120,7 +165,95 @@ module tsd_slot_rsv
 
       gone[a]   = reused[a] || served[a] || ended[a];
       set[a]    = client_rsv_want_i && agent_ok && (agent == AgentIdxW'(a)) &&
-                  (!valid_q[a] || reused[a] || ended[a]);
+                  (!valid_q[a] || reused[a] || ended[a]) &&
+                  (!head_q[a].valid || (head_q[a].src_tag == client_rsv_src_tag_i));
+
+      // Drop a recorded request whose entry is broadcast on other business, and keep the place
+      // of one that took a slot without the reservation until its commit. Another agent can kill
+      // it there, and its retry must not fall behind the later kills of its L1.
+      recorded[a] = seen_ok && (seen_agent == AgentIdxW'(a)) &&
+                    queued_q[a][client_rsv_seen_src_tag_i];
+      drop[a]     = recorded[a] && !client_rsv_valid_i;
+      fly[a]      = recorded[a] && client_rsv_valid_i && !client_rsv_want_i;
+
+      // Drop a recorded request at its commit, and let it wait again when it is killed there
+      finish[a] = client_rsv_commit_i.valid && !client_rsv_commit_i.killed &&
+                  (client_rsv_commit_i.src == AgentW'(a)) &&
+                  queued_q[a][client_rsv_commit_i.src_tag];
+      land[a]   = client_rsv_commit_i.valid && client_rsv_commit_i.killed &&
+                  (client_rsv_commit_i.src == AgentW'(a));
+
+      // Hand a free reservation on to the oldest recorded request, once it waits
+      hand[a]   = !set[a] && head_q[a].valid && !flying_q[a][head_q[a].src_tag] &&
+                  !((drop[a] || fly[a]) && (client_rsv_seen_src_tag_i == head_q[a].src_tag)) &&
+                  (!valid_q[a] || done[a] || expire[a] || gone[a]);
+      take[a]   = set[a] || hand[a];
+
+      // Record every other request of the agent killed for want of a slot, and the reserved
+      // one when its reservation ends in the same cycle
+      queue[a]  = client_rsv_want_i && agent_ok && (agent == AgentIdxW'(a)) && !set[a] &&
+                  !(seen[a] && !done[a] && !expire[a] && !gone[a]);
+    end
+  end
+
+  // Update the recorded requests of each agent
+  always_comb begin
+    for (int unsigned a = 0; a < Agents; a++) begin
+      queued_d[a] = queued_q[a];
+      if (drop[a]) begin
+        queued_d[a] = queued_d[a] & ~seen_onehot;
+      end
+      if (finish[a]) begin
+        queued_d[a] = queued_d[a] & ~commit_onehot;
+      end
+      if (queue[a]) begin
+        queued_d[a] = queued_d[a] | tag_onehot;
+      end
+      if (set[a]) begin
+        queued_d[a] = queued_d[a] & ~tag_onehot;
+      end
+      if (hand[a]) begin
+        queued_d[a] = queued_d[a] & ~(Tags'(1) << head_q[a].src_tag);
+      end
+    end
+  end
+
+  // Mark the recorded requests that hold a slot on their way to the commit
+  always_comb begin
+    for (int unsigned a = 0; a < Agents; a++) begin
+      flying_d[a] = flying_q[a];
+      if (fly[a]) begin
+        flying_d[a] = flying_d[a] | seen_onehot;
+      end
+      if (land[a]) begin
+        flying_d[a] = flying_d[a] & ~commit_onehot;
+      end
+      flying_d[a] = flying_d[a] & queued_d[a];
+    end
+  end
+
+  // Mark the requests recorded before a new one as older than it, and it as older than none
+  always_comb begin
+    for (int unsigned a = 0; a < Agents; a++) begin
+      for (int unsigned t = 0; t < Tags; t++) begin
+        older_d[a][t] = older_q[a][t];
+        if (queue[a] && !queued_q[a][client_rsv_src_tag_i]) begin
+          older_d[a][t] = tag_onehot[t] ? queued_q[a] : (older_q[a][t] & ~tag_onehot);
+        end
+      end
+    end
+  end
+
+  // Find the oldest recorded request of each agent
+  always_comb begin
+    for (int unsigned a = 0; a < Agents; a++) begin
+      head_d[a] = '0;
+      for (int unsigned t = 0; t < Tags; t++) begin
+        if (queued_d[a][t] && ((older_d[a][t] & queued_d[a]) == '0)) begin
+          head_d[a].valid   = 1'b1;
+          head_d[a].src_tag = SrcTagW'(t);
+        end
+      end
     end
   end
 
@@ -132,28 +265,111 @@ module tsd_slot_rsv
     end
   end
 
+  // Order the reservations of all agents by their take, which is also the order of their holds,
+  // and a tie by agent
+  always_comb begin
+    for (int unsigned a = 0; a < Agents; a++) begin
+      for (int unsigned b = 0; b < Agents; b++) begin
+        if (take[a]) begin
+          before_d[a][b] = (b < a) ? (valid_q[b] || take[b]) : (valid_q[b] && !take[b]);
+        end else begin
+          before_d[a][b] = before_q[a][b] && !take[b];
+        end
+      end
+    end
+  end
+
+  // Mark a held reservation whose requester took a slot, up to its commit
+  always_comb begin
+    for (int unsigned a = 0; a < Agents; a++) begin
+      killed[a]  = client_rsv_commit_i.valid && client_rsv_commit_i.killed &&
+                   (client_rsv_commit_i.src == AgentW'(a)) &&
+                   (client_rsv_commit_i.src_tag == entry_q[a].src_tag);
+      using_d[a] = using_q[a];
+      if (seen[a] && client_rsv_take_i) begin
+        using_d[a] = 1'b1;
+      end
+      if (killed[a] || take[a] || done[a] || expire[a] || gone[a]) begin
+        using_d[a] = 1'b0;
+      end
+    end
+  end
+
+  // Count the held reservations taken before each one that still need a slot. A held request
+  // takes one of the last free slots only while more are free than these, so every held
+  // reservation waits for at most one slot per older one.
+  always_comb begin
+    for (int unsigned a = 0; a < Agents; a++) begin
+      ahead[a] = '0;
+      for (int unsigned b = 0; b < Agents; b++) begin
+        ahead[a] += HoldsW'(before_q[a][b] && hold[b] && !using_q[b]);
+      end
+    end
+  end
+
+  assign rsv_client_ahead_o = agent_ok ? ahead[agent] : '0;
+
   assign rsv_client_set_o    = |set;
   assign rsv_client_expire_o = expire;
   assign rsv_client_gone_o   = gone;
+
+  // Record the order of the reservations and the slots their requesters took
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      before_q <= '0;
+      using_q  <= '0;
+    end else begin
+      before_q <= before_d;
+      using_q  <= using_d;
+    end
+  end
 
   // Record the first request of each agent killed for want of a slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
-    end else if ((set | done | expire | gone) != '0) begin
-      valid_q <= (valid_q & ~done & ~expire & ~gone) | set;
+    end else if ((take | done | expire | gone) != '0) begin
+      valid_q <= (valid_q & ~done & ~expire & ~gone) | take;
+    end
+  end
+
+  // Record the kill order and the oldest waiting request of each agent
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q   <= '0;
+      queued_q <= '0;
+      flying_q <= '0;
+    end else begin
+      head_q   <= head_d;
+      queued_q <= queued_d;
+      flying_q <= flying_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_q <= '0;
+    end else begin
+      for (int unsigned a = 0; a < Agents; a++) begin
+        if (queue[a] && !queued_q[a][client_rsv_src_tag_i]) begin
+          older_q[a] <= older_d[a];
+        end
+      end
     end
   end
 
   // Keep the command of the request's latest broadcast, which may have changed since the kill
   always_ff @(posedge clk_i) begin
     for (int unsigned a = 0; a < Agents; a++) begin
-      if (set[a]) begin
+      if (set[a] || seen[a]) begin
         entry_q[a].src_tag <= client_rsv_src_tag_i;
         entry_q[a].line    <= client_rsv_line_i;
-      end
-      if (set[a] || seen[a]) begin
-        entry_q[a].give <= client_rsv_cmd_i == CMD_WRITE_BACK;
+        entry_q[a].known   <= 1'b1;
+        entry_q[a].give    <= client_rsv_cmd_i == CMD_WRITE_BACK;
+      end else if (hand[a]) begin
+        entry_q[a].src_tag <= head_q[a].src_tag;
+        entry_q[a].known   <= 1'b0;
+        entry_q[a].give    <= 1'b0;
       end
     end
   end
@@ -166,7 +382,7 @@ module tsd_slot_rsv
       end
     end else begin
       for (int unsigned a = 0; a < Agents; a++) begin
-        if (set[a] || seen[a] || gone[a]) begin
+        if (take[a] || seen[a] || gone[a]) begin
           since_q[a] <= '0;
         end else if (valid_q[a] && seen_ok && (seen_agent == AgentIdxW'(a))) begin
           since_q[a] <= since_q[a] | (Tags'(1) << client_rsv_seen_src_tag_i);
@@ -185,11 +401,11 @@ module tsd_slot_rsv
       end
     end else begin
       for (int unsigned a = 0; a < Agents; a++) begin
-        if (valid_q[a] || set[a]) begin
-          idle_q[a] <= (set[a] || seen[a] || expire[a]) ? '0 : idle_q[a] + 1'b1;
+        if (valid_q[a] || take[a]) begin
+          idle_q[a] <= (take[a] || seen[a] || expire[a]) ? '0 : idle_q[a] + 1'b1;
         end
-        if (set[a] || expire[a] || (valid_q[a] && !hold[a])) begin
-          age_q[a] <= (set[a] || expire[a]) ? '0 : age_q[a] + 1'b1;
+        if (take[a] || expire[a] || (valid_q[a] && !hold[a])) begin
+          age_q[a] <= (take[a] || expire[a]) ? '0 : age_q[a] + 1'b1;
         end
       end
     end
