@@ -163,6 +163,23 @@ Failing tests
      - reason
    * - ``top_perf_stream_binv_l2_c8``
      - Target not met (see above).
+   * - ``top_random_atomics_c8_seed114``, ``top_random_atomics_contend_c8_seed112``,
+       ``top_random_atomics_contend_c8_seed114``, ``top_random_atomics_contend_c8_seed115``
+     - Found by the seed sweep. In each run a CBO on a line that all eight L1s contend for
+       waits for 10 to 13 installs, against the 9 of the specification (``I + J``), and the
+       bound monitor fails it. The CBO takes an MSHR of its own, so it cannot join the MSHR it
+       waits for. It gets a claim at nearly every install, but it gives the claim up before it
+       allocates. Either its pass comes back after the 32 cycles, or it comes back in time and
+       replays with ``WAIT_NONE`` while other L1s' requests to the line commit about every five
+       cycles, which points to hazard rule 3. Another pass of the L1 without a claim then
+       allocates the next MSHR of the line, and the CBO waits for that install as well. On
+       seed 112 the cbo.clean of thread 3 of L1 6 on line 0x4001 waits for its first install in
+       cycle 4978, gets a claim at nine of the ten installs it waits for and allocates in cycle
+       6750. On seed 114 (``top_random_atomics_c8``) a cbo.flush of thread 3 of L1 3 on line
+       0x4003 waits for 11 installs between cycles 2489 and 4670. No data is wrong and every
+       response comes within the response bound (2,913 cycles at most), but the install count
+       that the bound rests on does not hold (see "Install claims" below). This blocks a
+       release with the install claims entry above.
 
 Cover points not hit
 --------------------

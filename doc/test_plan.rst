@@ -626,6 +626,11 @@ compares each lock's counter with the number of acquisitions.
      - the interleaved eight-core mix on seeds 101 and 103, where a read-slot reservation
        outlived the request it was made for (its MSHR completed from another L1's read), until
        the reservation ends of the specification's "Memory side" were added
+   * - ``top_random_atomics_c8_seed114``, ``top_random_atomics_contend_c8_seed112``,
+       ``top_random_atomics_contend_c8_seed114``, ``top_random_atomics_contend_c8_seed115``
+     - the eight-core atomics mixes on seeds where a CBO on a line that every L1 contends for
+       gives up its claim before it allocates and waits for 10 to 13 installs, more than the 9
+       of the specification (bound monitor). Known failures.
    * - ``top_reset_mid_atomics_c2``
      - three resets under the mix with lock loops; lock words are cleared in memory at each
        reset and the counters are not checked after one
