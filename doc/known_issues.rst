@@ -593,6 +593,18 @@ Weaknesses not yet mended
      - ``tsd_bus_fabric_cover.every_source_offers_beat`` asks for a beat from every L1 and the
        memory side in one cycle, which is 3 sources in a two-core bench and 9 in an
        eight-core one. The count does not say which.
+   * - Random mixes in two simulators
+     - The thread BFMs and the AXI slave draw from ``$urandom``, whose sequence differs between
+       the simulator and Verilator, and each draws the start state in its own way. One line on
+       one seed is therefore a different run in each, and a run that fails in one cannot be
+       replayed in the other. In the seed sweep on tree ffd66a9 the bound monitor failed
+       ``top_random_atomics_contend_c8`` on seeds 112, 114 and 115 of 111 to 116 in the
+       simulator, and ``top_random_atomics_c8`` on seed 114. Under Verilator the contended mix
+       passed on seeds 111, 112, 114, 115 and 116, and the atomics mix on seed 114. Each pair
+       of runs made different numbers of checks. The failure needs a CBO on a hot line to lose
+       its claim at several installs in a row, so the difference may come from the runs alone,
+       but that is not shown. Requests drawn from a generator of the bench's own, seeded by the
+       test's seed, would give both simulators the same stimulus.
 
 Checks not yet run
 ------------------

@@ -56,6 +56,59 @@ it still. ``make test-seeds`` runs every top-level line whose test is the random
 A run that fails is added to ``dv/tests.list`` under its seed, for example
 ``top_random_atomics_errors_c2_seed107``.
 
+The last sweep ran on tree ffd66a9, from a random start, on lines of the list that
+``make test-seeds SEED_BASE=110`` writes, selected by name and seed and run two at a time. The
+eight-core lines are the eight random mixes of the bus-only build and the five of the L2 build,
+and the two-core lines of the L2 build are its ten random mixes.
+One eight-core bus-only bench was also built under Verilator as ``make coverage`` builds it and
+run from random state (``+verilator+rand+reset+2``) on six of its random mixes.
+
+.. list-table:: Seed sweep on tree ffd66a9
+   :header-rows: 1
+   :widths: 40 14 12 10 10 14
+
+   * - lines
+     - seeds
+     - simulator
+     - runs
+     - passed
+     - failed
+   * - eight-core random mixes, both builds
+     - 111 to 116
+     - simulator
+     - 78
+     - 74
+     - 4
+   * - two-core random mixes, L2 build
+     - 117 to 120
+     - simulator
+     - 40
+     - 40
+     - 0
+   * - ``top_random_c8_s1``, ``top_random_c8_s2``, ``top_contend_c8``, ``top_sets_c8``,
+       ``top_random_atomics_contend_c8``, ``top_random_merge_c8``
+     - 111, 112
+     - Verilator
+     - 12
+     - 12
+     - 0
+   * - ``top_random_atomics_contend_c8``, and ``top_random_atomics_c8`` on seed 114
+     - 114 to 116
+     - Verilator
+     - 4
+     - 4
+     - 0
+
+The four failures are ``top_random_atomics_contend_c8`` on seeds 112, 114 and 115 and
+``top_random_atomics_c8`` on seed 114, in which the bound monitor finds a CBO that waits for more
+installs than the specification counts (:doc:`known_issues`, "Failing tests"). They are in the
+list under their seeds, and each fails again on the same first check when run from the list. The
+thread BFMs draw their requests with ``$urandom``, whose sequence differs between the two
+simulators, so one seed gives a different run in each. A disagreement between them therefore shows
+only as a line that fails in one and passes in the other. The contended atomics mix failed on
+three of six seeds in the simulator and on none of five under Verilator, which is not yet
+explained (:doc:`known_issues`, "Random mixes in two simulators").
+
 Cover points
 ------------
 
