@@ -164,6 +164,23 @@ Failing tests
    * - ``top_id_full_c8``
      - Requires all 64 transaction IDs busy at once and reached 58 (see "Cover points not
        hit").
+   * - ``top_random_atomics_c8_seed114``, ``top_random_atomics_contend_c8_seed112``,
+       ``top_random_atomics_contend_c8_seed114``, ``top_random_atomics_contend_c8_seed115``
+     - Found by the seed sweep. In each run a CBO on a line that all eight L1s contend for
+       waits for 10 to 13 installs, against the 9 of the specification (``I + J``), and the
+       bound monitor fails it. The CBO takes an MSHR of its own, so it cannot join the MSHR it
+       waits for. It gets a claim at nearly every install, but it gives the claim up before it
+       allocates. Either its pass comes back after the 32 cycles, or it comes back in time and
+       replays with ``WAIT_NONE`` while other L1s' requests to the line commit about every five
+       cycles, which points to hazard rule 3. Another pass of the L1 without a claim then
+       allocates the next MSHR of the line, and the CBO waits for that install as well. On
+       seed 112 the cbo.clean of thread 3 of L1 6 on line 0x4001 waits for its first install in
+       cycle 4978, gets a claim at nine of the ten installs it waits for and allocates in cycle
+       6750. On seed 114 (``top_random_atomics_c8``) a cbo.flush of thread 3 of L1 3 on line
+       0x4003 waits for 11 installs between cycles 2489 and 4670. No data is wrong and every
+       response comes within the response bound (2,913 cycles at most), but the install count
+       that the bound rests on does not hold (see "Install claims" below). This blocks a
+       release with the install claims entry above.
 
 Cover points not hit
 --------------------
@@ -580,6 +597,18 @@ Weaknesses not yet mended
      - ``tsd_bus_fabric_cover.every_source_offers_beat`` asks for a beat from every L1 and the
        memory side in one cycle, which is 3 sources in a two-core bench and 9 in an
        eight-core one. The count does not say which.
+   * - Random mixes in two simulators
+     - The thread BFMs and the AXI slave draw from ``$urandom``, whose sequence differs between
+       the simulator and Verilator, and each draws the start state in its own way. One line on
+       one seed is therefore a different run in each, and a run that fails in one cannot be
+       replayed in the other. In the seed sweep on tree ffd66a9 the bound monitor failed
+       ``top_random_atomics_contend_c8`` on seeds 112, 114 and 115 of 111 to 116 in the
+       simulator, and ``top_random_atomics_c8`` on seed 114. Under Verilator the contended mix
+       passed on seeds 111, 112, 114, 115 and 116, and the atomics mix on seed 114. Each pair
+       of runs made different numbers of checks. The failure needs a CBO on a hot line to lose
+       its claim at several installs in a row, so the difference may come from the runs alone,
+       but that is not shown. Requests drawn from a generator of the bench's own, seeded by the
+       test's seed, would give both simulators the same stimulus.
 
 Checks not yet run
 ------------------
