@@ -280,7 +280,10 @@ Weaknesses not yet mended
        after its previous broadcast. A later tree, with the same seed, showed L1 6's ReadUnique
        of that line losing 7 rounds from cycle 3,887 to 4,268, twice each to L1 3 and L1 7.
        Neither run lost more than ``N = 8`` rounds, but nothing in the design limits the count
-       to ``N``.
+       to ``N``. ``top_hot_line_c8`` and ``top_hot_line_l2_c8``, in which every L1 stores to one
+       line and runs AMOs on it, count the rounds and fail. On seeds 1, 2 and 3 the most rounds
+       lost by one request were 17, 16 and 16 in the bus-only build and 17, 14 and 23 in the L2
+       build.
    * - Write-slot reservations
      - ``top_mem_wait_write_c8`` runs out of write slots with cleans of dirty lines (80 write
        reservations made and taken on seed 1). A WriteBack is killed for want of a write slot

@@ -765,6 +765,17 @@ Targets
        require refusals of an MSHR after an install wait and install waits after a refusal.
        The claims kept and the kept holders woken by an allocation are printed but not
        required, because they are rare
+   * - kill rounds on a hot line
+     - ``top_hot_line_c8``, ``top_hot_line_l2_c8``
+     - Every thread of eight cores runs 40 stores and AMOs on one line, while the last thread
+       of every odd core loads it. A monitor on the fabric follows each request from its first
+       kill by another L1 (or by the fabric's line order) to its own commit, and counts as a
+       round the transaction that held the line at that kill and every later commit of another
+       L1 on the line. A ReadShared that answers shared to another L1's ReadShared of its line
+       has snarfed it and is no longer followed. The test prints how many requests lost each
+       number of rounds, the worst request with the L1s that passed it and the kills made by the
+       line order. It requires a followed request that committed and a round lost after a first
+       kill, and fails a request that lost more than the bound's ``N`` rounds
 
 L2 bank
 -------

@@ -171,6 +171,19 @@ package tsd_dv_pkg;
   int unsigned mshr_passovers[MaxCores];
   int unsigned mshr_overtaken_most[MaxCores];
 
+  // Kill rounds on a line conflict, per request, over the whole run
+  int unsigned hot_requests_killed;
+  int unsigned hot_requests_done;
+  int unsigned hot_requests_gone;
+  int unsigned hot_conflict_kills;
+  int unsigned hot_order_kills;
+  int unsigned hot_passes;
+  int unsigned hot_mem_passes;
+  int unsigned hot_snarfs;
+  int unsigned hot_rounds_most;
+  int unsigned hot_round_counts[int unsigned];
+  string hot_rounds_worst = "none";
+
   // Maintenance walk waits in each L1's MSHR waiter order
   int unsigned walk_waits[MaxCores];
   longint walk_wait_longest[MaxCores];

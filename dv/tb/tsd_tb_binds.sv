@@ -119,6 +119,18 @@ module tsd_tb_binds;
       .window_open_i   (u_window.window_open)
   );
 
+  bind tsd_bus_fabric tsd_hot_line_mon #(
+      .NumCores(NumCores)
+  ) u_hot_line_mon (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .answer_valid_t3_i(u_window.stage_valid_q[2]),
+      .answer_src_t3_i  (u_window.entry_t3.src),
+      .agent_sresp_i    (agent_sresp),
+      .order_kill_t3_i  (1'b0),
+      .bus_commit_i     (bus_commit_o)
+  );
+
   bind tsd_bus_fabric tsd_fabric_mon u_fabric_mon (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

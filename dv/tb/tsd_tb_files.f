@@ -11,6 +11,7 @@ dv/bfm/tsd_apb_master.sv
 dv/model/tsd_ref_model.sv
 dv/tb/tsd_l1_perf_mon.sv
 dv/tb/tsd_fabric_mon.sv
+dv/tb/tsd_hot_line_mon.sv
 dv/tb/tsd_walk_mon.sv
 dv/tb/tsd_walk_trace.sv
 dv/tb/tsd_bound_mon.sv

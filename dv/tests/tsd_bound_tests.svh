@@ -162,3 +162,53 @@
     expect_true(total_of(mshr_overtaken_most) > 0,
                 "no MSHR was taken ahead of a waiting pass, so none waited behind another");
   endtask
+
+  task automatic report_hot_rounds();
+    $display("%s", $sformatf({"hot_line: %0d requests killed on a line conflict, %0d committed, ",
+                              "%0d snarfed, %0d gone, %0d conflict kills, %0d order kills"},
+                             hot_requests_killed, hot_requests_done, hot_snarfs,
+                             hot_requests_gone, hot_conflict_kills, hot_order_kills));
+    $display("%s", $sformatf("hot_line: %0d rounds lost to other L1s, %0d to the memory side",
+                             hot_passes, hot_mem_passes));
+    foreach (hot_round_counts[rounds]) begin
+      $display("hot_line: %0d requests lost %0d rounds", hot_round_counts[rounds], rounds);
+    end
+    $display("hot_line: most rounds lost by one request %0d (bound %0d), %s", hot_rounds_most,
+             tsd_bus_fabric_bound_pkg::kill_rounds(NumCores), hot_rounds_worst);
+  endtask
+
+  // Every thread stores to one line and runs AMOs on it, while the last thread of every other
+  // core keeps loading it, so the line moves between the L1s with a queue of killed requests
+  task automatic test_hot_line();
+    longint unsigned line;
+    line = (SharedBase >> OffsetW) + 3200;
+    for (int gid = 0; gid < Threads; gid++) begin
+      int unsigned core;
+      int unsigned thread;
+      core   = gid / ThreadsPerCore;
+      thread = gid % ThreadsPerCore;
+      for (int k = 0; k < ops; k++) begin
+        int unsigned word;
+        word = (gid + k) % WordsPerLine;
+        if ((thread == ThreadsPerCore - 1) && (core % 2 == 1)) begin
+          push_script(core, thread, make_req(OP_LOAD, line_addr(line, word), 8'hff, '0));
+        end else if ((k + thread) % 3 == 0) begin
+          push_script(core, thread, make_amo(AMO_ADD, line_addr(line, word), 8'hff,
+                                             64'(gid + 1)));
+        end else begin
+          push_script(core, thread, make_req(OP_STORE, line_addr(line, word), 8'hff,
+                                             {$urandom, $urandom}));
+        end
+      end
+    end
+    wait_idle($sformatf("hot line 0x%0x", line));
+
+    report_hot_rounds();
+    report_bound_waits();
+    check_bound_waits();
+    expect_true(hot_rounds_most <= tsd_bus_fabric_bound_pkg::kill_rounds(NumCores), $sformatf(
+                "a request lost %0d kill rounds on a line conflict, more than %0d",
+                hot_rounds_most, tsd_bus_fabric_bound_pkg::kill_rounds(NumCores)));
+    expect_true(hot_requests_done > 0, "no request killed on a line conflict committed");
+    expect_true(hot_passes > 0, "no request lost its line to another L1 after its first kill");
+  endtask

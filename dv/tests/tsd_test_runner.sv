@@ -502,6 +502,7 @@ module tsd_test_runner
       "bound_retry": test_bound_retry();
       "bound_mshr": test_bound_mshr();
       "bound_chain": test_bound_chain();
+      "hot_line": test_hot_line();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();

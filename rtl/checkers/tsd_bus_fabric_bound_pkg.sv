@@ -167,6 +167,11 @@ package tsd_bus_fabric_bound_pkg;
            InstallCycles + l1_order_wait(num_cores, l2_build) + WbCompleteCycles;
   endfunction
 
+  // Kill rounds of one request on a line conflict before its commit
+  function automatic int unsigned kill_rounds(input int unsigned num_cores);
+    return num_cores;
+  endfunction
+
   // A reserved request that has found its slot can still be killed by other agents at its
   // commit, and keeps its reservation through those kill rounds
   function automatic longint unsigned rsv_kill_rounds(input int unsigned num_cores,
@@ -217,7 +222,8 @@ package tsd_bus_fabric_bound_pkg;
                                                      input longint unsigned axi_latency,
                                                      input int unsigned lrsc_window,
                                                      input bit l2_build = 1'b0);
-    return wait_walks() * ((num_cores + 1) * kill_round(num_cores, axi_latency, l2_build) +
+    return wait_walks() * ((kill_rounds(num_cores) + 1) *
+                           kill_round(num_cores, axi_latency, l2_build) +
                            lrsc_window + CoreSideCycles +
                            mem_kill_wait(num_cores, axi_latency, l2_build)) + mshr_lapse_wait();
   endfunction
