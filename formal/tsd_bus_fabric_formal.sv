@@ -11,7 +11,8 @@ module tsd_bus_fabric_formal
   parameter int unsigned ProgressMax = tsd_bus_fabric_bound_pkg::held_wait(NumCores, 0, 0),
   parameter bit          Retry       = 1'b0,
   parameter int unsigned RetryStep   = tsd_bus_fabric_bound_pkg::WinnerCost,
-  parameter bit          OneLine     = 1'b0
+  parameter bit          OneLine     = 1'b0,
+  parameter bit          LineOrder   = 1'b0
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -186,7 +187,7 @@ module tsd_bus_fabric_formal
   assign check = rst_ni;
 
   // Leave the safety checks to the other tasks while a bound is checked, to keep its depth
-  assign check_all = check && !Progress && !Retry;
+  assign check_all = check && !Progress && !Retry && !LineOrder;
 
   // ---------------------------------------------------------------------------------------------
   // Harness state
@@ -598,16 +599,74 @@ module tsd_bus_fabric_formal
   end
 
   // Reach a commit, a killed retry, and both beats of a line
-  always_comb begin
-    if (check_all) begin
-      cover (commit_data);
-      cover (bus_commit.valid && bus_commit.killed);
-      cover (beat_frees);
-      cover (u_dut.u_arbiter.aged_q != '0 && (agent_grant & u_dut.u_arbiter.aged_q) != '0);
-      cover (bus_mem_grant && grant_d1_q[MemIdx]);
-      cover (bus_mem_grant && req_d2_q[0].valid && req_d2_q[0].line == bus_snoop.line);
-      cover (bus_mem_grant && grant_d1_q[MemIdx] && req_d2_q[0].valid
-             && req_d2_q[0].line == bus_snoop.line);
+  if (!LineOrder) begin : gen_reach
+    always_comb begin
+      if (check_all) begin
+        cover (commit_data);
+        cover (bus_commit.valid && bus_commit.killed);
+        cover (beat_frees);
+        cover (u_dut.u_arbiter.aged_q != '0 && (agent_grant & u_dut.u_arbiter.aged_q) != '0);
+        cover (bus_mem_grant && grant_d1_q[MemIdx]);
+        cover (bus_mem_grant && req_d2_q[0].valid && req_d2_q[0].line == bus_snoop.line);
+        cover (bus_mem_grant && grant_d1_q[MemIdx] && req_d2_q[0].valid
+               && req_d2_q[0].line == bus_snoop.line);
+        cover (bus_commit.valid && u_dut.u_order.record_valid_q != '0);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Line order
+
+  if (LineOrder) begin : gen_line_order
+    logic [NumCores-1:0] order_pass;
+    logic [NumCores-1:0] order_passed_q;
+    logic [  AgentW-1:0] order_watch_q;
+
+    // Watch one L1 for the whole run
+    always_ff @(posedge clk_i) begin
+      order_watch_q <= watch_index_i;
+    end
+
+    always_comb begin
+      assume (first_q || watch_index_i == order_watch_q);
+      assume (watch_index_i < AgentW'(NumCores));
+    end
+
+    // Leave BackInvalidates to the memory side, as the L1s do
+    always_comb begin
+      for (int unsigned a = 0; a < NumCores; a++) begin
+        assume (!agent_req[a].valid || agent_req[a].cmd != CMD_BACK_INVALIDATE);
+      end
+    end
+
+    // Find another L1's request that commits on the watched L1's recorded line
+    always_comb begin
+      for (int unsigned c = 0; c < NumCores; c++) begin
+        order_pass[c] = bus_commit.valid && !bus_commit.killed && (index_of(bus_commit.src) == c)
+                      && (c != int'(watch_index_i)) && (bus_commit.cmd != CMD_WRITE_BACK)
+                      && u_dut.u_order.record_valid_q[watch_index_i]
+                      && (u_dut.u_order.record_q[watch_index_i].line == bus_commit.line);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        order_passed_q <= '0;
+      end else if (u_dut.u_order.create_t4[watch_index_i]) begin
+        order_passed_q <= '0;
+      end else begin
+        order_passed_q <= order_passed_q | order_pass;
+      end
+    end
+
+    // Pass a recorded request on its line at most once from each other L1
+    always_comb begin
+      if (check) begin
+        assert ((order_pass & order_passed_q) == '0);
+        cover (order_pass != '0);
+        cover (u_dut.u_order.kill_t3_q);
+      end
     end
   end
 

@@ -178,6 +178,7 @@ package tsd_dv_pkg;
   int unsigned hot_conflict_kills;
   int unsigned hot_order_kills;
   int unsigned hot_passes;
+  int unsigned hot_wb_passes;
   int unsigned hot_mem_passes;
   int unsigned hot_snarfs;
   int unsigned hot_rounds_most;

@@ -95,6 +95,7 @@ module tsd_hot_line_mon
               continue;
             end
             track[a][t].rounds++;
+            if (bus_commit_i.cmd == CMD_WRITE_BACK) hot_wb_passes++;
             track[a][t].passers = $sformatf("%s, L1 %0d %s", track[a][t].passers, src,
                                             bus_commit_i.cmd.name());
             hot_passes++;

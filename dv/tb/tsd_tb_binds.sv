@@ -127,7 +127,7 @@ module tsd_tb_binds;
       .answer_valid_t3_i(u_window.stage_valid_q[2]),
       .answer_src_t3_i  (u_window.entry_t3.src),
       .agent_sresp_i    (agent_sresp),
-      .order_kill_t3_i  (1'b0),
+      .order_kill_t3_i  (u_order.order_window_kill_t3_o),
       .bus_commit_i     (bus_commit_o)
   );
 

@@ -168,8 +168,9 @@
                               "%0d snarfed, %0d gone, %0d conflict kills, %0d order kills"},
                              hot_requests_killed, hot_requests_done, hot_snarfs,
                              hot_requests_gone, hot_conflict_kills, hot_order_kills));
-    $display("%s", $sformatf("hot_line: %0d rounds lost to other L1s, %0d to the memory side",
-                             hot_passes, hot_mem_passes));
+    $display("%s", $sformatf({"hot_line: %0d rounds lost to other L1s, %0d of them to ",
+                              "WriteBacks, %0d commits of the memory side on a waiting line"},
+                             hot_passes, hot_wb_passes, hot_mem_passes));
     foreach (hot_round_counts[rounds]) begin
       $display("hot_line: %0d requests lost %0d rounds", hot_round_counts[rounds], rounds);
     end
@@ -211,4 +212,5 @@
                 hot_rounds_most, tsd_bus_fabric_bound_pkg::kill_rounds(NumCores)));
     expect_true(hot_requests_done > 0, "no request killed on a line conflict committed");
     expect_true(hot_passes > 0, "no request lost its line to another L1 after its first kill");
+    expect_true(hot_order_kills > 0, "the line order killed no request");
   endtask

@@ -60,6 +60,15 @@ module tsd_bus_fabric
   logic                                           beat_free;
   logic        [       TxnIdW-1:0]                beat_free_tid;
 
+  // Line order
+  logic                                           order_valid_t2;
+  logic        [     NumCores-1:0]                order_src_t2;
+  bus_cmd_e                                       order_cmd_t2;
+  logic        [    LineAddrW-1:0]                order_line_t2;
+  logic                                           order_conflict_t4;
+  logic        [     NumCores-1:0]                order_shared_t4;
+  logic                                           order_kill_t3;
+
   // Completion register
   logic                                           cmpl_valid_q;
   cmpl_body_t                                     cmpl_body_q;
@@ -89,16 +98,47 @@ module tsd_bus_fabric
   tsd_bus_window #(
     .NumCores(NumCores)
   ) u_window (
-    .clk_i                 (clk_i),
-    .rst_ni                (rst_ni),
-    .arb_window_snoop_t_i  (snoop_t),
-    .arb_window_grant_t_i  (agent_grant_t),
-    .agent_window_sresp_i  (agent_sresp),
-    .window_arb_valid_o    (window_valid),
-    .window_arb_line_o     (window_line),
-    .window_commit_t4_o    (commit_t4),
-    .window_commit_src_t4_o(commit_src_t4),
-    .window_ids_free_t4_o  (commit_free_t4)
+    .clk_i                      (clk_i),
+    .rst_ni                     (rst_ni),
+    .arb_window_snoop_t_i       (snoop_t),
+    .arb_window_grant_t_i       (agent_grant_t),
+    .agent_window_sresp_i       (agent_sresp),
+    .order_window_kill_t3_i     (order_kill_t3),
+    .window_arb_valid_o         (window_valid),
+    .window_arb_line_o          (window_line),
+    .window_order_valid_t2_o    (order_valid_t2),
+    .window_order_src_t2_o      (order_src_t2),
+    .window_order_cmd_t2_o      (order_cmd_t2),
+    .window_order_line_t2_o     (order_line_t2),
+    .window_commit_t4_o         (commit_t4),
+    .window_commit_src_t4_o     (commit_src_t4),
+    .window_ids_free_t4_o       (commit_free_t4),
+    .window_order_conflict_t4_o (order_conflict_t4),
+    .window_order_shared_t4_o   (order_shared_t4)
+  );
+
+  tsd_bus_order #(
+    .NumCores(NumCores)
+  ) u_order (
+    .clk_i                     (clk_i),
+    .rst_ni                    (rst_ni),
+    .arb_order_valid_t_i       (snoop_t.valid),
+    .arb_order_src_t_i         (snoop_t.src),
+    .arb_order_src_tag_t_i     (snoop_t.src_tag),
+    .arb_order_line_t_i        (snoop_t.line),
+    .window_order_valid_t2_i   (order_valid_t2),
+    .window_order_src_t2_i     (order_src_t2),
+    .window_order_cmd_t2_i     (order_cmd_t2),
+    .window_order_line_t2_i    (order_line_t2),
+    .window_order_valid_t4_i   (commit_t4.valid),
+    .window_order_killed_t4_i  (commit_t4.killed),
+    .window_order_src_t4_i     (commit_src_t4[NumCores-1:0]),
+    .window_order_src_tag_t4_i (commit_t4.src_tag),
+    .window_order_cmd_t4_i     (commit_t4.cmd),
+    .window_order_line_t4_i    (commit_t4.line),
+    .window_order_conflict_t4_i(order_conflict_t4),
+    .window_order_shared_t4_i  (order_shared_t4),
+    .order_window_kill_t3_o    (order_kill_t3)
   );
 
   tsd_bus_ids u_ids (

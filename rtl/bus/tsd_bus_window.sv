@@ -14,17 +14,26 @@ module tsd_bus_window
   input bus_snoop_t              arb_window_snoop_t_i,
   input logic       [NumReq-1:0] arb_window_grant_t_i,
 
-  // Snoop responses at T+3, the memory side last
+  // Snoop responses at T+3, the memory side last, and the line order's kill
   input bus_sresp_t [NumReq-1:0] agent_window_sresp_i,
+  input logic                    order_window_kill_t3_i,
 
   // Lines at T+1 and T+2 for the arbiter
   output logic [WindowCompare-1:0]                window_arb_valid_o,
   output logic [WindowCompare-1:0][LineAddrW-1:0] window_arb_line_o,
 
+  // Entry at T+2 for the line order
+  output logic                    window_order_valid_t2_o,
+  output logic     [NumCores-1:0] window_order_src_t2_o,
+  output bus_cmd_e                window_order_cmd_t2_o,
+  output logic [LineAddrW-1:0]    window_order_line_t2_o,
+
   // Commit or kill at T+4
   output bus_commit_t              window_commit_t4_o,
   output logic        [NumReq-1:0] window_commit_src_t4_o,
-  output logic                     window_ids_free_t4_o
+  output logic                     window_ids_free_t4_o,
+  output logic                     window_order_conflict_t4_o,
+  output logic      [NumCores-1:0] window_order_shared_t4_o
 );
 
   localparam int unsigned Stages = 3;
@@ -51,6 +60,8 @@ module tsd_bus_window
 
   // Combined responses at T+3
   logic                                   kill_t3;
+  logic                                   conflict_t3;
+  logic          [NumCores-1:0]           shared_each_t3;
   logic                                   shared_t3;
   logic                                   owner_t3;
   logic                                   other_owner_t3;
@@ -65,6 +76,8 @@ module tsd_bus_window
   commit_body_t                           commit_body_q;
   logic          [NumReq-1:0]             commit_src_q;
   logic                                   commit_free_q;
+  logic                                   commit_conflict_q;
+  logic          [NumCores-1:0]           commit_shared_q;
 
   // Shift the window
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -101,17 +114,28 @@ module tsd_bus_window
     end
   end
 
+  // Show the line order the entry at T+2
+  assign window_order_valid_t2_o = stage_valid_q[1];
+  assign window_order_src_t2_o   = stage_src_q[1][NumCores-1:0];
+  assign window_order_cmd_t2_o   = stage_entry_q[1].cmd;
+  assign window_order_line_t2_o  = stage_entry_q[1].line;
+
   // Combine every agent's answer, the requester's shared and owner excluded
   assign entry_t3 = stage_entry_q[Stages-1];
   assign src_t3   = stage_src_q[Stages-1];
 
   always_comb begin
-    kill_t3        = 1'b0;
+    kill_t3        = order_window_kill_t3_i;
+    conflict_t3    = order_window_kill_t3_i;
     shared_t3      = 1'b0;
     other_owner_t3 = 1'b0;
     own_owner_t3   = 1'b0;
     for (int unsigned a = 0; a < NumReq; a++) begin
       kill_t3 |= agent_window_sresp_i[a].valid & agent_window_sresp_i[a].kill;
+      if (a < NumCores) begin
+        conflict_t3 |= agent_window_sresp_i[a].valid & agent_window_sresp_i[a].kill & ~src_t3[a];
+        shared_each_t3[a] = agent_window_sresp_i[a].valid & agent_window_sresp_i[a].shared;
+      end
       shared_t3 |= agent_window_sresp_i[a].valid & agent_window_sresp_i[a].shared & ~src_t3[a];
       other_owner_t3 |= agent_window_sresp_i[a].valid & agent_window_sresp_i[a].owner & ~src_t3[a];
       own_owner_t3 |= agent_window_sresp_i[a].valid & agent_window_sresp_i[a].owner & src_t3[a];
@@ -145,8 +169,10 @@ module tsd_bus_window
 
   always_ff @(posedge clk_i) begin
     if (stage_valid_q[Stages-1]) begin
-      commit_body_q <= '{killed: kill_t3, shared: shared_t3, owner: owner_t3, entry: entry_t3};
-      commit_src_q  <= src_t3;
+      commit_body_q     <= '{killed: kill_t3, shared: shared_t3, owner: owner_t3, entry: entry_t3};
+      commit_src_q      <= src_t3;
+      commit_conflict_q <= conflict_t3;
+      commit_shared_q   <= shared_each_t3;
     end
   end
 
@@ -163,5 +189,7 @@ module tsd_bus_window
     };
   assign window_commit_src_t4_o = commit_src_q;
   assign window_ids_free_t4_o = commit_free_q;
+  assign window_order_conflict_t4_o = commit_conflict_q;
+  assign window_order_shared_t4_o = commit_shared_q;
 
 endmodule

@@ -24,5 +24,6 @@ bind tsd_bus_fabric tsd_bus_fabric_chk #(
   .ids_free_i          (u_ids.free_q),
   .ids_next_valid_i    (u_ids.next_valid_q),
   .arb_aged_i          (u_arbiter.aged_q),
-  .arb_older_i         (u_arbiter.older_q)
+  .arb_older_i         (u_arbiter.older_q),
+  .order_kill_t3_i     (u_order.order_window_kill_t3_o)
 );

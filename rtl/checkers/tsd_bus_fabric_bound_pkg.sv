@@ -167,9 +167,12 @@ package tsd_bus_fabric_bound_pkg;
            InstallCycles + l1_order_wait(num_cores, l2_build) + WbCompleteCycles;
   endfunction
 
-  // Kill rounds of one request on a line conflict before its commit
+  // Kill rounds of one request on a line conflict before its commit. The fabric's line order lets
+  // each other L1 take the line once with a request, the holder at the first kill included, and
+  // each of those requests and the owner at that kill hand the line on with at most one
+  // WriteBack.
   function automatic int unsigned kill_rounds(input int unsigned num_cores);
-    return num_cores;
+    return 2 * (num_cores - 1);
   endfunction
 
   // A reserved request that has found its slot can still be killed by other agents at its
@@ -177,7 +180,7 @@ package tsd_bus_fabric_bound_pkg;
   function automatic longint unsigned rsv_kill_rounds(input int unsigned num_cores,
                                                       input longint unsigned axi_latency,
                                                       input bit l2_build);
-    return longint'(num_cores) * kill_round(num_cores, axi_latency, l2_build);
+    return longint'(kill_rounds(num_cores)) * kill_round(num_cores, axi_latency, l2_build);
   endfunction
 
   // A reservation left by a request that ended without a commit ends at the second retry of

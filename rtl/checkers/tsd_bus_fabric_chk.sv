@@ -30,7 +30,8 @@ module tsd_bus_fabric_chk
   input logic        [  TxnIds-1:0] ids_free_i,
   input logic                       ids_next_valid_i,
   input logic        [  NumReq-1:0] arb_aged_i,
-  input logic [NumReq-1:0][NumReq-1:0] arb_older_i
+  input logic [NumReq-1:0][NumReq-1:0] arb_older_i,
+  input logic                       order_kill_t3_i
 );
 
   localparam int unsigned History = SnoopWindow - 1;
@@ -106,7 +107,7 @@ module tsd_bus_fabric_chk
                           || (history_q[History-2].cmd == CMD_CLEAN_INVALID);
 
   always_comb begin
-    combined_kill   = 1'b0;
+    combined_kill   = order_kill_t3_i;
     combined_shared = 1'b0;
     combined_owner  = 1'b0;
     for (int unsigned a = 0; a < NumReq; a++) begin
@@ -356,6 +357,14 @@ module tsd_bus_fabric_chk
   ) && bus_commit_o.owner == $past(
     combined_owner
   ));
+
+  // The line order never kills the memory side or a WriteBack, which the requests it holds back
+  // may wait for
+  a_order_spares :
+  assert property (order_kill_t3_i |-> history_q[History-2].valid
+                   && (index_of(history_q[History-2].src) < NumCores)
+                   && (history_q[History-2].cmd != CMD_WRITE_BACK)
+                   && (history_q[History-2].cmd != CMD_BACK_INVALIDATE));
 
   a_one_owner :
   assert property (history_q[History-2].valid |-> $onehot0(agent_owner));

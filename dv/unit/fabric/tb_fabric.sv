@@ -23,7 +23,19 @@ module tb_fabric;
     logic [NumReq-1:0] shared;
     logic [NumReq-1:0] owner;
     int                owner_agent;
+    logic              order_kill;
   } decision_t;
+
+  // A request recorded by the line order, one per L1
+  typedef struct {
+    logic                 valid;
+    logic [LineAddrW-1:0] line;
+    logic [SrcTagW-1:0]   src_tag;
+    logic                 read_shared;
+    longint unsigned      age;
+    int unsigned          idle;
+    logic [15:0]          seen;
+  } order_rec_t;
 
   typedef struct {
     logic [AgentW-1:0]  src;
@@ -108,6 +120,16 @@ module tb_fabric;
   int unsigned                    kills;
   int unsigned                    frees;
   int unsigned                    beat_cycles;
+
+  // Line order model, with the commit of this cycle kept until the records are stepped
+  localparam int unsigned OrderIdleLimit = 2047;
+  order_rec_t                     order_rec          [NumCores];
+  longint unsigned                order_age;
+  logic                           order_commit_seen;
+  logic                           order_commit_conflict;
+  logic            [  NumReq-1:0] order_commit_shared;
+  int unsigned                    order_kills;
+  int unsigned                    order_records;
 
   // Grant bound of killed requesters
   logic                           bound_run          [NumCores];
@@ -292,6 +314,7 @@ module tb_fabric;
     d.shared      = '0;
     d.owner       = '0;
     d.owner_agent = -1;
+    d.order_kill  = 1'b0;
     if ($urandom_range(0, 999) < kill_rate) begin
       if (!(knobs.solo && d.src == knobs.solo_agent)) begin
         d.kill[$urandom_range(0, NumReq-1)] = 1'b1;
@@ -322,6 +345,96 @@ module tb_fabric;
     return d;
   endfunction
 
+  // Line order: a request to a line on which another L1 holds an older record, or any record
+  // while its own L1 holds none there, is killed
+  function automatic logic order_kills_entry(input bus_snoop_t snoop);
+    int unsigned c;
+    logic        own_hit;
+    c = index_of(snoop.src);
+    if (c >= NumCores || snoop.cmd == CMD_WRITE_BACK || snoop.cmd == CMD_BACK_INVALIDATE) begin
+      return 1'b0;
+    end
+    own_hit = order_rec[c].valid && order_rec[c].line == snoop.line;
+    for (int unsigned a = 0; a < NumCores; a++) begin
+      if (a == c || !order_rec[a].valid || order_rec[a].line != snoop.line) continue;
+      if (!(own_hit && order_rec[c].age < order_rec[a].age)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Step the records by the broadcast and the commit of this cycle
+  function automatic void order_step();
+    logic [NumCores-1:0] drop;
+    logic [NumCores-1:0] create;
+    logic [NumCores-1:0] own_broadcast;
+    drop          = '0;
+    create        = '0;
+    own_broadcast = '0;
+
+    // Drop a record when its tag asks for another line, or another entry of its L1 is
+    // broadcast twice since the recorded one
+    if (bus_snoop.valid && index_of(bus_snoop.src) < NumCores) begin
+      int unsigned a;
+      a = index_of(bus_snoop.src);
+      own_broadcast[a] = 1'b1;
+      if (order_rec[a].valid) begin
+        if (bus_snoop.src_tag == order_rec[a].src_tag) begin
+          if (bus_snoop.line != order_rec[a].line) drop[a] = 1'b1;
+        end else if (order_rec[a].seen[bus_snoop.src_tag]) begin
+          drop[a] = 1'b1;
+        end
+      end
+    end
+
+    // End a record at an unkilled request of its L1 on its line, or at a snarf, and make one
+    // at a kill for the line
+    if (order_commit_seen && index_of(bus_commit.src) < NumCores
+        && bus_commit.cmd != CMD_WRITE_BACK && bus_commit.cmd != CMD_BACK_INVALIDATE) begin
+      int unsigned s;
+      s = index_of(bus_commit.src);
+      if (bus_commit.killed && order_commit_conflict && !order_rec[s].valid) begin
+        create[s] = 1'b1;
+      end
+      if (!bus_commit.killed && order_rec[s].valid && order_rec[s].line == bus_commit.line) begin
+        drop[s] = 1'b1;
+      end
+    end
+    if (order_commit_seen && !bus_commit.killed && bus_commit.cmd == CMD_READ_SHARED) begin
+      for (int unsigned a = 0; a < NumCores; a++) begin
+        if (a != index_of(bus_commit.src) && order_rec[a].valid && order_rec[a].read_shared
+            && order_rec[a].line == bus_commit.line && order_commit_shared[a]) begin
+          drop[a] = 1'b1;
+        end
+      end
+    end
+
+    // Drop a record whose L1 has not been broadcast for the idle limit
+    for (int unsigned a = 0; a < NumCores; a++) begin
+      if (order_rec[a].valid && order_rec[a].idle == OrderIdleLimit) drop[a] = 1'b1;
+    end
+
+    for (int unsigned a = 0; a < NumCores; a++) begin
+      if (create[a]) begin
+        order_rec[a] = '{valid: 1'b1, line: bus_commit.line, src_tag: bus_commit.src_tag,
+                         read_shared: bus_commit.cmd == CMD_READ_SHARED, age: order_age,
+                         idle: 0, seen: '0};
+        order_age++;
+        order_records++;
+      end else if (!order_rec[a].valid) begin
+        continue;
+      end else if (drop[a]) begin
+        order_rec[a].valid = 1'b0;
+      end else if (own_broadcast[a]) begin
+        order_rec[a].idle = 0;
+        if (bus_snoop.src_tag == order_rec[a].src_tag) order_rec[a].seen = '0;
+        else order_rec[a].seen[bus_snoop.src_tag] = 1'b1;
+      end else begin
+        order_rec[a].idle++;
+      end
+    end
+    order_commit_seen = 1'b0;
+  endfunction
+
   // Check one commit against its broadcast and the answers given
   task automatic check_commit(input decision_t d);
     bus_snoop_t head;
@@ -349,7 +462,14 @@ module tb_fabric;
       fail($sformatf("commit of tid %0d not four cycles after its broadcast", bus_commit.tid));
       return;
     end
-    want_killed = |d.kill;
+    want_killed = (|d.kill) | d.order_kill;
+    order_commit_seen     = 1'b1;
+    order_commit_conflict = d.order_kill;
+    order_commit_shared   = d.shared;
+    for (int unsigned a = 0; a < NumCores; a++) begin
+      if (a != d.src) order_commit_conflict |= d.kill[a];
+    end
+    if (d.order_kill) order_kills++;
     want_shared = 1'b0;
     want_owner  = 1'b0;
     for (int unsigned a = 0; a < NumReq; a++) begin
@@ -500,6 +620,8 @@ module tb_fabric;
   endtask
 
   task automatic clear_scoreboard();
+    foreach (order_rec[a]) order_rec[a].valid = 1'b0;
+    order_commit_seen = 1'b0;
     for (int unsigned k = 0; k < 2; k++) begin
       early_q[k].valid = 1'b0;
       late_q[k].valid  = 1'b0;
@@ -535,6 +657,8 @@ module tb_fabric;
     broadcasts    = 0;
     commits       = 0;
     kills         = 0;
+    order_kills   = 0;
+    order_records = 0;
     frees         = 0;
     beat_cycles   = 0;
     bound_max     = 0;
@@ -632,9 +756,14 @@ module tb_fabric;
       end
       mem_last_req = mem_bus_req;
 
-      // Answer at T+3, adding the requester's own kill
+      // Answer at T+3, adding the requester's own kill, and take the line order's kill from the
+      // records held at T+2
       late_q[1] = late_q[0];
       late_q[0] = early_q[1];
+      if (late_q[0].valid) begin
+        late_q[0].order_kill = order_kills_entry(late_q[0].snoop);
+      end
+      order_step();
       if (late_q[0].valid && agent_selfkill[late_q[0].src][late_q[0].snoop.tid]) begin
         late_q[0].kill[late_q[0].src] = 1'b1;
       end
@@ -786,6 +915,8 @@ module tb_fabric;
   task automatic start_phase();
     broadcasts    = 0;
     kills         = 0;
+    order_kills   = 0;
+    order_records = 0;
     busy_peak     = 0;
     bound_max     = 0;
     bound_checked = 0;
@@ -798,6 +929,8 @@ module tb_fabric;
     found = errors + agent_error_sum() - errors_before;
     $display("phase %s: %0d broadcasts, %0d kills, at most %0d IDs busy", name, broadcasts, kills,
              busy_peak);
+    $display("phase %s: %0d requests recorded by the line order, %0d kills by it", name,
+             order_records, order_kills);
     $display("phase %s: %0d grants after a kill, the longest %0d cycles (bound %0d plus stalls)",
              name, bound_checked, bound_max, GrantBound);
     if (found == 0) begin
