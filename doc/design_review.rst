@@ -301,6 +301,18 @@ Findings during design
        and the broadcast that ends it takes it over when it is killed for want of a slot.
      - ``top_mem_wait_shared_c8``, ``top_mem_wait_shared_l2_c8``, ``mem_port_s1``
        (``slot_reservation_left``)
+   * - DF-8
+     - Eight L1s store to one line. A killed request is presented again only behind the other
+       entries of its L1, and after each install the line goes to the first request broadcast,
+       so other L1s take the line again and again with new requests. ``top_hot_line_l2_c8``
+       (seed 3) saw one request lose 23 rounds, where the bound counted ``N = 8``.
+     - bound violated
+     - The fabric records each L1's oldest request killed for its line and kills the requests
+       of other L1s to that line that hold no older record, WriteBacks and the memory side
+       excepted. The kill-round term is ``2 (N - 1)``, because the order does not stop the
+       WriteBack with which each L1 that passed the request can hand the line on.
+     - ``top_hot_line_c8``, ``top_hot_line_l2_c8``, the fabric unit tests with the order in
+       their model, the fabric proof's ``line_order`` task
 
 Memory-side request queue
 -------------------------

@@ -1045,7 +1045,8 @@ broadcast and the completion broadcast. A requester names its entry in ``src_tag
    * - T+3
      - Every agent drives ``bus_sresp_t`` for the ID.
    * - T+4
-     - ``bus_commit_t``: ``killed`` if any agent answered kill. A killed transaction frees its
+     - ``bus_commit_t``: ``killed`` if any agent answered kill or the fabric's line order kills
+       it (see the specification's "Bus fabric" section). A killed transaction frees its
        ID here and its requester ages. A committed transaction that moves no data frees its ID
        here, and one that moves data keeps it.
    * - T+5 on
@@ -1342,6 +1343,11 @@ Cores on the bus
      - cannot happen, because the MSHR kills every transaction to its line until its install
    * - two transactions to one line in the window
      - cannot happen, because A2 masks the second
+   * - an L1 request to a line on which another L1's killed request is recorded by the line
+       order with no older record of the first L1
+     - the fabric kills it at T+3 with no agent answering kill, and its L1 takes a record behind
+       the others when it holds none. WriteBacks and the memory side's requests are not killed
+       by the order
    * - a second supply needed while the supply entry is busy
      - the second transaction is killed and retried
    * - beat sources presenting in one cycle

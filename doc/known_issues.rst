@@ -24,8 +24,10 @@ These entries stand in the way of a release. Each is described in its section be
   rest on a reading of the claim rules rather than on a proof.
 * Memory-side kills within one L1 and kill rounds on a hot line (weaknesses): the memory-side
   term ``K`` counts 7 other requests of the own L1 where 11 can take its reservation ahead of
-  a request, and neither the order of the hand-on nor the ``N`` kill rounds of a request are
-  shown, so the third invariant's bound is not shown for these waits.
+  a request, and the order of the hand-on is not shown. The fabric's line order bounds the
+  kill rounds of the request that holds its L1's record to ``2 (N - 1)``, but not those of
+  another request of the same L1 killed on another line meanwhile, so the third invariant's
+  bound is not shown for these waits.
 * Layout sign-off: the call of ``make pnr`` on tree b263d3b laid out five of its 21 entries
   before it was stopped for time (see "Layout sign-off").
 
@@ -163,6 +165,15 @@ Failing tests
      - reason
    * - ``top_perf_stream_binv_l2_c8``
      - Target not met (see above).
+   * - ``top_random_atomics_contend_c8``
+     - Passed before the fabric's line order went in and fails with it (seed 10): in L1 2 a
+       cbo.flush of line 0x4003 waited for 10 installs, one more than ``I + J``. It was a
+       holder of an install claim three times (cycles 7,575, 7,726 and 7,999), and each time
+       its next pass replayed because its line was in the snoop window of the L1, a result
+       after which a holder gives up its claim (specification, "MSHR file"). The order's kills
+       are broadcasts whose retries come back to the line, so a hot line is in the window more
+       often. The count of ``I + J`` installs assumes that a holder keeps its claim until it
+       merges or allocates, which such a replay breaks (see "Install claims").
 
 Cover points not hit
 --------------------
@@ -268,22 +279,27 @@ Weaknesses not yet mended
        for AXI latencies below 320 cycles. ``top_mem_wait_c8`` runs at 333 cycles, past that
        limit, and its longest reservation took 384 cycles against ``R = 711``.
    * - Kill rounds on a hot line
-     - The bound counts ``N`` kill rounds for a request, with each other requester winning the
-       line at most once by aging. Aging orders only the requesters that ask in the same
-       arbitration cycle. The line goes to the first request broadcast after its holder
-       installs, and a killed request is presented again only behind the other entries of its
-       own L1 (the term ``A``), so another L1 can win the line again in that gap with a new
-       request. In ``top_reset_sweep_c8`` (seed 2) on the tree where it was first seen, L1 1's
-       read of line 0x10205, killed first in cycle 3,679, lost the line to reads of L1 7, 3, 6,
-       4, 3, 2, 7 and 5 before its commit in cycle 4,341. L1 3 won with a new request of the same
-       MSHR in cycles 3,845 and 4,144, each broadcast before L1 1's retry, which came 40 cycles
-       after its previous broadcast. A later tree, with the same seed, showed L1 6's ReadUnique
-       of that line losing 7 rounds from cycle 3,887 to 4,268, twice each to L1 3 and L1 7.
-       Neither run lost more than ``N = 8`` rounds, but nothing in the design limits the count
-       to ``N``. ``top_hot_line_c8`` and ``top_hot_line_l2_c8``, in which every L1 stores to one
-       line and runs AMOs on it, count the rounds and fail. On seeds 1, 2 and 3 the most rounds
-       lost by one request were 17, 16 and 16 in the bus-only build and 17, 14 and 23 in the L2
-       build.
+     - No longer a release blocker for the request that holds its L1's record. The fabric's line
+       order (specification, "Bus fabric") records each L1's oldest request killed for its line
+       and kills later requests of other L1s to that line, and the bound counts
+       ``2 (N - 1)`` kill rounds. Before the order, ``top_hot_line_c8`` and
+       ``top_hot_line_l2_c8`` saw one request lose up to 17, 16 and 16 rounds in the bus-only
+       build and 17, 14 and 23 in the L2 build on seeds 1, 2 and 3. With it, no request lost
+       more than 7 rounds on those seeds. These weaknesses remain. An L1 holds one record, so
+       a request killed for its line while another request of its L1 holds the record is not
+       ordered, and the bound's count is not shown for it. The hand-on of the record among
+       the requests of one L1 is not ordered either. Kills by the memory side (an L2 MSHR
+       holding the line) make no record, and a BackInvalidate of a recorded line is not
+       counted as a round. The hot-line tests hold no WriteBack, so the WriteBack half of the
+       term is not reached in simulation. No test counts the ends of a record by a snarf, by
+       another entry broadcast twice or by the idle limit, although the fabric unit tests
+       compare every kill of the order with a model of the records.
+       The fabric proof's ``line_order`` task shows that no other L1 passes a recorded request
+       twice, to a depth of 30 cycles with three L1s and two lines, not by induction.
+   * - Timing of the line order
+     - ``make synth`` has not been run with the line order. It adds a compare of the line in
+       the window at T+2 with eight recorded lines and an age matrix, ahead of one flop, and
+       one more registered input to the kill OR at T+3.
    * - Write-slot reservations
      - ``top_mem_wait_write_c8`` runs out of write slots with cleans of dirty lines (80 write
        reservations made and taken on seed 1). A WriteBack is killed for want of a write slot

@@ -518,6 +518,41 @@ oldest first, then round robin among the requesters that are not aged. Requester
 in the same cycle follow the round-robin order after that cycle's winner, and a winner that
 ages in that cycle (its earlier transaction killed) goes behind them.
 
+Line order. Aging orders only the requesters that ask in the same A2 cycle. A killed request
+is presented again only behind the other entries of its own L1, so without an order another
+L1 could take the line again with a new request each time its holder installs. The fabric
+therefore records, for each L1, its oldest request that was killed for its line. A request is
+killed for its line when another L1 answers kill, or when the line order itself kills it. The
+record holds the line, the requester tag and whether the command was a ReadShared, and it is
+made at T+4 of the kill when the L1 holds no record. Records are kept in the order they were
+made. At T+2 the fabric compares each L1 request in the window with the records and kills it
+at T+3 when another L1 holds a record on its line that is older than any record of its own L1
+on that line. It never kills a WriteBack or a memory-side request, because the holders of the
+line may need them to give it up. A request killed this way is killed for its line, so its L1
+takes a record behind the others. The compare is made at T+2 rather than at T, because a
+record is written at T+4 and the next broadcast to the same line can come three cycles after
+the broadcast that was killed.
+
+A record ends in any of these cases:
+
+* a request of its L1 other than a WriteBack commits unkilled on the recorded line;
+* another L1's ReadShared of the line commits unkilled while the recorded command is a
+  ReadShared and the L1 answered shared, because its request then snarfed the data;
+* its L1 broadcasts the recorded tag on another line, or another of its entries for the
+  second time since the recorded tag was last broadcast, because the L1 bus port grants no
+  other entry twice while a killed request waits;
+* its L1 has not been broadcast for 2,047 cycles, which is longer than the retry bound
+  ``5 + G`` of eight L1s in the L2 build.
+
+An L1 holds one record. When several of its requests are killed on different lines, only the
+first is recorded, and the others are killed and retried as before until the record ends.
+The next request of the L1 killed for its line after that takes the record. The oldest record
+on a line is never killed by the order, so its request is held back only by the transactions
+that hold the line, which complete without the order. Each other L1 can therefore take a
+recorded line at most once with a request before the recorded request commits. Its request
+commits only with an older record of its own, which then ends, and a later request of that L1
+to the line is killed and recorded behind.
+
 Memory-side queue. The memory side shows the fabric two requests, its head
 (``mem_bus_req_i``) and the request queued behind it (``mem_bus_next_i``), so that it can be
 granted in adjacent cycles. It holds both until the head's grant is seen, and in the cycle
@@ -1340,14 +1375,14 @@ data or response beat:
 
 .. code-block:: text
 
-   B = (1 + I + J + S) * ((N + 1) * (G + A + 5 + D + 1) + W + 82 + K) + E
+   B = (1 + I + J + S) * ((2 * N - 1) * (G + A + 5 + D + 1) + W + 82 + K) + E
 
    G = 7 + 5 * (N - 1 + M) + F       grant wait
    A = 11 * (G + 1)                  the other entries of the own L1 granted first
    F = (N + M) * (H + 1)             cycles without a free transaction ID in one grant wait
    H = 9 + 2 * N                     ID hold of a WriteBack or BackInvalidate
    D = L + 36                        data and install
-   K = 8 * R + 7 * N * (G + A + 5 + D + 1)   memory-side kills
+   K = 8 * R + 7 * 2 * (N - 1) * (G + A + 5 + D + 1)   memory-side kills
    R = 96 + 1 + (L + 26) + 5 + G             bus-only build, one slot reservation
    R = 224 + 1 + (G + 2 * L + 60) + 5 + G    L2 build, one MSHR reservation
    M = 0 (bus-only build) or 32 (L2 build)
@@ -1391,10 +1426,12 @@ request that needs the bus:
      - AXI slot and address (2), L, beat-0 wait of at most 17, two beats, fill row writes
        (8 + 3 each bank), state write
    * - kills before the commit
-     - N rounds
-     - aging: once killed, only requesters aged before it win first, each at most once, and
-       each holds the line for at most one round. Aging orders only requesters that ask in the
-       same cycle, so this count is not shown (see the known issues)
+     - 2 (N - 1) rounds
+     - the line order (see "Bus fabric"): the transaction that holds the line at the first
+       kill and the requests of L1s with an older record take the line before the recorded
+       request, each other L1 at most once. Each of those requests, and the owner of the line
+       at the first kill, can hand the line on with one WriteBack, which the order does not
+       kill. Each holds the line for at most one round
    * - kills for want of a memory-port slot or an L2 MSHR
      - K
      - see below
@@ -1543,16 +1580,16 @@ side to hand the reservation on to the L1's killed requests in the order of thei
 
 A reservation left by a request that ended without a commit (see "Memory side") ends at the
 latest at the second retry of another killed request of the L1, within two kill rounds. That
-is less than the reservation wait and ``N`` kill rounds that ``K`` counts for each of the other
-7 reservations, so ``K`` counts it in their place (``rsv_left_wait``).
+is less than the reservation wait and ``2 (N - 1)`` kill rounds that ``K`` counts for each of
+the other 7 reservations, so ``K`` counts it in their place (``rsv_left_wait``).
 
 A reserved request that has found its slot can still be killed at its commit by other agents,
 like any request, and it keeps its reservation through those kills. Its L1 cannot reserve
-again until then, so each of the other 7 reservations in ``K`` also carries the ``N`` kill
-rounds of its own request, each as long as a round of the walk. The waiting request's own
-kill rounds are already among the ``N + 1`` rounds of ``B``. The testbench checks every
-reservation from its kill to its take against ``R`` plus these ``N`` rounds and the 5 cycles
-to the commit. A reservation that ends because its request was served without a slot (see
+again until then, so each of the other 7 reservations in ``K`` also carries the
+``2 (N - 1)`` kill rounds of its own request, each as long as a round of the walk. The waiting
+request's own kill rounds are already among the ``2 N - 1`` rounds of ``B``. The testbench
+checks every reservation from its kill to its take against ``R`` plus these rounds and the 5
+cycles to the commit. A reservation that ends because its request was served without a slot (see
 "Memory side") is counted but has no wait to check. When such a reservation ends because its
 request ended without a commit, and another request of the L1 was killed for want of a slot
 while it was held, the time from that kill to the end is checked against two kill rounds and
@@ -1590,15 +1627,15 @@ requester served ahead does.
      - 208
      - 2,761
      - 578
-     - 186,792
-     - 3,043,266
+     - 323,418
+     - 5,229,282
    * - L2, 200
      - 1,242
      - 1,040
      - 13,673
      - 3,174
-     - 874,184
-     - 14,166,658
+     - 1,510,778
+     - 24,352,162
 
 With two L1s and ``L = 200``, ``G = 40`` and ``R = 368`` give ``B = 233,970`` in the bus-only
 build, and ``G = 648`` and ``R = 1,986`` give ``B = 2,151,634`` in the L2 build. When you run the
@@ -1643,35 +1680,39 @@ the reservations they leave end at later broadcasts of their L1 (the count in pa
      - 384
      - 711
      - 3,154
-     - 3,179,192
+     - 5,454,584
    * - ``top_mem_wait_shared_c8``
      - 324
      - 286 (79 ended)
      - 324
      - 702
      - 2,201
-     - 3,169,994
+     - 5,439,338
    * - ``top_mem_wait_l2_c8``
      - 333
      - 664
      - 498
      - 3,440
      - 1,670
-     - 14,317,480
+     - 24,592,360
    * - ``top_mem_wait_shared_l2_c8``
      - 324
      - 400 (305 ended)
      - 315
      - 3,422
      - 1,320
-     - 14,307,274
+     - 24,576,106
    * - ``top_mem_wait_write_c8``
      - 1,268
      - 80 (write slots)
      - 246
      - 1,646
      - 2,435
-     - 4,134,762
+     - 7,038,474
+
+The ``B`` column uses the kill-round term ``2 (N - 1)``, and the runs of these tests after the
+fabric's line order went in printed the same bounds. The other columns are from the runs
+before that change.
 
 Latency and throughput
 ----------------------

@@ -775,7 +775,7 @@ Targets
        has snarfed it and is no longer followed. The test prints how many requests lost each
        number of rounds, the worst request with the L1s that passed it and the kills made by the
        line order. It requires a followed request that committed and a round lost after a first
-       kill, and fails a request that lost more than the bound's ``N`` rounds
+       kill, and fails a request that lost more than the bound's ``2 (N - 1)`` rounds
 
 L2 bank
 -------
@@ -1511,6 +1511,9 @@ two at a time at a load average of about 60, passed in 609 s. Run beside the tre
 queue, ``retry_three_ci`` took 160 s against 133 s, and ``safety`` and
 ``progress_three_mem_ci`` took the same time as before. The memory-port and L1 bus-port tasks
 were not run again, because their designs did not change.
+With the line order, the ten fabric tasks of ``make formal`` passed in 412 s, run by
+SymbiYosys two at a time at a load average of about 17. The memory-port and L1 bus-port tasks
+were not run on that tree.
 
 .. list-table:: ``make formal``
    :header-rows: 1
@@ -1557,11 +1560,20 @@ were not run again, because their designs did not change.
      - bounded: 30 cycles with two L1s and no memory-side requests, 20 with two L1s and the
        memory side, 20 with three L1s and the memory side
    * - reach a commit, a killed retry, both beats of a line, an aged grant, two memory-side
-       grants in adjacent cycles, and a memory-side grant beside an L1 request to its line,
-       alone and as the second of two
+       grants in adjacent cycles, a memory-side grant beside an L1 request to its line,
+       alone and as the second of two, and a commit while the line order holds a record
      - fabric
      - ``reach``
      - reached within 14 cycles
+   * - no other L1 commits a request other than a WriteBack twice on the line of a recorded
+       request while the record lasts
+     - fabric
+     - ``line_order``
+     - bounded: 30 cycles with three L1s and two lines, in 73 s
+   * - reach a kill by the line order and a commit of another L1 on a recorded line
+     - fabric
+     - ``line_order_reach``
+     - reached within 17 cycles
    * - AXI requests and write data held until ready with a stable payload, burst shape
      - memory port
      - ``safety``
