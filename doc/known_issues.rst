@@ -297,9 +297,13 @@ Weaknesses not yet mended
        The fabric proof's ``line_order`` task shows that no other L1 passes a recorded request
        twice, to a depth of 30 cycles with three L1s and two lines, not by induction.
    * - Timing of the line order
-     - ``make synth`` has not been run with the line order. It adds a compare of the line in
-       the window at T+2 with eight recorded lines and an age matrix, ahead of one flop, and
-       one more registered input to the kill OR at T+3.
+     - The line order adds a compare of the line in the window at T+2 with eight recorded
+       lines and an age matrix, ahead of one flop, and one more registered input to the kill OR
+       at T+3. The fabric with the order was synthesized alone with the fabric's step of
+       ``make synth`` (13,814 cells, 1,844 of them registers). Its worst slack was +346 ps by
+       the layout estimate and +385 ps in the timing of the written netlist, on the arbiter's
+       age matrix, and no path of the order was among the ten worst. The whole of ``make
+       synth`` was not run, and the fabric was not laid out.
    * - Write-slot reservations
      - ``top_mem_wait_write_c8`` runs out of write slots with cleans of dirty lines (80 write
        reservations made and taken on seed 1). A WriteBack is killed for want of a write slot
