@@ -845,6 +845,17 @@ Targets
        require refusals of an MSHR after an install wait and install waits after a refusal.
        The claims kept and the kept holders woken by an allocation are printed but not
        required, because they are rare
+   * - kill rounds on a hot line
+     - ``top_hot_line_c8``, ``top_hot_line_l2_c8``
+     - Every thread of eight cores runs 40 stores and AMOs on one line, while the last thread
+       of every odd core loads it. A monitor on the fabric follows each request from its first
+       kill by another L1 (or by the fabric's line order) to its own commit, and counts as a
+       round the transaction that held the line at that kill and every later commit of another
+       L1 on the line. A ReadShared that answers shared to another L1's ReadShared of its line
+       has snarfed it and is no longer followed. The test prints how many requests lost each
+       number of rounds, the worst request with the L1s that passed it and the kills made by the
+       line order. It requires a followed request that committed and a round lost after a first
+       kill, and fails a request that lost more than the bound's ``2 (N - 1)`` rounds
 
 L2 bank
 -------
@@ -1580,6 +1591,9 @@ two at a time at a load average of about 60, passed in 609 s. Run beside the tre
 queue, ``retry_three_ci`` took 160 s against 133 s, and ``safety`` and
 ``progress_three_mem_ci`` took the same time as before. The memory-port and L1 bus-port tasks
 were not run again, because their designs did not change.
+With the line order, the ten fabric tasks of ``make formal`` passed in 412 s, run by
+SymbiYosys two at a time at a load average of about 17. The memory-port and L1 bus-port tasks
+were not run on that tree.
 
 The kill order of each L1 made the memory port's tasks slow at eight agents. Run by
 SymbiYosys two at a time at a load average of about 18, ``reserve`` took 806 s, ``progress``
@@ -1637,11 +1651,20 @@ idle machine, nor as a whole with the fabric and L1 bus-port tasks.
      - bounded: 30 cycles with two L1s and no memory-side requests, 20 with two L1s and the
        memory side, 20 with three L1s and the memory side
    * - reach a commit, a killed retry, both beats of a line, an aged grant, two memory-side
-       grants in adjacent cycles, and a memory-side grant beside an L1 request to its line,
-       alone and as the second of two
+       grants in adjacent cycles, a memory-side grant beside an L1 request to its line,
+       alone and as the second of two, and a commit while the line order holds a record
      - fabric
      - ``reach``
      - reached within 14 cycles
+   * - no other L1 commits a request other than a WriteBack twice on the line of a recorded
+       request while the record lasts
+     - fabric
+     - ``line_order``
+     - bounded: 30 cycles with three L1s and two lines, in 73 s
+   * - reach a kill by the line order and a commit of another L1 on a recorded line
+     - fabric
+     - ``line_order_reach``
+     - reached within 17 cycles
    * - AXI requests and write data held until ready with a stable payload, burst shape
      - memory port
      - ``safety``
