@@ -98,5 +98,12 @@ bind tsd_mshr_claims tsd_mshr_claims_chk #(
   .timer_i         (timer_q),
   .line_i          (line_q),
   .kept_i          (kept_q),
-  .kept_line_i     (kept_line_q)
+  .kept_line_i     (kept_line_q),
+  .holder_d_i      (holder_d),
+  .member_i        (member_q),
+  .older_i         (older_q),
+  .older_d_i       (older_d),
+  .install_i       (mf_cl_install_i),
+  .result_slot_i   (result_slot),
+  .result_done_i   (result_done)
 );

@@ -2,6 +2,7 @@
 
 module tsd_mshr_claims_chk
   import tsd_pkg::*;
+  import tsd_l1_pkg::*;
   import tsd_pipe_pkg::*;
 #(
     parameter int unsigned ClaimLimit = 32
@@ -12,13 +13,22 @@ module tsd_mshr_claims_chk
     input logic [Mshrs-1:0][$clog2(ClaimLimit + 1)-1:0]           timer_i,
     input logic [Mshrs-1:0][LineAddrW-1:0]                        line_i,
     input logic [QueueSlots+SbEntries-1:0]                        kept_i,
-    input logic [QueueSlots+SbEntries-1:0][LineAddrW-1:0]         kept_line_i
+    input logic [QueueSlots+SbEntries-1:0][LineAddrW-1:0]         kept_line_i,
+    input logic [Mshrs-1:0][QueueSlots+SbEntries-1:0]             holder_d_i,
+    input logic [QueueSlots+SbEntries-1:0]                        member_i,
+    input logic [QueueSlots+SbEntries-1:0][QueueSlots+SbEntries-1:0] older_i,
+    input logic [QueueSlots+SbEntries-1:0][QueueSlots+SbEntries-1:0] older_d_i,
+    input l1_install_t                                            install_i,
+    input logic [QueueSlots+SbEntries-1:0]                        result_slot_i,
+    input logic                                                   result_done_i
 );
 
   localparam int unsigned Slots = QueueSlots + SbEntries;
 
   logic [Slots-1:0] holder_any;
   logic [Slots-1:0] crowded;
+  logic [Slots-1:0] passed_over;
+  logic [Slots-1:0] disordered;
 
   // Count the waiters of one line as the response-time bound does
   if (tsd_bus_fabric_bound_pkg::LineWaiters != QueueSlots + SbEntries) begin : gen_size
@@ -80,5 +90,76 @@ module tsd_mshr_claims_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) crowded == '0)
   else $error("tsd_mshr_claims_chk: holders %h share a line with more than %0d holders", crowded,
               MshrTargets);
+
+  // Keep the install order a strict total order of its members, in which no member gains an
+  // elder, so that a waiter only moves up
+  always_comb begin
+    disordered = '0;
+    for (int unsigned i = 0; i < Slots; i++) begin
+      if (member_i[i]) begin
+        if (older_i[i][i] || ((older_d_i[i] & ~older_i[i]) != '0)) begin
+          disordered[i] = 1'b1;
+        end
+        for (int unsigned j = 0; j < Slots; j++) begin
+          if (member_i[j] && (i != j)) begin
+            if (older_i[i][j] == older_i[j][i]) begin
+              disordered[i] = 1'b1;
+            end
+            if (older_i[i][j] && ((older_i[j] & member_i & ~older_i[i]) != '0)) begin
+              disordered[i] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  a_order_total :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) disordered == '0)
+  else $error("tsd_mshr_claims_chk: install order of members %h is not total and fixed", disordered);
+
+  // Hand an install's claims to the oldest waiters of its line. A waiter in the order on the line
+  // goes without a claim only when the claims of waiters older than it, with the line's holders,
+  // fill an MSHR, or when a kept holder stops every new claim.
+  always_comb begin
+    logic [Slots-1:0] on_line;
+    logic [Slots-1:0] held;
+    logic [Slots-1:0] claimed;
+    logic             kept_on_line;
+    passed_over  = '0;
+    kept_on_line = 1'b0;
+    claimed      = '0;
+    for (int unsigned i = 0; i < Slots; i++) begin
+      on_line[i] = kept_line_i[i] == install_i.line;
+      held[i]    = kept_i[i] && on_line[i];
+      if (held[i]) begin
+        kept_on_line = 1'b1;
+      end
+      for (int unsigned m = 0; m < Mshrs; m++) begin
+        if ((install_i.idx != MshrW'(m)) && holder_i[m][i] && (line_i[m] == install_i.line)) begin
+          held[i] = 1'b1;
+        end
+      end
+    end
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      if (install_i.idx == MshrW'(m)) begin
+        claimed = holder_d_i[m];
+      end
+    end
+    if (install_i.valid && !kept_on_line) begin
+      for (int unsigned i = 0; i < Slots; i++) begin
+        if (member_i[i] && on_line[i] && !held[i] && !claimed[i]
+            && !(result_done_i && result_slot_i[i])
+            && (($countones(claimed & member_i & older_i[i]) + $countones(held)) < MshrTargets)) begin
+          passed_over[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_install_oldest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) passed_over == '0)
+  else $error("tsd_mshr_claims_chk: install of MSHR %0d passed over waiters %h of its line",
+              install_i.idx, passed_over);
 
 endmodule

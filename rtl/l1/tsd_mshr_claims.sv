@@ -38,8 +38,6 @@ module tsd_mshr_claims
   localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned ClaimW = $clog2(ClaimLimit + 1);
 
-  logic [    Mshrs-1:0][    Slots-1:0] waiting_q;
-  logic [    Mshrs-1:0][    Slots-1:0] waiting_d;
   logic [    Mshrs-1:0][    Slots-1:0] holder_q;
   logic [    Mshrs-1:0][    Slots-1:0] holder_d;
   logic [    Mshrs-1:0][LineAddrW-1:0] line_q;
@@ -58,6 +56,7 @@ module tsd_mshr_claims
   logic [    Slots-1:0]                install_first;
   logic [    Slots-1:0]                install_held;
   logic [    Slots-1:0]                install_kept;
+  logic [    Slots-1:0]                install_line;
   logic [    Slots-1:0]                kept_q;
   logic [    Slots-1:0]                kept_d;
   logic [    Slots-1:0][LineAddrW-1:0] kept_line_q;
@@ -130,10 +129,12 @@ module tsd_mshr_claims
     end
   end
 
-  // Find the slots that already hold the installing line, by a claim of another MSHR or kept
+  // Find the slots on the installing line, and those that already hold it by a claim of another
+  // MSHR or kept
   always_comb begin
     for (int unsigned i = 0; i < Slots; i++) begin
-      install_kept[i] = kept_q[i] && (kept_line_q[i] == mf_cl_install_i.line);
+      install_line[i] = kept_line_q[i] == mf_cl_install_i.line;
+      install_kept[i] = kept_q[i] && install_line[i];
       install_held[i] = install_kept[i];
       for (int unsigned m = 0; m < Mshrs; m++) begin
         if ((mf_cl_install_i.idx != MshrW'(m)) && holder_q[m][i]
@@ -144,19 +145,18 @@ module tsd_mshr_claims
     end
   end
 
-  // Pick the oldest waiters of an installing MSHR, so that the line has no more holders than an
+  // Pick the oldest waiters of the installing line, so that the line has no more holders than an
   // MSHR takes targets. A line with a kept claim gets no new holder until the kept holders are
   // served, which bounds the MSHRs a kept holder can miss. A request that joins now is the
-  // youngest.
+  // youngest. Every request in the order on the line is a waiter, also one whose pass came back
+  // early with another result, because a waiter left out here waits for one more install.
   always_comb begin
-    install_set = '0;
-    for (int unsigned m = 0; m < Mshrs; m++) begin
-      if (mf_cl_install_i.idx == MshrW'(m)) begin
-        install_set = waiting_q[m] & ~result_slot;
-        if (result_install && (s2_mshr_idx_i == MshrW'(m))) begin
-          install_set = install_set | result_slot;
-        end
-      end
+    install_set = member_q & install_line;
+    if (result_done) begin
+      install_set = install_set & ~result_slot;
+    end
+    if (result_install && (s2_mshr_idx_i == mf_cl_install_i.idx)) begin
+      install_set = install_set | result_slot;
     end
     install_set = install_set & ~install_held;
     for (int unsigned i = 0; i < Slots; i++) begin
@@ -168,18 +168,14 @@ module tsd_mshr_claims
     end
   end
 
-  // Record each wait for an install by its MSHR, and hand the oldest waiters of an MSHR a claim
-  // on its line when it installs. A holder gives up its claim with its next result, whatever
-  // it is, and every claim ends after ClaimLimit cycles, so that a holder held behind an older
-  // request of its own thread cannot stop the line for good.
+  // Hand the oldest waiters of a line a claim on it when one of its MSHRs installs. A holder
+  // gives up its claim with its next result, whatever it is, and every claim ends after
+  // ClaimLimit cycles, so that a holder held behind an older request of its own thread cannot
+  // stop the line for good.
   always_comb begin
     for (int unsigned m = 0; m < Mshrs; m++) begin
-      waiting_d[m] = waiting_q[m] & ~result_slot;
-      holder_d[m]  = holder_q[m] & ~result_slot;
-      timer_d[m]   = timer_q[m];
-      if (result_install && (s2_mshr_idx_i == MshrW'(m))) begin
-        waiting_d[m] = waiting_d[m] | result_slot;
-      end
+      holder_d[m] = holder_q[m] & ~result_slot;
+      timer_d[m]  = timer_q[m];
       if (holder_q[m] != '0) begin
         timer_d[m] = timer_q[m] - ClaimW'(1);
         if (timer_q[m] == ClaimW'(1)) begin
@@ -187,22 +183,19 @@ module tsd_mshr_claims
         end
       end
       if (mf_cl_install_i.valid && (mf_cl_install_i.idx == MshrW'(m))) begin
-        holder_d[m]  = install_first;
-        timer_d[m]   = ClaimW'(ClaimLimit);
-        waiting_d[m] = '0;
+        holder_d[m] = install_first;
+        timer_d[m]  = ClaimW'(ClaimLimit);
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      waiting_q <= '0;
-      holder_q  <= '0;
-      timer_q   <= '0;
+      holder_q <= '0;
+      timer_q  <= '0;
     end else begin
-      waiting_q <= waiting_d;
-      holder_q  <= holder_d;
-      timer_q   <= timer_d;
+      holder_q <= holder_d;
+      timer_q  <= timer_d;
     end
   end
 
@@ -236,6 +229,12 @@ module tsd_mshr_claims
       kept_d = kept_d | result_slot;
     end else begin
       kept_d = kept_d & ~result_slot;
+    end
+
+    // Give a holder that waits for an install of this cycle the new claim rather than keep its
+    // old one, since a slot that held both would stop every other claim on the line
+    if (mf_cl_install_i.valid) begin
+      kept_d = kept_d & ~install_first;
     end
   end
 
