@@ -13,12 +13,14 @@ case $set_name in
     fabric_tasks="reach safety one_line retry progress_two progress_two_mem_ci retry_three_ci progress_three_mem_ci"
     mem_tasks="reach safety bmc progress reserve"
     port_tasks="reach order"
+    claims_tasks="claims waiters reach"
     limit=${FORMAL_TIMEOUT:-900}
     ;;
   full)
     fabric_tasks="progress_two_mem retry_three progress_three_mem"
     mem_tasks=""
     port_tasks=""
+    claims_tasks="waiters_full free returns"
     limit=${FORMAL_TIMEOUT:-5400}
     ;;
   *)
@@ -93,9 +95,12 @@ run_job tsd_mem_port $mem_tasks &
 mem_pid=$!
 run_job tsd_l1_bus_port $port_tasks &
 port_pid=$!
+run_job tsd_mshr_claims $claims_tasks &
+claims_pid=$!
 wait $fabric_pid
 wait $mem_pid
 wait $port_pid
+wait $claims_pid
 echo "formal: every job ended after $((SECONDS - start)) s"
 
 # Judge every task from its own log
@@ -110,6 +115,9 @@ for task in $mem_tasks; do
 done
 for task in $port_tasks; do
   if check_task tsd_l1_bus_port "$task"; then passed=$((passed + 1)); else failed=$((failed + 1)); status=1; fi
+done
+for task in $claims_tasks; do
+  if check_task tsd_mshr_claims "$task"; then passed=$((passed + 1)); else failed=$((failed + 1)); status=1; fi
 done
 echo "formal: $passed passed, $failed failed"
 exit $status

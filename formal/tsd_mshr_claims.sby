@@ -1,0 +1,50 @@
+[tasks]
+waiters_full
+claims
+free
+returns
+waiters
+reach
+
+[options]
+free: mode bmc
+free: depth 30
+returns: mode bmc
+returns: depth 30
+waiters: mode prove
+waiters_full: mode prove
+waiters_full: depth 8
+claims: mode prove
+claims: depth 8
+waiters: depth 8
+reach: mode cover
+reach: depth 24
+multiclock off
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+free: read_slang -f files.f --top tsd_mshr_claims_formal
+returns: read_slang -G HolderReturns=1 -G StayGap=8 -f files.f --top tsd_mshr_claims_formal
+waiters: read_slang -G CheckInstalls=0 -f files.f --top tsd_mshr_claims_formal
+waiters_full: read_slang -G CheckInstalls=0 -G CheckClaims=0 -G ActiveQueue=16 -G ActiveSb=8 -f files.f --top tsd_mshr_claims_formal
+claims: read_slang -G CheckInstalls=0 -f files.f --top tsd_mshr_claims_formal
+reach: read_slang -G HolderReturns=1 -G StayGap=8 -f files.f --top tsd_mshr_claims_formal
+prep -top tsd_mshr_claims_formal
+
+[file files.f]
+tsd_pkg.sv
+tsd_l1_pkg.sv
+tsd_pipe_pkg.sv
+tsd_mshr_claims.sv
+tsd_mshr_waiters.sv
+tsd_mshr_claims_formal.sv
+
+[files]
+rtl/tsd_pkg.sv
+rtl/l1/tsd_l1_pkg.sv
+rtl/l1/tsd_pipe_pkg.sv
+rtl/l1/tsd_mshr_claims.sv
+rtl/l1/tsd_mshr_waiters.sv
+formal/tsd_mshr_claims_formal.sv
