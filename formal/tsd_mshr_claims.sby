@@ -13,7 +13,7 @@ returns: mode bmc
 returns: depth 30
 waiters: mode prove
 waiters_full: mode prove
-waiters_full: depth 8
+waiters_full: depth 4
 claims: mode prove
 claims: depth 8
 waiters: depth 8

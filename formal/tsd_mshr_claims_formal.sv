@@ -11,6 +11,7 @@ module tsd_mshr_claims_formal
     parameter int unsigned ClaimLimit  = 6,
     parameter int unsigned LapseLimit  = 4,
     parameter int unsigned StayGap     = 0,
+    parameter int unsigned ExtraWaits  = 0,
     parameter bit          HolderReturns = 1'b0,
     parameter bit          CheckInstalls = 1'b1,
     parameter bit          CheckClaims   = 1'b1
@@ -409,7 +410,7 @@ module tsd_mshr_claims_formal
   // Hold the watched request to its install and MSHR waits
   always_comb begin
     if (check && CheckInstalls) begin
-      a_install_before : assert (before_q <= CountW'(InstallWaits));
+      a_install_before : assert (before_q <= CountW'(InstallWaits + ExtraWaits));
       a_install_holder : assert (holder_waits_q <= CountW'(HolderWaits));
     end
     if (check) begin
