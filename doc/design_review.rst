@@ -301,6 +301,20 @@ Findings during design
        and the broadcast that ends it takes it over when it is killed for want of a slot.
      - ``top_mem_wait_shared_c8``, ``top_mem_wait_shared_l2_c8``, ``mem_port_s1``
        (``slot_reservation_left``)
+   * - DF-8
+     - An install handed its claims only to the requests recorded as waiting for the
+       installing MSHR. A request in the install order whose pass had come back early with
+       another result (a hold behind an older request, a window) had left that record, so a
+       younger waiter took its claim and it waited for one more install, which the count ``I``
+       does not allow. A holder whose pass waited for the install of the same cycle was both
+       kept and given the new claim.
+     - bound violated
+     - Every request of the install order on the installing line is a waiter, and a holder
+       that waits for the install of that cycle takes the new claim and is not kept. The
+       counts ``I`` and ``J`` are still not shown (known issues, "Install claims").
+     - ``a_install_oldest`` in every top-level test (fails in every ``top_bound_*`` test on
+       the old rule), the ``claims`` task of the install claim proof (fails on
+       ``a_kept_apart`` at step 5 on the old rule)
 
 Memory-side request queue
 -------------------------

@@ -19,9 +19,10 @@ Release blockers
 
 These entries stand in the way of a release. Each is described in its section below.
 
-* Install claims (weaknesses): the response-time bound now counts every install and MSHR wait
-  of a request, and every top-level test holds each request to those counts, but the counts
-  rest on a reading of the claim rules rather than on a proof.
+* Install claims (weaknesses): every top-level test holds each request to the install and
+  MSHR wait counts of the response-time bound, and a solver proves the MSHR wait, but at a
+  reduced size it finds requests that wait for more installs than ``I`` allows, so ``I`` and
+  ``J`` are not shown.
 * Memory-side kills within one L1 and kill rounds on a hot line (weaknesses): the memory-side
   term ``K`` counts 7 other requests of the own L1 where 11 can take its reservation ahead of
   a request, and neither the order of the hand-on nor the ``N`` kill rounds of a request are
@@ -343,29 +344,42 @@ Weaknesses not yet mended
        waits for an install, so a waiter ahead can also be passed over once after each of its
        install waits, which ``P`` does not count (the response bound ``E`` does).
    * - Install claims
-     - An MSHR's oldest waiters get a 32-cycle claim on its line when it installs. A holder that
-       is refused an MSHR, or finds the line's MSHR full or serving, keeps its claim until it
-       merges, allocates or finishes, and it is woken when a pass allocates an MSHR on its
-       line. A waiter keeps its place in the MSHR order through every replay. The bound counts
-       6 installs before a claim, 3 as a holder and one MSHR wait (``I``, ``J`` and ``S`` of
-       the specification), and the bound monitor fails any request that waits for more
-       installs or joins the MSHR order twice, in every top-level test. ``top_bound_chain_*``
-       make a refusal after an install wait, and an install wait after a refusal, happen.
-       These counts are argued, not proved. The argument for ``I`` does not count an install
-       on a line with a kept holder, which hands out no claim, for a request that holds none.
-       A holder that does not come back within the 32 cycles, that is held behind an older
-       request of its own thread, or that replays for another reason (a window, a line in
-       transition) gives up its claim, and its later install waits are counted by the monitor
-       but not by the argument. A pass held off a claimed line waits for the holders' round
-       without an install-wait result, so neither the argument nor the monitor counts that wait
-       as an install. A walk pass is never a holder, so it replays on a claimed line like any
-       other pass. The factor 2 for a fence, an older request to the line or a victim
-       entry is not added on top of the install and MSHR waits. ``top_bound_install_*`` and
-       ``top_bound_retry_*`` run without CBOs, and kept claims are rare in every test (0 to 5
-       in an L1 of ``top_bound_chain_c2``). ``make synth`` was not run after the kept claims
-       went in. They add a line compare per queue slot and store-buffer entry against the S2
-       line, beside the claim compares, and against the install line, and the late S2 outcome
-       picks one more precomputed order in the waiter matrix.
+     - When an MSHR installs, the oldest requests of the install order on its line get a
+       32-cycle claim on the line. A holder that is refused an MSHR, or finds the line's MSHR
+       full or serving, keeps its claim until it merges, allocates or finishes. The bound
+       counts 6 installs before a claim, 3 as a holder and one MSHR wait (``I``, ``J`` and
+       ``S`` of the specification), and the bound monitor fails any request that waits for
+       more installs or joins the MSHR order twice, in every top-level test. The install claim
+       proof (``formal/tsd_mshr_claims.sby``, see the test plan) decides what follows. It
+       proves the MSHR wait at full size and the order and claim rules at a reduced size
+       (``waiters``, ``waiters_full``, ``claims``). It found two faults, now fixed. An install
+       handed its claims only to the requests recorded as waiting for that MSHR, and a request
+       whose pass came back early with another result had left that record, so it was passed
+       over (``a_install_oldest``, which fires in every ``top_bound_*`` test on the old RTL). A
+       holder that waited for the install of the same cycle was kept and given the new claim
+       at once (``a_kept_apart`` in the ``claims`` task). The counts ``I`` and ``J`` are still
+       not shown. With 6 requests on a line, where the argument allows 2 installs before a
+       claim, the solver finds a request that waits for 3 (``free`` and ``returns``, both in
+       ``make formal-full``, both fail). In ``free`` the request joins the order as the fifth
+       in the cycle its MSHR installs an ``LS_UPG_S`` fill, and the second install of that
+       MSHR (its Upgrade) renews the claims of the four holders, which have not come back. In
+       ``returns``, where every holder comes back, a holder whose pass is a CBO cannot merge
+       into the MSHR that another holder allocated, waits for its install and is kept, and
+       that install and the second install of the same MSHR hand out no claim. Installs on a line with a kept
+       holder, CBO entries of holders and second installs are not in the argument for ``I``.
+       Without ``returns``' assumption that every holder comes back within its claim with a
+       result that needs the line, a holder that is held behind an older request of its
+       thread, replays for a window or a line in transition, or takes longer than 32 cycles
+       gives up its claim and keeps its age, so it can take the claims of later installs
+       again. A pass held off a claimed line waits for the holders' round without an
+       install-wait result, so neither the argument nor the monitor counts that wait as an
+       install. A walk pass is never a holder, and the proof has no walk. The factor 2 for a
+       fence, an older request to the line or a victim entry is not added on top of the
+       install and MSHR waits. ``top_bound_install_*`` and ``top_bound_retry_*`` run without
+       CBOs, and the most installs one request waited for in the ``top_bound_*`` tests is 5.
+       ``make synth`` was not run after the kept claims or the change of the install set went
+       in. The install set now compares the stored line of every slot with the install line,
+       which the kept-holder check already did.
    * - Walk progress limit and the bound
      - The walker checker's ``a_walk_progress`` limit of 8,192 cycles lies below the response
        bound ``B`` (3,043,266 cycles with eight L1s in the bus-only build at ``L = 200``), so it checks the

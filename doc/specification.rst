@@ -239,9 +239,12 @@ wakeup. A merged target answers exactly as the first target does, also when the
 entry snarfs another cache's data or its fill returns an error.
 
 Requests that wait for an install are ordered by their first such wait, and a request keeps
-its age through every replay until it merges, allocates or finishes. When an MSHR installs, its
-oldest waiters get a claim on its line for 32 cycles, as many as keep the holders of the line
-at four (the targets an entry takes). The holders of a line are the holders of its claims and
+its age through every replay until it merges, allocates or finishes. When an MSHR installs, the
+oldest requests of that order on its line get a claim on the line for 32 cycles, as many as
+keep the holders of the line at four (the targets an entry takes). Every request of the order
+on the line counts, also one whose pass was woken early by another event and is in S2 with
+another result or asleep on another wait, because a request left out would wait for one more
+install. The holders of a line are the holders of its claims and
 its kept holders (below). While a line has a holder, a pass that is not one of them replays
 instead of allocating an MSHR on the line, upgrading it, merging into one or being refused an
 MSHR. A pass of a thread or of the store buffer then waits (``WAIT_LINE``) until a holder gives
@@ -258,16 +261,21 @@ waits, and send it back to an install wait. A kept holder gives up its claim whe
 behind an older request of its own thread, because that request may need the line, and when
 its pass replays for any other reason. When a pass allocates an MSHR on a line, the kept
 holders of the line are woken in the next cycle, so they come back and merge into it instead of
-waiting for a free MSHR. An install on a line that has a kept holder hands out no new claim.
+waiting for a free MSHR. An install on a line that has a kept holder hands out no new claim. A
+holder whose pass waits for the install of its line in the very cycle of that install takes
+the new claim and is not kept, so that no slot holds a claim and is kept at once.
 Every MSHR allocated on a held line therefore holds only holders, and all of them fit in it. A
 CBO takes an entry of its own that no pass merges into, so a CBO among the holders serves only
 itself.
 
-A request therefore waits for at most 6 installs before it holds a claim, one for every four
-of the 24 waiters that one line can have, and for at most 3 more as a holder. Those are the
-MSHRs of the other holders that it could not join, because the entry is a CBO's or had started
-to serve before the woken holder came back. Each of them serves at least its allocator, and no
-holder joins the line while a claim is kept.
+The response-time bound counts at most 6 installs before a request holds a claim, one for
+every four of the 24 waiters that one line can have, and at most 3 more as a holder. Those are
+the MSHRs of the other holders that it could not join, because the entry is a CBO's or had
+started to serve before the woken holder came back. Each of them serves at least its
+allocator, and no holder joins the line while a claim is kept. A solver proves the order and
+claim rules that this count uses (task ``claims`` of the install claim proof, see the test
+plan, "Formal verification"), but it also finds requests that wait for more installs than the
+count allows, so the count is not shown (see the known issues, "Install claims").
 
 A pass that needs a new MSHR while none is free replays with ``WAIT_MSHR_FREE``, and the L1
 records it in an age matrix of its waiters (the 16 queue slots, the 8 store-buffer entries and
@@ -1436,9 +1444,17 @@ that the request waits for before it holds a claim serves the four oldest waiter
 has at most 24 waiters (16 queue slots and 8 store-buffer entries), so the request holds a
 claim by its sixth install (``I = 24 / 4 = 6``). As a holder it keeps its claim through
 refusals and install waits, and it misses at most the MSHRs of the 3 other holders
-(``J = 4 - 1``). The factor therefore counts every install and MSHR wait of the request,
+(``J = 4 - 1``). The factor is meant to count every install and MSHR wait of the request,
 whatever other results come between them, and the bound monitor of the testbench holds each
-request to ``I + J`` installs and to one MSHR wait in every top-level test.
+request to ``I + J`` installs and to one MSHR wait in every top-level test. The MSHR wait is
+proved: a request joins the waiter order at most once in its life, and while it waits and is
+not passed over, the MSHRs that others allocate and the waiters older than it together number
+at most the other waiters (tasks ``waiters`` and ``waiters_full`` of the install claim proof,
+without the walk). The install counts ``I``
+and ``J`` are not. At a reduced size the solver finds a request that waits for more installs
+before its claim than the same argument allows (tasks ``free`` and ``returns``), also when
+every holder comes back within its claim, so these two terms rest on the argument only (see
+the known issues, "Install claims").
 
 The tests ``top_bound_install_*``, ``top_bound_retry_*`` and ``top_bound_mshr_*`` run each of the
 three L1 waits under contention in both builds, and ``top_bound_chain_*`` run the install and
@@ -1462,52 +1478,52 @@ entry, and at most 24 MSHRs taken ahead of a waiter. The results with seed 1
      - most installs by one request
    * - ``top_bound_install_c8``
      - 3,016
-     - 2,612
+     - 2,617
      - 0
      - 0
      - 0
      - 4
    * - ``top_bound_install_l2_c8``
      - 3,038
-     - 2,600
+     - 2,605
      - 0
      - 0
      - 0
      - 4
    * - ``top_bound_retry_c8``
      - 2,169
-     - 2,112
+     - 2,129
      - 0
      - 0
-     - 16
+     - 12
      - 5
    * - ``top_bound_chain_c2``
-     - 78
-     - 60
-     - 11
-     - 7
+     - 79
+     - 75
+     - 12
+     - 6
      - 5
      - 2
    * - ``top_bound_chain_c8``
-     - 339
-     - 276
-     - 110
-     - 35
-     - 9
+     - 390
+     - 359
+     - 106
+     - 33
+     - 21
      - 2
    * - ``top_bound_chain_l2_c2``
      - 91
-     - 79
+     - 87
      - 18
      - 7
      - 4
      - 2
    * - ``top_bound_chain_l2_c8``
-     - 330
-     - 277
-     - 116
-     - 23
-     - 11
+     - 383
+     - 366
+     - 112
+     - 33
+     - 9
      - 2
 
 No request of these runs joined the MSHR waiter order twice.

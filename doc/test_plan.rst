@@ -1475,6 +1475,47 @@ simulation (the grant bounds as ``a_held_bound`` and ``a_retry_bound``, and the 
 property as ``a_one_data_txn_per_line``, in the fabric checker, and the L1 request order as
 ``a_served_once`` in ``tsd_l1_bus_port_chk``).
 
+The install claim proof wraps the L1's install claims (``tsd_mshr_claims``) and MSHR waiter
+order (``tsd_mshr_waiters``) in one harness. The harness stands in for the tag pipeline and
+the MSHR file. It decides each pass's outcome as the pipeline does, with the claim override
+last, and keeps the MSHRs as a table of line, targets, serving and CBO flags. Its
+environment rests on five assumptions, each a rule that the neighbours keep:
+
+* A1, a request keeps its line until its pass merges, allocates or finishes, because a queue
+  slot or store-buffer entry holds one request to one word until then (specification, "Core
+  port" and "Store buffer");
+* A2, a line has at most one live MSHR, because a pass that finds one in S1 joins it or waits
+  for its install and never allocates (specification, "MSHR file");
+* A3, a pass merges only into an MSHR that is not a CBO's, has not reached ``MPH_SERVE`` and has
+  a free target (specification, "MSHR file");
+* A4, a pass allocates only a free MSHR, and only while no waiter is recorded or as the oldest
+  one (specification, "MSHR file"), and the file may withhold its ready flag at any time;
+* A5, an MSHR installs only once it serves, and installs a second time only as the Upgrade
+  after an ``LS_UPG_S`` fill (specification, "MSHR file").
+
+Every other result, a hold behind an older request of the thread, an early wake and a finish
+can come at any time. The tasks ``returns`` and ``reach`` add one assumption that no unit
+keeps, H1: every holder comes back within its claim with a result that needs the line and is
+never held behind an older request, and a second install comes at least 8 cycles after the
+first. The reduced size has 6 requests (queue slots 0 to 4 and store-buffer entry 0), two of
+the 8 MSHRs, two lines, a claim of 6 cycles instead of 32 and a pass-over time of 4 cycles
+instead of 64, and no walk. With 6 requests on a line the argument of the specification allows
+``(6 + 3) / 4 = 2`` installs before a claim and 3 as a holder. ``waiters_full`` runs the
+waiter order with all 16 queue slots and 8 store-buffer entries and no walk. One request,
+chosen freely at reset, is watched over its whole life and its install waits are counted as
+the bound monitor counts them. The invariants that the induction needs (the install order and
+the waiter order strict and total among their members, no member gaining an elder, the holders
+of one MSHR at most 4, no holder also kept, the watched request's MSHR waits against the
+waiters older than it) are asserted with the counts. The install order, the claim hand-out
+and ``a_kept_apart`` are also concurrent assertions of ``tsd_mshr_claims_chk``
+(``a_order_total``, ``a_install_oldest``), and the counts are checked by the bound monitor, in
+every top-level simulation. With the install set of the earlier RTL, which took only the
+requests recorded as waiting for the installing MSHR, ``a_install_oldest`` fails in every
+``top_bound_*`` test, and with the earlier kept-holder rule ``claims`` fails on
+``a_kept_apart`` at step 5. The four tasks of ``make formal``, run by SymbiYosys two at a time
+at a load average of about 19, passed in 250 s, ``reach`` the longest. ``free`` and
+``returns`` fail within 6 minutes each.
+
 ``make formal`` is part of ``make ci``. It runs the tasks of the first table below,
 the tasks of each design in parallel (``FORMAL_JOBS``, 4 by default), and ``make formal-full``
 runs the tasks of the second table outside CI. Both use ``formal/run.sh``, which judges each
@@ -1586,6 +1627,22 @@ were not run again, because their designs did not change.
      - L1 bus port
      - ``reach``
      - reached within 7 cycles
+   * - the install order strict and total, no member gaining an elder, at most 4 holders per
+       MSHR, each with a running limit, and no holder also kept
+     - install claims
+     - ``claims``
+     - proved (k-induction, depth 8)
+   * - a request joins the MSHR waiter order at most once, and while it waits and is not
+       passed over, the MSHRs that others allocate and the waiters older than it together
+       number at most the other waiters
+     - install claims
+     - ``waiters``, ``waiters_full``
+     - proved (k-induction, depth 8 with 6 requests, depth 4 with 24)
+   * - reach a claim after 2 installs, an install wait as a holder, and a waiter overtaken
+       twice
+     - install claims
+     - ``reach``
+     - reached within 9 cycles
 
 .. list-table:: ``make formal-full``
    :header-rows: 1
@@ -1607,6 +1664,14 @@ were not run again, because their designs did not change.
      - fabric
      - ``progress_three_mem``
      - bounded, 29 cycles
+   * - a request waits for at most 2 installs before a claim and 3 as a holder, 6 requests
+     - install claims
+     - ``free``
+     - fails at step 10 (known issues, "Install claims")
+   * - the same with H1
+     - install claims
+     - ``returns``
+     - fails at step 11 (known issues, "Install claims")
 
 The memory port's progress is proved stage by stage: every stage that holds a read or a write
 moves it on within a fixed number of cycles whenever the next stage can take it, and the end
