@@ -23,7 +23,8 @@ mkdir -p "$logs"
 # starts unknown in every mode.
 design_modules() {
   case $1 in
-    tsd_tb_c2 | tsd_tb_c8 | tsd_tb_l2_c2 | tsd_tb_l2_c8) echo tsd_top ;;
+    tsd_tb_c2 | tsd_tb_c3 | tsd_tb_c5 | tsd_tb_c8) echo tsd_top ;;
+    tsd_tb_l2_c2 | tsd_tb_l2_c3 | tsd_tb_l2_c5 | tsd_tb_l2_c8) echo tsd_top ;;
     tsd_l1_tb) echo tsd_l1 ;;
     tb_pipe) echo tsd_tag_pipe ;;
     tb_coh) echo tsd_mshr_file tsd_snoop_pipe tsd_wb_buffer tsd_l1_bus_port ;;

@@ -5,4 +5,6 @@
 -f dv/tb/tsd_tb_files.f
 dv/tb/tsd_rsv_bind.sv
 dv/tb/tsd_tb_c2.sv
+dv/tb/tsd_tb_c3.sv
+dv/tb/tsd_tb_c5.sv
 dv/tb/tsd_tb_c8.sv

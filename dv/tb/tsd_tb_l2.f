@@ -9,4 +9,6 @@ dv/tb/tsd_l2_load_mon.sv
 dv/tb/tsd_l2_bank_mon.sv
 dv/tb/tsd_tb_l2_binds.sv
 dv/tb/tsd_tb_l2_c2.sv
+dv/tb/tsd_tb_l2_c3.sv
+dv/tb/tsd_tb_l2_c5.sv
 dv/tb/tsd_tb_l2_c8.sv
