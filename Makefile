@@ -86,12 +86,18 @@ test-seeds:
 	@SIM_TEMPLATE='$(SIM_TEMPLATE)' SIM_START_TEMPLATE='$(SIM_START_TEMPLATE)' SIM_START_UNKNOWN='$(SIM_START_UNKNOWN)' TEST_LIST=$(SEED_DIR)/tests.list TEST_LOGS=$(SEED_DIR)/logs \
 	  TEST_JOBS=3 TEST_TIMEOUT=$(SEED_TIMEOUT) dv/run_tests.sh '$(SEED_TESTS)'
 
-# Elaboration checks of both builds
+# Elaboration checks of both builds, at the default of eight cores and at an odd count
+ELAB_ODD_CORES ?= 5
+
 elab:
 	@echo "elab: bus-only build, top $(TOP)"
 	$(call ELAB_CMD,$(TOP),$(BUS_ONLY_F),$(MACRO_FILES))
 	@echo "elab: L2 build, top $(TOP)"
 	$(call ELAB_CMD,$(TOP),$(L2_F),$(MACRO_FILES),Build=1)
+	@echo "elab: bus-only build, top $(TOP), $(ELAB_ODD_CORES) cores"
+	$(call ELAB_CMD,$(TOP),$(BUS_ONLY_F),$(MACRO_FILES),NumCores=$(ELAB_ODD_CORES))
+	@echo "elab: L2 build, top $(TOP), $(ELAB_ODD_CORES) cores"
+	$(call ELAB_CMD,$(TOP),$(L2_F),$(MACRO_FILES),Build=1 NumCores=$(ELAB_ODD_CORES))
 
 # Protocol models, outside continuous integration. The protocol model runs a
 # second time on two lines, which cannot also hold three caches, two IDs and
