@@ -50,8 +50,9 @@ so run your tools from there.
      - ``rtl/macros.f``, ``rtl/tsd_l2.f``
      - ``rtl/checkers.f``, ``rtl/checkers_l2.f``
 
-The project's lint and tests build ``tsd_top`` with 2 and 8 cores. The other core counts are
-listed among the checks not yet run in "Known issues".
+The project's lint builds ``tsd_top`` with 2 and 8 cores, its elaboration checks with 8 and 5,
+and its tests with 2, 3, 5 and 8. What has not yet run at 3 to 7 cores is listed among the
+checks not yet run in "Known issues".
 
 ``rtl/macros.f`` holds the models of the SRAM and register-file macros that the RAM wrappers
 instantiate. Leave the defines ``TSD_LAYOUT_MSHRS`` and ``TSD_LAYOUT_L2_MSHRS`` undefined,
