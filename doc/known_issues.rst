@@ -709,11 +709,10 @@ Checks not yet run
        not yet been run under Verilator (``make coverage``). ``fabric_mem_collide`` resets the
        fabric alone with two memory-side requests queued.
    * - Core counts 3 to 7
-     - ``make lint``, ``make elab`` and every top-level test build ``tsd_top`` with 2 or 8 cores
-       only (``make elab`` with the default of 8). For the
-       other legal values, slang passed both builds at 3 to 7 cores and Verilator ``-Wall``
-       passed both builds at 3, 5 and 7 cores (tree b263d3b, by hand with the options of
-       ``make lint``). One random mix of 300 operations per thread (seed 1) passed at 5 cores
-       in each build in the simulator, through a wrapper of the top-level bench that is not
-       part of the project. No other test has run at 3 to 7 cores, and no such build has been
-       elaborated by ``make elab`` or synthesized.
+     - ``make lint`` builds ``tsd_top`` with 2 and 8 cores only, and ``make elab`` elaborates
+       both builds at 8 and at 5 cores. Slang passed both builds at 3 to 7 cores and Verilator
+       ``-Wall`` passed both builds at 3, 5 and 7 cores (tree b263d3b, by hand with the options
+       of ``make lint``). Twelve top-level tests run at 3 and 5 cores, the random mix,
+       ``bound_retry`` and ``maint`` in each build (:doc:`test_plan`, "Core counts"), and all
+       passed in the simulator. Every other top-level test runs at 2 or 8 cores only, no test
+       runs at 4, 6 or 7 cores, and no build at 3 to 7 cores has been synthesized.
