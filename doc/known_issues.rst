@@ -606,8 +606,10 @@ Checks not yet run
    * - Coverage in CI
      - ``make ci`` now ends with ``make coverage-ci``, which passed in the final check of tree
        e413eaf (:doc:`test_plan`, "Coverage"). It leaves out 16 tests of the eight-core L2
-       bench (``dv/coverage/ci_skip.list``), which ``make coverage`` runs outside CI. Among
-       them ``top_reset_binv_l2_c8`` is new and has not run under Verilator. On a machine loaded
+       bench and the 12 tests at three and five cores (``dv/coverage/ci_skip.list``), which ``make
+       coverage`` runs outside CI. The tests at three and five cores have not run under
+       Verilator. Among the others ``top_reset_binv_l2_c8`` has not finished a run under
+       Verilator (see "Memory-side queue beyond simulation and the CI proofs"). On a machine loaded
        by other jobs, five eight-core tests ran past the limit of 900 s a test, so the run can
        fail there for time alone.
    * - Eight-core reset sweeps under Verilator
@@ -705,14 +707,19 @@ Checks not yet run
        synthesized two-core tops that contain it, but ``make pnr`` did not reach the fabric, so
        its layout was neither made, proved equal nor simulated. ``top_reset_binv_l2_c8`` resets
        the L2 build three times with both entries of ``tsd_l2``'s queue holding a
-       BackInvalidate not yet granted, and passed in the simulator on seeds 1, 2 and 3. It has
-       not yet been run under Verilator (``make coverage``). ``fabric_mem_collide`` resets the
-       fabric alone with two memory-side requests queued.
+       BackInvalidate not yet granted, and passed in the simulator on seeds 1, 2 and 3. Its run
+       under Verilator (``dv/coverage.sh`` with the test alone, tree e4f0618) verilated its
+       bench and the two census builds in 1,355 s (603 s of processor time) on a machine with
+       a load of 20 to 65 on eight cores, and was
+       stopped for time while the 324 MB of C++ of the bench compiled, so the test has not yet
+       run under Verilator. ``fabric_mem_collide`` resets the fabric alone with two memory-side
+       requests queued.
    * - Core counts 3 to 7
      - ``make lint`` builds ``tsd_top`` with 2 and 8 cores only, and ``make elab`` elaborates
        both builds at 8 and at 5 cores. Slang passed both builds at 3 to 7 cores and Verilator
        ``-Wall`` passed both builds at 3, 5 and 7 cores (tree b263d3b, by hand with the options
        of ``make lint``). Twelve top-level tests run at 3 and 5 cores, the random mix,
        ``bound_retry`` and ``maint`` in each build (:doc:`test_plan`, "Core counts"), and all
-       passed in the simulator. Every other top-level test runs at 2 or 8 cores only, no test
-       runs at 4, 6 or 7 cores, and no build at 3 to 7 cores has been synthesized.
+       passed in the simulator. They are left out of ``make coverage-ci`` and have not run
+       under Verilator. Every other top-level test runs at 2 or 8 cores only, no test runs at
+       4, 6 or 7 cores, and no build at 3 to 7 cores has been synthesized.
