@@ -608,8 +608,8 @@ Checks not yet run
        e413eaf (:doc:`test_plan`, "Coverage"). It leaves out 16 tests of the eight-core L2
        bench and the 12 tests at three and five cores (``dv/coverage/ci_skip.list``), which ``make
        coverage`` runs outside CI. The tests at three and five cores have not run under
-       Verilator. Among the others ``top_reset_binv_l2_c8`` has not finished a run under
-       Verilator (see "Memory-side queue beyond simulation and the CI proofs"). On a machine loaded
+       Verilator. ``top_reset_binv_l2_c8`` passed alone under Verilator (see "Memory-side queue
+       beyond simulation and the CI proofs"). On a machine loaded
        by other jobs, five eight-core tests ran past the limit of 900 s a test, so the run can
        fail there for time alone.
    * - Eight-core reset sweeps under Verilator
@@ -707,13 +707,14 @@ Checks not yet run
        synthesized two-core tops that contain it, but ``make pnr`` did not reach the fabric, so
        its layout was neither made, proved equal nor simulated. ``top_reset_binv_l2_c8`` resets
        the L2 build three times with both entries of ``tsd_l2``'s queue holding a
-       BackInvalidate not yet granted, and passed in the simulator on seeds 1, 2 and 3. Its run
-       under Verilator (``dv/coverage.sh`` with the test alone, tree e4f0618) verilated its
-       bench and the two census builds in 1,355 s (603 s of processor time) on a machine with
-       a load of 20 to 65 on eight cores, and was
-       stopped for time while the 324 MB of C++ of the bench compiled, so the test has not yet
-       run under Verilator. ``fabric_mem_collide`` resets the fabric alone with two memory-side
-       requests queued.
+       BackInvalidate not yet granted, and passed in the simulator on seeds 1, 2 and 3. It also
+       passed under Verilator on seed 1 from random initial state (``dv/coverage.sh
+       --report-only`` with the test alone, tree e4f0618), with two BackInvalidates queued at
+       each of its three resets and 5,781 checks, in 95 s. Its bench took 1,355 s to verilate
+       and 1,405 s to compile there, on a machine with a load of 15 to 65 on eight cores. The
+       coverage figures of that single run mean nothing and were not kept. It stays out of
+       ``make coverage-ci`` with the rest of the eight-core L2 bench. ``fabric_mem_collide``
+       resets the fabric alone with two memory-side requests queued.
    * - Core counts 3 to 7
      - ``make lint`` builds ``tsd_top`` with 2 and 8 cores only, and ``make elab`` elaborates
        both builds at 8 and at 5 cores. Slang passed both builds at 3 to 7 cores and Verilator
