@@ -662,8 +662,10 @@ Checks not yet run
    * - Coverage in CI
      - ``make ci`` now ends with ``make coverage-ci``, which passed in the final check of tree
        e413eaf (:doc:`test_plan`, "Coverage"). It leaves out 16 tests of the eight-core L2
-       bench (``dv/coverage/ci_skip.list``), which ``make coverage`` runs outside CI. Among
-       them ``top_reset_binv_l2_c8`` is new and has not run under Verilator. On a machine loaded
+       bench and the 12 tests at three and five cores (``dv/coverage/ci_skip.list``), which ``make
+       coverage`` runs outside CI. The tests at three and five cores have not run under
+       Verilator. ``top_reset_binv_l2_c8`` passed alone under Verilator (see "Memory-side queue
+       beyond simulation and the CI proofs"). On a machine loaded
        by other jobs, five eight-core tests ran past the limit of 900 s a test, so the run can
        fail there for time alone.
    * - Eight-core reset sweeps under Verilator
@@ -761,15 +763,20 @@ Checks not yet run
        synthesized two-core tops that contain it, but ``make pnr`` did not reach the fabric, so
        its layout was neither made, proved equal nor simulated. ``top_reset_binv_l2_c8`` resets
        the L2 build three times with both entries of ``tsd_l2``'s queue holding a
-       BackInvalidate not yet granted, and passed in the simulator on seeds 1, 2 and 3. It has
-       not yet been run under Verilator (``make coverage``). ``fabric_mem_collide`` resets the
-       fabric alone with two memory-side requests queued.
+       BackInvalidate not yet granted, and passed in the simulator on seeds 1, 2 and 3. It also
+       passed under Verilator on seed 1 from random initial state (``dv/coverage.sh
+       --report-only`` with the test alone, tree e4f0618), with two BackInvalidates queued at
+       each of its three resets and 5,781 checks, in 95 s. Its bench took 1,355 s to verilate
+       and 1,405 s to compile there, on a machine with a load of 15 to 65 on eight cores. The
+       coverage figures of that single run mean nothing and were not kept. It stays out of
+       ``make coverage-ci`` with the rest of the eight-core L2 bench. ``fabric_mem_collide``
+       resets the fabric alone with two memory-side requests queued.
    * - Core counts 3 to 7
-     - ``make lint``, ``make elab`` and every top-level test build ``tsd_top`` with 2 or 8 cores
-       only (``make elab`` with the default of 8). For the
-       other legal values, slang passed both builds at 3 to 7 cores and Verilator ``-Wall``
-       passed both builds at 3, 5 and 7 cores (tree b263d3b, by hand with the options of
-       ``make lint``). One random mix of 300 operations per thread (seed 1) passed at 5 cores
-       in each build in the simulator, through a wrapper of the top-level bench that is not
-       part of the project. No other test has run at 3 to 7 cores, and no such build has been
-       elaborated by ``make elab`` or synthesized.
+     - ``make lint`` builds ``tsd_top`` with 2 and 8 cores only, and ``make elab`` elaborates
+       both builds at 8 and at 5 cores. Slang passed both builds at 3 to 7 cores and Verilator
+       ``-Wall`` passed both builds at 3, 5 and 7 cores (tree b263d3b, by hand with the options
+       of ``make lint``). Twelve top-level tests run at 3 and 5 cores, the random mix,
+       ``bound_retry`` and ``maint`` in each build (:doc:`test_plan`, "Core counts"), and all
+       passed in the simulator. They are left out of ``make coverage-ci`` and have not run
+       under Verilator. Every other top-level test runs at 2 or 8 cores only, no test runs at
+       4, 6 or 7 cores, and no build at 3 to 7 cores has been synthesized.
