@@ -66,7 +66,7 @@ module tsd_mshr_claims
   logic [    Slots-1:0]                blocked_slot;
   logic [    Slots-1:0]                wake_q;
   logic                                release_now;
-  logic                                result_refused;
+  logic                                result_keep;
 
   // Name the slots of the pass in S2 and of its result
   always_comb begin
@@ -81,21 +81,21 @@ module tsd_mshr_claims
   always_comb begin
     result_slot    = '0;
     result_install = 1'b0;
-    result_refused = 1'b0;
     result_done    = 1'b0;
+    result_keep    = 1'b0;
     if (tp_cp_result_s2_i.valid) begin
       result_slot[SlotW'({tp_cp_result_s2_i.thread, tp_cp_result_s2_i.idx})] = 1'b1;
       result_install = (tp_cp_result_s2_i.outcome == OUT_REPLAY)
                     && (tp_cp_result_s2_i.wait_on == WAIT_INSTALL);
-      result_refused = (tp_cp_result_s2_i.outcome == OUT_REPLAY)
-                    && (tp_cp_result_s2_i.wait_on == WAIT_MSHR_FREE);
+      result_keep = (tp_cp_result_s2_i.outcome == OUT_REPLAY)
+                 && (tp_cp_result_s2_i.wait_on != WAIT_SB);
       result_done = tp_cp_result_s2_i.outcome != OUT_REPLAY;
     end else if (tp_sb_result_s2_i.valid) begin
       result_slot[SlotW'(QueueSlots)+SlotW'(tp_sb_result_s2_i.idx)] = 1'b1;
       result_install = (tp_sb_result_s2_i.outcome == OUT_REPLAY)
                     && (tp_sb_result_s2_i.wait_on == WAIT_INSTALL);
-      result_refused = (tp_sb_result_s2_i.outcome == OUT_REPLAY)
-                    && (tp_sb_result_s2_i.wait_on == WAIT_MSHR_FREE);
+      result_keep = (tp_sb_result_s2_i.outcome == OUT_REPLAY)
+                 && (tp_sb_result_s2_i.wait_on != WAIT_SB);
       result_done = tp_sb_result_s2_i.outcome != OUT_REPLAY;
     end
   end
@@ -169,9 +169,9 @@ module tsd_mshr_claims
   end
 
   // Hand the oldest waiters of a line a claim on it when one of its MSHRs installs. A holder
-  // gives up its claim with its next result, whatever it is, and every claim ends after
-  // ClaimLimit cycles, so that a holder held behind an older request of its own thread cannot
-  // stop the line for good.
+  // leaves this table with its next result, which keeps the claim when it replays (below), and
+  // a claim whose holder does not come back ends after ClaimLimit cycles, so that a holder that
+  // never returns cannot stop the line for good.
   always_comb begin
     for (int unsigned m = 0; m < Mshrs; m++) begin
       holder_d[m] = holder_q[m] & ~result_slot;
@@ -211,10 +211,11 @@ module tsd_mshr_claims
     end
   end
 
-  // Keep the claim of a holder that is refused an MSHR or finds the line's MSHR full or serving,
-  // until it merges, allocates or finishes. Otherwise the passes behind it could take the next
-  // MSHR of the line and send it back to the install wait. A slot held behind an older request
-  // of its thread drops its claim at once, because that request may need the line.
+  // Keep the claim of a holder through every replay until it merges, allocates or finishes.
+  // Otherwise the passes behind it could take the next MSHR of the line and send it back to the
+  // install wait, for example after a snoop of the line in its window. A slot held behind
+  // an older request of its thread drops its claim at once, because that request may need the
+  // line, and so does a load that waits for the store buffer to drain to the line.
   always_comb begin
     holder_any = '0;
     for (int unsigned m = 0; m < Mshrs; m++) begin
@@ -225,7 +226,7 @@ module tsd_mshr_claims
 
   always_comb begin
     kept_d = kept_q & ~blocked_slot;
-    if ((result_refused || result_install) && (|(result_slot & (holder_any | kept_q)))) begin
+    if (result_keep && (|(result_slot & (holder_any | kept_q) & ~blocked_slot))) begin
       kept_d = kept_d | result_slot;
     end else begin
       kept_d = kept_d & ~result_slot;
