@@ -301,6 +301,18 @@ Findings during design
        and the broadcast that ends it takes it over when it is killed for want of a slot.
      - ``top_mem_wait_shared_c8``, ``top_mem_wait_shared_l2_c8``, ``mem_port_s1``
        (``slot_reservation_left``)
+   * - DF-8
+     - A cbo.flush of L1 3 on a line that all eight L1s contend for waited for 10 to 13 installs
+       against the 9 (``I + J``) of the bound. The CBO took a claim at nearly every install,
+       but its pass came back while another L1's snoop was in its window on the line, or wrote
+       the line under the pass, and replayed without a wait, which ended the claim. Another
+       pass of the L1 then allocated the next MSHR of the line.
+     - bound violated
+     - A holder keeps its claim through every replay until it merges, allocates or finishes,
+       except when it is held behind an older request of its thread or is a load waiting for
+       the store buffer to drain to the line.
+     - ``top_random_atomics_c8_seed114``, ``top_random_atomics_contend_c8_seed114``,
+       ``top_random_atomics_contend_c8_seed115`` (all fail on the old rule), mutant ``m46``
 
 Memory-side request queue
 -------------------------

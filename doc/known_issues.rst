@@ -344,7 +344,7 @@ Weaknesses not yet mended
        install waits, which ``P`` does not count (the response bound ``E`` does).
    * - Install claims
      - An MSHR's oldest waiters get a 32-cycle claim on its line when it installs. A holder that
-       is refused an MSHR, or finds the line's MSHR full or serving, keeps its claim until it
+       comes back within the 32 cycles and replays, for any reason, keeps its claim until it
        merges, allocates or finishes, and it is woken when a pass allocates an MSHR on its
        line. A waiter keeps its place in the MSHR order through every replay. The bound counts
        6 installs before a claim, 3 as a holder and one MSHR wait (``I``, ``J`` and ``S`` of
@@ -354,15 +354,25 @@ Weaknesses not yet mended
        These counts are argued, not proved. The argument for ``I`` does not count an install
        on a line with a kept holder, which hands out no claim, for a request that holds none.
        A holder that does not come back within the 32 cycles, that is held behind an older
-       request of its own thread, or that replays for another reason (a window, a line in
-       transition) gives up its claim, and its later install waits are counted by the monitor
-       but not by the argument. A pass held off a claimed line waits for the holders' round
+       request of its own thread, or that is a load waiting for the store buffer to drain to
+       the line gives up its claim, and its later install waits are counted by the monitor
+       but not by the argument. Before the claims were kept through every replay, a CBO on a
+       line that all eight L1s contend for lost its claim at nearly every install, because a
+       snoop of another L1 was in its window on the line or wrote the line under its pass, so
+       it replayed without a wait, and it waited for
+       up to 13 installs (``top_random_atomics_c8_seed114``,
+       ``top_random_atomics_contend_c8_seed114`` and ``_seed115`` in the test list). No run
+       was made to count how often a claim now lapses with its holder still waiting. A kept
+       holder that replays on another thread's LR/SC window keeps the line, so an SC of that
+       window that needs an upgrade is held off until the holder is served or the window
+       closes. A pass held off a claimed line waits for the holders' round
        without an install-wait result, so neither the argument nor the monitor counts that wait
        as an install. A walk pass is never a holder, so it replays on a claimed line like any
        other pass. The factor 2 for a fence, an older request to the line or a victim
        entry is not added on top of the install and MSHR waits. ``top_bound_install_*`` and
-       ``top_bound_retry_*`` run without CBOs, and kept claims are rare in every test (0 to 5
-       in an L1 of ``top_bound_chain_c2``). ``make synth`` was not run after the kept claims
+       ``top_bound_retry_*`` run without CBOs. With claims kept through every replay, every
+       bound test keeps claims (15 in ``top_bound_chain_c2`` to 1,320 in
+       ``top_bound_install_c8``, all L1s together). ``make synth`` was not run after the kept claims
        went in. They add a line compare per queue slot and store-buffer entry against the S2
        line, beside the claim compares, and against the install line, and the late S2 outcome
        picks one more precomputed order in the waiter matrix.

@@ -248,15 +248,23 @@ MSHR. A pass of a thread or of the store buffer then waits (``WAIT_LINE``) until
 up its claim, an MSHR frees or its line is installed, because a store buffer under pressure that
 replayed at once would take every pipeline slot from a holder. A walk pass is never a holder,
 so it replays on a claimed line as well (``WAIT_NONE``).
-A holder gives up its claim with its next result, so the holders come back first, allocate the
-next MSHR of the line and merge into it.
+A holder gives up its claim when it merges, allocates or finishes, so the holders come back
+first, allocate the next MSHR of the line and merge into it.
 
-A holder whose next result is a refusal of an MSHR, or a wait for the install of a full or
-serving MSHR of its line, keeps its claim past the 32 cycles until it merges, allocates or
-finishes. Without this, the passes behind it could take the next MSHR of the line while it
-waits, and send it back to an install wait. A kept holder gives up its claim when it is held
-behind an older request of its own thread, because that request may need the line, and when
-its pass replays for any other reason. When a pass allocates an MSHR on a line, the kept
+A holder whose pass comes back within the 32 cycles and replays keeps its claim past them,
+whatever the wait of the replay, until it merges, allocates or finishes. Without this, the
+passes behind it could take the next MSHR of the line while it waits, and send it back to an
+install wait. This holds also for a replay without a wait, which a snoop of the line in its
+window or a snoop write under the pass causes about every five cycles when every L1 contends
+for the line. Only three things end a claim before the holder's own success. The claim lapses
+when the holder does not come back within the 32 cycles. It is given up when the holder is held
+behind an older request of its own thread, because that request may need the line, and by a
+load that waits for the store buffer to drain to the line (``WAIT_SB``), because the drain
+needs the line. Any other replay of a kept holder waits for the bus, the snoop pipeline, the
+writeback buffer, a free MSHR or another thread's LR/SC window, which closes by its time-out,
+and none of them needs a pass that the claim holds off, so a kept claim cannot stop the line
+for good. A reset clears every claim, and a walk pass replays until the holders are served.
+When a pass allocates an MSHR on a line, the kept
 holders of the line are woken in the next cycle, so they come back and merge into it instead of
 waiting for a free MSHR. An install on a line that has a kept holder hands out no new claim.
 Every MSHR allocated on a held line therefore holds only holders, and all of them fit in it. A
@@ -267,7 +275,8 @@ A request therefore waits for at most 6 installs before it holds a claim, one fo
 of the 24 waiters that one line can have, and for at most 3 more as a holder. Those are the
 MSHRs of the other holders that it could not join, because the entry is a CBO's or had started
 to serve before the woken holder came back. Each of them serves at least its allocator, and no
-holder joins the line while a claim is kept.
+holder joins the line while a claim is kept. A holder that loses its claim by one of the three
+ends above is not covered by these counts.
 
 A pass that needs a new MSHR while none is free replays with ``WAIT_MSHR_FREE``, and the L1
 records it in an age matrix of its waiters (the 16 queue slots, the 8 store-buffer entries and
@@ -1435,7 +1444,8 @@ waits for an install. That gives ``E``. The install waits follow from the claims
 that the request waits for before it holds a claim serves the four oldest waiters, and a line
 has at most 24 waiters (16 queue slots and 8 store-buffer entries), so the request holds a
 claim by its sixth install (``I = 24 / 4 = 6``). As a holder it keeps its claim through
-refusals and install waits, and it misses at most the MSHRs of the 3 other holders
+every replay but the three ends that "MSHR file" gives, and it misses at most the MSHRs of
+the 3 other holders
 (``J = 4 - 1``). The factor therefore counts every install and MSHR wait of the request,
 whatever other results come between them, and the bound monitor of the testbench holds each
 request to ``I + J`` installs and to one MSHR wait in every top-level test.
@@ -1461,53 +1471,53 @@ entry, and at most 24 MSHRs taken ahead of a waiter. The results with seed 1
      - claims kept
      - most installs by one request
    * - ``top_bound_install_c8``
-     - 3,016
-     - 2,612
+     - 3,181
+     - 2,703
      - 0
      - 0
-     - 0
+     - 1,320
      - 4
    * - ``top_bound_install_l2_c8``
-     - 3,038
-     - 2,600
+     - 3,114
+     - 2,660
      - 0
      - 0
-     - 0
-     - 4
+     - 1,246
+     - 3
    * - ``top_bound_retry_c8``
-     - 2,169
-     - 2,112
+     - 2,182
+     - 2,147
      - 0
      - 0
-     - 16
-     - 5
+     - 1,024
+     - 4
    * - ``top_bound_chain_c2``
-     - 78
-     - 60
-     - 11
-     - 7
-     - 5
+     - 70
+     - 67
+     - 6
+     - 8
+     - 15
      - 2
    * - ``top_bound_chain_c8``
-     - 339
-     - 276
-     - 110
-     - 35
-     - 9
+     - 359
+     - 351
+     - 108
+     - 23
+     - 155
      - 2
    * - ``top_bound_chain_l2_c2``
-     - 91
-     - 79
-     - 18
-     - 7
+     - 87
+     - 78
+     - 15
      - 4
+     - 22
      - 2
    * - ``top_bound_chain_l2_c8``
-     - 330
-     - 277
-     - 116
+     - 403
+     - 370
+     - 133
      - 23
-     - 11
+     - 180
      - 2
 
 No request of these runs joined the MSHR waiter order twice.

@@ -619,6 +619,11 @@ compares each lock's counter with the number of acquisitions.
    * - ``top_random_atomics_errors_c2_seed109``, ``top_random_atomics_errors_c2_seed111``
      - the same on seeds 109 and 111, which end with a store after another core's cbo.clean of
        a line held E. The holder answers shared, keeps E and may then write the line.
+   * - ``top_random_atomics_c8_seed114``, ``top_random_atomics_contend_c8_seed114``,
+       ``top_random_atomics_contend_c8_seed115``
+     - the eight-core atomics mix and its contended form on seeds 114 and 115, where a CBO on a
+       line that every L1 contends for replays without a wait under other L1s' snoops. The
+       bound monitor fails it past 9 installs if the replay ends its claim.
    * - ``top_random_atomics_c2_seed102``
      - the atomics mix on seed 102, where another core's CleanShared commits on a line held E
        and the holder then stores to it
@@ -1664,8 +1669,9 @@ as caught only when the test fails on a check or on the cycle watchdog, never on
 or a wall-clock time-out. A unit's rows joined the table in the landing where its own tests
 first passed, and later draws only add rows. The L2 rows join with the L2. The atomics
 unit's row runs against ``top_lr_spin_c2`` since atomics run at the top level, and that test
-kills it (run with ``dv/mutants/run.sh m28``). Rows ``m41`` to ``m45`` were not drawn. They
+kills it (run with ``dv/mutants/run.sh m28``). Rows ``m41`` to ``m46`` were not drawn. They
 were written by hand, ``m41`` on the end of a memory-side reservation left by a request that
 ended without a commit, and ``m42`` to ``m45`` on the lines that keep an install claim through
 a refusal and a waiter's place through every replay, each with the operator of the draw that
 fits its line, and each is killed by its test (``dv/mutants/run.sh m41 m42 m43 m44 m45``).
+Row ``m46`` is on the line that keeps a claim through a replay without a wait.
