@@ -392,41 +392,48 @@ Weaknesses not yet mended
        install waits, which ``P`` does not count (the response bound ``E`` does).
    * - Install claims
      - When an MSHR installs, the oldest requests of the install order on its line get a
-       32-cycle claim on the line. A holder that is refused an MSHR, or finds the line's MSHR
-       full or serving, keeps its claim until it merges, allocates or finishes. The bound
-       counts 6 installs before a claim, 3 as a holder and one MSHR wait (``I``, ``J`` and
-       ``S`` of the specification), and the bound monitor fails any request that waits for
-       more installs or joins the MSHR order twice, in every top-level test. The install claim
-       proof (``formal/tsd_mshr_claims.sby``, see the test plan) decides what follows. It
-       proves the MSHR wait at full size and the order and claim rules at a reduced size
-       (``waiters``, ``waiters_full``, ``claims``). It found two faults, now fixed. An install
-       handed its claims only to the requests recorded as waiting for that MSHR, and a request
-       whose pass came back early with another result had left that record, so it was passed
-       over (``a_install_oldest``, which fires in every ``top_bound_*`` test on the old RTL). A
+       32-cycle claim on the line. A holder that comes back within the 32 cycles and replays,
+       for any reason, keeps its claim until it merges, allocates or finishes. A holder that
+       does not come back within the 32 cycles, that is held behind an older request of its
+       own thread, or that is a load waiting for the store buffer to drain to the line gives up
+       its claim. The bound counts 6 installs before a claim, 3 as a holder and one MSHR wait
+       (``I``, ``J`` and ``S`` of the specification), and the bound monitor fails any request
+       that waits for more installs or joins the MSHR order twice, in every top-level test.
+       The install claim proof (``formal/tsd_mshr_claims.sby``, see the test plan) proves the
+       MSHR wait at full size and the order and claim rules at a reduced size (``waiters``,
+       ``waiters_full``, ``claims``). It found two faults, now fixed. An install handed its
+       claims only to the requests recorded as waiting for that MSHR, and a request whose pass
+       came back early with another result had left that record, so it was passed over
+       (``a_install_oldest``, which fires in every ``top_bound_*`` test on the old RTL). A
        holder that waited for the install of the same cycle was kept and given the new claim
-       at once (``a_kept_apart`` in the ``claims`` task). The counts ``I`` and ``J`` are still
-       not shown. With 6 requests on a line, where the argument allows 2 installs before a
-       claim, the solver finds a request that waits for 3 (``free`` and ``returns``, both in
-       ``make formal-full``, both fail). In ``free`` the request joins the order as the fifth
-       in the cycle its MSHR installs an ``LS_UPG_S`` fill, and the second install of that
-       MSHR (its Upgrade) renews the claims of the four holders, which have not come back. In
-       ``returns``, where every holder comes back, a holder whose pass is a CBO cannot merge
-       into the MSHR that another holder allocated, waits for its install and is kept, and
-       that install and the second install of the same MSHR hand out no claim. Installs on a line with a kept
-       holder, CBO entries of holders and second installs are not in the argument for ``I``.
-       Without ``returns``' assumption that every holder comes back within its claim with a
-       result that needs the line, a holder that is held behind an older request of its
-       thread, replays for a window or a line in transition, or takes longer than 32 cycles
-       gives up its claim and keeps its age, so it can take the claims of later installs
-       again. A pass held off a claimed line waits for the holders' round without an
+       at once (``a_kept_apart`` in the ``claims`` task). A third fault was found by the seed
+       sweep: before claims were kept through every replay, a CBO on a line that all eight L1s
+       contend for lost its claim at nearly every install, because a snoop of another L1 was in
+       its window on the line or wrote the line under its pass, so it replayed without a wait
+       and waited for up to 13 installs (``top_random_atomics_c8_seed114``,
+       ``top_random_atomics_contend_c8_seed114`` and ``_seed115`` in the test list).
+       The counts ``I`` and ``J`` are still not shown. On the rule before claims were kept
+       through every replay, with 6 requests on a line, where the argument allows 2 installs
+       before a claim, the solver found a request that waits for 3 (``free`` and ``returns``,
+       both in ``make formal-full``, both fail). In ``free`` the request joins the order as
+       the fifth in the cycle its MSHR installs an ``LS_UPG_S`` fill, and the second install
+       of that MSHR (its Upgrade) renews the claims of the four holders, which have not come
+       back. In ``returns``, where every holder comes back, a holder whose pass is a CBO cannot
+       merge into the MSHR that another holder allocated, waits for its install and is kept,
+       and that install and the second install of the same MSHR hand out no claim. Installs on
+       a line with a kept holder, CBO entries of holders and second installs are not in the
+       argument for ``I``. No run counted how often a claim now lapses with its holder still
+       waiting. A kept holder that replays on another thread's LR/SC window keeps the line, so
+       an SC of that window that needs an upgrade is held off until the holder is served or the
+       window closes. A pass held off a claimed line waits for the holders' round without an
        install-wait result, so neither the argument nor the monitor counts that wait as an
        install. A walk pass is never a holder, and the proof has no walk. The factor 2 for a
        fence, an older request to the line or a victim entry is not added on top of the
        install and MSHR waits. ``top_bound_install_*`` and ``top_bound_retry_*`` run without
-       CBOs, and the most installs one request waited for in the ``top_bound_*`` tests is 5.
-       ``make synth`` was not run after the kept claims or the change of the install set went
-       in. The install set now compares the stored line of every slot with the install line,
-       which the kept-holder check already did.
+       CBOs. With claims kept through every replay, every bound test keeps claims (15 in
+       ``top_bound_chain_c2`` to 1,320 in ``top_bound_install_c8``, all L1s together), and the
+       most installs one request waited for in them is 4. ``make synth`` was not run after the
+       kept claims or the change of the install set went in.
    * - Walk progress limit and the bound
      - The walker checker's ``a_walk_progress`` limit of 8,192 cycles lies below the response
        bound ``B`` (4,532,978 cycles with eight L1s in the bus-only build at ``L = 200``), so it checks the
