@@ -170,32 +170,6 @@ Failing tests
    * - ``top_id_full_c8``
      - Requires all 64 transaction IDs busy at once and reached 58 (see "Cover points not
        hit").
-   * - ``top_random_atomics_c8_seed114``, ``top_random_atomics_contend_c8_seed112``,
-       ``top_random_atomics_contend_c8_seed114``, ``top_random_atomics_contend_c8_seed115``
-     - Found by the seed sweep. In each run a CBO on a line that all eight L1s contend for
-       waits for 10 to 13 installs, against the 9 of the specification (``I + J``), and the
-       bound monitor fails it. The CBO takes an MSHR of its own, so it cannot join the MSHR it
-       waits for. It gets a claim at nearly every install, but it gives the claim up before it
-       allocates. Either its pass comes back after the 32 cycles, or it comes back in time and
-       replays with ``WAIT_NONE`` while other L1s' requests to the line commit about every five
-       cycles, which points to hazard rule 3. Another pass of the L1 without a claim then
-       allocates the next MSHR of the line, and the CBO waits for that install as well. On
-       seed 112 the cbo.clean of thread 3 of L1 6 on line 0x4001 waits for its first install in
-       cycle 4978, gets a claim at nine of the ten installs it waits for and allocates in cycle
-       6750. On seed 114 (``top_random_atomics_c8``) a cbo.flush of thread 3 of L1 3 on line
-       0x4003 waits for 11 installs between cycles 2489 and 4670. No data is wrong and every
-       response comes within the response bound (2,913 cycles at most), but the install count
-       that the bound rests on does not hold (see "Install claims" below). This blocks a
-       release with the install claims entry above.
-   * - ``top_random_atomics_contend_c8``
-     - Passed before the fabric's line order went in and fails with it (seed 10): in L1 2 a
-       cbo.flush of line 0x4003 waited for 10 installs, one more than ``I + J``. It was a
-       holder of an install claim three times (cycles 7,575, 7,726 and 7,999), and each time
-       its next pass replayed because its line was in the snoop window of the L1, a result
-       after which a holder gives up its claim (specification, "MSHR file"). The order's kills
-       are broadcasts whose retries come back to the line, so a hot line is in the window more
-       often. The count of ``I + J`` installs assumes that a holder keeps its claim until it
-       merges or allocates, which such a replay breaks (see "Install claims").
 
 Cover points not hit
 --------------------

@@ -102,8 +102,9 @@ run from random state (``+verilator+rand+reset+2``) on six of its random mixes.
 
 The four failures are ``top_random_atomics_contend_c8`` on seeds 112, 114 and 115 and
 ``top_random_atomics_c8`` on seed 114, in which the bound monitor finds a CBO that waits for more
-installs than the specification counts (:doc:`known_issues`, "Failing tests"). They are in the
-list under their seeds, and each fails again on the same first check when run from the list. The
+installs than the specification counts (:doc:`known_issues`, "Install claims"). They are in the
+list under their seeds. Each failed again on the same first check when run from the list, and
+each passes since a holder keeps its install claim through every replay. The
 thread BFMs draw their requests with ``$urandom``, whose sequence differs between the two
 simulators, so one seed gives a different run in each. A disagreement between them therefore shows
 only as a line that fails in one and passes in the other. The contended atomics mix failed on
