@@ -1745,23 +1745,23 @@ ReadUniques at their commits and killed requests wait a second time for a slot.
      - 351
      - 711
      - 2,599
-     - 4,735,936
+     - 8,149,024
    * - ``top_mem_wait_shared_c8``
      - 324
-     - 252 (109 ended)
-     - 151
+     - 256 (144 ended)
+     - 152
      - 314
      - 702
-     - 1,536
-     - 4,722,202
+     - 1,623
+     - 8,126,218
    * - ``top_mem_wait_store_c8``
      - 320
-     - 470
-     - 368
-     - 468
+     - 464
+     - 369
+     - 450
      - 698
-     - 1,327
-     - 4,716,098
+     - 1,433
+     - 8,116,082
    * - ``top_mem_wait_l2_c8``
      - 333
      - 671
@@ -1769,23 +1769,23 @@ ReadUniques at their commits and killed requests wait a second time for a slot.
      - 354
      - 3,440
      - 1,583
-     - 21,360,040
+     - 36,772,360
    * - ``top_mem_wait_shared_l2_c8``
      - 324
-     - 265 (293 ended)
-     - 20
-     - 316
+     - 254 (237 ended)
+     - 22
+     - 382
      - 3,422
      - 978
-     - 21,344,794
+     - 36,748,042
    * - ``top_mem_wait_store_l2_c8``
      - 319
-     - 672
-     - 254
-     - 645
+     - 629
+     - 229
+     - 654
      - 3,412
-     - 1,321
-     - 21,336,324
+     - 1,526
+     - 36,734,532
    * - ``top_mem_wait_write_c8``
      - 1,271
      - 118 (write slots)
@@ -1793,13 +1793,13 @@ ReadUniques at their commits and killed requests wait a second time for a slot.
      - 329
      - 1,649
      - 2,680
-     - 6,167,324
+     - 10,525,916
 
 A reservation handed on is timed from its hand-on. At most 5 reservations of the own L1
-passed one waiting request in the bus-only tests and 1 in the L2 build, against the 11 that
-``K`` counts. In ``top_mem_wait_store_c8``, 17 requests were killed for want of a slot again
-after they had taken one while recorded, and 16 of them still had a later kill of their L1
-waiting behind them. ``top_mem_wait_store_l2_c8`` had 8 and 1 of these, and the write test 1
+passed one waiting request in the bus-only tests and 2 in the L2 build, against the 11 that
+``K`` counts. In ``top_mem_wait_store_c8``, 15 requests were killed for want of a slot again
+after they had taken one while recorded, and 14 of them still had a later kill of their L1
+waiting behind them. ``top_mem_wait_store_l2_c8`` had 5 and 1 of these, and the write test 1
 and 1. Held requests left a free slot or MSHR to older held reservations of other L1s 96 times
 in ``top_mem_wait_c8``, 450 times in ``top_mem_wait_l2_c8`` and 19 times in the write test.
 
