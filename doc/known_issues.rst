@@ -405,8 +405,8 @@ Weaknesses not yet mended
        fence, an older request to the line or a victim entry is not added on top of the
        install and MSHR waits. ``top_bound_install_*`` and ``top_bound_retry_*`` run without
        CBOs. With claims kept through every replay, every bound test keeps claims (15 in
-       ``top_bound_chain_c2`` to 1,320 in ``top_bound_install_c8``, all L1s together), and the
-       most installs one request waited for in them is 4. ``make synth`` was not run after the
+       ``top_bound_chain_c2`` to 1,114 in ``top_bound_install_l2_c8``, all L1s together), and the
+       most installs one request waited for in them is 6. ``make synth`` was not run after the
        kept claims or the change of the install set went in.
    * - Walk progress limit and the bound
      - The walker checker's ``a_walk_progress`` limit of 8,192 cycles lies below the response

@@ -1528,10 +1528,10 @@ MSHR waits together. They count the waits, the re-waits, the claims handed out, 
 off a claimed line, the own kills, the refusals after an install wait and the install waits
 after a refusal, require them to happen, and check each against its own bound: at most 9
 installs and one MSHR wait for one request, at most 11 grants of the own L1 ahead of a waiting
-entry, and at most 24 MSHRs taken ahead of a waiter. The results with seed 1
-(``make test-one``) are these:
+entry, and at most 24 MSHRs taken ahead of a waiter. The results with the seeds of the test
+list (``make test``, seed 3 for ``top_bound_retry_c8`` and seed 1 for the others) are these:
 
-.. list-table:: L1 waits of the bound, seed 1, all L1s together
+.. list-table:: L1 waits of the bound, all L1s together
    :header-rows: 1
    :widths: 28 12 12 12 12 12 12
 
@@ -1543,26 +1543,26 @@ entry, and at most 24 MSHRs taken ahead of a waiter. The results with seed 1
      - claims kept
      - most installs by one request
    * - ``top_bound_install_c8``
-     - 3,181
-     - 2,703
+     - 2,807
+     - 2,427
      - 0
      - 0
-     - 1,320
+     - 1,086
      - 4
    * - ``top_bound_install_l2_c8``
-     - 3,114
-     - 2,660
+     - 2,815
+     - 2,434
      - 0
      - 0
-     - 1,246
+     - 1,114
      - 3
    * - ``top_bound_retry_c8``
-     - 2,182
-     - 2,147
+     - 2,032
+     - 2,007
      - 0
      - 0
-     - 1,024
-     - 4
+     - 893
+     - 6
    * - ``top_bound_chain_c2``
      - 70
      - 67
@@ -1571,25 +1571,25 @@ entry, and at most 24 MSHRs taken ahead of a waiter. The results with seed 1
      - 15
      - 2
    * - ``top_bound_chain_c8``
-     - 359
-     - 351
-     - 108
-     - 23
-     - 155
+     - 361
+     - 353
+     - 83
+     - 12
+     - 145
      - 2
    * - ``top_bound_chain_l2_c2``
-     - 87
-     - 78
-     - 15
-     - 4
-     - 22
+     - 86
+     - 77
+     - 20
+     - 7
+     - 29
      - 2
    * - ``top_bound_chain_l2_c8``
-     - 403
-     - 370
-     - 133
-     - 23
-     - 180
+     - 314
+     - 313
+     - 66
+     - 22
+     - 134
      - 2
 
 No request of these runs joined the MSHR waiter order twice.
