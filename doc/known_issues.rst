@@ -410,7 +410,7 @@ Weaknesses not yet mended
        kept claims or the change of the install set went in.
    * - Walk progress limit and the bound
      - The walker checker's ``a_walk_progress`` limit of 8,192 cycles lies below the response
-       bound ``B`` (4,532,978 cycles with eight L1s in the bus-only build at ``L = 200``), so it checks the
+       bound ``B`` (7,812,002 cycles with eight L1s in the bus-only build at ``L = 200``), so it checks the
        usual case rather than the bound. A walk on an idle L1 that replays on a line for longer than 8,192 cycles but within
        ``B`` fails the assertion. No test has shown it.
    * - Another cache's dirty line after a clean

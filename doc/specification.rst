@@ -1688,15 +1688,15 @@ requester served ahead does.
      - 208
      - 2,761
      - 578
-     - 293,200
-     - 4,532,978
+     - 507,898
+     - 7,812,002
    * - L2, 200
      - 1,242
      - 1,040
      - 13,673
      - 3,174
-     - 1,371,904
-     - 21,134,738
+     - 2,372,266
+     - 36,412,994
 
 With two L1s and ``L = 200``, ``G = 40`` and ``R = 368`` give ``B = 336,674`` in the bus-only
 build, and ``G = 648`` and ``R = 1,986`` give ``B = 3,162,098`` in the L2 build. When you run the
