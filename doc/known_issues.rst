@@ -43,14 +43,15 @@ Targets not met
    * - target
      - best figure, and the make target that measured it
    * - Response channel busy, L2 build, every victim held in an L1
-     - 80.8% against 85% (``make test``, ``top_perf_stream_binv_l2_c8``, tree 07ef2a6). Every
+     - 80.5% against 85% (``make test``, ``top_perf_stream_binv_l2_c8``, tree 9a2e00e). Every
        miss needs a BackInvalidate, so each line costs two
        address broadcasts, and the address bus is full: the 4,000-cycle window holds 4,000
        broadcasts, among them 1,616 committed reads and 769 reads killed, nearly all for want
        of an L2 MSHR. The memory-side request queue lets the fabric grant the memory side twice
        in three cycles (482 grants in the window came right after another). The figure was
        66.6% before that queue and 73.4% with it on its own tree, and later changes of the
-       memory-side reservations took it to 81.0% (tree b263d3b) and 80.8%. Of the 3,082
+       memory-side reservations took it to 81.0% (tree b263d3b), 80.8% (tree 07ef2a6) and, with the
+       memory-side orders and the fabric's line order, 80.5%. Of the 3,082
        BackInvalidates of the run, only 1,162 took a line that an L1 still held, because the
        in-L1 bit is not cleared when an L1 drops a clean line. The next step is presence that
        follows clean evictions, as a per-core presence vector in the L2 fed by an eviction
@@ -59,8 +60,8 @@ Targets not met
        presence from the testbench's inclusion model, measured 86.0% in the same test with no
        BackInvalidate at all, because the L2 then always found a victim outside every L1. The
        test's own check of at least 0.9 BackInvalidates per miss fails then, so the test must
-       be rethought with that change. With a cold L2 the target is met (86.0%,
-       ``top_perf_stream_l2_c8``, tree b263d3b).
+       be rethought with that change. With a cold L2 the target is met (85.8%,
+       ``top_perf_stream_l2_c8``, tree 9a2e00e).
    * - L1 timing before repair
      - On tree 959270c, ``make synth`` closes the L1 by 39 ps by the layout estimate. With ideal
        clocks before repair, timed on the written netlist, it misses by 155 ps with a total
