@@ -387,11 +387,12 @@ Weaknesses not yet mended
        its window on the line or wrote the line under its pass, so it replayed without a wait
        and waited for up to 13 installs (``top_random_atomics_c8_seed114``,
        ``top_random_atomics_contend_c8_seed114`` and ``_seed115`` in the test list).
-       The counts ``I`` and ``J`` are still not shown. On the rule before claims were kept
-       through every replay, with 6 requests on a line, where the argument allows 2 installs
-       before a claim, the solver found a request that waits for 3 (``free`` and ``returns``,
-       both in ``make formal-full``, both fail). In ``free`` the request joins the order as
-       the fifth in the cycle its MSHR installs an ``LS_UPG_S`` fill, and the second install
+       The counts ``I`` and ``J`` are still not shown. With 6 requests on a line, where the
+       argument allows 2 installs before a claim, the solver finds a request that waits for 3
+       (``free`` and ``returns``, both in ``make formal-full``, both fail on
+       ``a_install_before``, also with claims kept through every replay on tree 9a2e00e, each
+       run alone with ``sby``). The traces below are from the rule before claims were kept through
+       every replay. In ``free`` the request joins the order as the fifth in the cycle its MSHR installs an ``LS_UPG_S`` fill, and the second install
        of that MSHR (its Upgrade) renews the claims of the four holders, which have not come
        back. In ``returns``, where every holder comes back, a holder whose pass is a CBO cannot
        merge into the MSHR that another holder allocated, waits for its install and is kept,

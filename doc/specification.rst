@@ -283,9 +283,8 @@ to serve before the woken holder came back. Each of them serves at least its all
 holder joins the line while a claim is kept. A holder that loses its claim by one of the three
 ends above is not covered by these counts. A solver proves the order and claim rules that this
 count uses (task ``claims`` of the install claim proof, see the test plan, "Formal
-verification"), but on the rule before claims were kept through every replay it also found
-requests that wait for more installs than the count allows, so the count is not shown (see the
-known issues, "Install claims").
+verification"), but it also finds requests that wait for more installs than the count allows,
+so the count is not shown (see the known issues, "Install claims").
 
 A pass that needs a new MSHR while none is free replays with ``WAIT_MSHR_FREE``, and the L1
 records it in an age matrix of its waiters (the 16 queue slots, the 8 store-buffer entries and
