@@ -108,7 +108,9 @@ if [ $update -eq 1 ]; then
 fi
 
 killed=$(cut -f2 "$work/results.tsv" | grep -c -x killed)
-open=$(cut -f2 "$work/results.tsv" | grep -c -v -x -E 'killed|no-build|line-gone')
+# A row that was run and found no line or did not build is open too, because its fault never ran;
+# a row that is gone for good carries that status in the table and is not run
+open=$(cut -f2 "$work/results.tsv" | grep -c -v -x killed)
 waived=$(awk -F'\t' '!/^#/ && $10 == "waived"' "$table" | wc -l)
 echo "mutants: $killed killed, $open open, $waived waived"
 
