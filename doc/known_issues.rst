@@ -30,6 +30,8 @@ These entries stand in the way of a release. Each is described in its section be
   request that holds its L1's record to ``2 (N - 1)``, but not those of another request of the
   same L1 killed on another line meanwhile, so the third invariant's bound is not shown for
   these waits.
+* Data error under Verilator (failing tests): ``l1_random_s3`` fails under Verilator with wrong
+  line data, and its cause is not yet traced.
 * Layout sign-off: the call of ``make pnr`` on tree b263d3b laid out five of its 21 entries
   before it was stopped for time (see "Layout sign-off").
 
@@ -171,6 +173,16 @@ Failing tests
    * - ``top_id_full_c8``
      - Requires all 64 transaction IDs busy at once and reached 58 (see "Cover points not
        hit").
+   * - ``l1_random_s3`` under Verilator (``dv/coverage/known_failures.list``)
+     - Found by the coverage run of the final check of tree 5f4652a, which runs the L1 unit
+       bench under Verilator from random state. At cycle 2,867 the bench's memory model saw
+       line 0x1f522 supplied from memory while memory held stale data and no owner answered,
+       and at cycles 2,978 and 2,986 a ReadShared and a WriteBack of that line carried data
+       other than the model's. The test passes in the simulator, whose stimulus for the same
+       seed differs, and it passed under Verilator in the final check of tree e413eaf, before
+       the install claims were kept through every replay and the claim hand-out changed. The
+       cause is not yet traced, so a data error in the L1 is not ruled out. This blocks a
+       release.
 
 Cover points not hit
 --------------------
