@@ -656,7 +656,10 @@ Checks not yet run
      - state
    * - Coverage in CI
      - ``make ci`` now ends with ``make coverage-ci``, which passed in the final check of tree
-       e413eaf (:doc:`test_plan`, "Coverage"). It leaves out 16 tests of the eight-core L2
+       e413eaf (:doc:`test_plan`, "Coverage"). In the final check of tree 5f4652a its figures
+       passed (lines 99.7%, branches 99.5%, 412 of 423 cover points and the other 11 listed)
+       but ``l1_random_s3`` failed under Verilator (see "Failing tests"), which is now listed
+       in ``dv/coverage/known_failures.list``. With that entry the run was not repeated. It leaves out 16 tests of the eight-core L2
        bench and the 12 tests at three and five cores (``dv/coverage/ci_skip.list``), which ``make
        coverage`` runs outside CI. The tests at three and five cores have not run under
        Verilator. ``top_reset_binv_l2_c8`` passed alone under Verilator (see "Memory-side queue
