@@ -174,7 +174,7 @@ Failing tests
      - Requires all 64 transaction IDs busy at once and reached 58 (see "Cover points not
        hit").
    * - ``l1_random_s3`` under Verilator (``dv/coverage/known_failures.list``)
-     - Found by the coverage run of the final check of tree 5f4652a, which runs the L1 unit
+     - Found by the coverage run of the final check of tree 42ed919, which runs the L1 unit
        bench under Verilator from random state. At cycle 2,867 the bench's memory model saw
        line 0x1f522 supplied from memory while memory held stale data and no owner answered,
        and at cycles 2,978 and 2,986 a ReadShared and a WriteBack of that line carried data
@@ -656,7 +656,7 @@ Checks not yet run
      - state
    * - Coverage in CI
      - ``make ci`` now ends with ``make coverage-ci``, which passed in the final check of tree
-       e413eaf (:doc:`test_plan`, "Coverage"). In the final check of tree 5f4652a its figures
+       e413eaf (:doc:`test_plan`, "Coverage"). In the final check of tree 42ed919 its figures
        passed (lines 99.7%, branches 99.5%, 412 of 423 cover points and the other 11 listed)
        but ``l1_random_s3`` failed under Verilator (see "Failing tests"), which is now listed
        in ``dv/coverage/known_failures.list``. With that entry the run was not repeated. It leaves out 16 tests of the eight-core L2
