@@ -54,7 +54,10 @@ verilator_known=${COV_KNOWN_LIST:-dv/coverage/known_failures.list}
 exclusions=${COV_EXCLUSIONS:-dv/coverage_exclusions.txt}
 out=${COV_DIR:-build/cov}
 jobs=${COV_JOBS:-$(nproc)}
-timeout=${COV_TIMEOUT:-900}
+# Give each run 30 minutes of wall time. The longest run takes 13 minutes on an idle
+# eight-core machine and ran near 15 under continuous integration, and a hang is caught
+# earlier by each bench's cycle watchdog.
+timeout=${COV_TIMEOUT:-1800}
 verilator=${VERILATOR:-verilator}
 verilator_coverage=${VERILATOR_COVERAGE:-verilator_coverage}
 start=$SECONDS
@@ -208,6 +211,11 @@ run_one() {
 }
 export -f run_one bench_of
 export timeout reset_mode
+
+# Start the eight-core tests first, because they are the longest and would otherwise
+# finish alone at the end
+mapfile -t tests < <(printf '%s\n' "${tests[@]}" | awk '{ print ($1 ~ /_c8/ ? 0 : 1), $0 }' |
+  sort -s -k1,1n | cut -d ' ' -f 2-)
 
 echo "coverage: running"
 results=$(printf '%s\n' "${tests[@]}" |
