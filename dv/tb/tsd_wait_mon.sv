@@ -48,6 +48,13 @@ package tsd_wait_pkg;
   longint      id_stall_in_wait;
   int unsigned id_busy_most;
 
+  // Cycle of the most IDs in use, and the IDs in use 16, 32 and 48 cycles before it, which show
+  // how fast the count rose
+  localparam int unsigned IdRiseStep = 16;
+  localparam int unsigned IdRiseSteps = 3;
+  longint      id_busy_most_cycle;
+  int unsigned id_busy_before[IdRiseSteps];
+
   // Cycles with every ID busy, waiting or not, and the stretches of them
   longint      id_full_cycles;
   longint      id_full_stretches;
@@ -75,6 +82,8 @@ package tsd_wait_pkg;
     id_stall_longest = 0;
     id_stall_in_wait = 0;
     id_busy_most     = 0;
+    id_busy_most_cycle = 0;
+    for (int step = 0; step < IdRiseSteps; step++) id_busy_before[step] = 0;
     id_full_cycles    = 0;
     id_full_stretches = 0;
   endfunction
@@ -351,9 +360,10 @@ module tsd_id_mon
     input int unsigned       ids_busy_i
 );
 
-  longint stretch;
-  longint in_wait[NumReq];
-  bit     full_q;
+  longint      stretch;
+  longint      in_wait[NumReq];
+  bit          full_q;
+  int unsigned recent [$];
 
   function automatic longint stall_bound();
     return longint'(tsd_bus_fabric_bound_pkg::id_wait(
@@ -365,8 +375,19 @@ module tsd_id_mon
       stretch = 0;
       full_q  = 1'b0;
       for (int r = 0; r < NumReq; r++) in_wait[r] = 0;
+      recent.delete();
     end else begin
-      if (ids_busy_i > id_busy_most) id_busy_most = ids_busy_i;
+      // Record a new peak with the counts before it
+      if (ids_busy_i > id_busy_most) begin
+        id_busy_most = ids_busy_i;
+        id_busy_most_cycle = cycle;
+        for (int step = 0; step < IdRiseSteps; step++) begin
+          id_busy_before[step] = (recent.size() >= (step + 1) * IdRiseStep) ?
+                                 recent[recent.size() - (step + 1) * IdRiseStep] : 0;
+        end
+      end
+      recent.push_back(ids_busy_i);
+      if (recent.size() > IdRiseSteps * IdRiseStep) void'(recent.pop_front());
 
       // Count the cycles and stretches with no free ID
       if (!ids_avail_i) begin

@@ -45,6 +45,11 @@
                               tsd_wait_pkg::id_stall_longest, tsd_wait_pkg::id_stall_in_wait,
                               tsd_bus_fabric_bound_pkg::id_wait(
                                   NumCores, tsd_bus_fabric_bound_pkg::mem_grants(build_l2))));
+    $display("%s", $sformatf({"waits: the most IDs in use, %0d, in cycle %0d, after %0d, %0d ",
+                              "and %0d in use 48, 32 and 16 cycles before"},
+                              tsd_wait_pkg::id_busy_most, tsd_wait_pkg::id_busy_most_cycle,
+                              tsd_wait_pkg::id_busy_before[2], tsd_wait_pkg::id_busy_before[1],
+                              tsd_wait_pkg::id_busy_before[0]));
   endtask
 
   // Report the reservations dropped because their requester moved on to another line
