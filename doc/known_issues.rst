@@ -171,8 +171,8 @@ Failing tests
    * - ``top_perf_stream_binv_l2_c8``
      - Target not met (see above).
    * - ``top_id_full_c8``
-     - Requires all 64 transaction IDs busy at once and reached 58 (see "Cover points not
-       hit").
+     - Requires all 64 transaction IDs busy at once and reached 58 on seeds 1 to 4, which run
+       alike (see "Cover points not hit").
    * - ``l1_random_s3`` under Verilator (``dv/coverage/known_failures.list``)
      - Found by the coverage run of the final check of tree 42ed919, which runs the L1 unit
        bench under Verilator from random state. At cycle 2,867 the bench's memory model saw
@@ -198,24 +198,38 @@ the first cannot be reached, and the list names the rule that forbids each.
    * - point
      - reason
    * - all 64 transaction IDs busy (``all_ids_busy``)
-     - Not reached, and no rule found forbids it. Only a read that the memory side serves
-       holds its ID without the response channel, at most 32 of them (one read slot or one L2
-       MSHR each), and at most 5 more IDs are between grant and commit. The other 27 must
-       belong to lines that wait for the response channel at the same time. The channel sends
-       a line every two cycles and the fabric grants one transaction a cycle, so that queue
-       grows by at most half a line a cycle, and about 54 grants in a row must each add a line
-       to it. While the 32 read slots are held, the memory port kills every read, also one
-       that an L1 supplies, because it has no slot for it. Only WriteBacks and cleans with
-       data then add lines, from the 4 victim entries and the one supply entry of each L1, and
-       a supply entry takes its next line only after its last one has been sent.
-       ``top_id_full_c8`` builds exactly this: 32 reads held, 32 WriteBacks waiting in the
-       victim entries for write slots, and cleans queued behind them. It held at most 58 IDs
-       (seeds 1 to 4), because after the 32 WriteBacks and one clean per L1 the supply
-       entries are busy and the next cleans are killed while the queue drains. A trial on the
-       L2 build outside the suite, with 32 reads held in the L2 MSHRs and loads that hit in
-       the L2 or that other L1s supply, held at most 52, because the hit-data queues take 16
-       lines and the supply entries 8, and a held read there also kills every WriteBack (kill
-       rule 4).
+     - Not reached, and no rule found forbids it. An ID is freed at the commit of a killed or
+       dataless transaction, or by the last beat of its line on the response channel. Only a
+       read waiting for its AXI data holds an ID while no line of it waits for the channel, at
+       most 32 of them (one read slot or one L2 MSHR each). The channel takes a line every two
+       cycles whenever a source has one, and the fabric grants at most one transaction a cycle,
+       so once lines wait the count rises by at most one ID every two cycles. With the 32 reads
+       held, 37 IDs are in use (5 between grant and commit), and all 64 need about 54 grants in
+       a row that each add a line.
+
+       While the 32 read slots are held, the memory port kills every read, also one that an L1
+       supplies, because it has no slot for it. Only WriteBacks and cleans with data then add
+       lines. At most 32 WriteBacks can be stocked, one in each victim entry, and one clean per
+       supply entry, which takes its next line only after its last one has been sent. A victim
+       entry is refilled only by a miss or a MakeUnique that evicts into it, and the miss's
+       read is killed while the read slots are held, so each refill costs a grant that adds no
+       line. ``top_id_full_c8`` builds exactly this. In its run, 42 grants in a row, 40 of them
+       adding a line (32 WriteBacks and 8 cleans), raise the count from 37 to 58 in cycle 1516,
+       with 42 and 50 in use 32 and 16 cycles before. The second clean of each L1 is presented
+       eight cycles after its first, before the first one's line has been sent, because the
+       channel serves each L1 once in 16 cycles and sends the L1's WriteBack lines first. It is
+       killed, and the run ends.
+
+       No rule is stated, because the stock is not bounded by the entries in general. With some
+       read slots left free, other L1s can read lines that a victim entry or an O or M line
+       supplies, and a victim entry can supply again once its line has gone. Those reads share
+       the grants of their L1 with the retries of the victim entries' own WriteBacks, which are
+       killed while the write slots are full, and no test has combined them. In the L2 build
+       the hit-data queues take 16 lines and the supply entries 8, so with 32 misses held in
+       the L2 MSHRs they add at most 24 lines, about 62 IDs with the grants before their
+       commits, unless victim entries supply as well. A trial on the L2 build outside the
+       suite, with loads that hit in the L2 or that other L1s supply, held at most 52, and a
+       held read there also kills every WriteBack (kill rule 4).
    * - an aq request while a release of its thread is pending
      - The thread's ready stays low while a release store is in its store buffer
        (specification, "Ordering").
@@ -268,13 +282,14 @@ Weaknesses not yet mended
        set per thread against a 300-cycle memory, so every miss evicts a dirty line, and at
        most 42 of the 64 IDs were in use (37 in the same test on the L2 build, run once and
        not in the list). ``top_id_full_c8`` holds the data of 32 reads and the responses of 32
-       writes, and then lets 32 stocked WriteBacks and a stream of cleans through one a cycle.
-       It reached 58, and it fails because it requires all 64 (see "Cover points not hit").
-       Only the reads that the memory side serves hold an ID for long, at most one per read
-       slot or L2 MSHR, because a read keeps its slot until its last beat is sent, while every
-       other transaction frees its ID once its line has crossed the response channel, which
-       sends a line every two cycles. The pool is therefore not expected to run dry at the top
-       level with eight L1s, and the ID-wait check stays unexercised there.
+       writes, and then lets 32 stocked WriteBacks and the cleans queued behind them through
+       one a cycle. It reached 58, and it fails because it requires all 64 (see "Cover points
+       not hit"). Only the reads waiting for their AXI data hold an ID for long, at most one
+       per read slot or L2 MSHR. A read slot is freed once the line has been read into the
+       memory port's send queue of two lines, and every other transaction frees its ID once
+       its line has crossed the response channel, which sends a line every two cycles. The
+       pool is therefore not expected to run dry at the top level with eight L1s, and the
+       ID-wait check stays unexercised there.
    * - Memory-side kills within one L1
      - The kill order within an L1 and the order of the held reservations across L1s rest on a
        reading of the rules of ``tsd_slot_rsv`` and on the reservation wait monitor of the

@@ -870,9 +870,12 @@ Targets
        misses, so every read slot does. The misses evict dirty lines, whose WriteBacks are
        killed for want of a write slot and wait in all 32 victim entries. The test then
        returns the write responses one a cycle, with more cleans queued in threads 0 and 1,
-       and returns the reads 400 cycles later. It prints the most IDs busy at once and the
-       cycles and stretches with no free ID, and requires all 64 busy in at least one cycle.
-       It reached 58 and is a known failure (see :doc:`known_issues`, "Cover points not hit").
+       and returns the reads 400 cycles later. It prints the most IDs busy at once, the cycle
+       of that peak and the IDs in use 16, 32 and 48 cycles before it, which show the rise of
+       one ID every two cycles while lines wait for the response channel, and the cycles and
+       stretches with no free ID. It requires all 64 busy in at least one cycle. It reached
+       58 on seeds 1 to 4, after 42 and 50 in use 32 and 16 cycles before the peak, and is a
+       known failure (see :doc:`known_issues`, "Cover points not hit").
    * - L1 waits of the bound
      - ``top_bound_install_c8``, ``top_bound_retry_c8``, ``top_bound_mshr_c8`` and their
        ``_l2_c8`` forms, ``top_bound_chain_c2``, ``top_bound_chain_c8`` and their ``_l2``
