@@ -95,6 +95,7 @@ package tsd_l1_agents_pkg;
   int remote_owner[line_t];
   logic [15:0] remote_sharers[line_t];
   bit remote_open[line_t];
+  bit remote_cbo_wait[line_t];
   longint l1_read_seen[line_t];
   longint last_remote_take[line_t];
 
@@ -315,6 +316,7 @@ package tsd_l1_agents_pkg;
     remote_owner.delete();
     remote_sharers.delete();
     remote_open.delete();
+    remote_cbo_wait.delete();
     l1_read_seen.delete();
     last_remote_take.delete();
     l1_supply_pending = 0;

@@ -272,6 +272,7 @@ module tsd_l1_bus_model
           l1_loose_until[cmpl_queue[0].line] = cycle + 4;
         end else begin
           remote_open[cmpl_queue[0].line] = 1'b0;
+          remote_cbo_wait[cmpl_queue[0].line] = 1'b0;
         end
         void'(cmpl_queue.pop_front());
       end

@@ -118,6 +118,10 @@ package tsd_l1_commit_pkg;
     remote_shared = cmd_keeps_copy(snoop.cmd) && holders != '0;
     remote_owner_bit = cmd_moves_data(snoop.cmd) && owner != 0 && owner != int'(snoop.src);
     remote_kill = remote_busy(snoop.line);
+    if (remote_kill && snoop.src == agent_id && remote_cbo_wait.exists(snoop.line) &&
+        remote_cbo_wait[snoop.line]) begin
+      stat_cbo_wait_kills++;
+    end
     mem_kill = $urandom_range(99) < cfg_mem_kill_pct;
     commit.valid = 1'b1;
     commit.killed = txn[tid].l1_kill || remote_kill || mem_kill;
@@ -174,6 +178,11 @@ package tsd_l1_commit_pkg;
     line = txn[tid].snoop.line;
     txn[tid].data = shadow_line(line);
     txn[tid].to_memory = 1'b1;
+
+    // Kill every request to the line until the completion, as the remote requester's MSHR
+    // does, also while this cache supplies the data. Memory is stale until the last beat.
+    remote_open[line] = 1'b1;
+    if (txn[tid].snoop.src != agent_id) remote_cbo_wait[line] = 1'b1;
     if (l1_owner) begin
       txn[tid].data_src = DATA_L1;
       l1_supply_pending++;
@@ -181,7 +190,6 @@ package tsd_l1_commit_pkg;
     end else begin
       supply_t supply;
       txn[tid].data_src = DATA_REMOTE;
-      remote_open[line] = 1'b1;
       supply.tid = tid;
       supply.data = txn[tid].data;
       supply.err = 1'b0;

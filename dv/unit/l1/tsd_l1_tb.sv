@@ -304,6 +304,8 @@ module tsd_l1_tb;
              stat_requests, stat_responses, stat_hits_timed, stat_l1_commits, stat_retries);
     $display("[l1] remote commits %0d kills by the cache %0d supplies %0d writebacks %0d",
              stat_remote_commits, stat_l1_kills, stat_l1_supplies, stat_l1_writebacks);
+    $display("[l1] own requests killed while a remote CBO waited for its completion %0d",
+             stat_cbo_wait_kills);
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
     if (checks_failed > 0) $fatal(1, "test %s failed", test_name);
     $finish;

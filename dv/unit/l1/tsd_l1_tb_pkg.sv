@@ -100,6 +100,7 @@ package tsd_l1_tb_pkg;
   int unsigned stat_max_open;
   int unsigned stat_snarfs;
   int unsigned stat_dropped_stores;
+  int unsigned stat_cbo_wait_kills;
   longint max_supply_delay;
   longint max_line_buffer_delay;
   bus_cmd_e own_commits[line_t][$];

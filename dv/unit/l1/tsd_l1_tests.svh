@@ -212,6 +212,41 @@ task automatic test_wb_snoop();
   drain();
 endtask
 
+// A remote CleanInvalid takes a dirty line, and this cache misses on it before the completion
+task automatic test_clean_refetch();
+  line_t       x;
+  int unsigned kills;
+  int          waited;
+  x = make_line(990, 55);
+  $display("[l1] clean refetch: remote CleanInvalid of a dirty line, then a store to it");
+  warm('{x}, 1'b1);
+  check(state_of(x) == MS_M, $sformatf("line held %s, expected M", state_of(x).name()));
+
+  // Hold this cache's beats so that memory stays stale while the store misses
+  cfg_beat_ready_pct = 0;
+  kills = stat_cbo_wait_kills;
+  remote_request(2, CMD_CLEAN_INVALID, x);
+  waited = 0;
+  while (state_of(x) != MS_I && waited < 200) begin
+    tick();
+    waited++;
+  end
+  check(state_of(x) == MS_I, "the remote CleanInvalid never committed");
+  store(0, addr_of(x, 3), random_word());
+  tick(80);
+  $display("[l1] clean refetch: %0d requests killed while the CleanInvalid waited",
+           stat_cbo_wait_kills - kills);
+  check(stat_cbo_wait_kills > kills,
+        "no request of this cache was killed while the remote CleanInvalid waited for its completion");
+
+  // Release the beats and read the line back
+  cfg_beat_ready_pct = 100;
+  drain();
+  load(1, addr_of(x, 3));
+  load(2, addr_of(x, 0));
+  drain();
+endtask
+
 // A remote request meets this cache's MSHR between its commit and its install
 task automatic test_dr01();
   line_t       x;
@@ -792,6 +827,7 @@ task automatic run_test(input string name);
     "supply_store_stream":   test_supply_store_stream();
     "same_set":              test_same_set();
     "wb_snoop":              test_wb_snoop();
+    "clean_refetch":         test_clean_refetch();
     "dr01":                  test_dr01();
     "malformed":             test_malformed();
     "fill_error":            test_fill_error();
