@@ -30,8 +30,6 @@ These entries stand in the way of a release. Each is described in its section be
   request that holds its L1's record to ``2 (N - 1)``, but not those of another request of the
   same L1 killed on another line meanwhile, so the third invariant's bound is not shown for
   these waits.
-* Data error under Verilator (failing tests): ``l1_random_s3`` fails under Verilator with wrong
-  line data, and its cause is not yet traced.
 * Layout sign-off: the call of ``make pnr`` on tree b263d3b laid out five of its 21 entries
   before it was stopped for time (see "Layout sign-off").
 
@@ -173,16 +171,6 @@ Failing tests
    * - ``top_id_full_c8``
      - Requires all 64 transaction IDs busy at once and reached 58 (see "Cover points not
        hit").
-   * - ``l1_random_s3`` under Verilator (``dv/coverage/known_failures.list``)
-     - Found by the coverage run of the final check of tree 42ed919, which runs the L1 unit
-       bench under Verilator from random state. At cycle 2,867 the bench's memory model saw
-       line 0x1f522 supplied from memory while memory held stale data and no owner answered,
-       and at cycles 2,978 and 2,986 a ReadShared and a WriteBack of that line carried data
-       other than the model's. The test passes in the simulator, whose stimulus for the same
-       seed differs, and it passed under Verilator in the final check of tree e413eaf, before
-       the install claims were kept through every replay and the claim hand-out changed. The
-       cause is not yet traced, so a data error in the L1 is not ruled out. This blocks a
-       release.
 
 Cover points not hit
 --------------------
@@ -644,6 +632,28 @@ Weaknesses not yet mended
        its claim at several installs in a row, so the difference may come from the runs alone,
        but that is not shown. Requests drawn from a generator of the bench's own, seeded by the
        test's seed, would give both simulators the same stimulus.
+   * - Stimulus of a Verilator build
+     - Under Verilator the stimulus of one seed also changes with the build. ``l1_random_s3``
+       failed in the build of ``dv/coverage.sh`` from random, zero and one start states alike.
+       With a line-trace monitor bound in, the bench built with the same options failed in the
+       same way, but built without the coverage options it drew other stimulus from seed 3
+       (1,499 commits of the L1 against 1,551) and passed. Replay a failure found under
+       Verilator in the build that ``dv/coverage.sh`` makes, with any trace monitor bound in.
+       That failure was a fault of the L1 unit bench. Its model of the other agents did not
+       kill requests for a remote CleanShared or CleanInvalid that waits for its completion when
+       the L1 under test supplies the data, which kill rule 1 of the protocol requires. A store
+       of the L1 then missed on the line it had just supplied, and its ReadUnique committed and
+       took memory's stale copy before the supply had reached memory. The model now kills every
+       request to the line until the completion, ``l1_random_s3`` passes under Verilator, and
+       ``l1_clean_refetch`` counts such kills. The RTL was not changed.
+   * - Supply entry in the miss rule
+     - The protocol chapter says that a miss to a line with an entry in the L1's writeback
+       buffer replays until that entry is freed, and the writeback buffer includes the supply
+       entry. The RTL (``wb_tp_lookup_hit_s1_o``) and the protocol model hold a miss off for a
+       victim entry only, so a miss can be broadcast while the supply entry still sends the
+       line. This is safe because the agent whose transaction took the line kills every
+       request to it until its install or its completion (kill rule 1), but the rule's text
+       does not yet say so.
 
 Checks not yet run
 ------------------
@@ -658,8 +668,9 @@ Checks not yet run
      - ``make ci`` now ends with ``make coverage-ci``, which passed in the final check of tree
        e413eaf (:doc:`test_plan`, "Coverage"). In the final check of tree 42ed919 its figures
        passed (lines 99.7%, branches 99.5%, 412 of 423 cover points and the other 11 listed)
-       but ``l1_random_s3`` failed under Verilator (see "Failing tests"), which is now listed
-       in ``dv/coverage/known_failures.list``. With that entry the run was not repeated. It leaves out 16 tests of the eight-core L2
+       but ``l1_random_s3`` failed under Verilator. That failure was a fault of the L1 unit
+       bench (see "Stimulus of a Verilator build"), and the test passes since it was mended,
+       but the whole run was not repeated. It leaves out 16 tests of the eight-core L2
        bench and the 12 tests at three and five cores (``dv/coverage/ci_skip.list``), which ``make
        coverage`` runs outside CI. The tests at three and five cores have not run under
        Verilator. ``top_reset_binv_l2_c8`` passed alone under Verilator (see "Memory-side queue

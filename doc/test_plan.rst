@@ -589,6 +589,13 @@ known-issues list until it passes.
        evicts X and core 0's read returns the latest data. The LR is swept over 16 delays
        against the eviction, and at least one round must see core 0 request the WriteBack,
        core 1's Upgrade commit after it and no WriteBack of core 0 commit.
+   * - ``l1_clean_refetch``
+     - kill rule 1 of a CBO waiting for its completion
+     - The L1 holds X in M and a remote CleanInvalid of X commits with the L1 as owner. The
+       bench holds the L1's beats, so memory stays stale, and a store to X then misses. The
+       remote requester kills every request to X until its completion, so at least one
+       ReadUnique of the L1 must be counted as killed, none may take data from memory before
+       the supply has reached it, and loads of X must return the stored data.
 
 Cover-point tests
 -----------------
