@@ -237,7 +237,7 @@ task automatic test_clean_refetch();
   $display("[l1] clean refetch: %0d requests killed while the CleanInvalid waited",
            stat_cbo_wait_kills - kills);
   check(stat_cbo_wait_kills > kills,
-        "no request of this cache was killed while the remote CleanInvalid waited for its completion");
+        "no request of this cache was killed while the remote CleanInvalid waited");
 
   // Release the beats and read the line back
   cfg_beat_ready_pct = 100;
