@@ -1323,7 +1323,7 @@ Threads of one core
      - the atomic or CBO waits for the MSHR's install. It never joins the MSHR
    * - a CBO and a victim entry of its line in this cache
      - the CBO waits until the entry is freed
-   * - a miss to a line in this L1's writeback buffer
+   * - a miss to a line with a victim entry in this L1's writeback buffer
      - the miss waits until the entry is freed
    * - a snoop's state change and a processor pass on one line in one cycle
      - the snoop's change first, the pass replays

@@ -661,14 +661,6 @@ Weaknesses not yet mended
        took memory's stale copy before the supply had reached memory. The model now kills every
        request to the line until the completion, ``l1_random_s3`` passes under Verilator, and
        ``l1_clean_refetch`` counts such kills. The RTL was not changed.
-   * - Supply entry in the miss rule
-     - The protocol chapter says that a miss to a line with an entry in the L1's writeback
-       buffer replays until that entry is freed, and the writeback buffer includes the supply
-       entry. The RTL (``wb_tp_lookup_hit_s1_o``) and the protocol model hold a miss off for a
-       victim entry only, so a miss can be broadcast while the supply entry still sends the
-       line. This is safe because the agent whose transaction took the line kills every
-       request to it until its install or its completion (kill rule 1), but the rule's text
-       does not yet say so.
 
 Checks not yet run
 ------------------

@@ -213,9 +213,13 @@ Further rules for processor events:
 * An eviction never picks a way in a transient state, a way with an MSHR, or a way held by an
   LR/SC window. A dirty victim needs a free victim entry, or the miss that wanted the way
   replays.
-* A miss to a line that has an entry in this cache's writeback buffer replays until that entry
-  is freed. A load to a dirty victim that is still being copied out is such a miss. It waits
-  at most the copy-out's starvation bound plus the time the WriteBack takes to complete.
+* A miss to a line that has a victim entry in this cache's writeback buffer replays until that
+  entry is freed. A load to a dirty victim that is still being copied out is such a miss. It
+  waits at most the copy-out's starvation bound plus the time the WriteBack takes to complete.
+  The supply entry does not hold a miss off, so a miss can be broadcast while the supply entry
+  still sends the line. The agent whose transaction took the line kills every request to it
+  until its install or its completion (kill rule 1), so such a miss is killed until the line
+  has arrived.
 * A CBO needs a free MSHR of its own and no other MSHR on the line. It replays while the line
   is transient or its thread has older store-buffer entries on the line.
 * Merging. A load merges into an MSHR in ``LS_FILL`` of command ReadShared or ReadUnique
