@@ -32,6 +32,7 @@ design_modules() {
     tb_fabric) echo tsd_bus_fabric ;;
     tb_l2_bank) echo tsd_l2_bank ;;
     tb_mem_port) echo tsd_mem_port ;;
+    tb_slot_rsv) echo tsd_slot_rsv ;;
     tb_apb_regs) echo tsd_apb_regs ;;
     tb_data_array) echo tsd_data_array ;;
     tb_fifo) echo tsd_fifo ;;

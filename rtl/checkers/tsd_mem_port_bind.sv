@@ -56,6 +56,7 @@ bind tsd_slot_rsv tsd_slot_rsv_chk #(
   .rst_ni            (rst_ni),
   .valid_q           (valid_q),
   .hand              (hand),
+  .seen              (seen),
   .set               (set),
   .head_q            (head_q),
   .queued_q          (queued_q),

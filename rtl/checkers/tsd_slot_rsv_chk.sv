@@ -9,6 +9,7 @@ module tsd_slot_rsv_chk
   input logic                             rst_ni,
   input logic [       Agents-1:0]         valid_q,
   input logic [       Agents-1:0]         hand,
+  input logic [       Agents-1:0]         seen,
   input logic [       Agents-1:0]         set,
   input logic [       Agents-1:0][SrcTagW:0] head_q,
   input logic [       Agents-1:0][(1 << SrcTagW)-1:0] queued_q,
@@ -31,6 +32,10 @@ module tsd_slot_rsv_chk
 
     a_hand_taken: assert property (@(posedge clk_i) disable iff (!rst_ni)
       hand[a] |=> valid_q[a] && !queued_q[a][$past(head_q[a][SrcTagW-1:0])]);
+
+    // Never hand a reservation on while its requester is broadcast, whose tag would win
+    a_hand_not_seen: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hand[a] |-> !seen[a]);
 
     // Never order a reservation before itself
     a_before_self: assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -141,7 +141,10 @@ module tsd_slot_rsv
       done[a]   = client_rsv_done_i && (client_rsv_commit_i.src == AgentW'(a)) &&
                   entry_q[a].known && (client_rsv_commit_i.src_tag == entry_q[a].src_tag) &&
                   (client_rsv_commit_i.line == entry_q[a].line);
-      expire[a] = valid_q[a] && (idle_q[a] == Limit);
+
+      // Keep the reservation of a requester that comes back in the cycle it would expire. A
+      // hand-on in that cycle would write the returning request's tag over the head's.
+      expire[a] = valid_q[a] && (idle_q[a] == Limit) && !seen[a];
 
       // An L1 has one request per line, and a requester tag names one entry. A request of the
       // agent that shares only one of the two shows that the reserved request has finished.
