@@ -14,6 +14,7 @@ case $set_name in
     mem_tasks="reach safety bmc progress reserve"
     port_tasks="reach order"
     claims_tasks="claims waiters waiters_full reach"
+    rsv_tasks="order order_l2 reach"
     limit=${FORMAL_TIMEOUT:-900}
     ;;
   full)
@@ -21,6 +22,7 @@ case $set_name in
     mem_tasks=""
     port_tasks=""
     claims_tasks="free returns"
+    rsv_tasks="hold_three live live_left live_reach"
     limit=${FORMAL_TIMEOUT:-5400}
     ;;
   *)
@@ -97,10 +99,13 @@ run_job tsd_l1_bus_port $port_tasks &
 port_pid=$!
 run_job tsd_mshr_claims $claims_tasks &
 claims_pid=$!
+run_job tsd_slot_rsv $rsv_tasks &
+rsv_pid=$!
 wait $fabric_pid
 wait $mem_pid
 wait $port_pid
 wait $claims_pid
+wait $rsv_pid
 echo "formal: every job ended after $((SECONDS - start)) s"
 
 # Judge every task from its own log
@@ -118,6 +123,9 @@ for task in $port_tasks; do
 done
 for task in $claims_tasks; do
   if check_task tsd_mshr_claims "$task"; then passed=$((passed + 1)); else failed=$((failed + 1)); status=1; fi
+done
+for task in $rsv_tasks; do
+  if check_task tsd_slot_rsv "$task"; then passed=$((passed + 1)); else failed=$((failed + 1)); status=1; fi
 done
 echo "formal: $passed passed, $failed failed"
 exit $status
