@@ -379,6 +379,17 @@ Findings during design
        the store buffer to drain to the line.
      - ``top_random_atomics_c8_seed114``, ``top_random_atomics_contend_c8_seed114``,
        ``top_random_atomics_contend_c8_seed115`` (all fail on the old rule), mutant ``m50``
+   * - DF-14
+     - A reserved request of L1 0 is broadcast in the last cycle before its reservation expires,
+       while an older killed request of L1 0 is recorded. The reservation expires and is handed
+       to the recorded request, but the broadcast writes its own tag into the reservation in
+       the same cycle. The recorded request leaves the record without the reservation and is
+       later killed behind the request that came back, which was killed after it.
+     - bound violated
+     - A requester broadcast in the cycle its reservation would expire keeps the reservation,
+       so no hand-on meets a broadcast of the reserved request.
+     - the ``order`` task of the slot reservation proof (the old rule fails at step 15 from
+       reset), ``slot_rsv`` (fails on ``a_hand_not_seen`` on the old rule)
 
 Memory-side request queue
 -------------------------

@@ -23,9 +23,10 @@ These entries stand in the way of a release. Each is described in its section be
   MSHR wait counts of the response-time bound, and a solver proves the MSHR wait, but at a
   reduced size it finds requests that wait for more installs than ``I`` allows, so ``I`` and
   ``J`` are not shown.
-* Memory-side orders (weaknesses): the memory side hands a freed reservation on in kill order
-  within each L1 and serves held reservations in the order of their holds, and the memory-wait
-  tests count both, but neither order is proved.
+* Memory-side orders (weaknesses): a solver proves both orders of the slot reservations by
+  induction at a reduced size and bounds the wait of a recorded request, but with the
+  reservations alone under a modelled client, and the bounded wait only to 40 cycles from
+  reset (see "Memory-side kills within one L1").
 * Kill rounds on a hot line (weaknesses): the fabric's line order bounds the kill rounds of the
   request that holds its L1's record to ``2 (N - 1)``, but not those of another request of the
   same L1 killed on another line meanwhile, so the third invariant's bound is not shown for
@@ -276,17 +277,24 @@ Weaknesses not yet mended
        sends a line every two cycles. The pool is therefore not expected to run dry at the top
        level with eight L1s, and the ID-wait check stays unexercised there.
    * - Memory-side kills within one L1
-     - The kill order within an L1 and the order of the held reservations across L1s rest on a
-       reading of the rules of ``tsd_slot_rsv`` and on the reservation wait monitor of the
-       memory-wait tests, not on a proof. The memory port's formal tasks, which build the
-       reservations for the harness's two sources, check the slot rules of held reservations,
-       with the count of older ones, but not the two orders. A recorded
-       request that ends without a commit, for example by a snarf, stays in the record until
-       its entry is broadcast again or it is handed the reservation and that reservation ends
-       by the rules of "Memory side" (specification). While it is the oldest, every other
-       request of its L1 is killed. ``K`` counts that wait in place of one of the 11 entries
-       (``rsv_left_wait``), and no test measures it. The record holds requester tags only, so
-       a new request of such an entry on another line keeps the old request's place.
+     - The slot reservation proof (tasks ``order``, ``order_l2`` and ``hold_three``, see "Formal
+       verification" in "Test plan") shows the kill order within an L1 and the order of the held
+       reservations across L1s by k-induction, with ``tsd_slot_rsv`` alone. Its harness stands
+       in for the memory port's take rule and for the L2 bank's, so the glue of both users is
+       modelled, not proved. The sizes are two L1s with three requester tags each (``order``,
+       ``order_l2``) and three L1s with two tags and three slots (``hold_three``), against eight
+       L1s and 12 entries in the design. The wait of a recorded request is shown only by bounded
+       model checking to 40 cycles from reset, with one-cycle hold, three-cycle slot turnover and
+       retries within five cycles, and with no kill by another agent, because the kill rounds are
+       counted apart in ``B``. A recorded request that ends without a commit, for example by a
+       snarf, stays in the record until its entry is broadcast again or it is handed the
+       reservation and that reservation ends by the rules of "Memory side" (specification).
+       While it is the oldest, every other request of its L1 is killed. ``K`` counts that wait in
+       place of one of the 11 entries (``rsv_left_wait``). Task ``live_left`` lets every request
+       but the watched one end at any time, and bounds the watched request's wait with these
+       left reservations among those ahead of it, but no top-level test measures the time a left
+       request stays in the record. The record holds requester tags only, so a new request of
+       such an entry on another line keeps the old request's place.
    * - Kill rounds on a hot line
      - No longer a release blocker for the request that holds its L1's record. The fabric's line
        order (specification, "Bus fabric") records each L1's oldest request killed for its line

@@ -661,7 +661,8 @@ requesters have not yet taken one, so that the held reservations are served in t
 their holds (see "Response-time bound").
 The reservation ends when the requester's transaction commits unkilled, or when the requester
 has not been broadcast for 511 cycles, which is longer than the retry bound ``5 + G`` of
-eight L1s. A transaction killed by another agent keeps its reservation. The hold starts late so
+eight L1s. A requester broadcast in the cycle its reservation would expire keeps the
+reservation. A transaction killed by another agent keeps its reservation. The hold starts late so
 that most killed requests find a slot on their own, because a slot kept idle for each kill from
 32 cycles on took ``top_perf_stream_c8`` to 81.9 percent busy, below its target.
 

@@ -821,7 +821,7 @@ Targets
    * - memory-side kills and their reservations
      - ``top_mem_wait_c8``, ``top_mem_wait_l2_c8``, ``top_mem_wait_write_c8``,
        ``top_mem_wait_shared_c8``, ``top_mem_wait_shared_l2_c8``, ``top_mem_wait_store_c8``,
-       ``top_mem_wait_store_l2_c8``, ``mem_port_s1``, ``mem_port_s7``
+       ``top_mem_wait_store_l2_c8``, ``mem_port_s1``, ``mem_port_s7``, ``slot_rsv``
      - Every thread streams read misses against a 300-cycle memory, so the read slots or the
        L2 MSHRs run out. The test prints the kills for want of a slot, the kills that keep a
        slot for a held reservation, the reservations made, taken and ended because their
@@ -852,6 +852,11 @@ Targets
        ReadUniques at their commits on the shared lines. They print the requests killed again
        for want of a slot after they took one while recorded, and those of them that still had
        a later kill of their L1 waiting behind them, and require at least one of the latter.
+       ``slot_rsv`` drives the reservations alone: a reserved request comes back in the last
+       cycle before its reservation would expire while an older killed request of its L1 is
+       recorded. It counts that return, requires the reservation to stay with it, the recorded
+       request not to be held back for it, and the reservation to pass to the recorded request
+       at its commit.
    * - waits for a transaction ID
      - ``fabric`` (``exhaust`` phase), ``top_id_wait_c8``, ``top_id_full_c8``, every top-level
        test
@@ -1582,7 +1587,8 @@ Verilator places coverage points only on procedural statements and on the arms o
 Formal verification
 -------------------
 
-SymbiYosys proves properties of the bus fabric, the memory port and the L1 bus port. Each
+SymbiYosys proves properties of the bus fabric, the memory port, the L1 bus port and the slot
+reservations. Each
 design is wrapped in a
 harness under ``formal/`` that drives its inputs freely within the bus rules and the AXI4 slave
 rules, and checks immediate assertions. The fabric runs with two L1s and the memory side,
@@ -1649,6 +1655,61 @@ requests recorded as waiting for the installing MSHR, ``a_install_oldest`` fails
 ``a_kept_apart`` at step 5. The four tasks of ``make formal``, run by SymbiYosys two at a time
 at a load average of about 19, passed in 250 s, ``reach`` the longest. ``free`` and
 ``returns`` fail within 6 minutes each.
+
+The slot reservation proof wraps ``tsd_slot_rsv`` alone. The harness stands in for its client
+with a pool of two slots (three with three L1s) and the memory port's take rule: a request is
+killed while an older killed request of its L1 waits, a held requester takes a slot while more
+are free than the older held reservations it is shown, and any other request while more are
+free than are held. For the L2 bank's use (``order_l2``) a command may need no MSHR, the bank
+may kill for other reasons before or after the MSHR decision, and the commit comes two cycles
+after the bank sees the request, as at its T+2 and T+4. Broadcasts of every modelled L1 and
+tag are free within three rules: a requester tag is broadcast at most once in its window,
+because an L1 retries only after the commit, no broadcast goes to a line in the window, which
+the fabric's ``safety`` task proves, and another agent may kill any commit. The reduced size
+has two L1s with three requester tags each, a hold after 2 cycles and an idle limit of 7. The
+harness keeps its own record of the kill order and of the hold order, built from the kills,
+broadcasts and commits as the reservation wait monitor builds them, and checks the design
+against it:
+
+* a reservation is handed on only to a waiting request with no older waiting one of its L1, and
+  made anew only for a request with no older one waiting;
+* a waiting request is passed at most as often as requests of its L1 waited when it was first
+  killed, which is at most the other tags of the L1 (11 with the 12 entries of an L1), because
+  the passes and the older requests still waiting together never exceed that count;
+* a held requester is killed for want of a slot only while no more slots are free than older
+  held reservations whose requesters have not yet taken one, every take but one by such an
+  older requester leaves a slot for each held reservation, and a held reservation has no more
+  older ones than it had at its hold, fewer than the L1s.
+
+The induction needs the invariants that the harness's record and hold order equal the design's,
+that both orders are strict and total among their members and the hold order transitive, that
+the head is the oldest recorded request, that a requester marked as holding a slot has its
+commit still to come, and that the lines in the window differ. The bounded wait (``live``)
+watches one request, chosen freely at reset, with a hold after 1 cycle, every busy slot free
+within 3 cycles, every waiting or reserved request broadcast again within 5 cycles of its last
+broadcast, reads only and no kill by another agent. A recorded request must then be handed
+the reservation within ``2 * 15 = 30`` cycles, one reservation life for each of the two tags of
+its L1, where a life is the hold, one turnover, a retry and the commit (``1 + 1 + 3 + 5 + 4 + 1``).
+``live_left`` lets every request but the watched one end without a commit at any time, so the
+reservations ahead of it include ones left by such requests, each of which ends by the second
+retry of the watched request (``2 * 5 + 1`` cycles). The earlier rule of the reservation, which
+handed on an expiring reservation in the cycle its requester came back, fails ``order`` run as
+a bounded check at step 15 from reset (design review DF-14).
+In simulation the kill order and the pass count are checked by the reservation wait monitor
+of every memory-wait test, the hand-on by ``a_hand_taken`` and ``a_hand_not_seen`` of
+``tsd_slot_rsv_chk``, and a held requester's kill by ``a_rsv_rd_ahead`` and ``a_rsv_wr_ahead``
+of ``tsd_mem_port_chk``, against the older held reservations that the design counts. The
+harness's own hold order and its check that other takes leave a slot for each held
+reservation exist only in the proof. Run by SymbiYosys two at a time at a load average of about 17 to 20, the three tasks of
+``make formal`` passed in 110 s: ``order`` in 32 s, ``order_l2`` in 30 s and ``reach`` in
+109 s, with its covers at steps 11, 11, 11, 12, 14 and 17. ``make formal`` was not run as a
+whole on this tree. The four tasks of ``make formal-full`` passed in 10 minutes the same way:
+``hold_three`` in 182 s, ``live`` in 92 s, ``live_left`` in 234 s and ``live_reach`` in 294 s,
+with its hand-on at step 8 and its 10-cycle wait at step 19. They stay out of ``make formal``
+for the CI time. Induction was not tried for the bounded wait. A trace of 40 cycles holds a
+whole wait of 30 cycles only when the request is first killed within the first 10 cycles, and
+the first kill comes at step 2, so every state that the covers reach by step 8 starts such a
+wait inside the depth.
 
 ``make formal`` is part of ``make ci``. It runs the tasks of the first table below,
 the tasks of each design in parallel (``FORMAL_JOBS``, 4 by default), and ``make formal-full``
@@ -1801,6 +1862,20 @@ idle machine, nor as a whole with the fabric and L1 bus-port tasks.
      - install claims
      - ``reach``
      - reached within 9 cycles
+   * - a reservation handed on only to the oldest waiting request of its L1 and made only with
+       none older waiting, each waiting request passed at most once per request of its L1 that
+       waited when it was killed, and a held requester killed only while the older held ones
+       need every free slot, the memory port's use and the L2 bank's
+     - slot reservation
+     - ``order``, ``order_l2``
+     - proved (k-induction, depth 6), two L1s and three tags
+   * - reach a take by a request that nothing passed, a hand-on to the second oldest after the
+       oldest committed without it, a record and a reservation ended without a commit, a held
+       request killed with a slot free, and a requester back in the last idle cycle with a
+       request recorded
+     - slot reservation
+     - ``reach``
+     - reached within 17 cycles
 
 .. list-table:: ``make formal-full``
    :header-rows: 1
@@ -1830,6 +1905,19 @@ idle machine, nor as a whole with the fabric and L1 bus-port tasks.
      - install claims
      - ``returns``
      - fails at step 11 (known issues, "Install claims")
+   * - the hold order of ``order`` with three L1s, two tags and three slots
+     - slot reservation
+     - ``hold_three``
+     - proved (k-induction, depth 6)
+   * - a recorded request handed the reservation within 30 cycles, and the same with every other
+       request free to end without a commit
+     - slot reservation
+     - ``live``, ``live_left``
+     - bounded, 40 cycles
+   * - reach a wait of 10 cycles and a hand-on to a request that was passed
+     - slot reservation
+     - ``live_reach``
+     - reached within 24 cycles
 
 The memory port's progress is proved stage by stage: every stage that holds a read or a write
 moves it on within a fixed number of cycles whenever the next stage can take it, and the end
