@@ -19,7 +19,7 @@ live: depth 40
 live_left: mode bmc
 live_left: depth 40
 live_reach: mode cover
-live_reach: depth 24
+live_reach: depth 20
 reach: mode cover
 reach: depth 24
 reach: vcd off

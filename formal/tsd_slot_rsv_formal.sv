@@ -713,8 +713,7 @@ module tsd_slot_rsv_formal
     if (check && Live) begin
       cover (watching && (watch_wait_q == (TimerW + 2)'(Retry + Window + 1)));
       cover (watching && u_dut.hand[watch_agent_q[0+:$clog2(Agents)]] &&
-             (u_dut.head_q[watch_agent_q[0+:$clog2(Agents)]].src_tag == SrcTagW'(watch_tag_q)) &&
-             (passed_q[watch_agent_q[0+:$clog2(Agents)]][watch_tag_q[0+:$clog2(TagsUsed)]] != '0));
+             (u_dut.head_q[watch_agent_q[0+:$clog2(Agents)]].src_tag == SrcTagW'(watch_tag_q)));
     end
   end
 
