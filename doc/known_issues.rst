@@ -293,8 +293,11 @@ Weaknesses not yet mended
        place of one of the 11 entries (``rsv_left_wait``). Task ``live_left`` lets every request
        but the watched one end at any time, and bounds the watched request's wait with these
        left reservations among those ahead of it, but no top-level test measures the time a left
-       request stays in the record. The record holds requester tags only, so a new request of
-       such an entry on another line keeps the old request's place.
+       request stays in the record. A count of recorded requests that left the record at a
+       broadcast of their entry on other business, tried once in ``top_mem_wait_shared_c8`` and
+       ``top_mem_wait_shared_l2_c8``, saw none, because the next broadcast of such an entry was
+       another read, so the count was not kept. The record holds requester tags only, so a new
+       request of such an entry on another line keeps the old request's place.
    * - Kill rounds on a hot line
      - No longer a release blocker for the request that holds its L1's record. The fabric's line
        order (specification, "Bus fabric") records each L1's oldest request killed for its line
