@@ -26,9 +26,11 @@ module tb_fabric;
     logic              order_kill;
   } decision_t;
 
-  // A request recorded by the line order, one per L1
+  // A request recorded by the line order, one per L1, or its turn handed on before its line
+  // is known
   typedef struct {
     logic                 valid;
+    logic                 handed;
     logic [LineAddrW-1:0] line;
     logic [SrcTagW-1:0]   src_tag;
     logic                 read_shared;
@@ -130,6 +132,10 @@ module tb_fabric;
   logic            [  NumReq-1:0] order_commit_shared;
   int unsigned                    order_kills;
   int unsigned                    order_records;
+  int unsigned                    order_waits;
+  int unsigned                    order_hands;
+  int unsigned                    order_learns;
+  logic            [ SrcTagW-1:0] order_wait         [NumCores][$];
 
   // Grant bound of killed requesters
   logic                           bound_run          [NumCores];
@@ -362,40 +368,71 @@ module tb_fabric;
     return 1'b0;
   endfunction
 
+  // Remove a tag from an L1's kill order
+  function automatic void order_unwait(input int unsigned a, input logic [SrcTagW-1:0] tag);
+    foreach (order_wait[a][k]) begin
+      if (order_wait[a][k] == tag) begin
+        order_wait[a].delete(k);
+        return;
+      end
+    end
+  endfunction
+
+  function automatic logic order_waiting(input int unsigned a, input logic [SrcTagW-1:0] tag);
+    foreach (order_wait[a][k]) begin
+      if (order_wait[a][k] == tag) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Step the records by the broadcast and the commit of this cycle
   function automatic void order_step();
     logic [NumCores-1:0] drop;
     logic [NumCores-1:0] create;
+    logic [NumCores-1:0] hand;
     logic [NumCores-1:0] own_broadcast;
+    logic [NumCores-1:0] head_valid;
+    logic [ SrcTagW-1:0] head_tag      [NumCores];
+    logic                line_kill;
+    logic                held;
+    int unsigned         s;
     drop          = '0;
     create        = '0;
+    hand          = '0;
     own_broadcast = '0;
+    line_kill     = 1'b0;
+    s             = NumCores;
+    foreach (order_wait[a]) begin
+      head_valid[a] = order_wait[a].size() != 0;
+      head_tag[a]   = head_valid[a] ? order_wait[a][0] : '0;
+    end
 
     // Drop a record when its tag asks for another line, or another entry of its L1 is
-    // broadcast twice since the recorded one
+    // broadcast twice since the recorded one. A handed turn has no line yet.
     if (bus_snoop.valid && index_of(bus_snoop.src) < NumCores) begin
       int unsigned a;
       a = index_of(bus_snoop.src);
       own_broadcast[a] = 1'b1;
-      if (order_rec[a].valid) begin
+      if (order_rec[a].valid || order_rec[a].handed) begin
         if (bus_snoop.src_tag == order_rec[a].src_tag) begin
-          if (bus_snoop.line != order_rec[a].line) drop[a] = 1'b1;
+          if (order_rec[a].valid && bus_snoop.line != order_rec[a].line) drop[a] = 1'b1;
         end else if (order_rec[a].seen[bus_snoop.src_tag]) begin
           drop[a] = 1'b1;
         end
       end
     end
 
-    // End a record at an unkilled request of its L1 on its line, or at a snarf, and make one
-    // at a kill for the line
+    // End a record at an unkilled request of its L1 on its line, a handed turn at its own
+    // request's unkilled commit, and either at a snarf
     if (order_commit_seen && index_of(bus_commit.src) < NumCores
         && bus_commit.cmd != CMD_WRITE_BACK && bus_commit.cmd != CMD_BACK_INVALIDATE) begin
-      int unsigned s;
       s = index_of(bus_commit.src);
-      if (bus_commit.killed && order_commit_conflict && !order_rec[s].valid) begin
-        create[s] = 1'b1;
-      end
+      line_kill = bus_commit.killed && order_commit_conflict;
       if (!bus_commit.killed && order_rec[s].valid && order_rec[s].line == bus_commit.line) begin
+        drop[s] = 1'b1;
+      end
+      if (!bus_commit.killed && order_rec[s].handed && order_rec[s].src_tag == bus_commit.src_tag)
+      begin
         drop[s] = 1'b1;
       end
     end
@@ -408,22 +445,66 @@ module tb_fabric;
       end
     end
 
-    // Drop a record whose L1 has not been broadcast for the idle limit
+    // Drop a record or turn whose L1 has not been broadcast for the idle limit
     for (int unsigned a = 0; a < NumCores; a++) begin
-      if (order_rec[a].valid && order_rec[a].idle == OrderIdleLimit) drop[a] = 1'b1;
+      if ((order_rec[a].valid || order_rec[a].handed) && order_rec[a].idle == OrderIdleLimit) begin
+        drop[a] = 1'b1;
+      end
+    end
+
+    // Record a kill for the line when the turn is the request's own, otherwise make it wait in
+    // kill order
+    if (line_kill) begin
+      held = order_rec[s].valid || order_rec[s].handed;
+      if (order_rec[s].handed && !drop[s] && order_rec[s].src_tag == bus_commit.src_tag) begin
+        create[s] = 1'b1;
+        order_learns++;
+      end else if ((!held || drop[s]) && (!head_valid[s] || head_tag[s] == bus_commit.src_tag))
+      begin
+        create[s] = 1'b1;
+      end else if (!(held && !drop[s] && order_rec[s].src_tag == bus_commit.src_tag)) begin
+        if (!order_waiting(s, bus_commit.src_tag)) begin
+          order_wait[s].push_back(bus_commit.src_tag);
+          order_waits++;
+        end
+      end
+    end
+
+    // Leave the kill order at an unkilled commit, and when taking the turn
+    if (order_commit_seen && index_of(bus_commit.src) < NumCores && !bus_commit.killed) begin
+      order_unwait(index_of(bus_commit.src), bus_commit.src_tag);
+    end
+    if (line_kill && create[s]) order_unwait(s, bus_commit.src_tag);
+
+    // Hand a turn that ends to the oldest waiting request
+    for (int unsigned a = 0; a < NumCores; a++) begin
+      held = order_rec[a].valid || order_rec[a].handed;
+      hand[a] = head_valid[a] && (!held || drop[a]) && !create[a];
+      if (hand[a]) begin
+        order_unwait(a, head_tag[a]);
+        order_hands++;
+      end
     end
 
     for (int unsigned a = 0; a < NumCores; a++) begin
       if (create[a]) begin
-        order_rec[a] = '{valid: 1'b1, line: bus_commit.line, src_tag: bus_commit.src_tag,
+        order_rec[a] = '{valid: 1'b1, handed: 1'b0, line: bus_commit.line,
+                         src_tag: bus_commit.src_tag,
                          read_shared: bus_commit.cmd == CMD_READ_SHARED, age: order_age,
                          idle: 0, seen: '0};
         order_age++;
         order_records++;
-      end else if (!order_rec[a].valid) begin
+      end else if (hand[a]) begin
+        order_rec[a].valid   = 1'b0;
+        order_rec[a].handed  = 1'b1;
+        order_rec[a].src_tag = head_tag[a];
+        order_rec[a].idle    = 0;
+        order_rec[a].seen    = '0;
+      end else if (!order_rec[a].valid && !order_rec[a].handed) begin
         continue;
       end else if (drop[a]) begin
-        order_rec[a].valid = 1'b0;
+        order_rec[a].valid  = 1'b0;
+        order_rec[a].handed = 1'b0;
       end else if (own_broadcast[a]) begin
         order_rec[a].idle = 0;
         if (bus_snoop.src_tag == order_rec[a].src_tag) order_rec[a].seen = '0;
@@ -620,7 +701,11 @@ module tb_fabric;
   endtask
 
   task automatic clear_scoreboard();
-    foreach (order_rec[a]) order_rec[a].valid = 1'b0;
+    foreach (order_rec[a]) begin
+      order_rec[a].valid  = 1'b0;
+      order_rec[a].handed = 1'b0;
+      order_wait[a]       = {};
+    end
     order_commit_seen = 1'b0;
     for (int unsigned k = 0; k < 2; k++) begin
       early_q[k].valid = 1'b0;
@@ -659,6 +744,9 @@ module tb_fabric;
     kills         = 0;
     order_kills   = 0;
     order_records = 0;
+    order_waits   = 0;
+    order_hands   = 0;
+    order_learns  = 0;
     frees         = 0;
     beat_cycles   = 0;
     bound_max     = 0;
@@ -917,6 +1005,9 @@ module tb_fabric;
     kills         = 0;
     order_kills   = 0;
     order_records = 0;
+    order_waits   = 0;
+    order_hands   = 0;
+    order_learns  = 0;
     busy_peak     = 0;
     bound_max     = 0;
     bound_checked = 0;
@@ -931,6 +1022,8 @@ module tb_fabric;
              busy_peak);
     $display("phase %s: %0d requests recorded by the line order, %0d kills by it", name,
              order_records, order_kills);
+    $display("phase %s: %0d requests waited for their L1's turn, %0d turns handed on, %0d lines learned",
+             name, order_waits, order_hands, order_learns);
     $display("phase %s: %0d grants after a kill, the longest %0d cycles (bound %0d plus stalls)",
              name, bound_checked, bound_max, GrantBound);
     if (found == 0) begin
