@@ -135,6 +135,7 @@ module tb_fabric;
   int unsigned                    order_waits;
   int unsigned                    order_hands;
   int unsigned                    order_learns;
+  int unsigned                    order_idle_ends;
   logic            [ SrcTagW-1:0] order_wait         [NumCores][$];
 
   // Grant bound of killed requesters
@@ -449,6 +450,7 @@ module tb_fabric;
     for (int unsigned a = 0; a < NumCores; a++) begin
       if ((order_rec[a].valid || order_rec[a].handed) && order_rec[a].idle == OrderIdleLimit) begin
         drop[a] = 1'b1;
+        order_idle_ends++;
       end
     end
 
@@ -747,6 +749,7 @@ module tb_fabric;
     order_waits   = 0;
     order_hands   = 0;
     order_learns  = 0;
+    order_idle_ends = 0;
     frees         = 0;
     beat_cycles   = 0;
     bound_max     = 0;
@@ -1008,6 +1011,7 @@ module tb_fabric;
     order_waits   = 0;
     order_hands   = 0;
     order_learns  = 0;
+    order_idle_ends = 0;
     busy_peak     = 0;
     bound_max     = 0;
     bound_checked = 0;
@@ -1024,6 +1028,7 @@ module tb_fabric;
              order_records, order_kills);
     $display("phase %s: %0d requests waited for their L1's turn, %0d turns handed on, %0d lines learned",
              name, order_waits, order_hands, order_learns);
+    $display("phase %s: %0d turns ended by the idle limit", name, order_idle_ends);
     $display("phase %s: %0d grants after a kill, the longest %0d cycles (bound %0d plus stalls)",
              name, bound_checked, bound_max, GrantBound);
     if (found == 0) begin
