@@ -74,6 +74,8 @@ module tsd_bus_order
   logic    [NumCores-1:0]                line_kill_t4;
   logic    [NumCores-1:0]                own_tag_t4;
   logic    [NumCores-1:0]                head_tag_t4;
+  logic    [NumCores-1:0]                head_ok;
+  logic    [NumCores-1:0]                waiting;
   logic    [NumCores-1:0]                hand;
   logic    [NumCores-1:0]                queue;
   logic    [NumCores-1:0]                finish_t4;
@@ -86,6 +88,9 @@ module tsd_bus_order
   head_t   [NumCores-1:0]                      head_q;
   head_t   [NumCores-1:0]                      head_d;
   logic    [Tags-1:0]                          commit_onehot_t4;
+  logic    [NumCores-1:0]                      queue_q;
+  logic    [SrcTagW-1:0]                       queue_tag_q;
+  logic    [Tags-1:0]                          queue_onehot;
 
   // Window entry at T+2
   logic    [NumCores-1:0]                line_hit_t2;
@@ -127,6 +132,8 @@ module tsd_bus_order
       commit_line_hit_t4[a] = record_q[a].line == window_order_line_t4_i;
       own_tag_t4[a]         = record_q[a].src_tag == window_order_src_tag_t4_i;
       head_tag_t4[a]        = head_q[a].src_tag == window_order_src_tag_t4_i;
+      waiting[a]            = (queued_q[a] != '0) | queue_q[a];
+      head_ok[a]            = head_q[a].valid & queued_q[a][head_q[a].src_tag];
     end
   end
 
@@ -163,8 +170,9 @@ module tsd_bus_order
     for (int unsigned a = 0; a < NumCores; a++) begin
       create_t4[a] = line_kill_t4[a]
                    & ((record_handed_q[a] & ~drop[a] & own_tag_t4[a])
-                      | ((~record_held[a] | drop[a]) & (~head_q[a].valid | head_tag_t4[a])));
-      hand[a]      = head_q[a].valid & (~record_held[a] | drop[a]) & ~create_t4[a];
+                      | ((~record_held[a] | drop[a])
+                         & (~waiting[a] | (head_ok[a] & head_tag_t4[a]))));
+      hand[a]      = head_ok[a] & (~record_held[a] | drop[a]) & ~create_t4[a];
       queue[a]     = line_kill_t4[a] & ~create_t4[a]
                    & ~(record_held[a] & ~drop[a] & own_tag_t4[a]);
       finish_t4[a] = window_order_src_t4_i[a] & window_order_valid_t4_i
@@ -214,8 +222,27 @@ module tsd_bus_order
     end
   end
 
+  // Join the kill order a cycle after the kill, to keep the age update off the commit's path.
+  // Meanwhile the L1 counts as having a request waiting, so no later kill takes the turn first.
+  // A request killed again while it waits keeps its place, also when it is handed the turn in
+  // the cycle it would join.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_q <= '0;
+    end else begin
+      queue_q <= queue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (queue != '0) begin
+      queue_tag_q <= window_order_src_tag_t4_i;
+    end
+  end
+
   // Update the waiting requests: a request leaves at its unkilled commit or when it takes the turn
   assign commit_onehot_t4 = Tags'(1) << window_order_src_tag_t4_i;
+  assign queue_onehot     = Tags'(1) << queue_tag_q;
 
   always_comb begin
     for (int unsigned a = 0; a < NumCores; a++) begin
@@ -226,8 +253,8 @@ module tsd_bus_order
       if (hand[a]) begin
         queued_d[a] = queued_d[a] & ~(Tags'(1) << head_q[a].src_tag);
       end
-      if (queue[a]) begin
-        queued_d[a] = queued_d[a] | commit_onehot_t4;
+      if (queue_q[a] && !queued_q[a][queue_tag_q]) begin
+        queued_d[a] = queued_d[a] | queue_onehot;
       end
     end
   end
@@ -238,20 +265,22 @@ module tsd_bus_order
     for (int unsigned a = 0; a < NumCores; a++) begin
       for (int unsigned t = 0; t < Tags; t++) begin
         queue_older_d[a][t] = queue_older_q[a][t];
-        if (queue[a] && !queued_q[a][window_order_src_tag_t4_i]) begin
-          queue_older_d[a][t] = commit_onehot_t4[t] ? queued_q[a]
-                                                    : (queue_older_q[a][t] & ~commit_onehot_t4);
+        if (queue_q[a] && !queued_q[a][queue_tag_q]) begin
+          queue_older_d[a][t] = queue_onehot[t] ? queued_q[a]
+                                                : (queue_older_q[a][t] & ~queue_onehot);
         end
       end
     end
   end
 
-  // Find the oldest waiting request of each L1
+  // Find the oldest waiting request of each L1 from the registered order, which keeps the search
+  // off the path from the broadcast and the commit. The head is a cycle late, so a head that has
+  // left is not used and a turn is handed on a cycle later.
   always_comb begin
     for (int unsigned a = 0; a < NumCores; a++) begin
       head_d[a] = '0;
       for (int unsigned t = 0; t < Tags; t++) begin
-        if (queued_d[a][t] && ((queue_older_d[a][t] & queued_d[a]) == '0)) begin
+        if (queued_q[a][t] && ((queue_older_q[a][t] & queued_q[a]) == '0)) begin
           head_d[a].valid   = 1'b1;
           head_d[a].src_tag = SrcTagW'(t);
         end

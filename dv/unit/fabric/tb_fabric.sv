@@ -137,6 +137,10 @@ module tb_fabric;
   int unsigned                    order_learns;
   int unsigned                    order_idle_ends;
   logic            [ SrcTagW-1:0] order_wait         [NumCores][$];
+  logic                           order_head_valid   [NumCores];
+  logic                           order_join_valid   [NumCores];
+  logic            [ SrcTagW-1:0] order_join_tag;
+  logic            [ SrcTagW-1:0] order_head_tag     [NumCores];
 
   // Grant bound of killed requesters
   logic                           bound_run          [NumCores];
@@ -397,15 +401,26 @@ module tb_fabric;
     logic                line_kill;
     logic                held;
     int unsigned         s;
+    logic [NumCores-1:0] join_now;
+    logic [ SrcTagW-1:0] join_tag;
+    logic                queue_kill;
+    queue_kill    = 1'b0;
     drop          = '0;
     create        = '0;
     hand          = '0;
     own_broadcast = '0;
     line_kill     = 1'b0;
     s             = NumCores;
+    // Take the kills that join the order this cycle, a cycle after they were made
+    join_tag = order_join_tag;
+    foreach (order_wait[a]) join_now[a] = order_join_valid[a] && !order_waiting(a, join_tag);
+
+    // Take the head found a cycle earlier, as the fabric registers it, while it still waits
     foreach (order_wait[a]) begin
-      head_valid[a] = order_wait[a].size() != 0;
-      head_tag[a]   = head_valid[a] ? order_wait[a][0] : '0;
+      head_valid[a] = order_head_valid[a] && order_waiting(a, order_head_tag[a]);
+      head_tag[a]   = order_head_tag[a];
+      order_head_valid[a] = order_wait[a].size() != 0;
+      order_head_tag[a]   = order_head_valid[a] ? order_wait[a][0] : '0;
     end
 
     // Drop a record when its tag asks for another line, or another entry of its L1 is
@@ -461,14 +476,12 @@ module tb_fabric;
       if (order_rec[s].handed && !drop[s] && order_rec[s].src_tag == bus_commit.src_tag) begin
         create[s] = 1'b1;
         order_learns++;
-      end else if ((!held || drop[s]) && (!head_valid[s] || head_tag[s] == bus_commit.src_tag))
-      begin
+      end else if ((!held || drop[s])
+                   && ((order_wait[s].size() == 0 && !join_now[s])
+                       || (head_valid[s] && head_tag[s] == bus_commit.src_tag))) begin
         create[s] = 1'b1;
       end else if (!(held && !drop[s] && order_rec[s].src_tag == bus_commit.src_tag)) begin
-        if (!order_waiting(s, bus_commit.src_tag)) begin
-          order_wait[s].push_back(bus_commit.src_tag);
-          order_waits++;
-        end
+        queue_kill = 1'b1;
       end
     end
 
@@ -486,6 +499,19 @@ module tb_fabric;
         order_unwait(a, head_tag[a]);
         order_hands++;
       end
+    end
+
+    // Join the kill made a cycle earlier, and hold this cycle's kill for the next
+    foreach (order_wait[a]) begin
+      if (join_now[a]) begin
+        order_wait[a].push_back(join_tag);
+        order_waits++;
+      end
+      order_join_valid[a] = 1'b0;
+    end
+    if (queue_kill) begin
+      order_join_valid[s] = 1'b1;
+      order_join_tag      = bus_commit.src_tag;
     end
 
     for (int unsigned a = 0; a < NumCores; a++) begin
@@ -707,6 +733,8 @@ module tb_fabric;
       order_rec[a].valid  = 1'b0;
       order_rec[a].handed = 1'b0;
       order_wait[a]       = {};
+      order_head_valid[a] = 1'b0;
+      order_join_valid[a] = 1'b0;
     end
     order_commit_seen = 1'b0;
     for (int unsigned k = 0; k < 2; k++) begin
