@@ -13,7 +13,8 @@ module tsd_bus_fabric_formal
   parameter int unsigned RetryStep   = tsd_bus_fabric_bound_pkg::WinnerCost,
   parameter bit          OneLine     = 1'b0,
   parameter bit          LineOrder   = 1'b0,
-  parameter bit          HandReach   = 1'b0
+  parameter bit          HandReach   = 1'b0,
+  parameter bit          PassOnce    = 1'b1
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -669,7 +670,9 @@ module tsd_bus_fabric_formal
     // Pass a recorded request on its line at most once from each other L1
     always_comb begin
       if (check) begin
-        assert ((order_pass & order_passed_q) == '0);
+        if (PassOnce) begin
+          assert ((order_pass & order_passed_q) == '0);
+        end
         cover (order_pass != '0);
         cover (u_dut.u_order.kill_t3_q);
       end
@@ -712,10 +715,19 @@ module tsd_bus_fabric_formal
       end
     end
 
-    // Hand the turn to a later request of the L1 only when no earlier one still waits
+    // Hand the turn to a later request of the L1 only when no earlier one still waits. The
+    // registered head is older than every request waiting, and the first tag is older than the
+    // second while both wait, which makes the rule inductive without the passing rule above.
     always_comb begin
       if (check) begin
         assert (!(second_handed && first_waits && first_ahead_q));
+        if (u_dut.u_order.head_ok[watch_index_i]) begin
+          assert ((u_dut.u_order.queue_older_q[watch_index_i][u_dut.u_order.head_q[watch_index_i]
+                   .src_tag] & u_dut.u_order.queued_q[watch_index_i]) == '0);
+        end
+        if (first_ahead_q && first_waits && second_waits) begin
+          assert (u_dut.u_order.queue_older_q[watch_index_i][watch_second_tag_i][watch_first_tag_i]);
+        end
       end
     end
 
