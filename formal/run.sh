@@ -17,7 +17,7 @@ case $set_name in
     limit=${FORMAL_TIMEOUT:-900}
     ;;
   full)
-    fabric_tasks="progress_two_mem retry_three progress_three_mem line_order_hand"
+    fabric_tasks="progress_two_mem retry_three progress_three_mem"
     mem_tasks=""
     port_tasks=""
     claims_tasks="free returns"

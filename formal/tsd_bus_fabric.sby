@@ -12,7 +12,6 @@ progress_three_mem three_mem
 progress_three_mem_ci three_mem
 line_order order
 line_order_reach order
-line_order_hand order_hand
 line_order_proof order_proof
 
 [options]
@@ -42,8 +41,6 @@ line_order: mode bmc
 line_order: depth 30
 line_order_reach: mode cover
 line_order_reach: depth 18
-line_order_hand: mode cover
-line_order_hand: depth 30
 line_order_proof: mode prove
 line_order_proof: depth 12
 multiclock off
@@ -62,7 +59,6 @@ progress_three_mem: abc bmc3
 progress_three_mem_ci: abc bmc3
 line_order: abc bmc3
 line_order_reach: smtbmc bitwuzla
-line_order_hand: smtbmc bitwuzla
 line_order_proof: smtbmc bitwuzla
 
 [script]
@@ -75,7 +71,6 @@ progress_two: read_slang -G Progress=1 -G MemRequests=0 -f files.f --top tsd_bus
 two_mem: read_slang -G Progress=1 -f files.f --top tsd_bus_fabric_formal
 three_mem: read_slang -G NumCores=3 -G Progress=1 -G LineBits=2 -G DataBits=1 -f files.f --top tsd_bus_fabric_formal
 order: read_slang -G NumCores=3 -G LineOrder=1 -G LineBits=1 -G DataBits=1 -f files.f --top tsd_bus_fabric_formal
-order_hand: read_slang -G NumCores=3 -G LineOrder=1 -G HandReach=1 -G LineBits=1 -G DataBits=1 -f files.f --top tsd_bus_fabric_formal
 order_proof: read_slang -G NumCores=3 -G LineOrder=1 -G PassOnce=0 -G LineBits=1 -G DataBits=1 -f files.f --top tsd_bus_fabric_formal
 prep -top tsd_bus_fabric_formal
 

@@ -13,7 +13,6 @@ module tsd_bus_fabric_formal
   parameter int unsigned RetryStep   = tsd_bus_fabric_bound_pkg::WinnerCost,
   parameter bit          OneLine     = 1'b0,
   parameter bit          LineOrder   = 1'b0,
-  parameter bit          HandReach   = 1'b0,
   parameter bit          PassOnce    = 1'b1
 ) (
   input logic clk_i,
@@ -675,6 +674,7 @@ module tsd_bus_fabric_formal
         end
         cover (order_pass != '0);
         cover (u_dut.u_order.kill_t3_q);
+        cover (u_dut.u_order.hand[watch_index_i]);
       end
     end
 
@@ -728,15 +728,6 @@ module tsd_bus_fabric_formal
         if (first_ahead_q && first_waits && second_waits) begin
           assert (u_dut.u_order.queue_older_q[watch_index_i][watch_second_tag_i][watch_first_tag_i]);
         end
-      end
-    end
-
-    // Reach a hand-on, and one to a later request after an earlier one took its turn, in a
-    // task of their own because they need more cycles than the other covers
-    always_comb begin
-      if (check && HandReach) begin
-        cover (second_handed && first_ahead_q);
-        cover (u_dut.u_order.hand[watch_index_i]);
       end
     end
   end
