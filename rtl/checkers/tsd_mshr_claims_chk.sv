@@ -120,7 +120,8 @@ module tsd_mshr_claims_chk
 
   // Hand an install's claims to the oldest waiters of its line. A waiter in the order on the line
   // goes without a claim only when the claims of waiters older than it, with the line's holders,
-  // fill an MSHR, or when a kept holder stops every new claim.
+  // fill an MSHR, or when a kept holder stops every new claim. The holders of the installing
+  // MSHR count among the line's holders.
   always_comb begin
     logic [Slots-1:0] on_line;
     logic [Slots-1:0] held;
@@ -136,7 +137,7 @@ module tsd_mshr_claims_chk
         kept_on_line = 1'b1;
       end
       for (int unsigned m = 0; m < Mshrs; m++) begin
-        if ((install_i.idx != MshrW'(m)) && holder_i[m][i] && (line_i[m] == install_i.line)) begin
+        if (holder_i[m][i] && (line_i[m] == install_i.line)) begin
           held[i] = 1'b1;
         end
       end
@@ -150,7 +151,8 @@ module tsd_mshr_claims_chk
       for (int unsigned i = 0; i < Slots; i++) begin
         if (member_i[i] && on_line[i] && !held[i] && !claimed[i]
             && !(result_done_i && result_slot_i[i])
-            && (($countones(claimed & member_i & older_i[i]) + $countones(held)) < MshrTargets)) begin
+            && (($countones(claimed & ~held & member_i & older_i[i]) + $countones(held))
+                < MshrTargets)) begin
           passed_over[i] = 1'b1;
         end
       end

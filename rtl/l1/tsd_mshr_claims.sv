@@ -67,6 +67,8 @@ module tsd_mshr_claims
   logic [    Slots-1:0]                wake_q;
   logic                                release_now;
   logic                                result_keep;
+  logic [    Slots-1:0]                holder_any_d;
+  logic [    Slots-1:0]                claim_lost;
 
   // Name the slots of the pass in S2 and of its result
   always_comb begin
@@ -117,6 +119,7 @@ module tsd_mshr_claims
     if (result_done) begin
       member_d = member_d & ~result_slot;
     end
+    member_d = member_d & ~claim_lost;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -129,20 +132,20 @@ module tsd_mshr_claims
     end
   end
 
-  // Find the slots on the installing line, and those that already hold it by a claim of another
-  // MSHR or kept
+  // Find the slots on the installing line, and those that already hold it by a claim or kept.
+  // The holders of the installing MSHR itself count as well, since they keep their claim.
   always_comb begin
     for (int unsigned i = 0; i < Slots; i++) begin
       install_line[i] = kept_line_q[i] == mf_cl_install_i.line;
       install_kept[i] = kept_q[i] && install_line[i];
       install_held[i] = install_kept[i];
       for (int unsigned m = 0; m < Mshrs; m++) begin
-        if ((mf_cl_install_i.idx != MshrW'(m)) && holder_q[m][i]
-            && (line_q[m] == mf_cl_install_i.line)) begin
+        if (holder_q[m][i] && (line_q[m] == mf_cl_install_i.line)) begin
           install_held[i] = 1'b1;
         end
       end
     end
+    install_held = install_held & ~(result_done ? result_slot : '0);
   end
 
   // Pick the oldest waiters of the installing line, so that the line has no more holders than an
@@ -184,7 +187,10 @@ module tsd_mshr_claims
       end
       if (mf_cl_install_i.valid && (mf_cl_install_i.idx == MshrW'(m))) begin
         holder_d[m] = install_first;
-        timer_d[m]  = ClaimW'(ClaimLimit);
+        if (line_q[m] == mf_cl_install_i.line) begin
+          holder_d[m] = holder_d[m] | (holder_q[m] & ~result_slot);
+        end
+        timer_d[m] = ClaimW'(ClaimLimit);
       end
     end
   end
@@ -236,6 +242,20 @@ module tsd_mshr_claims
     // old one, since a slot that held both would stop every other claim on the line
     if (mf_cl_install_i.valid) begin
       kept_d = kept_d & ~install_first;
+    end
+  end
+
+  // Take a slot out of the install order when it stops holding its line without merging,
+  // allocating or finishing. It joins again as the youngest at its next install wait, so that a
+  // holder that lets its claim go cannot take the claims of every later install on the line.
+  always_comb begin
+    holder_any_d = '0;
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      holder_any_d = holder_any_d | holder_d[m];
+    end
+    claim_lost = (holder_any | kept_q) & ~(holder_any_d | kept_d);
+    if (result_done) begin
+      claim_lost = claim_lost & ~result_slot;
     end
   end
 
