@@ -13,14 +13,14 @@ case $set_name in
     fabric_tasks="reach safety one_line retry progress_two progress_two_mem_ci retry_three_ci progress_three_mem_ci line_order line_order_reach"
     mem_tasks="reach safety bmc progress reserve"
     port_tasks="reach order"
-    claims_tasks="claims waiters waiters_full reach"
+    claims_tasks="claims waiters waiters_full free returns reach"
     limit=${FORMAL_TIMEOUT:-900}
     ;;
   full)
     fabric_tasks="progress_two_mem retry_three progress_three_mem"
     mem_tasks=""
     port_tasks=""
-    claims_tasks="free returns"
+    claims_tasks=""
     limit=${FORMAL_TIMEOUT:-5400}
     ;;
   *)

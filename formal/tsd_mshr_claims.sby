@@ -7,10 +7,10 @@ waiters
 reach
 
 [options]
-free: mode bmc
-free: depth 30
-returns: mode bmc
-returns: depth 30
+free: mode prove
+free: depth 4
+returns: mode prove
+returns: depth 4
 waiters: mode prove
 waiters_full: mode prove
 waiters_full: depth 4
@@ -19,6 +19,7 @@ claims: depth 8
 waiters: depth 8
 reach: mode cover
 reach: depth 24
+reach: vcd off
 multiclock off
 
 [engines]

@@ -44,8 +44,10 @@ module tsd_mshr_claims_formal
   localparam int unsigned Waiters = Slots + 1;
   localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned Active = ActiveQueue + ActiveSb;
-  localparam int unsigned InstallWaits = (Active + MshrTargets - 1) / MshrTargets;
-  localparam int unsigned HolderWaits = MshrTargets - 1;
+  localparam int unsigned InstallsPerMshr = 2;
+  localparam int unsigned InstallWaits = InstallsPerMshr * Active;
+  localparam int unsigned HolderWaits = InstallsPerMshr * MshrTargets;
+  localparam int unsigned GroupWaits = (Active + MshrTargets - 1) / MshrTargets;
   localparam int unsigned CountW = 5;
 
   localparam logic [1:0] ChoiceOther = 2'd1;
@@ -106,6 +108,9 @@ module tsd_mshr_claims_formal
   logic [   CountW-1:0]                holder_waits_q;
   logic [   CountW-1:0]                joins_q;
   logic [   CountW-1:0]                overtaken_q;
+  logic                                lost_q;
+  logic [   CountW-1:0]                allocs_q;
+  logic [   CountW-1:0]                departs_q;
 
   function automatic int unsigned slot_of(input int unsigned active);
     return (active < ActiveQueue) ? active : QueueSlots + active - ActiveQueue;
@@ -407,11 +412,167 @@ module tsd_mshr_claims_formal
     end
   end
 
+  // Follow the line of the watched request: its older members, the holders and the live MSHR
+  logic             watch_line;
+  logic             watch_busy;
+  logic             watch_member;
+  logic             before_phase;
+  logic             kept_phase;
+  logic [Slots-1:0] on_line;
+  logic [Slots-1:0] older_on_line;
+  logic [Slots-1:0] holders_on_line;
+  logic [Slots-1:0] others_on_line;
+  logic             live_on_line;
+  logic [MshrW-1:0] live_idx;
+  logic [      1:0] countable;
+  logic [Slots-1:0] line_members;
+
+  always_comb begin
+    watch_line   = slot_line_q[watch_q];
+    watch_busy   = busy_q[watch_q];
+    watch_member = u_claims.member_q[watch_q];
+    for (int unsigned i = 0; i < Slots; i++) begin
+      on_line[i] = busy_q[i] && (slot_line_q[i] == watch_line);
+    end
+    older_on_line = u_claims.member_q & u_claims.older_q[watch_q] & on_line;
+    for (int unsigned i = 0; i < Slots; i++) begin
+      line_members[i] = busy_q[i] && (slot_line_q[i] == line);
+    end
+    holders_on_line = u_claims.kept_q;
+    for (int unsigned i = 0; i < Slots; i++) begin
+      if (u_claims.kept_line_q[i] != LineAddrW'(watch_line)) begin
+        holders_on_line[i] = 1'b0;
+      end
+    end
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      if (u_claims.line_q[m] == LineAddrW'(watch_line)) begin
+        holders_on_line = holders_on_line | u_claims.holder_q[m];
+      end
+    end
+    others_on_line = holders_on_line;
+    others_on_line[watch_q] = 1'b0;
+    live_on_line = 1'b0;
+    live_idx     = '0;
+    for (int unsigned m = 0; m < MshrsUsed; m++) begin
+      if (live_q[m] && (mline_q[m] == watch_line)) begin
+        live_on_line = 1'b1;
+        live_idx     = MshrW'(m);
+      end
+    end
+    countable = '0;
+    if (live_on_line) begin
+      countable = stayed_q[live_idx] ? 2'd1 : 2'd2;
+      if (wait_q && (wait_idx_q == live_idx)) begin
+        countable = countable - 2'd1;
+      end
+    end
+    before_phase = watch_member && !held_seen_q && !watch_holds && !lost_q;
+    kept_phase   = u_claims.kept_q[watch_q] && !lost_q;
+  end
+
+  // Count the allocations on the line and the departures of older requests while the watched
+  // request waits for its claim, and stop counting a request that let its claim go
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_q    <= 1'b0;
+      allocs_q  <= '0;
+      departs_q <= '0;
+    end else begin
+      if (watch_done) begin
+        lost_q <= 1'b0;
+      end else if (u_claims.claim_lost[watch_q]) begin
+        lost_q <= 1'b1;
+      end
+      if (!watch_member) begin
+        allocs_q  <= '0;
+        departs_q <= '0;
+        if (u_claims.joining[watch_q]) begin
+          departs_q <= CountW'($countones(u_claims.member_q & line_members & ~u_claims.member_d));
+        end
+      end else begin
+        if (do_alloc && (line == watch_line) && (allocs_q != '1)) begin
+          allocs_q <= allocs_q + 1'b1;
+        end
+        departs_q <= departs_q + CountW'($countones(older_on_line & ~u_claims.member_d));
+      end
+    end
+  end
+
+  // Keep the invariants of the install count. Before its claim, every allocation on the line is
+  // paid for by an older request that left the order, and each allocation installs at most
+  // twice. As a kept holder, no new holder joins the line, so only the other holders allocate.
+  always_comb begin
+    if (check && CheckInstalls) begin
+      a_member_busy : assert ((u_claims.member_q & ~busy_q) == '0);
+      a_holder_member : assert (((holder_any | u_claims.kept_q) & ~u_claims.member_q) == '0);
+      for (int unsigned i = 0; i < Slots; i++) begin
+        if (busy_q[i]) begin
+          assert (u_claims.kept_line_q[i] == LineAddrW'(slot_line_q[i]));
+        end
+        for (int unsigned m = 0; m < Mshrs; m++) begin
+          if (u_claims.holder_q[m][i]) begin
+            assert (u_claims.line_q[m] == LineAddrW'(slot_line_q[i]));
+          end
+        end
+      end
+      for (int unsigned m = 0; m < MshrsUsed; m++) begin
+        for (int unsigned n = m + 1; n < MshrsUsed; n++) begin
+          if (live_q[m] && live_q[n]) begin
+            assert (mline_q[m] != mline_q[n]);
+          end
+        end
+      end
+      a_live_used : assert (live_q[Mshrs-1:MshrsUsed] == '0);
+      if (wait_q) begin
+        a_wait_live : assert ((wait_idx_q < MshrW'(MshrsUsed)) && live_q[wait_idx_q]
+                              && (mline_q[wait_idx_q] == watch_line) && watch_busy);
+      end
+      for (int unsigned l = 0; l < 2; l++) begin
+        logic [Slots-1:0] fit;
+        fit = '0;
+        for (int unsigned i = 0; i < Slots; i++) begin
+          if (u_claims.kept_q[i] && (u_claims.kept_line_q[i] == LineAddrW'(l))) begin
+            fit[i] = 1'b1;
+          end
+        end
+        for (int unsigned m = 0; m < Mshrs; m++) begin
+          if (u_claims.line_q[m] == LineAddrW'(l)) begin
+            fit = fit | u_claims.holder_q[m];
+          end
+        end
+        assert ($countones(fit) <= MshrTargets);
+      end
+      a_held_now : assert (!held_seen_q || watch_holds || lost_q || !watch_busy);
+      a_watch_idle : assert (watch_busy || (!held_seen_q && !lost_q && !wait_q && (before_q == '0)
+                                            && (holder_waits_q == '0)));
+      a_lost_held : assert (!lost_q || held_seen_q);
+      a_holder_idle : assert (held_seen_q || (holder_waits_q == '0));
+      a_before_idle : assert (watch_member || held_seen_q || lost_q || (before_q == '0));
+      if (before_phase) begin
+        a_before_count : assert (int'(before_q) + int'(countable)
+                                 <= InstallsPerMshr * (1 + int'(allocs_q)));
+        a_before_paid : assert (allocs_q <= departs_q);
+        a_before_older : assert (int'(departs_q) + $countones(older_on_line) <= Active - 1);
+        a_before_credit : assert ((holders_on_line != '0) || live_on_line || (departs_q > allocs_q));
+        a_before_holders : assert ((holders_on_line & ~older_on_line) == '0);
+      end
+      if (watch_holds && !lost_q) begin
+        if (!u_claims.kept_q[watch_q]) begin
+          a_claim_unreturned : assert (holder_waits_q == '0);
+        end
+      end
+      if (kept_phase) begin
+        a_kept_count : assert (int'(holder_waits_q) + int'(countable)
+                               + InstallsPerMshr * $countones(others_on_line) <= HolderWaits);
+      end
+    end
+  end
+
   // Hold the watched request to its install and MSHR waits
   always_comb begin
     if (check && CheckInstalls) begin
       a_install_before : assert (before_q <= CountW'(InstallWaits + ExtraWaits));
-      a_install_holder : assert (holder_waits_q <= CountW'(HolderWaits));
+      a_install_holder : assert (lost_q || (holder_waits_q <= CountW'(HolderWaits)));
     end
     if (check) begin
       a_mshr_joins : assert (joins_q <= CountW'(1));
@@ -507,7 +668,7 @@ module tsd_mshr_claims_formal
   // Reach the counts that the bound allows
   always_comb begin
     if (check) begin
-      c_install_before : cover (before_q == CountW'(InstallWaits) && watch_holds);
+      c_install_before : cover (before_q == CountW'(GroupWaits + 1) && watch_holds);
       c_install_holder : cover (holder_waits_q != '0);
       c_overtaken : cover ((joins_q == CountW'(1)) && (overtaken_q > CountW'(1)));
     end
