@@ -362,8 +362,8 @@ Findings during design
        kept and given the new claim.
      - bound violated
      - Every request of the install order on the installing line is a waiter, and a holder
-       that waits for the install of that cycle takes the new claim and is not kept. The
-       counts ``I`` and ``J`` are still not shown (known issues, "Install claims").
+       that waits for the install of that cycle takes the new claim and is not kept (changed
+       by DF-15).
      - ``a_install_oldest`` in every top-level test (fails in every ``top_bound_*`` test on
        the old rule), the ``claims`` task of the install claim proof (fails on
        ``a_kept_apart`` at step 5 on the old rule)
@@ -379,6 +379,35 @@ Findings during design
        the store buffer to drain to the line.
      - ``top_random_atomics_c8_seed114``, ``top_random_atomics_contend_c8_seed114``,
        ``top_random_atomics_contend_c8_seed115`` (all fail on the old rule), mutant ``m50``
+   * - DF-14
+     - Six requests on one line, where the count allowed 2 installs before a claim. A holder
+       whose pass is a CBO cannot merge into the MSHR that another holder allocated, a holder
+       can come back after that MSHR started to serve, and an MSHR that installs an
+       ``LS_UPG_S`` fill installs again for its Upgrade, so one install can serve a single
+       waiter and a request waited for 3 installs before its claim.
+     - bound violated
+     - The counts follow the rules as built: every MSHR allocated on the line after the first
+       one waited for is paid for by an older request that left the install order, and each
+       MSHR installs at most twice, so ``I = 2 * 24 = 48``. A kept holder waits only for the
+       MSHR of its line and those of the 3 other holders, so ``J = 2 * 4 = 8``.
+     - ``free`` and ``returns`` of the install claim proof (fail on ``a_install_before`` at
+       steps 10 and 11 with the old counts, proved by induction with the new ones), the bound
+       monitor in every top-level test
+   * - DF-15
+     - A holder that let its claim lapse, or gave it up behind an older request of its thread,
+       kept its place in the install order and took a claim at every later install of the
+       line, while younger requests allocated between those installs, so a request behind it
+       waited for any number of installs. An install on a line with a kept holder dropped the
+       claims of the installing MSHR's other holders. An install of the same MSHR renewed the
+       claim of a holder whose pass came back in that cycle, so it waited for installs as a
+       holder without being kept, and new holders could join the line meanwhile.
+     - bound violated
+     - A holder that stops holding its line without merging, allocating or finishing leaves
+       the install order and joins it again as the youngest. The holders of the installing
+       MSHR keep their claims and count among the line's holders, and a holder whose pass comes
+       back in the install cycle is kept.
+     - ``free`` (proved with holders that never come back), ``returns``,
+       ``a_install_oldest`` in every top-level test
 
 Memory-side request queue
 -------------------------

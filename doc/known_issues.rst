@@ -19,10 +19,10 @@ Release blockers
 
 These entries stand in the way of a release. Each is described in its section below.
 
-* Install claims (weaknesses): every top-level test holds each request to the install and
-  MSHR wait counts of the response-time bound, and a solver proves the MSHR wait, but at a
-  reduced size it finds requests that wait for more installs than ``I`` allows, so ``I`` and
-  ``J`` are not shown.
+* Install claims (weaknesses): a solver proves the install counts ``I`` and ``J`` and the MSHR
+  wait of the response-time bound, but only for a request that keeps its claim until it
+  merges, allocates or finishes. A request whose claim lapses or is given up is not covered,
+  so the bound is not shown for it.
 * Memory-side orders (weaknesses): the memory side hands a freed reservation on in kill order
   within each L1 and serves held reservations in the order of their holds, and the memory-wait
   tests count both, but neither order is proved.
@@ -383,48 +383,50 @@ Weaknesses not yet mended
        for any reason, keeps its claim until it merges, allocates or finishes. A holder that
        does not come back within the 32 cycles, that is held behind an older request of its
        own thread, or that is a load waiting for the store buffer to drain to the line gives up
-       its claim. The bound counts 6 installs before a claim, 3 as a holder and one MSHR wait
-       (``I``, ``J`` and ``S`` of the specification), and the bound monitor fails any request
-       that waits for more installs or joins the MSHR order twice, in every top-level test.
-       The install claim proof (``formal/tsd_mshr_claims.sby``, see the test plan) proves the
-       MSHR wait at full size and the order and claim rules at a reduced size (``waiters``,
-       ``waiters_full``, ``claims``). It found two faults, now fixed. An install handed its
-       claims only to the requests recorded as waiting for that MSHR, and a request whose pass
-       came back early with another result had left that record, so it was passed over
-       (``a_install_oldest``, which fires in every ``top_bound_*`` test on the old RTL). A
-       holder that waited for the install of the same cycle was kept and given the new claim
-       at once (``a_kept_apart`` in the ``claims`` task). A third fault was found by the seed
-       sweep: before claims were kept through every replay, a CBO on a line that all eight L1s
-       contend for lost its claim at nearly every install, because a snoop of another L1 was in
-       its window on the line or wrote the line under its pass, so it replayed without a wait
-       and waited for up to 13 installs (``top_random_atomics_c8_seed114``,
-       ``top_random_atomics_contend_c8_seed114`` and ``_seed115`` in the test list).
-       The counts ``I`` and ``J`` are still not shown. With 6 requests on a line, where the
-       argument allows 2 installs before a claim, the solver finds a request that waits for 3
-       (``free`` and ``returns``, both in ``make formal-full``, both fail on
-       ``a_install_before``, also with claims kept through every replay on tree 9a2e00e, each
-       run alone with ``sby``). The traces below are from the rule before claims were kept through
-       every replay. In ``free`` the request joins the order as the fifth in the cycle its MSHR installs an ``LS_UPG_S`` fill, and the second install
-       of that MSHR (its Upgrade) renews the claims of the four holders, which have not come
-       back. In ``returns``, where every holder comes back, a holder whose pass is a CBO cannot
-       merge into the MSHR that another holder allocated, waits for its install and is kept,
-       and that install and the second install of the same MSHR hand out no claim. Installs on
-       a line with a kept holder, CBO entries of holders and second installs are not in the
-       argument for ``I``. No run counted how often a claim now lapses with its holder still
-       waiting. A kept holder that replays on another thread's LR/SC window keeps the line, so
-       an SC of that window that needs an upgrade is held off until the holder is served or the
-       window closes. A pass held off a claimed line waits for the holders' round without an
+       its claim, and so does a holder whose MSHR installs again on another line within the 32
+       cycles. Such a holder now leaves the install order and joins it again as the youngest.
+       The bound counts 48 installs before a claim, 8 as a holder and one MSHR wait (``I``,
+       ``J`` and ``S`` of the specification), and the bound monitor fails any request that
+       waits for more installs or joins the MSHR order twice, in every top-level test. The
+       install claim proof (``formal/tsd_mshr_claims.sby``, see the test plan) proves the MSHR
+       wait at full size, the order and claim rules at a reduced size (``waiters``,
+       ``waiters_full``, ``claims``), and ``I`` and ``J`` by induction at a reduced size
+       (``free`` and ``returns``) for a request that keeps its claim. A request whose claim
+       ends in one of the ways above is not covered, and no run counted how often that
+       happens. The solver showed the earlier counts (6 and 3) wrong, since ``free`` and
+       ``returns`` failed on ``a_install_before`` at steps 10 and 11, and working out the
+       invariants of the induction showed three faults in the claim rules, now mended. An
+       install can serve a single waiter, because a CBO takes an
+       MSHR of its own and a holder can come back after another holder's MSHR has started to
+       serve, and an MSHR that installs an ``LS_UPG_S`` fill installs once more for its
+       Upgrade, so the count of one install for every four waiters does not hold. A holder
+       that let its claim lapse kept its place in the order and took a claim at every later
+       install of the line, while younger requests allocated between them, so a request
+       behind it waited for any number of installs. An install on a line with a kept holder
+       dropped the claims of the installing MSHR's other holders, and an install of the same
+       MSHR renewed the claim of a holder whose pass came back in that cycle, so that holder
+       could count install waits while it held a claim without being kept. Two faults found
+       earlier are fixed as well. An install handed its claims only to the requests recorded
+       as waiting for that MSHR, and a request whose pass came back early with another result
+       had left that record, so it was passed over (``a_install_oldest``, which fires in every
+       ``top_bound_*`` test on the old RTL). A holder that waited for the install of the same
+       cycle was kept and given the new claim at once (``a_kept_apart`` in the ``claims``
+       task). The seed sweep found that before claims were kept through every replay, a CBO on
+       a line that all eight L1s contend for lost its claim at nearly every install and waited
+       for up to 13 installs (``top_random_atomics_c8_seed114``,
+       ``top_random_atomics_contend_c8_seed114`` and ``_seed115`` in the test list). A kept
+       holder that replays on another thread's LR/SC window keeps the line, so an SC of that
+       window that needs an upgrade is held off until the holder is served or the window
+       closes. A pass held off a claimed line waits for the holders' round without an
        install-wait result, so neither the argument nor the monitor counts that wait as an
        install. A walk pass is never a holder, and the proof has no walk. The factor 2 for a
        fence, an older request to the line or a victim entry is not added on top of the
        install and MSHR waits. ``top_bound_install_*`` and ``top_bound_retry_*`` run without
-       CBOs. With claims kept through every replay, every bound test keeps claims (15 in
-       ``top_bound_chain_c2`` to 1,114 in ``top_bound_install_l2_c8``, all L1s together), and the
-       most installs one request waited for in them is 6. ``make synth`` was not run after the
-       kept claims or the change of the install set went in.
+       CBOs. ``make synth`` was not run after the kept claims, the change of the install set
+       or the exit from the install order went in.
    * - Walk progress limit and the bound
      - The walker checker's ``a_walk_progress`` limit of 8,192 cycles lies below the response
-       bound ``B`` (7,812,002 cycles with eight L1s in the bus-only build at ``L = 200``), so it checks the
+       bound ``B`` (34,058,635 cycles with eight L1s in the bus-only build at ``L = 200``), so it checks the
        usual case rather than the bound. A walk on an idle L1 that replays on a line for longer than 8,192 cycles but within
        ``B`` fails the assertion. No test has shown it.
    * - Another cache's dirty line after a clean

@@ -266,25 +266,39 @@ load that waits for the store buffer to drain to the line (``WAIT_SB``), because
 needs the line. Any other replay of a kept holder waits for the bus, the snoop pipeline, the
 writeback buffer, a free MSHR or another thread's LR/SC window, which closes by its time-out,
 and none of them needs a pass that the claim holds off, so a kept claim cannot stop the line
-for good. A reset clears every claim, and a walk pass replays until the holders are served.
+for good. The claim also ends when its MSHR installs again on another line before the 32
+cycles are over. A holder whose claim ends in any of these ways leaves the install order, and
+it joins the order again as the youngest at its next install wait, so that a holder that lets
+its claim go does not take the claims of every later install on the line. A reset clears every
+claim, and a walk pass replays until the holders are served.
 When a pass allocates an MSHR on a line, the kept
 holders of the line are woken in the next cycle, so they come back and merge into it instead of
-waiting for a free MSHR. An install on a line that has a kept holder hands out no new claim. A
-holder whose pass waits for the install of its line in the very cycle of that install takes
-the new claim and is not kept, so that no slot holds a claim and is kept at once.
+waiting for a free MSHR. The holders of an installing MSHR keep their claims for another 32
+cycles, and they count among the holders of the line when the install hands out new claims. An
+install on a line that has a kept holder hands out no new claim. A request whose pass waits
+for the install of its line in the very cycle of that install counts among the waiters of the
+install if it holds no claim, and a holder whose pass comes back in that cycle is kept and
+takes no new claim, so that no slot holds a claim and is kept at once.
 Every MSHR allocated on a held line therefore holds only holders, and all of them fit in it. A
 CBO takes an entry of its own that no pass merges into, so a CBO among the holders serves only
 itself.
 
-A request therefore waits for at most 6 installs before it holds a claim, one for every four
-of the 24 waiters that one line can have, and for at most 3 more as a holder. Those are the
-MSHRs of the other holders that it could not join, because the entry is a CBO's or had started
-to serve before the woken holder came back. Each of them serves at least its allocator, and no
-holder joins the line while a claim is kept. A holder that loses its claim by one of the three
-ends above is not covered by these counts. A solver proves the order and claim rules that this
-count uses (task ``claims`` of the install claim proof, see the test plan, "Formal
-verification"), but it also finds requests that wait for more installs than the count allows,
-so the count is not shown (see the known issues, "Install claims").
+A request therefore waits for at most 48 installs before it holds a claim and for at most 8
+more as a kept holder. Every MSHR installs at most twice, once for its fill and once more for
+the Upgrade after an ``LS_UPG_S`` fill. Before its claim, the request waits first for the MSHR
+that made it join the order, and every later MSHR of the line is paid for by a request older
+than it that left the order. While the line has a holder, only a holder allocates, and it
+leaves the order as it does so. Every holder is older than every waiter of the line without a
+claim, and every install on the line hands claims to its oldest waiters, so the line can be
+free of holders and of MSHRs only after a holder has left without allocating. At most 23
+requests are older, so the request waits for at most 24 MSHRs. As a kept holder it waits only
+for the MSHR of its line and for those of the at most 3 other holders, because no holder joins
+the line while a holder is kept. Four holders do not always share one MSHR, because a CBO takes
+an entry of its own and a holder can come back after the MSHR of another holder has started to
+serve, so an install can serve a single waiter. A holder that loses its claim by one of the
+ends above is not covered by these counts. A solver proves both counts at a reduced size
+(tasks ``free`` and ``returns`` of the install claim proof, see the test plan, "Formal
+verification").
 
 A pass that needs a new MSHR while none is free replays with ``WAIT_MSHR_FREE``, and the L1
 records it in an age matrix of its waiters (the 16 queue slots, the 8 store-buffer entries and
@@ -1421,8 +1435,8 @@ data or response beat:
    R = 96 + 1 + (L + 26) + 5 + G             bus-only build, one slot reservation
    R = 224 + 1 + (G + 2 * L + 60) + 5 + G    L2 build, one MSHR reservation
    M = 0 (bus-only build) or 32 (L2 build)
-   I = 6                             installs waited for before a claim
-   J = 3                             installs waited for as a holder
+   I = 48                            installs waited for before a claim
+   J = 8                             installs waited for as a holder
    S = 4                             MSHR turnovers in one MSHR wait
    E = 24 * (1 + I + J) * 64         cycles lost to waiters passed over in that wait
 
@@ -1491,8 +1505,8 @@ request that needs the bus:
      - S = 4 walks, plus E
      - one MSHR wait for the whole request (see below)
    * - an MSHR on the line that is full or serving
-     - I + J = 9 walks
-     - at most 6 installs before a claim and 3 as a holder, each bounded by the walk of the
+     - I + J = 56 walks
+     - at most 48 installs before a claim and 8 as a holder, each bounded by the walk of the
        request that allocated the MSHR (see "MSHR file"). With the MSHR wait, this term takes
        the place of the factor 2.
 
@@ -1503,29 +1517,28 @@ the request that allocated it and then goes to the oldest waiter, so the 25 allo
 at most ``S = 25 / 8 = 4`` turnovers, rounded up. A waiter ahead that does not come back
 while an MSHR is free costs 64 cycles before it is passed over. It can be passed over once,
 and once more after each of its ``I + J`` install waits, since it keeps its place while it
-waits for an install. That gives ``E``. The install waits follow from the claims. Each install
-that the request waits for before it holds a claim serves the four oldest waiters, and a line
-has at most 24 waiters (16 queue slots and 8 store-buffer entries), so the request holds a
-claim by its sixth install (``I = 24 / 4 = 6``). As a holder it keeps its claim through
-every replay but the three ends that "MSHR file" gives, and it misses at most the MSHRs of
-the 3 other holders
-(``J = 4 - 1``). The factor is meant to count every install and MSHR wait of the request,
+waits for an install. That gives ``E``. The install waits follow from the claims. Each MSHR
+installs at most twice (the fill and the Upgrade after an ``LS_UPG_S`` fill). Before it holds
+a claim, the request waits for the MSHR that made it join the install order and for at most
+one MSHR for each of the 23 other waiters of its line (16 queue slots and 8 store-buffer
+entries) that is older than it and leaves the order, so ``I = 2 * 24 = 48``. As a kept holder
+it waits for the MSHR of its line and those of the 3 other holders, so ``J = 2 * 4 = 8`` (see
+"MSHR file"). The factor is meant to count every install and MSHR wait of the request,
 whatever other results come between them, and the bound monitor of the testbench holds each
 request to ``I + J`` installs and to one MSHR wait in every top-level test. The MSHR wait is
 proved: a request joins the waiter order at most once in its life, and while it waits and is
 not passed over, the MSHRs that others allocate and the waiters older than it together number
 at most the other waiters (tasks ``waiters`` and ``waiters_full`` of the install claim proof,
-without the walk). The install counts ``I``
-and ``J`` are not. At a reduced size the solver finds a request that waits for more installs
-before its claim than the same argument allows (tasks ``free`` and ``returns``), also when
-every holder comes back within its claim, so these two terms rest on the argument only (see
-the known issues, "Install claims").
+without the walk). The install counts ``I`` and ``J`` are proved by induction at a reduced
+size, with 6 requests, for every request that keeps its claim until it merges, allocates or
+finishes (tasks ``free`` and ``returns``, without the walk). A request whose claim lapses or
+is given up is not covered (see the known issues, "Install claims").
 
 The tests ``top_bound_install_*``, ``top_bound_retry_*`` and ``top_bound_mshr_*`` run each of the
 three L1 waits under contention in both builds, and ``top_bound_chain_*`` run the install and
 MSHR waits together. They count the waits, the re-waits, the claims handed out, the passes held
 off a claimed line, the own kills, the refusals after an install wait and the install waits
-after a refusal, require them to happen, and check each against its own bound: at most 9
+after a refusal, require them to happen, and check each against its own bound: at most 56
 installs and one MSHR wait for one request, at most 11 grants of the own L1 ahead of a waiting
 entry, and at most 24 MSHRs taken ahead of a waiter. The results with the seeds of the test
 list (``make test``, seed 3 for ``top_bound_retry_c8`` and seed 1 for the others) are these:
@@ -1688,17 +1701,17 @@ requester served ahead does.
      - 2,761
      - 578
      - 507,898
-     - 7,812,002
+     - 34,058,635
    * - L2, 200
      - 1,242
      - 1,040
      - 13,673
      - 3,174
      - 2,372,266
-     - 36,412,994
+     - 158,677,243
 
-With two L1s and ``L = 200``, ``G = 40`` and ``R = 368`` give ``B = 336,674`` in the bus-only
-build, and ``G = 648`` and ``R = 1,986`` give ``B = 3,162,098`` in the L2 build. When you run the
+With two L1s and ``L = 200``, ``G = 40`` and ``R = 368`` give ``B = 1,487,563`` in the bus-only
+build, and ``G = 648`` and ``R = 1,986`` give ``B = 13,798,339`` in the L2 build. When you run the
 testbench with another AXI latency, use the formula with its ``L``. Most of ``K`` is the kill
 rounds of the other reservations of the own L1, which the own-L1 term ``A`` makes long, and the
 factor ``1 + I + J + S`` of the install and MSHR waits multiplies the whole.

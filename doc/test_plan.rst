@@ -714,7 +714,7 @@ compares each lock's counter with the number of acquisitions.
        ``top_random_atomics_contend_c8_seed115``
      - the eight-core atomics mix and its contended form on seeds 114 and 115, where a CBO on a
        line that every L1 contends for replays without a wait under other L1s' snoops. The
-       bound monitor fails it past 9 installs if the replay ends its claim.
+       bound monitor fails it past 56 installs if the replay ends its claim.
    * - ``top_random_atomics_c2_seed102``
      - the atomics mix on seed 102, where another core's CleanShared commits on a line held E
        and the holder then stores to it
@@ -882,7 +882,7 @@ Targets
        grants ahead of a waiting entry), MSHR waits (at most 24 MSHRs taken ahead of a
        waiter). Each count named must be non-zero. The waiters passed over are printed but not
        required, since no test holds a waiter back on purpose. Every top-level test fails a
-       request that waits for more than 9 installs or joins the MSHR waiter order twice,
+       request that waits for more than 56 installs or joins the MSHR waiter order twice,
        counted over the request's whole life. The chain tests stream read misses in two
        threads of every core while the other two load and store one hot line at a time, and
        require refusals of an MSHR after an install wait and install waits after a refusal.
@@ -1634,21 +1634,32 @@ never held behind an older request, and a second install comes at least 8 cycles
 first. The reduced size has 6 requests (queue slots 0 to 4 and store-buffer entry 0), two of
 the 8 MSHRs, two lines, a claim of 6 cycles instead of 32 and a pass-over time of 4 cycles
 instead of 64, and no walk. With 6 requests on a line the argument of the specification allows
-``(6 + 3) / 4 = 2`` installs before a claim and 3 as a holder. ``waiters_full`` runs the
+``2 * 6 = 12`` installs before a claim and ``2 * 4 = 8`` as a holder. ``waiters_full`` runs the
 waiter order with all 16 queue slots and 8 store-buffer entries and no walk. One request,
 chosen freely at reset, is watched over its whole life and its install waits are counted as
 the bound monitor counts them. The invariants that the induction needs (the install order and
 the waiter order strict and total among their members, no member gaining an elder, the holders
 of one MSHR at most 4, no holder also kept, the watched request's MSHR waits against the
-waiters older than it) are asserted with the counts. The install order, the claim hand-out
+waiters older than it) are asserted with the counts. For the install counts the harness also
+counts, while the watched request waits for its claim, the MSHRs allocated on its line and the
+requests older than it that leave the install order. It asserts that the holders of the line
+are older than the watched request, that each allocation is paid for by such a departure,
+that a line with no holder and no MSHR has an unpaid departure, and that the installs waited
+for, with those the live MSHR of the line can still add (two for an MSHR that has not
+installed), are at most two for each allocation and one more. As a kept holder, the installs
+waited for, those the live MSHR can add and two for each other holder of the line are at most
+8, and a holder that has not come back has waited for none. A request whose claim ends
+without its own merge, allocation or finish is not checked from then on, because the
+specification does not count it. The install order, the claim hand-out
 and ``a_kept_apart`` are also concurrent assertions of ``tsd_mshr_claims_chk``
 (``a_order_total``, ``a_install_oldest``), and the counts are checked by the bound monitor, in
 every top-level simulation. With the install set of the earlier RTL, which took only the
 requests recorded as waiting for the installing MSHR, ``a_install_oldest`` fails in every
 ``top_bound_*`` test, and with the earlier kept-holder rule ``claims`` fails on
-``a_kept_apart`` at step 5. The four tasks of ``make formal``, run by SymbiYosys two at a time
-at a load average of about 19, passed in 250 s, ``reach`` the longest. ``free`` and
-``returns`` fail within 6 minutes each.
+``a_kept_apart`` at step 5. With the counts of one install for every four waiters and 3 as a
+holder, ``free`` and ``returns`` fail on ``a_install_before`` at steps 10 and 11 of a bounded
+run, also with the RTL before the last claim change. With the present RTL and counts both are
+proved by induction at depth 4.
 
 ``make formal`` is part of ``make ci``. It runs the tasks of the first table below,
 the tasks of each design in parallel (``FORMAL_JOBS``, 4 by default), and ``make formal-full``
@@ -1796,11 +1807,20 @@ idle machine, nor as a whole with the fabric and L1 bus-port tasks.
      - install claims
      - ``waiters``, ``waiters_full``
      - proved (k-induction, depth 8 with 6 requests, depth 4 with 24)
-   * - reach a claim after 2 installs, an install wait as a holder, and a waiter overtaken
+   * - a request that keeps its claim waits for at most 12 installs before it and 8 as a
+       holder, 6 requests
+     - install claims
+     - ``free``
+     - proved (k-induction, depth 4)
+   * - the same with H1
+     - install claims
+     - ``returns``
+     - proved (k-induction, depth 4)
+   * - reach a claim after 3 installs, an install wait as a holder, and a waiter overtaken
        twice
      - install claims
      - ``reach``
-     - reached within 9 cycles
+     - REACH_RESULT
 
 .. list-table:: ``make formal-full``
    :header-rows: 1
@@ -1822,14 +1842,6 @@ idle machine, nor as a whole with the fabric and L1 bus-port tasks.
      - fabric
      - ``progress_three_mem``
      - bounded, 29 cycles
-   * - a request waits for at most 2 installs before a claim and 3 as a holder, 6 requests
-     - install claims
-     - ``free``
-     - fails at step 10 (known issues, "Install claims")
-   * - the same with H1
-     - install claims
-     - ``returns``
-     - fails at step 11 (known issues, "Install claims")
 
 The memory port's progress is proved stage by stage: every stage that holds a read or a write
 moves it on within a fixed number of cycles whenever the next stage can take it, and the end

@@ -29,15 +29,17 @@ package tsd_bus_fabric_bound_pkg;
   localparam int unsigned L1EntriesAhead = tsd_pkg::Mshrs + tsd_pkg::WbVictims - 1;
   localparam int unsigned WbCompleteCycles = 1;
 
-  // Install and MSHR waits of one request. Before it holds its line a request waits for at most
-  // one install per four waiters of the line. As a holder it waits only for the MSHRs of the
-  // other holders, at most three, since no new holder joins while a holder keeps its claim. A
-  // request joins the MSHR waiter order at most once, because it keeps its place there through
-  // every replay until it merges, allocates or finishes.
+  // Install and MSHR waits of one request. Before it holds its line, every MSHR allocated on the
+  // line after the one it first waits for is paid for by a request older than it that left the
+  // install order, and each MSHR installs at most twice (a fill in UPG_S and its Upgrade). As a
+  // kept holder it waits only for the MSHR of the line and those of the other holders, since no
+  // new holder joins while a holder is kept. A request joins the MSHR waiter order at most once,
+  // because it keeps its place there through every replay until it merges, allocates or
+  // finishes.
+  localparam int unsigned InstallsPerMshr = 2;
   localparam int unsigned LineWaiters = 24;
-  localparam int unsigned InstallWaits = (LineWaiters + tsd_pkg::MshrTargets - 1) /
-                                         tsd_pkg::MshrTargets;
-  localparam int unsigned HolderInstallWaits = tsd_pkg::MshrTargets - 1;
+  localparam int unsigned InstallWaits = InstallsPerMshr * LineWaiters;
+  localparam int unsigned HolderInstallWaits = InstallsPerMshr * tsd_pkg::MshrTargets;
   localparam int unsigned ChainInstallWaits = InstallWaits + HolderInstallWaits;
   localparam int unsigned ChainMshrWaits = 1;
 
