@@ -105,5 +105,8 @@ bind tsd_mshr_claims tsd_mshr_claims_chk #(
   .older_d_i       (older_d),
   .install_i       (mf_cl_install_i),
   .result_slot_i   (result_slot),
-  .result_done_i   (result_done)
+  .result_done_i   (result_done),
+  .cp_result_i     (tp_cp_result_s2_i),
+  .sb_result_i     (tp_sb_result_s2_i),
+  .blocked_i       (cp_cl_blocked_i)
 );

@@ -20,7 +20,10 @@ module tsd_mshr_claims_chk
     input logic [QueueSlots+SbEntries-1:0][QueueSlots+SbEntries-1:0] older_d_i,
     input l1_install_t                                            install_i,
     input logic [QueueSlots+SbEntries-1:0]                        result_slot_i,
-    input logic                                                   result_done_i
+    input logic                                                   result_done_i,
+    input tp_cp_result_t                                          cp_result_i,
+    input tp_sb_result_t                                          sb_result_i,
+    input logic [QueueSlots-1:0]                                  blocked_i
 );
 
   localparam int unsigned Slots = QueueSlots + SbEntries;
@@ -51,6 +54,33 @@ module tsd_mshr_claims_chk
       holder_any = holder_any | holder_i[m];
     end
   end
+
+  // Keep a holder whose pass replays, unless it is held behind an older request of its thread
+  // or waits for the store buffer
+  logic [Slots-1:0] replay_keep;
+  logic [Slots-1:0] replay_keep_q;
+
+  always_comb begin
+    logic replay;
+    replay = (cp_result_i.valid && (cp_result_i.outcome == OUT_REPLAY)
+              && (cp_result_i.wait_on != WAIT_SB))
+          || (!cp_result_i.valid && sb_result_i.valid && (sb_result_i.outcome == OUT_REPLAY)
+              && (sb_result_i.wait_on != WAIT_SB));
+    replay_keep = replay ? (result_slot_i & (holder_any | kept_i)
+                            & ~{{SbEntries{1'b0}}, blocked_i}) : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_keep_q <= '0;
+    end else begin
+      replay_keep_q <= replay_keep;
+    end
+  end
+
+  a_replay_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (replay_keep_q & ~kept_i) == '0)
+  else $error("tsd_mshr_claims_chk: holders %h replayed and were not kept", replay_keep_q & ~kept_i);
 
   a_kept_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (kept_i & holder_any) == '0)
