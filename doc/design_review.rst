@@ -378,7 +378,8 @@ Findings during design
        except when it is held behind an older request of its thread or is a load waiting for
        the store buffer to drain to the line.
      - ``top_random_atomics_c8_seed114``, ``top_random_atomics_contend_c8_seed114``,
-       ``top_random_atomics_contend_c8_seed115`` (all fail on the old rule), mutant ``m50``
+       ``top_random_atomics_contend_c8_seed115`` (all fail on the old rule with the old count),
+       ``a_replay_kept`` in every top-level test, mutant ``m50``
    * - DF-14
      - Six requests on one line, where the count allowed 2 installs before a claim. A holder
        whose pass is a CBO cannot merge into the MSHR that another holder allocated, a holder

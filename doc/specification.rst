@@ -259,15 +259,15 @@ whatever the wait of the replay, until it merges, allocates or finishes. Without
 passes behind it could take the next MSHR of the line while it waits, and send it back to an
 install wait. This holds also for a replay without a wait, which a snoop of the line in its
 window or a snoop write under the pass causes about every five cycles when every L1 contends
-for the line. Only three things end a claim before the holder's own success. The claim lapses
+for the line. Only four things end a claim before the holder's own success. The claim lapses
 when the holder does not come back within the 32 cycles. It is given up when the holder is held
 behind an older request of its own thread, because that request may need the line, and by a
 load that waits for the store buffer to drain to the line (``WAIT_SB``), because the drain
 needs the line. Any other replay of a kept holder waits for the bus, the snoop pipeline, the
 writeback buffer, a free MSHR or another thread's LR/SC window, which closes by its time-out,
 and none of them needs a pass that the claim holds off, so a kept claim cannot stop the line
-for good. The claim also ends when its MSHR installs again on another line before the 32
-cycles are over. A holder whose claim ends in any of these ways leaves the install order, and
+for good. Last, a claim that is not kept ends when its MSHR installs again on another line
+before the 32 cycles are over. A holder whose claim ends in any of these ways leaves the install order, and
 it joins the order again as the youngest at its next install wait, so that a holder that lets
 its claim go does not take the claims of every later install on the line. A reset clears every
 claim, and a walk pass replays until the holders are served.
@@ -1182,7 +1182,7 @@ therefore waits for an MSHR at most
 
    P = 25 * B + 24 * 64 + 11
 
-cycles, which is 938,322 cycles with two L1s and 5,970,972 with eight L1s in the bus-only
+cycles, which is 37,190,622 cycles with two L1s and 851,467,422 with eight L1s in the bus-only
 build, for ``L = 200`` and the LR/SC window at its reset value. The walker's checker asserts
 the count of 24 (``a_mshr_wait_bound``), and the testbench checks ``P`` with the ``B`` of its
 own AXI latency.
@@ -1541,7 +1541,7 @@ off a claimed line, the own kills, the refusals after an install wait and the in
 after a refusal, require them to happen, and check each against its own bound: at most 56
 installs and one MSHR wait for one request, at most 11 grants of the own L1 ahead of a waiting
 entry, and at most 24 MSHRs taken ahead of a waiter. The results with the seeds of the test
-list (``make test``, seed 3 for ``top_bound_retry_c8`` and seed 1 for the others) are these:
+list (``make test-one``, seed 3 for ``top_bound_retry_c8`` and seed 1 for the others) are these:
 
 .. list-table:: L1 waits of the bound, all L1s together
    :header-rows: 1
@@ -1569,11 +1569,11 @@ list (``make test``, seed 3 for ``top_bound_retry_c8`` and seed 1 for the others
      - 1,114
      - 3
    * - ``top_bound_retry_c8``
-     - 2,032
-     - 2,007
+     - 2,054
+     - 2,019
      - 0
      - 0
-     - 893
+     - 894
      - 6
    * - ``top_bound_chain_c2``
      - 70
@@ -1591,10 +1591,10 @@ list (``make test``, seed 3 for ``top_bound_retry_c8`` and seed 1 for the others
      - 2
    * - ``top_bound_chain_l2_c2``
      - 86
-     - 77
+     - 76
      - 20
      - 7
-     - 29
+     - 30
      - 2
    * - ``top_bound_chain_l2_c8``
      - 314
@@ -1757,7 +1757,7 @@ ReadUniques at their commits and killed requests wait a second time for a slot.
      - 351
      - 711
      - 2,599
-     - 8,149,024
+     - 35,527,088
    * - ``top_mem_wait_shared_c8``
      - 324
      - 256 (144 ended)
@@ -1765,7 +1765,7 @@ ReadUniques at their commits and killed requests wait a second time for a slot.
      - 314
      - 702
      - 1,623
-     - 8,126,218
+     - 35,427,719
    * - ``top_mem_wait_store_c8``
      - 320
      - 464
@@ -1773,7 +1773,7 @@ ReadUniques at their commits and killed requests wait a second time for a slot.
      - 450
      - 698
      - 1,433
-     - 8,116,082
+     - 35,383,555
    * - ``top_mem_wait_l2_c8``
      - 333
      - 671
@@ -1781,7 +1781,7 @@ ReadUniques at their commits and killed requests wait a second time for a slot.
      - 354
      - 3,440
      - 1,583
-     - 36,772,360
+     - 160,243,052
    * - ``top_mem_wait_shared_l2_c8``
      - 324
      - 254 (237 ended)
@@ -1789,7 +1789,7 @@ ReadUniques at their commits and killed requests wait a second time for a slot.
      - 382
      - 3,422
      - 978
-     - 36,748,042
+     - 160,137,095
    * - ``top_mem_wait_store_l2_c8``
      - 319
      - 629
@@ -1797,7 +1797,7 @@ ReadUniques at their commits and killed requests wait a second time for a slot.
      - 654
      - 3,412
      - 1,526
-     - 36,734,532
+     - 160,078,230
    * - ``top_mem_wait_write_c8``
      - 1,271
      - 118 (write slots)
@@ -1805,7 +1805,7 @@ ReadUniques at their commits and killed requests wait a second time for a slot.
      - 329
      - 1,649
      - 2,680
-     - 10,525,916
+     - 45,883,546
 
 A reservation handed on is timed from its hand-on. At most 5 reservations of the own L1
 passed one waiting request in the bus-only tests and 2 in the L2 build, against the 11 that

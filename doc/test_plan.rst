@@ -1653,7 +1653,10 @@ without its own merge, allocation or finish is not checked from then on, because
 specification does not count it. The install order, the claim hand-out
 and ``a_kept_apart`` are also concurrent assertions of ``tsd_mshr_claims_chk``
 (``a_order_total``, ``a_install_oldest``), and the counts are checked by the bound monitor, in
-every top-level simulation. With the install set of the earlier RTL, which took only the
+every top-level simulation. The checker also asserts that a holder whose pass replays is kept
+in the next cycle unless it is held behind an older request of its thread or waits for the
+store buffer (``a_replay_kept``), because the bound monitor's limit of 56 installs no longer
+catches a holder that drops its claim at a replay (mutant ``m50``). With the install set of the earlier RTL, which took only the
 requests recorded as waiting for the installing MSHR, ``a_install_oldest`` fails in every
 ``top_bound_*`` test, and with the earlier kept-holder rule ``claims`` fails on
 ``a_kept_apart`` at step 5. With the counts of one install for every four waiters and 3 as a
