@@ -745,7 +745,8 @@ Checks not yet run
    * - Timing of the install claims
      - The claims add an age order of the 24 waiters, a line compare per MSHR and a hold-off
        term to the S2 allocation decision. They were put back after the last run of
-       ``make synth`` and their timing has not been measured.
+       ``make synth`` and their timing has not been measured. The exit from the install order
+       puts the claim hand-out of an install in front of the order's member register as well.
    * - Seed sweep at eight cores
      - ``make test-seeds`` has run every random mix on seeds 101 to 110, the 22 two-core ones
        and the 13 eight-core ones. On the merged tree the 220 two-core runs passed, and so did

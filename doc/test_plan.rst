@@ -1662,7 +1662,11 @@ requests recorded as waiting for the installing MSHR, ``a_install_oldest`` fails
 ``a_kept_apart`` at step 5. With the counts of one install for every four waiters and 3 as a
 holder, ``free`` and ``returns`` fail on ``a_install_before`` at steps 10 and 11 of a bounded
 run, also with the RTL before the last claim change. With the present RTL and counts both are
-proved by induction at depth 4.
+proved by induction at depth 4. The six tasks of the install claim proof, run by SymbiYosys two
+at a time (``sby -j 2``) at a load average of 12 to 28, passed in 256 s, ``reach`` the longest
+with its covers at steps 5, 6 and 12. Run alone, two tasks at once, ``free`` took 71 s,
+``returns`` 63 s, ``claims`` 84 s, ``waiters`` 80 s and ``waiters_full`` 67 s. ``make formal``
+as a whole was not run on this tree.
 
 ``make formal`` is part of ``make ci``. It runs the tasks of the first table below,
 the tasks of each design in parallel (``FORMAL_JOBS``, 4 by default), and ``make formal-full``
@@ -1823,7 +1827,7 @@ idle machine, nor as a whole with the fabric and L1 bus-port tasks.
        twice
      - install claims
      - ``reach``
-     - REACH_RESULT
+     - reached within 12 cycles
 
 .. list-table:: ``make formal-full``
    :header-rows: 1
