@@ -393,7 +393,8 @@ Weaknesses not yet mended
        ``waiters_full``, ``claims``), and ``I`` and ``J`` by induction at a reduced size
        (``free`` and ``returns``) for a request that keeps its claim. A request whose claim
        ends in one of the ways above is not covered, and no run counted how often that
-       happens. The solver showed the earlier counts (6 and 3) wrong, since ``free`` and
+       happens. The same two tasks with all 24 requests were tried and stopped after 8 minutes
+       still in elaboration, so the counts are proved with 6 requests only. The solver showed the earlier counts (6 and 3) wrong, since ``free`` and
        ``returns`` failed on ``a_install_before`` at steps 10 and 11, and working out the
        invariants of the induction showed three faults in the claim rules, now mended. An
        install can serve a single waiter, because a CBO takes an
