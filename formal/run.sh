@@ -13,7 +13,7 @@ case $set_name in
     fabric_tasks="reach safety one_line retry progress_two progress_two_mem_ci retry_three_ci progress_three_mem_ci line_order line_order_reach line_order_proof"
     mem_tasks="reach safety bmc progress reserve"
     port_tasks="reach order"
-    claims_tasks="claims waiters waiters_full reach"
+    claims_tasks="claims waiters waiters_full free returns reach"
     rsv_tasks="order order_l2 reach"
     limit=${FORMAL_TIMEOUT:-900}
     ;;
@@ -21,7 +21,7 @@ case $set_name in
     fabric_tasks="progress_two_mem retry_three progress_three_mem"
     mem_tasks=""
     port_tasks=""
-    claims_tasks="free returns"
+    claims_tasks=""
     rsv_tasks="hold_three live live_left live_reach"
     limit=${FORMAL_TIMEOUT:-5400}
     ;;
