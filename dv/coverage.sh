@@ -188,7 +188,7 @@ run_one() {
     return
   fi
   timeout "$timeout" "$sim" +verilator+seed+"$seed" +verilator+rand+reset+"$reset_mode" \
-    +verilator+error+limit+100 +verilator+coverage+file+"$out/run/$name.part" "$@" > "$log" 2>&1
+    +verilator+error+limit+100 +verilator+coverage+file+"$out/run/$name.part" +seed="$seed" "$@" > "$log" 2>&1
   local code=$?
   local summary
   summary=$(grep -E '^([A-Za-z]+: )?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)

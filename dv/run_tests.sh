@@ -6,6 +6,7 @@
 # SIM_START_TEMPLATE holds the options that start one module of the design from random state,
 # with MODULE and SEED to substitute, and is empty when the design starts unknown.
 # SIM_START_UNKNOWN holds the options of a design that starts unknown, with SEED to substitute.
+# Every bench also gets the seed as +seed, from which it draws its own stimulus.
 # A test passes only if the simulator exits 0 and the log ends with "N passed, 0 failed".
 set -u
 
@@ -87,7 +88,7 @@ run_one() {
   cmd=${cmd//FILELIST/$filelist}
   cmd=${cmd//TOP/$top}
   cmd=${cmd//SEED/$seed}
-  cmd=${cmd//ARGS/$*}
+  cmd=${cmd//ARGS/+seed=$seed $*}
   local begin=$SECONDS
   if [ -n "$start" ]; then
     echo "design start: random, $(design_modules "$top")" > "$log"

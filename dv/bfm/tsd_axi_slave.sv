@@ -3,6 +3,7 @@
 module tsd_axi_slave
   import tsd_pkg::*;
   import tsd_dv_pkg::*;
+  import tsd_stim_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -102,11 +103,11 @@ module tsd_axi_slave
 
   function automatic int unsigned latency();
     if (axi_fixed) return axi_fixed_latency;
-    return $urandom_range(axi_lat_max, axi_lat_min);
+    return stim_range(StreamAxi, axi_lat_max, axi_lat_min);
   endfunction
 
   function automatic bit chance(int unsigned percent);
-    return $urandom_range(99) < percent;
+    return stim_range(StreamAxi, 99) < percent;
   endfunction
 
   // Burst beat address for INCR bursts
@@ -204,7 +205,7 @@ module tsd_axi_slave
     end
     if (eligible.size() == 0) return -1;
     if (axi_fixed) return eligible[0];
-    choice = eligible[$urandom_range(eligible.size()-1)];
+    choice = eligible[stim_range(StreamAxi, eligible.size()-1)];
     return choice;
   endfunction
 

@@ -3,6 +3,7 @@
 module tsd_thread_bfm
   import tsd_pkg::*;
   import tsd_dv_pkg::*;
+  import tsd_stim_pkg::*;
 #(
     parameter int unsigned CoreIndex   = 0,
     parameter int unsigned ThreadIndex = 0
@@ -17,6 +18,7 @@ module tsd_thread_bfm
 );
 
   localparam int unsigned Gid = CoreIndex * ThreadsPerCore + ThreadIndex;
+  localparam int unsigned StimStream = StreamThread + Gid;
 
   dv_req_t item;
   bit has_item;
@@ -48,23 +50,31 @@ module tsd_thread_bfm
   int unsigned lock_spins;
   int unsigned lock_taken;
 
+  // Requests taken, printed with +stim_log to compare runs
+  bit stim_log;
+  longint unsigned stim_count;
+
+  initial stim_log = $test$plusargs("stim_log");
+
   // Pick a line from one of the pools
   function automatic longint unsigned pick_line();
     int unsigned pick;
-    pick = $urandom_range(99);
+    pick = stim_range(StimStream, 99);
     if (pick < mix_shared_pct) begin
-      return (SharedBase >> OffsetW) + $urandom_range(shared_lines - 1);
+      return (SharedBase >> OffsetW) + stim_range(StimStream, shared_lines - 1);
     end
     pick -= mix_shared_pct;
     if (pick < mix_set_pct) begin
       // Lines of one set, more of them than ways, so they evict each other
-      return (SetBase >> OffsetW) + Sets * $urandom_range(set_lines - 1) + 5;
+      return (SetBase >> OffsetW) + Sets * stim_range(StimStream, set_lines - 1) + 5;
     end
     pick -= mix_set_pct;
     if (pick < mix_error_pct) begin
-      return ((($urandom_range(1) != 0) ? SlvErrBase : DecErrBase) >> OffsetW) + $urandom_range(7);
+      longint unsigned base;
+      base = (stim_range(StimStream, 1) != 0) ? SlvErrBase : DecErrBase;
+      return (base >> OffsetW) + stim_range(StimStream, 7);
     end
-    return (PrivateBase >> OffsetW) + Gid * 4096 + $urandom_range(private_lines - 1);
+    return (PrivateBase >> OffsetW) + Gid * 4096 + stim_range(StimStream, private_lines - 1);
   endfunction
 
   // Build one random request of the mix
@@ -79,35 +89,37 @@ module tsd_thread_bfm
     longint unsigned       addr;
     logic            [3:0] fence_sets[6];
     fence_sets = '{4'b0011, 4'b0001, 4'b0010, 4'b0011, 4'b1111, 4'b0011};
-    pick = $urandom_range(99);
+    pick = stim_range(StimStream, 99);
 
     // Lock loops
-    if (atomics_built && ($urandom_range(99) < mix_lock_pct)) begin
+    if (atomics_built && (stim_range(StimStream, 99) < mix_lock_pct)) begin
       start_lock(1'b1);
       return lock_request();
     end
 
     // Fences of several kinds
     if (pick < mix_fence_pct) begin
-      req = make_fence(fence_sets[$urandom_range(5)], fence_sets[$urandom_range(5)]);
+      int unsigned predecessor;
+      predecessor = stim_range(StimStream, 5);
+      req = make_fence(fence_sets[predecessor], fence_sets[stim_range(StimStream, 5)]);
       return req;
     end
 
     // Loads and stores of every size and alignment
     line   = pick_line();
-    word   = (line < ((SharedBase >> OffsetW) + 64)) ? $urandom_range(1) : $urandom_range(7);
-    size   = 1 << $urandom_range(3);
-    offset = size * $urandom_range(8 / size - 1);
-    op     = ($urandom_range(99) < mix_store_pct) ? OP_STORE : OP_LOAD;
+    word   = (line < ((SharedBase >> OffsetW) + 64)) ? stim_range(StimStream, 1) : stim_range(StimStream, 7);
+    size   = 1 << stim_range(StimStream, 3);
+    offset = size * stim_range(StimStream, 8 / size - 1);
+    op     = (stim_range(StimStream, 99) < mix_store_pct) ? OP_STORE : OP_LOAD;
     addr   = (line << OffsetW) + word * 8 + offset;
-    req    = make_req(op, addr, be_of(size, offset), {$urandom, $urandom});
+    req    = make_req(op, addr, be_of(size, offset), stim_dword(StimStream));
 
     // Malformed byte enables
     if (pick < mix_fence_pct + mix_bad_pct) begin
-      req.be = ByteEnW'($urandom_range(255));
+      req.be = ByteEnW'(stim_range(StimStream, 255));
       if (be_legal(req.be)) req.be = 8'b0000_0110;
       req.addr[2:0] = '0;
-    end else if (atomics_built && ($urandom_range(99) < mix_atomic_pct)) begin
+    end else if (atomics_built && (stim_range(StimStream, 99) < mix_atomic_pct)) begin
       core_req_t atomic;
       atomic = atomic_request(line, word);
 
@@ -130,29 +142,29 @@ module tsd_thread_bfm
     int unsigned           offset;
     logic            [7:0] be;
     int unsigned           pick;
-    offset = 4 * $urandom_range(1);
-    be     = ($urandom_range(1) != 0) ? 8'hff : be_of(4, offset);
+    offset = 4 * stim_range(StimStream, 1);
+    be     = (stim_range(StimStream, 1) != 0) ? 8'hff : be_of(4, offset);
     addr   = (line << OffsetW) + word * 8 + ((be == 8'hff) ? 0 : offset);
-    pick   = $urandom_range(12);
+    pick   = stim_range(StimStream, 12);
     if (!mix_cbos && (pick >= 7) && (pick <= 10)) pick = pick - 7;
     case (pick)
       0, 1, 2, 3: begin
-        req = make_req(OP_AMO, addr, be, {$urandom, $urandom});
-        req.amo_fn = amo_fn_e'($urandom_range(8));
-        req.aq = $urandom_range(3) == 0;
-        req.rl = $urandom_range(3) == 0;
+        req = make_req(OP_AMO, addr, be, stim_dword(StimStream));
+        req.amo_fn = amo_fn_e'(stim_range(StimStream, 8));
+        req.aq = stim_range(StimStream, 3) == 0;
+        req.rl = stim_range(StimStream, 3) == 0;
       end
       4: begin
         req = make_req(OP_LR, addr, be, '0);
-        req.aq = $urandom_range(3) == 0;
+        req.aq = stim_range(StimStream, 3) == 0;
         last_lr = req;
       end
       5: begin
         req = (last_lr.op == OP_LR) ? last_lr : make_req(OP_LR, addr, be, '0);
         req.op = OP_SC;
-        req.data = {$urandom, $urandom};
+        req.data = stim_dword(StimStream);
         req.aq = 1'b0;
-        req.rl = $urandom_range(3) == 0;
+        req.rl = stim_range(StimStream, 3) == 0;
         last_lr.op = OP_LOAD;
       end
       6: begin
@@ -160,7 +172,7 @@ module tsd_thread_bfm
         req = make_req(OP_LR, addr, be, '0);
         pending_sc = req;
         pending_sc.op = OP_SC;
-        pending_sc.data = {$urandom, $urandom};
+        pending_sc.data = stim_dword(StimStream);
         pending_sc_valid = 1'b1;
       end
       7:  req = make_req(OP_CBO_CLEAN, line << OffsetW, 8'hff, '0);
@@ -168,7 +180,7 @@ module tsd_thread_bfm
       9:  req = make_req(OP_CBO_INVAL, line << OffsetW, 8'hff, '0);
       10: req = make_req(OP_CBO_ZERO, line << OffsetW, 8'hff, '0);
       11: begin
-        req = make_req(OP_STORE, addr, be, {$urandom, $urandom});
+        req = make_req(OP_STORE, addr, be, stim_dword(StimStream));
         req.rl = 1'b1;
       end
       default: begin
@@ -212,7 +224,7 @@ module tsd_thread_bfm
   function automatic void start_lock(bit give_up);
     lock_step = LockTest;
     lock_give_up = give_up;
-    lock_index = $urandom_range(lock_lines - 1);
+    lock_index = stim_range(StimStream, lock_lines - 1);
     lock_spins = 0;
   endfunction
 
@@ -292,7 +304,7 @@ module tsd_thread_bfm
     end
     req  = make_req(OP_LOAD, addr, 8'hff, '0);
     if (stream_shared && stream_shared_store && (ThreadIndex % 2 == 1)) begin
-      req = make_req(OP_STORE, addr, 8'hff, {$urandom, $urandom});
+      req = make_req(OP_STORE, addr, 8'hff, stim_dword(StimStream));
     end
     stream_next++;
     return req;
@@ -304,17 +316,17 @@ module tsd_thread_bfm
     core_op_e        op;
     longint unsigned addr;
     // Keep the core's misses at the target, or draw them at a fixed share when one is given
-    if ((hit_mix_misses == 0) ? (misses_in_flight[CoreIndex] < miss_target) : ($urandom_range(
-            63
-        ) < hit_mix_misses)) begin
+    if ((hit_mix_misses == 0) ? (misses_in_flight[CoreIndex] < miss_target) :
+                                (stim_range(StimStream, 63) < hit_mix_misses)) begin
       misses_in_flight[CoreIndex]++;
       addr = StreamBase + ((longint'(Gid) << 20) + stream_next) * LineBytes;
       req  = make_req(OP_LOAD, addr, 8'hff, '0);
       stream_next++;
     end else begin
-      op   = ($urandom_range(99) < 30) ? OP_STORE : OP_LOAD;
-      addr = warm_line(Gid, $urandom_range(7)) * LineBytes + $urandom_range(7) * 8;
-      req  = make_req(op, addr, 8'hff, {$urandom, $urandom});
+      op   = (stim_range(StimStream, 99) < 30) ? OP_STORE : OP_LOAD;
+      addr = warm_line(Gid, stim_range(StimStream, 7)) * LineBytes;
+      addr += stim_range(StimStream, 7) * 8;
+      req  = make_req(op, addr, 8'hff, stim_dword(StimStream));
     end
     return req;
   endfunction
@@ -362,6 +374,13 @@ module tsd_thread_bfm
         item.req = offer_o;
         item.accept_cycle = cycle;
         item.seq = issue_seq++;
+        if (stim_log) begin
+          $display("stim core %0d thread %0d request %0d cycle %0d %s fn %0d aq %0d rl %0d fence %h %h addr %h be %h data %h",
+                   CoreIndex, ThreadIndex, stim_count, cycle, offer_o.op.name(), offer_o.amo_fn,
+                   offer_o.aq, offer_o.rl, offer_o.fence_pred, offer_o.fence_succ, offer_o.addr,
+                   offer_o.be, offer_o.data);
+        end
+        stim_count++;
         last_activity = cycle;
         if (first_accept[Gid] < 0) first_accept[Gid] = cycle;
         accept_queue.push_back(item);
@@ -386,7 +405,7 @@ module tsd_thread_bfm
           if (!lock_wait) begin
             item = empty_item();
             item.req = lock_request();
-            item.gap = ((lock_step == LockTest) && (lock_spins > 0)) ? $urandom_range(4) : 0;
+            item.gap = ((lock_step == LockTest) && (lock_spins > 0)) ? stim_range(StimStream, 4) : 0;
             has_item = 1'b1;
           end
         end else if (script[Gid].size() > 0) begin
@@ -412,7 +431,7 @@ module tsd_thread_bfm
             default:   item.req = random_request();
           endcase
           if (gen_mode[Gid] == GenMix) begin
-            item.gap = ($urandom_range(3) == 0) ? $urandom_range(mix_gap_max) : 0;
+            item.gap = (stim_range(StimStream, 3) == 0) ? stim_range(StimStream, mix_gap_max) : 0;
           end
           has_item = 1'b1;
         end

@@ -4,6 +4,7 @@ rtl/l1/tsd_pipe_pkg.sv
 rtl/checkers/tsd_bus_fabric_bound_pkg.sv
 +incdir+dv/tests
 +incdir+dv/model
+dv/tb/tsd_stim_pkg.sv
 dv/tb/tsd_dv_pkg.sv
 dv/tb/tsd_merge_pkg.sv
 dv/tb/tsd_regs_dpi_pkg.sv

@@ -1,5 +1,6 @@
 +incdir+dv/tests
 +incdir+dv/model
+dv/tb/tsd_stim_pkg.sv
 dv/tb/tsd_dv_pkg.sv
 dv/tb/tsd_merge_pkg.sv
 dv/tb/tsd_regs_dpi_pkg.sv

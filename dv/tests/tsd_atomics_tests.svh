@@ -31,7 +31,7 @@
 
       // SC from core 0 races a store from core 1. The store's drain reaches the bus about ten
       // cycles later than the SC's Upgrade, so the store goes first by a sweep of lead times.
-      push_script(1, 1, make_req(OP_STORE, line_addr(line, 3), 8'hff, {$urandom, $urandom}));
+      push_script(1, 1, make_req(OP_STORE, line_addr(line, 3), 8'hff, stim_dword(StreamTest)));
       push_script(0, 0, make_req(OP_SC, line_addr(line), 8'hff, sc_data), 4 + round % 16);
       push_script(1, 1, make_fence(4'b0011, 4'b0011));
       wait_idle("SC against a store");
@@ -85,7 +85,7 @@
       line = (SharedBase >> OffsetW) + 768 + round;
 
       // Clean keeps the line clean and writes it back
-      value = {$urandom, $urandom};
+      value = stim_dword(StreamTest);
       push_op(0, 0, OP_STORE, line, 1, value);
       push_script(0, 0, make_fence(4'b0011, 4'b0011));
       wait_idle("dirty the line");
@@ -100,7 +100,7 @@
       expect_response(0, OP_LOAD, line, value, RSP_OKAY, "load after cbo.clean");
 
       // Flush writes back and invalidates, so the next load reads memory again
-      value = {$urandom, $urandom};
+      value = stim_dword(StreamTest);
       push_op(1, 0, OP_STORE, line, 2, value);
       push_script(1, 0, make_fence(4'b0011, 4'b0011));
       wait_idle("dirty the line in core 1");
@@ -117,7 +117,7 @@
                   "the line was still cached after cbo.flush");
 
       // Inval drops a dirty copy, so the line reads what memory holds
-      push_op(0, 1, OP_STORE, line, 3, {$urandom, $urandom});
+      push_op(0, 1, OP_STORE, line, 3, stim_dword(StreamTest));
       push_script(0, 1, make_fence(4'b0011, 4'b0011));
       wait_idle("dirty the line in core 0");
       memory_before = memory_word(line * WordsPerLine + 3);
@@ -241,9 +241,9 @@
       event_log.delete();
       push_op(0, 0, OP_LR, line, 0);
       wait_idle("LR");
-      push_op(1, 0, OP_STORE, line, 1, {$urandom, $urandom});
+      push_op(1, 0, OP_STORE, line, 1, stim_dword(StreamTest));
       push_script(1, 0, make_fence(4'b0011, 4'b0011));
-      push_op(0, 0, OP_SC, line, 0, {$urandom, $urandom}, lengths[round] + 100);
+      push_op(0, 0, OP_SC, line, 0, stim_dword(StreamTest), lengths[round] + 100);
       wait_idle("store against a window that times out");
       lr_response = first_event(LogResponse, 0, OP_LR, line, -1);
       kill = first_kill(0, 1, -1, line, lr_response);
@@ -285,10 +285,10 @@
       push_op(0, 0, OP_LR, line, 0);
       push_op(0, 0, OP_LOAD, line + 1, 0);
       wait_idle("LR passed by a load");
-      push_op(1, 0, OP_STORE, line, 1, {$urandom, $urandom});
+      push_op(1, 0, OP_STORE, line, 1, stim_dword(StreamTest));
       push_script(1, 0, make_fence(4'b0011, 4'b0011));
       wait_idle("store of core 1 after the LR");
-      push_op(0, 0, OP_SC, line, 0, {$urandom, $urandom});
+      push_op(0, 0, OP_SC, line, 0, stim_dword(StreamTest));
       wait_idle("SC");
       lr_response = first_event(LogResponse, 0, OP_LR, line, -1);
       kill = first_kill(0, 1, -1, line, lr_response);
@@ -444,7 +444,7 @@
 
       // Dirty the line first in half of the rounds, so the CBO has data to move
       if (round % 4 >= 2) begin
-        push_op(core, thread, OP_STORE, line, 2, {$urandom, $urandom});
+        push_op(core, thread, OP_STORE, line, 2, stim_dword(StreamTest));
         push_script(core, thread, make_fence(4'b0011, 4'b0011));
         wait_idle("dirty the line");
       end
@@ -533,7 +533,7 @@
     line  = (SharedBase >> OffsetW) + 2500 + round * 8;
 
     // Set up the state the kind names
-    push_op(core, 0, OP_STORE, line, 1, {$urandom, $urandom});
+    push_op(core, 0, OP_STORE, line, 1, stim_dword(StreamTest));
     push_script(core, 0, make_fence(4'b0011, 4'b0011));
     wait_idle("make the line M");
     if (kind > 0) begin
@@ -559,7 +559,7 @@
 
     if (then_store) begin
       // Store again: an E line turns M without the bus, and its eviction writes it back
-      push_op(core, 2, OP_STORE, line, 5, {$urandom, $urandom});
+      push_op(core, 2, OP_STORE, line, 5, stim_dword(StreamTest));
       push_script(core, 2, make_fence(4'b0011, 4'b0011));
       wait_idle("store after the clean");
       if (kind == 1) begin
@@ -627,11 +627,11 @@
       gid = core * ThreadsPerCore + thread;
       bad_line = (DecErrBase >> OffsetW) + 80 + round;
       line = (SharedBase >> OffsetW) + 2600 + round;
-      value = {$urandom, $urandom};
+      value = stim_dword(StreamTest);
 
       // Drop a store, then release-store to a good line
       event_log.delete();
-      push_op(core, thread, OP_STORE, bad_line, round % WordsPerLine, {$urandom, $urandom});
+      push_op(core, thread, OP_STORE, bad_line, round % WordsPerLine, stim_dword(StreamTest));
       req = make_req(OP_STORE, line_addr(line, 4), 8'hff, value);
       req.rl = 1'b1;
       push_script(core, thread, req);

@@ -63,7 +63,7 @@
           word = (gid + k) % WordsPerLine;
           if ((k + round) % 3 == 0) begin
             push_script(gid / ThreadsPerCore, gid % ThreadsPerCore, make_req(
-                        OP_STORE, line_addr(line, word), 8'hff, {$urandom, $urandom}));
+                        OP_STORE, line_addr(line, word), 8'hff, stim_dword(StreamTest)));
           end else begin
             push_script(gid / ThreadsPerCore, gid % ThreadsPerCore, make_req(
                         OP_LOAD, line_addr(line, word), 8'hff, '0));
@@ -101,7 +101,7 @@
           word = (gid + k) % WordsPerLine;
           if ((k + round) % 2 == 0) begin
             push_script(gid / ThreadsPerCore, gid % ThreadsPerCore, make_req(
-                        OP_STORE, line_addr(line, word), 8'hff, {$urandom, $urandom}));
+                        OP_STORE, line_addr(line, word), 8'hff, stim_dword(StreamTest)));
           end else begin
             push_script(gid / ThreadsPerCore, gid % ThreadsPerCore, make_req(
                         OP_LOAD, line_addr(line, word), 8'hff, '0));
@@ -198,7 +198,7 @@
                                              64'(gid + 1)));
         end else begin
           push_script(core, thread, make_req(OP_STORE, line_addr(line, word), 8'hff,
-                                             {$urandom, $urandom}));
+                                             stim_dword(StreamTest)));
         end
       end
     end

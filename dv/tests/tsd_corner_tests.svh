@@ -192,7 +192,7 @@
     logic [SrcTagW-1:0] wb_entry;
     victim = set_line(SetBase, set, 0);
     wb_entry = '0;
-    push_script(0, 0, make_req(OP_STORE, line_addr(victim), 8'hff, {$urandom, $urandom}));
+    push_script(0, 0, make_req(OP_STORE, line_addr(victim), 8'hff, stim_dword(StreamTest)));
     push_script(0, 0, make_fence(4'b0011, 4'b0011));
     wait_idle("dirty the victim");
     event_log.delete();
@@ -202,7 +202,7 @@
                                                     '0));
     end
     push_script(1, 0, make_req(store ? OP_STORE : OP_LOAD, line_addr(victim, 1), 8'hff,
-                               {$urandom, $urandom}), delay);
+                               stim_dword(StreamTest)), delay);
     push_script(1, 1, make_req(OP_LOAD, line_addr(victim, 2), 8'hff, '0), delay + 3);
     wait_idle("copyback round");
     push_script(1, 0, make_fence(4'b0011, 4'b0011));
@@ -298,7 +298,7 @@
       longint killed_at;
       logic [TxnIdW-1:0] read_tid;
       line = (SharedBase >> OffsetW) + 600 + round;
-      push_script(0, 0, make_req(OP_STORE, line_addr(line), 8'hff, {$urandom, $urandom}));
+      push_script(0, 0, make_req(OP_STORE, line_addr(line), 8'hff, stim_dword(StreamTest)));
       push_script(0, 0, make_fence(4'b0011, 4'b0011));
       wait_idle("dirty the line in core 0");
       event_log.delete();
@@ -307,7 +307,7 @@
         push_script(0, 2, make_req(OP_LOAD, line_addr(line, count % 4), 8'hff, '0));
       end
       push_script(2, 1, make_req(round[0] ? OP_STORE : OP_LOAD, line_addr(line, 2), 8'hff,
-                                 {$urandom, $urandom}), round / 2);
+                                 stim_dword(StreamTest)), round / 2);
       push_script(2, 1, make_fence(4'b0011, 4'b0011));
       wait_idle("read and a third request");
       read_commit = find_event(LogCommit, line, 1, CMD_READ_SHARED, 0, -1);
@@ -387,7 +387,7 @@
       log_rec_t load_perf;
       line = (SharedBase >> OffsetW) + 256 + round;
       load_word = 2 + round % 2;
-      store_data = {$urandom, $urandom};
+      store_data = stim_dword(StreamTest);
       reads_before = reads_of(line);
       event_log.delete();
       push_script(0, 0, make_req(OP_STORE, line_addr(line, 2), 8'hff, store_data));
@@ -580,7 +580,7 @@
 
     // Both cores share the line, core 0 as its owner when asked
     if (owned) begin
-      push_script(0, 0, make_req(OP_STORE, line_addr(line), 8'hff, {$urandom, $urandom}));
+      push_script(0, 0, make_req(OP_STORE, line_addr(line), 8'hff, stim_dword(StreamTest)));
       push_script(0, 0, make_fence(4'b0011, 4'b0011));
       wait_idle("core 0 writes the line");
     end else begin
@@ -593,7 +593,7 @@
     event_log.delete();
 
     // Store in thread 0 of core 0, load in thread 1 after a delay
-    push_script(0, 0, make_req(OP_STORE, line_addr(line, 2), 8'hff, {$urandom, $urandom}));
+    push_script(0, 0, make_req(OP_STORE, line_addr(line, 2), 8'hff, stim_dword(StreamTest)));
     push_script(0, 1, make_req(OP_LOAD, line_addr(line, 3), 8'hff, '0), delay, 1'b1);
     wait_idle("store and load");
     push_script(0, 0, make_fence(4'b0011, 4'b0011));
@@ -628,7 +628,7 @@
     logic [ReqTagW-1:0] tag;
     logic [63:0] data;
     rsp_status_e status;
-    push_script(0, 0, make_req(OP_STORE, line_addr(line), 8'hff, {$urandom, $urandom}));
+    push_script(0, 0, make_req(OP_STORE, line_addr(line), 8'hff, stim_dword(StreamTest)));
     push_script(0, 0, make_fence(4'b0011, 4'b0011));
     wait_idle("core 0 writes the line");
     wait_cycles(20);
@@ -796,8 +796,8 @@
       line = (SharedBase >> OffsetW) + 1800 + round;
       event_log.delete();
       push_script(0, 0, make_req(round[0] ? OP_LOAD : OP_STORE, line_addr(line), 8'hff,
-                                 {$urandom, $urandom}));
-      push_script(0, 1, make_req(OP_STORE, line_addr(line, 1), 8'hff, {$urandom, $urandom}),
+                                 stim_dword(StreamTest)));
+      push_script(0, 1, make_req(OP_STORE, line_addr(line, 1), 8'hff, stim_dword(StreamTest)),
                   round / 2);
       push_script(0, 2, make_req(OP_LOAD, line_addr(line, 1), 8'hff, '0), round / 2 + 3);
       wait_idle("two requests to one missing line");
@@ -862,7 +862,7 @@
       wait_idle("core 1 shares the line");
       event_log.delete();
       push_script(0, 0, make_req(OP_LOAD, line_addr(line), 8'hff, '0));
-      push_script(0, 1, make_req(OP_STORE, line_addr(line, 1), 8'hff, {$urandom, $urandom}),
+      push_script(0, 1, make_req(OP_STORE, line_addr(line, 1), 8'hff, stim_dword(StreamTest)),
                   2 + round);
       wait_idle("load miss and a later store");
       push_script(0, 1, make_fence(4'b0011, 4'b0011));
@@ -910,7 +910,7 @@
       log_rec_t other_load;
       log_rec_t last_load;
       line = (SharedBase >> OffsetW) + 2000 + round;
-      value = {$urandom, $urandom};
+      value = stim_dword(StreamTest);
       event_log.delete();
       push_script(0, 0, make_req(OP_LOAD, line_addr(line, 3), 8'hff, '0));
       push_script(0, 0, make_req(OP_LOAD, line_addr(line, 4), 8'hff, '0), round % 4);

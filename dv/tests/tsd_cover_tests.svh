@@ -140,8 +140,8 @@
       int unsigned thread;
       line = cover_line();
       thread = round % ThreadsPerCore;
-      first = {$urandom, $urandom};
-      second = {$urandom, $urandom};
+      first = stim_dword(StreamTest);
+      second = stim_dword(StreamTest);
       event_log.delete();
 
       // Store, load and store of one word, the second store a few cycles behind the load
@@ -188,15 +188,15 @@
         command = command_of(ops[kind], 1'b0);
 
         // Make the line M in core 0 so the LR opens its window at once
-        push_script(0, 0, make_req(OP_STORE, line_addr(line), 8'hff, {$urandom, $urandom}));
+        push_script(0, 0, make_req(OP_STORE, line_addr(line), 8'hff, stim_dword(StreamTest)));
         push_script(0, 0, make_fence(4'b0011, 4'b0011));
         wait_idle("dirty the line");
         event_log.delete();
 
         push_script(0, 0, make_req(OP_LR, line_addr(line, 1), 8'hff, '0));
-        push_script(0, 0, make_req(OP_SC, line_addr(line, 1), 8'hff, {$urandom, $urandom}),
+        push_script(0, 0, make_req(OP_SC, line_addr(line, 1), 8'hff, stim_dword(StreamTest)),
                     2 + round);
-        push_script(1, 0, make_req(ops[kind], line_addr(line, 2), 8'hff, {$urandom, $urandom}),
+        push_script(1, 0, make_req(ops[kind], line_addr(line, 2), 8'hff, stim_dword(StreamTest)),
                     round / 2);
         wait_idle("window and another core");
         push_script(1, 0, make_fence(4'b0011, 4'b0011));
@@ -228,9 +228,9 @@
   task automatic prepare_line(longint unsigned line, int unsigned state);
     case (state)
       0: push_script(0, 3, make_req(OP_LOAD, line_addr(line), 8'hff, '0));
-      1: push_script(0, 3, make_req(OP_STORE, line_addr(line), 8'hff, {$urandom, $urandom}));
+      1: push_script(0, 3, make_req(OP_STORE, line_addr(line), 8'hff, stim_dword(StreamTest)));
       2: begin
-        push_script(0, 3, make_req(OP_STORE, line_addr(line), 8'hff, {$urandom, $urandom}));
+        push_script(0, 3, make_req(OP_STORE, line_addr(line), 8'hff, stim_dword(StreamTest)));
         push_script(0, 3, make_fence(4'b0011, 4'b0011));
         push_script(1, 3, make_req(OP_LOAD, line_addr(line, 7), 8'hff, '0), 40);
       end
@@ -264,12 +264,12 @@
     prepare_line(line, state);
     event_log.delete();
 
-    push_script(0, 0, make_req(first, line_addr(line, 1), 8'hff, {$urandom, $urandom}),
+    push_script(0, 0, make_req(first, line_addr(line, 1), 8'hff, stim_dword(StreamTest)),
                 first_gap);
     for (int count = 0; count < 8; count++) begin
       push_script(0, 2, make_req(OP_LOAD, line_addr(line, count % 4), 8'hff, '0));
     end
-    push_script(1, 0, make_req(other, line_addr(line, 2), 8'hff, {$urandom, $urandom}), delay);
+    push_script(1, 0, make_req(other, line_addr(line, 2), 8'hff, stim_dword(StreamTest)), delay);
     push_script(0, 1, make_req(local_cbo, line_addr(line, 3), 8'hff, '0), delay + local_gap);
     wait_idle("race on a transient line");
     push_script(0, 0, make_fence(4'b0011, 4'b0011));
@@ -449,7 +449,7 @@
       core_op_e older;
       line = cover_line();
       thread = round % ThreadsPerCore;
-      value = {$urandom, $urandom};
+      value = stim_dword(StreamTest);
       older = round[0] ? OP_AMO : OP_STORE;
       if (round[1]) prepare_line(line, 1);
       event_log.delete();

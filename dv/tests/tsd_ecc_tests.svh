@@ -151,7 +151,7 @@
 
     // The line leaves the cache clean
     push_script(core, 0, make_req(OP_STORE, line_addr(line, (word + 4) % 8), 8'hff,
-                                  {$urandom, $urandom}));
+                                  stim_dword(StreamTest)));
     push_script(core, 0, make_fence(4'b0011, 4'b0011));
     wait_idle("dirty the line");
     write_back_line(core, line);
@@ -180,7 +180,7 @@
 
     // Written back, the word carries WUSER, and a reload from memory answers poison again
     push_script(core, 0, make_req(OP_STORE, line_addr(line, (word + 4) % 8), 8'hff,
-                                  {$urandom, $urandom}));
+                                  stim_dword(StreamTest)));
     push_script(core, 0, make_fence(4'b0011, 4'b0011));
     wait_idle("dirty the line");
     write_back_line(core, line);
@@ -191,7 +191,7 @@
     load_word(1 - core, 1, index ^ 4);
 
     // A store of the whole word clears the poison
-    push_script(1 - core, 2, make_req(OP_STORE, index * 8, 8'hff, {$urandom, $urandom}));
+    push_script(1 - core, 2, make_req(OP_STORE, index * 8, 8'hff, stim_dword(StreamTest)));
     push_script(1 - core, 2, make_fence(4'b0011, 4'b0011));
     wait_idle("overwrite the poisoned word");
     load_word(core, 3, index);
@@ -225,7 +225,7 @@
     // Flip in the write of a WriteBack; the eviction to memory corrects it
     clear_log(source);
     push_script(0, 0, make_req(OP_STORE, line_addr(line, (word + 1) % 8), 8'hff,
-                               {$urandom, $urandom}));
+                               stim_dword(StreamTest)));
     push_script(0, 0, make_fence(4'b0011, 4'b0011));
     wait_idle("dirty the line");
     arm_flip(source, word, flip, flip);
@@ -254,7 +254,7 @@
     load_word(1, 0, index);
     expect_log(source, header("TSD_ERR_ECC_UNCORR"), header("TSD_ORIGIN_PIPE"), index, 0, 1);
     push_script(1, 0, make_req(OP_STORE, line_addr(line, (word + 1) % 8), 8'hff,
-                               {$urandom, $urandom}));
+                               stim_dword(StreamTest)));
     push_script(1, 0, make_fence(4'b0011, 4'b0011));
     wait_idle("dirty the line");
     write_back_line(1, line);
@@ -432,7 +432,7 @@
       index = line * WordsPerLine + word;
       poison_word(index);
       push_op(0, 0, OP_LOAD, line, word);
-      push_op(0, 0, OP_STORE, line, (word + 4) % WordsPerLine, {$urandom, $urandom});
+      push_op(0, 0, OP_STORE, line, (word + 4) % WordsPerLine, stim_dword(StreamTest));
       push_script(0, 0, make_fence(4'b0011, 4'b0011));
       wait_idle("dirty a line with a poisoned word");
       event_log.delete();

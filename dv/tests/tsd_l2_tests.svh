@@ -166,7 +166,7 @@
   // Dirty a line in core 0, and optionally push it out to the memory side
   task automatic dirty_line(longint unsigned line, bit evict);
     for (int word = 0; word < WordsPerLine; word += 3) begin
-      push_script(0, 0, make_req(OP_STORE, line_addr(line, word), 8'hff, {$urandom, $urandom}));
+      push_script(0, 0, make_req(OP_STORE, line_addr(line, word), 8'hff, stim_dword(StreamTest)));
     end
     push_script(0, 0, make_fence(4'b0011, 4'b0011));
     wait_idle("dirty the line");
@@ -193,7 +193,7 @@
     if (op == OP_CBO_CLEAN) return;
 
     // No copy is left: a DMA write is seen by the next load, which reads memory
-    dma_write_line(line, {$urandom, $urandom});
+    dma_write_line(line, stim_dword(StreamTest));
     reads_before = axi_reads_of_line.exists(line) ? axi_reads_of_line[line] : 0;
     push_script(1, 2, make_req(OP_LOAD, line_addr(line, 3), 8'hff, '0));
     push_script(0, 2, make_req(OP_LOAD, line_addr(line, 6), 8'hff, '0));
@@ -237,14 +237,14 @@
     start_random(ops);
     for (int round = 0; round < 3; round++) begin
       longint ready_seen;
-      wait_cycles(300 + $urandom_range(400));
+      wait_cycles(300 + stim_range(StreamTest, 400));
       $display("[%0d] reset %0d asserted with %0d requests outstanding", cycle, round,
                thread_outstanding.sum());
       apb_done = -1;
       event_log.delete();
       log_events = 1'b1;
       fork
-        reset_block(4 + $urandom_range(10));
+        reset_block(4 + stim_range(StreamTest, 10));
         begin
           // Read a register from the cycle after the release
           @(posedge rst_no);
@@ -370,13 +370,14 @@
           longint unsigned line;
           line = l2_slice_line(slices[(gid + index) % CrowdSlices],
                                CrowdTag + round * 64'h400 + index * Threads + gid);
-          if ($urandom_range(2) == 0) begin
+          if (stim_range(StreamTest, 2) == 0) begin
+            int unsigned word;
+            word = stim_range(StreamTest, WordsPerLine - 1);
             push_script(gid / ThreadsPerCore, gid % ThreadsPerCore, make_req(
-                        OP_STORE, line_addr(line, $urandom_range(WordsPerLine - 1)), 8'hff,
-                        {$urandom, $urandom}));
+                        OP_STORE, line_addr(line, word), 8'hff, stim_dword(StreamTest)));
           end else begin
             push_script(gid / ThreadsPerCore, gid % ThreadsPerCore, make_req(
-                        OP_LOAD, line_addr(line, $urandom_range(WordsPerLine - 1)), 8'hff, '0));
+                        OP_LOAD, line_addr(line, stim_range(StreamTest, WordsPerLine - 1)), 8'hff, '0));
           end
         end
       end
@@ -384,7 +385,7 @@
       // Wait into the traffic, then for a full queue of BackInvalidates not yet granted, or
       // after 1,500 cycles for one
       broadcasts_before = back_broadcasts;
-      delay = 200 + $urandom_range(400);
+      delay = 200 + stim_range(StreamTest, 400);
       started = cycle;
       history.delete();
       @(negedge clk_i);
@@ -411,7 +412,7 @@
                                 "%0d requests outstanding"}, cycle, round, queued,
                                back_broadcasts - history[0], history.size() - 1,
                                back_broadcasts - broadcasts_before, thread_outstanding.sum()));
-      length = 4 + $urandom_range(10);
+      length = 4 + stim_range(StreamTest, 10);
       rst_no = 1'b0;
       fork
         begin

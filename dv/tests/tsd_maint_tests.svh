@@ -208,13 +208,13 @@
         int unsigned target;
         longint unsigned line;
         longint started;
-        target = $urandom_range(NumCores - 1);
+        target = stim_range(StreamTest, NumCores - 1);
         start_random(ops / 4);
-        wait_cycles(200 + $urandom_range(200));
+        wait_cycles(200 + stim_range(StreamTest, 200));
         if (memory_under_traffic && (scopes[index] == header("TSD_MAINT_SCOPE_ALL"))) begin
           watch_stores();
         end
-        line = (SharedBase >> OffsetW) + $urandom_range(shared_lines - 1);
+        line = (SharedBase >> OffsetW) + stim_range(StreamTest, shared_lines - 1);
         started = cycle;
         maint_start(ops_list[choice], scopes[index], target, line);
         expect_true(irq_i == 1'b0, "interrupt raised before a maintenance operation ended");
@@ -241,12 +241,12 @@
     scopes.push_back(header("TSD_MAINT_SCOPE_ALL"));
     foreach (scopes[index]) begin
       int unsigned target;
-      target = $urandom_range(NumCores - 1);
+      target = stim_range(StreamTest, NumCores - 1);
       u_model.forget_unwritten();
       start_random(ops / 4);
-      wait_cycles(100 + $urandom_range(200));
+      wait_cycles(100 + stim_range(StreamTest, 200));
       maint_start(header("TSD_MAINT_OP_INVALIDATE"), scopes[index], target,
-                  (SharedBase >> OffsetW) + $urandom_range(shared_lines - 1));
+                  (SharedBase >> OffsetW) + stim_range(StreamTest, shared_lines - 1));
       maint_finish($sformatf("invalidate scope %0d target %0d under loads", scopes[index], target));
       quiesce("loads after an invalidate");
     end
@@ -299,7 +299,7 @@
     for (int index = 0; index < DirtyLines; index++) begin
       push_script(0, index % ThreadsPerCore, make_req(OP_STORE, line_addr(
                   set_line(PrivateBase + 64'h0200_0000, index % 32, index / 32), index % WordsPerLine),
-                  8'hff, {$urandom, $urandom}));
+                  8'hff, stim_dword(StreamTest)));
     end
     quiesce("dirty lines in L1 0");
     $display("[%0d] maint: %0d dirty lines in L1 0, streaming misses on %0d threads", cycle,
@@ -373,7 +373,7 @@
 
       // Dirty the set and learn where each line sits
       for (int index = 0; index < Ways; index++) begin
-        push_script(0, 0, make_req(OP_STORE, line_addr(lines[index]), 8'hff, {$urandom, $urandom}));
+        push_script(0, 0, make_req(OP_STORE, line_addr(lines[index]), 8'hff, stim_dword(StreamTest)));
       end
       push_script(0, 0, make_fence(4'b0011, 4'b0011));
       wait_idle("dirty the set");
@@ -386,7 +386,7 @@
       // Dirty the set again, since the clean left every line clean. The victim goes first, so
       // the touches below still decide the replacement order.
       for (int index = Ways - 1; index >= 0; index--) begin
-        push_script(0, 0, make_req(OP_STORE, line_addr(lines[index]), 8'hff, {$urandom, $urandom}));
+        push_script(0, 0, make_req(OP_STORE, line_addr(lines[index]), 8'hff, stim_dword(StreamTest)));
       end
       push_script(0, 0, make_fence(4'b0011, 4'b0011));
       wait_idle("dirty the set again");
@@ -440,8 +440,8 @@
     end
 
     // Invalidate ways 1 and 3, then bring the line of way 3 back into way 1
-    push_op(1, 0, OP_STORE, lines[1], 0, {$urandom, $urandom});
-    push_op(1, 0, OP_STORE, lines[3], 0, {$urandom, $urandom});
+    push_op(1, 0, OP_STORE, lines[1], 0, stim_dword(StreamTest));
+    push_op(1, 0, OP_STORE, lines[3], 0, stim_dword(StreamTest));
     push_script(1, 0, make_fence(4'b0011, 4'b0011));
     wait_idle("invalidate two ways");
     push_op(0, 0, OP_LOAD, lines[3], 0);
@@ -469,16 +469,16 @@
     for (int round = 0; round < 3; round++) begin
       logic [ApbDataW-1:0] status;
       start_random(ops / 4);
-      wait_cycles(300 + $urandom_range(200));
+      wait_cycles(300 + stim_range(StreamTest, 200));
       write_expect(RegErrIrqEn, 32'(1) << header("TSD_IRQ_MAINT_DONE"));
       maint_start(header("TSD_MAINT_OP_FLUSH"), build_l2 ? header("TSD_MAINT_SCOPE_ALL") :
                   header("TSD_MAINT_SCOPE_L1"), 0);
-      wait_cycles(20 + $urandom_range(60));
+      wait_cycles(20 + stim_range(StreamTest, 60));
       read_reg(RegMaintStatus, status);
       expect_true(status == header("TSD_MAINT_STATUS_BUSY_MASK"), $sformatf(
                   "MAINT_STATUS reads 0x%08x before the reset, expected BUSY", status));
       $display("[%0d] maint: reset %0d during a flush", cycle, round);
-      reset_block(3 + $urandom_range(8));
+      reset_block(3 + stim_range(StreamTest, 8));
 
       // An APB read offered in the first cycle after the release
       read_reg(RegMaintStatus, data);
@@ -598,12 +598,12 @@
       old_l2[index] = memory_word(l2_lines[index] * WordsPerLine + 1);
       for (int word = 0; word < WordsPerLine; word += 3) begin
         push_script(target, 0, make_req(OP_STORE, line_addr(target_lines[index], word), 8'hff,
-                                        {$urandom, $urandom}));
+                                        stim_dword(StreamTest)));
         push_script(other, 0, make_req(OP_STORE, line_addr(other_lines[index], word), 8'hff,
-                                       {$urandom, $urandom}));
+                                       stim_dword(StreamTest)));
         if (build_l2) begin
           push_script(target, 1, make_req(OP_STORE, line_addr(l2_lines[index], word), 8'hff,
-                                          {$urandom, $urandom}));
+                                          stim_dword(StreamTest)));
         end
       end
     end

@@ -70,7 +70,7 @@
       longint unsigned line;
       logic [63:0] value;
       line  = (SharedBase >> OffsetW) + 1024 + round;
-      value = {$urandom, $urandom};
+      value = stim_dword(StreamTest);
       event_log.delete();
       push_op(0, round % ThreadsPerCore, OP_LOAD, line, 3);
       push_op(0, round % ThreadsPerCore, OP_STORE, line, 3, value, round % 3);
@@ -88,7 +88,7 @@
       longint unsigned line;
       line = (DecErrBase >> OffsetW) + 40 + round;
       event_log.delete();
-      push_op(round % 2, round, OP_STORE, line, round, {$urandom, $urandom});
+      push_op(round % 2, round, OP_STORE, line, round, stim_dword(StreamTest));
       push_script(round % 2, round, make_fence(4'b0011, 4'b0011));
       wait_idle("store to a DECERR line and fence");
       expect_response((round % 2) * ThreadsPerCore + round, OP_FENCE, 0, '0, RSP_ERROR,
@@ -112,7 +112,7 @@
       line = (SharedBase >> OffsetW) + 1100 + round;
       event_log.delete();
       push_op(1, 0, OP_LOAD, line, 0);
-      push_op(1, 1, OP_STORE, line, 1, {$urandom, $urandom}, round % 8);
+      push_op(1, 1, OP_STORE, line, 1, stim_dword(StreamTest), round % 8);
       push_op(0, 0, OP_LOAD, line, 2, '0, round / 8);
       push_script(1, 1, make_fence(4'b0011, 4'b0011));
       wait_idle("load, store and snarf");
@@ -134,14 +134,14 @@
       longint unsigned line_b;
       line_a = (SharedBase >> OffsetW) + 1200 + 2 * round;
       line_b = line_a + 1;
-      push_op(0, 0, OP_STORE, line_a, 0, {$urandom, $urandom});
-      push_op(0, 0, OP_STORE, line_b, 0, {$urandom, $urandom});
+      push_op(0, 0, OP_STORE, line_a, 0, stim_dword(StreamTest));
+      push_op(0, 0, OP_STORE, line_b, 0, stim_dword(StreamTest));
       push_script(0, 0, make_fence(4'b0011, 4'b0011));
       wait_idle("make A and B dirty");
       event_log.delete();
       push_op(1, 0, OP_LOAD, line_a, 1);
       push_op(1, 1, OP_LOAD, line_b, 1, '0, 1 + round % 4);
-      push_op(0, 1, OP_STORE, line_b, 2, {$urandom, $urandom}, round / 4);
+      push_op(0, 1, OP_STORE, line_b, 2, stim_dword(StreamTest), round / 4);
       wait_idle("supply, read and store");
       push_op(1, 2, OP_LOAD, line_b, 2);
       wait_idle("read B back");
@@ -456,7 +456,7 @@
       event_log.delete();
       for (int step = 0; step < 8; step++) begin
         push_script(0, 0, make_amo(AMO_ADD, line_addr(line, 0), 8'hff, 64'd1));
-        last_store = {$urandom, $urandom};
+        last_store = stim_dword(StreamTest);
         push_op(0, 1, OP_STORE, line, 1, last_store);
       end
       wait_idle("AMOs and stores on one row");
@@ -535,7 +535,7 @@
       for (int step = 0; step < 6; step++) begin
         push_script(0, step % ThreadsPerCore, make_amo(AMO_ADD, line_addr(line), 8'hff, 64'd1));
       end
-      push_op(1, 0, OP_STORE, line, 1, {$urandom, $urandom}, round % 8);
+      push_op(1, 0, OP_STORE, line, 1, stim_dword(StreamTest), round % 8);
       push_op(1, 1, OP_LOAD, line, 0, '0, round % 8 + 2);
       wait_idle("AMOs against a unique request");
 
@@ -580,9 +580,9 @@
       event_log.delete();
       for (int step = 0; step < 16; step++) begin
         push_op(0, 0, OP_LR, line, 0);
-        push_op(0, 0, OP_SC, line, 0, {$urandom, $urandom});
+        push_op(0, 0, OP_SC, line, 0, stim_dword(StreamTest));
       end
-      push_op(1, 0, OP_STORE, line, 0, {$urandom, $urandom}, 10 + 5 * round);
+      push_op(1, 0, OP_STORE, line, 0, stim_dword(StreamTest), 10 + 5 * round);
       wait_idle("LR/SC spin against a store");
       killed_at = first_kill(0, 1, -1, line, -1);
       committed = find_event(LogCommit, line, 1, -1, 0, killed_at);
@@ -618,10 +618,10 @@
       push_op(0, 0, OP_LR, line, 0);
       wait_idle("LR");
       push_op(1, 0, OP_LOAD, line, 1);
-      push_op(2 % NumCores, 1, OP_STORE, line, 2, {$urandom, $urandom});
-      push_op(3 % NumCores, 2, OP_STORE, line, 3, {$urandom, $urandom});
-      push_op(0, 1, OP_STORE, line, 4, {$urandom, $urandom});
-      push_op(0, 0, OP_SC, line, 0, {$urandom, $urandom}, 20);
+      push_op(2 % NumCores, 1, OP_STORE, line, 2, stim_dword(StreamTest));
+      push_op(3 % NumCores, 2, OP_STORE, line, 3, stim_dword(StreamTest));
+      push_op(0, 1, OP_STORE, line, 4, stim_dword(StreamTest));
+      push_op(0, 0, OP_SC, line, 0, stim_dword(StreamTest), 20);
       push_script(2 % NumCores, 1, make_fence(4'b0011, 4'b0011));
       push_script(3 % NumCores, 2, make_fence(4'b0011, 4'b0011));
       push_script(0, 1, make_fence(4'b0011, 4'b0011));
@@ -676,7 +676,7 @@
       longint victim_request;
       longint upgrade;
       line = set_line(SetBase, 60 + round, 0);
-      push_op(0, 0, OP_STORE, line, 0, {$urandom, $urandom});
+      push_op(0, 0, OP_STORE, line, 0, stim_dword(StreamTest));
       push_script(0, 0, make_fence(4'b0011, 4'b0011));
       wait_idle("dirty the line in core 0");
       push_op(1, 0, OP_LOAD, line, 1);
@@ -723,7 +723,7 @@
       event_log.delete();
       push_op(0, 0, OP_CBO_ZERO, line, 0);
       push_op(1, 0, OP_LR, line, 0, '0, round % 8);
-      push_op(1, 1, OP_STORE, line, 1, {$urandom, $urandom}, round % 8);
+      push_op(1, 1, OP_STORE, line, 1, stim_dword(StreamTest), round % 8);
       push_script(1, 1, make_fence(4'b0011, 4'b0011));
       wait_idle("cbo.zero against LR and a store");
 
@@ -757,13 +757,13 @@
       longint unsigned line;
       longint clean;
       line = (SharedBase >> OffsetW) + 2100 + round;
-      push_op(0, 0, OP_STORE, line, 0, {$urandom, $urandom});
+      push_op(0, 0, OP_STORE, line, 0, stim_dword(StreamTest));
       push_script(0, 0, make_fence(4'b0011, 4'b0011));
       wait_idle("make the line M");
       event_log.delete();
       // Spread the stores over about 40 cycles so that the clean commits among them
       for (int step = 0; step < 8; step++) begin
-        push_op(0, step % ThreadsPerCore, OP_STORE, line, step, {$urandom, $urandom},
+        push_op(0, step % ThreadsPerCore, OP_STORE, line, step, stim_dword(StreamTest),
                 (step / ThreadsPerCore) * 20 + (step % ThreadsPerCore) * 5);
       end
       push_op(1, 0, OP_CBO_CLEAN, line, 0, '0, 2 * round);
@@ -797,9 +797,9 @@
     atomics_built = 1'b1;
     log_events = 1'b1;
     line = (SharedBase >> OffsetW) + 2200;
-    push_op(0, 0, OP_STORE, line, 0, {$urandom, $urandom});
+    push_op(0, 0, OP_STORE, line, 0, stim_dword(StreamTest));
     for (int way = 0; way <= Ways; way++) begin
-      push_op(0, 1, OP_STORE, set_line(SetBase, 70, way), 0, {$urandom, $urandom});
+      push_op(0, 1, OP_STORE, set_line(SetBase, 70, way), 0, stim_dword(StreamTest));
     end
     push_script(0, 1, make_fence(4'b0011, 4'b0011));
     wait_idle("dirty the victims");
@@ -808,7 +808,7 @@
     axi_hold_writes = 1'b1;
     for (int set = 71; set < 75; set++) begin
       for (int way = 0; way <= Ways; way++) begin
-        push_op(0, 2, OP_STORE, set_line(SetBase, set, way), 0, {$urandom, $urandom});
+        push_op(0, 2, OP_STORE, set_line(SetBase, set, way), 0, stim_dword(StreamTest));
       end
     end
 

@@ -4,6 +4,7 @@ module tsd_test_runner
   import tsd_pkg::*;
   import tsd_dv_pkg::*;
   import tsd_merge_pkg::*;
+  import tsd_stim_pkg::*;
 #(
     parameter int unsigned NumCores = 2
 ) (
@@ -138,7 +139,7 @@ module tsd_test_runner
         for (int offset = 0; offset < 8; offset += size) begin
           push_script(
               core, thread, make_req(
-              OP_STORE, line_addr(line, size) + offset, be_of(size, offset), {$urandom, $urandom}));
+              OP_STORE, line_addr(line, size) + offset, be_of(size, offset), stim_dword(StreamTest)));
           push_script(core, thread, make_req(
                       OP_LOAD, line_addr(line, size) + offset, be_of(size, offset), '0));
         end
@@ -146,7 +147,7 @@ module tsd_test_runner
       push_script(core, thread, make_fence(4'b0011, 4'b0011));
       push_script(core, thread, make_req(OP_LOAD, line_addr(SharedBase >> OffsetW), 8'hff, '0));
       push_script(core, thread, make_req(
-                  OP_STORE, line_addr(SharedBase >> OffsetW, thread), 8'hff, {$urandom, $urandom}));
+                  OP_STORE, line_addr(SharedBase >> OffsetW, thread), 8'hff, stim_dword(StreamTest)));
       push_script(core, thread, make_req(
                   OP_LOAD, line_addr(SharedBase >> OffsetW, 3 - thread), 8'hff, '0));
     end
@@ -184,7 +185,7 @@ module tsd_test_runner
                   "load hit of thread %0d took %0d cycles, not 3", gid, latency));
       event_log.delete();
       push_script(gid / ThreadsPerCore, gid % ThreadsPerCore, make_req(
-                  OP_STORE, line_addr(line, 6), 8'hff, {$urandom, $urandom}), 0, 1'b1);
+                  OP_STORE, line_addr(line, 6), 8'hff, stim_dword(StreamTest)), 0, 1'b1);
       wait_idle("idle store");
       latency = logged_latency();
       expect_true((latency > 0) && (latency <= 14), $sformatf(
@@ -219,9 +220,9 @@ module tsd_test_runner
       poison_word(line * WordsPerLine + 2);
       push_script(0, 0, make_req(OP_LOAD, line_addr(line, 2), 8'hff, '0));
       push_script(0, 0, make_req(OP_LOAD, line_addr(line, 0), 8'hff, '0));
-      push_script(0, 0, make_req(OP_STORE, line_addr(line, 5), 8'hff, {$urandom, $urandom}));
+      push_script(0, 0, make_req(OP_STORE, line_addr(line, 5), 8'hff, stim_dword(StreamTest)));
       if (round[0]) begin
-        push_script(0, 0, make_req(OP_STORE, line_addr(line, 2), 8'hff, {$urandom, $urandom}));
+        push_script(0, 0, make_req(OP_STORE, line_addr(line, 2), 8'hff, stim_dword(StreamTest)));
       end
       push_script(0, 0, make_fence(4'b0011, 4'b0011));
       wait_idle("dirty a poisoned line");
@@ -248,7 +249,7 @@ module tsd_test_runner
       line = (PoisonBase >> OffsetW) + 64 + core;
       event_log.delete();
       push_script(core, 1, make_req(OP_LR, line_addr(line, 1), 8'hff, '0));
-      push_script(core, 1, make_req(OP_SC, line_addr(line, 1), 8'hff, {$urandom, $urandom}));
+      push_script(core, 1, make_req(OP_SC, line_addr(line, 1), 8'hff, stim_dword(StreamTest)));
       wait_idle("LR and SC on a poisoned word");
       found = find_response(core * ThreadsPerCore + 1, OP_LR, line, data, status);
       expect_true(found && (status == RSP_POISON), $sformatf(
@@ -269,10 +270,10 @@ module tsd_test_runner
     start_random(ops);
     for (int round = 0; round < 3; round++) begin
       int unsigned length;
-      wait_cycles(300 + $urandom_range(400));
+      wait_cycles(300 + stim_range(StreamTest, 400));
       $display("[%0d] reset %0d asserted with %0d requests outstanding", cycle, round,
                thread_outstanding.sum());
-      length = 4 + $urandom_range(10);
+      length = 4 + stim_range(StreamTest, 10);
       fork
         reset_block(length);
         begin

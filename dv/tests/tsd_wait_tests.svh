@@ -156,7 +156,7 @@
     for (int gid = 0; gid < Threads; gid++) begin
       for (int index = 0; index < LinesPerThread; index++) begin
         push_op(gid / ThreadsPerCore, gid % ThreadsPerCore, OP_STORE, warm_line(gid, index), 0,
-                {$urandom, $urandom});
+                stim_dword(StreamTest));
       end
     end
     wait_idle("stores to private lines");
@@ -195,7 +195,7 @@
         line = (StreamBase >> OffsetW) + (longint'(gid) << 14) + index * Sets +
                (gid % ThreadsPerCore);
         push_op(gid / ThreadsPerCore, gid % ThreadsPerCore, OP_STORE, line, 0,
-                {$urandom, $urandom});
+                stim_dword(StreamTest));
       end
     end
     wait_idle("stores with evictions against a slow memory");
@@ -262,7 +262,7 @@
       for (int set = 0; set < 4; set++) begin
         for (int way = 0; way < Ways; way++) begin
           push_op(core, thread, OP_STORE, id_full_line(gid, first + set, way), 0,
-                  {$urandom, $urandom});
+                  stim_dword(StreamTest));
         end
       end
       push_script(core, thread, make_fence(4'b0011, 4'b0011));
@@ -288,7 +288,7 @@
       if (thread < 2) continue;
       for (int set = 0; set < 2; set++) begin
         push_op(core, thread, OP_STORE, id_full_line(gid, thread * SetsPerThread + set, Ways), 0,
-                {$urandom, $urandom});
+                stim_dword(StreamTest));
       end
     end
     id_full_wait("reads held", 4000, axi_reads_waiting, Slots);

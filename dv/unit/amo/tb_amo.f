@@ -10,4 +10,5 @@ rtl/l1/tsd_atomics.sv
 rtl/checkers/tsd_atomics_chk.sv
 rtl/checkers/tsd_atomics_bind.sv
 +incdir+dv/unit/amo
+dv/tb/tsd_stim_pkg.sv
 dv/unit/amo/tb_amo.sv

@@ -1,6 +1,7 @@
 // Atomics unit testbench
 
 module tb_amo;
+  import tsd_stim_pkg::*;
 
   import tsd_pkg::*;
   import tsd_l1_pkg::*;
@@ -332,13 +333,13 @@ module tb_amo;
     op.qidx       = QueueW'(tag);
     op.tag        = tag;
     op.word       = word;
-    op.way        = WayW'($urandom_range(0, Ways - 1));
+    op.way        = WayW'(stim_range(StreamTest, 0, Ways - 1));
     op.be         = be;
     op.operand    = operand;
     op.old_word   = memory;
     op.old_poison = poison;
     for (int unsigned i = 0; i < RowW / 32; i++) begin
-      op.row[i*32+:32] = $urandom();
+      op.row[i*32+:32] = stim_word(StreamTest);
     end
     if (from_mshr) begin
       op.row = '0;
@@ -389,14 +390,12 @@ module tb_amo;
 
   initial begin
     string test;
-    int unsigned seed;
     passed = 0;
     failed = 0;
     cycle  = 0;
     cfg    = '0;
     cfg.lrsc_window = 16'd128;
     if (!$value$plusargs("test=%s", test)) test = "all";
-    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     reset_dut();
     run_tests(test);
     step(4);

@@ -25,9 +25,13 @@ task automatic test_alu_corners();
     for (int w = 0; w < 3; w++) begin
       for (int m = 0; m < 12; m++) begin
         for (int o = 0; o < 12; o++) begin
+          logic [1:0] thread;
+          logic [2:0] tag;
           step();
-          present(AU_AMO, amo_fn_e'(f), 2'($urandom()), 3'($urandom()),
-                  word_at(line, $urandom_range(0, 7)), WidthBe[w], Corner[o], Corner[m]);
+          thread = 2'(stim_word(StreamTest));
+          tag = 3'(stim_word(StreamTest));
+          present(AU_AMO, amo_fn_e'(f), thread, tag, word_at(line, stim_range(StreamTest, 0, 7)),
+                  WidthBe[w], Corner[o], Corner[m]);
           line = (line + 1) % 512 + 16;
           count++;
         end
@@ -82,11 +86,17 @@ task automatic test_alu_random(input int unsigned count);
     logic [WordAddrW-1:0] word;
     logic [63:0] memory;
     logic [63:0] operand;
-    word    = word_at($urandom_range(16, 23), $urandom_range(0, 7));
-    memory  = {$urandom(), $urandom()};
-    operand = {$urandom(), $urandom()};
-    if ($urandom_range(0, 3) == 0) memory = Corner[$urandom_range(0, 11)];
-    if ($urandom_range(0, 3) == 0) operand = Corner[$urandom_range(0, 11)];
+    int unsigned line;
+    amo_fn_e fn;
+    logic [1:0] thread;
+    logic [2:0] tag;
+    int unsigned width;
+    line    = stim_range(StreamTest, 16, 23);
+    word    = word_at(line, stim_range(StreamTest, 0, 7));
+    memory  = stim_dword(StreamTest);
+    operand = stim_dword(StreamTest);
+    if (stim_range(StreamTest, 0, 3) == 0) memory = Corner[stim_range(StreamTest, 0, 11)];
+    if (stim_range(StreamTest, 0, 3) == 0) operand = Corner[stim_range(StreamTest, 0, 11)];
     step();
     if ((word[WordAddrW-1:2] == recent[0][WordAddrW-1:2])
         || (word[WordAddrW-1:2] == recent[1][WordAddrW-1:2])) begin
@@ -94,8 +104,12 @@ task automatic test_alu_random(input int unsigned count);
       recent[0] = '1;
       continue;
     end
-    present(AU_AMO, amo_fn_e'($urandom_range(0, 8)), 2'($urandom()), 3'($urandom()), word,
-            WidthBe[$urandom_range(0, 2)], operand, memory, $urandom_range(0, 15) == 0);
+    fn = amo_fn_e'(stim_range(StreamTest, 0, 8));
+    thread = 2'(stim_word(StreamTest));
+    tag = 3'(stim_word(StreamTest));
+    width = stim_range(StreamTest, 0, 2);
+    present(AU_AMO, fn, thread, tag, word, WidthBe[width], operand, memory,
+            stim_range(StreamTest, 0, 15) == 0);
     recent[1] = recent[0];
     recent[0] = word;
   end
@@ -456,7 +470,7 @@ task automatic test_spin(input int unsigned window, input int unsigned retry_gap
   done = 0;
   start = cycle;
   last_present = 0;
-  next_try = cycle + $urandom_range(40, 80);
+  next_try = cycle + stim_range(StreamTest, 40, 80);
   for (int t = 0; t < Threads; t++) begin
     next_op[t] = cycle + 1 + t;
     lr_next[t] = 1'b1;
@@ -500,7 +514,7 @@ task automatic test_spin(input int unsigned window, input int unsigned retry_gap
                 64'd9, 1'b0, 1'b0, 1'b0, ref_sc_ok(2'(chosen), line));
       end
       last_present = cycle;
-      next_op[chosen] = cycle + (lr_next[chosen] ? $urandom_range(3, hold) : $urandom_range(3, 9));
+      next_op[chosen] = cycle + (lr_next[chosen] ? stim_range(StreamTest, 3, hold) : stim_range(StreamTest, 3, 9));
       lr_next[chosen] = !lr_next[chosen];
     end
     for (int t = 0; t < Threads; t++) begin

@@ -20,4 +20,5 @@ rtl/checkers/tsd_snoop_pipe_chk.sv
 rtl/checkers/tsd_wb_buffer_chk.sv
 rtl/checkers/tsd_l1_bus_port_chk.sv
 rtl/checkers/tsd_l1_bus_binds.sv
+dv/tb/tsd_stim_pkg.sv
 dv/unit/coh/tb_coh.sv

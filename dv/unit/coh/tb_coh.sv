@@ -4,6 +4,7 @@ module tb_coh;
   import tsd_pkg::*;
   import tsd_l1_pkg::*;
   import tsd_l1_bus_pkg::*;
+  import tsd_stim_pkg::*;
 
   localparam logic [AgentW-1:0] Self  = 4'd2;
   localparam logic [AgentW-1:0] Other = 4'd5;

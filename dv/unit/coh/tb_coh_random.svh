@@ -3,6 +3,15 @@
 localparam int unsigned PoolLines = 9;
 localparam int unsigned LineBits  = 2 * BeatW;
 
+// Print each pass driven with +stim_log, to compare runs
+bit stim_log;
+int unsigned stim_count;
+
+initial begin
+  stim_log   = $test$plusargs("stim_log");
+  stim_count = 0;
+end
+
 typedef enum int {
   OTHER_NONE,
   OTHER_SHARED,
@@ -113,7 +122,7 @@ endfunction
 function automatic logic [LineBits-1:0] random_line();
   logic [LineBits-1:0] d;
   for (int i = 0; i < LineBits / 32; i++) begin
-    d[i*32+:32] = $urandom();
+    d[i*32+:32] = stim_word(StreamBench);
   end
   return d;
 endfunction
@@ -140,7 +149,7 @@ endfunction
 
 // Put two beats on the broadcast response channel
 task automatic rnd_send_beats(int tid, logic [LineBits-1:0] data, bit err);
-  int at = cyc + 2 + int'($urandom_range(0, 6));
+  int at = cyc + 2 + int'(stim_range(StreamBench, 0, 6));
   if (at < beat_free_at) at = beat_free_at;
   for (int b = 0; b < BeatsPerLine; b++) begin
     bus_beat_t beat;
@@ -168,7 +177,7 @@ task automatic rnd_bcast(logic [AgentW-1:0] src, int src_tag, bus_cmd_e cmd, int
   s.cmd     = cmd;
   s.line    = pool_line[k];
   snoop_at[t]      = s;
-  force_kill_at[t] = (protect_to[k] >= t) || ($urandom_range(0, 15) == 0);
+  force_kill_at[t] = (protect_to[k] >= t) || (stim_range(StreamBench, 0, 15) == 0);
   cm_shared_at[t]  = shared;
   cm_owner_at[t]   = owner;
   txn_of[next_tid] = '{1, src, cmd, k, t, LS_I};
@@ -179,10 +188,10 @@ endtask
 // Grant the L1's request or broadcast another agent's command
 task automatic rnd_fabric(bit traffic);
   if (snoop_at.exists(cyc + 1)) return;
-  if (bus_req.valid && ($urandom_range(0, 1) == 0)) begin
+  if (bus_req.valid && (stim_range(StreamBench, 0, 1) == 0)) begin
     int  k = pool_of(bus_req.line);
     bit  owner = (other_st[k] == OTHER_DIRTY) || (other_st[k] == OTHER_OWNED);
-    bit  shared = (other_st[k] != OTHER_NONE) || ($urandom_range(0, 3) == 0);
+    bit  shared = (other_st[k] != OTHER_NONE) || (stim_range(StreamBench, 0, 3) == 0);
     if (k < 0) begin
       check(0, $sformatf("request for line %h outside the pool", bus_req.line));
       return;
@@ -194,10 +203,10 @@ task automatic rnd_fabric(bit traffic);
       owner  = 0;
     end
     rnd_bcast(Self, int'(bus_req.src_tag), bus_req.cmd, k, shared, owner);
-  end else if (traffic && ($urandom_range(0, 3) == 0)) begin
-    int       k = $urandom_range(0, PoolLines - 1);
+  end else if (traffic && (stim_range(StreamBench, 0, 3) == 0)) begin
+    int       k = stim_range(StreamBench, 0, PoolLines - 1);
     bus_cmd_e cmd;
-    int       pick = $urandom_range(0, 9);
+    int       pick = stim_range(StreamBench, 0, 9);
     if (line_busy_on_bus(k)) return;
     if (pick < 4) begin
       cmd = CMD_READ_SHARED;
@@ -212,7 +221,7 @@ task automatic rnd_fabric(bit traffic);
       cmd = CMD_MAKE_INVALID;
     end
     rnd_other++;
-    rnd_bcast(Other, $urandom_range(0, 7), cmd, k, 0, 0);
+    rnd_bcast(Other, stim_range(StreamBench, 0, 7), cmd, k, 0, 0);
   end
 endtask
 
@@ -238,7 +247,7 @@ task automatic rnd_commit();
   if (x.src == Self) begin
     unique case (x.cmd)
       CMD_READ_SHARED, CMD_READ_UNIQUE: begin
-        bit err = !other_owner && ($urandom_range(0, 11) == 0);
+        bit err = !other_owner && (stim_range(StreamBench, 0, 11) == 0);
         if (err) err_fill[k] = 1;
         rnd_send_beats(tid, cur_data[k], err);
         if (x.cmd == CMD_READ_UNIQUE) begin
@@ -265,7 +274,7 @@ task automatic rnd_commit();
     exp_line[tid]   = k;
     exp_to_mem[tid] = x.cmd inside {CMD_CLEAN_SHARED, CMD_CLEAN_INVALID, CMD_BACK_INVALIDATE};
   end else if (x.cmd inside {CMD_READ_SHARED, CMD_READ_UNIQUE}) begin
-    bit err = !other_owner && ($urandom_range(0, 11) == 0);
+    bit err = !other_owner && (stim_range(StreamBench, 0, 11) == 0);
     if (err) err_fill[k] = 1;
     if (!other_owner) begin
       check(mem_data[k] == cur_data[k], $sformatf("memory stale for line %h with no owner",
@@ -354,9 +363,9 @@ endtask
 
 // Pick a pass and look its line up in S1
 task automatic rnd_s1_drive(output rnd_s2_t s2);
-  int                k = $urandom_range(0, PoolLines - 1);
-  bit                store = $urandom_range(0, 9) < 4;
-  int                thread = $urandom_range(0, ThreadsPerCore - 1);
+  int                k = stim_range(StreamBench, 0, PoolLines - 1);
+  bit                store = stim_range(StreamBench, 0, 9) < 4;
+  int                thread = stim_range(StreamBench, 0, ThreadsPerCore - 1);
   int                w = way_of(k);
   logic [IndexW-1:0] set = set_of_line(pool_line[k]);
   s2 = empty_s2();
@@ -364,15 +373,15 @@ task automatic rnd_s1_drive(output rnd_s2_t s2);
   s2.target.store    = store;
   s2.target.line_idx = k;
   s2.target.thread   = ThreadW'(thread);
-  s2.target.word     = WordSelW'($urandom_range(0, WordsPerLine - 1));
-  s2.target.be       = store ? 8'(1 << $urandom_range(0, 7)) : '1;
-  s2.target.data     = {$urandom(), $urandom()};
+  s2.target.word     = WordSelW'(stim_range(StreamBench, 0, WordsPerLine - 1));
+  s2.target.be       = store ? 8'(1 << stim_range(StreamBench, 0, 7)) : '1;
+  s2.target.data     = stim_dword(StreamBench);
   if (store) begin
-    int e = $urandom_range(0, SbEntries - 1);
+    int e = stim_range(StreamBench, 0, SbEntries - 1);
     if (store_busy[thread][e]) return;
     s2.target.sb_idx = SbW'(e);
   end else begin
-    int g = $urandom_range(0, 7);
+    int g = stim_range(StreamBench, 0, 7);
     if (load_busy[thread][g]) return;
     s2.target.tag = ReqTagW'(g);
   end
@@ -381,6 +390,12 @@ task automatic rnd_s1_drive(output rnd_s2_t s2);
   lookup_line  = pool_line[k];
   lookup_store = store;
   s2.way       = w;
+  if (stim_log) begin
+    $display("stim pass %0d cycle %0d line %h store %0d thread %0d word %0d be %h data %h",
+             stim_count, cyc, pool_line[k], store, thread, s2.target.word, s2.target.be,
+             s2.target.data);
+  end
+  stim_count++;
 endtask
 
 // Decide in S1 what the pass does in S2
@@ -422,7 +437,7 @@ task automatic rnd_s1_decide(inout rnd_s2_t s2);
     if (state_q[set][v] == LS_I) s2.way = v;
   end
   if (s2.way < 0) begin
-    int v = $urandom_range(0, Ways - 1);
+    int v = stim_range(StreamBench, 0, Ways - 1);
     if (state_q[set][v] inside {LS_FILL, LS_UPG_S, LS_UPG_O, LS_COPY_O, LS_COPY_I}) return;
     s2.way = v;
     s2.victim = state_q[set][v] inside {LS_M, LS_O};
@@ -588,7 +603,7 @@ task automatic rnd_completions();
     int tid = int'(beat_out.tid);
     if (snoop_cmd_of.exists(tid) && (snoop_cmd_of[tid].cmd == CMD_WRITE_BACK)) begin
       bus_cmpl_t c;
-      int        at = cyc + 2 + int'($urandom_range(0, 5));
+      int        at = cyc + 2 + int'(stim_range(StreamBench, 0, 5));
       while (cmpl_at.exists(at)) at++;
       c         = '0;
       c.valid   = 1'b1;
@@ -648,11 +663,11 @@ task automatic test_random();
     tag_wr       = '0;
     lookup_valid = 1'b0;
     lookup_store = 1'b0;
-    rsp_ready    = $urandom_range(0, 3) != 0;
-    beat_ready   = $urandom_range(0, 4) != 0;
+    rsp_ready    = stim_range(StreamBench, 0, 3) != 0;
+    beat_ready   = stim_range(StreamBench, 0, 4) != 0;
     rnd_s2(s2);
     s2_next = empty_s2();
-    if (traffic && ($urandom_range(0, 1) == 0)) begin
+    if (traffic && (stim_range(StreamBench, 0, 1) == 0)) begin
       rnd_s1_drive(s2_next);
     end
     #1;

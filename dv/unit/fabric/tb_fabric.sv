@@ -4,6 +4,7 @@ module tb_fabric;
   import tsd_pkg::*;
   import tb_fabric_pkg::*;
   import tsd_bus_fabric_bound_pkg::*;
+  import tsd_stim_pkg::*;
 
   localparam int unsigned NumCores = 8;
   localparam int unsigned NumReq = NumCores + 1;
@@ -315,9 +316,9 @@ module tb_fabric;
     d.owner       = '0;
     d.owner_agent = -1;
     d.order_kill  = 1'b0;
-    if ($urandom_range(0, 999) < kill_rate) begin
+    if (stim_range(StreamBench, 0, 999) < kill_rate) begin
       if (!(knobs.solo && d.src == knobs.solo_agent)) begin
-        d.kill[$urandom_range(0, NumReq-1)] = 1'b1;
+        d.kill[stim_range(StreamBench, 0, NumReq-1)] = 1'b1;
       end
     end
     // Kill every broadcast to a line while the requester of a data transaction on it waits
@@ -328,16 +329,16 @@ module tb_fabric;
       end
     end
     for (int unsigned a = 0; a < NumCores; a++) begin
-      d.shared[a] = ($urandom_range(0, 999) < shared_rate);
+      d.shared[a] = (stim_range(StreamBench, 0, 999) < shared_rate);
     end
     if (snoop.cmd == CMD_WRITE_BACK) begin
       // The writer holds the line, and its owner bit must not count
       d.owner[d.src] = 1'b1;
-    end else if ($urandom_range(0, 999) < owner_rate) begin
-      d.owner_agent = $urandom_range(0, NumCores - 1);
+    end else if (stim_range(StreamBench, 0, 999) < owner_rate) begin
+      d.owner_agent = stim_range(StreamBench, 0, NumCores - 1);
       if (d.owner_agent == int'(d.src)) begin
         d.owner_agent  = -1;
-        d.owner[d.src] = ($urandom_range(0, 1) == 1);
+        d.owner[d.src] = (stim_range(StreamBench, 0, 1) == 1);
       end else begin
         d.owner[d.owner_agent] = 1'b1;
       end
@@ -852,7 +853,7 @@ module tb_fabric;
         fail("acknowledgment not forwarded one cycle later");
       end
       cmpl_prev = mem_bus_cmpl;
-      if (cmpl_q.size() > 0 && $urandom_range(0, 1) == 1) begin
+      if (cmpl_q.size() > 0 && stim_range(StreamBench, 0, 1) == 1) begin
         release_held_cmpl(cmpl_q[0]);
         cmpl_drive <= cmpl_q.pop_front();
       end else begin
@@ -1215,7 +1216,7 @@ module tb_fabric;
     owner_rate  = 300;
     shared_rate = 200;
     $display("phase reset: reset in the middle of traffic");
-    repeat (500 + $urandom_range(0, 50)) @(negedge clk);
+    repeat (500 + stim_range(StreamTest, 0, 50)) @(negedge clk);
     reset_in_traffic("reset");
     repeat (1500) @(negedge clk);
     drain("reset");

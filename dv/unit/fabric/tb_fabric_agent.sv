@@ -3,6 +3,7 @@
 module tb_fabric_agent
   import tsd_pkg::*;
   import tb_fabric_pkg::*;
+  import tsd_stim_pkg::*;
 #(
   parameter int unsigned Index    = 0,
   parameter int unsigned NumCores = 8
@@ -27,6 +28,8 @@ module tb_fabric_agent
   output int unsigned              kills_o,
   output int unsigned              beat_wait_max_o
 );
+
+  localparam int unsigned StimStream = StreamAgent + Index;
 
   localparam bit IsMem = (Index == NumCores);
   localparam logic [AgentW-1:0] Agent = IsMem ? AgentW'(MemAgent) : AgentW'(Index);
@@ -80,7 +83,7 @@ module tb_fabric_agent
     if (knobs_i.cmd_mix == MIX_DATA_ONLY) begin
       return CMD_READ_SHARED;
     end
-    roll = $urandom_range(0, 99);
+    roll = stim_range(StimStream, 0, 99);
     if (knobs_i.cmd_mix == MIX_READS) begin
       return (roll < 60) ? CMD_READ_SHARED : CMD_READ_UNIQUE;
     end
@@ -102,7 +105,7 @@ module tb_fabric_agent
       unique_count++;
       return LineAddrW'(knobs_i.line_base) + LineAddrW'({Index[7:0], unique_count[19:0]});
     end
-    return LineAddrW'(knobs_i.line_base + $urandom_range(0, knobs_i.pool_lines - 1));
+    return LineAddrW'(knobs_i.line_base + stim_range(StimStream, 0, knobs_i.pool_lines - 1));
   endfunction
 
   function automatic logic [BeatW-1:0] beat_data(input logic [TxnIdW-1:0] tid, input logic beat);
@@ -118,8 +121,8 @@ module tb_fabric_agent
     value.valid  = 1'b1;
     value.tid    = tid;
     value.beat   = beat;
-    value.err    = ($urandom_range(0, 99) < 3);
-    value.poison = ($urandom_range(0, 99) < 3) ? 4'($urandom_range(1, 15)) : '0;
+    value.err    = (stim_range(StimStream, 0, 99) < 3);
+    value.poison = (stim_range(StimStream, 0, 99) < 3) ? 4'(stim_range(StimStream, 1, 15)) : '0;
     value.data   = beat_data(tid, beat);
     return value;
   endfunction
@@ -232,7 +235,7 @@ module tb_fabric_agent
     end
     if (source_state == SOURCE_IDLE && supply_q.size() > 0 && !knobs_i.hold_beats) begin
       source_tid   = supply_q.pop_front();
-      source_delay = $urandom_range(0, knobs_i.beat_delay_max);
+      source_delay = stim_range(StimStream, 0, knobs_i.beat_delay_max);
       source_state = SOURCE_WAIT;
     end
     if (source_state == SOURCE_WAIT) begin
@@ -250,15 +253,19 @@ module tb_fabric_agent
   task automatic step_requests();
     int unsigned pick;
     int          pending[$];
-    if (knobs_i.generate_new && $urandom_range(
-        0, 999
-      ) < (IsMem ? knobs_i.back_inval_rate : knobs_i.new_rate)) begin
-      pick = $urandom_range(0, (IsMem ? knobs_i.mem_entries : UsedEntries) - 1);
+    if (knobs_i.generate_new &&
+        (stim_range(StimStream, 0, 999) < (IsMem ? knobs_i.back_inval_rate : knobs_i.new_rate))) begin
+      pick = stim_range(StimStream, 0, (IsMem ? knobs_i.mem_entries : UsedEntries) - 1);
       if (entries[pick].state == ENTRY_IDLE && cycle - entries[pick].changed_at > ChangeGrace) begin
         entries[pick].state = ENTRY_PENDING;
         entries[pick].cmd   = pick_cmd(pick);
         entries[pick].line  = pick_line();
         if (IsMem) mem_order.push_back(pick);
+        if (stim_log) begin
+          $display("stim agent %0d request %0d cycle %0d %s line %h entry %0d", Index, stim_count,
+                   cycle, entries[pick].cmd.name(), entries[pick].line, pick);
+        end
+        stim_count++;
       end
     end
 
@@ -268,9 +275,9 @@ module tb_fabric_agent
       next_o <= (mem_order.size() > 1) ? entry_req(mem_order[1]) : '0;
       return;
     end
-    if (current >= 0 && $urandom_range(0, 999) < knobs_i.change_rate) begin
+    if (current >= 0 && stim_range(StimStream, 0, 999) < knobs_i.change_rate) begin
       entries[current].changed_at = cycle;
-      if ($urandom_range(0, 1) == 0) begin
+      if (stim_range(StimStream, 0, 1) == 0) begin
         entries[current].state = ENTRY_IDLE;
       end
       current = -1;
@@ -283,7 +290,7 @@ module tb_fabric_agent
         end
       end
       if (pending.size() > 0) begin
-        current = pending[$urandom_range(0, pending.size()-1)];
+        current = pending[stim_range(StimStream, 0, pending.size()-1)];
       end
     end
     if (current >= 0) begin
@@ -311,7 +318,13 @@ module tb_fabric_agent
     return (supply_q.size() > 0) || (source_state != SOURCE_IDLE) || (|selfkilled);
   endfunction
 
+  // Print each new request with +stim_log, to compare runs
+  bit stim_log;
+  longint unsigned stim_count;
+
   initial begin
+    stim_log        = $test$plusargs("stim_log");
+    stim_count      = 0;
     errors_o        = 0;
     grants_o        = 0;
     kills_o         = 0;

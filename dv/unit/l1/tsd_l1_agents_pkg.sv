@@ -1,6 +1,7 @@
 // L1 testbench state of the other agents and the memory side
 
 package tsd_l1_agents_pkg;
+  import tsd_stim_pkg::*;
 
   import tsd_pkg::*;
   import tsd_l1_tb_pkg::*;
@@ -168,11 +169,14 @@ package tsd_l1_agents_pkg;
       if (remote_writes[i].zero) begin
         shadow_mem[line] = '0;
         note($sformatf("remote agent %0d zeroes line %h", owner_of(line), line));
-      end else if ($urandom_range(99) < cfg_remote_write_pct) begin
+      end else if (stim_range(StreamBus, 99) < cfg_remote_write_pct) begin
         int words;
-        words = $urandom_range(3, 1);
-        for (int k = 0; k < words; k++)
-        shadow_write({line, 3'($urandom_range(7))}, 8'hff, {$urandom, $urandom});
+        words = stim_range(StreamBus, 3, 1);
+        for (int k = 0; k < words; k++) begin
+          logic [2:0] word;
+          word = 3'(stim_range(StreamBus, 7));
+          shadow_write({line, word}, 8'hff, stim_dword(StreamBus));
+        end
         note($sformatf("remote agent %0d writes line %h", owner_of(line), line));
       end
       remote_open[line] = 1'b0;
@@ -183,7 +187,7 @@ package tsd_l1_agents_pkg;
 
   function automatic int free_tid();
     int start;
-    start = $urandom_range(TxnIds - 1);
+    start = stim_range(StreamBus, TxnIds - 1);
     for (int k = 0; k < TxnIds; k++) begin
       int tid;
       tid = (start + k) % TxnIds;
@@ -277,12 +281,12 @@ package tsd_l1_agents_pkg;
     logic  [15:0] sharers;
     int           pick;
     if (hot_lines.size() == 0 || remote_reqs.size() >= 3) return;
-    line = hot_lines[$urandom_range(hot_lines.size()-1)];
+    line = hot_lines[stim_range(StreamBus, hot_lines.size()-1)];
     foreach (remote_reqs[i]) if (remote_reqs[i].line == line) return;
-    agent = $urandom_range(MaxCores - 1, 1);
+    agent = stim_range(StreamBus, MaxCores - 1, 1);
     owner = owner_of(line);
     sharers = sharers_of(line);
-    pick = $urandom_range(99);
+    pick = stim_range(StreamBus, 99);
     if (owner != 0 && pick < 30) begin
       remote_request(owner, CMD_WRITE_BACK, line);
     end else if (sharers != '0 && pick < 45) begin

@@ -5,6 +5,7 @@ module tsd_l1_bus_model
   import tsd_l1_tb_pkg::*;
   import tsd_l1_agents_pkg::*;
   import tsd_l1_commit_pkg::*;
+  import tsd_stim_pkg::*;
 #(
     parameter logic [AgentW-1:0] AgentId = '0
 ) (
@@ -100,10 +101,10 @@ module tsd_l1_bus_model
     if (remote_queue.size() > 0 && remote_queue[0].ready_cycle <= cycle + 1 && !cfg_hold_remote_data) begin
       candidates.push_back(BEAT_REMOTE);
     end
-    if (l1_supply_pending > 0 && $urandom_range(99) < cfg_beat_ready_pct)
+    if (l1_supply_pending > 0 && stim_range(StreamBus, 99) < cfg_beat_ready_pct)
       candidates.push_back(BEAT_L1);
     if (candidates.size() == 0) return BEAT_NONE;
-    return candidates[$urandom_range(candidates.size()-1)];
+    return candidates[stim_range(StreamBus, candidates.size()-1)];
   endfunction
 
   // Grant one request for a broadcast in the next cycle
@@ -113,7 +114,7 @@ module tsd_l1_bus_model
     bit         l1_ok;
     bus_snoop_t snoop;
     snoop = '0;
-    if ($urandom_range(99) >= cfg_grant_pct) return -1;
+    if (stim_range(StreamBus, 99) >= cfg_grant_pct) return -1;
     tid = free_tid();
     if (tid < 0) return -1;
     l1_ok = l1_req_q.valid && !line_in_window(l1_req_q.line) &&
@@ -276,7 +277,7 @@ module tsd_l1_bus_model
         void'(cmpl_queue.pop_front());
       end
 
-      if (remote_pct > 0 && $urandom_range(99) < remote_pct) remote_traffic();
+      if (remote_pct > 0 && stim_range(StreamBus, 99) < remote_pct) remote_traffic();
       tid = arbitrate();
       for (int k = SnoopWindow - 1; k > 0; k--) pipe[k] = pipe[k-1];
       pipe[0] = tid;

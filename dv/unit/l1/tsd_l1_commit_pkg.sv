@@ -1,6 +1,7 @@
 // L1 testbench answers and commits of the other agents
 
 package tsd_l1_commit_pkg;
+  import tsd_stim_pkg::*;
 
   import tsd_pkg::*;
   import tsd_l1_tb_pkg::*;
@@ -118,7 +119,7 @@ package tsd_l1_commit_pkg;
     remote_shared = cmd_keeps_copy(snoop.cmd) && holders != '0;
     remote_owner_bit = cmd_moves_data(snoop.cmd) && owner != 0 && owner != int'(snoop.src);
     remote_kill = remote_busy(snoop.line);
-    mem_kill = $urandom_range(99) < cfg_mem_kill_pct;
+    mem_kill = stim_range(StreamBus, 99) < cfg_mem_kill_pct;
     commit.valid = 1'b1;
     commit.killed = txn[tid].l1_kill || remote_kill || mem_kill;
     commit.tid = TxnIdW'(tid);
@@ -149,7 +150,7 @@ package tsd_l1_commit_pkg;
       supply.tid = tid;
       supply.data = txn[tid].data;
       supply.err = 1'b0;
-      supply.ready_cycle = cycle + longint'($urandom_range(6, 2));
+      supply.ready_cycle = cycle + longint'(stim_range(StreamBus, 6, 2));
       remote_queue.push_back(supply);
     end else begin
       supply_t supply;
@@ -160,10 +161,10 @@ package tsd_l1_commit_pkg;
       supply.data = memory_line(line);
       supply.err = 1'b0;
       foreach (error_lines[i]) if (error_lines[i] == line) supply.err = 1'b1;
-      if ($urandom_range(99) < mem_error_pct) supply.err = 1'b1;
+      if (stim_range(StreamBus, 99) < mem_error_pct) supply.err = 1'b1;
       txn[tid].err = supply.err;
       supply.ready_cycle = cycle +
-          longint'($urandom_range(cfg_mem_latency_max, cfg_mem_latency_min));
+          longint'(stim_range(StreamBus, cfg_mem_latency_max, cfg_mem_latency_min));
       mem_queue.push_back(supply);
     end
   endfunction
@@ -432,7 +433,7 @@ package tsd_l1_commit_pkg;
     if (txn[tid].to_memory) begin
       cmpl_entry_t entry;
       backing_mem[line] = txn[tid].data;
-      entry.due = cycle + longint'($urandom_range(cfg_cmpl_latency_max, cfg_cmpl_latency_min));
+      entry.due = cycle + longint'(stim_range(StreamBus, cfg_cmpl_latency_max, cfg_cmpl_latency_min));
       entry.cmpl = '0;
       entry.cmpl.valid = 1'b1;
       entry.cmpl.dst = txn[tid].snoop.src;

@@ -3,6 +3,7 @@
 module tsd_l1_core_bfm
   import tsd_pkg::*;
   import tsd_l1_tb_pkg::*;
+  import tsd_stim_pkg::*;
 (
     input  logic                             clk_i,
     input  logic                             rst_ni,
@@ -104,6 +105,10 @@ module tsd_l1_core_bfm
     return line_of(a.addr) == line_of(b.addr);
   endfunction
 
+  // Print requests taken with +stim_log, to compare runs
+  bit stim_log;
+  initial stim_log = $test$plusargs("stim_log");
+
   // Accept, then pick the next request to drive
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -139,6 +144,11 @@ module tsd_l1_core_bfm
              drive_entry.req.be,
              drive_entry.req.data
              ));
+        if (stim_log) begin
+          $display("stim thread %0d request %0d cycle %0d %s addr %h be %h data %h", drive_thread,
+                   entry.seq, cycle, drive_entry.req.op.name(), drive_entry.req.addr,
+                   drive_entry.req.be, drive_entry.req.data);
+        end
         for (int i = 0; i < queue[drive_thread].size(); i++) begin
           if (queue[drive_thread][i].id == drive_entry.id) begin
             queue[drive_thread].delete(i);
@@ -157,7 +167,7 @@ module tsd_l1_core_bfm
       end
 
       driving = 1'b0;
-      if ($urandom_range(99) < issue_pct) begin
+      if (stim_range(StreamThread, 99) < issue_pct) begin
         // Prefer threads that were ready in the last cycle
         for (int k = 1; k <= 2 * ThreadsPerCore && !driving; k++) begin
           int t;

@@ -1,6 +1,7 @@
 // L1 cache testbench
 
 module tsd_l1_tb;
+  import tsd_stim_pkg::*;
 
   import tsd_pkg::*;
   import tsd_l1_tb_pkg::*;
@@ -139,7 +140,7 @@ module tsd_l1_tb;
   endtask
 
   function automatic logic [63:0] random_word();
-    return {$urandom, $urandom};
+    return stim_dword(StreamTest);
   endfunction
 
   // Wait until every request has answered and the bus is quiet

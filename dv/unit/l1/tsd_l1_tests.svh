@@ -406,8 +406,11 @@ task automatic test_starvation();
   $display("[l1] starvation: bank-0 hits from every thread, misses and a remote read wait");
   for (int n = 0; n < 600; n++) begin
     for (int t = 0; t < ThreadsPerCore; t++) begin
-      while (u_core.queue[t].size() < 3)
-      load(t, addr_of(hot[$urandom_range(3)], $urandom_range(3)));
+      while (u_core.queue[t].size() < 3) begin
+        int unsigned hot_index;
+        hot_index = stim_range(StreamTest, 3);
+        load(t, addr_of(hot[hot_index], stim_range(StreamTest, 3)));
+      end
     end
     if (n % 100 == 20)
       load(n / 100 % ThreadsPerCore, addr_of(make_line(1440 + n / 100, 96), 1), -1);
@@ -480,9 +483,9 @@ task automatic test_accept_rate();
     for (int t = 0; t < ThreadsPerCore; t++) begin
       while (u_core.queue[t].size() < 4) begin
         line_t line;
-        line = hot[$urandom_range(hot.size()-1)];
-        if ($urandom_range(99) < 70) load(t, addr_of(line, $urandom_range(7)));
-        else store(t, addr_of(line, $urandom_range(7)), random_word());
+        line = hot[stim_range(StreamTest, hot.size()-1)];
+        if (stim_range(StreamTest, 99) < 70) load(t, addr_of(line, stim_range(StreamTest, 7)));
+        else store(t, addr_of(line, stim_range(StreamTest, 7)), random_word());
       end
     end
     misses_now = 0;
@@ -533,17 +536,19 @@ task automatic random_mix(input int requests, input int line_count);
     int                 size;
     line_t              line;
     logic  [PaddrW-1:0] addr;
-    thread = $urandom_range(ThreadsPerCore - 1);
-    line = pool[$urandom_range(pool.size()-1)];
-    size = $urandom_range(3);
-    addr = addr_of(line, $urandom_range(7), $urandom_range(7));
+    int unsigned        word;
+    thread = stim_range(StreamTest, ThreadsPerCore - 1);
+    line = pool[stim_range(StreamTest, pool.size()-1)];
+    size = stim_range(StreamTest, 3);
+    word = stim_range(StreamTest, 7);
+    addr = addr_of(line, word, stim_range(StreamTest, 7));
     addr[2:0] = addr[2:0] & ~3'((1 << size) - 1);
-    pick = $urandom_range(99);
+    pick = stim_range(StreamTest, 99);
     if (pick < 50) load(thread, addr, -1, mask_of(size, addr));
     else if (pick < 95) store(thread, addr, random_word(), mask_of(size, addr));
     else fence(thread);
     while (u_core.queued_count() > 24) tick();
-    if ($urandom_range(3) == 0) tick();
+    if (stim_range(StreamTest, 3) == 0) tick();
     if (n % 500 == 499) $display("[l1] random: %0d requests issued", n + 1);
   end
 endtask
@@ -586,10 +591,10 @@ task automatic test_reset();
   for (int round = 0; round < 3; round++) begin
     $display("[l1] reset: traffic round %0d", round);
     random_mix(600, 16);
-    tick($urandom_range(40, 5));
+    tick(stim_range(StreamTest, 40, 5));
     $display("[l1] reset: asserted under traffic");
     remote_pct = 0;
-    apply_reset($urandom_range(8, 2), round % ThreadsPerCore, addr_of(make_line(1000, 0), 0));
+    apply_reset(stim_range(StreamTest, 8, 2), round % ThreadsPerCore, addr_of(make_line(1000, 0), 0));
     remote_pct = 3;
     tick(2);
   end
@@ -648,8 +653,11 @@ endtask
 // Keep every thread but the first loading bank-0 words of held lines
 task automatic keep_bank_busy(input line_t hot[$]);
   for (int t = 1; t < ThreadsPerCore; t++) begin
-    while (u_core.queue[t].size() < 3)
-      load(t, addr_of(hot[$urandom_range(hot.size()-1)], $urandom_range(3)));
+    while (u_core.queue[t].size() < 3) begin
+      int unsigned hot_index;
+      hot_index = stim_range(StreamTest, hot.size() - 1);
+      load(t, addr_of(hot[hot_index], stim_range(StreamTest, 3)));
+    end
   end
 endtask
 

@@ -16,5 +16,6 @@ rtl/l2/tsd_l2_walk.sv
 rtl/l2/tsd_l2_bank.sv
 -f rtl/checkers.f
 -f rtl/checkers_l2.f
+dv/tb/tsd_stim_pkg.sv
 dv/tb/tsd_dv_pkg.sv
 dv/unit/l2/tb_l2_bank.sv

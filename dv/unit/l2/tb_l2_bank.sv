@@ -1,6 +1,7 @@
 // L2 bank testbench
 
 module tb_l2_bank;
+  import tsd_stim_pkg::*;
 
   import tsd_pkg::*;
   import tsd_l2_pkg::*;
@@ -188,7 +189,7 @@ module tb_l2_bank;
   // Models
 
   function automatic bit chance(int unsigned percent);
-    return $urandom_range(99) < percent;
+    return stim_range(StreamBench, 99) < percent;
   endfunction
 
   function automatic bit own_line(longint unsigned line);
@@ -219,7 +220,7 @@ module tb_l2_bank;
 
   function automatic line_words_t random_line();
     line_words_t words;
-    foreach (words[word]) words[word] = {$urandom, $urandom};
+    foreach (words[word]) words[word] = stim_dword(StreamBench);
     return words;
   endfunction
 
@@ -557,7 +558,7 @@ module tb_l2_bank;
       axi_reads_of[rd_req.line]++;
       burst.id = rd_req.id;
       burst.line = rd_req.line;
-      burst.due = cycle + $urandom_range(axi_lat_hi, axi_lat_lo);
+      burst.due = cycle + stim_range(StreamBench, axi_lat_hi, axi_lat_lo);
       burst.beat = 0;
       reads.push_back(burst);
     end
@@ -581,7 +582,7 @@ module tb_l2_bank;
         axi_writes_of[wr_line] = axi_writes_of.exists(wr_line) ? axi_writes_of[wr_line] + 1 : 1;
         done.id = wr_id;
         done.line = wr_line;
-        done.due = cycle + $urandom_range(axi_lat_hi / 2, 2);
+        done.due = cycle + stim_range(StreamBench, axi_lat_hi / 2, 2);
         done.resp = write_error.exists(wr_line) ? write_error[wr_line] : 2'b00;
         if (done.resp == 2'b00) begin
           for (int word = 0; word < BeatWords; word++) begin
@@ -823,12 +824,12 @@ module tb_l2_bank;
         @(posedge clk);
         tid = free_tid();
       end
-      txns[tid] = '{tid: TxnIdW'(tid), src: src, src_tag: SrcTagW'($urandom_range(7)), cmd: cmd,
+      txns[tid] = '{tid: TxnIdW'(tid), src: src, src_tag: SrcTagW'(stim_range(StreamAgent + src, 7)), cmd: cmd,
                     line: line, t: 0, tb_kill: 1'b0, bank_kill: 1'b0, owner: NoAgent,
                     done: 1'b0, killed: 1'b0, beats: 0, expect_words: zero_line(),
                     expect_poison: '{default: 1'b0}, expect_err: 1'b0, probe: 1'b0,
                     cancelled: 1'b0};
-      if (cmd == CMD_WRITE_BACK) txns[tid].src_tag = SrcTagW'(SrcTagWbBase + $urandom_range(3));
+      if (cmd == CMD_WRITE_BACK) txns[tid].src_tag = SrcTagW'(SrcTagWbBase + stim_range(StreamAgent + src, 3));
       tid_busy[tid] = 1'b1;
       line_busy[line] = 1'b1;
       snoop_queue.push_back(tid);
@@ -840,7 +841,7 @@ module tb_l2_bank;
         break;
       end
       line_busy[line] = 1'b1;
-      repeat ($urandom_range(6, 1)) @(posedge clk);
+      repeat (stim_range(StreamAgent + src, 6, 1)) @(posedge clk);
     end
     tid_out = tid;
     if (!wait_done) return;
@@ -1175,11 +1176,15 @@ module tb_l2_bank;
             longint unsigned line;
             int unsigned pick;
             int tid;
-            line = chance(10) ? (bank_line($urandom_range(2), $urandom_range(23)) ^ 1) :
-                bank_line($urandom_range(2), $urandom_range(23));
+            int unsigned slice;
+            bit neighbour;
+            neighbour = stim_range(StreamAgent + me, 99) < 10;
+            slice = stim_range(StreamAgent + me, 2);
+            line = bank_line(slice, stim_range(StreamAgent + me, 23));
+            if (neighbour) line ^= 1;
             touch(line);
             while (line_busy[line]) @(posedge clk);
-            pick = $urandom_range(99);
+            pick = stim_range(StreamAgent + me, 99);
 
             // An L1 reads only lines it lacks, upgrades only lines it shares
             // The commit's owner bit counts the requester's own dirty line for a clean or flush
@@ -1198,7 +1203,7 @@ module tb_l2_bank;
             else if (pick < 94) issue(me, CMD_MAKE_INVALID, line, tid);
             else if (pick < 97) issue(me, CMD_MAKE_UNIQUE, line, tid);
             else if (!holders[line][me]) issue(me, CMD_READ_SHARED, line, tid);
-            repeat ($urandom_range(3)) @(posedge clk);
+            repeat (stim_range(StreamAgent + me, 3)) @(posedge clk);
           end
         end
       join_none
@@ -1218,7 +1223,7 @@ module tb_l2_bank;
       fork
         test_random(40);
       join_none
-      repeat (150 + $urandom_range(200)) @(posedge clk);
+      repeat (150 + stim_range(StreamTest, 200)) @(posedge clk);
       disable fork;
       $display("[%0d] reset %0d with %0d transactions queued or in the window", cycle, round,
                snoop_queue.size() + window.size());
@@ -1228,7 +1233,7 @@ module tb_l2_bank;
       for (int set = 0; set < 8; set++) begin
         longint unsigned line;
         int unsigned reads_before;
-        line = bank_line($urandom_range(2), set);
+        line = bank_line(stim_range(StreamTest, 2), set);
         touch(line);
         reads_before = axi_reads_of[line];
         read_line(0, line);
@@ -1550,7 +1555,7 @@ module tb_l2_bank;
       maint.op = round[0] ? MAINT_INVALIDATE : MAINT_FLUSH;
       @(negedge clk);
       maint.start = 1'b0;
-      repeat (100 + $urandom_range(2000)) @(posedge clk);
+      repeat (100 + stim_range(StreamTest, 2000)) @(posedge clk);
       $display("[%0d] walk: reset %0d in mid-walk", cycle, round);
       do_reset();
       wait_sweep();

@@ -1,6 +1,7 @@
 // Data array test
 
 module tb_data_array;
+  import tsd_stim_pkg::*;
 
   import tsd_pkg::*;
   import tsd_l1_pkg::*;
@@ -116,14 +117,14 @@ module tb_data_array;
       row.data[i]   = random_word();
       row.status[i] = poison[i] ? WORD_BAD : WORD_CLEAN;
       code          = ref_encode(row.data[i], poison[i]);
-      pick          = with_errors ? $urandom_range(99) : 0;
+      pick          = with_errors ? stim_range(StreamTest, 99) : 0;
       if (!poison[i] && (pick >= 80) && (pick < 95)) begin
-        first_bit       = $urandom_range(CodeBits - 1);
+        first_bit       = stim_range(StreamTest, CodeBits - 1);
         code[first_bit] = ~code[first_bit];
         row.status[i]   = WORD_CORRECTED;
       end else if (!poison[i] && (pick >= 95)) begin
-        first_bit  = $urandom_range(CodeBits - 1);
-        second_bit = (first_bit + $urandom_range(CodeBits - 1, 1)) % CodeBits;
+        first_bit  = stim_range(StreamTest, CodeBits - 1);
+        second_bit = (first_bit + stim_range(StreamTest, CodeBits - 1, 1)) % CodeBits;
         code[first_bit]  = ~code[first_bit];
         code[second_bit] = ~code[second_bit];
         row.status[i]    = WORD_BAD;
@@ -137,7 +138,7 @@ module tb_data_array;
   function automatic logic [3:0] random_poison();
     logic [3:0] mask;
     for (int unsigned i = 0; i < WordsPerRow; i++) begin
-      mask[i] = ($urandom_range(9) == 0);
+      mask[i] = (stim_range(StreamTest, 9) == 0);
     end
     return mask;
   endfunction
@@ -292,38 +293,38 @@ module tb_data_array;
   task automatic drive_next();
     // S1 select for last cycle's read
     sel = '0;
-    if (s1_valid && ($urandom_range(9) != 0)) begin
+    if (s1_valid && (stim_range(StreamTest, 9) != 0)) begin
       sel.valid = 1'b1;
-      sel.way   = WayW'($urandom());
-      sel.word  = RowSelW'($urandom());
+      sel.way   = WayW'(stim_word(StreamTest));
+      sel.word  = RowSelW'(stim_word(StreamTest));
     end
 
     // S0 read
     rd = '0;
-    if ($urandom_range(99) < rd_percent) begin
+    if (stim_range(StreamTest, 99) < rd_percent) begin
       rd.valid = 1'b1;
-      rd.bank  = 1'($urandom());
-      rd.set   = test_set[$urandom_range(TestSets - 1)];
+      rd.bank  = 1'(stim_word(StreamTest));
+      rd.set   = test_set[stim_range(StreamTest, TestSets - 1)];
     end
 
     // S3 write, never to the bank S0 reads
     wr = '0;
-    if ($urandom_range(99) < wr_percent) begin
+    if (stim_range(StreamTest, 99) < wr_percent) begin
       wr.valid   = 1'b1;
-      wr.bank    = rd.valid ? !rd.bank : 1'($urandom());
-      wr.set     = test_set[$urandom_range(TestSets - 1)];
-      wr.way     = WayW'($urandom());
+      wr.bank    = rd.valid ? !rd.bank : 1'(stim_word(StreamTest));
+      wr.set     = test_set[stim_range(StreamTest, TestSets - 1)];
+      wr.way     = WayW'(stim_word(StreamTest));
       staged_row = make_row(1'b1, random_poison());
       wr.row     = staged_row.raw;
     end
 
     // Side requests are held until granted
     for (int unsigned b = 0; b < Banks; b++) begin
-      if (!side_pending[b].valid && ($urandom_range(99) < side_percent)) begin
+      if (!side_pending[b].valid && (stim_range(StreamTest, 99) < side_percent)) begin
         side_pending[b].valid = 1'b1;
-        side_pending[b].write = 1'($urandom_range(1));
-        side_pending[b].set   = test_set[$urandom_range(TestSets - 1)];
-        side_pending[b].way   = WayW'($urandom());
+        side_pending[b].write = 1'(stim_range(StreamTest, 1));
+        side_pending[b].set   = test_set[stim_range(StreamTest, TestSets - 1)];
+        side_pending[b].way   = WayW'(stim_word(StreamTest));
         side_pending[b].row   = make_row(1'b0, random_poison());
       end
       side_req[b].valid  = side_pending[b].valid;
@@ -373,7 +374,7 @@ module tb_data_array;
 
     // Pick distinct test sets
     for (int unsigned i = 0; i < TestSets; i++) begin
-      test_set[i] = IndexW'(i * 16 + $urandom_range(15));
+      test_set[i] = IndexW'(i * 16 + stim_range(StreamTest, 15));
     end
 
     rst_n = 1'b1;
@@ -402,29 +403,29 @@ module tb_data_array;
     ready = 1'b1;
 
     for (int unsigned phase = 0; phase < Phases; phase++) begin
-      rd_percent   = $urandom_range(90, 20);
-      wr_percent   = $urandom_range(50, 5);
-      side_percent = $urandom_range(90, 10);
+      rd_percent   = stim_range(StreamTest, 90, 20);
+      wr_percent   = stim_range(StreamTest, 50, 5);
+      side_percent = stim_range(StreamTest, 90, 10);
       $display("tb_data_array: phase %0d, read %0d%%, write %0d%%, side %0d%%", phase,
                rd_percent, wr_percent, side_percent);
-      repeat ($urandom_range(Cycles, Cycles / 2)) @(posedge clk);
+      repeat (stim_range(StreamTest, Cycles, Cycles / 2)) @(posedge clk);
       #3 rst_n = 1'b0;
       side_pending = '0;
       s1_valid     = 1'b0;
       s2_valid     = 1'b0;
       side_rsp_due = '0;
-      repeat ($urandom_range(3, 1)) @(posedge clk);
+      repeat (stim_range(StreamTest, 3, 1)) @(posedge clk);
       #3 rst_n = 1'b1;
 
       // Offer a read and both side requests in the first cycle after reset
       rd.valid = 1'b1;
-      rd.bank  = 1'($urandom());
-      rd.set   = test_set[$urandom_range(TestSets - 1)];
+      rd.bank  = 1'(stim_word(StreamTest));
+      rd.set   = test_set[stim_range(StreamTest, TestSets - 1)];
       for (int unsigned b = 0; b < Banks; b++) begin
         side_pending[b].valid = 1'b1;
         side_pending[b].write = 1'b0;
-        side_pending[b].set   = test_set[$urandom_range(TestSets - 1)];
-        side_pending[b].way   = WayW'($urandom());
+        side_pending[b].set   = test_set[stim_range(StreamTest, TestSets - 1)];
+        side_pending[b].way   = WayW'(stim_word(StreamTest));
         side_req[b].valid     = 1'b1;
         side_req[b].write     = 1'b0;
         side_req[b].set       = side_pending[b].set;

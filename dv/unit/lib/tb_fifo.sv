@@ -1,6 +1,7 @@
 // FIFO test
 
 module tb_fifo;
+  import tsd_stim_pkg::*;
 
   localparam int unsigned Lanes  = 3;
   localparam int unsigned Phases = 12;
@@ -71,12 +72,12 @@ module tb_fifo;
     #3 rst_n = 1'b1;
 
     for (int unsigned phase = 0; phase < Phases; phase++) begin
-      in_percent  = $urandom_range(100, 10);
-      out_percent = $urandom_range(100, 10);
+      in_percent  = stim_range(StreamTest, 100, 10);
+      out_percent = stim_range(StreamTest, 100, 10);
       $display("tb_fifo: phase %0d, push %0d%%, pop %0d%%", phase, in_percent, out_percent);
-      repeat ($urandom_range(Cycles, Cycles / 2)) @(posedge clk);
+      repeat (stim_range(StreamTest, Cycles, Cycles / 2)) @(posedge clk);
       #3 rst_n = 1'b0;
-      repeat ($urandom_range(3, 1)) @(posedge clk);
+      repeat (stim_range(StreamTest, 3, 1)) @(posedge clk);
       #3 rst_n = 1'b1;
     end
     repeat (20) @(posedge clk);

@@ -12,6 +12,8 @@ module tb_fifo_lane #(
   output int unsigned failed_o,
   output int unsigned popped_o
 );
+  import tsd_stim_pkg::*;
+  localparam int unsigned StimStream = StreamLane + (Depth << 12) + (Width << 1);
 
   logic             in_valid;
   logic             in_ready;
@@ -57,7 +59,7 @@ module tb_fifo_lane #(
     in_valid     = 1'b0;
     in_data      = '0;
     out_ready    = 1'b0;
-    next_data    = Width'($urandom());
+    next_data    = Width'(stim_word(StimStream));
     was_in_reset = 1'b1;
   end
 
@@ -95,7 +97,7 @@ module tb_fifo_lane #(
       was_in_reset <= 1'b1;
     end else begin
       if (!in_valid || in_taken) begin
-        if (was_in_reset || ($urandom_range(99) < in_percent_i)) begin
+        if (was_in_reset || (stim_range(StimStream, 99) < in_percent_i)) begin
           in_valid  <= 1'b1;
           in_data   <= next_data;
           next_data <= next_data + 1'b1;
@@ -103,7 +105,7 @@ module tb_fifo_lane #(
           in_valid <= 1'b0;
         end
       end
-      out_ready    <= ($urandom_range(99) < out_percent_i);
+      out_ready    <= (stim_range(StimStream, 99) < out_percent_i);
       was_in_reset <= 1'b0;
     end
   end

@@ -1,6 +1,7 @@
 // RAM wrapper and reset synchronizer test
 
 module tb_ram;
+  import tsd_stim_pkg::*;
 
   localparam int unsigned Cycles = 6000;
 
@@ -131,7 +132,7 @@ module tb_ram;
       #1 check_sync(rst_sync_n === 1'b0, "released after one edge");
       @(posedge clk);
       #1 check_sync(rst_sync_n === 1'b1, "not released after two edges");
-      repeat ($urandom_range(5)) @(posedge clk);
+      repeat (stim_range(StreamTest, 5)) @(posedge clk);
       #3 rst_n = 1'b0;
       #1 check_sync(rst_sync_n === 1'b0, "not asserted between edges");
     end

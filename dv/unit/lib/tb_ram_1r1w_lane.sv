@@ -11,6 +11,8 @@ module tb_ram_1r1w_lane #(
   output int unsigned failed_o,
   output int unsigned same_row_o
 );
+  import tsd_stim_pkg::*;
+  localparam int unsigned StimStream = StreamLane + (Depth << 12) + (Width << 1) + 1;
 
   logic             rd_en;
   logic [AddrW-1:0] rd_addr;
@@ -40,7 +42,7 @@ module tb_ram_1r1w_lane #(
   function automatic logic [Width-1:0] random_row();
     logic [Width-1:0] row;
     for (int unsigned i = 0; i < Width; i++) begin
-      row[i] = 1'($urandom());
+      row[i] = 1'(stim_word(StimStream));
     end
     return row;
   endfunction
@@ -86,10 +88,10 @@ module tb_ram_1r1w_lane #(
     end
 
     #1;
-    rd_en   = run_i && ($urandom_range(3) != 0);
-    wr_en   = run_i && ($urandom_range(3) != 0);
-    wr_addr = AddrW'($urandom_range(Depth - 1));
-    rd_addr = ($urandom_range(3) == 0) ? wr_addr : AddrW'($urandom_range(Depth - 1));
+    rd_en   = run_i && (stim_range(StimStream, 3) != 0);
+    wr_en   = run_i && (stim_range(StimStream, 3) != 0);
+    wr_addr = AddrW'(stim_range(StimStream, Depth - 1));
+    rd_addr = (stim_range(StimStream, 3) == 0) ? wr_addr : AddrW'(stim_range(StimStream, Depth - 1));
     wr_data = random_row();
   end
 

@@ -10,6 +10,8 @@ module tb_ram_sp_lane #(
   output int unsigned passed_o,
   output int unsigned failed_o
 );
+  import tsd_stim_pkg::*;
+  localparam int unsigned StimStream = StreamLane + (Depth << 12) + (Width << 1);
 
   logic             req;
   logic             we;
@@ -37,7 +39,7 @@ module tb_ram_sp_lane #(
   function automatic logic [Width-1:0] random_row();
     logic [Width-1:0] row;
     for (int unsigned i = 0; i < Width; i++) begin
-      row[i] = 1'($urandom());
+      row[i] = 1'(stim_word(StimStream));
     end
     return row;
   endfunction
@@ -78,9 +80,9 @@ module tb_ram_sp_lane #(
     end
 
     #1;
-    req   = run_i && ($urandom_range(3) != 0);
-    we    = 1'($urandom_range(1));
-    addr  = AddrW'($urandom_range(Depth - 1));
+    req   = run_i && (stim_range(StimStream, 3) != 0);
+    we    = 1'(stim_range(StimStream, 1));
+    addr  = AddrW'(stim_range(StimStream, Depth - 1));
     wdata = random_row();
   end
 

@@ -1,6 +1,7 @@
 // Round-robin arbiter test
 
 module tb_rr_arb;
+  import tsd_stim_pkg::*;
 
   localparam int unsigned N      = 5;
   localparam int unsigned Phases = 16;
@@ -97,11 +98,11 @@ module tb_rr_arb;
     end else begin
       for (int unsigned i = 0; i < N; i++) begin
         if (!req[i] || served[i]) begin
-          req[i] <= ($urandom_range(99) < req_percent);
+          req[i] <= (stim_range(StreamBench, 99) < req_percent);
         end
       end
-      prio   <= ($urandom_range(99) < prio_percent) ? N'($urandom()) : '0;
-      accept <= ($urandom_range(99) < accept_percent);
+      prio   <= (stim_range(StreamBench, 99) < prio_percent) ? N'(stim_word(StreamBench)) : '0;
+      accept <= (stim_range(StreamBench, 99) < accept_percent);
     end
   end
 
@@ -123,14 +124,14 @@ module tb_rr_arb;
 
     // Run phases of random load, each ending in a reset in the middle of traffic
     for (int unsigned phase = 0; phase < Phases; phase++) begin
-      req_percent    = $urandom_range(100, 20);
-      accept_percent = $urandom_range(100, 20);
-      prio_percent   = (phase % 2 == 0) ? 0 : $urandom_range(60, 5);
+      req_percent    = stim_range(StreamTest, 100, 20);
+      accept_percent = stim_range(StreamTest, 100, 20);
+      prio_percent   = (phase % 2 == 0) ? 0 : stim_range(StreamTest, 60, 5);
       $display("tb_rr_arb: phase %0d, request %0d%%, accept %0d%%, priority %0d%%", phase,
                req_percent, accept_percent, prio_percent);
-      repeat ($urandom_range(Cycles, Cycles / 2)) @(posedge clk);
+      repeat (stim_range(StreamTest, Cycles, Cycles / 2)) @(posedge clk);
       #3 rst_n = 1'b0;
-      repeat ($urandom_range(3, 1)) @(posedge clk);
+      repeat (stim_range(StreamTest, 3, 1)) @(posedge clk);
       #3 rst_n = 1'b1;
     end
     repeat (10) @(posedge clk);

@@ -1,3 +1,4 @@
 -f dv/unit/lib/lib_rtl.f
+dv/tb/tsd_stim_pkg.sv
 dv/unit/lib/tsd_lib_tb_pkg.sv
 dv/unit/lib/tb_secded.sv

@@ -1,6 +1,7 @@
 // Library testbench reference code
 
 package tsd_lib_tb_pkg;
+  import tsd_stim_pkg::*;
 
   localparam int unsigned DataBits  = 64;
   localparam int unsigned CheckBits = 8;
@@ -53,7 +54,7 @@ package tsd_lib_tb_pkg;
 
   // Draw a 64-bit random word
   function automatic logic [DataBits-1:0] random_word();
-    return {$urandom(), $urandom()};
+    return stim_dword(StreamTest);
   endfunction
 
 endpackage

@@ -15,6 +15,7 @@ rtl/checkers/tsd_slot_rsv_chk.sv
 rtl/checkers/tsd_axi_write_chk.sv
 rtl/checkers/tsd_mem_port_bind.sv
 rtl/checkers/tsd_bus_fabric_bound_pkg.sv
+dv/tb/tsd_stim_pkg.sv
 dv/tb/tsd_dv_pkg.sv
 dv/bfm/tsd_axi_slave.sv
 dv/unit/mem/tb_mem_port.sv

@@ -1,6 +1,7 @@
 // Memory port unit testbench
 
 module tb_mem_port;
+  import tsd_stim_pkg::*;
 
   import tsd_pkg::*;
   import tsd_dv_pkg::*;
@@ -264,8 +265,12 @@ module tb_mem_port;
   // ---------------------------------------------------------------------------------------------
   // Helpers
 
+  // Print each new transaction with +stim_log, to compare runs
+  bit stim_log;
+  initial stim_log = $test$plusargs("stim_log");
+
   function automatic bit chance(int unsigned percent);
-    return $urandom_range(99) < percent;
+    return stim_range(StreamBench, 99) < percent;
   endfunction
 
   function automatic bit agent_waits(int agent);
@@ -439,9 +444,9 @@ module tb_mem_port;
           supply.tid  = TxnIdW'(tid);
           supply.line = txn[tid].line;
           for (int word = 0; word < 16; word++) begin
-            supply.data[word*32+:32] = $urandom();
+            supply.data[word*32+:32] = stim_word(StreamBench);
           end
-          supply.poison = chance(20) ? 8'($urandom()) : 8'h00;
+          supply.poison = chance(20) ? 8'(stim_word(StreamBench)) : 8'h00;
           supply_queue.push_back(supply);
           if (moves_to_memory(txn[tid].cmd, txn[tid].owner)) begin
             write_exp[tid].line   = txn[tid].line;
@@ -581,12 +586,12 @@ module tb_mem_port;
         // other entry twice while a killed request waits
         for (int tries = 0; traffic_on && (tid < 0) && (tries < 4); tries++) begin
           int pick;
-          pick = int'($urandom_range(TxnIds - 1));
+          pick = int'(stim_range(StreamBench, TxnIds - 1));
           if (!tid_busy[pick] && !(retry_kills && agent_waits(pick / 8))) tid = pick;
         end
         for (int tries = 0; !retry && (tries < 4); tries++) begin
           int pick;
-          pick = int'($urandom_range(LinePool - 1));
+          pick = int'(stim_range(StreamBench, LinePool - 1));
           if (!line_busy[pick]) pool = pick;
         end
         if (retry) begin
@@ -604,7 +609,7 @@ module tb_mem_port;
         end else if ((tid >= 0) && (pool >= 0)) begin
           int unsigned kind;
           bus_cmd_e cmd;
-          kind = $urandom_range(99);
+          kind = stim_range(StreamBench, 99);
           if (retry_kills) kind = kind % 35;
           if (kind < 35) cmd = CMD_READ_SHARED;
           else if (kind < 50) cmd = CMD_READ_UNIQUE;
@@ -635,6 +640,10 @@ module tb_mem_port;
           note_broadcast(slot_now, tid);
           if (is_read(cmd)) begin
             read_rsv++;
+          end
+          if (stim_log) begin
+            $display("stim request %0d cycle %0d %s tid %0d line %h kill %0d owner %0d", issued,
+                     cycle, cmd.name(), tid, txn[tid].line, txn[tid].other_kill, txn[tid].owner);
           end
           issued++;
         end

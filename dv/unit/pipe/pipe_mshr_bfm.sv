@@ -3,6 +3,7 @@
 module pipe_mshr_bfm
   import tsd_pkg::*;
   import tsd_l1_pkg::*;
+  import tsd_stim_pkg::*;
 (
   input  logic                           clk_i,
   input  logic                           rst_ni,
@@ -147,7 +148,7 @@ module pipe_mshr_bfm
           order.push_back(slot);
         end
       end
-      stall = ($urandom % 8) == 0;
+      stall = (stim_word(StreamAgent) % 8) == 0;
       ready_q <= (count < Mshrs) && !(ready_stall_i && stall);
 
       unique case (step)
@@ -161,7 +162,7 @@ module pipe_mshr_bfm
           if (age[cur] >= latency_i) begin
             done_bank <= '0;
             read_pend <= '0;
-            install_shared <= (entry[cur].target.kind == TGT_LOAD) && (($urandom % 100) < shared_pct_i);
+            install_shared <= (entry[cur].target.kind == TGT_LOAD) && ((stim_word(StreamAgent) % 100) < shared_pct_i);
             if (entry[cur].req == MREQ_UPGRADE) begin
               step <= ST_READ;
             end else begin

@@ -3,6 +3,7 @@
 module pipe_snoop_bfm
   import tsd_pkg::*;
   import tsd_l1_pkg::*;
+  import tsd_stim_pkg::*;
 (
   input  logic                              clk_i,
   input  logic                              rst_ni,
@@ -77,8 +78,8 @@ module pipe_snoop_bfm
       int                pick;
       set  = window_line_i[IndexW-1:0];
       tag  = TagW'(window_line_i >> IndexW);
-      pick = $urandom % 4;
-      window_q[0].valid <= ($urandom % 100) < rate_pct_i;
+      pick = stim_word(StreamAgent + 1) % 4;
+      window_q[0].valid <= (stim_word(StreamAgent + 1) % 100) < rate_pct_i;
       window_q[0].line  <= window_line_i;
       kind_q[0]         <= (pick == 0) ? SNOOP_NONE : ((pick == 1) ? SNOOP_UNIQUE : SNOOP_SHARED);
       hit_q[0]          <= 1'b0;

@@ -5,6 +5,7 @@ module tb_pipe;
   import tsd_l1_pkg::*;
   import tsd_l1_bus_pkg::*;
   import tsd_pipe_pkg::*;
+  import tsd_stim_pkg::*;
 
   localparam int unsigned LinePool = 24;
 
@@ -44,7 +45,7 @@ module tb_pipe;
   // Hold S0 now and then as a full error-event queue would
   logic err_busy;
 
-  always @(posedge clk) err_busy <= rst_n && (($urandom % 100) < err_busy_pct);
+  always @(posedge clk) err_busy <= rst_n && ((stim_word(StreamLane) % 100) < err_busy_pct);
 
   `include "tb_pipe_wiring.svh"
 
@@ -62,7 +63,7 @@ module tb_pipe;
     end
   end
 
-  always @(posedge clk) window_line <= pool[$urandom % LinePool];
+  always @(posedge clk) window_line <= pool[stim_word(StreamLane + 1) % LinePool];
 
   // Reference of each thread's words in program order
   logic [63:0] model[logic [WordAddrW-1:0]];
@@ -206,21 +207,21 @@ module tb_pipe;
   bit flipped[int];
 
   always @(negedge clk) begin
-    if (rst_n && (flip_every > 0) && (($urandom % flip_every) == 0)) begin
+    if (rst_n && (flip_every > 0) && ((stim_word(StreamBench) % flip_every) == 0)) begin
       int bank;
       int way;
       int set;
       int word;
       int key;
-      bank = $urandom % Banks;
-      way  = $urandom % Ways;
-      set  = 8 + 40 * int'($urandom % 3);
-      word = $urandom % WordsPerRow;
+      bank = stim_word(StreamBench) % Banks;
+      way  = stim_word(StreamBench) % Ways;
+      set  = 8 + 40 * int'(stim_word(StreamBench) % 3);
+      word = stim_word(StreamBench) % WordsPerRow;
       key  = ((bank * Ways + way) * Sets + set) * WordsPerRow + word;
       if (!flipped.exists(key)) begin
         flipped[key] = 1'b1;
         flips++;
-        flip_row_bit(bank, way, set, word * CodeW + int'($urandom % CodeW));
+        flip_row_bit(bank, way, set, word * CodeW + int'(stim_word(StreamBench) % CodeW));
       end
     end
   end
@@ -239,8 +240,8 @@ module tb_pipe;
   // Pick an aligned group of byte enables
   function automatic logic [7:0] random_be();
     int size;
-    size = 1 << ($urandom % 4);
-    return 8'((1 << size) - 1) << (size * ($urandom % (8 / size)));
+    size = 1 << (stim_word(StreamTest) % 4);
+    return 8'((1 << size) - 1) << (size * (stim_word(StreamTest) % (8 / size)));
   endfunction
 
   // Build a random request for a thread, on a word only that thread writes
@@ -252,18 +253,18 @@ module tb_pipe;
     r        = '0;
     r.thread = ThreadW'(thread);
     r.tag    = ReqTagW'(tag);
-    pick     = $urandom % 100;
-    line_idx = (mix == 1) ? ($urandom % 2) : ($urandom % LinePool);
-    word     = thread + 4 * int'($urandom % 2);
+    pick     = stim_word(StreamTest) % 100;
+    line_idx = (mix == 1) ? (stim_word(StreamTest) % 2) : (stim_word(StreamTest) % LinePool);
+    word     = thread + 4 * int'(stim_word(StreamTest) % 2);
     r.addr   = {pool[line_idx], OffsetW'(8 * word)};
     r.be     = random_be();
-    r.data   = {$urandom, $urandom};
+    r.data   = stim_dword(StreamTest);
     if (pick < 45) begin
       r.op = OP_LOAD;
-      r.aq = ($urandom % 50) == 0;
+      r.aq = (stim_word(StreamTest) % 50) == 0;
     end else if (pick < 88) begin
       r.op = OP_STORE;
-      r.rl = ($urandom % 50) == 0;
+      r.rl = (stim_word(StreamTest) % 50) == 0;
     end else if (pick < 92) begin
       r.op = OP_FENCE;
     end else if (pick < 96) begin
@@ -286,13 +287,13 @@ module tb_pipe;
     while (sent < count) begin
       int thread;
       int tag;
-      thread = $urandom % ThreadsPerCore;
+      thread = stim_word(StreamTest) % ThreadsPerCore;
       tag    = -1;
       for (int g = 0; g < 8; g++) begin
         if (!tag_busy[thread][g] && (tag < 0)) tag = g;
       end
       // Drive off the edge with blocking writes, as issue does
-      if ((tag >= 0) && (($urandom % 4) != 0)) begin
+      if ((tag >= 0) && ((stim_word(StreamTest) % 4) != 0)) begin
         #1;
         req_valid = 1'b1;
         req       = random_req(thread, tag, mix);

@@ -273,7 +273,7 @@
       set_lines[way] = {LineAddrW'(20 + way) << IndexW} | LineAddrW'(91);
     end
     for (int way = 0; way < 4; way++) begin
-      issue(OP_STORE, way, 2, {set_lines[way], OffsetW'(8 * way)}, 8'hff, {$urandom, $urandom});
+      issue(OP_STORE, way, 2, {set_lines[way], OffsetW'(8 * way)}, 8'hff, stim_dword(StreamTest));
       req_valid = 1'b0;
     end
     drain(2000);
