@@ -633,17 +633,30 @@ Weaknesses not yet mended
        memory side in one cycle, which is 3 sources in a two-core bench and 9 in an
        eight-core one. The count does not say which.
    * - Random mixes in two simulators
-     - The thread BFMs and the AXI slave draw from ``$urandom``, whose sequence differs between
-       the simulator and Verilator, and each draws the start state in its own way. One line on
-       one seed is therefore a different run in each, and a run that fails in one cannot be
-       replayed in the other. In the seed sweep on tree ffd66a9 the bound monitor failed
-       ``top_random_atomics_contend_c8`` on seeds 112, 114 and 115 of 111 to 116 in the
-       simulator, and ``top_random_atomics_c8`` on seed 114. Under Verilator the contended mix
-       passed on seeds 111, 112, 114, 115 and 116, and the atomics mix on seed 114. Each pair
-       of runs made different numbers of checks. The failure needs a CBO on a hot line to lose
-       its claim at several installs in a row, so the difference may come from the runs alone,
-       but that is not shown. Requests drawn from a generator of the bench's own, seeded by the
-       test's seed, would give both simulators the same stimulus.
+     - Narrowed. The benches now draw from streams of their own, seeded by ``+seed``
+       (:doc:`test_plan`, "Seeds and replay"), so one seed gives both simulators the same
+       requests. Each simulator still draws the design's start state in its own way, so two
+       runs of one seed can part once the start state shows in the timing, and from then on
+       the draws that follow the timing (the AXI slave's pick among ready bursts, the lock
+       loops and the hit mix) differ too. A failure found in one simulator can therefore be
+       replayed in the other only as far as the two runs keep the same timing. In the eleven
+       two-core runs compared on this tree the timing did not part: each gave the same requests
+       at the same cycles and the same check counts in both simulators. The L2 build, the
+       eight-core benches and the unit benches were not compared.
+   * - Seed lines of earlier failures
+     - The lines of ``dv/tests.list`` named for the seed on which a sweep once failed
+       (``top_random_atomics_errors_c2_seed107`` and the others of the seed sweeps) were
+       found with ``$urandom``. Since the benches draw from their own streams, these lines run
+       other requests and no longer replay the failures they were added for. They still run as
+       random mixes on further seeds. The runs that failed can be replayed only on a tree from
+       before the change (3dd724b), in the simulator that found them.
+   * - Hit mix in the order of threads
+     - In the hit mix of the accept tests, a thread issues a miss when its core has fewer than
+       ``miss_target`` misses outstanding, and each miss counts at once. The four thread BFMs of
+       a core run at the same clock edge, so which of them takes the last free miss in a cycle
+       follows the order in which the simulator runs them. A miss draws less from its stream
+       than a hit, so the later requests of those threads shift as well. The accept tests were
+       run in the simulator only.
 
 Checks not yet run
 ------------------

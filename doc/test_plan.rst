@@ -51,6 +51,116 @@ line with its outcome, the state writes and victims on its set, its grants, snoo
 performs, and the testbench prints the line's commits, data beats and AXI writes, each line of
 output beginning with ``trace`` and the cycle.
 
+Seeds and replay
+----------------
+
+The benches draw their stimulus from generators of their own in ``tsd_stim_pkg``, not from
+``$urandom``. The runner and ``dv/coverage.sh`` pass the seed of a test's line as
+``+seed=N``, and every agent draws from its own stream, which starts from that seed and the
+stream's number. There is one stream per thread BFM, one for the AXI slave, one for the test
+body, and in the unit benches one per agent, lane or process that draws. A stream is a 64-bit
+splitmix64 sequence, so it does not depend on the simulator or on the order in which agents
+run in a cycle, and a seed gives the same requests in the simulator and under Verilator. A
+bench run without ``+seed`` draws on seed 1 and prints a note.
+
+Two runs of one seed can still part, because each simulator draws the design's start state
+in its own way. Draws that depend on timing then follow the run: the AXI slave's choice among
+ready bursts, the lock loops of the thread BFMs, which wait for their answers, and the hit
+mix, which counts the misses of the whole core.
+
+Add ``+stim_log`` to a test's arguments to print every request as it is taken, one line each
+beginning with ``stim``. The thread BFMs print the core, thread, request number, cycle and the
+request's fields, the L1 unit bench prints its core port requests, the fabric bench each new
+request of an agent, the memory-port bench each transaction it starts, and the coherence bench
+each random pass. Sort the ``stim`` lines of two logs and compare them. Leave out the cycle
+field to compare requests alone.
+
+The runs below were made on the two-core bus-only bench with ``+stim_log``, in the simulator
+with ``make test-one`` and under Verilator with ``dv/coverage.sh``, both from random state.
+Each passed in both, and in each the ``stim`` lines of the two logs were the same, cycles
+included, as were the checker's summary lines.
+
+.. list-table:: One seed in both simulators
+   :header-rows: 1
+   :widths: 40 12 18 30
+
+   * - line of ``dv/tests.list``
+     - seed
+     - requests
+     - checks in each simulator
+   * - ``top_random_c2_s1``
+     - 1
+     - 4,808
+     - 9,474
+   * - ``top_random_c2_s2``
+     - 2
+     - 4,808
+     - 9,460
+   * - ``top_random_c2_s3``
+     - 3
+     - 4,808
+     - 9,463
+   * - ``top_random_fixed_c2``
+     - 4
+     - 4,808
+     - 9,463
+   * - ``top_random_errors_c2``
+     - 5
+     - 4,808
+     - 9,271
+   * - ``top_random_atomics_c2``
+     - 6
+     - 6,319
+     - 12,130
+   * - ``top_random_amo_lrsc_c2``
+     - 11
+     - 5,970
+     - 11,563
+   * - ``top_random_merge_c2_s1``
+     - 11
+     - 4,808
+     - 9,434
+   * - ``top_random_c2_s1`` on further seeds
+     - 201, 202, 203
+     - 4,808 each
+     - 9,451, 9,456, 9,454
+
+Every random line of ``dv/tests.list`` was also run in the simulator from random state on the
+new streams, one at a time: the 63 lines of ``top_random_*``, ``l1_random_*``,
+``l1_random_merge_*``, ``fabric*``, ``mem_port_*``, ``coh_random_*``, ``pipe_random_*``,
+``pipe_ecc_random``, ``amo*`` and ``l2_bank_random_*``. All passed. The performance tests
+ran too, with the figures below. Each met its target except ``top_perf_stream_binv_l2_c8``, the
+known failure. The other lines of the list were not run on the new streams.
+
+.. list-table:: Performance tests on the new streams, in the simulator
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - test
+     - figure on the new streams
+     - figure before (README, "Measured results")
+   * - ``top_perf_accept_c2``
+     - 0.934 and 0.938 per cycle
+     - 0.924
+   * - ``top_perf_accept_c8``
+     - 0.918 to 0.943 per cycle
+     - 0.913 or more
+   * - ``top_perf_accept_l2_c2``
+     - 0.934 and 0.940 per cycle
+     - 0.938
+   * - ``top_perf_accept_l2_c8``, ``top_perf_accept_l2_c8_s2``
+     - 0.920 to 0.943, and 0.926 to 0.944 per cycle
+     - 0.924 or more
+   * - ``top_perf_stream_c8``
+     - 87.4%
+     - 87.4%
+   * - ``top_perf_stream_l2_c8``
+     - 85.8%
+     - 85.8%
+   * - ``top_perf_stream_binv_l2_c8``
+     - 80.5% (known failure)
+     - 80.5%
+
 Timing-dependent faults show up only when the timing moves, and the seeds of ``make test`` hold
 it still. ``make test-seeds`` runs every top-level line whose test is the random mix alone
 (``random`` and ``bad_be``) again on further seeds, 101 to 110 by default, in both builds. The target is not part of ``make ci``.
@@ -104,12 +214,12 @@ The four failures are ``top_random_atomics_contend_c8`` on seeds 112, 114 and 11
 ``top_random_atomics_c8`` on seed 114, in which the bound monitor finds a CBO that waits for more
 installs than the specification counts (:doc:`known_issues`, "Install claims"). They are in the
 list under their seeds. Each failed again on the same first check when run from the list, and
-each passes since a holder keeps its install claim through every replay. The
-thread BFMs draw their requests with ``$urandom``, whose sequence differs between the two
-simulators, so one seed gives a different run in each. A disagreement between them therefore shows
-only as a line that fails in one and passes in the other. The contended atomics mix failed on
-three of six seeds in the simulator and on none of five under Verilator, which is not yet
-explained (:doc:`known_issues`, "Random mixes in two simulators").
+each passes since a holder keeps its install claim through every replay. This sweep ran
+while the benches still drew with ``$urandom``, whose sequence differs between the two
+simulators, so one seed gave a different run in each. The contended atomics mix failed on
+three of six seeds in the simulator and on none of five under Verilator, which was not
+explained. The lines under these seeds now run other requests (:doc:`known_issues`, "Seed
+lines of earlier failures").
 
 Core counts
 -----------
