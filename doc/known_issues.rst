@@ -30,8 +30,9 @@ These entries stand in the way of a release. Each is described in its section be
   request that holds its L1's record to ``2 (N - 1)``, but not those of another request of the
   same L1 killed on another line meanwhile, so the third invariant's bound is not shown for
   these waits.
-* Data error under Verilator (failing tests): ``l1_random_s3`` fails under Verilator with wrong
-  line data, and its cause is not yet traced.
+* Data error in the L1 unit bench (failing tests): ``l1_random_s8`` fails in both simulators
+  with wrong line data, as ``l1_random_s3`` did under Verilator before, and its cause is not yet
+  traced.
 * Layout sign-off: the call of ``make pnr`` on tree b263d3b laid out five of its 21 entries
   before it was stopped for time (see "Layout sign-off").
 
@@ -173,14 +174,17 @@ Failing tests
    * - ``top_id_full_c8``
      - Requires all 64 transaction IDs busy at once and reached 58 (see "Cover points not
        hit").
-   * - ``l1_random_s3`` under Verilator (``dv/coverage/known_failures.list``)
-     - Found by the coverage run of the final check of tree 42ed919, which runs the L1 unit
-       bench under Verilator from random state. At cycle 2,867 the bench's memory model saw
-       line 0x1f522 supplied from memory while memory held stale data and no owner answered,
-       and at cycles 2,978 and 2,986 a ReadShared and a WriteBack of that line carried data
-       other than the model's. The test passes in the simulator, whose stimulus for the same
-       seed differs, and it passed under Verilator in the final check of tree e413eaf, before
-       the install claims were kept through every replay and the claim hand-out changed. The
+   * - ``l1_random_s8``
+     - Found by a sweep of the L1 unit bench's random mix on seeds 4 to 23, run in the
+       simulator and under Verilator from random state once the benches drew from their own
+       streams. Both simulators fail seed 8 alike, with the same requests at the same cycles.
+       At cycle 2,961 the bench's memory model sees line 0x1f722 supplied from memory while
+       memory holds stale data and no owner answered. At cycles 3,210 and 3,242 two loads of
+       thread 3 on that line return data other than the model's, and at cycle 3,533 a WriteBack
+       of the line carries such data too. The other 19 seeds passed in both. The failure has
+       the first check of the one that ``l1_random_s3`` showed under Verilator in the coverage
+       run of tree 42ed919 (line 0x1f522), which no longer runs the same requests and passes in
+       both simulators now. That run can still be replayed under Verilator on tree 3dd724b. The
        cause is not yet traced, so a data error in the L1 is not ruled out. This blocks a
        release.
 
@@ -640,9 +644,10 @@ Weaknesses not yet mended
        the draws that follow the timing (the AXI slave's pick among ready bursts, the lock
        loops and the hit mix) differ too. A failure found in one simulator can therefore be
        replayed in the other only as far as the two runs keep the same timing. In the eleven
-       two-core runs compared on this tree the timing did not part: each gave the same requests
-       at the same cycles and the same check counts in both simulators. The L2 build, the
-       eight-core benches and the unit benches were not compared.
+       two-core runs and the 23 runs of the L1 unit bench compared on this tree the timing did
+       not part: each gave the same requests at the same cycles and the same check counts in
+       both simulators. The L2 build, the eight-core benches and the other unit benches were
+       not compared.
    * - Seed lines of earlier failures
      - The lines of ``dv/tests.list`` named for the seed on which a sweep once failed
        (``top_random_atomics_errors_c2_seed107`` and the others of the seed sweeps) were
@@ -671,8 +676,9 @@ Checks not yet run
      - ``make ci`` now ends with ``make coverage-ci``, which passed in the final check of tree
        e413eaf (:doc:`test_plan`, "Coverage"). In the final check of tree 42ed919 its figures
        passed (lines 99.7%, branches 99.5%, 412 of 423 cover points and the other 11 listed)
-       but ``l1_random_s3`` failed under Verilator (see "Failing tests"), which is now listed
-       in ``dv/coverage/known_failures.list``. With that entry the run was not repeated. It leaves out 16 tests of the eight-core L2
+       but ``l1_random_s3`` failed under Verilator. Since the benches draw from their own
+       streams it passes in both simulators and is off ``dv/coverage/known_failures.list``,
+       and ``l1_random_s8`` fails in both (see "Failing tests"). The run was not repeated. It leaves out 16 tests of the eight-core L2
        bench and the 12 tests at three and five cores (``dv/coverage/ci_skip.list``), which ``make
        coverage`` runs outside CI. The tests at three and five cores have not run under
        Verilator. ``top_reset_binv_l2_c8`` passed alone under Verilator (see "Memory-side queue

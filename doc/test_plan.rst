@@ -75,10 +75,10 @@ request of an agent, the memory-port bench each transaction it starts, and the c
 each random pass. Sort the ``stim`` lines of two logs and compare them. Leave out the cycle
 field to compare requests alone.
 
-The runs below were made on the two-core bus-only bench with ``+stim_log``, in the simulator
-with ``make test-one`` and under Verilator with ``dv/coverage.sh``, both from random state.
-Each passed in both, and in each the ``stim`` lines of the two logs were the same, cycles
-included, as were the checker's summary lines.
+The runs below were made on the two-core bus-only bench and the L1 unit bench with
+``+stim_log``, in the simulator with ``make test-one`` and under Verilator with
+``dv/coverage.sh``, both from random state. In each run the ``stim`` lines of the two logs were
+the same, cycles included, as were the check counts and the checker's summary lines.
 
 .. list-table:: One seed in both simulators
    :header-rows: 1
@@ -124,6 +124,17 @@ included, as were the checker's summary lines.
      - 201, 202, 203
      - 4,808 each
      - 9,451, 9,456, 9,454
+   * - ``l1_random_s1``, ``l1_random_s2``, ``l1_random_s3``
+     - 1, 2, 3
+     - 3,004 each
+     - 28,741, 29,122, 29,311
+   * - ``l1_random_s1`` on further seeds
+     - 4 to 23
+     - 3,004 each
+     - seed 8 fails alike in both, the other 19 pass in both
+
+Seed 8 of the L1 random mix is in the list as ``l1_random_s8``, a known failure
+(:doc:`known_issues`, "Failing tests").
 
 Every random line of ``dv/tests.list`` was also run in the simulator from random state on the
 new streams, one at a time: the 63 lines of ``top_random_*``, ``l1_random_*``,
