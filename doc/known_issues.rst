@@ -659,9 +659,9 @@ Weaknesses not yet mended
      - ``m50`` (``tsd_mshr_claims``, a holder of a thread gives up its claim when a snoop
        changes the line under its pass) was killed by ``top_random_atomics_contend_c8_seed114``
        while the benches drew with ``$urandom``. On the new streams it survives that test, and
-       also the contended mix on seeds 10, 112 and 115 to 119, ``top_random_atomics_c8_seed114``,
-       ``top_bound_install_c8`` and ``top_bound_chain_c8``, all run in the simulator against
-       the mutated tree. ``make mutants`` therefore fails on this row until a test that catches
+       also the contended mix on seeds 10, 112 and 115 to 119, ``top_random_atomics_c8`` on
+       seeds 7 and 114, ``top_random_amo_lrsc_c8``, ``top_bound_install_c8`` and
+       ``top_bound_chain_c8``, all run in the simulator against the mutated tree. ``make mutants`` therefore fails on this row until a test that catches
        it is found. The other 44 rows that ``make mutants`` runs were all killed on the new
        streams.
    * - Hit mix in the order of threads
