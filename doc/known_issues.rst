@@ -675,31 +675,40 @@ Weaknesses not yet mended
        memory side in one cycle, which is 3 sources in a two-core bench and 9 in an
        eight-core one. The count does not say which.
    * - Random mixes in two simulators
-     - The thread BFMs and the AXI slave draw from ``$urandom``, whose sequence differs between
-       the simulator and Verilator, and each draws the start state in its own way. One line on
-       one seed is therefore a different run in each, and a run that fails in one cannot be
-       replayed in the other. In the seed sweep on tree ffd66a9 the bound monitor failed
-       ``top_random_atomics_contend_c8`` on seeds 112, 114 and 115 of 111 to 116 in the
-       simulator, and ``top_random_atomics_c8`` on seed 114. Under Verilator the contended mix
-       passed on seeds 111, 112, 114, 115 and 116, and the atomics mix on seed 114. Each pair
-       of runs made different numbers of checks. The failure needs a CBO on a hot line to lose
-       its claim at several installs in a row, so the difference may come from the runs alone,
-       but that is not shown. Requests drawn from a generator of the bench's own, seeded by the
-       test's seed, would give both simulators the same stimulus.
-   * - Stimulus of a Verilator build
-     - Under Verilator the stimulus of one seed also changes with the build. ``l1_random_s3``
-       failed in the build of ``dv/coverage.sh`` from random, zero and one start states alike.
-       With a line-trace monitor bound in, the bench built with the same options failed in the
-       same way, but built without the coverage options it drew other stimulus from seed 3
-       (1,499 commits of the L1 against 1,551) and passed. Replay a failure found under
-       Verilator in the build that ``dv/coverage.sh`` makes, with any trace monitor bound in.
-       That failure was a fault of the L1 unit bench. Its model of the other agents did not
-       kill requests for a remote CleanShared or CleanInvalid that waits for its completion when
-       the L1 under test supplies the data, which kill rule 1 of the protocol requires. A store
-       of the L1 then missed on the line it had just supplied, and its ReadUnique committed and
-       took memory's stale copy before the supply had reached memory. The model now kills every
-       request to the line until the completion, ``l1_random_s3`` passes under Verilator, and
-       ``l1_clean_refetch`` counts such kills. The RTL was not changed.
+     - Narrowed. The benches now draw from streams of their own, seeded by ``+seed``
+       (:doc:`test_plan`, "Seeds and replay"), so one seed gives both simulators the same
+       requests. Each simulator still draws the design's start state in its own way, so two
+       runs of one seed can part once the start state shows in the timing, and from then on
+       the draws that follow the timing (the AXI slave's pick among ready bursts, the lock
+       loops and the hit mix) differ too. A failure found in one simulator can therefore be
+       replayed in the other only as far as the two runs keep the same timing. In the eleven
+       two-core runs and the 23 runs of the L1 unit bench compared on this tree the timing did
+       not part: each gave the same requests at the same cycles and the same check counts in
+       both simulators. The L2 build, the eight-core benches and the other unit benches were
+       not compared.
+   * - Seed lines of earlier failures
+     - The lines of ``dv/tests.list`` named for the seed on which a sweep once failed
+       (``top_random_atomics_errors_c2_seed107`` and the others of the seed sweeps) were
+       found with ``$urandom``. Since the benches draw from their own streams, these lines run
+       other requests and no longer replay the failures they were added for. They still run as
+       random mixes on further seeds. The runs that failed can be replayed only on a tree from
+       before the change (3dd724b), in the simulator that found them.
+   * - Mutant ``m50`` on the new streams
+     - ``m50`` (``tsd_mshr_claims``, a holder of a thread gives up its claim when a snoop
+       changes the line under its pass) was killed by ``top_random_atomics_contend_c8_seed114``
+       while the benches drew with ``$urandom``. On the new streams it survives that test, and
+       also the contended mix on seeds 10, 112 and 115 to 119, ``top_random_atomics_c8`` on
+       seeds 7 and 114, ``top_random_amo_lrsc_c8``, ``top_bound_install_c8`` and
+       ``top_bound_chain_c8``, all run in the simulator against the mutated tree. ``make mutants`` therefore fails on this row until a test that catches
+       it is found. The other 44 rows that ``make mutants`` runs were all killed on the new
+       streams.
+   * - Hit mix in the order of threads
+     - In the hit mix of the accept tests, a thread issues a miss when its core has fewer than
+       ``miss_target`` misses outstanding, and each miss counts at once. The four thread BFMs of
+       a core run at the same clock edge, so which of them takes the last free miss in a cycle
+       follows the order in which the simulator runs them. A miss draws less from its stream
+       than a hit, so the later requests of those threads shift as well. The accept tests were
+       run in the simulator only.
 
 Checks not yet run
 ------------------
@@ -715,7 +724,7 @@ Checks not yet run
        e413eaf (:doc:`test_plan`, "Coverage"). In the final check of tree 42ed919 its figures
        passed (lines 99.7%, branches 99.5%, 412 of 423 cover points and the other 11 listed)
        but ``l1_random_s3`` failed under Verilator. That failure was a fault of the L1 unit
-       bench (see "Stimulus of a Verilator build"), and the test passes since it was mended,
+       bench, and the test passes since it was mended,
        but the whole run was not repeated. It leaves out 16 tests of the eight-core L2
        bench and the 12 tests at three and five cores (``dv/coverage/ci_skip.list``), which ``make
        coverage`` runs outside CI. The tests at three and five cores have not run under
