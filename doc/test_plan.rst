@@ -721,7 +721,10 @@ known-issues list until it passes.
        bench holds the L1's beats, so memory stays stale, and a store to X then misses. The
        remote requester kills every request to X until its completion, so at least one
        ReadUnique of the L1 must be counted as killed, none may take data from memory before
-       the supply has reached it, and loads of X must return the stored data.
+       the supply has reached it, and loads of X must return the stored data. The bench fault
+       it covers showed first as ``l1_random_s3`` under Verilator and again, once the benches
+       drew from their own streams, as seed 8 of the L1 random mix in both simulators (line
+       0x1f722). Seed 8 fails without the bench's kill and passes with it.
 
 Cover-point tests
 -----------------
