@@ -32,8 +32,9 @@ These entries stand in the way of a release. Each is described in its section be
   these waits.
 * Data error under Verilator (failing tests): ``l1_random_s3`` fails under Verilator with wrong
   line data, and its cause is not yet traced.
-* Layout sign-off: the call of ``make pnr`` on tree b263d3b laid out five of its 21 entries
-  before it was stopped for time (see "Layout sign-off").
+* Layout sign-off: no call of ``make pnr`` has covered all 21 entries on one tree. Tree
+  3dd724b has five of them laid out and tree b263d3b five others, and the L1 and both full-size
+  builds miss the clock in ``make synth`` before repair (see "Layout sign-off").
 
 Targets not met
 ---------------
@@ -65,61 +66,64 @@ Targets not met
        be rethought with that change. With a cold L2 the target is met (85.8%,
        ``top_perf_stream_l2_c8``, tree 9a2e00e).
    * - L1 timing before repair
-     - On tree 959270c, ``make synth`` closes the L1 by 39 ps by the layout estimate. With ideal
-       clocks before repair, timed on the written netlist, it misses by 155 ps with a total
-       negative slack of 12,953 ps. The waiter order's age matrix (+1,463 ps), the store
-       buffer's age matrix (+1,974 ps), the core port's local response register (+424 ps), the
-       AMO ALU from A1 to the A2 result (+60 ps), ``core_l1_req_i`` to an MSHR entry (+19 ps)
-       and ``bus_l1_snoop_i`` to the line state (+107 ps) now meet. Both age matrices write the
-       row of a free slot and clear the columns of slots outside the order every cycle from
-       registered flags, and the local response is picked per thread before the rotation. These
-       groups still miss: ``bus_l1_snoop_i`` to a store-buffer entry (-155 ps) and to a thread
-       queue entry (-48 ps), ``core_l1_req_i`` to a store-buffer entry (-91 ps), and the
-       waiters' passed-over flags from ``bus_l1_snoop_i`` (-87 ps) and from an MSHR entry
-       (-34 ps). The last two cells of the store-buffer paths drive about 40 entry flops each
-       without buffers, which repair would split. The passed-over flags are now picked at the
-       end from the flags of each waiting set the S2 outcome can leave, which ``make synth``
-       has not yet measured. If the snoop input cannot meet the S2 outcome and the store-buffer
-       update within the input budget, the snoop broadcast needs one more register stage (in
-       the fabric per L1, or at the L1 input) with the window check one stage later and hazard
-       rule 3, the pipeline model and its tests changed to match.
+     - On tree 3dd724b, ``make synth`` closes the L1 by 59 ps by the layout estimate (142,715
+       cells). With ideal clocks before repair, timed on the written netlist, it misses by
+       465 ps with a total negative slack of 50,758 ps. Every named stage that misses ends at
+       the wake register of the install claims (``u_tag_pipe.u_decide.u_claims.wake_q``):
+       ``bus_l1_snoop_i`` -465 ps, snoop S1 -426 ps, S0 -247 ps, S2 -242 ps, A1 -152 ps and the
+       snoop write -82 ps. The path runs from the S2 outcome through the count of the older
+       waiters on the installing line (24 bits into a compare with the MSHR's four targets),
+       the new holders of the MSHR, the release of its old holders, and the wake of all 24
+       slots. The claims' holder register misses by 194 ps and their kept flags by 96 ps on the
+       same path. The store-buffer entries miss by 328 ps from ``bus_l1_snoop_i`` and by 186 ps
+       from ``core_l1_req_i``, where the last two cells drive about 40 entry flops without
+       buffers (3.4 ns of slew), which repair would split. The waiters' passed-over flags now
+       meet (+28 ps from ``bus_l1_snoop_i``, +253 ps from an MSHR entry), and so do S1
+       (+63 ps), S3 (+160 ps) and the commit (+180 ps). The proposed fix counts the older
+       waiters without the slot of the S2 result, from registers and the install alone, and
+       adds that slot last as a choice between two compares, so that the late outcome passes
+       through a select rather than the count. It rewrites one block of ``tsd_mshr_claims`` and
+       is meant to keep its behaviour. A copy of tree 3dd724b with that block rewritten was
+       synthesized alone as ``make synth`` builds the L1. It gave +21 ps by the layout estimate
+       and -306 ps with ideal clocks before repair (total negative slack 29,234 ps), with
+       ``bus_l1_snoop_i`` to the wake register at -194 ps, S2 at +59 ps, snoop S1 at -110 ps
+       and S0 at -145 ps, and the worst path now from an MSHR entry through the install to the
+       wake register. A solver's equivalence check of the two versions of the module did not
+       finish in the time it was given, no test ran on the rewrite, and it was not committed.
+       If the snoop input still cannot meet the S2 outcome and the store-buffer update within
+       the input budget, the snoop broadcast needs one more register stage (in the fabric per
+       L1, or at the L1 input) with the window check one stage later and hazard rule 3, the
+       pipeline model and its tests changed to match.
    * - L2 bank timing before repair
-     - ``make synth`` (L2 bank part) meets the clock for one L2 bank by 8 ps by the layout
-       estimate. With ideal clocks before repair, timed on the written netlist, it misses by
-       213 ps. The AXI read data reaches the array write stage with 727 ps to spare and the
-       sweep reaches the tag write mask with 1,131 ps. These paths still miss: the T+4 victim
-       way through the T+3 pick to the T+1 hold check (-213 ps, and -165 ps from the T+3
-       class), T+4 to the hit queue's count (-59 ps) and ``mem_bank_rd_i`` through the fill
-       beat select to ``bank_bus_beat_o`` (-107 ps). The last one runs from an input to an
-       output through two beat picks, which the port budgets leave 1,000 ps for. In the L2
-       build that input comes from a register of the AXI side, so the block's input budget
-       overstates it. Runs of nearly the same design differ by up to 200 ps on the lookup
-       paths: the T+4 path measured +59 ps in the build before. A trial that also took the
-       exact T+3 pick into the walk's retry missed by 493 ps, so a walk pass retries on every
-       way the miss ahead may pick.
-       On the tree with the hashed L2 index and the split commit stage, before the fixes above
-       were merged, the L2 bank part of
-       ``make synth`` gives a worst slack of -259 ps before repair, at the tag array's read
-       enable from the registered tag write through the walk's retry and its next offer, with
-       the last two cells (an AO32 and a NOR2 driving the 16 macro enables) taking 844 ps of
-       it. The same run has the AXI read data at -203 ps and the sweep mask at -71 ps. The
-       T+3 paths keep 125 ps. A run with the set index folded again in every stage put those
-       paths at -116 ps, so each transaction now carries its set from T.
+     - On tree 3dd724b, ``make synth`` (L2 bank part) meets the clock for one L2 bank by 3 ps by
+       the layout estimate (87,334 cells). With ideal clocks before repair, timed on the written
+       netlist, it misses by 262 ps with a total negative slack of 25,714 ps. These groups
+       miss: T+2 through the kill decision to the oldest-request register of the reservations
+       (-262 ps, see "Timing of the reservations"), the registered tag write through the walk's
+       retry to the tag array's read enable (-247 ps, with the last two cells driving the 16
+       macro enables), ``mem_bank_rd_i`` through the fill beat select to ``bank_bus_beat_o``
+       (-109 ps), T+4 to the T+2 register (-73 ps), ``bus_bank_beat_i`` to an MSHR entry
+       (-30 ps) and T+4 to the hit queue's count (-19 ps). T+3 keeps 13 ps, T+1 284 ps and the
+       sweep 330 ps. The path from ``mem_bank_rd_i`` runs from an input to an output through
+       two beat picks, which the port budgets leave 1,000 ps for. In the L2 build that input
+       comes from a register of the AXI side, so the block's input budget overstates it. Runs of
+       nearly the same design differ by up to 200 ps on the lookup paths. A trial that also
+       took the exact T+3 pick into the walk's retry missed by 493 ps, so a walk pass retries on
+       every way the miss ahead may pick.
    * - Full-size design timing before repair
-     - ``make synth`` now builds ``tsd_top`` with each L1 and L2 bank as a block in its own
-       area (specification, "Timing"), on the RTL of tree 959270c. Two attempts were made. The
-       first (bus-only build) missed by 57 ps by the layout estimate and by 2,015 ps with ideal
-       clocks before repair, because one inverter drove the fabric's snoop broadcast to 142
-       pins of eight L1s. The second adds a fan-out limit of 16 and times each block alone from
-       register to register. It misses by 123 ps by the layout estimate in the bus-only build
-       and by 221 ps in the L2 build, and by 2,083 ps with ideal clocks in the bus-only whole.
-       Its L1 module alone misses by 601 ps in the bus-only build, at store-buffer entries
-       whose enables the limit splits into deeper trees (S0 -396 ps, A1 -273 ps, snoop S1
-       -313 ps), and by 44 ps in the L2 build (A1 -44 ps, snoop S1 -21 ps), whose L2 bank
-       module alone meets with +196 ps. The L2-build whole misses by 4,189 ps with ideal
-       clocks, inside an L1, with every wire estimated from the die. The next steps are
-       a limit on the nets between blocks alone, and a register stage per L1 for the snoop
-       broadcast in the fabric, which takes the 142-pin net out of the top.
+     - On tree 3dd724b ``make synth`` builds ``tsd_top`` with each L1 and L2 bank as a block in its
+       own area (specification, "Timing"). By the layout estimate it misses by 221 ps in the
+       bus-only build (1,326,447 cells) and by 204 ps in the L2 build (1,673,439 cells), both at the
+       wake register of an L1's install claims. With ideal clocks before repair the wholes miss by
+       7,677 ps and 6,382 ps, each at one inverter inside an L1 that drives 15 or 16 pins over wires
+       estimated from the whole die (7,466 ps and 5,992 ps in that cell), so these two figures
+       measure the estimate more than the logic. Timed alone from register to register, the L1
+       module misses by 270 ps in the bus-only build and by 265 ps in the L2 build, at store-buffer
+       entries (S0 -258 ps, snoop S1 -177 ps) and at the claims' wake register (S2 -110 ps), and the
+       L2 bank module misses by 91 ps at its reservation order (T+2). The fabric's A2 stage keeps
+       715 ps or more in both wholes. The next steps are the fixes of the L1 and L2 bank rows above,
+       a limit on the nets between blocks alone, and a register stage per L1 for the snoop broadcast
+       in the fabric, which takes the largest net out of the top.
 
 Layout sign-off
 ---------------
@@ -130,19 +134,32 @@ Layout sign-off
 
    * - block or unit
      - state (``make pnr``)
-   * - ``tsd_l1``, ``tsd_l2_mshr``, ``tsd_mem_port``, ``tsd_tag_pipe``
+   * - ``tsd_bus_fabric``, ``tsd_mem_port``, ``tsd_mshr_waiters``, ``tsd_l1_bus_port``,
+       ``tsd_mshr_file``
+     - Laid out on tree 3dd724b, with every net routed, no DRC violation and no negative slack
+       at either corner (README, "Layout"). Each is proved equal to its RTL.
+   * - ``tsd_mem_port`` size
+     - The memory port has grown from 38,274 cells (tree b263d3b) to 59,044 with the
+       memory-side orders, past the 40,000 cells up to which a block is laid out whole. It was
+       still laid out whole on tree 3dd724b and passes, but the rule calls for a reduced size or
+       a layout unit by unit. Each of its two reservation units (``u_rd_rsv``, ``u_wr_rsv``)
+       holds a 16 by 16 age matrix per agent.
+   * - ``tsd_l1``, ``tsd_l2_mshr``, ``tsd_tag_pipe``
      - Laid out on tree b263d3b, with every net routed, no DRC violation and no negative slack
-       at either corner (README, "Layout"). Proved equal to their RTL: ``tsd_l1``,
-       ``tsd_l2_mshr``, ``tsd_mem_port``, ``tsd_tag_pipe``.
+       at either corner, and proved equal to their RTL. That tree predates the install claims
+       (in ``tsd_tag_pipe``), the memory-side orders and the fabric's line order, so these rows
+       do not stand for tree 3dd724b.
    * - ``tsd_l2_bank``, laid out whole with four MSHRs
      - With the constraints of tree b263d3b it misses setup by 83.66 ps at WC, only on the paths
        from ``mem_bank_rd_i`` to ``bank_bus_beat_o`` (see "Paths from an input straight to an
        output"). With the 15% input budget of ``mem_bank_rd_i`` (commit 7160a63) it passes
        (setup +121.83 ps at WC, hold +19.21 ps at BC). Both layouts are proved equal to the RTL.
-   * - the other 16 entries
-     - Not reached by the call on tree b263d3b, which was stopped at 09:24 UTC. They were last
-       laid out on trees before 8991d71, with the earlier port delays. A release needs one
-       ``make pnr`` over all 21 entries and ``make equiv``.
+       Neither has the L2 bank's reservation order, which misses before repair in ``make synth``
+       on tree 3dd724b (see "Timing of the reservations").
+   * - the other 12 entries
+     - Laid out on neither tree. They were last laid out on trees before 8991d71, with the
+       earlier port delays. A release needs one ``make pnr`` over all 21 entries and ``make
+       equiv`` on one tree.
 
 The logs of the finished layouts were read for warnings, which the "Tools" document lists with
 their messages. No finished block shows an unconstrained endpoint, an unclocked register or a
@@ -151,11 +168,15 @@ combinational loop (a check run by hand on the final layouts of ``tsd_l1``, ``ts
 and every macro is placed. A sign-off should still note these points:
 
 * The power straps over the macros miss some vias between M4 and M5 (56 in the whole L1, 328 in
-  the whole L2 bank). The final report finds every power shape connected, but no IR drop
-  analysis is run.
-* The hold repair of the whole L2 bank ended below its margin of 20 ps (15.57 ps at BC).
+  the whole L2 bank, 18 in ``tsd_mem_port`` of tree 3dd724b). The final report finds every
+  power shape connected, but no IR drop analysis is run.
+* The hold repair of the whole L2 bank ended below its margin of 20 ps (15.57 ps at BC), and
+  the hold slack at BC of three blocks of tree 3dd724b ends below it too, still positive
+  (``tsd_bus_fabric`` 19.12 ps, ``tsd_mem_port`` 18.38 ps, ``tsd_l1_bus_port`` 17.86 ps).
 * The clock trees of the whole L1 and L2 bank have a skew of 273 ps and 279 ps, with latencies
   from 256 ps to 556 ps.
+* In ``tsd_l1_bus_port`` of tree 3dd724b the router did not keep the spacing of a non-default
+  rule at 2 places. It reports no DRC violation there and no wire length written as a taper.
 * The macros and some XOR cells are timed at BC with WC arcs (see "Timing arc at the fast
   corner").
 
@@ -305,14 +326,6 @@ Weaknesses not yet mended
        compare every kill of the order with a model of the records.
        The fabric proof's ``line_order`` task shows that no other L1 passes a recorded request
        twice, to a depth of 30 cycles with three L1s and two lines, not by induction.
-   * - Timing of the line order
-     - The line order adds a compare of the line in the window at T+2 with eight recorded
-       lines and an age matrix, ahead of one flop, and one more registered input to the kill OR
-       at T+3. The fabric with the order was synthesized alone with the fabric's step of
-       ``make synth`` (13,814 cells, 1,844 of them registers). Its worst slack was +346 ps by
-       the layout estimate and +385 ps in the timing of the written netlist, on the arbiter's
-       age matrix, and no path of the order was among the ten worst. The whole of ``make
-       synth`` was not run, and the fabric was not laid out.
    * - Write-slot reservations
      - ``top_mem_wait_write_c8`` runs out of write slots with cleans of dirty lines (80 write
        reservations made and taken on seed 1). A WriteBack is killed for want of a write slot
@@ -323,8 +336,18 @@ Weaknesses not yet mended
        memory-port unit test takes the number of held slots from the design when it judges a
        read kill, and leaves the rule for holding them to the bound checker.
    * - Timing of the reservations
-     - ``make synth`` was not run after the slot and MSHR reservations went in. The L2 bank's
-       kill decision at T+2 now adds the held reservations to the reserved MSHRs before its
+     - On tree 3dd724b ``make synth`` puts the worst path of the L2 bank in its reservations:
+       from the T+2 register through the kill decision and the kill order to the oldest-request
+       register ``u_lookup.u_rsv.head_q`` (-262 ps with ideal clocks before repair, and -125 ps
+       and -113 ps to the idle counter and the broadcast record of the same unit). The search
+       for the oldest request reads the next state of the kill order rather than its register,
+       so the kill decision of T+2 runs through the 16 by 16 age matrix in the same cycle.
+       Reading the registered order would take the search out of that cycle but hand a
+       reservation on one cycle later, which changes the behaviour and was not tried. The memory
+       port's two reservation units are not timed by ``make synth``. Its layout passes at both
+       corners (setup +273.93 ps at WC), but it has grown to 59,044 cells (see "Layout
+       sign-off"). The reservations add this logic. The L2 bank's kill decision at
+       T+2 adds the held reservations to the reserved MSHRs before its
        compare, and the memory port counts its free slots in the broadcast cycle. The
        reservation ends for a request served without a slot add a line compare per L1 on the
        commit and a tag and line compare on the broadcast, both ahead of the reservation flops
@@ -708,9 +731,8 @@ Checks not yet run
        the reset bench. The walk monitor reads state inside the L1 and the fabric test's
        fairness phase reads arbiter state, which a netlist does not have, so both run on the
        RTL only.
-       On tree b263d3b the four runs of the two-core tops passed (README, "Layout"), the bus-only
-       random mix only after its bench's file list was mended, and the fabric netlists were not
-       run, because ``make pnr`` had not laid out the fabric.
+       On tree 3dd724b all eight runs passed (README, "Layout"), the fabric's synthesized and
+       routed netlists among them.
    * - Equivalence
      - ``make equiv`` proves each routed netlist in the checker's mode ``replace`` with the
        registers free: every power-up state of the netlist behaves as some power-up state of
@@ -723,6 +745,9 @@ Checks not yet run
        ``tsd_l2_mshr`` 09:02:26 to 09:02:59, ``tsd_mem_port`` 09:07:40 to 09:23:43,
        ``tsd_tag_pipe`` 09:22:36 to 09:24:21). The other 16 entries were not laid out on this
        tree and were not checked.
+       On tree 3dd724b ``make equiv PNR_JOBS=1`` proved ``tsd_bus_fabric`` and ``tsd_mem_port``
+       equal (17:37 to 17:40 UTC), then ``tsd_mshr_waiters`` and ``tsd_l1_bus_port`` (18:28 to
+       18:29) and ``tsd_mshr_file`` (18:32), each after its layout of that tree.
    * - Physical verification
      - The flow merges the GDS, but no DRC or LVS of the GDS with KLayout has been run. The
        router's own DRC is the only one checked. It checks the register-file macros against
@@ -741,9 +766,10 @@ Checks not yet run
        900 s with two jobs on a loaded machine, before its verdict, and ``make formal`` was
        not run on this tree.
    * - Timing of the install claims
-     - The claims add an age order of the 24 waiters, a line compare per MSHR and a hold-off
-       term to the S2 allocation decision. They were put back after the last run of
-       ``make synth`` and their timing has not been measured.
+     - Measured by ``make synth`` on tree 3dd724b. The claims' wake register is the worst
+       endpoint of the L1 and of both full-size builds (see "L1 timing before repair" under
+       "Targets not met"). The claims sit in ``tsd_tag_pipe``, which was not laid out on this
+       tree.
    * - Seed sweep at eight cores
      - ``make test-seeds`` has run every random mix on seeds 101 to 110, the 22 two-core ones
        and the 13 eight-core ones. On the merged tree the 220 two-core runs passed, and so did
@@ -757,9 +783,8 @@ Checks not yet run
    * - Memory-side queue beyond simulation and the CI proofs
      - The fabric with the memory-side queue was synthesized alone (worst slack +455 ps before
        repair by both the layout estimate and the timing of the written netlist). ``make
-       formal-full`` has not been run on it. On tree b263d3b ``make gate-sim`` ran the
-       synthesized two-core tops that contain it, but ``make pnr`` did not reach the fabric, so
-       its layout was neither made, proved equal nor simulated. ``top_reset_binv_l2_c8`` resets
+       formal-full`` has not been run on it. On tree 3dd724b the fabric that contains it was
+       laid out, proved equal to its RTL and simulated at gate level (README, "Layout"). ``top_reset_binv_l2_c8`` resets
        the L2 build three times with both entries of ``tsd_l2``'s queue holding a
        BackInvalidate not yet granted, and passed in the simulator on seeds 1, 2 and 3. It also
        passed under Verilator on seed 1 from random initial state (``dv/coverage.sh
