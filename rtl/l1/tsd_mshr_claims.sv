@@ -151,19 +151,35 @@ module tsd_mshr_claims
   // youngest. Every request in the order on the line is a waiter, also one whose pass came back
   // early with another result, because a waiter left out here waits for one more install.
   always_comb begin
-    install_set = member_q & install_line;
-    if (result_done) begin
-      install_set = install_set & ~result_slot;
-    end
-    if (result_install && (s2_mshr_idx_i == mf_cl_install_i.idx)) begin
-      install_set = install_set | result_slot;
-    end
-    install_set = install_set & ~install_held;
+    logic [Slots-1:0] others;
+    logic             result_set;
+    logic             result_ahead;
+    int unsigned      held;
+    others = member_q & install_line & ~install_held & ~result_slot;
+    result_set = ((|(result_slot & member_q & install_line) && !result_done)
+                  || (result_install && (s2_mshr_idx_i == mf_cl_install_i.idx)))
+              && !(|(result_slot & install_held));
+    install_set = result_set ? (others | result_slot) : others;
+    result_ahead = result_set && (joining == '0);
+    held = $countones(install_held);
+
+    // Count the waiters ahead without the slot of the S2 result and add that slot last, because
+    // its outcome comes late in the cycle
     for (int unsigned i = 0; i < Slots; i++) begin
-      logic [Slots-1:0] ahead;
-      logic             room;
-      ahead = joining[i] ? (install_set & ~joining) : (older_q[i] & install_set & ~joining);
-      room = $countones(ahead) + $countones(install_held) < MshrTargets;
+      logic room_older;
+      logic room_older_next;
+      logic room_joined;
+      logic room;
+      room_older      = $countones(older_q[i] & others) + held < MshrTargets;
+      room_older_next = $countones(older_q[i] & others) + held + 1 < MshrTargets;
+      room_joined     = $countones(others) + held < MshrTargets;
+      if (joining[i]) begin
+        room = room_joined;
+      end else if (result_ahead && ((older_q[i] & result_slot) != '0)) begin
+        room = room_older_next;
+      end else begin
+        room = room_older;
+      end
       install_first[i] = install_set[i] && (install_kept == '0) && room;
     end
   end
