@@ -32,8 +32,8 @@ These entries stand in the way of a release. Each is described in its section be
   these waits.
 * Data error under Verilator (failing tests): ``l1_random_s3`` fails under Verilator with wrong
   line data, and its cause is not yet traced.
-* Layout sign-off: no call of ``make pnr`` has covered all 21 entries on one tree. Tree
-  3dd724b has five of them laid out and tree b263d3b five others, and the L1 and both full-size
+* Layout sign-off: no call of ``make pnr`` has covered all 21 entries on one tree. Six of them
+  are laid out on tree 3dd724b and three more on tree b263d3b, and the L1 and both full-size
   builds miss the clock in ``make synth`` before repair (see "Layout sign-off").
 
 Targets not met
@@ -82,14 +82,18 @@ Targets not met
        (+63 ps), S3 (+160 ps) and the commit (+180 ps). The proposed fix counts the older
        waiters without the slot of the S2 result, from registers and the install alone, and
        adds that slot last as a choice between two compares, so that the late outcome passes
-       through a select rather than the count. It rewrites one block of ``tsd_mshr_claims`` and
-       is meant to keep its behaviour. A copy of tree 3dd724b with that block rewritten was
-       synthesized alone as ``make synth`` builds the L1. It gave +21 ps by the layout estimate
-       and -306 ps with ideal clocks before repair (total negative slack 29,234 ps), with
-       ``bus_l1_snoop_i`` to the wake register at -194 ps, S2 at +59 ps, snoop S1 at -110 ps
-       and S0 at -145 ps, and the worst path now from an MSHR entry through the install to the
-       wake register. A solver's equivalence check of the two versions of the module did not
-       finish in the time it was given, no test ran on the rewrite, and it was not committed.
+       through a select rather than the count. This fix is now in ``tsd_mshr_claims``, after tree
+       3dd724b. Yosys (``equiv_make`` and ``equiv_simple``) proved the module equal to its
+       version of tree 3dd724b, every register's next state and every output, and every ``l1_``
+       unit test, ``top_bound_install_c8``, ``top_bound_install_l2_c8``, ``top_bound_chain_c8``
+       and ``top_random_atomics_contend_c8_seed114`` passed with it in the simulator, as did
+       the four CI tasks of the claims proof (``claims``, ``waiters``, ``waiters_full``,
+       ``reach``, run with ``sby`` alone). A copy of tree 3dd724b with only this change, synthesized alone as ``make synth`` builds
+       the L1, gave +21 ps by the layout estimate and -306 ps with ideal clocks before repair
+       (total negative slack 29,234 ps), with ``bus_l1_snoop_i`` to the wake register at
+       -194 ps, S2 at +59 ps, snoop S1 at -110 ps and S0 at -145 ps. Its worst path now runs
+       from an MSHR entry through the install's line compare and count to the wake register.
+       ``make synth`` has not been run on the tree with the fix.
        If the snoop input still cannot meet the S2 outcome and the store-buffer update within
        the input budget, the snoop broadcast needs one more register stage (in the fabric per
        L1, or at the L1 input) with the window check one stage later and hazard rule 3, the
@@ -135,20 +139,22 @@ Layout sign-off
    * - block or unit
      - state (``make pnr``)
    * - ``tsd_bus_fabric``, ``tsd_mem_port``, ``tsd_mshr_waiters``, ``tsd_l1_bus_port``,
-       ``tsd_mshr_file``
+       ``tsd_mshr_file``, ``tsd_tag_pipe``
      - Laid out on tree 3dd724b, with every net routed, no DRC violation and no negative slack
-       at either corner (README, "Layout"). Each is proved equal to its RTL.
-   * - ``tsd_mem_port`` size
+       at either corner (README, "Layout"). Each is proved equal to its RTL, ``tsd_tag_pipe`` to
+       the RTL with the rewritten claim count (see "L1 timing before repair").
+   * - ``tsd_mem_port`` and ``tsd_tag_pipe`` size
      - The memory port has grown from 38,274 cells (tree b263d3b) to 59,044 with the
        memory-side orders, past the 40,000 cells up to which a block is laid out whole. It was
        still laid out whole on tree 3dd724b and passes, but the rule calls for a reduced size or
        a layout unit by unit. Each of its two reservation units (``u_rd_rsv``, ``u_wr_rsv``)
-       holds a 16 by 16 age matrix per agent.
-   * - ``tsd_l1``, ``tsd_l2_mshr``, ``tsd_tag_pipe``
+       holds a 16 by 16 age matrix per agent. ``tsd_tag_pipe`` has grown from 34,438 cells to
+       41,131 with the install claims, also past that size.
+   * - ``tsd_l1``, ``tsd_l2_mshr``
      - Laid out on tree b263d3b, with every net routed, no DRC violation and no negative slack
-       at either corner, and proved equal to their RTL. That tree predates the install claims
-       (in ``tsd_tag_pipe``), the memory-side orders and the fabric's line order, so these rows
-       do not stand for tree 3dd724b.
+       at either corner, and proved equal to their RTL. That tree predates the install claims,
+       the memory-side orders and the fabric's line order, so these rows do not stand for tree
+       3dd724b.
    * - ``tsd_l2_bank``, laid out whole with four MSHRs
      - With the constraints of tree b263d3b it misses setup by 83.66 ps at WC, only on the paths
        from ``mem_bank_rd_i`` to ``bank_bus_beat_o`` (see "Paths from an input straight to an
@@ -747,7 +753,9 @@ Checks not yet run
        tree and were not checked.
        On tree 3dd724b ``make equiv PNR_JOBS=1`` proved ``tsd_bus_fabric`` and ``tsd_mem_port``
        equal (17:37 to 17:40 UTC), then ``tsd_mshr_waiters`` and ``tsd_l1_bus_port`` (18:28 to
-       18:29) and ``tsd_mshr_file`` (18:32), each after its layout of that tree.
+       18:29) and ``tsd_mshr_file`` (18:32), each after its layout of that tree. The layout of
+       ``tsd_tag_pipe`` of that tree was proved equal (18:40 to 18:58) to the RTL of commit
+       4318864, whose rewritten claim count a proof of the module shows equal to tree 3dd724b.
    * - Physical verification
      - The flow merges the GDS, but no DRC or LVS of the GDS with KLayout has been run. The
        router's own DRC is the only one checked. It checks the register-file macros against
@@ -768,8 +776,9 @@ Checks not yet run
    * - Timing of the install claims
      - Measured by ``make synth`` on tree 3dd724b. The claims' wake register is the worst
        endpoint of the L1 and of both full-size builds (see "L1 timing before repair" under
-       "Targets not met"). The claims sit in ``tsd_tag_pipe``, which was not laid out on this
-       tree.
+       "Targets not met"), and the count of the older waiters was rewritten after that tree to
+       take the S2 outcome out of it. The claims sit in ``tsd_tag_pipe``, which passes its layout on tree 3dd724b (setup
+       +113.22 ps at WC).
    * - Seed sweep at eight cores
      - ``make test-seeds`` has run every random mix on seeds 101 to 110, the 22 two-core ones
        and the 13 eight-core ones. On the merged tree the 220 two-core runs passed, and so did
