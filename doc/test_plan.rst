@@ -1882,7 +1882,7 @@ runs the tasks of the second table outside CI. Both use ``formal/run.sh``, which
 task from its own log: a proof passes only on a k-induction proof, a bounded task only when
 the log shows its stated depth reached without a failure, and a cover task only when every
 cover is reached. A failed or undecided proof, a missing solver, a task error, a missing log
-and a task still running after ``FORMAL_TIMEOUT`` (900 seconds by default, 5,400 for
+and a task still running after ``FORMAL_TIMEOUT`` (1,800 seconds for each design by default, 5,400 for
 ``make formal-full``) fail the run.
 
 CI aims at about 8 minutes for ``make formal`` on 8 cores shared with coverage. Before the

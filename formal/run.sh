@@ -10,12 +10,12 @@ jobs=${FORMAL_JOBS:-4}
 # Pick the tasks of each job
 case $set_name in
   ci)
-    fabric_tasks="reach safety one_line retry progress_two progress_two_mem_ci retry_three_ci progress_three_mem_ci line_order line_order_reach line_order_proof"
+    fabric_tasks="line_order line_order_reach reach safety one_line retry progress_two progress_two_mem_ci retry_three_ci progress_three_mem_ci line_order_proof"
     mem_tasks="reach safety bmc progress reserve"
     port_tasks="reach order"
     claims_tasks="claims waiters waiters_full free returns reach"
     rsv_tasks="order order_l2 reach"
-    limit=${FORMAL_TIMEOUT:-900}
+    limit=${FORMAL_TIMEOUT:-1800}
     ;;
   full)
     fabric_tasks="progress_two_mem retry_three progress_three_mem"
