@@ -730,15 +730,6 @@ Weaknesses not yet mended
        other requests and no longer replay the failures they were added for. They still run as
        random mixes on further seeds. The runs that failed can be replayed only on a tree from
        before the change (3dd724b), in the simulator that found them.
-   * - Mutant ``m50`` on the new streams
-     - ``m50`` (``tsd_mshr_claims``, a holder of a thread gives up its claim when a snoop
-       changes the line under its pass) was killed by ``top_random_atomics_contend_c8_seed114``
-       while the benches drew with ``$urandom``. On the new streams it survives that test, and
-       also the contended mix on seeds 10, 112 and 115 to 119, ``top_random_atomics_c8`` on
-       seeds 7 and 114, ``top_random_amo_lrsc_c8``, ``top_bound_install_c8`` and
-       ``top_bound_chain_c8``, all run in the simulator against the mutated tree. ``make mutants`` therefore fails on this row until a test that catches
-       it is found. The other 44 rows that ``make mutants`` runs were all killed on the new
-       streams.
    * - Hit mix in the order of threads
      - In the hit mix of the accept tests, a thread issues a miss when its core has fewer than
        ``miss_target`` misses outstanding, and each miss counts at once. The four thread BFMs of
