@@ -349,14 +349,10 @@ Findings during design
      - bound violated
      - The fabric records each L1's oldest request killed for its line and kills the requests
        of other L1s to that line that hold no older record, WriteBacks and the memory side
-       excepted. Each L1 holds one such turn and hands it on in the order of its kills for a
-       line. The kill-round term is ``8 Q``, with ``Q = 2 (N - 1)`` in the bus-only build,
-       because the order does not stop the WriteBack with which each L1 that passed the
-       request can hand the line on, and ``3 N - 2`` in the L2 build, which adds the
-       BackInvalidates.
-     - ``top_hot_line_c8``, ``top_hot_line_l2_c8``, ``top_hot_two_lines_c8``,
-       ``top_hot_two_lines_l2_c8``, the fabric unit tests with the order in their model, the
-       fabric proof's ``line_order`` task
+       excepted. The kill-round term is ``2 (N - 1)``, because the order does not stop the
+       WriteBack with which each L1 that passed the request can hand the line on.
+     - ``top_hot_line_c8``, ``top_hot_line_l2_c8``, the fabric unit tests with the order in
+       their model, the fabric proof's ``line_order`` task
    * - DF-12
      - An install handed its claims only to the requests recorded as waiting for the
        installing MSHR. A request in the install order whose pass had come back early with

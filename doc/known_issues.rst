@@ -27,11 +27,10 @@ These entries stand in the way of a release. Each is described in its section be
   induction at a reduced size and bounds the wait of a recorded request, but with the
   reservations alone under a modelled client, and the bounded wait only to 40 cycles from
   reset (see "Memory-side kills within one L1").
-* Kill rounds on a hot line (weaknesses): the fabric's line order hands each L1's turn on in
-  kill order, so a request waits for at most 7 other turns of its L1 and then holds its own.
-  A turn also lasts through its request's memory-side waits, which the bound does not count
-  for the requests waiting behind it, and kills by the memory side for the line make no
-  record, so the third invariant's bound is not shown for these waits.
+* Kill rounds on a hot line (weaknesses): the fabric's line order bounds the kill rounds of the
+  request that holds its L1's record to ``2 (N - 1)``, but not those of another request of the
+  same L1 killed on another line meanwhile, so the third invariant's bound is not shown for
+  these waits.
 * Layout sign-off: no call of ``make pnr`` has covered all 21 entries on one tree. Six of them
   are laid out on tree 3dd724b and three more on tree b263d3b, and the L1 and both full-size
   builds miss the clock in ``make synth`` before repair (see "Layout sign-off").
@@ -206,7 +205,7 @@ Cover points not hit
 
 These cover points of the test plan are hit by no test. Each is named, with its reason, in
 ``dv/coverage/known_uncovered.list``, so the coverage run reports it without failing. All but
-the first and the last cannot be reached, and the list names the rule that forbids each.
+the first cannot be reached, and the list names the rule that forbids each.
 
 .. list-table::
    :header-rows: 1
@@ -266,13 +265,6 @@ the first and the last cannot be reached, and the list names the rule that forbi
        an eviction never picks a way with an MSHR (see "Own later requests to a line in
        progress" below). The writeback buffer checker asserts this in every test
        (``a_no_own_request_on_ordered``).
-   * - a line-order turn ended by the idle limit (``line_order_ends_by_idle_limit``)
-     - Not reached, and no rule forbids it. A turn ends this way only when its L1 sends
-       nothing for 2,047 cycles while it holds the turn, for example a turn handed to a
-       request that was snarfed while it waited. No test leaves an L1 that long without a
-       broadcast while it holds a turn, and none of the hot-line, random and contention tests
-       run for the line order's kill order hit it, nor do the fabric unit tests, whose model
-       has the same rule.
 
 The L1 cannot count an errored fill by its AXI error kind, because the response channel
 carries one error bit per beat. ``tsd_axi_cover`` counts SLVERR and DECERR reads at the port,
@@ -337,48 +329,33 @@ Weaknesses not yet mended
        another read, so the count was not kept. The record holds requester tags only, so a new
        request of such an entry on another line keeps the old request's place.
    * - Kill rounds on a hot line
-     - The fabric's line order (specification, "Bus fabric") holds one turn per L1. A
-       request of the L1 killed for its line while another request holds the turn waits in
-       the L1's kill order, and a turn that ends is handed to the oldest waiting request,
-       which becomes a record at its next kill for its line. A request so waits for the
-       turns of at most the other 7 MSHRs of its L1, and the bound counts ``8 Q`` kill
-       rounds, with ``Q = 2 (N - 1)`` in the bus-only build and ``3 N - 2`` in the L2 build,
-       where a BackInvalidate of a recorded line is counted as a round. Before the order,
-       ``top_hot_line_c8`` and ``top_hot_line_l2_c8`` saw one request lose up to 17, 16 and
-       16 rounds in the bus-only build and 17, 14 and 23 in the L2 build on seeds 1, 2 and
-       3. With the order and the kill order, no request lost more than 7 rounds on seed 1 of
-       either build, and ``top_hot_two_lines_c8`` and ``top_hot_two_lines_l2_c8`` (two hot
-       lines, seed 1) saw 178 and 208 requests wait for another turn of their L1, at most
-       one turn each, at most 6 rounds lost in a request's own turn, and at most 11 and 12
-       rounds in all. These weaknesses remain. A turn lasts through its request's
-       memory-side waits for a slot or an L2 MSHR, and through the wait of a handed turn for
-       its request's next kill, and the bound counts neither for the requests waiting behind
-       it. A request that the memory side kills for its line (an L2 MSHR that holds the
-       line) makes no record. The BackInvalidate count rests on the argument that the line
-       must be read into the L2 again before its next BackInvalidate, and the hot-line tests
-       hold no BackInvalidate or WriteBack of a hot line, so neither half of that term is
-       reached in simulation. Every top-level test reports the ends of a turn by rule.
-       ``top_contend_c8``, ``top_contend_l2_c8`` and ``top_random_merge_l2_c8`` (seeds of
-       the test list) ended 4 to 12 turns by a snarf and 48 to 66 by another entry broadcast
-       twice, but no test run ended one by the idle limit (see "Cover points not hit"), and
-       ``make coverage`` was not run. The fabric proof's ``line_order`` task shows that no
-       other L1 passes a recorded request twice, to a bounded depth with three L1s and two
-       lines (see the test plan), not by induction, and ``line_order_proof`` proves by
-       k-induction that a turn goes to the oldest waiting request of its L1.
-   * - Timing of the line order
-     - The line order adds a compare of the line in the window at T+2 with eight recorded
-       lines and an age matrix, ahead of one flop, and one more registered input to the kill OR
-       at T+3. The kill order of each L1 adds nothing there. It joins a killed request a cycle
-       after its T+4 and finds the oldest waiting request from the registered order, because
-       with both done in the commit's cycle the fabric met the clock with 13 ps to spare and
-       then 10 ps, on paths from the broadcast and from the commit into the kill order. The
-       fabric with the kill order was synthesized alone with the fabric's step of ``make
-       synth`` (25,318 cells, 3,952 of them registers, against 13,814 and 1,844 before the
-       kill order). Its worst slack was +395 ps by the layout estimate and +438 ps in the
-       timing of the written netlist, on the beat-ready outputs, and no path of the order was
-       among the ten worst. Most of the added registers are the age matrix of 16 requester
-       tags per L1, although only the 8 MSHR tags send commands that the order records. The
-       whole of ``make synth`` was not run, and the fabric was not laid out.
+     - No longer a release blocker for the request that holds its L1's record. The fabric's line
+       order (specification, "Bus fabric") records each L1's oldest request killed for its line
+       and kills later requests of other L1s to that line, and the bound counts
+       ``2 (N - 1)`` kill rounds. Before the order, ``top_hot_line_c8`` and
+       ``top_hot_line_l2_c8`` saw one request lose up to 17, 16 and 16 rounds in the bus-only
+       build and 17, 14 and 23 in the L2 build on seeds 1, 2 and 3. With it, no request lost
+       more than 7 rounds on those seeds. These weaknesses remain. An L1 holds one record, so
+       a request killed for its line while another request of its L1 holds the record is not
+       ordered, and the bound's count is not shown for it. The hand-on of the record among
+       the requests of one L1 is not ordered either. Kills by the memory side (an L2 MSHR
+       holding the line) make no record, and a BackInvalidate of a recorded line is not
+       counted as a round. The hot-line tests hold no WriteBack, so the WriteBack half of the
+       term is not reached in simulation. No test counts the ends of a record by a snarf, by
+       another entry broadcast twice or by the idle limit, although the fabric unit tests
+       compare every kill of the order with a model of the records.
+       The fabric proof's ``line_order`` task shows that no other L1 passes a recorded request
+       twice, to a depth of 30 cycles with three L1s and two lines, not by induction.
+       A hand-on of the record in kill order was built and taken out again before it reached
+       a release tree. Each L1 kept an age order of its requests killed for their line, and a
+       record that ended went to the oldest of them, so the bound counted 8 turns of
+       ``2 (N - 1)`` rounds (``3 N - 2`` in the L2 build, with BackInvalidates). A solver proved
+       the hand-on at a reduced size and the hot-line tests passed, but in the first full
+       ``make test`` of the merged tree its new monitor failed 11 tests. Ten of them counted
+       turns for WriteBacks, which the order never records, and so were faults of the
+       monitor. In the eleventh, ``top_random_l2_c5_s1`` (seed 1), an MSHR request of L1 4
+       (tag 7) waited for 8 turns of its L1 against the 7 that the bound counted, at cycle
+       3,548. That was not traced in the time left, so the order went out with it.
    * - Write-slot reservations
      - ``top_mem_wait_write_c8`` runs out of write slots with cleans of dirty lines (80 write
        reservations made and taken on seed 1). A WriteBack is killed for want of a write slot
@@ -503,7 +480,7 @@ Weaknesses not yet mended
        or the exit from the install order went in.
    * - Walk progress limit and the bound
      - The walker checker's ``a_walk_progress`` limit of 8,192 cycles lies below the response
-       bound ``B`` (267,415,843 cycles with eight L1s in the bus-only build at ``L = 200``), so it checks the
+       bound ``B`` (34,058,635 cycles with eight L1s in the bus-only build at ``L = 200``), so it checks the
        usual case rather than the bound. A walk on an idle L1 that replays on a line for longer than 8,192 cycles but within
        ``B`` fails the assertion. No test has shown it.
    * - Another cache's dirty line after a clean

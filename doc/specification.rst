@@ -550,24 +550,23 @@ in the same cycle follow the round-robin order after that cycle's winner, and a 
 ages in that cycle (its earlier transaction killed) goes behind them.
 
 Line order. Aging orders only the requesters that ask in the same A2 cycle. A killed request
-is presented again only behind the other entries of its own L1, so without an order another L1
-could take the line again with a new request each time its holder installs. The fabric
+is presented again only behind the other entries of its own L1, so without an order another
+L1 could take the line again with a new request each time its holder installs. The fabric
 therefore records, for each L1, its oldest request that was killed for its line. A request is
 killed for its line when another L1 answers kill, or when the line order itself kills it. The
 record holds the line, the requester tag and whether the command was a ReadShared, and it is
-made at T+4 of the kill when the L1's turn is free or was handed to that request (see below).
-Records are kept in the order they were made. At T+2 the fabric compares each L1 request in
-the window with the records and kills it at T+3 when another L1 holds a record on its line
-that is older than any record of its own L1 on that line. It never kills a WriteBack or a
-memory-side request, because the holders of the line may need them to give it up. A request
-killed this way is killed for its line, so its L1 takes a record behind the others. The
-compare is made at T+2 rather than at T, because a record is written at T+4 and the next
-broadcast to the same line can come three cycles after the broadcast that was killed.
+made at T+4 of the kill when the L1 holds no record. Records are kept in the order they were
+made. At T+2 the fabric compares each L1 request in the window with the records and kills it
+at T+3 when another L1 holds a record on its line that is older than any record of its own L1
+on that line. It never kills a WriteBack or a memory-side request, because the holders of the
+line may need them to give it up. A request killed this way is killed for its line, so its L1
+takes a record behind the others. The compare is made at T+2 rather than at T, because a
+record is written at T+4 and the next broadcast to the same line can come three cycles after
+the broadcast that was killed.
 
 A record ends in any of these cases:
 
-* a request of its L1 other than a WriteBack commits unkilled on the recorded line, or, for a
-  turn handed on before its line is known, the request it was handed to commits unkilled;
+* a request of its L1 other than a WriteBack commits unkilled on the recorded line;
 * another L1's ReadShared of the line commits unkilled while the recorded command is a
   ReadShared and the L1 answered shared, because its request then snarfed the data;
 * its L1 broadcasts the recorded tag on another line, or another of its entries for the
@@ -576,28 +575,14 @@ A record ends in any of these cases:
 * its L1 has not been broadcast for 2,047 cycles, which is longer than the retry bound
   ``5 + G`` of eight L1s in the L2 build.
 
-An L1 holds one record at a time, which is its turn. A request of the L1 that is killed for
-its line while another request holds the turn, or while older ones wait for it, waits in the
-L1's kill order. The order holds requester tags, oldest first by their first such kill. A
-request killed again keeps its place, and it leaves the order at its unkilled commit. When a
-turn ends it is handed to the oldest waiting request. A handed turn holds only the tag, so it
-kills nothing until its request is next killed for its line, and at that T+4 it becomes a
-record behind every record held. The first half of the third rule above applies to it only
-once it has a line.
-Only records are compared at T+2, so the kill order adds no logic at T+2 or T+3. To keep the
-commit's path short, a killed request joins the kill order in the cycle after its T+4, and the
-oldest waiting request is found from the registered order, so a turn is handed on one or two
-cycles after it ends. While a request is joining, its L1 counts as having a request waiting, so
-no later kill of the L1 takes a free turn ahead of it.
-
-The oldest record on a line is never killed by the order, so its request is held back only by
-the transactions that hold the line, which complete without the order. Each other L1 can
-therefore take a recorded line at most once with a request before the recorded request
-commits. Its request commits only with an older record of its own, which then ends, and a
-later request of that L1 to the line is killed and recorded behind. A request waits for the
-turns of at most the other 7 MSHRs of its L1 before its own, because only MSHRs send commands
-that the order records, and an MSHR whose turn has ended is killed behind the waiting request
-if it comes back. A turn whose request ended without a commit ends by the last two rules above.
+An L1 holds one record. When several of its requests are killed on different lines, only the
+first is recorded, and the others are killed and retried as before until the record ends.
+The next request of the L1 killed for its line after that takes the record. The oldest record
+on a line is never killed by the order, so its request is held back only by the transactions
+that hold the line, which complete without the order. Each other L1 can therefore take a
+recorded line at most once with a request before the recorded request commits. Its request
+commits only with an older record of its own, which then ends, and a later request of that L1
+to the line is killed and recorded behind.
 
 Memory-side queue. The memory side shows the fabric two requests, its head
 (``mem_bus_req_i``) and the request queued behind it (``mem_bus_next_i``), so that it can be
@@ -1198,7 +1183,7 @@ therefore waits for an MSHR at most
 
    P = 25 * B + 24 * 64 + 11
 
-cycles, which is 224,985,222 cycles with two L1s and 6,685,397,622 with eight L1s in the bus-only
+cycles, which is 37,190,622 cycles with two L1s and 851,467,422 with eight L1s in the bus-only
 build, for ``L = 200`` and the LR/SC window at its reset value. The walker's checker asserts
 the count of 24 (``a_mshr_wait_bound``), and the testbench checks ``P`` with the ``B`` of its
 own AXI latency.
@@ -1440,15 +1425,14 @@ data or response beat:
 
 .. code-block:: text
 
-   B = (1 + I + J + S) * ((1 + 8 * Q) * (G + A + 5 + D + 1) + W + 82 + K) + E
+   B = (1 + I + J + S) * ((2 * N - 1) * (G + A + 5 + D + 1) + W + 82 + K) + E
 
    G = 7 + 5 * (N - 1 + M) + F       grant wait
    A = 11 * (G + 1)                  the other entries of the own L1 granted first
    F = (N + M) * (H + 1)             cycles without a free transaction ID in one grant wait
    H = 9 + 2 * N                     ID hold of a WriteBack or BackInvalidate
    D = L + 36                        data and install
-   K = 12 * R + 11 * 8 * Q * (G + A + 5 + D + 1)   memory-side kills
-   Q = 2 * (N - 1) (bus-only build) or 3 * N - 2 (L2 build)   kill rounds of one turn
+   K = 12 * R + 11 * 2 * (N - 1) * (G + A + 5 + D + 1)   memory-side kills
    R = 96 + 1 + (L + 26) + 5 + G             bus-only build, one slot reservation
    R = 224 + 1 + (G + 2 * L + 60) + 5 + G    L2 build, one MSHR reservation
    M = 0 (bus-only build) or 32 (L2 build)
@@ -1492,17 +1476,12 @@ request that needs the bus:
      - AXI slot and address (2), L, beat-0 wait of at most 17, two beats, fill row writes
        (8 + 3 each bank), state write
    * - kills before the commit
-     - 8 turns of Q rounds
-     - the line order (see "Bus fabric"): the request waits for the turns of at most the 7
-       other MSHRs of its L1 and then holds its own. In a turn, the transaction that holds the
-       line at the first kill and the requests of L1s with an older record take the line
-       before the recorded request, each other L1 at most once. Each of those requests, and
-       the owner of the line at the first kill, can hand the line on with one WriteBack, which
-       the order does not kill. In the L2 build the bank can also take the line back with a
-       BackInvalidate once before each of those requests and once more, because the line must
-       be read into the L2 again before its next BackInvalidate. Each holds the line for at
-       most one round, so ``Q = 2 (N - 1)`` in the bus-only build and ``3 N - 2`` in the L2
-       build
+     - 2 (N - 1) rounds
+     - the line order (see "Bus fabric"): the transaction that holds the line at the first
+       kill and the requests of L1s with an older record take the line before the recorded
+       request, each other L1 at most once. Each of those requests, and the owner of the line
+       at the first kill, can hand the line on with one WriteBack, which the order does not
+       kill. Each holds the line for at most one round
    * - kills for want of a memory-port slot or an L2 MSHR
      - K
      - see below
@@ -1641,7 +1620,7 @@ therefore passes a request at most once, from its first kill for want of a slot 
 commit. These are the other 7 MSHRs and the 4 victim entries, because WriteBacks and cleans
 share the write slots and every command that needs an L2 MSHR shares the bank's reservation.
 An entry ahead either takes the reservation, which costs one reservation wait and the
-``8 Q`` kill rounds of its request, or takes a free slot on its own, which costs only those kill
+``2 (N - 1)`` kill rounds of its request, or takes a free slot on its own, which costs only those kill
 rounds. A killed request so waits at most for 11 such entries, one at a time, and then for its
 own reservation, which it keeps through every later kill. The reservation wait monitor counts,
 for every request killed for want of a slot, the reservations of its L1 taken by other
@@ -1674,15 +1653,15 @@ that the design counts.
 A reservation left by a request that ended without a commit (see "Memory side") ends at the
 latest at the second retry of another killed request of the L1, within two kill rounds. A
 recorded request that ends without a commit is handed the reservation in its turn and leaves
-it in the same way. That is less than the reservation wait and ``8 Q`` kill rounds that ``K``
+it in the same way. That is less than the reservation wait and ``2 (N - 1)`` kill rounds that ``K``
 counts for each of the other 11 reservations, so ``K`` counts it in their place
 (``rsv_left_wait``).
 
 A reserved request that has found its slot can still be killed at its commit by other agents,
 like any request, and it keeps its reservation through those kills. Its L1 cannot reserve
 again until then, so each of the other 11 reservations in ``K`` also carries the
-``8 Q`` kill rounds of its own request, each as long as a round of the walk. The waiting request's own
-kill rounds are already among the ``1 + 8 Q`` rounds of ``B``. The testbench checks every
+``2 (N - 1)`` kill rounds of its own request, each as long as a round of the walk. The waiting request's own
+kill rounds are already among the ``2 N - 1`` rounds of ``B``. The testbench checks every
 reservation from its kill to its take against ``R`` plus these rounds and the 5 cycles
 to the commit. A reservation that ends because its request was served without a slot (see
 "Memory side") is counted but has no wait to check. When such a reservation ends because its
@@ -1722,25 +1701,24 @@ requester served ahead does.
      - 208
      - 2,761
      - 578
-     - 4,014,632
-     - 267,415,843
+     - 507,898
+     - 34,058,635
    * - L2, 200
      - 1,242
      - 1,040
      - 13,673
      - 3,174
-     - 29,382,040
-     - 1,956,054,931
+     - 2,372,266
+     - 158,677,243
 
-With two L1s and ``L = 200``, ``G = 40`` and ``R = 368`` give ``B = 8,999,347`` in the bus-only
-build, and ``G = 648`` and ``R = 1,986`` give ``B = 190,115,179`` in the L2 build. When you run the
+With two L1s and ``L = 200``, ``G = 40`` and ``R = 368`` give ``B = 1,487,563`` in the bus-only
+build, and ``G = 648`` and ``R = 1,986`` give ``B = 13,798,339`` in the L2 build. When you run the
 testbench with another AXI latency, use the formula with its ``L``. Most of ``K`` is the kill
 rounds of the other reservations of the own L1, which the own-L1 term ``A`` makes long, and the
 factor ``1 + I + J + S`` of the install and MSHR waits multiplies the whole.
 The function ``response_bound`` of ``tsd_bus_fabric_bound_pkg`` computes ``B`` from ``N``,
 ``L``, ``W`` and the build, with each term above as a named function (``grant_wait_build``,
 ``id_wait``, ``l1_order_wait``, ``mem_rsv_wait``, ``l2_rsv_wait``, ``kill_round``,
-``turn_rounds`` for ``Q``, ``kill_rounds`` for ``8 Q`` with ``LineOrderTurns``,
 ``rsv_kill_rounds``, ``rsv_left_wait``, ``mem_kill_wait``, ``WbCompleteCycles``,
 ``InstallWaits`` for ``I`` from ``LineWaiters``, ``HolderInstallWaits`` for ``J``,
 ``MshrWaitWalks`` for ``S``, and ``wait_walks`` and ``mshr_lapse_wait`` for the factor and
@@ -1780,7 +1758,7 @@ ReadUniques at their commits and killed requests wait a second time for a slot.
      - 351
      - 711
      - 2,599
-     - 278,425,184
+     - 35,527,088
    * - ``top_mem_wait_shared_c8``
      - 324
      - 256 (144 ended)
@@ -1788,7 +1766,7 @@ ReadUniques at their commits and killed requests wait a second time for a slot.
      - 314
      - 702
      - 1,623
-     - 277,680,191
+     - 35,427,719
    * - ``top_mem_wait_store_c8``
      - 320
      - 464
@@ -1796,7 +1774,7 @@ ReadUniques at their commits and killed requests wait a second time for a slot.
      - 450
      - 698
      - 1,433
-     - 277,349,083
+     - 35,383,555
    * - ``top_mem_wait_l2_c8``
      - 333
      - 671
@@ -1804,7 +1782,7 @@ ReadUniques at their commits and killed requests wait a second time for a slot.
      - 354
      - 3,440
      - 1,583
-     - 1,973,392,412
+     - 160,243,052
    * - ``top_mem_wait_shared_l2_c8``
      - 324
      - 254 (237 ended)
@@ -1812,7 +1790,7 @@ ReadUniques at their commits and killed requests wait a second time for a slot.
      - 382
      - 3,422
      - 978
-     - 1,972,219,199
+     - 160,137,095
    * - ``top_mem_wait_store_l2_c8``
      - 319
      - 629
@@ -1820,7 +1798,7 @@ ReadUniques at their commits and killed requests wait a second time for a slot.
      - 654
      - 3,412
      - 1,526
-     - 1,971,567,414
+     - 160,078,230
    * - ``top_mem_wait_write_c8``
      - 1,271
      - 118 (write slots)
@@ -1828,7 +1806,7 @@ ReadUniques at their commits and killed requests wait a second time for a slot.
      - 329
      - 1,649
      - 2,680
-     - 356,070,010
+     - 45,883,546
 
 A reservation handed on is timed from its hand-on. At most 5 reservations of the own L1
 passed one waiting request in the bus-only tests and 2 in the L2 build, against the 11 that

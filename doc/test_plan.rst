@@ -387,9 +387,7 @@ The groups are written in these modules:
    * - bus
      - ``tsd_bus_fabric_cover``, ``tsd_bus_fabric``
      - all IDs busy, an aged winner, a BackInvalidate winner, a beat from every source in one
-       cycle, completions in three cycles running, a request waiting for its L1's line-order
-       turn, a turn handed on, and a turn ended by a snarf, by another entry broadcast again
-       and by the idle limit
+       cycle, completions in three cycles running
    * - errors
      - ``tsd_mshr_file_cover``, ``tsd_axi_cover``, ``tsd_core_port_cover``, ``tsd_l1_cover``
      - an errored fill with 1 to 4 targets, SLVERR and DECERR reads, a write error, poison read
@@ -642,9 +640,6 @@ known-issues list until it passes.
    * - ``fabric``
      - DR-13, SR-3
      - Arbitration phases, aging, ID exhaustion, BackInvalidate priority and the grant bounds.
-       A model of the line order's records and kill orders predicts every kill by the order,
-       and each phase reports the requests that waited for their L1's turn, the turns handed
-       on, the lines learned and the turns ended by the idle limit.
    * - ``fabric_mem_queue``
      - DR-14
      - The memory side alone keeps its two-entry queue full of BackInvalidates on lines of
@@ -1033,24 +1028,16 @@ Targets
        The claims kept and the kept holders woken by an allocation are printed but not
        required, because they are rare
    * - kill rounds on a hot line
-     - ``top_hot_line_c8``, ``top_hot_line_l2_c8``, ``top_hot_two_lines_c8``,
-       ``top_hot_two_lines_l2_c8``
+     - ``top_hot_line_c8``, ``top_hot_line_l2_c8``
      - Every thread of eight cores runs 40 stores and AMOs on one line, while the last thread
-       of every odd core loads it. In the two-line tests (``+hot_lines=2``) the odd threads use
-       a second line, so every L1 has a killed request on each line. A monitor on the fabric
-       follows each request from its first kill by another L1 (or by the fabric's line order)
-       to its own commit, and counts as a round the transaction that held the line at that
-       kill and every later commit of another L1 on the line. A ReadShared that answers shared
-       to another L1's ReadShared of its line has snarfed it and is no longer followed. The
-       monitor also counts the turns of its L1 that start ahead of the request's own and the
-       rounds it loses while it holds the record, and the turns that end by a snarf, by another
-       entry broadcast twice or by the idle limit. The test prints how many requests lost each
-       number of rounds, the worst request with the L1s that passed it, the kills made by the
-       line order, the requests that waited for another turn of their L1 and the turns handed
-       on. It requires a followed request that committed and a round lost after a first kill,
-       and in the two-line tests a request that waited for another turn and a turn handed on.
-       It fails a request that lost more than the bound's ``8 Q`` rounds, waited for more than
-       7 other turns or lost more than ``Q`` rounds in its own turn
+       of every odd core loads it. A monitor on the fabric follows each request from its first
+       kill by another L1 (or by the fabric's line order) to its own commit, and counts as a
+       round the transaction that held the line at that kill and every later commit of another
+       L1 on the line. A ReadShared that answers shared to another L1's ReadShared of its line
+       has snarfed it and is no longer followed. The test prints how many requests lost each
+       number of rounds, the worst request with the L1s that passed it and the kills made by the
+       line order. It requires a followed request that committed and a round lost after a first
+       kill, and fails a request that lost more than the bound's ``2 (N - 1)`` rounds
 
 L2 bank
 -------
@@ -1904,19 +1891,6 @@ were not run again, because their designs did not change.
 With the line order, the ten fabric tasks of ``make formal`` passed in 412 s, run by
 SymbiYosys two at a time at a load average of about 17. The memory-port and L1 bus-port tasks
 were not run on that tree.
-With the kill order of each L1, ``line_order`` takes three requester tags per L1, because the
-age matrix of all 16 slowed its BMC past 150 s at 18 cycles. With the two facts about the age
-matrix below as assertions it reached its 30 cycles in 411 s at a load average of 15 to 20
-(359 s of process time), against 73 s before the kill order, and ``line_order_reach`` reached
-its three covers within 17 cycles in 335 s. The other fabric tasks and ``make formal``
-as a whole were not run on this tree. Induction at 12 steps fails on the rule that no other L1
-passes a recorded request twice, with a counterexample from an unconstrained start state, so
-that rule stays bounded. The hand-on rule, with the two facts about the age matrix that it
-rests on, is proved by k-induction without it (``line_order_proof``). No cover shows a hand-on
-to the later of the two watched tags after the earlier one has had its turn. One was written
-that needed the earlier tag still noted at that hand-on, which the rule itself forbids, and it
-went unreached in 30 cycles (845 s), so it was taken out, and ``line_order_reach`` covers a
-hand-on of any kind.
 
 The kill order of each L1 made the memory port's tasks slow at eight agents. Run by
 SymbiYosys two at a time at a load average of about 18, ``reserve`` took 806 s, ``progress``
@@ -1980,23 +1954,14 @@ idle machine, nor as a whole with the fabric and L1 bus-port tasks.
      - ``reach``
      - reached within 14 cycles
    * - no other L1 commits a request other than a WriteBack twice on the line of a recorded
-       request while the record lasts, and no turn of an L1 is handed to a request that joined
-       its kill order after another that still waits
+       request while the record lasts
      - fabric
      - ``line_order``
-     - bounded: 30 cycles with three L1s, two lines and three requester tags per L1, in 411 s
-       at a load average of 15 to 20
-   * - no turn of an L1 is handed to a request that joined its kill order after another that
-       still waits, with the registered head older than every waiting request
-     - fabric
-     - ``line_order_proof``
-     - proved (k-induction, depth 12) with three L1s, two lines and three requester tags per
-       L1, in 55 s
-   * - reach a kill by the line order, a commit of another L1 on a recorded line and a
-       hand-on of an L1's turn
+     - bounded: 30 cycles with three L1s and two lines, in 73 s
+   * - reach a kill by the line order and a commit of another L1 on a recorded line
      - fabric
      - ``line_order_reach``
-     - reached within 17 cycles, the hand-on at 13
+     - reached within 17 cycles
    * - AXI requests and write data held until ready with a stable payload, burst shape
      - memory port
      - ``safety``

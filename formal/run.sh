@@ -10,7 +10,7 @@ jobs=${FORMAL_JOBS:-4}
 # Pick the tasks of each job
 case $set_name in
   ci)
-    fabric_tasks="line_order line_order_reach reach safety one_line retry progress_two progress_two_mem_ci retry_three_ci progress_three_mem_ci line_order_proof"
+    fabric_tasks="line_order line_order_reach reach safety one_line retry progress_two progress_two_mem_ci retry_three_ci progress_three_mem_ci"
     mem_tasks="reach safety bmc progress reserve"
     port_tasks="reach order"
     claims_tasks="claims waiters waiters_full free returns reach"

@@ -12,7 +12,6 @@ progress_three_mem three_mem
 progress_three_mem_ci three_mem
 line_order order
 line_order_reach order
-line_order_proof order_proof
 
 [options]
 reach: mode cover
@@ -41,8 +40,6 @@ line_order: mode bmc
 line_order: depth 30
 line_order_reach: mode cover
 line_order_reach: depth 18
-line_order_proof: mode prove
-line_order_proof: depth 12
 multiclock off
 
 [engines]
@@ -59,7 +56,6 @@ progress_three_mem: abc bmc3
 progress_three_mem_ci: abc bmc3
 line_order: abc bmc3
 line_order_reach: smtbmc bitwuzla
-line_order_proof: smtbmc bitwuzla
 
 [script]
 reach: read_slang -f files.f --top tsd_bus_fabric_formal
@@ -71,7 +67,6 @@ progress_two: read_slang -G Progress=1 -G MemRequests=0 -f files.f --top tsd_bus
 two_mem: read_slang -G Progress=1 -f files.f --top tsd_bus_fabric_formal
 three_mem: read_slang -G NumCores=3 -G Progress=1 -G LineBits=2 -G DataBits=1 -f files.f --top tsd_bus_fabric_formal
 order: read_slang -G NumCores=3 -G LineOrder=1 -G LineBits=1 -G DataBits=1 -f files.f --top tsd_bus_fabric_formal
-order_proof: read_slang -G NumCores=3 -G LineOrder=1 -G PassOnce=0 -G LineBits=1 -G DataBits=1 -f files.f --top tsd_bus_fabric_formal
 prep -top tsd_bus_fabric_formal
 
 [file files.f]

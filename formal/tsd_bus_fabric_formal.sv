@@ -12,8 +12,7 @@ module tsd_bus_fabric_formal
   parameter bit          Retry       = 1'b0,
   parameter int unsigned RetryStep   = tsd_bus_fabric_bound_pkg::WinnerCost,
   parameter bit          OneLine     = 1'b0,
-  parameter bit          LineOrder   = 1'b0,
-  parameter bit          PassOnce    = 1'b1
+  parameter bit          LineOrder   = 1'b0
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -25,10 +24,8 @@ module tsd_bus_fabric_formal
   input bus_beat_t  [NumCores:0] agent_beat_i,
   input bus_cmpl_t               mem_cmpl_i,
 
-  // Requester watched for progress, and two requester tags of it watched for the line order
-  input logic [AgentW-1:0] watch_index_i,
-  input logic [SrcTagW-1:0] watch_first_tag_i,
-  input logic [SrcTagW-1:0] watch_second_tag_i
+  // Requester watched for progress
+  input logic [AgentW-1:0] watch_index_i
 );
 
   localparam int unsigned NumReq = NumCores + 1;
@@ -622,7 +619,6 @@ module tsd_bus_fabric_formal
   // Line order
 
   if (LineOrder) begin : gen_line_order
-    localparam int unsigned OrderTags = 3;
     logic [NumCores-1:0] order_pass;
     logic [NumCores-1:0] order_passed_q;
     logic [  AgentW-1:0] order_watch_q;
@@ -637,12 +633,10 @@ module tsd_bus_fabric_formal
       assume (watch_index_i < AgentW'(NumCores));
     end
 
-    // Leave BackInvalidates to the memory side, as the L1s do, and use three requester tags of
-    // each L1, enough for a turn and two waiting requests, to keep the kill orders small
+    // Leave BackInvalidates to the memory side, as the L1s do
     always_comb begin
       for (int unsigned a = 0; a < NumCores; a++) begin
         assume (!agent_req[a].valid || agent_req[a].cmd != CMD_BACK_INVALIDATE);
-        assume (!agent_req[a].valid || agent_req[a].src_tag < SrcTagW'(OrderTags));
       end
     end
 
@@ -669,65 +663,9 @@ module tsd_bus_fabric_formal
     // Pass a recorded request on its line at most once from each other L1
     always_comb begin
       if (check) begin
-        if (PassOnce) begin
-          assert ((order_pass & order_passed_q) == '0);
-        end
+        assert ((order_pass & order_passed_q) == '0);
         cover (order_pass != '0);
         cover (u_dut.u_order.kill_t3_q);
-        cover (u_dut.u_order.hand[watch_index_i]);
-      end
-    end
-
-    // Watch two tags of the watched L1 that wait for its turn, the first killed first
-    logic [SrcTagW-1:0] first_tag_q;
-    logic [SrcTagW-1:0] second_tag_q;
-    logic               first_ahead_q;
-    logic               first_waits;
-    logic               second_waits;
-    logic               first_joins;
-    logic               second_handed;
-
-    always_ff @(posedge clk_i) begin
-      first_tag_q  <= watch_first_tag_i;
-      second_tag_q <= watch_second_tag_i;
-    end
-
-    always_comb begin
-      assume (first_q || (watch_first_tag_i == first_tag_q && watch_second_tag_i == second_tag_q));
-      assume (watch_first_tag_i != watch_second_tag_i);
-    end
-
-    assign first_waits   = u_dut.u_order.queued_q[watch_index_i][watch_first_tag_i];
-    assign second_waits  = u_dut.u_order.queued_q[watch_index_i][watch_second_tag_i];
-    assign first_joins   = u_dut.u_order.queue_q[watch_index_i]
-                         && (u_dut.u_order.queue_tag_q == watch_first_tag_i) && !first_waits;
-    assign second_handed = u_dut.u_order.hand[watch_index_i]
-                         && u_dut.u_order.head_q[watch_index_i].src_tag == watch_second_tag_i;
-
-    // Note that the first tag joined the kill order while the second did not wait
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        first_ahead_q <= 1'b0;
-      end else if (first_joins && !second_waits) begin
-        first_ahead_q <= 1'b1;
-      end else if (!u_dut.u_order.queued_d[watch_index_i][watch_first_tag_i]) begin
-        first_ahead_q <= 1'b0;
-      end
-    end
-
-    // Hand the turn to a later request of the L1 only when no earlier one still waits. The
-    // registered head is older than every request waiting, and the first tag is older than the
-    // second while both wait, which makes the rule inductive without the passing rule above.
-    always_comb begin
-      if (check) begin
-        assert (!(second_handed && first_waits && first_ahead_q));
-        if (u_dut.u_order.head_ok[watch_index_i]) begin
-          assert ((u_dut.u_order.queue_older_q[watch_index_i][u_dut.u_order.head_q[watch_index_i]
-                   .src_tag] & u_dut.u_order.queued_q[watch_index_i]) == '0);
-        end
-        if (first_ahead_q && first_waits && second_waits) begin
-          assert (u_dut.u_order.queue_older_q[watch_index_i][watch_second_tag_i][watch_first_tag_i]);
-        end
       end
     end
   end

@@ -18,12 +18,7 @@ module tsd_bus_fabric_cover
   input bus_cmpl_t                  bus_cmpl_o,
   input logic                       ids_avail_i,
   input logic       [NumCores:0]    granted_i,
-  input logic       [NumCores:0]    aged_i,
-  input logic       [NumCores-1:0]  order_wait_i,
-  input logic       [NumCores-1:0]  order_hand_i,
-  input logic       [NumCores-1:0]  order_snarf_i,
-  input logic       [NumCores-1:0]  order_gone_i,
-  input logic       [NumCores-1:0]  order_idle_i
+  input logic       [NumCores:0]    aged_i
   /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -62,15 +57,5 @@ module tsd_bus_fabric_cover
   two_agents_kill: cover property (@(posedge clk_i) rst_ni && (killers >= 2));
   commit_killed: cover property (@(posedge clk_i) rst_ni && bus_commit_o.valid
                                 && bus_commit_o.killed);
-
-  // Line order: a request waits for its L1's turn, a turn is handed on, and a turn ends by
-  // each rule other than its own commit
-  line_order_waits: cover property (@(posedge clk_i) rst_ni && (order_wait_i != '0));
-  line_order_hands_on: cover property (@(posedge clk_i) rst_ni && (order_hand_i != '0));
-  line_order_ends_by_snarf: cover property (@(posedge clk_i) rst_ni && (order_snarf_i != '0));
-  line_order_ends_by_entry_again: cover property (@(posedge clk_i) rst_ni
-                                                  && (order_gone_i != '0));
-  line_order_ends_by_idle_limit: cover property (@(posedge clk_i) rst_ni
-                                                 && (order_idle_i != '0));
 
 endmodule

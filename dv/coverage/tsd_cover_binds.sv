@@ -154,12 +154,7 @@ bind tsd_bus_fabric tsd_bus_fabric_cover #(
   .bus_cmpl_o     (bus_cmpl_o),
   .ids_avail_i    (ids_avail),
   .granted_i      (u_arbiter.granted_a2),
-  .aged_i         (u_arbiter.aged_q),
-  .order_wait_i   (u_order.queue),
-  .order_hand_i   (u_order.hand),
-  .order_snarf_i  (u_order.snarf_t4),
-  .order_gone_i   (u_order.gone_t),
-  .order_idle_i   (u_order.idle_out)
+  .aged_i         (u_arbiter.aged_q)
 );
 
 bind tsd_axi_read tsd_axi_cover u_cover (

@@ -182,14 +182,6 @@ package tsd_dv_pkg;
   int unsigned hot_mem_passes;
   int unsigned hot_snarfs;
   int unsigned hot_rounds_most;
-  int unsigned hot_requests_waited;
-  int unsigned hot_turns_handed;
-  int unsigned hot_turns_ahead_most;
-  int unsigned hot_turn_rounds_most;
-  int unsigned hot_bound_errors;
-  int unsigned hot_order_snarf_ends;
-  int unsigned hot_order_gone_ends;
-  int unsigned hot_order_idle_ends;
   int unsigned hot_round_counts[int unsigned];
   string hot_rounds_worst = "none";
 

@@ -13,20 +13,7 @@ module tsd_hot_line_mon
     input logic        [      AgentW-1:0] answer_src_t3_i,
     input bus_sresp_t  [      NumReq-1:0] agent_sresp_i,
     input logic                          order_kill_t3_i,
-    input bus_commit_t                   bus_commit_i,
-
-    // Turns of the line order: each L1's record or handed turn, its new turns and their tags
-    input logic        [    NumCores-1:0] order_valid_i,
-    input logic        [    NumCores-1:0] order_handed_i,
-    input logic [NumCores-1:0][LineAddrW+SrcTagW:0] order_record_i,
-    input logic        [    NumCores-1:0] order_create_i,
-    input logic        [    NumCores-1:0] order_hand_i,
-    input logic [NumCores-1:0][SrcTagW:0] order_head_i,
-
-    // Ends of a record or turn other than by its own commit
-    input logic        [    NumCores-1:0] order_snarf_i,
-    input logic        [    NumCores-1:0] order_gone_i,
-    input logic        [    NumCores-1:0] order_idle_i
+    input bus_commit_t                   bus_commit_i
 );
 
   localparam int unsigned Tags = 1 << SrcTagW;
@@ -38,9 +25,6 @@ module tsd_hot_line_mon
     int unsigned     rounds;
     longint          first_kill;
     string           passers;
-    int unsigned     turns_ahead;
-    bit              own_turn;
-    int unsigned     turn_rounds;
   } track_t;
 
   track_t track[NumCores][Tags];
@@ -59,10 +43,6 @@ module tsd_hot_line_mon
       shared_t4     = '0;
     end else begin
       if (bus_commit_i.valid) take_commit();
-      take_turns();
-      hot_order_snarf_ends += $countones(order_snarf_i);
-      hot_order_gone_ends  += $countones(order_gone_i);
-      hot_order_idle_ends  += $countones(order_idle_i);
       classify();
     end
   end
@@ -88,15 +68,7 @@ module tsd_hot_line_mon
           hot_conflict_kills++;
           if (!track[src][tag].active) begin
             track[src][tag] = '{active: 1'b1, line: line, cmd: bus_commit_i.cmd, rounds: 1,
-                                first_kill: cycle, passers: "holder", turns_ahead: 0,
-                                own_turn: 1'b0, turn_rounds: 0};
-
-            // Count a turn of another request of its L1 already held at the first kill
-            if ((order_valid_i[src] || order_handed_i[src]) &&
-                (int'(order_record_i[src][SrcTagW:1]) != tag)) begin
-              track[src][tag].turns_ahead = 1;
-              hot_requests_waited++;
-            end
+                                first_kill: cycle, passers: "holder"};
             hot_requests_killed++;
           end
         end else if (!bus_commit_i.killed && track[src][tag].active) begin
@@ -123,7 +95,6 @@ module tsd_hot_line_mon
               continue;
             end
             track[a][t].rounds++;
-            if (turn_is(a, t)) track[a][t].turn_rounds++;
             if (bus_commit_i.cmd == CMD_WRITE_BACK) hot_wb_passes++;
             track[a][t].passers = $sformatf("%s, L1 %0d %s", track[a][t].passers, src,
                                             bus_commit_i.cmd.name());
@@ -150,52 +121,10 @@ module tsd_hot_line_mon
     end
   endfunction
 
-  // Note whether an L1's recorded turn belongs to the request with this tag
-  function automatic bit turn_is(int a, int t);
-    return order_valid_i[a] && (int'(order_record_i[a][SrcTagW:1]) == t);
-  endfunction
-
-  // Count the turns of its L1 that each waiting request sees start ahead of its own
-  function automatic void take_turns();
-    int turn_tag;
-    for (int a = 0; a < NumCores; a++) begin
-      if (!order_create_i[a] && !order_hand_i[a]) continue;
-      turn_tag = order_create_i[a] ? int'(bus_commit_i.src_tag) : int'(order_head_i[a][SrcTagW-1:0]);
-      if (order_hand_i[a]) hot_turns_handed++;
-      for (int t = 0; t < Tags; t++) begin
-        if (!track[a][t].active || track[a][t].own_turn) continue;
-        if (t == turn_tag) begin
-          track[a][t].own_turn = 1'b1;
-        end else begin
-          if (track[a][t].turns_ahead == 0) hot_requests_waited++;
-          track[a][t].turns_ahead++;
-        end
-      end
-    end
-  endfunction
-
   function automatic void finish(int src, int tag);
     track[src][tag].active = 1'b0;
     hot_requests_done++;
     hot_round_counts[track[src][tag].rounds]++;
-    if (track[src][tag].turns_ahead > hot_turns_ahead_most) begin
-      hot_turns_ahead_most = track[src][tag].turns_ahead;
-    end
-    if (track[src][tag].turn_rounds > hot_turn_rounds_most) begin
-      hot_turn_rounds_most = track[src][tag].turn_rounds;
-    end
-    if (track[src][tag].turns_ahead > tsd_bus_fabric_bound_pkg::LineOrderTurns - 1) begin
-      $error("[%0d] hot_line: L1 %0d tag %0d waited for %0d turns of its L1, more than %0d", cycle,
-             src, tag, track[src][tag].turns_ahead, tsd_bus_fabric_bound_pkg::LineOrderTurns - 1);
-      hot_bound_errors++;
-    end
-    if (track[src][tag].turn_rounds >
-        tsd_bus_fabric_bound_pkg::turn_rounds(NumCores, build_l2)) begin
-      $error("[%0d] hot_line: L1 %0d tag %0d lost %0d rounds in its own turn, more than %0d",
-             cycle, src, tag, track[src][tag].turn_rounds,
-             tsd_bus_fabric_bound_pkg::turn_rounds(NumCores, build_l2));
-      hot_bound_errors++;
-    end
     if (track[src][tag].rounds > hot_rounds_most) begin
       hot_rounds_most = track[src][tag].rounds;
       hot_rounds_worst = $sformatf(
@@ -203,14 +132,5 @@ module tsd_hot_line_mon
           track[src][tag].line, track[src][tag].first_kill, cycle, track[src][tag].passers);
     end
   endfunction
-
-  // Report the line order's turns in every test
-  final begin
-    $display("%s", $sformatf({"line order: %0d requests waited for another turn of their L1, ",
-                              "%0d turns handed on, turns ended by a snarf %0d, by an entry ",
-                              "broadcast again %0d, by the idle limit %0d"},
-                             hot_requests_waited, hot_turns_handed, hot_order_snarf_ends,
-                             hot_order_gone_ends, hot_order_idle_ends));
-  end
 
 endmodule

@@ -128,16 +128,7 @@ module tsd_tb_binds;
       .answer_src_t3_i  (u_window.entry_t3.src),
       .agent_sresp_i    (agent_sresp),
       .order_kill_t3_i  (u_order.order_window_kill_t3_o),
-      .bus_commit_i     (bus_commit_o),
-      .order_valid_i    (u_order.record_valid_q),
-      .order_handed_i   (u_order.record_handed_q),
-      .order_record_i   (u_order.record_q),
-      .order_create_i   (u_order.create_t4),
-      .order_hand_i     (u_order.hand),
-      .order_head_i     (u_order.head_q),
-      .order_snarf_i    (u_order.snarf_t4),
-      .order_gone_i     (u_order.gone_t),
-      .order_idle_i     (u_order.idle_out)
+      .bus_commit_i     (bus_commit_o)
   );
 
   bind tsd_bus_fabric tsd_fabric_mon u_fabric_mon (

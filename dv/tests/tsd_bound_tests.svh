@@ -175,34 +175,19 @@
       $display("hot_line: %0d requests lost %0d rounds", hot_round_counts[rounds], rounds);
     end
     $display("hot_line: most rounds lost by one request %0d (bound %0d), %s", hot_rounds_most,
-             tsd_bus_fabric_bound_pkg::kill_rounds(NumCores, build_l2), hot_rounds_worst);
-    $display("%s", $sformatf({"hot_line: %0d requests waited for the turn of another request of ",
-                              "their L1, at most %0d turns (bound %0d), %0d turns handed on"},
-                             hot_requests_waited, hot_turns_ahead_most,
-                             tsd_bus_fabric_bound_pkg::LineOrderTurns - 1, hot_turns_handed));
-    $display("hot_line: most rounds lost by one request in its own turn %0d (bound %0d)",
-             hot_turn_rounds_most, tsd_bus_fabric_bound_pkg::turn_rounds(NumCores, build_l2));
-    $display("%s", $sformatf({"hot_line: line order turns ended by a snarf %0d, by an entry ",
-                              "broadcast again %0d, by the idle limit %0d"},
-                             hot_order_snarf_ends, hot_order_gone_ends, hot_order_idle_ends));
+             tsd_bus_fabric_bound_pkg::kill_rounds(NumCores), hot_rounds_worst);
   endtask
 
   // Every thread stores to one line and runs AMOs on it, while the last thread of every other
-  // core keeps loading it, so the line moves between the L1s with a queue of killed requests.
-  // With +hot_lines=2 the odd threads take a second line, so that each L1 has a killed request
-  // on each line and one of them waits for the other's turn.
+  // core keeps loading it, so the line moves between the L1s with a queue of killed requests
   task automatic test_hot_line();
-    longint unsigned base;
     longint unsigned line;
-    int unsigned     hot_lines;
-    base = (SharedBase >> OffsetW) + 3200;
-    if (!$value$plusargs("hot_lines=%d", hot_lines)) hot_lines = 1;
+    line = (SharedBase >> OffsetW) + 3200;
     for (int gid = 0; gid < Threads; gid++) begin
       int unsigned core;
       int unsigned thread;
       core   = gid / ThreadsPerCore;
       thread = gid % ThreadsPerCore;
-      line   = base + (thread % hot_lines);
       for (int k = 0; k < ops; k++) begin
         int unsigned word;
         word = (gid + k) % WordsPerLine;
@@ -217,23 +202,14 @@
         end
       end
     end
-    wait_idle($sformatf("%0d hot lines from 0x%0x", hot_lines, base));
+    wait_idle($sformatf("hot line 0x%0x", line));
 
     report_hot_rounds();
     report_bound_waits();
     check_bound_waits();
-    expect_true(hot_rounds_most <= tsd_bus_fabric_bound_pkg::kill_rounds(NumCores, build_l2),
-                $sformatf("a request lost %0d kill rounds on a line conflict, more than %0d",
-                          hot_rounds_most,
-                          tsd_bus_fabric_bound_pkg::kill_rounds(NumCores, build_l2)));
-    expect_true(hot_bound_errors == 0, $sformatf(
-                "%0d requests waited for more turns or lost more rounds in their turn than allowed",
-                hot_bound_errors));
-    if (hot_lines > 1) begin
-      expect_true(hot_requests_waited > 0,
-                  "no request waited for the turn of another request of its L1");
-      expect_true(hot_turns_handed > 0, "no turn was handed on");
-    end
+    expect_true(hot_rounds_most <= tsd_bus_fabric_bound_pkg::kill_rounds(NumCores), $sformatf(
+                "a request lost %0d kill rounds on a line conflict, more than %0d",
+                hot_rounds_most, tsd_bus_fabric_bound_pkg::kill_rounds(NumCores)));
     expect_true(hot_requests_done > 0, "no request killed on a line conflict committed");
     expect_true(hot_passes > 0, "no request lost its line to another L1 after its first kill");
     expect_true(hot_order_kills > 0, "the line order killed no request");

@@ -43,15 +43,8 @@ module tsd_bus_order
     logic                 read_shared;
   } record_t;
 
-  typedef struct packed {
-    logic               valid;
-    logic [SrcTagW-1:0] src_tag;
-  } head_t;
-
-  // One record per L1, or its turn handed on before the line is known
+  // One record per L1
   logic    [NumCores-1:0]                record_valid_q;
-  logic    [NumCores-1:0]                record_handed_q;
-  logic    [NumCores-1:0]                record_held;
   record_t [NumCores-1:0]                record_q;
   logic    [NumCores-1:0][NumCores-1:0]  record_older_q;
   logic    [NumCores-1:0][   IdleW-1:0]  record_idle_q;
@@ -71,26 +64,6 @@ module tsd_bus_order
   logic    [NumCores-1:0]                drop;
   logic    [NumCores-1:0]                idle_out;
   logic                                  commit_recordable_t4;
-  logic    [NumCores-1:0]                line_kill_t4;
-  logic    [NumCores-1:0]                own_tag_t4;
-  logic    [NumCores-1:0]                head_tag_t4;
-  logic    [NumCores-1:0]                head_ok;
-  logic    [NumCores-1:0]                waiting;
-  logic    [NumCores-1:0]                hand;
-  logic    [NumCores-1:0]                queue;
-  logic    [NumCores-1:0]                finish_t4;
-
-  // Kill order of the other requests of each L1 killed for their line
-  logic    [NumCores-1:0][Tags-1:0]            queued_q;
-  logic    [NumCores-1:0][Tags-1:0]            queued_d;
-  logic    [NumCores-1:0][Tags-1:0][Tags-1:0]  queue_older_q;
-  logic    [NumCores-1:0][Tags-1:0][Tags-1:0]  queue_older_d;
-  head_t   [NumCores-1:0]                      head_q;
-  head_t   [NumCores-1:0]                      head_d;
-  logic    [Tags-1:0]                          commit_onehot_t4;
-  logic    [NumCores-1:0]                      queue_q;
-  logic    [SrcTagW-1:0]                       queue_tag_q;
-  logic    [Tags-1:0]                          queue_onehot;
 
   // Window entry at T+2
   logic    [NumCores-1:0]                line_hit_t2;
@@ -108,37 +81,27 @@ module tsd_bus_order
   end
 
   // Drop a record whose request is gone: its tag asks for another line, or another entry of the
-  // L1 is broadcast twice while it waits, which the L1 bus port never does for a waiting entry.
-  // A turn handed on has no line yet, so only the second rule applies to it.
-  assign record_held = record_valid_q | record_handed_q;
-
+  // L1 is broadcast twice while it waits, which the L1 bus port never does for a waiting entry
   always_comb begin
     for (int unsigned a = 0; a < NumCores; a++) begin
-      gone_t[a] = record_held[a] & broadcast_own_t[a]
-                & ((broadcast_tag_hit_t[a] & record_valid_q[a]
-                    & (record_q[a].line != arb_order_line_t_i))
+      gone_t[a] = record_valid_q[a] & broadcast_own_t[a]
+                & ((broadcast_tag_hit_t[a] & (record_q[a].line != arb_order_line_t_i))
                    | (~broadcast_tag_hit_t[a] & broadcast_seen_t[a]));
     end
   end
 
   // Take the commit: a record ends with an unkilled request of its L1 on its line, or when
-  // another L1's ReadShared that it answered shared to commits, because its ReadShared snarfed it.
-  // A handed turn ends when its own request commits unkilled.
+  // another L1's ReadShared that it answered shared to commits, because its ReadShared snarfed it
   assign commit_recordable_t4 = (window_order_cmd_t4_i != CMD_WRITE_BACK)
                               && (window_order_cmd_t4_i != CMD_BACK_INVALIDATE);
 
   always_comb begin
     for (int unsigned a = 0; a < NumCores; a++) begin
       commit_line_hit_t4[a] = record_q[a].line == window_order_line_t4_i;
-      own_tag_t4[a]         = record_q[a].src_tag == window_order_src_tag_t4_i;
-      head_tag_t4[a]        = head_q[a].src_tag == window_order_src_tag_t4_i;
-      waiting[a]            = (queued_q[a] != '0) | queue_q[a];
-      head_ok[a]            = head_q[a].valid & queued_q[a][head_q[a].src_tag];
     end
   end
 
-  assign done_t4 = ((record_valid_q & commit_line_hit_t4) | (record_handed_q & own_tag_t4))
-                 & window_order_src_t4_i
+  assign done_t4 = record_valid_q & commit_line_hit_t4 & window_order_src_t4_i
                  & {NumCores{window_order_valid_t4_i & ~window_order_killed_t4_i
                              & commit_recordable_t4}};
 
@@ -151,6 +114,11 @@ module tsd_bus_order
     end
   end
 
+  // Record a request killed for its line when its L1 holds no record
+  assign create_t4 = ~record_valid_q & window_order_src_t4_i
+                   & {NumCores{window_order_valid_t4_i & window_order_killed_t4_i
+                               & window_order_conflict_t4_i & commit_recordable_t4}};
+
   always_comb begin
     for (int unsigned a = 0; a < NumCores; a++) begin
       idle_out[a] = &record_idle_q[a];
@@ -159,35 +127,12 @@ module tsd_bus_order
 
   assign drop = gone_t | done_t4 | snarf_t4 | idle_out;
 
-  // Record a request killed for its line when its L1 has no turn held and no older request
-  // waiting for one, or when the turn was handed to it. Every other such request waits in kill
-  // order, and a turn that ends passes to the oldest waiting one.
-  assign line_kill_t4 = window_order_src_t4_i
-                      & {NumCores{window_order_valid_t4_i & window_order_killed_t4_i
-                                  & window_order_conflict_t4_i & commit_recordable_t4}};
-
-  always_comb begin
-    for (int unsigned a = 0; a < NumCores; a++) begin
-      create_t4[a] = line_kill_t4[a]
-                   & ((record_handed_q[a] & ~drop[a] & own_tag_t4[a])
-                      | ((~record_held[a] | drop[a])
-                         & (~waiting[a] | (head_ok[a] & head_tag_t4[a]))));
-      hand[a]      = head_ok[a] & (~record_held[a] | drop[a]) & ~create_t4[a];
-      queue[a]     = line_kill_t4[a] & ~create_t4[a]
-                   & ~(record_held[a] & ~drop[a] & own_tag_t4[a]);
-      finish_t4[a] = window_order_src_t4_i[a] & window_order_valid_t4_i
-                   & ~window_order_killed_t4_i;
-    end
-  end
-
   // Update the records
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      record_valid_q  <= '0;
-      record_handed_q <= '0;
+      record_valid_q <= '0;
     end else begin
-      record_valid_q  <= (record_valid_q & ~drop) | create_t4;
-      record_handed_q <= (record_handed_q & ~drop & ~create_t4) | hand;
+      record_valid_q <= (record_valid_q & ~drop) | create_t4;
     end
   end
 
@@ -199,8 +144,6 @@ module tsd_bus_order
           src_tag: window_order_src_tag_t4_i,
           read_shared: window_order_cmd_t4_i == CMD_READ_SHARED
         };
-      end else if (hand[a]) begin
-        record_q[a].src_tag <= head_q[a].src_tag;
       end
     end
 
@@ -209,9 +152,9 @@ module tsd_bus_order
       if (!rst_ni) begin
         record_idle_q[a] <= '0;
         record_seen_q[a] <= '0;
-      end else if (create_t4[a] || hand[a] || broadcast_own_t[a] || !record_held[a]) begin
+      end else if (create_t4[a] || broadcast_own_t[a] || !record_valid_q[a]) begin
         record_idle_q[a] <= '0;
-        if (create_t4[a] || hand[a] || !record_held[a] || broadcast_tag_hit_t[a]) begin
+        if (create_t4[a] || !record_valid_q[a] || broadcast_tag_hit_t[a]) begin
           record_seen_q[a] <= '0;
         end else begin
           record_seen_q[a][arb_order_src_tag_t_i] <= 1'b1;
@@ -219,84 +162,6 @@ module tsd_bus_order
       end else begin
         record_idle_q[a] <= record_idle_q[a] + IdleW'(1);
       end
-    end
-  end
-
-  // Join the kill order a cycle after the kill, to keep the age update off the commit's path.
-  // Meanwhile the L1 counts as having a request waiting, so no later kill takes the turn first.
-  // A request killed again while it waits keeps its place, also when it is handed the turn in
-  // the cycle it would join.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_q <= '0;
-    end else begin
-      queue_q <= queue;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (queue != '0) begin
-      queue_tag_q <= window_order_src_tag_t4_i;
-    end
-  end
-
-  // Update the waiting requests: a request leaves at its unkilled commit or when it takes the turn
-  assign commit_onehot_t4 = Tags'(1) << window_order_src_tag_t4_i;
-  assign queue_onehot     = Tags'(1) << queue_tag_q;
-
-  always_comb begin
-    for (int unsigned a = 0; a < NumCores; a++) begin
-      queued_d[a] = queued_q[a];
-      if (finish_t4[a] || create_t4[a]) begin
-        queued_d[a] = queued_d[a] & ~commit_onehot_t4;
-      end
-      if (hand[a]) begin
-        queued_d[a] = queued_d[a] & ~(Tags'(1) << head_q[a].src_tag);
-      end
-      if (queue_q[a] && !queued_q[a][queue_tag_q]) begin
-        queued_d[a] = queued_d[a] | queue_onehot;
-      end
-    end
-  end
-
-  // Mark the requests already waiting as older than a new one, which keeps its place when killed
-  // again
-  always_comb begin
-    for (int unsigned a = 0; a < NumCores; a++) begin
-      for (int unsigned t = 0; t < Tags; t++) begin
-        queue_older_d[a][t] = queue_older_q[a][t];
-        if (queue_q[a] && !queued_q[a][queue_tag_q]) begin
-          queue_older_d[a][t] = queue_onehot[t] ? queued_q[a]
-                                                : (queue_older_q[a][t] & ~queue_onehot);
-        end
-      end
-    end
-  end
-
-  // Find the oldest waiting request of each L1 from the registered order, which keeps the search
-  // off the path from the broadcast and the commit. The head is a cycle late, so a head that has
-  // left is not used and a turn is handed on a cycle later.
-  always_comb begin
-    for (int unsigned a = 0; a < NumCores; a++) begin
-      head_d[a] = '0;
-      for (int unsigned t = 0; t < Tags; t++) begin
-        if (queued_q[a][t] && ((queue_older_q[a][t] & queued_q[a]) == '0)) begin
-          head_d[a].valid   = 1'b1;
-          head_d[a].src_tag = SrcTagW'(t);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queued_q      <= '0;
-      queue_older_q <= '0;
-      head_q        <= '0;
-    end else begin
-      queued_q      <= queued_d;
-      queue_older_q <= queue_older_d;
-      head_q        <= head_d;
     end
   end
 

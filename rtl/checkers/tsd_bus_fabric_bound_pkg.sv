@@ -179,23 +179,12 @@ package tsd_bus_fabric_bound_pkg;
            InstallCycles + l1_order_wait(num_cores, l2_build) + WbCompleteCycles;
   endfunction
 
-  // Kill rounds of one request on a line conflict before its commit. The fabric's line order
-  // holds one turn per L1 and hands it on in the order of the L1's kills for a line, so a request
-  // waits for the turns of at most the other MSHRs of its L1 and then holds its own. While a
-  // turn is held each other L1 takes the line once with a request, the holder at the first kill
-  // included, and each of those requests and the owner at that kill hand the line on with at
-  // most one WriteBack. In the L2 build the bank can also take the line back once before each
-  // of those requests and once more, with a BackInvalidate.
-  localparam int unsigned LineOrderTurns = MshrsPerCore;
-
-  function automatic int unsigned turn_rounds(input int unsigned num_cores,
-                                              input bit l2_build = 1'b0);
-    return 2 * (num_cores - 1) + (l2_build ? num_cores : 0);
-  endfunction
-
-  function automatic int unsigned kill_rounds(input int unsigned num_cores,
-                                              input bit l2_build = 1'b0);
-    return LineOrderTurns * turn_rounds(num_cores, l2_build);
+  // Kill rounds of one request on a line conflict before its commit. The fabric's line order lets
+  // each other L1 take the line once with a request, the holder at the first kill included, and
+  // each of those requests and the owner at that kill hand the line on with at most one
+  // WriteBack.
+  function automatic int unsigned kill_rounds(input int unsigned num_cores);
+    return 2 * (num_cores - 1);
   endfunction
 
   // A reserved request that has found its slot can still be killed by other agents at its
@@ -203,8 +192,7 @@ package tsd_bus_fabric_bound_pkg;
   function automatic longint unsigned rsv_kill_rounds(input int unsigned num_cores,
                                                       input longint unsigned axi_latency,
                                                       input bit l2_build);
-    return longint'(kill_rounds(num_cores, l2_build)) *
-           kill_round(num_cores, axi_latency, l2_build);
+    return longint'(kill_rounds(num_cores)) * kill_round(num_cores, axi_latency, l2_build);
   endfunction
 
   // A reservation left by a request that ended without a commit ends at the second retry of
@@ -252,7 +240,7 @@ package tsd_bus_fabric_bound_pkg;
                                                      input longint unsigned axi_latency,
                                                      input int unsigned lrsc_window,
                                                      input bit l2_build = 1'b0);
-    return wait_walks() * ((kill_rounds(num_cores, l2_build) + 1) *
+    return wait_walks() * ((kill_rounds(num_cores) + 1) *
                            kill_round(num_cores, axi_latency, l2_build) +
                            lrsc_window + CoreSideCycles +
                            mem_kill_wait(num_cores, axi_latency, l2_build)) + mshr_lapse_wait();

@@ -27,11 +27,9 @@ module tb_fabric;
     logic              order_kill;
   } decision_t;
 
-  // A request recorded by the line order, one per L1, or its turn handed on before its line
-  // is known
+  // A request recorded by the line order, one per L1
   typedef struct {
     logic                 valid;
-    logic                 handed;
     logic [LineAddrW-1:0] line;
     logic [SrcTagW-1:0]   src_tag;
     logic                 read_shared;
@@ -133,15 +131,6 @@ module tb_fabric;
   logic            [  NumReq-1:0] order_commit_shared;
   int unsigned                    order_kills;
   int unsigned                    order_records;
-  int unsigned                    order_waits;
-  int unsigned                    order_hands;
-  int unsigned                    order_learns;
-  int unsigned                    order_idle_ends;
-  logic            [ SrcTagW-1:0] order_wait         [NumCores][$];
-  logic                           order_head_valid   [NumCores];
-  logic                           order_join_valid   [NumCores];
-  logic            [ SrcTagW-1:0] order_join_tag;
-  logic            [ SrcTagW-1:0] order_head_tag     [NumCores];
 
   // Grant bound of killed requesters
   logic                           bound_run          [NumCores];
@@ -374,82 +363,40 @@ module tb_fabric;
     return 1'b0;
   endfunction
 
-  // Remove a tag from an L1's kill order
-  function automatic void order_unwait(input int unsigned a, input logic [SrcTagW-1:0] tag);
-    foreach (order_wait[a][k]) begin
-      if (order_wait[a][k] == tag) begin
-        order_wait[a].delete(k);
-        return;
-      end
-    end
-  endfunction
-
-  function automatic logic order_waiting(input int unsigned a, input logic [SrcTagW-1:0] tag);
-    foreach (order_wait[a][k]) begin
-      if (order_wait[a][k] == tag) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
   // Step the records by the broadcast and the commit of this cycle
   function automatic void order_step();
     logic [NumCores-1:0] drop;
     logic [NumCores-1:0] create;
-    logic [NumCores-1:0] hand;
     logic [NumCores-1:0] own_broadcast;
-    logic [NumCores-1:0] head_valid;
-    logic [ SrcTagW-1:0] head_tag      [NumCores];
-    logic                line_kill;
-    logic                held;
-    int unsigned         s;
-    logic [NumCores-1:0] join_now;
-    logic [ SrcTagW-1:0] join_tag;
-    logic                queue_kill;
-    queue_kill    = 1'b0;
     drop          = '0;
     create        = '0;
-    hand          = '0;
     own_broadcast = '0;
-    line_kill     = 1'b0;
-    s             = NumCores;
-    // Take the kills that join the order this cycle, a cycle after they were made
-    join_tag = order_join_tag;
-    foreach (order_wait[a]) join_now[a] = order_join_valid[a] && !order_waiting(a, join_tag);
-
-    // Take the head found a cycle earlier, as the fabric registers it, while it still waits
-    foreach (order_wait[a]) begin
-      head_valid[a] = order_head_valid[a] && order_waiting(a, order_head_tag[a]);
-      head_tag[a]   = order_head_tag[a];
-      order_head_valid[a] = order_wait[a].size() != 0;
-      order_head_tag[a]   = order_head_valid[a] ? order_wait[a][0] : '0;
-    end
 
     // Drop a record when its tag asks for another line, or another entry of its L1 is
-    // broadcast twice since the recorded one. A handed turn has no line yet.
+    // broadcast twice since the recorded one
     if (bus_snoop.valid && index_of(bus_snoop.src) < NumCores) begin
       int unsigned a;
       a = index_of(bus_snoop.src);
       own_broadcast[a] = 1'b1;
-      if (order_rec[a].valid || order_rec[a].handed) begin
+      if (order_rec[a].valid) begin
         if (bus_snoop.src_tag == order_rec[a].src_tag) begin
-          if (order_rec[a].valid && bus_snoop.line != order_rec[a].line) drop[a] = 1'b1;
+          if (bus_snoop.line != order_rec[a].line) drop[a] = 1'b1;
         end else if (order_rec[a].seen[bus_snoop.src_tag]) begin
           drop[a] = 1'b1;
         end
       end
     end
 
-    // End a record at an unkilled request of its L1 on its line, a handed turn at its own
-    // request's unkilled commit, and either at a snarf
+    // End a record at an unkilled request of its L1 on its line, or at a snarf, and make one
+    // at a kill for the line
     if (order_commit_seen && index_of(bus_commit.src) < NumCores
         && bus_commit.cmd != CMD_WRITE_BACK && bus_commit.cmd != CMD_BACK_INVALIDATE) begin
+      int unsigned s;
       s = index_of(bus_commit.src);
-      line_kill = bus_commit.killed && order_commit_conflict;
-      if (!bus_commit.killed && order_rec[s].valid && order_rec[s].line == bus_commit.line) begin
-        drop[s] = 1'b1;
+      if (bus_commit.killed && order_commit_conflict && !order_rec[s].valid) begin
+        create[s] = 1'b1;
       end
-      if (!bus_commit.killed && order_rec[s].handed && order_rec[s].src_tag == bus_commit.src_tag)
-      begin
+      if (!bus_commit.killed && order_rec[s].valid && order_rec[s].line == bus_commit.line) begin
         drop[s] = 1'b1;
       end
     end
@@ -462,78 +409,22 @@ module tb_fabric;
       end
     end
 
-    // Drop a record or turn whose L1 has not been broadcast for the idle limit
+    // Drop a record whose L1 has not been broadcast for the idle limit
     for (int unsigned a = 0; a < NumCores; a++) begin
-      if ((order_rec[a].valid || order_rec[a].handed) && order_rec[a].idle == OrderIdleLimit) begin
-        drop[a] = 1'b1;
-        order_idle_ends++;
-      end
-    end
-
-    // Record a kill for the line when the turn is the request's own, otherwise make it wait in
-    // kill order
-    if (line_kill) begin
-      held = order_rec[s].valid || order_rec[s].handed;
-      if (order_rec[s].handed && !drop[s] && order_rec[s].src_tag == bus_commit.src_tag) begin
-        create[s] = 1'b1;
-        order_learns++;
-      end else if ((!held || drop[s])
-                   && ((order_wait[s].size() == 0 && !join_now[s])
-                       || (head_valid[s] && head_tag[s] == bus_commit.src_tag))) begin
-        create[s] = 1'b1;
-      end else if (!(held && !drop[s] && order_rec[s].src_tag == bus_commit.src_tag)) begin
-        queue_kill = 1'b1;
-      end
-    end
-
-    // Leave the kill order at an unkilled commit, and when taking the turn
-    if (order_commit_seen && index_of(bus_commit.src) < NumCores && !bus_commit.killed) begin
-      order_unwait(index_of(bus_commit.src), bus_commit.src_tag);
-    end
-    if (line_kill && create[s]) order_unwait(s, bus_commit.src_tag);
-
-    // Hand a turn that ends to the oldest waiting request
-    for (int unsigned a = 0; a < NumCores; a++) begin
-      held = order_rec[a].valid || order_rec[a].handed;
-      hand[a] = head_valid[a] && (!held || drop[a]) && !create[a];
-      if (hand[a]) begin
-        order_unwait(a, head_tag[a]);
-        order_hands++;
-      end
-    end
-
-    // Join the kill made a cycle earlier, and hold this cycle's kill for the next
-    foreach (order_wait[a]) begin
-      if (join_now[a]) begin
-        order_wait[a].push_back(join_tag);
-        order_waits++;
-      end
-      order_join_valid[a] = 1'b0;
-    end
-    if (queue_kill) begin
-      order_join_valid[s] = 1'b1;
-      order_join_tag      = bus_commit.src_tag;
+      if (order_rec[a].valid && order_rec[a].idle == OrderIdleLimit) drop[a] = 1'b1;
     end
 
     for (int unsigned a = 0; a < NumCores; a++) begin
       if (create[a]) begin
-        order_rec[a] = '{valid: 1'b1, handed: 1'b0, line: bus_commit.line,
-                         src_tag: bus_commit.src_tag,
+        order_rec[a] = '{valid: 1'b1, line: bus_commit.line, src_tag: bus_commit.src_tag,
                          read_shared: bus_commit.cmd == CMD_READ_SHARED, age: order_age,
                          idle: 0, seen: '0};
         order_age++;
         order_records++;
-      end else if (hand[a]) begin
-        order_rec[a].valid   = 1'b0;
-        order_rec[a].handed  = 1'b1;
-        order_rec[a].src_tag = head_tag[a];
-        order_rec[a].idle    = 0;
-        order_rec[a].seen    = '0;
-      end else if (!order_rec[a].valid && !order_rec[a].handed) begin
+      end else if (!order_rec[a].valid) begin
         continue;
       end else if (drop[a]) begin
-        order_rec[a].valid  = 1'b0;
-        order_rec[a].handed = 1'b0;
+        order_rec[a].valid = 1'b0;
       end else if (own_broadcast[a]) begin
         order_rec[a].idle = 0;
         if (bus_snoop.src_tag == order_rec[a].src_tag) order_rec[a].seen = '0;
@@ -730,13 +621,7 @@ module tb_fabric;
   endtask
 
   task automatic clear_scoreboard();
-    foreach (order_rec[a]) begin
-      order_rec[a].valid  = 1'b0;
-      order_rec[a].handed = 1'b0;
-      order_wait[a]       = {};
-      order_head_valid[a] = 1'b0;
-      order_join_valid[a] = 1'b0;
-    end
+    foreach (order_rec[a]) order_rec[a].valid = 1'b0;
     order_commit_seen = 1'b0;
     for (int unsigned k = 0; k < 2; k++) begin
       early_q[k].valid = 1'b0;
@@ -775,10 +660,6 @@ module tb_fabric;
     kills         = 0;
     order_kills   = 0;
     order_records = 0;
-    order_waits   = 0;
-    order_hands   = 0;
-    order_learns  = 0;
-    order_idle_ends = 0;
     frees         = 0;
     beat_cycles   = 0;
     bound_max     = 0;
@@ -1037,10 +918,6 @@ module tb_fabric;
     kills         = 0;
     order_kills   = 0;
     order_records = 0;
-    order_waits   = 0;
-    order_hands   = 0;
-    order_learns  = 0;
-    order_idle_ends = 0;
     busy_peak     = 0;
     bound_max     = 0;
     bound_checked = 0;
@@ -1055,9 +932,6 @@ module tb_fabric;
              busy_peak);
     $display("phase %s: %0d requests recorded by the line order, %0d kills by it", name,
              order_records, order_kills);
-    $display("phase %s: %0d requests waited for their L1's turn, %0d turns handed on, %0d lines learned",
-             name, order_waits, order_hands, order_learns);
-    $display("phase %s: %0d turns ended by the idle limit", name, order_idle_ends);
     $display("phase %s: %0d grants after a kill, the longest %0d cycles (bound %0d plus stalls)",
              name, bound_checked, bound_max, GrantBound);
     if (found == 0) begin
