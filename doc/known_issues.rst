@@ -725,18 +725,19 @@ Checks not yet run
    * - check
      - state
    * - Coverage in CI
-     - ``make ci`` now ends with ``make coverage-ci``, which passed in the final check of tree
-       e413eaf (:doc:`test_plan`, "Coverage"). In the final check of tree 42ed919 its figures
-       passed (lines 99.7%, branches 99.5%, 412 of 423 cover points and the other 11 listed)
-       but ``l1_random_s3`` failed under Verilator. That failure was a fault of the L1 unit
-       bench, and the test passes since it was mended,
-       but the whole run was not repeated. It leaves out 16 tests of the eight-core L2
-       bench and the 12 tests at three and five cores (``dv/coverage/ci_skip.list``), which ``make
-       coverage`` runs outside CI. The tests at three and five cores have not run under
-       Verilator. ``top_reset_binv_l2_c8`` passed alone under Verilator (see "Memory-side queue
-       beyond simulation and the CI proofs"). On a machine loaded
-       by other jobs, five eight-core tests ran past the limit of 900 s a test, so the run can
-       fail there for time alone.
+     - ``make ci`` ends with ``make coverage-ci``, which passed in the final check of tree
+       5bf28c7 (lines 99.7%, branches 99.5%, 412 of 423 cover points and the other 11 listed).
+       It leaves out 16 tests of the eight-core L2 bench and the 12 tests at three and five
+       cores (``dv/coverage/ci_skip.list``), which ``make coverage`` runs outside CI. The tests
+       at three and five cores have not run under Verilator. ``top_reset_binv_l2_c8`` passed
+       alone under Verilator (see "Memory-side queue beyond simulation and the CI proofs").
+       The continuous-integration run of tree 3dd724b failed in this step on one test that its
+       visible output does not name, most likely ``top_maint_traffic_l2_c8`` against the old
+       limit of 900 s a test (772 s on an idle machine here). Each test now has 1,800 s and the
+       eight-core tests start first. The whole of ``.ci/run`` took 96 minutes on an idle
+       eight-core machine here, of which the coverage step took 59. The CI machine ran the
+       last run about 14% slower, which would come near 110 of its 120 minutes, so the CI time
+       has little margin left.
    * - Eight-core reset sweeps under Verilator
      - ``top_reset_sweep_c8`` passes under Verilator from random state with seeds 2 and 3
        (``dv/coverage.sh`` on a list of the two lines), with its watchers waiting for the
