@@ -9,9 +9,10 @@ SYN        ?= gatesyn
 # Simulation for the test runner, which substitutes FILELIST, TOP, SEED, START and ARGS. Any
 # work the simulator keeps goes under the build folder. Run each simulation on one thread,
 # because the runner already runs one simulation a core, and eight threads each spent 40% more
-# processor time for the same output on a loaded machine.
+# processor time for the same output on a loaded machine. End a run at its 100th error, because a
+# checker that fires every cycle otherwise fills the disk until the wall-clock limit.
 SIM_CACHE    = $(BUILD_DIR)/sim
-SIM_TEMPLATE = $(SIM) sim --cache $(SIM_CACHE) --threads 1 -f FILELIST --top TOP --seed SEED START ARGS
+SIM_TEMPLATE = $(SIM) sim --cache $(SIM_CACHE) --threads 1 --stop-after-errors 100 -f FILELIST --top TOP --seed SEED START ARGS
 
 # Start state of the design under test. With random, the runner puts SIM_START_TEMPLATE in place
 # of START once for each module that the bench names as its design, with MODULE replaced. Those
@@ -28,9 +29,10 @@ $(error SIM_START must be random or x, not '$(SIM_START)')
 endif
 SIM_START_TEMPLATE = $(SIM_START_TEMPLATE_$(SIM_START))
 
-# Elaboration checks: no latch, no combinational loop, no undriven or multiply driven net;
+# Elaboration checks: no latch, no combinational loop, no undriven or multiply driven net, and
+# no unknown value that reaches a decision (SV-217, SV-295) unless elab_accepted.txt lists it;
 # $(4) lists top parameters as name=value
-ELAB_CMD    = $(SYN) lint --top $(1) --rules chip --no-latches --portable $(foreach m,$(3),--ours $(m)) $(foreach p,$(4),-G $(p)) -f $(2)
+ELAB_CMD    = tools/elab_check.sh $(SYN) lint --top $(1) --rules chip --no-latches --portable $(foreach m,$(3),--ours $(m)) $(foreach p,$(4),-G $(p)) -f $(2)
 
 # Synthesis of one block, then timing of its written netlist: $(1) top, $(2) file list, $(3)
 # output folder, $(4) top parameters as name=value
