@@ -39,6 +39,7 @@ bind tsd_l1 tsd_l1_walk_hold_chk u_walk_hold_chk (
     .s2_pass_i(u_tag_pipe.u_lookup.s2_q),
     .s2_cbo_i(u_tag_pipe.u_lookup.s2_cbo),
     .s2_look_i(u_tag_pipe.s2_look),
+    .s2_line_lost_i(u_tag_pipe.u_decide.s2_walk_line_lost),
     .result_valid_i(tp_mt_result_valid),
     .result_replay_i(tp_mt_result_replay),
     .stale_i(u_maint.stale_q),

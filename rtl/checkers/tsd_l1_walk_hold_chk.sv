@@ -17,6 +17,7 @@ module tsd_l1_walk_hold_chk
     input tp_pass_t                         s2_pass_i,
     input logic                             s2_cbo_i,
     input tp_look_t                         s2_look_i,
+    input logic                             s2_line_lost_i,
     input logic                             result_valid_i,
     input logic                             result_replay_i,
     input logic        [               1:0] stale_i,
@@ -40,6 +41,8 @@ module tsd_l1_walk_hold_chk
   logic                             held_replay;
   logic        [         IdleW-1:0] idle_q;
   au_protect_t [ThreadsPerCore-1:0] protect_q;
+  logic                             s2_core_q;
+  logic                             line_lost;
 
   // Find a walk pass in S1 whose own way the walk pass in S2 holds as a CBO of its line
   assign s1_walk = s1_pass_i.valid && (s1_pass_i.kind == PASS_MAINT) && s1_pass_i.walk;
@@ -81,6 +84,18 @@ module tsd_l1_walk_hold_chk
     end
   end
 
+  // Keep whether the pass that left S2 last cycle came from a core
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_core_q <= 1'b0;
+    end else begin
+      s2_core_q <= s2_pass_i.valid && (s2_pass_i.kind != PASS_MAINT);
+    end
+  end
+
+  assign line_lost = s2_pass_i.valid && (s2_pass_i.kind == PASS_MAINT) && s2_pass_i.walk
+                  && s2_line_lost_i;
+
   // Find a current walk result that replays on a held way with no MSHR of its line
   assign held_replay = result_valid_i && (stale_i == '0) && result_replay_i && s2_pass_i.walk
                     && s2_look_i.hit && s2_look_i.hit_held && !s2_look_i.mshr_hit;
@@ -97,6 +112,18 @@ module tsd_l1_walk_hold_chk
         ),
         $sampled(
             s2_line
+        )
+    );
+
+  // A walk pass replays for the pass ahead of it only when a core pass dropped the fill of its
+  // way. Walk passes write no tag, so no chain of walk passes can hold the walk.
+  a_walk_lost_behind_core :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) line_lost |-> s2_core_q)
+  else
+    $error(
+        "tsd_l1_walk_hold_chk: walk pass of way %0d lost its line behind a maintenance pass",
+        $sampled(
+            s2_pass_i.way
         )
     );
 

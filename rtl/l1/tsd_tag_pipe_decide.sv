@@ -100,6 +100,10 @@ module tsd_tag_pipe_decide
   logic         [  ByteEnW-1:0] s2_fwd_bytes;
   logic                         s2_replayed_intent_q;
   logic                         s2_intent_dropped;
+  logic                         s2_retag_dropped;
+  logic                         s2_replayed_retag_q;
+  logic         [     WayW-1:0] s2_replayed_retag_way_q;
+  logic                         s2_walk_line_lost;
   logic                         s2_atomic;
   logic                         s2_amo_class;
   logic                         s2_sc_no_resv;
@@ -141,6 +145,10 @@ module tsd_tag_pipe_decide
       default:      s2_cbo_req = MREQ_ZERO;
     endcase
   end
+
+  // A walk pass takes its line from the tag row that S1 saw, so it lost its line only when the
+  // dropped write ahead of it was a tag write to its own way
+  assign s2_walk_line_lost = s2_replayed_retag_q && (s2_replayed_retag_way_q == s2_pass_i.way);
 
   // Check this cycle's fill write and the snoop window. A snoop write of this cycle lands a cycle
   // late, after the pass's own write, and its line is still in the window (the commit comes in
@@ -209,9 +217,10 @@ module tsd_tag_pipe_decide
     begin
       s2_wait = WAIT_NONE;
     end else if (s2_maint_walk) begin
-      // Act on the line of one walk position as the maintenance table says. The plain lookup
-      // after a replay ahead may not be the line S1 named, so that pass goes round again.
-      if (s2_replayed_intent_q) begin
+      // Act on the line of one walk position as the maintenance table says. Behind a dropped
+      // intent the pass decides on the plain lookup like any other pass. Only a pass whose way
+      // the dropped fill retagged goes round again, since its line is not the one its way holds.
+      if (s2_walk_line_lost) begin
         s2_wait = WAIT_NONE;
       end else if (!s2_look.hit) begin
         s2_outcome = OUT_DONE;
@@ -427,14 +436,26 @@ module tsd_tag_pipe_decide
 
   // Catch a younger pass that saw a write which then did not happen. The intent of an SC does
   // not wait for the reservation lookup, which comes late, so a failed SC drops its intent.
-  assign s2_intent_dropped = (s2_state_intent.valid && !s2_state_wr.valid)
-                          || (s2_tag_intent && !s2_alloc);
+  assign s2_retag_dropped  = s2_tag_intent && !s2_alloc;
+  assign s2_intent_dropped = (s2_state_intent.valid && !s2_state_wr.valid) || s2_retag_dropped;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_replayed_intent_q <= 1'b0;
+      s2_replayed_retag_q  <= 1'b0;
     end else begin
       s2_replayed_intent_q <= s1_valid_i && s1_bypassed_i && s2_intent_dropped;
+      s2_replayed_retag_q  <= s1_valid_i && s1_bypassed_i && s2_retag_dropped;
+    end
+  end
+
+  // Keep the way of every tag intent. The flag above says whether it was dropped, which keeps the
+  // late allocation outcome off this enable.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_replayed_retag_way_q <= '0;
+    end else if (s2_tag_intent) begin
+      s2_replayed_retag_way_q <= s2_look.victim_way;
     end
   end
 
