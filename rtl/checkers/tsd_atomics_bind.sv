@@ -20,5 +20,11 @@ bind tsd_atomics tsd_atomics_chk u_chk (
   .a2_mshr_i       (au_mf_result_a2_o.valid),
   .cp_req_i        (cp_au_req_i),
   .done_tag_i      (a2_q.tag),
-  .window_open_i   (u_window.window_open)
+  .window_open_i   (u_window.window_open),
+  .done_i          (done),
+  .lr_end_i        (mf_au_lr_end_i),
+  .end_writes_i    ({done_write, mf_au_write_i, tp_au_write_i}),
+  .sp_commit_i     (sp_au_commit_i),
+  .block_new_i     (u_window.block_new),
+  .block_replay_i  (u_window.block_replay)
 );

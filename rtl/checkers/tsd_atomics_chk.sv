@@ -26,7 +26,13 @@ module tsd_atomics_chk
   input  logic                                  a2_mshr_i,
   input  au_req_t                               cp_req_i,
   input  logic        [ReqTagW-1:0]             done_tag_i,
-  input  logic        [ThreadsPerCore-1:0]      window_open_i
+  input  logic        [ThreadsPerCore-1:0]      window_open_i,
+  input  au_done_t                              done_i,
+  input  au_lr_end_t                            lr_end_i,
+  input  au_write_t   [2:0]                     end_writes_i,
+  input  au_line_t                              sp_commit_i,
+  input  logic        [ThreadsPerCore-1:0]      block_new_i,
+  input  logic        [ThreadsPerCore-1:0][ThreadsPerCore-1:0] block_replay_i
   /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -40,6 +46,8 @@ module tsd_atomics_chk
   logic                           req_closes;
 
   logic [ThreadsPerCore-1:0] opening_thread;
+
+  au_line_t [ThreadsPerCore-1:0] last_lr_q;
 
   always_comb begin
     for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
@@ -64,6 +72,34 @@ module tsd_atomics_chk
       last_req_q[cp_req_i.thread].tag   <= cp_req_i.tag;
     end
   end
+
+  // Remember the line of each thread's last LR, however it ended
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_lr_q <= '0;
+    end else begin
+      if (lr_end_i.valid) begin
+        last_lr_q[lr_end_i.thread].valid <= 1'b1;
+        last_lr_q[lr_end_i.thread].line  <= lr_end_i.line;
+      end
+      if (done_i.valid && (done_i.kind == AU_LR)) begin
+        last_lr_q[done_i.thread].valid <= 1'b1;
+        last_lr_q[done_i.thread].line  <= done_i.line;
+      end
+    end
+  end
+
+  // Find whether a request of the thread ended on the line this cycle
+  function automatic logic request_ends(input au_write_t [2:0] writes,
+                                        input logic [ThreadW-1:0] thread,
+                                        input logic [LineAddrW-1:0] line);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned k = 0; k < 3; k++) begin
+      hit = hit || (writes[k].valid && (writes[k].thread == thread) && (writes[k].line == line));
+    end
+    return hit;
+  endfunction
 
   // Rule 5 holds the row in every way, so the way is not compared
   /* verilator lint_off UNUSEDSIGNAL */
@@ -96,6 +132,20 @@ module tsd_atomics_chk
     // A block belongs to the window that caused it
     a_block_owner: assert property (block_i[u].valid && protect_i[u].valid
                                     |-> (block_i[u].line == protect_i[u].line));
+
+    // Another agent's commit on the line ends the block in the next cycle
+    a_block_commit: assert property (block_i[u].valid && sp_commit_i.valid
+                                     && (sp_commit_i.line == block_i[u].line) && !block_new_i[u]
+                                     |=> !block_i[u].valid);
+
+    // The end of a replayed request drops its thread from the block in the next cycle
+    for (genvar w = 0; w < ThreadsPerCore; w++) begin : gen_replay
+      a_block_replay_end: assert property (block_i[u].valid && block_replay_i[u][w]
+                                           && request_ends(end_writes_i, ThreadW'(w),
+                                                           block_i[u].line)
+                                           && !block_new_i[u]
+                                           |=> !block_replay_i[u][w]);
+    end
   end
 
   // An MSHR target is never dropped: it answers from A2 two cycles after it enters, which the
@@ -116,6 +166,11 @@ module tsd_atomics_chk
 
     a_window_resv: assert property (protect_i[t].valid && !opening_thread[t]
                                     |-> resv_i[t].valid && (resv_i[t].line == protect_i[t].line));
+
+    // A thread's reservation is on the line of its last LR or is gone
+    a_resv_last_lr: assert property (resv_i[t].valid
+                                     |-> last_lr_q[t].valid
+                                         && (resv_i[t].line == last_lr_q[t].line));
 
     for (genvar u = t + 1; u < ThreadsPerCore; u++) begin : gen_pair
       a_window_line: assert property (!(protect_i[t].valid && protect_i[u].valid

@@ -37,6 +37,7 @@ module tsd_atomics
   output logic                                   au_mf_ready_o,
   output au_mf_result_t                          au_mf_result_a2_o,
   input  au_write_t                              mf_au_write_i,
+  input  au_lr_end_t                             mf_au_lr_end_i,
 
   // Snoop pipeline
   input  l1_window_t   [SnoopWindow-1:0]         sp_au_window_i,
@@ -414,6 +415,7 @@ module tsd_atomics
     .lr_passed_i      (cp_au_lr_passed_i),
     .tp_au_write_i    (tp_au_write_i),
     .mf_au_write_i    (mf_au_write_i),
+    .mf_au_lr_end_i   (mf_au_lr_end_i),
     .tp_au_evict_i    (tp_au_evict_i),
     .sp_au_inval_i    (sp_au_inval_i),
     .sp_au_commit_i   (sp_au_commit_i),

@@ -69,6 +69,13 @@ package tsd_atomics_pkg;
     logic [LineAddrW-1:0] line;
   } au_write_t;
 
+  // LR answered by its MSHR with a fill error, which never reaches the atomic stages
+  typedef struct packed {
+    logic                 valid;
+    logic [ThreadW-1:0]   thread;
+    logic [LineAddrW-1:0] line;
+  } au_lr_end_t;
+
   // Request accepted at the core port
   typedef struct packed {
     logic               valid;

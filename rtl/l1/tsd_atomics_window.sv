@@ -16,6 +16,7 @@ module tsd_atomics_window
   input  logic         [ThreadsPerCore-1:0]      lr_passed_i,
   input  au_write_t                              tp_au_write_i,
   input  au_write_t                              mf_au_write_i,
+  input  au_lr_end_t                             mf_au_lr_end_i,
   input  au_line_t                               tp_au_evict_i,
   input  au_line_t                               sp_au_inval_i,
   input  au_line_t                               sp_au_commit_i,
@@ -73,6 +74,7 @@ module tsd_atomics_window
   // Read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [ThreadsPerCore-1:0] window_open;
+  logic        [ThreadsPerCore-1:0][ThreadsPerCore-1:0] block_replay;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [ThreadsPerCore-1:0] block_enable;
   au_protect_t [ThreadsPerCore-1:0] protect;
@@ -89,15 +91,20 @@ module tsd_atomics_window
     end
   end
 
-  // Set a reservation at an LR, which wins over a clear of the old one
+  // Replace the reservation at every LR of the thread. An LR that ends without setting one
+  // (a clearing event on its line, a poisoned word or a fill error) still ends the older one.
   always_comb begin
     for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
       resv_d[t] = resv_q[t];
       if (resv_clear[t]) begin
         resv_d[t].valid = 1'b0;
       end
-      if (done_i.valid && done_i.set_resv && (done_i.thread == ThreadW'(t))) begin
-        resv_d[t].valid = 1'b1;
+      if (mf_au_lr_end_i.valid && (mf_au_lr_end_i.thread == ThreadW'(t))) begin
+        resv_d[t].valid = 1'b0;
+        resv_d[t].line  = mf_au_lr_end_i.line;
+      end
+      if (done_i.valid && (done_i.kind == AU_LR) && (done_i.thread == ThreadW'(t))) begin
+        resv_d[t].valid = done_i.set_resv;
         resv_d[t].line  = done_i.line;
       end
     end
@@ -158,9 +165,9 @@ module tsd_atomics_window
       if (entry_open_i && (entry_thread_i == ThreadW'(t))) begin
         window_d[t].valid = 1'b0;
       end
-      // A later LR of the thread to another line takes the reservation there
+      // A later LR of the thread takes the reservation to another line, or ends it
       if (done_i.valid && (done_i.kind == AU_LR) && (done_i.thread == ThreadW'(t))
-          && (done_i.line != window_q[t].line)) begin
+          && ((done_i.line != window_q[t].line) || !done_i.set_resv)) begin
         window_d[t].valid = 1'b0;
       end
       if (reopen) begin
@@ -204,11 +211,14 @@ module tsd_atomics_window
                          && (done_write_i.line == block_q[u].line));
       end
 
-      block_d[u] = block_q[u];
-      if (line_hits(sp_au_commit_i, block_q[u].line)) begin
-        block_d[u].kill = 1'b0;
-      end
+      // Drop the whole block at another agent's commit on the line, and a replay bit when its
+      // request ends
+      block_d[u]        = block_q[u];
       block_d[u].replay = block_q[u].replay & ~write_done;
+      if (line_hits(sp_au_commit_i, block_q[u].line)) begin
+        block_d[u].kill   = 1'b0;
+        block_d[u].replay = '0;
+      end
       if (kill_here || (replay_here != '0)) begin
         block_d[u].line   = protect[u].line;
         block_d[u].kill   = block_d[u].kill || kill_here;
@@ -224,7 +234,8 @@ module tsd_atomics_window
   end
 
   for (genvar u = 0; u < ThreadsPerCore; u++) begin : gen_block
-    assign block_valid[u] = block_q[u].kill || (block_q[u].replay != '0);
+    assign block_valid[u]  = block_q[u].kill || (block_q[u].replay != '0);
+    assign block_replay[u] = block_q[u].replay;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

@@ -190,6 +190,7 @@ module tsd_l1
   au_line_t                                           tp_au_evict;
   au_op_t                                             mf_au_op;
   au_write_t                                          mf_au_write;
+  au_lr_end_t                                         mf_au_lr_end;
   au_line_t                                           sp_au_kill;
   au_line_t                                           sp_au_commit;
   au_line_t                                           sp_au_inval;
@@ -450,6 +451,7 @@ module tsd_l1
       .au_mf_ready_i          (au_mf_ready),
       .au_mf_result_a2_i      (au_mf_result_a2),
       .mf_au_write_o          (mf_au_write),
+      .mf_au_lr_end_o         (mf_au_lr_end),
       .bus_l1_grant_i         (bus_l1_grant_i),
       .bus_l1_snoop_i         (bus_l1_snoop_i),
       .bus_l1_commit_i        (bus_l1_commit_i),
@@ -545,6 +547,7 @@ module tsd_l1
       .au_mf_ready_o     (au_mf_ready),
       .au_mf_result_a2_o (au_mf_result_a2),
       .mf_au_write_i     (mf_au_write),
+      .mf_au_lr_end_i    (mf_au_lr_end),
       .sp_au_window_i    (sp_tp_window),
       .sp_au_inval_i     (sp_au_inval),
       .sp_au_commit_i    (sp_au_commit),

@@ -27,10 +27,11 @@ module tsd_mshr_atomic
     input logic                     srv_poison_i,
 
     // Atomics unit
-    input  logic      au_mf_ready_i,
-    output logic      srv_au_sent_o,
-    output au_op_t    mf_au_op_o,
-    output au_write_t mf_au_write_o,
+    input  logic       au_mf_ready_i,
+    output logic       srv_au_sent_o,
+    output au_op_t     mf_au_op_o,
+    output au_write_t  mf_au_write_o,
+    output au_lr_end_t mf_au_lr_end_o,
 
     // Zero fill
     output logic             srv_zero_o,
@@ -39,6 +40,7 @@ module tsd_mshr_atomic
 
   logic                 sent_q;
   logic [LineAddrW-1:0] line;
+  logic                 target_ends;
 
   assign line          = entry_i[srv_idx_i].line;
   assign srv_au_sent_o = sent_q;
@@ -74,14 +76,26 @@ module tsd_mshr_atomic
     end
   end
 
-  // Report merged stores and served cbo.zero targets, which end other threads' reservations on
-  // the line
+  // Report each store, CBO, AMO or SC target that ends here, also one dropped or answered with a
+  // fill error, because its end clears a window block of its thread on the line. Only merged
+  // stores and served cbo.zero targets write, and those also end other threads' reservations.
+  assign target_ends = srv_step_i && !srv_atomic_i
+                    && (srv_target_i.kind inside {TGT_STORE, TGT_CBO, TGT_AMO, TGT_SC});
+
   always_comb begin
     mf_au_write_o        = '0;
-    mf_au_write_o.valid  = srv_merge_i || (srv_step_i && srv_zero_o);
+    mf_au_write_o.valid  = target_ends;
     mf_au_write_o.thread = srv_target_i.thread;
-    mf_au_write_o.wrote  = 1'b1;
+    mf_au_write_o.wrote  = srv_merge_i || srv_zero_o;
     mf_au_write_o.line   = line;
+  end
+
+  // Report an LR answered with a fill error, which ends its thread's older reservation
+  always_comb begin
+    mf_au_lr_end_o        = '0;
+    mf_au_lr_end_o.valid  = srv_step_i && (srv_target_i.kind == TGT_LR) && !srv_atomic_i;
+    mf_au_lr_end_o.thread = srv_target_i.thread;
+    mf_au_lr_end_o.line   = line;
   end
 
   // Zero the line buffer of a committed MakeUnique, which takes no data, and record the zeroed

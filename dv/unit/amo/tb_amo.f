@@ -1,5 +1,6 @@
 rtl/tsd_pkg.sv
 rtl/l1/tsd_l1_pkg.sv
+rtl/l1/tsd_l1_bus_pkg.sv
 rtl/l1/tsd_pipe_pkg.sv
 rtl/common/tsd_secded_pkg.sv
 rtl/common/tsd_secded_enc.sv
@@ -7,6 +8,7 @@ rtl/l1/tsd_atomics_pkg.sv
 rtl/l1/tsd_atomics_alu.sv
 rtl/l1/tsd_atomics_window.sv
 rtl/l1/tsd_atomics.sv
+rtl/l1/tsd_mshr_atomic.sv
 rtl/checkers/tsd_atomics_chk.sv
 rtl/checkers/tsd_atomics_bind.sv
 +incdir+dv/unit/amo

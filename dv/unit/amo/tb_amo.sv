@@ -5,6 +5,7 @@ module tb_amo;
 
   import tsd_pkg::*;
   import tsd_l1_pkg::*;
+  import tsd_l1_bus_pkg::*;
   import tsd_pipe_pkg::*;
   import tsd_atomics_pkg::*;
 
@@ -28,10 +29,24 @@ module tb_amo;
   au_line_t                         tp_evict;
   au_op_t                           mf_op;
   au_write_t                        mf_write;
+  au_lr_end_t                       mf_lr_end;
   l1_window_t  [SnoopWindow-1:0]    sp_window;
   au_line_t                         sp_inval;
   au_line_t                         sp_commit;
   au_line_t                         sp_kill;
+
+  // MSHR serve stage, driven as the MSHR file drives its atomic hand-off
+  mshr_entry_t [Mshrs-1:0]          srv_entries;
+  logic                             srv_valid;
+  logic                             srv_atomic;
+  logic                             srv_step;
+  logic                             srv_merge;
+  mshr_target_t                     srv_target;
+  logic        [MshrW-1:0]          srv_idx;
+  au_write_t                        mshr_write;
+  au_lr_end_t                       mshr_lr_end;
+  au_write_t                        mf_write_in;
+  au_lr_end_t                       mf_lr_end_in;
 
   // DUT outputs
   au_rsp_t                          rsp;
@@ -72,13 +87,39 @@ module tb_amo;
     .mf_au_op_i        (mf_op),
     .au_mf_ready_o     (mf_ready),
     .au_mf_result_a2_o (mf_result),
-    .mf_au_write_i     (mf_write),
+    .mf_au_write_i     (mf_write_in),
+    .mf_au_lr_end_i    (mf_lr_end_in),
     .sp_au_window_i    (sp_window),
     .sp_au_inval_i     (sp_inval),
     .sp_au_commit_i    (sp_commit),
     .sp_au_kill_i      (sp_kill),
     .au_sp_protect_o   (sp_protect)
   );
+
+  // Report the ends of MSHR targets through the MSHR's own hand-off logic
+  tsd_mshr_atomic u_mshr_atomic (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .entry_i       (srv_entries),
+    .srv_valid_i   (srv_valid),
+    .srv_atomic_i  (srv_atomic),
+    .srv_step_i    (srv_step),
+    .srv_merge_i   (srv_merge),
+    .srv_target_i  (srv_target),
+    .srv_idx_i     (srv_idx),
+    .srv_word_i    ('0),
+    .srv_poison_i  (1'b0),
+    .au_mf_ready_i (1'b0),
+    .srv_au_sent_o (),
+    .mf_au_op_o    (),
+    .mf_au_write_o (mshr_write),
+    .mf_au_lr_end_o(mshr_lr_end),
+    .srv_zero_o    (),
+    .zero_fill_o   ()
+  );
+
+  assign mf_write_in  = mf_write.valid ? mf_write : mshr_write;
+  assign mf_lr_end_in = mf_lr_end.valid ? mf_lr_end : mshr_lr_end;
 
   initial begin
     clk = 1'b0;
@@ -195,8 +236,8 @@ module tb_amo;
       end
     end
     if (e.kind == AU_SC) ref_resv_valid[e.thread] = 1'b0;
-    if (e.kind == AU_LR && e.status == RSP_OKAY && e.resv_ok) begin
-      ref_resv_valid[e.thread] = 1'b1;
+    if (e.kind == AU_LR) begin
+      ref_resv_valid[e.thread] = e.status == RSP_OKAY && e.resv_ok;
       ref_resv_line[e.thread]  = line;
     end
   endfunction
@@ -287,6 +328,14 @@ module tb_amo;
     tp_evict      = '0;
     mf_op         = '0;
     mf_write      = '0;
+    mf_lr_end     = '0;
+    srv_entries   = '0;
+    srv_valid     = 1'b0;
+    srv_atomic    = 1'b0;
+    srv_step      = 1'b0;
+    srv_merge     = 1'b0;
+    srv_target    = '0;
+    srv_idx       = '0;
     sp_window     = '0;
     sp_inval      = '0;
     sp_commit     = '0;
@@ -378,6 +427,26 @@ module tb_amo;
     expected.push_back(e);
   endtask
 
+  // End one MSHR target in the serve stage, with or without a fill error, as the MSHR file
+  // would: an atomic with an error skips the atomics unit, and only a store without one merges
+  task automatic mshr_end(input target_kind_e kind, input logic [1:0] thread,
+                          input logic [LineAddrW-1:0] line, input logic err,
+                          input mshr_req_e req = MREQ_UNIQUE);
+    srv_idx                   = MshrW'(stim_range(StreamTest, 0, Mshrs - 1));
+    srv_entries[srv_idx]      = '0;
+    srv_entries[srv_idx].valid = 1'b1;
+    srv_entries[srv_idx].line = line;
+    srv_entries[srv_idx].req  = req;
+    srv_entries[srv_idx].err  = err;
+    srv_target                = '0;
+    srv_target.kind           = kind;
+    srv_target.thread         = thread;
+    srv_valid                 = 1'b1;
+    srv_step                  = 1'b1;
+    srv_atomic                = !err && (kind inside {TGT_AMO, TGT_LR, TGT_SC});
+    srv_merge                 = (kind == TGT_STORE) && !err;
+  endtask
+
   // Protection of a line as the snoop pipeline sees it
   function automatic int protected_by(input logic [LineAddrW-1:0] line);
     for (int t = 0; t < Threads; t++) begin
@@ -385,6 +454,34 @@ module tb_amo;
     end
     return -1;
   endfunction
+
+  // Count LRs that ended without a reservation while an older one of their thread stood, and
+  // blocks that an MSHR target ending without a write cleared (a CBO, or a store dropped by a
+  // fill error)
+  int unsigned lr_unset_over_older;
+  int unsigned blocks_ended_by_mshr;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lr_unset_over_older <= 0;
+      blocks_ended_by_mshr <= 0;
+    end else begin
+      if (u_dut.done.valid && (u_dut.done.kind == AU_LR) && !u_dut.done.set_resv
+          && u_dut.resv[u_dut.done.thread].valid) begin
+        lr_unset_over_older <= lr_unset_over_older + 1;
+      end
+      if (mf_lr_end_in.valid && u_dut.resv[mf_lr_end_in.thread].valid) begin
+        lr_unset_over_older <= lr_unset_over_older + 1;
+      end
+      for (int u = 0; u < Threads; u++) begin
+        if (block[u].valid && mf_write_in.valid && !mf_write_in.wrote
+            && (mf_write_in.line == block[u].line)
+            && u_dut.u_window.block_replay[u][mf_write_in.thread]) begin
+          blocks_ended_by_mshr <= blocks_ended_by_mshr + 1;
+        end
+      end
+    end
+  end
 
   `include "tb_amo_tests.svh"
 

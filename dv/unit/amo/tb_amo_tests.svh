@@ -444,6 +444,199 @@ task automatic test_blocks();
   cfg.lrsc_window = 16'd128;
 endtask
 
+// Let another agent commit on each blocked line, so that earlier tests leave no block behind
+task automatic clear_blocks();
+  for (int u = 0; u < Threads; u++) begin
+    step();
+    if (block[u].valid) sp_commit = '{valid: 1'b1, line: block[u].line};
+  end
+  step(2);
+  for (int u = 0; u < Threads; u++) check(!block[u].valid, $sformatf("block of thread %0d left", u));
+endtask
+
+// Present an LR whose reservation a later step takes away, and expect it to set none
+task automatic lr_unset(input logic [1:0] thread, input int unsigned line,
+                        input logic poison = 1'b0, input logic from_mshr = 1'b0);
+  step();
+  present(AU_LR, AMO_SWAP, thread, 3'd1, word_at(line, 0), 8'hff, 64'd0, 64'h0123, poison,
+          from_mshr);
+  expected[$].resv_ok = 1'b0;
+endtask
+
+// An LR that sets no reservation still ends the older reservation of its thread
+task automatic test_lr_replace();
+  int unsigned opened;
+  int unsigned count;
+  $display("tb_amo: LR without a reservation replaces the older one");
+  clear_blocks();
+  cfg.lrsc_window = 16'd0;
+  count = lr_unset_over_older;
+
+  // Clear the new line at entry, in A1 and in A2
+  lr(0, 900);
+  lr_unset(0, 901);
+  tp_write = '{valid: 1'b1, thread: 2'd1, wrote: 1'b1, line: LineAddrW'(901)};
+  step(3);
+  lookup(0, 901, 0, "LR cleared at entry");
+  sc(0, 900, 0, "SC to the older line after an LR cleared at entry");
+
+  lr(0, 900);
+  lr_unset(0, 901);
+  step();
+  mf_write = '{valid: 1'b1, thread: 2'd2, wrote: 1'b1, line: LineAddrW'(901)};
+  step(3);
+  sc(0, 900, 0, "SC to the older line after an LR cleared in A1");
+
+  lr(0, 900);
+  lr_unset(0, 901);
+  step(2);
+  tp_evict = '{valid: 1'b1, line: LineAddrW'(901)};
+  step(2);
+  sc(0, 900, 0, "SC to the older line after an LR evicted in A2");
+
+  lr(1, 900);
+  lr_unset(1, 901);
+  sp_inval = '{valid: 1'b1, line: LineAddrW'(901)};
+  step(3);
+  sc(1, 900, 0, "SC to the older line after an LR invalidated at entry");
+  sc(1, 901, 0, "SC to the LR's own line");
+
+  // Read a poisoned word
+  lr(2, 900);
+  lr_unset(2, 901, 1'b1);
+  step(3);
+  sc(2, 900, 0, "SC to the older line after a poisoned LR");
+
+  // Serve the LR from an MSHR while another thread's store merges
+  lr(3, 900);
+  lr_unset(3, 901, 1'b0, 1'b1);
+  mf_write = '{valid: 1'b1, thread: 2'd0, wrote: 1'b1, line: LineAddrW'(901)};
+  step(3);
+  sc(3, 900, 0, "SC to the older line after an MSHR LR cleared at entry");
+
+  // Answer the LR with a fill error in its MSHR, outside the atomic stages
+  lr(0, 900);
+  step();
+  mshr_end(TGT_LR, 0, LineAddrW'(901), 1'b1);
+  step(2);
+  lookup(0, 900, 0, "fill error ends the older reservation");
+  sc(0, 900, 0, "SC to the older line after an LR with a fill error");
+
+  // Let a window on the older line close at the new LR
+  cfg.lrsc_window = 16'd40;
+  open_window(2, 902, opened);
+  step();
+  cp_req = '{valid: 1'b1, thread: 2'd2, tag: 3'd3, op: OP_LR};
+  lr_unset(2, 903);
+  tp_write = '{valid: 1'b1, thread: 2'd3, wrote: 1'b1, line: LineAddrW'(903)};
+  step(3);
+  check(protected_by(LineAddrW'(902)) == -1, "the new LR closes the older window");
+  sc(2, 902, 0, "SC to the windowed line after an LR cleared at entry");
+
+  // Close the window when a poisoned LR of its thread on the same line sets no reservation
+  open_window(3, 905, opened);
+  lr_unset(3, 905, 1'b1);
+  step(3);
+  check(protected_by(LineAddrW'(905)) == -1, "poisoned LR on the windowed line closes it");
+  sc(3, 905, 0, "SC after a poisoned LR on the windowed line");
+
+  // Keep the normal case: the new LR's reservation wins and the older one is gone
+  lr(1, 900);
+  lr(1, 904);
+  lookup(1, 900, 0, "second LR ends the older reservation");
+  sc(1, 904, 1, "SC to the line of the last LR");
+
+  count = lr_unset_over_older - count;
+  $display("tb_amo: %0d LRs set no reservation while an older one stood", count);
+  check(count == 9, $sformatf("%0d LRs without a reservation over an older one, expected 9",
+                              count));
+  cfg.lrsc_window = 16'd128;
+endtask
+
+// A block ends at another agent's commit on its line and at the end of each replayed request
+task automatic test_block_end();
+  int unsigned opened;
+  int unsigned count;
+  $display("tb_amo: blocks end with their replayed requests");
+  clear_blocks();
+  cfg.lrsc_window = 16'd30;
+  count = blocks_ended_by_mshr;
+
+  // End a replay block at another agent's commit
+  open_window(0, 950, opened);
+  step();
+  tp_replay = '{valid: 1'b1, thread: 2'd2, wrote: 1'b0, line: LineAddrW'(950)};
+  step();
+  check(block[0].valid, "replayed request records a block");
+  sc(0, 950, 1, "window SC after the replay");
+  step();
+  sp_commit = '{valid: 1'b1, line: LineAddrW'(950)};
+  step();
+  check(!block[0].valid, "another agent's commit clears a replay block");
+  open_window(0, 951, opened);
+  sc(0, 951, 1, "window SC after the commit");
+
+  // End it at a kill and a replay together
+  open_window(1, 952, opened);
+  step();
+  sp_kill = '{valid: 1'b1, line: LineAddrW'(952)};
+  tp_replay = '{valid: 1'b1, thread: 2'd0, wrote: 1'b0, line: LineAddrW'(952)};
+  step();
+  check(block[1].valid, "kill and replay record a block");
+  sc(1, 952, 1, "window SC after the kill and replay");
+  step();
+  sp_commit = '{valid: 1'b1, line: LineAddrW'(952)};
+  step();
+  check(!block[1].valid, "another agent's commit clears both");
+
+  // End it when the MSHR answers the replayed CBO, drops the replayed store with a fill error
+  // or answers the replayed AMO with one. Another thread's end leaves the block.
+  for (int kind = 0; kind < 3; kind++) begin
+    target_kind_e target;
+    string        what;
+    target = (kind == 0) ? TGT_CBO : (kind == 1) ? TGT_STORE : TGT_AMO;
+    what   = (kind == 0) ? "CBO answer" : (kind == 1) ? "dropped store" : "AMO fill error";
+    open_window(2, 960 + kind, opened);
+    step();
+    tp_replay = '{valid: 1'b1, thread: 2'd3, wrote: 1'b0, line: LineAddrW'(960 + kind)};
+    step();
+    sc(2, 960 + kind, 1, "window SC after the replayed MSHR target");
+    step(5);
+    check(block[2].valid, "block stands until the replayed request ends");
+    mshr_end(target, 1, LineAddrW'(960 + kind), kind != 0, MREQ_CLEAN);
+    step();
+    check(block[2].valid, $sformatf("%s of another thread leaves the block", what));
+    mshr_end(target, 3, LineAddrW'(960 + kind), kind != 0, MREQ_CLEAN);
+    step();
+    check(!block[2].valid, $sformatf("%s clears the block", what));
+    open_window(2, 970 + kind, opened);
+    sc(2, 970 + kind, 1, "window SC after the block cleared");
+  end
+
+  // Check that a store merged in an MSHR still ends other threads' reservations
+  lr(1, 975);
+  step();
+  mshr_end(TGT_STORE, 0, LineAddrW'(975), 1'b0);
+  sc(1, 975, 0, "SC after another thread's store merged in an MSHR");
+
+  // End it when the replayed AMO answers from A2
+  open_window(3, 980, opened);
+  step();
+  tp_replay = '{valid: 1'b1, thread: 2'd1, wrote: 1'b0, line: LineAddrW'(980)};
+  step();
+  sc(3, 980, 1, "window SC before the AMO");
+  step();
+  present(AU_AMO, AMO_ADD, 1, 3'd4, word_at(980, 2), 8'hff, 64'd1, 64'd1);
+  step(3);
+  check(!block[3].valid, "AMO answer clears the block");
+
+  count = blocks_ended_by_mshr - count;
+  $display("tb_amo: %0d blocks cleared by an MSHR target ending without a write (CBO answer, dropped store, AMO fill error)", count);
+  check(count == 3, $sformatf("%0d blocks cleared by an MSHR target end, expected 3", count));
+  step(40);
+  cfg.lrsc_window = 16'd128;
+endtask
+
 // Four threads spin on LR and SC while a remote request retries against their windows. The
 // remote must get through within the window length, its retry gap and the atomic stages.
 task automatic test_spin(input int unsigned window, input int unsigned retry_gap,
@@ -581,6 +774,8 @@ task automatic run_tests(input string test);
   if (test == "all" || test == "mshr") test_mshr();
   if (test == "all" || test == "poison") test_poison();
   if (test == "all" || test == "block") test_blocks();
+  if (test == "all" || test == "lr_replace") test_lr_replace();
+  if (test == "all" || test == "block_end") test_block_end();
   if (test == "all" || test == "spin") begin
     test_spin(32, 7, 9);
     test_spin(32, 7, 60);
