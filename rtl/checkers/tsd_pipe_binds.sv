@@ -56,7 +56,10 @@ bind tsd_core_port tsd_core_port_chk u_chk (
   .q_i                (q_q),
   .tp_cp_issue_i      (tp_cp_issue_i),
   .tp_cp_result_s2_i  (tp_cp_result_s2_i),
-  .bypass_i           (tp_cp_issue_i.bypass)
+  .bypass_i           (tp_cp_issue_i.bypass),
+  .local_ok_i         (local_ok),
+  .freed_i            (freed),
+  .au_staged_i        (au_cp_rsp_a2_i.staged)
 );
 
 bind tsd_store_buffer tsd_store_buffer_chk u_chk (

@@ -500,6 +500,7 @@ module tsd_core_port
       entry.wait_on = WAIT_NONE;
       entry.sync     = (req_kind != Q_ERR) && (core_l1_req_i.aq || core_l1_req_i.rl)
                     && !((req_kind == Q_LOAD) && !core_l1_req_i.rl);
+      entry.rl       = (req_kind != Q_ERR) && core_l1_req_i.rl;
       entry.block = req_block;
       entry.sb_held = (req_kind == Q_ACK) && cp_sb_write_o.hold;
       entry.atomic = req_atomic;

@@ -74,19 +74,23 @@ module tsd_core_port_rsp
   logic       [ThreadsPerCore-1:0][QueueDepth-1:0] freed;
 
   // Pick the next local response, rotating over threads and passing over the one already held.
-  // Each thread finds its first ready slot alone, so the late ready flags of the store-buffer
-  // sync checks meet a four-way rotation and not one chain over every slot.
+  // Each thread takes its oldest open slot, the one whose older mask holds no other open slot.
+  // The older masks come from flops, so the late ready flags of the store-buffer sync checks
+  // meet one AND-OR level before the four-way rotation and no chain over the slots.
   always_comb begin
-    logic [ThreadsPerCore-1:0]             thread_any;
-    logic [ThreadsPerCore-1:0][QueueW-1:0] thread_idx;
+    logic [ThreadsPerCore-1:0][QueueDepth-1:0] slot_open;
+    logic [ThreadsPerCore-1:0]                 thread_any;
+    logic [ThreadsPerCore-1:0][    QueueW-1:0] thread_idx;
     for (int unsigned t = 0; t < ThreadsPerCore; t++) begin
-      thread_any[t] = 1'b0;
+      for (int unsigned i = 0; i < QueueDepth; i++) begin
+        slot_open[t][i] = cq_cr_local_ok_i[t][i] && !(local_q.valid
+            && (local_q.thread == ThreadW'(t)) && (local_q.idx == QueueW'(i)));
+      end
+      thread_any[t] = |slot_open[t];
       thread_idx[t] = '0;
-      for (int i = QueueDepth - 1; i >= 0; i--) begin
-        if (cq_cr_local_ok_i[t][i] && !(local_q.valid && (local_q.thread == ThreadW'(t))
-            && (local_q.idx == QueueW'(i)))) begin
-          thread_any[t] = 1'b1;
-          thread_idx[t] = QueueW'(i);
+      for (int unsigned i = 0; i < QueueDepth; i++) begin
+        if (slot_open[t][i] && !(|(slot_open[t] & cq_cr_queue_i[t][i].older))) begin
+          thread_idx[t] = thread_idx[t] | QueueW'(i);
         end
       end
     end
@@ -114,7 +118,7 @@ module tsd_core_port_rsp
     local_next.thread = local_thread;
     local_next.idx = local_idx;
     local_next.clear_sticky = (kind == Q_FENCE)
-                           || ((kind == Q_ACK) && cq_cr_queue_i[local_thread][local_idx].sync);
+                           || ((kind == Q_ACK) && cq_cr_queue_i[local_thread][local_idx].rl);
     local_next.release_sb = (kind == Q_ACK) && cq_cr_queue_i[local_thread][local_idx].sb_held;
     local_next.sb_idx = cq_cr_queue_i[local_thread][local_idx].sb_idx;
     local_next.rsp.thread = local_thread;
@@ -161,37 +165,40 @@ module tsd_core_port_rsp
   assign local_take        = local_q.valid && !tp_cp_rsp_s3_i.valid && !au_cp_rsp_a2_i.staged
                           && !(mf_cp_rsp_valid_i && mf_tp_rsp_urgent_i);
 
-  // Find whether the pipeline, atomic or line-buffer answer belongs to a release, which reports
-  // the thread's sticky store error
+  // Find whether the pipeline, atomic or line-buffer answer belongs to an rl operation, which
+  // reports the thread's sticky store error. An aq operation alone leaves it to the next fence
+  // or rl operation.
   always_comb begin
     logic [ThreadW-1:0] t;
     t           = '0;
     rsp_release = 1'b0;
-    if (au_cp_rsp_a2_i.valid) begin
+    if (au_cp_rsp_a2_i.staged) begin
       t = au_cp_rsp_a2_i.rsp.thread;
       if (au_cp_rsp_a2_i.from_mshr) begin
         for (int unsigned i = 0; i < QueueDepth; i++) begin
-          rsp_release = rsp_release || (au_match[i] && cq_cr_queue_i[t][i].sync);
+          rsp_release = rsp_release || (au_match[i] && cq_cr_queue_i[t][i].rl);
         end
       end else begin
-        rsp_release = cq_cr_queue_i[t][au_cp_rsp_a2_i.idx].sync;
+        rsp_release = cq_cr_queue_i[t][au_cp_rsp_a2_i.idx].rl;
       end
     end else if (tp_cp_rsp_s3_i.valid) begin
-      rsp_release = cq_cr_queue_i[tp_cp_rsp_s3_i.rsp.thread][tp_cp_rsp_s3_i.idx].sync;
+      rsp_release = cq_cr_queue_i[tp_cp_rsp_s3_i.rsp.thread][tp_cp_rsp_s3_i.idx].rl;
     end else if (mf_take) begin
       t = mf_cp_rsp_i.thread;
       for (int unsigned i = 0; i < QueueDepth; i++) begin
-        rsp_release = rsp_release || (mf_match[i] && cq_cr_queue_i[t][i].sync);
+        rsp_release = rsp_release || (mf_match[i] && cq_cr_queue_i[t][i].rl);
       end
     end
   end
 
+  // Select the atomic answer on its staged flag, because a snoop may drop it late in the cycle.
+  // The drop then only lowers the valid, and keeps the snoop input off the response fields.
   always_comb begin
     l1_core_rsp_valid_o = 1'b0;
     l1_core_rsp_o       = '0;
     rsp_sticky          = 1'b0;
-    if (au_cp_rsp_a2_i.valid) begin
-      l1_core_rsp_valid_o = 1'b1;
+    if (au_cp_rsp_a2_i.staged) begin
+      l1_core_rsp_valid_o = au_cp_rsp_a2_i.valid;
       l1_core_rsp_o       = au_cp_rsp_a2_i.rsp;
     end else if (tp_cp_rsp_s3_i.valid) begin
       l1_core_rsp_valid_o = 1'b1;
@@ -269,7 +276,7 @@ module tsd_core_port_rsp
     if (local_take && local_q.clear_sticky) begin
       sticky_err_d[local_q.thread] = 1'b0;
     end
-    if (rsp_sticky) begin
+    if (rsp_sticky && l1_core_rsp_valid_o) begin
       sticky_err_d[l1_core_rsp_o.thread] = 1'b0;
     end
     if (mf_sb_done_i.valid && mf_sb_done_i.err) begin

@@ -13,6 +13,18 @@ package tsd_pipe_pkg;
   localparam int unsigned RspUrgentWait = 8;
   localparam int unsigned RspWaitW = 4;
 
+  // Cycles from a ready local response to its answer. At most 16 responses go ahead of it
+  // through the local response register: the one held, the three older slots of its thread, and
+  // one of every other thread in each of four rounds. Each loses the port for at most
+  // RspUrgentWait plus 7 cycles and takes it in the next. Only the checkers and benches read
+  // these.
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int unsigned LocalRspTakes = ThreadsPerCore * QueueDepth + 1;
+  localparam int unsigned LocalRspHold = RspUrgentWait + 8;
+  localparam int unsigned LocalRspBound = LocalRspTakes * LocalRspHold - 1;
+  localparam int unsigned LocalRspBoundW = $clog2(LocalRspBound + 2);
+  /* verilator lint_on UNUSEDPARAM */
+
   // Store-buffer occupancy at which a drain wins S0 outright
   localparam int unsigned SbDrainPressure = SbEntries / 2;
 
@@ -67,6 +79,7 @@ package tsd_pipe_pkg;
     logic                  woken;
     logic                  decided;
     logic                  sync;
+    logic                  rl;
     logic                  block;
     logic                  sb_held;
     logic                  atomic;
