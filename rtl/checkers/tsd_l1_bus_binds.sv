@@ -21,6 +21,7 @@ bind tsd_mshr_file tsd_mshr_file_chk #(
   .free_i                 (free),
   .rearm_i                (rearm),
   .count_i                (count_q),
+  .base_i                 (base_q),
   .target_i               (target_q),
   .srv_valid_i            (srv_valid_q),
   .inst_valid_i           (u_install.inst_valid),

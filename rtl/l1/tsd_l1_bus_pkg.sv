@@ -33,10 +33,10 @@ package tsd_l1_bus_pkg;
 
   // Copy of a line into the supply entry, started at commit
   typedef struct packed {
-    logic              valid;
-    logic [IndexW-1:0] set;
-    logic [WayW-1:0]   way;
-    logic [TxnIdW-1:0] tid;
+    logic                 valid;
+    logic [LineAddrW-1:0] line;
+    logic [WayW-1:0]      way;
+    logic [TxnIdW-1:0]    tid;
   } supply_start_t;
 
   // Row pair that a copy-out has not read yet

@@ -343,7 +343,7 @@ module tsd_snoop_pipe
   always_comb begin
     sp_wb_supply_o       = '0;
     sp_wb_supply_o.valid = commit_hit_s4 && s4_q.supply;
-    sp_wb_supply_o.set   = set_of_line(s4_q.line);
+    sp_wb_supply_o.line  = s4_q.line;
     sp_wb_supply_o.way   = s4_q.way;
     sp_wb_supply_o.tid   = s4_q.tid;
   end
@@ -360,7 +360,7 @@ module tsd_snoop_pipe
     end else if (sp_wb_supply_o.valid) begin
       final_q.valid <= 1'b1;
       final_q.ready <= 1'b0;
-      final_q.set   <= sp_wb_supply_o.set;
+      final_q.set   <= set_of_line(sp_wb_supply_o.line);
       final_q.way   <= sp_wb_supply_o.way;
       final_q.state <= final_state_s4;
     end else if (final_q.valid && (final_q.ready || wb_sp_supply_done_i) && !commit_wr.valid) begin

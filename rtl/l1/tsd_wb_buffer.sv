@@ -399,11 +399,11 @@ module tsd_wb_buffer
       ent_d[WbSupplyEntry].valid = 1'b0;
       ent_d[WbSupplyEntry].job   = 1'b0;
     end
-    // The supply entry keeps its set in the low line bits, which is all its row reads use
+    // Take a supply
     if (sp_wb_supply_i.valid) begin
       ent_d[WbSupplyEntry]         = '0;
       ent_d[WbSupplyEntry].valid   = 1'b1;
-      ent_d[WbSupplyEntry].line    = LineAddrW'(sp_wb_supply_i.set);
+      ent_d[WbSupplyEntry].line    = sp_wb_supply_i.line;
       ent_d[WbSupplyEntry].way     = sp_wb_supply_i.way;
       ent_d[WbSupplyEntry].job     = 1'b1;
       ent_d[WbSupplyEntry].job_tid = sp_wb_supply_i.tid;
