@@ -5,7 +5,7 @@ set -uo pipefail
 
 set_name=${1:-}
 out=${FORMAL_DIR:-build/formal}
-jobs=${FORMAL_JOBS:-4}
+jobs=${FORMAL_JOBS:-$(nproc)}
 
 # Pick the tasks of each job
 case $set_name in
@@ -13,7 +13,7 @@ case $set_name in
     fabric_tasks="line_order line_order_reach reach safety one_line retry progress_two progress_two_mem_ci retry_three_ci progress_three_mem_ci"
     mem_tasks="reach safety bmc progress reserve"
     port_tasks="reach order"
-    claims_tasks="claims waiters waiters_full free returns reach"
+    claims_tasks="claims waiters waiters_full free returns reach idle"
     rsv_tasks="order order_l2 reach"
     limit=${FORMAL_TIMEOUT:-1800}
     ;;
@@ -34,18 +34,19 @@ esac
 command -v sby > /dev/null || { echo "formal: sby not found"; exit 1; }
 mkdir -p "$out"
 
-# Run one job's tasks in parallel, under a wall-clock limit
-run_job() {
-  local job=$1
-  shift
-  [ $# -eq 0 ] && return 0
-  echo "formal: $job: $*"
-  timeout "$limit" sby -f -j "$jobs" --prefix "$out/$job" "formal/$job.sby" "$@" \
-    > "$out/$job.log" 2>&1
+# Run one task under a wall-clock limit
+run_task() {
+  local job=$1 task=$2 begin=$SECONDS
+  timeout "$limit" sby -f -d "$out/${job}_$task" "formal/$job.sby" "$task" > "$out/${job}_$task.log" 2>&1
   local code=$?
-  [ $code -eq 124 ] && echo "formal: $job: stopped after $limit s"
-  return $code
+  if [ $code -eq 124 ]; then
+    echo "formal: $job $task stopped after $limit s"
+  else
+    echo "formal: $job $task ended after $((SECONDS - begin)) s"
+  fi
 }
+export -f run_task
+export out limit
 
 # Read a task's mode and depth from its job file
 task_option() {
@@ -89,24 +90,18 @@ check_task() {
   esac
 }
 
-# Run the jobs side by side
+# Run every task of every job from one pool, a task a core, the fabric's first because they
+# take longest
 start=$SECONDS
-run_job tsd_bus_fabric $fabric_tasks &
-fabric_pid=$!
-run_job tsd_mem_port $mem_tasks &
-mem_pid=$!
-run_job tsd_l1_bus_port $port_tasks &
-port_pid=$!
-run_job tsd_mshr_claims $claims_tasks &
-claims_pid=$!
-run_job tsd_slot_rsv $rsv_tasks &
-rsv_pid=$!
-wait $fabric_pid
-wait $mem_pid
-wait $port_pid
-wait $claims_pid
-wait $rsv_pid
-echo "formal: every job ended after $((SECONDS - start)) s"
+echo "formal: $(wc -w <<< "$fabric_tasks $mem_tasks $port_tasks $claims_tasks $rsv_tasks") tasks, $jobs at a time"
+{
+  for task in $fabric_tasks; do echo "tsd_bus_fabric $task"; done
+  for task in $mem_tasks; do echo "tsd_mem_port $task"; done
+  for task in $port_tasks; do echo "tsd_l1_bus_port $task"; done
+  for task in $claims_tasks; do echo "tsd_mshr_claims $task"; done
+  for task in $rsv_tasks; do echo "tsd_slot_rsv $task"; done
+} | xargs -P "$jobs" -L 1 bash -c 'run_task "$@"' _
+echo "formal: every task ended after $((SECONDS - start)) s"
 
 # Judge every task from its own log
 status=0

@@ -45,6 +45,12 @@ module tsd_mshr_claims_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (holder_i[m] != '0) |-> (timer_i[m] != '0) && (timer_i[m] <= ClaimLimit))
     else $error("tsd_mshr_claims_chk: claim %0d without a running limit", m);
+
+    // Hand out no claim while no install is valid
+    a_idle_install :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !install_i.valid |-> ((holder_d_i[m] & ~holder_i[m]) == '0))
+    else $error("tsd_mshr_claims_chk: claim %0d handed out without a valid install", m);
   end
 
   // Keep a kept holder out of every claim, since it already holds its line

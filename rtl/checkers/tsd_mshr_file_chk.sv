@@ -28,6 +28,7 @@ module tsd_mshr_file_chk
   input logic         [Mshrs-1:0]                    free_i,
   input logic         [Mshrs-1:0]                    rearm_i,
   input logic         [Mshrs-1:0][$clog2(MshrTargets):0] count_i,
+  input logic         [Mshrs-1:0][$clog2(MshrTargets)-1:0] base_i,
   input mshr_target_t [Mshrs-1:0][MshrTargets-1:0]   target_i,
   input logic                                        srv_valid_i,
   input logic                                        inst_valid_i,
@@ -58,6 +59,9 @@ module tsd_mshr_file_chk
   logic                               merge_atomic;
   logic                               merge_turns;
   logic                               au_busy_q;
+  logic [Mshrs-1:0][ThreadsPerCore-1:0] held_threads;
+  logic [ThreadsPerCore-1:0]          added_threads;
+  logic                               threads_legal;
 
   for (genvar i = 0; i < Mshrs; i++) begin : gen_committed
     assign committed[i] = entry_i[i].valid &&
@@ -133,6 +137,24 @@ module tsd_mshr_file_chk
     end
   end
 
+  // Find the load threads that each entry holds, and those the lookup adds to its entry's
+  always_comb begin
+    for (int i = 0; i < Mshrs; i++) begin
+      held_threads[i] = '0;
+      for (int t = 0; t < MshrTargets; t++) begin
+        if (($clog2(MshrTargets)'(t) >= base_i[i]) &&
+            (($clog2(MshrTargets) + 1)'(t) < count_i[i]) && (target_i[i][t].kind == TGT_LOAD)) begin
+          held_threads[i][target_i[i][t].thread] = 1'b1;
+        end
+      end
+    end
+    added_threads = mf_tp_lookup_s1_o.mshr_load_threads &
+                    ~held_threads[mf_tp_lookup_s1_o.mshr_idx];
+    threads_legal = (added_threads == '0) ||
+                    (tp_mf_alloc_s2_i.valid && (tp_mf_alloc_s2_i.target.kind == TGT_LOAD) &&
+                     (added_threads == (ThreadsPerCore'(1) << tp_mf_alloc_s2_i.target.thread)));
+  end
+
   // Check a merge against the entry it names
   assign merge_now = tp_mf_alloc_s2_i.valid && tp_mf_alloc_s2_i.merge;
   assign merge_idx = tp_mf_alloc_s2_i.mshr_idx;
@@ -170,6 +192,10 @@ module tsd_mshr_file_chk
 
   a_merge_legal: assert property (@(posedge clk_i) disable iff (!rst_ni)
     merge_now |-> merge_legal);
+
+  // The lookup reports a load thread only from its entry's targets or a valid S2 load
+  a_load_thread_source: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mf_tp_lookup_s1_o.mshr_hit |-> threads_legal);
 
   // Atomics merge only into read entries, and turn a ReadShared unique before its grant
   a_atomic_merge_read: assert property (@(posedge clk_i) disable iff (!rst_ni)

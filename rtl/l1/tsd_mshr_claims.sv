@@ -37,6 +37,7 @@ module tsd_mshr_claims
   localparam int unsigned Slots = QueueSlots + SbEntries;
   localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned ClaimW = $clog2(ClaimLimit + 1);
+  localparam logic [SlotW:0] Targets = (SlotW + 1)'(MshrTargets);
 
   logic [    Mshrs-1:0][    Slots-1:0] holder_q;
   logic [    Mshrs-1:0][    Slots-1:0] holder_d;
@@ -69,6 +70,15 @@ module tsd_mshr_claims
   logic                                result_keep;
   logic [    Slots-1:0]                holder_any_d;
   logic [    Slots-1:0]                claim_lost;
+
+  // Count set slots in four states, so that an unknown slot gives an unknown count as it would in
+  // gates, where $countones would return a two-state int that drops it
+  function automatic logic [SlotW:0] count_slots(input logic [Slots-1:0] slots);
+    count_slots = '0;
+    for (int unsigned i = 0; i < Slots; i++) begin
+      count_slots = count_slots + (SlotW + 1)'(slots[i]);
+    end
+  endfunction
 
   // Name the slots of the pass in S2 and of its result
   always_comb begin
@@ -157,25 +167,26 @@ module tsd_mshr_claims
     logic [Slots-1:0] others;
     logic             result_set;
     logic             result_ahead;
-    int unsigned      held;
+    logic             room_joined;
     others = member_q & install_line & ~install_held & ~result_slot;
     result_set = ((|(result_slot & member_q & install_line) && !result_done)
                   || (result_install && (s2_mshr_idx_i == mf_cl_install_i.idx)))
               && !(|(result_slot & install_held));
     install_set = result_set ? (others | result_slot) : others;
     result_ahead = result_set && (joining == '0);
-    held = $countones(install_held);
+    room_joined = count_slots(others | install_held) < Targets;
 
     // Count the waiters ahead without the slot of the S2 result and add that slot last, because
-    // its outcome comes late in the cycle
+    // its outcome comes late in the cycle. The holders go into the same count, which saves an
+    // adder on the path, since others never holds a holder.
     for (int unsigned i = 0; i < Slots; i++) begin
-      logic room_older;
-      logic room_older_next;
-      logic room_joined;
-      logic room;
-      room_older      = $countones(older_q[i] & others) + held < MshrTargets;
-      room_older_next = $countones(older_q[i] & others) + held + 1 < MshrTargets;
-      room_joined     = $countones(others) + held < MshrTargets;
+      logic [SlotW:0] older_count;
+      logic           room_older;
+      logic           room_older_next;
+      logic           room;
+      older_count     = count_slots((older_q[i] & others) | install_held);
+      room_older      = older_count < Targets;
+      room_older_next = older_count < Targets - 1'b1;
       if (joining[i]) begin
         room = room_joined;
       end else if (result_ahead && ((older_q[i] & result_slot) != '0)) begin

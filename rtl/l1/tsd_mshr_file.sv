@@ -42,6 +42,7 @@ module tsd_mshr_file
     input  logic          au_mf_ready_i = 1'b1,
     input  au_mf_result_t au_mf_result_a2_i = '0,
     output au_write_t     mf_au_write_o,
+    output au_lr_end_t    mf_au_lr_end_o,
 
     // Bus broadcasts
     input logic        bus_l1_grant_i,
@@ -94,6 +95,12 @@ module tsd_mshr_file
   logic         [     Mshrs-1:0]                                chain_q;
   logic         [     Mshrs-1:0][  WordsPerLine-1:0][WordW-1:0] lb_q;
   logic         [     Mshrs-1:0][  WordsPerLine-1:0]            lb_poison_q;
+
+  // Lookup of the S1 pass against a merge in S2
+  logic [         Mshrs-1:0] lookup_hit;
+  logic [ThreadsPerCore-1:0] s2_load_thread;
+  logic                      s2_merge_here;
+  logic                      s2_merge_last;
 
   // Allocation
   logic                                                         alloc_ready_q;
@@ -180,22 +187,20 @@ module tsd_mshr_file
   assign mf_sp_match_s1_o.kill   = kill_s1 != '0;
   assign mf_sp_match_s1_o.shared = shared_s1 != '0;
 
-  // Offer a merge that will still be taken in S2. A target slot is kept for the S2 pass when it
-  // is to the same line, since its own decision comes too late to count here. A store that
-  // meets a granted or snarfing ReadShared merges too, and waits for the Upgrade behind it.
+  // Offer a merge that will still be taken in S2. A store that meets a granted or snarfing
+  // ReadShared merges too, and waits for the Upgrade behind it.
   for (genvar i = 0; i < Mshrs; i++) begin : gen_merge_ok
     logic room;
     logic early;
 
-    assign room  = (count_q[i] + CountW'(tp_mf_alloc_s2_i.line == entry[i].line)) <
-                   CountW'(MshrTargets);
+    assign room  = count_q[i] < CountW'(MshrTargets);
     assign early = (entry[i].phase == MPH_WAIT) || (entry[i].phase == MPH_BCAST) ||
                    (entry[i].phase == MPH_ORDERED) || (entry[i].phase == MPH_SNARF);
     assign merge_ok[i] = room && early && (entry[i].req != MREQ_ZERO) && !req_is_cbo(entry[i].req);
   end
 
-  // Find the threads with a load target still to serve, counting the S2 pass on the line. A
-  // younger load of such a thread must not hit the array ahead of it.
+  // Find the threads with a load target still to serve. A younger load of such a thread must not
+  // hit the array ahead of it.
   for (genvar i = 0; i < Mshrs; i++) begin : gen_load_threads
     always_comb begin
       load_threads[i] = '0;
@@ -205,12 +210,23 @@ module tsd_mshr_file
           load_threads[i][target_q[i][t].thread] = 1'b1;
         end
       end
-      if ((tp_mf_alloc_s2_i.line == entry[i].line) &&
-          (tp_mf_alloc_s2_i.target.kind == TGT_LOAD)) begin
-        load_threads[i][tp_mf_alloc_s2_i.target.thread] = 1'b1;
-      end
     end
   end
+
+  // Find whether the S2 pass names the entry that S1 hits, and the slot and thread it would take
+  for (genvar i = 0; i < Mshrs; i++) begin : gen_lookup_hit
+    assign lookup_hit[i] = entry[i].valid && (entry[i].line == tp_h4_lookup_line_s1_i);
+  end
+
+  always_comb begin
+    s2_load_thread = '0;
+    if (tp_mf_alloc_s2_i.target.kind == TGT_LOAD) begin
+      s2_load_thread[tp_mf_alloc_s2_i.target.thread] = 1'b1;
+    end
+  end
+
+  assign s2_merge_here = lookup_hit[tp_mf_alloc_s2_i.mshr_idx];
+  assign s2_merge_last = count_q[tp_mf_alloc_s2_i.mshr_idx] == CountW'(MshrTargets - 1);
 
   // Report the lines of CBOs. The pipeline holds the line of a CBO in S2 itself, to keep this
   // cycle's allocation off its victim choice.
@@ -226,7 +242,7 @@ module tsd_mshr_file
   always_comb begin
     mf_tp_lookup_s1_o = '0;
     for (int i = 0; i < Mshrs; i++) begin
-      if (entry[i].valid && (entry[i].line == tp_h4_lookup_line_s1_i)) begin
+      if (lookup_hit[i]) begin
         mf_tp_lookup_s1_o.mshr_hit = tp_h4_lookup_valid_s1_i;
         mf_tp_lookup_s1_o.mshr_idx = MshrW'(i);
         mf_tp_lookup_s1_o.mshr_merge_ok = tp_h4_lookup_valid_s1_i && merge_ok[i];
@@ -238,6 +254,16 @@ module tsd_mshr_file
         mf_tp_lookup_s1_o.mshr_bcast = (entry[i].phase == MPH_BCAST) && !req_is_cbo(entry[i].req);
       end
     end
+
+    // Count a merge of this cycle's S2 pass into the entry. The merge is qualified last, because
+    // the S2 decision arrives late, and a dead pass left in S2 must not count.
+    if (tp_mf_alloc_s2_i.valid && tp_mf_alloc_s2_i.merge && s2_merge_here) begin
+      mf_tp_lookup_s1_o.mshr_load_threads = mf_tp_lookup_s1_o.mshr_load_threads | s2_load_thread;
+      if (s2_merge_last) begin
+        mf_tp_lookup_s1_o.mshr_merge_ok = 1'b0;
+      end
+    end
+
     if (alloc_now && (tp_mf_alloc_s2_i.line == tp_h4_lookup_line_s1_i)) begin
       mf_tp_lookup_s1_o.mshr_hit = tp_h4_lookup_valid_s1_i;
       mf_tp_lookup_s1_o.mshr_idx = alloc_idx_q;
@@ -246,10 +272,7 @@ module tsd_mshr_file
                                       && !req_is_cbo(tp_mf_alloc_s2_i.req);
       mf_tp_lookup_s1_o.mshr_committed = 1'b0;
       mf_tp_lookup_s1_o.mshr_bcast = 1'b0;
-      mf_tp_lookup_s1_o.mshr_load_threads = '0;
-      if (tp_mf_alloc_s2_i.target.kind == TGT_LOAD) begin
-        mf_tp_lookup_s1_o.mshr_load_threads[tp_mf_alloc_s2_i.target.thread] = 1'b1;
-      end
+      mf_tp_lookup_s1_o.mshr_load_threads = s2_load_thread;
     end
   end
 
@@ -456,7 +479,8 @@ module tsd_mshr_file
       .srv_zero_o   (srv_zero),
       .zero_fill_o  (zero_fill),
       .mf_au_op_o   (mf_au_op_o),
-      .mf_au_write_o(mf_au_write_o)
+      .mf_au_write_o(mf_au_write_o),
+      .mf_au_lr_end_o(mf_au_lr_end_o)
   );
 
   for (genvar i = 0; i < Mshrs; i++) begin : gen_serve_done
