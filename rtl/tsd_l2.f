@@ -21,6 +21,7 @@ rtl/l2/tsd_l2_mshr.sv
 rtl/l2/tsd_l2_walk.sv
 rtl/l2/tsd_l2_bank.sv
 rtl/l2/tsd_l2_axi.sv
+rtl/l2/tsd_l2_mem.sv
 rtl/mem/tsd_axi_read.sv
 rtl/mem/tsd_axi_write.sv
 rtl/mem/tsd_axi_err_log.sv

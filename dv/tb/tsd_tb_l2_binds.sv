@@ -8,8 +8,8 @@ bind tsd_l2 tsd_l2_load_mon u_load_mon (
     .bus_mem_grant_i (bus_mem_grant_i),
     .bus_mem_snoop_i (bus_mem_snoop_i),
     .bus_mem_commit_i(bus_mem_commit_i),
-    .bank_req_valid_i(bank_req_valid),
-    .bank_req_taken_i(bank_req_gnt & {L2Banks{req_take}})
+    .bank_req_valid_i(u_mem.bank_req_valid),
+    .bank_req_taken_i(bank_req_ready)
 );
 
 bind tsd_l2_bank tsd_l2_bank_mon #(

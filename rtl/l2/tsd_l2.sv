@@ -41,17 +41,11 @@ module tsd_l2
   // Bank ports
   bus_sresp_t  [L2Banks-1:0] bank_sresp;
   bus_req_t    [L2Banks-1:0] bank_req;
-  logic        [L2Banks-1:0] bank_req_valid;
-  logic        [L2Banks-1:0] bank_req_gnt;
+  logic        [L2Banks-1:0] bank_req_ready;
   bus_beat_t   [L2Banks-1:0] bank_beat;
-  logic        [L2Banks-1:0] bank_beat_valid;
-  logic        [L2Banks-1:0] bank_beat_gnt;
+  logic        [L2Banks-1:0] bank_beat_ready;
   bus_cmpl_t   [L2Banks-1:0] bank_cmpl;
-  logic        [L2Banks-1:0] bank_cmpl_valid;
-  logic        [L2Banks-1:0] bank_cmpl_gnt;
-
-
-
+  logic        [L2Banks-1:0] bank_cmpl_ready;
   logic        [L2Banks-1:0] bank_sweep;
   l2_rd_req_t  [L2Banks-1:0] bank_rd;
   logic        [L2Banks-1:0] bank_rd_ready;
@@ -59,13 +53,6 @@ module tsd_l2
   l2_wr_beat_t [L2Banks-1:0] bank_wr;
   logic        [L2Banks-1:0] bank_wr_ready;
   l2_wr_rsp_t  [L2Banks-1:0] bank_wrsp;
-
-  bus_req_t                  req_q;
-  bus_req_t                  req_next_q;
-  bus_req_t                  req_pick;
-  logic                      req_take;
-  logic                      req_pop;
-
 
   // Place the banks
   for (genvar b = 0; b < L2Banks; b++) begin : gen_bank
@@ -78,12 +65,12 @@ module tsd_l2
         .bank_bus_sresp_o      (bank_sresp[b]),
         .bus_bank_commit_i     (bus_mem_commit_i),
         .bank_bus_req_o        (bank_req[b]),
-        .bus_bank_req_ready_i  (bank_req_gnt[b] && req_take),
+        .bus_bank_req_ready_i  (bank_req_ready[b]),
         .bank_bus_beat_o       (bank_beat[b]),
-        .bus_bank_beat_ready_i (bank_beat_gnt[b] && bus_mem_beat_ready_i),
+        .bus_bank_beat_ready_i (bank_beat_ready[b]),
         .bus_bank_beat_i       (bus_mem_beat_i),
         .bank_bus_cmpl_o       (bank_cmpl[b]),
-        .bus_bank_cmpl_ready_i (bank_cmpl_gnt[b]),
+        .bus_bank_cmpl_ready_i (bank_cmpl_ready[b]),
         .bank_mem_rd_o         (bank_rd[b]),
         .mem_bank_rd_ready_i   (bank_rd_ready[b]),
         .mem_bank_rd_i         (bank_rd_beat[b]),
@@ -97,126 +84,37 @@ module tsd_l2
         .bank_regs_maint_done_o(l2_regs_maint_done_o[b]),
         .bank_top_sweep_o      (bank_sweep[b])
     );
-
-    assign bank_req_valid[b]  = bank_req[b].valid;
-    assign bank_beat_valid[b] = bank_beat[b].valid;
-    assign bank_cmpl_valid[b] = bank_cmpl[b].valid;
-
   end
 
-  assign l2_top_sweep_o = |bank_sweep;
-
-  // Combine the answers: every bank answers every broadcast, only the line's bank kills
-  always_comb begin
-    mem_bus_sresp_o = bank_sresp[0];
-    for (int unsigned b = 1; b < L2Banks; b++) begin
-      mem_bus_sresp_o.kill |= bank_sresp[b].kill;
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // BackInvalidate requests, a queue of two shown to the fabric
-  // The fabric sees both entries and can grant the second in the cycle after the first, so
-  // the head is dropped in the cycle its grant is seen and never before.
-  assign req_pop  = bus_mem_grant_i;
-  assign req_take = !req_next_q.valid || req_pop;
-  tsd_l2_pick #(
-      .N(L2Banks)
-  ) u_req_pick (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (bank_req_valid),
-      .ready_i(req_take),
-      .keep_i (1'b0),
-      .gnt_o  (bank_req_gnt)
-  );
-  always_comb begin
-    req_pick = '0;
-    for (int unsigned b = 0; b < L2Banks; b++) begin
-      if (bank_req_gnt[b]) begin
-        req_pick = bank_req[b];
-      end
-    end
-    req_pick.valid = |bank_req_gnt;
-  end
-  // Shift on a grant and fill the first free entry
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_q      <= '0;
-      req_next_q <= '0;
-    end else if (req_pop) begin
-      req_q      <= req_next_q.valid ? req_next_q : req_pick;
-      req_next_q <= req_next_q.valid ? req_pick : '0;
-    end else if (!req_q.valid) begin
-      req_q <= req_pick;
-    end else if (!req_next_q.valid) begin
-      req_next_q <= req_pick;
-    end
-  end
-  assign mem_bus_req_o  = req_q;
-  assign mem_bus_next_o = req_next_q;
-
-  // ---------------------------------------------------------------------------------------------
-  // Beats, a line's two back to back
-
-  tsd_l2_pick #(
-      .N(L2Banks)
-  ) u_beat_pick (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (bank_beat_valid),
-      .ready_i(bus_mem_beat_ready_i),
-      .keep_i (!mem_bus_beat_o.beat),
-      .gnt_o  (bank_beat_gnt)
-  );
-
-  always_comb begin
-    mem_bus_beat_o = '0;
-    for (int unsigned b = 0; b < L2Banks; b++) begin
-      if (bank_beat_gnt[b]) begin
-        mem_bus_beat_o = bank_beat[b];
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Completions, one a cycle
-
-  tsd_l2_pick #(
-      .N(L2Banks)
-  ) u_cmpl_pick (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (bank_cmpl_valid),
-      .ready_i(1'b1),
-      .keep_i (1'b0),
-      .gnt_o  (bank_cmpl_gnt)
-  );
-
-  always_comb begin
-    mem_bus_cmpl_o = '0;
-    for (int unsigned b = 0; b < L2Banks; b++) begin
-      if (bank_cmpl_gnt[b]) begin
-        mem_bus_cmpl_o = bank_cmpl[b];
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // AXI port
-
-  tsd_l2_axi u_axi (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .bank_axi_rd_i      (bank_rd),
-      .axi_bank_rd_ready_o(bank_rd_ready),
-      .axi_bank_rd_o      (bank_rd_beat),
-      .bank_axi_wr_i      (bank_wr),
-      .axi_bank_wr_ready_o(bank_wr_ready),
-      .axi_bank_wrsp_o    (bank_wrsp),
-      .axi_regs_err_o     (mem_regs_err_o),
-      .l2_axi_req_o       (l2_axi_req_o),
-      .axi_l2_rsp_i       (axi_l2_rsp_i)
+  // Place the memory side: the bank picks, the BackInvalidate queue and the AXI port
+  tsd_l2_mem u_mem (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .bank_mem_sresp_i     (bank_sresp),
+      .bank_mem_req_i       (bank_req),
+      .mem_bank_req_ready_o (bank_req_ready),
+      .bank_mem_beat_i      (bank_beat),
+      .mem_bank_beat_ready_o(bank_beat_ready),
+      .bank_mem_cmpl_i      (bank_cmpl),
+      .mem_bank_cmpl_ready_o(bank_cmpl_ready),
+      .bank_mem_rd_i        (bank_rd),
+      .mem_bank_rd_ready_o  (bank_rd_ready),
+      .mem_bank_rd_o        (bank_rd_beat),
+      .bank_mem_wr_i        (bank_wr),
+      .mem_bank_wr_ready_o  (bank_wr_ready),
+      .mem_bank_wrsp_o      (bank_wrsp),
+      .bank_mem_sweep_i     (bank_sweep),
+      .mem_bus_req_o        (mem_bus_req_o),
+      .mem_bus_next_o       (mem_bus_next_o),
+      .bus_mem_grant_i      (bus_mem_grant_i),
+      .mem_bus_sresp_o      (mem_bus_sresp_o),
+      .mem_bus_beat_o       (mem_bus_beat_o),
+      .bus_mem_beat_ready_i (bus_mem_beat_ready_i),
+      .mem_bus_cmpl_o       (mem_bus_cmpl_o),
+      .l2_axi_req_o         (l2_axi_req_o),
+      .axi_l2_rsp_i         (axi_l2_rsp_i),
+      .mem_regs_err_o       (mem_regs_err_o),
+      .mem_top_sweep_o      (l2_top_sweep_o)
   );
 
 endmodule

@@ -42,7 +42,7 @@ module tsd_l2_axi
   logic                              slot_err;
   logic                              r_take;
   logic        [          Slots-1:0] r_beat_q;
-  logic                              beat_valid_q;
+  logic        [        L2Banks-1:0] beat_valid_q;
   l2_rd_beat_t                       beat_q;
   axi_req_t                          read_axi_req;
 
@@ -139,11 +139,14 @@ module tsd_l2_axi
     end
   end
 
+  // Decode the bank before the register, so that the beats leave it with no logic behind
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_valid_q <= 1'b0;
+      beat_valid_q <= '0;
     end else begin
-      beat_valid_q <= r_take;
+      for (int unsigned b = 0; b < L2Banks; b++) begin
+        beat_valid_q[b] <= r_take && (axi_l2_rsp_i.r.id[AxiIdW-1-:L2BankW] == L2BankW'(b));
+      end
     end
   end
 
@@ -161,7 +164,7 @@ module tsd_l2_axi
   always_comb begin
     for (int unsigned b = 0; b < L2Banks; b++) begin
       axi_bank_rd_o[b]       = beat_q;
-      axi_bank_rd_o[b].valid = beat_valid_q && (beat_q.id[AxiIdW-1-:L2BankW] == L2BankW'(b));
+      axi_bank_rd_o[b].valid = beat_valid_q[b];
     end
   end
 
