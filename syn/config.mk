@@ -1,6 +1,6 @@
 # Tsodilo-L1D flow configuration for ASAP7
 
-# Pick the block with DESIGN_NAME: tsd_l1 (default), tsd_bus_fabric, tsd_l2_bank,
+# Pick the block with DESIGN_NAME: tsd_l1 (default), tsd_bus_fabric, tsd_l2_bank, tsd_l2_mem,
 # tsd_mem_port, tsd_apb_regs, or one unit of the L1 or the L2 bank
 export DESIGN_NAME     ?= tsd_l1
 export DESIGN_NICKNAME  = $(DESIGN_NAME)
@@ -19,6 +19,10 @@ TSD_FILES_tsd_l2_bank    = $(call tsd_expand,rtl/tsd_l2_bank.f)
 TSD_FILES_tsd_mem_port   = $(addprefix $(TSD_ROOT)/rtl/,tsd_pkg.sv common/tsd_fifo.sv \
   common/tsd_ram_1r1w.sv mem/tsd_axi_read.sv mem/tsd_axi_write.sv mem/tsd_axi_err_log.sv \
   mem/tsd_slot_rsv.sv mem/tsd_mem_send.sv mem/tsd_mem_port.sv)
+TSD_FILES_tsd_l2_mem     = $(addprefix $(TSD_ROOT)/rtl/,tsd_pkg.sv common/tsd_fifo.sv \
+  common/tsd_ram_1r1w.sv common/tsd_rr_arb.sv l2/tsd_l2_pkg.sv l2/tsd_l2_pick.sv \
+  mem/tsd_axi_read.sv mem/tsd_axi_write.sv mem/tsd_axi_err_log.sv l2/tsd_l2_axi.sv \
+  l2/tsd_l2_mem.sv)
 TSD_FILES_tsd_apb_regs   = $(addprefix $(TSD_ROOT)/rtl/,tsd_pkg.sv mem/tsd_err_log.sv \
   mem/tsd_maint.sv mem/tsd_apb_inj.sv mem/tsd_apb_regs.sv)
 
@@ -90,6 +94,16 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # Spread the L1 bus port, whose 2,903 pins need a longer edge than its logic gives even on
 # every track
 TSD_UTILIZATION_tsd_l1_bus_port = 12
+
+# Size the L2 memory side for the 4,981 pins of its four bank ports, its bus agent and its AXI
+# port. A larger die lengthens the clock tree, whose latency counts against the 15% of its
+# read beats.
+TSD_UTILIZATION_tsd_l2_mem = 35
+
+# Leave the L2 bank room for hold buffers. Its clock tree spreads over 290 ps, so most of its
+# inputs need padding, and at 40% the repair found the rows beside them full and left hold
+# negative at both corners.
+TSD_UTILIZATION_tsd_l2_bank = 30
 
 # Time the reset once placement has buffered it. The hook sits before clock tree synthesis,
 # because the flow's default run leaves out its post-placement repair step.

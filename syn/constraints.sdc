@@ -33,18 +33,25 @@ set_input_delay -min $input_min -clock clk_i $data_inputs
 set_input_delay -max $input_max -clock clk_i $reset_object
 set_input_delay -min $input_min -clock clk_i $reset_object
 set_output_delay -max $output_max -clock clk_i [all_outputs]
+set_output_delay -min $output_min -clock clk_i [all_outputs]
 
-# Give the L2 bank's read beats a budget of 15%, because in the L2 build they come from the
-# beat register of the AXI side through the bank decode of their valid alone
+# Give the L2 read beats 15% of the period on the memory side and 85% in the bank, because
+# they leave registers of the memory side with no logic behind them. From clock tree synthesis
+# on, both sides count from the clock pin of their earliest register (input_latency.tcl).
+set beat_budget [expr {0.15 * $clock_period}]
 set axi_beat_inputs [get_ports -quiet {mem_bank_rd_i*}]
 if {[llength $axi_beat_inputs] > 0} {
-  set_input_delay -max [expr {0.15 * $clock_period}] -clock clk_i $axi_beat_inputs
+  set_input_delay -max $beat_budget -clock clk_i $axi_beat_inputs
 }
-set_output_delay -min $output_min -clock clk_i [all_outputs]
+set axi_beat_outputs [get_ports -quiet {mem_bank_rd_o*}]
+if {[llength $axi_beat_outputs] > 0} {
+  set_output_delay -max [expr {$clock_period - $beat_budget}] -clock clk_i $axi_beat_outputs
+}
 
 # Port loads and drives
 set_load 2.0 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $reset_object
 
 # The reset reaches every flop as one unbuffered net until placement, so its timing means
 # nothing before then. It is cut here and timed again from clock tree synthesis on by the hook
@@ -52,9 +59,11 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_false_path -from $reset_object
 
 # At the top level the reset reaches the flops from its synchronizer, again as one unbuffered
-# net before placement, so that net is cut in the same way. Blocks without the synchronizer
-# find nothing here.
+# net before placement. Only its recovery and removal are cut, and the net is taken as ideal,
+# so the synchronous paths through the port readies and valids that the reset gates stay
+# timed. Blocks without the synchronizer find nothing here.
 set reset_sync_cells [get_cells -quiet {u_reset_sync.sync_q*}]
 if {[llength $reset_sync_cells] > 0} {
-  set_false_path -from $reset_sync_cells
+  set_false_path -from $reset_sync_cells -to [all_registers -async_pins]
+  set_ideal_network -no_propagate [get_nets rst_sync_n]
 }

@@ -38,5 +38,16 @@ if {[llength $axi_beat_inputs] > 0} {
   set_input_delay -max [expr {0.15 * $period}] -clock $clock_object -reference_pin $reference_pin \
     $axi_beat_inputs
 }
+
+# Count the memory side's read beats from that pin too, so that their budget meets the bank's
+set axi_beat_outputs [get_ports -quiet {mem_bank_rd_o*}]
+if {[llength $axi_beat_outputs] > 0} {
+  set_output_delay -max [expr {0.85 * $period}] -clock $clock_object -reference_pin $reference_pin \
+    $axi_beat_outputs
+  set_output_delay -min [expr {-0.02 * $period}] -clock $clock_object -reference_pin $reference_pin \
+    $axi_beat_outputs
+  puts "input_latency: [llength $axi_beat_outputs] read-beat outputs counted from the same pin"
+}
+
 puts [format "input_latency: inputs counted from %s, which the clock reaches at %.2f ps" \
   [get_full_name $reference_pin] $earliest]
