@@ -17,38 +17,44 @@ SLANG        ?= slang
 RUMUR        ?= rumur
 MODEL_CC     ?= cc -O2 -mcx16
 
-.PHONY: all ci lint lint-verilator lint-slang test test-one test-seeds elab model model-drain model-cex coverage coverage-ci formal formal-full mutants synth pnr equiv gate-sim clean
+.PHONY: all ci lint lint-verilator lint-slang test test-full test-one test-seeds elab model model-drain model-cex coverage coverage-ci formal formal-full mutants synth pnr equiv gate-sim clean
 
 all: ci
 
 # Checks run by continuous integration
 ci: lint test elab mutants formal coverage-ci
 
-# Lint every shipped build at two sizes
-lint: lint-verilator lint-slang
+# Lint every shipped build at two sizes, the eight runs side by side
+LINT_RUNS    := $(foreach build,bus l2,$(foreach cores,2 8,$(build)-$(cores)))
+lint_build_f  = $(if $(filter l2-%,$(1)),$(L2_F),$(BUS_ONLY_F))
+lint_cores    = $(lastword $(subst -, ,$(1)))
 
-lint-verilator:
-	@for cores in 2 8; do \
-	  echo "lint: Verilator -Wall, bus-only build, $$cores cores"; \
-	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(MACROS_F) -f $(BUS_ONLY_F) \
-	    --top-module $(TOP) -GNumCores=$$cores || exit 1; \
-	  echo "lint: Verilator -Wall, L2 build, $$cores cores"; \
-	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(MACROS_F) -f $(L2_F) \
-	    --top-module $(TOP) -GNumCores=$$cores -GBuild=1 || exit 1; \
-	done
+lint:
+	@$(MAKE) -s -j $(JOBS) --output-sync=target lint-verilator lint-slang
 
-lint-slang:
-	@for cores in 2 8; do \
-	  echo "lint: slang, bus-only build, $$cores cores"; \
-	  $(SLANG) --quiet -f $(MACROS_F) -f $(BUS_ONLY_F) --top $(TOP) -G NumCores=$$cores || exit 1; \
-	  echo "lint: slang, L2 build, $$cores cores"; \
-	  $(SLANG) --quiet -f $(MACROS_F) -f $(L2_F) --top $(TOP) -G NumCores=$$cores \
-	    -G Build=tsd_pkg::BUILD_L2 || exit 1; \
-	done
+lint-verilator: $(addprefix lint-verilator-,$(LINT_RUNS))
+lint-slang: $(addprefix lint-slang-,$(LINT_RUNS))
 
-# Unit and top-level tests of dv/tests.list
+lint-verilator-%:
+	@echo "lint: Verilator -Wall, $(if $(filter l2-%,$*),L2,bus-only) build, $(call lint_cores,$*) cores"
+	@$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(MACROS_F) -f $(call lint_build_f,$*) \
+	  --top-module $(TOP) -GNumCores=$(call lint_cores,$*) $(if $(filter l2-%,$*),-GBuild=1)
+
+lint-slang-%:
+	@echo "lint: slang, $(if $(filter l2-%,$*),L2,bus-only) build, $(call lint_cores,$*) cores"
+	@$(SLANG) --quiet -f $(MACROS_F) -f $(call lint_build_f,$*) --top $(TOP) -G NumCores=$(call lint_cores,$*) \
+	  $(if $(filter l2-%,$*),-G Build=tsd_pkg::BUILD_L2)
+
+# Unit and top-level tests of dv/tests.list, without the release tests of dv/release_tests.list
+RELEASE_LIST := dv/release_tests.list
+SIM_VARS      = SIM_TEMPLATE='$(SIM_TEMPLATE)' SIM_START_TEMPLATE='$(SIM_START_TEMPLATE)' SIM_START_UNKNOWN='$(SIM_START_UNKNOWN)'
+
 test:
-	@SIM_TEMPLATE='$(SIM_TEMPLATE)' SIM_START_TEMPLATE='$(SIM_START_TEMPLATE)' SIM_START_UNKNOWN='$(SIM_START_UNKNOWN)' TEST_JOBS=$(JOBS) dv/run_tests.sh
+	@$(SIM_VARS) TEST_SKIP=$(RELEASE_LIST) TEST_JOBS=$(JOBS) dv/run_tests.sh
+
+# Every test of dv/tests.list, for a release
+test-full:
+	@$(SIM_VARS) TEST_JOBS=$(JOBS) dv/run_tests.sh
 
 test-one:
 	@test -n "$(TEST)" || { echo "usage: make test-one TEST=name"; exit 1; }
@@ -86,18 +92,16 @@ test-seeds:
 	@SIM_TEMPLATE='$(SIM_TEMPLATE)' SIM_START_TEMPLATE='$(SIM_START_TEMPLATE)' SIM_START_UNKNOWN='$(SIM_START_UNKNOWN)' TEST_LIST=$(SEED_DIR)/tests.list TEST_LOGS=$(SEED_DIR)/logs \
 	  TEST_JOBS=3 TEST_TIMEOUT=$(SEED_TIMEOUT) dv/run_tests.sh '$(SEED_TESTS)'
 
-# Elaboration checks of both builds, at the default of eight cores and at an odd count
+# Elaboration checks of both builds, at the default of eight cores and at an odd count, side by side
 ELAB_ODD_CORES ?= 5
+ELAB_RUNS      := bus-8 l2-8 bus-$(ELAB_ODD_CORES) l2-$(ELAB_ODD_CORES)
 
 elab:
-	@echo "elab: bus-only build, top $(TOP)"
-	$(call ELAB_CMD,$(TOP),$(BUS_ONLY_F),$(MACRO_FILES))
-	@echo "elab: L2 build, top $(TOP)"
-	$(call ELAB_CMD,$(TOP),$(L2_F),$(MACRO_FILES),Build=1)
-	@echo "elab: bus-only build, top $(TOP), $(ELAB_ODD_CORES) cores"
-	$(call ELAB_CMD,$(TOP),$(BUS_ONLY_F),$(MACRO_FILES),NumCores=$(ELAB_ODD_CORES))
-	@echo "elab: L2 build, top $(TOP), $(ELAB_ODD_CORES) cores"
-	$(call ELAB_CMD,$(TOP),$(L2_F),$(MACRO_FILES),Build=1 NumCores=$(ELAB_ODD_CORES))
+	@$(MAKE) -s -j $(JOBS) --output-sync=target $(addprefix elab-,$(ELAB_RUNS))
+
+elab-%:
+	@echo "elab: $(if $(filter l2-%,$*),L2,bus-only) build, top $(TOP), $(call lint_cores,$*) cores"
+	@$(call ELAB_CMD,$(TOP),$(call lint_build_f,$*),$(MACRO_FILES),$(if $(filter %-8,$*),,NumCores=$(call lint_cores,$*)) $(if $(filter l2-%,$*),Build=1))
 
 # Protocol models, outside continuous integration. The protocol model runs a
 # second time on two lines, which cannot also hold three caches, two IDs and
@@ -162,9 +166,9 @@ model-cex:
 coverage:
 	@COV_JOBS=$(JOBS) dv/coverage.sh
 
-# The same over the tests that fit the time of continuous integration
+# The same over a subset of make test with the same coverage, for continuous integration
 coverage-ci:
-	@COV_JOBS=$(JOBS) dv/coverage.sh --skip dv/coverage/ci_skip.list
+	@COV_JOBS=$(JOBS) dv/coverage.sh --only dv/coverage/ci_tests.list --uncovered dv/coverage/ci_uncovered.list
 
 # Formal proofs of the bus fabric and the memory port with SymbiYosys, the tasks that fit CI
 formal:
@@ -196,7 +200,7 @@ synth:
 # integration. The L1 and the L2 bank are laid out unit by unit, and also whole at a reduced
 # size (syn/config.mk).
 PNR_JOBS     ?= 2
-PNR_BLOCKS   ?= tsd_l1 tsd_l2_bank tsd_l2_mshr tsd_mem_port tsd_tag_pipe tsd_mshr_file tsd_core_port \
+PNR_BLOCKS   ?= tsd_l1 tsd_l2_bank tsd_l2_mshr tsd_mem_port tsd_l2_mem tsd_tag_pipe tsd_mshr_file tsd_core_port \
                 tsd_data_array tsd_wb_buffer tsd_atomics tsd_bus_fabric tsd_l2_lookup tsd_l2_data \
                 tsd_l2_hitq tsd_apb_regs tsd_store_buffer tsd_mshr_waiters tsd_snoop_pipe \
                 tsd_l1_bus_port tsd_l2_tags tsd_l1_maint

@@ -4,9 +4,11 @@ set -u
 cd "$(dirname "$0")/.."
 
 usage() {
-  echo "usage: dv/coverage.sh [--report-only] [--reuse] [--init random|ones|zeros] [--skip FILE] [pattern]"
+  echo "usage: dv/coverage.sh [--report-only] [--reuse] [--init random|ones|zeros] [--only FILE] [--skip FILE]... [--uncovered FILE] [pattern]"
   echo "  pattern        run only the tests of dv/tests.list whose name matches it"
-  echo "  --skip FILE    leave out the tests that FILE names, one a line with its reason"
+  echo "  --only FILE    run only the tests that FILE names, one a line"
+  echo "  --skip FILE    leave out the tests or benches that FILE names, one a line with its reason"
+  echo "  --uncovered FILE  also accept the cover points that FILE names as unhit, each with its reason"
   echo "  --report-only  print the figures but exit 0 whatever they are"
   echo "  --init         initial value of every variable (random by default, seeded by the test's seed)"
   echo "  --reuse        keep the models already verilated in build/cov, and only bring the"
@@ -17,7 +19,9 @@ report_only=0
 reuse=0
 init=random
 pattern=.
-skip_list=
+only_list=
+skip_lists=()
+uncovered_lists=()
 while [ $# -gt 0 ]; do
   case $1 in
     --report-only) report_only=1 ;;
@@ -26,10 +30,20 @@ while [ $# -gt 0 ]; do
       shift
       init=${1:-}
       ;;
+    --only)
+      shift
+      only_list=${1:-}
+      [ -f "$only_list" ] || { echo "coverage: no test list '$only_list'"; exit 2; }
+      ;;
     --skip)
       shift
-      skip_list=${1:-}
-      [ -f "$skip_list" ] || { echo "coverage: no skip list '$skip_list'"; exit 2; }
+      [ -f "${1:-}" ] || { echo "coverage: no skip list '${1:-}'"; exit 2; }
+      skip_lists+=("$1")
+      ;;
+    --uncovered)
+      shift
+      [ -f "${1:-}" ] || { echo "coverage: no list of unhit cover points '${1:-}'"; exit 2; }
+      uncovered_lists+=("$1")
       ;;
     -h | --help) usage; exit 0 ;;
     -*) usage; exit 2 ;;
@@ -84,13 +98,25 @@ if [ ${#tests[@]} -eq 0 ]; then
   exit 1
 fi
 
-# Leave out the tests of the skip list, each with its reason in the report
-if [ -n "$skip_list" ]; then
+# Keep only the tests of the given list, each of which must be in the list of tests
+if [ -n "$only_list" ]; then
+  while read -r name _; do
+    grep -v -E '^\s*(#|$)' "$list" | awk -v name="$name" '$1 == name { found = 1 } END { exit !found }' ||
+      { echo "coverage: $only_list names $name, which $list does not hold"; exit 1; }
+  done < <(grep -v -E '^\s*(#|$)' "$only_list")
+  mapfile -t tests < <(printf '%s\n' "${tests[@]}" |
+    awk 'NR == FNR { if ($0 !~ /^[[:space:]]*(#|$)/) wanted[$1] = 1; next } ($1 in wanted)' "$only_list" -)
+  echo "coverage: ${#tests[@]} tests of $only_list"
+fi
+
+# Leave out the tests of each skip list, each with its reason in the report
+for skip_list in "${skip_lists[@]}"; do
   kept=()
   for line in "${tests[@]}"; do
-    read -r name _ <<< "$line"
-    reason=$(grep -E "^$name(\s|$)" "$skip_list" | head -n 1 | cut -s -d ' ' -f 2-)
-    if grep -q -E "^$name(\s|$)" "$skip_list"; then
+    read -r name _ top _ <<< "$line"
+    entry=$(grep -E "^($name|$top)(\s|$)" "$skip_list" | head -n 1)
+    if [ -n "$entry" ]; then
+      reason=$(cut -s -d ' ' -f 2- <<< "$entry")
       echo "coverage: $name left out: ${reason:-no reason given}"
       [ -n "$reason" ] || { echo "coverage: $skip_list gives no reason for $name"; exit 1; }
     else
@@ -99,10 +125,14 @@ if [ -n "$skip_list" ]; then
   done
   while read -r name _; do
     [ -n "$name" ] || continue
-    grep -q -E "^$name\s" "$list" ||
-      { echo "coverage: $skip_list names $name, which $list does not hold"; exit 1; }
+    grep -v -E '^\s*(#|$)' "$list" | awk -v name="$name" '$1 == name || $3 == name { found = 1 } END { exit !found }' ||
+      { echo "coverage: $skip_list names $name, which is no test or bench of $list"; exit 1; }
   done < <(grep -v -E '^\s*(#|$)' "$skip_list")
   tests=("${kept[@]}")
+done
+if [ ${#tests[@]} -eq 0 ]; then
+  echo "coverage: every test is left out"
+  exit 1
 fi
 
 # Name one build per file list and top
@@ -267,9 +297,11 @@ echo "coverage: merging $(ls "$out"/run/*.dat 2> /dev/null | wc -l) coverage fil
 echo "coverage: annotated sources in $out/annotate, lcov file $out/merged.info"
 echo
 
-python3 dv/coverage/report.py "$out/merged.dat" --exclusions "$exclusions" \
+known_uncovered=(--known-uncovered dv/coverage/known_uncovered.list)
+for uncovered_list in "${uncovered_lists[@]}"; do known_uncovered+=(--known-uncovered "$uncovered_list"); done
+python3 dv/coverage/report.py "$out/merged.dat" --exclusions "$exclusions" "${known_uncovered[@]}" \
   --uncovered "$out/uncovered.txt" --report-only | tee "$out/report.txt"
-python3 dv/coverage/report.py "$out/merged.dat" --exclusions "$exclusions" > /dev/null
+python3 dv/coverage/report.py "$out/merged.dat" --exclusions "$exclusions" "${known_uncovered[@]}" > /dev/null
 report_failed=$?
 
 echo
@@ -278,7 +310,7 @@ echo "coverage: took $((SECONDS - start)) s"
 # Give the processor time of each step, which sets the time on another machine
 for step in verilate compile run; do
   [ -f "$out/log/$step.time" ] || continue
-  read -r wall user system < "$out/log/$step.time"
+  read -r wall user system < <(tail -n 1 "$out/log/$step.time")
   printf 'coverage: %-8s %6.0f s wall, %7.0f s of processor time\n' "$step" "$wall" \
     "$(awk -v u="$user" -v s="$system" 'BEGIN { print u + s }')"
 done

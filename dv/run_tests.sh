@@ -8,6 +8,7 @@
 # SIM_START_UNKNOWN holds the options of a design that starts unknown, with SEED to substitute.
 # Every bench also gets the seed as +seed, from which it draws its own stimulus.
 # A test passes only if the simulator exits 0 and the log ends with "N passed, 0 failed".
+# TEST_SKIP names a list of tests to leave out, one a line with its reason.
 set -u
 
 pattern="${1:-.}"
@@ -111,10 +112,31 @@ export SIM_TEMPLATE SIM_START_TEMPLATE SIM_START_UNKNOWN logs TEST_TIMEOUT
 
 # Select tests
 mapfile -t lines < <(grep -v -E '^\s*(#|$)' "$list" | awk -v p="$pattern" '$1 ~ p')
+
+# Leave out the tests of the skip list. Every name on it must be a test of the list and carry
+# a reason, so that a renamed test is not dropped without notice.
+skip=${TEST_SKIP:-}
+if [ -n "$skip" ]; then
+  [ -f "$skip" ] || { echo "no skip list '$skip'"; exit 1; }
+  bad=$(awk 'NR == FNR { if ($0 !~ /^[[:space:]]*(#|$)/) listed[$1] = 1; next }
+    /^[[:space:]]*(#|$)/ { next }
+    !($1 in listed) { print "skip list " FILENAME " names " $1 ", which is not a test" }
+    NF < 2 { print "skip list " FILENAME " gives no reason for " $1 }' "$list" "$skip")
+  [ -z "$bad" ] || { echo "$bad"; exit 1; }
+  before=${#lines[@]}
+  mapfile -t lines < <(printf '%s\n' "${lines[@]}" | awk 'NR == FNR { if ($0 !~ /^[[:space:]]*(#|$)/) skipped[$1] = 1; next }
+    NF && !($1 in skipped)' "$skip" -)
+  echo "leaving out $((before - ${#lines[@]})) tests of $skip"
+fi
 if [ ${#lines[@]} -eq 0 ]; then
   echo "no test matches '$pattern' in $list"
   exit 1
 fi
+
+# Start the eight-core tests first, because they are the longest and would otherwise finish
+# alone at the end
+mapfile -t lines < <(printf '%s\n' "${lines[@]}" | awk '{ print ($3 ~ /_c8$/ ? 0 : 1), $0 }' |
+  sort -s -k1,1n | cut -d ' ' -f 2-)
 start_mode=unknown
 [ -n "$SIM_START_TEMPLATE" ] && start_mode=random
 echo "running ${#lines[@]} tests, $jobs at a time, design start $start_mode"

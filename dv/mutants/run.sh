@@ -23,17 +23,18 @@ copy_tree() {
 }
 
 # Run one test in one tree. Only a run that reaches a verdict and fails is a kill: its log holds
-# the testbench's summary line or its cycle watchdog. A wall-clock time-out is not a kill.
+# the testbench's summary line, its cycle watchdog or a checker's error report. A wall-clock
+# time-out is not a kill.
 verdict() {
-  local tree=$1 test=$2
+  local tree=$1 test=$2 log=${3:-mutant-run.log}
   local out
   out=$(cd "$tree" && KNOWN_LIST=/dev/null TEST_TIMEOUT=$limit make -s test-one TEST="$test" 2>&1)
-  echo "$out" > "$tree/mutant-run.log"
+  echo "$out" > "$tree/$log"
   if echo "$out" | grep -q "^PASS "; then
     echo survived
   elif echo "$out" | grep -q "exit 124"; then
     echo timeout
-  elif grep -q -E '^([A-Za-z]+: )?[0-9]+ passed, [0-9]+ failed|watchdog' "$tree/build/test/$test.log" 2>/dev/null; then
+  elif grep -q -E '^([A-Za-z]+: )?[0-9]+ passed, [0-9]+ failed|watchdog|^ERROR: ' "$tree/build/test/$test.log" 2>/dev/null; then
     echo killed
   else
     echo no-verdict
@@ -73,19 +74,28 @@ mapfile -t rows < <(awk -F'\t' -v ids=" $* " '
   !/^#/ && $10 !~ /^(waived|equivalent|line-gone|no-build)$/ && (ids == "  " || index(ids, " " $1 " "))' "$table")
 [ ${#rows[@]} -gt 0 ] || { echo "mutants: nothing to run"; exit 0; }
 
-# Check that every test passes without a fault first
-baseline_failed=0
-for test in $(printf '%s\n' "${rows[@]}" | cut -f9 | sort -u); do
-  echo "mutants: baseline $test"
-  rm -rf "$work/baseline"
-  copy_tree . "$work/baseline"
-  result=$(verdict "$work/baseline" "$test")
-  if [ "$result" != survived ]; then
-    echo "mutants: $test fails without a fault ($result), see $work/baseline/mutant-run.log"
-    baseline_failed=1
+# Check that every test passes without a fault first, all in one copy of the tree
+baseline() {
+  local test=$1 result
+  result=$(verdict "$work/baseline" "$test" "baseline-$test.log")
+  if [ "$result" = survived ]; then
+    echo "mutants: baseline $test passed"
+  else
+    echo "mutants: $test fails without a fault ($result), see $work/baseline/baseline-$test.log"
   fi
-done
-[ $baseline_failed -eq 0 ] || exit 1
+}
+export -f baseline
+rm -rf "$work/baseline"
+copy_tree . "$work/baseline"
+baseline_tests=$(printf '%s\n' "${rows[@]}" | cut -f9 | sort -u)
+echo "mutants: baseline of $(wc -w <<< "$baseline_tests") tests, $jobs at a time"
+baseline_results=$(xargs -P "$jobs" -n 1 bash -c 'baseline "$@"' _ <<< "$baseline_tests")
+echo "$baseline_results"
+grep -q "without a fault" <<< "$baseline_results" && exit 1
+
+# Start the faults of eight-core tests first, because those tests take longest
+mapfile -t rows < <(printf '%s\n' "${rows[@]}" | awk -F'\t' '{ print ($9 ~ /_c8/ ? 0 : 1) "\t" $0 }' |
+  sort -s -t $'\t' -k1,1n | cut -f 2-)
 
 echo "mutants: running ${#rows[@]} faults, $jobs at a time"
 results=$(printf '%s\n' "${rows[@]}" |

@@ -397,6 +397,7 @@ module tsd_test_runner
   `include "tsd_wait_tests.svh"
   `include "tsd_cover_tests.svh"
   `include "tsd_bound_tests.svh"
+  `include "tsd_case_tests.svh"
 
   // Test selection
   initial begin
@@ -505,6 +506,12 @@ module tsd_test_runner
       "bound_mshr": test_bound_mshr();
       "bound_chain": test_bound_chain();
       "hot_line": test_hot_line();
+      "supply_log": test_supply_log();
+      "aq_sticky": test_aq_sticky();
+      "upgrade_load": test_upgrade_load();
+      "lr_lost": test_lr_lost();
+      "window_cbo": test_window_cbo();
+      "walk_idle": test_walk_idle();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();

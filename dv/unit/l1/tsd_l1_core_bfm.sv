@@ -42,7 +42,7 @@ module tsd_l1_core_bfm
   task automatic push(input int thread, input core_op_e op, input logic [PaddrW-1:0] addr,
                       input logic [7:0] be, input logic [63:0] data, input int expect_latency = -1,
                       input logic expect_error = 1'b0, input bit first = 1'b0,
-                      input amo_fn_e amo_fn = AMO_SWAP);
+                      input amo_fn_e amo_fn = AMO_SWAP, input bit aq = 1'b0, input bit rl = 1'b0);
     queued_t entry;
     entry.req = '0;
     entry.req.thread = ThreadW'(thread);
@@ -51,6 +51,8 @@ module tsd_l1_core_bfm
     entry.req.be = be;
     entry.req.data = data;
     entry.req.amo_fn = amo_fn;
+    entry.req.aq = aq;
+    entry.req.rl = rl;
     if (op == OP_FENCE) begin
       entry.req.fence_pred = 4'b0011;
       entry.req.fence_succ = 4'b0011;
@@ -267,8 +269,8 @@ module tsd_l1_core_bfm
       return;
     end
     entry = outstanding[thread][tag];
-    check(entry.req.op == OP_LOAD && !entry.performed, $sformatf(
-          "load event for thread %0d tag %0d is not an unperformed load", thread, tag));
+    check((entry.req.op inside {OP_LOAD, OP_LR}) && !entry.performed, $sformatf(
+          "load event for thread %0d tag %0d is not an unperformed load or LR", thread, tag));
     check(event_in.addr == word_of(entry.req.addr), $sformatf(
           "load event address %h, request word %h", event_in.addr, word_of(entry.req.addr)));
 
@@ -362,7 +364,7 @@ module tsd_l1_core_bfm
         max_line_buffer_delay = waited;
       end
     end
-    if (entry.req.op == OP_LOAD && !entry.expect_error) begin
+    if ((entry.req.op inside {OP_LOAD, OP_LR}) && !entry.expect_error) begin
       check(entry.performed, $sformatf(
             "thread %0d tag %0d load responded without a perform event", thread, tag));
       check(rsp.data == entry.perf_data, $sformatf(
@@ -406,7 +408,7 @@ module tsd_l1_core_bfm
              perf_q[slot].wdata
              ), event_cycle());
         case (perf_q[slot].kind)
-          PERF_LOAD: perform_load(perf_q[slot]);
+          PERF_LOAD, PERF_LR: perform_load(perf_q[slot]);
           PERF_STORE: perform_store(perf_q[slot]);
           default: check(1'b0, $sformatf("unexpected perform event %s", perf_q[slot].kind.name()));
         endcase

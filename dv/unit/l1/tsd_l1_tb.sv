@@ -35,6 +35,7 @@ module tsd_l1_tb;
 
   maint_req_t                       maint_req;
   logic                             maint_done;
+  inj_ctrl_t                        l1_inj;
 
   string                            test_name;
   err_event_t                       error_events      [$];
@@ -69,7 +70,7 @@ module tsd_l1_tb;
       .bus_l1_cmpl_i      (bus_l1_cmpl),
       .cfg_l1_i           (cfg_l1),
       .l1_regs_err_o      (l1_regs_err),
-      .regs_l1_inj_i      ('0),
+      .regs_l1_inj_i      (l1_inj),
       .l1_regs_inj_done_o (),
       .regs_l1_maint_i    (maint_req),
       .l1_regs_maint_done_o(maint_done),
@@ -232,6 +233,119 @@ module tsd_l1_tb;
     end
   end
 
+  // Follow the local responses of one thread: when each became ready, how often the register
+  // took another response meanwhile, and how long each waited for its answer
+  localparam int unsigned Slots = tsd_pipe_pkg::QueueDepth;
+
+  int unsigned watch_thread = 0;
+  logic [PaddrW-1:0] watch_addr;
+  bit          watch_on = 1'b0;
+  longint      slot_ready[Slots];
+  bit          slot_loaded[Slots];
+  int unsigned slot_passed[Slots];
+  int unsigned slot_younger_waiting[Slots];
+  longint      watch_wait;
+  int          watch_slot;
+  int unsigned watch_passed;
+  int unsigned watch_younger_waiting;
+  longint      worst_wait;
+  int          worst_slot;
+  int unsigned younger_taken;
+  int unsigned passes_beside_younger;
+  int unsigned local_answers;
+  int unsigned local_hold;
+  int unsigned local_longest_hold;
+
+  task automatic watch_local(input int thread, input logic [PaddrW-1:0] addr);
+    watch_thread = thread;
+    watch_addr = addr;
+    watch_wait = -1;
+    watch_slot = -1;
+    watch_passed = 0;
+    watch_younger_waiting = 0;
+    for (int i = 0; i < Slots; i++) begin
+      slot_ready[i] = -1;
+      slot_loaded[i] = 1'b0;
+      slot_passed[i] = 0;
+      slot_younger_waiting[i] = 0;
+    end
+    worst_wait = -1;
+    worst_slot = -1;
+    younger_taken = 0;
+    passes_beside_younger = 0;
+    local_answers = 0;
+    local_hold = 0;
+    local_longest_hold = 0;
+    watch_on = 1'b1;
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n && watch_on) begin
+      automatic tsd_pipe_pkg::q_entry_t [Slots-1:0] queue;
+      automatic logic [Slots-1:0] ready;
+      automatic logic [Slots-1:0] freed;
+      automatic bit load_now;
+      automatic int load_thread;
+      automatic int load_slot;
+      queue = u_dut.u_core_port.q_q[watch_thread];
+      ready = u_dut.u_core_port.local_ok[watch_thread];
+      freed = u_dut.u_core_port.freed[watch_thread];
+      load_now = u_dut.u_core_port.u_rsp.local_load && u_dut.u_core_port.u_rsp.local_any;
+      load_thread = int'(u_dut.u_core_port.u_rsp.local_thread);
+      load_slot = int'(u_dut.u_core_port.u_rsp.local_idx);
+
+      for (int i = 0; i < Slots; i++) begin
+        if (slot_ready[i] < 0 && ready[i]) slot_ready[i] = tsd_l1_tb_pkg::cycle;
+
+        // Count the loads of the register that pass over a ready slot
+        if (slot_ready[i] >= 0 && !slot_loaded[i] && load_now) begin
+          if (load_thread == int'(watch_thread) && load_slot == i) begin
+            slot_loaded[i] = 1'b1;
+          end else begin
+            slot_passed[i]++;
+            for (int j = 0; j < Slots; j++) begin
+              if (j != i && ready[j] && queue[j].older[i]) begin
+                slot_younger_waiting[i]++;
+                passes_beside_younger++;
+                break;
+              end
+            end
+            if (load_thread == int'(watch_thread) && queue[load_slot].older[i]) younger_taken++;
+          end
+        end
+
+        // Keep the wait of the watched store and the longest wait from ready to answer
+        if (freed[i]) begin
+          if (slot_ready[i] >= 0) begin
+            local_answers++;
+            if (queue[i].addr == watch_addr && queue[i].kind == tsd_pipe_pkg::Q_ACK) begin
+              watch_wait = tsd_l1_tb_pkg::cycle - slot_ready[i];
+              watch_slot = i;
+              watch_passed = slot_passed[i];
+              watch_younger_waiting = slot_younger_waiting[i];
+            end
+            if (tsd_l1_tb_pkg::cycle - slot_ready[i] > worst_wait) begin
+              worst_wait = tsd_l1_tb_pkg::cycle - slot_ready[i];
+              worst_slot = i;
+            end
+          end
+          slot_ready[i] = -1;
+          slot_loaded[i] = 1'b0;
+          slot_passed[i] = 0;
+          slot_younger_waiting[i] = 0;
+        end
+      end
+
+      // Track the longest time a response sits in the register
+      if (u_dut.u_core_port.u_rsp.local_q.valid && !u_dut.u_core_port.u_rsp.local_take) begin
+        local_hold++;
+        if (local_hold > local_longest_hold) local_longest_hold = local_hold;
+      end else begin
+        local_hold = 0;
+      end
+    end
+  end
+
   // Warm lines into the cache and wait for their installs
   task automatic warm(input line_t lines[$], input bit dirty = 1'b0);
     foreach (lines[i]) begin
@@ -280,6 +394,64 @@ module tsd_l1_tb;
     @(negedge clk);
   endtask
 
+  // Watch the loads of the lines of an Upgrade test: lookups that meet a dropped load still in
+  // S2, load targets merged into an MSHR, line-buffer performs and latencies
+  line_t       upgrade_lines        [$];
+  int unsigned upgrade_ghost_lookups = 0;
+  int unsigned upgrade_load_merges   = 0;
+  int unsigned upgrade_buffer_loads  = 0;
+  longint      upgrade_accept       [ThreadsPerCore][int unsigned];
+  longint      upgrade_latency      [$];
+
+  function automatic bit upgrade_line(input line_t line);
+    foreach (upgrade_lines[i]) if (upgrade_lines[i] == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < ThreadsPerCore; t++) upgrade_accept[t].delete();
+    end else if (upgrade_lines.size() > 0) begin
+      tsd_l1_pkg::l1_alloc_t alloc;
+      alloc = u_dut.tp_mf_alloc_s2;
+
+      // Count S1 lookups of a line with an Upgrade MSHR while S2 holds a dropped load to it
+      if (u_dut.tp_h4_lookup_valid_s1 && upgrade_line(u_dut.tp_h4_lookup_line_s1) && !alloc.valid
+          && (alloc.line == u_dut.tp_h4_lookup_line_s1) && (alloc.target.kind == tsd_l1_pkg::TGT_LOAD)) begin
+        for (int i = 0; i < Mshrs; i++) begin
+          if (u_dut.u_mshr_file.entry[i].valid && (u_dut.u_mshr_file.entry[i].line == alloc.line)
+              && (u_dut.u_mshr_file.entry[i].req == tsd_l1_pkg::MREQ_UPGRADE)) begin
+            upgrade_ghost_lookups++;
+          end
+        end
+      end
+
+      // Count load targets merged into an MSHR of the lines
+      if (alloc.valid && alloc.merge && (alloc.target.kind == tsd_l1_pkg::TGT_LOAD) && upgrade_line(alloc.line))
+        upgrade_load_merges++;
+
+      // Count loads of the lines served from a line buffer
+      for (int slot = 0; slot < PerfSlots; slot++) begin
+        if (l1_perf[slot].valid && (l1_perf[slot].kind == PERF_LOAD)
+            && upgrade_line(line_of_word(l1_perf[slot].addr))
+            && tsd_merge_pkg::from_line_buffer_slot(slot, l1_perf[slot])) begin
+          upgrade_buffer_loads++;
+        end
+      end
+
+      // Time each load from acceptance to response
+      if (core_l1_req_valid && l1_core_req_ready[core_l1_req.thread] && (core_l1_req.op == OP_LOAD)
+          && upgrade_line(line_of(core_l1_req.addr))) begin
+        upgrade_accept[core_l1_req.thread][core_l1_req.tag] = tsd_l1_tb_pkg::cycle;
+      end
+      if (l1_core_rsp_valid && upgrade_accept[l1_core_rsp.thread].exists(l1_core_rsp.tag)) begin
+        upgrade_latency.push_back(tsd_l1_tb_pkg::cycle
+                                  - upgrade_accept[l1_core_rsp.thread][l1_core_rsp.tag]);
+        upgrade_accept[l1_core_rsp.thread].delete(l1_core_rsp.tag);
+      end
+    end
+  end
+
   `include "tsd_l1_tests.svh"
 
   // Pick and run the test
@@ -288,6 +460,7 @@ module tsd_l1_tb;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = longint'(DefaultMaxCycles);
     trace = $test$plusargs("trace");
     maint_req = '0;
+    l1_inj = '0;
     $display("[l1] test %s", test_name);
 
     // Start out of reset and fall before the first clock edge, so the asynchronous resets see

@@ -466,6 +466,105 @@ task automatic test_starvation();
         "line-buffer response %0d cycles after the fill, bound 19", max_line_buffer_delay));
 endtask
 
+// Keep threads 1 to 3 busy with load hits, which hold S3, and now and then a malformed store,
+// whose error answer takes a turn of the local response register
+task automatic keep_threads_busy(input line_t lines[$], inout int unsigned next_request);
+  for (int t = 1; t < ThreadsPerCore; t++) begin
+    while (u_core.queue[t].size() < 2) begin
+      line_t line;
+      line = lines[(t - 1) * 8 + next_request % 8];
+      if (next_request % 4 == 3) begin
+        u_core.push(t, OP_STORE, addr_of(line, 1), 8'b0000_0110, '1, -1, 1'b1);
+      end else begin
+        load(t, addr_of(line, next_request % 8));
+      end
+      next_request++;
+    end
+  end
+endtask
+
+// Older store acknowledgments in the high queue slots wait on a miss to their line, and once it
+// answers they are ready beside younger stores of their thread that keep refilling the lower
+// slots, while the other threads keep S3 and the local response register busy
+task automatic test_local_order();
+  localparam int unsigned MinPasses = 20;
+  line_t       other          [$];
+  line_t       own            [$];
+  line_t       old_line;
+  int unsigned next_own;
+  int unsigned next_other;
+  for (int i = 0; i < 24; i++) other.push_back(make_line(1530 + i, 40 + i));
+  for (int i = 0; i < 8; i++) own.push_back(make_line(1510 + i, 24 + i));
+  old_line = make_line(1520, 32);
+  warm(other);
+  warm(own, 1'b1);
+  cfg_mem_latency_min = 200;
+  cfg_mem_latency_max = 200;
+  $display("[l1] local order: two stores behind a miss in the high slots, younger stores below");
+
+  // Start the other threads
+  next_other = 0;
+  for (int n = 0; n < 40; n++) begin
+    keep_threads_busy(other, next_other);
+    tick();
+  end
+
+  // Queue a miss, a load that merges into it, and two stores to the same line
+  watch_local(0, addr_of(old_line, 3));
+  load(0, addr_of(old_line, 0));
+  load(0, addr_of(old_line, 1));
+  store(0, addr_of(old_line, 2), random_word());
+  store(0, addr_of(old_line, 3), random_word());
+  next_own = 0;
+
+  // Refill thread 0 with younger stores to other lines
+  for (int n = 0; n < 1000; n++) begin
+    keep_threads_busy(other, next_other);
+    while (u_core.queue[0].size() < 2) begin
+      store(0, addr_of(own[next_own % own.size()], next_own % 8), random_word());
+      next_own++;
+    end
+    tick();
+    if (n % 250 == 249) begin
+      $display("[l1] local order: %0d cycles, %0d younger stores, longest wait so far %0d", n + 1,
+               next_own, worst_wait);
+    end
+  end
+  u_core.flush();
+  cfg_mem_latency_min = 8;
+  cfg_mem_latency_max = 24;
+  drain();
+  watch_on = 1'b0;
+
+  $display("[l1] local order: watched store in slot %0d answered %0d cycles after it was ready",
+           watch_slot, watch_wait);
+  $display("[l1] local order: it was passed over %0d times, %0d with a younger store ready",
+           watch_passed, watch_younger_waiting);
+  $display("[l1] local order: %0d local answers of thread 0, longest wait %0d cycles in slot %0d",
+           local_answers, worst_wait, worst_slot);
+  $display("[l1] local order: %0d register loads passed over a ready store beside a younger one",
+           passes_beside_younger);
+  $display("[l1] local order: %0d younger stores taken ahead of a ready older one, longest hold %0d",
+           younger_taken, local_longest_hold);
+  check(watch_slot == int'(tsd_pipe_pkg::QueueDepth) - 1, $sformatf(
+        "watched store answered from slot %0d, not the top slot", watch_slot));
+  check(watch_younger_waiting >= 1, "watched store never ready beside a younger ready store");
+  check(passes_beside_younger >= MinPasses, $sformatf(
+        "%0d register loads passed over a ready store beside a younger ready one, %0d wanted",
+        passes_beside_younger, MinPasses));
+  check(younger_taken == 0, $sformatf(
+        "%0d younger stores taken ahead of a ready older one of their thread", younger_taken));
+  check(watch_wait >= 0 && watch_wait <= longint'(tsd_pipe_pkg::LocalRspBound), $sformatf(
+        "watched store answered %0d cycles after it was ready, bound %0d", watch_wait,
+        tsd_pipe_pkg::LocalRspBound));
+  check(worst_wait <= longint'(tsd_pipe_pkg::LocalRspBound), $sformatf(
+        "a local response answered %0d cycles after it was ready, bound %0d", worst_wait,
+        tsd_pipe_pkg::LocalRspBound));
+  check(local_longest_hold <= tsd_pipe_pkg::LocalRspHold - 1, $sformatf(
+        "a local response lost the port for %0d cycles, bound %0d", local_longest_hold,
+        tsd_pipe_pkg::LocalRspHold - 1));
+endtask
+
 // A malformed request answers ERROR and changes nothing
 task automatic test_malformed();
   line_t line;
@@ -610,6 +709,13 @@ task automatic test_random_merge();
   remote_pct = 2;
   $display("[l1] random merge: four threads, 4 lines, slow memory, remote traffic");
   random_mix(2000, 4);
+
+  // Run further rounds until a store has met a waiting ReadShared, up to four, because the
+  // cycle at which a store drains beside a waiting miss moves with any change of timing
+  for (int round = 0; round < 4 && unique_turn_count == 0; round++) begin
+    $display("[l1] random merge: no request turned unique yet, round %0d more", round + 1);
+    random_mix(1000, 4);
+  end
   remote_pct = 0;
   wait_remote();
   drain();
@@ -782,6 +888,7 @@ endtask
 // An idle cache walks one line position a cycle
 localparam int unsigned WalkPositions = Sets * Ways;
 localparam int unsigned WalkLatency = 4;
+localparam int unsigned StallLimitCycles = 8192;
 
 task automatic check_walk_rate(input string what, input int unsigned cycles);
   $display("[l1] walk rate: %s, %0d positions issued in %0d cycles, longest gap %0d", what,
@@ -824,6 +931,217 @@ task automatic test_walk_rate();
   drain();
 endtask
 
+// Walk passes of one set behind a replay
+int unsigned walk_plain_decides = 0;
+int unsigned walk_plain_replays = 0;
+int unsigned walk_rewinds = 0;
+
+always @(posedge clk) begin
+  if (!rst_n || maint_req.start) begin
+    walk_plain_decides = 0;
+    walk_plain_replays = 0;
+    walk_rewinds = 0;
+  end else if (u_dut.u_maint.busy_q) begin
+    if (u_dut.tp_mt_result_valid && u_dut.u_tag_pipe.u_decide.s2_pass_i.walk
+        && u_dut.u_tag_pipe.u_decide.s2_replayed_intent_q) begin
+      walk_plain_decides++;
+      if (u_dut.tp_mt_result_replay) walk_plain_replays++;
+    end
+    if (u_dut.u_maint.rewind) walk_rewinds++;
+  end
+end
+
+// Warm one line at a time, so that each takes the lowest free way of its set
+task automatic warm_ways(input line_t lines[$]);
+  foreach (lines[way]) warm('{lines[way]});
+  foreach (lines[way]) begin
+    check(u_dut.u_tag_pipe.u_line_state.state_q[set_of_line(lines[way])][way] inside {LS_S, LS_E},
+          $sformatf("way %0d of set %0d in %s, expected a clean line", way, set_of_line(lines[way]),
+                    u_dut.u_tag_pipe.u_line_state.state_q[set_of_line(lines[way])][way].name()));
+  end
+endtask
+
+// Hold way 0 of a set with ways 0 to 2 clean in an LR/SC window and walk the cache. Every pass of
+// way 0 replays while the window is open and drops its intended write.
+task automatic walk_behind_window(input maint_op_e op, input line_t lines[$]);
+  int unsigned cycles;
+  int unsigned limit;
+  int unsigned commits_before;
+  int          set;
+  set = int'(set_of_line(lines[0]));
+
+  // Open the window on the way-0 line and start the walk while it is open
+  u_core.push(0, OP_LR, addr_of(lines[0], 0), 8'hff, '0);
+  wait_idle();
+  check(u_dut.u_atomics.protect[0].valid, "walk behind window: LR opened no window");
+  $display("[l1] walk behind window: %s with way 0 of set %0d held", op.name(), set);
+  limit = int'(cfg_l1.lrsc_window) + WalkPositions + WalkLatency;
+  maint_walk(op, cycles, 2 * StallLimitCycles);
+  $display("[l1] walk behind window: %s ran %0d cycles, %0d passes behind a dropped intent,",
+           op.name(), cycles, walk_plain_decides);
+  $display("[l1] walk behind window: %0d of them replayed, %0d rewinds", walk_plain_replays,
+           walk_rewinds);
+  if (cycles >= 2 * StallLimitCycles) return;
+  check(walk_plain_decides > 0, $sformatf(
+        "walk behind window: %s had no walk pass behind a dropped intent", op.name()));
+  check(cycles <= limit, $sformatf(
+        "walk behind window: %s took %0d cycles, more than the window and the walk, %0d",
+        op.name(), cycles, limit));
+  foreach (lines[way]) begin
+    check(u_dut.u_tag_pipe.u_line_state.state_q[set][way] == LS_I, $sformatf(
+          "walk behind window: way %0d of set %0d left in %s", way, set,
+          u_dut.u_tag_pipe.u_line_state.state_q[set][way].name()));
+  end
+
+  // Read the lines back into their ways, which must miss
+  commits_before = stat_l1_commits;
+  warm_ways(lines);
+  check(stat_l1_commits - commits_before >= lines.size(), $sformatf(
+        "walk behind window: %0d of %0d lines read again after the %s", stat_l1_commits
+        - commits_before, lines.size(), op.name()));
+endtask
+
+task automatic test_walk_dropped_intent();
+  line_t lines[$];
+  for (int way = 0; way < 3; way++) lines.push_back(make_line(1800 + way, 5));
+  warm_ways(lines);
+  walk_behind_window(MAINT_FLUSH, lines);
+  if (checks_failed == 0) walk_behind_window(MAINT_INVALIDATE, lines);
+  drain();
+endtask
+
+// A load of another thread hits on a line waiting for its Upgrade, also when a store drain to its
+// row takes its first S0 slot. The gap between the store and the load is swept so that one of
+// the loads meets its own dropped pass in S2.
+task automatic test_upgrade_hit();
+  int unsigned slow;
+  string       latencies;
+  upgrade_lines.delete();
+  for (int gap = 0; gap < 8; gap++) upgrade_lines.push_back(make_line(1530 + gap, 70 + gap));
+  $display("[l1] upgrade hit: lines held shared with a remote sharer");
+  foreach (upgrade_lines[i]) begin
+    remote_request(3, CMD_READ_SHARED, upgrade_lines[i]);
+    wait_remote();
+  end
+  warm(upgrade_lines);
+  foreach (upgrade_lines[i]) begin
+    check(state_of(upgrade_lines[i]) == MS_S, $sformatf("line %h held %s, expected S",
+          upgrade_lines[i], state_of(upgrade_lines[i]).name()));
+  end
+  upgrade_latency.delete();
+  upgrade_ghost_lookups = 0;
+  upgrade_load_merges   = 0;
+  upgrade_buffer_loads  = 0;
+
+  // Keep every Upgrade uncommitted while the loads run
+  cfg_hold_l1_reads = 1'b1;
+  foreach (upgrade_lines[gap]) begin
+    $display("[l1] upgrade hit: store of thread 0, load of thread 2 %0d cycles later", gap);
+    store(0, addr_of(upgrade_lines[gap], 1), random_word());
+    tick(gap);
+    load(2, addr_of(upgrade_lines[gap], 2));
+    tick(30);
+  end
+  check(upgrade_latency.size() == upgrade_lines.size(), $sformatf(
+        "%0d loads answered under the held Upgrades, expected %0d", upgrade_latency.size(),
+        upgrade_lines.size()));
+  cfg_hold_l1_reads = 1'b0;
+  drain();
+
+  // Check that every load hit, and that the dropped-pass case happened
+  slow = 0;
+  latencies = "";
+  foreach (upgrade_latency[i]) begin
+    if (upgrade_latency[i] > 7) slow++;
+    latencies = {latencies, $sformatf(" %0d", upgrade_latency[i])};
+  end
+  $display("[l1] upgrade hit: latencies%s, lookups against a dropped load %0d", latencies,
+           upgrade_ghost_lookups);
+  check(slow == 0, $sformatf("%0d loads answered after more than 7 cycles", slow));
+  check(upgrade_load_merges == 0, $sformatf("%0d loads merged into an Upgrade MSHR",
+        upgrade_load_merges));
+  check(upgrade_buffer_loads == 0, $sformatf("%0d loads served from a line buffer",
+        upgrade_buffer_loads));
+  check(upgrade_ghost_lookups > 0, "no load was looked up against its own dropped pass in S2");
+  upgrade_lines.delete();
+endtask
+
+// An aq store leaves the sticky store error to the fence after it
+task automatic test_aq_sticky();
+  line_t       y;
+  line_t       z;
+  int unsigned waited;
+  y = make_line(1540, 80);
+  z = make_line(1541, 81);
+  $display("[l1] aq sticky: store of thread 1 dropped on a fill error");
+  error_lines.push_back(y);
+  store(1, addr_of(y, 3), random_word());
+  wait_idle();
+  waited = 0;
+  while (stat_dropped_stores == 0 && waited < 2000) begin
+    tick();
+    waited++;
+  end
+  check(stat_dropped_stores == 1, $sformatf("%0d stores dropped, expected 1", stat_dropped_stores));
+  tick(4);
+  check(u_dut.u_core_port.u_rsp.sticky_err_q[1], "sticky store error of thread 1 not set");
+  error_lines.delete();
+
+  $display("[l1] aq sticky: aq store answers OKAY, the next fence ERROR");
+  u_core.push(1, OP_STORE, addr_of(z, 0), 8'hff, random_word(), -1, 1'b0, 1'b0, AMO_SWAP, 1'b1,
+              1'b0);
+  u_core.push(1, OP_FENCE, '0, '0, '0, -1, 1'b1);
+  wait_idle();
+  check(!u_dut.u_core_port.u_rsp.sticky_err_q[1], "sticky store error of thread 1 still set");
+  drain();
+endtask
+
+// A corrected error found by a supply read is logged with the full word address
+task automatic test_supply_ecc_log();
+  line_t       x;
+  word_addr_t  word;
+  int unsigned found;
+  x    = make_line(32'h41079, 7'h20);
+  word = {x, 3'd7};
+  $display("[l1] supply ecc log: line %h written dirty", x);
+  store(0, addr_of(x, 6), random_word());
+  drain();
+  check(state_of(x) == MS_M, $sformatf("line held %s, expected M", state_of(x).name()));
+
+  $display("[l1] supply ecc log: one bit of word 7 flipped by the next store to its row");
+  @(negedge clk);
+  l1_inj      = '0;
+  l1_inj.arm  = 1'b1;
+  l1_inj.word = 3'd7;
+  l1_inj.flip = CodeW'(1) << 5;
+  store(0, addr_of(x, 5), random_word());
+  drain();
+  check(u_dut.u_data_array.inj_fired_q, "injection did not fire");
+  @(negedge clk);
+  l1_inj = '0;
+  error_events.delete();
+
+  $display("[l1] supply ecc log: remote ReadShared, the cache supplies the line");
+  remote_request(2, CMD_READ_SHARED, x);
+  wait_remote();
+  wait_idle();
+  tick(20);
+  found = 0;
+  foreach (error_events[i]) begin
+    if (error_events[i].origin == ERR_ORIGIN_COPY) begin
+      found++;
+      check(error_events[i].kind == ERR_ECC_CORR, $sformatf(
+            "supply logged %s, expected a corrected error", error_events[i].kind.name()));
+      check(error_events[i].addr == {word, 3'b000}, $sformatf(
+            "supply logged address %h, expected %h", error_events[i].addr, {word, 3'b000}));
+    end
+  end
+  check(found == 1, $sformatf("%0d copy errors logged by the supply, expected 1", found));
+  check(stat_l1_supplies > 0, "the cache supplied no line");
+  drain();
+endtask
+
+
 task automatic run_test(input string name);
   case (name)
     "smoke":                 test_smoke();
@@ -845,6 +1163,7 @@ task automatic run_test(input string name);
     "store_vs_snoop_window": test_store_vs_snoop_window();
     "starvation":            test_starvation();
     "accept_rate":           test_accept_rate();
+    "local_order":           test_local_order();
     "upgrade_race":          test_upgrade_race();
     "load_shared":           test_load_shared();
     "victim_fill":           test_victim_fill();
@@ -852,6 +1171,10 @@ task automatic run_test(input string name);
     "random_merge":          test_random_merge();
     "reset":                 test_reset();
     "walk_rate":             test_walk_rate();
+    "walk_dropped_intent":   test_walk_dropped_intent();
+    "upgrade_hit":           test_upgrade_hit();
+    "aq_sticky":             test_aq_sticky();
+    "supply_ecc_log":        test_supply_ecc_log();
     default:                 check(1'b0, $sformatf("unknown test %s", name));
   endcase
 endtask
