@@ -333,8 +333,8 @@ Core response channel
    * - ``data``
      - 65:2
      - 64
-     - load, LR and AMO: the whole aligned memory word before the AMO. SC: 0 on success, 1 on
-       failure. Stores, CBOs and fences: 0
+     - load, LR and AMO: the aligned memory word, before the AMO for an AMO. Only the enabled
+       bytes are defined. SC: 0 on success, 1 on failure. Stores, CBOs and fences: 0
    * - ``status``
      - 1:0
      - 2

@@ -141,8 +141,9 @@ whether or not it allocates, because its outcome comes too late for that pass's 
 A walk pass counts as such a CBO only when it hit its own way (see "Maintenance").
 
 A load hits in S2 when its line is readable: stable, waiting for an Upgrade (``LS_UPG_S``,
-``LS_UPG_O``) or being copied out for a supply (``LS_COPY_O``, ``LS_COPY_I``). It responds in
-three cycles like any hit. Two cases keep a load off a readable line that has an MSHR: the MSHR
+``LS_UPG_O``) or being copied out for a supply (``LS_COPY_O``, ``LS_COPY_I``). It responds as any hit
+does (see "Response-time bound"). A copy-out writes the line state when it ends, so a load
+to its set often replays by rule 2 while the copy lasts. Two cases keep a load off a readable line that has an MSHR: the MSHR
 has committed, since its stores then perform in the line buffer, and the MSHR holds an older
 load target of the same thread, which must answer first. Such a load merges or waits for the
 install. A load that corrects a single-bit error writes the row back only on a stable line.
@@ -165,8 +166,8 @@ The pipeline has exactly five hazard rules:
 
 1. A snoop's state change wins over a processor state write to the same line, and the
    processor pass replays.
-2. A processor pass replays if the state of its line changed between its S1 read and its S2
-   write.
+2. A processor pass, a load included, replays if a state write to its set (a snoop's commit,
+   the end of a copyback or a fill) lands between its S1 read and its S2 write.
 3. A processor pass that would change the state or the data of a line with a snoop in the
    snoop window (T to T+4) replays. A data-writing pass (store, AMO, SC, cbo.zero) counts as a
    change until its row write lands, and is checked in every stage until then. An LR opening
@@ -178,7 +179,10 @@ The pipeline has exactly five hazard rules:
    entry is busy is not ignored.
 4. Back-to-back passes to the same set see each other's tag and state writes through a bypass
    from S2 to S1. If the pass in S2 then does not write (it replays, or it is an SC that fails
-   on its reservation), the pass behind it decides on the row as it was read.
+   on its reservation), the pass behind it decides on the row as it was read. A maintenance
+   walk pass decides the same way. It takes its line from the tag of its own way as S1 saw it,
+   so it replays instead when the write that was not made is the tag write of a fill into its
+   own way.
 5. S0 issues no pass to a data row that has a write pending in S1 to S3 or in the AMO stages,
    whatever word the pass wants. A copy-out or supply read waits for writes pending to its
    line.
@@ -448,7 +452,10 @@ reads a poisoned word answers ``RSP_POISON`` and writes nothing, and such an LR 
 reservation.
 
 LR fetches the line unique and sets the thread's reservation. An LR served as an MSHR target
-sets it in A2 and opens its window in A1, exactly as an LR that hits. The reservation is cleared
+sets it in A2 and opens its window in A1, exactly as an LR that hits. Every LR replaces its
+thread's reservation. An LR that sets none, because a clearing event meets its line in S2, A1 or
+A2, it reads a poisoned word or its fill returns an error, leaves the thread with no
+reservation. The reservation is cleared
 by the thread's SC, by another thread's store, AMO, SC or cbo.zero to the line, by a snoop that
 invalidates the line, by the commit of a cbo.flush or cbo.inval of the line from any thread of
 this core (the thread's own included), and by eviction. Every reservation on the line ends
@@ -465,10 +472,12 @@ that the window serves. The count stops while the thread's SC is in S1 or S2, so
 reached the pipeline in time is never failed by the timeout. The window opens in A1, where the
 LR also replays if a snoop it does not kill is in the snoop window (rule 3).
 
-Once a window has killed a snoop or replayed a local write, no new window opens on that line,
-for any local thread, until the killed request has committed or the replayed write has
-performed (second review, case 2). The L1 records the line and clears the block when a
-transaction of another agent to the line commits or the write performs. An LR in that time
+Once a window has killed a snoop or replayed a local request, no new window opens on that line,
+for any local thread, until the killed request has committed or the replayed request has
+ended (second review, case 2). The L1 records the line and clears the block when a transaction
+of another agent to the line commits or when the replayed request ends. A store ends when it
+performs or is dropped by a fill error, an AMO or SC when it answers, and a CBO when its MSHR
+answers it after its commit. An LR in that time
 still sets the reservation, without a window. The L1 holds one such block per thread, so a
 thread whose window left a block opens no window on any line until it clears. A kill or replay
 in the cycle an LR enters A1 counts already, whether it hits the LR's line or the thread's old
@@ -1105,7 +1114,8 @@ positions in set order and way order within a set. Each position is one maintena
 which enters S0 as a pass source behind the store-buffer drain, the thread heads and any load
 that arrives at the port. A maintenance pass that has waited 8 cycles takes the next slot ahead
 of them, so the walk issues a pass at least once every 9 cycles under any traffic. On an idle L1
-it issues one position a cycle, and a whole-L1 operation ends 515 cycles after its start. A
+it issues one position a cycle, and ``DONE`` is set 517 cycles after the access cycle of the
+``START`` write (515 from the L1's start pulse to its done pulse). A
 maintenance pass writes no data row, so by rule 5 it does not hold back a pass to its set two
 stages behind it. For the same reason it is not published as a pending row write, and the row
 reads of a copy-out or an MSHR never wait for it.
@@ -1162,6 +1172,13 @@ within the response-time bound. The walk hold checker bound to every L1
 in S1 (``a_walk_held_by_walk``). No walk pass replays on a held way without an MSHR of its line
 once ``LRSC_WINDOW + 16`` cycles have passed with no core pass offered at S0, no window opened
 and no change of the lines that windows protect (``a_walk_held_idle``).
+
+A walk pass behind a pass that does not make its intended write decides on the row as it was
+read (rule 4). It replays for the pass ahead of it only when that pass was a core miss whose
+fill of the walk pass's own way was not made. Walk passes write no tag, so on an L1 with no
+core traffic no walk pass replays for another, and the passes of one set cannot keep one
+another replaying. The walk hold checker asserts that a walk pass loses its line only behind a
+core pass (``a_walk_lost_behind_core``).
 
 A walk pass takes a new MSHR under the waiter order of the MSHR file, in which the walker is
 one more waiter. When its pass is refused for want of an MSHR, the walker is recorded behind
@@ -1290,7 +1307,9 @@ Core traffic goes on during an operation. These rules state the outcome where th
   If you need every dirty line in
   memory, stop the cores' stores and let them perform before you write ``START``.
 * ``INVALIDATE`` loses the dirty data it discards. Loads after it may return older data from
-  memory, and the testbench's reference model is told of the loss.
+  memory, and the testbench's reference model is told of the loss. Shared copies in other L1s
+  keep the discarded data until they leave or the line is written, so loads may return either
+  value meanwhile.
 * An error found by a maintenance read is corrected or poisoned as on a copy-out and logged
   with origin ``COPY``.
 * A reset in mid-operation stops the walk. ``BUSY`` and ``DONE`` clear, no interrupt is raised
@@ -1386,7 +1405,7 @@ Errors
 Errors are logged in the register block with their source (the core number, 8 for the AXI
 port, or 9 to 12 for an L2 bank), kind, origin, address and syndrome or AXI response. A read
 of a word stored poisoned is logged as uncorrectable with syndrome 0xFF each time it is
-read. In the L2 build the L2 handles fill and write errors as its section says, with the same
+read (array reads; loads served from a fill's line buffer are not logged). In the L2 build the L2 handles fill and write errors as its section says, with the same
 effect at the core.
 
 Reset
@@ -1722,15 +1741,26 @@ The function ``response_bound`` of ``tsd_bus_fabric_bound_pkg`` computes ``B`` f
 ``rsv_kill_rounds``, ``rsv_left_wait``, ``mem_kill_wait``, ``WbCompleteCycles``,
 ``InstallWaits`` for ``I`` from ``LineWaiters``, ``HolderInstallWaits`` for ``J``,
 ``MshrWaitWalks`` for ``S``, and ``wait_walks`` and ``mshr_lapse_wait`` for the factor and
-``E``). A load hit responds in
-exactly 3 cycles when its thread queue is empty, and a store that needs no older response is
-acknowledged within the 14-cycle response bound.
+``E``). A load hit whose thread queue is
+empty responds in 3 cycles unless S0 gives its slot to a starved line-buffer response or
+side-port access, rule 5 holds its row (also on a line waiting for its Upgrade), or rule 2 or 3
+replays it.
 
-The stream tests of the L2 build stay well inside the bound. ``make test-one
-TEST=top_perf_stream_l2_c8`` (seed 1, ``L = 70``) measures a longest load of 688 cycles
-against the bound of that run's ``L`` (71,398 before the own-L1 term ``A`` was added), and
-``top_perf_stream_binv_l2_c8`` 1,260 cycles against 71,448. The
-memory-side wait tests run the read tests against a 300-cycle memory, and the write test
+A store that needs no older response is acknowledged through the local response register of
+its core, which also carries fence answers and error answers. The register takes one ready
+response per thread in turn, and within a thread the oldest ready queue slot. A local response
+loses the port for at most 15 cycles (8 before it becomes urgent and 7 more) and takes it in the
+next cycle, so each response taken costs at most 16 cycles. At most 16 responses are taken
+ahead of a ready one: the one the register already holds, the three older slots of its thread,
+and one response of every other thread in each of the four turns of its thread. A ready local
+response is therefore answered within 271 cycles (``LocalRspBound``), whatever its own thread
+and the others keep issuing, and a store that needs no older response is acknowledged within
+272 cycles of its acceptance. The core port checker asserts the 271 cycles for every queue
+slot in every test.
+
+The stream tests of the L2 build stay far inside the bound. ``top_perf_stream_l2_c8`` (seed 1,
+``L = 70``) measures a longest load of 688 cycles and ``top_perf_stream_binv_l2_c8`` 1,260
+cycles. The memory-side wait tests run the read tests against a 300-cycle memory, and the write test
 against reads of 1,200 cycles and write responses 300 cycles after the data, so that the
 memory port's write slots run out while every L1 cleans its own dirty lines. In the shared
 variants the odd threads of all cores stream the same lines, so that reserved reads snarf, and
@@ -1842,20 +1872,11 @@ Latency and throughput
        need about 30 lines in flight, against 64 MSHRs, 64 IDs and 32 AXI reads; dataless
        transactions and acknowledgments take no beats
 
-In the L2 build with a cold L2, ``make test-one TEST=top_perf_stream_l2_c8`` (seed 1, tree
-b263d3b) measures the response channel 86.0 percent busy. With every victim held in an L1 the
-target is missed, and ``make test-one TEST=top_perf_stream_binv_l2_c8`` measures 81.0 percent.
-Every miss then needs a BackInvalidate, so every line costs two address broadcasts, and the
-address bus, which broadcasts one transaction a cycle, is full. The 4,000-cycle window of
-that test holds 4,000 broadcasts, among them 1,619 grants of the memory side
-(BackInvalidates), 1,620 reads committed and 762 reads killed. Of the killed reads, 758 wanted
-an L2 MSHR, 4 of them because the free MSHRs were kept for reservations. At 85 percent,
-0.425 lines a cycle leave room for only 0.15 killed broadcasts a cycle. The memory side itself
-is no longer the limit: it can be
-granted twice in three cycles (0.67 a cycle), and its requests waited 1.1 cycles on average in
-that window. The next step is presence that follows clean evictions (see the known issues).
-With eight cores the L1s accept 0.926 to 0.941 requests per cycle in the L2 build (``make
-test-one TEST=top_perf_accept_l2_c8`` and ``top_perf_accept_l2_c8_s2``, tree b263d3b).
+With every victim held in an L1, every miss needs a BackInvalidate, so every line costs two
+address broadcasts and the address bus, which broadcasts one transaction a cycle, is full. At 85
+percent, 0.425 lines a cycle leave room for only 0.15 killed broadcasts a cycle. The memory side
+can be granted twice in three cycles (0.67 a cycle), so it is not the limit. The measured
+figures are in the README ("Measured results").
 
 Timing
 ------
@@ -1870,140 +1891,28 @@ both delays as well and is cut from timing until placement, because it reaches e
 one unbuffered net before then. From clock tree synthesis on, both delays of every input of a
 laid-out block count from the clock pin of the block's earliest register, because the registers
 that drive a block's inputs hang on the same clock tree and launch no earlier than its first
-sink. At the top level the same holds for the output of the reset
-synchronizer, which is cut in the same way. Each written netlist is read back and timed again,
-and every ideal-clock slack below comes from that second timing, because it showed paths that the
-synthesis report of its own internal form did not list. The target runs outside CI. The
-figures of the first table come from tree 959270c. The stage table below comes from an earlier
-tree, before the hashed L2 index, the memory-side reservations, the L1 waiter changes and the
-clean that leaves its line clean were merged.
+sink. At the top level the output of the reset synchronizer is an ideal net before placement,
+and only its recovery and removal checks are cut, so the synchronous paths from the
+synchronized reset through the port readies and valids stay timed. The reset input has the
+driving cell of the data inputs. Each written netlist is read back and timed again,
+and every ideal-clock slack comes from that second timing, because it shows paths that the
+synthesis report of its own internal form does not list. The target runs outside CI.
 
 Two figures are given for each build. The layout estimate counts wires, the clock tree and
 port buffers, and is the figure synthesis closes on. The ideal-clock figure takes wires by
-fan-out alone and comes before any repair, so it is the harder measure of how much margin the
-logic itself leaves. Neither figure is a sign-off result (see the layout results for those).
-Note that the ideal-clock figures move by up to about 200 ps between builds with small changes
-to the RTL, because synthesis trades spare time for area by its layout estimate and picks
-slower adders and muxes where that estimate shows margin. A path that misses in one build can
-meet in the next and the other way round.
+fan-out alone and comes before any repair, so it is the harder measure of the margin the logic
+itself leaves. Neither figure is a sign-off result. Note that the ideal-clock figures move by
+up to about 200 ps between builds with small changes to the RTL, because synthesis trades spare
+time for area by its layout estimate. ``make synth`` also reports each named stage separately,
+from the stage's registers or input ports to any endpoint (``stage_NAME.txt`` in each build's
+``retime`` folder). The results are in the README ("Measured results"), and the paths that
+miss are in the known issues.
 
-.. list-table:: Synthesis results (``make synth``)
-   :header-rows: 1
-   :widths: 26 13 12 22 27
-
-   * - build
-     - cells
-     - registers
-     - slack, layout estimate
-     - slack, ideal clocks before repair
-   * - ``tsd_l1``
-     - 128,366
-     - 21,292
-     - +39 ps
-     - -155 ps
-   * - ``tsd_bus_fabric`` (8 cores)
-     - 10,061
-     - 1,241
-     - +401 ps
-     - +376 ps
-   * - ``tsd_l2_bank`` (macros as black boxes)
-     - 78,071
-     - 15,648
-     - +19 ps
-     - -257 ps
-   * - ``tsd_top``, bus-only build, 8 cores, blocks (second attempt)
-     - 1,183,525
-     - 182,848
-     - -123 ps
-     - -2,083 ps
-   * - ``tsd_top``, L2 build, 8 cores, blocks (second attempt)
-     - 1,509,337
-     - 243,126
-     - -221 ps
-     - -4,189 ps
-
-``make synth`` also reports each named stage separately, from the stage's registers or input
-ports to any endpoint (``stage_NAME.txt`` in each build's ``retime`` folder). The table gives
-the worst path of each block's stages, with ideal clocks before repair.
-
-.. list-table:: Worst paths by stage (``make synth``, ideal clocks, before repair)
-   :header-rows: 1
-   :widths: 22 48 30
-
-   * - stage
-     - worst path
-     - slack
-   * - L1 S0
-     - thread queue register through the S0 pick to a store-buffer entry
-     - +135 ps
-   * - L1 S1
-     - S1 register to the S2 data row register
-     - +148 ps
-   * - L1 S2 (DR-12)
-     - S2 register to the write data of a data macro
-     - +196 ps
-   * - L1 S3
-     - S3 register to the store buffer's age matrix
-     - +450 ps
-   * - L1 A1
-     - AMO operand register through the ALU to the A2 result
-     - -35 ps
-   * - L1 commit input
-     - ``bus_l1_commit_i`` to the atomics unit's window registers
-     - +268 ps
-   * - L1 core request input
-     - ``core_l1_req_i`` to a store-buffer entry
-     - -11 ps
-   * - L1 bus inputs
-     - ``bus_l1_snoop_i`` through the S2 outcome to the MSHR waiter order
-     - -70 ps
-   * - L1 snoop S1
-     - snoop S1 register to a thread queue entry
-     - +154 ps
-   * - L1 snoop state write
-     - registered snoop write to a thread queue entry
-     - +175 ps
-   * - L1 MSHR waiter order
-     - MSHR entry through the S2 outcome to the waiter order
-     - -10 ps
-   * - fabric A2 (DR-13)
-     - A2 match matrix through aged round robin to the age registers
-     - +985 ps
-   * - L2 bank AXI read input
-     - ``mem_bank_rd_i`` through the fill beat select to ``bank_bus_beat_o``
-     - -107 ps
-   * - L2 bank T+1
-     - T+1 register through the tag compare to the T+2 registers
-     - +578 ps
-   * - L2 bank T+2
-     - T+2 register to the T+1 register of the next pass
-     - +81 ps
-   * - L2 bank T+3
-     - victim class through the rotating pick to the T+1 hold check of a younger transaction
-     - -165 ps
-   * - L2 bank T+4
-     - victim way ahead through the T+3 exclusion and pick to the same hold check
-     - -213 ps
-   * - L2 bank tag write
-     - tag write register to the T+1 register
-     - +77 ps
-   * - L2 bank sweep
-     - sweep flag to the data macros' address (the tag write mask has +1,131 ps)
-     - +463 ps
-   * - L2 bank walk
-     - walk registers to the T+1 register
-     - +994 ps
-
-The paths that missed in earlier builds now meet in the L1: the S0 pick from the thread queues
-to the data macro inputs (+266 ps), ``core_l1_req_i`` to the data macro inputs (+52 ps),
-``bus_l1_snoop_i`` to a store-buffer entry (+90 ps) and an MSHR entry to the oldest MSHR waiter
-(+16 ps). In the L2 bank the AXI read data reaches the array write stage with +727 ps and the
-sweep reaches the tag write mask with +1,131 ps. The paths that still miss are listed in the
-known issues. The RTL keeps late signals out of wide logic as follows:
+The RTL keeps late signals out of wide logic as follows:The RTL keeps late signals out of wide logic as follows:
 
 * The core port sends the row and kind of every queue slot with each thread's head, and S0
   checks all of them while the head is still being picked. Only the head's own check is then
-  selected, so the pick no longer waits for the head's address.
+  selected, so the pick does not wait for the head's address.
 * The S0 read and the S3 write never use the same bank, so each data macro's address and
   enables are settled by the S3 write and the side port, and the late S0 read is applied last.
 * The slot of a load on the acceptance-cycle bypass is chosen before its own checks are known,
@@ -2011,11 +1920,11 @@ known issues. The RTL keeps late signals out of wide logic as follows:
   compares every queue slot's line before the thread select.
 * The store buffer finds, from its entries alone, which entry is the youngest of its thread and
   word, so an arriving store meets only the word compare on its way to coalescing.
-* Any pass in A2 holds the core response port, so a snoop that drops it under rule 3 no longer
-  reaches the MSHR responses and the store buffer in the same cycle.
+* Any pass in A2 holds the core response port, so a snoop that drops it under rule 3 does not
+  reach the MSHR responses and the store buffer in the same cycle.
 * The completion broadcast is registered before it frees victim entries.
-* S1 holds the way of a CBO in S2 before the CBO allocates, and an SC's intended state no
-  longer waits for the reservation lookup (hazard rule 4). The replacement touch is registered.
+* S1 holds the way of a CBO in S2 before the CBO allocates, and an SC's intended state does not
+  wait for the reservation lookup (hazard rule 4). The replacement touch is registered.
 * The MSHR waiter order works out the oldest waiter for both possible S2 outcomes and picks one
   at the end.
 * The AMO operands are taken from their half and extended before A1, and the ALU adds and
@@ -2025,8 +1934,6 @@ known issues. The RTL keeps late signals out of wide logic as follows:
   the write enable. A waiting scrub holds the write port by its valid flag.
 * The L2 sweep flag has one copy per way for the tag macros' write mask.
 
-The fabric needs no change: its worst path is the combinational beat ready, which meets with
-+376 ps at the port budgets above.
 
 The full-size design is built the way a chip team builds a large design. Each L1 and each L2
 bank is a block: synthesis keeps it with the ports of its text and builds it once, in its own
@@ -2040,60 +1947,8 @@ also timed alone, from register to register, with its wires estimated from its o
 block differ only in their identity constants. Note that the whole-top figures still carry
 die-wide wires inside the blocks, so they are pessimistic for paths that stay in one block.
 
-.. list-table:: Full-size results (``make synth``, RTL of tree 959270c)
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - measure
-     - bus-only build, first attempt
-     - bus-only build, second attempt
-     - L2 build, second attempt
-   * - cells, registers
-     - 1,110,560, 182,848
-     - 1,183,525, 182,848
-     - 1,509,337, 243,126
-   * - slack by the layout estimate, whole top
-     - -57 ps
-     - -123 ps
-     - -221 ps
-   * - slack with ideal clocks before repair, whole top
-     - -2,015 ps
-     - -2,083 ps
-     - -4,189 ps
-   * - L1 module alone, register to register, ideal clocks
-     - not measured
-     - -601 ps
-     - -44 ps
-   * - L2 bank module alone, register to register, ideal clocks
-     - not in this build
-     - not in this build
-     - +196 ps
-
-The first attempt had neither the fan-out limit nor the register-to-register timing of a block
-alone. Its whole-top miss runs from a snoop register of the fabric through one inverter that
-drives 142 pins of eight L1s, 818 ps before the first gate inside an L1. Its L1 module, timed
-alone against the block budgets, gave S0 +24 ps, S1 +83 ps, S2 +29 ps, S3 +328 ps and the MSHR
-waiter order -32 ps, and missed by up to 698 ps at ``l1_perf_o``, which the top reads with far
-more time. The second attempt removes the 142-pin net from the worst paths, but the limit also
-splits the enables of the store-buffer entries inside each L1 into deeper trees. Its L1 module
-alone gives S0 -396 ps, S1 -283 ps, S2 -262 ps, S3 -137 ps, A1 -273 ps, snoop S1 -313 ps, snoop
-state write -57 ps and the MSHR waiter order -26 ps, all at store-buffer entries but the
-last. Its whole top misses inside an L1 (the atomics window through the store-buffer update,
--2,083 ps), where every wire is estimated from the area of the die, and the fabric's A2 stage
-keeps +1,039 ps. The L2 build ran with the method of the second attempt. Its whole top misses
-inside an L1 as well (snoop S1 through the store-buffer update, -4,189 ps), with the fabric's
-A2 stage at +897 ps and the MSHR waiter order at -102 ps. Its L1 module alone misses only at
-A1 (-44 ps, to a thread queue entry) and snoop S1 (-21 ps), with S0 +190 ps, S1 +271 ps, S2
-+111 ps, S3 +405 ps, the snoop state write +287 ps and the MSHR waiter order +26 ps. Its L2
-bank module alone meets every stage: T+1 +461 ps, T+2 +284 ps, T+3 +356 ps, T+4 +229 ps, tag
-write +261 ps, sweep +995 ps and walk +1,082 ps. Note how far the two L1 modules differ
-(-601 ps against -44 ps) for the same RTL under the same method, which shows how much the
-build of a block once for its worst place moves its inner paths.
-
 The victim choice of the L2 bank is split over two registers, the class at T+2 and the way at
-T+3. Note that synthesis moves these L2 paths by up to 200 ps between runs of nearly the same
-design: the T+4 path measured +59 ps in an earlier build and -213 ps in this one, with no
-change to the lookup. The array write is registered after encoding, and the MSHR holds are
+T+3. The array write is registered after encoding, and the MSHR holds are
 found at T+1, to keep both off the T+2 stage. The SRAM macros enter as black boxes with their
 library timing, and the 16-way data and check arrays hang on one write bus per bank.
 
@@ -2167,7 +2022,7 @@ model`` therefore runs the protocol model in the two configurations of the next 
      - off
      - 1
 
-``tsd_protocol_lines`` is the earlier DR-09 size. The cut leaves out every case that needs two
+The cut leaves out every case that needs two
 lines together with a second ID, a third cache, the merged LR and SC or a fill error. Two
 transactions on two lines in the window at once are not reached, nor is an eviction or a CBO
 of one line while an LR or SC joins the entry of the other. A case on one line with three
@@ -2203,42 +2058,10 @@ landing snoop write, and it never fires, because rules 2 and 3 replay every such
 Cover properties show a pass and a load reading the state in the cycle a snoop write is
 decided, and a pass reading it in the cycle a copyback ends.
 
-.. list-table:: Model runs (``make model``, 8-core machine shared with other jobs)
-   :header-rows: 1
-   :widths: 18 24 14 14 16 14
-
-   * - model
-     - configuration
-     - lines, state bits
-     - states
-     - rules fired
-     - time
-   * - tsd_protocol
-     - default (3 caches, 1 line, 2 IDs)
-     - 1133, 266
-     - 521,794
-     - 2,432,870
-     - 28 s
-   * - tsd_protocol_lines
-     - 2 caches, 2 lines, 1 ID
-     - 1133, 260
-     - 1,544,372
-     - 6,834,724
-     - 104 s
-   * - tsd_pipeline
-     - default
-     - 812, 168
-     - 178,747
-     - 1,940,408
-     - 102 s
-
-The rows come from one run of ``make model`` on the tree in which this cache's own CleanShared
-leaves its line E or S, at a load average near 40 from other jobs, and every run found no
-error. ``tsd_protocol_lines`` has the merged LR and SC rules off. The timing changes took the pipeline model from
-136,436 to 178,747 states. ``make model-drain`` checked those states with the drain check in
-159 s and found no error. Its final liveness pass, which proves the states one by one after the
-search, takes most of that time, so ``make model`` leaves the check off. ``make model-cex``
-gave each counterexample of the next table on the same tree.
+``make model`` on tree b263d3b found no error: ``tsd_protocol`` reached 521,794 states,
+``tsd_protocol_lines`` 1,544,372 and ``tsd_pipeline`` 178,747. ``make model-drain`` checks the
+same pipeline states with the drain check, whose final liveness pass takes most of its time, so
+``make model`` leaves it off. ``make model-cex`` gives these counterexamples:
 
 .. list-table:: Counterexamples with a fix disabled
    :header-rows: 1
@@ -2258,7 +2081,7 @@ gave each counterexample of the next table on the same tree.
        fill then installs M beside it.
    * - DR-04
      - protocol
-     - A store merges into a granted ReadShared and turns it unique; the other cache snarfs,
+     - A store merges into a granted ReadShared and turns it unique. The other cache snarfs,
        and one cache installs M while the other installs S.
    * - DR-04
      - pipeline
@@ -2277,30 +2100,20 @@ gave each counterexample of the next table on the same tree.
    * - DR-07
      - pipeline
      - A store or an AMO to an M line passes S2 in the window of a ReadShared, and its write
-       lands after the commit. Which of the two the run reports first varies between runs,
-       because the search is multithreaded.
+       lands after the commit. Which of the two the run reports first varies, because the
+       search is multithreaded.
    * - DR-09
      - protocol, two lines
      - A cache cleans its own M line while its only victim entry holds another dirty line: the
        supply copy waits for the victim, the victim's WriteBack waits for the one ID, and the
        ID waits for the supply. The fixed model passes at the same size.
-   * - second review 4
+   * - SR-4
      - pipeline
      - With the AMO write stage outside rule 5, a pass issued in that cycle reads the row from
        before the AMO.
 
-Model runs also found three faults in rules that the plan left open; each is now a rule above
-and a directed test:
-
-* A store on an M line went ahead because the snoop in the window was being killed for a busy
-  supply entry. The entry freed before T+3, the snoop committed and copied the line out, and
-  the store landed in a line no longer held. Rule 3 now ignores only latched kills.
-* An Upgrade for an LR from S installed E while the line's dirty data had been in another
-  cache's victim entry, which the Upgrade cancelled without a copy-out. A later read from
-  memory returned stale data. An Upgrade now always installs M.
-* Another thread's store to a line with an open window cleared the reservation, and the
-  window stayed open without its reservation. Other threads' writes now replay during a
-  window.
+The model findings MF-1 to MF-3 of the design review are rules above, each with a directed
+test.
 
 What the models leave out, and why:
 
@@ -2309,17 +2122,13 @@ What the models leave out, and why:
 * AXI errors on fills (``MEM_ERRORS``) are checked on one line only, in ``tsd_protocol``. The
   pipeline model leaves out errors and poison.
 * The protocol model has one MSHR per cache (``NMSHR``) and no target merging of loads, and
-  LR only from I or a writable line. Two MSHRs per cache ran past 25 million states without
-  finishing. The cases that need two requests of one cache on two lines (a supply-busy kill
+  LR only from I or a writable line, because two MSHRs per cache do not finish. The cases that need two requests of one cache on two lines (a supply-busy kill
   while the cache's own request waits) are reached through the cache's own CBO instead.
 * Aging (``AGING``) is off by default: the arbiter then grants in any order, which includes
   the aged order, so every safety check and the deadlock check still cover it. Starvation
   itself is bounded by the walk above, not by the models.
-* The pipeline model's drain check (rumur liveness) is off in ``make model`` and runs in
-  ``make model-drain``, which took 159 s in the run above and takes longer under load. Without it, ``make model`` checks
-  every safety property of the pipeline model but not that the pipeline and its entries can
-  always drain.
+* Without the drain check, ``make model`` checks every safety property of the pipeline model
+  but not that the pipeline and its entries can always drain.
 * Deadlock is checked as a one-step property in the protocol model, because rumur's liveness
-  pass over an earlier configuration of 3.8 million states did not finish within the budget. A livelock of kill and retry is
-  not checked there. The pipeline model checks full liveness in ``make model-drain``.
+  pass does not finish at this size. A livelock of kill and retry is not checked there. The pipeline model checks full liveness in ``make model-drain``.
 * BackInvalidate and the L2 build, ECC and poison, and the maintenance engine.

@@ -24,26 +24,12 @@ and the whole L1. The protocol models run with ``make model``.
 
 Every test starts the design under test from random state. In the top-level benches this is
 ``tsd_top``, and in a unit bench the unit under test, whose modules are named for each bench in
-``dv/run_tests.sh``. Each register and each RAM word of the design takes a value drawn from the
-test's seed, and the design runs in two states, while the bench, the BFMs, the reference model
-and the monitors stay four-state. An X that the bench drives into the design is seen as 0 there.
-The design must therefore reach a known state through its reset and its own initialization, and
-a test that reads state which was never written sees a random value. The checks of unknown
-values in the checkers bound into the design cannot fail in this mode. ``make test SIM_START=x``
-runs the same tests with every register of the design unknown, as before, and each bench must
-pass in both modes. The two reset benches of ``dv/gate`` always start their design unknown,
-because they check that it leaves reset from X.
-
-Every line of ``dv/tests.list`` was run from a random start on this tree, three at a time. All
-passed except ``lib_ram`` and the listed known failure ``top_perf_stream_binv_l2_c8``.
-``lib_ram`` held its reset low from time 0, so its reset synchronizer saw no falling edge and
-kept its random value. The bench now starts the reset high, and the test passes from either
-start. The run took 80 minutes on a shared machine under a load of 40 to 90 on 8 cores. Run
-side by side on that machine, ``l1_random_s1``, ``pipe_random_s1`` and ``top_random_c2_s1``
-took 31 s from a random start and 30 s from an unknown start, so the random start costs no
-measurable time. ``top_perf_stream_binv_l2_c8`` measured the same busy figure from both starts.
-``dv/mutants/run.sh`` over every fault of the table that builds (35) killed all of them from a
-random start.
+``dv/run_tests.sh``. Each register and RAM word of the design takes a value drawn from the
+test's seed, and the design runs in two states while the bench, the BFMs, the reference model
+and the monitors stay four-state. The design must therefore reach a known state through its own
+reset and initialization. ``make test SIM_START=x`` runs the same tests with every register of
+the design unknown, and each bench must pass in both modes. The two reset benches of
+``dv/gate`` always start their design unknown.
 
 To follow one line through a top-level run, add ``+trace_line=LINE`` (the line address in
 hex, ``+trace_line=4002``) to the test's arguments. Every L1 then prints each S2 pass on the
@@ -75,162 +61,17 @@ request of an agent, the memory-port bench each transaction it starts, and the c
 each random pass. Sort the ``stim`` lines of two logs and compare them. Leave out the cycle
 field to compare requests alone.
 
-The runs below were made on the two-core bus-only bench and the L1 unit bench with
-``+stim_log``, in the simulator with ``make test-one`` and under Verilator with
-``dv/coverage.sh``, both from random state. In each run the ``stim`` lines of the two logs were
-the same, cycles included, as were the check counts and the checker's summary lines.
-
-.. list-table:: One seed in both simulators
-   :header-rows: 1
-   :widths: 40 12 18 30
-
-   * - line of ``dv/tests.list``
-     - seed
-     - requests
-     - checks in each simulator
-   * - ``top_random_c2_s1``
-     - 1
-     - 4,808
-     - 9,474
-   * - ``top_random_c2_s2``
-     - 2
-     - 4,808
-     - 9,460
-   * - ``top_random_c2_s3``
-     - 3
-     - 4,808
-     - 9,463
-   * - ``top_random_fixed_c2``
-     - 4
-     - 4,808
-     - 9,463
-   * - ``top_random_errors_c2``
-     - 5
-     - 4,808
-     - 9,271
-   * - ``top_random_atomics_c2``
-     - 6
-     - 6,319
-     - 12,130
-   * - ``top_random_amo_lrsc_c2``
-     - 11
-     - 5,970
-     - 11,563
-   * - ``top_random_merge_c2_s1``
-     - 11
-     - 4,808
-     - 9,434
-   * - ``top_random_c2_s1`` on further seeds
-     - 201, 202, 203
-     - 4,808 each
-     - 9,451, 9,456, 9,454
-   * - ``l1_random_s1``, ``l1_random_s2``, ``l1_random_s3``
-     - 1, 2, 3
-     - 3,004 each
-     - 28,741, 29,122, 29,311
-   * - ``l1_random_s1`` on further seeds
-     - 4 to 23
-     - 3,004 each
-     - seed 8 fails alike in both, the other 19 pass in both
-
-Seed 8 of the L1 random mix is in the list as ``l1_random_s8``, a known failure
-(:doc:`known_issues`, "Failing tests").
-
-Every random line of ``dv/tests.list`` was also run in the simulator from random state on the
-new streams, one at a time: the 63 lines of ``top_random_*``, ``l1_random_*``,
-``l1_random_merge_*``, ``fabric*``, ``mem_port_*``, ``coh_random_*``, ``pipe_random_*``,
-``pipe_ecc_random``, ``amo*`` and ``l2_bank_random_*``. All passed. The performance tests
-ran too, with the figures below. Each met its target except ``top_perf_stream_binv_l2_c8``, the
-known failure. The other lines of the list were not run on the new streams.
-
-.. list-table:: Performance tests on the new streams, in the simulator
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - test
-     - figure on the new streams
-     - figure before (README, "Measured results")
-   * - ``top_perf_accept_c2``
-     - 0.934 and 0.938 per cycle
-     - 0.924
-   * - ``top_perf_accept_c8``
-     - 0.918 to 0.943 per cycle
-     - 0.913 or more
-   * - ``top_perf_accept_l2_c2``
-     - 0.934 and 0.940 per cycle
-     - 0.938
-   * - ``top_perf_accept_l2_c8``, ``top_perf_accept_l2_c8_s2``
-     - 0.920 to 0.943, and 0.926 to 0.944 per cycle
-     - 0.924 or more
-   * - ``top_perf_stream_c8``
-     - 87.4%
-     - 87.4%
-   * - ``top_perf_stream_l2_c8``
-     - 85.8%
-     - 85.8%
-   * - ``top_perf_stream_binv_l2_c8``
-     - 80.5% (known failure)
-     - 80.5%
+The ``stim`` lines, cycles included, and the check counts were the same in both simulators for
+the eight two-core random mixes of the bus-only build, ``top_random_c2_s1`` on seeds 201 to 203,
+and the L1 unit bench on seeds 1 to 23. The L2 build, the eight-core benches and the other unit
+benches were not compared.
 
 Timing-dependent faults show up only when the timing moves, and the seeds of ``make test`` hold
 it still. ``make test-seeds`` runs every top-level line whose test is the random mix alone
-(``random`` and ``bad_be``) again on further seeds, 101 to 110 by default, in both builds. The target is not part of ``make ci``.
-A run that fails is added to ``dv/tests.list`` under its seed, for example
-``top_random_atomics_errors_c2_seed107``.
-
-The last sweep ran on tree ffd66a9, from a random start, on lines of the list that
-``make test-seeds SEED_BASE=110`` writes, selected by name and seed and run two at a time. The
-eight-core lines are the eight random mixes of the bus-only build and the five of the L2 build,
-and the two-core lines of the L2 build are its ten random mixes.
-One eight-core bus-only bench was also built under Verilator as ``make coverage`` builds it and
-run from random state (``+verilator+rand+reset+2``) on six of its random mixes.
-
-.. list-table:: Seed sweep on tree ffd66a9
-   :header-rows: 1
-   :widths: 40 14 12 10 10 14
-
-   * - lines
-     - seeds
-     - simulator
-     - runs
-     - passed
-     - failed
-   * - eight-core random mixes, both builds
-     - 111 to 116
-     - simulator
-     - 78
-     - 74
-     - 4
-   * - two-core random mixes, L2 build
-     - 117 to 120
-     - simulator
-     - 40
-     - 40
-     - 0
-   * - ``top_random_c8_s1``, ``top_random_c8_s2``, ``top_contend_c8``, ``top_sets_c8``,
-       ``top_random_atomics_contend_c8``, ``top_random_merge_c8``
-     - 111, 112
-     - Verilator
-     - 12
-     - 12
-     - 0
-   * - ``top_random_atomics_contend_c8``, and ``top_random_atomics_c8`` on seed 114
-     - 114 to 116
-     - Verilator
-     - 4
-     - 4
-     - 0
-
-The four failures are ``top_random_atomics_contend_c8`` on seeds 112, 114 and 115 and
-``top_random_atomics_c8`` on seed 114, in which the bound monitor finds a CBO that waits for more
-installs than the specification counts (:doc:`known_issues`, "Install claims"). They are in the
-list under their seeds. Each failed again on the same first check when run from the list, and
-each passes since a holder keeps its install claim through every replay. This sweep ran
-while the benches still drew with ``$urandom``, whose sequence differs between the two
-simulators, so one seed gave a different run in each. The contended atomics mix failed on
-three of six seeds in the simulator and on none of five under Verilator, which was not
-explained. The lines under these seeds now run other requests (:doc:`known_issues`, "Seed
-lines of earlier failures").
+(``random`` and ``bad_be``) again on further seeds, 101 to 110 by default, in both builds. A run
+that fails is added to ``dv/tests.list`` under its seed (``top_random_atomics_errors_c2_seed107``).
+Such a line no longer replays its failure once the stimulus changes, but still runs as a further
+random mix. The results of the latest sweep are in the README ("Measured results").
 
 Core counts
 -----------
@@ -263,10 +104,8 @@ response-time bound is computed for it (``response_bound`` takes ``N``).
        build and ends with a clean and a flush of everything, each L1 in turn in the bus-only
        build. All of AXI memory must then equal the model
 
-All twelve passed in the simulator from a random start on their listed seeds, run one at a
-time on a machine with a load of 16 to 24 on eight cores. Each took 11 to 65 s, except
-``top_maint_l2_c5`` at 224 s. In ``top_bound_retry_c3`` every L1 saw 393 to 506 own kills and
-167 to 233 retries behind other grants, and the longest response took 456 cycles.
+All twelve pass in the simulator. In ``top_bound_retry_c3`` every L1 saw 393 to 506 own kills
+and 167 to 233 retries behind other grants, and the longest response took 456 cycles.
 
 Cover points
 ------------
@@ -285,7 +124,6 @@ declared in a module, so each cover module samples its covergroups through one c
 in a package of its own (``tsd_tag_pipe_cover_pkg::collect``), which every instance calls.
 The bin lists that several covergroups share (line states and snoop commands) are macros of
 ``dv/coverage/tsd_cover_bins.svh``, so a bin keeps one name in every group.
-Coverage runs before this change counted the covergroups of one L1 only.
 
 .. list-table::
    :header-rows: 1
@@ -716,10 +554,32 @@ known-issues list until it passes.
        bench holds the L1's beats, so memory stays stale, and a store to X then misses. The
        remote requester kills every request to X until its completion, so at least one
        ReadUnique of the L1 must be counted as killed, none may take data from memory before
-       the supply has reached it, and loads of X must return the stored data. The bench fault
-       it covers showed first as ``l1_random_s3`` under Verilator and again, once the benches
-       drew from their own streams, as seed 8 of the L1 random mix in both simulators (line
-       0x1f722). Seed 8 fails without the bench's kill and passes with it.
+       the supply has reached it, and loads of X must return the stored data. ``l1_random_s8`` also reaches the case and fails
+       without the bench's kill.
+   * - ``l1_local_order``
+     - oldest-first local responses within a thread
+     - Two stores of thread 0 wait behind a miss in its high queue slots while younger stores
+       refill the low slots and the other threads send load hits and error answers. No younger
+       store of the thread may be taken ahead of a ready older one, every wait from ready to
+       answer must stay within ``LocalRspBound`` (271 cycles), and at least 20 register loads
+       must pass over a ready store while a younger one is ready (519 on seed 1, longest wait
+       33 cycles).
+   * - ``l1_upgrade_hit``
+     - load on a line waiting for its Upgrade
+     - Eight lines are held S with a remote sharer. Thread 0 stores to each and thread 2 loads
+       another word of the same row 0 to 7 cycles later, while the Upgrades are held. Every
+       load must answer within 7 cycles and never merge into the Upgrade MSHR or perform from a
+       line buffer, and at least one S1 lookup must meet the load's own dropped pass in S2.
+   * - ``l1_aq_sticky``
+     - sticky store error
+     - A store is dropped on a fill error, and the thread's sticky flag must be set. A store
+       with aq and no rl must then answer OKAY, and the next fence must answer ERROR and clear
+       the flag.
+   * - ``l1_supply_ecc_log``
+     - ECC error found by a supply
+     - One bit of a word of a dirty line is flipped, and a remote ReadShared takes the line
+       from the L1. Exactly one corrected copy error must be logged, with the full word
+       address.
 
 Cover-point tests
 -----------------
@@ -800,6 +660,13 @@ memory holds. No request of a thread may be accepted while an
 older fence, aq or rl operation of the thread waits for its response, and an aq or rl operation
 performs only after the thread's older rl stores.
 
+In ``tsd_atomics_chk`` a thread's reservation is on the line of its last LR or gone
+(``a_resv_last_lr``), and a window block clears in the cycle after another agent's commit on its
+line (``a_block_commit``) or after the reported end of its replayed request
+(``a_block_replay_end``). The unit tests ``amo_lr_replace`` and ``amo_block_end`` count the LRs
+that set no reservation while an older one stood (9) and the blocks cleared by an MSHR target
+that ended without a write (3).
+
 The merges of atomics carry assertions in every simulation. In ``tsd_mshr_file_chk`` an atomic
 joins only a ReadShared, ReadUnique or Upgrade entry (``a_atomic_merge_read``), turns a waiting
 ReadShared into a ReadUnique (``a_atomic_merge_turns``), runs only on a line buffer that installs
@@ -809,11 +676,10 @@ writable (``a_atomic_writable``), and runs one at a time (``a_one_atomic_target`
 atomic target answers from A2 two cycles after it enters A1 (``a_mshr_answers``). A window
 opens only for the thread's last accepted request other than an SC or a fence, which must be
 the answering LR (``a_window_youngest``). The checker finds this from the requests accepted at the
-core port and their tags, not from the flag that the design keeps. Two were seen
-to fire in ``top_random_atomics_contend_c8`` on a one-line fault applied to a copy of the RTL:
-``a_atomic_writable`` when a chained atomic is handed to the atomics unit, and
-``a_atomic_merge_turns`` when only a store turns a waiting ReadShared unique. The others have not
-yet been shown to fire on a fault.
+core port and their tags, not from the flag that the design keeps. On one-line faults in
+``top_random_atomics_contend_c8``, ``a_atomic_writable`` fires when a chained atomic is handed
+to the atomics unit, and ``a_atomic_merge_turns`` when only a store turns a waiting ReadShared
+unique. The other assertions have not been shown to fire on a fault.
 
 The thread BFMs add to the random mix AMOs of all nine functions at 4 and 8 bytes with random
 aq and rl, LR and SC in random pairs, LR followed at once by its SC, each CBO, rl stores and aq
@@ -841,9 +707,9 @@ compares each lock's counter with the number of acquisitions.
    * - ``top_random_atomics_errors_c2_seed109``, ``top_random_atomics_errors_c2_seed111``
      - the same on seeds 109 and 111, which end with a store after another core's cbo.clean of
        a line held E. The holder answers shared, keeps E and may then write the line.
-   * - ``top_random_atomics_c8_seed114``, ``top_random_atomics_contend_c8_seed114``,
-       ``top_random_atomics_contend_c8_seed115``
-     - the eight-core atomics mix and its contended form on seeds 114 and 115, where a CBO on a
+   * - ``top_random_atomics_c8_seed114``, ``top_random_atomics_contend_c8_seed112``,
+       ``top_random_atomics_contend_c8_seed114``, ``top_random_atomics_contend_c8_seed115``
+     - the eight-core atomics mix and its contended form on seeds 112 to 115, where a CBO on a
        line that every L1 contends for replays without a wait under other L1s' snoops. The
        bound monitor fails it past 56 installs if the replay ends its claim.
    * - ``top_random_atomics_c2_seed102``
@@ -851,13 +717,7 @@ compares each lock's counter with the number of acquisitions.
        and the holder then stores to it
    * - ``top_random_c8_s2_seed101``, ``top_random_c8_s2_seed103``
      - the interleaved eight-core mix on seeds 101 and 103, where a read-slot reservation
-       outlived the request it was made for (its MSHR completed from another L1's read), until
-       the reservation ends of the specification's "Memory side" were added
-   * - ``top_random_atomics_c8_seed114``, ``top_random_atomics_contend_c8_seed112``,
-       ``top_random_atomics_contend_c8_seed114``, ``top_random_atomics_contend_c8_seed115``
-     - the eight-core atomics mixes on seeds where a CBO on a line that every L1 contends for
-       gives up its claim before it allocates and waits for 10 to 13 installs, more than the 9
-       of the specification (bound monitor). Known failures.
+       must end when its MSHR completes from another L1's read (specification, "Memory side")
    * - ``top_reset_mid_atomics_c2``
      - three resets under the mix with lock loops; lock words are cleared in memory at each
        reset and the counters are not checked after one
@@ -1124,8 +984,8 @@ to a copy of the RTL and run with ``l2_bank_walk_s1``:
      - ``a_walk_progress`` at cycle 13,214, where the bench's own time-out for the done pulse
        came at 61,812
 
-The first fault passed until the tests put an L2-dirty line in the last set, whose MSHR is still
-busy when the last position is decided.
+The first fault is caught only because the tests put an L2-dirty line in the last set, whose MSHR
+is still busy when the last position is decided.
 
 Registers
 ---------
@@ -1234,9 +1094,16 @@ stores.
 ``l1_walk_rate`` runs whole-L1 walks on an idle L1 bench: a clean of the empty cache, then a
 clean and an invalidate of 128 clean lines that fill every way of 32 sets. Each walk must
 issue its 512 positions without a gap and end within 516 cycles of the start, and every line
-must miss again after the invalidate. The test fails at the rate of two lines every three
-cycles (771 cycles) that the walk had before a maintenance pass stopped holding back the next
-pass of its set.
+must miss again after the invalidate. A walk that issues two positions every three cycles
+(771 cycles) fails it.
+
+``l1_walk_dropped_intent`` fills ways 0 to 2 of set 5 with clean lines, opens an LR/SC window on
+the way-0 line and runs a whole-L1 ``FLUSH`` and then an ``INVALIDATE`` while the window is
+open, so the pass of way 0 replays and drops its intended write until the window closes. The
+bench counts the walk passes that reach S2 behind a dropped intent and the walk's rewinds. The
+test fails unless some walk pass decided behind a dropped intent (35 in each walk, none
+replayed), each walk ends within ``LRSC_WINDOW + 516`` cycles of its start (620 with the window
+at 128), and every line of the three ways is invalid afterwards and misses again.
 
 ``top_maint_stream_c2`` and ``top_maint_stream_c8`` dirty 64 lines in L1 0 (two ways of the
 first 32 sets), start a read-miss stream on every thread of every core, and clean L1 0 while
@@ -1268,11 +1135,9 @@ bound ``P`` for the run's AXI latency, and memory equals the model after the str
      - 13
 
 Under the stream a pass of the walk waited for an MSHR in every cycle of the walk. The walk
-took about 17 and 32 cycles a position, more than the 9 cycles a pass because positions
-replay for an MSHR and for fills to their set. On a copy of the tree in which a walk pass took
-an MSHR only while no pass waited for one, ``top_maint_stream_c2`` failed: the walk took no
-MSHR at all, and it ended after 13,646 cycles only because the streams had evicted all 64
-dirty lines by then.
+took about 17 and 32 cycles a position, more than the 9 cycles a pass, because positions
+replay for an MSHR and for fills to their set. If a walk pass takes an MSHR only while no pass
+waits for one, ``top_maint_stream_c2`` fails, because the walk then takes no MSHR at all.
 
 The walker checker (``rtl/checkers/tsd_l1_maint_chk.sv``) also asserts that a walk pass hands
 on only the line of its own way (``a_walk_own_way``), and that with no core pass offered at
@@ -1452,16 +1317,52 @@ its rule, applied to a copy of the tree:
      - ``pipe_hot_s1``
      - ``a_rule5_pending_row`` and the data checks
 
-The rule 1 and rule 2 rows were measured on the tree with the registered snoop state write.
-Because that write lands one cycle after it is decided, rule 1 rests on the replay of a pass
-whose S1 read falls in the decision cycle, and the rule 1 fault takes the snoop write out of
-that check. In both runs the bench's own data checks passed, and only the assertions failed.
+Because the snoop state write lands one cycle after it is decided, rule 1 rests on the replay
+of a pass whose S1 read falls in the decision cycle. In the rule 1 and rule 2 runs only the
+assertions failed, and the bench's data checks passed. ``a_rule1_snoop_wins`` checks in every
+run that a pass write and a snoop write never meet on one line, because the line-state unit
+would apply the pass write last. The copy-out half of rule 5 was not faulted.
 
-The line-state unit applies the pass and fill writes after the registered snoop write, so a
-pass would win over a snoop on the same way, against the priority that the specification
-gives. A fault of that kind was caught by nothing before the snoop write was registered,
-because rules 2 and 3 keep the two writes from ever meeting, and ``a_rule1_snoop_wins`` checks
-in every run that they never meet. The copy-out half of rule 5 was not faulted.
+Port-level fault cases
+----------------------
+
+Each of these tests drives at the ports of ``tsd_top`` a case in which the design once broke a
+rule of the interface, in both builds at two cores (``_c2`` and ``_l2_c2``). Each counts the
+rounds in which its case happened and fails when there are none. Each failed on the design
+before its mend, on seeds 1 and 2, in both simulators.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - test
+     - case and check
+   * - ``top_walk_idle_c2``, ``top_walk_idle_inval_c2``
+     - A FLUSH or INVALIDATE of an idle L1 whose walked set holds three shared lines, while
+       core 1 stores to or reads the fourth line at 24 delays around the walk's arrival. Every
+       operation must end within 2,000 cycles, and at least one snoop must commit while the
+       walk is at the set.
+   * - ``top_lr_lost_c2``
+     - Thread 0 reserves line A, then sends an LR of line B while thread 1 stores to B, at
+       offsets from 6 cycles before to 9 after. The SC of line A must answer 1 and write
+       nothing in every round. At least one store must perform within three cycles of the
+       LR's entry.
+   * - ``top_window_cbo_c2``
+     - A window replays another thread's cbo.clean, cbo.flush or cbo.inval. Later LR/SC pairs
+       of the window's thread on other lines, against a store of core 1, must succeed after the
+       CBO has answered and after core 1 has read the line. A pair before the CBO shows that
+       the window kills the store.
+   * - ``top_supply_log_c2``
+     - Single and double flips in a word of a line that L1 0 owns, read by core 1. The load
+       answers the corrected word or ``RSP_POISON``, and L1 0's log holds origin ``COPY`` and
+       the full word address.
+   * - ``top_aq_sticky_c2``
+     - After a store dropped on a failed fill, aq operations, plain operations and cbo.clean
+       answer OKAY and leave the error to the fence, and rl operations answer ERROR.
+   * - ``top_upgrade_load_c2``
+     - A store upgrades a line shared by L1 0 and L1 1, and a load of another thread follows 0
+       to 11 cycles later. A load whose S2 comes before the Upgrade commits must answer within
+       7 cycles.
 
 Top-level checkers against RTL faults
 -------------------------------------
@@ -1512,28 +1413,23 @@ fills the four ways in order, core 1's stores invalidate ways 1 and 3, and core 
 line of way 3 again, which lands in way 1. An LR with a 1,000-cycle window on that line holds
 the walk at way 1 from the start, so every rewind brings the pass of way 3 into S2 as the pass
 of way 1 enters S1. The walk monitor counts those meetings and the test fails without one
-(330 in seed 1 in both builds). Before the tag pipeline ignored a walk pass that missed its
-own way, the S2 pass of way 3 held way 1 once the window had closed, and the clean did not end
-within its limit of 4,000 cycles.
+(330 in seed 1 in both builds). Without the own-way rule the clean does not end within its
+limit of 4,000 cycles.
 
 The walk hold checker ``tsd_l1_walk_hold_chk``, bound to every L1, asserts in every run that no
 walk pass in S2 holds the way of a walk pass in S1 (``a_walk_held_by_walk``), and that no walk
 pass replays on a held way without an MSHR of its line once ``LRSC_WINDOW + 16`` cycles have
 passed with no core pass offered at S0, no window opened and no protected line changed
-(``a_walk_held_idle``). On a copy of tree b5589f4 with the own-way rule for a walk pass in S2
-taken out, ``top_maint_stale_tag_c2`` fired the first at cycle 513 and the second at cycle
-2,518, before the test's own time-out at 4,504. On the present tree the checker was run in
-``top_maint_c2``, ``top_maint_l2_c2``, both stale-tag tests, and ``top_maint_traffic_c8`` and
-``top_maint_traffic_l2_c8`` with seeds 2, 3 and 4 each, in the simulator. All of them pass, no
-assertion of the checker fired, and ``+walk_streak``, given in the eight-core runs, reported no
-walk that replayed on one position 300 times in a row.
+(``a_walk_held_idle``). With the own-way rule taken out, ``top_maint_stale_tag_c2`` fires both
+before its own time-out. ``+walk_streak`` reports every walk that replays on one position 300
+times in a row. The checker also asserts that a walk pass replays for a lost line only behind a
+core pass (``a_walk_lost_behind_core``).
 
 ``tsd_l1_write_chk``, bound to every L1, checks that an L1 orders no second WriteBack, or
 CleanShared or CleanInvalid that carries data, of a line until the memory side has
-acknowledged the first (``a_one_write_per_line``). It was seen to fire in
-``top_maint_reset_c2`` on a copy of an earlier tree that had neither guard against the case
-(see the known issues), at the commit of the second write, eight cycles before the AXI slave
-saw the second burst.
+acknowledged the first (``a_one_write_per_line``). Without the two guards of the known issues
+("Two data transactions to one line at the memory side") it fires in ``top_maint_reset_c2`` at
+the commit of the second write.
 
 The inclusion checker, ``tsd_inclusion_l1_chk`` bound to every L1 and ``tsd_inclusion_l2_chk``
 bound to every L2 bank, runs in every L2-build test. It follows both tag arrays through their
@@ -1542,10 +1438,8 @@ M, ``LS_UPG_S``, ``LS_UPG_O`` or ``LS_COPY_O``), the line's bank holds it valid 
 or one of the bank's MSHRs holds it as its line (``a_taken_present``). Two cycles after the bank
 invalidates a line with in-L1 set, or clears in-L1, no L1 holds it (``a_dropped_absent``). When
 an MSHR lets go of its line, the bank marks the line if an L1 holds it (``a_released_present``).
-At the end of each run the checker prints how many lines it checked. It was seen to fire in
-``top_random_l2_c2_s1`` on a copy of the RTL whose lookup cleared in-L1 at a read hit instead of
-setting it. The first report was a dropped line that an L1 still held, and the next one a line
-that an L1 took without the mark.
+At the end of each run the checker prints how many lines it checked. It fires in
+``top_random_l2_c2_s1`` when the lookup clears in-L1 at a read hit instead of setting it.
 
 The L2 build also binds two monitors (``tsd_l2_load_mon``, ``tsd_l2_bank_mon``) that print, at
 the end of every run, the BackInvalidates committed and killed, those that took a line an L1
@@ -1559,6 +1453,20 @@ faults, because an earlier check or the watchdog ended the run first. One fault,
 same-line condition from the acceptance-cycle bypass of a load, was caught by no test. That
 condition is redundant for function, because S2 replays such a load by its queue slot's block
 (see :doc:`known_issues`), and ``top_cover_bypass_same_line_c2`` shows that the case occurs.
+
+Continuous integration and release runs
+---------------------------------------
+
+``make ci`` runs lint, test, elab, mutants, formal and coverage-ci in that order, and each step
+runs as many jobs as ``nproc`` gives. ``make test`` runs every line of ``dv/tests.list`` except
+the tests named in ``dv/release_tests.list``, and ``make test-full`` runs them all for a
+release. The release tests are the sweep seeds of the random mixes, whose mixes also run in
+``make test`` on their own seeds, the eight-core L2 repeats of tests that ``make test`` runs at
+two cores in the L2 build and at eight in the bus-only build, and the tests at three and five
+cores apart from ``top_random_c3_s1`` and ``top_random_l2_c5_s1``. The tests of the three
+targets, the corner cases of the requirements and the bound tests of both builds stay in
+``make test``. ``formal/run.sh`` runs each task as its own SymbiYosys run, ``nproc`` at a time,
+the fabric's tasks first.
 
 Coverage
 --------
@@ -1597,122 +1505,23 @@ The run fails on any of these:
   :doc:`known_issues` names ``make coverage``, such a shortfall is printed and the run goes
   on, so the other checks still fail the run.
 
-``make coverage-ci`` is the same run without the tests of ``dv/coverage/ci_skip.list``, and
-``make ci`` runs it last. No line is excluded. Tests that fail under Verilator
+``make coverage-ci`` runs the tests of ``dv/coverage/ci_tests.list`` under Verilator, and
+``make ci`` runs it last. They were chosen from the coverage files of one run so that they hit
+every line, branch and cover point that the two-core and unit tests of ``make test`` hit, most
+cover points in two tests. A cover point that only other tests reach is listed in
+``dv/coverage/ci_uncovered.list`` with its reason, and a run that hits a listed point fails.
+After a change of the RTL, a cover point that the run no longer hits is mended by adding a test
+to ``ci_tests.list`` or by listing the point. ``make coverage`` runs every test of every bench. No line is excluded. Tests that fail under Verilator
 only are listed with their expected first failing check in
 ``dv/coverage/known_failures.list``, and their coverage is left out.
 
-In the final check of tree e413eaf (``bash .ci/run`` in a clean clone, eight otherwise idle
-cores), ``make coverage-ci`` passed in 2,401 s: all 263 of its tests passed under Verilator
-from random state, with 4,783 of 4,799 lines (99.7%), 1,807 of 1,818 branches (99.4%) and 412
-of 423 cover points hit, the other 11 listed. Verilating took 513 s wall (1,813 s of processor
-time), compiling 576 s (4,422 s) and the tests 1,279 s (9,219 s), and the whole of ``make ci``
-took 67 minutes.
-
-The figures below come from one run of ``make coverage-ci`` with 8 jobs in a clean clone of
-tree b263d3b, on a machine that other jobs loaded to a load average of 30 to 90. It merged 252
-of its 257 tests and both censuses. The five others ran past the run's limit of 900 s a test
-and count as failures: ``top_lrsc_window_c8``, ``top_random_amo_lrsc_c8``,
-``top_random_atomics_c8``, ``top_random_atomics_contend_c8`` and ``top_maint_traffic_l2_c8``.
-No test failed on a check. No line is excluded.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 35 35
-
-   * - RTL
-     - lines
-     - branches
-   * - ``rtl/bus``
-     - 234 of 234 (100.0%)
-     - 72 of 72 (100.0%)
-   * - ``rtl/common``
-     - 75 of 75 (100.0%)
-     - 41 of 41 (100.0%)
-   * - ``rtl/l1``
-     - 2,834 of 2,845 (99.6%)
-     - 1,013 of 1,019 (99.4%)
-   * - ``rtl/l2``
-     - 950 of 955 (99.5%)
-     - 392 of 395 (99.2%)
-   * - ``rtl/mem``
-     - 594 of 594 (100.0%)
-     - 261 of 263 (99.2%)
-   * - ``rtl/tsd_top.sv``
-     - 13 of 13 (100.0%)
-     - none
-   * - all
-     - 4,700 of 4,716 (99.7%)
-     - 1,779 of 1,790 (99.4%)
-
-The run counts 423 cover points, which include the cover statements of the bound checkers. 412
-were hit. The 11 that were not are listed in ``dv/coverage/known_uncovered.list`` and in
-:doc:`known_issues`, and no listed point was hit.
-
-On that loaded machine the run took 9,009 s: verilating took 1,859 s of processor time
-(1,311 s wall), compiling 4,648 s (4,216 s wall) and the tests 9,046 s (3,356 s wall).
+In the final check of tree 5bf28c7 (``.ci/run`` in a clean clone on eight idle cores), ``make
+coverage-ci`` passed over its 275 tests in 3,540 s, with 4,937 of 4,952 lines (99.7%), 1,840 of
+1,850 branches (99.5%) and 412 of 423 cover points hit. The other 11 points are listed in
+``dv/coverage/known_uncovered.list`` and in :doc:`known_issues`, and no listed point was hit.
+No line is excluded.
 
 A test that passes in the simulator and fails under Verilator is a fault until it is explained.
-Three such faults were in the benches and one in the RTL, and all are mended:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - tests
-     - cause and fix
-   * - ``mem_port_s1``, ``mem_port_s7``
-     - The unit bench left the AXI slave's lock, cache, prot and qos inputs unconnected.
-       Verilator tied them to zero and failed every burst, while the simulator saw them
-       floating and never failed. The bench connects them, and the slave compares every
-       attribute with case equality, so a floating one fails in both simulators.
-   * - ``pipe_transit``
-     - Back-to-back requests left a nonblocking deassert of the core valid and the next
-       assert in one time step, which Verilator applied out of order, so the port stayed idle
-       until the global time-out. The bench now writes the port with blocking assignments one
-       step after the clock edge. The test also holds the MSHR model's allocation ready steady,
-       because its latency bounds had failed in the simulator with seeds 7 and 9.
-   * - ``top_reset_sweep_*``
-     - The sweep's watchers waited on the level of the reset in processes forked beside the
-       one that drives it. Verilator then missed the asynchronous clear of the reset
-       synchronizer in that step, and every port behind it stayed ready for one cycle of the
-       reset. The watchers wait for the reset's edges.
-   * - ``top_random_atomics_c8``
-     - A cbo.clean and a cbo.inval answered ``RSP_POISON``. The MSHR took a CBO's answer from
-       the poison bit of the line-buffer word at its address, which a CBO of a line that no
-       cache holds never writes. Verilator starts that bit random, while the simulator starts
-       it unknown and an unknown condition selected ``RSP_OKAY``. Only a load answers poison
-       now, and ``top_cbo_poison_c2`` reaches the fault in the simulator with a stale bit left
-       by a poisoned fill.
-
-The Verilator build of ``tb_coh`` ran past 20 minutes because every test task was called
-from 26 places, and Verilator copies a task body into each call site. The bench now starts
-every test from one call, and verilating it takes about 5 seconds.
-
-From a random start the fabric and L1 benches failed their reset checks in cycle 0, and the
-register block and memory port checkers (``a_reset_ready``, ``a_axi_reset``) failed at the
-first clock edge of the top-level benches, because the flops had seen no reset edge yet. The
-benches now give the reset an edge, and the units gate these outputs by their reset input.
-
-Two runs of ``dv/coverage.sh`` from random state, each on a part of ``dv/tests.list``, were
-made on this tree with 2 jobs. Their coverage figures cover only those parts and are not given.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - tests
-     - result
-   * - every test outside the top level (68), with ``top_smoke_c2``,
-       ``top_reset_mid_c2``, ``top_reset_sweep_c2``, ``top_reset_sweep_l2_c2`` and
-       ``top_random_atomics_l2_c2``
-     - 39 passed, among them every ``amo``, ``coh``, ``l2_bank``, ``lib``, ``mem_port`` and
-       ``pipe`` test. 34 failed on their reset checks at the first clock edge: 26 of the 29
-       L1 tests, ``fabric``, ``fabric_s2``, ``fabric_s3`` and the five top-level tests. Whether
-       a test failed depended on the random start of its seed. This led to the changes above.
-   * - the fabric and L1 tests (33), ``mem_port_s1``, ``mem_port_s7``, ``apb_regs`` and the
-       five top-level tests, after those changes
-     - all 41 passed, with no error line in any log
 
 Verilator places coverage points only on procedural statements and on the arms of ``if``,
 ``case`` and ``?:``, so continuous assignments are not counted and the figures cover about
@@ -1748,6 +1557,12 @@ also exists as a concurrent assertion in the design's bound checker, which runs 
 simulation (the grant bounds as ``a_held_bound`` and ``a_retry_bound``, and the one-line
 property as ``a_one_data_txn_per_line``, in the fabric checker, and the L1 request order as
 ``a_served_once`` in ``tsd_l1_bus_port_chk``).
+
+The task ``idle`` runs two copies of ``tsd_mshr_claims`` on the same inputs, except that the
+second gets other MSHR index and line bits while no install is valid, and proves their
+registers and outputs equal by induction at depth 2. Taking the install's valid out of the
+holder hand-out or out of the kept-flag clear fails it at steps 2 and 3. ``a_idle_install`` of
+``tsd_mshr_claims_chk`` checks the holder side in every simulation.
 
 The install claim proof wraps the L1's install claims (``tsd_mshr_claims``) and MSHR waiter
 order (``tsd_mshr_waiters``) in one harness. The harness stands in for the tag pipeline and
@@ -1796,17 +1611,11 @@ and ``a_kept_apart`` are also concurrent assertions of ``tsd_mshr_claims_chk``
 every top-level simulation. The checker also asserts that a holder whose pass replays is kept
 in the next cycle unless it is held behind an older request of its thread or waits for the
 store buffer (``a_replay_kept``), because the bound monitor's limit of 56 installs no longer
-catches a holder that drops its claim at a replay (mutant ``m50``). With the install set of the earlier RTL, which took only the
-requests recorded as waiting for the installing MSHR, ``a_install_oldest`` fails in every
-``top_bound_*`` test, and with the earlier kept-holder rule ``claims`` fails on
-``a_kept_apart`` at step 5. With the counts of one install for every four waiters and 3 as a
-holder, ``free`` and ``returns`` fail on ``a_install_before`` at steps 10 and 11 of a bounded
-run, also with the RTL before the last claim change. With the present RTL and counts both are
-proved by induction at depth 4. The six tasks of the install claim proof, run by SymbiYosys two
-at a time (``sby -j 2``) at a load average of 12 to 28, passed in 256 s, ``reach`` the longest
-with its covers at steps 5, 6 and 12. Run alone, two tasks at once, ``free`` took 71 s,
-``returns`` 63 s, ``claims`` 84 s, ``waiters`` 80 s and ``waiters_full`` 67 s. ``make formal``
-as a whole was not run on this tree.
+catches a holder that drops its claim at a replay (mutant ``m50``). ``a_install_oldest`` fails
+in every ``top_bound_*`` test and ``claims`` fails on ``a_kept_apart`` at step 5 with the rules
+of design review DF-12, and ``free`` and ``returns`` fail on ``a_install_before`` at steps 10
+and 11 with the counts of DF-15. With the present RTL and counts both are proved by induction at
+depth 4.
 
 The slot reservation proof wraps ``tsd_slot_rsv`` alone. The harness stands in for its client
 with a pool of two slots (three with three L1s) and the memory port's take rule: a request is
@@ -1844,24 +1653,16 @@ the reservation within ``2 * 15 = 30`` cycles, one reservation life for each of 
 its L1, where a life is the hold, one turnover, a retry and the commit (``1 + 1 + 3 + 5 + 4 + 1``).
 ``live_left`` lets every request but the watched one end without a commit at any time, so the
 reservations ahead of it include ones left by such requests, each of which ends by the second
-retry of the watched request (``2 * 5 + 1`` cycles). The earlier rule of the reservation, which
-handed on an expiring reservation in the cycle its requester came back, fails ``order`` run as
-a bounded check at step 15 from reset (design review DF-14).
+retry of the watched request (``2 * 5 + 1`` cycles). The rule before design review DF-14 fails ``order`` at step 15 from reset.
 In simulation the kill order and the pass count are checked by the reservation wait monitor
 of every memory-wait test, the hand-on by ``a_hand_taken`` and ``a_hand_not_seen`` of
 ``tsd_slot_rsv_chk``, and a held requester's kill by ``a_rsv_rd_ahead`` and ``a_rsv_wr_ahead``
 of ``tsd_mem_port_chk``, against the older held reservations that the design counts. The
 harness's own hold order and its check that other takes leave a slot for each held
-reservation exist only in the proof. Run by SymbiYosys two at a time at a load average of about 17 to 20, the three tasks of
-``make formal`` passed in 110 s: ``order`` in 32 s, ``order_l2`` in 30 s and ``reach`` in
-109 s, with its covers at steps 11, 11, 11, 12, 14 and 17. ``make formal`` was not run as a
-whole on this tree. The four tasks of ``make formal-full`` passed in 10 minutes the same way:
-``hold_three`` in 182 s, ``live`` in 92 s, ``live_left`` in 234 s and ``live_reach`` in 294 s,
-with its hand-on at step 8 and its 10-cycle wait at step 19. They stay out of ``make formal``
-for the CI time. Induction was not tried for the bounded wait. A trace of 40 cycles holds a
-whole wait of 30 cycles only when the request is first killed within the first 10 cycles, and
-the first kill comes at step 2, so every state that the covers reach by step 8 starts such a
-wait inside the depth.
+reservation exist only in the proof. Induction was not tried for the bounded wait. A trace of
+40 cycles holds a whole wait of 30 cycles only when the request is first killed within the first
+10 cycles, and the first kill comes at step 2, so every state that the covers reach by step 8
+starts such a wait inside the depth.
 
 ``make formal`` is part of ``make ci``. It runs the tasks of the first table below,
 the tasks of each design in parallel (``FORMAL_JOBS``, 4 by default), and ``make formal-full``
@@ -1872,36 +1673,11 @@ cover is reached. A failed or undecided proof, a missing solver, a task error, a
 and a task still running after ``FORMAL_TIMEOUT`` (1,800 seconds for each design by default, 5,400 for
 ``make formal-full``) fail the run.
 
-CI aims at about 8 minutes for ``make formal`` on 8 cores shared with coverage. Before the
-slot reservation, ``make formal`` passed all 11 of its tasks in 759 s on an 8-core machine at
-a load average of 50 to 90 from other jobs, the memory port's ``bmc`` task the longest. Run one
-at a time at a load average of 6 to 76, the fabric's ``reach``, ``safety``, ``one_line``,
-``retry`` and ``progress_two`` took 11 to 47 s each and the memory port's tasks 19 to 193 s.
-On the tree with the reservation, ``FORMAL_JOBS=2 make formal`` at a load average of 60 to 77
-passed 9 of its 13 tasks and stopped ``retry_three_ci`` and the memory port's ``reach``,
-``bmc`` and ``reserve`` at the time limit, with no verdict. Run again on their own at a load
-average of 42 to 47, the memory port's ``reserve`` was proved in 28 s, ``reach`` reached
-every cover and ``bmc`` reached its 15 cycles, each in under 5 minutes, ``progress`` had
-been proved in 14 s, and the fabric's ``retry_three_ci`` reached its 27 cycles. On a machine loaded that heavily ``make formal`` can fail on time
-alone. With the memory-side queue, the eight fabric tasks of ``make formal``, run by SymbiYosys
-two at a time at a load average of about 60, passed in 609 s. Run beside the tree before the
-queue, ``retry_three_ci`` took 160 s against 133 s, and ``safety`` and
-``progress_three_mem_ci`` took the same time as before. The memory-port and L1 bus-port tasks
-were not run again, because their designs did not change.
-With the line order, the ten fabric tasks of ``make formal`` passed in 412 s, run by
-SymbiYosys two at a time at a load average of about 17. The memory-port and L1 bus-port tasks
-were not run on that tree.
-
-The kill order of each L1 made the memory port's tasks slow at eight agents. Run by
-SymbiYosys two at a time at a load average of about 18, ``reserve`` took 806 s, ``progress``
-725 s and ``bmc`` 664 s, and ``reach`` spent most of its time writing traces, up to 5 minutes
-for one cover. The harness therefore sizes the reservations to its two sources
-(``RsvAgents``), since no other agent can take one there, and ``reach`` writes no VCD
-(``vcd off``), which leaves its witness and testbench files. On the tree with the order of
-held reservations, the five tasks run alone by ``sby -j 2`` at a load average of 17 to 19
-passed in 329 s: ``safety`` 66 s, ``progress`` 90 s, ``reach`` 237 s with its covers at steps
-6, 9, 12, 13 and 14, ``reserve`` 263 s and ``bmc`` 328 s. ``make formal`` was not run on an
-idle machine, nor as a whole with the fabric and L1 bus-port tasks.
+The memory port's harness sizes the reservations to its two sources (``RsvAgents``), since no
+other agent can take one there, and its ``reach`` task writes no VCD, to keep the run time of
+the kill order down. In the final check of tree 5bf28c7 ``make formal`` passed all 26 tasks in
+282 s. ``make formal-full`` reached 30 cycles in ``progress_two_mem`` and ``retry_three``, and
+was stopped with ``progress_three_mem`` at 27 of its 29 cycles.
 
 .. list-table:: ``make formal``
    :header-rows: 1
@@ -2023,6 +1799,11 @@ idle machine, nor as a whole with the fabric and L1 bus-port tasks.
      - install claims
      - ``reach``
      - reached within 12 cycles
+   * - no term of an install that is not valid reaches a register or an output of the install
+       claims
+     - install claims
+     - ``idle``
+     - proved (k-induction, depth 2)
    * - a reservation handed on only to the oldest waiting request of its L1 and made only with
        none older waiting, each waiting request passed at most once per request of its L1 that
        waited when it was killed, and a held requester killed only while the older held ones
@@ -2082,10 +1863,7 @@ or ``tsd_mem_send_chk`` (``a_send_used``) in every simulation of the bus-only bu
 L2 build ``tsd_axi_ready_chk`` asserts the same three-cycle limit on the AXI side's readies
 (``a_l2_r_stall``, ``a_l2_b_stall``). With the take rule changed to
 ignore the held slots, ``mem_port_s1`` fails on ``a_rsv_rd_kept`` and the ``reserve`` proof
-fails in its induction step. On the tree with the one-line property, ``make
-formal-full`` passed ``progress_two_mem`` and ``retry_three`` at 30 cycles, at a load average of
-50 to 90. ``progress_three_mem`` had checked 27 cycles without a failure when that run was
-stopped, so its 29-cycle result is from the run before.
+fails in its induction step.
 
 A bounded result holds only for traces of that many cycles from reset, so a trace of D cycles
 holds a whole violating wait only if the watched request starts within the first D - W - 2
@@ -2096,11 +1874,7 @@ memory-side requests that start within the first 2 cycles with two L1s. The memo
 three L1s is checked only by ``make formal-full``, whose depths cover requests that start in
 the first 11 cycles for an L1 and the first 6 for the memory side. The retry bound with three
 L1s is 17 cycles from the kill, and the first kill comes at cycle 7, so ``retry_three_ci``
-covers only the kills of cycles 7 and 8, and ``retry_three`` those up to cycle 11. The deep
-tasks take most of their time in the last few cycles of depth: ``progress_three_mem`` took 31
-minutes on a shared machine, the last cycle of depth 11 of them. The task catches the fault it
-was written for: with the arbiter from before design review DF-1, which took retries after a
-kill first and aged only blocked requesters, ``progress_three_mem`` fails at step 18.
+covers only the kills of cycles 7 and 8, and ``retry_three`` those up to cycle 11. With the arbiter of design review DF-1 before its fix, ``progress_three_mem`` fails at step 18.
 
 The one-line task adds one rule for the agents to the harness: while an agent's own data
 transaction on a line is in progress, it answers kill to every broadcast of that line, its own
@@ -2110,10 +1884,10 @@ owner, to the acknowledgment that reaches its requester. The task then proves th
 turns those answers and its window into the property for every requester, the agent that holds
 the line included. Whether the L1s keep the rule is checked only by the concurrent assertion in
 simulation. The agents of the fabric bench keep the same rule, so the assertion holds in the
-``fabric`` tests as well. With the fault that drops the requester's own kill answer from the
-commit (applied to a copy), a bounded run of the task at 14 cycles fails at step 12. With an
+``fabric`` tests as well. Without the requester's own kill answer at the commit, a bounded run of the task fails at step
+12. With an
 MSHR's own-request kill and the rule that keeps a way with a CBO in an MSHR from eviction both
-taken out of a copy of the L1, ``top_maint_c2`` and ``top_random_atomics_c2`` fail on the
+taken out of the L1, ``top_maint_c2`` and ``top_random_atomics_c2`` fail on the
 assertion, in the same cycle as the memory port's ``a_one_per_line``. With only one of the L1's
 own-request kills taken out (the MSHR's or the writeback buffer's), both tests pass (see
 :doc:`known_issues`).
@@ -2126,20 +1900,15 @@ Mutation testing
 
 ``dv/mutants/mutants.tsv`` holds one-line RTL faults drawn with ``shuf`` from a fixed random
 source by ``dv/mutants/draw.sh``, each with the operator that made it and the test that must
-catch it. ``make mutants`` applies each to a copy of the tree and runs its test; a fault counts
+catch it. ``make mutants`` applies each to a copy of the tree and runs its test. A fault counts
 as caught only when the test fails on a check or on the cycle watchdog, never on a build error
-or a wall-clock time-out. A unit's rows joined the table in the landing where its own tests
-first passed, and later draws only add rows. The L2 rows join with the L2. The atomics
-unit's row runs against ``top_lr_spin_c2`` since atomics run at the top level, and that test
-kills it (run with ``dv/mutants/run.sh m28``). Rows ``m41`` to ``m50`` were not drawn. They
-were written by hand, ``m41`` on the end of a memory-side reservation left by a request that
-ended without a commit, and ``m42`` to ``m45`` on the lines that keep an install claim through
-a refusal and a waiter's place through every replay, each with the operator of the draw that
-fits its line, and each is killed by its test (``dv/mutants/run.sh m41 m42 m43 m44 m45``).
-Rows ``m46`` to ``m48`` were written by hand on the memory side's kill order and hold order:
-``m46`` breaks the age record, ``m47`` drops a recorded request at a slot taken without the
-reservation, and ``m48`` counts no older held reservation. ``dv/mutants/run.sh m41 m46 m47
-m48`` killed all four on this tree, ``m48`` through the count of held requests that left a
-free slot to older ones in ``top_mem_wait_c8``.
-Row ``m49`` breaks the age compare of the fabric's line order. Row ``m50`` is on the line that
-keeps a claim through a replay without a wait.
+or a wall-clock time-out. The atomics unit's row runs against ``top_lr_spin_c2``, since atomics
+run at the top level. Rows ``m41`` to ``m50`` were written by hand with the operator of the draw
+that fits their line: ``m41`` on the end of a reservation left by a request that ended without a
+commit, ``m42`` to ``m45`` on the lines that keep an install claim through a refusal and a
+waiter's place through every replay, ``m46`` to ``m48`` on the memory side's kill order and hold
+order (age record, a recorded request dropped at a slot taken without the reservation, no older
+held reservation counted), ``m49`` on the age compare of the fabric's line order and ``m50``
+on the line that keeps a claim through a replay without a wait.
+
+In the final check of tree 5bf28c7 ``make mutants`` killed 46 of 46 faults.
