@@ -245,12 +245,16 @@ package tsd_pkg;
 
   // Agent request to the fabric. It is held until the grant, which comes in the broadcast
   // cycle T. A request may be changed or dropped before its grant, so the agent checks the
-  // broadcast it is granted for and kills it itself at T+3 when it no longer wants it.
+  // broadcast it is granted for and kills it itself at T+3 when it no longer wants it. A miss
+  // that evicted a clean line carries that line as its clean-eviction notice (victim_valid and
+  // victim_line), which only the memory side reads, at the miss's commit.
   typedef struct packed {
     logic                 valid;
     bus_cmd_e             cmd;
     logic [LineAddrW-1:0] line;
     logic [SrcTagW-1:0]   src_tag;
+    logic                 victim_valid;
+    logic [LineAddrW-1:0] victim_line;
   } bus_req_t;
 
   // Address broadcast in cycle T
@@ -263,17 +267,20 @@ package tsd_pkg;
     logic [LineAddrW-1:0] line;
   } bus_snoop_t;
 
-  // Each agent's answer in cycle T+3, exactly three cycles after the broadcast
+  // Each agent's answer in cycle T+3, exactly three cycles after the broadcast. Snarf marks an
+  // L1 that will take this ReadShared's response as its own fill if it commits.
   typedef struct packed {
     logic              valid;
     logic [TxnIdW-1:0] tid;
     logic              shared;
     logic              owner;
     logic              kill;
+    logic              snarf;
   } bus_sresp_t;
 
   // Commit or kill broadcast in cycle T+4, the ordering point. Shared and owner are the OR of
-  // every agent but the requester.
+  // every agent but the requester. Snarf has one bit per L1 that snarfs the response, and the
+  // victim fields repeat the request's clean-eviction notice; only the memory side reads them.
   typedef struct packed {
     logic                 valid;
     logic                 killed;
@@ -284,6 +291,9 @@ package tsd_pkg;
     logic [LineAddrW-1:0] line;
     logic                 shared;
     logic                 owner;
+    logic [MaxCores-1:0]  snarf;
+    logic                 victim_valid;
+    logic [LineAddrW-1:0] victim_line;
   } bus_commit_t;
 
   // Response channel beat, beat 0 holds line bytes 0 to 31. A source holds a beat until its

@@ -27,9 +27,11 @@ module tsd_bus_arbiter
   input logic              commit_arb_kill_i,
   input logic [NumReq-1:0] commit_arb_src_i,
 
-  // Broadcast and grant, cycle T
-  output bus_snoop_t              arb_snoop_t_o,
-  output logic       [NumReq-1:0] arb_grant_t_o
+  // Broadcast and grant, cycle T, with the request's clean-eviction notice for the window
+  output bus_snoop_t                 arb_snoop_t_o,
+  output logic       [NumReq-1:0]    arb_grant_t_o,
+  output logic                       arb_victim_valid_t_o,
+  output logic       [LineAddrW-1:0] arb_victim_line_t_o
 );
 
   localparam int unsigned MemIdx = NumCores;
@@ -38,6 +40,8 @@ module tsd_bus_arbiter
     bus_cmd_e             cmd;
     logic [LineAddrW-1:0] line;
     logic [SrcTagW-1:0]   src_tag;
+    logic                 victim_valid;
+    logic [LineAddrW-1:0] victim_line;
   } req_body_t;
 
   // A1 request copies and match matrix
@@ -156,6 +160,8 @@ module tsd_bus_arbiter
         req_body_a2_q[r].cmd     <= req_a1[r].cmd;
         req_body_a2_q[r].line    <= req_a1[r].line;
         req_body_a2_q[r].src_tag <= req_a1[r].src_tag;
+        req_body_a2_q[r].victim_valid <= req_a1[r].victim_valid;
+        req_body_a2_q[r].victim_line  <= req_a1[r].victim_line;
       end
     end
   end
@@ -297,5 +303,7 @@ module tsd_bus_arbiter
       line: snoop_body_t_q.line
     };
   assign arb_grant_t_o = grant_t_q;
+  assign arb_victim_valid_t_o = snoop_body_t_q.victim_valid;
+  assign arb_victim_line_t_o  = snoop_body_t_q.victim_line;
 
 endmodule

@@ -49,6 +49,8 @@ module tsd_bus_fabric
 
   // Arbiter, window and ID pool
   bus_snoop_t                                     snoop_t;
+  logic                                           victim_valid_t;
+  logic                       [LineAddrW-1:0]     victim_line_t;
   logic        [WindowCompare-1:0]                window_valid;
   logic        [WindowCompare-1:0][LineAddrW-1:0] window_line;
   logic                                           ids_avail;
@@ -92,6 +94,8 @@ module tsd_bus_fabric
     .commit_arb_kill_i (commit_t4.valid & commit_t4.killed),
     .commit_arb_src_i  (commit_src_t4),
     .arb_snoop_t_o     (snoop_t),
+    .arb_victim_valid_t_o (victim_valid_t),
+    .arb_victim_line_t_o  (victim_line_t),
     .arb_grant_t_o     (agent_grant_t)
   );
 
@@ -101,6 +105,8 @@ module tsd_bus_fabric
     .clk_i                      (clk_i),
     .rst_ni                     (rst_ni),
     .arb_window_snoop_t_i       (snoop_t),
+    .arb_window_victim_valid_t_i (victim_valid_t),
+    .arb_window_victim_line_t_i  (victim_line_t),
     .arb_window_grant_t_i       (agent_grant_t),
     .agent_window_sresp_i       (agent_sresp),
     .order_window_kill_t3_i     (order_kill_t3),

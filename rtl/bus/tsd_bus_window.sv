@@ -11,8 +11,10 @@ module tsd_bus_window
   input logic rst_ni,
 
   // Broadcast at T
-  input bus_snoop_t              arb_window_snoop_t_i,
-  input logic       [NumReq-1:0] arb_window_grant_t_i,
+  input bus_snoop_t                 arb_window_snoop_t_i,
+  input logic       [NumReq-1:0]    arb_window_grant_t_i,
+  input logic                       arb_window_victim_valid_t_i,
+  input logic       [LineAddrW-1:0] arb_window_victim_line_t_i,
 
   // Snoop responses at T+3, the memory side last, and the line order's kill
   input bus_sresp_t [NumReq-1:0] agent_window_sresp_i,
@@ -44,13 +46,16 @@ module tsd_bus_window
     logic [SrcTagW-1:0]   src_tag;
     bus_cmd_e             cmd;
     logic [LineAddrW-1:0] line;
+    logic                 victim_valid;
+    logic [LineAddrW-1:0] victim_line;
   } window_entry_t;
 
   typedef struct packed {
-    logic          killed;
-    logic          shared;
-    logic          owner;
-    window_entry_t entry;
+    logic                killed;
+    logic                shared;
+    logic                owner;
+    logic [NumCores-1:0] snarf;
+    window_entry_t       entry;
   } commit_body_t;
 
   // Broadcasts in T+1 to T+3
@@ -62,6 +67,7 @@ module tsd_bus_window
   logic                                   kill_t3;
   logic                                   conflict_t3;
   logic          [NumCores-1:0]           shared_each_t3;
+  logic          [NumCores-1:0]           snarf_t3;
   logic                                   shared_t3;
   logic                                   owner_t3;
   logic                                   other_owner_t3;
@@ -95,7 +101,9 @@ module tsd_bus_window
         src: arb_window_snoop_t_i.src,
         src_tag: arb_window_snoop_t_i.src_tag,
         cmd: arb_window_snoop_t_i.cmd,
-        line: arb_window_snoop_t_i.line
+        line: arb_window_snoop_t_i.line,
+        victim_valid: arb_window_victim_valid_t_i,
+        victim_line: arb_window_victim_line_t_i
       };
       stage_src_q[0] <= arb_window_grant_t_i;
     end
@@ -135,6 +143,7 @@ module tsd_bus_window
       if (a < NumCores) begin
         conflict_t3 |= agent_window_sresp_i[a].valid & agent_window_sresp_i[a].kill & ~src_t3[a];
         shared_each_t3[a] = agent_window_sresp_i[a].valid & agent_window_sresp_i[a].shared;
+        snarf_t3[a] = agent_window_sresp_i[a].valid & agent_window_sresp_i[a].snarf & ~src_t3[a];
       end
       shared_t3 |= agent_window_sresp_i[a].valid & agent_window_sresp_i[a].shared & ~src_t3[a];
       other_owner_t3 |= agent_window_sresp_i[a].valid & agent_window_sresp_i[a].owner & ~src_t3[a];
@@ -169,7 +178,8 @@ module tsd_bus_window
 
   always_ff @(posedge clk_i) begin
     if (stage_valid_q[Stages-1]) begin
-      commit_body_q     <= '{killed: kill_t3, shared: shared_t3, owner: owner_t3, entry: entry_t3};
+      commit_body_q     <= '{killed: kill_t3, shared: shared_t3, owner: owner_t3, snarf: snarf_t3,
+                             entry: entry_t3};
       commit_src_q      <= src_t3;
       commit_conflict_q <= conflict_t3;
       commit_shared_q   <= shared_each_t3;
@@ -185,7 +195,10 @@ module tsd_bus_window
       cmd: commit_body_q.entry.cmd,
       line: commit_body_q.entry.line,
       shared: commit_body_q.shared,
-      owner: commit_body_q.owner
+      owner: commit_body_q.owner,
+      snarf: MaxCores'(commit_body_q.snarf),
+      victim_valid: commit_body_q.entry.victim_valid,
+      victim_line: commit_body_q.entry.victim_line
     };
   assign window_commit_src_t4_o = commit_src_q;
   assign window_ids_free_t4_o = commit_free_q;

@@ -132,6 +132,8 @@ module tsd_l2_commit
   logic unused_commit;
   assign unused_commit = ^{bus_commit_outcome_i.tid, bus_commit_outcome_i.src,
                            bus_commit_outcome_i.src_tag, bus_commit_outcome_i.cmd,
-                           bus_commit_outcome_i.line, bus_commit_outcome_i.shared};
+                           bus_commit_outcome_i.line, bus_commit_outcome_i.shared,
+                           bus_commit_outcome_i.snarf, bus_commit_outcome_i.victim_valid,
+                           bus_commit_outcome_i.victim_line};
 
 endmodule

@@ -552,7 +552,9 @@ module tsd_l2_mshr_entry
   // Read data and responses come already routed to this entry
   logic unused_inputs;
   assign unused_inputs = ^{bus_entry_commit_i.shared, bus_entry_beat_i.valid, bus_entry_beat_i.err,
-                           mem_entry_rd_i.id, mem_entry_wrsp_i.id};
+                           mem_entry_rd_i.id, mem_entry_wrsp_i.id,
+                           bus_entry_commit_i.snarf, bus_entry_commit_i.victim_valid,
+                           bus_entry_commit_i.victim_line};
 
   // Describe what this entry holds
   always_comb begin

@@ -417,6 +417,8 @@ module tsd_slot_rsv
   // Leave the fields of the commit that no rule reads
   logic unused_commit;
   assign unused_commit = ^{client_rsv_commit_i.tid, client_rsv_commit_i.owner,
-                           client_rsv_commit_i.shared};
+                           client_rsv_commit_i.shared,
+                           client_rsv_commit_i.snarf, client_rsv_commit_i.victim_valid,
+                           client_rsv_commit_i.victim_line};
 
 endmodule
