@@ -54,7 +54,7 @@ module tsd_l2_bank_mon
       if (acts_i && kill_i && mshr_short_i) mshr_kills++;
       if (alloc_i.valid && (alloc_i.kind == L2_MSHR_MISS)) begin
         misses++;
-        if (alloc_i.entry.valid && alloc_i.entry.inl1) victims_in_l1++;
+        if (alloc_i.entry.valid && (alloc_i.entry.presence != '0)) victims_in_l1++;
       end
       for (int m = 0; m < L2Mshrs; m++) begin
         if (mshr_free_i[m]) born[m] = -1;

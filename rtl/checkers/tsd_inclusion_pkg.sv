@@ -28,16 +28,18 @@ package tsd_inclusion_pkg;
            (state == LS_UPG_S) || (state == LS_UPG_O) || (state == LS_COPY_O);
   endfunction
 
-  // First L1 that holds a line, or -1
-  function automatic int holder_of(input logic [LineAddrW-1:0] line);
-    logic [IndexW-1:0] set;
-    set = line[IndexW-1:0];
+  // Every L1 that holds a line, one bit per core
+  function automatic logic [MaxCores-1:0] holders_of(input logic [LineAddrW-1:0] line);
+    logic [IndexW-1:0]   set;
+    logic [MaxCores-1:0] cores;
+    set   = line[IndexW-1:0];
+    cores = '0;
     for (int core = 0; core < MaxCores; core++) begin
       for (int way = 0; way < Ways; way++) begin
-        if (l1_holds[core][set][way] && (l1_line[core][set][way] == line)) return core;
+        if (l1_holds[core][set][way] && (l1_line[core][set][way] == line)) cores[core] = 1'b1;
       end
     end
-    return -1;
+    return cores;
   endfunction
 
   // Forget every L1 line of one core, at its reset

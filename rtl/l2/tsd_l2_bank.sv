@@ -66,9 +66,11 @@ module tsd_l2_bank
   logic            [     L2SetW-1:0]             tags_rd_set;
   l2_row_t                                       tags_row;
   logic                                          sweep;
-    l2_tag_wr_t                                    tag_wr_q;
-  logic            [L2Ways-1:0]                  tag_wr_ways_q;
+  l2_tag_wr_t                                    tag_wr_q;
+  logic            [     L2Ways-1:0]             tag_wr_ways_q;
   l2_tag_wr_t                                    lookup_tag_wr;
+  logic                                          lookup_tag_busy;
+  l2_notice_t                                    mshr_notice;
   l2_hold_t        [    L2Mshrs-1:0]             mshr_hold;
   logic            [      L2MshrW:0]             mshr_free;
   l2_alloc_t                                     alloc;
@@ -172,6 +174,8 @@ module tsd_l2_bank
       .lookup_hitq_resolve_o(hitq_resolve),
       .lookup_data_rd_o     (lookup_data_rd),
       .lookup_tag_wr_o      (lookup_tag_wr),
+      .lookup_tag_port_busy_o(lookup_tag_busy),
+      .lookup_mshr_notice_o (mshr_notice),
       .lookup_walk_slot_busy_o(walk_slot_busy),
       .walk_lookup_pass_i   (walk_pass),
       .walk_lookup_op_i     (walk_op),
@@ -201,6 +205,7 @@ module tsd_l2_bank
       .lookup_mshr_alloc_i  (alloc),
       .mshr_lookup_hold_o   (mshr_hold),
       .mshr_lookup_free_o   (mshr_free),
+      .lookup_mshr_notice_i (mshr_notice),
       .bus_mshr_commit_i    (bus_bank_commit_i),
       .bus_mshr_beat_i      (bus_bank_beat_i),
       .mshr_bus_req_o       (bank_bus_req_o),
@@ -231,12 +236,12 @@ module tsd_l2_bank
   // Write tags: the commit's state change first, MSHR writes in other cycles. An MSHR's tag
   // waits until its line leaves the array's write stage, at the latest in the same cycle, so
   // no lookup reads the data before it is written.
-  assign mshr_tag_wr_go = mshr_tag_wr.valid && !lookup_tag_wr.valid &&
+  assign mshr_tag_wr_go = mshr_tag_wr.valid && !lookup_tag_wr.valid && !lookup_tag_busy &&
                           (!data_wr_busy || data_wr_fire);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-            tag_wr_q      <= '0;
+      tag_wr_q      <= '0;
       tag_wr_ways_q <= '0;
     end else begin
       tag_wr_q      <= '0;

@@ -8,26 +8,40 @@ module tsd_l2_commit
     input bus_commit_t   bus_commit_outcome_i,
     input l2_look_late_t lookup_commit_pass_four_i,
 
-    // State write of this cycle, walk operation
-    input l2_tag_wr_t bank_commit_tag_wr_i,
-    input maint_op_e  walk_commit_op_i,
+    // State write of this cycle, walk operation, MSHR holds
+    input l2_tag_wr_t              bank_commit_tag_wr_i,
+    input maint_op_e               walk_commit_op_i,
+    input l2_hold_t  [L2Mshrs-1:0] mshr_commit_hold_i,
 
     // Actions
     output l2_tag_wr_t      commit_bank_tag_wr_o,
     output l2_alloc_t       commit_mshr_alloc_o,
-    output l2_hit_resolve_t commit_hitq_resolve_o
+    output l2_hit_resolve_t commit_hitq_resolve_o,
+    output l2_notice_t      commit_mshr_notice_o,
+    output l2_taken_t       commit_lookup_taken_o
 );
 
-  l2_look_late_t pass_four;
-  l2_row_t       row_four;
-  l2_tag_t       entry_four;
-  l2_look_info_t info_four;
-  logic          acts_four;
-  logic          commit_ok;
-  logic          commit_owner;
-  l2_tag_wr_t    tag_wr_four;
-  l2_alloc_t     alloc_four;
-  logic          walk_take_four;
+  l2_look_late_t       pass_four;
+  l2_row_t             row_four;
+  l2_tag_t             entry_four;
+  l2_look_info_t       info_four;
+  logic                acts_four;
+  logic                commit_ok;
+  logic                commit_owner;
+  logic [MaxCores-1:0] src_bit;
+  logic [MaxCores-1:0] taken_cores;
+  l2_tag_wr_t          tag_wr_four;
+  l2_alloc_t           alloc_four;
+  logic                walk_take_four;
+
+  // Notice at T+4
+  logic                notice_four;
+  logic [L2Ways-1:0]   notice_match;
+  logic                notice_in_array;
+  logic [L2WayW-1:0]   notice_way;
+  l2_tag_t             notice_entry;
+  logic                notice_to_mshr;
+  logic                notice_to_array;
 
   assign pass_four = lookup_commit_pass_four_i;
 
@@ -41,6 +55,68 @@ module tsd_l2_commit
   assign commit_ok = bus_commit_outcome_i.valid && !bus_commit_outcome_i.killed;
   assign commit_owner = bus_commit_outcome_i.owner;
   assign walk_take_four = pass_four.walk && pass_four.walk_take;
+  assign src_bit = l2_core_bit(info_four.src);
+
+  // Find the L1s that take the line: the requester, and for a ReadShared every snarfer
+  always_comb begin
+    unique case (info_four.cmd)
+      CMD_READ_SHARED: taken_cores = src_bit | bus_commit_outcome_i.snarf;
+      CMD_READ_UNIQUE, CMD_UPGRADE, CMD_MAKE_UNIQUE: taken_cores = src_bit;
+      default: taken_cores = '0;
+    endcase
+  end
+
+  always_comb begin
+    commit_lookup_taken_o       = '0;
+    commit_lookup_taken_o.valid = acts_four && commit_ok && (taken_cores != '0);
+    commit_lookup_taken_o.line  = info_four.line;
+    commit_lookup_taken_o.cores = taken_cores;
+  end
+
+  // Find where a notice applies. An MSHR that has not yet issued its tag write owns the
+  // presence of its line and of its victim, so the notice goes there and the array is left
+  // alone. The line is compared again in every way of the row, because a fill may have
+  // installed it since the read at T.
+  assign notice_four = pass_four.notice;
+
+  always_comb begin
+    notice_to_mshr = 1'b0;
+    for (int unsigned m = 0; m < L2Mshrs; m++) begin
+      if (mshr_commit_hold_i[m].valid && mshr_commit_hold_i[m].open &&
+          ((mshr_commit_hold_i[m].line == info_four.line) ||
+           (mshr_commit_hold_i[m].victim_valid &&
+            (mshr_commit_hold_i[m].victim_line == info_four.line)))) begin
+        notice_to_mshr = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned w = 0; w < L2Ways; w++) begin
+      notice_match[w] = row_four[w].valid && (row_four[w].tag == l2_tag_of(info_four.line));
+    end
+  end
+
+  always_comb begin
+    notice_way = '0;
+    for (int unsigned w = 0; w < L2Ways; w++) begin
+      if (notice_match[w]) begin
+        notice_way = L2WayW'(w);
+      end
+    end
+  end
+
+  assign notice_in_array = notice_match != '0;
+  assign notice_entry = row_four[notice_way];
+  assign notice_to_array = notice_four && !notice_to_mshr && notice_in_array &&
+                           ((notice_entry.presence & pass_four.notice_clear) != '0);
+
+  always_comb begin
+    commit_mshr_notice_o       = '0;
+    commit_mshr_notice_o.valid = notice_four && notice_to_mshr;
+    commit_mshr_notice_o.line  = info_four.line;
+    commit_mshr_notice_o.clear = pass_four.notice_clear;
+  end
 
   // Write the line's state
   always_comb begin
@@ -50,9 +126,13 @@ module tsd_l2_commit
     tag_wr_four.entry = entry_four;
     if (acts_four && commit_ok && pass_four.hit) begin
       unique case (info_four.cmd)
-        CMD_READ_SHARED, CMD_READ_UNIQUE, CMD_MAKE_UNIQUE: begin
-          tag_wr_four.valid      = !entry_four.inl1;
-          tag_wr_four.entry.inl1 = 1'b1;
+        CMD_READ_SHARED: begin
+          tag_wr_four.entry.presence = entry_four.presence | taken_cores;
+          tag_wr_four.valid = (taken_cores & ~entry_four.presence) != '0;
+        end
+        CMD_READ_UNIQUE, CMD_UPGRADE, CMD_MAKE_UNIQUE: begin
+          tag_wr_four.entry.presence = taken_cores;
+          tag_wr_four.valid = entry_four.presence != taken_cores;
         end
         CMD_CLEAN_INVALID, CMD_MAKE_INVALID: begin
           tag_wr_four.valid = 1'b1;
@@ -68,19 +148,28 @@ module tsd_l2_commit
       tag_wr_four.valid = 1'b1;
       tag_wr_four.entry = '0;
     end
+
+    // Clear the notice's bit in the way that holds its line
+    if (notice_to_array) begin
+      tag_wr_four.valid = 1'b1;
+      tag_wr_four.way   = notice_way;
+      tag_wr_four.entry = notice_entry;
+      tag_wr_four.entry.presence = notice_entry.presence & ~pass_four.notice_clear;
+    end
   end
 
   assign commit_bank_tag_wr_o = tag_wr_four;
 
   // Allocate an MSHR
   always_comb begin
-    alloc_four         = '0;
-    alloc_four.line    = info_four.line;
-    alloc_four.tid     = bus_commit_outcome_i.tid;
-    alloc_four.src     = info_four.src;
-    alloc_four.src_tag = info_four.src_tag;
-    alloc_four.way     = pass_four.way;
-    alloc_four.entry   = entry_four;
+    alloc_four          = '0;
+    alloc_four.line     = info_four.line;
+    alloc_four.tid      = bus_commit_outcome_i.tid;
+    alloc_four.src      = info_four.src;
+    alloc_four.src_tag  = info_four.src_tag;
+    alloc_four.way      = pass_four.way;
+    alloc_four.presence = taken_cores;
+    alloc_four.entry    = entry_four;
     if (acts_four && pass_four.mshr_res) begin
       if (pass_four.clean) begin
         alloc_four.valid = 1'b1;
@@ -97,6 +186,7 @@ module tsd_l2_commit
           CMD_WRITE_BACK: begin
             alloc_four.valid = pass_four.hit;
             alloc_four.kind  = L2_MSHR_WB;
+            alloc_four.entry.presence = entry_four.presence & ~src_bit;
           end
           CMD_CLEAN_SHARED, CMD_CLEAN_INVALID: begin
             alloc_four.valid   = commit_owner;
@@ -128,12 +218,12 @@ module tsd_l2_commit
     commit_hitq_resolve_o.tid   = info_four.tid;
   end
 
-  // The commit is matched by its fixed cycle, so only its outcome is read here
+  // The commit is matched by its fixed cycle, so only its outcome is read here. The notice of
+  // the commit is queued by the bank that owns its victim line, ahead of this stage.
   logic unused_commit;
   assign unused_commit = ^{bus_commit_outcome_i.tid, bus_commit_outcome_i.src,
                            bus_commit_outcome_i.src_tag, bus_commit_outcome_i.cmd,
                            bus_commit_outcome_i.line, bus_commit_outcome_i.shared,
-                           bus_commit_outcome_i.snarf, bus_commit_outcome_i.victim_valid,
-                           bus_commit_outcome_i.victim_line};
+                           bus_commit_outcome_i.victim_valid, bus_commit_outcome_i.victim_line};
 
 endmodule

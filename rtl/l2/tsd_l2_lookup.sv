@@ -34,8 +34,10 @@ module tsd_l2_lookup
     // Data array read of a hit, at T+2
     output l2_data_rd_t lookup_data_rd_o,
 
-    // State write at the commit
+    // State write at the commit, and notices that the MSHRs take
     output l2_tag_wr_t lookup_tag_wr_o,
+    output logic       lookup_tag_port_busy_o,
+    output l2_notice_t lookup_mshr_notice_o,
 
     // Maintenance walk
     output logic          lookup_walk_slot_busy_o,
@@ -52,14 +54,22 @@ module tsd_l2_lookup
   localparam int unsigned HoldsW = $clog2(RsvAgents + 1);
 
   typedef struct packed {
-    l2_look_info_t     info;
-    l2_row_t           row;
-    logic              hit;
-    logic [L2WayW-1:0] way;
-    logic              held;
-    logic [L2Ways-1:0] busy_ways;
-    logic              walk;
+    l2_look_info_t       info;
+    l2_row_t             row;
+    logic                hit;
+    logic [L2WayW-1:0]   way;
+    logic                held;
+    logic [L2Ways-1:0]   busy_ways;
+    logic                walk;
+    logic                notice;
+    logic [MaxCores-1:0] notice_clear;
   } stage_two_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [LineAddrW-1:0] line;
+    logic [MaxCores-1:0]  clear;
+  } notice_slot_t;
 
   // Pipeline registers
   l2_look_info_t             stage_one_q;
@@ -71,6 +81,25 @@ module tsd_l2_lookup
   l2_look_late_t             stage_four_q;
   l2_tag_wr_t                tag_wr_last_q;
   logic        [ L2WayW-1:0] victim_ptr_q;
+  logic                      notice_one_q;
+  logic       [MaxCores-1:0] notice_clear_one_q;
+
+  // Notice queue
+  notice_slot_t [L2Notices-1:0] notice_q;
+  logic         [L2Notices-1:0] notice_free;
+  logic         [L2Notices-1:0] notice_pick;
+  logic         [L2Notices-1:0] notice_cancel;
+  logic         [L2Notices-1:0] notice_slot;
+  notice_slot_t                 notice_head;
+  logic                         notice_own;
+  logic                         notice_push;
+  logic                         notice_drop;
+  logic                         notice_issue;
+  logic                         own_slot;
+  l2_taken_t                    taken_four;
+  logic                         cancel_one;
+  logic                         cancel_two;
+  logic                         cancel_three;
 
   // T+1
   logic        [ L2SetW-1:0] set_one;
@@ -129,7 +158,7 @@ module tsd_l2_lookup
   logic                      victim_near_two;
   logic                      walk_valid_two;
   logic                      walk_dirty_two;
-  logic                      walk_inl1_two;
+  logic                      walk_present_two;
   logic                      walk_need_mshr_two;
   logic                      walk_want_two;
   logic                      walk_retry_two;
@@ -170,14 +199,23 @@ module tsd_l2_lookup
   // ---------------------------------------------------------------------------------------------
   // T: read the tag row of every broadcast to this bank
 
-  assign lookup_walk_slot_busy_o = bus_lookup_snoop_i.valid && (l2_bank_of(
-      bus_lookup_snoop_i.line
-  ) == BankId);
+  assign own_slot = bus_lookup_snoop_i.valid && (l2_bank_of(bus_lookup_snoop_i.line) == BankId);
 
-  // Give a free slot to the walk, which the walk unit only offers then
+  // Give a free slot to a queued notice first, then to the walk, which the walk unit only
+  // offers when neither wants it
+  assign notice_issue = (notice_slot != '0) && !own_slot && !tags_lookup_sweep_i;
+  assign lookup_walk_slot_busy_o = own_slot || notice_issue;
+
   assign lookup_tags_rd_en_o = lookup_walk_slot_busy_o || walk_lookup_pass_i.valid;
-  assign lookup_tags_rd_set_o = walk_lookup_pass_i.valid ? walk_lookup_pass_i.set :
-                                                           l2_set_of(bus_lookup_snoop_i.line);
+  always_comb begin
+    if (notice_issue) begin
+      lookup_tags_rd_set_o = l2_set_of(notice_head.line);
+    end else if (walk_lookup_pass_i.valid) begin
+      lookup_tags_rd_set_o = walk_lookup_pass_i.set;
+    end else begin
+      lookup_tags_rd_set_o = l2_set_of(bus_lookup_snoop_i.line);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -186,9 +224,11 @@ module tsd_l2_lookup
       walk_one_q     <= 1'b0;
       walk_way_one_q <= '0;
       walk_set_one_q <= '0;
+      notice_one_q       <= 1'b0;
+      notice_clear_one_q <= '0;
     end else begin
       stage_one_q.valid   <= bus_lookup_snoop_i.valid;
-      stage_one_q.own     <= lookup_walk_slot_busy_o && (bus_lookup_snoop_i.src != AgentW'(MemAgent));
+      stage_one_q.own     <= own_slot && (bus_lookup_snoop_i.src != AgentW'(MemAgent));
       stage_one_q.tid     <= bus_lookup_snoop_i.tid;
       stage_one_q.src     <= bus_lookup_snoop_i.src;
       stage_one_q.src_tag <= bus_lookup_snoop_i.src_tag;
@@ -200,10 +240,17 @@ module tsd_l2_lookup
       walk_way_one_q      <= walk_lookup_pass_i.way;
       walk_set_one_q      <= walk_lookup_pass_i.set;
 
+      notice_one_q        <= notice_issue && ((notice_cancel & notice_pick) == '0);
+      notice_clear_one_q  <= notice_head.clear;
+
       // Give a walk pass the line of tag zero in its set until T+1 names its line. A broadcast
       // to another bank in the same slot needs only its ID from here on.
       if (walk_lookup_pass_i.valid) begin
         stage_one_q.line <= l2_line_of('0, walk_lookup_pass_i.set, BankId);
+      end
+      if (notice_issue) begin
+        stage_one_q.line <= notice_head.line;
+        stage_one_q.set  <= l2_set_of(notice_head.line);
       end
     end
   end
@@ -303,6 +350,8 @@ module tsd_l2_lookup
       stage_two_q.held      <= held_one;
       stage_two_q.busy_ways <= busy_ways_one;
       stage_two_q.walk      <= walk_one_q && !walk_retry_two;
+      stage_two_q.notice    <= notice_one_q && !cancel_one;
+      stage_two_q.notice_clear <= notice_clear_one_q;
     end
   end
 
@@ -373,8 +422,8 @@ module tsd_l2_lookup
                           !held_two && !victim_taken_two;
   assign mshr_res_two   = mshr_take_two || walk_res_two;
 
-  // Choose a victim class at T+2 and its way at T+3: invalid, then clean outside every L1, then
-  // outside every L1, then any. A way whose state is written in this cycle is not chosen, so the
+  // Choose a victim class at T+2 and its way at T+3: invalid, then clean with empty presence,
+  // then empty presence, then any. A way whose state is written in this cycle is not chosen, so the
   // classes can come from the registered row without the forwarding mux. The way that the
   // transaction right ahead picks is not known yet, so it is left out at T+3.
   always_comb begin
@@ -402,8 +451,9 @@ module tsd_l2_lookup
     for (int unsigned w = 0; w < L2Ways; w++) begin
       class_any[w]     = !busy_ways_two[w];
       class_free[w]    = class_any[w] && !stage_two_q.row[w].valid;
-      class_quiet[w]   = class_any[w] && !stage_two_q.row[w].inl1 && !stage_two_q.row[w].dirty;
-      class_outside[w] = class_any[w] && !stage_two_q.row[w].inl1;
+      class_quiet[w]   = class_any[w] && (stage_two_q.row[w].presence == '0) &&
+                         !stage_two_q.row[w].dirty;
+      class_outside[w] = class_any[w] && (stage_two_q.row[w].presence == '0);
     end
   end
 
@@ -447,7 +497,7 @@ module tsd_l2_lookup
   // none is free.
   assign walk_valid_two = row_two[stage_two_q.way].valid;
   assign walk_dirty_two = row_two[stage_two_q.way].dirty;
-  assign walk_inl1_two  = row_two[stage_two_q.way].inl1;
+  assign walk_present_two = row_two[stage_two_q.way].presence != '0;
 
   always_comb begin
     unique case (walk_lookup_op_i)
@@ -457,11 +507,11 @@ module tsd_l2_lookup
       end
       MAINT_FLUSH: begin
         walk_want_two      = walk_valid_two;
-        walk_need_mshr_two = walk_valid_two && (walk_inl1_two || walk_dirty_two);
+        walk_need_mshr_two = walk_valid_two && (walk_present_two || walk_dirty_two);
       end
       default: begin
         walk_want_two      = walk_valid_two;
-        walk_need_mshr_two = walk_valid_two && walk_inl1_two;
+        walk_need_mshr_two = walk_valid_two && walk_present_two;
       end
     endcase
   end
@@ -495,6 +545,8 @@ module tsd_l2_lookup
     stage_three_d.victim_way   = '0;
     stage_three_d.walk         = stage_two_q.walk && !walk_retry_two;
     stage_three_d.walk_take    = walk_take_two;
+    stage_three_d.notice       = stage_two_q.notice && !cancel_two;
+    stage_three_d.notice_clear = stage_two_q.notice_clear;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -540,6 +592,7 @@ module tsd_l2_lookup
       stage_four_q <= '0;
     end else begin
       stage_four_q <= stage_three_q;
+      stage_four_q.notice <= stage_three_q.notice && !cancel_three;
       stage_four_q.victim_way <= victim_way_three;
       stage_four_q.row <= l2_forward(
           stage_three_q.row, stage_three_q.info.set, bank_lookup_tag_wr_i
@@ -555,12 +608,82 @@ module tsd_l2_lookup
       .lookup_commit_pass_four_i(stage_four_q),
       .bank_commit_tag_wr_i     (bank_lookup_tag_wr_i),
       .walk_commit_op_i         (walk_lookup_op_i),
+      .mshr_commit_hold_i       (mshr_lookup_hold_i),
       .commit_bank_tag_wr_o     (lookup_tag_wr_o),
       .commit_mshr_alloc_o      (alloc_four),
-      .commit_hitq_resolve_o    (lookup_hitq_resolve_o)
+      .commit_hitq_resolve_o    (lookup_hitq_resolve_o),
+      .commit_mshr_notice_o     (lookup_mshr_notice_o),
+      .commit_lookup_taken_o    (taken_four)
   );
 
   assign lookup_mshr_alloc_o = alloc_four;
+
+  // Keep MSHR tag writes off the port while a notice decides at T+4, because the notice may
+  // change the presence that such a write carries
+  assign lookup_tag_port_busy_o = stage_four_q.notice;
+
+  // ---------------------------------------------------------------------------------------------
+  // Clean-eviction notices
+
+  // Cancel a notice of an L1 that takes its line again, whether it waits in the queue or is on
+  // its way to T+4
+  function automatic logic cancels(input l2_taken_t taken, input logic [LineAddrW-1:0] line,
+                                   input logic [MaxCores-1:0] clear);
+    return taken.valid && (taken.line == line) && ((taken.cores & clear) != '0);
+  endfunction
+
+  assign cancel_one   = cancels(taken_four, stage_one_q.line, notice_clear_one_q);
+  assign cancel_two   = cancels(taken_four, info_two.line, stage_two_q.notice_clear);
+  assign cancel_three = cancels(taken_four, stage_three_q.info.line, stage_three_q.notice_clear);
+
+  always_comb begin
+    for (int unsigned n = 0; n < L2Notices; n++) begin
+      notice_slot[n]   = notice_q[n].valid;
+      notice_free[n]   = !notice_q[n].valid;
+      notice_cancel[n] = cancels(taken_four, notice_q[n].line, notice_q[n].clear);
+    end
+  end
+
+  // Queue the notice of a commit whose victim line this bank owns. A full queue drops it,
+  // which leaves the bit set.
+  assign notice_own  = bus_lookup_commit_i.valid && !bus_lookup_commit_i.killed &&
+                       bus_lookup_commit_i.victim_valid &&
+                       (bus_lookup_commit_i.src < AgentW'(MaxCores)) &&
+                       (l2_bank_of(bus_lookup_commit_i.victim_line) == BankId);
+  assign notice_push = notice_own && (notice_free != '0);
+  assign notice_drop = notice_own && (notice_free == '0);
+
+  // Issue the lowest waiting notice
+  assign notice_pick = notice_slot & (~notice_slot + 1'b1);
+
+  always_comb begin
+    notice_head = '0;
+    for (int unsigned n = 0; n < L2Notices; n++) begin
+      if (notice_pick[n]) begin
+        notice_head = notice_q[n];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      notice_q <= '0;
+    end else begin
+      for (int unsigned n = 0; n < L2Notices; n++) begin
+        if (notice_cancel[n] || (notice_issue && notice_pick[n])) begin
+          notice_q[n].valid <= 1'b0;
+        end
+      end
+      for (int unsigned n = 0; n < L2Notices; n++) begin
+        if (notice_push && notice_free[n] && ((notice_free & ((L2Notices'(1) << n) - 1'b1)) == '0))
+        begin
+          notice_q[n].valid <= 1'b1;
+          notice_q[n].line  <= bus_lookup_commit_i.victim_line;
+          notice_q[n].clear <= l2_core_bit(bus_lookup_commit_i.src);
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Reservation of the next free MSHR
@@ -608,9 +731,10 @@ module tsd_l2_lookup
       .rsv_client_gone_o        (rsv_gone)
   );
 
-  // Leave the reservation events and the free-MSHR compare to the monitors
+  // Leave the reservation events, the free-MSHR compare and the dropped notices to the monitors
   logic unused_rsv;
-  assign unused_rsv = ^{rsv_set_two, rsv_expire, rsv_gone, mshr_avail_two};
+  assign unused_rsv = ^{rsv_set_two, rsv_expire, rsv_gone, mshr_avail_two, notice_drop,
+                        notice_head.valid};
 
   assign lookup_walk_busy_o = walk_one_q || stage_two_q.walk || stage_three_q.walk ||
                               stage_four_q.walk;

@@ -13,6 +13,7 @@ module tsd_l2_mshr
     input  l2_alloc_t               lookup_mshr_alloc_i,
     output l2_hold_t  [L2Mshrs-1:0] mshr_lookup_hold_o,
     output logic      [  L2MshrW:0] mshr_lookup_free_o,
+    input  l2_notice_t              lookup_mshr_notice_i,
 
     // Bus
     input  bus_commit_t bus_mshr_commit_i,
@@ -114,6 +115,7 @@ module tsd_l2_mshr
         .entry_file_done_o        (entry_done[m]),
         .bus_entry_commit_i       (bus_mshr_commit_i),
         .bus_entry_beat_i         (bus_mshr_beat_i),
+        .file_entry_notice_i      (lookup_mshr_notice_i),
         .entry_file_rd_req_o      (entry_rd_req[m]),
         .file_entry_rd_go_i       (entry_rd_go[m]),
         .mem_entry_rd_i           (entry_rd_beat[m]),

@@ -19,6 +19,9 @@ module tsd_l2_mshr_entry
     input bus_commit_t bus_entry_commit_i,
     input bus_beat_t   bus_entry_beat_i,
 
+    // Clean-eviction notice for the line or the victim
+    input l2_notice_t file_entry_notice_i,
+
     // AXI read and write, responses qualified for this entry's ID
     output logic        entry_file_rd_req_o,
     input  logic        file_entry_rd_go_i,
@@ -73,6 +76,7 @@ module tsd_l2_mshr_entry
   logic                          drop_q;
   logic                          refresh_q;
   l2_tag_t                       entry_q;
+  logic          [ MaxCores-1:0] presence_q;
 
   // Progress
   logic                          rd_todo_q;
@@ -98,6 +102,7 @@ module tsd_l2_mshr_entry
   logic                          evict_tag_q;
   logic                          cmpl_todo_q;
   logic                          cmpl_err_q;
+  logic                          tag_issued_q;
 
   // Line buffers
   half_t                         fill_buf_q       [BeatsPerLine];
@@ -121,6 +126,12 @@ module tsd_l2_mshr_entry
   logic                          done;
   logic          [LineAddrW-1:0] victim_line;
   logic          [LineAddrW-1:0] wr_line;
+  logic                          victim_valid;
+  logic                          victim_present;
+  logic                          open;
+  logic                          notice_line;
+  logic                          notice_victim;
+  logic                          bi_done;
 
   assign alloc = file_entry_alloc_i.valid;
   assign is_miss = (kind_q == L2_MSHR_MISS);
@@ -129,6 +140,9 @@ module tsd_l2_mshr_entry
   assign from_victim = is_clean || (kind_q == L2_MSHR_CBO);
   assign fill_full = (fill_count_q == 2'd2);
   assign victim_line = l2_line_of(entry_q.tag, l2_set_of(line_q), BankId);
+  assign victim_valid = (is_miss && entry_q.valid) || is_evict;
+  assign victim_present = file_entry_alloc_i.entry.presence != '0;
+  assign open = valid_q && !tag_issued_q;
   assign own_bi_commit = valid_q && bi_wait_q && bus_entry_commit_i.valid &&
                          (bus_entry_commit_i.src == AgentW'(MemAgent)) &&
                          (bus_entry_commit_i.cmd == CMD_BACK_INVALIDATE) &&
@@ -179,7 +193,30 @@ module tsd_l2_mshr_entry
       walk_q    <= file_entry_alloc_i.walk;
       drop_q    <= file_entry_alloc_i.drop;
       refresh_q <= file_entry_alloc_i.refresh;
-      entry_q   <= file_entry_alloc_i.entry;
+    end
+  end
+
+  // Follow the presence of the incoming line and of the victim. A miss keeps the two apart,
+  // because one way serves both until the fill. Every other job writes back its own line's
+  // entry, which takes that line's notices.
+  assign notice_line   = open && file_entry_notice_i.valid && (file_entry_notice_i.line == line_q);
+  assign notice_victim = open && file_entry_notice_i.valid && victim_valid &&
+                         (file_entry_notice_i.line == victim_line);
+  assign bi_done       = own_bi_commit && !bus_entry_commit_i.killed;
+
+  always_ff @(posedge clk_i) begin
+    if (alloc) begin
+      entry_q    <= file_entry_alloc_i.entry;
+      presence_q <= file_entry_alloc_i.presence;
+    end else begin
+      if (bi_done) begin
+        entry_q.presence <= '0;
+      end else if (notice_victim || (notice_line && !is_miss)) begin
+        entry_q.presence <= entry_q.presence & ~file_entry_notice_i.clear;
+      end
+      if (notice_line && is_miss) begin
+        presence_q <= presence_q & ~file_entry_notice_i.clear;
+      end
     end
   end
 
@@ -298,11 +335,11 @@ module tsd_l2_mshr_entry
       victim_out_q     <= 1'b1;
       unique case (file_entry_alloc_i.kind)
         L2_MSHR_MISS: begin
-          bi_todo_q <= file_entry_alloc_i.entry.valid && file_entry_alloc_i.entry.inl1;
-          vread_todo_q <= file_entry_alloc_i.entry.valid && !file_entry_alloc_i.entry.inl1 &&
+          bi_todo_q <= file_entry_alloc_i.entry.valid && victim_present;
+          vread_todo_q <= file_entry_alloc_i.entry.valid && !victim_present &&
                           file_entry_alloc_i.entry.dirty;
           victim_out_q <= !file_entry_alloc_i.entry.valid ||
-                          (!file_entry_alloc_i.entry.inl1 && !file_entry_alloc_i.entry.dirty);
+                          (!victim_present && !file_entry_alloc_i.entry.dirty);
         end
         L2_MSHR_WB: begin
           capture_q <= 1'b1;
@@ -312,8 +349,8 @@ module tsd_l2_mshr_entry
           capture_victim_q <= 1'b1;
         end
         L2_MSHR_EVICT: begin
-          bi_todo_q <= file_entry_alloc_i.entry.inl1;
-          vread_todo_q <= !file_entry_alloc_i.entry.inl1 && file_entry_alloc_i.entry.dirty &&
+          bi_todo_q <= victim_present;
+          vread_todo_q <= !victim_present && file_entry_alloc_i.entry.dirty &&
                           !file_entry_alloc_i.drop;
         end
         default: begin
@@ -373,12 +410,12 @@ module tsd_l2_mshr_entry
       wr_beat_q <= 1'b0;
       wr_wait_q <= 1'b0;
       if (file_entry_alloc_i.kind == L2_MSHR_EVICT) begin
-        victim_done_q <= !file_entry_alloc_i.entry.inl1 &&
+        victim_done_q <= !victim_present &&
                          (!file_entry_alloc_i.entry.dirty || file_entry_alloc_i.drop);
       end else begin
         victim_done_q <= (file_entry_alloc_i.kind != L2_MSHR_MISS) ||
                          !file_entry_alloc_i.entry.valid ||
-                         (!file_entry_alloc_i.entry.dirty && !file_entry_alloc_i.entry.inl1);
+                         (!file_entry_alloc_i.entry.dirty && !victim_present);
       end
     end else begin
       if ((capture_beat && capture_victim_q && bus_entry_beat_i.beat && !drop_q) ||
@@ -492,10 +529,10 @@ module tsd_l2_mshr_entry
     entry_file_tag_wr_o.way   = way_q;
     unique case (kind_q)
       L2_MSHR_MISS: begin
-        entry_file_tag_wr_o.entry.tag   = l2_tag_of(line_q);
-        entry_file_tag_wr_o.entry.valid = !fill_err_q;
-        entry_file_tag_wr_o.entry.dirty = zero_q && !fill_err_q;
-        entry_file_tag_wr_o.entry.inl1  = !fill_err_q;
+        entry_file_tag_wr_o.entry.tag      = l2_tag_of(line_q);
+        entry_file_tag_wr_o.entry.valid    = !fill_err_q;
+        entry_file_tag_wr_o.entry.dirty    = zero_q && !fill_err_q;
+        entry_file_tag_wr_o.entry.presence = fill_err_q ? '0 : presence_q;
       end
       L2_MSHR_WB: begin
         entry_file_tag_wr_o.entry       = entry_q;
@@ -512,6 +549,17 @@ module tsd_l2_mshr_entry
   end
 
   // Acknowledge written data to its requester
+  // Note the tag write once issued, after which the array holds the line's presence
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_issued_q <= 1'b0;
+    end else if (alloc) begin
+      tag_issued_q <= 1'b0;
+    end else if (file_entry_tag_wr_go_i) begin
+      tag_issued_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmpl_todo_q <= 1'b0;
@@ -561,11 +609,13 @@ module tsd_l2_mshr_entry
     entry_file_hold_o              = '0;
     entry_file_hold_o.valid        = valid_q;
     entry_file_hold_o.line         = line_q;
-    entry_file_hold_o.victim_valid = (is_miss && entry_q.valid) || is_evict;
+    entry_file_hold_o.victim_valid = victim_valid;
     entry_file_hold_o.victim_line  = victim_line;
     entry_file_hold_o.set          = l2_set_of(line_q);
     entry_file_hold_o.way          = way_q;
     entry_file_hold_o.walk         = walk_q;
+    entry_file_hold_o.open         = open;
+    entry_file_hold_o.presence     = is_miss ? presence_q : entry_q.presence;
   end
 
 endmodule

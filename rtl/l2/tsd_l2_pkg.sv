@@ -12,7 +12,10 @@ package tsd_l2_pkg;
   localparam int unsigned L2Ways = 16;
   localparam int unsigned L2WayW = 4;
   localparam int unsigned L2TagW = LineAddrW - L2SetW - L2BankW;
-  localparam int unsigned L2TagSlotW = 32;
+
+  // Give each way a 36-bit slot, so that the 16 ways of a set fill nine 64-bit columns of the
+  // register-file macros with no padding
+  localparam int unsigned L2TagSlotW = 36;
 
   // Queues
 `ifdef TSD_LAYOUT_L2_MSHRS
@@ -25,18 +28,19 @@ package tsd_l2_pkg;
   localparam int unsigned L2HitLines = 4;
   localparam int unsigned L2HitW = 2;
   localparam int unsigned L2SweepCycles = L2Sets;
+  localparam int unsigned L2Notices = 4;
 
   // Line data with per-word poison, and its stored codewords
   localparam int unsigned L2LineW = BeatsPerLine * BeatW;
   localparam int unsigned L2LineWords = WordsPerLine;
   localparam int unsigned L2CheckRowW = L2LineWords * CheckW;
 
-  // Tag and state of one way
+  // Tag and state of one way, with one presence bit per L1
   typedef struct packed {
-    logic [L2TagW-1:0] tag;
-    logic              valid;
-    logic              dirty;
-    logic              inl1;
+    logic [L2TagW-1:0]   tag;
+    logic                valid;
+    logic                dirty;
+    logic [MaxCores-1:0] presence;
   } l2_tag_t;
 
   localparam int unsigned L2TagEntryW = $bits(l2_tag_t);
@@ -111,10 +115,12 @@ package tsd_l2_pkg;
     logic                 walk;
     logic                 drop;
     logic                 refresh;
+    logic [MaxCores-1:0]  presence;
     l2_tag_t              entry;
   } l2_alloc_t;
 
-  // What an MSHR holds, for the lookup's kill and victim checks
+  // What an MSHR holds, for the lookup's kill and victim checks. Presence is what the entry
+  // will write for its line, and open stays set until that tag write is issued.
   typedef struct packed {
     logic                 valid;
     logic [LineAddrW-1:0] line;
@@ -123,7 +129,23 @@ package tsd_l2_pkg;
     logic [L2SetW-1:0]    set;
     logic [L2WayW-1:0]    way;
     logic                 walk;
+    logic                 open;
+    logic [MaxCores-1:0]  presence;
   } l2_hold_t;
+
+  // L1s that take a line at a commit, which cancel their queued notices of it
+  typedef struct packed {
+    logic                 valid;
+    logic [LineAddrW-1:0] line;
+    logic [MaxCores-1:0]  cores;
+  } l2_taken_t;
+
+  // Clean-eviction notice: clear one L1's presence bit of one line
+  typedef struct packed {
+    logic                 valid;
+    logic [LineAddrW-1:0] line;
+    logic [MaxCores-1:0]  clear;
+  } l2_notice_t;
 
   // Maintenance walk position
   localparam int unsigned L2WalkPosW = L2SetW + L2WayW;
@@ -167,21 +189,28 @@ package tsd_l2_pkg;
   } l2_look_info_t;
 
   typedef struct packed {
-    l2_look_info_t     info;
-    l2_row_t           row;
-    logic              hit;
-    logic [L2WayW-1:0] way;
-    logic              kill;
-    logic              mshr_res;
-    logic              hitq_res;
-    logic              clean;
-    logic              victim_sel;
-    logic [L2Ways-1:0] victim_class;
-    logic [L2Ways-1:0] victim_any;
-    logic [L2WayW-1:0] victim_way;
-    logic              walk;
-    logic              walk_take;
+    l2_look_info_t       info;
+    l2_row_t             row;
+    logic                hit;
+    logic [L2WayW-1:0]   way;
+    logic                kill;
+    logic                mshr_res;
+    logic                hitq_res;
+    logic                clean;
+    logic                victim_sel;
+    logic [L2Ways-1:0]   victim_class;
+    logic [L2Ways-1:0]   victim_any;
+    logic [L2WayW-1:0]   victim_way;
+    logic                walk;
+    logic                walk_take;
+    logic                notice;
+    logic [MaxCores-1:0] notice_clear;
   } l2_look_late_t;
+
+  // One-hot presence bit of an L1 agent
+  function automatic logic [MaxCores-1:0] l2_core_bit(input logic [AgentW-1:0] agent);
+    return MaxCores'(1) << agent[$clog2(MaxCores)-1:0];
+  endfunction
 
   // Apply a tag write to the row of its set
   function automatic l2_row_t l2_forward(input l2_row_t row, input logic [L2SetW-1:0] set,

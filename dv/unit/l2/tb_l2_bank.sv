@@ -92,6 +92,11 @@ module tb_l2_bank;
   bus_beat_t                    bank_beat_taken;
   bit                           bank_beat_pending;
 
+  // Snarfers and the clean-eviction notice that a transaction carries to its commit
+  bit           [   Agents-1:0] txn_snarf           [TxnIds];
+  bit                           txn_victim_valid    [TxnIds];
+  longint unsigned              txn_victim_line     [TxnIds];
+
   // The L1s: holders, owner and its dirty data, lines with a transaction in flight
   bit           [   Agents-1:0] holders             [longint unsigned];
   bit           [   Agents-1:0] prior_holders       [longint unsigned];
@@ -259,7 +264,7 @@ module tb_l2_bank;
     line = t.line;
     case (t.cmd)
       CMD_READ_SHARED: begin
-        if (!fill_fails(line) || (t.owner != NoAgent)) holders[line][t.src] = 1'b1;
+        if (!fill_fails(line) || (t.owner != NoAgent)) holders[line] |= txn_snarf[tid] | (Agents'(1) << t.src);
       end
       CMD_READ_UNIQUE: begin
         if (!fill_fails(line) || (t.owner != NoAgent)) begin
@@ -363,9 +368,16 @@ module tb_l2_bank;
     end
   endfunction
 
+  function automatic void forget_extras(int tid);
+    txn_snarf[tid] = '0;
+    txn_victim_valid[tid] = 1'b0;
+    txn_victim_line[tid] = 0;
+  endfunction
+
   // Transaction done: the ID frees, the line is free for the next L1 transaction
   function automatic void finish(int tid);
     txns[tid].done = 1'b1;
+    forget_extras(tid);
     tid_busy[tid] = 1'b0;
     tid_freed[tid] = cycle;
     if (txns[tid].src != MemAgent) line_busy[txns[tid].line] = 1'b0;
@@ -437,7 +449,10 @@ module tb_l2_bank;
     line_at_axi.delete();
     bank_beat_pending = 1'b0;
     wr_open = 1'b0;
-    for (int tid = 0; tid < TxnIds; tid++) tid_busy[tid] = 1'b0;
+    for (int tid = 0; tid < TxnIds; tid++) begin
+      tid_busy[tid] = 1'b0;
+      forget_extras(tid);
+    end
     for (int id = 0; id < 32; id++) rd_id_busy[id] = 1'b0;
     foreach (line_busy[line]) line_busy[line] = 1'b0;
     foreach (holders[line]) holders[line] = '0;
@@ -646,11 +661,15 @@ module tb_l2_bank;
         commit.line = LineAddrW'(t.line);
         commit.killed = t.bank_kill || t.tb_kill;
         commit.owner = (t.owner != NoAgent);
+        commit.snarf = MaxCores'(txn_snarf[tid]);
+        commit.victim_valid = txn_victim_valid[tid];
+        commit.victim_line = LineAddrW'(txn_victim_line[tid]);
         commit.shared = (t.src < Agents) ? (holders[t.line] & ~(Agents'(1) << t.src)) != 0 :
             holders[t.line] != 0;
         window.delete(index);
         if (commit.killed) begin
           txns[tid].killed = 1'b1;
+          forget_extras(tid);
           tid_busy[tid] = 1'b0;
           tid_freed[tid] = cycle;
           if ((t.src != MemAgent) && !t.probe) line_busy[t.line] = 1'b0;
@@ -811,7 +830,8 @@ module tb_l2_bank;
 
   // Issue one L1 transaction and retry it until it commits; returns its ID
   task automatic issue(int unsigned src, bus_cmd_e cmd, longint unsigned line,
-                       output int tid_out, input bit retry = 1'b1, input bit wait_done = 1'b1);
+                       output int tid_out, input bit retry = 1'b1, input bit wait_done = 1'b1,
+                       input longint victim = -1, input bit [Agents-1:0] snarf = '0);
     int tid;
     int unsigned tries;
     touch(line);
@@ -830,6 +850,9 @@ module tb_l2_bank;
                     expect_poison: '{default: 1'b0}, expect_err: 1'b0, probe: 1'b0,
                     cancelled: 1'b0};
       if (cmd == CMD_WRITE_BACK) txns[tid].src_tag = SrcTagW'(SrcTagWbBase + stim_range(StreamAgent + src, 3));
+      txn_snarf[tid] = snarf;
+      txn_victim_valid[tid] = victim >= 0;
+      txn_victim_line[tid] = (victim >= 0) ? longint'(victim) : 0;
       tid_busy[tid] = 1'b1;
       line_busy[line] = 1'b1;
       snoop_queue.push_back(tid);
@@ -1368,7 +1391,8 @@ module tb_l2_bank;
     expect_axi_reads(lines.l2_dirty, reads_before[2], "hit after a clean walk");
     drain();
 
-    // FLUSH removes every line, writing dirty data from the L2 or from the L1 owner
+    // FLUSH removes every line, writing dirty data from the L2 or from the L1 owner. Only lines
+    // with presence get a BackInvalidate, and an L1's WriteBack cleared its bit.
     setup_walk_lines(134, lines);
     dirty_last_set(31, last);
     all = '{lines.held, lines.dropped, lines.l2_dirty, lines.l1_dirty, last};
@@ -1376,10 +1400,12 @@ module tb_l2_bank;
     foreach (all[index]) axi_writes_of[all[index]] = 0;
     run_walk(MAINT_FLUSH, "flush");
     foreach (all[index]) begin
+      int unsigned want;
+      want = ((all[index] == lines.l2_dirty) || (all[index] == last)) ? 0 : 1;
       checks++;
-      if (count_of(binv_of, all[index]) != 1) begin
-        fail($sformatf("flush walk sent %0d BackInvalidates of line 0x%0x, expected 1",
-                       count_of(binv_of, all[index]), all[index]));
+      if (count_of(binv_of, all[index]) != want) begin
+        fail($sformatf("flush walk sent %0d BackInvalidates of line 0x%0x, expected %0d",
+                       count_of(binv_of, all[index]), all[index], want));
       end
       if (holders[all[index]] != 0)
         fail($sformatf("line 0x%0x still in an L1 after a flush walk", all[index]));
@@ -1414,9 +1440,11 @@ module tb_l2_bank;
     if (axi_writes != writes_before)
       fail($sformatf("invalidate walk made %0d AXI writes", axi_writes - writes_before));
     foreach (all[index]) begin
-      if (count_of(binv_of, all[index]) != 1) begin
-        fail($sformatf("invalidate walk sent %0d BackInvalidates of line 0x%0x, expected 1",
-                       count_of(binv_of, all[index]), all[index]));
+      int unsigned want;
+      want = (all[index] == lines.l2_dirty) ? 0 : 1;
+      if (count_of(binv_of, all[index]) != want) begin
+        fail($sformatf("invalidate walk sent %0d BackInvalidates of line 0x%0x, expected %0d",
+                       count_of(binv_of, all[index]), all[index], want));
       end
     end
     foreach (memside[line]) begin
@@ -1609,6 +1637,7 @@ module tb_l2_bank;
   endtask
 
   `include "tb_l2_bank_rsv.svh"
+  `include "tb_l2_bank_presence.svh"
 
   task automatic finish_phase(string name, int unsigned errors_before);
     if (errors == errors_before) begin
@@ -1685,6 +1714,9 @@ module tb_l2_bank;
       test_rsv_return();
       finish_phase("rsv_return", errors_before);
     end
+    if (test_name == "presence") begin
+      test_presence();
+    end
     if (test_name == "rsv_stale") begin
       errors_before = errors;
       test_rsv_stale();
@@ -1747,6 +1779,7 @@ module tb_l2_bank;
       "directed", "random": return 50000;
       "reset": return 25000;
       "walk": return 400000;
+      "presence": return 100000;
       default: return 120000;
     endcase
   endfunction
