@@ -3,6 +3,7 @@
 -f rtl/checkers.f
 -f rtl/checkers_l2.f
 -f dv/coverage/cover.f
+-f dv/coverage/cover_l2.f
 -f dv/tb/tsd_tb_files.f
 dv/tb/tsd_rsv_bind_l2.sv
 dv/tb/tsd_l2_load_mon.sv

@@ -37,7 +37,12 @@ module tsd_l2_bank_chk
     input logic        [ L2WayW-1:0] data_wr_way,
     input logic                      commit_acts,
     input logic                      commit_hit,
-    input bus_cmd_e                  commit_cmd
+    input bus_cmd_e                  commit_cmd,
+
+    // Victim pick at T+3 and the pass at T+4
+    input l2_look_late_t             pick_three,
+    input logic          [L2WayW-1:0] pick_way_three,
+    input l2_look_late_t             pass_four
 );
 
   localparam int unsigned SrespDelay = 3;
@@ -45,6 +50,21 @@ module tsd_l2_bank_chk
   logic               commit_ok;
   logic               own_snoop;
   logic [L2Mshrs-1:0] mshr_idle;
+
+  // Ways that own passes at T+4 hit, chose or took in this and the two cycles before
+  typedef struct packed {
+    logic              valid;
+    logic [L2SetW-1:0] set;
+    logic [L2Ways-1:0] ways;
+    logic              hit;
+  } used_t;
+
+  used_t              used_now;
+  used_t [1:0]        used_q;
+  logic               pick_three_valid;
+  logic [L2Ways-1:0]  pick_busy;
+  logic               pick_beside_hit;
+  logic [L2Mshrs-1:0] binv_allowed_q;
 
   always_comb begin
     for (int unsigned m = 0; m < L2Mshrs; m++) begin
@@ -193,6 +213,74 @@ module tsd_l2_bank_chk
         mshr_hold[m].line
     ) == BankId));
   end
+
+  // A victim is never a way that an older transaction of the pipeline hits, chose or took, so
+  // the presence read at the pick includes every earlier commit
+  always_comb begin
+    used_now       = '0;
+    used_now.set   = pass_four.info.set;
+    used_now.valid = (pass_four.info.valid && pass_four.info.own) || pass_four.walk_take;
+    used_now.hit   = pass_four.info.valid && pass_four.info.own && pass_four.hit;
+    if (used_now.hit) used_now.ways[pass_four.way] = 1'b1;
+    if (pass_four.info.valid && pass_four.info.own && pass_four.victim_sel) begin
+      used_now.ways[pass_four.victim_way] = 1'b1;
+    end
+    if (pass_four.walk_take) used_now.ways[pass_four.way] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q <= '0;
+    end else begin
+      used_q <= {used_q[0], used_now};
+    end
+  end
+
+  assign pick_three_valid = pick_three.info.valid && pick_three.info.own && pick_three.victim_sel;
+
+  always_comb begin
+    pick_busy       = '0;
+    pick_beside_hit = 1'b0;
+    for (int unsigned k = 0; k < 3; k++) begin
+      used_t used;
+      used = (k == 0) ? used_now : used_q[k-1];
+      if (used.valid && (used.set == pick_three.info.set)) begin
+        pick_busy |= used.ways;
+        pick_beside_hit |= used.hit;
+      end
+    end
+  end
+
+  a_victim_not_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pick_three_valid |-> !pick_busy[pick_way_three]);
+
+  c_victim_beside_older_hit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) pick_three_valid && pick_beside_hit);
+
+  // A notice pass has its T+4 slot to itself
+  a_notice_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pass_four.notice |-> !(pass_four.info.valid && pass_four.info.own) && !pass_four.walk);
+
+  // Send a BackInvalidate only for a victim whose presence was not empty at the allocation
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      binv_allowed_q <= '0;
+    end else if (mshr_alloc.valid) begin
+      for (int unsigned m = 0; m < L2Mshrs; m++) begin
+        if (mshr_idle[m] && ((mshr_idle & ((L2Mshrs'(1) << m) - 1'b1)) == '0)) begin
+          binv_allowed_q[m] <= mshr_alloc.entry.valid && (mshr_alloc.entry.presence != '0) &&
+                               ((mshr_alloc.kind == L2_MSHR_MISS) ||
+                                (mshr_alloc.kind == L2_MSHR_EVICT));
+        end
+      end
+    end
+  end
+
+  a_binv_has_presence :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bank_bus_req_o.valid |-> binv_allowed_q[bank_bus_req_o.src_tag[L2MshrW-1:0]]);
 
   // Hit beats, fills and completions are seen at all
   c_hit_beat :

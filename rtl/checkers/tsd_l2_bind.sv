@@ -46,7 +46,10 @@ bind tsd_l2_bank tsd_l2_bank_chk #(
     .data_wr_way          (data_wr_way),
     .commit_acts          (u_lookup.u_commit.acts_four),
     .commit_hit           (u_lookup.stage_four_q.hit),
-    .commit_cmd           (u_lookup.u_commit.info_four.cmd)
+    .commit_cmd           (u_lookup.u_commit.info_four.cmd),
+    .pick_three           (u_lookup.stage_three_q),
+    .pick_way_three       (u_lookup.victim_way_three),
+    .pass_four            (u_lookup.stage_four_q)
 );
 
 bind tsd_l2_bank tsd_l2_walk_chk u_walk_chk (

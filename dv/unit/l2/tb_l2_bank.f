@@ -16,6 +16,7 @@ rtl/l2/tsd_l2_walk.sv
 rtl/l2/tsd_l2_bank.sv
 -f rtl/checkers.f
 -f rtl/checkers_l2.f
+-f dv/coverage/cover_l2.f
 dv/tb/tsd_stim_pkg.sv
 dv/tb/tsd_dv_pkg.sv
 dv/unit/l2/tb_l2_bank.sv

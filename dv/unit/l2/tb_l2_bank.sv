@@ -456,6 +456,7 @@ module tb_l2_bank;
     for (int id = 0; id < 32; id++) rd_id_busy[id] = 1'b0;
     foreach (line_busy[line]) line_busy[line] = 1'b0;
     foreach (holders[line]) holders[line] = '0;
+    foreach (notice_pending[agent]) notice_pending[agent] = -1;
     foreach (owner[line]) owner[line] = NoAgent;
     foreach (memside[line]) begin
       memside[line] = axi_words[line];
@@ -1187,6 +1188,24 @@ module tb_l2_bank;
     end
   endtask
 
+  // Clean-eviction notices and snarfers in the random mix, and the line each L1's request
+  // carries as its notice
+  int unsigned notice_pct = 25;
+  int unsigned snarf_pct = 15;
+  longint      notice_pending[Agents] = '{default: -1};
+
+  // A clean line of this bank that an L1 holds, other than the one it asks for, or -1
+  function automatic longint clean_line_of(int unsigned agent, longint unsigned line);
+    longint unsigned lines[$];
+    foreach (holders[held]) begin
+      if (own_line(held) && holders[held][agent] && (owner[held] != agent) && (held != line) &&
+          !line_busy[held])
+        lines.push_back(held);
+    end
+    if (lines.size() == 0) return -1;
+    return longint'(lines[stim_range(StreamAgent + agent, lines.size() - 1)]);
+  endfunction
+
   // Random transactions on a few crowded sets, with kills and backpressure
   task automatic test_random(int unsigned count);
     binv_kill_pct = 20;
@@ -1201,6 +1220,10 @@ module tb_l2_bank;
             int tid;
             int unsigned slice;
             bit neighbour;
+            bus_cmd_e cmd;
+            bit skip;
+            longint victim;
+            bit [Agents-1:0] snarf;
             neighbour = stim_range(StreamAgent + me, 99) < 10;
             slice = stim_range(StreamAgent + me, 2);
             line = bank_line(slice, stim_range(StreamAgent + me, 23));
@@ -1209,23 +1232,50 @@ module tb_l2_bank;
             while (line_busy[line]) @(posedge clk);
             pick = stim_range(StreamAgent + me, 99);
 
+            skip = 1'b0;
+
             // An L1 reads only lines it lacks, upgrades only lines it shares
             // The commit's owner bit counts the requester's own dirty line for a clean or flush
             if (owner[line] == me) begin
-              if (pick < 60) issue(me, CMD_WRITE_BACK, line, tid);
-              else if (pick < 80) issue(me, CMD_CLEAN_SHARED, line, tid);
-              else issue(me, CMD_CLEAN_INVALID, line, tid);
+              if (pick < 60) cmd = CMD_WRITE_BACK;
+              else if (pick < 80) cmd = CMD_CLEAN_SHARED;
+              else cmd = CMD_CLEAN_INVALID;
             end else if (holders[line][me] && (pick < 75)) begin
-              if (pick < 40) issue(me, CMD_UPGRADE, line, tid);
-              else issue(me, CMD_CLEAN_INVALID, line, tid);
+              if (pick < 40) cmd = CMD_UPGRADE;
+              else cmd = CMD_CLEAN_INVALID;
             end
-            else if (pick < 55) issue(me, CMD_READ_SHARED, line, tid);
-            else if (pick < 75) issue(me, CMD_READ_UNIQUE, line, tid);
-            else if (pick < 83) issue(me, CMD_CLEAN_SHARED, line, tid);
-            else if (pick < 90) issue(me, CMD_CLEAN_INVALID, line, tid);
-            else if (pick < 94) issue(me, CMD_MAKE_INVALID, line, tid);
-            else if (pick < 97) issue(me, CMD_MAKE_UNIQUE, line, tid);
-            else if (!holders[line][me]) issue(me, CMD_READ_SHARED, line, tid);
+            else if (pick < 55) cmd = CMD_READ_SHARED;
+            else if (pick < 75) cmd = CMD_READ_UNIQUE;
+            else if (pick < 83) cmd = CMD_CLEAN_SHARED;
+            else if (pick < 90) cmd = CMD_CLEAN_INVALID;
+            else if (pick < 94) cmd = CMD_MAKE_INVALID;
+            else if (pick < 97) cmd = CMD_MAKE_UNIQUE;
+            else if (!holders[line][me]) cmd = CMD_READ_SHARED;
+            else skip = 1'b1;
+
+            // A miss may evict a clean line of the L1, whose notice it carries, and a
+            // ReadShared may be snarfed by L1s that lack the line
+            victim = -1;
+            snarf = '0;
+            if (!skip &&
+                ((cmd == CMD_READ_SHARED) || (cmd == CMD_READ_UNIQUE) || (cmd == CMD_MAKE_UNIQUE)))
+            begin
+              if (stim_range(StreamAgent + me, 99) < notice_pct) victim = clean_line_of(me, line);
+              if (victim >= 0) begin
+                holders[victim][me] = 1'b0;
+                notice_pending[me] = victim;
+              end
+            end
+            if (cmd == CMD_READ_SHARED) begin
+              for (int agent = 0; agent < Agents; agent++) begin
+                if ((agent != me) && !holders[line][agent] && (notice_pending[agent] != longint'(line)) &&
+                    (stim_range(StreamAgent + me, 99) < snarf_pct)) begin
+                  snarf[agent] = 1'b1;
+                end
+              end
+            end
+            if (!skip) issue(me, cmd, line, tid, 1'b1, 1'b1, victim, snarf);
+            notice_pending[me] = -1;
             repeat (stim_range(StreamAgent + me, 3)) @(posedge clk);
           end
         end
@@ -1233,10 +1283,14 @@ module tb_l2_bank;
     end
     wait fork;
     drain();
+    check_inclusion("random");
     binv_kill_pct = 0;
     l1_kill_pct = 0;
     $display("[%0d] random: %0d BackInvalidates, %0d killed by an L1, %0d bank kills", cycle,
              binv_count, binv_killed, bank_kills);
+    $display("[%0d] random: %0d notices applied, %0d cancelled, %0d on MSHRs, %0d commits with snarfers",
+             cycle, notices_applied, notices_cancelled, notices_on_victim + notices_on_fill,
+             snarf_commits);
     if (binv_count == 0) fail("the random test issued no BackInvalidate");
   endtask
 
