@@ -23,8 +23,10 @@ module tb_fabric;
     logic [NumReq-1:0] kill;
     logic [NumReq-1:0] shared;
     logic [NumReq-1:0] owner;
+    logic [NumReq-1:0] snarf;
     int                owner_agent;
     logic              order_kill;
+    bus_req_t          granted;
   } decision_t;
 
   // A request recorded by the line order, one per L1
@@ -121,6 +123,15 @@ module tb_fabric;
   int unsigned                    kills;
   int unsigned                    frees;
   int unsigned                    beat_cycles;
+
+  // Requests shown in the last cycles, to find the one each broadcast granted
+  localparam int unsigned ReqHistory = 6;
+  bus_req_t                       req_hist           [  NumReq][$];
+  int unsigned                    snarf_rate;
+  int unsigned                    notice_commits;
+  int unsigned                    notice_kills;
+  int unsigned                    snarf_commits;
+  int unsigned                    snarf_own_masked;
 
   // Line order model, with the commit of this cycle kept until the records are stepped
   localparam int unsigned OrderIdleLimit = 2047;
@@ -244,7 +255,8 @@ module tb_fabric;
     mem_bus_cmpl  = cmpl_drive;
     if (junk) begin
       mem_bus_cmpl   = '{valid: 1'b1, dst: 4'd2, src_tag: 4'd9, err: 1'b0};
-      l1_bus_req[0]  = '{valid: 1'b1, cmd: CMD_READ_UNIQUE, line: 34'h1234, src_tag: 4'd3};
+      l1_bus_req[0]  = '{valid: 1'b1, cmd: CMD_READ_UNIQUE, line: 34'h1234, src_tag: 4'd3,
+                         victim_valid: 1'b1, victim_line: 34'h4321};
       l1_bus_beat[1] = '{valid: 1'b1, tid: 6'd5, beat: 1'b0, err: 1'b0, poison: '0, data: '1};
     end
   end
@@ -314,8 +326,10 @@ module tb_fabric;
     d.kill        = '0;
     d.shared      = '0;
     d.owner       = '0;
+    d.snarf       = '0;
     d.owner_agent = -1;
     d.order_kill  = 1'b0;
+    d.granted     = granted_request(snoop);
     if (stim_range(StreamBench, 0, 999) < kill_rate) begin
       if (!(knobs.solo && d.src == knobs.solo_agent)) begin
         d.kill[stim_range(StreamBench, 0, NumReq-1)] = 1'b1;
@@ -331,6 +345,11 @@ module tb_fabric;
     for (int unsigned a = 0; a < NumCores; a++) begin
       d.shared[a] = (stim_range(StreamBench, 0, 999) < shared_rate);
     end
+    if (snarf_rate > 0) begin
+      for (int unsigned a = 0; a < NumCores; a++) begin
+        d.snarf[a] = (stim_range(StreamBench, 0, 999) < snarf_rate);
+      end
+    end
     if (snoop.cmd == CMD_WRITE_BACK) begin
       // The writer holds the line, and its owner bit must not count
       d.owner[d.src] = 1'b1;
@@ -344,6 +363,25 @@ module tb_fabric;
       end
     end
     return d;
+  endfunction
+
+  // The request a broadcast granted: the latest one its agent showed with the same entry, line
+  // and command. An entry keeps its notice until it is reused, which takes longer than the
+  // history, so an earlier showing of the same request carries the same notice.
+  function automatic bus_req_t granted_request(input bus_snoop_t snoop);
+    int unsigned a;
+    a = index_of(snoop.src);
+    for (int k = int'(req_hist[a].size()) - 1; k >= 0; k--) begin
+      bus_req_t r;
+      r = req_hist[a][k];
+      if (r.valid && r.src_tag == snoop.src_tag && r.line == snoop.line && r.cmd == snoop.cmd) begin
+        return r;
+      end
+    end
+    errors++;
+    $error("cycle %0d: broadcast of tid %0d from agent %0d names no request shown in the last %0d cycles",
+           cycle, snoop.tid, a, ReqHistory);
+    return '0;
   endfunction
 
   // Line order: a request to a line on which another L1 holds an older record, or any record
@@ -495,6 +533,9 @@ module tb_fabric;
            ));
     end
 
+    // The notice and the snarf answers pass through unchanged, killed or not
+    check_commit_fields(d);
+
     // Free the ID or hand the line to its source
     if (!id_busy[bus_commit.tid] || id_data[bus_commit.tid]) begin
       fail($sformatf("commit of tid %0d that is not in the window", bus_commit.tid));
@@ -532,6 +573,41 @@ module tb_fabric;
       supply_push[supplier] <= 1'b1;
       supply_tid            <= bus_commit.tid;
     end
+  endtask
+
+  // Victim fields of the granted request, and the snarf answer of every L1 but the requester
+  task automatic check_commit_fields(input decision_t d);
+    logic [MaxCores-1:0] want_snarf;
+    want_snarf = '0;
+    for (int unsigned a = 0; a < NumCores; a++) begin
+      if (a != d.src) want_snarf[a] = d.snarf[a];
+    end
+    if (bus_commit.victim_valid != d.granted.victim_valid
+        || (d.granted.victim_valid && bus_commit.victim_line != d.granted.victim_line)) begin
+      fail($sformatf(
+           "commit of tid %0d (killed %b) carries notice %b line %h, its request %b line %h",
+           bus_commit.tid,
+           bus_commit.killed,
+           bus_commit.victim_valid,
+           bus_commit.victim_line,
+           d.granted.victim_valid,
+           d.granted.victim_line
+           ));
+    end
+    if (bus_commit.snarf != want_snarf) begin
+      fail($sformatf(
+           "commit of tid %0d (killed %b) from agent %0d carries snarf %b, the L1s answered %b",
+           bus_commit.tid,
+           bus_commit.killed,
+           d.src,
+           bus_commit.snarf,
+           d.snarf[NumCores-1:0]
+           ));
+    end
+    if (bus_commit.victim_valid && bus_commit.killed) notice_kills++;
+    if (bus_commit.victim_valid && !bus_commit.killed) notice_commits++;
+    if (want_snarf != '0) snarf_commits++;
+    if (d.src < NumCores && d.snarf[d.src]) snarf_own_masked++;
   endtask
 
   // End a data transaction at its last beat, or at its acknowledgment if it needs one
@@ -629,6 +705,7 @@ module tb_fabric;
     end
     recent_q     = {};
     order_q      = {};
+    for (int unsigned a = 0; a < NumReq; a++) req_hist[a] = {};
     cmpl_q       = {};
     held_q       = {};
     busy_count   = 0;
@@ -668,6 +745,7 @@ module tb_fabric;
     mem_wait_max  = 0;
     solo_run      = 1'b0;
     aged_prev     = '0;
+    snarf_rate    = 0;
     clear_scoreboard();
   end
 
@@ -735,6 +813,12 @@ module tb_fabric;
              "no commit four cycles after the broadcast of tid %0d", commit_decision.snoop.tid));
       end
 
+      // Keep the requests of the last cycles
+      for (int unsigned a = 0; a < NumReq; a++) begin
+        req_hist[a].push_back(agent_req[a]);
+        if (req_hist[a].size() > ReqHistory) void'(req_hist[a].pop_front());
+      end
+
       // Broadcasts at T
       if (bus_snoop.valid) begin
         check_broadcast();
@@ -774,7 +858,8 @@ module tb_fabric;
           tid: late_q[0].valid ? late_q[0].snoop.tid : '0,
           shared: late_q[0].shared[a],
           owner: late_q[0].owner[a],
-          kill: late_q[0].kill[a]
+          kill: late_q[0].kill[a],
+          snarf: late_q[0].snarf[a]
         };
       end
       early_q[1] = early_q[0];
@@ -885,6 +970,7 @@ module tb_fabric;
     k.new_rate        = 150;
     k.change_rate     = 5;
     k.back_inval_rate = 20;
+    k.notice_rate     = 0;
     k.mem_entries     = 4;
     k.beat_delay_max  = 3;
     k.solo            = 1'b0;
@@ -960,6 +1046,39 @@ module tb_fabric;
     owner_rate  = 300;
     shared_rate = 200;
     run_traffic("random", 20000);
+  endtask
+
+  // Misses with clean-eviction notices and L1s that snarf, with many kills, so that killed and
+  // committed transactions both carry them
+  task automatic phase_notice();
+    int unsigned errors_before;
+    @(negedge clk);
+    errors_before      = errors + agent_error_sum();
+    knobs              = base_knobs();
+    knobs.cmd_mix      = MIX_READS;
+    knobs.notice_rate  = 500;
+    kill_rate          = 300;
+    owner_rate         = 200;
+    shared_rate        = 200;
+    snarf_rate         = 300;
+    notice_commits     = 0;
+    notice_kills       = 0;
+    snarf_commits      = 0;
+    snarf_own_masked   = 0;
+    start_phase();
+    $display("phase notice: 20000 cycles of misses with notices and snarf answers");
+    repeat (20000) @(negedge clk);
+    drain("notice");
+    $display("phase notice: %0d notices committed, %0d killed, %0d commits with a snarf bit, %0d requester snarf answers left out",
+             notice_commits, notice_kills, snarf_commits, snarf_own_masked);
+    if (notice_commits == 0 || notice_kills == 0) begin
+      fail("notice: no notice was carried by both a committed and a killed transaction");
+    end
+    if (snarf_commits == 0 || snarf_own_masked == 0) begin
+      fail("notice: no snarf answer reached a commit, or none of a requester was left out");
+    end
+    snarf_rate = 0;
+    finish_phase("notice", errors_before);
   endtask
 
   task automatic phase_aging();
@@ -1291,6 +1410,7 @@ module tb_fabric;
     if (phase == "fairness") phase_fairness();
     if (phase == "mem_queue") phase_mem_queue();
     if (phase == "mem_collide") phase_mem_collide();
+    if (phase == "notice") phase_notice();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_fabric: %0d phases failed", failed);

@@ -50,6 +50,8 @@ module tb_fabric_agent
     logic [LineAddrW-1:0] line;
     logic [TxnIdW-1:0]    tid;
     longint unsigned      changed_at;
+    logic                 victim_valid;
+    logic [LineAddrW-1:0] victim_line;
   } entry_t;
 
   typedef enum int unsigned {
@@ -108,6 +110,21 @@ module tb_fabric_agent
     return LineAddrW'(knobs_i.line_base + stim_range(StimStream, 0, knobs_i.pool_lines - 1));
   endfunction
 
+  // Give a miss a clean-eviction notice now and then, kept by the entry until it is reused
+  function automatic void pick_victim(input int unsigned entry);
+    entries[entry].victim_valid = 1'b0;
+    entries[entry].victim_line  = '0;
+    if (IsMem || !(entries[entry].cmd inside {CMD_READ_SHARED, CMD_READ_UNIQUE, CMD_MAKE_UNIQUE}))
+    begin
+      return;
+    end
+    if ((knobs_i.notice_rate > 0) && (stim_range(StimStream, 0, 999) < knobs_i.notice_rate)) begin
+      entries[entry].victim_valid = 1'b1;
+      entries[entry].victim_line  = LineAddrW'(32'h0080_0000 + (Index << 16))
+                                    + LineAddrW'(stim_range(StimStream, 0, 65535));
+    end
+  endfunction
+
   function automatic logic [BeatW-1:0] beat_data(input logic [TxnIdW-1:0] tid, input logic beat);
     logic [BeatW-1:0] data;
     for (int unsigned w = 0; w < BeatW / 32; w++) begin
@@ -134,8 +151,10 @@ module tb_fabric_agent
 
   task automatic clear();
     for (int unsigned e = 0; e < UsedEntries; e++) begin
-      entries[e].state      = ENTRY_IDLE;
-      entries[e].changed_at = 0;
+      entries[e].state        = ENTRY_IDLE;
+      entries[e].changed_at   = 0;
+      entries[e].victim_valid = 1'b0;
+      entries[e].victim_line  = '0;
     end
     current      = -1;
     mem_order    = {};
@@ -260,6 +279,7 @@ module tb_fabric_agent
         entries[pick].state = ENTRY_PENDING;
         entries[pick].cmd   = pick_cmd(pick);
         entries[pick].line  = pick_line();
+        pick_victim(pick);
         if (IsMem) mem_order.push_back(pick);
         if (stim_log) begin
           $display("stim agent %0d request %0d cycle %0d %s line %h entry %0d", Index, stim_count,
@@ -294,19 +314,15 @@ module tb_fabric_agent
       end
     end
     if (current >= 0) begin
-      req_o <= '{
-        valid: 1'b1,
-        cmd: entries[current].cmd,
-        line: entries[current].line,
-        src_tag: SrcTagW'(current)
-      };
+      req_o <= entry_req(current);
     end else begin
       req_o <= '0;
     end
   endtask
 
   function automatic bus_req_t entry_req(input int unsigned e);
-    return '{valid: 1'b1, cmd: entries[e].cmd, line: entries[e].line, src_tag: SrcTagW'(e)};
+    return '{valid: 1'b1, cmd: entries[e].cmd, line: entries[e].line, src_tag: SrcTagW'(e),
+             victim_valid: entries[e].victim_valid, victim_line: entries[e].victim_line};
   endfunction
 
   function automatic logic still_busy();
@@ -347,8 +363,10 @@ module tb_fabric_agent
         entries[0].state = ENTRY_PENDING;
         entries[0].cmd   = IsMem ? CMD_BACK_INVALIDATE : CMD_READ_SHARED;
         entries[0].line  = LineAddrW'(32'h00ff_0000 + Index);
+        entries[0].victim_valid = 1'b1;
+        entries[0].victim_line  = LineAddrW'(32'h00fe_0000 + Index);
         current          = 0;
-        req_o  <= '{valid: 1'b1, cmd: entries[0].cmd, line: entries[0].line, src_tag: '0};
+        req_o  <= entry_req(0);
         busy_o <= 1'b1;
       end
     end else begin

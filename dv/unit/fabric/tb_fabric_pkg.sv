@@ -26,6 +26,7 @@ package tb_fabric_pkg;
     int unsigned new_rate;
     int unsigned change_rate;
     int unsigned back_inval_rate;
+    int unsigned notice_rate;
     int unsigned mem_entries;
     int unsigned beat_delay_max;
     logic        solo;
