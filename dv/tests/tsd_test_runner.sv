@@ -398,6 +398,7 @@ module tsd_test_runner
   `include "tsd_cover_tests.svh"
   `include "tsd_bound_tests.svh"
   `include "tsd_case_tests.svh"
+  `include "tsd_presence_tests.svh"
 
   // Test selection
   initial begin
@@ -512,6 +513,11 @@ module tsd_test_runner
       "lr_lost": test_lr_lost();
       "window_cbo": test_window_cbo();
       "walk_idle": test_walk_idle();
+      "presence_notice": test_presence_notice();
+      "presence_refetch": test_presence_refetch();
+      "presence_snarf": test_presence_snarf();
+      "presence_fill": test_presence_fill();
+      "presence_pipeline": test_presence_pipeline();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
