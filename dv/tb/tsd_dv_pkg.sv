@@ -112,6 +112,10 @@ package tsd_dv_pkg;
   // Set by a throughput test over its measured window, for monitors that count only there
   bit perf_window = 1'b0;
 
+  // Unkilled L1 reads and the clean-eviction notices carried by unkilled commits
+  longint unsigned l1_reads_committed;
+  longint unsigned notices_committed;
+
   // BackInvalidates in the L2's memory-side queue not yet granted, in the current cycle, and
   // the BackInvalidates broadcast so far, from the L2 load monitor
   int unsigned back_queued_now;

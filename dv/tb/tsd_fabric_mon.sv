@@ -18,6 +18,11 @@ module tsd_fabric_mon
         record.cycle  = cycle;
         record.commit = bus_commit_i;
         commit_queue.push_back(record);
+        if (!bus_commit_i.killed && (int'(bus_commit_i.src) < num_cores) &&
+            (bus_commit_i.cmd inside {CMD_READ_SHARED, CMD_READ_UNIQUE})) begin
+          l1_reads_committed++;
+        end
+        if (!bus_commit_i.killed && bus_commit_i.victim_valid) notices_committed++;
         if (watching_moves && !bus_commit_i.killed && (int'(bus_commit_i.src) < num_cores) &&
             ((bus_commit_i.owner && (bus_commit_i.cmd inside {CMD_READ_SHARED, CMD_READ_UNIQUE})) ||
              (bus_commit_i.cmd == CMD_UPGRADE))) begin

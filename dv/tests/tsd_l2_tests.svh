@@ -110,16 +110,25 @@
     $display("perf: L2 hit latency at most %0d cycles, unloaded (target 20)", worst);
   endtask
 
-  // Streaming with every L2 set full of lines that L1s may hold, so each miss evicts one
+  // Streaming into a full L2 whose lines the L1s have dropped clean. After the prefill every L1
+  // set is full of clean stream lines, so every L1 read carries a clean-eviction notice except
+  // one that fills a way a BackInvalidate emptied. The L1s hold 4,096 lines, four of the 16
+  // ways of a set on average, so a miss finds a way without presence unless about a dozen
+  // notices of its set were dropped. A BackInvalidate is then rare, and the limit of 0.1 per
+  // miss leaves room for dropped notices while failing a presence that never clears (about one
+  // per miss). The same limit bounds the reads without a notice.
   task automatic test_perf_stream_binv();
     longint unsigned start_beats;
     longint unsigned start_binv;
+    longint unsigned start_l1_reads;
+    longint unsigned start_notices;
     int unsigned start_reads;
     int unsigned prefill;
     longint start_cycle;
     int unsigned window;
     real busy;
     real binv_share;
+    real notice_share;
     axi_fixed = 1'b1;
     window = 4000;
     stream_skew = L2Slices / Threads;
@@ -137,6 +146,8 @@
     start_beats = beats_seen;
     start_reads = axi_reads;
     start_binv = commits_of_cmd.exists(CMD_BACK_INVALIDATE) ? commits_of_cmd[CMD_BACK_INVALIDATE] : 0;
+    start_l1_reads = l1_reads_committed;
+    start_notices = notices_committed;
     perf_window = 1'b1;
     wait_cycles(window);
     perf_window = 1'b0;
@@ -144,12 +155,19 @@
     binv_share = real'((commits_of_cmd.exists(CMD_BACK_INVALIDATE) ?
                         commits_of_cmd[CMD_BACK_INVALIDATE] : 0) - start_binv) /
         real'((axi_reads > start_reads) ? axi_reads - start_reads : 1);
+    notice_share = real'(notices_committed - start_notices) /
+        real'((l1_reads_committed > start_l1_reads) ? l1_reads_committed - start_l1_reads : 1);
     $display("perf: response channel busy %0.1f%% with %0d cores streaming into a full L2 (target 85%%)",
              busy * 100.0, NumCores);
     $display("perf: %0d AXI reads and %0.2f BackInvalidates per read in the window",
              axi_reads - start_reads, binv_share);
-    expect_true(binv_share >= 0.9, $sformatf(
-                "only %0.2f BackInvalidates per L2 miss, so the L2 was not full of L1 lines",
+    $display("perf: %0d L1 reads committed and %0.2f clean-eviction notices per read in the window",
+             l1_reads_committed - start_l1_reads, notice_share);
+    expect_true(notice_share >= 0.9, $sformatf(
+                "only %0.2f clean-eviction notices per L1 read, so the L1s did not evict clean lines",
+                notice_share));
+    expect_true(binv_share <= 0.1, $sformatf(
+                "%0.2f BackInvalidates per L2 miss, so the notices did not clear the presence",
                 binv_share));
     expect_true(busy >= 0.85, $sformatf("response channel busy %0.1f%% is below 85%%",
                                         busy * 100.0));
