@@ -13,7 +13,9 @@ Features not yet built
 * L2 presence that follows clean evictions. The L2 keeps one "may be in an L1" bit per line,
   set by every fill and cleared only by a BackInvalidate. The per-L1 presence vector, the snarf
   wire and the clean-eviction notice of the L2 presence design are not built, so nearly every L2
-  miss in steady state back-invalidates a line (see the response channel target below).
+  miss in steady state back-invalidates a line (see the response channel target below). The
+  bus structs and the fabric carry the notice and the snarf answers (``fabric_notice``), and the
+  presence tests are in the suite and fail until the L1s and the L2 are built.
 
 Release blockers
 ----------------
@@ -41,9 +43,10 @@ Targets not met
      - 80.5% against 85% (``make test``, ``top_perf_stream_binv_l2_c8``, 9a2e00e). Every miss
        needs a BackInvalidate, so the address bus is full. Only 1,162 of 3,082 BackInvalidates
        took a line that an L1 still held, because the in-L1 bit is not cleared when an L1 drops
-       a clean line. Presence that follows clean evictions would remove most of them, and the
-       test's check of 0.9 BackInvalidates per miss would then need to change. With a cold L2
-       the target is met (85.8%).
+       a clean line. Presence that follows clean evictions would remove most of them. The test
+       now requires 0.9 clean-eviction notices per L1 read and at most 0.1 BackInvalidates per
+       miss (test plan, "Targets"), and fails first on the notices, which the L1s do not yet
+       send. With a cold L2 the target is met (85.8%).
    * - L1 timing before repair
      - +59 ps by the layout estimate, -465 ps with ideal clocks on the written netlist (``make
        synth``, 3dd724b). The worst paths end at the install claims' wake register
@@ -93,7 +96,13 @@ Layout sign-off
 Failing tests
 -------------
 
-* ``top_perf_stream_binv_l2_c8``. The response channel target is not met (see above).
+* ``top_perf_stream_binv_l2_c8``. The response channel target is not met (see above), and the
+  L1s send no clean-eviction notice.
+* ``top_presence_notice_l2_c2``, ``top_presence_notice_l2_c8``, ``top_pr1_refetch_l2_c2``,
+  ``top_pr2_snarf_l2_c2``, ``top_pr2_snarf_l2_c8`` and ``top_pr4_pipeline_l2_c2``. L2 presence
+  that follows clean evictions is not built (see above). No commit carries a notice and no L1
+  answers snarf, so the notice test finds no notice, PR-1 and PR-4 reach no round with one, and
+  the PR-2 tests find the snarf bit clear where an L1 snarfed.
 * ``top_id_full_c8``. It requires all 64 transaction IDs busy at once and reaches 58 (see
   "Cover points not hit").
 

@@ -580,6 +580,57 @@ known-issues list until it passes.
      - One bit of a word of a dirty line is flipped, and a remote ReadShared takes the line
        from the L1. Exactly one corrected copy error must be logged, with the full word
        address.
+   * - ``fabric_notice``
+     - clean-eviction notice and snarf wire
+     - Misses carry notices on half of their requests, every L1 answers snarf three times in
+       ten, and a third of the broadcasts are killed. Every commit of every fabric phase must
+       carry the granted request's notice and the snarf answer of every L1 but the requester,
+       killed or not. The phase requires notices on both committed and killed transactions and
+       a requester's own snarf answer left out.
+   * - ``top_presence_notice_l2_c2``, ``top_presence_notice_l2_c8``
+     - presence follows a clean eviction
+     - L1 c reads X alone and pushes it out with four misses to its L1 set, one of which must
+       commit with the notice of X. Fifteen lines of L1 d fill the other ways of X's L2 set
+       without a BackInvalidate. The next miss of d must take X with no BackInvalidate, and a
+       later read of X must go to AXI. One more miss must then back-invalidate a line of d,
+       whose next load misses. Four rounds.
+   * - ``top_pr1_refetch_l2_c2``
+     - PR-1
+     - L1 c holds X alone and misses on Y, whose allocation takes the way of X. L1 d's miss on
+       Y has the L2 fill Y with the AXI reads held, so c's ReadShared of Y is killed at every
+       try. Another thread of c loads X (a store in one round of four) 0 to 11 cycles after
+       the first kill of Y, and the reads are released 200 cycles later. A round counts when
+       a commit of Y carried the notice of X and c's ReadShared of X committed before Y did.
+       At least one round must touch X in the window of Y and one before its grant. No notice
+       of X may commit after c took X again, c must still hit X, and misses into X's set must
+       back-invalidate X in c. 24 rounds.
+   * - ``top_pr2_snarf_l2_c2``, ``top_pr2_snarf_l2_c8``
+     - PR-2
+     - L1 c misses on Y, which takes the way of X, and c and d load X 2 to 5 and 0 to 7 cycles
+       later. A round counts when c's notice of X commits and then d's ReadShared of X commits
+       with ``snarf`` set for c. L1 d then pushes X out clean, and misses into X's set must
+       back-invalidate X in c. At least one round must count. In every round where c snarfed,
+       as its request and shared answer show, the commit's snarf bit for c must be set.
+       32 rounds.
+   * - ``top_pr3_fill_l2_c2``
+     - PR-3
+     - L1 d fills an L2 set with 16 lines, and c's ReadShared of M misses in it. The
+       BackInvalidate of a line of d must commit between M's commit and M's last beat. After
+       the fill c must hit M, and misses into the set must back-invalidate M in c. Four rounds.
+   * - ``top_pr4_pipeline_l2_c2``
+     - PR-4
+     - L1 c reads V and pushes it out clean, so V stays in the L2 with no presence, and fills
+       the rest of V's set. L1 e loads V and c loads M of the same set 0 to 7 cycles later. A
+       round counts when e's ReadShared of V hit (no AXI read) one to three commits before c's
+       ReadShared of M. M must then back-invalidate a line of c, never V, e must hit V, and
+       misses into the set must back-invalidate V in e. Every round must show the notice of
+       V and at least one round must count. 16 rounds.
+
+Each presence test fails a round whose line leaves the L2 without a BackInvalidate while an
+L1 holds it, which a check load of the line shows as an AXI read. On the branch where the
+tests were written the L1s sent no notice and no snarf answer and the L2 kept one in-L1 bit, so
+``top_pr3_fill_l2_c2`` passed and the other presence tests failed on their notice and snarf
+checks (see the known-issues list).
 
 Cover-point tests
 -----------------
@@ -796,9 +847,12 @@ Targets
    * - response channel busy, L2 build, every miss evicting a line an L1 may hold
      - ``top_perf_stream_binv_l2_c8``
      - 85 percent or more, after 17,408 lines (every L2 set full and more) have been streamed
-       in. The test also shows the case: at least 0.9 BackInvalidate commits per AXI read in
-       the measured window. The L2 monitors print the memory-side grants of the window, those
-       right after another, and per bank the MSHRs busy, their mean life and the kills by cause
+       in. Every L1 set is then full of clean stream lines, so the test also requires at least
+       0.9 clean-eviction notices per committed L1 read in the measured window, and at most 0.1
+       BackInvalidate commits per AXI read. The L1s hold 4,096 lines, four ways of a set on
+       average, so a miss finds a way without presence unless about a dozen notices of its set
+       were dropped. The L2 monitors print the memory-side grants of the window, those right
+       after another, and per bank the MSHRs busy, their mean life and the kills by cause
    * - L2 hit latency (L2 build)
      - ``top_hit_latency_l2_c2``
      - 20 cycles or fewer from request to response, unloaded, for a line pushed out of its L1
