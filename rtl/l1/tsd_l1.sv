@@ -109,6 +109,7 @@ module tsd_l1
   l1_state_wr_t                                       mf_tp_state_wr;
   l1_install_t                                        mf_tp_install;
   l1_mshr_line_t  [         Mshrs-1:0]                mf_tp_cbo_line;
+  logic           [         Mshrs-1:0]                mf_tp_notice_bcast;
   l1_window_t     [   SnoopWindow-1:0]                sp_tp_window;
   l1_pend_wr_t    [    PendWrites-1:0]                tp_h4_pend_wr;
   logic           [         Banks-1:0]                h4_tp_bank_urgent;
@@ -334,6 +335,7 @@ module tsd_l1
       .mf_tp_state_wr_i        (mf_tp_state_wr),
       .mf_tp_install_i         (mf_tp_install),
       .mf_tp_cbo_line_i        (mf_tp_cbo_line),
+      .mf_tp_notice_bcast_i    (mf_tp_notice_bcast),
       .sp_tp_window_i          (sp_tp_window),
       .tp_perf_o               (tp_perf),
       .tp_regs_err_o           (tp_regs_err),
@@ -437,6 +439,7 @@ module tsd_l1
       .mf_tp_state_wr_o       (mf_tp_state_wr),
       .mf_tp_install_o        (mf_tp_install),
       .mf_tp_cbo_line_o       (mf_tp_cbo_line),
+      .mf_tp_notice_bcast_o   (mf_tp_notice_bcast),
       .tp_h4_pend_wr_i        (tp_h4_pend_wr),
       .mf_cp_rsp_valid_o      (mf_cp_rsp_valid),
       .mf_cp_rsp_o            (mf_cp_rsp),

@@ -11,11 +11,18 @@ package tsd_l1_bus_pkg;
   localparam int unsigned WaitW = 4;
   /* verilator lint_on UNUSEDPARAM */
 
-  // Bus request wanted by one MSHR or victim entry
+  // Cycles after a notice is cleared in which a grant can still carry it. The port registers
+  // the request, and the fabric broadcasts it as it was two cycles before the grant (A1).
+  localparam int unsigned NoticeLag = 3;
+  localparam int unsigned NoticeLagW = 2;
+
+  // Bus request wanted by one MSHR or victim entry, with the MSHR's clean-eviction notice
   typedef struct packed {
     logic                 valid;
     bus_cmd_e             cmd;
     logic [LineAddrW-1:0] line;
+    logic                 victim_valid;
+    logic [LineAddrW-1:0] victim_line;
   } entry_req_t;
 
   // MSHR file answer to the broadcast in snoop stage 1
@@ -56,6 +63,8 @@ package tsd_l1_bus_pkg;
     logic [TxnIdW-1:0]          tid;
     logic                       snarf_pend;
     logic [TxnIdW-1:0]          snarf_tid;
+    logic                       notice_valid;
+    logic [LineAddrW-1:0]       notice_line;
     logic                       shared;
     logic                       owner;
     logic                       err;

@@ -195,8 +195,10 @@ module tsd_l1_bus_port
     req_d.src_tag = SrcTagW'(next_idx);
     for (int e = 0; e < BusEntries; e++) begin
       if (next_idx == EntryW'(e)) begin
-        req_d.cmd  = entry_req[e].cmd;
-        req_d.line = entry_req[e].line;
+        req_d.cmd          = entry_req[e].cmd;
+        req_d.line         = entry_req[e].line;
+        req_d.victim_valid = entry_req[e].victim_valid;
+        req_d.victim_line  = entry_req[e].victim_line;
       end
     end
   end

@@ -112,10 +112,13 @@ package tsd_l1_pkg;
     logic                      mshr_committed;
     logic                      mshr_bcast;
     logic [ThreadsPerCore-1:0] mshr_load_threads;
+    logic [Mshrs-1:0]          notice_hit;
     logic                      wb_hit;
   } l1_lookup_t;
 
-  // S2 miss allocation, or with merge set a target added to the MSHR that mshr_idx names
+  // S2 miss allocation, or with merge set a target added to the MSHR that mshr_idx names. A
+  // miss that evicts a clean line carries it as its notice, and clears the notices of other
+  // MSHRs on its own line.
   typedef struct packed {
     logic                 valid;
     logic                 merge;
@@ -124,6 +127,9 @@ package tsd_l1_pkg;
     logic [WayW-1:0]      way;
     mshr_req_e            req;
     mshr_target_t         target;
+    logic                 notice_valid;
+    logic [LineAddrW-1:0] notice_line;
+    logic [Mshrs-1:0]     notice_clear;
   } l1_alloc_t;
 
   // S2 dirty victim handed to the writeback buffer

@@ -19,6 +19,7 @@ module tsd_mshr_entry
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic                  all_loads_i,
   input  logic                  merge_i,
+  input  logic                  notice_clear_i,
 
   // Bus broadcasts
   input  logic                  bus_l1_grant_i,
@@ -62,6 +63,8 @@ module tsd_mshr_entry
   logic        unique_merge;
   logic        make_unique;
   logic        cbo_done;
+  logic        notice_dropped;
+  logic [NoticeLagW-1:0] notice_hold_q;
 
   always_comb begin
     unique case (entry_q.req)
@@ -79,6 +82,8 @@ module tsd_mshr_entry
   assign req_o.valid = entry_q.valid && (entry_q.phase == MPH_WAIT) && !entry_q.snarf_pend;
   assign req_o.cmd   = want_cmd;
   assign req_o.line  = entry_q.line;
+  assign req_o.victim_valid = entry_q.notice_valid;
+  assign req_o.victim_line  = entry_q.notice_line;
 
   // A store or atomic merged before the grant turns a ReadShared into a ReadUnique. One merged
   // later, or into a snarf, keeps the ReadShared and waits for the Upgrade that follows an S
@@ -113,12 +118,28 @@ module tsd_mshr_entry
     end
   end
 
+  // Hold off grants for a while after a new miss of this L1 clears the notice, since the
+  // request the fabric copied before the clear still carries it
+  assign notice_dropped = notice_clear_i && entry_q.notice_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      notice_hold_q <= '0;
+    end else if (notice_dropped) begin
+      notice_hold_q <= NoticeLagW'(NoticeLag);
+    end else if (notice_hold_q != '0) begin
+      notice_hold_q <= notice_hold_q - 1'b1;
+    end
+  end
+
   // Take a grant only for the request the entry still wants. A ReadShared granted in the cycle a
-  // store merges is left to the self-kill, so the request type never changes after its grant.
+  // store merges is left to the self-kill, so the request type never changes after its grant,
+  // and so is a grant that may carry a cleared notice.
   assign grant_ok = bus_l1_grant_i && bus_l1_snoop_i.valid && (bus_l1_snoop_i.src == AgentId) &&
                     (bus_l1_snoop_i.src_tag == SrcTagW'(SrcTagMshrBase + Index)) &&
                     req_o.valid && (bus_l1_snoop_i.cmd == want_cmd) &&
-                    (bus_l1_snoop_i.line == entry_q.line) && !make_unique;
+                    (bus_l1_snoop_i.line == entry_q.line) && !make_unique &&
+                    !notice_dropped && (notice_hold_q == '0);
 
   assign own_commit = bus_l1_commit_i.valid && entry_q.valid &&
                       (bus_l1_commit_i.src == AgentId) &&
@@ -158,7 +179,8 @@ module tsd_mshr_entry
       if (bus_l1_commit_i.killed) begin
         entry_d.phase = MPH_WAIT;
       end else begin
-        entry_d.phase  = MPH_ORDERED;
+        entry_d.phase        = MPH_ORDERED;
+        entry_d.notice_valid = 1'b0;
         entry_d.shared = bus_l1_commit_i.shared;
         entry_d.owner  = bus_l1_commit_i.owner;
         // A CBO without data completes at its commit
@@ -181,10 +203,15 @@ module tsd_mshr_entry
     if (snarf_commit) begin
       entry_d.snarf_pend = 1'b0;
       if (!bus_l1_commit_i.killed) begin
-        entry_d.phase  = MPH_SNARF;
-        entry_d.tid    = bus_l1_commit_i.tid;
-        entry_d.shared = 1'b1;
+        entry_d.phase        = MPH_SNARF;
+        entry_d.tid          = bus_l1_commit_i.tid;
+        entry_d.shared       = 1'b1;
+        entry_d.notice_valid = 1'b0;
       end
+    end
+
+    if (notice_clear_i) begin
+      entry_d.notice_valid = 1'b0;
     end
 
     if (upgrade_lost || make_unique) begin
@@ -230,6 +257,8 @@ module tsd_mshr_entry
       entry_d.way   = alloc_req_i.way;
       entry_d.req   = alloc_req_i.req;
       entry_d.phase = MPH_WAIT;
+      entry_d.notice_valid = alloc_req_i.notice_valid;
+      entry_d.notice_line  = alloc_req_i.notice_line;
       // A CBO writes no rows at its end
       if (req_is_cbo(alloc_req_i.req)) begin
         entry_d.wr_done = '1;

@@ -24,6 +24,7 @@ module tsd_mshr_file
     output l1_state_wr_t                  mf_tp_state_wr_o,
     output l1_install_t                   mf_tp_install_o,
     output l1_mshr_line_t [Mshrs-1:0]     mf_tp_cbo_line_o,
+    output logic          [Mshrs-1:0]     mf_tp_notice_bcast_o,
     input  l1_pend_wr_t  [PendWrites-1:0] tp_h4_pend_wr_i,
 
     // Target service
@@ -85,6 +86,7 @@ module tsd_mshr_file
   logic         [     Mshrs-1:0]                                alloc;
   logic         [     Mshrs-1:0]                                merge;
   logic         [     Mshrs-1:0]                                merge_ok;
+  logic         [     Mshrs-1:0]                                notice_clear;
   logic         [     Mshrs-1:0][ThreadsPerCore-1:0]            load_threads;
   logic         [     Mshrs-1:0]                                rearm;
 
@@ -98,6 +100,7 @@ module tsd_mshr_file
 
   // Lookup of the S1 pass against a merge in S2
   logic [         Mshrs-1:0] lookup_hit;
+  logic [         Mshrs-1:0] notice_hit;
   logic [ThreadsPerCore-1:0] s2_load_thread;
   logic                      s2_merge_here;
   logic                      s2_merge_last;
@@ -143,6 +146,7 @@ module tsd_mshr_file
     assign alloc[i] = alloc_now && (alloc_idx_q == MshrW'(i));
     assign merge[i] = tp_mf_alloc_s2_i.valid && tp_mf_alloc_s2_i.merge &&
                       (tp_mf_alloc_s2_i.mshr_idx == MshrW'(i));
+    assign notice_clear[i] = alloc_now && tp_mf_alloc_s2_i.notice_clear[i];
 
     tsd_mshr_entry #(
         .AgentId(AgentId),
@@ -154,6 +158,7 @@ module tsd_mshr_file
         .alloc_req_i     (tp_mf_alloc_s2_i),
         .all_loads_i     (all_loads[i]),
         .merge_i         (merge[i]),
+        .notice_clear_i  (notice_clear[i]),
         .bus_l1_grant_i  (bus_l1_grant_i),
         .bus_l1_snoop_i  (bus_l1_snoop_i),
         .bus_l1_commit_i (bus_l1_commit_i),
@@ -218,6 +223,25 @@ module tsd_mshr_file
     assign lookup_hit[i] = entry[i].valid && (entry[i].line == tp_h4_lookup_line_s1_i);
   end
 
+  // Find the entries that carry the S1 line as their notice, with this cycle's allocation and
+  // clears. A miss on such a line must not take it back before the notice commits.
+  always_comb begin
+    for (int i = 0; i < Mshrs; i++) begin
+      notice_hit[i] = tp_h4_lookup_valid_s1_i && entry[i].valid && entry[i].notice_valid &&
+                      (entry[i].notice_line == tp_h4_lookup_line_s1_i) && !notice_clear[i];
+    end
+    if (alloc_now && tp_mf_alloc_s2_i.notice_valid &&
+        (tp_mf_alloc_s2_i.notice_line == tp_h4_lookup_line_s1_i)) begin
+      notice_hit[alloc_idx_q] = tp_h4_lookup_valid_s1_i;
+    end
+  end
+
+  // Report the entries whose notice is on the bus between grant and commit
+  for (genvar i = 0; i < Mshrs; i++) begin : gen_notice_bcast
+    assign mf_tp_notice_bcast_o[i] = entry[i].valid && entry[i].notice_valid &&
+                                     (entry[i].phase == MPH_BCAST);
+  end
+
   always_comb begin
     s2_load_thread = '0;
     if (tp_mf_alloc_s2_i.target.kind == TGT_LOAD) begin
@@ -241,6 +265,7 @@ module tsd_mshr_file
   // reported as broadcasting, because its commit changes this cache's own copy of the line.
   always_comb begin
     mf_tp_lookup_s1_o = '0;
+    mf_tp_lookup_s1_o.notice_hit = notice_hit;
     for (int i = 0; i < Mshrs; i++) begin
       if (lookup_hit[i]) begin
         mf_tp_lookup_s1_o.mshr_hit = tp_h4_lookup_valid_s1_i;

@@ -300,6 +300,7 @@ package tsd_pipe_pkg;
     logic                 mshr_merge_ok;
     logic                 mshr_hold;
     logic                 mshr_bcast;
+    logic [Mshrs-1:0]     notice_hit;
     logic                 wb_hit;
     logic [SbEntries-1:0] fwd;
     logic                 sb_pending;

@@ -69,6 +69,7 @@ module tsd_snoop_pipe
     logic                 kill;
     logic                 owner;
     logic                 shared;
+    logic                 snarf;
     logic                 change;
     line_state_e          next;
     logic                 supply;
@@ -204,6 +205,8 @@ module tsd_snoop_pipe
     if (!own_s1) begin
       s2_d.owner  = wb_sp_match_s1_i.owner;
       s2_d.shared = mf_sp_match_s1_i.shared || wb_sp_match_s1_i.shared;
+      // An MSHR answers shared only for a ReadShared whose response it takes if it commits
+      s2_d.snarf  = mf_sp_match_s1_i.shared;
       if (hit_s1) begin
         unique case (hit_state_s1)
           LS_M, LS_O, LS_UPG_O: begin
@@ -290,6 +293,7 @@ module tsd_snoop_pipe
       sresp_q.kill   <= s2_q.valid && kill_s2;
       sresp_q.owner  <= s2_q.valid && !kill_s2 && s2_q.owner;
       sresp_q.shared <= s2_q.valid && !kill_s2 && s2_q.shared;
+      sresp_q.snarf  <= s2_q.valid && !kill_s2 && s2_q.snarf;
 
       s3_q.valid       <= s2_q.valid;
       s3_q.held_kill   <= s2_q.kill;

@@ -34,6 +34,7 @@ module tsd_tag_pipe_decide
     // MSHR file, writeback buffer, snoop and fill writes
     output l1_alloc_t                      tp_mf_alloc_s2_o,
     input  logic                           mf_tp_alloc_ready_i,
+    input  logic         [      Mshrs-1:0] mf_tp_notice_bcast_i,
     input  logic                           wt_tp_alloc_open_i,
     input  logic         [ QueueSlots-1:0] wt_tp_cp_grant_i,
     input  logic         [  SbEntries-1:0] wt_tp_sb_grant_i,
@@ -86,6 +87,12 @@ module tsd_tag_pipe_decide
   logic                         s2_window_commit;
   logic                         s2_window_victim;
   logic                         s2_victim_dirty;
+  logic                         s2_victim_clean;
+  logic                         s2_notice_window;
+  // Read by the bound checker and cover points
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                         s2_notice_replay;
+  /* verilator lint_on UNUSEDSIGNAL */
   pass_out_e                    s2_outcome;
   wait_e                        s2_wait;
   logic                         s2_alloc;
@@ -172,7 +179,11 @@ module tsd_tag_pipe_decide
       end
     end
     s2_victim_dirty = (s2_look.victim_state == LS_M) || (s2_look.victim_state == LS_O);
+    s2_victim_clean = (s2_look.victim_state == LS_S) || (s2_look.victim_state == LS_E);
   end
+
+  // Find an MSHR whose notice names this line and whose request is between grant and commit
+  assign s2_notice_window = (s2_look.notice_hit & mf_tp_notice_bcast_i) != '0;
 
   // Decide the outcome of the pass. An SC without its reservation fails at once, wherever its
   // line is. A store, AMO or SC of another thread to a line under a window replays. A load hit
@@ -210,6 +221,7 @@ module tsd_tag_pipe_decide
     s2_window_replay = 1'b0;
     s2_cbo_alloc     = 1'b0;
     s2_held_off      = 1'b0;
+    s2_notice_replay = 1'b0;
 
     if (s2_look.changed || s2_changed_now
         || ((s2_pass_i.kind != PASS_DRAIN) && !s2_maint
@@ -322,6 +334,10 @@ module tsd_tag_pipe_decide
       s2_wait = WAIT_ANY;
     end else if (s2_window_line || s2_window_victim) begin
       s2_wait = WAIT_NONE;
+    end else if (s2_notice_window) begin
+      // Another MSHR's notice of this line is on the bus, so wait for its commit
+      s2_wait          = WAIT_NONE;
+      s2_notice_replay = 1'b1;
     end else if (!s2_alloc_ok) begin
       s2_wait = WAIT_MSHR_FREE;
     end else if (s2_victim_dirty && !wb_tp_victim_ready_i) begin
@@ -359,6 +375,7 @@ module tsd_tag_pipe_decide
       s2_window_replay = 1'b0;
       s2_cbo_alloc     = 1'b0;
       s2_maint_drop    = 1'b0;
+      s2_notice_replay = 1'b0;
     end
   end
 
@@ -495,6 +512,12 @@ module tsd_tag_pipe_decide
     tp_mf_alloc_s2_o.target.data   = s2_pass_i.data;
     tp_mf_alloc_s2_o.target.amo_fn = s2_pass_i.amo_fn;
     tp_mf_alloc_s2_o.target.sb_idx = s2_pass_i.sbidx;
+
+    // Carry a clean victim as the miss's notice, and clear the notices of this line that are
+    // not yet on the bus
+    tp_mf_alloc_s2_o.notice_valid  = s2_alloc && s2_victim_clean;
+    tp_mf_alloc_s2_o.notice_line   = s2_look.victim_line;
+    tp_mf_alloc_s2_o.notice_clear  = s2_alloc ? s2_look.notice_hit : '0;
 
     tp_wb_victim_s2_o              = '0;
     tp_wb_victim_s2_o.valid        = s2_alloc && s2_victim_dirty;

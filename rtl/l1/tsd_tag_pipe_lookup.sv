@@ -262,6 +262,7 @@ module tsd_tag_pipe_lookup
     s1_look.mshr_idx      = mf_tp_lookup_s1_i.mshr_idx;
     s1_look.mshr_merge_ok = mf_tp_lookup_s1_i.mshr_merge_ok;
     s1_look.mshr_bcast    = mf_tp_lookup_s1_i.mshr_hit && mf_tp_lookup_s1_i.mshr_bcast;
+    s1_look.notice_hit    = mf_tp_lookup_s1_i.notice_hit;
 
     // Keep a load off the array copy once its MSHR has committed, since the MSHR's stores then
     // perform in the line buffer, and while it holds an older load of the same thread
@@ -290,6 +291,7 @@ module tsd_tag_pipe_lookup
     s1_look_plain.mshr_merge_ok = s1_look.mshr_merge_ok;
     s1_look_plain.mshr_hold     = s1_look.mshr_hold;
     s1_look_plain.mshr_bcast    = s1_look.mshr_bcast;
+    s1_look_plain.notice_hit    = s1_look.notice_hit;
     s1_look_plain.wb_hit     = s1_look.wb_hit;
     s1_look_plain.fwd        = s1_look.fwd;
     s1_look_plain.sb_pending = s1_look.sb_pending;
