@@ -9,6 +9,7 @@ rtl/checkers/tsd_mshr_file_chk.sv
 rtl/checkers/tsd_snoop_pipe_chk.sv
 rtl/checkers/tsd_wb_buffer_chk.sv
 rtl/checkers/tsd_l1_write_chk.sv
+rtl/checkers/tsd_l1_notice_chk.sv
 rtl/checkers/tsd_l1_bus_port_chk.sv
 rtl/checkers/tsd_mshr_claims_chk.sv
 rtl/checkers/tsd_l1_bus_binds.sv

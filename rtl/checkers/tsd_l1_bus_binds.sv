@@ -76,6 +76,22 @@ bind tsd_l1 tsd_l1_write_chk #(
   .bus_l1_cmpl_i  (bus_l1_cmpl_i)
 );
 
+bind tsd_l1 tsd_l1_notice_chk #(
+  .AgentId(AgentId)
+) u_notice_chk (
+  .clk_i           (clk_i),
+  .rst_ni          (rst_ni),
+  .l1_bus_req_o    (l1_bus_req_o),
+  .bus_l1_snoop_i  (bus_l1_snoop_i),
+  .l1_bus_sresp_o  (l1_bus_sresp_o),
+  .bus_l1_commit_i (bus_l1_commit_i),
+  .entry_i         (u_mshr_file.entry),
+  .alloc_i         (u_mshr_file.alloc),
+  .notice_bcast_i  (mf_tp_notice_bcast),
+  .tp_mf_alloc_s2_i(tp_mf_alloc_s2),
+  .mf_tp_install_i (mf_tp_install)
+);
+
 bind tsd_l1_bus_port tsd_l1_bus_port_chk u_chk (
   .clk_i         (clk_i),
   .rst_ni        (rst_ni),
