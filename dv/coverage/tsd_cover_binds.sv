@@ -15,6 +15,7 @@ bind tsd_tag_pipe_decide tsd_tag_pipe_cover u_cover (
   .s2_alloc_i        (s2_alloc),
   .s2_merge_i        (s2_merge),
   .s2_window_replay_i(s2_window_replay),
+  .s2_notice_replay_i(s2_notice_replay),
   .s1_valid_i        (s1_valid_i),
   .s1_bypassed_i     (s1_bypassed_i)
 );
@@ -34,19 +35,21 @@ bind tsd_snoop_pipe tsd_snoop_pipe_cover u_cover (
   .s2_supply_i     (s2_q.supply),
   .supply_busy_s2_i(supply_busy_s2),
   .bus_l1_commit_i (bus_l1_commit_i),
-  .commit_hit_s4_i (commit_hit_s4)
+  .commit_hit_s4_i (commit_hit_s4),
+  .l1_bus_sresp_o  (l1_bus_sresp_o)
 );
 
 bind tsd_mshr_file tsd_mshr_file_cover #(
   .CountW($clog2(tsd_pkg::MshrTargets) + 1)
 ) u_cover (
-  .clk_i   (clk_i),
-  .rst_ni  (rst_ni),
-  .entry_i (entry),
-  .count_i (count_q),
-  .target_i(target_q),
-  .merge_i (merge),
-  .alloc_i (tp_mf_alloc_s2_i)
+  .clk_i         (clk_i),
+  .rst_ni        (rst_ni),
+  .entry_i       (entry),
+  .count_i       (count_q),
+  .target_i      (target_q),
+  .merge_i       (merge),
+  .alloc_i       (tp_mf_alloc_s2_i),
+  .notice_clear_i(notice_clear)
 );
 
 bind tsd_wb_buffer tsd_wb_buffer_cover #(

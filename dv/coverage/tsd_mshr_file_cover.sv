@@ -93,7 +93,8 @@ module tsd_mshr_file_cover
   input logic         [Mshrs-1:0][CountW-1:0]              count_i,
   input mshr_target_t [Mshrs-1:0][MshrTargets-1:0]         target_i,
   input logic         [Mshrs-1:0]                          merge_i,
-  input l1_alloc_t                                         alloc_i
+  input l1_alloc_t                                         alloc_i,
+  input logic         [Mshrs-1:0]                          notice_clear_i
   /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -108,6 +109,8 @@ module tsd_mshr_file_cover
   logic                         snarf_store;
   logic                         snarf_loads_only;
   logic                         snarf_error;
+  logic                         notice_sent;
+  logic                         notice_cleared;
   logic        [Mshrs-1:0]      snarfed_q;
   logic        [Mshrs-1:0]      stored_q;
   mshr_entry_t [Mshrs-1:0]      entry_q;
@@ -123,6 +126,8 @@ module tsd_mshr_file_cover
     snarf_store        = 1'b0;
     snarf_loads_only   = 1'b0;
     snarf_error        = 1'b0;
+    notice_sent        = 1'b0;
+    notice_cleared     = 1'b0;
     error_targets      = TARGETS_NONE;
     for (int unsigned i = 0; i < Mshrs; i++) begin
       logic [ThreadsPerCore-1:0] threads;
@@ -165,6 +170,13 @@ module tsd_mshr_file_cover
 
       if (entry_i[i].valid && (entry_i[i].phase == MPH_SERVE) && entry_i[i].err) begin
         error_targets = targets_e'(count_i[i]);
+      end
+
+      if (entry_i[i].valid && entry_i[i].notice_valid && (entry_i[i].phase == MPH_BCAST)) begin
+        notice_sent = 1'b1;
+      end
+      if (notice_clear_i[i] && entry_i[i].valid && entry_i[i].notice_valid) begin
+        notice_cleared = 1'b1;
       end
     end
   end
@@ -211,5 +223,9 @@ module tsd_mshr_file_cover
   snarf_with_later_store: cover property (@(posedge clk_i) rst_ni && snarf_store);
   snarf_without_store: cover property (@(posedge clk_i) rst_ni && snarf_loads_only);
   snarf_with_error: cover property (@(posedge clk_i) rst_ni && snarf_error);
+
+  // Clean-eviction notices on the bus, and cleared by a miss to their line before the grant
+  notice_on_bus: cover property (@(posedge clk_i) rst_ni && notice_sent);
+  notice_cleared_before_grant: cover property (@(posedge clk_i) rst_ni && notice_cleared);
 
 endmodule

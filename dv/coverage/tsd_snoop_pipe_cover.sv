@@ -75,7 +75,8 @@ module tsd_snoop_pipe_cover
   input logic        s2_supply_i,
   input logic        supply_busy_s2_i,
   input bus_commit_t bus_l1_commit_i,
-  input logic        commit_hit_s4_i
+  input logic        commit_hit_s4_i,
+  input bus_sresp_t  l1_bus_sresp_o
   /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -140,6 +141,10 @@ module tsd_snoop_pipe_cover
                                          && own_upgrade_kill_s1 && (latched_reasons_s1 == 3'd1));
   kill_supply_busy_alone: cover property (@(posedge clk_i) rst_ni && s2_valid_i && !s2_kill_i
                                          && s2_supply_i && supply_busy_s2_i);
+
+  // Answer of an MSHR that takes the response if it commits
+  snarf_answer: cover property (@(posedge clk_i) rst_ni && l1_bus_sresp_o.valid
+                               && l1_bus_sresp_o.snarf);
 
   // Two conditions in one answer
   kill_two_reasons: cover property (@(posedge clk_i) rst_ni && s2_valid_i

@@ -77,6 +77,7 @@ module tsd_tag_pipe_cover
   input logic       s2_alloc_i,
   input logic       s2_merge_i,
   input logic       s2_window_replay_i,
+  input logic       s2_notice_replay_i,
   input logic       s1_valid_i,
   input logic       s1_bypassed_i
   /* verilator lint_on UNUSEDSIGNAL */
@@ -148,5 +149,8 @@ module tsd_tag_pipe_cover
   // Merges and window replays
   merge_into_mshr: cover property (@(posedge clk_i) rst_ni && s2_merge_i);
   window_replay_of_other_thread: cover property (@(posedge clk_i) rst_ni && s2_window_replay_i);
+
+  // Miss to a line whose notice is between its grant and its commit
+  notice_replay_in_window: cover property (@(posedge clk_i) rst_ni && s2_notice_replay_i);
 
 endmodule
