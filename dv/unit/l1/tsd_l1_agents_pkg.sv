@@ -48,6 +48,8 @@ package tsd_l1_agents_pkg;
     longint     first_beat_cycle;
     bit         line_owner;
     bit         supply_entry;
+    bit         l1_snarf;
+    notice_t    notice;
   } txn_t;
 
   // Line on its way from memory or a remote cache
@@ -247,6 +249,8 @@ package tsd_l1_agents_pkg;
     entry.first_beat_cycle = 0;
     entry.line_owner = 1'b0;
     entry.supply_entry = 1'b0;
+    entry.l1_snarf = 1'b0;
+    entry.notice = '{valid: 1'b0, line: '0};
     return entry;
   endfunction
 

@@ -113,7 +113,9 @@ module tsd_l1_bus_model
     int         pick;
     bit         l1_ok;
     bus_snoop_t snoop;
+    notice_t    notice;
     snoop = '0;
+    notice = '{valid: 1'b0, line: '0};
     if (stim_range(StreamBus, 99) >= cfg_grant_pct) return -1;
     tid = free_tid();
     if (tid < 0) return -1;
@@ -139,6 +141,8 @@ module tsd_l1_bus_model
       snoop.src_tag = l1_req_q.src_tag;
       snoop.cmd = l1_req_q.cmd;
       snoop.line = l1_req_q.line;
+      notice = '{valid: l1_req_q.victim_valid, line: l1_req_q.victim_line};
+      grant_notices[l1_req_q.line].push_back(notice);
       l1_req_discard = 2;
     end else if (pick >= 0) begin
       snoop.valid = 1'b1;
@@ -155,6 +159,7 @@ module tsd_l1_bus_model
     txn[tid] = blank_txn();
     txn[tid].busy = 1'b1;
     txn[tid].snoop = snoop;
+    txn[tid].notice = notice;
     txn[tid].bcast_cycle = cycle + 1;
     return tid;
   endfunction
@@ -165,6 +170,18 @@ module tsd_l1_bus_model
     if (!l1_bus_req_i.valid) return;
     line = l1_bus_req_i.line;
     if (l1_bus_req_i.cmd inside {CMD_READ_SHARED, CMD_READ_UNIQUE}) l1_read_seen[line] = cycle;
+
+    // A notice comes only with a miss, and names another line of the same set
+    req_notice[line] = '{valid: l1_bus_req_i.victim_valid, line: l1_bus_req_i.victim_line};
+    if (l1_bus_req_i.victim_valid) begin
+      check(l1_bus_req_i.cmd inside {CMD_READ_SHARED, CMD_READ_UNIQUE, CMD_MAKE_UNIQUE},
+            $sformatf("%s of line %h carries notice %h", l1_bus_req_i.cmd.name(), line,
+                      l1_bus_req_i.victim_line));
+      check(l1_bus_req_i.victim_line != line &&
+            set_of_line(l1_bus_req_i.victim_line) == set_of_line(line),
+            $sformatf("request for line %h carries notice %h of another set or itself", line,
+                      l1_bus_req_i.victim_line));
+    end
     if (l1_bus_req_i.cmd == CMD_WRITE_BACK) begin
       foreach (evict_kills[i]) begin
         if (evict_kills[i].line == line) begin

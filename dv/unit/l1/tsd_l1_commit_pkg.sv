@@ -40,7 +40,15 @@ package tsd_l1_commit_pkg;
     txn[tid].l1_shared = sresp.valid && sresp.shared;
     txn[tid].l1_owner  = sresp.valid && sresp.owner;
     txn[tid].line_owner = sresp.valid && sresp.owner && (state inside {MS_M, MS_O});
+    txn[tid].l1_snarf  = sresp.valid && sresp.snarf;
     if (sresp.kill) stat_l1_kills++;
+
+    // The snarf wire answers only another agent's ReadShared, and only with shared
+    if (sresp.snarf) begin
+      stat_snarf_wires++;
+      check(snoop.src != agent_id && snoop.cmd == CMD_READ_SHARED && sresp.shared && !sresp.kill,
+            $sformatf("%s answered snarf with shared %b kill %b", name, sresp.shared, sresp.kill));
+    end
     if (snoop.src == agent_id) return;
 
     // Kill conditions 1 to 3 must kill, 4 and 5 may
@@ -211,10 +219,25 @@ package tsd_l1_commit_pkg;
     name = $sformatf("own %s tid %0d line %h", snoop.cmd.name(), tid, snoop.line);
     stat_l1_commits++;
     own_commits[snoop.line].push_back(snoop.cmd);
+    own_commit_log[snoop.line].push_back('{cycle: cycle, cmd: snoop.cmd, notice: txn[tid].notice});
     case (snoop.cmd)
       CMD_READ_SHARED, CMD_READ_UNIQUE: begin
         check(!(state inside {MS_M, MS_O}) && wb == WB_NONE, $sformatf(
               "%s committed with the line %s and writeback %s", name, state.name(), wb.name()));
+
+        // The notice names a clean line that left the cache at the allocation, and that no
+        // own read has taken back since
+        if (txn[tid].notice.valid) begin
+          line_t victim;
+          victim = txn[tid].notice.line;
+          stat_notices++;
+          check(!(state_of(victim) inside {MS_M, MS_O}) && wb_of(victim) == WB_NONE,
+                $sformatf("%s carries notice %h of a line held %s, writeback %s", name, victim,
+                          state_of(victim).name(), wb_of(victim).name()));
+          check(!(l1_txn_open.exists(victim) && l1_txn_open[victim]),
+                $sformatf("%s carries notice %h while an own read of it is open", name, victim));
+          l1_state[victim] = MS_I;
+        end
         source_read(tid, 1'b0);
         txn[tid].l1_receives = 1'b1;
         l1_txn_open[snoop.line] = 1'b1;
@@ -235,6 +258,7 @@ package tsd_l1_commit_pkg;
       CMD_UPGRADE: begin
         check(state inside {MS_S, MS_O}, $sformatf(
               "%s committed with the line %s", name, state.name()));
+        check(!txn[tid].notice.valid, $sformatf("%s carries a notice", name));
         l1_state[snoop.line] = MS_M;
         l1_loose_until[snoop.line] = cycle + longint'(cfg_install_grace);
         remote_owner.delete(snoop.line);
@@ -307,16 +331,27 @@ package tsd_l1_commit_pkg;
         source_read(tid, txn[tid].l1_owner);
         txn[tid].remote_receives = 1'b1;
         remote_open[line] = 1'b1;
+
+        // A line not held here is answered shared only by an MSHR that snarfs it. A line the
+        // model holds clean may have left without a bus transaction, and its miss snarfs too.
+        if (state == MS_I && wb == WB_NONE) begin
+          check(txn[tid].l1_snarf == txn[tid].l1_shared, $sformatf(
+                "%s tid %0d for a line not held: snarf %b, shared %b",
+                snoop.cmd.name(), tid, txn[tid].l1_snarf, txn[tid].l1_shared));
+        end
         if (state inside {MS_M, MS_O}) begin
+          check(!txn[tid].l1_snarf, $sformatf(
+                "%s tid %0d answered snarf for a line held %s", snoop.cmd.name(), tid,
+                state.name()));
           l1_state[line] = MS_O;
-        end else if (state inside {MS_S, MS_E}) begin
-          l1_state[line] = txn[tid].l1_shared ? MS_S : MS_I;
-        end else if (state == MS_I && wb == WB_NONE && txn[tid].l1_shared) begin
+        end else if (txn[tid].l1_snarf) begin
           // Snarf the response of another cache's read
           stat_snarfs++;
           l1_state[line] = MS_S;
           l1_txn_open[line] = 1'b1;
           txn[tid].l1_receives = 1'b1;
+        end else if (state inside {MS_S, MS_E}) begin
+          l1_state[line] = txn[tid].l1_shared ? MS_S : MS_I;
         end
         remote_sharers[line] = sharers_of(line) | (16'd1 << agent);
       end

@@ -346,6 +346,18 @@ module tsd_l1_tb;
     end
   end
 
+  // Count the notices that a new miss clears before their grant, and the misses that replay
+  // while their line's notice is in the window
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int i = 0; i < Mshrs; i++) begin
+        if (u_dut.u_mshr_file.notice_clear[i] && u_dut.u_mshr_file.entry[i].notice_valid)
+          stat_notice_clears++;
+      end
+      if (u_dut.u_tag_pipe.u_decide.s2_notice_replay) stat_notice_replays++;
+    end
+  end
+
   // Warm lines into the cache and wait for their installs
   task automatic warm(input line_t lines[$], input bit dirty = 1'b0);
     foreach (lines[i]) begin
@@ -480,6 +492,8 @@ module tsd_l1_tb;
              stat_remote_commits, stat_l1_kills, stat_l1_supplies, stat_l1_writebacks);
     $display("[l1] own requests killed while a remote CBO waited for its completion %0d",
              stat_cbo_wait_kills);
+    $display("[l1] notices committed %0d cleared %0d, replays behind a notice %0d, snarf wires %0d",
+             stat_notices, stat_notice_clears, stat_notice_replays, stat_snarf_wires);
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
     if (checks_failed > 0) $fatal(1, "test %s failed", test_name);
     $finish;

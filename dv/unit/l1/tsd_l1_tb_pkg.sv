@@ -101,9 +101,30 @@ package tsd_l1_tb_pkg;
   int unsigned stat_snarfs;
   int unsigned stat_dropped_stores;
   int unsigned stat_cbo_wait_kills;
+  int unsigned stat_notices;
+  int unsigned stat_snarf_wires;
+  int unsigned stat_notice_clears;
+  int unsigned stat_notice_replays;
   longint max_supply_delay;
   longint max_line_buffer_delay;
   bus_cmd_e own_commits[line_t][$];
+
+  // Clean-eviction notice of the last request presented for a line, of each own grant, and of
+  // each own commit
+  typedef struct {
+    bit    valid;
+    line_t line;
+  } notice_t;
+
+  typedef struct {
+    longint   cycle;
+    bus_cmd_e cmd;
+    notice_t  notice;
+  } own_commit_t;
+
+  notice_t     req_notice[line_t];
+  notice_t     grant_notices[line_t][$];
+  own_commit_t own_commit_log[line_t][$];
   longint fill_cycle[line_t];
 
   // Cycles in which a test held some agent back on purpose, and the longest memory latency

@@ -348,6 +348,7 @@ task automatic test_snarf();
   cfg_hold_l1_reads = 1'b0;
   drain();
   check(stat_snarfs == 1, $sformatf("%0d snarfs seen, expected 1", stat_snarfs));
+  check(stat_snarf_wires == 1, $sformatf("%0d snarf wires seen, expected 1", stat_snarf_wires));
 endtask
 
 // An Upgrade loses its line to a remote invalidation before its commit
@@ -1141,6 +1142,186 @@ task automatic test_supply_ecc_log();
   drain();
 endtask
 
+// Wait for the request of a line to be presented with a notice, and return the notice
+task automatic wait_notice(input line_t line, output notice_t notice, input int limit = 400);
+  int waited;
+  waited = 0;
+  while (!(req_notice.exists(line) && req_notice[line].valid) && waited < limit) begin
+    tick();
+    waited++;
+  end
+  check(waited < limit, $sformatf("the miss on line %h never showed a notice", line));
+  notice = req_notice.exists(line) ? req_notice[line] : '{valid: 1'b0, line: '0};
+endtask
+
+function automatic bit line_in(input line_t line, input line_t lines[$]);
+  foreach (lines[i]) if (lines[i] == line) return 1'b1;
+  return 1'b0;
+endfunction
+
+// A miss that evicts a clean line names it on every grant, one that evicts a dirty line does not
+task automatic test_notice();
+  line_t       clean[$];
+  line_t       dirty[$];
+  line_t       b;
+  line_t       e;
+  notice_t     notice;
+  int unsigned writebacks;
+  int          waited;
+  for (int i = 0; i < Ways; i++) clean.push_back(make_line(1500 + i, 17));
+  warm(clean);
+  b = make_line(1500 + Ways, 17);
+  $display("[l1] notice: miss into a set of clean lines, killed three times");
+  cfg_mem_kill_pct = 100;
+  load(0, addr_of(b, 0));
+  waited = 0;
+  while (!(grant_notices.exists(b) && grant_notices[b].size() >= 3) && waited < 400) begin
+    tick();
+    waited++;
+  end
+  cfg_mem_kill_pct = 0;
+  wait_idle();
+  check(grant_notices.exists(b) && grant_notices[b].size() >= 3, "the miss was not retried");
+  check(own_commit_log.exists(b) && own_commit_log[b].size() == 1, "the miss never committed");
+  notice = own_commit_log[b][0].notice;
+  check(notice.valid && line_in(notice.line, clean), $sformatf(
+        "the miss committed with notice %b %h, not a line of its set", notice.valid, notice.line));
+  foreach (grant_notices[b][i]) begin
+    check(grant_notices[b][i] == notice, $sformatf(
+          "grant %0d of the miss carried notice %b %h, its commit %h", i,
+          grant_notices[b][i].valid, grant_notices[b][i].line, notice.line));
+  end
+  $display("[l1] notice: line %h named on %0d grants", notice.line, grant_notices[b].size());
+  load(1, addr_of(notice.line, 3));
+  drain();
+
+  $display("[l1] notice: miss into a set of dirty lines");
+  for (int i = 0; i < Ways; i++) dirty.push_back(make_line(1510 + i, 18));
+  warm(dirty, 1'b1);
+  writebacks = stat_l1_writebacks;
+  e = make_line(1510 + Ways, 18);
+  load(0, addr_of(e, 0));
+  drain();
+  check(stat_l1_writebacks == writebacks + 1, $sformatf(
+        "%0d writebacks for the dirty victim", stat_l1_writebacks - writebacks));
+  check(own_commit_log.exists(e) && own_commit_log[e].size() == 1
+        && !own_commit_log[e][0].notice.valid, "the miss with a dirty victim carried a notice");
+endtask
+
+// A new miss on a notice line clears the notice of a request that is not yet granted
+task automatic test_notice_clear();
+  line_t       lines[$];
+  line_t       b;
+  line_t       x;
+  notice_t     notice;
+  int unsigned clears;
+  int          waited;
+  for (int i = 0; i < Ways; i++) lines.push_back(make_line(1520 + i, 19));
+  warm(lines);
+  b = make_line(1520 + Ways, 19);
+  $display("[l1] notice clear: miss held off the bus, then a miss on its victim");
+  cfg_hold_l1_reads = 1'b1;
+  load(0, addr_of(b, 0));
+  wait_notice(b, notice);
+  x = notice.line;
+  clears = stat_notice_clears;
+  load(1, addr_of(x, 2));
+  waited = 0;
+  while (stat_notice_clears == clears && waited < 400) begin
+    tick();
+    waited++;
+  end
+  check(stat_notice_clears == clears + 1, $sformatf(
+        "%0d notices cleared by the miss on line %h", stat_notice_clears - clears, x));
+  tick(10);
+  check(!req_notice[b].valid, "the held request still shows the cleared notice");
+  cfg_hold_l1_reads = 1'b0;
+  drain();
+  check(own_commit_log.exists(b) && own_commit_log[b].size() == 1
+        && !own_commit_log[b][0].notice.valid, "the first miss committed with its cleared notice");
+  check(own_commit_log[x].size() == 2, "the miss on the victim never committed");
+  load(2, addr_of(b, 0));
+  load(3, addr_of(x, 2));
+  drain();
+endtask
+
+// A new miss on a notice line replays while the notice's request is between grant and commit
+task automatic test_notice_window();
+  int unsigned replays;
+  bit          seen;
+  seen = 1'b0;
+  for (int attempt = 0; attempt < 9 && !seen; attempt++) begin
+    line_t   lines[$];
+    line_t   b;
+    line_t   x;
+    notice_t notice;
+    bit      granted;
+    lines.delete();
+    for (int i = 0; i < Ways; i++) lines.push_back(make_line(1600 + attempt * 8 + i, 24 + attempt));
+    warm(lines);
+    b = make_line(1600 + attempt * 8 + Ways, 24 + attempt);
+    $display("[l1] notice window: attempt %0d, miss on the victim %0d cycles after the grant",
+             attempt, attempt % 3);
+    load(0, addr_of(b, 0));
+    wait_notice(b, notice);
+    x = notice.line;
+    granted = 1'b0;
+    for (int i = 0; i < 400 && !granted; i++) begin
+      @(posedge clk);
+      granted = bus_l1_grant && bus_l1_snoop.line == b;
+    end
+    check(granted, "the miss was never granted");
+    tick(attempt % 3);
+    replays = stat_notice_replays;
+    load(1, addr_of(x, 1));
+    drain();
+    if (stat_notice_replays > replays) begin
+      seen = 1'b1;
+      check(own_commit_log[b].size() == 1 && own_commit_log[b][0].notice == notice,
+            "the granted miss did not commit with its notice");
+      check(own_commit_log[x].size() == 2 && own_commit_log[x][1].cycle > own_commit_log[b][0].cycle,
+            "the miss on the victim committed before the notice");
+      $display("[l1] notice window: %0d replays, victim read back at %0d after the notice at %0d",
+               stat_notice_replays - replays, own_commit_log[x][$].cycle,
+               own_commit_log[b][0].cycle);
+    end
+  end
+  check(seen, "no miss replayed behind a notice in the window");
+endtask
+
+// The snarf wire answers each ReadShared an MSHR takes if it commits, killed or not
+task automatic test_snarf_wire();
+  line_t       x;
+  int unsigned wires;
+  int unsigned snarfs;
+  int          waited;
+  x = make_line(1560, 35);
+  $display("[l1] snarf wire: read miss held off, remote ReadShared killed once, then committed");
+  cfg_hold_l1_reads = 1'b1;
+  load(0, addr_of(x, 4));
+  load(1, addr_of(x, 5));
+  tick(20);
+  wires = stat_snarf_wires;
+  snarfs = stat_snarfs;
+  cfg_mem_kill_pct = 100;
+  remote_request(3, CMD_READ_SHARED, x);
+  waited = 0;
+  while (stat_snarf_wires == wires && waited < 400) begin
+    tick();
+    waited++;
+  end
+  cfg_mem_kill_pct = 0;
+  wait_remote();
+  tick(100);
+  cfg_hold_l1_reads = 1'b0;
+  drain();
+  check(stat_snarf_wires >= wires + 2, $sformatf(
+        "%0d snarf answers, expected one for the killed and one for the committed read",
+        stat_snarf_wires - wires));
+  check(stat_snarfs == snarfs + 1, $sformatf("%0d snarfs, expected 1", stat_snarfs - snarfs));
+  check(!own_commit_log.exists(x), "the snarfing miss also sent its own read");
+endtask
+
 
 task automatic run_test(input string name);
   case (name)
@@ -1175,6 +1356,10 @@ task automatic run_test(input string name);
     "upgrade_hit":           test_upgrade_hit();
     "aq_sticky":             test_aq_sticky();
     "supply_ecc_log":        test_supply_ecc_log();
+    "notice":                test_notice();
+    "notice_clear":          test_notice_clear();
+    "notice_window":         test_notice_window();
+    "snarf_wire":            test_snarf_wire();
     default:                 check(1'b0, $sformatf("unknown test %s", name));
   endcase
 endtask
