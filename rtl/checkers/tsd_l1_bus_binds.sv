@@ -82,7 +82,6 @@ bind tsd_l1 tsd_l1_notice_chk #(
   .clk_i           (clk_i),
   .rst_ni          (rst_ni),
   .l1_bus_req_o    (l1_bus_req_o),
-  .bus_l1_snoop_i  (bus_l1_snoop_i),
   .l1_bus_sresp_o  (l1_bus_sresp_o),
   .bus_l1_commit_i (bus_l1_commit_i),
   .entry_i         (u_mshr_file.entry),

@@ -12,7 +12,6 @@ module tsd_l1_notice_chk
   input logic                    clk_i,
   input logic                    rst_ni,
   input bus_req_t                l1_bus_req_o,
-  input bus_snoop_t              bus_l1_snoop_i,
   input bus_sresp_t              l1_bus_sresp_o,
   input bus_commit_t             bus_l1_commit_i,
   input mshr_entry_t [Mshrs-1:0] entry_i,
@@ -23,23 +22,23 @@ module tsd_l1_notice_chk
   /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  bus_req_t    [2:0]       req_q;
-  mshr_entry_t [Mshrs-1:0] entry_q;
-  logic        [Mshrs-1:0] alloc_q;
-  bus_sresp_t              sresp_q;
-  bus_commit_t             commit_q;
-  logic                    wire_q;
-  logic                    wire_now;
-  logic        [Mshrs-1:0] granted;
-  logic        [Mshrs-1:0] grant_wrong;
-  logic        [Mshrs-1:0] entered_snarf;
-  logic                    mshr_tag;
-  logic [MshrW-1:0]        req_idx;
-  logic                    req_wrong;
-  logic                    clear_in_window;
-  logic                    taken_over_notice;
-  logic [Mshrs-1:0]        taker;
-  logic [Mshrs-1:0][LineAddrW-1:0] taker_line;
+  bus_req_t    [2:0]                  req_q;
+  mshr_entry_t [Mshrs-1:0]            entry_q;
+  logic        [Mshrs-1:0]            alloc_q;
+  bus_sresp_t                         sresp_q;
+  bus_commit_t                        commit_q;
+  logic                               wire_q;
+  logic                               wire_now;
+  logic        [Mshrs-1:0]            granted;
+  logic        [Mshrs-1:0]            grant_wrong;
+  logic        [Mshrs-1:0]            entered_snarf;
+  logic                               mshr_tag;
+  logic        [MshrW-1:0]            req_idx;
+  logic                               req_wrong;
+  logic                               clear_in_window;
+  logic                               taken_over_notice;
+  logic        [Mshrs-1:0]            taker;
+  logic        [Mshrs-1:0][LineAddrW-1:0] taker_line;
 
   // Keep the requests, the entries and the answers of the last cycles
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -86,7 +85,8 @@ module tsd_l1_notice_chk
       grant_wrong[i] = granted[i] &&
                        ((req_q[2].src_tag != SrcTagW'(SrcTagMshrBase + i)) ||
                         (req_q[2].victim_valid != entry_i[i].notice_valid) ||
-                        (req_q[2].victim_valid && (req_q[2].victim_line != entry_i[i].notice_line)));
+                        (req_q[2].victim_valid &&
+                         (req_q[2].victim_line != entry_i[i].notice_line)));
     end
   end
 
@@ -147,7 +147,8 @@ module tsd_l1_notice_chk
     a_notice_kept: assert property (@(posedge clk_i) disable iff (!rst_ni)
       (entry_i[i].valid && !alloc_i[i]) |=>
         (!entry_i[i].notice_valid ||
-         ($past(entry_i[i].notice_valid) && (entry_i[i].notice_line == $past(entry_i[i].notice_line)))));
+         ($past(entry_i[i].notice_valid) &&
+          (entry_i[i].notice_line == $past(entry_i[i].notice_line)))));
 
     a_notice_before_commit: assert property (@(posedge clk_i) disable iff (!rst_ni)
       (entry_i[i].valid && entry_i[i].notice_valid) |->

@@ -79,9 +79,9 @@ module tsd_mshr_entry
   end
 
   // Present the request while waiting for the bus
-  assign req_o.valid = entry_q.valid && (entry_q.phase == MPH_WAIT) && !entry_q.snarf_pend;
-  assign req_o.cmd   = want_cmd;
-  assign req_o.line  = entry_q.line;
+  assign req_o.valid        = entry_q.valid && (entry_q.phase == MPH_WAIT) && !entry_q.snarf_pend;
+  assign req_o.cmd          = want_cmd;
+  assign req_o.line         = entry_q.line;
   assign req_o.victim_valid = entry_q.notice_valid;
   assign req_o.victim_line  = entry_q.notice_line;
 
@@ -181,8 +181,8 @@ module tsd_mshr_entry
       end else begin
         entry_d.phase        = MPH_ORDERED;
         entry_d.notice_valid = 1'b0;
-        entry_d.shared = bus_l1_commit_i.shared;
-        entry_d.owner  = bus_l1_commit_i.owner;
+        entry_d.shared       = bus_l1_commit_i.shared;
+        entry_d.owner        = bus_l1_commit_i.owner;
         // A CBO without data completes at its commit
         if (req_is_cbo(entry_q.req) && !bus_l1_commit_i.owner) begin
           entry_d.phase = MPH_SERVE;
@@ -251,12 +251,12 @@ module tsd_mshr_entry
     end
 
     if (alloc_i) begin
-      entry_d       = '0;
-      entry_d.valid = 1'b1;
-      entry_d.line  = alloc_req_i.line;
-      entry_d.way   = alloc_req_i.way;
-      entry_d.req   = alloc_req_i.req;
-      entry_d.phase = MPH_WAIT;
+      entry_d              = '0;
+      entry_d.valid        = 1'b1;
+      entry_d.line         = alloc_req_i.line;
+      entry_d.way          = alloc_req_i.way;
+      entry_d.req          = alloc_req_i.req;
+      entry_d.phase        = MPH_WAIT;
       entry_d.notice_valid = alloc_req_i.notice_valid;
       entry_d.notice_line  = alloc_req_i.notice_line;
       // A CBO writes no rows at its end

@@ -89,7 +89,7 @@ module tsd_tag_pipe_decide
   logic                         s2_victim_dirty;
   logic                         s2_victim_clean;
   logic                         s2_notice_window;
-  // Read by the bound checker and cover points
+  // Read by the cover points
   /* verilator lint_off UNUSEDSIGNAL */
   logic                         s2_notice_replay;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -242,9 +242,9 @@ module tsd_wb_buffer
 
   // Request a WriteBack once the victim is copied
   for (genvar v = 0; v < WbVictims; v++) begin : gen_req
-    assign wb_h4_req_o[v].valid = copied[v] && (ent_q[v].phase == VPH_WAIT);
-    assign wb_h4_req_o[v].cmd   = CMD_WRITE_BACK;
-    assign wb_h4_req_o[v].line  = ent_q[v].line;
+    assign wb_h4_req_o[v].valid        = copied[v] && (ent_q[v].phase == VPH_WAIT);
+    assign wb_h4_req_o[v].cmd          = CMD_WRITE_BACK;
+    assign wb_h4_req_o[v].line         = ent_q[v].line;
     assign wb_h4_req_o[v].victim_valid = 1'b0;
     assign wb_h4_req_o[v].victim_line  = '0;
   end

@@ -1279,7 +1279,8 @@ task automatic test_notice_window();
       seen = 1'b1;
       check(own_commit_log[b].size() == 1 && own_commit_log[b][0].notice == notice,
             "the granted miss did not commit with its notice");
-      check(own_commit_log[x].size() == 2 && own_commit_log[x][1].cycle > own_commit_log[b][0].cycle,
+      check(own_commit_log[x].size() == 2
+            && own_commit_log[x][1].cycle > own_commit_log[b][0].cycle,
             "the miss on the victim committed before the notice");
       $display("[l1] notice window: %0d replays, victim read back at %0d after the notice at %0d",
                stat_notice_replays - replays, own_commit_log[x][$].cycle,
