@@ -453,12 +453,12 @@ value ``ORIGIN`` path that found the error
 2     ``MEM``    a memory response: an AXI read or write response, or a failed fill
 ===== ========== ==============================================================================
 
-Errors reach the registers one cycle after they are seen. A new error wins over a W1C of its
-bit in the same cycle, an error in the cycle of a write that clears ``VALID`` is captured after
-the clear (after a clear of ``OVERFLOW`` alone it sets ``OVERFLOW`` again), and a write that clears ``ERR_COUNT`` or a ``LOG_COUNT`` field keeps the errors of
-its own cycle. ``ERR_FIRST_INFO`` and the two ``ERR_FIRST_ADDR`` registers work as a log
-capture without ``OVERFLOW``, and take the lowest source number when several report in one
-cycle.
+Errors reach the registers one cycle after they are seen. A new error wins over a W1C of its bit
+in the same cycle, an error in the cycle of a write that clears ``VALID`` is captured after the
+clear (after a clear of ``OVERFLOW`` alone it sets ``OVERFLOW`` again), and a write that clears
+``ERR_COUNT`` or a ``LOG_COUNT`` field keeps the errors of its own cycle. ``ERR_FIRST_INFO`` and
+the two ``ERR_FIRST_ADDR`` registers work as a log capture without ``OVERFLOW``, and take the
+lowest source number when several report in one cycle.
 
 To handle an error interrupt, set the classes you want in ``ERR_IRQ_EN`` and, when ``irq_o``
 rises:
