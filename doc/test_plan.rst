@@ -728,7 +728,7 @@ from the release must end no earlier.
 In each of three rounds all threads load and store 768 new lines in eight L2 sets, so every further
 miss evicts by BackInvalidate, and the reset comes at the first falling edge at which both queue
 entries hold one (after 200 to 600 cycles, or after 1,500 more with one entry). It fails if nothing
-is queued within 20,000 cycles, checks as ``top_reset_mid`` does, and requires new BackInvalidates
+is queued within 20,000 cycles, checks as ``top_reset_mid_c2`` does, and requires new BackInvalidates
 after the rounds.
 
 The top-level bench checks in every cycle of every reset, in the simulator and under Verilator,
