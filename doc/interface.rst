@@ -724,7 +724,8 @@ meeting                                      outcome
 ============================================ ======================================================
 two requests to one line                     responses and performs in request order
 two requests to different lines              order free, except across a fence, an aq or rl
-                                             operation and the waits of "Ordering"
+                                             operation and the waits of the specification's
+                                             "Ordering" section
 atomic or CBO, older request to its line     the atomic or CBO waits for that response
 LR or SC, older atomic or CBO to any line    the LR or SC waits for that response
 atomic or CBO, older store-buffer entry      the atomic or CBO waits until the entry has performed
