@@ -125,9 +125,10 @@ Protocol, bounds and proofs:
 * Local response bound, MSHR atomic targets. The 7 cycles after a local response becomes urgent
   were derived for S3 loads, pipeline atomics and one urgent line-buffer response. A run of MSHR
   atomic targets answering from A2 is only argued, and no test drives it.
-* Fabric grant bound depth. ``make formal`` proves the grant bounds to 20 cycles (retry bound 27)
-  with two and three L1s, and ``make formal-full`` to 30 cycles, with ``progress_three_mem`` stopped
-  at 27 of its 29. Eight L1s are checked only in simulation.
+* Fabric grant bound depth. ``make formal`` bounds the grant proofs to 30 cycles with two L1s, and
+  to 20 with the memory side or three L1s (27 for the retry bound). ``make formal-full`` reaches 30
+  cycles, with ``progress_three_mem`` stopped at 27 of its 29. Eight L1s are checked only in
+  simulation.
 * Transaction IDs in the bound. The ``F`` term needs every WriteBack and BackInvalidate to free its
   ID within ``H`` cycles. The check runs in every test, but no test has all 64 IDs busy (at most 58,
   in ``top_id_full_c8``).
