@@ -193,3 +193,35 @@ MQ-2  Three documents stated the     low         An L1 is never granted in  ``a_
                                                  grant. The memory side is
                                                  exempt.
 ===== ============================== =========== ========================== ==============================
+
+L2 presence
+-----------
+
+The presence vector, the snarf wire and the clean-eviction notice were reviewed before they were
+built. Each finding is fixed in the specification ("Shared L2" and "Tag and state pipeline").
+
+===== ============================== =========== ========================== ==============================
+id    failing case                   severity    fix                        covered by
+===== ============================== =========== ========================== ==============================
+PR-1  L1 c misses Y with clean X as  critical    A new miss on a line that  ``l1_notice_clear``,
+      victim (notice X), and while               another MSHR carries as    ``l1_notice_window``,
+      Y is retried c misses X again              its notice clears the      ``top_pr1_refetch_l2_c2``,
+      and installs it. Y's commit                notice before the grant,   ``a_no_take_before_notice``
+      then clears bit c while c                  and replays while that
+      holds X.                                   request is in the window.
+PR-2  c's notice of X waits in the   critical    Every commit that sets     ``l2_bank_presence_s1``
+      bank's queue while c snarfs                c's bit for the line, its  (``notices``),
+      d's ReadShared of X. The clear             snarf bit included,        ``top_pr2_snarf_l2_c2``
+      then leaves only d, and when d             cancels c's queued clears.
+      drops X no bit is set for c.
+PR-3  A miss's commit sets c's bit   critical    The incoming line's        ``l2_bank_presence_s1``
+      in the victim way, and the                 presence stays in its L2   (``notices_mshr``),
+      victim's BackInvalidate then               MSHR until the fill.       ``top_pr3_fill_l2_c2``
+      empties it.                                Victim events change only
+                                                 the victim's presence.
+PR-4  A victim is chosen from a row  critical if The victim is chosen only  ``a_victim_not_busy``,
+      read before an older hit to it  reachable  among ways that no older   ``c_victim_beside_older_hit``,
+      commits, so the hit's L1 keeps             pass hits, chose or took.  ``l2_bank_presence_s1``
+      a line with no L2 copy.                                               (``victim_older_hit``),
+                                                                            ``top_pr4_pipeline_l2_c2``
+===== ============================== =========== ========================== ==============================

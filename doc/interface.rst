@@ -567,17 +567,23 @@ entry ``v`` is ``SrcTagWbBase + v`` (8 to 11).
 ================ ============================ =====================================================
 type             fields                       meaning
 ================ ============================ =====================================================
-``bus_req_t``    valid, cmd, line, src_tag    an agent's request, held until the grant. It may
-                                              change or drop before the grant, and the agent
-                                              kills an unwanted grant itself at T+3
+``bus_req_t``    valid, cmd, line, src_tag,   an agent's request, held until the grant. It may
+                 victim_valid, victim_line    change or drop before the grant, and the agent
+                                              kills an unwanted grant itself at T+3. A miss
+                                              that evicted a clean line carries it as its
+                                              clean-eviction notice
 ``bus_snoop_t``  valid, tid, src, src_tag,    the broadcast in cycle T, which is the grant of
                  cmd, line                    agent ``src``
 ``bus_sresp_t``  valid, tid, shared, owner,   every agent's answer at T+3, the requester's
-                 kill                         included
+                 kill, snarf                  included. Snarf marks an L1 that takes this
+                                              ReadShared's response as its fill if it commits
 ``bus_commit_t`` valid, killed, tid, src,     the commit or kill at T+4. Shared and owner are
                  src_tag, cmd, line, shared,  ORed over every agent but the requester, and the
-                 owner                        requester's owner counts for CleanShared and
-                                              CleanInvalid
+                 owner, snarf, victim_valid,  requester's owner counts for CleanShared and
+                 victim_line                  CleanInvalid. ``snarf`` has the snarf answer of
+                                              every L1 but the requester, and the victim fields
+                                              repeat the request's notice. Only the memory side
+                                              reads these three
 ``bus_beat_t``   valid, tid, beat, err,       a response-channel beat. Beat 0 carries line bytes
                  poison, data                 0 to 31, ``poison`` one bit per 64-bit word, ``err``
                                               the read error of the whole line

@@ -184,6 +184,23 @@ MSHR full or serving waits for its install (``WAIT_INSTALL``) and re-enters S0 o
 wakeup. A merged target answers as the first target does, also when the entry snarfs or its fill
 returns an error.
 
+A miss whose victim is clean (S or E) leaves without a bus transaction, so its MSHR keeps the
+victim line as its clean-eviction notice, with which the L2 clears this L1's presence bit at the
+miss's commit ("Presence" of "Shared L2"). The bus port presents the notice with every request of
+the MSHR, retries included, and Upgrades, CBOs and WriteBacks carry none. The notice is dropped at
+the MSHR's own commit and when the MSHR snarfs another cache's response instead, which leaves a bit
+set in the L2 and costs at most a needless BackInvalidate.
+
+In S1 every pass looks its line up among the MSHRs' notices, with the allocation and clears of
+that cycle. A miss to a line that another MSHR carries as its notice replays (``WAIT_NONE``) while
+that MSHR's request is between its grant and its commit (``MPH_BCAST``). Otherwise the miss
+allocates and clears that notice in the same cycle, so the line is present again only after a
+commit later in bus order (design review PR-1). The fabric broadcasts a request as it was presented
+two cycles before the grant, so a grant can still carry a cleared notice: the MSHR refuses a grant
+in the cycle of the clear and the three cycles after it and kills that grant itself at T+3. Only a
+miss allocation checks the notices, because an Upgrade finds its line present and cbo.clean,
+cbo.flush and cbo.inval bring no line in.
+
 Install claims
 ~~~~~~~~~~~~~~
 
@@ -419,7 +436,9 @@ Snoop pipeline
 The snoop pipeline takes one broadcast a cycle. At T it reads the duplicate tags. At T+1 it
 compares tags, reads the line state, matches the MSHRs and writeback entries and latches the kill
 conditions 1 to 4 of "Coherence protocol". At T+2 it combines the answer, adding the supply-busy
-kill, and at T+3 it drives shared, owner and kill. At T+4 it applies the commit's state change. A
+kill, and at T+3 it drives shared, owner, kill and snarf. Snarf is set, masked by this L1's kill
+like shared, exactly when an MSHR answered shared to this ReadShared, because such an MSHR takes the
+response as its fill whenever the transaction commits. At T+4 it applies the commit's state change. A
 supplying M or O line enters copyback in flight, its row pair is copied into the supply entry when
 no write to the line is pending, and the line takes its final state.
 
@@ -578,10 +597,10 @@ lines still go to the four banks in turn, because the fold of a tag is the same 
 Arrays
 ~~~~~~
 
-The tag array holds per set and way the 24-bit tag and three state bits: valid, dirty (newer than
-memory) and in-L1 (the line may be held by an L1). It is a 1R1W array of 256 rows by 16 ways of 32
-bits, built from 8 columns of two stacked 128x64 register-file macros, each column holding two ways
-and written with the per-bit mask, so a way is written without a read. The read port serves the
+The tag array holds per set and way the 24-bit tag, valid, dirty (newer than memory) and the
+presence vector, one bit per L1 that may hold the line (see "Presence"). It is a 1R1W array of 256
+rows by 16 ways of 36 bits, built from 9 columns of two stacked 128x64 register-file macros and
+written with the per-bit mask, so a way is written without a read. The read port serves the
 lookup and the write port the state writes, so a lookup is never held off.
 
 Each way of the data array is three single-port macros of 256 rows: two 256x256 macros for line
@@ -625,19 +644,19 @@ installs it E, and never owner, because an L1 owner's data is newer. At the comm
 command                    lookup     at the commit and after
 ========================== ========== ==================================================================
 ReadShared or ReadUnique   hit        Without an owner, the corrected line from the hit queue. With an
-                                      owner, the L1 supplies and the queued line is dropped. In-L1 set.
+                                      owner, the L1 supplies and the queued line is dropped.
 \                          miss       An MSHR takes the line and a victim way, reads the line over AXI
                                       and evicts the victim meanwhile. Beat 0 goes to the requester in
                                       the cycle the last AXI beat arrives, beat 1 in the next cycle, and
-                                      the line is loaded into the array's write stage (in-L1 set, dirty
+                                      the line is loaded into the array's write stage (dirty
                                       clear) then, or from the next cycle on when the last beat came
                                       later.
-Upgrade                    hit        Nothing. An Upgrade cannot miss.
-MakeUnique                 hit        In-L1 set. The requester zeroes its own copy.
+Upgrade                    hit        Only the presence changes. An Upgrade cannot miss.
+MakeUnique                 hit        The requester zeroes its own copy.
 \                          miss       As a read miss without the AXI read: the line is written as zeros,
-                                      dirty and in-L1, once the victim is out.
+                                      dirty, once the victim is out.
 WriteBack                  hit        An MSHR takes both beats, writes the line, sets dirty and sends
-                                      the completion. In-L1 stays set.
+                                      the completion.
 CleanShared                hit, clean Without an owner nothing, and the CBO completes at the commit.
                                       With an owner, an MSHR takes both beats, writes them over AXI and
                                       into the array, and completes after BRESP, because the owner can
@@ -658,6 +677,42 @@ asserts. A cbo.clean or cbo.flush therefore responds only after every dirty copy
 L2, has reached memory and been acknowledged by BRESP, and after a cbo.flush or cbo.inval no copy
 is left in the L2 (design review SR-1). A DMA write to memory followed by a cbo.inval is read back
 from memory.
+
+Presence
+~~~~~~~~
+
+Each way's presence vector has one bit per L1. A bit may be set for an L1 that does not hold the
+line, but is never clear for one that does, which the inclusion checker asserts per L1 in every
+L2-build test. At each commit that is not killed the bank changes the presence of the committed
+line:
+
+=========================================== =====================================================
+command, by L1 c                            presence of the line
+=========================================== =====================================================
+ReadShared                                  bit c and the bit of every L1 that snarfs the response
+                                            (``bus_commit_t.snarf``) are set
+ReadUnique, Upgrade, MakeUnique             only bit c
+WriteBack                                   bit c cleared
+clean-eviction notice                       bit c cleared, unless cancelled
+BackInvalidate, CleanInvalid, MakeInvalid   empty
+CleanShared                                 unchanged
+=========================================== =====================================================
+
+An L1 evicts a clean line without a bus transaction, so the miss that evicted it carries the line
+as its notice (``victim_valid``, ``victim_line``). The bank that owns the victim line queues the
+notice at the miss's commit in a queue of four entries, and a full queue drops it. A queued notice
+takes the tag-read slot in a cycle with no broadcast to the bank, ahead of the maintenance walk, and
+passes down the lookup pipeline like a broadcast, so its read-modify-write is ordered against every
+other state write. At T+4 it clears the L1's bit in the way that holds the line, or, while an L2
+MSHR has not yet written the tag of the line or its victim, in that MSHR. A commit that sets the
+L1's bit for the line, by its own broadcast or its snarf bit, cancels that L1's notices for the
+line, queued or in the pipeline (design review PR-2). A dropped notice only leaves a bit set, which
+costs a needless BackInvalidate. At four entries against about 0.11 notices and 0.75 free
+tag-read slots a cycle, the queue is rarely more than one deep.
+
+An L2 MSHR keeps the incoming line's presence apart from its victim's, from the commit until the
+fill writes the tag (PR-3). A notice, BackInvalidate or WriteBack of the victim changes only the
+victim's presence.
 
 Kill rules
 ~~~~~~~~~~
@@ -696,12 +751,14 @@ way held by an MSHR is never a victim.
 
 The victim class is chosen at T+2 among the ways that no MSHR holds, that no older transaction in
 the pipeline hits, chose or took, and whose state is not written in that cycle: an invalid way
-first, then a clean way without in-L1, then a dirty way without in-L1, then any. At T+3 the bank
+first, then a clean way with empty presence, then a dirty way with empty presence, then any. The
+first condition keeps a line that an older hit will give to an L1 from being chosen with the
+presence read before that hit commits (PR-4). At T+3 the bank
 takes the first way of the class at or after a rotating pointer, which moves at every allocation,
 leaving out the way that the transaction right ahead picked in the same set. When that empties the
 class it takes the first such way of all the ways left at T+2.
 
-A miss allocates at its commit. The MSHR queues its AXI read, and when the victim has in-L1 set it
+A miss allocates at its commit. The MSHR queues its AXI read, and when the victim's presence is not empty it
 requests a BackInvalidate for the victim line at once, so the two overlap. If the BackInvalidate is
 killed, the MSHR requests it again. At its commit every L1 copy goes to I, and a dirty L1 copy is
 supplied to the victim buffer. A victim dirty in the L2 and not supplied is read from the array. A
@@ -870,19 +927,18 @@ the lookup pipeline without answer or commit, names its line from the way's tag 
 decided at T+2 on the way's state:
 
 * invalid: nothing;
-* in-L1 clear and clean: ``INVALIDATE`` and ``FLUSH`` make the way invalid at T+4, ``CLEAN`` does
+* empty presence and clean: ``INVALIDATE`` and ``FLUSH`` make the way invalid at T+4, ``CLEAN`` does
   nothing;
-* in-L1 clear and dirty: ``INVALIDATE`` makes it invalid and discards the data, ``CLEAN`` has an
+* empty presence and dirty: ``INVALIDATE`` makes it invalid and discards the data, ``CLEAN`` has an
   MSHR clean the line, ``FLUSH`` has an MSHR write the line and then make it invalid;
-* in-L1 set: an MSHR issues a BackInvalidate for ``INVALIDATE`` and ``FLUSH``, then ``INVALIDATE``
+* presence not empty: an MSHR issues a BackInvalidate for ``INVALIDATE`` and ``FLUSH``, then ``INVALIDATE``
   discards any supplied data and ``FLUSH`` writes the supplied data, or else a dirty array line,
   before the way is made invalid. ``CLEAN`` does nothing on a clean line and has an MSHR clean a
   dirty one.
 
 A clean is the MSHR job of a CleanShared of a dirty line. A removal issues its BackInvalidate,
 takes supplied beats as for a miss's victim, writes over the eviction's AXI path and ID, and writes
-the tag invalid once the write has its BRESP. Only a removal clears in-L1, so in practice every
-valid line has it set and ``FLUSH`` and ``INVALIDATE`` issue one BackInvalidate per valid line.
+the tag invalid once the write has its BRESP. ``FLUSH`` and ``INVALIDATE`` issue a BackInvalidate only for lines with presence.
 ``SCOPE`` ALL therefore cleans or flushes the whole subsystem to memory.
 
 A pass retries when at T+2 its way is held by an MSHR, is hit or chosen by an older transaction
