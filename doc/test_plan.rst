@@ -606,12 +606,15 @@ known-issues list until it passes.
        back-invalidate X in c. 24 rounds.
    * - ``top_pr2_snarf_l2_c2``, ``top_pr2_snarf_l2_c8``
      - PR-2
-     - L1 c misses on Y, which takes the way of X, and c and d load X 2 to 5 and 0 to 7 cycles
+     - L1 c misses on Y, which takes the way of X. Another thread of c loads X 5, 7, 9 or 11
+       cycles later, in Y's window or just after Y's commit, and d loads X 6 to 13 cycles
        later. A round counts when c's notice of X commits and then d's ReadShared of X commits
        with ``snarf`` set for c. L1 d then pushes X out clean, and misses into X's set must
        back-invalidate X in c. At least one round must count. In every round where c snarfed,
        as its request and shared answer show, the commit's snarf bit for c must be set.
-       32 rounds.
+       32 rounds, of which 16 count with seed 1 at two and eight L1s. The bus does not show
+       whether c's clear is still queued in the bank at the snarf commit, so a round that
+       counts does not by itself show that the clear was cancelled.
    * - ``top_pr3_fill_l2_c2``
      - PR-3
      - L1 d fills an L2 set with 16 lines, and c's ReadShared of M misses in it. The

@@ -504,8 +504,8 @@
       string what;
       core = round % NumCores;
       other = other_core(core);
-      gap_core = 2 + round / 8;
-      gap_other = round % 8;
+      gap_core = 5 + 2 * (round / 8);
+      gap_other = 6 + round % 8;
       what = $sformatf("snarf round %0d", round);
       presence_round_start();
       slice = presence_slice();
@@ -515,7 +515,10 @@
       for (int way = 1; way < Ways; way++) lines.push_back(presence_filler(line_x % Sets));
       load_in_order(core, lines);
 
-      // Y takes the way of X, then c and d load X close behind it
+      // Y takes the way of X, then c and d load X close behind it. c's second load of X comes
+      // in Y's window (it replays until Y commits) or just after Y's commit, so it never clears
+      // the notice. d's load is swept so that its ReadShared of X is broadcast while c's new
+      // MSHR for X waits for its grant, which is the only time c can snarf it.
       started = cycle;
       push_load(core, 0, line_y);
       push_load(core, 1, line_x, 1, gap_core);
