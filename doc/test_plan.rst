@@ -642,9 +642,13 @@ test                             what it shows
                                  carries the notice of X, both before Y's grant and in its window. No notice
                                  of X commits after c took X again, c still hits X, and misses into X's L2
                                  set back-invalidate X in c. 24 rounds
-``top_pr2_snarf_l2_c2``          With ``top_pr2_snarf_l2_c8``. c's notice of X commits, then d's ReadShared
-                                 of X commits with c's snarf bit set. After d drops X, misses into X's set
-                                 back-invalidate X in c. 32 rounds
+``top_pr2_snarf_l2_c2``          With ``top_pr2_snarf_l2_c8``. c misses X again 5 to 11 cycles after its miss
+                                 on Y, whose commit carries the notice of X, and d reads X 6 to 13 cycles
+                                 after that, so d's ReadShared of X commits with c's snarf bit set. After d
+                                 drops X, misses into X's set back-invalidate X in c. 32 rounds, 16 of which
+                                 count on seed 1. The bus does not show whether c's clear was still queued
+                                 at the snarf, so the cancel itself is shown only by
+                                 ``l2_bank_presence_s1``
 ``top_pr3_fill_l2_c2``           c's ReadShared of M misses in a full L2 set, the BackInvalidate of a line
                                  of d commits between M's commit and its last beat, and a later eviction of
                                  M back-invalidates c. Four rounds
