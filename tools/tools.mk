@@ -9,10 +9,15 @@ SYN        ?= gatesyn
 # Simulation for the test runner, which substitutes FILELIST, TOP, SEED, START and ARGS. Any
 # work the simulator keeps goes under the build folder. Run each simulation on one thread,
 # because the runner already runs one simulation a core, and eight threads each spent 40% more
-# processor time for the same output on a loaded machine. End a run at its 100th error, because a
-# checker that fires every cycle otherwise fills the disk until the wall-clock limit.
-SIM_CACHE    = $(BUILD_DIR)/sim
-SIM_TEMPLATE = $(SIM) sim --cache $(SIM_CACHE) --threads 1 --stop-after-errors 100 -f FILELIST --top TOP --seed SEED START ARGS
+# processor time for the same output on a loaded machine. Build and write output on one thread
+# too, for the same reason: the default build threads cost a third more processor time over ten
+# tests of every bench size. End a run at its SIM_ERROR_LIMIT-th error, 100 by default, because
+# a checker that fires every cycle otherwise fills the disk until the wall-clock limit. The
+# mutant runner sets it to 1, since the first error already kills a fault.
+SIM_CACHE       = $(BUILD_DIR)/sim
+SIM_ERROR_LIMIT ?= 100
+SIM_TEMPLATE    = $(SIM) sim --cache $(SIM_CACHE) --threads 1 --build-threads 1 --stop-after-errors $(SIM_ERROR_LIMIT) \
+                  -f FILELIST --top TOP --seed SEED START ARGS
 
 # Start state of the design under test. With random, the runner puts SIM_START_TEMPLATE in place
 # of START once for each module that the bench names as its design, with MODULE replaced. Those
