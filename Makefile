@@ -5,6 +5,8 @@ include tools/tools.mk
 SHELL        := /bin/bash
 BUILD_DIR    ?= build
 JOBS         ?= $(shell nproc)
+FORMAL_JOBS  ?= $(JOBS)
+MUTANT_JOBS  ?= $(JOBS)
 
 BUS_ONLY_F   := rtl/tsd_bus_only.f
 L2_F         := rtl/tsd_l2.f
@@ -172,15 +174,15 @@ coverage-ci:
 
 # Formal proofs of the bus fabric and the memory port with SymbiYosys, the tasks that fit CI
 formal:
-	@FORMAL_DIR=$(BUILD_DIR)/formal formal/run.sh ci
+	@FORMAL_DIR=$(BUILD_DIR)/formal FORMAL_JOBS=$(FORMAL_JOBS) formal/run.sh ci
 
 # The deepest bounded tasks, outside continuous integration
 formal-full:
-	@FORMAL_DIR=$(BUILD_DIR)/formal formal/run.sh full
+	@FORMAL_DIR=$(BUILD_DIR)/formal FORMAL_JOBS=$(FORMAL_JOBS) formal/run.sh full
 
 # One-line faults of dv/mutants, each run against its test
 mutants:
-	@dv/mutants/run.sh
+	@MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run.sh
 
 # Synthesis at 400 MHz of one L1, the bus fabric and one L2 bank, then of the full-size design
 # with eight cores in both builds, outside continuous integration. The full-size design is built

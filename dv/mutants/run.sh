@@ -24,11 +24,12 @@ copy_tree() {
 
 # Run one test in one tree. Only a run that reaches a verdict and fails is a kill: its log holds
 # the testbench's summary line, its cycle watchdog or a checker's error report. A wall-clock
-# time-out is not a kill.
+# time-out is not a kill. The simulator ends the run at its first error, which already decides
+# the verdict.
 verdict() {
   local tree=$1 test=$2 log=${3:-mutant-run.log}
   local out
-  out=$(cd "$tree" && KNOWN_LIST=/dev/null TEST_TIMEOUT=$limit make -s test-one TEST="$test" 2>&1)
+  out=$(cd "$tree" && KNOWN_LIST=/dev/null TEST_TIMEOUT=$limit make -s test-one TEST="$test" SIM_ERROR_LIMIT=1 2>&1)
   echo "$out" > "$tree/$log"
   if echo "$out" | grep -q "^PASS "; then
     echo survived
