@@ -82,10 +82,12 @@ opt="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # Build with coverage of lines and cover points and with every variable left for the run
 # to initialise. Note that --x-initial-edge is not used, because it also gives a rising
-# clock edge at time zero, which a four-state simulator never does.
+# clock edge at time zero, which a four-state simulator never does. Leave out Verilator's gate
+# optimisation (-fno-gate): it took 300 of the 370 s of verilating a two-core top-level bench and
+# changes neither the coverage points nor the model's behaviour.
 vflags=(--cc --exe --main --timing --assert
   --coverage-line --coverage-user
-  --x-assign unique --x-initial unique
+  --x-assign unique --x-initial unique -fno-gate
   -Wno-fatal dv/coverage/coverage.vlt)
 
 rm -rf "$out/run" "$out/annotate"

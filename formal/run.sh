@@ -90,8 +90,11 @@ check_task() {
   esac
 }
 
-# Run every task of every job from one pool, a task a core, the fabric's first because they
-# take longest
+# Run every task of every job from one pool, a task a core. The tasks that took two minutes or
+# more on a loaded eight-core machine start first, then the fabric's, so that no long task is
+# left to run alone at the end.
+long_tasks="tsd_bus_fabric:retry_three_ci tsd_mem_port:bmc tsd_mem_port:reach tsd_bus_fabric:line_order_reach
+  tsd_bus_fabric:line_order tsd_bus_fabric:retry_three tsd_bus_fabric:progress_three_mem tsd_bus_fabric:progress_two_mem"
 start=$SECONDS
 echo "formal: $(wc -w <<< "$fabric_tasks $mem_tasks $port_tasks $claims_tasks $rsv_tasks") tasks, $jobs at a time"
 {
@@ -100,7 +103,10 @@ echo "formal: $(wc -w <<< "$fabric_tasks $mem_tasks $port_tasks $claims_tasks $r
   for task in $port_tasks; do echo "tsd_l1_bus_port $task"; done
   for task in $claims_tasks; do echo "tsd_mshr_claims $task"; done
   for task in $rsv_tasks; do echo "tsd_slot_rsv $task"; done
-} | xargs -P "$jobs" -L 1 bash -c 'run_task "$@"' _
+} | awk -v long="$long_tasks" 'BEGIN { n = split(long, names, " "); for (i = 1; i <= n; i++) rank[names[i]] = i }
+    { key = $1 ":" $2; print (key in rank ? rank[key] : n + 1), NR, $0 }' |
+  sort -k1,1n -k2,2n | cut -d ' ' -f 3- |
+  xargs -P "$jobs" -L 1 bash -c 'run_task "$@"' _
 echo "formal: every task ended after $((SECONDS - start)) s"
 
 # Judge every task from its own log
