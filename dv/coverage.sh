@@ -193,17 +193,29 @@ if [ ${#to_verilate[@]} -gt 0 ]; then
   verilate_failed=$?
 fi
 
-# Compile every model under one job server
+# Measure the C++ of each verilated model
+model_size() {
+  find "$out/obj/$1/" -maxdepth 1 -name '*.cpp' ! -name '*__ALL.cpp' -exec cat {} + | wc -c
+}
+
+# Compile every model under one job server, the largest first. A model of up to 60 MB of C++ is
+# compiled as one unit, which took 40% less processor time than a unit a file for the L1 bench.
+# A larger one stays split, because one unit of a two-core top-level bench saved 3% and needed
+# 6.4 GB.
 {
   echo "all:"
   for line in "${builds[@]}"; do
     read -r bench _ top <<< "$line"
     [ -f "$out/obj/$bench/verilated.ok" ] || continue
+    echo "$(model_size "$bench") $bench $top"
+  done | sort -k1,1nr | while read -r size bench top; do
+    units=""
+    [ "$size" -le 60000000 ] && units="VM_PARALLEL_BUILDS=0"
     echo "all: $bench"
     echo ".PHONY: $bench"
     echo "$bench:"
-    printf '\t@$(MAKE) -s -C %s -f V%s.mk %s > ../log/%s.make.log 2>&1 || { echo "coverage: compiling %s failed, log %s"; exit 1; }\n' \
-      "$bench" "$top" "$opt" "$bench" "$bench" "$out/log/$bench.make.log"
+    printf '\t@$(MAKE) -s -C %s -f V%s.mk %s %s > ../log/%s.make.log 2>&1 || { echo "coverage: compiling %s failed, log %s"; exit 1; }\n' \
+      "$bench" "$top" "$opt" "$units" "$bench" "$bench" "$out/log/$bench.make.log"
   done
 } > "$out/obj/Makefile"
 echo "coverage: compiling"
