@@ -1457,16 +1457,60 @@ condition is redundant for function, because S2 replays such a load by its queue
 Continuous integration and release runs
 ---------------------------------------
 
-``make ci`` runs lint, test, elab, mutants, formal and coverage-ci in that order, and each step
-runs as many jobs as ``nproc`` gives. ``make test`` runs every line of ``dv/tests.list`` except
-the tests named in ``dv/release_tests.list``, and ``make test-full`` runs them all for a
-release. The release tests are the sweep seeds of the random mixes, whose mixes also run in
+``make ci`` runs lint, test, elab, mutants, formal and coverage-ci in that order. Each step runs
+``JOBS`` jobs at a time, ``nproc`` by default, and ``make formal`` and ``make mutants`` take
+``FORMAL_JOBS`` and ``MUTANT_JOBS``, which default to ``JOBS``. ``make test`` runs every line of
+``dv/tests.list`` except the tests named in ``dv/release_tests.list``, and ``make test-full``
+runs them all for a release. The release tests are the sweep seeds of the random mixes, whose mixes also run in
 ``make test`` on their own seeds, the eight-core L2 repeats of tests that ``make test`` runs at
 two cores in the L2 build and at eight in the bus-only build, and the tests at three and five
 cores apart from ``top_random_c3_s1`` and ``top_random_l2_c5_s1``. The tests of the three
 targets, the corner cases of the requirements and the bound tests of both builds stay in
-``make test``. ``formal/run.sh`` runs each task as its own SymbiYosys run, ``nproc`` at a time,
-the fabric's tasks first.
+``make test``. ``formal/run.sh`` runs each task as its own SymbiYosys run. The tasks that take
+two minutes or more start first (the fabric's ``retry_three_ci``, ``line_order`` and
+``line_order_reach``, the memory port's ``bmc`` and ``reach``), then the fabric's. In ``make
+mutants`` the simulator ends each run at its first error, because one failed check already
+kills the fault, and ``make test`` keeps the limit of 100 errors.
+
+The processor time of a step is the figure to plan with, because its wall time depends on the
+cores and on the other work of the machine. The table gives both for every step of ``make ci``
+on tree 4d866f0, run one step at a time with ``JOBS=3`` on an eight-core machine shared with
+other work.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - step
+     - processor time
+     - wall time
+   * - ``make lint``
+     - 1.7 min
+     - 0.8 min
+   * - ``make test``
+     - 28.1 min
+     - 9.6 min
+   * - ``make elab``
+     - 0.2 min
+     - 0.1 min
+   * - ``make mutants``
+     - 3.6 min
+     - 1.1 min
+   * - ``make formal``
+     - 15.7 min
+     - 6.3 min
+   * - ``make coverage-ci``
+     - 33.8 min
+     - 15.3 min
+   * - ``make ci``
+     - 83.0 min
+     - 33.2 min
+
+On two cores a step takes at least half its processor time, so ``make ci`` needs at least 42
+minutes there. The largest parts are the compilation of the coverage models and the
+simulation of the eight-core tests of ``make test``. Under Verilator the test body of each
+top-level bench becomes one coroutine of 580,000 lines of C++, which takes two minutes and
+4.8 GB of memory to compile.
 
 Coverage
 --------
