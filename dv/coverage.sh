@@ -82,10 +82,12 @@ opt="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # Build with coverage of lines and cover points and with every variable left for the run
 # to initialise. Note that --x-initial-edge is not used, because it also gives a rising
-# clock edge at time zero, which a four-state simulator never does.
+# clock edge at time zero, which a four-state simulator never does. Leave out Verilator's gate
+# optimisation (-fno-gate): it took 300 of the 370 s of verilating a two-core top-level bench and
+# changes neither the coverage points nor the model's behaviour.
 vflags=(--cc --exe --main --timing --assert
   --coverage-line --coverage-user
-  --x-assign unique --x-initial unique
+  --x-assign unique --x-initial unique -fno-gate
   -Wno-fatal dv/coverage/coverage.vlt)
 
 rm -rf "$out/run" "$out/annotate"
@@ -191,17 +193,29 @@ if [ ${#to_verilate[@]} -gt 0 ]; then
   verilate_failed=$?
 fi
 
-# Compile every model under one job server
+# Measure the C++ of each verilated model
+model_size() {
+  find "$out/obj/$1/" -maxdepth 1 -name '*.cpp' ! -name '*__ALL.cpp' -exec cat {} + | wc -c
+}
+
+# Compile every model under one job server, the largest first. A model of up to 60 MB of C++ is
+# compiled as one unit, which took 40% less processor time than a unit a file for the L1 bench.
+# A larger one stays split, because one unit of a two-core top-level bench saved 3% and needed
+# 6.4 GB.
 {
   echo "all:"
   for line in "${builds[@]}"; do
     read -r bench _ top <<< "$line"
     [ -f "$out/obj/$bench/verilated.ok" ] || continue
+    echo "$(model_size "$bench") $bench $top"
+  done | sort -k1,1nr | while read -r size bench top; do
+    units=""
+    [ "$size" -le 60000000 ] && units="VM_PARALLEL_BUILDS=0"
     echo "all: $bench"
     echo ".PHONY: $bench"
     echo "$bench:"
-    printf '\t@$(MAKE) -s -C %s -f V%s.mk %s > ../log/%s.make.log 2>&1 || { echo "coverage: compiling %s failed, log %s"; exit 1; }\n' \
-      "$bench" "$top" "$opt" "$bench" "$bench" "$out/log/$bench.make.log"
+    printf '\t@$(MAKE) -s -C %s -f V%s.mk %s %s > ../log/%s.make.log 2>&1 || { echo "coverage: compiling %s failed, log %s"; exit 1; }\n' \
+      "$bench" "$top" "$opt" "$units" "$bench" "$bench" "$out/log/$bench.make.log"
   done
 } > "$out/obj/Makefile"
 echo "coverage: compiling"
