@@ -42,6 +42,11 @@ module tsd_l2_commit
   l2_tag_t             notice_entry;
   logic                notice_to_mshr;
   logic                notice_to_array;
+  logic                write_same_set;
+  logic                write_notice_line;
+  logic                write_notice_way;
+  logic [L2WayW-1:0]   notice_write_way;
+  logic [MaxCores-1:0] presence_read;
 
   assign pass_four = lookup_commit_pass_four_i;
 
@@ -52,6 +57,8 @@ module tsd_l2_commit
   assign acts_four = info_four.valid && info_four.own;
   assign row_four = l2_forward(pass_four.row, info_four.set, bank_commit_tag_wr_i);
   assign entry_four = row_four[pass_four.way];
+  assign presence_read = pass_four.row[pass_four.way].presence;
+  assign write_same_set = bank_commit_tag_wr_i.valid && (bank_commit_tag_wr_i.set == info_four.set);
   assign commit_ok = bus_commit_outcome_i.valid && !bus_commit_outcome_i.killed;
   assign commit_owner = bus_commit_outcome_i.owner;
   assign walk_take_four = pass_four.walk && pass_four.walk_take;
@@ -75,8 +82,9 @@ module tsd_l2_commit
 
   // Find where a notice applies. An MSHR that has not yet issued its tag write owns the
   // presence of its line and of its victim, so the notice goes there and the array is left
-  // alone. The line is compared again in every way of the row, because a fill may have
-  // installed it since the read at T.
+  // alone. The line is compared again in every way of the row as registered at T+3, because a
+  // fill may have installed it since the read at T. The state write of this cycle is compared
+  // on its own and overrides its way, which keeps it off the 16-way compare.
   assign notice_four = pass_four.notice;
 
   always_comb begin
@@ -93,7 +101,8 @@ module tsd_l2_commit
 
   always_comb begin
     for (int unsigned w = 0; w < L2Ways; w++) begin
-      notice_match[w] = row_four[w].valid && (row_four[w].tag == l2_tag_of(info_four.line));
+      notice_match[w] = pass_four.row[w].valid &&
+                        (pass_four.row[w].tag == l2_tag_of(info_four.line));
     end
   end
 
@@ -106,8 +115,21 @@ module tsd_l2_commit
     end
   end
 
-  assign notice_in_array = notice_match != '0;
-  assign notice_entry = row_four[notice_way];
+  assign write_notice_line = write_same_set && bank_commit_tag_wr_i.entry.valid &&
+                             (bank_commit_tag_wr_i.entry.tag == l2_tag_of(info_four.line));
+  assign write_notice_way = write_same_set && (bank_commit_tag_wr_i.way == notice_way);
+
+  always_comb begin
+    notice_in_array  = (notice_match != '0) && !write_notice_way;
+    notice_write_way = notice_way;
+    notice_entry     = pass_four.row[notice_way];
+    if (write_notice_line) begin
+      notice_in_array  = 1'b1;
+      notice_write_way = bank_commit_tag_wr_i.way;
+      notice_entry     = bank_commit_tag_wr_i.entry;
+    end
+  end
+
   assign notice_to_array = notice_four && !notice_to_mshr && notice_in_array &&
                            ((notice_entry.presence & pass_four.notice_clear) != '0);
 
@@ -128,11 +150,13 @@ module tsd_l2_commit
       unique case (info_four.cmd)
         CMD_READ_SHARED: begin
           tag_wr_four.entry.presence = entry_four.presence | taken_cores;
-          tag_wr_four.valid = (taken_cores & ~entry_four.presence) != '0;
+          tag_wr_four.valid = ((taken_cores & ~presence_read) != '0) ||
+                              (write_same_set && (bank_commit_tag_wr_i.way == pass_four.way));
         end
         CMD_READ_UNIQUE, CMD_UPGRADE, CMD_MAKE_UNIQUE: begin
           tag_wr_four.entry.presence = taken_cores;
-          tag_wr_four.valid = entry_four.presence != taken_cores;
+          tag_wr_four.valid = (presence_read != taken_cores) ||
+                              (write_same_set && (bank_commit_tag_wr_i.way == pass_four.way));
         end
         CMD_CLEAN_INVALID, CMD_MAKE_INVALID: begin
           tag_wr_four.valid = 1'b1;
@@ -152,7 +176,7 @@ module tsd_l2_commit
     // Clear the notice's bit in the way that holds its line
     if (notice_to_array) begin
       tag_wr_four.valid = 1'b1;
-      tag_wr_four.way   = notice_way;
+      tag_wr_four.way   = notice_write_way;
       tag_wr_four.entry = notice_entry;
       tag_wr_four.entry.presence = notice_entry.presence & ~pass_four.notice_clear;
     end
