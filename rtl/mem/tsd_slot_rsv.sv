@@ -78,6 +78,18 @@ module tsd_slot_rsv
   logic        [   Agents-1:0] drop;
   logic        [   Agents-1:0] recorded;
   logic        [   Agents-1:0] fly;
+  logic        [   Agents-1:0] hand_open;
+  logic        [   Agents-1:0] head_seen;
+  logic        [   Agents-1:0] asking;
+  logic        [   Agents-1:0] set_open;
+  logic        [   Agents-1:0] queue_open;
+  logic        [ 1:0][Agents-1:0] set_case;
+  logic        [ 1:0][Agents-1:0] hand_case;
+  logic        [ 1:0][Agents-1:0] queue_case;
+  logic        [ 1:0][Agents-1:0] fly_case;
+  logic        [ 1:0][Agents-1:0][Tags-1:0] queued_case;
+  logic        [ 1:0][Agents-1:0][Tags-1:0][Tags-1:0] older_case;
+  rsv_head_t   [ 1:0][Agents-1:0] head_case;
   logic        [   Agents-1:0] finish;
   logic        [   Agents-1:0] land;
   logic        [     Tags-1:0] tag_onehot;
@@ -167,9 +179,9 @@ module tsd_slot_rsv
       ended[a]  = stale[a] && !reused[a];
 
       gone[a]   = reused[a] || served[a] || ended[a];
-      set[a]    = client_rsv_want_i && agent_ok && (agent == AgentIdxW'(a)) &&
-                  (!valid_q[a] || reused[a] || ended[a]) &&
-                  (!head_q[a].valid || (head_q[a].src_tag == client_rsv_src_tag_i));
+      asking[a]   = agent_ok && (agent == AgentIdxW'(a));
+      set_open[a] = asking[a] && (!valid_q[a] || reused[a] || ended[a]) &&
+                    (!head_q[a].valid || (head_q[a].src_tag == client_rsv_src_tag_i));
 
       // Drop a recorded request whose entry is broadcast on other business, and keep the place
       // of one that took a slot without the reservation until its commit. Another agent can kill
@@ -177,7 +189,6 @@ module tsd_slot_rsv
       recorded[a] = seen_ok && (seen_agent == AgentIdxW'(a)) &&
                     queued_q[a][client_rsv_seen_src_tag_i];
       drop[a]     = recorded[a] && !client_rsv_valid_i;
-      fly[a]      = recorded[a] && client_rsv_valid_i && !client_rsv_want_i;
 
       // Drop a recorded request at its commit, and let it wait again when it is killed there
       finish[a] = client_rsv_commit_i.valid && !client_rsv_commit_i.killed &&
@@ -187,38 +198,77 @@ module tsd_slot_rsv
                   (client_rsv_commit_i.src == AgentW'(a));
 
       // Hand a free reservation on to the oldest recorded request, once it waits
-      hand[a]   = !set[a] && head_q[a].valid && !flying_q[a][head_q[a].src_tag] &&
-                  !((drop[a] || fly[a]) && (client_rsv_seen_src_tag_i == head_q[a].src_tag)) &&
-                  (!valid_q[a] || done[a] || expire[a] || gone[a]);
-      take[a]   = set[a] || hand[a];
+      hand_open[a] = head_q[a].valid && !flying_q[a][head_q[a].src_tag] &&
+                     (!valid_q[a] || done[a] || expire[a] || gone[a]);
+      head_seen[a] = client_rsv_seen_src_tag_i == head_q[a].src_tag;
 
       // Record every other request of the agent killed for want of a slot, and the reserved
       // one when its reservation ends in the same cycle
-      queue[a]  = client_rsv_want_i && agent_ok && (agent == AgentIdxW'(a)) && !set[a] &&
-                  !(seen[a] && !done[a] && !expire[a] && !gone[a]);
+      queue_open[a] = asking[a] && !set_open[a] &&
+                      !(seen[a] && !done[a] && !expire[a] && !gone[a]);
     end
   end
 
-  // Update the recorded requests of each agent
+  // Work out the events and the recorded requests of each agent once for each value of the kill
+  // for want of a slot, and pick one set by the kill at the end. The kill is the latest input, and
+  // this keeps the search for the oldest request off its path.
   always_comb begin
-    for (int unsigned a = 0; a < Agents; a++) begin
-      queued_d[a] = queued_q[a];
-      if (drop[a]) begin
-        queued_d[a] = queued_d[a] & ~seen_onehot;
-      end
-      if (finish[a]) begin
-        queued_d[a] = queued_d[a] & ~commit_onehot;
-      end
-      if (queue[a]) begin
-        queued_d[a] = queued_d[a] | tag_onehot;
-      end
-      if (set[a]) begin
-        queued_d[a] = queued_d[a] & ~tag_onehot;
-      end
-      if (hand[a]) begin
-        queued_d[a] = queued_d[a] & ~(Tags'(1) << head_q[a].src_tag);
+    for (int unsigned w = 0; w < 2; w++) begin
+      for (int unsigned a = 0; a < Agents; a++) begin
+        set_case[w][a]   = (w == 1) && set_open[a];
+        queue_case[w][a] = (w == 1) && queue_open[a];
+        fly_case[w][a]   = (w == 0) && recorded[a] && client_rsv_valid_i;
+        hand_case[w][a]  = !set_case[w][a] && hand_open[a] &&
+                           !((drop[a] || fly_case[w][a]) && head_seen[a]);
+
+        // Update the recorded requests
+        queued_case[w][a] = queued_q[a];
+        if (drop[a]) begin
+          queued_case[w][a] = queued_case[w][a] & ~seen_onehot;
+        end
+        if (finish[a]) begin
+          queued_case[w][a] = queued_case[w][a] & ~commit_onehot;
+        end
+        if (queue_case[w][a]) begin
+          queued_case[w][a] = queued_case[w][a] | tag_onehot;
+        end
+        if (set_case[w][a]) begin
+          queued_case[w][a] = queued_case[w][a] & ~tag_onehot;
+        end
+        if (hand_case[w][a]) begin
+          queued_case[w][a] = queued_case[w][a] & ~(Tags'(1) << head_q[a].src_tag);
+        end
+
+        // Mark the requests recorded before a new one as older than it, and it as older than none
+        for (int unsigned t = 0; t < Tags; t++) begin
+          older_case[w][a][t] = older_q[a][t];
+          if (queue_case[w][a] && !queued_q[a][client_rsv_src_tag_i]) begin
+            older_case[w][a][t] = tag_onehot[t] ? queued_q[a] : (older_q[a][t] & ~tag_onehot);
+          end
+        end
+
+        // Find the oldest recorded request
+        head_case[w][a] = '0;
+        for (int unsigned t = 0; t < Tags; t++) begin
+          if (queued_case[w][a][t] && ((older_case[w][a][t] & queued_case[w][a]) == '0)) begin
+            head_case[w][a].valid   = 1'b1;
+            head_case[w][a].src_tag = SrcTagW'(t);
+          end
+        end
       end
     end
+  end
+
+  // Pick the events and the next order by the kill
+  always_comb begin
+    set      = set_case[client_rsv_want_i];
+    queue    = queue_case[client_rsv_want_i];
+    fly      = fly_case[client_rsv_want_i];
+    hand     = hand_case[client_rsv_want_i];
+    take     = set | hand;
+    queued_d = queued_case[client_rsv_want_i];
+    older_d  = older_case[client_rsv_want_i];
+    head_d   = head_case[client_rsv_want_i];
   end
 
   // Mark the recorded requests that hold a slot on their way to the commit
@@ -232,31 +282,6 @@ module tsd_slot_rsv
         flying_d[a] = flying_d[a] & ~commit_onehot;
       end
       flying_d[a] = flying_d[a] & queued_d[a];
-    end
-  end
-
-  // Mark the requests recorded before a new one as older than it, and it as older than none
-  always_comb begin
-    for (int unsigned a = 0; a < Agents; a++) begin
-      for (int unsigned t = 0; t < Tags; t++) begin
-        older_d[a][t] = older_q[a][t];
-        if (queue[a] && !queued_q[a][client_rsv_src_tag_i]) begin
-          older_d[a][t] = tag_onehot[t] ? queued_q[a] : (older_q[a][t] & ~tag_onehot);
-        end
-      end
-    end
-  end
-
-  // Find the oldest recorded request of each agent
-  always_comb begin
-    for (int unsigned a = 0; a < Agents; a++) begin
-      head_d[a] = '0;
-      for (int unsigned t = 0; t < Tags; t++) begin
-        if (queued_d[a][t] && ((older_d[a][t] & queued_d[a]) == '0)) begin
-          head_d[a].valid   = 1'b1;
-          head_d[a].src_tag = SrcTagW'(t);
-        end
-      end
     end
   end
 
