@@ -88,7 +88,7 @@ module tsd_slot_rsv
   logic        [ 1:0][Agents-1:0] queue_case;
   logic        [ 1:0][Agents-1:0] fly_case;
   logic        [ 1:0][Agents-1:0][Tags-1:0] queued_case;
-  logic        [ 1:0][Agents-1:0][Tags-1:0][Tags-1:0] older_case;
+  logic        [ 1:0][Agents-1:0] fresh_case;
   rsv_head_t   [ 1:0][Agents-1:0] head_case;
   logic        [   Agents-1:0] finish;
   logic        [   Agents-1:0] land;
@@ -213,6 +213,7 @@ module tsd_slot_rsv
   // for want of a slot, and pick one set by the kill at the end. The kill is the latest input, and
   // this keeps the search for the oldest request off its path.
   always_comb begin
+    logic [Tags-1:0] others;
     for (int unsigned w = 0; w < 2; w++) begin
       for (int unsigned a = 0; a < Agents; a++) begin
         set_case[w][a]   = (w == 1) && set_open[a];
@@ -239,18 +240,14 @@ module tsd_slot_rsv
           queued_case[w][a] = queued_case[w][a] & ~(Tags'(1) << head_q[a].src_tag);
         end
 
-        // Mark the requests recorded before a new one as older than it, and it as older than none
-        for (int unsigned t = 0; t < Tags; t++) begin
-          older_case[w][a][t] = older_q[a][t];
-          if (queue_case[w][a] && !queued_q[a][client_rsv_src_tag_i]) begin
-            older_case[w][a][t] = tag_onehot[t] ? queued_q[a] : (older_q[a][t] & ~tag_onehot);
-          end
-        end
-
-        // Find the oldest recorded request
+        // Find the oldest recorded request from the registered order. A request recorded now is
+        // younger than every other, so it is the oldest only when it is alone.
+        fresh_case[w][a] = queue_case[w][a] && !queued_q[a][client_rsv_src_tag_i];
+        others = queued_case[w][a] & ~(fresh_case[w][a] ? tag_onehot : '0);
         head_case[w][a] = '0;
         for (int unsigned t = 0; t < Tags; t++) begin
-          if (queued_case[w][a][t] && ((older_case[w][a][t] & queued_case[w][a]) == '0)) begin
+          if (queued_case[w][a][t] && ((fresh_case[w][a] && tag_onehot[t]) ? (others == '0) :
+                                       ((older_q[a][t] & others) == '0))) begin
             head_case[w][a].valid   = 1'b1;
             head_case[w][a].src_tag = SrcTagW'(t);
           end
@@ -267,8 +264,19 @@ module tsd_slot_rsv
     hand     = hand_case[client_rsv_want_i];
     take     = set | hand;
     queued_d = queued_case[client_rsv_want_i];
-    older_d  = older_case[client_rsv_want_i];
     head_d   = head_case[client_rsv_want_i];
+  end
+
+  // Mark the requests recorded before a new one as older than it, and it as older than none
+  always_comb begin
+    for (int unsigned a = 0; a < Agents; a++) begin
+      for (int unsigned t = 0; t < Tags; t++) begin
+        older_d[a][t] = older_q[a][t];
+        if (queue[a] && !queued_q[a][client_rsv_src_tag_i]) begin
+          older_d[a][t] = tag_onehot[t] ? queued_q[a] : (older_q[a][t] & ~tag_onehot);
+        end
+      end
+    end
   end
 
   // Mark the recorded requests that hold a slot on their way to the commit
