@@ -24,9 +24,9 @@ Release blockers
   client, and the wait of a recorded request only to 40 cycles from reset.
 * Kill rounds on a hot line. The line order bounds the kill rounds of the request that holds its
   L1's record, not those of another request of the same L1 killed meanwhile.
-* Layout sign-off. ``make synth`` has not been run on this tree, so the full-size builds have no
-  timing figure after the last changes, and on tree 3dd724b the L1 and both full-size builds
-  missed the clock before repair. Every entry of ``make pnr`` passes (README, "Layout").
+* Layout sign-off. Only the L1 and the L2 bank parts of ``make synth`` have been run since tree
+  3dd724b, so the full-size builds have no timing figure after the last changes. The L1 and the
+  L2 bank still miss the clock with ideal clocks before repair (see below). Every entry of ``make pnr`` passes (README, "Layout").
 
 Targets not met
 ---------------
@@ -45,19 +45,21 @@ Targets not met
        test's check of 0.9 BackInvalidates per miss would then need to change. With a cold L2
        the target is met (85.8%).
    * - L1 timing before repair
-     - +59 ps by the layout estimate, -465 ps with ideal clocks on the written netlist (``make
-       synth``, 3dd724b). The worst paths end at the install claims' wake register
-       (``u_tag_pipe.u_decide.u_claims.wake_q``) and at the store-buffer entries. The claim
-       count was rewritten after 3dd724b to keep the S2 outcome out of it (proved equal, -306 ps
-       when synthesized alone), and ``make synth`` has not been run with it. If the snoop input
-       still misses, the snoop broadcast needs one more register stage. The waiter counts are
-       now four-state, with the line's holders in the same count as the waiters ahead.
-       Synthesized alone, the claims module gives -97.06 ps before repair against -102.32 ps on
-       tree 8caab66 (11,616 cells against 12,143), and Yosys proves it equal to that version.
+     - -288 ps with ideal clocks on the written netlist (``make synth``, ccb26c0), +82 ps by the
+       layout estimate. The worst paths end at the install claims' wake register
+       (``u_tag_pipe.u_decide.u_claims.wake_q``, -288 ps) and membership register (``member_q``,
+       -162 ps). With the hierarchy kept, the MSHR install reaches ``tsd_mshr_claims`` at about
+       1,120 ps and the claim count, the new holders and the release take the remaining 1,400 ps.
+       Further misses come from the snoop input through the S2 outcome into ``tsd_line_state``
+       (-87 ps), the store buffer (-79 ps), the core port queue (-70 ps) and the MSHR waiters
+       (-62 ps). If the snoop input still misses after repair, the snoop broadcast needs one more
+       register stage. The waiter counts are four-state, with the line's holders in the same count
+       as the waiters ahead.
    * - L2 bank timing before repair
-     - +3 ps by the layout estimate, -262 ps with ideal clocks (``make synth``, 3dd724b). The
-       worst path runs from T+2 through the kill decision to the reservations' oldest-request
-       register (see "Timing of the reservations").
+     - -182 ps with ideal clocks (``make synth``, -325 ps on ccb26c0 before the reservation
+       change), +16 ps by the layout estimate. The worst path runs from T+2 through the kill for
+       want of a slot into the enable of the reservations' kill order (``u_rsv.older_q``), see
+       "Timing of the reservations". The read beats (``bank_bus_beat_o``) miss by 42 ps.
    * - Full-size design timing before repair
      - -221 ps (bus-only) and -204 ps (L2 build) by the layout estimate, -7,677 ps and -6,382 ps
        with ideal clocks, dominated by one inverter inside an L1 driving wires estimated over
@@ -151,9 +153,12 @@ Protocol, bounds and proofs:
 * Write-slot reservations. The end of a write reservation at another agent's command on the line
   of a waiting WriteBack is not reached in simulation, because no test mixes killed WriteBacks
   with cleans that hold write slots.
-* Timing of the reservations. The L2 bank's oldest-request search reads the next state of the
-  16 by 16 kill order, which puts the T+2 kill decision on its worst path (-262 ps). Reading
-  the registered order would hand a reservation on one cycle later and was not tried. The
+* Timing of the reservations. The L2 bank's oldest-request search works out the next head for
+  both values of the T+2 kill for want of a slot and picks one by it, so the kill no longer runs
+  through the search (proved equal to the former version). The kill order itself is still
+  written under an enable that the kill drives (-182 ps). Writing the row and column of the
+  requester whatever the kill would move this off the path, since a row of an unrecorded request
+  is never read, but the register contents would then differ from the current design. The
   memory port's reservation units are not timed by ``make synth``.
 * Memory-side grants in the L2 build. ``M = 32`` rests on a reading of the MSHR turnover, not on
   a proof or a check.
