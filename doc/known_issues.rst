@@ -26,7 +26,8 @@ Release blockers
   L1's record, not those of another request of the same L1 killed meanwhile.
 * Layout sign-off. Only the L1 and the L2 bank parts of ``make synth`` have been run since tree
   3dd724b, so the full-size builds have no timing figure after the last changes. The L1 and the
-  L2 bank still miss the clock with ideal clocks before repair (see below). Every entry of ``make pnr`` passes (README, "Layout").
+  L2 bank still miss the clock with ideal clocks before repair (see below). Every entry of
+  ``make pnr`` passes (README, "Layout").
 
 Targets not met
 ---------------
