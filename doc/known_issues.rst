@@ -10,10 +10,7 @@ corruption or hang.
 Features not yet built
 ----------------------
 
-* L2 presence that follows clean evictions. The L2 keeps one "may be in an L1" bit per line, set by
-  every fill and cleared only by a BackInvalidate. The per-L1 presence vector, the snarf wire and
-  the clean-eviction notice of the L2 presence design are not built, so nearly every L2 miss in
-  steady state back-invalidates a line (see the response channel target below).
+None.
 
 Release blockers
 ----------------
@@ -92,7 +89,6 @@ Layout sign-off
 Failing tests
 -------------
 
-* ``top_perf_stream_binv_l2_c8``: the response channel target is not met (above).
 * ``top_id_full_c8``: it requires all 64 transaction IDs busy at once and reaches 58 (below).
 
 Cover points not hit
@@ -121,6 +117,16 @@ Weaknesses not yet mended
 -------------------------
 
 Protocol, bounds and proofs:
+
+* Replay behind a notice. A miss to a line that another MSHR of its L1 carries as its
+  clean-eviction notice replays without a wait while that request is in the window. The
+  response-time bound has no term for these replays. A request is in the window for at most
+  five cycles at a time, and each retry of it re-enters the window only after a new grant, so the
+  replays end with the kill rounds of that request, which the line order bounds only as stated
+  under "Kill rounds on a hot line".
+* Notice queue. A bank drops a notice when its queue of four is full, and the notice of a miss
+  that completes by snarf is lost. Both leave a presence bit set, which costs a needless
+  BackInvalidate. The drops are counted by the bank bench only.
 
 * Local response bound, MSHR atomic targets. The 7 cycles after a local response becomes urgent
   were derived for S3 loads, pipeline atomics and one urgent line-buffer response. A run of MSHR
@@ -195,6 +201,14 @@ Protocol, bounds and proofs:
 
 Verification:
 
+* Cancel of a queued clear at the ports. ``top_pr2_snarf_l2_c2`` shows the snarf commit that
+  follows c's notice, 6 to 11 cycles later, but the bus does not show whether the clear was still
+  queued then. The cancel itself is shown only by the bank bench (``l2_bank_presence_s1``,
+  ``notices``).
+* Rounds of the presence tests. Their line pickers loop without a time step when no unused L1 set
+  or L2 slice is left, which happened at 64 rounds of ``top_pr2_snarf_l2_c2``. With the 32 rounds
+  of the suite they finish, but more rounds would hang the test rather than fail it.
+
 * SC checks. Only SCs that directly follow their LR are held to succeed, so a spurious SC failure
   elsewhere is not caught. The model does not count an own-core cbo.flush or cbo.inval as ending a
   reservation (only ``top_own_cbo_resv_*`` checks it).
@@ -232,10 +246,9 @@ Verification:
 Checks not yet run
 ------------------
 
-* Coverage of the CI set. ``make coverage-ci`` runs 47 tests on the two-core and unit benches and
-  builds no bench at three, five or eight cores. Two points it does not hit (a ReadShared or
-  ReadUnique snoop on a line in ``LS_COPY_I``) are hit by no test known on this tree, and ``make
-  coverage`` has not been run on it, so they may be unhit by every test.
+* Coverage of the CI set. ``make coverage-ci`` runs the tests of ``dv/coverage/ci_tests.list`` on
+  the two-core and unit benches and builds no bench at three, five or eight cores. ``make
+  coverage`` over every test has not been run on this tree.
 * Eight-core reset sweeps under Verilator. ``top_reset_sweep_l2_c8`` stays out with the rest of the
   eight-core L2 bench, and ``top_reset_sweep_c8`` passed under Verilator on seeds 2 and 3 only.
 * Protocol model on two lines. No run covers two lines with two IDs and the merged LR and SC

@@ -43,7 +43,8 @@ module tsd_l2_axi
   logic                              r_take;
   logic        [          Slots-1:0] r_beat_q;
   logic        [        L2Banks-1:0] beat_valid_q;
-  l2_rd_beat_t                       beat_q;
+  (* dont_touch = "true" *)
+  l2_rd_beat_t [L2Banks-1:0]         beat_q;
   axi_req_t                          read_axi_req;
 
   // Write side
@@ -150,20 +151,25 @@ module tsd_l2_axi
     end
   end
 
+  // Register the beat once per bank, so that each copy drives one bank's outputs alone. The
+  // beats have 15% of the period on this side, which one register behind a shared buffer tree
+  // missed at the slow corner.
   always_ff @(posedge clk_i) begin
-    if (r_take) begin
-      beat_q.valid  <= 1'b1;
-      beat_q.id     <= axi_l2_rsp_i.r.id;
-      beat_q.beat   <= r_beat_q[axi_l2_rsp_i.r.id];
-      beat_q.resp   <= axi_l2_rsp_i.r.resp;
-      beat_q.poison <= BeatWords'(axi_l2_rsp_i.r.user);
-      beat_q.data   <= axi_l2_rsp_i.r.data;
+    for (int unsigned b = 0; b < L2Banks; b++) begin
+      if (r_take) begin
+        beat_q[b].valid  <= 1'b1;
+        beat_q[b].id     <= axi_l2_rsp_i.r.id;
+        beat_q[b].beat   <= r_beat_q[axi_l2_rsp_i.r.id];
+        beat_q[b].resp   <= axi_l2_rsp_i.r.resp;
+        beat_q[b].poison <= BeatWords'(axi_l2_rsp_i.r.user);
+        beat_q[b].data   <= axi_l2_rsp_i.r.data;
+      end
     end
   end
 
   always_comb begin
     for (int unsigned b = 0; b < L2Banks; b++) begin
-      axi_bank_rd_o[b]       = beat_q;
+      axi_bank_rd_o[b]       = beat_q[b];
       axi_bank_rd_o[b].valid = beat_valid_q[b];
     end
   end
@@ -269,7 +275,7 @@ module tsd_l2_axi
   // The stored beat's valid bit is replaced by the reset one, the engine's line buffer is not
   // read, and each engine drives only its own channels
   logic unused_signals;
-  assign unused_signals = ^{beat_q.valid, buf_data, slot_err, read_axi_req.aw,
+  assign unused_signals = ^{beat_q[0].valid, beat_q[1].valid, beat_q[2].valid, beat_q[3].valid, buf_data, slot_err, read_axi_req.aw,
                             read_axi_req.aw_valid, read_axi_req.w, read_axi_req.w_valid,
                             read_axi_req.b_ready, write_axi_req.ar, write_axi_req.ar_valid,
                             write_axi_req.r_ready};
