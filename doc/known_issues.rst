@@ -21,9 +21,9 @@ Release blockers
   and the wait of a recorded request only to 40 cycles from reset.
 * Kill rounds on a hot line. The line order bounds the kill rounds of the request that holds its
   L1's record, not those of another request of the same L1 killed meanwhile.
-* Layout sign-off. ``make synth`` has not been run on this tree, so the full-size builds have no
-  timing figure after the last changes, and on tree 3dd724b the L1 and both full-size builds missed
-  the clock before repair. Every entry of ``make pnr`` passes (README, "Layout").
+* Clock before repair. ``make synth`` times the L1, the L2 bank and both full-size builds below
+  400 MHz with ideal clocks (see "Targets not met"). Every entry of ``make pnr`` passes after
+  repair (README, "Layout").
 
 Targets not met
 ---------------
@@ -31,60 +31,54 @@ Targets not met
 =========================================== =============================================================
 target                                      best figure (make target, tree) and reason
 =========================================== =============================================================
-response channel busy, L2 build, every      80.5% against 85% (``make test``, ``top_perf_stream_binv_l2_c8``,
-victim held in an L1                        9a2e00e). Every miss needs a BackInvalidate, so the address bus
-                                            is full, and only 1,162 of 3,082 BackInvalidates took a line that
-                                            an L1 still held, because the in-L1 bit is not cleared when an L1
-                                            drops a clean line. Presence that follows clean evictions would
-                                            remove most of them, and the test's check of 0.9 BackInvalidates
-                                            per miss would then need to change. With a cold L2 the target is
-                                            met (85.8%)
-L1 timing before repair                     +59 ps by the layout estimate, -465 ps with ideal clocks on the
-                                            written netlist (``make synth``, 3dd724b). The worst paths end at
+L1 timing before repair                     -244 ps with ideal clocks on the written netlist, +62 ps by the
+                                            layout estimate (``make synth``, 975f114). The worst paths end at
                                             the install claims' wake register
-                                            (``u_tag_pipe.u_decide.u_claims.wake_q``) and at the store-buffer
-                                            entries. The claim count was rewritten after 3dd724b to keep the
-                                            S2 outcome out of it (proved equal, -306 ps synthesized alone),
-                                            and ``make synth`` has not been run with it. If the snoop input
-                                            still misses, the snoop broadcast needs one more register stage.
-                                            The waiter counts are now four-state, with the line's holders in
-                                            the same count as the waiters ahead. Synthesized alone, the claims
-                                            module gives -97.06 ps before repair against -102.32 ps on tree
-                                            8caab66 (11,616 cells against 12,143), and Yosys proves it equal
-                                            to that version
-L2 bank timing before repair                +3 ps by the layout estimate, -262 ps with ideal clocks (``make
-                                            synth``, 3dd724b). The worst path runs from T+2 through the kill
-                                            decision to the reservations' oldest-request register
-full-size design timing before repair       -221 ps (bus-only) and -204 ps (L2 build) by the layout estimate,
-                                            -7,677 ps and -6,382 ps with ideal clocks, dominated by one
-                                            inverter inside an L1 driving wires estimated over the whole die
-                                            (``make synth``, 3dd724b). Timed alone, the L1 module misses by
-                                            270 ps and 265 ps and the L2 bank module by 91 ps
+                                            (``u_tag_pipe.u_decide.u_claims.wake_q``), reached from the MSHR
+                                            install, which arrives at about 1,120 ps, and from the snoop
+                                            input through the S2 outcome. Taking the install compare off the
+                                            path (precomputed per MSHR, or a registered install) was not
+                                            tried. If the snoop input still misses, the snoop broadcast needs
+                                            one more register stage
+L2 bank timing before repair                -270 ps with ideal clocks, +12 ps by the layout estimate (``make
+                                            synth``, 975f114). The worst path runs from the bank's registered
+                                            tag write into the tag array's read enable, and the next from
+                                            T+2 through the kill for want of a slot into the reservations'
+                                            kill order (see "Timing of the reservations")
+full-size design timing before repair       -253 ps (bus-only) and -261 ps (L2 build) by the layout estimate
+                                            (``make synth``, 975f114). With ideal clocks the worst paths
+                                            (-67,254 ps and -63,566 ps) run from the reset synchronizer
+                                            through one buffer inside an L1 that drives 13,655 loads, a net
+                                            that only layout buffers. Timed alone inside the tops, the L1
+                                            misses by 596 ps and 770 ps and the L2 bank by 309 ps
 =========================================== =============================================================
 
 Layout sign-off
 ---------------
 
-* Every one of the 22 entries passes on trees 3409d3d and d8c8e24 (README, "Layout").
+* Every one of the 22 entries passes, 21 on tree 975f114 and ``tsd_l2_mem`` on tree 8a32750
+  (README, "Layout").
 * The L2 read beats run from ``tsd_l2_mem`` registers through the bank (``mem_bank_rd_i`` to
   ``bank_bus_beat_o``) and back through the beat pick of ``tsd_l2_mem``. The bank's beat outputs
   are due at 70% of the period and ``tsd_l2_mem`` takes them at 30%, so no block check covers the
   whole chain, and only ``make synth`` times it, with ideal clocks.
-* ``tsd_mem_port`` (59,592 cells) and ``tsd_tag_pipe`` (41,846 cells) are past the 40,000 cells up
-  to which a block is laid out whole, and are still laid out whole.
+* ``tsd_mem_port`` (71,559 cells), ``tsd_l2_bank`` (77,507 with four MSHRs) and ``tsd_tag_pipe``
+  (41,879 cells) are past the 40,000 cells up to which a block is laid out whole, and are still
+  laid out whole.
+* Hold slack at BC ends below the 20 ps margin, still positive, in 17 entries, least in
+  ``tsd_l2_bank`` (3.39 ps), ``tsd_snoop_pipe`` (5.18 ps) and ``tsd_l2_data`` (9.94 ps).
+  ``tsd_l2_mem`` meets setup at WC by 18.49 ps.
 * The power straps over the macros miss some M4 to M5 vias (56 in the whole L1, 328 in the whole
-  L2 bank, 18 in ``tsd_mem_port``). Every power shape is connected, but no IR drop analysis is run.
-* Hold slack at BC ends below the 20 ps margin, still positive, in 13 entries, least in
-  ``tsd_snoop_pipe`` (6.44 ps) and ``tsd_l2_data`` (9.94 ps). ``tsd_l2_mem`` meets setup at WC by
-  6.13 ps only.
-* The clock trees of the whole L1 and L2 bank have a skew of 273 ps and 279 ps or more, and the L1's
-  tree puts up to 495 ps of latency before a register, which the outputs (counted from the ideal
-  edge) are charged.
-* In ``tsd_l1_bus_port`` the router did not keep a non-default spacing rule at 2 places, with no
-  DRC violation reported.
+  L2 bank, 18 in ``tsd_mem_port``, counted on an earlier layout and not counted again). Every power
+  shape is connected, but no IR drop analysis is run.
+* The clock trees of the whole L1 and L2 bank had a skew of 273 ps and 279 ps or more on an earlier
+  layout, and the L1's tree put up to 495 ps of latency before a register, which the outputs
+  (counted from the ideal edge) are charged. These were not measured again.
+* In ``tsd_l1_bus_port`` the router did not keep a non-default spacing rule at 2 places on an
+  earlier layout, with no DRC violation reported. This was not checked again.
 * The flow runs no check for unconstrained endpoints, unclocked registers or combinational loops.
-  The final layouts of ``tsd_l1``, ``tsd_l2_bank`` and ``tsd_l2_mshr`` were checked by hand and show
-  none.
+  Layouts of ``tsd_l1``, ``tsd_l2_bank`` and ``tsd_l2_mshr`` on an earlier tree were checked by
+  hand and showed none. The current layouts were not.
 
 Failing tests
 -------------
@@ -150,10 +144,12 @@ Protocol, bounds and proofs:
 * Write-slot reservations. The end of a write reservation at another agent's command on the line of
   a waiting WriteBack is not reached, because no test mixes killed WriteBacks with cleans that hold
   write slots.
-* Timing of the reservations. The L2 bank's oldest-request search reads the next state of the 16 by
-  16 kill order, which puts the T+2 kill decision on its worst path (-262 ps). Reading the
-  registered order would hand a reservation on one cycle later and was not tried. The memory port's
-  reservation units are not timed by ``make synth``.
+* Timing of the reservations. The oldest-request search reads the registered kill order and works
+  out its events for both values of the T+2 kill for want of a slot, so the kill picks between them
+  last. The kill order is still written under an enable that the kill drives. Writing the
+  requester's row and column whatever the kill would take it off the path, because a row of an
+  unrecorded request is never read, but the registers would then hold other values and it was not
+  tried. The memory port's reservation units are not timed by ``make synth``.
 * Memory-side grants in the L2 build. ``M = 32`` rests on a reading of the MSHR turnover, not on a
   proof or a check.
 * Walk replay on a held line. The rule that a walk pass counts as a CBO in S2 only when it hit its
@@ -268,8 +264,6 @@ Checks not yet run
   checked, against the project's macro abstract.
 * Fast corner arcs. The fast library's non-unate XOR and XNOR arcs are dropped, and the macros are
   timed at BC with their WC figures.
-* Timing of the install claims. ``make synth`` has not measured the claims after the rewritten count
-  and the exit from the install order.
 * Seed sweep at eight cores. The eight-core runs on seeds 101 to 106 were made before the last
   design mends and were not repeated, and the mixes at three and five cores have not been swept.
 * Deepest fabric grant bound. ``make formal-full`` was stopped with ``progress_three_mem`` at 27 of

@@ -95,7 +95,7 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # every track
 TSD_UTILIZATION_tsd_l1_bus_port = 12
 
-# Size the L2 memory side for the 4,981 pins of its four bank ports, its bus agent and its AXI
+# Size the L2 memory side for the 5,198 pins of its four bank ports, its bus agent and its AXI
 # port. A larger die lengthens the clock tree, whose latency counts against the 15% of its
 # read beats.
 TSD_UTILIZATION_tsd_l2_mem = 35
