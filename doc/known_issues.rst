@@ -53,6 +53,10 @@ full-size design timing before repair       -253 ps (bus-only) and -261 ps (L2 b
                                             misses by 596 ps and 770 ps and the L2 bank by 309 ps
 =========================================== =============================================================
 
+* CI time on two cores. ``make ci`` took 14.7 minutes on eight cores and 79 processor-minutes (tree
+  ff9e68a), so on a machine with two cores it needs at least 40 minutes. The largest parts are the
+  coverage compile and the eight-core tests of ``make test``.
+
 Layout sign-off
 ---------------
 

@@ -941,6 +941,17 @@ test that passes in the simulator and fails under Verilator is a fault until it 
 Verilator places coverage points only on procedural statements and on the arms of ``if``, ``case``
 and ``?:``, so the figures cover about 4,200 of the 13,800 lines of RTL.
 
+Elaboration
+-----------
+
+``make elab`` elaborates both builds at five and eight cores and fails on a latch, a combinational
+loop, an undriven or multiply driven net, and on every warning that an unknown value may reach an
+``if``, a two-state type or a write index, unless the tools folder's list of accepted warnings
+names it by code, file and line with its reason here. The list is empty: every such warning in
+the install claims was mended at its source, where the install's valid now qualifies the line
+compares, and ``a_idle_install`` with the formal task ``idle`` checks that an invalid install
+changes no claim.
+
 Formal verification
 -------------------
 
