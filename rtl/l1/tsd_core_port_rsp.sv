@@ -192,7 +192,8 @@ module tsd_core_port_rsp
   end
 
   // Select the atomic answer on its staged flag, because a snoop may drop it late in the cycle.
-  // The drop then only lowers the valid, and keeps the snoop input off the response fields.
+  // The drop then lowers the valid, and clears the fields only at the output, which are zero
+  // whenever the valid is low.
   always_comb begin
     l1_core_rsp_valid_o = 1'b0;
     l1_core_rsp_o       = '0;
@@ -214,6 +215,9 @@ module tsd_core_port_rsp
     begin
       rsp_sticky           = 1'b1;
       l1_core_rsp_o.status = RSP_ERROR;
+    end
+    if (!l1_core_rsp_valid_o) begin
+      l1_core_rsp_o = '0;
     end
   end
 
