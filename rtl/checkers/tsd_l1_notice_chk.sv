@@ -91,7 +91,7 @@ module tsd_l1_notice_chk
   end
 
   // Find this cycle's takers of a line: an own commit that brings the line in, a snarf at its
-  // commit, and an install
+  // commit, and an install that writes the line's state. A CBO's install writes none.
   always_comb begin
     taker      = '0;
     taker_line = '0;
@@ -108,7 +108,7 @@ module tsd_l1_notice_chk
         end
       end
     end
-    if (mf_tp_install_i.valid) begin
+    if (mf_tp_install_i.valid && !req_is_cbo(entry_i[mf_tp_install_i.idx].req)) begin
       taker[mf_tp_install_i.idx]      = 1'b1;
       taker_line[mf_tp_install_i.idx] = mf_tp_install_i.line;
     end
