@@ -655,6 +655,9 @@ test                             what it shows
 ``top_pr4_pipeline_l2_c2``       e's ReadShared of V hits one to three commits before c's miss in the same
                                  set. The miss back-invalidates a line of c, never V, and a later eviction
                                  of V back-invalidates e. 16 rounds
+``top_cbo_notice_c8``            a cbo.inval completes on the notice of a miss killed while a cbo.flush waits
+``top_cbo_notice_l2_c8``         the same in the L2 build, the cases counted by ``tsd_cbo_notice_mon``
+``top_cbo_notice_l2_c2``         the same in the L2 build at two cores
 ``top_perf_stream_binv_l2_c8``   the response channel target with every L1 set full of clean lines (see
                                  "Targets")
 ================================ ============================================================================

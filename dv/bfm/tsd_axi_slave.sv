@@ -331,7 +331,8 @@ module tsd_axi_slave
         response.id = burst.id;
         response.line = burst.addr >> OffsetW;
         response.start = burst.start;
-        response.due = cycle + (axi_fixed ? 4 : latency() / 4);
+        if (axi_bresp_delay > 0) response.due = cycle + axi_bresp_delay;
+        else response.due = cycle + (axi_fixed ? 4 : latency() / 4);
         bresp_pending.push_back(response);
         axi_writes++;
       end

@@ -205,6 +205,10 @@ package tsd_dv_pkg;
   // Walk passes in S1 behind a walk pass of the same line that missed its own way
   int unsigned walk_stale_meets;
 
+  // Cycles in which a CBO's MSHR installs a line that another MSHR of its L1 holds as its
+  // clean-eviction notice, per L1
+  int unsigned cbo_notice_installs[MaxCores];
+
   // End-of-test handshake with the checker
   bit end_requested;
   bit end_done;
@@ -284,6 +288,9 @@ package tsd_dv_pkg;
   bit axi_hold_writes = 1'b0;
   bit axi_hold_reads = 1'b0;
   bit axi_hold_bresp = 1'b0;
+
+  // Cycles from the last W beat of a write to its response, or 0 for the latency of the mode
+  int unsigned axi_bresp_delay = 0;
   int unsigned axi_reads_waiting;
   int unsigned axi_bresp_waiting;
   int unsigned axi_reads;

@@ -109,6 +109,14 @@ module tsd_tb_binds;
       .l1_perf_i          (l1_perf_o)
   );
 
+  bind tsd_l1 tsd_cbo_notice_mon u_cbo_notice_mon (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .agent_i  (AgentId),
+      .entry_i  (u_mshr_file.entry),
+      .install_i(mf_tp_install)
+  );
+
   bind tsd_atomics tsd_lr_passed_mon u_lr_passed_mon (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),

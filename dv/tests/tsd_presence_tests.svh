@@ -721,3 +721,81 @@
     expect_true(reached > 0, "PR-4: no miss came one to three broadcasts behind a hit in its set");
     log_events = 1'b0;
   endtask
+
+  // A cbo.inval completes on a line that a waiting miss of its own L1 carries as its
+  // clean-eviction notice. Core 0's miss on M evicts V clean and is killed while core 1's
+  // cbo.flush of M waits 400 cycles for its write response, and core 0 invalidates V meanwhile.
+  task automatic test_cbo_notice();
+    localparam int unsigned Set = 9;
+    localparam longint unsigned NoticeBase = PrivateBase + 64'h0380_0000;
+    longint unsigned line_m;
+    longint unsigned line_v;
+    longint unsigned others[Ways];
+    logic [63:0] value;
+    int unsigned installs_before;
+    longint flush_at;
+    longint miss_at;
+    longint first_kill;
+    longint done_at;
+    atomics_built = 1'b1;
+    steady_memory();
+    log_events = 1'b1;
+    line_m = set_line(NoticeBase, Set, 0);
+    foreach (others[way]) others[way] = set_line(NoticeBase, Set, way + 1);
+
+    // Dirty M in core 1
+    value = stim_dword(StreamTest);
+    push_op(1, 0, OP_STORE, line_m, 2, value);
+    push_script(1, 0, make_fence(4'b0011, 4'b0011));
+    wait_idle("store to M");
+
+    // Fill M's set in L1 0 with four clean lines
+    foreach (others[way]) push_op(0, 0, OP_LOAD, others[way], 0);
+    push_script(0, 0, make_fence(4'b0011, 4'b0011));
+    wait_idle("fill the set");
+
+    // Flush M with every write response held back, then miss on M and invalidate the set
+    event_log.delete();
+    installs_before = cbo_notice_installs[0];
+    axi_bresp_delay = 400;
+    push_op(1, 0, OP_CBO_FLUSH, line_m, 0);
+    wait_cycles(30);
+    push_op(0, 1, OP_LOAD, line_m, 2);
+    wait_cycles(4);
+    foreach (others[way]) push_op(0, 2 + way % 2, OP_CBO_INVAL, others[way], 0);
+    wait_idle("flush, miss and invals");
+    axi_bresp_delay = 0;
+
+    // Find the case on the bus
+    flush_at = find_event(LogCommit, line_m, 1, CMD_CLEAN_INVALID, 0, -1);
+    first_kill = find_event(LogCommit, line_m, 0, CMD_READ_SHARED, 1, -1);
+    miss_at = find_event(LogCommit, line_m, 0, CMD_READ_SHARED, 0, -1);
+    done_at = first_event(LogResponse, ThreadsPerCore, OP_CBO_FLUSH, line_m, -1);
+    line_v = '1;
+    foreach (event_log[index]) begin
+      if ((event_log[index].kind == LogCommit) && (event_log[index].cycle == miss_at) &&
+          (event_log[index].line == line_m) && event_log[index].commit.victim_valid) begin
+        line_v = event_log[index].commit.victim_line;
+      end
+    end
+    $display("%s", $sformatf({"[%0d] cbo notice: flush of M 0x%0x committed at %0d and answered at ",
+                              "%0d, miss on M first killed at %0d and committed at %0d with ",
+                              "notice 0x%0x, %0d CBO installs on a notice line"}, cycle, line_m,
+                             flush_at, done_at, first_kill, miss_at, line_v,
+                             cbo_notice_installs[0] - installs_before));
+    dump_log("cbo notice");
+    expect_true((first_kill >= 0) && (first_kill < miss_at), $sformatf(
+                "cbo notice: the miss on M 0x%0x was never killed before its commit at %0d",
+                line_m, miss_at));
+    expect_true(line_v inside {others},
+                "cbo notice: the commit of the miss on M carried no notice of a line of its set");
+    expect_true(cbo_notice_installs[0] > installs_before,
+                "cbo notice: no CBO of L1 0 installed a line another MSHR held as its notice");
+
+    // Read M back from both cores
+    push_op(0, 1, OP_LOAD, line_m, 2);
+    push_op(1, 1, OP_LOAD, line_m, 2);
+    wait_idle("load M again");
+    expect_response(1, OP_LOAD, line_m, value, RSP_OKAY, "load of M by core 0");
+    log_events = 1'b0;
+  endtask

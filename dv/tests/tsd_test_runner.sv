@@ -518,6 +518,7 @@ module tsd_test_runner
       "presence_snarf": test_presence_snarf();
       "presence_fill": test_presence_fill();
       "presence_pipeline": test_presence_pipeline();
+      "cbo_notice": test_cbo_notice();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
