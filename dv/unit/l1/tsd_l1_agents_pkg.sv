@@ -71,6 +71,7 @@ package tsd_l1_agents_pkg;
     longint    due;
     bus_cmpl_t cmpl;
     line_t     line;
+    bit        own_cbo;
   } cmpl_entry_t;
 
   typedef struct {
@@ -109,6 +110,9 @@ package tsd_l1_agents_pkg;
   int unsigned remote_pct;
   int unsigned mem_error_pct;
   line_t error_lines[$];
+
+  // Lines whose requests from this cache the memory side kills at every commit
+  line_t kill_lines[$];
 
   // Queue a request from a remote agent
   function automatic void remote_request(input int agent, input bus_cmd_e cmd, input line_t line);

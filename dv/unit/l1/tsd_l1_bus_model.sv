@@ -285,6 +285,7 @@ module tsd_l1_bus_model
       if (cmpl_queue.size() > 0 && cmpl_queue[0].due <= cycle + 1 && !cfg_hold_cmpl) begin
         cmpl = cmpl_queue[0].cmpl;
         if (cmpl.dst == AgentId) begin
+          if (cmpl_queue[0].own_cbo) l1_txn_open[cmpl_queue[0].line] = 1'b0;
           l1_wb[cmpl_queue[0].line] = WB_NONE;
           l1_strict_until[cmpl_queue[0].line] = cycle + 1;
           l1_loose_until[cmpl_queue[0].line] = cycle + 4;

@@ -132,6 +132,9 @@ package tsd_l1_commit_pkg;
       stat_cbo_wait_kills++;
     end
     mem_kill = stim_range(StreamBus, 99) < cfg_mem_kill_pct;
+    if (snoop.src == agent_id) begin
+      foreach (kill_lines[i]) mem_kill |= kill_lines[i] == snoop.line;
+    end
     commit.valid = 1'b1;
     commit.killed = txn[tid].l1_kill || remote_kill || mem_kill;
     commit.tid = TxnIdW'(tid);
@@ -140,7 +143,9 @@ package tsd_l1_commit_pkg;
     commit.cmd = snoop.cmd;
     commit.line = snoop.line;
     commit.shared = remote_shared || (snoop.src != agent_id && txn[tid].l1_shared);
-    commit.owner = remote_owner_bit || (snoop.src != agent_id && txn[tid].l1_owner);
+    // The requester's own owner answer counts for its CleanShared and CleanInvalid
+    commit.owner = remote_owner_bit || (txn[tid].l1_owner && ((snoop.src != agent_id) ||
+                   (snoop.cmd inside {CMD_CLEAN_SHARED, CMD_CLEAN_INVALID})));
     txn[tid].killed = commit.killed;
     txn[tid].shared = commit.shared;
     txn[tid].owner = commit.owner;
@@ -189,9 +194,12 @@ package tsd_l1_commit_pkg;
     txn[tid].to_memory = 1'b1;
 
     // Kill every request to the line until the completion, as the remote requester's MSHR
-    // does, also while this cache supplies the data. Memory is stale until the last beat.
-    remote_open[line] = 1'b1;
-    if (txn[tid].snoop.src != agent_id) remote_cbo_wait[line] = 1'b1;
+    // does, also while this cache supplies the data. Memory is stale until the last beat. An
+    // own CBO's MSHR kills in this cache instead.
+    if (txn[tid].snoop.src != agent_id) begin
+      remote_open[line] = 1'b1;
+      remote_cbo_wait[line] = 1'b1;
+    end
     if (l1_owner) begin
       txn[tid].data_src = DATA_L1;
       l1_supply_pending++;
@@ -275,6 +283,42 @@ package tsd_l1_commit_pkg;
         txn[tid].to_memory = 1'b1;
         l1_supply_pending++;
         stat_l1_writebacks++;
+      end
+      CMD_CLEAN_SHARED, CMD_CLEAN_INVALID: begin
+        check(wb == WB_NONE, $sformatf("%s committed with writeback %s", name, wb.name()));
+        check(txn[tid].l1_owner == (state inside {MS_M, MS_O}), $sformatf(
+              "%s answered owner %b with the line %s", name, txn[tid].l1_owner, state.name()));
+        stat_l1_cbos++;
+
+        // An owner anywhere writes the line to memory, and the MSHR kills until the completion
+        if (txn[tid].l1_owner || owner_of(snoop.line) != 0) begin
+          source_clean(tid, txn[tid].l1_owner);
+          l1_txn_open[snoop.line] = 1'b1;
+        end else begin
+          free(tid);
+        end
+        l1_loose_until[snoop.line] = cycle + longint'(cfg_install_grace);
+        if (snoop.cmd == CMD_CLEAN_INVALID) begin
+          l1_state[snoop.line] = MS_I;
+          remote_sharers.delete(snoop.line);
+          remote_owner.delete(snoop.line);
+        end else if (state == MS_M) begin
+          l1_state[snoop.line] = MS_E;
+        end else if (state == MS_O) begin
+          l1_state[snoop.line] = txn[tid].shared ? MS_S : MS_E;
+        end
+      end
+      CMD_MAKE_INVALID: begin
+        check(wb == WB_NONE, $sformatf("%s committed with writeback %s", name, wb.name()));
+        stat_l1_cbos++;
+
+        // Every copy goes without a copy-out, so memory holds the line's value again
+        l1_state[snoop.line] = MS_I;
+        l1_loose_until[snoop.line] = cycle + longint'(cfg_install_grace);
+        remote_sharers.delete(snoop.line);
+        remote_owner.delete(snoop.line);
+        shadow_mem[snoop.line] = memory_line(snoop.line);
+        free(tid);
       end
       default: begin
         check(1'b0, $sformatf("%s is not expected from this cache", name));
@@ -482,6 +526,7 @@ package tsd_l1_commit_pkg;
       entry.cmpl.dst = txn[tid].snoop.src;
       entry.cmpl.src_tag = txn[tid].snoop.src_tag;
       entry.line = line;
+      entry.own_cbo = (txn[tid].snoop.src == agent_id) && (txn[tid].snoop.cmd != CMD_WRITE_BACK);
       cmpl_queue.push_back(entry);
     end
     if (txn[tid].l1_receives) begin

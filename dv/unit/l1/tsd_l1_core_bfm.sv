@@ -296,6 +296,48 @@ module tsd_l1_core_bfm
     outstanding[thread][tag].perf_data = event_in.rdata;
   endfunction
 
+  // Check an AMO against the witness order and write its new word
+  function automatic void perform_amo(input perf_event_t event_in);
+    int           thread;
+    int           tag;
+    outstanding_t entry;
+    line_t        line;
+    logic  [63:0] current;
+    logic  [63:0] mask;
+    thread = int'(event_in.thread);
+    tag = int'(event_in.tag);
+    if (!outstanding[thread].exists(tag)) begin
+      check(1'b0, $sformatf("AMO performed for thread %0d tag %0d with no request", thread, tag));
+      return;
+    end
+    entry = outstanding[thread][tag];
+    line = line_of_word(event_in.addr);
+    check(entry.req.op == OP_AMO && !entry.performed, $sformatf(
+          "AMO event for thread %0d tag %0d is not an unperformed AMO", thread, tag));
+    check(event_in.addr == word_of(entry.req.addr) && event_in.be == entry.req.be, $sformatf(
+          "AMO event word %h be %h, request word %h be %h", event_in.addr, event_in.be,
+          word_of(entry.req.addr), entry.req.be));
+
+    // Older stores of the thread have performed, so the old word is the coherent one
+    current = shadow_word(event_in.addr);
+    mask = be_to_mask(entry.req.be);
+    check(((event_in.rdata ^ current) & mask) == '0, $sformatf(
+          "thread %0d tag %0d AMO of word %h read %h, expected %h (be %h)", thread, tag,
+          event_in.addr, event_in.rdata, current, entry.req.be));
+    check(((event_in.wdata ^ amo_result(entry.req.amo_fn, entry.req.be, current, entry.req.data))
+           & mask) == '0, $sformatf(
+          "thread %0d tag %0d %s of word %h wrote %h from %h and operand %h", thread, tag,
+          entry.req.amo_fn.name(), event_in.addr, event_in.wdata, current, entry.req.data));
+    check(state_of(line) == MS_E || state_of(line) == MS_M, $sformatf(
+          "AMO performed to line %h held %s, not writable", line, state_of(line).name()));
+    l1_state[line] = MS_M;
+    last_store_cycle[line] = event_cycle();
+    shadow_write(event_in.addr, entry.req.be, event_in.wdata);
+    stat_amos++;
+    outstanding[thread][tag].performed = 1'b1;
+    outstanding[thread][tag].perf_data = event_in.rdata;
+  endfunction
+
   // Check one response
   function automatic void respond(input core_rsp_t rsp);
     int           thread;
@@ -364,7 +406,13 @@ module tsd_l1_core_bfm
         max_line_buffer_delay = waited;
       end
     end
-    if ((entry.req.op inside {OP_LOAD, OP_LR}) && !entry.expect_error) begin
+    if (entry.req.op == OP_AMO && !entry.expect_error) begin
+      check(entry.performed, $sformatf(
+            "thread %0d tag %0d AMO responded without a perform event", thread, tag));
+      check(((rsp.data ^ entry.perf_data) & be_to_mask(entry.req.be)) == '0, $sformatf(
+            "thread %0d tag %0d AMO returned %h, its perform read %h", thread, tag, rsp.data,
+            entry.perf_data));
+    end else if ((entry.req.op inside {OP_LOAD, OP_LR}) && !entry.expect_error) begin
       check(entry.performed, $sformatf(
             "thread %0d tag %0d load responded without a perform event", thread, tag));
       check(rsp.data == entry.perf_data, $sformatf(
@@ -410,8 +458,17 @@ module tsd_l1_core_bfm
         case (perf_q[slot].kind)
           PERF_LOAD, PERF_LR: perform_load(perf_q[slot]);
           PERF_STORE: perform_store(perf_q[slot]);
+          PERF_AMO: perform_amo(perf_q[slot]);
           default: check(1'b0, $sformatf("unexpected perform event %s", perf_q[slot].kind.name()));
         endcase
+      end
+      if (!rsp_valid_q) begin
+        stat_idle_rsp_cycles++;
+        if (rsp_q != '0) begin
+          check(1'b0, $sformatf(
+                "response fields set while the valid is low: thread %0d tag %0d data %h %s",
+                rsp_q.thread, rsp_q.tag, rsp_q.data, rsp_q.status.name()));
+        end
       end
       if (rsp_valid_q) begin
         note($sformatf(
@@ -453,7 +510,8 @@ module tsd_l1_core_bfm
   // Check that no thread is ready in reset
   always @(posedge clk_i) begin
     if (!rst_ni) begin
-      check(l1_core_req_ready_i == '0 && !l1_core_rsp_valid_i, "core port active in reset");
+      check(l1_core_req_ready_i == '0 && !l1_core_rsp_valid_i && l1_core_rsp_i == '0,
+            "core port active in reset");
     end
   end
 

@@ -358,6 +358,41 @@ module tsd_l1_tb;
     end
   end
 
+  // Count atomic answers that a snoop drops in A2, with the port then showing no response
+  int unsigned amo_a2_drops = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_atomics.a2_drop && (u_dut.u_atomics.a2_q.kind == tsd_atomics_pkg::AU_AMO)
+        && !l1_core_rsp_valid) begin
+      amo_a2_drops++;
+      note($sformatf("AMO of thread %0d tag %0d dropped in A2", u_dut.u_atomics.a2_q.thread,
+                     u_dut.u_atomics.a2_q.tag));
+    end
+  end
+
+  // Count the CBO MSHRs of each kind that finish on a line that another MSHR carries as its
+  // clean-eviction notice
+  int unsigned cbo_notice_ends[tsd_l1_pkg::mshr_req_e];
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.mf_tp_install.valid) begin
+      tsd_l1_bus_pkg::mshr_entry_t done;
+      done = u_dut.u_mshr_file.entry[u_dut.mf_tp_install.idx];
+      if (tsd_l1_pkg::req_is_cbo(done.req)) begin
+        for (int i = 0; i < Mshrs; i++) begin
+          if ((i != int'(u_dut.mf_tp_install.idx)) && u_dut.u_mshr_file.entry[i].valid
+              && u_dut.u_mshr_file.entry[i].notice_valid
+              && (u_dut.u_mshr_file.entry[i].notice_line == u_dut.mf_tp_install.line)) begin
+            if (!cbo_notice_ends.exists(done.req)) cbo_notice_ends[done.req] = 0;
+            cbo_notice_ends[done.req]++;
+            note($sformatf("%s MSHR %0d of line %h ends while MSHR %0d carries it as its notice",
+                           done.req.name(), u_dut.mf_tp_install.idx, u_dut.mf_tp_install.line, i));
+          end
+        end
+      end
+    end
+  end
+
   // Warm lines into the cache and wait for their installs
   task automatic warm(input line_t lines[$], input bit dirty = 1'b0);
     foreach (lines[i]) begin
@@ -494,6 +529,8 @@ module tsd_l1_tb;
              stat_cbo_wait_kills);
     $display("[l1] notices committed %0d cleared %0d, replays behind a notice %0d, snarf wires %0d",
              stat_notices, stat_notice_clears, stat_notice_replays, stat_snarf_wires);
+    $display("[l1] AMOs %0d, own CBOs committed %0d, cycles with the response valid low %0d",
+             stat_amos, stat_l1_cbos, stat_idle_rsp_cycles);
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
     if (checks_failed > 0) $fatal(1, "test %s failed", test_name);
     $finish;

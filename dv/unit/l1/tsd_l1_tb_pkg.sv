@@ -105,6 +105,9 @@ package tsd_l1_tb_pkg;
   int unsigned stat_snarf_wires;
   int unsigned stat_notice_clears;
   int unsigned stat_notice_replays;
+  int unsigned stat_idle_rsp_cycles;
+  int unsigned stat_amos;
+  int unsigned stat_l1_cbos;
   longint max_supply_delay;
   longint max_line_buffer_delay;
   bus_cmd_e own_commits[line_t][$];
@@ -264,6 +267,41 @@ package tsd_l1_tb_pkg;
     if (found) return value;
     word = shadow_word(addr);
     return word[b*8+:8];
+  endfunction
+
+  // New word of an AMO from the old word and the operand, in the lanes of its byte enables
+  function automatic logic [63:0] amo_result(input amo_fn_e fn, input logic [7:0] be,
+                                             input logic [63:0] memory,
+                                             input logic [63:0] operand);
+    logic [63:0] result;
+    int unsigned lane;
+    int unsigned width;
+    longint signed sa;
+    longint signed sb;
+    longint unsigned ua;
+    longint unsigned ub;
+    result = memory;
+    width  = (be == 8'hff) ? 64 : 32;
+    lane   = (be == 8'hf0) ? 32 : 0;
+    ua = (width == 64) ? memory : longint'(memory[lane+:32]);
+    ub = (width == 64) ? operand : longint'(operand[lane+:32]);
+    sa = (width == 64) ? signed'(memory) : longint'(signed'(memory[lane+:32]));
+    sb = (width == 64) ? signed'(operand) : longint'(signed'(operand[lane+:32]));
+    case (fn)
+      AMO_SWAP: ua = ub;
+      AMO_ADD:  ua = ua + ub;
+      AMO_XOR:  ua = ua ^ ub;
+      AMO_AND:  ua = ua & ub;
+      AMO_OR:   ua = ua | ub;
+      AMO_MIN:  ua = (sa < sb) ? ua : ub;
+      AMO_MAX:  ua = (sa > sb) ? ua : ub;
+      AMO_MINU: ua = (ua < ub) ? ua : ub;
+      AMO_MAXU: ua = (ua > ub) ? ua : ub;
+      default:  ua = ub;
+    endcase
+    if (width == 64) result = ua;
+    else result[lane+:32] = ua[31:0];
+    return result;
   endfunction
 
   // Build a byte-enable mask of a naturally aligned access

@@ -1323,6 +1323,122 @@ task automatic test_snarf_wire();
   check(!own_commit_log.exists(x), "the snarfing miss also sent its own read");
 endtask
 
+// AMOs that a snoop to their line drops in the write stage leave the response port empty in that
+// cycle. The remote read is swept over the offsets at which the AMOs reach A2.
+task automatic test_amo_drop_rsp();
+  localparam int unsigned Offsets = 16;
+  line_t       x;
+  int unsigned amos;
+  x = make_line(1700, 60);
+  $display("[l1] amo drop: AMOADDs of threads 0 to 2 and a load of thread 3 to one word");
+  warm('{x}, 1'b1);
+  amos = stat_amos;
+  for (int round = 0; round < 4 * Offsets; round++) begin
+    bus_cmd_e cmd;
+    cmd = (round / Offsets % 2 == 0) ? CMD_READ_SHARED : CMD_READ_UNIQUE;
+    for (int t = 0; t < 3; t++) begin
+      u_core.push(t, OP_AMO, addr_of(x, 0), 8'hff, 64'd1, -1, 1'b0, 1'b0, AMO_ADD);
+    end
+    load(3, addr_of(x, 0));
+    tick(round % Offsets);
+    remote_request(1 + round % 7, cmd, x);
+    wait_remote();
+    wait_idle();
+    if (round % Offsets == Offsets - 1) begin
+      $display("[l1] amo drop: %0d rounds, %0d AMOs dropped in A2", round + 1, amo_a2_drops);
+    end
+  end
+  drain();
+  load(0, addr_of(x, 0));
+  drain();
+  $display("[l1] amo drop: %0d AMOs performed, %0d dropped in A2 with the port empty",
+           stat_amos - amos, amo_a2_drops);
+  check(stat_amos - amos == 3 * 4 * Offsets, $sformatf("%0d AMOs performed, expected %0d",
+        stat_amos - amos, 3 * 4 * Offsets));
+  check(amo_a2_drops > 0, "no AMO was dropped in A2 by a snoop to its line");
+endtask
+
+function automatic int unsigned notice_ends(input tsd_l1_pkg::mshr_req_e req);
+  return cbo_notice_ends.exists(req) ? cbo_notice_ends[req] : 0;
+endfunction
+
+// A cbo.inval, cbo.clean or cbo.flush of a miss's clean-eviction notice line takes its own MSHR
+// and finishes while the miss, killed at every commit, still carries the notice
+task automatic test_notice_cbo();
+  core_op_e              ops [3];
+  tsd_l1_pkg::mshr_req_e reqs[3];
+  line_t                 d;
+  ops  = '{OP_CBO_INVAL, OP_CBO_CLEAN, OP_CBO_FLUSH};
+  reqs = '{tsd_l1_pkg::MREQ_INVAL, tsd_l1_pkg::MREQ_CLEAN, tsd_l1_pkg::MREQ_FLUSH};
+  foreach (ops[k]) begin
+    line_t       lines[$];
+    line_t       b;
+    notice_t     notice;
+    int unsigned ends;
+    int          waited;
+    for (int i = 0; i < Ways; i++) lines.push_back(make_line(1900 + k * 8 + i, 44 + k));
+    warm(lines);
+    b = make_line(1900 + k * 8 + Ways, 44 + k);
+    $display("[l1] notice cbo: miss on line %h killed at every commit", b);
+    kill_lines.push_back(b);
+    load(0, addr_of(b, 0));
+    wait_notice(b, notice);
+    check(notice.valid && line_in(notice.line, lines), $sformatf(
+          "the miss shows notice %b %h, not a line of its set", notice.valid, notice.line));
+
+    // Send the CBO of the notice line and wait for its MSHR to finish
+    $display("[l1] notice cbo: %s of notice line %h", ops[k].name(), notice.line);
+    ends = notice_ends(reqs[k]);
+    u_core.push(1, ops[k], addr_of(notice.line, 0), 8'h00, '0);
+    waited = 0;
+    while (notice_ends(reqs[k]) == ends && waited < 2000) begin
+      tick();
+      waited++;
+    end
+    tick(20);
+    $display("[l1] notice cbo: %0d %s MSHRs finished on the notice line", notice_ends(reqs[k]) - ends,
+             reqs[k].name());
+    check(notice_ends(reqs[k]) > ends, $sformatf(
+          "no %s MSHR finished while the miss carried its line as the notice", reqs[k].name()));
+    check(outstanding[1].num() == 0, $sformatf("the %s has not responded", ops[k].name()));
+    check(!own_commit_log.exists(b), "the miss committed while the memory side killed it");
+
+    // Let the miss commit with its notice, then read the notice line back
+    kill_lines.delete();
+    drain();
+    check(own_commit_log.exists(b) && own_commit_log[b].size() == 1
+          && own_commit_log[b][0].notice == notice, "the miss did not commit once with its notice");
+    load(2, addr_of(notice.line, 1));
+    load(3, addr_of(b, 1));
+    drain();
+  end
+
+  // Clean, write, flush, write and invalidate a dirty line
+  d = make_line(1930, 50);
+  $display("[l1] notice cbo: cbo.clean, cbo.flush and cbo.inval of dirty line %h", d);
+  store(0, addr_of(d, 2), random_word());
+  drain();
+  check(state_of(d) == MS_M, $sformatf("line held %s, expected M", state_of(d).name()));
+  u_core.push(1, OP_CBO_CLEAN, addr_of(d, 0), 8'h00, '0);
+  drain();
+  check(memory_line(d) == shadow_line(d), "memory is stale after the cbo.clean");
+  check(state_of(d) == MS_E, $sformatf("line held %s after the cbo.clean, expected E",
+        state_of(d).name()));
+  store(2, addr_of(d, 5), random_word());
+  drain();
+  u_core.push(3, OP_CBO_FLUSH, addr_of(d, 0), 8'h00, '0);
+  drain();
+  check(memory_line(d) == shadow_line(d), "memory is stale after the cbo.flush");
+  check(state_of(d) == MS_I, $sformatf("line held %s after the cbo.flush, expected I",
+        state_of(d).name()));
+  store(1, addr_of(d, 7), random_word());
+  drain();
+  u_core.push(0, OP_CBO_INVAL, addr_of(d, 0), 8'h00, '0);
+  drain();
+  load(2, addr_of(d, 7));
+  load(3, addr_of(d, 5));
+  drain();
+endtask
 
 task automatic run_test(input string name);
   case (name)
@@ -1361,6 +1477,8 @@ task automatic run_test(input string name);
     "notice_clear":          test_notice_clear();
     "notice_window":         test_notice_window();
     "snarf_wire":            test_snarf_wire();
+    "amo_drop_rsp":          test_amo_drop_rsp();
+    "notice_cbo":            test_notice_cbo();
     default:                 check(1'b0, $sformatf("unknown test %s", name));
   endcase
 endtask
