@@ -96,6 +96,10 @@ module tsd_core_port_chk
   a_staged_alone: assert property (disable iff (!rst_ni)
     au_staged_i |-> !tp_cp_rsp_s3_i.valid && !(mf_cp_rsp_valid_i && cp_mf_rsp_ready_o));
 
+  // Every response field is zero while the valid is low, also when a snoop drops the atomic
+  // answer late in the cycle and in reset
+  a_rsp_zero_idle: assert property (!l1_core_rsp_valid_o |-> (l1_core_rsp_o == '0));
+
   // No request is taken before the first edge after reset
   a_ready_in_reset: assert property (@(posedge clk_i) !init_i |-> l1_core_req_ready_o == '0);
 
