@@ -287,6 +287,12 @@ test                             case          what it shows
                                                fence ERROR.
 ``l1_supply_ecc_log``            supply ECC    A supply of a line with a flipped bit logs one corrected copy
                                                error with the word address.
+``l1_amo_drop_rsp``              A2 drop       A remote read swept over the cycles in which AMOs of three
+                                               threads reach A2 drops some of them there (8 of 192 on seed 1),
+                                               every response field is zero in those cycles, and each AMO
+                                               answers once with the word before it. The L1 bench checks the
+                                               zero fields in every cycle of its tests, and
+                                               ``a_rsp_zero_idle`` of ``tsd_core_port_chk`` in every test.
 ================================ ============= ===============================================================
 
 Cover-point tests
@@ -626,6 +632,10 @@ test                             what it shows
 ``l1_notice_clear``              a new miss on the notice line before the grant clears the notice
 ``l1_notice_window``             a new miss on the notice line replays while the notice's request is in the
                                  window and commits after it (PR-1)
+``l1_notice_cbo``                a cbo.inval, a cbo.clean and a cbo.flush of the notice line each take an
+                                 MSHR of their own and finish while the miss, killed at every commit, still
+                                 carries the notice, which then commits once with the miss. The test ends
+                                 with the three CBOs of a dirty line
 ``l1_snarf_wire``                the snarf wire set on a killed and on a committed ReadShared, with exactly
                                  one snarf
 ``l2_bank_presence_s1``          With ``l2_bank_presence_s2``. Every row of the event table, the incoming
