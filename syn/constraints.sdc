@@ -35,6 +35,13 @@ set_input_delay -min $input_min -clock clk_i $reset_object
 set_output_delay -max $output_max -clock clk_i [all_outputs]
 set_output_delay -min $output_min -clock clk_i [all_outputs]
 
+# Leave the L1 perform records untimed. The top leaves l1_perf_o unconnected and only the
+# testbench monitors read it, so no register of the chip captures these paths.
+set perf_outputs [get_ports -quiet {l1_perf_o*}]
+if {[llength $perf_outputs] > 0} {
+  set_false_path -to $perf_outputs
+}
+
 # Give the L2 read beats 15% of the period on the memory side and 85% in the bank, because
 # they leave registers of the memory side with no logic behind them. From clock tree synthesis
 # on, both sides count from the clock pin of their earliest register (input_latency.tcl).
