@@ -69,8 +69,8 @@ a path through the block from those inputs must fit in the 1 ns between the two 
 * ``apb_prdata_o`` and ``apb_pslverr_o`` are decoded from the APB inputs of the access cycle,
   because the slave has no wait states (``apb_pslverr_o`` also from ``apb_pwdata_i`` and
   ``apb_pstrb_i``, which decide whether a write is refused).
-* Every thread ready, every valid, ``axi_bready_o``, ``axi_rready_o`` and ``apb_pready_o`` are
-  gated by the level of ``rst_ni``.
+* Every thread ready, every valid, ``l1_core_rsp_o``, ``axi_bready_o``, ``axi_rready_o`` and
+  ``apb_pready_o`` are gated by the level of ``rst_ni``.
 
 Clock, reset and interrupt
 --------------------------
@@ -86,11 +86,11 @@ port       dir width in reset description
 ========== === ===== ======== ==========================================================
 
 While ``rst_ni`` is low, no port accepts or offers a transfer: every thread ready,
-``l1_core_rsp_valid_o``, every AXI valid and ready output and ``apb_pready_o`` are low. These
-outputs are gated combinationally by the level of ``rst_ni`` as well as by the state behind them,
-so they are low in every cycle in which ``rst_ni`` is low, also before a clock edge has cleared the
-flops. ``irq_o`` falls as soon as ``rst_ni`` falls, because both synchronizer stages clear without
-a clock edge and reset the register block at once.
+``l1_core_rsp_valid_o``, every AXI valid and ready output and ``apb_pready_o`` are low, and
+``l1_core_rsp_o`` is zero. These outputs are gated combinationally by the level of ``rst_ni`` as
+well as by the state behind them, so they hold these values in every cycle in which ``rst_ni`` is
+low, also before a clock edge has cleared the flops. ``irq_o`` falls as soon as ``rst_ni`` falls,
+because both synchronizer stages clear without a clock edge and reset the register block at once.
 
 Before the first reset every output may hold any value. The "in reset" column of each port table
 gives the value while ``rst_ni`` is low. An output given as undefined comes from a register that is

@@ -82,6 +82,7 @@ module tsd_top
   logic        [NumCores-1:0]      core_req_valid;
   logic        [NumCores-1:0][ThreadsPerCore-1:0] l1_req_ready;
   logic        [NumCores-1:0]      l1_rsp_valid;
+  core_rsp_t   [NumCores-1:0]      l1_rsp;
 
   // AXI4 master and APB handshake ahead of the reset gate
   axi_req_t                        mem_axi_req;
@@ -135,11 +136,14 @@ module tsd_top
   );
 
   // Hold every core port while the L2 sweeps its tags. The valid is masked as well as the
-  // ready, so no request slips into an L1 whose ready is hidden.
+  // ready, so no request slips into an L1 whose ready is hidden. The response fields are
+  // cleared with their valid by the reset level, because the L1 flops behind them hold any
+  // value before the first reset edge.
   for (genvar i = 0; i < NumCores; i++) begin : gen_core_hold
     assign core_req_valid[i]      = core_l1_req_valid_i[i] && !l2_sweep;
     assign l1_core_req_ready_o[i] = l1_req_ready[i] & {ThreadsPerCore{!l2_sweep && rst_ni}};
     assign l1_core_rsp_valid_o[i] = l1_rsp_valid[i] && rst_ni;
+    assign l1_core_rsp_o[i]       = rst_ni ? l1_rsp[i] : '0;
   end
 
   // Gate the AXI and APB handshakes with the reset input. The flops behind them clear only
@@ -203,7 +207,7 @@ module tsd_top
       .core_l1_req_i       (core_l1_req_i[i]),
       .l1_core_req_ready_o (l1_req_ready[i]),
       .l1_core_rsp_valid_o (l1_rsp_valid[i]),
-      .l1_core_rsp_o       (l1_core_rsp_o[i]),
+      .l1_core_rsp_o       (l1_rsp[i]),
       .l1_bus_req_o        (l1_bus_req[i]),
       .bus_l1_grant_i      (bus_l1_grant[i]),
       .bus_l1_snoop_i      (bus_snoop),
