@@ -7,8 +7,11 @@ latency, backpressure and SLVERR or DECERR injection. A transaction-level refere
 memory, written from "Tsodilo-L1D specification" and "Interface", gives the expected values, and a
 witness-order checker builds the order of the reference document (section 3.4) from the bus commits
 and each L1's perform events and checks every load against it. A response monitor checks that every
-request gets exactly one response within the specification's response-time bound. Bound checker
-modules carry the concurrent assertions of each unit.
+request gets exactly one response within the specification's response-time bound. The top-level
+bench checks in every cycle that each core's response fields are zero while the valid is low, that
+APB read data is zero in reset, outside the access cycle of a read, for an unmapped offset and with
+``PSLVERR``, and that ``PSLVERR`` rises only in an access cycle. Bound checker modules carry the
+concurrent assertions of each unit.
 
 Tests are listed in ``dv/tests.list``. Every top-level test runs in both builds with the same
 reference model and checkers. The testbench top ``tsd_tb_top`` takes the build as its ``Build``
@@ -424,6 +427,11 @@ test                                     mix or case
                                          32,777,879 (``make test-one``)
 ``top_amo_functions_c2``                 each AMO function on a doubleword and each word half, three operand
                                          pairs, on local and remote lines, plain, rl and aq
+``top_amo_drop_rsp_c8``                  With ``top_amo_drop_rsp_l2_c8`` and ``top_amo_drop_rsp_l2_c2``.
+                                         Threads 0 to 2 of every core keep an AMOADD of one word outstanding
+                                         and thread 3 a load of it, in 16 episodes with random start delays.
+                                         A2 passes dropped for a snoop must occur (131, 127 and 15 cycles),
+                                         and the word must end 576 higher per core
 ``top_lrsc_timeout_c2``                  with ``LRSC_WINDOW`` at 16, 64 and 128, a remote store commits no
                                          earlier than the window after the LR (less 2) and no later than two
                                          retry walks and 8 cycles more, a window of 64 or more kills it first,

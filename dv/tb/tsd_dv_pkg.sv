@@ -205,6 +205,9 @@ package tsd_dv_pkg;
   // Walk passes in S1 behind a walk pass of the same line that missed its own way
   int unsigned walk_stale_meets;
 
+  // Cycles in which an atomic pass in A2 was dropped for a snoop to its line, per L1
+  longint unsigned a2_drop_cycles[MaxCores];
+
   // End-of-test handshake with the checker
   bit end_requested;
   bit end_done;

@@ -119,6 +119,14 @@ module tsd_tb_binds;
       .window_open_i   (u_window.window_open)
   );
 
+  bind tsd_l1 tsd_amo_drop_mon u_amo_drop_mon (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .agent_i   (AgentId),
+      .a2_valid_i(u_atomics.a2_valid_q),
+      .a2_drop_i (u_atomics.a2_drop)
+  );
+
   bind tsd_bus_fabric tsd_hot_line_mon #(
       .NumCores(NumCores)
   ) u_hot_line_mon (

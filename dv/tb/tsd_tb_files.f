@@ -20,6 +20,7 @@ dv/tb/tsd_merge_mon.sv
 dv/tb/tsd_wait_mon.sv
 dv/tb/tsd_line_trace_mon.sv
 dv/tb/tsd_lr_passed_mon.sv
+dv/tb/tsd_amo_drop_mon.sv
 dv/tb/tsd_tb_binds.sv
 dv/tests/tsd_test_runner.sv
 dv/tb/tsd_tb_top.sv

@@ -302,6 +302,68 @@ module tsd_tb_top
     end
   end
 
+  // Byte offsets of the build's registers, which alone may read other than zero
+  bit apb_mapped[int unsigned];
+
+  initial begin
+    int count;
+    count = tsd_regs_dpi_pkg::tsd_regs_build(NumCores, Build == BUILD_L2);
+    for (int index = 0; index < count; index++) begin
+      apb_mapped[tsd_regs_dpi_pkg::tsd_regs_offset(index)] = 1'b1;
+    end
+  end
+
+  // Response fields are zero while their valid is low. APB read data and PSLVERR are zero in
+  // reset, read data also outside the access cycle of a read, for an unmapped offset and with
+  // PSLVERR, and PSLVERR rises only in an access cycle. Cycles are counted as the interface
+  // counts them, cycle 0 being sampled at the third edge that sees the reset input high.
+  longint high_edges;
+
+  always @(posedge clk) begin
+    longint port_cycle;
+    bit access;
+    bit read_access;
+    bit mapped;
+    high_edges = rst_n ? high_edges + 1 : 0;
+    port_cycle = high_edges - 3;
+
+    // Check the response channel of every core
+    for (int core = 0; core < NumCores; core++) begin
+      if (rst_n && (l1_core_rsp_valid[core] !== 1'b1) && (l1_core_rsp[core] !== '0)) begin
+        fail($sformatf({"core %0d: response 0x%0x (thread %0d tag %0d data 0x%016x status %0d) ",
+                        "with its valid %b, cycle %0d after reset"}, core, l1_core_rsp[core],
+                       l1_core_rsp[core].thread, l1_core_rsp[core].tag, l1_core_rsp[core].data,
+                       l1_core_rsp[core].status, l1_core_rsp_valid[core], port_cycle));
+      end
+    end
+
+    // Check the APB read data and slave error
+    access = (apb_psel === 1'b1) && (apb_penable === 1'b1);
+    read_access = access && (apb_pwrite === 1'b0);
+    mapped = (apb_paddr[1:0] == 2'b00) && apb_mapped.exists(int'(apb_paddr));
+    if (!rst_n) begin
+      if ((apb_prdata !== '0) || (apb_pslverr !== 1'b0)) begin
+        fail($sformatf("APB read data 0x%08x and PSLVERR %b in reset, offset 0x%03x psel %b penable %b",
+                       apb_prdata, apb_pslverr, apb_paddr, apb_psel, apb_penable));
+      end
+    end else begin
+      if ((apb_prdata !== '0) && !read_access) begin
+        fail($sformatf({"APB read data 0x%08x outside the access cycle of a read (psel %b ",
+                        "penable %b pwrite %b offset 0x%03x), cycle %0d after reset"}, apb_prdata,
+                       apb_psel, apb_penable, apb_pwrite, apb_paddr, port_cycle));
+      end else if ((apb_prdata !== '0) && (!mapped || (apb_pslverr !== 1'b0))) begin
+        fail($sformatf("APB read data 0x%08x for %s offset 0x%03x with PSLVERR %b, cycle %0d after reset",
+                       apb_prdata, mapped ? "mapped" : "unmapped", apb_paddr, apb_pslverr,
+                       port_cycle));
+      end
+      if ((apb_pslverr !== 1'b0) && !access) begin
+        fail($sformatf({"APB PSLVERR %b outside an access cycle (psel %b penable %b offset ",
+                        "0x%03x), cycle %0d after reset"}, apb_pslverr, apb_psel, apb_penable,
+                       apb_paddr, port_cycle));
+      end
+    end
+  end
+
   // Tests, reset and register accesses
   tsd_test_runner #(
       .NumCores(NumCores)

@@ -658,3 +658,63 @@
     expect_true(written == 8, "an rl store that answered ERROR did not write");
     log_events = 1'b0;
   endtask
+
+  // Every core keeps three AMOADDs and a load of one word outstanding, each issued again as
+  // soon as it is answered, so that snoops to the line drop AMO passes in A2. The port checks
+  // of the bench see any response field left set in a dropped cycle. Each episode starts every
+  // thread after a random delay of up to 15 cycles, because with two cores the line's moves
+  // otherwise settle into a rhythm in which no snoop meets an AMO in A2.
+  task automatic test_amo_drop_rsp();
+    int unsigned episodes;
+    int unsigned rounds;
+    longint unsigned line;
+    longint unsigned drops;
+    logic [63:0] expected;
+    atomics_built = 1'b1;
+    episodes = 16;
+    rounds = 12;
+    line = (SharedBase >> OffsetW) + 2900;
+    drops = 0;
+    expected = memory_word(line * WordsPerLine) + 64'(3 * episodes * rounds * NumCores);
+    foreach (a2_drop_cycles[core]) a2_drop_cycles[core] = 0;
+
+    for (int episode = 0; episode < episodes; episode++) begin
+      longint started;
+      started = cycle;
+
+      // Queue the requests, one outstanding per thread
+      for (int core = 0; core < NumCores; core++) begin
+        for (int thread = 0; thread < ThreadsPerCore; thread++) begin
+          int unsigned delay;
+          delay = stim_range(StreamTest, 15);
+          for (int round = 0; round < rounds; round++) begin
+            core_req_t req;
+            if (thread < 3) req = make_amo(AMO_ADD, line_addr(line), 8'hff, 64'd1);
+            else req = make_req(OP_LOAD, line_addr(line), 8'hff, '0);
+            push_script(core, thread, req, (round == 0) ? delay : 0, 1'b1);
+          end
+        end
+      end
+      wait_idle("AMOADDs and loads on one word");
+      $display("[%0d] amo drop: episode %0d took %0d cycles, A2 passes dropped in %0d cycles so far",
+               cycle, episode, cycle - started, a2_drop_cycles.sum());
+    end
+
+    // Count the dropped A2 passes
+    for (int core = 0; core < NumCores; core++) begin
+      note($sformatf("amo drop: L1 %0d dropped an A2 pass in %0d cycles", core,
+                     a2_drop_cycles[core]));
+      drops += a2_drop_cycles[core];
+    end
+    $display("[%0d] amo drop: %0d AMOADDs and %0d loads per core, A2 passes dropped for a snoop in %0d cycles",
+             cycle, 3 * episodes * rounds, episodes * rounds, drops);
+    expect_true(drops > 0, "no AMO pass in A2 was dropped for a snoop");
+
+    // Read the counter back
+    log_events = 1'b1;
+    event_log.delete();
+    push_op(0, 3, OP_LOAD, line, 0);
+    wait_idle("read the counter");
+    expect_response(3, OP_LOAD, line, expected, RSP_OKAY, "word after every AMOADD");
+    log_events = 1'b0;
+  endtask

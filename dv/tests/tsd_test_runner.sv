@@ -475,6 +475,7 @@ module tsd_test_runner
       "clean_stays_clean": test_clean_stays_clean();
       "release_after_error": test_release_after_error();
       "amo_functions": test_amo_functions();
+      "amo_drop_rsp": test_amo_drop_rsp();
       "lrsc_timeout": test_lrsc_timeout();
       "lr_passed": test_lr_passed();
       "l2_hit_latency": test_l2_hit_latency();
