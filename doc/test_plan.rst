@@ -8,10 +8,10 @@ memory, written from "Tsodilo-L1D specification" and "Interface", gives the expe
 witness-order checker builds the order of the reference document (section 3.4) from the bus commits
 and each L1's perform events and checks every load against it. A response monitor checks that every
 request gets exactly one response within the specification's response-time bound. The top-level
-bench checks in every cycle that each core's response fields are zero while the valid is low, that
-APB read data is zero in reset, outside the access cycle of a read, for an unmapped offset and with
-``PSLVERR``, and that ``PSLVERR`` rises only in an access cycle. Bound checker modules carry the
-concurrent assertions of each unit.
+bench checks in every cycle that each core's response fields are zero in reset and while the valid
+is low, that APB read data is zero in reset, outside the access cycle of a read, for an unmapped
+offset and with ``PSLVERR``, and that ``PSLVERR`` rises only in an access cycle. Bound checker
+modules carry the concurrent assertions of each unit.
 
 Tests are listed in ``dv/tests.list``. Every top-level test runs in both builds with the same
 reference model and checkers. The testbench top ``tsd_tb_top`` takes the build as its ``Build``

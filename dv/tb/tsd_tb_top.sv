@@ -313,10 +313,11 @@ module tsd_tb_top
     end
   end
 
-  // Response fields are zero while their valid is low. APB read data and PSLVERR are zero in
-  // reset, read data also outside the access cycle of a read, for an unmapped offset and with
-  // PSLVERR, and PSLVERR rises only in an access cycle. Cycles are counted as the interface
-  // counts them, cycle 0 being sampled at the third edge that sees the reset input high.
+  // Response fields are zero in reset and while their valid is low. APB read data and PSLVERR
+  // are zero in reset, read data also outside the access cycle of a read, for an unmapped offset
+  // and with PSLVERR, and PSLVERR rises only in an access cycle. Cycles are counted as the
+  // interface counts them, cycle 0 being sampled at the third edge that sees the reset input
+  // high.
   longint high_edges;
 
   always @(posedge clk) begin
@@ -329,11 +330,12 @@ module tsd_tb_top
 
     // Check the response channel of every core
     for (int core = 0; core < NumCores; core++) begin
-      if (rst_n && (l1_core_rsp_valid[core] !== 1'b1) && (l1_core_rsp[core] !== '0)) begin
+      if ((l1_core_rsp_valid[core] !== 1'b1) && (l1_core_rsp[core] !== '0)) begin
         fail($sformatf({"core %0d: response 0x%0x (thread %0d tag %0d data 0x%016x status %0d) ",
-                        "with its valid %b, cycle %0d after reset"}, core, l1_core_rsp[core],
+                        "with its valid %b, %s"}, core, l1_core_rsp[core],
                        l1_core_rsp[core].thread, l1_core_rsp[core].tag, l1_core_rsp[core].data,
-                       l1_core_rsp[core].status, l1_core_rsp_valid[core], port_cycle));
+                       l1_core_rsp[core].status, l1_core_rsp_valid[core],
+                       rst_n ? $sformatf("cycle %0d after reset", port_cycle) : "in reset"));
       end
     end
 
