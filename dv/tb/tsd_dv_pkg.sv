@@ -209,6 +209,9 @@ package tsd_dv_pkg;
   // clean-eviction notice, per L1
   int unsigned cbo_notice_installs[MaxCores];
 
+  // Cycles in which an atomic pass in A2 was dropped for a snoop to its line, per L1
+  longint unsigned a2_drop_cycles[MaxCores];
+
   // End-of-test handshake with the checker
   bit end_requested;
   bit end_done;
