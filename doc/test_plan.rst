@@ -296,6 +296,10 @@ test                             case          what it shows
                                                answers once with the word before it. The L1 bench checks the
                                                zero fields in every cycle of its tests, and
                                                ``a_rsp_zero_idle`` of ``tsd_core_port_chk`` in every test.
+``l1_amo_drop_sticky``           A2 drop       rl AMOs and rl LRs of a thread with its sticky store error set
+                                               are dropped in A2 (6 of each on seed 1) with every field zero,
+                                               answer ERROR once with the word they read, and the thread's
+                                               next rl AMO answers OKAY.
 ================================ ============= ===============================================================
 
 Cover-point tests

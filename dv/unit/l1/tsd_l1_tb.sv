@@ -370,6 +370,65 @@ module tsd_l1_tb;
     end
   end
 
+  // Follow the sticky store error of one thread: its rl atomics that a snoop drops in A2 while
+  // the error is set, its answers, the words its atomics read, and the edges that clear it
+  typedef struct {
+    longint    cycle;
+    core_op_e  op;
+    core_rsp_t rsp;
+  } answer_t;
+
+  int          sticky_thread = -1;
+  int unsigned sticky_amo_drops = 0;
+  int unsigned sticky_lr_drops = 0;
+  answer_t     sticky_answers[$];
+  logic [63:0] sticky_reads[int unsigned];
+
+  always @(posedge clk) begin
+    if (rst_n && sticky_thread >= 0) begin
+      automatic int unsigned thread = sticky_thread;
+      automatic int unsigned tag = u_dut.u_atomics.a2_q.tag;
+      automatic bit set = u_dut.u_core_port.u_rsp.sticky_err_q[thread];
+
+      // Count the dropped rl passes, and check that the port is empty in their cycle
+      if (set && u_dut.u_atomics.a2_drop && (u_dut.u_atomics.a2_q.thread == ThreadW'(thread))
+          && outstanding[thread].exists(tag) && outstanding[thread][tag].req.rl) begin
+        if (u_dut.u_atomics.a2_q.kind == tsd_atomics_pkg::AU_AMO) sticky_amo_drops++;
+        if (u_dut.u_atomics.a2_q.kind == tsd_atomics_pkg::AU_LR) sticky_lr_drops++;
+        note($sformatf("rl %s of thread %0d tag %0d dropped in A2 with the sticky error set",
+                       outstanding[thread][tag].req.op.name(), thread, tag));
+        check(!l1_core_rsp_valid && (l1_core_rsp == '0), $sformatf(
+              "port shows valid %b thread %0d tag %0d data %h %s while the rl %s of thread %0d tag %0d is dropped in A2",
+              l1_core_rsp_valid, l1_core_rsp.thread, l1_core_rsp.tag, l1_core_rsp.data,
+              l1_core_rsp.status.name(), outstanding[thread][tag].req.op.name(), thread, tag));
+      end
+
+      // Keep the thread's answers and the words its atomics read
+      if (l1_core_rsp_valid && (l1_core_rsp.thread == ThreadW'(thread))) begin
+        automatic answer_t answer;
+        answer.cycle = tsd_l1_tb_pkg::cycle;
+        answer.op    = outstanding[thread].exists(l1_core_rsp.tag)
+                     ? outstanding[thread][l1_core_rsp.tag].req.op : OP_LOAD;
+        answer.rsp   = l1_core_rsp;
+        sticky_answers.push_back(answer);
+      end
+      for (int slot = 0; slot < PerfSlots; slot++) begin
+        if (l1_perf[slot].valid && (l1_perf[slot].thread == ThreadW'(thread))
+            && (l1_perf[slot].kind inside {PERF_AMO, PERF_LR})) begin
+          sticky_reads[l1_perf[slot].tag] = l1_perf[slot].rdata;
+        end
+      end
+
+      // Clear the error only with an ERROR answer of the thread in the same cycle
+      if (set && !u_dut.u_core_port.u_rsp.sticky_err_d[thread]) begin
+        check(l1_core_rsp_valid && (l1_core_rsp.thread == ThreadW'(thread))
+              && (l1_core_rsp.status == RSP_ERROR), $sformatf(
+              "sticky error of thread %0d cleared with valid %b thread %0d %s on the port",
+              thread, l1_core_rsp_valid, l1_core_rsp.thread, l1_core_rsp.status.name()));
+      end
+    end
+  end
+
   // Count the CBO MSHRs of each kind that finish on a line that another MSHR carries as its
   // clean-eviction notice
   int unsigned cbo_notice_ends[tsd_l1_pkg::mshr_req_e];

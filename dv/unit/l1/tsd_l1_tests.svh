@@ -1358,6 +1358,131 @@ task automatic test_amo_drop_rsp();
   check(amo_a2_drops > 0, "no AMO was dropped in A2 by a snoop to its line");
 endtask
 
+// Set the sticky store error of a thread with a store that a fill error drops
+task automatic set_sticky(input int thread, input line_t line, input int word);
+  int unsigned dropped;
+  int          waited;
+  dropped = stat_dropped_stores;
+  store(thread, addr_of(line, word), random_word());
+  waited = 0;
+  while (!u_dut.u_core_port.u_rsp.sticky_err_q[thread] && waited < 2000) begin
+    tick();
+    waited++;
+  end
+  check(stat_dropped_stores == dropped + 1, $sformatf("%0d stores dropped, expected 1",
+        stat_dropped_stores - dropped));
+  check(u_dut.u_core_port.u_rsp.sticky_err_q[thread], $sformatf(
+        "sticky store error of thread %0d not set", thread));
+  wait_idle();
+endtask
+
+// One rl operation of a thread with its sticky store error set, against a remote read of its line
+// sent lead cycles ahead of it (behind it when negative). It answers ERROR once with the word it
+// read, and the thread's next rl AMO answers OKAY.
+task automatic sticky_rl_round(input int thread, input core_op_e op, input logic [7:0] be,
+                               input line_t x, input line_t y, input int lead, input bus_cmd_e cmd);
+  int unsigned tag;
+  int          answers;
+  int          other;
+  other = (thread + 1) % ThreadsPerCore;
+
+  // Hold the line modified and set the error
+  store(other, addr_of(x, 1), random_word());
+  fence(other);
+  wait_idle();
+  set_sticky(thread, y, lead & 7);
+
+  // Send the rl operation and the remote read
+  sticky_answers.delete();
+  sticky_reads.delete();
+  if (lead > 0) begin
+    remote_request(1 + (lead & 7) % 7, cmd, x);
+    tick(lead);
+  end
+  if (op == OP_AMO) begin
+    u_core.push(thread, OP_AMO, addr_of(x, 0), be, 64'h1_0000_0001, -1, 1'b1, 1'b0, AMO_ADD, 1'b0,
+                1'b1);
+  end else begin
+    u_core.push(thread, op, addr_of(x, 0), be, '0, -1, 1'b1, 1'b0, AMO_SWAP, 1'b0, 1'b1);
+  end
+  if (lead <= 0) begin
+    tick(-lead);
+    remote_request(1 + (-lead & 7) % 7, cmd, x);
+  end
+  wait_remote();
+  wait_idle();
+
+  // Check its one answer, its data and the cleared error
+  answers = sticky_answers.size();
+  check(answers == 1, $sformatf("thread %0d answered %0d times, expected once", thread, answers));
+  if (answers > 0) begin
+    answer_t answer;
+    answer = sticky_answers[0];
+    tag = answer.rsp.tag;
+    check(answer.op == op && answer.rsp.status == RSP_ERROR, $sformatf(
+          "rl %s of thread %0d answered as %s with %s, expected ERROR", op.name(), thread,
+          answer.op.name(), answer.rsp.status.name()));
+    check(sticky_reads.exists(tag) && (((answer.rsp.data ^ sticky_reads[tag])
+          & u_core.be_to_mask(be)) == '0), $sformatf(
+          "rl %s of thread %0d tag %0d be %h returned %h with ERROR, its perform read %h",
+          op.name(), thread, tag, be, answer.rsp.data,
+          sticky_reads.exists(tag) ? sticky_reads[tag] : 'x));
+  end
+  check(!u_dut.u_core_port.u_rsp.sticky_err_q[thread], $sformatf(
+        "sticky store error of thread %0d still set after its rl answer", thread));
+
+  // Let the next rl AMO answer OKAY
+  sticky_answers.delete();
+  u_core.push(thread, OP_AMO, addr_of(x, 2), 8'hff, 64'd1, -1, 1'b0, 1'b0, AMO_ADD, 1'b0, 1'b1);
+  wait_idle();
+  check(sticky_answers.size() == 1 && sticky_answers[0].rsp.status == RSP_OKAY, $sformatf(
+        "the next rl AMO of thread %0d did not answer OKAY once", thread));
+endtask
+
+// rl AMOs, then rl LRs, of a thread whose sticky store error is set are dropped in A2 by a snoop
+// to their line. The remote read is swept over the cycles around the operation's A2, for each
+// command and word size.
+task automatic test_amo_drop_sticky();
+  localparam int Thread = 1;
+  localparam int FirstLead = -12;
+  localparam int LastLead = 12;
+  localparam int Leads = LastLead - FirstLead + 1;
+  core_op_e       ops  [2];
+  logic     [7:0] sizes[3];
+  bus_cmd_e       cmds [2];
+  line_t          x;
+  line_t          y;
+  ops   = '{OP_AMO, OP_LR};
+  sizes = '{8'hff, 8'h0f, 8'hf0};
+  cmds  = '{CMD_READ_SHARED, CMD_READ_UNIQUE};
+  x = make_line(1960, 70);
+  y = make_line(1961, 71);
+  error_lines.push_back(y);
+  sticky_thread = Thread;
+  foreach (ops[k]) begin
+    $display("[l1] amo drop sticky: rl %s of thread %0d with its sticky store error set",
+             ops[k].name(), Thread);
+    foreach (sizes[i]) begin
+      foreach (cmds[j]) begin
+        for (int lead = FirstLead; lead <= LastLead; lead++) begin
+          sticky_rl_round(Thread, ops[k], sizes[i], x, y, lead, cmds[j]);
+        end
+        $display("[l1] amo drop sticky: be %h %s, %0d leads, %0d AMO and %0d LR drops so far",
+                 sizes[i], cmds[j].name(), Leads, sticky_amo_drops, sticky_lr_drops);
+      end
+    end
+  end
+  sticky_thread = -1;
+  error_lines.delete();
+  drain();
+  load(0, addr_of(x, 0));
+  drain();
+  $display("[l1] amo drop sticky: %0d rl AMOs and %0d rl LRs dropped in A2 with the error set",
+           sticky_amo_drops, sticky_lr_drops);
+  check(sticky_amo_drops > 0, "no rl AMO was dropped in A2 with the sticky store error set");
+  check(sticky_lr_drops > 0, "no rl LR was dropped in A2 with the sticky store error set");
+endtask
+
 function automatic int unsigned notice_ends(input tsd_l1_pkg::mshr_req_e req);
   return cbo_notice_ends.exists(req) ? cbo_notice_ends[req] : 0;
 endfunction
@@ -1479,6 +1604,7 @@ task automatic run_test(input string name);
     "snarf_wire":            test_snarf_wire();
     "amo_drop_rsp":          test_amo_drop_rsp();
     "notice_cbo":            test_notice_cbo();
+    "amo_drop_sticky":       test_amo_drop_sticky();
     default:                 check(1'b0, $sformatf("unknown test %s", name));
   endcase
 endtask
