@@ -1142,11 +1142,12 @@ Mutation testing
 by ``dv/mutants/draw.sh``, each with the operator that made it and the test that must catch it.
 ``make mutants`` applies each to a copy of the tree and runs its test. A fault counts as caught
 only when the test fails on a check or the cycle watchdog, never on a build error or a wall-clock
-time-out. The atomics unit's row runs against ``top_lr_spin_c2``. Rows ``m41`` to ``m50`` were
+time-out. The atomics unit's row runs against ``top_lr_spin_c2``. Rows ``m41`` to ``m51`` were
 written by hand with the operator of the draw that fits their line: ``m41`` on the end of a
 reservation left without a commit, ``m42`` to ``m45`` on the lines that keep an install claim
 through a refusal and a waiter's place through every replay, ``m46`` to ``m48`` on the memory
-side's kill and hold orders, ``m49`` on the age compare of the fabric's line order and ``m50`` on
-the line that keeps a claim through a replay without a wait. The result is in the README ("Measured
-results").
+side's kill and hold orders, ``m49`` on the age compare of the fabric's line order, ``m50`` on
+the line that keeps a claim through a replay without a wait and ``m51`` on the clearing of the
+core response fields while their valid is low. ``m52`` removes the reset-level gate of those
+fields at the top. The result is in the README ("Measured results").
 
