@@ -31,8 +31,8 @@ Targets not met
 =========================================== =============================================================
 target                                      best figure (make target, tree) and reason
 =========================================== =============================================================
-L1 timing before repair                     -244 ps with ideal clocks on the written netlist, +62 ps by the
-                                            layout estimate (``make synth``, 975f114). The worst paths end at
+L1 timing before repair                     -319 ps with ideal clocks on the written netlist, +73 ps by the
+                                            layout estimate (``make synth``, 3c0dfa5). The worst paths end at
                                             the install claims' wake register
                                             (``u_tag_pipe.u_decide.u_claims.wake_q``), reached from the MSHR
                                             install, which arrives at about 1,120 ps, and from the snoop
@@ -41,16 +41,16 @@ L1 timing before repair                     -244 ps with ideal clocks on the wri
                                             tried. If the snoop input still misses, the snoop broadcast needs
                                             one more register stage
 L2 bank timing before repair                -270 ps with ideal clocks, +12 ps by the layout estimate (``make
-                                            synth``, 975f114). The worst path runs from the bank's registered
+                                            synth``, 3c0dfa5). The worst path runs from the bank's registered
                                             tag write into the tag array's read enable, and the next from
                                             T+2 through the kill for want of a slot into the reservations'
                                             kill order (see "Timing of the reservations")
-full-size design timing before repair       -253 ps (bus-only) and -261 ps (L2 build) by the layout estimate
-                                            (``make synth``, 975f114). With ideal clocks the worst paths
-                                            (-67,254 ps and -63,566 ps) run from the reset synchronizer
-                                            through one buffer inside an L1 that drives 13,655 loads, a net
+full-size design timing before repair       -376 ps (bus-only) and -214 ps (L2 build) by the layout estimate
+                                            (``make synth``, 3c0dfa5). With ideal clocks the worst paths
+                                            (-76,883 ps and -64,612 ps) run from the reset synchronizer
+                                            through one buffer inside an L1 that drives about 13,650 loads, a net
                                             that only layout buffers. Timed alone inside the tops, the L1
-                                            misses by 596 ps and 770 ps and the L2 bank by 309 ps
+                                            misses by 250 ps and 585 ps and the L2 bank by 66 ps
 =========================================== =============================================================
 
 * CI time on two cores. ``make ci`` took 14.7 minutes on eight cores and 79 processor-minutes (tree
@@ -60,8 +60,11 @@ full-size design timing before repair       -253 ps (bus-only) and -261 ps (L2 b
 Layout sign-off
 ---------------
 
-* Every one of the 22 entries passes, 21 on tree 975f114 and ``tsd_l2_mem`` on tree 8a32750
+* Every one of the 22 entries passes, each on a tree with the RTL and constraints of this one
   (README, "Layout").
+* The L1's perform-record outputs (``l1_perf_o``) are not timed in the ``tsd_l1`` entry, because
+  the top leaves them open and only the testbench's monitors read them. Their slot 2 follows the
+  atomic write stage's late valid and missed setup at WC by 15.92 ps when it was timed.
 * The L2 read beats run from ``tsd_l2_mem`` registers through the bank (``mem_bank_rd_i`` to
   ``bank_bus_beat_o``) and back through the beat pick of ``tsd_l2_mem``. The bank's beat outputs
   are due at 70% of the period and ``tsd_l2_mem`` takes them at 30%, so no block check covers the
@@ -69,7 +72,7 @@ Layout sign-off
 * ``tsd_mem_port`` (71,559 cells), ``tsd_l2_bank`` (77,507 with four MSHRs) and ``tsd_tag_pipe``
   (41,879 cells) are past the 40,000 cells up to which a block is laid out whole, and are still
   laid out whole.
-* Hold slack at BC ends below the 20 ps margin, still positive, in 17 entries, least in
+* Hold slack at BC ends below the 20 ps margin, still positive, in 16 entries, least in
   ``tsd_l2_bank`` (3.39 ps), ``tsd_snoop_pipe`` (5.18 ps) and ``tsd_l2_data`` (9.94 ps).
   ``tsd_l2_mem`` meets setup at WC by 18.49 ps.
 * The power straps over the macros miss some M4 to M5 vias (56 in the whole L1, 328 in the whole
@@ -212,6 +215,12 @@ Verification:
 * SC checks. Only SCs that directly follow their LR are held to succeed, so a spurious SC failure
   elsewhere is not caught. The model does not count an own-core cbo.flush or cbo.inval as ending a
   reservation (only ``top_own_cbo_resv_*`` checks it).
+* AMO dropped in A2 on an E line. An AMO or SC that hits E turns the line to M in S2, and a drop in
+  A2 leaves it M with unchanged data. The L1 unit bench's model marks a line M only when the
+  atomic performs, so in a trial run a drop on an E line by a CleanShared failed its owner check
+  while the data stayed right. No committed L1 unit test makes that sequence, and whether the
+  top-level drop tests meet an E line was not counted. No test drops one operation in A2 twice,
+  because the replay of a dropped pass goes through an MSHR once its line is no longer writable.
 * rl operations behind a dropped store. Only the rl store is tested. The rl AMO, LR and SC meet the
   rule by construction.
 * Error-log saturation. Only ``LOG_COUNT.UNCORR`` of L1 0 is saturated, not ``CORR``, the L2 logs or
@@ -232,7 +241,8 @@ Verification:
 * Start state. ``make test`` starts the design from random two-state values, so the checkers'
   unknown-value checks cannot fail there, and ``make test SIM_START=x`` is not in ``make ci``.
 * Port gating by the reset level. No test needs the gate on the port readies and valids, and the
-  layout does not time ``rst_ni`` to those outputs before placement.
+  layout does not time ``rst_ni`` to the gated outputs before placement. The gate on
+  ``l1_core_rsp_o`` is needed by the top-level benches' in-reset check at their first clock edge.
 * Cover points sampled at two cores. ``every_source_offers_beat`` counts 3 sources at two cores and
   9 at eight without saying which.
 * Random mixes in two simulators. One seed gives both simulators the same requests, but the start
