@@ -41,10 +41,10 @@ L1 timing before repair                     -319 ps with ideal clocks on the wri
                                             tried. If the snoop input still misses, the snoop broadcast needs
                                             one more register stage
 L2 bank timing before repair                -270 ps with ideal clocks, +12 ps by the layout estimate (``make
-                                            synth``, 3c0dfa5). The worst path runs from the bank's registered
-                                            tag write into the tag array's read enable, and the next from
-                                            T+2 through the kill for want of a slot into the reservations'
-                                            kill order (see "Timing of the reservations")
+                                            synth``, 3c0dfa5). The worst paths run from T+4 into the bank's
+                                            tag write register, from that register into the reservations'
+                                            kill order, and from T+2 through the kill for want of a slot into
+                                            the reservation unit (see "Timing of the reservations")
 full-size design timing before repair       -376 ps (bus-only) and -214 ps (L2 build) by the layout estimate
                                             (``make synth``, 3c0dfa5). With ideal clocks the worst paths
                                             (-76,883 ps and -64,612 ps) run from the reset synchronizer
@@ -53,9 +53,11 @@ full-size design timing before repair       -376 ps (bus-only) and -214 ps (L2 b
                                             misses by 250 ps and 585 ps and the L2 bank by 66 ps
 =========================================== =============================================================
 
-* CI time on two cores. ``make ci`` took 14.7 minutes on eight cores and 79 processor-minutes (tree
-  ff9e68a), so on a machine with two cores it needs at least 40 minutes. The largest parts are the
-  coverage compile and the eight-core tests of ``make test``.
+* CI time. ``.ci/run`` took 31.2 minutes on eight otherwise idle cores (tree 5987752), above the
+  30 minutes of the target. The coverage step took 13.3 minutes of it (its compile 5.9 minutes and
+  35 processor-minutes), and the lint, test, elaboration, mutant and formal steps together 19.4
+  minutes. It was not run on two cores, where by the processor times in the test plan it needs at
+  least 42 minutes.
 
 Layout sign-off
 ---------------
