@@ -53,11 +53,11 @@ full-size design timing before repair       -376 ps (bus-only) and -214 ps (L2 b
                                             misses by 250 ps and 585 ps and the L2 bank by 66 ps
 =========================================== =============================================================
 
-* CI time. ``.ci/run`` took 31.2 minutes on eight otherwise idle cores (tree 5987752), above the
-  30 minutes of the target. The coverage step took 13.3 minutes of it (its compile 5.9 minutes and
-  35 processor-minutes), and the lint, test, elaboration, mutant and formal steps together 19.4
-  minutes. It was not run on two cores, where by the processor times in the test plan it needs at
-  least 42 minutes.
+* CI time. ``.ci/run`` took 31.2 minutes at best on eight otherwise idle cores (tree 5987752, and
+  31.5 minutes on tree 40cd08d), above the 30 minutes of the target. The coverage step took 13.3
+  minutes of it (its compile 5.9 minutes and 35 processor-minutes), and the lint, test,
+  elaboration, mutant and formal steps together 19.4 minutes. It was not run on two cores, where by
+  the processor times in the test plan it needs at least 42 minutes.
 
 Layout sign-off
 ---------------
